@@ -1,0 +1,60 @@
+// Bus and ring frame fields, frame types and bit timing.
+
+// FRAME FIELDS
+localparam KVR_FTYPE_W = 4;
+localparam KVR_FID_W = 8;  // {index, epoch} or nonce[7:0]
+localparam KVR_PAYLOAD_W = 24;
+localparam KVR_CRC_W = 8;
+localparam KVR_CRC_POLY = 8'h07;  // x^8 + x^2 + x + 1
+localparam KVR_CRC_INIT = 8'hff;
+localparam KVR_FRAME_BITS = 1 + KVR_FTYPE_W + KVR_FID_W + KVR_PAYLOAD_W + KVR_CRC_W;
+localparam KVR_ERR_WINDOW_BITS = 2;
+localparam KVR_END_BITS = 1;
+localparam KVR_IDLE_BITS = 3;  // recessive bit times that make the bus idle
+localparam KVR_BIT_CYCLES_W = 8;
+localparam KVR_BIT_CYCLES_DEFAULT = 8'd24;
+
+// BUS FRAME TYPES, lowest wins arbitration
+localparam [KVR_FTYPE_W-1:0] KVR_FT_FAULT = 4'd0;
+localparam [KVR_FTYPE_W-1:0] KVR_FT_CONFIG = 4'd1;
+localparam [KVR_FTYPE_W-1:0] KVR_FT_ACK = 4'd2;
+localparam [KVR_FTYPE_W-1:0] KVR_FT_START = 4'd3;
+localparam [KVR_FTYPE_W-1:0] KVR_FT_SKIP = 4'd4;
+localparam [KVR_FTYPE_W-1:0] KVR_FT_CHARGE = 4'd5;
+localparam [KVR_FTYPE_W-1:0] KVR_FT_LEADER_CLAIM = 4'd6;
+localparam [KVR_FTYPE_W-1:0] KVR_FT_ANNOUNCE = 4'd7;
+localparam [KVR_FTYPE_W-1:0] KVR_FT_ENUM = 4'd8;
+localparam [KVR_FTYPE_W-1:0] KVR_FT_GRANT = 4'd9;
+localparam [KVR_FTYPE_W-1:0] KVR_FT_JOIN = 4'd10;
+localparam [KVR_FTYPE_W-1:0] KVR_FT_CLAIM = 4'd11;
+localparam [KVR_FTYPE_W-1:0] KVR_FT_SHARE = 4'd12;
+localparam [KVR_FTYPE_W-1:0] KVR_FT_TABLE = 4'd13;
+localparam [KVR_FTYPE_W-1:0] KVR_FT_REPORT = 4'd14;
+
+// RING FRAME TYPES
+localparam [KVR_FTYPE_W-1:0] KVR_RT_TOKEN = 4'd0;
+
+// ID FIELD
+localparam KVR_FID_INDEX_LSB = 5;  // id[7:5] index, id[4:0] epoch
+
+// TRANSMIT PORTS OF THE LINK, lowest is served first
+localparam KVR_TX_PORTS = 4;
+localparam KVR_TX_PROT = 0;
+localparam KVR_TX_ENUM = 1;
+localparam KVR_TX_SEQ = 2;
+localparam KVR_TX_SHARE = 3;
+
+// PAYLOAD FIELDS, bit 23 is sent first
+// CLAIM    [23:0] nonce[31:8]
+// ANNOUNCE [23:19] first global phase, [18:16] live count, [15:12] live mask
+// ENUM     [23:20] D, [19:14] N, [13:6] die map
+// CHARGE   [23:19] global phase, [18:1] charge time or absent code
+// SKIP     [23:19] global phase
+// START    [23:20] D, [19:14] N
+// SHARE    [23:12] die current sum, [11:9] active count
+// FAULT    [23:20] fault code
+// TOKEN    [23:20] die count, [19:14] phase count, [13:0] nonce[21:8]
+localparam KVR_FAULT_OV = 4'd1;
+
+// RING
+localparam KVR_RING_TOGGLE_CYCLES = 64;  // ROUT half period while listening
