@@ -1,0 +1,17 @@
++incdir+rtl/include
+rtl/kvr_sync.v
+rtl/kvr_rst_sync.v
+rtl/kvr_div.v
+rtl/kvr_regfile.v
+rtl/kvr_event_count.v
+rtl/kvr_dpwm_channel.v
+rtl/kvr_dpwm.v
+rtl/kvr_vloop.v
+rtl/kvr_link.v
+rtl/kvr_enum.v
+rtl/kvr_lock.v
+rtl/kvr_share.v
+rtl/kvr_seq.v
+rtl/kvr_regs.v
+rtl/kvr_prot.v
+rtl/kvr_top.v
