@@ -1,0 +1,38 @@
+# Keynsham-VR build and verification targets. Tool commands are in tools/.
+
+include tools/flow.mk
+
+BUILD ?= build
+TOP_F := rtl/kvr_top.f
+TEST_SELECT ?=
+PY ?= python3
+
+.PHONY: all lint test elab model synth mutants coverage clean
+
+all: lint test elab
+
+# LINT: each shipped build
+LINT_BUILDS := 4_8_4 1_8_0 4_1_4 2_4_2
+lint:
+	@set -e; for b in $(LINT_BUILDS); do \
+	  p=$${b%%_*}; r=$${b#*_}; d=$${r%%_*}; t=$${r#*_}; \
+	  echo "lint PHASES_PER_DIE=$$p MAX_DIES=$$d DITHER_BITS=$$t"; \
+	  verilator --lint-only -Wall -Wno-DECLFILENAME rtl/lint.vlt -f $(TOP_F) --top-module kvr_top \
+	    -GPHASES_PER_DIE=$$p -GMAX_DIES=$$d -GDITHER_BITS=$$t; \
+	  slang -q -f $(TOP_F) --top kvr_top -GPHASES_PER_DIE=$$p -GMAX_DIES=$$d -GDITHER_BITS=$$t; \
+	done
+	@echo "lint: all builds clean"
+
+test:
+	$(PY) dv/run_tests.py --build $(BUILD)/test $(TEST_SELECT)
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(ELAB_CMD) --top kvr_top -f $(TOP_F) > $(BUILD)/elab/elab.log 2>&1 || (cat $(BUILD)/elab/elab.log; exit 1)
+	@tail -n 3 $(BUILD)/elab/elab.log
+
+model:
+	$(MAKE) -C model
+
+clean:
+	rm -rf $(BUILD)
