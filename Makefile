@@ -7,7 +7,7 @@ TOP_F := rtl/kvr_top.f
 TEST_SELECT ?=
 PY ?= python3
 
-.PHONY: all lint test elab model synth mutants coverage clean
+.PHONY: all ci lint test elab model synth mutants coverage clean
 
 all: lint test elab
 
@@ -36,3 +36,6 @@ model:
 
 clean:
 	rm -rf $(BUILD)
+
+# CONTINUOUS INTEGRATION, the README's test command
+ci: lint elab test
