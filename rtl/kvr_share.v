@@ -57,8 +57,11 @@ module kvr_share #(
   // BUS
   input wire rx_valid_i;
   input wire [KVR_FTYPE_W-1:0] rx_type_i;
+  // SHARE uses the sender index and the top 15 payload bits only
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [KVR_FID_W-1:0] rx_id_i;
   input wire [KVR_PAYLOAD_W-1:0] rx_payload_i;
+  /* verilator lint_on UNUSEDSIGNAL */
   output wire tx_req_o;
   output wire [KVR_FTYPE_W-1:0] tx_type_o;
   output wire [KVR_FID_W-1:0] tx_id_o;
@@ -68,8 +71,439 @@ module kvr_share #(
   // OUTPUTS
   output wire [PHASES_PER_DIE-1:0] share_absent_o;  // stage reports code 1023
   output wire [PHASES_PER_DIE*KVR_ISENSE_W-1:0] share_phase_avg_o;
-  output wire signed [KVR_SHARE_ERR_W-1:0] share_err_o;
+  output signed [KVR_SHARE_ERR_W-1:0] share_err_o;
   output wire [PHASES_PER_DIE*KVR_TRIM_W-1:0] share_trim_o;
   output wire share_heartbeat_o;
+
+  localparam SAMPLES_LOG2 = 3;
+  localparam SAMPLES = 1 << SAMPLES_LOG2;
+  localparam ACC_W = KVR_ISENSE_W + SAMPLES_LOG2;
+  localparam ACC_COUNT_W = SAMPLES_LOG2 + 1;
+  localparam COUNT_W = 3;  // active phases of one die
+  localparam ENTRY_W = KVR_CURRENT_SUM_W + COUNT_W;
+  localparam TOTAL_SUM_W = KVR_CURRENT_SUM_W + KVR_DIE_W;
+  localparam TOTAL_COUNT_W = COUNT_W + KVR_DIE_W;
+  localparam DIFF_W = KVR_ISENSE_W + 1;
+  localparam STEP_W = DIFF_W + 9 - 4;
+  localparam TRIM_SUM_W = STEP_W + 1;
+  localparam ERR_DIFF_W = TOTAL_SUM_W + 1;
+  localparam ERR_PROD_W = ERR_DIFF_W + 9;
+  localparam TIMER_W = 24;
+  localparam TABLE_DEPTH = 1 << KVR_DIE_W;
+  localparam [KVR_DIE_W:0] DIE_LIMIT = MAX_DIES[KVR_DIE_W:0];
+  localparam [KVR_TRIM_W-1:0] TRIM_MAX = {1'b0, {(KVR_TRIM_W - 1) {1'b1}}};
+
+  // PER-PHASE AVERAGES
+  wire [PHASES_PER_DIE*KVR_ISENSE_W-1:0] share_avg;
+  wire [PHASES_PER_DIE*KVR_TRIM_W-1:0] share_trim;
+  wire [PHASES_PER_DIE-1:0] share_absent;
+
+  reg share_report_fresh_q;
+  reg [KVR_ISENSE_W-1:0] share_report_mean_q;
+  reg share_diff_fresh_q;
+  reg share_trim_apply_q;
+  reg [KVR_TRIM_W-1:0] share_limit_q;
+
+  genvar phase;
+  generate
+    for (phase = 0; phase < PHASES_PER_DIE; phase = phase + 1) begin : g_phase
+      wire [KVR_ISENSE_W-1:0] sample = isense_i[phase*KVR_ISENSE_W+:KVR_ISENSE_W];
+      wire sample_absent = (sample == KVR_ISENSE_ABSENT);
+      wire sample_take = isense_valid_i[phase] && !sample_absent;
+      wire active = enum_run_i && enum_active_mask_i[phase];
+
+      reg absent_q;
+      reg [ACC_W-1:0] acc_sum_q;
+      reg [ACC_COUNT_W-1:0] acc_count_q;
+      reg [KVR_ISENSE_W-1:0] avg_q;
+      reg signed [DIFF_W-1:0] diff_q;
+      reg signed [STEP_W-1:0] step_q;
+      reg signed [TRIM_SUM_W-1:0] trim_sum_q;
+      reg signed [KVR_TRIM_W-1:0] trim_q;
+
+      // the low four bits fall to the arithmetic shift
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [STEP_W+3:0] product = diff_q * $signed({1'b0, trim_gain_i});
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          absent_q <= 1'b0;
+        end else if (isense_valid_i[phase]) begin
+          absent_q <= sample_absent;
+        end
+      end
+
+      // first eight present samples of the frame
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          acc_sum_q <= {ACC_W{1'b0}};
+          acc_count_q <= {ACC_COUNT_W{1'b0}};
+          avg_q <= {KVR_ISENSE_W{1'b0}};
+        end else if (dpwm_frame_start_i) begin
+          acc_sum_q   <= sample_take ? {{SAMPLES_LOG2{1'b0}}, sample} : {ACC_W{1'b0}};
+          acc_count_q <= sample_take ? {{(ACC_COUNT_W - 1) {1'b0}}, 1'b1} : {ACC_COUNT_W{1'b0}};
+          // a frame with fewer than eight present samples keeps the old average
+          if (acc_count_q == SAMPLES) begin
+            avg_q <= acc_sum_q[ACC_W-1:SAMPLES_LOG2];
+          end
+        end else if (sample_take && (acc_count_q != SAMPLES)) begin
+          acc_sum_q   <= acc_sum_q + {{SAMPLES_LOG2{1'b0}}, sample};
+          acc_count_q <= acc_count_q + 1'b1;
+        end
+      end
+
+      // trim step from the die mean of the same frame
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          diff_q <= {DIFF_W{1'b0}};
+          step_q <= {STEP_W{1'b0}};
+        end else begin
+          if (share_report_fresh_q) begin
+            diff_q <= $signed({1'b0, share_report_mean_q}) - $signed({1'b0, avg_q});
+          end
+          if (share_diff_fresh_q) begin
+            step_q <= product[STEP_W+3:4];
+          end
+        end
+      end
+
+      // trim add, then clamp by sign
+      wire signed [TRIM_SUM_W-1:0] trim_wide = {
+        {(TRIM_SUM_W - KVR_TRIM_W) {trim_q[KVR_TRIM_W-1]}}, trim_q
+      };
+      wire signed [TRIM_SUM_W:0] limit = $signed(
+          {{(TRIM_SUM_W - KVR_TRIM_W + 1) {1'b0}}, share_limit_q}
+      );
+      wire signed [TRIM_SUM_W:0] over = limit - {trim_sum_q[TRIM_SUM_W-1], trim_sum_q};
+      wire signed [TRIM_SUM_W:0] under = {trim_sum_q[TRIM_SUM_W-1], trim_sum_q} + limit;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          trim_sum_q <= {TRIM_SUM_W{1'b0}};
+          trim_q <= {KVR_TRIM_W{1'b0}};
+        end else begin
+          if (dpwm_frame_start_i) begin
+            trim_sum_q <= active ? trim_wide + {step_q[STEP_W-1], step_q} : {TRIM_SUM_W{1'b0}};
+          end
+
+          if (!enum_run_i) begin
+            trim_q <= {KVR_TRIM_W{1'b0}};
+          end else if (share_trim_apply_q) begin
+            if (over[TRIM_SUM_W]) begin
+              trim_q <= share_limit_q;
+            end else if (under[TRIM_SUM_W]) begin
+              trim_q <= -share_limit_q;
+            end else begin
+              trim_q <= trim_sum_q[KVR_TRIM_W-1:0];
+            end
+          end
+        end
+      end
+
+      assign share_absent[phase] = absent_q;
+      assign share_avg[phase*KVR_ISENSE_W+:KVR_ISENSE_W] = avg_q;
+      assign share_trim[phase*KVR_TRIM_W+:KVR_TRIM_W] = trim_q;
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      share_trim_apply_q <= 1'b0;
+      share_limit_q <= {KVR_TRIM_W{1'b0}};
+    end else begin
+      share_trim_apply_q <= dpwm_frame_start_i;
+      share_limit_q <= trim_limit_i[KVR_TRIM_W-1] ? TRIM_MAX : trim_limit_i;
+    end
+  end
+
+  // DIE SUM AND MEAN
+  reg [PHASES_PER_DIE-1:0] share_frame_mask_q;
+  reg [KVR_CURRENT_SUM_W-1:0] share_die_sum;
+  reg [COUNT_W-1:0] share_die_count;
+  integer index;
+
+  always @(*) begin
+    share_die_sum   = {KVR_CURRENT_SUM_W{1'b0}};
+    share_die_count = {COUNT_W{1'b0}};
+    for (index = 0; index < PHASES_PER_DIE; index = index + 1) begin
+      if (share_frame_mask_q[index]) begin
+        share_die_sum   = share_die_sum + {2'b00, share_avg[index*KVR_ISENSE_W+:KVR_ISENSE_W]};
+        share_die_count = share_die_count + 1'b1;
+      end
+    end
+  end
+
+  reg share_sum_due_q;
+  reg share_die_fresh_q;
+  reg [KVR_CURRENT_SUM_W-1:0] share_die_sum_q;
+  reg [COUNT_W-1:0] share_die_count_q;
+  reg [KVR_CURRENT_SUM_W-1:0] share_report_sum_q;
+  reg [COUNT_W-1:0] share_report_count_q;
+
+  wire share_mean_start = share_die_fresh_q && (share_die_count_q != {COUNT_W{1'b0}});
+  wire share_mean_busy;
+  wire share_mean_done;
+  // a mean never exceeds the largest sample, so the top bits stay zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [KVR_CURRENT_SUM_W-1:0] share_mean_quotient;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  kvr_div #(
+      .DIVIDEND_W(KVR_CURRENT_SUM_W),
+      .DIVISOR_W (COUNT_W)
+  ) u_mean_div (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .div_start_i   (share_mean_start),
+      .div_dividend_i(share_die_sum_q),
+      .div_divisor_i (share_die_count_q),
+      .div_busy_o    (share_mean_busy),
+      .div_done_o    (share_mean_done),
+      .div_quotient_o(share_mean_quotient)
+  );
+
+  // The report (sum, count, mean) changes in one cycle, so a SHARE frame
+  // and the mean it implies always come from the same frame.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      share_frame_mask_q <= {PHASES_PER_DIE{1'b0}};
+      share_sum_due_q <= 1'b0;
+      share_die_fresh_q <= 1'b0;
+      share_die_sum_q <= {KVR_CURRENT_SUM_W{1'b0}};
+      share_die_count_q <= {COUNT_W{1'b0}};
+      share_report_sum_q <= {KVR_CURRENT_SUM_W{1'b0}};
+      share_report_count_q <= {COUNT_W{1'b0}};
+      share_report_mean_q <= {KVR_ISENSE_W{1'b0}};
+      share_report_fresh_q <= 1'b0;
+      share_diff_fresh_q <= 1'b0;
+    end else begin
+      share_sum_due_q <= dpwm_frame_start_i;
+      if (dpwm_frame_start_i) begin
+        share_frame_mask_q <= enum_active_mask_i;
+      end
+      share_die_fresh_q <= share_sum_due_q;
+      share_report_fresh_q <= 1'b0;
+      share_diff_fresh_q <= share_report_fresh_q;
+
+      // the averages published at the frame start are summed a cycle later
+      if (share_sum_due_q) begin
+        share_die_sum_q   <= share_die_sum;
+        share_die_count_q <= share_die_count;
+      end
+
+      if (share_die_fresh_q && (share_die_count_q == {COUNT_W{1'b0}})) begin
+        share_report_sum_q   <= {KVR_CURRENT_SUM_W{1'b0}};
+        share_report_count_q <= {COUNT_W{1'b0}};
+        share_report_mean_q  <= {KVR_ISENSE_W{1'b0}};
+        share_report_fresh_q <= 1'b1;
+      end else if (share_mean_done && !share_mean_busy) begin
+        share_report_sum_q   <= share_die_sum_q;
+        share_report_count_q <= share_die_count_q;
+        share_report_mean_q  <= share_mean_quotient[KVR_ISENSE_W-1:0];
+        share_report_fresh_q <= 1'b1;
+      end
+    end
+  end
+
+  // SHARE FRAME
+  reg [TIMER_W-1:0] share_timer_q;
+  reg share_tx_req_q;
+  reg [KVR_FID_W-1:0] share_tx_id_q;
+  reg [KVR_PAYLOAD_W-1:0] share_tx_payload_q;
+  reg [KVR_ISENSE_W-1:0] share_tx_mean_q;
+  reg [KVR_ISENSE_W-1:0] share_sent_mean_q;
+  reg share_sent_valid_q;
+  reg share_heartbeat_q;
+
+  wire share_timer_on = enum_run_i && (share_interval_i != 16'd0);
+  wire [TIMER_W-1:0] share_timer_load = {share_interval_i - 16'd1, 8'hff};
+  wire share_timer_fire = share_timer_on && (share_timer_q == {TIMER_W{1'b0}});
+  wire share_tx_done = share_tx_req_q && tx_done_i;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      share_timer_q <= {TIMER_W{1'b0}};
+      share_tx_req_q <= 1'b0;
+      share_tx_id_q <= {KVR_FID_W{1'b0}};
+      share_tx_payload_q <= {KVR_PAYLOAD_W{1'b0}};
+      share_tx_mean_q <= {KVR_ISENSE_W{1'b0}};
+      share_sent_mean_q <= {KVR_ISENSE_W{1'b0}};
+      share_sent_valid_q <= 1'b0;
+      share_heartbeat_q <= 1'b0;
+    end else begin
+      share_heartbeat_q <= share_tx_done;
+
+      if (!share_timer_on || share_timer_fire) begin
+        share_timer_q <= share_timer_load;
+      end else begin
+        share_timer_q <= share_timer_q - 1'b1;
+      end
+
+      // a request still waiting for the bus swallows the next interval
+      if (share_tx_done) begin
+        share_tx_req_q <= 1'b0;
+        share_sent_mean_q <= share_tx_mean_q;
+        share_sent_valid_q <= |share_tx_payload_q[11:9];
+      end else if (share_timer_fire && !share_tx_req_q) begin
+        share_tx_req_q <= 1'b1;
+        share_tx_id_q <= {enum_index_i, enum_epoch_i};
+        share_tx_payload_q <= {share_report_sum_q, share_report_count_q, 9'd0};
+        share_tx_mean_q <= share_report_mean_q;
+      end
+    end
+  end
+
+  // STACK TABLE
+  wire share_rx_hit = rx_valid_i && (rx_type_i == KVR_FT_SHARE) &&
+      ({1'b0, rx_id_i[KVR_FID_W-1:KVR_FID_INDEX_LSB]} < DIE_LIMIT);
+  wire [KVR_DIE_W-1:0] share_rx_index = rx_id_i[KVR_FID_W-1:KVR_FID_INDEX_LSB];
+  wire [ENTRY_W-1:0] share_rx_entry = rx_payload_i[KVR_PAYLOAD_W-1:KVR_PAYLOAD_W-ENTRY_W];
+  wire [ENTRY_W-1:0] share_old_entry;
+
+  kvr_regfile #(
+      .WIDTH (ENTRY_W),
+      .DEPTH (TABLE_DEPTH),
+      .ADDR_W(KVR_DIE_W)
+  ) u_table (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rf_wr_en_i  (share_rx_hit),
+      .rf_wr_addr_i(share_rx_index),
+      .rf_wr_data_i(share_rx_entry),
+      .rf_rd_addr_i(share_rx_index),
+      .rf_rd_data_o(share_old_entry)
+  );
+
+  reg share_delta_valid_q;
+  reg signed [KVR_CURRENT_SUM_W:0] share_delta_sum_q;
+  reg signed [COUNT_W:0] share_delta_count_q;
+  reg [TOTAL_SUM_W-1:0] share_total_sum_q;
+  reg [TOTAL_COUNT_W-1:0] share_total_count_q;
+  reg share_total_dirty_q;
+
+  // totals follow each table write as new minus old
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      share_delta_valid_q <= 1'b0;
+      share_delta_sum_q   <= {(KVR_CURRENT_SUM_W + 1) {1'b0}};
+      share_delta_count_q <= {(COUNT_W + 1) {1'b0}};
+      share_total_sum_q   <= {TOTAL_SUM_W{1'b0}};
+      share_total_count_q <= {TOTAL_COUNT_W{1'b0}};
+    end else begin
+      share_delta_valid_q <= share_rx_hit;
+      if (share_rx_hit) begin
+        share_delta_sum_q <= {1'b0, share_rx_entry[ENTRY_W-1:COUNT_W]} -
+            {1'b0, share_old_entry[ENTRY_W-1:COUNT_W]};
+        share_delta_count_q <= {1'b0, share_rx_entry[COUNT_W-1:0]} -
+            {1'b0, share_old_entry[COUNT_W-1:0]};
+      end
+      if (share_delta_valid_q) begin
+        share_total_sum_q <= share_total_sum_q +
+            {{(TOTAL_SUM_W - KVR_CURRENT_SUM_W - 1) {share_delta_sum_q[KVR_CURRENT_SUM_W]}},
+             share_delta_sum_q};
+        share_total_count_q <= share_total_count_q +
+            {{(TOTAL_COUNT_W - COUNT_W - 1) {share_delta_count_q[COUNT_W]}}, share_delta_count_q};
+      end
+    end
+  end
+
+  // STACK AVERAGE
+  reg share_stack_valid_q;
+  reg [TOTAL_SUM_W-1:0] share_stack_avg_q;
+
+  wire share_stack_busy;
+  wire share_stack_done;
+  wire [TOTAL_SUM_W-1:0] share_stack_quotient;
+  wire share_stack_due = share_total_dirty_q && !share_stack_busy;
+  wire share_stack_start = share_stack_due && (share_total_count_q != {TOTAL_COUNT_W{1'b0}});
+
+  kvr_div #(
+      .DIVIDEND_W(TOTAL_SUM_W),
+      .DIVISOR_W (TOTAL_COUNT_W)
+  ) u_stack_div (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .div_start_i   (share_stack_start),
+      .div_dividend_i(share_total_sum_q),
+      .div_divisor_i (share_total_count_q),
+      .div_busy_o    (share_stack_busy),
+      .div_done_o    (share_stack_done),
+      .div_quotient_o(share_stack_quotient)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      share_total_dirty_q <= 1'b0;
+      share_stack_valid_q <= 1'b0;
+      share_stack_avg_q   <= {TOTAL_SUM_W{1'b0}};
+    end else begin
+      if (share_delta_valid_q) begin
+        share_total_dirty_q <= 1'b1;
+      end else if (share_stack_due) begin
+        share_total_dirty_q <= 1'b0;
+      end
+
+      // a stale quotient is dropped when the totals moved during the divide
+      if (share_stack_due && !share_stack_start) begin
+        share_stack_valid_q <= 1'b0;
+      end else if (share_stack_done) begin
+        share_stack_avg_q   <= share_stack_quotient;
+        share_stack_valid_q <= !share_total_dirty_q && !share_delta_valid_q;
+      end
+    end
+  end
+
+  // SHARE ERROR
+  reg signed [ERR_DIFF_W-1:0] share_err_diff_q;
+  reg signed [ERR_PROD_W-1:0] share_err_prod_q;
+  reg share_err_on_s1;
+  reg share_err_on_s2;
+  reg signed [KVR_SHARE_ERR_W-1:0] share_err_q;
+
+  wire share_err_high = !share_err_prod_q[ERR_PROD_W-1] &&
+      (|share_err_prod_q[ERR_PROD_W-2:KVR_SHARE_ERR_W-1]);
+  wire share_err_low = share_err_prod_q[ERR_PROD_W-1] &&
+      !(&share_err_prod_q[ERR_PROD_W-2:KVR_SHARE_ERR_W-1]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      share_err_diff_q <= {ERR_DIFF_W{1'b0}};
+      share_err_prod_q <= {ERR_PROD_W{1'b0}};
+      share_err_on_s1 <= 1'b0;
+      share_err_on_s2 <= 1'b0;
+      share_err_q <= {KVR_SHARE_ERR_W{1'b0}};
+    end else begin
+      share_err_diff_q <= $signed(
+          {1'b0, share_stack_avg_q}
+      ) - $signed(
+          {{(ERR_DIFF_W - KVR_ISENSE_W) {1'b0}}, share_sent_mean_q}
+      );
+      share_err_on_s1 <= enum_run_i && (|enum_active_mask_i) && share_sent_valid_q &&
+          share_stack_valid_q;
+      share_err_prod_q <= share_err_diff_q * $signed({1'b0, share_gain_i});
+      share_err_on_s2 <= share_err_on_s1 && enum_run_i;
+      if (!(share_err_on_s2 && enum_run_i)) begin
+        share_err_q <= {KVR_SHARE_ERR_W{1'b0}};
+      end else if (share_err_high) begin
+        share_err_q <= {1'b0, {(KVR_SHARE_ERR_W - 1) {1'b1}}};
+      end else if (share_err_low) begin
+        share_err_q <= {1'b1, {(KVR_SHARE_ERR_W - 1) {1'b0}}};
+      end else begin
+        share_err_q <= share_err_prod_q[KVR_SHARE_ERR_W-1:0];
+      end
+    end
+  end
+
+  // OUTPUTS
+  assign tx_req_o = share_tx_req_q;
+  assign tx_type_o = KVR_FT_SHARE;
+  assign tx_id_o = share_tx_id_q;
+  assign tx_payload_o = share_tx_payload_q;
+  assign share_absent_o = share_absent;
+  assign share_phase_avg_o = share_avg;
+  assign share_err_o = share_err_q;
+  assign share_trim_o = share_trim;
+  assign share_heartbeat_o = share_heartbeat_q;
 
 endmodule

@@ -1,0 +1,2 @@
+dv/checkers/kvr_lock_checker.sv
+dv/tests/tb_lock.sv

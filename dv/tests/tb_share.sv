@@ -1,0 +1,483 @@
+// Unit testbench of the current-share unit.
+module tb_share;
+  parameter PHASES_PER_DIE = 4;
+  parameter MAX_DIES = 8;
+
+  localparam P = PHASES_PER_DIE;
+  localparam ISENSE_W = 10;
+  localparam TRIM_W = 12;
+  localparam FT_SHARE = 4'd12;
+  localparam INTERVAL = 4;  // x 256 cycles
+  localparam SETTLE = 48;  // cycles for a table change to reach the share error
+  localparam REPORT_LAG = 24;  // cycles from a frame start to its die report
+
+  logic clk;
+  logic rst_n;
+  logic [7:0] share_gain;
+  logic [7:0] trim_gain;
+  logic [TRIM_W-1:0] trim_limit;
+  logic [15:0] share_interval;
+  logic [P*ISENSE_W-1:0] isense;
+  logic [P-1:0] isense_valid;
+  logic frame_start;
+  logic run;
+  logic [2:0] index;
+  logic [4:0] epoch;
+  logic [P-1:0] active;
+  logic rx_valid;
+  logic [3:0] rx_type;
+  logic [7:0] rx_id;
+  logic [23:0] rx_payload;
+  wire tx_req;
+  wire [3:0] tx_type;
+  wire [7:0] tx_id;
+  wire [23:0] tx_payload;
+  logic tx_done;
+  wire [P-1:0] absent;
+  wire [P*ISENSE_W-1:0] phase_avg;
+  wire signed [15:0] share_err;
+  wire [P*TRIM_W-1:0] trim;
+  wire heartbeat;
+
+  int errors;
+  int checks;
+  longint edge_count;
+
+  kvr_share #(
+      .PHASES_PER_DIE(P),
+      .MAX_DIES      (MAX_DIES)
+  ) dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .share_gain_i      (share_gain),
+      .trim_gain_i       (trim_gain),
+      .trim_limit_i      (trim_limit),
+      .share_interval_i  (share_interval),
+      .isense_i          (isense),
+      .isense_valid_i    (isense_valid),
+      .dpwm_frame_start_i(frame_start),
+      .enum_run_i        (run),
+      .enum_index_i      (index),
+      .enum_epoch_i      (epoch),
+      .enum_active_mask_i(active),
+      .rx_valid_i        (rx_valid),
+      .rx_type_i         (rx_type),
+      .rx_id_i           (rx_id),
+      .rx_payload_i      (rx_payload),
+      .tx_req_o          (tx_req),
+      .tx_type_o         (tx_type),
+      .tx_id_o           (tx_id),
+      .tx_payload_o      (tx_payload),
+      .tx_done_i         (tx_done),
+      .share_absent_o    (absent),
+      .share_phase_avg_o (phase_avg),
+      .share_err_o       (share_err),
+      .share_trim_o      (trim),
+      .share_heartbeat_o (heartbeat)
+  );
+
+  always begin
+    clk = 1'b0;
+    #1;
+    clk = 1'b1;
+    #1;
+  end
+
+  task automatic fail(input string what);
+    errors++;
+    $display("ERROR %0t: %s", $time, what);
+  endtask
+
+  // STIMULUS SOURCES
+  // Samples come every 32 cycles, phases staggered by 8; frames last 283 to 708 cycles.
+  int current[P];
+  bit absent_mode[P];
+  int frame_left;
+  bit stimulus_on;
+
+  always @(negedge clk) begin
+    isense_valid = '0;
+    frame_start  = 1'b0;
+    if (stimulus_on) begin
+      for (int phase = 0; phase < P; phase++) begin
+        if ((edge_count + phase * 8) % 32 == 0) begin
+          isense_valid[phase] = 1'b1;
+          isense[phase*ISENSE_W+:ISENSE_W] = absent_mode[phase] && $urandom_range(0, 3) != 0 ?
+              10'd1023 : ISENSE_W'(current[phase] + $urandom_range(0, 40) - 20);
+        end
+      end
+      if (frame_left == 0) begin
+        frame_start = 1'b1;
+        frame_left  = $urandom_range(283, 708) - 1;
+      end else begin
+        frame_left--;
+      end
+    end
+  end
+
+  // LINK STAND-IN
+  // Serves the request after a random delay and echoes the frame back as a receive.
+  int link_wait;
+  bit link_busy;
+  longint last_done_edge;
+  logic [23:0] sent_payload;
+  bit sent_valid;
+  int sent_mean;
+  bit force_rx;
+  logic [7:0] force_id;
+  logic [3:0] force_type;
+  logic [23:0] force_payload;
+
+  always @(negedge clk) begin
+    tx_done  = 1'b0;
+    rx_valid = 1'b0;
+    if (!rst_n) begin
+      link_busy = 1'b0;
+    end else if (tx_req && !link_busy) begin
+      link_busy = 1'b1;
+      link_wait = $urandom_range(1, 900);
+    end else if (link_busy) begin
+      if (link_wait == 0) begin
+        tx_done = 1'b1;
+        link_busy = 1'b0;
+        rx_valid = 1'b1;
+        rx_type = tx_type;
+        rx_id = tx_id;
+        rx_payload = tx_payload;
+      end else begin
+        link_wait--;
+      end
+    end
+    if (force_rx && !rx_valid) begin
+      rx_valid = 1'b1;
+      rx_type = force_type;
+      rx_id = force_id;
+      rx_payload = force_payload;
+      force_rx = 1'b0;
+    end
+  end
+
+  // REFERENCE MODEL
+  int acc_sum[P];
+  int acc_count[P];
+  int published[P];
+  int latest_absent[P];
+  int step[P];
+  int trims[P];
+  int table_sum[8];
+  int table_count[8];
+  longint frame_edge;
+  int report_sum;
+  int report_count;
+  int last_report_sum;
+  int last_report_count;
+  longint quiet_edge;
+  bit trim_due;
+  bit step_due;
+  int step_mean;
+  int step_avg[P];
+
+  function automatic int sat16(input longint value);
+    if (value > 32767) return 32767;
+    if (value < -32768) return -32768;
+    return int'(value);
+  endfunction
+
+  function automatic int clamp_trim(input int value);
+    int limit;
+    limit = trim_limit > 2047 ? 2047 : int'(trim_limit);
+    if (value > limit) return limit;
+    if (value < -limit) return -limit;
+    return value;
+  endfunction
+
+  task automatic model_reset();
+    for (int phase = 0; phase < P; phase++) begin
+      acc_sum[phase] = 0;
+      acc_count[phase] = 0;
+      published[phase] = 0;
+      latest_absent[phase] = 0;
+      step[phase] = 0;
+      trims[phase] = 0;
+    end
+    for (int die = 0; die < 8; die++) begin
+      table_sum[die]   = 0;
+      table_count[die] = 0;
+    end
+    report_sum = 0;
+    report_count = 0;
+    last_report_sum = 0;
+    last_report_count = 0;
+    sent_valid = 1'b0;
+    sent_mean = 0;
+    trim_due = 1'b0;
+  endtask
+
+  always @(posedge clk) begin
+    edge_count <= edge_count + 1;
+    if (rst_n) begin
+      if (frame_start) begin
+        int mean;
+        // trims from the previous frame's step
+        for (int phase = 0; phase < P; phase++)
+        trims[phase] = (run && active[phase]) ? clamp_trim(trims[phase] + step[phase]) : 0;
+        // publish, then the die report and the next step
+        for (int phase = 0; phase < P; phase++)
+        if (acc_count[phase] == 8) published[phase] = acc_sum[phase] >> 3;
+        last_report_sum = report_sum;
+        last_report_count = report_count;
+        report_sum = 0;
+        report_count = 0;
+        for (int phase = 0; phase < P; phase++)
+        if (active[phase]) begin
+          report_sum += published[phase];
+          report_count++;
+        end
+        mean = report_count == 0 ? 0 : report_sum / report_count;
+        for (int phase = 0; phase < P; phase++)
+        step[phase] = ((mean - published[phase]) * int'(trim_gain)) >>> 4;
+        frame_edge = edge_count;
+        trim_due   = 1'b1;
+        for (int phase = 0; phase < P; phase++) begin
+          acc_sum[phase]   = 0;
+          acc_count[phase] = 0;
+        end
+      end
+      for (int phase = 0; phase < P; phase++) begin
+        if (isense_valid[phase]) begin
+          int value;
+          value = isense[phase*ISENSE_W+:ISENSE_W];
+          latest_absent[phase] = (value == 1023);
+          if (value != 1023 && acc_count[phase] < 8) begin
+            acc_sum[phase] += value;
+            acc_count[phase]++;
+          end
+        end
+      end
+      if (rx_valid && rx_type == FT_SHARE && rx_id[7:5] < MAX_DIES) begin
+        table_sum[rx_id[7:5]] = rx_payload[23:12];
+        table_count[rx_id[7:5]] = rx_payload[11:9];
+        quiet_edge = edge_count;
+      end
+      if (tx_done) begin
+        sent_valid = tx_payload[11:9] != 0;
+        sent_mean  = sent_valid ? int'(tx_payload[23:12]) / int'(tx_payload[11:9]) : 0;
+        quiet_edge = edge_count;
+      end
+    end
+  end
+
+  // CHECKS
+  longint req_rise_edge;
+  longint run_edge;
+  bit req_seen;
+  bit req_first;
+
+  always @(negedge clk) begin
+    if (rst_n && stimulus_on) begin
+      for (int phase = 0; phase < P; phase++) begin
+        checks++;
+        if (absent[phase] !== latest_absent[phase][0])
+          fail($sformatf("phase %0d absent flag %b", phase, absent[phase]));
+        if (edge_count - frame_edge == 1 && phase_avg[phase*ISENSE_W+:ISENSE_W] !== published[phase])
+          fail($sformatf(
+               "phase %0d average %0d, expected %0d",
+               phase,
+               phase_avg[phase*ISENSE_W+:ISENSE_W],
+               published[phase]
+               ));
+        if (edge_count - frame_edge == 3 && $signed(
+                trim[phase*TRIM_W+:TRIM_W]
+            ) !== TRIM_W'(trims[phase]))
+          fail($sformatf(
+               "phase %0d trim %0d, expected %0d",
+               phase,
+               $signed(
+                   trim[phase*TRIM_W+:TRIM_W]
+               ),
+               trims[phase]
+               ));
+      end
+
+      // share error once the inputs have been quiet
+      if (edge_count - quiet_edge > SETTLE) begin
+        int total_sum;
+        int total_count;
+        int want;
+        total_sum   = 0;
+        total_count = 0;
+        for (int die = 0; die < 8; die++) begin
+          total_sum += table_sum[die];
+          total_count += table_count[die];
+        end
+        want = 0;
+        if (run && active != 0 && sent_valid && total_count != 0)
+          want = sat16(longint'(total_sum / total_count - sent_mean) * share_gain);
+        checks++;
+        if (share_err !== 16'(want))
+          fail($sformatf(
+               "share error %0d, expected %0d (stack %0d/%0d, mean %0d)",
+               share_err,
+               want,
+               total_sum,
+               total_count,
+               sent_mean
+               ));
+      end
+
+      // frame cadence and fields
+      if (tx_req && !req_seen) begin
+        longint spacing;
+        spacing = edge_count - (req_first ? run_edge : req_rise_edge);
+        checks++;
+        if (spacing != longint'(share_interval) * 256)
+          fail($sformatf("SHARE request after %0d cycles", spacing));
+        if (tx_type !== FT_SHARE || tx_id !== {index, epoch} || tx_payload[8:0] !== '0)
+          fail("SHARE type or id wrong");
+        if (!(tx_payload[23:9] === {12'(report_sum), 3'(report_count)} ||
+              (edge_count - frame_edge <= REPORT_LAG &&
+               tx_payload[23:9] === {12'(last_report_sum), 3'(last_report_count)})))
+          fail($sformatf("SHARE payload %h, report %0d/%0d", tx_payload, report_sum, report_count));
+        req_rise_edge = edge_count;
+        req_first = 1'b0;
+      end
+      if (heartbeat !== (edge_count - 1 == last_done_edge))
+        fail("heartbeat not one cycle after done");
+    end
+    req_seen = tx_req;
+    if (tx_done) last_done_edge = edge_count;
+  end
+
+  // TEST SECTIONS
+  task automatic start_run();
+    @(negedge clk);
+    run = 1'b1;
+    run_edge = edge_count;
+    req_first = 1'b1;
+    quiet_edge = edge_count;
+  endtask
+
+  task automatic inject(input int die, input int sum, input int count, input logic [3:0] kind);
+    @(negedge clk);
+    while (force_rx) @(negedge clk);
+    force_type = kind;
+    force_id = {3'(die), 5'($urandom)};
+    force_payload = {12'(sum), 3'(count), 9'($urandom)};
+    force_rx = 1'b1;
+  endtask
+
+  task automatic new_currents();
+    for (int phase = 0; phase < P; phase++) current[phase] = $urandom_range(60, 900);
+  endtask
+
+  task automatic change_mask(input logic [P-1:0] mask);
+    // masks change mid-frame only, as enumeration commits them at a frame start
+    @(negedge clk);
+    while (frame_left < 100) @(negedge clk);
+    active = mask;
+    quiet_edge = edge_count;
+  endtask
+
+  int seed;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    rst_n = 1'b0;
+    stimulus_on = 1'b0;
+    share_gain = 8'($urandom_range(1, 64));
+    trim_gain = 8'($urandom_range(1, 32));
+    trim_limit = 12'($urandom_range(64, 1500));
+    share_interval = 16'(INTERVAL);
+    isense = '0;
+    run = 1'b0;
+    index = 3'($urandom_range(0, MAX_DIES - 1));
+    epoch = 5'($urandom);
+    active = '1;
+    rx_type = '0;
+    rx_id = '0;
+    rx_payload = '0;
+    force_rx = 1'b0;
+    frame_left = 10;
+    last_done_edge = -10;
+    quiet_edge = 0;
+    req_first = 1'b1;
+    model_reset();
+    for (int phase = 0; phase < P; phase++) absent_mode[phase] = 1'b0;
+    new_currents();
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    stimulus_on = 1'b1;
+
+    // averages and trims while stopped, then the run with SHARE frames
+    repeat (3000) @(negedge clk);
+    start_run();
+    repeat (6000) @(negedge clk);
+
+    // other dies, other frame types, table entries overwritten
+    for (int round = 0; round < 40; round++) begin
+      int die;
+      die = $urandom_range(0, 7);
+      inject(die, $urandom_range(0, 3600), $urandom_range(0, 4), ($urandom_range(0, 4
+             ) == 0) ? 4'($urandom_range(0, 11)) : FT_SHARE);
+      repeat ($urandom_range(20, 800)) @(negedge clk);
+      if (round % 8 == 7) new_currents();
+    end
+
+    // active masks and absent stages
+    for (int round = 0; round < 12; round++) begin
+      change_mask(P'($urandom));
+      absent_mode[$urandom_range(0, P-1)] = $urandom_range(0, 1);
+      repeat ($urandom_range(500, 3000)) @(negedge clk);
+    end
+    for (int phase = 0; phase < P; phase++) absent_mode[phase] = 1'b0;
+    change_mask('1);
+
+    // large currents saturate the share error and clamp the trims
+    share_gain = 8'd255;
+    inject(index ^ 3'd1, 4000, 1, FT_SHARE);
+    for (int phase = 0; phase < P; phase++) current[phase] = (phase == 0) ? 950 : 40;
+    repeat (5000) @(negedge clk);
+
+    // a single active phase gives no trim and, alone on the stack, no share error
+    for (int die = 0; die < 8; die++) if (die != index) inject(die, 0, 0, FT_SHARE);
+    @(negedge clk);
+    run = 1'b0;
+    change_mask(P'(1));
+    repeat (1000) @(negedge clk);
+    start_run();
+    repeat (6000) @(negedge clk);
+    for (int phase = 0; phase < P; phase++)
+    if (trims[phase] != 0) fail("trim with one active phase");
+    if (share_err !== 16'd0) fail("share error alone on the stack with one phase");
+
+    // stop and reset in mid-operation, with a request pending
+    @(negedge clk);
+    run = 1'b0;
+    repeat (1000) @(negedge clk);
+    change_mask('1);
+    start_run();
+    for (int round = 0; round < 3; round++) begin
+      repeat ($urandom_range(INTERVAL * 256, INTERVAL * 256 + 700)) @(negedge clk);
+      rst_n = 1'b0;
+      model_reset();
+      run = 1'b0;
+      repeat ($urandom_range(1, 20)) @(negedge clk);
+      rst_n = 1'b1;
+      start_run();
+      repeat (3000) @(negedge clk);
+    end
+
+    $display("%0d checks, %0d errors", checks, errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+  initial begin
+    #3000000;
+    $display("TEST FAILED: timeout");
+    $finish;
+  end
+
+endmodule
