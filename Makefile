@@ -7,6 +7,10 @@ TOP_F := rtl/kvr_top.f
 TEST_SELECT ?=
 PY ?= python3
 
+# Verilator builds share their runtime objects through ccache when it is there
+export OBJCACHE ?= $(shell command -v ccache)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+
 .PHONY: all ci lint test elab model synth mutants coverage clean
 
 all: lint test elab

@@ -76,8 +76,8 @@ def verilator_sim(test, build, timeout):
     mdir = os.path.join(build, "vl_" + test["name"])
     log = os.path.join(build, test["name"] + ".vl.log")
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
-           "-Wno-style", "-O2", "--x-assign", "unique", "--x-initial", "unique",
-           "-j", "2", "-Mdir", mdir, "--top-module", test["top"],
+           "-Wno-style", "-CFLAGS", "-O1", "--x-assign", "unique", "--x-initial", "unique",
+           "--build-jobs", "4", "-Mdir", mdir, "--top-module", test["top"],
            "-f", "rtl/kvr_top.f", "-f", test["filelist"]]
     cmd += ["-G" + p for p in test["params"]]
     code, secs = run(cmd, log, timeout)
