@@ -1,0 +1,294 @@
+Bus protocol
+============
+
+The dies agree on indices, D, N, the leader and the slot configuration only
+through frames on DATA and the token on the ring. We model-checked these rules
+with two Murphi models before the link and enumeration RTL was written. The
+start-up model (``model/kvr_bus.m``) covers contention, the ring, ANNOUNCE,
+ENUM and START. The run model (``model/kvr_run.m``) covers heartbeats,
+configuration commits, join, re-election and the line faults. ``make model``
+runs both.
+
+Start-up
+--------
+
+A die leaves LISTEN when the bus has been quiet for the listen window and
+sends CLAIM with a fresh nonce. Contention and the ring follow one rule: the
+lowest starter nonce heard before RUN wins.
+
+* A die whose own CLAIM is delivered, and which has heard no lower nonce,
+  becomes the starter with index 0. It sends the token ``(1, own live
+  phases, nonce)`` and announces itself.
+* A die that hears a CLAIM follows that nonce and withdraws its own request.
+  A die that already follows a nonce, or holds an index, switches to a lower
+  nonce when it hears one and drops its index. It ignores higher ones.
+* A starter that hears a higher CLAIM, or an ANNOUNCE or ENUM of a higher
+  starter, sends its own CLAIM again so that the other starter yields.
+* A die takes a token with the nonce it follows, or a lower one, as its
+  index and first global phase, forwards the token and sends ANNOUNCE. It
+  discards a token with a higher nonce, and a token whose die count already
+  equals ``MAX_DIES``.
+* ANNOUNCE, ENUM and START carry the starter's nonce tag, and a die acts on
+  them only for the nonce it follows. A lower tag is handled as a lower CLAIM.
+* The starter sends ENUM when the token returns or the ring timeout expires.
+  D is the length of the unbroken run of announced indices from 0, and N is
+  the end of the last of them. The die map of the ENUM is therefore always
+  ``0`` to ``D-1``. A die with an index at or above D, or with no index, joins.
+* A starter in READY answers a higher CLAIM or a higher ENUM by repeating its
+  own ENUM. A die in STARTER or READY that hears a lower ENUM joins.
+* The leader sends START when charging ends. START carries D and N, and a
+  READY die with the leader's nonce and an index below D enters RUN.
+* LISTEN, CONTEND, FOLLOW, RINGED and STARTER dies that hear START or SHARE
+  join, because a stack is already running. A READY follower that hears
+  SHARE has missed START and joins as well.
+
+What each state accepts in the start-up model:
+
+========  ===============================  =================================
+state     acts on                          ignores
+========  ===============================  =================================
+LISTEN    CLAIM, token, ANNOUNCE, ENUM,    none
+          START, SHARE
+CONTEND   all frames, token                none
+FOLLOW    lower or equal tags, START,      higher tags
+          SHARE, token
+RINGED    lower tags, own ENUM, START,     higher tags, token of own nonce
+          SHARE
+STARTER   every CLAIM, ANNOUNCE and ENUM,  higher token
+          own or lower token
+READY     lower tags and token, own ENUM   higher tags at a follower, higher
+          and START, higher CLAIM or ENUM  token, SHARE at the leader
+          at the leader
+RUN       none                             every enumeration frame and token
+========  ===============================  =================================
+
+Run
+---
+
+Every running die sends SHARE once per ``SHARE_INTERVAL``, and SHARE is the
+heartbeat. The leader counts missed heartbeats per die, and every follower
+counts missed leader heartbeats.
+
+Configuration commit
+~~~~~~~~~~~~~~~~~~~~
+
+A commit has two phases on the bus. Both use the CONFIG frame type, with a GO
+bit in the payload.
+
+#. The leader sends CONFIG with the new epoch, the member map, the activation
+   frame F and the checksum of the charge-time table and live-phase map that
+   the configuration is built from. It repeats CONFIG until every member
+   has acknowledged.
+#. A member acknowledges with ACK, which names the epoch and the leader. A
+   member whose own table checksum differs sends JOIN in place of ACK and
+   fetches the table again.
+#. Once every member has acknowledged, the leader sends CONFIG with GO set
+   before F.
+#. At frame F, a die holding GO switches N, the permutation and the slot
+   length. A die holding the CONFIG but no GO tri-states its phases. It
+   turns them on at a later frame start, once it holds the configuration in
+   force.
+#. If the ACKs are not complete before F, the leader replaces the commit
+   with a new epoch before F. An epoch is used for exactly one configuration.
+
+A die holding a GO accepts no other CONFIG until its F has passed, and a leader
+holding a CONFIG of another leader starts no commit of its own until that F
+has passed. A die that sees a frame with a newer epoch than it holds
+tri-states its phases until it has that configuration.
+
+Heartbeats and line faults
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* SYNC loss starts fallback timing only. It never starts an election.
+* A follower sends LEADER_CLAIM after three missed leader heartbeats.
+* A commit drops a die only after three missed heartbeats of that die.
+* A die that hears no frame on DATA for two ``SHARE_INTERVAL`` tri-states its
+  phases. This is always before the leader can drop it, so a die with an open
+  DATA pin never keeps old slots next to a new configuration.
+* A die that receives a CONFIG without itself in the member map tri-states
+  and joins.
+
+Re-election
+~~~~~~~~~~~
+
+A die whose own LEADER_CLAIM is delivered is a candidate until the claim
+window ends, and then leads. A candidate or leader that hears a lower
+LEADER_CLAIM, or a CONFIG from a lower index, follows that die and withdraws
+its own CONFIG, GO and TABLE requests. A candidate or leader that hears a
+higher one sends LEADER_CLAIM again. The new leader's first commit drops the
+old leader.
+
+Join
+~~~~
+
+A die that leaves reset into a running stack sends JOIN. The leader sends
+TABLE with the charge-time table, the live-phase map and the index grant. The
+joiner locks and sends REPORT with the table checksum. The leader commits the
+add only when the checksum matches its own table. Any commit that changes the
+table voids the report, and the leader sends TABLE again. Until then the
+leader keeps the joiner out of every commit, and a commit in progress that
+still counts the joiner is replaced with a new epoch.
+
+Decisions
+---------
+
+We settled these points while building the models.
+
+* SYNC loss and leader loss are separate. A SYNC line that fails while DATA
+  works would otherwise make every follower claim leadership in turn and
+  drop healthy leaders. Phases keep switching in fallback, and the shed rule
+  keeps active phases on at least two dies, so waiting three heartbeats for a
+  real leader loss does not leave the rail without phases.
+* The commit is two-phase. A single CONFIG that names F cannot keep a die
+  that missed it off the new slots. With GO sent only after every ACK, every
+  die at F either switches, tri-states, or was never a member.
+* A die holding CONFIG without GO at F tri-states, because it cannot tell a
+  lost GO from a commit that never went ahead. The cost is that a leader
+  reset between its CONFIG and GO tri-states every member at F until the new
+  leader commits (about three ``SHARE_INTERVAL``). Only the force-on path
+  acts in that time.
+* The table checksum is part of every CONFIG, not only of the join report. A
+  joiner that missed the GO of its own join commit would otherwise be
+  switched on by the next re-slot with a stale table.
+* ENUM drops the die map, which is implied by D, and carries the starter's
+  nonce tag instead. ANNOUNCE and START carry it too.
+
+Model abstractions
+------------------
+
+* Three dies. The start-up model gives die 1 two live phases and dies 0 and
+  2 one each. The ring runs 0 to 1 to 2 to 0.
+* A die's nonce ranks by its die number, and a reset die keeps it. Equal
+  nonces are excluded by assumption.
+* Arbitration is over-approximated. Any die holding a request can win the
+  next frame.
+* Every frame can be lost at one receiver while the sender sees it
+  delivered. In the start-up model a frame can also be delivered and then
+  retried by its sender. One such event of each kind, and one die reset, are
+  allowed per run. Frames lost at every receiver are retried by the link and
+  appear as delay.
+* The listen window never expires while a die is in RUN, because every
+  running die sends SHARE more often than the 36,864-cycle window.
+* The start-up model picks one die with a stuck RIN, or none, at reset
+  release.
+* Time is abstracted. A long timer (listen window, ring timeout, charge,
+  claim window) expires only when no frame is waiting for the bus, because
+  each of them outlasts the frames already requested. The ring timeout
+  expires only when no token of that starter is in flight. Frame F passes
+  for all dies in one step, at any time after its CONFIG, unless the leader
+  still owes the GO.
+* The run model steps time in ``SHARE_INTERVAL`` units. Every running die
+  with a working DATA pin sends SHARE once per step, and heartbeats are not
+  lost singly.
+* Configurations are compared whole. Two switching dies whose
+  configurations (epoch, leader, members, table) differ are counted as two
+  phases in one slot.
+
+What the models leave out
+-------------------------
+
+* The charge sequence, CHARGE and SKIP frames, and FAULT. Charging is one
+  nondeterministic step of the leader.
+* Epoch wrap. The run model uses epochs 0 to 3 and stops committing at 3,
+  while the 5-bit epoch of the id field wraps and must be compared modulo
+  32. The leader-agreement check is waived for runs that used every epoch.
+* Join in the start-up model. Dies that join stop there, and the run model
+  starts from a running three-die stack.
+* More than one fault of each kind per run, and a die that can hear DATA but
+  not drive it.
+* Clock rates. Timer ratios are taken from the rules above, not measured.
+
+Checks
+------
+
+=============================  =========  ===================================
+check                          model      kind
+=============================  =========  ===================================
+unique indices in RUN          start-up   invariant
+D and N agree in RUN           start-up   invariant
+index below D                  start-up   invariant
+one index-0 die in RUN         start-up   invariant
+enumeration finishes           start-up   liveness (always reachable)
+no deadlock                    both       no reachable state without a rule,
+                                          except the finished state
+no two phases in one slot      run        invariant
+switching dies are members     run        invariant
+healthy leader kept            run        invariant
+one leader agreed              run        liveness (always reachable)
+=============================  =========  ===================================
+
+Results on 2 cores (``THREADS=2``):
+
+=========  ========  ====  ========
+model      states    time  result
+=========  ========  ====  ========
+kvr_bus    80,882    11 s  no error
+kvr_run    439,658   29 s  no error
+=========  ========  ====  ========
+
+We also ran each model with one rule removed, to show the rule is needed.
+Without the two-interval DATA silence rule, and without the table checksum,
+the run model finds a slot collision. Probes confirmed that D of 1 and 3,
+JOIN, re-election and a completed rejoin are all reachable.
+
+Counterexamples
+---------------
+
+#. A reset starter took its own stale token and raised the die count past
+   ``MAX_DIES``. A token at ``MAX_DIES`` is now discarded.
+#. A late claimant missed the winner's frames, let its ring time out and sent
+   ENUM with D of 1, so two dies held index 0. The READY starter now repeats
+   its ENUM on a higher CLAIM or ENUM, the frames carry the nonce tag, and
+   timers outlast pending frames.
+#. Two claimants each lost the other's LEADER_CLAIM and both led. Leadership
+   now waits for a claim window, a lower claim or CONFIG makes a leader
+   yield, and a higher one is answered.
+#. A drop commit replaced a commit in progress with the same epoch. A
+   member still holding the first ACKed the epoch, received GO and switched
+   to the wrong member map. An epoch is now used for exactly one
+   configuration, and ACK names the leader too.
+#. A yielding leader still sent its pending CONFIG. Yielding now withdraws
+   CONFIG, GO and TABLE.
+#. A re-slot that started before a JOIN arrived switched the joining die on
+   before its report, and a later drop commit left it on old slots. The
+   leader now replaces a commit that counts the joiner.
+#. The leader went deaf after its GO, and a new leader committed while the
+   old F was still ahead. One member switched at the old F and another, whose
+   held CONFIG had been replaced, did not. A die holding GO now accepts no
+   other CONFIG until F, and a new leader waits for any F it holds.
+#. The joiner missed the GO of its own join commit and the next re-slot
+   switched it on with a stale table. Every CONFIG now carries the table
+   checksum.
+#. Without the DATA silence rule, a die with an open DATA pin kept switching
+   on old slots after the new leader dropped it.
+
+Tests for the RTL
+-----------------
+
+The testbench must run each case below on the multi-die testbench, with the
+slot-collision monitor and the agreement checks on.
+
+=====  ============================================  ===========================
+case   stimulus                                      expected outcome
+=====  ============================================  ===========================
+P1     three dies, reset the starter after its       no die takes an index at or
+       token has gone round, hold RIN of the         above ``MAX_DIES``, unique
+       starter's neighbour                           indices in RUN
+P2     drop all frames from die 0 at die 2 during    one index-0 die, the late
+       contention, die 2 contends late               claimant joins
+P3     leader reset, drop one LEADER_CLAIM at the    one leader after the claim
+       other claimant                                window, no slot collision
+P4     die silent for three intervals during a       no die switches on the
+       commit, its CONFIG lost at one member         replaced epoch
+P5     leader yields with CONFIG queued              the CONFIG is never sent
+P6     JOIN arrives while a re-slot commit is        the joiner stays tri-stated
+       pending, then a drop commit                   until its own commit
+P7     leader DATA pin opens right after GO, GO      no slot collision at F, new
+       lost at one member, re-election               leader commits after F
+P8     GO of the join commit lost at the joiner,     the joiner fetches TABLE
+       then a re-slot                                again, no slot collision
+P9     open the DATA pin of one follower             it tri-states within two
+                                                     intervals, dropped at three
+P10    SYNC line stuck high, DATA healthy            fallback, no LEADER_CLAIM,
+                                                     leader kept
+=====  ============================================  ===========================

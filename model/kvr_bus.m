@@ -1,0 +1,404 @@
+-- Start-up of a three-die stack: contention, ring enumeration, ENUM and START.
+
+const
+  DIES: 3;
+  PHASES_MAX: 4;                 -- die 0 and 2 have one live phase, die 1 two
+
+type
+  die_t: 0..DIES-1;
+  count_t: 0..DIES;
+  phase_t: 0..PHASES_MAX;
+  state_t: enum { LISTEN, CONTEND, FOLLOW, STARTER, RINGED, READY, RUN, JOIN };
+  frame_t: enum { F_CLAIM, F_ANNOUNCE, F_ENUM, F_START, F_SHARE };
+  map_t: array[die_t] of boolean;
+
+  token_t: record
+    valid: boolean;
+    count: count_t;
+    phases: phase_t;
+    nonce: die_t;
+  end;
+
+  die_rec: record
+    st: state_t;
+    follow: die_t;               -- nonce of the starter this die follows
+    idx: die_t;
+    last_phase: phase_t;         -- own first global phase plus live phases
+    d: count_t;
+    n: phase_t;
+    pend: array[frame_t] of boolean;
+    announced: map_t;            -- starter only
+    ends: array[die_t] of phase_t;  -- starter only, from ANNOUNCE
+    charged: boolean;            -- leader only
+  end;
+
+var
+  die: array[die_t] of die_rec;
+  ring: array[die_t] of token_t; -- token on the way to this die
+  stuck: count_t;                -- die whose RIN is stuck, DIES for none
+  loss_one: 0..1;                -- frames lost at a single receiver
+  dup: 0..1;                     -- frames delivered and then retried
+  resets: 0..1;
+
+-- HELPERS
+
+function live(e: die_t): phase_t;
+begin
+  if e = 1 then return 2; endif;
+  return 1;
+end;
+
+function next_die(e: die_t): die_t;
+begin
+  if e = DIES-1 then return 0; endif;
+  return e + 1;
+end;
+
+procedure clear_die(e: die_t);
+begin
+  undefine die[e];
+  die[e].st := LISTEN;
+  for f: frame_t do die[e].pend[f] := false; endfor;
+end;
+
+procedure follow_nonce(e: die_t; nonce: die_t);
+begin
+  die[e].st := FOLLOW;
+  die[e].follow := nonce;
+  undefine die[e].idx;
+  undefine die[e].last_phase;
+  undefine die[e].d;
+  undefine die[e].n;
+  undefine die[e].announced;
+  undefine die[e].ends;
+  undefine die[e].charged;
+  die[e].pend[F_CLAIM] := false;
+  die[e].pend[F_ANNOUNCE] := false;
+  die[e].pend[F_ENUM] := false;
+  die[e].pend[F_START] := false;
+end;
+
+procedure go_join(e: die_t);
+begin
+  clear_die(e);
+  die[e].st := JOIN;
+end;
+
+-- The starter counts the unbroken run of announced indices from 0.
+procedure send_enum(e: die_t);
+var k: count_t;
+begin
+  k := 1;
+  while k < DIES & die[e].announced[k] do k := k + 1; endwhile;
+  die[e].d := k;
+  die[e].n := die[e].ends[k-1];
+  die[e].st := READY;
+  die[e].charged := false;
+  die[e].pend[F_ENUM] := true;
+end;
+
+-- The lowest nonce heard before RUN wins.
+function lower(nonce: die_t; e: die_t): boolean;
+begin
+  return (die[e].st = FOLLOW | die[e].st = RINGED | die[e].st = READY) & nonce < die[e].follow
+       | die[e].st = STARTER & nonce < e;
+end;
+
+function leads(e: die_t): boolean;
+begin
+  return die[e].st = READY & die[e].follow = e;
+end;
+
+-- Long timers (listen window, ring timeout, charge) outlast the frames
+-- already requested on the bus.
+function bus_quiet(): boolean;
+begin
+  return forall i: die_t do forall f: frame_t do !die[i].pend[f] endforall endforall;
+end;
+
+-- TOKEN
+
+procedure take_token(e: die_t; t: token_t);
+begin
+  if die[e].st != FOLLOW | die[e].follow != t.nonce then
+    follow_nonce(e, t.nonce);
+  endif;
+  die[e].st := RINGED;
+  die[e].idx := t.count;
+  die[e].last_phase := t.phases + live(e);
+  die[e].pend[F_ANNOUNCE] := true;
+  ring[next_die(e)].valid := true;
+  ring[next_die(e)].count := t.count + 1;
+  ring[next_die(e)].phases := t.phases + live(e);
+  ring[next_die(e)].nonce := t.nonce;
+end;
+
+procedure receive_token(e: die_t; t: token_t);
+begin
+  if t.count = DIES & !(die[e].st = STARTER & t.nonce = e) then return; endif;
+  switch die[e].st
+  case LISTEN, CONTEND:
+    take_token(e, t);
+  case FOLLOW:
+    if t.nonce <= die[e].follow then take_token(e, t); endif;
+  case RINGED, READY:
+    if t.nonce < die[e].follow then take_token(e, t); endif;
+  case STARTER:
+    if t.nonce = e then
+      die[e].ends[0] := live(e);
+      send_enum(e);
+    elsif t.nonce < e then
+      take_token(e, t);
+    endif;
+  case RUN, JOIN:
+  endswitch;
+end;
+
+-- BUS RECEIVE
+-- Fields are those of the sender when its frame wins the bus.
+
+procedure receive(e: die_t; f: frame_t; s: die_t);
+var nonce: die_t;
+begin
+  if f = F_CLAIM then nonce := s; else nonce := die[s].follow; endif;
+
+  switch f
+  case F_CLAIM:
+    switch die[e].st
+    case LISTEN, CONTEND:
+      follow_nonce(e, nonce);
+    case FOLLOW, RINGED:
+      if lower(nonce, e) then follow_nonce(e, nonce); endif;
+    case READY:
+      if lower(nonce, e) then follow_nonce(e, nonce);
+      elsif leads(e) then die[e].pend[F_ENUM] := true;
+      endif;
+    case STARTER:
+      if lower(nonce, e) then follow_nonce(e, nonce);
+      else die[e].pend[F_CLAIM] := true;
+      endif;
+    case RUN, JOIN:
+    endswitch;
+
+  case F_ANNOUNCE:
+    switch die[e].st
+    case LISTEN:
+      go_join(e);
+    case CONTEND:
+      follow_nonce(e, nonce);
+    case FOLLOW, RINGED, READY:
+      if lower(nonce, e) then follow_nonce(e, nonce); endif;
+    case STARTER:
+      if nonce = e then
+        die[e].announced[die[s].idx] := true;
+        die[e].ends[die[s].idx] := die[s].last_phase;
+      elsif lower(nonce, e) then
+        follow_nonce(e, nonce);
+      else
+        die[e].pend[F_CLAIM] := true;
+      endif;
+    case RUN, JOIN:
+    endswitch;
+
+  case F_ENUM:
+    switch die[e].st
+    case LISTEN, CONTEND:
+      go_join(e);
+    case FOLLOW, RINGED, READY:
+      if nonce = die[e].follow then
+        if die[e].st != FOLLOW & die[e].idx < die[s].d then
+          die[e].st := READY;
+          die[e].d := die[s].d;
+          die[e].n := die[s].n;
+        else
+          go_join(e);
+        endif;
+      elsif lower(nonce, e) then
+        go_join(e);
+      elsif leads(e) then
+        die[e].pend[F_ENUM] := true;
+      endif;
+    case STARTER:
+      if lower(nonce, e) then go_join(e);
+      else die[e].pend[F_CLAIM] := true;
+      endif;
+    case RUN, JOIN:
+    endswitch;
+
+  case F_START:
+    switch die[e].st
+    case READY:
+      if nonce = die[e].follow & die[e].idx < die[s].d then
+        die[e].st := RUN;
+        die[e].d := die[s].d;
+        die[e].n := die[s].n;
+      else
+        go_join(e);
+      endif;
+    case LISTEN, CONTEND, FOLLOW, RINGED, STARTER:
+      go_join(e);
+    case RUN, JOIN:
+    endswitch;
+
+  case F_SHARE:
+    switch die[e].st
+    case READY:
+      if die[e].idx != 0 then go_join(e); endif;
+    case LISTEN, CONTEND, FOLLOW, RINGED, STARTER:
+      go_join(e);
+    case RUN, JOIN:
+    endswitch;
+  endswitch;
+end;
+
+-- Own frame delivered to the sender.
+procedure own(e: die_t; f: frame_t);
+begin
+  die[e].pend[f] := false;
+  switch f
+  case F_CLAIM:
+    if die[e].st = CONTEND then
+      die[e].st := STARTER;
+      die[e].follow := e;
+      die[e].idx := 0;
+      die[e].last_phase := live(e);
+      for i: die_t do die[e].announced[i] := false; endfor;
+      die[e].ends[0] := live(e);
+      die[e].pend[F_ANNOUNCE] := true;
+      ring[next_die(e)].valid := true;
+      ring[next_die(e)].count := 1;
+      ring[next_die(e)].phases := live(e);
+      ring[next_die(e)].nonce := e;
+    endif;
+  case F_START:
+    die[e].st := RUN;
+  case F_ANNOUNCE, F_ENUM, F_SHARE:
+  endswitch;
+end;
+
+-- STARTSTATE
+
+ruleset s: count_t do
+startstate "reset release"
+  for e: die_t do
+    clear_die(e);
+    undefine ring[e];
+    ring[e].valid := false;
+  endfor;
+  stuck := s;
+  loss_one := 1;
+  dup := 1;
+  resets := 1;
+endstartstate;
+endruleset;
+
+-- DIE RULES
+
+ruleset e: die_t do
+
+  rule "listen window quiet"
+    bus_quiet() & die[e].st = LISTEN & forall i: die_t do die[i].st != RUN endforall
+  ==>
+    die[e].st := CONTEND;
+    die[e].pend[F_CLAIM] := true;
+  endrule;
+
+  rule "ring timeout"
+    bus_quiet() & die[e].st = STARTER
+    & forall i: die_t do !(ring[i].valid & ring[i].nonce = e) endforall
+  ==>
+    send_enum(e);
+  endrule;
+
+  -- A follower whose starter has gone quiet listens again.
+  rule "enumeration timeout"
+    bus_quiet() & (die[e].st = FOLLOW | die[e].st = RINGED | die[e].st = READY) & die[e].follow != e
+    & !((die[die[e].follow].st = STARTER | die[die[e].follow].st = READY | die[die[e].follow].st = RUN)
+        & die[die[e].follow].follow = die[e].follow)
+  ==>
+    clear_die(e);
+  endrule;
+
+  rule "charge done"
+    bus_quiet() & die[e].st = READY & die[e].idx = 0 & die[e].follow = e
+    & !die[e].charged & !die[e].pend[F_ENUM]
+  ==>
+    die[e].charged := true;
+    die[e].pend[F_START] := true;
+  endrule;
+
+  rule "share interval"
+    die[e].st = RUN & !die[e].pend[F_SHARE]
+    & exists i: die_t do !((die[i].st = RUN | die[i].st = JOIN)) endexists
+  ==>
+    die[e].pend[F_SHARE] := true;
+  endrule;
+
+  rule "die reset"
+    resets > 0 & die[e].st != LISTEN
+  ==>
+    resets := resets - 1;
+    clear_die(e);
+  endrule;
+
+  -- RING DELIVERY
+  rule "ring frame"
+    ring[e].valid
+  ==>
+    var t: token_t;
+  begin
+    t := ring[e];
+    undefine ring[e];
+    ring[e].valid := false;
+    if stuck != e then receive_token(e, t); endif;
+  endrule;
+
+  -- BUS
+  -- Any die holding a request can win the next frame, which covers every
+  -- arbitration outcome. The frame reaches every other die except at most
+  -- one, and the sender either sees it delivered or retries.
+  ruleset f: frame_t; miss: count_t; retry: boolean do
+    rule "bus frame"
+      die[e].pend[f] & miss != e
+      & (miss = DIES | loss_one > 0) & (!retry | dup > 0)
+    ==>
+      if miss != DIES then loss_one := loss_one - 1; endif;
+      if retry then dup := dup - 1; endif;
+      for r: die_t do
+        if r != e & r != miss then receive(r, f, e); endif;
+      endfor;
+      if !retry then own(e, f); endif;
+    endrule;
+  endruleset;
+
+endruleset;
+
+rule "finished"
+  forall i: die_t do (die[i].st = RUN | die[i].st = JOIN) endforall
+  & forall i: die_t do forall f: frame_t do !die[i].pend[f] endforall endforall
+==>
+endrule;
+
+-- INVARIANTS
+
+invariant "unique indices"
+  forall a: die_t do forall b: die_t do
+    a != b & die[a].st = RUN & die[b].st = RUN -> die[a].idx != die[b].idx
+  endforall endforall;
+
+invariant "agreement on D and N"
+  forall a: die_t do forall b: die_t do
+    die[a].st = RUN & die[b].st = RUN -> die[a].d = die[b].d & die[a].n = die[b].n
+  endforall endforall;
+
+invariant "index inside D"
+  forall a: die_t do die[a].st = RUN -> die[a].idx < die[a].d endforall;
+
+invariant "one leader"
+  forall a: die_t do forall b: die_t do
+    a != b & die[a].st = RUN & die[b].st = RUN -> !(die[a].idx = 0 & die[b].idx = 0)
+  endforall endforall;
+
+liveness "enumeration finishes"
+  exists i: die_t do die[i].st = RUN endexists
+  & forall i: die_t do (die[i].st = RUN | die[i].st = JOIN) endforall;
