@@ -28,6 +28,7 @@ lint:
 	@echo "lint: all builds clean"
 
 test:
+	$(PY) -m pytest -q -p no:cacheprovider dv/model
 	$(PY) dv/run_tests.py --build $(BUILD)/test $(TEST_SELECT)
 
 elab:

@@ -1,0 +1,226 @@
+Verification models of the voltage loop
+=======================================
+
+The voltage loop has one transaction-level model, written from the voltage
+loop specification alone, and a floating-point model in Python. The unit
+testbench holds ``kvr_vloop`` to the first bit for bit, and the Python tests
+hold the fixed-point arithmetic to the second within one on-time LSB. A
+monitor reuses the transaction-level model at the top level to check pulse
+widths on the PWM pin.
+
+Transaction-level model
+-----------------------
+
+The model is the package ``kvr_pid_tlm_pkg`` in ``dv/model/kvr_pid_tlm.sv``.
+Its state is a struct that holds the integrator, ``e_prev``, the soft-start
+offset and its pending load, the two detector histories, local and remote
+all-on, the all-on cycle count and the skip state. We use it in two ways:
+
+* ``kvr_pid_sample`` takes one valid sample through soft-start, the error,
+  the products, the sums, the clamp and the integrator, and returns the
+  on-time (10.8) with the intermediate values. The caller states whether
+  all-on is active at the integrator edge. The Python vector file is checked
+  against this call.
+* ``kvr_pid_edge`` is called once per clock edge with the port values held
+  before the edge. It runs the same stage functions at edges 1 to 4 of the
+  sample in flight, the detectors at edge 1, the all-on limit, the remote
+  ALERT path and the integrator preload. The unit testbench and the monitor
+  use this call.
+
+The arithmetic is done in 64-bit integers, so every product and sum is
+exact. The integrator is kept to 32 bits and the model raises
+``integ_overflow`` if a sample would carry it further, which the testbench
+treats as a failure of its own stimulus.
+
+The specification does not give the edge of every flag or input. The model
+fixes the following, and a change to the specification must be carried into
+it:
+
+========================  ============================================================
+item                      model
+========================  ============================================================
+on-time                   new value after edge 4
+``share_err_i``           value held before edge 2
+gains                     values held before edge 2
+``period_i``              value held before edge 4
+``integ_hold_i``          value held before edge 4
+detectors                 look at ``verr_s0`` and update at edge 1
+``alert_pull_o``          high from the detecting edge while local all-on lasts
+step and release events   one-cycle pulses at the detecting edge
+all-on limit              local all-on is high for exactly ``step_limit`` cycles
+remote all-on             registered once from ``alert_sync_i``, only while regulating
+``vloop_force_on_o``      local or remote all-on
+integrator freeze         uses ``vloop_force_on_o`` as held before edge 4
+preload                   at the edge at which ``vloop_force_on_o`` falls, added to
+                          the result of a sample that reaches edge 4 at that edge
+regulating                ``enum_run_i`` high and soft-start offset zero
+soft-start request        loads the offset at edge 1 of the next sample
+========================  ============================================================
+
+Further readings of the specification that the model takes:
+
+* "Regulates" for the detectors and the remote ALERT path means
+  ``vloop_regulating_o``, so no detector acts during soft-start.
+* A detector history is a flag per sample. Samples that are not seen while
+  regulating clear both histories and end local all-on and skip.
+* Local all-on is not restarted by a detection while it is active. After
+  the limit ends it, the next sample beyond the window fires a new step when
+  the sample before it was also beyond.
+* While ``enum_run_i`` is low the integrator, ``e_prev``, the on-time,
+  all-on and skip are cleared at every edge. The soft-start offset is kept.
+
+Unit testbench
+--------------
+
+``dv/tests/tb_vloop_tlm.sv`` instantiates ``kvr_vloop`` by its ports and
+compares the on-time and every flag with the model at every cycle. The ALERT
+line is modelled from the pull that the model predicts, delayed by 2 to 8
+cycles, together with pulls of other dies, so the die also sees its own
+ALERT. The test runs these phases in order:
+
+#. A model self-check. Three hand-worked samples and the 4,000 rows of
+   ``dv/tests/cases/vloop_vectors.txt`` go through ``kvr_pid_sample`` with
+   no DUT involved.
+#. Directed cases. Soft-start, a step ended by a sample, a step ended by the
+   limit, a single sample beyond the window, release, a remote ALERT, hold,
+   both clamps, ``share_err_i`` changing every cycle, a reset two cycles
+   after a sample with a new sample in the first cycle after reset, and
+   ``enum_run_i`` dropped and raised.
+#. The vector file through the DUT with the detectors parked.
+#. 30,000 random samples with random gains (realistic and full range),
+   periods, windows, limits, bumps, soft-start steps, hold, share errors,
+   ALERT episodes, gaps of 16 to 40 cycles, ``enum_run_i`` changes and
+   resets in mid-stream.
+
+The test fails if any of these cover counts stays at zero: steps, releases,
+all-on ended by a sample, all-on ended by the limit, remote-only all-on, a
+preload, high and low clamps, and a completed soft-start. The list
+``dv/tests/vloop_tlm.list`` runs seeds 1, 2 and 3 in both simulators.
+
+Tolerances and masks of the unit testbench:
+
+* The on-time and flags must match exactly. The one exception is the six
+  cycles after a change of ``enum_run_i``, in which nothing is compared,
+  because the specification gives no latency for it.
+* ``vloop_regulating_o`` is compared once per sample, eight cycles after
+  it, when ``enum_run_i`` has been stable for eight cycles.
+* During reset ``alert_pull_o`` and ``vloop_force_on_o`` must be low and the
+  on-time zero.
+
+Floating-point model
+--------------------
+
+``dv/model/pid_float.py`` holds a sample-level fixed-point model written
+from the specification and a floating-point PID. The float model runs
+``scipy.signal.lfilter`` with
+
+.. math::
+
+   C(z) = K_p + \frac{K_i}{1 - z^{-1}} + K_d (1 - z^{-1})
+
+where each gain is the register value divided by 4096, and adds the running
+sum of the share error. The integrator includes the current sample, as the
+specification forms ``u`` from the integrator before the sample plus the
+sample's own step.
+
+One LSB is the on-time LSB, 1/256 count. We compare the float output in
+counts times 256 with the fixed-point on-time. The check runs 20 closed-loop
+streams of 10,000 samples with random gains (Kp below 0x2000, Ki below
+0x200, Kd below 0x1000), random periods over the legal range, a random
+share error within 64 and noise on the error. Every sample stays inside
+the unsaturated range (0 to ``period << 4``), which the test asserts, so no
+freeze acts. The fixed-point on-time is the float value rounded down, and
+the difference must lie in [0, 1) LSB. The largest difference seen is
+0.9375 LSB, since the integrator LSB is 1/16 of an on-time LSB.
+
+``dv/model/test_pid_float.py`` also checks nine hand-worked samples, and
+that the vector file is exactly what ``make_vectors`` produces. To rewrite
+the vector file after a change of the specification:
+
+.. code-block:: sh
+
+   python3 dv/model/pid_float.py --write dv/tests/cases/vloop_vectors.txt
+
+The tests need NumPy, SciPy and pytest, and run with:
+
+.. code-block:: sh
+
+   python3 -m pytest dv/model
+
+Top-level monitor
+-----------------
+
+``kvr_pid_monitor`` in ``dv/model/kvr_pid_monitor.sv`` runs the model on
+the die's sample port and checks the width of every comparable pulse of
+phase 0. It is built only for ``PHASES_PER_DIE`` = 1 and ``DITHER_BITS`` =
+0, and stops with a failure in any other build. Its expected width in
+cycles is
+
+``floor(clamp(ontime, min_on << 8, period - (min_off << 8)) / 256)``
+
+with the on-time taken from the model and delayed to edge 5. The share trim
+of a single phase is zero, so it is left out.
+
+================================  =====  =====================================
+port                              dir    connect to
+================================  =====  =====================================
+clk, rst_n                        in     die clock and reset
+verr_i, verr_valid_i              in     the die's ports of the same name
+pwm_i                             in     ``pwm_o[1:0]`` of the die
+kp_i, ki_i, kd_i                  in     KP, KI and KD register values
+step_window_i, release_window_i   in     STEP_WINDOW fields
+step_limit_i, step_bump_i         in     STEP_CTRL fields
+softstart_step_i                  in     SOFTSTART field
+period_i                          in     PERIOD, 10.8 counts
+min_on_i, min_off_i               in     MIN_TIME fields
+run_i, softstart_i                in     the voltage loop's run and soft-start inputs
+share_err_i, integ_hold_i         in     the voltage loop's inputs of the same name
+alert_sync_i                      in     the voltage loop's synchronized ALERT input
+check_en_i                        in     low while the testbench forces an override
+pulses_checked_o                  out    pulses compared
+pulses_skipped_o                  out    pulses that were not comparable
+errors_o                          out    width mismatches
+================================  =====  =====================================
+
+The run, soft-start, share, hold and ALERT inputs are produced inside the
+die by other units, so the testbench connects them by hierarchical
+reference to the ``kvr_vloop`` instance. They are stimulus of the loop, not
+its results. The monitor parameter ``MIN_PULSES`` (default 1) sets how many
+pulses must be compared for the run to pass.
+
+A pulse is comparable when all of these hold:
+
+* the pin goes from low side on (01) to high side on (10) and returns to 01,
+  so pulses that begin or end in tri-state or a force-low are not compared;
+* the expected width was the same from two cycles before the turn-on until
+  the turn-off, which excludes pulses in which a sample, a soft-start step or
+  a period change moved the on-time;
+* the model shows no all-on and no skip, ``run_i`` and ``check_en_i`` are
+  high, and all of this holds from six cycles before the turn-on to the
+  turn-off.
+
+A mismatch prints an ``ERROR`` line and one ``TEST FAILED`` line. At the end
+of simulation the monitor prints its counts and fails the test when fewer
+than ``MIN_PULSES`` pulses were compared.
+
+What the models do not cover
+----------------------------
+
+* Samples closer than 16 cycles apart. The model has one sample in flight
+  and the testbench never sends them closer.
+* A change of ``enum_run_i``, a gain, ``period_i``, ``integ_hold_i``, a
+  window or the soft-start step inside the pipeline of a sample. The
+  testbench changes them between samples only, and changes windows, the
+  limit and the bump only when no all-on is active and both detector
+  histories are clear.
+* A soft-start request within two cycles of a sample, and a soft-start
+  request or a drop of ``enum_run_i`` while the offset is not zero.
+* An integrator that passes 32 bits, and a ``step_limit_i`` of zero.
+* The Python model has no detectors and no cycle timing. The float check
+  covers the linear range only, without soft-start, clamps or freezes,
+  because the floor of the soft-start offset and the clamps are not linear.
+* The event simulator starts the DUT from X and Verilator from random
+  values. Neither loads a random integrator state, since the state is
+  reached only through reset.
+* The monitor checks widths only. Turn-on times, dither, several phases,
+  share trims, skipped pulses and all-on pins are left to other checks.

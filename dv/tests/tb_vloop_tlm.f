@@ -1,0 +1,2 @@
+dv/model/kvr_pid_tlm.sv
+dv/tests/tb_vloop_tlm.sv
