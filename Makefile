@@ -29,6 +29,7 @@ lint:
 
 test:
 	$(PY) -m pytest -q -p no:cacheprovider dv/model
+	$(PY) dv/tests/check_regs_header.py
 	$(PY) dv/run_tests.py --build $(BUILD)/test $(TEST_SELECT)
 
 elab:

@@ -44,15 +44,15 @@ module kvr_prot #(
   // SETTINGS
   input wire [KVR_ISENSE_W-1:0] oc_limit_i;
   input wire [3:0] oc_count_i;
-  input wire signed [KVR_VERR_W-1:0] ov_limit_i;  // negative error
-  input wire signed [KVR_VERR_W-1:0] uv_limit_i;  // positive error
+  input signed [KVR_VERR_W-1:0] ov_limit_i;  // negative error
+  input signed [KVR_VERR_W-1:0] uv_limit_i;  // positive error
   input wire [7:0] uv_count_i;
   input wire [6:0] fault_clear_i;  // write-one-to-clear pulses
 
   // SAMPLES
   input wire [PHASES_PER_DIE*KVR_ISENSE_W-1:0] isense_i;
   input wire [PHASES_PER_DIE-1:0] isense_valid_i;
-  input wire signed [KVR_VERR_W-1:0] verr_i;
+  input signed [KVR_VERR_W-1:0] verr_i;
   input wire verr_valid_i;
 
   // DIE STATE
@@ -80,5 +80,150 @@ module kvr_prot #(
   output wire prot_force_low_o;  // OV, local or remote
   output wire prot_uv_o;  // latched, tri-state the die
   output wire [6:0] prot_fault_o;  // FAULT register bits
+
+  localparam P = PHASES_PER_DIE;
+  localparam OC_COUNT_W = 4;
+  localparam UV_COUNT_W = 8;
+  localparam FAULT_OV = 4;
+  localparam FAULT_UV = 5;
+  localparam FAULT_REMOTE = 6;
+
+  // OVERCURRENT PER PHASE
+  wire [P-1:0] prot_oc_event;
+  reg [P-1:0] prot_cut_q;
+  reg [P-1:0] prot_oc_seen_q;  // event in the frame in progress
+  reg [P-1:0] prot_phase_fault_q;
+  reg [P*OC_COUNT_W-1:0] prot_oc_frames_q;
+
+  genvar ph;
+  generate
+    for (ph = 0; ph < P; ph = ph + 1) begin : g_phase
+      wire [KVR_ISENSE_W-1:0] sample = isense_i[ph*KVR_ISENSE_W+:KVR_ISENSE_W];
+      wire [OC_COUNT_W-1:0] frames = prot_oc_frames_q[ph*OC_COUNT_W+:OC_COUNT_W];
+      wire [OC_COUNT_W:0] frames_next = {1'b0, frames} + 1'b1;
+      wire frame_end = dpwm_frame_start_i && prot_oc_seen_q[ph];
+      wire latch = frame_end && (frames_next >= {1'b0, oc_count_i});
+
+      // Code 1023 is an absent or faulted stage, never a current.
+      assign prot_oc_event[ph] = isense_valid_i[ph] && dpwm_high_i[ph] &&
+                                 (sample != KVR_ISENSE_ABSENT) && (sample > oc_limit_i);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          prot_cut_q[ph] <= 1'b0;
+          prot_oc_seen_q[ph] <= 1'b0;
+          prot_oc_frames_q[ph*OC_COUNT_W+:OC_COUNT_W] <= {OC_COUNT_W{1'b0}};
+          prot_phase_fault_q[ph] <= 1'b0;
+        end else begin
+          prot_cut_q[ph] <= prot_oc_event[ph] || (prot_cut_q[ph] && dpwm_high_i[ph]);
+
+          if (dpwm_frame_start_i) begin
+            prot_oc_seen_q[ph] <= prot_oc_event[ph];
+          end else if (prot_oc_event[ph]) begin
+            prot_oc_seen_q[ph] <= 1'b1;
+          end
+
+          if (dpwm_frame_start_i) begin
+            if (!prot_oc_seen_q[ph] || latch) begin
+              prot_oc_frames_q[ph*OC_COUNT_W+:OC_COUNT_W] <= {OC_COUNT_W{1'b0}};
+            end else begin
+              prot_oc_frames_q[ph*OC_COUNT_W+:OC_COUNT_W] <= frames_next[OC_COUNT_W-1:0];
+            end
+          end
+
+          prot_phase_fault_q[ph] <= latch || (prot_phase_fault_q[ph] && !fault_clear_i[ph]);
+        end
+      end
+    end
+  endgenerate
+
+  // UNDERVOLTAGE
+  reg [UV_COUNT_W-1:0] prot_uv_samples_q;
+  reg prot_uv_q;
+
+  wire prot_uv_armed = vloop_regulating_i && enum_run_i;
+  wire prot_uv_low = verr_i > uv_limit_i;
+  wire [UV_COUNT_W:0] prot_uv_samples_next = {1'b0, prot_uv_samples_q} + 1'b1;
+  wire prot_uv_latch = prot_uv_armed && verr_valid_i && prot_uv_low &&
+                       (prot_uv_samples_next >= {1'b0, uv_count_i});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prot_uv_samples_q <= {UV_COUNT_W{1'b0}};
+      prot_uv_q <= 1'b0;
+    end else begin
+      if (!prot_uv_armed || prot_uv_latch) begin
+        prot_uv_samples_q <= {UV_COUNT_W{1'b0}};
+      end else if (verr_valid_i) begin
+        prot_uv_samples_q <= prot_uv_low ? prot_uv_samples_next[UV_COUNT_W-1:0] :
+                                           {UV_COUNT_W{1'b0}};
+      end
+
+      prot_uv_q <= prot_uv_latch || (prot_uv_q && !fault_clear_i[FAULT_UV]);
+    end
+  end
+
+  // OVERVOLTAGE AND FAULT FRAME
+  reg prot_ov_q;
+  reg prot_remote_q;
+  reg prot_tx_pending_q;
+  reg prot_own_expected_q;  // own FAULT frame not yet received back
+  reg [KVR_FID_W-1:0] prot_tx_id_q;
+
+  wire prot_ov_set = verr_valid_i && (verr_i < ov_limit_i);
+  wire prot_tx_start = prot_ov_set && !prot_ov_q && !prot_tx_pending_q;
+  wire prot_rx_fault = rx_valid_i && (rx_type_i == KVR_FT_FAULT);
+  wire prot_rx_own = prot_rx_fault && prot_own_expected_q && (rx_id_i == prot_tx_id_q);
+  wire prot_remote_set = prot_rx_fault && !prot_rx_own;
+
+  // Any FAULT frame forces low whatever its code, so the payload is not read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [KVR_PAYLOAD_W-1:0] prot_rx_payload_unused = rx_payload_i;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prot_ov_q <= 1'b0;
+      prot_remote_q <= 1'b0;
+      prot_tx_pending_q <= 1'b0;
+      prot_own_expected_q <= 1'b0;
+      prot_tx_id_q <= {KVR_FID_W{1'b0}};
+    end else begin
+      prot_ov_q <= prot_ov_set || (prot_ov_q && !fault_clear_i[FAULT_OV]);
+      prot_remote_q <= prot_remote_set || (prot_remote_q && !fault_clear_i[FAULT_REMOTE]);
+
+      if (prot_tx_start) begin
+        prot_tx_pending_q <= 1'b1;
+      end else if (tx_done_i) begin
+        prot_tx_pending_q <= 1'b0;
+      end
+
+      // The link may deliver the own frame in the cycle of tx_done or after it,
+      // so the own-frame match is held until the frame is seen.
+      if (prot_tx_start) begin
+        prot_own_expected_q <= 1'b1;
+      end else if (prot_rx_own) begin
+        prot_own_expected_q <= 1'b0;
+      end
+
+      if (prot_tx_start) begin
+        prot_tx_id_q <= {enum_index_i, enum_epoch_i};
+      end
+    end
+  end
+
+  assign tx_req_o = prot_tx_pending_q;
+  assign tx_type_o = KVR_FT_FAULT;
+  assign tx_id_o = prot_tx_id_q;
+  assign tx_payload_o = {KVR_FAULT_OV, {(KVR_PAYLOAD_W - 4) {1'b0}}};
+
+  // OUTPUTS
+  wire [3:0] prot_oc_nibble = {{(4 - P) {1'b0}}, prot_phase_fault_q};
+
+  assign prot_cut_o = prot_cut_q;
+  assign prot_phase_fault_o = prot_phase_fault_q;
+  assign prot_force_low_o = prot_ov_q || prot_remote_q;
+  assign prot_uv_o = prot_uv_q;
+  assign prot_fault_o = {prot_remote_q, prot_uv_q, prot_ov_q, prot_oc_nibble};
 
 endmodule

@@ -85,4 +85,204 @@ module kvr_regs (
   input wire [127:0] local_charge_i;
   input wire [31:0] events_i;
 
+  // SETTING REGISTERS
+  reg [31:0] regs_ctrl_q;
+  reg [31:0] regs_period_q;
+  reg [31:0] regs_min_time_q;
+  reg [31:0] regs_kp_q;
+  reg [31:0] regs_ki_q;
+  reg [31:0] regs_kd_q;
+  reg [31:0] regs_step_window_q;
+  reg [31:0] regs_step_ctrl_q;
+  reg [31:0] regs_softstart_q;
+  reg [31:0] regs_share_q;
+  reg [31:0] regs_shed_q;
+  reg [31:0] regs_bus_q;
+  reg [31:0] regs_lock_q;
+  reg [31:0] regs_lock_bin_q;
+  reg [31:0] regs_charge_q;
+  reg [31:0] regs_charge_time_q;
+  reg [31:0] regs_prot_q;
+  reg [31:0] regs_prot_count_q;
+  reg [KVR_FAULT_W-1:0] regs_fault_clear_q;
+  reg regs_ready_q;  // low in reset, so no transfer completes
+
+  // ADDRESS DECODE
+  reg [31:0] regs_read_data;
+  reg regs_addr_hit;
+  reg regs_addr_read_only;
+
+  always @(*) begin
+    regs_read_data = 32'd0;
+    regs_addr_hit = 1'b1;
+    regs_addr_read_only = 1'b0;
+    case (paddr)
+      KVR_REG_ID: begin
+        regs_read_data = KVR_ID_VALUE;
+        regs_addr_read_only = 1'b1;
+      end
+      KVR_REG_CTRL: regs_read_data = regs_ctrl_q;
+      KVR_REG_PERIOD: regs_read_data = regs_period_q;
+      KVR_REG_MIN_TIME: regs_read_data = regs_min_time_q;
+      KVR_REG_KP: regs_read_data = regs_kp_q;
+      KVR_REG_KI: regs_read_data = regs_ki_q;
+      KVR_REG_KD: regs_read_data = regs_kd_q;
+      KVR_REG_STEP_WINDOW: regs_read_data = regs_step_window_q;
+      KVR_REG_STEP_CTRL: regs_read_data = regs_step_ctrl_q;
+      KVR_REG_SOFTSTART: regs_read_data = regs_softstart_q;
+      KVR_REG_SHARE: regs_read_data = regs_share_q;
+      KVR_REG_SHED: regs_read_data = regs_shed_q;
+      KVR_REG_BUS: regs_read_data = regs_bus_q;
+      KVR_REG_LOCK: regs_read_data = regs_lock_q;
+      KVR_REG_LOCK_BIN: regs_read_data = regs_lock_bin_q;
+      KVR_REG_CHARGE: regs_read_data = regs_charge_q;
+      KVR_REG_CHARGE_TIME: regs_read_data = regs_charge_time_q;
+      KVR_REG_PROT: regs_read_data = regs_prot_q;
+      KVR_REG_PROT_COUNT: regs_read_data = regs_prot_count_q;
+      KVR_REG_STATUS: begin
+        regs_read_data = status_i;
+        regs_addr_read_only = 1'b1;
+      end
+      KVR_REG_STACK: begin
+        regs_read_data = stack_i;
+        regs_addr_read_only = 1'b1;
+      end
+      KVR_REG_FRAME_NUM: begin
+        regs_read_data = frame_num_i;
+        regs_addr_read_only = 1'b1;
+      end
+      KVR_REG_SLOTS: begin
+        regs_read_data = slots_i;
+        regs_addr_read_only = 1'b1;
+      end
+      KVR_REG_FAULT: regs_read_data = {{(32 - KVR_FAULT_W) {1'b0}}, fault_i};
+      KVR_REG_ONTIME: begin
+        regs_read_data = ontime_i;
+        regs_addr_read_only = 1'b1;
+      end
+      KVR_REG_LOCAL_CHARGE0: begin
+        regs_read_data = local_charge_i[31:0];
+        regs_addr_read_only = 1'b1;
+      end
+      KVR_REG_LOCAL_CHARGE1: begin
+        regs_read_data = local_charge_i[63:32];
+        regs_addr_read_only = 1'b1;
+      end
+      KVR_REG_LOCAL_CHARGE2: begin
+        regs_read_data = local_charge_i[95:64];
+        regs_addr_read_only = 1'b1;
+      end
+      KVR_REG_LOCAL_CHARGE3: begin
+        regs_read_data = local_charge_i[127:96];
+        regs_addr_read_only = 1'b1;
+      end
+      KVR_REG_EVENTS: begin
+        regs_read_data = events_i;
+        regs_addr_read_only = 1'b1;
+      end
+      default: regs_addr_hit = 1'b0;
+    endcase
+  end
+
+  // TRANSFER
+  wire regs_access = psel && penable && regs_ready_q;
+  wire regs_error = !regs_addr_hit || (pwrite && regs_addr_read_only);
+  wire regs_write = regs_access && pwrite && !regs_error;
+
+  assign pready  = regs_access;
+  assign pslverr = regs_access && regs_error;
+  assign prdata  = (regs_access && !pwrite && regs_addr_hit) ? regs_read_data : 32'd0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_ready_q <= 1'b0;
+    end else begin
+      regs_ready_q <= 1'b1;
+    end
+  end
+
+  // PERIOD CLAMP
+  wire regs_period_below = pwdata < KVR_PERIOD_MIN;
+  wire regs_period_above = pwdata > KVR_PERIOD_MAX;
+  wire [31:0] regs_period_wdata = regs_period_below ? KVR_PERIOD_MIN :
+                                  regs_period_above ? KVR_PERIOD_MAX : pwdata;
+
+  // SETTING WRITES
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_ctrl_q <= KVR_CTRL_RESET;
+      regs_period_q <= KVR_PERIOD_RESET;
+      regs_min_time_q <= KVR_MIN_TIME_RESET;
+      regs_kp_q <= KVR_KP_RESET;
+      regs_ki_q <= KVR_KI_RESET;
+      regs_kd_q <= KVR_KD_RESET;
+      regs_step_window_q <= KVR_STEP_WINDOW_RESET;
+      regs_step_ctrl_q <= KVR_STEP_CTRL_RESET;
+      regs_softstart_q <= KVR_SOFTSTART_RESET;
+      regs_share_q <= KVR_SHARE_RESET;
+      regs_shed_q <= KVR_SHED_RESET;
+      regs_bus_q <= KVR_BUS_RESET;
+      regs_lock_q <= KVR_LOCK_RESET;
+      regs_lock_bin_q <= KVR_LOCK_BIN_RESET;
+      regs_charge_q <= KVR_CHARGE_RESET;
+      regs_charge_time_q <= KVR_CHARGE_TIME_RESET;
+      regs_prot_q <= KVR_PROT_RESET;
+      regs_prot_count_q <= KVR_PROT_COUNT_RESET;
+    end else if (regs_write) begin
+      case (paddr)
+        KVR_REG_CTRL: regs_ctrl_q <= pwdata & KVR_CTRL_WMASK;
+        KVR_REG_PERIOD: regs_period_q <= regs_period_wdata & KVR_PERIOD_WMASK;
+        KVR_REG_MIN_TIME: regs_min_time_q <= pwdata & KVR_MIN_TIME_WMASK;
+        KVR_REG_KP: regs_kp_q <= pwdata & KVR_KP_WMASK;
+        KVR_REG_KI: regs_ki_q <= pwdata & KVR_KI_WMASK;
+        KVR_REG_KD: regs_kd_q <= pwdata & KVR_KD_WMASK;
+        KVR_REG_STEP_WINDOW: regs_step_window_q <= pwdata & KVR_STEP_WINDOW_WMASK;
+        KVR_REG_STEP_CTRL: regs_step_ctrl_q <= pwdata & KVR_STEP_CTRL_WMASK;
+        KVR_REG_SOFTSTART: regs_softstart_q <= pwdata & KVR_SOFTSTART_WMASK;
+        KVR_REG_SHARE: regs_share_q <= pwdata & KVR_SHARE_WMASK;
+        KVR_REG_SHED: regs_shed_q <= pwdata & KVR_SHED_WMASK;
+        KVR_REG_BUS: regs_bus_q <= pwdata & KVR_BUS_WMASK;
+        KVR_REG_LOCK: regs_lock_q <= pwdata & KVR_LOCK_WMASK;
+        KVR_REG_LOCK_BIN: regs_lock_bin_q <= pwdata & KVR_LOCK_BIN_WMASK;
+        KVR_REG_CHARGE: regs_charge_q <= pwdata & KVR_CHARGE_WMASK;
+        KVR_REG_CHARGE_TIME: regs_charge_time_q <= pwdata & KVR_CHARGE_TIME_WMASK;
+        KVR_REG_PROT: regs_prot_q <= pwdata & KVR_PROT_WMASK;
+        KVR_REG_PROT_COUNT: regs_prot_count_q <= pwdata & KVR_PROT_COUNT_WMASK;
+        default: ;
+      endcase
+    end
+  end
+
+  // FAULT CLEAR PULSE
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_fault_clear_q <= {KVR_FAULT_W{1'b0}};
+    end else if (regs_write && (paddr == KVR_REG_FAULT)) begin
+      regs_fault_clear_q <= pwdata[KVR_FAULT_W-1:0];
+    end else begin
+      regs_fault_clear_q <= {KVR_FAULT_W{1'b0}};
+    end
+  end
+
+  // OUTPUTS
+  assign regs_ctrl_o = regs_ctrl_q;
+  assign regs_period_o = regs_period_q;
+  assign regs_min_time_o = regs_min_time_q;
+  assign regs_kp_o = regs_kp_q;
+  assign regs_ki_o = regs_ki_q;
+  assign regs_kd_o = regs_kd_q;
+  assign regs_step_window_o = regs_step_window_q;
+  assign regs_step_ctrl_o = regs_step_ctrl_q;
+  assign regs_softstart_o = regs_softstart_q;
+  assign regs_share_o = regs_share_q;
+  assign regs_shed_o = regs_shed_q;
+  assign regs_bus_o = regs_bus_q;
+  assign regs_lock_o = regs_lock_q;
+  assign regs_lock_bin_o = regs_lock_bin_q;
+  assign regs_charge_o = regs_charge_q;
+  assign regs_charge_time_o = regs_charge_time_q;
+  assign regs_prot_o = regs_prot_q;
+  assign regs_prot_count_o = regs_prot_count_q;
+  assign regs_fault_clear_o = regs_fault_clear_q;
+
 endmodule

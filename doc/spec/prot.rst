@@ -1,0 +1,71 @@
+Protection
+==========
+
+The protection unit (``kvr_prot``) watches the current and error samples and
+holds the fault bits of the FAULT register. Every fault is latched and stays
+until software clears its bit. A clear pulse (``fault_clear_i[n]``) clears
+bit n in the next cycle, but a set in the same cycle wins, so a condition
+that is still present is never lost. Outputs change one cycle after the
+sample or frame start that causes them.
+
+Overcurrent
+-----------
+
+* A phase sample is an OC event when it is valid, its high side is on
+  (``dpwm_high_i``), it is above ``oc_limit_i`` and it is not the absent
+  code 1023.
+* An event raises ``prot_cut_o`` for that phase in the next cycle. The cut
+  stays high while the high side is on and falls one cycle after the high
+  side turns off. The DPWM ends the on-time once the minimum on time has
+  passed.
+* A frame runs from one ``dpwm_frame_start_i`` cycle to the cycle before the
+  next, so an event in the frame start cycle counts toward the new frame.
+  At each frame start a phase whose closing frame had an event adds one to
+  its count, and a phase without one resets its count to 0.
+* When the count reaches ``oc_count_i`` (a count of 0 acts as 1), the phase
+  fault is latched in the cycle after that frame start, on
+  ``prot_phase_fault_o`` and in FAULT bit n, and the count restarts. The
+  enumeration unit then drops the phase as if its stage were absent.
+
+Overvoltage and the FAULT frame
+-------------------------------
+
+* A valid error sample below ``ov_limit_i`` (a negative number) latches OV
+  (FAULT bit 4) and raises ``prot_force_low_o``, which turns on the low side
+  of every live local phase.
+* When OV goes from clear to set and no FAULT frame is pending, the unit
+  requests one FAULT frame on link port 0. The frame has type FAULT, id
+  ``{enum_index_i, enum_epoch_i}`` taken at the request, and payload code 1
+  in bits [23:20]. ``tx_req_o`` and the frame are held unchanged until
+  ``tx_done_i``. A new OV while a frame is pending sends no second frame.
+* The die receives its own frame back. From the request until the first
+  FAULT frame with the requested id is received, such a frame is taken as
+  the die's own. Every other received FAULT frame, whatever its code,
+  latches the remote fault (FAULT bit 6) and also raises
+  ``prot_force_low_o``. Force low lasts until both bits 4 and 6 are clear.
+
+Undervoltage
+------------
+
+While ``vloop_regulating_i`` and ``enum_run_i`` are both high, each valid
+sample above ``uv_limit_i`` adds one to a count, and a valid sample at or
+below the limit resets it. The count is also reset while either input is
+low. When it reaches ``uv_count_i`` (0 acts as 1), UV is latched in the next
+cycle (FAULT bit 5) and ``prot_uv_o`` tri-states every phase of the die.
+
+Reset
+-----
+
+Reset clears every fault bit, count and cut and drops a pending frame
+request. The first sample after reset is judged like any other.
+
+Verification
+------------
+
+``tb_prot`` compares every output in every cycle with a reference model
+written from the rules above, over directed cases (cut and latch after the
+set count, count reset, absent code, set beating clear, the FAULT frame with
+its own delivery and a remote frame, the UV count, reset with a pending
+frame) and 60,000 random cycles for 1, 2 and 4 phases.
+``kvr_prot_checker`` is bound to the unit and checks the frame handshake,
+the sticky fault bits and the timing of cuts and latches.

@@ -1,0 +1,2 @@
+dv/checkers/kvr_prot_checker.sv
+dv/tests/tb_prot.sv

@@ -1,0 +1,2 @@
+dv/checkers/kvr_apb_checker.sv
+dv/tests/tb_regs.sv
