@@ -7,6 +7,7 @@ import os
 import shlex
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -72,22 +73,38 @@ def event_sim(test, build, timeout):
     return passed(code, log), log, secs
 
 
+BUILD_LOCKS = {}
+BUILD_RESULTS = {}
+LOCKS_GUARD = threading.Lock()
+
+
 def verilator_sim(test, build, timeout):
-    mdir = os.path.join(build, "vl_" + test["name"])
-    log = os.path.join(build, test["name"] + ".vl.log")
+    key = "_".join([test["top"], os.path.basename(test["filelist"]).replace(".f", "")] +
+                   [p.replace("=", "") for p in test["params"]])
+    mdir = os.path.join(build, "vl_" + key)
+    log = os.path.join(build, key + ".vl.log")
+    with LOCKS_GUARD:
+        lock = BUILD_LOCKS.setdefault(key, threading.Lock())
+    with lock:
+        if key not in BUILD_RESULTS:
+            BUILD_RESULTS[key] = verilator_build(test, mdir, log, timeout)
+    code, secs = BUILD_RESULTS[key]
+    if code != 0:
+        return False, log, secs
+    exe = os.path.join(mdir, "V" + test["top"])
+    runlog = os.path.join(build, test["name"] + ".vlrun.log")
+    code, secs2 = run([exe, "+verilator+seed+" + test["seed"], "+verilator+rand+reset+2",
+                       "+seed=" + test["seed"]], runlog, timeout)
+    return passed(code, runlog), runlog, secs2
+
+
+def verilator_build(test, mdir, log, timeout):
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
            "-Wno-style", "-CFLAGS", "-O1", "--x-assign", "unique", "--x-initial", "unique",
            "--build-jobs", "4", "-Mdir", mdir, "--top-module", test["top"],
            "-f", "rtl/kvr_top.f", "-f", test["filelist"]]
     cmd += ["-G" + p for p in test["params"]]
-    code, secs = run(cmd, log, timeout)
-    if code != 0:
-        return False, log, secs
-    exe = os.path.join(mdir, "V" + test["top"])
-    runlog = log.replace(".vl.log", ".vlrun.log")
-    code, secs2 = run([exe, "+verilator+seed+" + test["seed"], "+verilator+rand+reset+2",
-                       "+seed=" + test["seed"]], runlog, timeout)
-    return passed(code, runlog), runlog, secs + secs2
+    return run(cmd, log, timeout)
 
 
 def main():
