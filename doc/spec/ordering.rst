@@ -1,0 +1,172 @@
+Phase ordering
+==============
+
+The sequencer ranks phases by charge time and pairs ranks half a period
+apart. We then improve that paired order with a short swap descent on the
+exact summed ripple, and keep the natural order when the descent finds
+nothing better. The reference model is ``dv/model/ordering.py`` and its
+tests are ``dv/model/test_ordering.py``. The RTL must match the model's
+integer cost and its choice bit for bit.
+
+Charge time and weights
+-----------------------
+
+During the charge a phase drives the output capacitor open loop at the
+charge duty ``D_c`` (charge on-time over period). With the load disconnected
+and losses neglected the output follows ``D_c Vin (1 - cos(t / sqrt(L C)))``,
+so the time to reach the threshold is ``sqrt(L C) acos(1 - V_th / (D_c Vin))``
+and depends on the inductance only through ``sqrt(L)``. A phase's peak-to-peak
+ripple is proportional to ``1/L``, which makes it proportional to ``1/t^2``.
+
+The model uses the testbench plant (12 V, 150 nH, 1 mF), the reset values of
+the charge on-time and threshold (64 counts and 64 error LSB) and an 800 kHz
+period. The nominal charge time is 4,192 cycles. A measured time is rounded
+up to the next 16-cycle error sample, because the measurement only sees the
+threshold on a sample.
+
+Each present phase gets an integer weight from its charge time ``t`` and the
+shortest present charge time ``t_min``::
+
+    w = floor(t_min^2 * 4096 / t^2)
+
+The shortest time has weight 4096, so weights are 13 bits. They depend only
+on the charge-time table and are computed once after the measurement, with a
+shift-subtract divider (13 quotient bits per phase).
+
+Ripple cost
+-----------
+
+The cost of an order is the peak-to-peak of the summed inductor ripple over
+one period, with every phase switching at the nominal duty ``D``. ``D`` is
+given in 1/256 (``duty``, 8 bits, 1 to 255). The default is 15, which is
+0.7 V from 12 V. Where the walker takes ``duty`` from is not fixed yet.
+
+Let ``N`` be the phase count, ``X = N * duty``, ``q = X >> 8`` and
+``f = X & 255``. The phase in slot ``s`` turns on at ``256 s`` and off at
+``256 s + X`` (modulo ``256 N``), so in time order the edges are:
+
+* the turn-on of slot ``j``, followed by an interval of length ``f``;
+* the turn-off of slot ``(j - q) mod N``, followed by an interval of length
+  ``256 - f``;
+
+for ``j`` from 0 to ``N - 1``. The edges therefore come in slot order and
+need neither a sort nor a search.
+
+The walker keeps ``A``, the summed weight of the phases that are on, and the
+running value ``V``:
+
+#. ``W`` is the sum of all weights and ``A`` starts as the sum of the weights
+   in slots ``N - q`` to ``N - 1`` (phases still on from the last period).
+#. ``V``, its maximum and its minimum start at 0.
+#. At every edge ``A`` adds the slot's weight at a turn-on and subtracts it
+   at a turn-off. Then ``slope = 256 N A - X W`` and
+   ``V = V + slope * length``, where ``length`` is the interval after the
+   edge, and the maximum and minimum are updated.
+#. The cost is maximum minus minimum.
+
+All arithmetic is exact, with no rounding. After the 2N edges ``V`` is 0
+again. The integer cost is the real peak-to-peak (in weight times slot
+length) multiplied by ``N * 65536``. Widths cover every ``N`` up to 32 and
+every ``duty``:
+
+===========  =====  ====================================
+value        bits   range
+===========  =====  ====================================
+weight       13     0 to 4096, unsigned
+W, A         18     up to 32 x 4096, unsigned
+X            13     up to 32 x 255, unsigned
+slope        31     signed
+step         40     signed, slope times length (9 bits)
+V, extremes  43     signed
+cost         42     unsigned
+===========  =====  ====================================
+
+Search
+------
+
+The candidates are costed in this order, and a later candidate replaces the
+incumbent only if its cost is strictly lower:
+
+#. The natural order (slot ``s`` holds the ``s``-th present phase in global
+   order).
+#. The paired order. Phases are ranked by charge time with ties broken by
+   global index. With ``P = floor(N/2)``, rank ``2k`` takes slot ``k`` and
+   rank ``2k+1`` slot ``k + P``. When ``N`` is odd the last rank takes slot
+   ``N - 1``.
+#. The swap descent from the paired order. One pass tries the slot pairs
+   ``(a, b)`` with ``a < b`` in the order (0,1), (0,2) ... (0,N-1), (1,2) ...
+   (N-2,N-1). A swap is kept when it lowers the descent's cost and undone
+   otherwise, and the next pair is tried on the current order. The descent
+   stops after 3 passes or after a pass that keeps no swap.
+
+The natural order is first so that it wins ties. The charge times resolve
+weights to about 0.8% at the nominal charge time, and orders that tie on
+the measured times can differ in true ripple by a few parts in 10,000, so a
+tie must not move a phase. With equal charge times every order costs the
+same and the natural order is kept.
+
+Cycle count
+-----------
+
+The walker processes one edge per cycle. A candidate costs ``q`` cycles to
+form the starting ``A``, ``2N`` edge cycles and 4 cycles of latency
+(multiply, accumulate, extremes, compare). A swap only changes the slot to
+phase table, so the next candidate starts once the compare is done. The
+worst case has every pass keeping a swap and ``q = N - 1`` (duty 255):
+
+====  ===============  ==========  ================  ================
+N     walk (cycles)    candidates  worst case        at duty 15
+====  ===============  ==========  ================  ================
+8     27               86          2,322             1,720
+32    99               1,490       147,510           102,810
+====  ===============  ==========  ================  ================
+
+At 32 phases the worst case is 347 us, about 278 periods at 800 kHz, and a
+re-slot's lead must cover it. The ranking itself takes ``N (N + 3)`` cycles
+(1,120 at 32 phases) and is not included.
+
+Results
+-------
+
+The study draws every inductance uniformly within 20% of 150 nH for 8
+phases, measures charge times on the 16-cycle grid, runs the search, and
+compares the true ripple (weights ``1/L``, ``D = 0.7/12``) of the chosen
+order with the exhaustive best over all 5,040 orders with phase 0 in slot 0.
+It was run with::
+
+    python3 dv/model/ordering.py --seeds 1 2 3 4 5 6 7 8 9 10 --margin-draws 2000
+
+======  =====  ==========  ==========  ==============  ===============
+seed    draws  worst       paired      worse than      natural kept
+                           order       natural
+======  =====  ==========  ==========  ==============  ===============
+1       50     1.0087      1.1773      0               4
+2       50     1.0153      1.2150      0               6
+3       50     1.0622      1.2089      0               3
+4       50     1.0100      1.1946      0               7
+5       50     1.0258      1.1843      0               2
+6       50     1.0182      1.2172      0               3
+7       50     1.0422      1.2197      0               3
+8       50     1.0471      1.1759      0               2
+9       50     1.0214      1.2195      0               3
+10      50     1.0141      1.1839      0               3
+0       2000   1.0861      1.2435      0               130
+======  =====  ==========  ==========  ==============  ===============
+
+The target (1.1 over 50 draws, never worse than the natural order) holds on
+every seed. The paired order alone misses it on every seed. With charge
+times that are exact to the cycle (``--ideal``) the 50-draw seeds stay within
+1.0622, but one of the 2,000 draws reaches 1.1079. This is a local minimum of
+the swap descent, not a measurement error.
+
+In a trial outside the model we extended the same seed to 3,000 draws. One
+draw on the sample grid (draw 2284) reaches 1.1130, and its integer cost is
+1.107 times the integer best, so the descent is again the cause. A second
+descent from the natural order brought the worst exact-cycle draw from
+1.1235 to 1.0730 but left draw 2284 unchanged. It would double the cycle
+count and is not part of the search.
+
+``make test`` runs ``test_ordering.py`` in about 3 s. It checks the target
+on seeds 1 to 3, the integer cost against the float cost, bijections at 1 to
+32 phases (3 and 31 included), absent phases and equal charge times. The
+2,000-draw run and the RTL comparison are not in CI.
