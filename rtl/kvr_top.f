@@ -7,10 +7,17 @@ rtl/kvr_event_count.v
 rtl/kvr_dpwm_channel.v
 rtl/kvr_dpwm.v
 rtl/kvr_vloop.v
+rtl/kvr_link_crc.v
+rtl/kvr_link_tx.v
+rtl/kvr_link_rx.v
+rtl/kvr_link_ring.v
 rtl/kvr_link.v
+rtl/kvr_enum_entropy.v
 rtl/kvr_enum.v
 rtl/kvr_lock.v
 rtl/kvr_share.v
+rtl/kvr_seq_meas.v
+rtl/kvr_seq_rank.v
 rtl/kvr_seq.v
 rtl/kvr_regs.v
 rtl/kvr_prot.v
