@@ -35,7 +35,7 @@ module kvr_dpwm #(
 
   // TIMEBASE
   input wire [KVR_TIME_W-1:0] lock_period_i;  // next frame, 10.8
-  input wire signed [KVR_COUNT_W-1:0] lock_adjust_i;  // counts added to the frame in progress
+  input signed [KVR_COUNT_W-1:0] lock_adjust_i;  // counts added to the frame in progress
   input wire lock_adjust_valid_i;
   input wire enum_frame_align_i;  // restart the frame now
   output wire dpwm_frame_start_o;
@@ -59,5 +59,165 @@ module kvr_dpwm #(
   output wire [2*PHASES_PER_DIE-1:0] pwm_o;
   output wire [PHASES_PER_DIE-1:0] dpwm_high_o;
   output wire [PHASES_PER_DIE*KVR_TIME_W-1:0] dpwm_ontime_s5_o;
+
+  localparam DPWM_SUM_W = KVR_COUNT_W + 2;  // signed frame-end sums
+  localparam DPWM_TRIM_SUM_W = KVR_TIME_W + 2;  // signed trim-stage sums
+  localparam [KVR_COUNT_W-1:0] DPWM_COUNT_MAX = {KVR_COUNT_W{1'b1}};
+  localparam signed [DPWM_SUM_W-1:0] DPWM_ONE = 1;
+
+  // TIMEBASE
+  reg [KVR_COUNT_W-1:0] dpwm_count_q;
+  reg dpwm_frame_start_q;
+  reg [KVR_COUNT_W-1:0] dpwm_last_q;  // last count of the frame in progress
+  reg [KVR_FRAC_W-1:0] dpwm_frac_q;
+  reg signed [KVR_COUNT_W-1:0] dpwm_adjust_next_q;  // adjust held for the next frame
+  reg [KVR_TIME_W-1:0] dpwm_period_q;  // period of the frame in progress
+  reg signed [DPWM_TRIM_SUM_W-1:0] dpwm_limit_hi_q;  // period minus min off
+
+  wire dpwm_frame_end = !dpwm_frame_start_q && (dpwm_count_q >= dpwm_last_q);
+  wire dpwm_frame_close = dpwm_frame_end || enum_frame_align_i;
+
+  wire [KVR_FRAC_W:0] dpwm_frac_sum = {1'b0, dpwm_frac_q} + {1'b0, lock_period_i[KVR_FRAC_W-1:0]};
+  wire signed [DPWM_SUM_W-1:0] dpwm_adjust_now = lock_adjust_valid_i ?
+      {{(DPWM_SUM_W - KVR_COUNT_W) {lock_adjust_i[KVR_COUNT_W-1]}}, lock_adjust_i} :
+      {DPWM_SUM_W{1'b0}};
+  wire signed [DPWM_SUM_W-1:0] dpwm_adjust_held = {
+    {(DPWM_SUM_W - KVR_COUNT_W) {dpwm_adjust_next_q[KVR_COUNT_W-1]}}, dpwm_adjust_next_q
+  };
+
+  // The new frame's length, the held and the current adjust and the -1 for
+  // the last count are summed as one carry-save tree.
+  wire signed [DPWM_SUM_W-1:0] dpwm_length_int = {2'b00, lock_period_i[KVR_TIME_W-1:KVR_FRAC_W]};
+  wire signed [DPWM_SUM_W-1:0] dpwm_length_carry = {
+    {(DPWM_SUM_W - 1) {1'b0}}, dpwm_frac_sum[KVR_FRAC_W]
+  };
+  wire signed [DPWM_SUM_W-1:0] dpwm_last_new = dpwm_length_int + dpwm_length_carry +
+      dpwm_adjust_held + dpwm_adjust_now - DPWM_ONE;
+  wire signed [DPWM_SUM_W-1:0] dpwm_last_old = {2'b00, dpwm_last_q};
+  wire signed [DPWM_SUM_W-1:0] dpwm_last_moved = dpwm_last_old + dpwm_adjust_now;
+  wire signed [DPWM_SUM_W-1:0] dpwm_last_sum = dpwm_frame_start_q ? dpwm_last_new : dpwm_last_moved;
+
+  reg [KVR_COUNT_W-1:0] dpwm_last_next;
+  always @* begin
+    if (dpwm_last_sum[DPWM_SUM_W-1]) begin
+      dpwm_last_next = {KVR_COUNT_W{1'b0}};
+    end else if (dpwm_last_sum[DPWM_SUM_W-2:KVR_COUNT_W] != 0) begin
+      dpwm_last_next = DPWM_COUNT_MAX;
+    end else begin
+      dpwm_last_next = dpwm_last_sum[KVR_COUNT_W-1:0];
+    end
+  end
+
+  wire [KVR_TIME_W-1:0] dpwm_period_next = dpwm_frame_start_q ? lock_period_i : dpwm_period_q;
+  wire signed [DPWM_TRIM_SUM_W-1:0] dpwm_period_wide = {2'b00, dpwm_period_next};
+  wire signed [DPWM_TRIM_SUM_W-1:0] dpwm_min_off_wide = {
+    {(DPWM_TRIM_SUM_W - KVR_MIN_TIME_W - KVR_FRAC_W) {1'b0}}, min_off_i, {KVR_FRAC_W{1'b0}}
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dpwm_count_q <= {KVR_COUNT_W{1'b0}};
+      dpwm_frame_start_q <= 1'b1;
+      dpwm_last_q <= {KVR_COUNT_W{1'b0}};
+      dpwm_frac_q <= {KVR_FRAC_W{1'b0}};
+      dpwm_adjust_next_q <= {KVR_COUNT_W{1'b0}};
+      dpwm_period_q <= {KVR_TIME_W{1'b0}};
+      dpwm_limit_hi_q <= {DPWM_TRIM_SUM_W{1'b0}};
+    end else begin
+      dpwm_count_q <= dpwm_frame_close ? {KVR_COUNT_W{1'b0}} : dpwm_count_q + 1'b1;
+      dpwm_frame_start_q <= dpwm_frame_close;
+
+      if (dpwm_frame_start_q || lock_adjust_valid_i) begin
+        dpwm_last_q <= dpwm_last_next;
+      end
+
+      if (dpwm_frame_start_q) begin
+        dpwm_frac_q <= dpwm_frac_sum[KVR_FRAC_W-1:0];
+      end
+
+      if (dpwm_frame_close) begin
+        dpwm_adjust_next_q <= dpwm_adjust_now[KVR_COUNT_W-1:0];
+      end else if (dpwm_frame_start_q) begin
+        dpwm_adjust_next_q <= {KVR_COUNT_W{1'b0}};
+      end
+
+      dpwm_period_q   <= dpwm_period_next;
+      dpwm_limit_hi_q <= dpwm_period_wide - dpwm_min_off_wide;
+    end
+  end
+
+  assign dpwm_frame_start_o = dpwm_frame_start_q;
+  assign dpwm_frame_count_o = dpwm_count_q;
+
+  // TRIM STAGE AND CHANNELS
+  wire signed [DPWM_TRIM_SUM_W-1:0] dpwm_limit_lo = {
+    {(DPWM_TRIM_SUM_W - KVR_MIN_TIME_W - KVR_FRAC_W) {1'b0}}, min_on_i, {KVR_FRAC_W{1'b0}}
+  };
+  wire signed [DPWM_TRIM_SUM_W-1:0] dpwm_ontime_base = {2'b00, vloop_ontime_s4_i};
+
+  genvar ch;
+  generate
+    for (ch = 0; ch < PHASES_PER_DIE; ch = ch + 1) begin : g_channel
+      wire [KVR_TRIM_W-1:0] dpwm_trim = share_trim_i[ch*KVR_TRIM_W+:KVR_TRIM_W];
+      wire signed [DPWM_TRIM_SUM_W-1:0] dpwm_trim_wide = {
+        {(DPWM_TRIM_SUM_W - KVR_TRIM_W) {dpwm_trim[KVR_TRIM_W-1]}}, dpwm_trim
+      };
+      reg [KVR_TIME_W-1:0] dpwm_ontime_s5_q;
+
+      // The sum and its distances to both limits are formed side by side, so
+      // the stage holds one add and a select. The selects cover the sum's
+      // top bits.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [DPWM_TRIM_SUM_W-1:0] dpwm_trim_sum = dpwm_ontime_base + dpwm_trim_wide;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire signed [DPWM_TRIM_SUM_W-1:0] dpwm_trim_above = dpwm_ontime_base + dpwm_trim_wide -
+          dpwm_limit_hi_q;
+      wire signed [DPWM_TRIM_SUM_W-1:0] dpwm_trim_below = dpwm_ontime_base + dpwm_trim_wide -
+          dpwm_limit_lo;
+
+      reg [KVR_TIME_W-1:0] dpwm_ontime_clamped;
+      always @* begin
+        if (!dpwm_trim_above[DPWM_TRIM_SUM_W-1]) begin
+          dpwm_ontime_clamped = dpwm_limit_hi_q[KVR_TIME_W-1:0];
+        end else if (dpwm_trim_below[DPWM_TRIM_SUM_W-1]) begin
+          dpwm_ontime_clamped = dpwm_limit_lo[KVR_TIME_W-1:0];
+        end else begin
+          dpwm_ontime_clamped = dpwm_trim_sum[KVR_TIME_W-1:0];
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          dpwm_ontime_s5_q <= {KVR_TIME_W{1'b0}};
+        end else begin
+          dpwm_ontime_s5_q <= dpwm_ontime_clamped;
+        end
+      end
+
+      assign dpwm_ontime_s5_o[ch*KVR_TIME_W+:KVR_TIME_W] = dpwm_ontime_s5_q;
+
+      kvr_dpwm_channel #(
+          .DITHER_BITS(DITHER_BITS)
+      ) u_channel (
+          .clk               (clk),
+          .rst_n             (rst_n),
+          .dpwm_frame_start_i(dpwm_frame_start_q),
+          .dpwm_frame_count_i(dpwm_count_q),
+          .lock_offset_i     (lock_offset_i[ch*KVR_TIME_W+:KVR_TIME_W]),
+          .dpwm_ontime_s5_i  (dpwm_ontime_s5_q),
+          .charge_ontime_i   (charge_ontime_i),
+          .min_on_i          (min_on_i),
+          .min_off_i         (min_off_i),
+          .ch_enable_i       (ch_enable_i[ch]),
+          .ch_charge_i       (ch_charge_i[ch]),
+          .ch_force_on_i     (ch_force_on_i[ch]),
+          .ch_force_low_i    (ch_force_low_i[ch]),
+          .ch_force_tri_i    (ch_force_tri_i[ch]),
+          .ch_cut_i          (ch_cut_i[ch]),
+          .pwm_o             (pwm_o[2*ch+:2]),
+          .dpwm_high_o       (dpwm_high_o[ch])
+      );
+    end
+  endgenerate
 
 endmodule

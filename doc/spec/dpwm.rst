@@ -1,0 +1,145 @@
+DPWM and timebase
+=================
+
+The DPWM (``kvr_dpwm``) owns the die timebase, the per-phase trim stage and
+one ``kvr_dpwm_channel`` a phase. Periods, offsets and on-times are 10.8
+counts of ``clk``. Every register is reset by ``rst_n``, and while it is low
+every pin is tri-stated.
+
+Timebase
+--------
+
+The frame counter runs from 0 to the frame's last count, and
+``dpwm_frame_start_o`` is high in exactly the cycles in which the count is 0.
+
+* At each frame start the timebase takes the period ``P`` from
+  ``lock_period_i``. The frame is ``L`` counts long, where ``L`` is the
+  integer part of ``P`` plus the carry of an 8-bit accumulator to which the
+  fraction of ``P`` is added once a frame. A period of 531.25 gives three
+  frames of 531 and one of 532.
+* ``lock_adjust_i`` with ``lock_adjust_valid_i`` adds a signed number of
+  counts to the length of the frame in progress. An adjust in a cycle that
+  closes the frame (its last cycle, or a cycle with ``enum_frame_align_i``)
+  is added to the next frame instead.
+* The last count is held within 0 to 1023. When an adjust moves it below the
+  count already reached, the frame ends in the cycle after the adjust. A
+  frame is at least 2 counts long, except when an align cuts it.
+* ``enum_frame_align_i`` closes the frame, so the count is 0 and the frame
+  start is high in the next cycle. It does not touch the fraction
+  accumulator.
+* The first cycle after reset is a frame start.
+
+Trim stage
+----------
+
+The trim stage is edge 5 of the voltage loop pipeline. For each channel it
+registers ``dpwm_ontime_s5 = clamp(vloop_ontime_s4_i + trim, min_on << 8,
+hi)``, where ``trim`` is the channel's field of ``share_trim_i`` sign-extended
+in 1/256 count and ``hi`` is the current frame's period minus
+``min_off << 8``. The current frame's period and ``hi`` are registered, so
+they change in the cycle after a frame start, and a change of ``min_off_i``
+reaches ``hi`` one cycle later. The upper limit is applied first, so a sum at
+or above ``hi`` gives ``hi`` even when ``hi`` is below ``min_on << 8``. The
+legal settings keep ``hi`` above ``min_on << 8``.
+
+Channels
+--------
+
+A switching channel turns its high side on once a frame and turns it off when
+the number of cycles the pin has been high reaches the on-time. Between
+pulses the low side is on. The pin register changes at the clock edge that
+ends the cycle in which the decision is made, so a pulse requested in the
+cycle at count ``k`` is high from count ``k + 1``.
+
+* In enable mode the turn-on request is made in the cycle in which the count
+  equals the integer part of the channel's offset (``lock_offset_i``). The
+  on-time is the channel's ``dpwm_ontime_s5``.
+* In charge mode the request is made in the frame start cycle (offset 0), and
+  the on-time is ``charge_ontime_i``.
+* The on-time compare reads the live on-time in every cycle, so a new
+  on-time can end or extend the pulse in progress. A change of
+  ``vloop_ontime_s4_i`` reaches the pin at most 2 cycles later (edge 6).
+* At most one request is made in a frame. A request that falls inside the
+  minimum off time waits until the minimum off time has passed. A request
+  while the pin is already high is dropped, and so is a waiting request when
+  the channel leaves switching.
+* ``ch_cut_i`` in any cycle of a switching pulse ends that pulse, once the
+  minimum on time has passed. It does not act on force on.
+* Every pulse is at least ``max(min_on, 1)`` cycles long, so an on-time of 0
+  gives a pulse of ``min_on`` cycles.
+* An offset whose integer part is not below the frame length gives no
+  request in that frame.
+
+Dither
+------
+
+With ``DITHER_BITS`` of dither, the top ``DITHER_BITS`` fractional bits of
+the offset and of the on-time each feed an accumulator of that width. Lower
+fractional bits are dropped. With ``DITHER_BITS`` of 0 there are no
+accumulators and the fractions are ignored.
+
+* The offset accumulator is stepped at every enable-mode request, and its
+  carry delays the next request by one cycle.
+* The on-time accumulator is stepped at every switching turn-on with the
+  fraction of the on-time in use, and its carry lengthens that pulse by one
+  cycle.
+
+Over any ``2^DITHER_BITS`` consecutive steps with a constant fraction, the
+average offset and on-time equal the 10.8 values to within the dropped bits.
+
+Requests and overrides
+----------------------
+
+Each channel takes one request a cycle, in this priority:
+
+=====  ==================  ===================================================
+order  request             pin
+=====  ==================  ===================================================
+1      ``ch_force_tri_i``  tri-state (00)
+2      ``ch_force_low_i``  low side on (01)
+3      ``ch_force_on_i``   high side on (10)
+4      ``ch_charge_i``     switching at the charge on-time, offset 0
+5      ``ch_enable_i``     switching at the offset and the trimmed on-time
+6      none                tri-state (00)
+=====  ==================  ===================================================
+
+Every request obeys the minimum on and off times, overrides included. A pin
+that is high stays high until it has been high for ``min_on_i`` cycles. A
+pin that is not high goes high only after it has been not high for
+``min_off_i`` cycles, and keeps its value (low or tri-state) while it waits. The limits are read in the cycle of the
+decision. After reset the pin counts as having just left high, so the first
+pulse waits ``min_off_i`` cycles. The pins are driven from flops, and 11 is
+never driven.
+
+A high pin in a switching mode ends on the on-time compare, whichever mode
+turned it on. The compare then uses the carry of the last switching turn-on.
+
+Channel ports
+-------------
+
+=======================  ====  =====  =======================================
+port                     dir   width  meaning
+=======================  ====  =====  =======================================
+``dpwm_frame_start_i``   in    1      frame start of the timebase
+``dpwm_frame_count_i``   in    10     count in the frame
+``lock_offset_i``        in    18     turn-on offset, 10.8
+``dpwm_ontime_s5_i``     in    18     trimmed on-time, 10.8
+``charge_ontime_i``      in    18     charge-mode on-time, 10.8
+``min_on_i``             in    8      cycles
+``min_off_i``            in    8      cycles
+``ch_enable_i`` ...      in    1      requests as in the table above
+``ch_cut_i``             in    1      end the switching pulse
+``pwm_o``                out   2      pin register
+``dpwm_high_o``          out   1      pin register is high side on
+=======================  ====  =====  =======================================
+
+Verification
+------------
+
+``tb_dpwm`` checks every output in every cycle against a behavioural model
+written from this page, with directed and random stimulus on fixed seeds, at
+``PHASES_PER_DIE`` of 1 and 4 and ``DITHER_BITS`` of 0 and 4. The bound
+checker ``kvr_dpwm_checker`` asserts legal pins, the minimum on and off times
+and the frame length. Verilator starts the design from random register
+values and the event simulator from unknown ones. A random start state in
+the event simulator was run by hand and is not in the test list.
