@@ -9,6 +9,7 @@ localparam [KVR_STATE_W-1:0] KVR_ST_CHARGE = 3'd3;
 localparam [KVR_STATE_W-1:0] KVR_ST_START = 3'd4;
 localparam [KVR_STATE_W-1:0] KVR_ST_RUN = 3'd5;
 localparam [KVR_STATE_W-1:0] KVR_ST_JOIN = 3'd6;
+localparam [KVR_STATE_W-1:0] KVR_ST_FOLLOW = 3'd7;  // follows a starter, no index yet
 
 // PWM PIN CODES
 localparam [1:0] KVR_PWM_TRI = 2'b00;

@@ -1,0 +1,190 @@
+`timescale 1ns / 1fs
+module kvr_enum_checker #(
+    parameter MAX_DIES = 8,
+    parameter FTYPE_W = 4,
+    parameter FID_W = 8,
+    parameter PAYLOAD_W = 24,
+    parameter STATE_W = 3,
+    parameter DIE_W = 3
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic tx_req_o,
+    input logic [FTYPE_W-1:0] tx_type_o,
+    input logic [FID_W-1:0] tx_id_o,
+    input logic [PAYLOAD_W-1:0] tx_payload_o,
+    input logic tx_done_i,
+    input logic rx_valid_i,
+    input logic rx_own_i,
+    input logic [FTYPE_W-1:0] rx_type_i,
+    input logic ring_tx_req_o,
+    input logic [FID_W-1:0] ring_tx_id_o,
+    input logic [PAYLOAD_W-1:0] ring_tx_payload_o,
+    input logic ring_tx_done_i,
+    input logic [STATE_W-1:0] enum_state_o,
+    input logic enum_leader_q,
+    input logic [DIE_W-1:0] enum_index_o,
+    input logic enum_index_valid_o,
+    input logic enum_run_o,
+    input logic enum_frame_align_o
+);
+  localparam [STATE_W-1:0] ST_LISTEN = 3'd0;
+  localparam [STATE_W-1:0] ST_CONTEND = 3'd1;
+  localparam [STATE_W-1:0] ST_RING = 3'd2;
+  localparam [STATE_W-1:0] ST_CHARGE = 3'd3;
+  localparam [STATE_W-1:0] ST_START = 3'd4;
+  localparam [STATE_W-1:0] ST_RUN = 3'd5;
+  localparam [STATE_W-1:0] ST_JOIN = 3'd6;
+  localparam [STATE_W-1:0] ST_FOLLOW = 3'd7;
+  localparam [FTYPE_W-1:0] FT_START = 4'd3;
+
+  wire other_delivered = rx_valid_i && !rx_own_i;
+  wire index_state = (enum_state_o == ST_RING) || (enum_state_o == ST_CHARGE) ||
+      (enum_state_o == ST_START) || (enum_state_o == ST_RUN);
+
+  // TRANSMIT HANDSHAKE
+  // A request may only leave at tx_done or in the cycle another die's frame
+  // is delivered, the one time our own frame cannot be on the line.
+  property p_tx_held;
+    @(posedge clk) disable iff (!rst_n) tx_req_o && !tx_done_i && !other_delivered |=> tx_req_o;
+  endproperty
+  assert property (p_tx_held)
+  else $error("kvr_enum_checker: tx_req_o dropped while its frame could be on the line");
+
+  property p_tx_stable;
+    @(posedge clk) disable iff (!rst_n) tx_req_o && !tx_done_i |=> !tx_req_o || ($stable(
+        tx_type_o
+    ) && $stable(
+        tx_id_o
+    ) && $stable(
+        tx_payload_o
+    ));
+  endproperty
+  assert property (p_tx_stable)
+  else $error("kvr_enum_checker: frame changed while tx_req_o was held");
+
+  property p_ring_held;
+    @(posedge clk) disable iff (!rst_n) ring_tx_req_o && !ring_tx_done_i |=> ring_tx_req_o && $stable(
+        ring_tx_id_o
+    ) && $stable(
+        ring_tx_payload_o
+    );
+  endproperty
+  assert property (p_ring_held)
+  else $error("kvr_enum_checker: ring token request dropped or changed before ring_tx_done_i");
+
+  // STATE ENCODING
+  property p_leader_state;
+    @(posedge clk) disable iff (!rst_n) enum_leader_q |-> index_state;
+  endproperty
+  assert property (p_leader_state)
+  else $error("kvr_enum_checker: leader flag outside RING, CHARGE, START and RUN");
+
+  property p_start_leader;
+    @(posedge clk) disable iff (!rst_n) enum_state_o == ST_START |-> enum_leader_q;
+  endproperty
+  assert property (p_start_leader)
+  else $error("kvr_enum_checker: START state without the leader flag");
+
+  property p_no_skip_to_run;
+    @(posedge clk) disable iff (!rst_n) enum_state_o == ST_RUN && $past(
+        enum_state_o
+    ) != ST_RUN |-> $past(
+        enum_state_o
+    ) == ST_CHARGE || $past(
+        enum_state_o
+    ) == ST_START;
+  endproperty
+  assert property (p_no_skip_to_run)
+  else $error("kvr_enum_checker: RUN entered from a state other than CHARGE or START");
+
+  property p_run_stays;
+    @(posedge clk) disable iff (!rst_n) enum_state_o == ST_RUN |=> enum_state_o == ST_RUN;
+  endproperty
+  assert property (p_run_stays)
+  else $error("kvr_enum_checker: RUN left without a reset");
+
+  property p_join_stays;
+    @(posedge clk) disable iff (!rst_n) enum_state_o == ST_JOIN |=> enum_state_o == ST_JOIN;
+  endproperty
+  assert property (p_join_stays)
+  else $error("kvr_enum_checker: JOIN left without a reset");
+
+  // INDEX
+  property p_index_state;
+    @(posedge clk) disable iff (!rst_n) enum_index_valid_o |-> index_state;
+  endproperty
+  assert property (p_index_state)
+  else $error("kvr_enum_checker: index valid before RING");
+
+  property p_index_range;
+    @(posedge clk) disable iff (!rst_n) enum_index_valid_o |-> enum_index_o < MAX_DIES;
+  endproperty
+  assert property (p_index_range)
+  else $error("kvr_enum_checker: index at or above MAX_DIES");
+
+  // RUN AND ALIGN
+  property p_run_state;
+    @(posedge clk) disable iff (!rst_n) enum_run_o == (enum_state_o == ST_RUN);
+  endproperty
+  assert property (p_run_state)
+  else $error("kvr_enum_checker: enum_run_o outside RUN");
+
+  property p_align_on_start;
+    @(posedge clk) disable iff (!rst_n) enum_frame_align_o |-> $past(
+        rx_valid_i && rx_type_i == FT_START
+    );
+  endproperty
+  assert property (p_align_on_start)
+  else $error("kvr_enum_checker: frame align without a START delivery");
+
+  // The count of aligns since the last START delivery stands in for an
+  // unbounded "at most one" sequence, which Verilator does not check.
+  int aligns_since_start;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aligns_since_start <= 0;
+    end else if (rx_valid_i && rx_type_i == FT_START) begin
+      aligns_since_start <= 0;
+    end else if (enum_frame_align_o) begin
+      aligns_since_start <= aligns_since_start + 1;
+    end
+  end
+
+  property p_one_align;
+    @(posedge clk) disable iff (!rst_n) aligns_since_start <= 1;
+  endproperty
+  assert property (p_one_align)
+  else $error("kvr_enum_checker: more than one frame align for one START");
+
+  // COVERAGE
+  cover property (@(posedge clk) disable iff (!rst_n) enum_state_o == ST_FOLLOW);
+  cover property (@(posedge clk) disable iff (!rst_n) enum_state_o == ST_JOIN);
+  cover property (@(posedge clk) disable iff (!rst_n) tx_req_o && other_delivered ##1 !tx_req_o);
+
+endmodule
+
+bind kvr_enum kvr_enum_checker #(
+    .MAX_DIES(MAX_DIES)
+) u_enum_checker (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .tx_req_o          (tx_req_o),
+    .tx_type_o         (tx_type_o),
+    .tx_id_o           (tx_id_o),
+    .tx_payload_o      (tx_payload_o),
+    .tx_done_i         (tx_done_i),
+    .rx_valid_i        (rx_valid_i),
+    .rx_own_i          (rx_own_i),
+    .rx_type_i         (rx_type_i),
+    .ring_tx_req_o     (ring_tx_req_o),
+    .ring_tx_id_o      (ring_tx_id_o),
+    .ring_tx_payload_o (ring_tx_payload_o),
+    .ring_tx_done_i    (ring_tx_done_i),
+    .enum_state_o      (enum_state_o),
+    .enum_leader_q     (enum_leader_q),
+    .enum_index_o      (enum_index_o),
+    .enum_index_valid_o(enum_index_valid_o),
+    .enum_run_o        (enum_run_o),
+    .enum_frame_align_o(enum_frame_align_o)
+);

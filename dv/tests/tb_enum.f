@@ -1,0 +1,3 @@
+dv/checkers/kvr_enum_checker.sv
+dv/tests/tb_enum_bus.sv
+dv/tests/tb_enum.sv
