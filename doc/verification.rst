@@ -1,0 +1,214 @@
+Single-die verification
+=======================
+
+The single-die testbench (``tb_die``) holds one ``kvr_top`` with its ROUT
+wired to its own RIN, one open-drain line model each for DATA, SYNC and
+ALERT, a smart power stage model per phase, a buck plant integrated in real
+numbers and an error ADC. Phase 0 has a stage fitted, and the other phases
+of a four-phase build have stages that report the absent code, so the die
+has exactly one live phase. Every expected value comes from these models and
+from the specification, never from the design. The testbench runs in the
+event simulator and in Verilator with ``--timing``.
+
+Models
+------
+
+=====================  ========================================================
+model                  behaviour
+=====================  ========================================================
+``kvr_line_model``     wired-AND of N pull outputs, transport delay of 10 ns,
+                       glitch injection after the delay
+``kvr_stage_model``    PWM 00 both switches off, 01 low side, 10 high side,
+                       11 counted as an error with both switches off; a
+                       current sample every 32 cycles, or code 1023 when
+                       absent
+``kvr_plant``          one inductor per phase with DCR, body diodes when both
+                       switches are off, shared capacitor with ESR, resistive
+                       load and a current sink with optional slew, integrated
+                       at every clock period (2.353 ns) by semi-implicit Euler
+``kvr_adc_model``      ``verr = sat9(round((VREF - vout) / LSB))``, one sample
+                       every 16 cycles at a random phase, with injection of a
+                       chosen value in place of the next sample
+``kvr_apb_bfm``        APB3 write, read, read-check and a held request for
+                       checks in reset; an access can start in a chosen cycle
+``kvr_frame_encoder``  Manchester frames of the link format, with code
+                       violations and CRC errors on request
+``kvr_frame_decoder``  bit-level receiver written from the link
+                       specification; it reports every frame with its fields,
+                       CRC result and error flag
+=====================  ========================================================
+
+The plant and ADC values are chosen for a 0.7 V rail.
+
+=================  ==========  ==========================================
+quantity           value       note
+=================  ==========  ==========================================
+Vin                12 V
+L per phase        150 nH      DCR 0.5 mOhm
+C                  1 mF        ESR 4 mOhm
+VREF               0.7 V
+ADC LSB            4 mV        0 V reads as 175, no saturation at start
+load               70 mOhm     10 A, connected once soft-start is done
+load step          20 A        current sink, ideal step
+current sense      0.1 A       per code, negative currents read as 0
+=================  ==========  ==========================================
+
+We program the loop over APB while the die listens. The gains were chosen
+with a cycle-level model of the loop arithmetic, the DPWM and the plant
+above. They hold the switching-period average within 6 mV of VREF at 10 A
+and 30 A, with and without dither.
+
+================  ============  ==========================================
+register          value         meaning
+================  ============  ==========================================
+KP                0x2000        2 counts of on-time per error LSB
+KI                0x0010
+KD                0x0400        reset value
+STEP_WINDOW       0x000a_000a   step and release windows of 10 LSB (40 mV)
+SOFTSTART         0x0020        1/8 LSB per sample
+CHARGE            0x0040_0018   charge on-time 24 counts, threshold 64 LSB
+================  ============  ==========================================
+
+Checkers
+--------
+
+``kvr_pwm_checker`` is bound to ``kvr_top``. It follows MIN_TIME from its
+reset value and from every completed APB write. From the first reset on it
+asserts that every output is known, and that in reset the PWM pins are 00,
+the three pull outputs are low, ROUT is high and no APB transfer completes.
+Out of reset it asserts that no pin is driven 11, that every high run lasts
+at least the minimum on time, and that no pin goes high before the minimum
+off time has passed since it left high.
+
+``kvr_frame_checker`` is also bound to ``kvr_top``. It decodes DATA and ROUT
+at the bit time from BUS and reports every code violation, CRC error,
+mid-bit transition more than one cycle from the half-bit point, low level in
+a recessive error window, and any pull of DATA longer than an error flag.
+A frame start is accepted on DATA only after 3 bit times of idle line. On the
+ring, a start bit that does not keep its timing is taken as the end of the
+listen toggle, not as an error.
+
+Tests
+-----
+
+Each list entry runs the whole sequence below, stage by stage, and prints
+``CHECK PASS`` or ``CHECK FAIL`` for every check and ``MEASURE name value
+limit`` for every measured figure (``-`` when there is no limit). A
+``+test=NAME`` plusarg stops the flow after the named stage, for debugging.
+
+===================  ==============================================================
+stage                checks
+===================  ==============================================================
+reset                outputs safe 1 ns into reset, an APB request held in reset
+                     never completes, an APB read of ID in the first cycle after
+                     release, reset values of CTRL, PERIOD, MIN_TIME, BUS, LOCK and
+                     STATUS
+listen               no DATA traffic for 36,864 cycles, first DATA fall no later
+                     than the listen time plus the largest backoff (2,040) plus 32,
+                     ROUT edges exactly 64 cycles apart
+contend              CLAIM frame, then STATUS index 0, index valid and leader
+ring                 token on the ring with the CLAIM nonce, die count 1 and phase
+                     count 1, ANNOUNCE and ENUM frames with their fields and nonce
+                     tag, STACK reads D = 1 and N = 1
+charge               first charge pulse of 24 cycles, CHARGE frame for phase 0
+                     whose time lies from 64 cycles below to two periods above the
+                     testbench's own time (first turn-on to the threshold sample),
+                     LOCAL_CHARGE0 equal to the frame
+start                START frame with D, N and nonce tag
+sync                 a SYNC pull in the last three bit times of START, 12 pulses of
+                     SYNC_WIDTH cycles, gaps of 531 or 532 cycles and every four
+                     frames exactly 2,125 cycles, FRAME_NUM advancing by 3 over
+                     three frames
+softstart            STATUS soft-start done, no overshoot above VREF + 30 mV, every
+                     turn-on within 3 counts of a SYNC pull
+regulation           load connected, period averages within VREF +- 15 mV over 40
+                     periods, turn-ons within 3 counts of a SYNC pull
+latency              8 injected samples of -48 LSB while the high side is on
+loadstep             20 A step; ALERT pulled, high side on and held, ALERT
+                     released, EVENTS step count advanced, regulation band at 30 A
+release              20 A released; no turn-on from detection plus 6 cycles until
+                     the first sample back in the window, at least one frame
+                     skipped, STATUS release skip seen, EVENTS release count
+                     advanced, regulation band at 10 A
+===================  ==============================================================
+
+The reset test (``RESET_TEST=1``) resets the die in the middle of its CLAIM
+frame and again in the middle of its ring token, each time at a random point
+in the clock cycle. After the first it reads ID in the first cycle, and after
+the second it writes KP in the first cycle and reads it back. It then checks
+that the die listens again, contends and finishes enumeration with D = 1 and
+N = 1.
+
+Every test ends with the checker error counts, the stage models' count of
+code 11, and a check that phases without a stage were never driven high.
+
+``tb_die_selftest`` loops the encoder through a line model into the decoder
+and the frame checker: 40 random frames, CRC vectors from an independent
+long division, a 6 ns glitch, a code violation, a CRC error, a two-bit error
+flag and a short pulse in the error window.
+
+Targets
+-------
+
+======================================  =====  =============================================
+figure                                  limit  how it is measured
+======================================  =====  =============================================
+``sample_to_pwm_edge_cycles``           6      from the edge that samples ``verr_valid_i``
+                                               with the injected sample to the edge after
+                                               which the pin is no longer high; the pulse
+                                               has been on for at least 3 cycles when the
+                                               sample is taken, and its normal on-time is
+                                               about 31 cycles
+``loadstep_to_high_side_cycles``        24     from the edge that samples the second sample
+                                               beyond the step window to the edge after which
+                                               the live phase is high; the step is applied
+                                               16 cycles after a turn-off
+``slot_error_counts``                   3      distance of each phase 0 turn-on from the
+                                               nearest SYNC pull, slot 0 at offset 0
+======================================  =====  =============================================
+
+Results
+-------
+
+All six list entries passed in both simulators. The figures below are from
+``tb_die_flow`` (4 phases, 4 dither bits, seed 1) in the event simulator.
+
+======================================  ============
+figure                                  result
+======================================  ============
+listen_quiet_cycles                     37,642
+charge time, frame and testbench        6,352 and 6,061 cycles
+softstart_cycles                        18,476
+period average at 10 A                  697.3 to 702.9 mV
+sample_to_pwm_edge_cycles               6
+loadstep_to_high_side_cycles            2
+loadstep_to_alert_cycles                1
+output minimum after the 20 A step      636 mV
+output maximum after the 20 A release   780 mV
+frames skipped on release               3
+slot_error_counts                       0
+======================================  ============
+
+A single-die flow simulates 330,000 cycles (0.78 ms). It took 2 to 7 s of
+wall time in the event simulator and 4 to 11 s in Verilator, depending on
+load. A Verilator build of one configuration takes about 50 s alone and up
+to 3.5 min when five are built side by side, and the list has six
+configurations.
+
+Not yet covered
+---------------
+
+* The remote ALERT path (another die pulling ALERT) and the 24-cycle target
+  across a stack. These need the multi-die testbench.
+* Glitch injection on DATA against the die. The task and its self-test
+  exist, but no die test uses it yet.
+* The minimum on and off times under stress. No stimulus cuts a pulse
+  inside the minimum on time or forces a turn-on inside the minimum off
+  time, so the checker assertions have only been exercised by normal
+  switching.
+* SHARE frame contents, protection (OC, OV, UV and FAULT frames), shedding,
+  lock and fallback, and reset of the die during charge or regulation.
+* The event simulator runs from unknown values (four states), not from a
+  random two-state start. Verilator runs from a random start.
+* Cover points are not yet written as covergroups. Each stage's checks act
+  as its cover point for now: the path was reached when its check passed.

@@ -1,0 +1,1045 @@
+`timescale 1ns / 1ps
+
+module tb_die #(
+    parameter int PHASES_PER_DIE = 4,
+    parameter int MAX_DIES       = 8,
+    parameter int DITHER_BITS    = 4,
+    parameter bit RESET_TEST     = 1'b0
+);
+  import kvr_frame_pkg::*;
+  `include "kvr_widths.vh"
+  `include "kvr_frames.vh"
+  `include "kvr_states.vh"
+  `include "kvr_regmap.vh"
+
+  localparam int P = PHASES_PER_DIE;
+  localparam int LIVE = 1;  // phases with a stage fitted, from phase 0 up
+  localparam real CLK_NS = 2.353;
+
+  // PLANT AND ADC
+  localparam real VIN = 12.0;
+  localparam real VREF = 0.7;
+  localparam real ADC_LSB = 4.0e-3;
+  localparam real LOAD_OHM = 0.07;  // 10 A at 0.7 V
+  localparam real STEP_AMPS = 20.0;
+
+  // REGISTER SETTINGS
+  localparam logic [31:0] KP_VALUE = 32'h0000_2000;  // 2 counts per LSB
+  localparam logic [31:0] KI_VALUE = 32'h0000_0010;
+  localparam logic [31:0] KD_VALUE = 32'h0000_0400;
+  localparam int STEP_WINDOW = 10;
+  localparam int RELEASE_WINDOW = 10;
+  localparam logic [31:0] SOFTSTART_VALUE = 32'h0000_0020;
+  localparam int CHARGE_ONTIME = 24;
+  localparam int CHARGE_THRESHOLD = 64;
+  localparam int LATENCY_SAMPLE = -48;  // inside the reset OV limit of -64
+
+  // PASS BANDS
+  localparam real BAND_V = 0.015;  // switching-period average around VREF
+  localparam real SOFTSTART_OVERSHOOT_V = 0.03;
+  localparam int LISTEN_CYCLES = 36864;
+  localparam int BACKOFF_MAX = 255 * 8;
+  localparam int STARTUP_SLACK = 32;
+  localparam int LATENCY_LIMIT = 6;
+  localparam int STEP_LIMIT = 24;
+  localparam int SLOT_LIMIT = 3;
+
+  // CLOCK AND RESET
+  logic clk;
+  logic rst_n;
+  logic reset_applied = 1'b0;
+
+  initial begin
+    clk = 1'b0;
+    forever begin
+      #1.176 clk = 1'b1;
+      #1.177 clk = 1'b0;
+    end
+  end
+
+  // DIE PORTS
+  wire        [    11:0] paddr;
+  wire                   psel;
+  wire                   penable;
+  wire                   pwrite;
+  wire        [    31:0] pwdata;
+  wire        [    31:0] prdata;
+  wire                   pready;
+  wire                   pslverr;
+  wire        [ 2*P-1:0] pwm;
+  wire        [P*10-1:0] isense;
+  wire        [   P-1:0] isense_valid;
+  wire signed [     8:0] verr;
+  wire                   verr_valid;
+  wire                   data_line;
+  wire                   data_pull;
+  wire                   sync_line;
+  wire                   sync_pull;
+  wire                   alert_line;
+  wire                   alert_pull;
+  wire                   ring;
+  wire                   tb_data_pull;
+  logic                  tb_alert_pull = 1'b0;
+
+  kvr_top #(
+      .PHASES_PER_DIE(PHASES_PER_DIE),
+      .MAX_DIES(MAX_DIES),
+      .DITHER_BITS(DITHER_BITS)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .paddr(paddr),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .pwdata(pwdata),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .pwm_o(pwm),
+      .isense_i(isense),
+      .isense_valid_i(isense_valid),
+      .verr_i(verr),
+      .verr_valid_i(verr_valid),
+      .data_i(data_line),
+      .data_pull_o(data_pull),
+      .sync_i(sync_line),
+      .sync_pull_o(sync_pull),
+      .alert_i(alert_line),
+      .alert_pull_o(alert_pull),
+      .rin_i(ring),
+      .rout_o(ring)
+  );
+
+  // LINES
+  kvr_line_model #(
+      .PULLERS (2),
+      .DELAY_NS(10.0)
+  ) u_data_line (
+      .pull({tb_data_pull, data_pull}),
+      .line(data_line)
+  );
+
+  kvr_line_model #(
+      .PULLERS (1),
+      .DELAY_NS(10.0)
+  ) u_sync_line (
+      .pull(sync_pull),
+      .line(sync_line)
+  );
+
+  kvr_line_model #(
+      .PULLERS (2),
+      .DELAY_NS(10.0)
+  ) u_alert_line (
+      .pull({tb_alert_pull, alert_pull}),
+      .line(alert_line)
+  );
+
+  kvr_frame_encoder u_encoder (
+      .clk (clk),
+      .pull(tb_data_pull)
+  );
+
+  // STAGES AND PLANT
+  real phase_current[P];
+  real vout;
+  wire [2*P-1:0] bridge;
+
+  kvr_plant #(
+      .PHASES(P),
+      .VIN(VIN),
+      .STEP_NS(CLK_NS)
+  ) u_plant (
+      .bridge (bridge),
+      .current(phase_current),
+      .vout   (vout)
+  );
+
+  wire [31:0] stage_illegal[P];
+
+  for (genvar p = 0; p < P; p++) begin : g_stage
+    kvr_stage_model #(
+        .INDEX(p)
+    ) u_stage (
+        .clk(clk),
+        .pwm(pwm[2*p+:2]),
+        .current(phase_current[p]),
+        .absent(p >= LIVE),
+        .armed(reset_applied),
+        .bridge(bridge[2*p+:2]),
+        .isense(isense[10*p+:10]),
+        .isense_valid(isense_valid[p])
+    );
+    assign stage_illegal[p] = u_stage.illegal_codes;
+  end
+
+  kvr_adc_model #(
+      .VREF (VREF),
+      .LSB_V(ADC_LSB)
+  ) u_adc (
+      .clk(clk),
+      .vout(vout),
+      .verr(verr),
+      .verr_valid(verr_valid)
+  );
+
+  kvr_apb_bfm u_apb (
+      .clk(clk),
+      .paddr(paddr),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .pwdata(pwdata),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr)
+  );
+
+  // FRAME DECODERS
+  logic [7:0] bit_cycles = KVR_BIT_CYCLES_DEFAULT;
+
+  kvr_frame_decoder #(
+      .RING(1'b0),
+      .NAME("DATA")
+  ) u_data_decoder (
+      .clk(clk),
+      .enable(rst_n),
+      .line(data_line),
+      .bit_cycles(bit_cycles)
+  );
+
+  kvr_frame_decoder #(
+      .RING(1'b1),
+      .NAME("RING")
+  ) u_ring_decoder (
+      .clk(clk),
+      .enable(rst_n),
+      .line(ring),
+      .bit_cycles(bit_cycles)
+  );
+
+  frame_t data_frames[$];
+  frame_t ring_frames[$];
+
+  initial begin
+    forever begin
+      @(u_data_decoder.frame_done);
+      data_frames.push_back(u_data_decoder.last);
+      u_data_decoder.report_frame();
+    end
+  end
+
+  initial begin
+    forever begin
+      @(u_ring_decoder.frame_done);
+      ring_frames.push_back(u_ring_decoder.last);
+      u_ring_decoder.report_frame();
+    end
+  end
+
+  // CYCLE COUNT AND MONITORS
+  // Monitors run at the falling edge, where the values that the rising edge
+  // just launched are settled. Cycle c is the rising edge numbered c.
+  longint cycle;
+  longint release_cycle;
+  longint rout_edges[$];
+  longint sync_rises[$];
+  longint sync_falls[$];
+  longint turn_ons[$];
+  longint turn_offs[$];
+  int absent_high;
+  real vout_max;
+  real vout_min;
+  logic [1:0] pwm0_last;
+  logic sync_last;
+  logic rout_last;
+
+  initial begin
+    cycle = 0;
+    forever begin
+      @(posedge clk);
+      cycle++;
+    end
+  end
+
+  initial begin
+    absent_high = 0;
+    vout_max = 0.0;
+    vout_min = 10.0;
+    pwm0_last = 2'b00;
+    sync_last = 1'b0;
+    rout_last = 1'b1;
+    forever begin
+      @(negedge clk);
+      if (rst_n === 1'b1) begin
+        if (pwm[1:0] == KVR_PWM_HIGH && pwm0_last != KVR_PWM_HIGH) turn_ons.push_back(cycle);
+        if (pwm[1:0] != KVR_PWM_HIGH && pwm0_last == KVR_PWM_HIGH) turn_offs.push_back(cycle);
+        if (sync_pull === 1'b1 && !sync_last) sync_rises.push_back(cycle);
+        if (sync_pull !== 1'b1 && sync_last) sync_falls.push_back(cycle);
+        if (ring !== rout_last) rout_edges.push_back(cycle);
+        for (int p = LIVE; p < P; p++) if (pwm[2*p+:2] == KVR_PWM_HIGH) absent_high++;
+      end
+      pwm0_last = pwm[1:0];
+      sync_last = (sync_pull === 1'b1);
+      rout_last = ring;
+      if (vout > vout_max) vout_max = vout;
+      if (vout < vout_min) vout_min = vout;
+    end
+  end
+
+  // RESULTS
+  int errors = 0;
+  int checks = 0;
+
+  task automatic check(input bit ok, input string name, input string detail = "");
+    checks++;
+    if (ok) begin
+      $display("CHECK PASS %s %s", name, detail);
+    end else begin
+      errors++;
+      $display("CHECK FAIL %s %s (cycle %0d)", name, detail, cycle);
+    end
+  endtask
+
+  // A measured target: fails when the value exceeds the limit.
+  task automatic measure(input string name, input real value, input real limit);
+    $display("MEASURE %s %0.3f %0.3f", name, value, limit);
+    check(value <= limit, {"target_", name}, $sformatf("%0.3f <= %0.3f", value, limit));
+  endtask
+
+  task automatic report(input string name, input real value);
+    $display("MEASURE %s %0.3f -", name, value);
+  endtask
+
+  task automatic finish_test();
+    check(u_dut.u_pwm_checker.errors == 0, "pwm_checker", $sformatf(
+          "%0d errors", u_dut.u_pwm_checker.errors));
+    check(u_dut.u_frame_checker.errors == 0, "frame_checker", $sformatf(
+          "%0d errors", u_dut.u_frame_checker.errors));
+    check(u_apb.errors == 0, "apb_bfm", $sformatf("%0d errors", u_apb.errors));
+    for (int p = 0; p < P; p++)
+      check(stage_illegal[p] == 0, $sformatf("stage%0d_codes", p), "no PWM code 11");
+    check(absent_high == 0, "absent_phases_idle", $sformatf(
+          "%0d cycles high on phases without a stage", absent_high));
+    $display("RESULT checks %0d failed %0d at cycle %0d (%0.1f us)", checks, errors, cycle,
+             $realtime / 1000.0);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  endtask
+
+  // WATCHDOG
+  initial begin
+    #(8ms);
+    $display("CHECK FAIL watchdog simulated time limit reached at cycle %0d", cycle);
+    $display("TEST FAILED");
+    $finish;
+  end
+
+  // HELPERS
+  task automatic wait_cycles(input longint count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic read_reg(input logic [11:0] addr, output logic [31:0] data);
+    logic slverr;
+    u_apb.read(addr, data, slverr);
+    if (slverr !== 1'b0) check(1'b0, "apb_read", $sformatf("PSLVERR at 0x%03h", addr));
+  endtask
+
+  task automatic write_reg(input logic [11:0] addr, input logic [31:0] data,
+                           input bit readback = 1);
+    u_apb.write_ok(addr, data);
+    if (readback) u_apb.read_check(addr, data);
+  endtask
+
+  // Looks for the first frame of a type delivered at or after a cycle.
+  task automatic find_frame(input logic [3:0] ftype, input longint since, input longint timeout,
+                            output frame_t frame, output bit found, input bit on_ring = 0);
+    longint limit;
+    limit = cycle + timeout;
+    found = 1'b0;
+    while (!found && cycle < limit) begin
+      if (on_ring) begin
+        foreach (ring_frames[i])
+        if (!found && ring_frames[i].ftype == ftype && ring_frames[i].start_cycle >= since) begin
+          frame = ring_frames[i];
+          found = 1'b1;
+        end
+      end else begin
+        foreach (data_frames[i])
+        if (!found && data_frames[i].ftype == ftype && data_frames[i].start_cycle >= since) begin
+          frame = data_frames[i];
+          found = 1'b1;
+        end
+      end
+      if (!found) @(posedge clk);
+    end
+  endtask
+
+  task automatic wait_status(input logic [31:0] mask, input logic [31:0] value,
+                             input longint timeout, output bit reached, output longint at);
+    logic [31:0] status;
+    longint limit;
+    limit   = cycle + timeout;
+    reached = 1'b0;
+    while (!reached && cycle < limit) begin
+      read_reg(KVR_REG_STATUS, status);
+      if ((status & mask) == value) begin
+        reached = 1'b1;
+        at = cycle;
+      end else begin
+        wait_cycles(64);
+      end
+    end
+  endtask
+
+  // Averages the output over every switching period between two SYNC rises.
+  task automatic period_band(input int periods, output real low, output real high);
+    real sum;
+    int samples;
+    longint first_rise;
+    low  = 10.0;
+    high = -10.0;
+    for (int k = 0; k < periods; k++) begin
+      first_rise = sync_rises.size();
+      sum = 0.0;
+      samples = 0;
+      while (sync_rises.size() == first_rise && samples < 2000) begin
+        @(posedge clk);
+        sum += vout;
+        samples++;
+      end
+      if (k > 0) begin
+        if (sum / samples < low) low = sum / samples;
+        if (sum / samples > high) high = sum / samples;
+      end
+    end
+  endtask
+
+  // STAGE STATE
+  logic [31:0] nonce;
+  longint claim_end;
+  longint enum_end;
+  longint start_end;
+  longint softstart_done;
+
+  // RESET
+  // The die runs from its random or unknown start state for a few cycles
+  // before the first reset, so that the checkers see the reset take hold.
+  task automatic apply_reset(input int hold_cycles, input bit first_access_write);
+    bit completed;
+    logic [31:0] data;
+    logic slverr;
+    rst_n = 1'b0;
+    reset_applied = 1'b1;
+    fork
+      u_apb.hold_request(KVR_REG_ID, hold_cycles - 4, completed);
+      begin
+        #1;
+        check(
+            pwm === '0 && data_pull === 1'b0 && sync_pull === 1'b0 && alert_pull === 1'b0 &&
+                  ring === 1'b1,
+            "reset_outputs_async", $sformatf(
+            "pwm %b pulls %b%b%b rout %b 1 ns into reset",
+            pwm,
+            data_pull,
+            sync_pull,
+            alert_pull,
+            ring
+            ));
+      end
+    join
+    check(!completed, "reset_apb_held", "no transfer completes in reset");
+    wait_cycles(2);
+    @(negedge clk);
+    rst_n = 1'b1;
+    release_cycle = cycle;
+
+    // access in the first cycle after release
+    if (first_access_write) begin
+      u_apb.transfer(1'b1, KVR_REG_KP, KP_VALUE, data, slverr, 1'b1);
+      check(slverr === 1'b0, "first_cycle_write", $sformatf(
+            "pslverr %b, %0d wait cycles", slverr, u_apb.last_wait_cycles));
+      read_reg(KVR_REG_KP, data);
+      check(data === KP_VALUE, "first_cycle_write_readback", $sformatf("KP 0x%08h", data));
+    end else begin
+      u_apb.transfer(1'b0, KVR_REG_ID, 32'h0, data, slverr, 1'b1);
+      check(data === KVR_ID_VALUE && slverr === 1'b0, "first_cycle_read", $sformatf(
+            "ID 0x%08h pslverr %b, %0d wait cycles", data, slverr, u_apb.last_wait_cycles));
+    end
+  endtask
+
+  task automatic check_reset_values();
+    logic [31:0] data;
+    read_reg(KVR_REG_CTRL, data);
+    check(data === KVR_CTRL_RESET, "reset_ctrl", $sformatf("0x%08h", data));
+    read_reg(KVR_REG_PERIOD, data);
+    check(data === KVR_PERIOD_RESET, "reset_period", $sformatf("0x%08h", data));
+    read_reg(KVR_REG_MIN_TIME, data);
+    check(data === KVR_MIN_TIME_RESET, "reset_min_time", $sformatf("0x%08h", data));
+    read_reg(KVR_REG_BUS, data);
+    check(data === KVR_BUS_RESET, "reset_bus", $sformatf("0x%08h", data));
+    read_reg(KVR_REG_LOCK, data);
+    check(data === KVR_LOCK_RESET, "reset_lock", $sformatf("0x%08h", data));
+    read_reg(KVR_REG_STATUS, data);
+    check(data[2:0] === KVR_ST_LISTEN && data[7] === 1'b0, "reset_status_listen", $sformatf(
+          "STATUS 0x%08h", data));
+  endtask
+
+  task automatic configure();
+    write_reg(KVR_REG_KP, KP_VALUE);
+    write_reg(KVR_REG_KI, KI_VALUE);
+    write_reg(KVR_REG_KD, KD_VALUE);
+    write_reg(KVR_REG_STEP_WINDOW, (RELEASE_WINDOW << 16) | STEP_WINDOW);
+    write_reg(KVR_REG_SOFTSTART, SOFTSTART_VALUE);
+    write_reg(KVR_REG_CHARGE, (CHARGE_THRESHOLD << 16) | CHARGE_ONTIME);
+  endtask
+
+  // LISTEN AND CONTEND
+  task automatic run_listen();
+    longint quiet, first_fall;
+    int bad_toggles;
+    first_fall = -1;
+    while (first_fall < 0 && cycle < release_cycle + LISTEN_CYCLES + BACKOFF_MAX + 4000) begin
+      @(negedge clk);
+      if (data_line === 1'b0) first_fall = cycle;
+    end
+    check(first_fall >= 0, "listen_ends", "the die starts a frame after listening");
+    quiet = first_fall - release_cycle;
+    report("listen_quiet_cycles", quiet);
+    check(quiet >= LISTEN_CYCLES && quiet <= LISTEN_CYCLES + BACKOFF_MAX + STARTUP_SLACK,
+          "listen_window", $sformatf(
+          "first DATA fall %0d cycles after reset, expected %0d to %0d",
+          quiet,
+          LISTEN_CYCLES,
+          LISTEN_CYCLES + BACKOFF_MAX + STARTUP_SLACK
+          ));
+
+    // ring toggles while listening
+    bad_toggles = 0;
+    for (int i = 1; i < rout_edges.size(); i++)
+      if (rout_edges[i] > release_cycle && rout_edges[i] < release_cycle + LISTEN_CYCLES &&
+          rout_edges[i-1] > release_cycle && rout_edges[i] - rout_edges[i-1] != KVR_RING_TOGGLE_CYCLES)
+        bad_toggles++;
+    check(rout_edges.size() > LISTEN_CYCLES / KVR_RING_TOGGLE_CYCLES / 2 && bad_toggles == 0,
+          "listen_rout_toggle", $sformatf(
+          "%0d ROUT edges, %0d not %0d cycles apart",
+          rout_edges.size(),
+          bad_toggles,
+          KVR_RING_TOGGLE_CYCLES
+          ));
+  endtask
+
+  task automatic run_contend();
+    frame_t frame;
+    bit found;
+    logic [31:0] status;
+    find_frame(KVR_FT_CLAIM, release_cycle, 4000, frame, found);
+    check(found && frame.crc_ok && !frame.flagged, "claim_frame", found ? $sformatf(
+          "id 0x%02h payload 0x%06h", frame.id, frame.payload) : "none");
+    nonce = {frame.payload, frame.id};
+    claim_end = frame.end_cycle;
+    wait_cycles(200);
+    read_reg(KVR_REG_STATUS, status);
+    check(status[7] === 1'b1 && status[6:4] === 3'd0 && status[8] === 1'b1, "claim_index0_leader",
+          $sformatf("STATUS 0x%08h", status));
+  endtask
+
+  // RING
+  task automatic run_ring();
+    frame_t frame;
+    bit found;
+    logic [31:0] stack;
+    find_frame(KVR_RT_TOKEN, claim_end, 8000, frame, found, 1'b1);
+    check(
+        found && frame.crc_ok && frame.id == nonce[7:0] && frame.payload[23:20] == 4'd1 &&
+              frame.payload[19:14] == 6'(LIVE) && frame.payload[13:0] == nonce[21:8],
+        "ring_token", found ? $sformatf(
+        "id 0x%02h payload 0x%06h, nonce 0x%08h", frame.id, frame.payload, nonce) : "none");
+
+    find_frame(KVR_FT_ANNOUNCE, claim_end, 8000, frame, found);
+    check(
+        found && frame.crc_ok && frame.id[7:5] == 3'd0 && frame.payload[23:19] == 5'd0 &&
+              frame.payload[18:16] == 3'(LIVE) && frame.payload[15:12] == 4'((1 << LIVE) - 1) &&
+              frame.payload[11:0] == nonce[11:0],
+        "announce_frame", found ? $sformatf("id 0x%02h payload 0x%06h", frame.id, frame.payload
+        ) : "none");
+
+    find_frame(KVR_FT_ENUM, claim_end, 8000, frame, found);
+    check(
+        found && frame.crc_ok && frame.payload[23:20] == 4'd1 &&
+              frame.payload[19:14] == 6'(LIVE) && frame.payload[13:12] == 2'b00 &&
+              frame.payload[11:0] == nonce[11:0],
+        "enum_frame", found ? $sformatf("id 0x%02h payload 0x%06h", frame.id, frame.payload
+        ) : "none");
+    enum_end = found ? frame.end_cycle : cycle;
+    wait_cycles(100);
+    read_reg(KVR_REG_STACK, stack);
+    check(stack[3:0] == 4'd1 && stack[9:4] == 6'(LIVE), "stack_d1_n1", $sformatf(
+          "STACK 0x%08h: D %0d N %0d", stack, stack[3:0], stack[9:4]));
+  endtask
+
+  // CHARGE
+  task automatic run_charge();
+    frame_t frame;
+    bit found;
+    longint charge_start, charge_end, first_width, rise;
+    int high_cycles;
+    logic [31:0] local_charge;
+    int design_time;
+    charge_start = -1;
+    charge_end = -1;
+    first_width = -1;
+    rise = -1;
+    high_cycles = 0;
+    found = 1'b0;
+    while (charge_end < 0 && cycle < enum_end + 200000) begin
+      @(negedge clk);
+      if (charge_start < 0 && pwm[1:0] == KVR_PWM_HIGH) begin
+        charge_start = cycle;
+        rise = cycle;
+      end
+      if (rise >= 0 && first_width < 0 && pwm[1:0] != KVR_PWM_HIGH) first_width = cycle - rise;
+      if (charge_start >= 0 && verr_valid && verr <= CHARGE_THRESHOLD) charge_end = cycle + 1;
+      if (charge_start >= 0 && pwm[1:0] == KVR_PWM_HIGH) high_cycles++;
+    end
+    report("charge_high_cycles", high_cycles);
+    find_frame(KVR_FT_CHARGE, enum_end, 200000, frame, found);
+    design_time = frame.payload[18:1];
+    check(
+        found && frame.crc_ok && frame.payload[23:19] == 5'd0 && frame.payload[0] == 1'b0 &&
+              design_time != KVR_CHARGE_ABSENT,
+        "charge_frame", found ? $sformatf("payload 0x%06h time %0d", frame.payload, design_time
+        ) : "none");
+    check(first_width >= CHARGE_ONTIME - 1 && first_width <= CHARGE_ONTIME + 1, "charge_ontime",
+          $sformatf("first charge pulse %0d cycles, programmed %0d", first_width, CHARGE_ONTIME));
+    report("charge_time_frame", design_time);
+    report("charge_time_testbench", charge_end - charge_start);
+    report("charge_vout_peak_mv", vout_max * 1000.0);
+    // The count may start at the request rather than at the first turn-on,
+    // which can be up to two periods earlier with the minimum off time.
+    check(
+        charge_end > 0 && design_time >= charge_end - charge_start - 64 &&
+              design_time <= charge_end - charge_start + 2 * 532,
+        "charge_time_plausible", $sformatf(
+        "frame %0d, testbench %0d cycles", design_time, charge_end - charge_start));
+    read_reg(KVR_REG_LOCAL_CHARGE0, local_charge);
+    check(local_charge[17:0] == 18'(design_time), "local_charge_register", $sformatf(
+          "LOCAL_CHARGE0 %0d", local_charge[17:0]));
+  endtask
+
+  // START AND SYNC
+  task automatic run_start();
+    frame_t frame;
+    bit found;
+    find_frame(KVR_FT_START, enum_end, 60000, frame, found);
+    check(
+        found && frame.crc_ok && frame.payload[23:20] == 4'd1 &&
+              frame.payload[19:14] == 6'(LIVE) && frame.payload[13:12] == 2'b00 &&
+              frame.payload[11:0] == nonce[11:0],
+        "start_frame", found ? $sformatf("payload 0x%06h", frame.payload) : "none");
+    start_end = found ? frame.end_cycle : cycle;
+  endtask
+
+  task automatic run_sync();
+    int first, bad_width, bad_gap, groups_bad;
+    longint gap;
+    logic [31:0] before_num, after_num;
+    // The frame timer is aligned somewhere in the last three bit times of
+    // START, which the decoder reports at the end of the end bit.
+    // A pull from the free-running timebase can come just before it; the
+    // last pull in that window is the aligned frame start.
+    first = sync_rises.size();
+    foreach (sync_rises[i])
+      if (sync_rises[i] >= start_end - 3 * 24 - 16 && sync_rises[i] <= start_end + 16) first = i;
+    check(first < sync_rises.size(), "sync_at_alignment",
+          "SYNC pulled in the last three bit times of START");
+    while (sync_rises.size() < first + 13 && cycle < start_end + 13 * 720) @(posedge clk);
+    check(sync_rises.size() >= first + 13, "sync_pulses", $sformatf(
+          "%0d SYNC pulses after START", sync_rises.size() - first));
+    if (sync_rises.size() < first + 13) return;
+    report("start_to_first_sync", sync_rises[first] - start_end);
+    foreach (turn_ons[i])
+      if (turn_ons[i] >= start_end - 3 * 24 - 16) begin
+        report("start_to_first_turn_on", turn_ons[i] - start_end);
+        break;
+      end
+
+    bad_width = 0;
+    bad_gap   = 0;
+    for (int i = first; i < first + 12; i++) begin
+      foreach (sync_falls[j])
+      if (sync_falls[j] > sync_rises[i] && sync_falls[j] < sync_rises[i+1] &&
+            sync_falls[j] - sync_rises[i] != KVR_LOCK_RESET[31:24])
+        bad_width++;
+      gap = sync_rises[i+1] - sync_rises[i];
+      if (gap != 531 && gap != 532) begin
+        bad_gap++;
+        $display("SYNC pull at %0d then %0d, %0d cycles", sync_rises[i], sync_rises[i+1], gap);
+      end
+    end
+    check(bad_width == 0, "sync_width", $sformatf(
+          "%0d pulses not %0d cycles wide", bad_width, KVR_LOCK_RESET[31:24]));
+    // 531.25 counts: every four frames span exactly 2125 cycles
+    groups_bad = 0;
+    for (int i = first; i + 4 <= first + 12; i++)
+      if (sync_rises[i+4] - sync_rises[i] != 2125) groups_bad++;
+    check(bad_gap == 0 && groups_bad == 0, "sync_period", $sformatf(
+          "%0d gaps not 531 or 532, %0d groups of four not 2125", bad_gap, groups_bad));
+
+    read_reg(KVR_REG_FRAME_NUM, before_num);
+    first = sync_rises.size();
+    while (sync_rises.size() < first + 3) @(posedge clk);
+    read_reg(KVR_REG_FRAME_NUM, after_num);
+    check(after_num[15:0] - before_num[15:0] == 16'd3, "frame_number", $sformatf(
+          "FRAME_NUM %0d then %0d over three frames", before_num[15:0], after_num[15:0]));
+  endtask
+
+  // Largest distance in counts of a phase 0 turn-on from the nearest SYNC
+  // pull, over turn-ons in a window. Phase 0 holds slot 0 at offset 0.
+  function automatic longint slot_error(input longint from, input longint to);
+    longint worst;
+    worst = 0;
+    foreach (turn_ons[i])
+    if (turn_ons[i] >= from && turn_ons[i] <= to) begin
+      longint best;
+      best = 1000;
+      foreach (sync_rises[j]) begin
+        longint distance;
+        distance = turn_ons[i] - sync_rises[j];
+        if (distance < 0) distance = -distance;
+        if (distance < best) best = distance;
+      end
+      if (best > worst) worst = best;
+      if (best > SLOT_LIMIT)
+        $display("turn-on at %0d is %0d counts from the nearest SYNC pull", turn_ons[i], best);
+    end
+    return worst;
+  endfunction
+
+  // SOFT-START AND REGULATION
+  task automatic run_softstart();
+    bit reached;
+    longint at;
+    vout_max = 0.0;
+    wait_status(32'h0000_0800, 32'h0000_0800, 300000, reached, at);
+    check(reached, "softstart_done", "STATUS soft-start done");
+    softstart_done = at;
+    report("softstart_cycles", at - start_end);
+    measure("slot_error_softstart_counts", slot_error(start_end - 3 * 24 - 16, cycle), SLOT_LIMIT);
+    check(vout_max <= VREF + SOFTSTART_OVERSHOOT_V, "softstart_overshoot", $sformatf(
+          "peak %0.4f V", vout_max));
+  endtask
+
+  task automatic run_regulation();
+    real low, high;
+    u_plant.connect_load(LOAD_OHM);
+    wait_cycles(40000);
+    period_band(40, low, high);
+    report("vout_avg_low_mv", low * 1000.0);
+    report("vout_avg_high_mv", high * 1000.0);
+    check(low >= VREF - BAND_V && high <= VREF + BAND_V, "regulation_band", $sformatf(
+          "period averages %0.4f to %0.4f V at 10 A, band %0.3f V", low, high, BAND_V));
+
+    measure("slot_error_counts", slot_error(cycle - 40 * 531, cycle), SLOT_LIMIT);
+  endtask
+
+  // SAMPLE TO EDGE
+  // A large negative sample lands while the high side is on and must end
+  // the pulse. The pulse has been on for at least 3 cycles when the
+  // sample is taken, so edge 6 is past the minimum on time.
+  task automatic run_latency();
+    int worst, done;
+    worst = 0;
+    done  = 0;
+    for (int k = 0; k < 8; k++) begin
+      longint edge0, changed, rise, wait_from;
+      int count_before;
+      count_before = turn_ons.size();
+      wait_from = cycle;
+      while (turn_ons.size() == count_before && cycle < wait_from + 2000) @(posedge clk);
+      if (turn_ons.size() == count_before) break;
+      rise = turn_ons[$];
+      wait_cycles(3);
+      fork
+        u_adc.inject(9'(LATENCY_SAMPLE));
+      join_none
+      edge0   = -1;
+      changed = -1;
+      while (changed < 0 && cycle < rise + 200) begin
+        @(negedge clk);
+        if (edge0 < 0 && verr_valid && u_adc.injected) edge0 = cycle + 1;
+        if (edge0 >= 0 && cycle >= edge0 && pwm[1:0] != KVR_PWM_HIGH) changed = cycle;
+      end
+      if (edge0 >= 0 && changed >= 0) begin
+        done++;
+        if (changed - edge0 > worst) worst = changed - edge0;
+        $display("latency: sample edge %0d, pin change edge %0d, %0d cycles after turn-on", edge0,
+                 changed, edge0 - rise);
+      end
+      wait_cycles(4 * 531);
+    end
+    check(done == 8, "latency_samples", $sformatf("%0d of 8 injections measured", done));
+    measure("sample_to_pwm_edge_cycles", worst, LATENCY_LIMIT);
+  endtask
+
+  // LOAD STEP
+  task automatic run_loadstep();
+    longint detect, high_at, alert_at, high_until;
+    int beyond, events_before;
+    logic [31:0] events;
+    real low, high;
+    read_reg(KVR_REG_EVENTS, events);
+    events_before = events[7:0];
+    begin
+      int count_before;
+      count_before = turn_offs.size();
+      while (turn_offs.size() == count_before) @(posedge clk);
+    end
+    wait_cycles(16);
+    vout_min = 10.0;
+    u_plant.set_load_current(STEP_AMPS);
+    detect   = -1;
+    high_at  = -1;
+    alert_at = -1;
+    beyond   = 0;
+    while ((detect < 0 || high_at < 0 || alert_at < 0) && cycle < turn_offs[$] + 3000) begin
+      @(negedge clk);
+      if (detect < 0 && verr_valid) begin
+        beyond = (verr > STEP_WINDOW) ? beyond + 1 : 0;
+        if (beyond == 2) detect = cycle + 1;
+      end
+      if (detect >= 0 && cycle >= detect) begin
+        if (high_at < 0 && pwm[1:0] == KVR_PWM_HIGH) high_at = cycle;
+        if (alert_at < 0 && alert_pull === 1'b1) alert_at = cycle;
+      end
+    end
+    check(detect >= 0, "loadstep_detected_by_testbench", "two samples beyond the step window");
+    check(high_at >= 0, "loadstep_high_side", "live phase forced on");
+    check(alert_at >= 0, "loadstep_alert", "ALERT pulled");
+    if (detect >= 0 && high_at >= 0)
+      measure("loadstep_to_high_side_cycles", high_at - detect, STEP_LIMIT);
+    if (detect >= 0 && alert_at >= 0) report("loadstep_to_alert_cycles", alert_at - detect);
+
+    // all-on lasts at least until the next sample back inside the window
+    high_until = high_at;
+    while (high_at >= 0 && pwm[1:0] == KVR_PWM_HIGH && cycle < high_at + 4000) begin
+      @(negedge clk);
+      high_until = cycle;
+    end
+    report("loadstep_all_on_cycles", high_until - high_at);
+    check(high_at >= 0 && high_until - high_at >= 16, "loadstep_all_on_held", $sformatf(
+          "high side held %0d cycles", high_until - high_at));
+    wait_cycles(3000);
+    check(alert_line === 1'b1, "loadstep_alert_released", "ALERT high after all-on ends");
+    read_reg(KVR_REG_EVENTS, events);
+    check(events[7:0] >= 8'(events_before + 1), "loadstep_event_count", $sformatf(
+          "EVENTS load steps %0d, before %0d", events[7:0], events_before));
+    report("loadstep_vout_min_mv", vout_min * 1000.0);
+    wait_cycles(60000);
+    period_band(40, low, high);
+    check(low >= VREF - BAND_V && high <= VREF + BAND_V, "regulation_band_30a", $sformatf(
+          "period averages %0.4f to %0.4f V at 30 A", low, high));
+  endtask
+
+  // LOAD RELEASE
+  task automatic run_release();
+    longint detect, recover, skip_from, skip_to;
+    int beyond, rises_in_skip, frames_in_skip, low_cycles, other_cycles;
+    bit status_seen, watching;
+    logic [31:0] status, events;
+    int events_before;
+    real low, high;
+    read_reg(KVR_REG_EVENTS, events);
+    events_before = events[15:8];
+    vout_max = 0.0;
+    u_plant.set_load_current(0.0);
+    detect = -1;
+    recover = -1;
+    beyond = 0;
+    status_seen = 1'b0;
+    watching = 1'b1;
+    fork
+      while (watching) begin
+        read_reg(KVR_REG_STATUS, status);
+        if (status[13]) status_seen = 1'b1;
+      end
+      begin
+        while ((detect < 0 || recover < 0) && cycle < sync_rises[$] + 100000) begin
+          @(negedge clk);
+          if (verr_valid) begin
+            if (detect < 0) begin
+              beyond = (verr < -RELEASE_WINDOW) ? beyond + 1 : 0;
+              if (beyond == 2) detect = cycle + 1;
+            end else if (recover < 0 && verr >= -RELEASE_WINDOW) begin
+              recover = cycle + 1;
+            end
+          end
+        end
+        watching = 1'b0;
+      end
+    join
+    check(detect >= 0 && recover >= 0, "release_seen_by_testbench", $sformatf(
+          "detect %0d, back in window %0d", detect, recover));
+    skip_from = detect + LATENCY_LIMIT;
+    skip_to = recover;
+    rises_in_skip = 0;
+    frames_in_skip = 0;
+    foreach (turn_ons[i]) if (turn_ons[i] > skip_from && turn_ons[i] <= skip_to) rises_in_skip++;
+    foreach (sync_rises[i])
+      if (sync_rises[i] > skip_from && sync_rises[i] <= skip_to) frames_in_skip++;
+    report("release_skip_cycles", skip_to - skip_from);
+    report("release_frames_skipped", frames_in_skip);
+    check(
+        rises_in_skip == 0, "release_pulses_skipped", $sformatf(
+        "%0d turn-ons in %0d frames while beyond the release window", rises_in_skip, frames_in_skip
+        ));
+    check(frames_in_skip >= 1, "release_long_enough", "at least one frame start inside the skip");
+    check(status_seen, "release_status", "STATUS release skip seen");
+    read_reg(KVR_REG_EVENTS, events);
+    check(events[15:8] >= 8'(events_before + 1), "release_event_count", $sformatf(
+          "EVENTS releases %0d, before %0d", events[15:8], events_before));
+    report("release_vout_max_mv", vout_max * 1000.0);
+    wait_cycles(60000);
+    period_band(40, low, high);
+    check(low >= VREF - BAND_V && high <= VREF + BAND_V, "regulation_band_after_release", $sformatf(
+          "period averages %0.4f to %0.4f V at 10 A", low, high));
+  endtask
+
+  // RESET IN MID-TRAFFIC
+  task automatic run_reset_mid();
+    longint fall;
+    logic [31:0] status;
+    bit found;
+    frame_t frame;
+
+    // in the CLAIM frame
+    fall = -1;
+    while (fall < 0 && cycle < release_cycle + LISTEN_CYCLES + BACKOFF_MAX + 4000) begin
+      @(negedge clk);
+      if (data_line === 1'b0) fall = cycle;
+    end
+    check(fall >= 0, "reset_mid_frame_started", "CLAIM frame on DATA");
+    wait_cycles(300 + $urandom_range(100));
+    #($urandom_range(2000) / 1000.0);
+    $display("reset in the CLAIM frame at cycle %0d", cycle);
+    apply_reset(20, 1'b0);
+    read_reg(KVR_REG_STATUS, status);
+    check(status[2:0] === KVR_ST_LISTEN, "reset_mid_listen", $sformatf("STATUS 0x%08h", status));
+    configure();
+    run_listen();
+    run_contend();
+
+    // in the ring token
+    fall = -1;
+    while (fall < 0 && cycle < claim_end + 8000) begin
+      @(negedge clk);
+      if (ring === 1'b0 && cycle > claim_end) fall = cycle;
+    end
+    wait_cycles(200);
+    #($urandom_range(2000) / 1000.0);
+    $display("reset in the ring token at cycle %0d", cycle);
+    apply_reset(20, 1'b1);
+    read_reg(KVR_REG_STATUS, status);
+    check(status[2:0] === KVR_ST_LISTEN, "reset_mid_ring_listen", $sformatf("STATUS 0x%08h", status
+          ));
+    configure();
+    run_listen();
+    run_contend();
+    run_ring();
+  endtask
+
+  // SEQUENCE
+  function automatic int stage_number(input string name);
+    string names[12] = '{
+        "reset",
+        "listen",
+        "contend",
+        "ring",
+        "charge",
+        "start",
+        "sync",
+        "softstart",
+        "regulation",
+        "latency",
+        "loadstep",
+        "release"
+    };
+    foreach (names[i]) if (names[i] == name) return i;
+    return 99;
+  endfunction
+
+  initial begin
+    string test;
+    int seed, last_stage;
+    test = RESET_TEST ? "reset_mid" : "flow";
+    seed = 1;
+    void'($value$plusargs("test=%s", test));
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    $display("tb_die: test %s, seed %0d, PHASES_PER_DIE %0d, DITHER_BITS %0d", test, seed, P,
+             DITHER_BITS);
+    last_stage = (test == "flow" || test == "reset_mid") ? 99 : stage_number(test);
+
+    // random start, then reset
+    rst_n = 1'b1;
+    wait_cycles(8);
+    apply_reset(24, 1'b0);
+    check_reset_values();
+    configure();
+
+    if (test == "reset_mid") begin
+      run_reset_mid();
+      finish_test();
+    end
+    if (last_stage >= 1) run_listen();
+    if (last_stage >= 2) run_contend();
+    if (last_stage >= 3) run_ring();
+    if (last_stage >= 4) run_charge();
+    if (last_stage >= 5) run_start();
+    if (last_stage >= 6) run_sync();
+    if (last_stage >= 7) run_softstart();
+    if (last_stage >= 8) run_regulation();
+    if (last_stage >= 9) run_latency();
+    if (last_stage >= 10) run_loadstep();
+    if (last_stage >= 11) run_release();
+    finish_test();
+  end
+
+endmodule
+
+bind kvr_top kvr_pwm_checker #(
+    .PHASES(PHASES_PER_DIE)
+) u_pwm_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .pwm_o(pwm_o),
+    .data_pull_o(data_pull_o),
+    .sync_pull_o(sync_pull_o),
+    .alert_pull_o(alert_pull_o),
+    .rout_o(rout_o),
+    .paddr(paddr),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .pwdata(pwdata),
+    .pready(pready),
+    .pslverr(pslverr)
+);
+
+bind kvr_top kvr_frame_checker u_frame_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .data_i(data_i),
+    .data_pull_o(data_pull_o),
+    .rout_o(rout_o),
+    .paddr(paddr),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .pwdata(pwdata),
+    .pready(pready),
+    .pslverr(pslverr)
+);
