@@ -1,0 +1,133 @@
+Voltage loop
+============
+
+The voltage loop (``kvr_vloop``) turns each error sample into the die
+on-time. Every die runs its own loop on its own sample of the shared output.
+The arithmetic below is exact, because the transaction-level model must match
+it bit for bit.
+
+Pipeline
+--------
+
+We number the clock edges from the edge at which ``verr_valid_i`` is sampled
+high (edge 0). A sample is taken only if ``enum_run_i`` is high at edge 0 as
+well. The new on-time reaches the PWM pin register at edge 6.
+
+========  ======================================  ========================
+edge      register                                unit
+========  ======================================  ========================
+0         raw sample ``verr_s0``                  kvr_vloop
+1         soft-start corrected error ``e_s1``     kvr_vloop
+2         products ``p_s2``, ``i_s2``, ``d_s2``   kvr_vloop
+3         sums ``sum_s3``, ``step_s3``            kvr_vloop
+4         integrator and clamped on-time          kvr_vloop
+5         per-phase trim add and clamp            kvr_dpwm
+6         compare and pin register                kvr_dpwm_channel
+========  ======================================  ========================
+
+The pipeline takes a sample every cycle. ``vloop_ontime_s4_o`` changes only
+at edge 4 of a taken sample, or when the die stops running. Settings and
+side inputs are read in the cycle before the edge that uses them:
+
+======================================  =====================================
+input                                   read at
+======================================  =====================================
+``softstart_step_i``, both windows      edge 1
+``kp_i``, ``ki_i``, ``kd_i``            edge 2
+``share_err_i``                         edge 2
+``period_i``, ``integ_hold_i``          edge 4, and at the preload edge
+``step_limit_i``                        the edge at which all-on starts
+``step_bump_i``                         the edge at which all-on ends
+======================================  =====================================
+
+Arithmetic
+----------
+
+All values are two's complement. ``sat9`` saturates to [-256, 255].
+
+* Soft-start offset ``ss`` is a signed value in units of 2^-8 error LSB.
+  ``enum_softstart_i`` sets a pending request, and the next taken sample
+  loads ``ss = verr << 8`` and clears it. A request seen at the same edge as
+  the load stays pending. Each later taken sample moves ``ss`` toward zero by
+  ``softstart_step_i``, stopping at zero. ``vloop_regulating_o`` is high
+  while ``enum_run_i`` is high, no request is pending and ``ss`` is zero.
+* ``e = sat9(verr - (ss >>> 8))``, using the ``ss`` value before the sample
+  updates it. The loading sample has ``e = 0``, so the ramp starts without a
+  step.
+* ``p = e * kp``, ``i = e * ki``, ``d = (e - e_prev) * kd``, where
+  ``e_prev`` is ``e`` of the previous taken sample (zero after the loop
+  starts). Gains are unsigned. Products are in units of 2^-12 count.
+* ``step = i + share_err`` and ``sum = step + p + d``, with ``share_err_i``
+  sign-extended.
+* ``u = integ + sum``, where ``integ`` is the integrator in the cycle before
+  edge 4. The on-time is ``clamp(u, 0, period << 4) >> 4`` in 10.8 counts.
+* The integrator adds ``step`` unless it is frozen. It is frozen when
+  ``integ_hold_i`` is high, while all-on is active, when ``u`` is above
+  ``period << 4`` and ``step`` is positive, and when ``u`` is negative and
+  ``step`` is negative.
+* While ``enum_run_i`` is low, every edge clears the integrator, ``e_prev``,
+  ``ss``, the on-time and the detectors, and samples in the pipeline are
+  dropped. A pending soft-start request is kept.
+
+Each clamp computes the sum and the sum minus the limit side by side and
+selects by sign, so a stage holds one add and a multiplexer.
+
+================  =====  ===========================================
+value             bits   note
+================  =====  ===========================================
+``ss``            17
+``e``             9
+``e - e_prev``    10
+``p``, ``i``      25
+``d``             26
+``step``          26
+``sum``           28
+``integ``         32     stays inside +/-2^26 from reset, never wraps
+``u``             33
+================  =====  ===========================================
+
+Load step and load release
+--------------------------
+
+The detectors look at raw samples while ``vloop_regulating_o`` is high, so
+the start-up error does not look like a load step. They are evaluated at
+edge 1, and every output below is a register that changes at that edge.
+
+* A load step is two consecutive taken samples with ``verr > step_window``.
+  The die then pulls ALERT (``alert_pull_o``) and requests all-on
+  (``vloop_force_on_o``) for every live phase, and ``vloop_step_event_o``
+  pulses for one cycle. The local all-on ends at the first sample with
+  ``verr <= step_window`` or when ``alert_pull_o`` has been high for
+  ``step_limit`` cycles, whichever is first. A ``step_limit`` of 0 acts
+  as 1.
+* After an all-on that ended by the limit, the detector is re-armed only by
+  a sample inside the window. A lasting error therefore leaves the PID in
+  control instead of restarting all-on every two samples.
+* A die that sees ALERT low (``alert_sync_i``) while it regulates requests
+  all-on one cycle later, for as long as the line stays low. The die's own
+  pull is seen on the line too, so its all-on lasts until the line is seen
+  high again, a few cycles after it releases.
+* At the edge where all-on (local or remote) ends while the die runs and
+  ``integ_hold_i`` is low, the integrator is preloaded with
+  ``min(integ + (step_bump << 4), period << 4)``, so the PID resumes near
+  the new load. The upper clamp stops repeated steps from winding the
+  integrator up.
+* A load release is two consecutive taken samples with
+  ``verr < -release_window``. The die skips pulses (``vloop_skip_o``, low
+  side on for its switching phases) until a sample with
+  ``verr >= -release_window``, and ``vloop_release_event_o`` pulses when
+  skipping starts. A release needs no deadline, so it stays local to the
+  die. ``vloop_skip_o`` is low while all-on is active, because the DPWM
+  gives force low priority over force on.
+* While ``vloop_regulating_o`` is low, the local and remote all-on, the
+  skip and both detectors are cleared at every edge.
+* ``alert_pull_o``, ``vloop_force_on_o`` and ``vloop_skip_o`` are low in
+  every cycle in which ``enum_run_i`` is low.
+
+Reset
+-----
+
+``rst_n`` clears every register of the loop at once, so the on-time is zero
+and ALERT is released while it is low. The stage registers that carry a
+sample's values (``verr_s0`` to ``sum_s3``) are not reset, because their
+valid bits are. A sample may be given in the first cycle after reset ends.

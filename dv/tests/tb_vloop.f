@@ -1,0 +1,2 @@
+dv/checkers/kvr_vloop_checker.sv
+dv/tests/tb_vloop.sv
