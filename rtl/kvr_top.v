@@ -265,7 +265,6 @@ module kvr_top #(
   // CHANNEL REQUESTS
   // A shed or faulted phase is tri-stated, and only switching phases skip
   // pulses, so a load release never turns on the low side of an idle stage.
-  wire [P-1:0] ch_switching = enum_active_mask | seq_charge;
   wire [P-1:0] ch_enable = enum_active_mask;
   wire [P-1:0] ch_force_on = {P{vloop_force_on}} & enum_live_mask & ~prot_phase_fault;
   wire [P-1:0] ch_force_low = ({P{vloop_skip}} & enum_active_mask) | seq_discharge |
@@ -413,8 +412,8 @@ module kvr_top #(
       .enum_softstart_o  (enum_softstart)
   );
 
-  // SYNC runs from START on
-  assign enum_sync_en = (enum_state == KVR_ST_RUN) || (enum_state == KVR_ST_START);
+  // SYNC runs from the first aligned frame
+  assign enum_sync_en = (enum_state == KVR_ST_RUN);
 
   kvr_lock #(
       .PHASES_PER_DIE(P)

@@ -7,3 +7,11 @@ lint_off -rule UNUSEDPARAM -file "*" -match "*'KVR_*"
 // Register words reach the top level whole, and their reserved bits are
 // left unread on purpose.
 lint_off -rule UNUSEDSIGNAL -file "*kvr_top.v" -match "*'regs_*"
+
+// Unit outputs that no unit reads in this build: the phase averages, the
+// heartbeat and the compensator trim feed membership and status registers
+// that come with the stack, and the trimmed on-times are for checkers.
+lint_off -rule UNUSEDSIGNAL -file "*kvr_top.v" -match "*'share_phase_avg'*"
+lint_off -rule UNUSEDSIGNAL -file "*kvr_top.v" -match "*'share_heartbeat'*"
+lint_off -rule UNUSEDSIGNAL -file "*kvr_top.v" -match "*'lock_trim'*"
+lint_off -rule UNUSEDSIGNAL -file "*kvr_top.v" -match "*'dpwm_ontime_s5'*"
