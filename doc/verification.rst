@@ -139,8 +139,62 @@ the second it writes KP in the first cycle and reads it back. It then checks
 that the die listens again, contends and finishes enumeration with D = 1 and
 N = 1.
 
+Directed scenarios
+------------------
+
+The test runner passes only a seed, so a seed of 100 or more selects the
+scenario seed / 100. Every scenario runs in the one-phase build with no
+dither (``PHASES_PER_DIE=1 DITHER_BITS=0``), which shares one Verilator build
+with ``tb_die_flow_p1_d0``. Except for the reset scenario, each one first
+brings the die through the flow to soft-start done and 20,000 cycles of
+regulation at 10 A.
+
+=======================  ====  ================================================================
+test                     seed  checks
+=======================  ====  ================================================================
+tb_die_alert_min_times   101   The testbench pulls ALERT 0 to 14 cycles after a turn-off, 15
+                               times. The high side must come on, never before the minimum off
+                               time has passed, the die must not pull ALERT itself, and the
+                               worst delay is measured against the 24-cycle target. A sample of
+                               -100 LSB is then placed so that its edge 6 falls in the first
+                               cycles of a pulse, and the pulse must last exactly the minimum
+                               on time (3 pulses). Both runs are repeated with MIN_TIME set to
+                               16 on and 12 off.
+tb_die_overcurrent       201   The stage reports code 980, above the OC limit of 960. Every
+                               switching pulse sampled high must end at the edge two cycles after
+                               the sample, or at the minimum on time if later. Pulses under
+                               all-on are not expected to end, because a cut does not act on
+                               force on. The phase must tri-state only after OC_COUNT (4) frames
+                               in a row with an event, FAULT must read 0x1, and a W1C write
+                               must clear it.
+tb_die_overvoltage       301   A sample of -200 LSB in a pulse must bring the pin to low side
+                               on by the edge two cycles after it (later only for the minimum on
+                               time) and hold it low for three frames. A FAULT frame with the
+                               die's index and epoch and code 1 must appear on DATA, FAULT must
+                               read 0x10 (the die's own frame does not set REMOTE), and pulses
+                               must resume after the W1C clear. A FAULT frame from index 1, sent
+                               by the testbench encoder when DATA is idle, must then set FAULT
+                               bit 6 alone and hold the phase low for three frames, and pulses
+                               must resume after its clear.
+tb_die_undervoltage      401   With the UV limit at 20 LSB and the step window at 40, 15
+                               samples of 25 LSB and one of 20 must not latch. Then 16 samples
+                               of 25 must tri-state the die and hold it for two frames, and
+                               FAULT must read 0x20 until a W1C clear.
+tb_die_reset_charge      501   Reset during the charge measurement with a KP write in the first
+                               cycle after release, then the flow to regulation, then a reset 3
+                               cycles into a pulse with an ID read in the first cycle, then the
+                               flow and the regulation band again. The output is drained through
+                               a load while the die listens, because the plant is not reset.
+=======================  ====  ================================================================
+
 Every test ends with the checker error counts, the stage models' count of
 code 11, and a check that phases without a stage were never driven high.
+
+In the ``PHASES_PER_DIE=1 DITHER_BITS=0`` build, ``kvr_pid_monitor`` checks
+the turn-off edge of every switching pulse of phase 0 against the voltage
+loop model, as the section on the top-level monitor of the verification
+models describes. Each run of that build must compare at least 50 pulses
+with no error. ``tb_die_flow_p1_d0`` compared 500.
 
 ``tb_die_selftest`` loops the encoder through a line model into the decoder
 and the frame checker: 40 random frames, CRC vectors from an independent
@@ -163,6 +217,14 @@ figure                                  limit  how it is measured
                                                beyond the step window to the edge after which
                                                the live phase is high; the step is applied
                                                16 cycles after a turn-off
+``remote_alert_to_high_side_cycles``    24     from one edge before the testbench pulls
+                                               ALERT to the edge after which the phase is
+                                               high, worst of 15 pulls at MIN_OFF 10 and
+                                               again at 12
+``oc_cut_late_cycles``                  0      edges by which an OC cut ends a pulse later
+                                               than the protection and DPWM rules give
+``ov_sample_to_low_cycles``             note   from the OV sample edge to low side on, the
+                                               limit is 2 or the remaining minimum on time
 ``slot_error_counts``                   3      distance of each phase 0 turn-on from the
                                                nearest SYNC pull, slot 0 at offset 0
 ======================================  =====  =============================================
@@ -170,8 +232,9 @@ figure                                  limit  how it is measured
 Results
 -------
 
-All six list entries passed in both simulators. The figures below are from
-``tb_die_flow`` (4 phases, 4 dither bits, seed 1) in the event simulator.
+All eleven list entries passed in both simulators. The figures below are
+from ``tb_die_flow`` (4 phases, 4 dither bits, seed 1) in the event
+simulator, and from the scenarios, which gave the same figures in both.
 
 ======================================  ============
 figure                                  result
@@ -187,27 +250,34 @@ output minimum after the 20 A step      636 mV
 output maximum after the 20 A release   780 mV
 frames skipped on release               3
 slot_error_counts                       0
+remote_alert_to_high_side_cycles        11 (MIN_OFF 10), 13 (MIN_OFF 12)
+shortest off time before remote all-on  10 and 12 cycles
+pulse with a cut inside min on          8 (MIN_ON 8), 16 (MIN_ON 16)
+oc_cut_late_cycles                      0
+OC latch to phase tri-state             8 cycles
+ov_sample_to_low_cycles                 1, limit 2
+UV count reached to tri-state           1 cycle
 ======================================  ============
 
 A single-die flow simulates 330,000 cycles (0.78 ms). It took 2 to 7 s of
 wall time in the event simulator and 4 to 11 s in Verilator, depending on
-load. A Verilator build of one configuration takes about 50 s alone and up
-to 3.5 min when five are built side by side, and the list has six
-configurations.
+load. A Verilator build of one configuration takes about 50 s alone, and the
+list has five configurations. The whole list took 1.3 min of wall time on 8
+cores with the Verilator objects in the compiler cache, and 5 min from a
+cold cache.
 
 Not yet covered
 ---------------
 
-* The remote ALERT path (another die pulling ALERT) and the 24-cycle target
-  across a stack. These need the multi-die testbench.
+* The 24-cycle target across a stack of real dies. The single-die test
+  stands in for the detecting die with the testbench's own pull.
 * Glitch injection on DATA against the die. The task and its self-test
   exist, but no die test uses it yet.
-* The minimum on and off times under stress. No stimulus cuts a pulse
-  inside the minimum on time or forces a turn-on inside the minimum off
-  time, so the checker assertions have only been exercised by normal
-  switching.
-* SHARE frame contents, protection (OC, OV, UV and FAULT frames), shedding,
-  lock and fallback, and reset of the die during charge or regulation.
+* SHARE frame contents, shedding, lock and fallback.
+* The rejoin of a phase after its OC fault is cleared, and regulation after
+  a UV clear. The scenarios check the FAULT bits only.
+* The compensator monitor in builds with more than one phase or with
+  dither.
 * The event simulator runs from unknown values (four states), not from a
   random two-state start. Verilator runs from a random start.
 * Cover points are not yet written as covergroups. Each stage's checks act

@@ -13,8 +13,11 @@ Transaction-level model
 
 The model is the package ``kvr_pid_tlm_pkg`` in ``dv/model/kvr_pid_tlm.sv``.
 Its state is a struct that holds the integrator, ``e_prev``, the soft-start
-offset and its pending load, the two detector histories, local and remote
-all-on, the all-on cycle count and the skip state. We use it in two ways:
+offset and its pending load, the two detector histories, the flag that keeps
+the step detector disarmed after a limit end, local and remote all-on, the
+all-on cycle count with the limit taken at its start, the skip state, and
+one register set with a valid bit for each pipeline stage, so a sample can
+be taken in every cycle. We use it in two ways:
 
 * ``kvr_pid_sample`` takes one valid sample through soft-start, the error,
   the products, the sums, the clamp and the integrator, and returns the
@@ -23,7 +26,7 @@ all-on, the all-on cycle count and the skip state. We use it in two ways:
   against this call.
 * ``kvr_pid_edge`` is called once per clock edge with the port values held
   before the edge. It runs the same stage functions at edges 1 to 4 of the
-  sample in flight, the detectors at edge 1, the all-on limit, the remote
+  samples in flight, the detectors at edge 1, the all-on limit, the remote
   ALERT path and the integrator preload. The unit testbench and the monitor
   use this call.
 
@@ -53,21 +56,26 @@ remote all-on             registered once from ``alert_sync_i``, only while regu
 integrator freeze         uses ``vloop_force_on_o`` as held before edge 4
 preload                   at the edge at which ``vloop_force_on_o`` falls, added to
                           the result of a sample that reaches edge 4 at that edge
-regulating                ``enum_run_i`` high and soft-start offset zero
-soft-start request        loads the offset at edge 1 of the next sample
+regulating                ``enum_run_i`` high, no request pending and offset zero
+soft-start request        loads the offset at edge 1 of the next taken sample
+``vloop_skip_o``          skip state, low while all-on or ``enum_run_i`` is low
 ========================  ============================================================
 
 Further readings of the specification that the model takes:
 
 * "Regulates" for the detectors and the remote ALERT path means
   ``vloop_regulating_o``, so no detector acts during soft-start.
-* A detector history is a flag per sample. Samples that are not seen while
-  regulating clear both histories and end local all-on and skip.
-* Local all-on is not restarted by a detection while it is active. After
-  the limit ends it, the next sample beyond the window fires a new step when
-  the sample before it was also beyond.
-* While ``enum_run_i`` is low the integrator, ``e_prev``, the on-time,
-  all-on and skip are cleared at every edge. The soft-start offset is kept.
+* A detector history is a flag per sample. While the die does not regulate,
+  both histories, the disarm flag, local all-on and skip are cleared, so
+  the detector is armed again when regulation resumes.
+* At an edge that both reaches the limit and has a sample, the limit is
+  counted first. The detector then stays disarmed unless that sample is
+  inside the window (``verr <= step_window``), which re-arms it.
+* The skip state is kept under all-on and only its output is masked, and
+  ``vloop_release_event_o`` pulses when the skip state starts, masked or
+  not.
+* A limit end by the end of regulation with ``enum_run_i`` high (a new
+  soft-start request) still preloads the integrator.
 
 Unit testbench
 --------------
@@ -92,20 +100,23 @@ ALERT. The test runs these phases in order:
    ALERT episodes, gaps of 16 to 40 cycles, ``enum_run_i`` changes and
    resets in mid-stream.
 
-The test fails if any of these cover counts stays at zero: steps, releases,
-all-on ended by a sample, all-on ended by the limit, remote-only all-on, a
-preload, high and low clamps, and a completed soft-start. The list
+The directed cases also cover a detector kept disarmed after a limit end and
+re-armed by one sample in the window, a limit of 0, a release under another
+die's ALERT, a soft-start request while stopped and one at the loading edge,
+``enum_run_i`` dropped in mid-sample, and 200 cycles with a sample in most
+cycles. The test fails if any of these cover counts stays at zero: steps,
+releases, all-on ended by a sample, all-on ended by the limit, remote-only
+all-on, a preload, high and low clamps, a completed soft-start, a re-arm and
+a masked skip. The list
 ``dv/tests/vloop_tlm.list`` runs seeds 1, 2 and 3 in both simulators.
 
 Tolerances and masks of the unit testbench:
 
-* The on-time and flags must match exactly. The one exception is the six
-  cycles after a change of ``enum_run_i``, in which nothing is compared,
-  because the specification gives no latency for it.
-* ``vloop_regulating_o`` is compared once per sample, eight cycles after
-  it, when ``enum_run_i`` has been stable for eight cycles.
+* The on-time and every flag, ``vloop_regulating_o`` included, must match
+  exactly in every cycle, also around changes of ``enum_run_i``.
 * During reset ``alert_pull_o`` and ``vloop_force_on_o`` must be low and the
-  on-time zero.
+  on-time zero. Reset falls between clock edges, and these outputs are also
+  checked half a cycle later, before any clock edge.
 
 Floating-point model
 --------------------
@@ -188,16 +199,13 @@ reference to the ``kvr_vloop`` instance. They are stimulus of the loop, not
 its results. The monitor parameter ``MIN_PULSES`` (default 1) sets how many
 pulses must be compared for the run to pass.
 
-A pulse is comparable when all of these hold:
-
-* the pin goes from low side on (01) to high side on (10) and returns to 01,
-  so pulses that begin or end in tri-state or a force-low are not compared;
-* the expected width was the same from two cycles before the turn-on until
-  the turn-off, which excludes pulses in which a sample, a soft-start step or
-  a period change moved the on-time;
-* the model shows no all-on and no skip, ``run_i`` and ``check_en_i`` are
-  high, and all of this holds from six cycles before the turn-on to the
-  turn-off.
+The monitor follows the channel's live compare. In each cycle of a pulse it
+expects the pin to leave high at the next edge once the cycles already high
+reach both the width and the minimum on time, so a width that changes inside
+the pulse is followed. A pulse is compared when the pin goes from low side
+on (01) to high side on (10) and returns to 01, the model shows no all-on
+and no skip, and ``run_i`` and ``check_en_i`` are high from six cycles
+before the turn-on to the turn-off.
 
 A mismatch prints an ``ERROR`` line and one ``TEST FAILED`` line. At the end
 of simulation the monitor prints its counts and fails the test when fewer
@@ -206,16 +214,10 @@ than ``MIN_PULSES`` pulses were compared.
 What the models do not cover
 ----------------------------
 
-* Samples closer than 16 cycles apart. The model has one sample in flight
-  and the testbench never sends them closer.
-* A change of ``enum_run_i``, a gain, ``period_i``, ``integ_hold_i``, a
-  window or the soft-start step inside the pipeline of a sample. The
-  testbench changes them between samples only, and changes windows, the
-  limit and the bump only when no all-on is active and both detector
-  histories are clear.
-* A soft-start request within two cycles of a sample, and a soft-start
-  request or a drop of ``enum_run_i`` while the offset is not zero.
-* An integrator that passes 32 bits, and a ``step_limit_i`` of zero.
+* A change of a gain, ``period_i``, ``integ_hold_i`` or the soft-start step
+  inside the pipeline of a sample. The random phase changes them between
+  samples only.
+* An integrator that passes 32 bits.
 * The Python model has no detectors and no cycle timing. The float check
   covers the linear range only, without soft-start, clamps or freezes,
   because the floor of the soft-start offset and the clamps are not linear.

@@ -21,6 +21,7 @@ module kvr_stage_model #(
   localparam logic [9:0] CODE_ABSENT = 10'd1023;
 
   int illegal_codes;
+  int forced_code = -1;  // sensed code the testbench imposes, -1 for none
   int sense_count;
   int sense_phase;
 
@@ -55,7 +56,10 @@ module kvr_stage_model #(
         $error("stage %0d: PWM code 11 at %0t", INDEX, $realtime);
       end
       isense_valid <= (sense_count == sense_phase);
-      if (sense_count == sense_phase) isense <= absent ? CODE_ABSENT : sense_code(current);
+      if (sense_count == sense_phase)
+        isense <= absent ? CODE_ABSENT : (forced_code >= 0) ? 10'(forced_code) : sense_code(
+            current
+        );
       sense_count = (sense_count + 1) % SENSE_INTERVAL;
     end
   end

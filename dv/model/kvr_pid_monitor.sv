@@ -60,17 +60,21 @@ module kvr_pid_monitor #(
     longint high;
     low  = min_on <<< 8;
     high = period - (min_off <<< 8);
+    if (ontime >= high) return high;
     if (ontime < low) return low;
-    if (ontime > high) return high;
     return ontime;
   endfunction
 
   // PULSE TRACKING
+  // The channel ends a pulse at the first edge at which the cycles already
+  // high reach the live width, so the check follows every width change
+  // inside the pulse.
   logic [1:0] pin_last;
+  longint pulse_cycles;
   longint pulse_start;
-  longint pulse_width_expected;
   bit pulse_open;
   bit pulse_usable;
+  bit expect_low;
   bit failed_once;
 
   always @(posedge clk or negedge rst_n) begin
@@ -89,7 +93,8 @@ module kvr_pid_monitor #(
       pulse_open <= 1'b0;
       pulse_usable <= 1'b0;
       pulse_start <= 0;
-      pulse_width_expected <= 0;
+      pulse_cycles = 0;
+      expect_low <= 1'b0;
       pulses_checked_o <= 0;
       pulses_skipped_o <= 0;
       errors_o <= 0;
@@ -121,42 +126,51 @@ module kvr_pid_monitor #(
       width   <= next_width;
       if (next_width != width) width_changed <= cycle;
       cycle <= cycle + 1;
-      if (kvr_pid_force_on(model) || model.skip || !run_i || !check_en_i) override_seen <= cycle;
+      if (kvr_pid_force_on(model, run_i) || kvr_pid_skip(model, run_i) || !run_i || !check_en_i)
+        override_seen <= cycle;
 
       // pin history, pwm_i holds the value of the last edge
       pin_last <= pwm_i;
-      if (pwm_i == PIN_HIGH && pin_last == PIN_LOW) begin
-        pulse_open <= 1'b1;
+      if (pwm_i == PIN_HIGH && !pulse_open) begin
+        pulse_open  <= pin_last == PIN_LOW;
         pulse_start <= cycle;
-        pulse_width_expected <= width;
-        pulse_usable <= cycle - width_changed > MARGIN && cycle - override_seen > MARGIN + 4;
-      end else if (pwm_i == PIN_HIGH && pin_last == PIN_HIGH && pulse_open) begin
-        if (width != pulse_width_expected || cycle - override_seen <= MARGIN + 4)
+        pulse_cycles = 1;
+        pulse_usable <= cycle - override_seen > MARGIN + 4;
+        expect_low   <= pulse_cycles >= width && pulse_cycles >= longint'(min_on_i);
+      end else if (pwm_i == PIN_HIGH && pulse_open) begin
+        pulse_cycles = pulse_cycles + 1;
+        if (cycle - override_seen <= MARGIN + 4) pulse_usable <= 1'b0;
+        else if (pulse_usable && expect_low) begin
+          report_width(pulse_cycles - 1, "pulse not ended");
           pulse_usable <= 1'b0;
-      end else if (pulse_open && pin_last == PIN_HIGH) begin
+        end
+        expect_low <= pulse_cycles >= width && pulse_cycles >= longint'(min_on_i);
+      end else if (pulse_open) begin
         pulse_open <= 1'b0;
-        if (pulse_usable && pwm_i == PIN_LOW && width == pulse_width_expected) begin
+        if (pulse_usable && pwm_i == PIN_LOW && cycle - override_seen > MARGIN + 4) begin
           pulses_checked_o <= pulses_checked_o + 1;
-          if (cycle - pulse_start != pulse_width_expected) begin
-            errors_o <= errors_o + 1;
-            if (errors_o < MAX_REPORTS)
-              $display(
-                  "ERROR kvr_pid_monitor cycle %0d: pulse width %0d, expected %0d (on-time %0d/256, period %0d/256)",
-                  cycle,
-                  cycle - pulse_start,
-                  pulse_width_expected,
-                  trimmed,
-                  cfg.period
-              );
-            if (!failed_once) $display("TEST FAILED: compensator pulse width");
-            failed_once <= 1'b1;
-          end
+          if (!expect_low) report_width(pulse_cycles, "pulse ended early");
         end else begin
           pulses_skipped_o <= pulses_skipped_o + 1;
         end
       end
     end
   end
+
+  task automatic report_width(longint high_cycles, string what);
+    errors_o <= errors_o + 1;
+    if (errors_o < MAX_REPORTS)
+      $display(
+          "ERROR kvr_pid_monitor cycle %0d: %s after %0d cycles, width %0d (on-time %0d/256)",
+          cycle,
+          what,
+          high_cycles,
+          width,
+          trimmed
+      );
+    if (!failed_once) $display("TEST FAILED: compensator pulse width");
+    failed_once <= 1'b1;
+  endtask
 
   final begin
     $display("kvr_pid_monitor: %0d pulses compared, %0d not comparable, %0d errors",

@@ -40,6 +40,7 @@ class PidFixed:
         if self.ss_pending:
             self.ss = verr << 8
             self.ss_pending = False
+            e = 0
         elif self.ss > 0:
             self.ss = max(self.ss - self.softstart_step, 0)
         elif self.ss < 0:
@@ -48,21 +49,24 @@ class PidFixed:
 
     def sample(self, verr, kp, ki, kd, period, share_err=0, run=True, hold=False,
                allon=False):
+        if not run:
+            # not taken, the loop is cleared and a pending request kept
+            self.integ = 0
+            self.e_prev = 0
+            self.ss = 0
+            return dict(e=0, u=0, ontime=0, frozen=True, integ=0)
         e = self.error(verr)
         p = e * kp
         i = e * ki
         d = (e - self.e_prev) * kd
-        self.e_prev = e if run else 0
+        self.e_prev = e
         step = i + share_err
         total = step + p + d
         u = self.integ + total
         limit = period << INTEG_SHIFT
         ontime = 0 if u < 0 else period if u > limit else u >> INTEG_SHIFT
         frozen = hold or allon or (u > limit and step > 0) or (u < 0 and step < 0)
-        if not run:
-            ontime = 0
-            self.integ = 0
-        elif not frozen:
+        if not frozen:
             self.integ += step
         return dict(e=e, u=u, ontime=ontime, frozen=frozen, integ=self.integ)
 
@@ -146,12 +150,13 @@ def make_vectors(seed=VECTOR_SEED, count=VECTOR_COUNT):
     return rows
 
 
+VECTOR_COMMAND = "# python3 dv/model/pid_float.py --write dv/tests/cases/vloop_vectors.txt"
 VECTOR_HEADER = ("# kp ki kd period softstart_step softstart run integ_hold verr share_err "
                  "ontime integ")
 
 
 def format_vectors(rows):
-    lines = [VECTOR_HEADER]
+    lines = [VECTOR_COMMAND, VECTOR_HEADER]
     lines += [" ".join(str(v) for v in row) for row in rows]
     return "\n".join(lines) + "\n"
 

@@ -62,7 +62,7 @@ def test_share_error_counts_as_integrator_step():
 def test_softstart_offset_uses_value_before_update():
     pid = model.PidFixed(softstart_step=0x80)
     pid.softstart()
-    assert pid.error(100) == 100
+    assert pid.error(100) == 0
     assert pid.ss == 100 * 256
     assert pid.error(100) == 0
     assert pid.ss == 100 * 256 - 0x80
@@ -89,10 +89,29 @@ def test_error_saturates_to_nine_bits():
 
 def test_not_running_clears_state():
     pid = model.PidFixed(integ=5000)
+    pid.sample(50, 0x800, 0x40, 0x400, PERIOD)
+    pid.ss = 300
+    pid.softstart()
     out = pid.sample(50, 0x800, 0x40, 0x400, PERIOD, run=False)
     assert out["ontime"] == 0
     assert out["integ"] == 0
     assert pid.e_prev == 0
+    assert pid.ss == 0
+    assert pid.ss_pending
+
+
+def test_loading_sample_has_zero_error():
+    pid = model.PidFixed(softstart_step=0x100, integ=640)
+    pid.softstart()
+    out = pid.sample(-40, 0x800, 0x40, 0x400, PERIOD)
+    assert out["e"] == 0
+    assert out["u"] == 640
+    assert pid.ss == -40 * 256
+    out = pid.sample(-40, 0x800, 0x40, 0x400, PERIOD)
+    assert out["e"] == 0
+    assert pid.ss == -39 * 256
+    out = pid.sample(-40, 0x800, 0x40, 0x400, PERIOD)
+    assert out["e"] == -1
 
 
 # FLOAT MODEL

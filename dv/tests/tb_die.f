@@ -9,4 +9,6 @@ dv/bfm/kvr_frame_encoder.sv
 dv/bfm/kvr_frame_decoder.sv
 dv/checkers/kvr_pwm_checker.sv
 dv/checkers/kvr_frame_checker.sv
+dv/model/kvr_pid_tlm.sv
+dv/model/kvr_pid_monitor.sv
 dv/tests/tb_die.sv

@@ -43,6 +43,7 @@ module tb_die #(
   localparam int LATENCY_LIMIT = 6;
   localparam int STEP_LIMIT = 24;
   localparam int SLOT_LIMIT = 3;
+  localparam int MONITOR_MIN_PULSES = 50;
 
   // CLOCK AND RESET
   logic clk;
@@ -219,6 +220,57 @@ module tb_die #(
       .bit_cycles(bit_cycles)
   );
 
+  // COMPENSATOR MONITOR
+  // The loop's run, soft-start, share, hold and ALERT inputs come from other
+  // units of the die, so they are taken at the loop's ports by hierarchy.
+  logic [15:0] min_time_value = KVR_MIN_TIME_RESET[15:0];
+  logic monitor_enable = 1'b1;
+  logic [31:0] monitor_checked;
+  logic [31:0] monitor_errors;
+
+  if (P == 1 && DITHER_BITS == 0) begin : g_monitor
+    int checked;
+    int skipped;
+    int errors;
+
+    kvr_pid_monitor #(
+        .PHASES_PER_DIE(P),
+        .DITHER_BITS(DITHER_BITS),
+        .MIN_PULSES(MONITOR_MIN_PULSES)
+    ) u_monitor (
+        .clk(clk),
+        .rst_n(u_dut.u_vloop.rst_n),
+        .verr_i(verr),
+        .verr_valid_i(verr_valid),
+        .pwm_i(pwm[1:0]),
+        .kp_i(u_dut.u_vloop.kp_i),
+        .ki_i(u_dut.u_vloop.ki_i),
+        .kd_i(u_dut.u_vloop.kd_i),
+        .step_window_i(u_dut.u_vloop.step_window_i),
+        .release_window_i(u_dut.u_vloop.release_window_i),
+        .step_limit_i(u_dut.u_vloop.step_limit_i),
+        .step_bump_i(u_dut.u_vloop.step_bump_i),
+        .softstart_step_i(u_dut.u_vloop.softstart_step_i),
+        .period_i(u_dut.u_vloop.period_i),
+        .min_on_i(min_time_value[7:0]),
+        .min_off_i(min_time_value[15:8]),
+        .run_i(u_dut.u_vloop.enum_run_i),
+        .softstart_i(u_dut.u_vloop.enum_softstart_i),
+        .share_err_i(u_dut.u_vloop.share_err_i),
+        .integ_hold_i(u_dut.u_vloop.integ_hold_i),
+        .alert_sync_i(u_dut.u_vloop.alert_sync_i),
+        .check_en_i(monitor_enable),
+        .pulses_checked_o(checked),
+        .pulses_skipped_o(skipped),
+        .errors_o(errors)
+    );
+    assign monitor_checked = checked;
+    assign monitor_errors  = errors;
+  end else begin : g_no_monitor
+    assign monitor_checked = '0;
+    assign monitor_errors  = '0;
+  end
+
   frame_t data_frames[$];
   frame_t ring_frames[$];
 
@@ -322,6 +374,9 @@ module tb_die #(
       check(stage_illegal[p] == 0, $sformatf("stage%0d_codes", p), "no PWM code 11");
     check(absent_high == 0, "absent_phases_idle", $sformatf(
           "%0d cycles high on phases without a stage", absent_high));
+    if (P == 1 && DITHER_BITS == 0)
+      check(monitor_errors == 0 && monitor_checked >= MONITOR_MIN_PULSES, "compensator_monitor",
+            $sformatf("%0d pulses compared, %0d width errors", monitor_checked, monitor_errors));
     $display("RESULT checks %0d failed %0d at cycle %0d (%0.1f us)", checks, errors, cycle,
              $realtime / 1000.0);
     if (errors == 0) $display("TEST PASSED");
@@ -951,6 +1006,446 @@ module tb_die #(
     run_ring();
   endtask
 
+  // DIRECTED SCENARIOS
+  // A seed of 100 or more selects the scenario seed / 100, which runs after
+  // the die regulates. The test runner passes nothing but the seed.
+  localparam int SCENARIO_ALERT = 1;
+  localparam int SCENARIO_OVERCURRENT = 2;
+  localparam int SCENARIO_OVERVOLTAGE = 3;
+  localparam int SCENARIO_UNDERVOLTAGE = 4;
+  localparam int SCENARIO_RESET = 5;
+  localparam int OC_LIMIT = KVR_PROT_RESET[9:0];
+  localparam int OC_COUNT = KVR_PROT_COUNT_RESET[3:0];
+  localparam int UV_COUNT = KVR_PROT_COUNT_RESET[15:8];
+  localparam int UV_LIMIT_TEST = 20;
+  localparam int FRAME_CYCLES = 532;
+
+  task automatic reach_regulation();
+    run_listen();
+    run_contend();
+    run_ring();
+    run_charge();
+    run_start();
+    run_sync();
+    run_softstart();
+    u_plant.connect_load(LOAD_OHM);
+    wait_cycles(20000);
+  endtask
+
+  task automatic write_min_time(input int min_on, input int min_off);
+    write_reg(KVR_REG_MIN_TIME, (min_off << 8) | min_on);
+    min_time_value = 16'((min_off << 8) | min_on);
+  endtask
+
+  task automatic wait_turn_off(output longint at, output bit found);
+    int count_before;
+    longint wait_from;
+    count_before = turn_offs.size();
+    wait_from = cycle;
+    while (turn_offs.size() == count_before && cycle < wait_from + 4 * FRAME_CYCLES) @(negedge clk);
+    found = turn_offs.size() != count_before;
+    at = found ? turn_offs[$] : -1;
+  endtask
+
+  task automatic wait_turn_on(output longint at, output bit found);
+    int count_before;
+    longint wait_from;
+    count_before = turn_ons.size();
+    wait_from = cycle;
+    while (turn_ons.size() == count_before && cycle < wait_from + 4 * FRAME_CYCLES) @(negedge clk);
+    found = turn_ons.size() != count_before;
+    at = found ? turn_ons[$] : -1;
+  endtask
+
+  // Counts the cycles in a window in which phase 0 is not at the given code.
+  task automatic count_other(input logic [1:0] code, input int cycles, output int other);
+    other = 0;
+    repeat (cycles) begin
+      @(negedge clk);
+      if (pwm[1:0] !== code) other++;
+    end
+  endtask
+
+  task automatic read_fault(output logic [31:0] fault);
+    read_reg(KVR_REG_FAULT, fault);
+  endtask
+
+  // REMOTE ALERT
+  // The testbench stands for the detecting die. It pulls ALERT at a falling
+  // edge, half a cycle after that die's ALERT flop would, and the detection
+  // is counted one edge before the pull, so the figure errs high. The pull
+  // comes 0 to 14 cycles after a turn-off, so the first trials also ask for
+  // all-on inside the minimum off time.
+  task automatic run_remote_alert(input int min_off);
+    int worst, shortest_off, trials, own_pulls;
+    longint off_at, detect, high_at;
+    bit found;
+    worst = 0;
+    shortest_off = 1000;
+    trials = 0;
+    own_pulls = 0;
+    for (int k = 0; k <= 14; k++) begin
+      wait_turn_off(off_at, found);
+      if (!found) break;
+      while (cycle < off_at + k) @(negedge clk);
+      tb_alert_pull = 1'b1;
+      detect = cycle - 1;
+      high_at = -1;
+      while (high_at < 0 && cycle < detect + 200) begin
+        @(negedge clk);
+        if (pwm[1:0] == KVR_PWM_HIGH) high_at = cycle;
+        if (alert_pull === 1'b1) own_pulls++;
+      end
+      repeat (30) begin
+        @(negedge clk);
+        if (alert_pull === 1'b1) own_pulls++;
+      end
+      tb_alert_pull = 1'b0;
+      if (high_at >= 0) begin
+        trials++;
+        if (high_at - detect > worst) worst = int'(high_at - detect);
+        if (high_at - off_at < shortest_off) shortest_off = int'(high_at - off_at);
+        $display("remote ALERT %0d cycles after turn-off: high side on %0d cycles after detection",
+                 k, high_at - detect);
+      end
+      wait_cycles(3 * FRAME_CYCLES);
+    end
+    check(trials == 15, $sformatf("remote_alert_trials_off%0d", min_off), $sformatf(
+          "%0d of 15 pulls turned the high side on", trials));
+    check(own_pulls == 0, $sformatf("remote_alert_no_own_pull_off%0d", min_off), $sformatf(
+          "%0d cycles of own ALERT pull", own_pulls));
+    check(shortest_off >= min_off, $sformatf("remote_alert_min_off%0d", min_off), $sformatf(
+          "shortest off time before all-on %0d cycles", shortest_off));
+    report($sformatf("remote_alert_shortest_off_cycles_off%0d", min_off), shortest_off);
+    measure($sformatf("remote_alert_to_high_side_cycles_off%0d", min_off), worst, STEP_LIMIT);
+  endtask
+
+  // CUT INSIDE THE MINIMUM ON TIME
+  // A deep negative sample is placed so that its edge 6 falls in the first
+  // cycles of a pulse. Frames come in groups of four that span 2125 cycles.
+  task automatic run_min_on_cut(input int min_on);
+    int done, bad;
+    longint last_sample, next_rise, edge0, rise, fall;
+    bit found;
+    done = 0;
+    bad  = 0;
+    for (int tries = 0; tries < 60 && done < 3; tries++) begin
+      last_sample = -1;
+      while (last_sample < 0) begin
+        @(negedge clk);
+        if (verr_valid) last_sample = cycle + 1;
+      end
+      next_rise = sync_rises[$-3] + 2125;
+      while (next_rise < cycle + 20) next_rise += 531;
+      edge0 = last_sample;
+      while (edge0 < next_rise - 5) edge0 += 16;
+      if (edge0 > next_rise + 1 || sync_rises.size() < 4) begin
+        wait_cycles(FRAME_CYCLES);
+        continue;
+      end
+      while (cycle + 1 < edge0 - 16) @(negedge clk);
+      fork
+        u_adc.inject(-9'sd100);
+      join_none
+      wait_turn_on(rise, found);
+      fall = -1;
+      while (found && fall < 0 && cycle < rise + 200) begin
+        @(negedge clk);
+        if (pwm[1:0] != KVR_PWM_HIGH) fall = cycle;
+      end
+      wait (u_adc.inject_served == u_adc.inject_requests);
+      if (found && fall >= 0) begin
+        done++;
+        $display("cut sample edge %0d, pulse %0d to %0d", edge0, rise, fall);
+        if (fall - rise != min_on) bad++;
+        report($sformatf("cut_inside_min_on_pulse_cycles_on%0d", min_on), fall - rise);
+      end
+      wait_cycles(4 * FRAME_CYCLES);
+    end
+    check(done == 3 && bad == 0, $sformatf("cut_inside_min_on_%0d", min_on), $sformatf(
+          "%0d pulses cut, %0d not exactly %0d cycles", done, bad, min_on));
+  endtask
+
+  // OVERCURRENT
+  task automatic run_overcurrent();
+    int run_frames, events, frame_count, late_cuts, worst_late;
+    bit frame_event;
+    longint expected_latch, tristate_at, pending_low, frame_seen, rise;
+    logic [1:0] pin_before;
+    bit forced = 1'b0;
+    logic [31:0] fault;
+    rise = -1;
+    pin_before = pwm[1:0];
+    monitor_enable = 1'b0;
+    wait_cycles(8);
+    g_stage[0].u_stage.forced_code = OC_LIMIT + 20;
+    run_frames = 0;
+    events = 0;
+    frame_count = 0;
+    frame_event = 1'b0;
+    expected_latch = -1;
+    tristate_at = -1;
+    pending_low = -1;
+    late_cuts = 0;
+    worst_late = 0;
+    frame_seen = sync_rises.size();
+    while (tristate_at < 0 && cycle < release_cycle + 2000000) begin
+      @(negedge clk);
+      if (sync_rises.size() != frame_seen) begin
+        frame_seen = sync_rises.size();
+        frame_count++;
+        run_frames  = frame_event ? run_frames + 1 : 0;
+        frame_event = 1'b0;
+        if (run_frames >= OC_COUNT && expected_latch < 0) expected_latch = sync_rises[$];
+      end
+      if (pwm[1:0] == KVR_PWM_HIGH && pin_before != KVR_PWM_HIGH) begin
+        rise   = cycle;
+        forced = 1'b0;
+      end
+      if (alert_line === 1'b0) forced = 1'b1;
+      pin_before = pwm[1:0];
+
+      // a pulse that the latched fault tri-states is not a cut, and a cut
+      // does not end all-on
+      if (forced) pending_low = -1;
+      if (pending_low >= 0 && pwm[1:0] == KVR_PWM_LOW) begin
+        if (cycle - pending_low > worst_late) worst_late = int'(cycle - pending_low);
+        if (cycle != pending_low) begin
+          late_cuts++;
+          $display("OC pulse from %0d ended at %0d, expected %0d", rise, cycle, pending_low);
+        end
+        pending_low = -1;
+      end
+      if (pwm[1:0] == KVR_PWM_TRI) pending_low = -1;
+      if (isense_valid[0] && pwm[1:0] == KVR_PWM_HIGH) begin
+        events++;
+        frame_event = 1'b1;
+        $display("OC event in cycle %0d, pulse from %0d%s", cycle, rise, forced ? ", all-on" : "");
+        if (pending_low < 0)
+          pending_low = (cycle + 2 > rise + min_time_value[7:0]) ? cycle + 2 :
+              rise + min_time_value[7:0];
+      end
+      if (pwm[1:0] == KVR_PWM_TRI) tristate_at = cycle;
+      if (frame_count > 60) break;
+    end
+    check(tristate_at >= 0, "oc_phase_tristate", $sformatf(
+          "%0d events over %0d frames", events, frame_count));
+    check(expected_latch >= 0 && tristate_at > expected_latch, "oc_latch_after_count", $sformatf(
+          "tri-state at %0d, %0d frames in a row with an event closed at %0d",
+          tristate_at,
+          OC_COUNT,
+          expected_latch
+          ));
+    if (expected_latch >= 0 && tristate_at >= 0)
+      report("oc_latch_to_tristate_cycles", tristate_at - expected_latch);
+    check(late_cuts == 0, "oc_pulse_cut", $sformatf(
+          "%0d pulses not ended at the expected edge, worst by %0d", late_cuts, worst_late));
+    measure("oc_cut_late_cycles", worst_late, 0);
+    read_fault(fault);
+    check(fault[3:0] == 4'b0001, "oc_fault_bit", $sformatf("FAULT 0x%08h", fault));
+    g_stage[0].u_stage.forced_code = -1;
+    write_reg(KVR_REG_FAULT, 32'h1, 1'b0);
+    wait_cycles(4);
+    read_fault(fault);
+    check(fault[3:0] == 4'b0000, "oc_fault_cleared", $sformatf("FAULT 0x%08h", fault));
+  endtask
+
+  // OVERVOLTAGE AND THE FAULT FRAME
+  task automatic run_overvoltage();
+    longint rise, edge0, expected_low, low_at, since;
+    bit found;
+    int other, resumed;
+    logic [31:0] fault, stack;
+    frame_t frame;
+    monitor_enable = 1'b0;
+    read_reg(KVR_REG_STACK, stack);
+
+    // local OV in the middle of a pulse
+    wait_turn_on(rise, found);
+    fork
+      u_adc.inject(-9'sd200);
+    join_none
+    edge0 = -1;
+    while (edge0 < 0 && cycle < rise + 100) begin
+      @(negedge clk);
+      if (verr_valid && u_adc.injected) edge0 = cycle + 1;
+    end
+    expected_low = (edge0 + 2 > rise + min_time_value[7:0]) ? edge0 + 2 :
+        rise + min_time_value[7:0];
+    low_at = -1;
+    while (low_at < 0 && cycle < edge0 + 100) begin
+      @(negedge clk);
+      if (cycle >= edge0 && pwm[1:0] == KVR_PWM_LOW) low_at = cycle;
+    end
+    check(low_at >= 0, "ov_force_low", "phase 0 low side on");
+    measure("ov_sample_to_low_cycles", low_at - edge0, expected_low - edge0);
+    count_other(KVR_PWM_LOW, 3 * FRAME_CYCLES, other);
+    check(other == 0, "ov_held_low", $sformatf("%0d cycles not low side on", other));
+    find_frame(KVR_FT_FAULT, edge0, 4000, frame, found);
+    check(
+        found && frame.crc_ok && frame.payload[23:20] == 4'd1 && frame.id[7:5] == 3'd0 &&
+              frame.id[4:0] == stack[14:10],
+        "ov_fault_frame", found ? $sformatf(
+        "id 0x%02h payload 0x%06h, epoch %0d", frame.id, frame.payload, stack[14:10]) : "none");
+    read_fault(fault);
+    check(fault[6:0] == 7'h10, "ov_fault_bits", $sformatf(
+          "FAULT 0x%08h, own frame not remote", fault));
+    write_reg(KVR_REG_FAULT, 32'h10, 1'b0);
+    wait_cycles(4);
+    read_fault(fault);
+    check(fault[6:0] == 7'h00, "ov_fault_cleared", $sformatf("FAULT 0x%08h", fault));
+    resumed = turn_ons.size();
+    wait_cycles(4 * FRAME_CYCLES);
+    check(turn_ons.size() > resumed, "ov_pulses_resume", $sformatf(
+          "%0d turn-ons after the clear", turn_ons.size() - resumed));
+    wait_cycles(20000);
+
+    // FAULT frame of another die
+    since = -1;
+    while (since < 0) begin
+      int quiet;
+      quiet = 0;
+      while (quiet < 4 * 24) begin
+        @(posedge clk);
+        quiet = (data_line === 1'b1) ? quiet + 1 : 0;
+      end
+      since = cycle;
+    end
+    u_encoder.send(KVR_FT_FAULT, {3'd1, stack[14:10]}, 24'h100000, int'(bit_cycles));
+    find_frame(KVR_FT_FAULT, since, 4000, frame, found);
+    check(found && frame.crc_ok && frame.id[7:5] == 3'd1, "remote_fault_frame_sent",
+          found ? $sformatf("id 0x%02h payload 0x%06h", frame.id, frame.payload) : "none");
+    resumed = turn_ons.size();
+    count_other(KVR_PWM_LOW, 3 * FRAME_CYCLES, other);
+    check(other == 0 && turn_ons.size() == resumed, "remote_fault_low", $sformatf(
+          "%0d cycles not low side on in three frames after the frame", other));
+    read_fault(fault);
+    check(fault[6:0] == 7'h40, "remote_fault_bit", $sformatf("FAULT 0x%08h", fault));
+    write_reg(KVR_REG_FAULT, 32'h40, 1'b0);
+    wait_cycles(4);
+    read_fault(fault);
+    check(fault[6:0] == 7'h00, "remote_fault_cleared", $sformatf("FAULT 0x%08h", fault));
+    monitor_enable = 1'b1;
+    resumed = turn_ons.size();
+    wait_cycles(4 * FRAME_CYCLES);
+    check(turn_ons.size() > resumed, "remote_fault_pulses_resume", $sformatf(
+          "%0d turn-ons after the clear", turn_ons.size() - resumed));
+  endtask
+
+  // UNDERVOLTAGE
+  // The UV limit is lowered so that the samples that count do not fire the
+  // load-step detector and do not wind the loop far.
+  task automatic run_undervoltage();
+    longint edge_last, tri_at;
+    int other;
+    logic [31:0] fault;
+    monitor_enable = 1'b0;
+    write_reg(KVR_REG_STEP_WINDOW, (RELEASE_WINDOW << 16) | 40);
+    write_reg(KVR_REG_PROT, (UV_LIMIT_TEST << 23) | (KVR_PROT_RESET & 32'h007f_ffff));
+    wait_cycles(64);
+
+    // one short of the count, then a sample at the limit
+    for (int n = 0; n < UV_COUNT - 1; n++) u_adc.inject(9'(UV_LIMIT_TEST + 5));
+    u_adc.inject(9'(UV_LIMIT_TEST));
+    count_other(KVR_PWM_TRI, 64, other);
+    check(other == 64, "uv_not_latched_short", "no tri-state after a run one short of the count");
+    read_fault(fault);
+    check(fault[5] == 1'b0, "uv_bit_clear_short", $sformatf("FAULT 0x%08h", fault));
+
+    for (int n = 0; n < UV_COUNT; n++) u_adc.inject(9'(UV_LIMIT_TEST + 5));
+    edge_last = -1;
+    while (edge_last < 0) begin
+      @(negedge clk);
+      if (verr_valid && u_adc.injected) edge_last = cycle + 1;
+    end
+    tri_at = -1;
+    while (tri_at < 0 && cycle < edge_last + 100) begin
+      @(negedge clk);
+      if (pwm[1:0] == KVR_PWM_TRI) tri_at = cycle;
+    end
+    check(tri_at >= 0, "uv_tristate", "die tri-stated after the count");
+    report("uv_sample_to_tristate_cycles", tri_at - edge_last);
+    count_other(KVR_PWM_TRI, 2 * FRAME_CYCLES, other);
+    check(other == 0, "uv_held_tristate", $sformatf("%0d cycles not tri-state", other));
+    read_fault(fault);
+    check(fault[6:0] == 7'h20, "uv_fault_bit", $sformatf("FAULT 0x%08h", fault));
+    write_reg(KVR_REG_PROT, KVR_PROT_RESET);
+    write_reg(KVR_REG_FAULT, 32'h20, 1'b0);
+    wait_cycles(4);
+    read_fault(fault);
+    check(fault[6:0] == 7'h00, "uv_fault_cleared", $sformatf("FAULT 0x%08h", fault));
+  endtask
+
+  // RESET IN CHARGE AND IN REGULATION
+  // The plant is not reset with the die, so its output is drained while the
+  // die listens, to give the charge-time measurement an empty capacitor.
+  task automatic discharge_output();
+    u_plant.connect_load(0.01);
+    wait_cycles(20000);
+    u_plant.disconnect_load();
+  endtask
+
+  task automatic run_reset_charge_regulation();
+    longint rise;
+    bit found;
+    logic [31:0] status;
+    run_listen();
+    run_contend();
+    run_ring();
+    wait_turn_on(rise, found);
+    check(found, "reset_charge_pulse", "charge pulse before the reset");
+    wait_cycles(100 + $urandom_range(200));
+    #($urandom_range(2000) / 1000.0);
+    $display("reset in charge at cycle %0d", cycle);
+    apply_reset(20, 1'b1);
+    read_reg(KVR_REG_STATUS, status);
+    check(status[2:0] === KVR_ST_LISTEN, "reset_charge_listen", $sformatf("STATUS 0x%08h", status));
+    discharge_output();
+    configure();
+    reach_regulation();
+
+    wait_turn_on(rise, found);
+    wait_cycles(3);
+    #($urandom_range(2000) / 1000.0);
+    $display("reset in regulation at cycle %0d, %0d cycles into a pulse", cycle, cycle - rise);
+    apply_reset(20, 1'b0);
+    read_reg(KVR_REG_STATUS, status);
+    check(status[2:0] === KVR_ST_LISTEN, "reset_regulation_listen", $sformatf(
+          "STATUS 0x%08h", status));
+    discharge_output();
+    configure();
+    reach_regulation();
+    run_regulation();
+  endtask
+
+  task automatic run_scenario(input int scenario);
+    case (scenario)
+      SCENARIO_ALERT: begin
+        reach_regulation();
+        run_remote_alert(KVR_MIN_TIME_RESET[15:8]);
+        run_min_on_cut(KVR_MIN_TIME_RESET[7:0]);
+        write_min_time(16, 12);
+        wait_cycles(8 * FRAME_CYCLES);
+        run_remote_alert(12);
+        run_min_on_cut(16);
+      end
+      SCENARIO_OVERCURRENT: begin
+        reach_regulation();
+        run_overcurrent();
+      end
+      SCENARIO_OVERVOLTAGE: begin
+        reach_regulation();
+        run_overvoltage();
+      end
+      SCENARIO_UNDERVOLTAGE: begin
+        reach_regulation();
+        run_undervoltage();
+      end
+      SCENARIO_RESET: run_reset_charge_regulation();
+      default: check(1'b0, "scenario", $sformatf("no scenario %0d", scenario));
+    endcase
+  endtask
+
   // SEQUENCE
   function automatic int stage_number(input string name);
     string names[12] = '{
@@ -994,6 +1489,14 @@ module tb_die #(
       run_reset_mid();
       finish_test();
     end
+    if (seed >= 100) begin
+      $display("tb_die: scenario %0d", seed / 100);
+      run_scenario(seed / 100);
+      finish_test();
+    end
+
+    // finish_test does not return in every simulator, so the flow waits
+    if (seed >= 100 || test == "reset_mid") wait (0);
     if (last_stage >= 1) run_listen();
     if (last_stage >= 2) run_contend();
     if (last_stage >= 3) run_ring();

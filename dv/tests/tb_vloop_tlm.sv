@@ -9,7 +9,6 @@ module tb_vloop_tlm;
   localparam string VECTOR_FILE = "dv/tests/cases/vloop_vectors.txt";
   localparam int RANDOM_SAMPLES = 30000;
   localparam int MAX_REPORTS = 20;
-  localparam int RUN_SETTLE = 6;  // cycles after a run change with no exact compare
 
   // CLOCK
   logic clk;
@@ -78,7 +77,6 @@ module tb_vloop_tlm;
   kvr_pid_state_t model_before;
   longint cycle = 0;
   longint samples_done;
-  longint last_run_change;
   longint cover_step = 0;
   longint cover_release = 0;
   longint cover_limit_end = 0;
@@ -88,6 +86,8 @@ module tb_vloop_tlm;
   longint cover_clamp_high = 0;
   longint cover_clamp_low = 0;
   longint cover_softstart_done = 0;
+  longint cover_rearm = 0;
+  longint cover_skip_masked = 0;
 
   function automatic kvr_pid_cfg_t port_cfg();
     kvr_pid_cfg_t cfg;
@@ -121,25 +121,22 @@ module tb_vloop_tlm;
     if (rst_n) begin
       if (model.step_event) cover_step <= cover_step + 1;
       if (model.release_event) cover_release <= cover_release + 1;
-      if (model_before.allon_local && !model.allon_local) begin
-        if (model_before.stage == 0 && model_before.sample_busy)
-          cover_sample_end <= cover_sample_end + 1;
-        else cover_limit_end <= cover_limit_end + 1;
-      end
+      if (model.ended_by_sample) cover_sample_end <= cover_sample_end + 1;
+      if (model.ended_by_limit) cover_limit_end <= cover_limit_end + 1;
       if (model.allon_remote && !model.allon_local) cover_remote <= cover_remote + 1;
-      if (force_on_of(model_before) && !force_on_of(model) && run)
-        cover_preload <= cover_preload + 1;
-      if (model_before.stage == 3 && model_before.sample_busy && run) begin
+      if (model.preloaded) cover_preload <= cover_preload + 1;
+      if (model.valid_s4) begin
         if (model.ontime == cfg.period) cover_clamp_high <= cover_clamp_high + 1;
         if (model.ontime == 0) cover_clamp_low <= cover_clamp_low + 1;
       end
-      if (model_before.ss != 0 && model.ss == 0) cover_softstart_done <= cover_softstart_done + 1;
+      if (run && model_before.ss != 0 && model.ss == 0)
+        cover_softstart_done <= cover_softstart_done + 1;
+      if (run && model_before.disarmed && !model.disarmed && model.valid_s1)
+        cover_rearm <= cover_rearm + 1;
+      if (model.skip && (model.allon_local || model.allon_remote))
+        cover_skip_masked <= cover_skip_masked + 1;
     end
   end
-
-  function automatic bit force_on_of(kvr_pid_state_t st);
-    return kvr_pid_force_on(st);
-  endfunction
 
   // COMPARE EVERY CYCLE
   longint check_errors = 0;
@@ -160,7 +157,9 @@ module tb_vloop_tlm;
   endtask
 
   always @(negedge clk) begin
-    if (!rst_n) begin
+    if (cycle == 0) begin
+      // outputs are unknown until the first reset
+    end else if (!rst_n) begin
       if (alert_pull !== 1'b0 || force_on !== 1'b0 || ontime !== '0) begin
         if (check_errors < MAX_REPORTS)
           $display(
@@ -172,22 +171,26 @@ module tb_vloop_tlm;
           );
         check_errors <= check_errors + 1;
       end
-    end else if (cycle - last_run_change >= RUN_SETTLE) begin
+    end else begin
       checked_cycles <= checked_cycles + 1;
       if (ontime !== KVR_TIME_W'(model.ontime)) begin
         report("on-time", model.ontime, longint'(ontime));
         check_errors <= check_errors + 1;
       end
-      if (alert_pull !== kvr_pid_alert_pull(model)) begin
-        report("alert_pull_o", kvr_pid_alert_pull(model), longint'(alert_pull));
+      if (alert_pull !== kvr_pid_alert_pull(model, run)) begin
+        report("alert_pull_o", kvr_pid_alert_pull(model, run), longint'(alert_pull));
         check_errors <= check_errors + 1;
       end
-      if (force_on !== kvr_pid_force_on(model)) begin
-        report("vloop_force_on_o", kvr_pid_force_on(model), longint'(force_on));
+      if (force_on !== kvr_pid_force_on(model, run)) begin
+        report("vloop_force_on_o", kvr_pid_force_on(model, run), longint'(force_on));
         check_errors <= check_errors + 1;
       end
-      if (skip !== model.skip) begin
-        report("vloop_skip_o", model.skip, longint'(skip));
+      if (skip !== kvr_pid_skip(model, run)) begin
+        report("vloop_skip_o", kvr_pid_skip(model, run), longint'(skip));
+        check_errors <= check_errors + 1;
+      end
+      if (regulating !== kvr_pid_regulating(model, run)) begin
+        report("vloop_regulating_o", kvr_pid_regulating(model, run), longint'(regulating));
         check_errors <= check_errors + 1;
       end
       if (step_event !== model.step_event) begin
@@ -228,7 +231,7 @@ module tb_vloop_tlm;
     repeat (count) begin
       @(negedge clk);
       if (share_mode == 1) share_err = KVR_SHARE_ERR_W'(rand_range(-share_range, share_range));
-      line_pipe = {line_pipe[14:0], kvr_pid_alert_pull(model)};
+      line_pipe = {line_pipe[14:0], kvr_pid_alert_pull(model, run)};
       if (other_pull_left > 0) other_pull_left--;
       else if (other_pull_gap > 0 && chance(1) && ($urandom % other_pull_gap) == 0)
         other_pull_left = rand_range(1, 120);
@@ -237,10 +240,7 @@ module tb_vloop_tlm;
   endtask
 
   task automatic set_run(bit value);
-    if (run != value) begin
-      run = value;
-      last_run_change = cycle;
-    end
+    run = value;
   endtask
 
   // one sample, then the gap to the next
@@ -255,25 +255,6 @@ module tb_vloop_tlm;
     samples_done++;
   endtask
 
-  task automatic check_regulating();
-    if (rst_n && cycle - last_run_change >= 8 && regulating !== kvr_pid_regulating(
-            model, run
-        )) begin
-      if (stim_errors < MAX_REPORTS)
-        $display(
-            "ERROR cycle %0d: vloop_regulating_o expected %0b seen %0b (ss %0d, run %0b)",
-            cycle,
-            kvr_pid_regulating(
-                model, run
-            ),
-            regulating,
-            model.ss,
-            run
-        );
-      stim_errors++;
-    end
-  endtask
-
   // sample with the mid-gap check, gap of 16 cycles or more
   task automatic sample (int value, int gap = 16);
     @(negedge clk);
@@ -282,9 +263,7 @@ module tb_vloop_tlm;
     tick(1);
     verr_valid = 1'b0;
     verr = KVR_VERR_W'($urandom);
-    tick(7);
-    check_regulating();
-    tick(gap - 9);
+    tick(gap - 2);
     samples_done++;
   endtask
 
@@ -294,8 +273,17 @@ module tb_vloop_tlm;
     softstart = 1'b0;
   endtask
 
+  // Reset falls between clock edges, so the outputs are checked before any
+  // clock edge sees it.
   task automatic apply_reset(int cycles);
-    rst_n = 1'b0;
+    #0.25 rst_n = 1'b0;
+    #0.25;
+    if (alert_pull !== 1'b0 || force_on !== 1'b0 || ontime !== '0) begin
+      $display(
+          "ERROR cycle %0d: asynchronous reset left alert_pull_o %b vloop_force_on_o %b on-time %h",
+          cycle, alert_pull, force_on, ontime);
+      stim_errors++;
+    end
     tick(cycles);
   endtask
 
@@ -501,6 +489,23 @@ module tb_vloop_tlm;
     line_delay = 5;
     for (int n = 0; n < 8; n++) sample (90);
     for (int n = 0; n < 10; n++) sample (0);
+
+    // re-armed only by a sample inside the window
+    for (int n = 0; n < 5; n++) sample (90);
+    sample (41);
+    sample (90);
+    sample (90);
+    sample (0);
+
+    // limit read as all-on starts, 0 acting as 1
+    sample (90);
+    sample (90);
+    step_limit = 16'd0;
+    sample (90);
+    sample (0);
+    sample (90);
+    sample (90);
+    sample (0);
     step_limit = KVR_STEP_CTRL_RESET[15:0];
 
     // one sample beyond the window is no step
@@ -508,6 +513,13 @@ module tb_vloop_tlm;
     sample (0);
     sample (100);
     sample (40);
+
+    // release under another die's ALERT, skip masked
+    other_pull_left = 60;
+    sample (-90);
+    sample (-90);
+    sample (-90);
+    sample (0);
 
     // load release and its end
     for (int n = 0; n < 4; n++) sample (-41);
@@ -555,11 +567,51 @@ module tb_vloop_tlm;
     tick(14);
     for (int n = 0; n < 10; n++) sample (rand_range(-8, 8));
 
-    // run dropped and raised
+    // run dropped and raised, soft-start request kept while stopped
     set_run(1'b0);
     for (int n = 0; n < 3; n++) sample (20);
+    softstart_step = 16'h1000;
+    pulse_softstart();
     set_run(1'b1);
     for (int n = 0; n < 6; n++) sample (20);
+    softstart_step = KVR_SOFTSTART_RESET[15:0];
+
+    // run dropped in mid-sample and during all-on
+    sample (90);
+    @(negedge clk);
+    verr = 9'sd90;
+    verr_valid = 1'b1;
+    tick(1);
+    verr_valid = 1'b0;
+    tick(2);
+    set_run(1'b0);
+    tick(1);
+    set_run(1'b1);
+    for (int n = 0; n < 4; n++) sample (0);
+
+    // soft-start request at the loading edge stays pending
+    @(negedge clk);
+    softstart = 1'b1;
+    verr = 9'sd30;
+    verr_valid = 1'b1;
+    tick(1);
+    verr_valid = 1'b0;
+    tick(1);
+    softstart = 1'b0;
+    tick(14);
+    softstart_step = 16'h0400;
+    for (int n = 0; n < 30; n++) sample (rand_range(-4, 4));
+    softstart_step = KVR_SOFTSTART_RESET[15:0];
+
+    // samples on every cycle
+    for (int n = 0; n < 200; n++) begin
+      @(negedge clk);
+      verr = KVR_VERR_W'(rand_range(-20, 20));
+      verr_valid = chance(80);
+      tick(1);
+    end
+    verr_valid = 1'b0;
+    tick(8);
   endtask
 
   // RANDOM PHASE
@@ -584,18 +636,18 @@ module tb_vloop_tlm;
       share_range = chance(80) ? 2048 : 32767;
       if (share_mode == 0) share_err = KVR_SHARE_ERR_W'(rand_range(-share_range, share_range));
     end
-    if (!kvr_pid_force_on(model) && !model.above_prev && !model.below_prev && chance(4)) begin
+    if (chance(4)) begin
       step_window = 8'(rand_range(0, 90));
       release_window = 8'(rand_range(0, 90));
-      step_limit = 16'(chance(50) ? rand_range(1, 60) : rand_range(61, 600));
-      step_bump = 16'(rand_range(0, 'hfff));
+      step_limit = 16'(chance(50) ? rand_range(0, 60) : rand_range(61, 600));
+      step_bump = 16'(chance(80) ? rand_range(0, 'hfff) : $urandom);
       line_delay = rand_range(2, 8);
     end
     if (chance(1) && model.ss == 0) begin
       softstart_step = 16'(chance(50) ? rand_range(1, 512) : rand_range(513, 'hffff));
       pulse_softstart();
     end
-    if (chance(1) && model.ss == 0) set_run(!run || chance(30) ? 1'b1 : 1'b0);
+    if (chance(1)) set_run(!run || chance(30) ? 1'b1 : 1'b0);
   endtask
 
   task automatic random_phase(int count);
@@ -634,7 +686,7 @@ module tb_vloop_tlm;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    rst_n = 1'b0;
+    rst_n = 1'b1;
     verr = '0;
     verr_valid = 1'b0;
     run = 1'b0;
@@ -646,11 +698,13 @@ module tb_vloop_tlm;
     other_pull_gap = 0;
     share_range = 2048;
     defaults();
-    stim_errors = 0;
+    stim_errors  = 0;
     samples_done = 0;
-    last_run_change = 0;
 
     model_self_check();
+
+    // reset falls after time 0, so the asynchronous reset sees an edge
+    apply_reset(0);
 
     tick(5);
     rst_n = 1'b1;
@@ -667,10 +721,11 @@ module tb_vloop_tlm;
              cover_step, cover_release, cover_sample_end, cover_limit_end);
     $display("cover: remote-only all-on cycles %0d, preloads %0d, clamps high %0d low %0d",
              cover_remote, cover_preload, cover_clamp_high, cover_clamp_low);
-    $display("cover: soft-start completions %0d", cover_softstart_done);
+    $display("cover: soft-start completions %0d, re-arms %0d, masked skip cycles %0d",
+             cover_softstart_done, cover_rearm, cover_skip_masked);
     if (cover_step == 0 || cover_release == 0 || cover_sample_end == 0 || cover_limit_end == 0 ||
         cover_remote == 0 || cover_preload == 0 || cover_clamp_high == 0 || cover_clamp_low == 0 ||
-        cover_softstart_done == 0) begin
+        cover_softstart_done == 0 || cover_rearm == 0 || cover_skip_masked == 0) begin
       $display("ERROR a cover point of the stimulus was never reached");
       stim_errors++;
     end
