@@ -645,3 +645,17 @@ module tb_enum #(
   end
 
 endmodule
+
+bind tb_enum kvr_enum_props #(
+    .DIES(DUTS)
+) u_enum_props (
+    .clk        (bus_clk),
+    .rst_n      (&rst_n),
+    .state      (state),
+    .index      (index),
+    .index_valid(index_valid),
+    .leader     (leader),
+    .dies       (dies),
+    .phases     (phases),
+    .run        (run)
+);
