@@ -11,3 +11,27 @@ EQUIV_CMD := eqcheck
 PNR_EXE := /usr/local/bin/laypnr
 
 export SIM_CMD
+
+# SYNTHESIS SETTINGS
+# The stock flow's slow corner on the primary threshold voltage (RVT), with
+# its dont-use list, tie cells and wire values. Libraries are read gzipped.
+SYNTH_PLATFORM ?= $(FLOW_HOME)/platforms/asap7
+SYNTH_LIB_DIR := $(SYNTH_PLATFORM)/lib/NLDM
+export SYNTH_LIBS := $(addprefix $(SYNTH_LIB_DIR)/, \
+  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+export SYNTH_LEFS := $(SYNTH_PLATFORM)/lef/asap7_tech_1x_201209.lef \
+  $(SYNTH_PLATFORM)/lef/asap7sc7p5t_28_R_1x_220121a.lef
+export SYNTH_RC := $(SYNTH_PLATFORM)/setRC.tcl
+export SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+export SYNTH_TIE_HIGH := TIEHIx1_ASAP7_75t_R H
+export SYNTH_TIE_LOW := TIELOx1_ASAP7_75t_R L
+export SYNTH_PORT_BUFFER := BUFx2_ASAP7_75t_R
+export SYNTH_THREADS ?= $(shell nproc)
+
+# SYNTHESIS RUN AND CHECK
+SYNTH_RUN = $(SYNTH_CMD) tools/synth.tcl
+SYNTH_CHECK = $(PY) tools/synth_check.py
