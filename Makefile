@@ -50,3 +50,13 @@ clean:
 
 # CONTINUOUS INTEGRATION, the README's test command
 ci: lint elab test
+
+# SYNTHESIS, full-size die at the slow corner
+SYNTH_DIR := $(BUILD)/synth
+SYNTH_PARAMS := -param PHASES_PER_DIE=4 -param MAX_DIES=8 -param DITHER_BITS=4
+
+synth:
+	@rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR)
+	@$(SYNTH_RUN) -top kvr_top -f $(TOP_F) -sdc syn/kvr_top.sdc -reset rst_n -out $(SYNTH_DIR) $(SYNTH_PARAMS) \
+	  > $(SYNTH_DIR)/synth.log 2>&1 || (tail -n 20 $(SYNTH_DIR)/synth.log; exit 1)
+	@$(SYNTH_CHECK) $(SYNTH_DIR)
