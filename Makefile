@@ -40,6 +40,10 @@ elab:
 model:
 	$(MAKE) -C model
 
+# COVERAGE, line and branch in Verilator with the checkers' cover points
+coverage:
+	$(PY) dv/coverage.py --build $(BUILD)/coverage $(TEST_SELECT)
+
 # FORMAL, bounded proofs of enumeration at three dies
 formal:
 	@mkdir -p $(BUILD)/formal
