@@ -73,4 +73,207 @@ module kvr_link (
   output wire [KVR_FID_W-1:0] ring_rx_id_o;
   output wire [KVR_PAYLOAD_W-1:0] ring_rx_payload_o;
 
+  // BIT TIMING
+  reg [KVR_BIT_CYCLES_W-1:0] link_bit_cycles_q;
+  reg [KVR_BIT_CYCLES_W-1:0] link_half_cycles_q;
+  reg [KVR_BIT_CYCLES_W-1:0] link_sample_cycle_q;
+  reg [KVR_QUIET_W-1:0] link_arm_cycles_q;  // two bit times
+  reg [KVR_QUIET_W-1:0] link_idle_cycles_q;  // three bit times
+  reg [KVR_QUIET_W-1:0] link_late_cycles_q;  // four bit times
+
+  localparam [KVR_QUIET_W-1:0] BIT_DEFAULT_WIDE = {
+    {(KVR_QUIET_W - KVR_BIT_CYCLES_W) {1'b0}}, KVR_BIT_CYCLES_DEFAULT
+  };
+
+  wire [KVR_QUIET_W-1:0] link_bit_wide = {{(KVR_QUIET_W - KVR_BIT_CYCLES_W) {1'b0}}, bit_cycles_i};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_bit_cycles_q   <= KVR_BIT_CYCLES_DEFAULT;
+      link_half_cycles_q  <= KVR_BIT_CYCLES_DEFAULT >> 1;
+      link_sample_cycle_q <= (KVR_BIT_CYCLES_DEFAULT >> 1) - KVR_SAMPLE_LEAD;
+      link_arm_cycles_q   <= BIT_DEFAULT_WIDE << 1;
+      link_idle_cycles_q  <= (BIT_DEFAULT_WIDE << 1) + BIT_DEFAULT_WIDE;
+      link_late_cycles_q  <= BIT_DEFAULT_WIDE << 2;
+    end else begin
+      link_bit_cycles_q   <= bit_cycles_i;
+      link_half_cycles_q  <= bit_cycles_i >> 1;
+      link_sample_cycle_q <= (bit_cycles_i >> 1) - KVR_SAMPLE_LEAD;
+      link_arm_cycles_q   <= link_bit_wide << 1;
+      link_idle_cycles_q  <= (link_bit_wide << 1) + link_bit_wide;
+      link_late_cycles_q  <= link_bit_wide << 2;
+    end
+  end
+
+  // BUS RECEIVER
+  wire link_rx_busy;
+  wire link_rx_idle;
+  wire link_rx_idle_late;
+  wire link_rx_start;
+  wire link_rx_valid;
+  wire link_rx_discard;
+  wire [KVR_FRAME_DATA_W-1:0] link_rx_frame;
+  wire link_flag_pull;
+
+  kvr_link_rx #(
+      .FLAGS(1)
+  ) u_rx (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .bit_cycles_i  (link_bit_cycles_q),
+      .half_cycles_i (link_half_cycles_q),
+      .sample_cycle_i(link_sample_cycle_q),
+      .arm_cycles_i  (link_arm_cycles_q),
+      .idle_cycles_i (link_idle_cycles_q),
+      .late_cycles_i (link_late_cycles_q),
+      .line_i        (data_sync_i),
+      .rx_busy_o     (link_rx_busy),
+      .rx_idle_o     (link_rx_idle),
+      .rx_idle_late_o(link_rx_idle_late),
+      .rx_start_o    (link_rx_start),
+      .rx_valid_o    (link_rx_valid),
+      .rx_discard_o  (link_rx_discard),
+      .rx_frame_o    (link_rx_frame),
+      .rx_flag_pull_o(link_flag_pull)
+  );
+
+  // REQUEST SELECTION, lowest port first
+  reg [KVR_TX_PORTS-1:0] link_select;
+  always @(*) begin
+    if (tx_req_i[0]) begin
+      link_select = 4'b0001;
+    end else if (tx_req_i[1]) begin
+      link_select = 4'b0010;
+    end else if (tx_req_i[2]) begin
+      link_select = 4'b0100;
+    end else if (tx_req_i[3]) begin
+      link_select = 4'b1000;
+    end else begin
+      link_select = 4'b0000;
+    end
+  end
+
+  wire [KVR_FTYPE_W-1:0] link_select_type =
+      ({KVR_FTYPE_W{link_select[0]}} & tx_type_i[0*KVR_FTYPE_W+:KVR_FTYPE_W]) |
+      ({KVR_FTYPE_W{link_select[1]}} & tx_type_i[1*KVR_FTYPE_W+:KVR_FTYPE_W]) |
+      ({KVR_FTYPE_W{link_select[2]}} & tx_type_i[2*KVR_FTYPE_W+:KVR_FTYPE_W]) |
+      ({KVR_FTYPE_W{link_select[3]}} & tx_type_i[3*KVR_FTYPE_W+:KVR_FTYPE_W]);
+  wire [KVR_FID_W-1:0] link_select_id =
+      ({KVR_FID_W{link_select[0]}} & tx_id_i[0*KVR_FID_W+:KVR_FID_W]) |
+      ({KVR_FID_W{link_select[1]}} & tx_id_i[1*KVR_FID_W+:KVR_FID_W]) |
+      ({KVR_FID_W{link_select[2]}} & tx_id_i[2*KVR_FID_W+:KVR_FID_W]) |
+      ({KVR_FID_W{link_select[3]}} & tx_id_i[3*KVR_FID_W+:KVR_FID_W]);
+  wire [KVR_PAYLOAD_W-1:0] link_select_payload =
+      ({KVR_PAYLOAD_W{link_select[0]}} & tx_payload_i[0*KVR_PAYLOAD_W+:KVR_PAYLOAD_W]) |
+      ({KVR_PAYLOAD_W{link_select[1]}} & tx_payload_i[1*KVR_PAYLOAD_W+:KVR_PAYLOAD_W]) |
+      ({KVR_PAYLOAD_W{link_select[2]}} & tx_payload_i[2*KVR_PAYLOAD_W+:KVR_PAYLOAD_W]) |
+      ({KVR_PAYLOAD_W{link_select[3]}} & tx_payload_i[3*KVR_PAYLOAD_W+:KVR_PAYLOAD_W]);
+
+  // BUS TRANSMITTER
+  reg link_pending_q;  // own frame on the line, not lost
+  reg link_withdrawn_q;
+  reg link_sent_last_q;  // the last frame delivered was our own
+  reg [KVR_TX_PORTS-1:0] link_port_q;
+
+  wire link_tx_busy;
+  wire link_tx_lost;
+  wire link_tx_pull;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire link_tx_sent;  // the receiver decides the outcome
+  /* verilator lint_on UNUSEDSIGNAL */
+  // The die that sent the last frame waits one bit time more. It sees its own
+  // frame end first, so without the wait it would start a line delay ahead of
+  // the others and break the start skew that arbitration allows for.
+  wire link_bus_free = link_sent_last_q ? link_rx_idle_late : link_rx_idle;
+  wire link_start = link_bus_free && !link_tx_busy && !link_pending_q && (|link_select);
+
+  kvr_link_tx #(
+      .ARBITRATION(1)
+  ) u_tx (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .bit_cycles_i (link_bit_cycles_q),
+      .half_cycles_i(link_half_cycles_q),
+      .line_i       (data_sync_i),
+      .tx_start_i   (link_start),
+      .tx_frame_i   ({link_select_type, link_select_id, link_select_payload}),
+      .tx_busy_o    (link_tx_busy),
+      .tx_lost_o    (link_tx_lost),
+      .tx_sent_o    (link_tx_sent),
+      .tx_pull_o    (link_tx_pull)
+  );
+
+  // OWN FRAME OUTCOME
+  // A frame whose request drops while it is on the line is finished and can
+  // be delivered, but it gets no done pulse and is never retried.
+  wire link_port_held = |(link_port_q & tx_req_i);
+  wire link_frame_end = link_rx_valid || link_rx_discard;
+  wire link_own_valid = link_pending_q && link_rx_valid;
+  wire link_lost_sync = link_pending_q && !link_tx_busy && !link_rx_busy && !link_frame_end;
+  wire link_retry = link_pending_q && !link_withdrawn_q && link_port_held &&
+      (link_tx_lost || link_lost_sync || (link_rx_discard && !link_tx_busy));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_pending_q <= 1'b0;
+      link_withdrawn_q <= 1'b0;
+      link_port_q <= {KVR_TX_PORTS{1'b0}};
+      link_sent_last_q <= 1'b0;
+    end else begin
+      if (link_rx_valid) begin
+        link_sent_last_q <= link_own_valid;
+      end else if (link_rx_discard) begin
+        link_sent_last_q <= 1'b0;
+      end
+
+      if (link_start) begin
+        link_pending_q <= 1'b1;
+        link_withdrawn_q <= 1'b0;
+        link_port_q <= link_select;
+      end else begin
+        if (link_tx_lost || link_frame_end || link_lost_sync) begin
+          link_pending_q <= 1'b0;
+        end
+        if (link_pending_q && !link_port_held) begin
+          link_withdrawn_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // OUTPUTS
+  assign data_pull_o = link_tx_pull || link_flag_pull;
+  assign tx_done_o = (link_own_valid && !link_withdrawn_q) ? (link_port_q & tx_req_i) :
+      {KVR_TX_PORTS{1'b0}};
+  assign rx_valid_o = link_rx_valid;
+  assign rx_type_o = link_rx_frame[KVR_FRAME_DATA_W-1-:KVR_FTYPE_W];
+  assign rx_id_o = link_rx_frame[KVR_PAYLOAD_W+:KVR_FID_W];
+  assign rx_payload_o = link_rx_frame[KVR_PAYLOAD_W-1:0];
+  assign rx_own_o = link_own_valid;
+  assign link_bus_idle_o = link_rx_idle;
+  assign link_bus_active_o = link_rx_start;
+  assign link_retry_event_o = link_retry;
+  assign link_flag_event_o = link_rx_discard;
+
+  // RING
+  kvr_link_ring u_ring (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .bit_cycles_i     (link_bit_cycles_q),
+      .half_cycles_i    (link_half_cycles_q),
+      .sample_cycle_i   (link_sample_cycle_q),
+      .arm_cycles_i     (link_arm_cycles_q),
+      .idle_cycles_i    (link_idle_cycles_q),
+      .rin_sync_i       (rin_sync_i),
+      .rout_o           (rout_o),
+      .ring_toggle_i    (ring_toggle_i),
+      .ring_tx_req_i    (ring_tx_req_i),
+      .ring_tx_id_i     (ring_tx_id_i),
+      .ring_tx_payload_i(ring_tx_payload_i),
+      .ring_tx_done_o   (ring_tx_done_o),
+      .ring_rx_valid_o  (ring_rx_valid_o),
+      .ring_rx_id_o     (ring_rx_id_o),
+      .ring_rx_payload_o(ring_rx_payload_o)
+  );
+
 endmodule

@@ -38,54 +38,125 @@ is ``{index[2:0], epoch[4:0]}`` for a die with an index. CLAIM and JOIN carry
 Arbitration
 -----------
 
-A transmitter compares the line with its own value in the first half of every
-bit from the type field through the payload. At the first bit at which it
-sent a 1 and sees a 0 it stops driving at once, before the second half of
-that bit, and becomes a receiver of the frame. The frame with the lowest
-type, then the lowest id, then the lowest payload wins, and two dies never
-send identical frames because indices and nonces differ. A loser retries when
-the bus is next idle.
+A transmitter compares the line with its own value at the last cycle of the
+first half of every bit from the type field through the payload. At the first
+bit at which it sent a 1 and reads a 0 it stops driving at once, before the
+second half of that bit, and becomes a receiver of the frame. The frame with
+the lowest type, then the lowest id, then the lowest payload wins. Two dies
+never send identical frames because indices and nonces differ. A loser
+retries when the bus is next idle.
+
+The compare sees the line through the two-flop synchronizer, so the other
+transmitter's first half must reach the pin at least 3 cycles before the
+second half starts. This is where the minimum bit time comes from. It holds
+for transmitters that start within one cycle of each other, which is the
+case when all of them wait for the same frame end. A die that starts before
+it has seen another die's start, up to the line delay plus 2 cycles later,
+needs a first half of twice the line delay plus 5 cycles. When that is not
+met both frames are destroyed, flagged and retried, and the retry starts
+from a common frame end.
+
+The die whose own frame was delivered last waits one bit time more (4 bit
+times of recessive line) before it starts again. It sees its own frame end
+first, and would otherwise start a line delay ahead of the others.
 
 Receiver
 --------
 
-The receiver hard synchronizes on the falling edge of the start bit and
-resynchronizes on every mid-bit transition. It samples each bit in the middle
-of the first half. A missing mid-bit transition is a code violation.
+The receiver hard synchronizes on the falling edge of the start bit when the
+line has been high for at least 2 bit times. It samples each bit 2 cycles
+before the middle of the bit (``BIT_CYCLES/2 - 2`` cycles after the bit
+start) and resynchronizes on every falling mid-bit transition, wherever it
+falls after the sample point. A loser of arbitration was timed on its own
+start, and the first falling mid-bit of the winner moves it over. Rising
+transitions are checked but not used for timing, because during arbitration
+a rise comes from the last die to release and lags by up to the line delay.
+This tolerates a line delay of up to ``(BIT_CYCLES - 8)/2`` cycles, and a
+frame drifts by less than half a cycle at 400 ppm.
+
+A bit with no mid-bit transition before its end is a code violation. A start
+bit that reads high is a glitch, and a start bit without a rise is not a
+frame (it is a flag or a stuck line). The receiver drops both silently and
+waits for the next start.
 
 * A die that sees a code violation or a CRC error drives an error flag, which
-  is the line held low for the two bit times of the error window.
-* A flag counts only when the line is low for a whole bit time within the
-  window. A die that sees a flag drives one too, so a short glitch is ignored
-  by every die and a real flag reaches every die.
+  is the line held low for the two bit times of the error window, timed by
+  its own receiver.
+* A flag counts only when the line is low for a whole bit time
+  (``BIT_CYCLES`` samples in a row) within the window. A die that counts a
+  flag and is not flagging itself pulls the line for the rest of its window.
 * A flagged frame is discarded by every die, and its sender retries.
 * A frame is delivered (``rx_valid_o``) at the end of its error window when
   no flag counted. The sender's own frame is delivered to the sender too,
-  with ``rx_own_o`` high, and the sender's ``tx_done_o`` pulses for the
-  request port it came from.
+  with ``rx_own_o`` high, and the sender's ``tx_done_o`` pulses in the same
+  cycle for the request port it came from.
 
-The bus is idle once the line has been high for 3 bit times. A die that
-leaves reset, or that starts listening in the middle of a frame, waits for an
-idle bus before it may send or flag.
+A flag starts on the line within twice the line delay plus 3 cycles of the
+window start at every die, so every die counts it when ``BIT_CYCLES`` is at
+least twice the line delay plus 4. A glitch shorter than a bit time minus 2
+cycles is ignored by every die. A glitch of about one bit time that ends in
+the second half of the window can be counted by some dies and not by others,
+because the echo of a late count comes too late to be a whole bit. The
+protocol does not rely on all-or-none delivery.
+
+A frame in which the line stays high for 2 bit times has lost its sender,
+for example to a reset. Every die abandons it at once, with no flag, and
+counts it as discarded.
+
+Idle
+----
+
+The bus is idle once the line has been high for 3 bit times. The count
+restarts at the start of every error window, so the bus is idle exactly one
+bit time after a clean frame is delivered, and later after a flag. A
+requester that drops its request when it sees ``rx_valid_o`` is therefore
+always in time to keep its own frame off the bus. A die that leaves reset,
+or that starts listening in the middle of a frame, waits for an idle bus
+before it may receive, send or flag.
 
 Transmit ports
 --------------
 
 The link has four request ports (protection, enumeration, sequencer,
-current share), served lowest first. A request is held with its frame until
-``tx_done_o`` pulses for its port, and the frame must not change while it is
+current share), served lowest first. The frame of the lowest requesting port
+is taken when the frame starts, and the request is held until
+``tx_done_o`` pulses for its port. The frame must not change while it is
 held. Losing arbitration and error flags cause retries inside the link.
+
+A requester may withdraw by dropping its request. Dropped before its frame
+starts, the frame is never sent. Dropped while its frame is on the line, the
+frame is finished and may still be delivered to every die (with
+``rx_own_o`` at the sender), but ``tx_done_o`` does not pulse and the frame is
+never retried. A new request raised on the same port waits for the next
+start.
+
+========================  ============================================
+port                      meaning
+========================  ============================================
+``link_bus_idle_o``       the line has been high for 3 bit times
+``link_bus_active_o``     pulse when a start bit is confirmed
+``link_retry_event_o``    pulse when the own frame lost arbitration or
+                          was discarded and will be sent again
+``link_flag_event_o``     pulse when a frame is discarded (flag counted
+                          or frame abandoned)
+========================  ============================================
 
 Ring
 ----
 
 The ring port uses the same coder point to point, with no arbitration and no
-error flag. A ring frame whose CRC fails is dropped. The only ring frame is
-the token (type 0), which carries the starter's ``nonce[7:0]`` in the id
-field and ``{die count, phase count, nonce[21:8]}`` in the payload. While
-``ring_toggle_i`` is high and no token is being sent, ROUT toggles every 64
-cycles, so the next die can measure its clock against ours. In reset ROUT
-is high.
+error flag. The receiver drops a ring frame at its first code violation or
+when its CRC fails, and delivers a good frame at the end of its (recessive)
+error window. The only ring frame is the token (type 0), which carries the
+starter's ``nonce[7:0]`` in the id field and ``{die count, phase count,
+nonce[21:8]}`` in the payload. Frames of other types are dropped.
+
+While ``ring_toggle_i`` is high and no token is requested or being sent, ROUT
+toggles every 64 cycles, so the next die can measure its clock against ours.
+A token request stops the toggle, and the token starts once ROUT has been
+high for 3 bit times, so the next die is ready to receive it.
+``ring_tx_done_o`` pulses when the last CRC bit has been sent. ROUT is high
+in reset and when idle.
 
 Frame types
 -----------
@@ -97,20 +168,22 @@ type  name          payload
 ====  ============  ==============================================
 0     FAULT         [23:20] fault code (1 is overvoltage)
 1     CONFIG        configuration commit, defined with the stack
-2     ACK           configuration acknowledgement
-3     START         [23:20] D, [19:14] N
+2     ACK           configuration acknowledgement, defined with the stack
+3     START         [23:20] D, [19:14] N, [11:0] starter nonce tag
 4     SKIP          [23:19] global phase
 5     CHARGE        [23:19] global phase, [18:1] charge time
-6     LEADER_CLAIM  leadership claim
+6     LEADER_CLAIM  leadership claim, defined with the stack
 7     ANNOUNCE      [23:19] first global phase, [18:16] live count,
-                    [15:12] live mask
-8     ENUM          [23:20] D, [19:14] N, [13:6] die map
-9     GRANT         join grant
+                    [15:12] live mask, [11:0] starter nonce tag
+8     ENUM          [23:20] D, [19:14] N, [11:0] starter nonce tag
+9     GRANT         join grant, defined with the stack
 10    JOIN          nonce, as CLAIM
 11    CLAIM         nonce[31:8]
 12    SHARE         [23:12] die current sum, [11:9] active count
-13    TABLE         charge-time table transfer
-14    REPORT        die report
+13    TABLE         charge-time table transfer, defined with the stack
+14    REPORT        die report, defined with the stack
 ====  ============  ==============================================
 
-The charge time 0x3FFFF is the absent code. Unused payload bits are zero.
+The starter nonce tag is ``nonce[11:0]`` of the starter that the sender
+follows. ENUM carries no die map, because the map is implied by D. The charge
+time 0x3FFFF is the absent code. Unused payload bits are zero.

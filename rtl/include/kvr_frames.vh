@@ -13,6 +13,16 @@ localparam KVR_END_BITS = 1;
 localparam KVR_IDLE_BITS = 3;  // recessive bit times that make the bus idle
 localparam KVR_BIT_CYCLES_W = 8;
 localparam KVR_BIT_CYCLES_DEFAULT = 8'd24;
+localparam KVR_BIT_CYCLES_MIN = 10;  // below this the sample point leaves the first half
+localparam KVR_FRAME_DATA_W = KVR_FTYPE_W + KVR_FID_W + KVR_PAYLOAD_W;  // type, id, payload
+
+// BIT POSITIONS IN A FRAME, start bit is 0
+localparam KVR_BIT_INDEX_W = 6;
+localparam KVR_BIT_ARB_LAST = KVR_FRAME_DATA_W;  // last bit compared in arbitration
+localparam KVR_BIT_CRC_LAST = KVR_FRAME_BITS - 1;
+localparam KVR_BIT_WINDOW_LAST = KVR_FRAME_BITS + KVR_ERR_WINDOW_BITS - 1;
+localparam KVR_SAMPLE_LEAD = 2;  // sample point, cycles ahead of mid-bit
+localparam KVR_QUIET_W = 10;  // recessive cycle count, holds three bit times
 
 // BUS FRAME TYPES, lowest wins arbitration
 localparam [KVR_FTYPE_W-1:0] KVR_FT_FAULT = 4'd0;
@@ -46,14 +56,17 @@ localparam KVR_TX_SHARE = 3;
 
 // PAYLOAD FIELDS, bit 23 is sent first
 // CLAIM    [23:0] nonce[31:8]
-// ANNOUNCE [23:19] first global phase, [18:16] live count, [15:12] live mask
-// ENUM     [23:20] D, [19:14] N, [13:6] die map
+// ANNOUNCE [23:19] first global phase, [18:16] live count, [15:12] live mask,
+//          [11:0] starter nonce tag
+// ENUM     [23:20] D, [19:14] N, [11:0] starter nonce tag
 // CHARGE   [23:19] global phase, [18:1] charge time or absent code
 // SKIP     [23:19] global phase
-// START    [23:20] D, [19:14] N
+// START    [23:20] D, [19:14] N, [11:0] starter nonce tag
+// CONFIG, ACK, LEADER_CLAIM, GRANT, TABLE, REPORT are defined with the stack
 // SHARE    [23:12] die current sum, [11:9] active count
 // FAULT    [23:20] fault code
 // TOKEN    [23:20] die count, [19:14] phase count, [13:0] nonce[21:8]
+localparam KVR_NONCE_TAG_W = 12;  // starter nonce[11:0] in ANNOUNCE, ENUM, START
 localparam KVR_FAULT_OV = 4'd1;
 
 // RING

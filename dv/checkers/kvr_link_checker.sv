@@ -1,0 +1,125 @@
+// Bound checker of the link.
+module kvr_link_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic [7:0] bit_cycles_q,
+    input logic [3:0] tx_req_i,
+    input logic [15:0] tx_type_i,
+    input logic [31:0] tx_id_i,
+    input logic [95:0] tx_payload_i,
+    input logic [3:0] tx_done_o,
+    input logic rx_valid_o,
+    input logic rx_own_o,
+    input logic data_pull_o,
+    input logic link_bus_idle_o,
+    input logic link_bus_active_o,
+    input logic link_retry_event_o,
+    input logic tx_busy,
+    input logic rx_window,
+    input logic ring_tx_req_i,
+    input logic ring_tx_done_o
+);
+  localparam int PORTS = 4;
+  localparam int FRAME_BITS = 45;
+
+  // CYCLES SINCE THE LAST START AND THE LAST DELIVERY
+  int unsigned since_start_q;
+  int unsigned since_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_start_q <= 0;
+      since_valid_q <= 0;
+    end else begin
+      since_start_q <= link_bus_active_o ? 0 : since_start_q + 1;
+      since_valid_q <= rx_valid_o ? 0 : since_valid_q + 1;
+    end
+  end
+
+  // REQUEST PORTS
+  for (genvar p = 0; p < PORTS; p++) begin : g_port
+    a_frame_stable :
+    assert property (@(posedge clk) disable iff (!rst_n) tx_req_i[p] && $past(
+        tx_req_i[p] && !tx_done_o[p]
+    ) |-> $stable(
+        tx_type_i[p*4+:4]
+    ) && $stable(
+        tx_id_i[p*8+:8]
+    ) && $stable(
+        tx_payload_i[p*24+:24]
+    ))
+    else $error("link port %0d frame changed while requested", p);
+
+    a_done_needs_request :
+    assert property (@(posedge clk) disable iff (!rst_n) tx_done_o[p] |-> tx_req_i[p])
+    else $error("link port %0d done without a request", p);
+  end
+
+  // DELIVERY
+  a_done_one_port :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(tx_done_o))
+  else $error("link done on more than one port");
+
+  a_done_own_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) |tx_done_o |-> rx_valid_o && rx_own_o)
+  else $error("link done without its own frame delivered");
+
+  a_own_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_own_o |-> rx_valid_o)
+  else $error("link own flag without a frame");
+
+  a_valid_at_frame_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_valid_o |-> since_start_q >= (FRAME_BITS + 1) * bit_cycles_q)
+  else $error("link delivered %0d cycles after a start", since_start_q);
+
+  // A requester that withdraws on a delivery is always in time
+  a_valid_before_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_bus_idle_o |-> since_valid_q + 1 >= bit_cycles_q)
+  else $error("link idle %0d cycles after a delivery", since_valid_q);
+
+  // LINE DRIVE
+  a_pull_own_or_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) data_pull_o |-> tx_busy || rx_window)
+  else $error("link pulls the line outside its frame and the error window");
+
+  a_start_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(tx_busy) |-> $past(link_bus_idle_o))
+  else $error("link started a frame on a busy line");
+
+  a_retry_needs_request :
+  assert property (@(posedge clk) disable iff (!rst_n) link_retry_event_o |-> |tx_req_i)
+  else $error("link retry with no request held");
+
+  a_pull_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(data_pull_o))
+  else $error("link pull unknown");
+
+  // RING
+  a_ring_done_needs_request :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_tx_done_o |-> ring_tx_req_i)
+  else $error("ring done without a request");
+
+endmodule
+
+bind kvr_link kvr_link_checker u_link_checker (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .bit_cycles_q      (link_bit_cycles_q),
+    .tx_req_i          (tx_req_i),
+    .tx_type_i         (tx_type_i),
+    .tx_id_i           (tx_id_i),
+    .tx_payload_i      (tx_payload_i),
+    .tx_done_o         (tx_done_o),
+    .rx_valid_o        (rx_valid_o),
+    .rx_own_o          (rx_own_o),
+    .data_pull_o       (data_pull_o),
+    .link_bus_idle_o   (link_bus_idle_o),
+    .link_bus_active_o (link_bus_active_o),
+    .link_retry_event_o(link_retry_event_o),
+    .tx_busy           (link_tx_busy),
+    .rx_window         (u_rx.rx_state_q == 2'd3),
+    .ring_tx_req_i     (ring_tx_req_i),
+    .ring_tx_done_o    (ring_tx_done_o)
+);

@@ -1,0 +1,721 @@
+`timescale 1ns / 1ps
+
+// Unit testbench of the link: several dies on one wired-AND line and a ring.
+module tb_link;
+  parameter int DIES = 4;
+  parameter int BIT_CYCLES = 24;
+  parameter int DELAY_PS = 10000;
+  parameter int RANDOM_FRAMES = 40;
+
+  localparam real PERIOD_NS = 2.353;
+  localparam int PORTS = 4;
+  localparam int DATA_W = 36;
+  localparam int FRAME_BITS = 45;  // start, type, id, payload, CRC
+  localparam int SAMPLE = BIT_CYCLES / 2 - 2;
+
+  // DIES AND LINES
+  wire [DIES-1:0] clk;
+  logic [DIES-1:0] rst_n;
+  real half_ns[DIES];
+  real phase_ns[DIES];
+  bit clocks_ready;
+
+  wire [DIES-1:0] pull;
+  wire [DIES-1:0] line;
+  wire [DIES-1:0] rout;
+  wire [DIES-1:0] rin;
+
+  // Packed, so that writes from the requester threads wake the port logic
+  logic [DIES-1:0][PORTS-1:0] req;
+  logic [DIES-1:0][PORTS-1:0][DATA_W-1:0] frame;
+  wire [PORTS-1:0] done[DIES];
+  wire [DIES-1:0] rx_valid;
+  wire [DIES-1:0] rx_own;
+  wire [DATA_W-1:0] rx_frame[DIES];
+  wire [DIES-1:0] bus_idle;
+  wire [DIES-1:0] bus_active;
+  wire [DIES-1:0] retry_event;
+  wire [DIES-1:0] flag_event;
+
+  logic [DIES-1:0] ring_toggle;
+  logic [DIES-1:0] ring_req;
+  logic [DIES-1:0][31:0] ring_data;  // {id, payload}
+  wire [DIES-1:0] ring_done;
+  wire [DIES-1:0] ring_valid;
+  wire [31:0] ring_rx[DIES];
+
+  // SCOREBOARD STATE
+  logic [DATA_W-1:0] pend[DIES][PORTS][$];
+  bit withdraw_now[DIES][PORTS];
+  bit withdraw_on_rx[DIES][PORTS];
+  logic [DATA_W:0] rx_log[DIES][$];  // {own, frame}
+  logic [DATA_W-1:0] done_log[$];
+  logic [DATA_W-1:0] withdrawn_log[$];
+  int sender[logic [DATA_W-1:0]];
+  int retry_count[DIES];
+  int flag_count[DIES];
+  int ring_count[DIES];
+  logic [31:0] ring_last[DIES];
+  bit ring_forward;
+  logic [31:0] ring_pend[DIES][$];
+
+  int errors;
+  int checks;
+  int seed;
+  int tag;
+
+  tb_link_line #(
+      .DIES    (DIES),
+      .DELAY_NS(DELAY_PS / 1000.0)
+  ) u_line (
+      .pull(pull),
+      .line(line)
+  );
+
+  // Inertial delay, because ROUT never pulses shorter than the line delay
+  for (genvar i = 0; i < DIES; i++) begin : g_ring
+    wire hop;
+    assign #(DELAY_PS / 1000.0) hop = rout[i];
+    assign rin[(i+1)%DIES] = (hop !== 1'b0);
+  end
+
+  // ONE DIE
+  for (genvar d = 0; d < DIES; d++) begin : g_die
+    logic clk_d;
+    wire  data_sync;
+    wire  rin_sync;
+
+    initial begin
+      clk_d = 1'b0;
+      wait (clocks_ready);
+      #(phase_ns[d]);
+      forever #(half_ns[d]) clk_d = ~clk_d;
+    end
+    assign clk[d] = clk_d;
+
+    kvr_sync #(
+        .RESET_VALUE(1'b1)
+    ) u_data_sync (
+        .clk     (clk_d),
+        .rst_n   (rst_n[d]),
+        .sync_d_i(line[d]),
+        .sync_q_o(data_sync)
+    );
+
+    kvr_sync #(
+        .RESET_VALUE(1'b1)
+    ) u_rin_sync (
+        .clk     (clk_d),
+        .rst_n   (rst_n[d]),
+        .sync_d_i(rin[d]),
+        .sync_q_o(rin_sync)
+    );
+
+    kvr_link u_link (
+        .clk(clk_d),
+        .rst_n(rst_n[d]),
+        .bit_cycles_i(8'(BIT_CYCLES)),
+        .data_sync_i(data_sync),
+        .data_pull_o(pull[d]),
+        .tx_req_i(req[d]),
+        .tx_type_i({
+          frame[d][3][35:32], frame[d][2][35:32], frame[d][1][35:32], frame[d][0][35:32]
+        }),
+        .tx_id_i({frame[d][3][31:24], frame[d][2][31:24], frame[d][1][31:24], frame[d][0][31:24]}),
+        .tx_payload_i({frame[d][3][23:0], frame[d][2][23:0], frame[d][1][23:0], frame[d][0][23:0]}),
+        .tx_done_o(done[d]),
+        .rx_valid_o(rx_valid[d]),
+        .rx_type_o(rx_frame[d][35:32]),
+        .rx_id_o(rx_frame[d][31:24]),
+        .rx_payload_o(rx_frame[d][23:0]),
+        .rx_own_o(rx_own[d]),
+        .link_bus_idle_o(bus_idle[d]),
+        .link_bus_active_o(bus_active[d]),
+        .link_retry_event_o(retry_event[d]),
+        .link_flag_event_o(flag_event[d]),
+        .rin_sync_i(rin_sync),
+        .rout_o(rout[d]),
+        .ring_toggle_i(ring_toggle[d]),
+        .ring_tx_req_i(ring_req[d]),
+        .ring_tx_id_i(ring_data[d][31:24]),
+        .ring_tx_payload_i(ring_data[d][23:0]),
+        .ring_tx_done_o(ring_done[d]),
+        .ring_rx_valid_o(ring_valid[d]),
+        .ring_rx_id_o(ring_rx[d][31:24]),
+        .ring_rx_payload_o(ring_rx[d][23:0])
+    );
+
+    // REQUESTER OF ONE PORT
+    // Requesters and monitors work on the falling edge to stay clear of the
+    // link's own edge.
+    task automatic requester(input int p);
+      forever begin
+        @(negedge clk_d);
+        if (!rst_n[d]) begin
+          if (req[d][p]) void'(pend[d][p].pop_front());
+          req[d][p] = 1'b0;
+        end else if (req[d][p]) begin
+          if (done[d][p]) begin
+            req[d][p] = 1'b0;
+            done_log.push_back(frame[d][p]);
+            void'(pend[d][p].pop_front());
+          end else if (withdraw_now[d][p] || (withdraw_on_rx[d][p] && rx_valid[d])) begin
+            req[d][p] = 1'b0;
+            withdrawn_log.push_back(frame[d][p]);
+            withdraw_now[d][p] = 1'b0;
+            void'(pend[d][p].pop_front());
+          end
+        end else if (pend[d][p].size() > 0) begin
+          // the frame is set up a cycle ahead of the request
+          frame[d][p] = pend[d][p][0];
+          @(negedge clk_d);
+          if (rst_n[d]) req[d][p] = 1'b1;
+        end
+      end
+    endtask
+
+    // RING AGENT
+    task automatic ring_agent();
+      forever begin
+        @(negedge clk_d);
+        if (ring_valid[d]) begin
+          ring_count[d]++;
+          ring_last[d] = ring_rx[d];
+          if (ring_forward && (d != 0)) ring_pend[d].push_back(ring_rx[d] + 1);
+        end
+        if (!rst_n[d]) begin
+          ring_req[d] = 1'b0;
+        end else if (ring_req[d]) begin
+          if (ring_done[d]) begin
+            ring_req[d] = 1'b0;
+            void'(ring_pend[d].pop_front());
+          end
+        end else if (ring_pend[d].size() > 0) begin
+          ring_data[d] = ring_pend[d][0];
+          ring_req[d]  = 1'b1;
+        end
+      end
+    endtask
+
+    // MONITOR
+    task automatic monitor();
+      forever begin
+        @(negedge clk_d);
+        if (rst_n[d]) begin
+          if (rx_valid[d]) rx_log[d].push_back({rx_own[d], rx_frame[d]});
+          if (retry_event[d]) retry_count[d]++;
+          if (flag_event[d]) flag_count[d]++;
+        end
+      end
+    endtask
+
+    initial begin
+      req[d] = '0;
+      ring_req[d] = 1'b0;
+      ring_data[d] = '0;
+      for (int p = 0; p < PORTS; p++) frame[d][p] = '0;
+      wait (clocks_ready);
+      fork
+        requester(0);
+        requester(1);
+        requester(2);
+        requester(3);
+        ring_agent();
+        monitor();
+      join_none
+    end
+  end
+
+  // REFERENCE
+  function automatic logic [7:0] crc8(input logic [DATA_W-1:0] data);
+    logic [7:0] crc = 8'hff;
+    for (int i = DATA_W - 1; i >= 0; i--) begin
+      logic feedback = crc[7] ^ data[i];
+      crc = {crc[6:0], 1'b0} ^ (feedback ? 8'h07 : 8'h00);
+    end
+    return crc;
+  endfunction
+
+  function automatic logic [DATA_W-1:0] new_frame(input int die, input logic [3:0] ftype,
+                                                  input logic [7:0] id, input logic [11:0] high);
+    logic [DATA_W-1:0] f;
+    tag++;
+    f = {ftype, id, high, 12'(tag)};
+    sender[f] = die;
+    return f;
+  endfunction
+
+  task automatic fail(input string msg);
+    errors++;
+    $display("ERROR %0t: %s", $time, msg);
+  endtask
+
+  task automatic send(input int die, input int port, input logic [DATA_W-1:0] f);
+    pend[die][port].push_back(f);
+  endtask
+
+  function automatic real bit_ns(input int die);
+    return 2.0 * half_ns[die] * BIT_CYCLES;
+  endfunction
+
+  // Wait until no request is left and every live die sees an idle bus.
+  task automatic wait_quiet(input logic [DIES-1:0] live);
+    int stable = 0;
+    int limit = 0;
+    while (stable < 8 * BIT_CYCLES) begin
+      bit busy = 1'b0;
+      @(posedge clk[0]);
+      limit++;
+      for (int d = 0; d < DIES; d++) begin
+        if (req[d] != 0) busy = 1'b1;
+        for (int p = 0; p < PORTS; p++) if (pend[d][p].size() != 0) busy = 1'b1;
+        if (live[d] && !bus_idle[d]) busy = 1'b1;
+        if (ring_req[d] || ring_pend[d].size() != 0) busy = 1'b1;
+      end
+      stable = busy ? 0 : stable + 1;
+      if (limit > 400 * 48 * BIT_CYCLES) begin
+        fail("bus never went quiet");
+        break;
+      end
+    end
+  endtask
+
+  // Every live die must have logged exactly the expected frames in order,
+  // own at the sender only.
+  task automatic check_logs(input string name, input logic [DATA_W-1:0] expected[$],
+                            input logic [DIES-1:0] live);
+    for (int d = 0; d < DIES; d++) begin
+      if (!live[d]) begin
+        rx_log[d].delete();
+        continue;
+      end
+      checks++;
+      if (rx_log[d].size() != expected.size()) begin
+        fail($sformatf(
+             "%s: die %0d delivered %0d frames, expected %0d",
+             name,
+             d,
+             rx_log[d].size(),
+             expected.size()
+             ));
+      end else begin
+        for (int i = 0; i < expected.size(); i++) begin
+          logic own = (sender.exists(expected[i]) && sender[expected[i]] == d);
+          if (rx_log[d][i] != {own, expected[i]}) begin
+            fail($sformatf(
+                 "%s: die %0d frame %0d is %h, expected %h",
+                 name,
+                 d,
+                 i,
+                 rx_log[d][i],
+                 {
+                   own, expected[i]
+                 }
+                 ));
+          end
+        end
+      end
+      rx_log[d].delete();
+    end
+  endtask
+
+  function automatic int sum(input int counts[DIES]);
+    int total = 0;
+    for (int d = 0; d < DIES; d++) total += counts[d];
+    return total;
+  endfunction
+
+  // LINE DECODER
+  // Samples die 0's pin in the middle of each half bit and checks the coding
+  // and CRC against the reference.
+  task automatic decode_line(input logic [DATA_W-1:0] f);
+    logic [FRAME_BITS-1:0] bits = {1'b0, f, crc8(f)};
+    real t_bit = bit_ns(0);
+    @(negedge line[0]);
+    #(t_bit / 4.0);
+    for (int k = 0; k < FRAME_BITS + 3; k++) begin
+      logic first = line[0];
+      logic second;
+      #(t_bit / 2.0);
+      second = line[0];
+      checks++;
+      if (k < FRAME_BITS) begin
+        if (first != bits[FRAME_BITS-1-k] || second != !bits[FRAME_BITS-1-k])
+          fail($sformatf(
+               "line bit %0d reads %b%b, expected %b", k, first, second, bits[FRAME_BITS-1-k]));
+      end else if (!first || !second) begin
+        fail($sformatf("line low in bit %0d after the CRC", k));
+      end
+      #(t_bit / 2.0);
+    end
+  endtask
+
+  // SCENARIOS
+  task automatic test_loopback();
+    logic [DATA_W-1:0] a = new_frame(0, 4'd5, 8'h21, 12'h9c3);
+    logic [DATA_W-1:0] b = new_frame(0, 4'd2, 8'h20, 12'h001);
+    logic [DATA_W-1:0] expected[$];
+    int done_before = done_log.size();
+    $display("loopback");
+    fork
+      decode_line(a);
+      send(0, 1, a);
+    join
+    send(0, 3, b);
+    wait_quiet('1);
+    expected = '{a, b};
+    check_logs("loopback", expected, '1);
+    checks++;
+    if (done_log.size() != done_before + 2) fail("loopback: done pulses missing");
+  endtask
+
+  task automatic test_arbitration(input int rounds);
+    $display("arbitration, %0d rounds", rounds);
+    for (int r = 0; r < rounds; r++) begin
+      logic [DATA_W-1:0] expected[$];
+      int flags_before = sum(flag_count);
+      int retries_before = sum(retry_count);
+      int n = (r == 0) ? DIES : $urandom_range(2, DIES);
+      for (int d = 0; d < n; d++) begin
+        logic [DATA_W-1:0] f;
+        // Low types collide often, so the id and payload also decide rounds
+        f = new_frame(d, 4'($urandom_range(0, 3)), 8'($urandom_range(0, 3)), 12'($urandom));
+        expected.push_back(f);
+        send(d, $urandom_range(0, PORTS - 1), f);
+      end
+      expected.sort();
+      wait_quiet('1);
+      check_logs($sformatf("arbitration round %0d", r), expected, '1);
+      checks += 2;
+      if (sum(flag_count) != flags_before) fail("arbitration: a frame was flagged");
+      if (sum(retry_count) - retries_before < n - 1)
+        fail($sformatf(
+             "arbitration: %0d retries for %0d frames", sum(retry_count) - retries_before, n));
+    end
+  endtask
+
+  task automatic test_crc_error();
+    logic [DATA_W-1:0] f = new_frame(1, 4'd7, 8'h40, 12'h800);
+    logic [DATA_W-1:0] expected[$];
+    int flags_before[DIES] = flag_count;
+    int retries_before = retry_count[1];
+    int victim = (DIES > 2) ? 2 : 0;
+    real t_bit = bit_ns(victim);
+    $display("CRC error at die %0d", victim);
+    send(1, 2, f);
+    // payload bit 23 is frame bit 13 and reads 1, so a dip at its sample
+    // point reads 0 with both transitions in place
+    @(negedge line[victim]);
+    #(13 * t_bit + (SAMPLE - 2) * t_bit / BIT_CYCLES);
+    u_line.glitch_one(victim, 4 * t_bit / BIT_CYCLES);
+    wait_quiet('1);
+    expected = '{f};
+    check_logs("CRC error", expected, '1);
+    for (int d = 0; d < DIES; d++) begin
+      checks++;
+      if (flag_count[d] != flags_before[d] + 1)
+        fail($sformatf("CRC error: die %0d saw %0d flags", d, flag_count[d] - flags_before[d]));
+    end
+    checks++;
+    if (retry_count[1] != retries_before + 1) fail("CRC error: sender did not retry once");
+  endtask
+
+  task automatic test_code_violation();
+    logic [DATA_W-1:0] f = new_frame(0, 4'd12, 8'h00, 12'h5a5);
+    logic [DATA_W-1:0] expected[$];
+    int flags_before[DIES] = flag_count;
+    real t_bit = bit_ns(0);
+    $display("code violation");
+    send(0, 0, f);
+    @(negedge line[0]);
+    #(20.3 * t_bit);
+    u_line.glitch_all(1.5 * t_bit);
+    wait_quiet('1);
+    expected = '{f};
+    check_logs("code violation", expected, '1);
+    for (int d = 0; d < DIES; d++) begin
+      checks++;
+      if (flag_count[d] != flags_before[d] + 1)
+        fail($sformatf("code violation: die %0d saw %0d flags", d, flag_count[d] - flags_before[d]
+             ));
+    end
+  endtask
+
+  task automatic test_window_glitch();
+    logic [DATA_W-1:0] f = new_frame(DIES - 1, 4'd4, 8'h60, 12'h3c3);
+    logic [DATA_W-1:0] expected[$];
+    int flags_before = sum(flag_count);
+    real t_bit = bit_ns(0);
+    $display("short glitches in the error window");
+    send(DIES - 1, 0, f);
+    @(negedge line[0]);
+    #(45.4 * t_bit);
+    u_line.glitch_all(3 * t_bit / BIT_CYCLES);
+    #(0.5 * t_bit);
+    u_line.glitch_one(0, 0.5 * t_bit);
+    wait_quiet('1);
+    expected = '{f};
+    check_logs("window glitch", expected, '1);
+    checks++;
+    if (sum(flag_count) != flags_before) fail("window glitch: counted as a flag");
+  endtask
+
+  task automatic test_withdraw();
+    logic [DATA_W-1:0] busy = new_frame(0, 4'd14, 8'h01, 12'h111);
+    logic [DATA_W-1:0] early = new_frame(1, 4'd1, 8'h02, 12'h222);
+    logic [DATA_W-1:0] winner = new_frame(0, 4'd3, 8'h00, 12'h333);
+    logic [DATA_W-1:0] loser = new_frame(DIES - 1, 4'd3, 8'h07, 12'h444);
+    logic [DATA_W-1:0] late = new_frame(1, 4'd9, 8'h03, 12'h555);
+    logic [DATA_W-1:0] expected[$];
+    int done_before;
+    real t_bit = bit_ns(0);
+    $display("withdraw");
+
+    // before the start, while another frame holds the bus
+    send(0, 3, busy);
+    @(posedge bus_active[1]);
+    send(1, 2, early);
+    #(10 * t_bit);
+    withdraw_now[1][2] = 1'b1;
+    wait_quiet('1);
+    expected = '{busy};
+    check_logs("withdraw before start", expected, '1);
+
+    // on the delivery of the frame that beat it
+    withdraw_on_rx[DIES-1][1] = 1'b1;
+    send(0, 0, winner);
+    send(DIES - 1, 1, loser);
+    wait_quiet('1);
+    withdraw_on_rx[DIES-1][1] = 1'b0;
+    expected = '{winner};
+    check_logs("withdraw on delivery", expected, '1);
+
+    // on the line: finished and delivered, no done and no retry
+    done_before = done_log.size();
+    send(1, 1, late);
+    @(negedge line[1]);
+    #(10 * t_bit);
+    withdraw_now[1][1] = 1'b1;
+    wait_quiet('1);
+    expected = '{late};
+    check_logs("withdraw on the line", expected, '1);
+    checks++;
+    if (done_log.size() != done_before) fail("withdraw on the line: done pulsed");
+  endtask
+
+  task automatic test_ring();
+    logic [31:0] token = {8'ha5, 24'h310000};
+    int count_before = ring_count[0];
+    $display("ring token loop");
+    ring_forward = 1'b1;
+    ring_pend[0].push_back(token);
+    wait_quiet('1);
+    ring_forward = 1'b0;
+    checks++;
+    if (ring_count[0] != count_before + 1 || ring_last[0] != token + DIES - 1)
+      fail($sformatf("ring: token back as %h, expected %h", ring_last[0], token + DIES - 1));
+
+    // ROUT toggles at the stated half period and the next die takes no frame
+    $display("ROUT toggle");
+    count_before   = ring_count[1%DIES];
+    ring_toggle[0] = 1'b1;
+    begin
+      int   last = -1;
+      int   cycle = 0;
+      int   edges = 0;
+      logic level = rout[0];
+      repeat (20 * 64) begin
+        @(posedge clk[0]);
+        cycle++;
+        if (rout[0] != level) begin
+          level = rout[0];
+          if (last >= 0) begin
+            checks++;
+            if (cycle - last != 64) fail($sformatf("ROUT toggled after %0d cycles", cycle - last));
+          end
+          last = cycle;
+          edges++;
+        end
+      end
+      checks++;
+      if (edges < 15) fail($sformatf("ROUT toggled %0d times", edges));
+    end
+    // a token while toggling stops the toggle and still arrives
+    ring_pend[0].push_back(token);
+    wait_quiet('1);
+    checks++;
+    if (ring_count[1%DIES] != count_before + 1) fail("ring: token lost behind the toggle");
+    ring_toggle[0] = 1'b0;
+    repeat (200) @(posedge clk[0]);
+    checks++;
+    if (rout[0] !== 1'b1) fail("ROUT not high after the toggle stopped");
+  endtask
+
+  task automatic reset_die(input int die, input real hold_ns);
+    rst_n[die] = 1'b0;
+    #(hold_ns);
+    checks++;
+    if (rout[die] !== 1'b1 || pull[die] !== 1'b0) fail("lines not released in reset");
+    rst_n[die] = 1'b1;
+  endtask
+
+  task automatic test_reset();
+    logic [DATA_W-1:0] cut = new_frame(1, 4'd8, 8'h20, 12'h777);
+    logic [DATA_W-1:0] after = new_frame(1, 4'd8, 8'h20, 12'h778);
+    logic [DATA_W-1:0] missed = new_frame(0, 4'd6, 8'h00, 12'h999);
+    logic [DATA_W-1:0] expected[$];
+    int flags_before[DIES] = flag_count;
+    int wait_cycles = 0;
+    real t_bit = bit_ns(1);
+    $display("reset of a sender mid-frame");
+    send(1, 0, cut);
+    @(negedge line[1]);
+    #(20.5 * t_bit);
+    reset_die(1, 30.0);
+    while (!bus_idle[1]) begin
+      @(posedge clk[1]);
+      wait_cycles++;
+    end
+    checks++;
+    if (wait_cycles < 3 * BIT_CYCLES) fail($sformatf("idle %0d cycles after reset", wait_cycles));
+    wait_quiet('1);
+    expected = {};
+    check_logs("sender reset", expected, '1);
+    for (int d = 0; d < DIES; d++) begin
+      if (d == 1) continue;
+      checks++;
+      if (flag_count[d] != flags_before[d] + 1)
+        fail($sformatf("sender reset: die %0d saw %0d flags", d, flag_count[d] - flags_before[d]));
+    end
+    send(1, 0, after);
+    wait_quiet('1);
+    expected = '{after};
+    check_logs("after reset", expected, '1);
+
+    if (DIES > 2) begin
+      $display("reset of a receiver mid-frame");
+      send(0, 1, missed);
+      @(negedge line[0]);
+      #(30.2 * t_bit);
+      reset_die(2, 40.0);
+      wait_quiet('1);
+      expected = '{missed};
+      check_logs("receiver reset", expected, ~(DIES'(1) << 2));
+    end
+  endtask
+
+  task automatic test_random(input int frames);
+    logic [DATA_W-1:0] sent[$];
+    logic [DATA_W:0] reference[$];
+    int done_before = done_log.size();
+    int withdrawn_before = withdrawn_log.size();
+    bit in_log[logic [DATA_W-1:0]];
+    $display("random traffic, %0d frames", frames);
+    for (int i = 0; i < frames; i++) begin
+      int d = $urandom_range(0, DIES - 1);
+      int p = $urandom_range(0, PORTS - 1);
+      logic [DATA_W-1:0] f = new_frame(d, 4'($urandom_range(0, 14)), 8'($urandom), 12'($urandom));
+      send(d, p, f);
+      sent.push_back(f);
+      if ($urandom_range(0, 9) == 0) begin
+        fork
+          automatic int wd = d;
+          automatic int wp = p;
+          begin
+            #($urandom_range(0, 60) * bit_ns(0));
+            if (pend[wd][wp].size() != 0) withdraw_now[wd][wp] = 1'b1;
+          end
+        join_none
+      end
+      #($urandom_range(0, 50) * bit_ns(0));
+    end
+    #(100 * bit_ns(0));
+    wait_quiet('1);
+
+    // all dies agree, every frame delivered once unless withdrawn
+    reference = rx_log[0];
+    foreach (reference[i]) begin
+      if (in_log.exists(reference[i][DATA_W-1:0])) fail("random: frame delivered twice");
+      in_log[reference[i][DATA_W-1:0]] = 1'b1;
+    end
+    foreach (sent[i]) begin
+      bit was_withdrawn = 1'b0;
+      for (int w = withdrawn_before; w < withdrawn_log.size(); w++)
+      if (withdrawn_log[w] == sent[i]) was_withdrawn = 1'b1;
+      checks++;
+      if (!was_withdrawn && !in_log.exists(sent[i])) fail($sformatf("random: %h lost", sent[i]));
+    end
+    begin
+      logic [DATA_W-1:0] expected[$];
+      foreach (reference[i]) expected.push_back(reference[i][DATA_W-1:0]);
+      check_logs("random", expected, '1);
+    end
+    checks++;
+    if (done_log.size() - done_before + withdrawn_log.size() - withdrawn_before != frames)
+      fail($sformatf(
+           "random: %0d done and %0d withdrawn of %0d",
+           done_log.size() - done_before,
+           withdrawn_log.size() - withdrawn_before,
+           frames
+           ));
+  endtask
+
+  // MAIN
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    errors = 0;
+    checks = 0;
+    tag = 0;
+    rst_n = '0;
+    ring_toggle = '0;
+    ring_forward = 1'b0;
+    for (int d = 0; d < DIES; d++) begin
+      automatic int ppm = $urandom_range(0, 400) - 200;
+      half_ns[d] = PERIOD_NS * (1.0 + ppm * 1.0e-6) / 2.0;
+      phase_ns[d] = $urandom_range(0, 999) * PERIOD_NS / 1000.0;
+      retry_count[d] = 0;
+      flag_count[d] = 0;
+      ring_count[d] = 0;
+      ring_last[d] = '0;
+      for (int p = 0; p < PORTS; p++) begin
+        withdraw_now[d][p]   = 1'b0;
+        withdraw_on_rx[d][p] = 1'b0;
+      end
+      $display("die %0d clock %0d ppm", d, ppm);
+    end
+    $display("dies %0d, bit time %0d cycles, line delay %0d ps, seed %0d", DIES, BIT_CYCLES,
+             DELAY_PS, seed);
+    clocks_ready = 1'b1;
+    #(20 * PERIOD_NS);
+    for (int d = 0; d < DIES; d++) begin
+      #($urandom_range(0, 2000) / 1000.0);
+      rst_n[d] = 1'b1;
+    end
+    wait_quiet('1);
+
+    test_loopback();
+    test_arbitration(12);
+    test_crc_error();
+    test_code_violation();
+    test_window_glitch();
+    test_withdraw();
+    test_ring();
+    test_reset();
+    test_random(RANDOM_FRAMES);
+
+    $display("checks %0d, errors %0d, retries %0d, flags %0d", checks, errors, sum(retry_count),
+             sum(flag_count));
+    if (errors == 0 && checks > 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+
+  initial begin
+    #(50.0e6);
+    $display("TEST FAILED: timeout");
+    $finish;
+  end
+
+endmodule
