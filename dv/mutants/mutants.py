@@ -1,0 +1,206 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults once, and run each on a copy of the design.
+
+These are deliberate test bugs. Each is applied to a copy of rtl/ in the build
+folder, never to the product.
+"""
+import argparse
+import concurrent.futures
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+TABLE = os.path.join(ROOT, "dv/mutants/table.tsv")
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+
+# unit, its files and the test that should catch a fault in them
+UNITS = {
+    "dpwm": (["rtl/kvr_dpwm.v", "rtl/kvr_dpwm_channel.v"], "tb_dpwm_p4_d4"),
+    "vloop": (["rtl/kvr_vloop.v"], "tb_vloop_tlm_1"),
+    "link": (["rtl/kvr_link.v", "rtl/kvr_link_crc.v", "rtl/kvr_link_tx.v", "rtl/kvr_link_rx.v",
+              "rtl/kvr_link_ring.v"], "tb_link_d4"),
+    "enum": (["rtl/kvr_enum.v", "rtl/kvr_enum_entropy.v"], "enum_common4"),
+    "lock": (["rtl/kvr_lock.v"], "tb_lock_seed1"),
+    "share": (["rtl/kvr_share.v"], "tb_share_seed1"),
+    "seq": (["rtl/kvr_seq.v", "rtl/kvr_seq_meas.v", "rtl/kvr_seq_rank.v"], "seq_random"),
+    "regs": (["rtl/kvr_regs.v"], "tb_regs_s1"),
+    "prot": (["rtl/kvr_prot.v"], "tb_prot_p4_s1"),
+}
+
+# fixed operator list, tried in order on the drawn line
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r" >= ", " > "),
+    (r" > ", " >= "),
+    (r" < ", " <= "),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r" \+ ", " - "),
+    (r" - ", " + "),
+    (r"~", ""),
+    (r">>>", ">>"),
+    (r"\bif \(", "if (!"),
+]
+
+# reset branches and constant loads say little about the tests, so they are not drawn
+CONSTANT_LOAD = re.compile(r"<=\s*(\{+[^;]*\{1'b[01]\}\}+|[0-9]*'[bdh][0-9a-fA-F_]+|[A-Z_0-9]+)\s*;")
+CONTROL = re.compile(r"\bif\b|\bcase\b|==|!=|&&|\|\||_valid|_req|_done|state|1'b[01];")
+SKIP = re.compile(r"^\s*(//|`|input|output|wire\s|reg\s|localparam|parameter|module|endmodule|"
+                  r"end\b|begin\b|else\s*begin|\.|\)|\(|assign\s+\w+\s*=\s*\w+;)")
+
+
+def candidates(units):
+    lines = []
+    for unit in units:
+        files, _ = UNITS[unit]
+        for path in files:
+            full = os.path.join(ROOT, path)
+            if not os.path.exists(full):
+                continue
+            for number, text in enumerate(open(full), 1):
+                body = text.split("//", 1)[0].rstrip()
+                if not body.strip() or SKIP.match(body) or "<=" not in body and "=" not in body \
+                        and "if" not in body:
+                    continue
+                if "rst_n" in body or CONSTANT_LOAD.search(body):
+                    continue
+                if any(re.search(pattern, body) for pattern, _ in OPERATORS):
+                    kind = "control" if CONTROL.search(body) else "data"
+                    lines.append((unit, kind, path, number, body))
+    return lines
+
+
+def mutate(body):
+    for pattern, replacement in OPERATORS:
+        # a nonblocking assignment is no comparison, so skip its first '<='
+        search_from = body.find("<=") + 2 if "<=" in body and pattern == r" < " else 0
+        match = re.search(pattern, body[search_from:])
+        if match:
+            start = search_from + match.start()
+            return body[:start] + replacement + body[start + match.end() - match.start():]
+    return None
+
+
+def shuf(items, count, seed):
+    text = "\n".join("%d" % i for i in range(len(items)))
+    source = "/tmp/kvr_mutant_seed_%s" % seed
+    with open(source, "wb") as handle:
+        handle.write((str(seed) * 4096).encode())
+    out = subprocess.run(["shuf", "-n", str(count), "--random-source=" + source],
+                         input=text, capture_output=True, text=True, check=True).stdout
+    return [items[int(i)] for i in out.split()]
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(r["file"], r["line"]) for r in rows}
+    pool = [c for c in candidates(args.units) if (c[2], str(c[3])) not in taken]
+    control = [c for c in pool if c[1] == "control"]
+    data = [c for c in pool if c[1] == "data"]
+    half = args.count // 2
+    picked = shuf(control, min(half, len(control)), args.seed)
+    picked += shuf(data, min(args.count - len(picked), len(data)), args.seed)
+    next_id = len(rows) + 1
+    for unit, kind, path, number, body in picked:
+        new = mutate(body)
+        if new is None:
+            continue
+        rows.append(dict(id="M%02d" % next_id, unit=unit, kind=kind, file=path, line=number,
+                         old=body.strip(), new=new.strip(), test=UNITS[unit][1]))
+        next_id += 1
+    write_table(rows)
+    print("table: %d rows" % len(rows))
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        return [r for r in csv.DictReader((l for l in handle if not l.startswith("#")),
+                                          delimiter="\t")]
+
+
+def write_table(rows):
+    with open(TABLE, "w") as handle:
+        handle.write("# Deliberate test bugs, applied to copies of rtl/ only.\n")
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def run_one(row, build):
+    work = os.path.join(build, row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    for folder in ("rtl", "dv"):
+        shutil.copytree(os.path.join(ROOT, folder), os.path.join(work, folder),
+                        ignore=shutil.ignore_patterns("__pycache__"))
+    target = os.path.join(work, row["file"])
+    lines = open(target).read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or row["old"] not in lines[index]:
+        return row, "line gone"
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    open(target, "w").write("\n".join(lines))
+    proc = subprocess.run([sys.executable, os.path.join(work, "dv/run_tests.py"), "--sim",
+                           "verilator", "--build", "build", "--jobs", "1", row["test"]],
+                          cwd=work, capture_output=True, text=True)
+    log = proc.stdout
+    if "no test selected" in log:
+        return row, "no test"
+    build_log = os.path.join(work, "build", row["test"] + ".vl.log")
+    run_log = os.path.join(work, "build", row["test"] + ".vlrun.log")
+    if not os.path.exists(run_log):
+        return row, "build error"
+    text = open(run_log, errors="replace").read()
+    if "TIMEOUT" in text:
+        return row, "time-out"
+    if proc.returncode != 0:
+        return row, "killed"
+    return row, "survived"
+
+
+def run(args):
+    rows = [r for r in read_table() if r["unit"] in args.units]
+    if not rows:
+        print("no mutant for units %s" % " ".join(args.units))
+        return 1
+    build = os.path.join(ROOT, args.build)
+    os.makedirs(build, exist_ok=True)
+    killed = other = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, result in pool.map(lambda r: run_one(r, build), rows):
+            print("%s %-6s %-8s %s:%s  %s" % (row["id"], row["unit"], result, row["file"],
+                                              row["line"], row["test"]), flush=True)
+            if result == "killed":
+                killed += 1
+            else:
+                other += 1
+    print("mutants: %d passed, %d failed" % (killed, other))
+    return 0 if other == 0 else 1
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    p_draw = sub.add_parser("draw")
+    p_draw.add_argument("--count", type=int, default=30)
+    p_draw.add_argument("--seed", default="4255")
+    p_draw.add_argument("units", nargs="+")
+    p_run = sub.add_parser("run")
+    p_run.add_argument("--build", default="build/mutants")
+    p_run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    p_run.add_argument("units", nargs="+")
+    args = parser.parse_args()
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
