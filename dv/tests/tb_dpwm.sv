@@ -708,4 +708,11 @@ module tb_dpwm #(
     $finish;
   end
 
+  // WATCHDOG
+  initial begin
+    repeat (20_000_000) @(posedge clk);
+    $display("TEST FAILED: watchdog at 20,000,000 cycles");
+    $finish;
+  end
+
 endmodule

@@ -644,6 +644,13 @@ module tb_enum #(
     end
   end
 
+  // WATCHDOG
+  initial begin
+    repeat (20_000_000) @(posedge bus_clk);
+    $display("TEST FAILED: watchdog at 20,000,000 cycles");
+    $finish;
+  end
+
 endmodule
 
 bind tb_enum kvr_enum_props #(

@@ -546,4 +546,11 @@ module tb_prot #(
     $finish;
   end
 
+  // WATCHDOG
+  initial begin
+    repeat (20_000_000) @(posedge clk);
+    $display("TEST FAILED: watchdog at 20,000,000 cycles");
+    $finish;
+  end
+
 endmodule

@@ -802,4 +802,11 @@ module tb_vloop #(
     $fatal(1);
   end
 
+  // WATCHDOG
+  initial begin
+    repeat (20_000_000) @(posedge clk);
+    $display("TEST FAILED: watchdog at 20,000,000 cycles");
+    $finish;
+  end
+
 endmodule
