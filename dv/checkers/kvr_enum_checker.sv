@@ -162,6 +162,19 @@ module kvr_enum_checker #(
   cover property (@(posedge clk) disable iff (!rst_n) enum_state_o == ST_JOIN);
   cover property (@(posedge clk) disable iff (!rst_n) tx_req_o && other_delivered ##1 !tx_req_o);
 
+  // KNOWN FRAMES
+  a_tx_known :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_req_o |-> !$isunknown(
+      {tx_type_o, tx_id_o, tx_payload_o}
+  ))
+  else $error("enumeration requests a frame with unknown bits");
+
+  a_ring_tx_known :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_tx_req_o |-> !$isunknown(
+      {ring_tx_id_o, ring_tx_payload_o}
+  ))
+  else $error("enumeration requests a token with unknown bits");
+
 endmodule
 
 bind kvr_enum kvr_enum_checker #(

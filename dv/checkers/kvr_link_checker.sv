@@ -96,6 +96,23 @@ module kvr_link_checker (
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(data_pull_o))
   else $error("link pull unknown");
 
+  // OWN FRAME LAST
+  // The sender of the last delivered frame waits one bit time more, so its
+  // next start is never less than one and a half bit times after delivery.
+  logic own_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) own_last_q <= 1'b0;
+    else if (rx_valid_o) own_last_q <= rx_own_o;
+    else if (link_bus_active_o) own_last_q <= 1'b0;
+  end
+
+  a_own_last_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      tx_busy
+  ) && own_last_q |-> since_valid_q >= (3 * bit_cycles_q) / 2)
+  else $error("own frame delivered last, next start %0d cycles after delivery", since_valid_q);
+
   // RING
   a_ring_done_needs_request :
   assert property (@(posedge clk) disable iff (!rst_n) ring_tx_done_o |-> ring_tx_req_i)
