@@ -44,6 +44,11 @@ model:
 coverage:
 	$(PY) dv/coverage.py --build $(BUILD)/coverage $(TEST_SELECT)
 
+# MUTANTS, deliberate one-line faults run on copies of the RTL
+MUTANT_UNITS := dpwm vloop link enum lock share seq regs prot
+mutants:
+	$(PY) dv/mutants/mutants.py run --build $(BUILD)/mutants $(MUTANT_UNITS)
+
 # FORMAL, bounded proofs of enumeration at three dies
 formal:
 	@mkdir -p $(BUILD)/formal
@@ -53,7 +58,7 @@ clean:
 	rm -rf $(BUILD)
 
 # CONTINUOUS INTEGRATION, the README's test command
-ci: lint elab test
+ci: lint elab test formal mutants coverage
 
 # SYNTHESIS, full-size die at the slow corner
 SYNTH_DIR := $(BUILD)/synth

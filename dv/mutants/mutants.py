@@ -7,6 +7,7 @@ folder, never to the product.
 import argparse
 import concurrent.futures
 import csv
+import glob
 import os
 import re
 import shutil
@@ -139,7 +140,7 @@ def run_one(row, build):
     work = os.path.join(build, row["id"])
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
-    for folder in ("rtl", "dv"):
+    for folder in ("rtl", "dv", "formal"):
         shutil.copytree(os.path.join(ROOT, folder), os.path.join(work, folder),
                         ignore=shutil.ignore_patterns("__pycache__"))
     target = os.path.join(work, row["file"])
@@ -150,25 +151,63 @@ def run_one(row, build):
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     open(target, "w").write("\n".join(lines))
     proc = subprocess.run([sys.executable, os.path.join(work, "dv/run_tests.py"), "--sim",
-                           "verilator", "--build", "build", "--jobs", "1", row["test"]],
+                           "both", "--build", "build", "--jobs", "2", row["test"]],
                           cwd=work, capture_output=True, text=True)
-    log = proc.stdout
-    if "no test selected" in log:
+    if "no test selected" in proc.stdout:
         return row, "no test"
-    build_log = os.path.join(work, "build", row["test"] + ".vl.log")
-    run_log = os.path.join(work, "build", row["test"] + ".vlrun.log")
-    if not os.path.exists(run_log):
-        return row, "build error"
-    text = open(run_log, errors="replace").read()
-    if "TIMEOUT" in text:
-        return row, "time-out"
-    if proc.returncode != 0:
-        return row, "killed"
-    return row, "survived"
+    if proc.returncode == 0:
+        return row, prove_equivalent(row, work)
+    logs = glob.glob(os.path.join(work, "build", "*.vlrun.log"))
+    logs += glob.glob(os.path.join(work, "build", "*.event.log"))
+    ran = False
+    for log in logs:
+        text = open(log, errors="replace").read()
+        if "TIMEOUT after" in text:
+            continue
+        if "TEST FAILED" in text or "Assertion" in text or "TEST PASSED" in text:
+            ran = True
+            if "TEST PASSED" not in text or "TEST FAILED" in text or "Assertion" in text:
+                return row, "killed"
+    return row, "time-out" if ran or any("TIMEOUT after" in open(l, errors="replace").read()
+                                         for l in logs) else "build error"
+
+
+def prove_equivalent(row, work):
+    template = os.path.join(ROOT, "dv/mutants/equiv", row["id"] + ".eqy")
+    if not os.path.exists(template):
+        return "survived"
+    job = os.path.join(work, "equiv")
+    os.makedirs(job, exist_ok=True)
+    text = open(template).read().format(include=os.path.join(ROOT, "rtl/include"),
+                                        gold=os.path.join(ROOT, row["file"]),
+                                        gate=os.path.join(work, row["file"]))
+    with open(os.path.join(job, "job.eqy"), "w") as handle:
+        handle.write(text)
+    env = dict(os.environ, TMPDIR="/tmp")
+    proc = subprocess.run(["eqy", "-f", "job.eqy"], cwd=job, capture_output=True, text=True,
+                          env=env, timeout=900)
+    return "equivalent" if proc.returncode == 0 and "DONE (PASS" in proc.stdout else "survived"
+
+
+def read_waivers():
+    path = os.path.join(ROOT, "dv/mutants/waivers.txt")
+    waivers = {}
+    if os.path.exists(path):
+        for line in open(path):
+            if line.strip() and not line.startswith("#"):
+                name, _, reason = line.strip().partition(" ")
+                if not reason.strip():
+                    raise SystemExit("waiver %s has no reason" % name)
+                waivers[name] = reason.strip()
+    if len(waivers) > 2:
+        raise SystemExit("more than two waived mutants")
+    return waivers
 
 
 def run(args):
-    rows = [r for r in read_table() if r["unit"] in args.units]
+    waivers = read_waivers()
+    rows = [r for r in read_table() if r["unit"] in args.units and
+            (not args.only or r["id"] in args.only)]
     if not rows:
         print("no mutant for units %s" % " ".join(args.units))
         return 1
@@ -177,9 +216,11 @@ def run(args):
     killed = other = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, result in pool.map(lambda r: run_one(r, build), rows):
-            print("%s %-6s %-8s %s:%s  %s" % (row["id"], row["unit"], result, row["file"],
-                                              row["line"], row["test"]), flush=True)
-            if result == "killed":
+            if result == "survived" and row["id"] in waivers:
+                result = "waived"
+            print("%s %-6s %-11s %s:%s  %s" % (row["id"], row["unit"], result, row["file"],
+                                               row["line"], row["test"]), flush=True)
+            if result in ("killed", "waived", "equivalent"):
                 killed += 1
             else:
                 other += 1
@@ -197,6 +238,7 @@ def main():
     p_run = sub.add_parser("run")
     p_run.add_argument("--build", default="build/mutants")
     p_run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    p_run.add_argument("--only", nargs="*")
     p_run.add_argument("units", nargs="+")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
