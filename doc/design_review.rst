@@ -1,0 +1,153 @@
+Design review
+=============
+
+The plan was reviewed against the requirements before design work. Each
+finding below was worked as a concrete case, and the plan was changed as
+stated. A second review of the plan added cases R1 to R5. The last column
+names the test or run that covers the case, or says plainly that it has not
+been run yet.
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - Dies released from one reset drew equal seeds and nonces, so every
+       die won CLAIM as index 0.
+     - serious
+     - CLAIM and JOIN arbitrate on a 32-bit nonce drawn again on every try.
+       Entropy comes from RIN timing against the die's own clock and from
+       its current samples. Distinct nonces are a stated assumption.
+     - ``tb_enum`` multi-die start-up from one reset (frame-level bus);
+       ``make model`` (colliding claims). The RTL stack test is not written
+       yet.
+   * - 2
+     - A 3-cycle glitch in the error window was a flag to one die and not
+       to another, so a commit split the stack.
+     - serious
+     - Flags count only when dominant for a whole bit and are echoed.
+       Commits are two-phase (CONFIG, ACK from every member, CONFIG with
+       GO), and a die holding CONFIG without GO at frame F tri-states.
+     - ``tb_link`` glitch in the error window; ``make model`` (frames lost
+       at one receiver). Glitch during a commit needs the stack test, not
+       yet written.
+   * - 3
+     - A local charge-time timeout with clocks 400 ppm apart left a phase in
+       one die's table and out of another's.
+     - serious
+     - Absence is decided by frames: the owner sends the absent code and the
+       leader sends SKIP.
+     - ``tb_seq`` timeout and SKIP cases. The ±200 ppm stack run is not
+       written yet.
+   * - 4
+     - A load step that cancelled shedding locally reached dies on both
+       sides of a commit's frame start.
+     - serious
+     - A load step changes no configuration. It acts only through force-on,
+       and the leader commits the add after all-on ends.
+     - Not built yet (shedding). Planned: load step at each offset from F-4
+       to F+4 around a shed commit.
+   * - 5
+     - Shedding left the last active phases on the leader, and a leader
+       reset left no active phase while re-election waited.
+     - serious
+     - The leader's phases are shed first and the active set spans at least
+       two dies.
+     - Not built yet (shedding). Planned: leader reset at the minimum active
+       count under load.
+   * - 6
+     - The lock correction was applied one frame late at full gain, so the
+       phase loop rang up to MAX_SLEW.
+     - serious
+     - The correction is applied to the frame in progress.
+     - Follower lock not built yet. Planned: 3-count target at 50, 200, 314
+       and 400 ppm.
+   * - 7
+     - The divider started only when N changed at frame F, so frame F used
+       new slots with the old slot length.
+     - serious
+     - The slot length and permutation are computed in the commit lead and
+       switch with N at F.
+     - ``tb_lock`` applies offsets and N together at a frame start. The
+       commit-lead inputs are not built yet.
+   * - 8
+     - A 1 LSB ADC offset between two dies drove their integrators apart.
+     - serious
+     - The die share error is added into its own integrator.
+     - ``tb_share`` (share error) and ``tb_vloop`` (integrator input). The
+       two-die offset run is not written yet.
+   * - 9
+     - At 16 cycles a bit with a 10 ns line the loser of arbitration had
+       already driven its second half.
+     - serious
+     - Default BIT_CYCLES 24, minimum twice the line delay plus 8.
+     - ``tb_link`` simultaneous starts at the minimum and default bit times.
+   * - 10
+     - The thesis's pairs alone reached 1.12 times the best ordering.
+     - serious
+     - The paired order starts a bounded swap descent on the ripple cost,
+       and the natural order is costed too.
+     - ``dv/model/test_ordering.py`` (Python model). The RTL descent is not
+       built yet.
+   * - 11
+     - Each clamp put a 32-bit add and a compare in series.
+     - minor
+     - Each clamp computes the sum and the sum minus the limit side by side.
+     - ``make synth``.
+   * - 12
+     - With N odd, pair partners cannot sit half a period apart.
+     - minor
+     - Partners sit floor(N/2) slots apart when N is odd.
+     - ``tb_seq`` permutations at N of 3 and 31.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 32 30
+
+   * - #
+     - case
+     - outcome
+     - covered by
+   * - R1
+     - After a load step the shed phases have no slot and stop, leaving a
+       few phases with the full load until a commit completes.
+     - Not built yet. Rule for the shedding work: every die keeps the
+       full-set permutation, and after all-on the leader marks a SYNC pulse
+       by its width so that every die activates the full set at the next
+       frame start.
+     - Planned: load step from 2 of 32 active phases.
+   * - R2
+     - The integrator of a die with no active phase winds up on its share
+       error.
+     - The integrator holds while the die has no active phase. The preload
+       from a broadcast on-time for a die whose first phase returns is not
+       built yet.
+     - ``tb_vloop`` hold case. The shedding test is planned.
+   * - R3
+     - A failed SYNC line made the stack elect and drop healthy leaders one
+       after another.
+     - Settled in the protocol: SYNC loss starts fallback only, LEADER_CLAIM
+       needs three missed leader heartbeats, and a commit drops only a die
+       whose heartbeats stopped. Not built in RTL yet.
+     - ``make model`` (SYNC line failure).
+   * - R4
+     - A rejoining die ranked a different charge-time table.
+     - Settled in the protocol: TABLE transfer before the join re-slot and a
+       table checksum in every CONFIG. Not built in RTL yet.
+     - ``make model`` (join with a stale table).
+   * - R5
+     - A die deaf to DATA kept its old slots after a commit dropped it.
+     - Settled in the protocol: GO after every ACK, and a die that hears no
+       frame for two SHARE_INTERVAL tri-states. Not built in RTL yet.
+     - ``make model`` (open DATA pin).
