@@ -282,3 +282,65 @@ Not yet covered
   random two-state start. Verilator runs from a random start.
 * Cover points are not yet written as covergroups. Each stage's checks act
   as its cover point for now: the path was reached when its check passed.
+
+Planned stack tests
+-------------------
+
+These cases come from the design review and from the protocol models. Each
+becomes a directed multi-die test with the stack work, and none has been run
+on the RTL yet.
+
+=====================================  ==================================================
+case                                   expected outcome
+=====================================  ==================================================
+start-up of 2, 4 and 8 dies from one   one starter, unique indices, one leader
+reset, distinct clock offsets
+glitch in the error window during a    every die applies the commit, or none does
+commit
+phase absent during charging at        every die holds the same table and permutation
++200 and -200 ppm
+load step at frame offsets F-4 to F+4  agreement on N and a bijective permutation, no
+around a shed commit                   two phases in one slot
+leader reset at the minimum active     output inside the UV limit, a new leader commits
+count under load
+lock at 50, 200, 314 and 400 ppm       every turn-on within 3 counts of its slot
+re-slots 16 to 32 and 32 to 16         no slot collision and no orphan phase
+ADC offsets of plus and minus 1 LSB    current difference between dies bounded
+simultaneous starts at the minimum     one frame delivered per round
+and default bit times, 2 to 8 dies
+ordering target on the RTL, 50 draws   within 1.1 of the best, never worse than natural
+load step from 2 of 32 active phases   the woken phases keep regulating through the
+                                       full-set activation
+SYNC line failed, DATA healthy         the stack stays complete and runs in fallback
+die rejoins with a stale table         no commit until its checksum matches
+die with DATA open, SYNC working       the die tri-states before the commit that drops it
+protocol counterexamples P1 to P10     as listed in the protocol section
+=====================================  ==================================================
+
+Coverage
+--------
+
+We measure line and branch coverage of the RTL in Verilator over every test
+in ``dv/tests/*.list`` (``make coverage``). Each configuration is built once
+with line and user coverage, and its seeds run on that build. Only passing
+runs are merged, so a failing or missing run fails the target. Figures count
+``rtl/*.v`` only. Verilator counts if/else and conditional-operator arms as
+branches, and case items as lines.
+
+The goal is 90% of lines and 90% of branches, and every cover property in
+the bound checkers must be hit at least once. Exclusions are kept in
+``dv/coverage_exclusions.txt``, one line each with the file, the line or
+range and the reason. We exclude only code that cannot be reached, such as
+the default of a state case whose encodings are never assigned. An
+exclusion that is reached, or that matches no coverage point, fails the run.
+
+Mutants
+-------
+
+``make mutants`` applies each of the 30 one-line faults of
+``dv/mutants/table.tsv`` to a copy of ``rtl/`` and runs the test named in
+its row in both simulators. A fault is killed when a test fails or a bound
+assertion fires, including the testbench's cycle watchdog. A build error or
+a wall-clock time-out is no kill. A survivor with an equivalence job in
+``dv/mutants/equiv/`` is proved equivalent with eqy, and at most two
+survivors are waived in ``dv/mutants/waivers.txt``, each with its reason.

@@ -94,6 +94,24 @@ Not covered
   index is reused, because the unit has no input for the live die map.
 * Shedding decisions (add and drop thresholds) are not built.
 
+Shedding
+--------
+
+Shedding is not built yet. These rules bind it.
+
+* A load step changes no configuration. Every die keeps the permutation of
+  the full phase set next to the one in force. After an all-on the leader
+  widens one SYNC pulse to twice ``SYNC_WIDTH``, and every die switches to
+  the full set at the next frame start, so the woken phases keep their
+  slots. Later commits shed phases again.
+* The integrator of a die with no active phase holds (``integ_hold_i`` is
+  wired to the empty active mask). When the die's first phase is added, or
+  the die joins, its integrator is preloaded from the running on-time that
+  the leader broadcasts in its SHARE frame, so the new phase starts near the
+  stack's duty.
+* The leader's phases are shed first, and the active set spans at least two
+  dies while two are live.
+
 Verification
 ------------
 
