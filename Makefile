@@ -11,7 +11,7 @@ PY ?= python3
 export OBJCACHE ?= $(shell command -v ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
-.PHONY: all ci lint test elab model synth mutants coverage clean
+.PHONY: all ci lint test elab model formal synth mutants coverage clean
 
 all: lint test elab
 
