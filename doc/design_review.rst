@@ -27,8 +27,8 @@ Findings
        Entropy comes from RIN timing against the die's own clock and from
        its current samples. Distinct nonces are a stated assumption.
      - ``tb_enum`` multi-die start-up from one reset (frame-level bus);
-       ``make model`` (colliding claims). The RTL stack test is not written
-       yet.
+       ``make model`` (colliding claims); ``make formal`` (unique indices at
+       three dies, bounded). The RTL stack test is not written yet.
    * - 2
      - A 3-cycle glitch in the error window was a flag to one die and not
        to another, so a commit split the stack.

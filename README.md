@@ -70,10 +70,15 @@ make ci
 ```
 
 It runs `make lint` (Verilator and slang on four builds), `make elab` (the
-synthesis tool's elaboration check) and `make test` (the Python model tests,
+synthesis tool's elaboration check), `make test` (the Python model tests,
 the register header check, and every test list in `dv/tests/` in the event
-simulator and in Verilator). `make model` runs the protocol models, which
-stay outside CI. The tools each step uses are listed in `tools/README.rst`.
+simulator and in Verilator), `make formal` (bounded proofs of enumeration),
+`make mutants` (the 30 one-line faults of `dv/mutants/table.tsv`, each on a
+copy of the RTL) and `make coverage` (line and branch coverage in
+Verilator). On 8 cores the whole run takes about 40 minutes. `make model`
+runs the protocol models and `make synth` the synthesis of the full-size
+die, and both stay outside CI. The tools each step uses are listed in
+`tools/README.rst`.
 
 ## Measured results
 
@@ -94,6 +99,7 @@ not been measured.
 | cells, full-size die | none | 18,181 (3,865 registers) | `make synth` |
 | protocol models at three dies | no error in 5 minutes | 80,882 and 439,658 states, 11 s and 29 s | `make model` |
 | enumeration proofs at three dies | proved | bounded to depth 60, finish bound 48 harness cycles | `make formal` |
+| one-line mutants killed | 30, at most two waived | 27 killed, 1 proved equivalent, 2 waived as equivalent | `make mutants` |
 
 ## Known issues
 
