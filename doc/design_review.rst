@@ -91,7 +91,9 @@ Findings
      - Default BIT_CYCLES 24, minimum twice the line delay plus 8.
      - ``tb_link`` simultaneous starts at the minimum and default bit times.
    * - 10
-     - The thesis's pairs alone reached 1.12 times the best ordering.
+     - The pairing rule of *Plug-and-Play Digital Controllers for Scalable
+       Low-Power Switch-Mode Power Supplies* (section 3.3.3) alone reached 1.12
+       times the best ordering.
      - serious
      - The paired order starts a bounded swap descent on the ripple cost,
        and the natural order is costed too.

@@ -6,8 +6,9 @@ stack at start-up, keeps the stack's charge-time table and computes the slot
 of each local phase from it. Every die runs the same walk on the same frames,
 so every die holds the same table and the same permutation.
 
-We follow the charge-based inductance estimation of the thesis on
-plug-and-play digital controllers (section 3.3.3): a phase with a larger
+We follow the charge-based inductance estimation of *Plug-and-Play Digital
+Controllers for Scalable Low-Power Switch-Mode Power Supplies* (section
+3.3.3): a phase with a larger
 inductance charges the output more slowly, and phases with similar charge
 times are placed half a period apart.
 
