@@ -99,6 +99,7 @@ not been measured.
 | cells, full-size die | none | 18,181 (3,865 registers) | `make synth` |
 | protocol models at three dies | no error in 5 minutes | 80,882 and 439,658 states, 11 s and 29 s | `make model` |
 | enumeration proofs at three dies | proved | bounded to depth 60, finish bound 48 harness cycles | `make formal` |
+| RTL line and branch coverage, all tests | 90% each | 98.1% lines, 97.4% branches, 16 of 16 cover points | `make coverage` |
 | one-line mutants killed | 30, at most two waived | 27 killed, 1 proved equivalent, 2 waived as equivalent | `make mutants` |
 
 ## Known issues
