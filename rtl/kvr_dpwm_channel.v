@@ -60,6 +60,7 @@ module kvr_dpwm_channel #(
   reg dpwm_requested_q;  // turn-on already requested in this frame
   reg dpwm_pending_q;  // turn-on waiting for the minimum off time
   reg dpwm_cut_q;
+  reg dpwm_force_cut_q;  // force-on held off by a cut until a frame start
   wire dpwm_offset_carry;
   wire dpwm_ontime_carry;
 
@@ -68,6 +69,13 @@ module kvr_dpwm_channel #(
   wire dpwm_charging = !dpwm_forced && ch_charge_i;
   wire dpwm_switching = !dpwm_forced && (ch_charge_i || ch_enable_i);
   wire dpwm_high = (dpwm_pin_q == KVR_PWM_HIGH);
+
+  // CUT IN FORCE-ON
+  // Only a frame start that finds the pin low releases the hold, so a cut that
+  // is still waiting out the minimum on time at a frame start ends that pulse.
+  wire dpwm_forcing_on = !ch_force_tri_i && !ch_force_low_i && ch_force_on_i;
+  wire dpwm_force_release = dpwm_frame_start_i && !dpwm_high;
+  wire dpwm_force_cut = (ch_cut_i && dpwm_high) || (dpwm_force_cut_q && !dpwm_force_release);
 
   // TURN-ON REQUEST
   wire dpwm_offset_match = (dpwm_frame_count_i == lock_offset_i[KVR_TIME_W-1:KVR_FRAC_W]);
@@ -96,7 +104,7 @@ module kvr_dpwm_channel #(
     end else if (ch_force_low_i) begin
       dpwm_pin_want = KVR_PWM_LOW;
     end else if (ch_force_on_i) begin
-      dpwm_pin_want = KVR_PWM_HIGH;
+      dpwm_pin_want = dpwm_force_cut ? KVR_PWM_LOW : KVR_PWM_HIGH;
     end else if (dpwm_switching && dpwm_high) begin
       dpwm_pin_want = (dpwm_ontime_done || ch_cut_i || dpwm_cut_q) ? KVR_PWM_LOW : KVR_PWM_HIGH;
     end else if (dpwm_switching) begin
@@ -133,6 +141,7 @@ module kvr_dpwm_channel #(
       dpwm_requested_q <= 1'b0;
       dpwm_pending_q <= 1'b0;
       dpwm_cut_q <= 1'b0;
+      dpwm_force_cut_q <= 1'b0;
     end else begin
       dpwm_pin_q <= dpwm_pin_next;
 
@@ -150,6 +159,7 @@ module kvr_dpwm_channel #(
       dpwm_pending_q <= dpwm_switching && !dpwm_high && !dpwm_high_next &&
           (dpwm_request || dpwm_pending_q);
       dpwm_cut_q <= dpwm_switching && dpwm_high && dpwm_high_next && (ch_cut_i || dpwm_cut_q);
+      dpwm_force_cut_q <= dpwm_forcing_on && dpwm_force_cut;
     end
   end
 

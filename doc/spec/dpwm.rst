@@ -64,7 +64,7 @@ cycle at count ``k`` is high from count ``k + 1``.
   while the pin is already high is dropped, and so is a waiting request when
   the channel leaves switching.
 * ``ch_cut_i`` in any cycle of a switching pulse ends that pulse, once the
-  minimum on time has passed. It does not act on force on.
+  minimum on time has passed. Force on obeys it too (see below).
 * Every pulse is at least ``max(min_on, 1)`` cycles long, so an on-time of 0
   gives a pulse of ``min_on`` cycles.
 * An offset whose integer part is not below the frame length gives no
@@ -97,7 +97,7 @@ order  request             pin
 =====  ==================  ===================================================
 1      ``ch_force_tri_i``  tri-state (00)
 2      ``ch_force_low_i``  low side on (01)
-3      ``ch_force_on_i``   high side on (10)
+3      ``ch_force_on_i``   high side on (10), or low side on (01) while cut
 4      ``ch_charge_i``     switching at the charge on-time, offset 0
 5      ``ch_enable_i``     switching at the offset and the trimmed on-time
 6      none                tri-state (00)
@@ -114,6 +114,32 @@ never driven.
 A high pin in a switching mode ends on the on-time compare, whichever mode
 turned it on. The compare then uses the carry of the last switching turn-on.
 
+Cut in force on
+---------------
+
+Force on is the all-on of a load step, when inductor current peaks, so the
+overcurrent cut acts on it as it does on a switching pulse. A cut holds the
+phase off until the next frame start, which gives a forced phase at most one
+on-time a frame, as a switching phase has. We do not release the phase when
+the OC condition clears, because the protection unit's cut falls one cycle
+after the high side does, and the phase would then chop at the minimum on and
+off times for the rest of the all-on.
+
+* ``ch_cut_i`` in a cycle in which force on is the request in force and the
+  pin is high starts the hold. The pin goes low (01) once the minimum on time
+  has passed, so a cut seen in cycle ``t`` drives the pin low from cycle
+  ``t + 1`` when the pin has then been high for ``min_on_i`` cycles.
+* The hold ends at the first frame start that finds the pin not high. From
+  that cycle the pin goes high again once it has been low for ``min_off_i``
+  cycles. A frame start that comes while the pin is still high inside its
+  minimum on time does not end the hold, so that pulse still ends at the
+  minimum on time and the phase stays low until the following frame start.
+* A cut in a cycle in which the pin is not high has no effect, as in
+  switching.
+* The hold is dropped as soon as force on is not the request in force
+  (``ch_force_on_i`` low, or a force low or force tri-state).
+* Only the cut channel is affected, and the other channels stay on.
+
 Channel ports
 -------------
 
@@ -128,7 +154,7 @@ port                     dir   width  meaning
 ``min_on_i``             in    8      cycles
 ``min_off_i``            in    8      cycles
 ``ch_enable_i`` ...      in    1      requests as in the table above
-``ch_cut_i``             in    1      end the switching pulse
+``ch_cut_i``             in    1      end the on-time, switching or forced
 ``pwm_o``                out   2      pin register
 ``dpwm_high_o``          out   1      pin register is high side on
 =======================  ====  =====  =======================================
@@ -138,8 +164,15 @@ Verification
 
 ``tb_dpwm`` checks every output in every cycle against a behavioural model
 written from this page, with directed and random stimulus on fixed seeds, at
-``PHASES_PER_DIE`` of 1 and 4 and ``DITHER_BITS`` of 0 and 4. The bound
-checker ``kvr_dpwm_checker`` asserts legal pins, the minimum on and off times
-and the frame length. Verilator starts the design from random register
+``PHASES_PER_DIE`` of 1 and 4 and ``DITHER_BITS`` of 0 and 4. For force on it
+cuts one phase at random points with every phase forced on, and checks that
+the pin is low in the next cycle, stays low until the release, comes back on
+no later than the release allows and that the other phases stay on. It also
+covers a cut early in the pulse, a frame start inside the minimum on time, the
+hold ending with force on, and a random run of forced phases with random cuts,
+minimum times and frame lengths. The bound checker ``kvr_dpwm_checker``
+asserts legal pins, the minimum on and off times, the frame length, and that a
+cut in force on takes the pin off in the next cycle once the pin has been high
+for the minimum on time. Verilator starts the design from random register
 values and the event simulator from unknown ones. A random start state in
 the event simulator was run by hand and is not in the test list.

@@ -8,6 +8,10 @@ module kvr_dpwm_checker #(
     input logic [2*CHANNELS-1:0] pwm,
     input logic [7:0] min_on,
     input logic [7:0] min_off,
+    input logic [CHANNELS-1:0] force_on,
+    input logic [CHANNELS-1:0] force_low,
+    input logic [CHANNELS-1:0] force_tri,
+    input logic [CHANNELS-1:0] cut,
     input logic frame_start,
     input logic [9:0] frame_count,
     input logic [17:0] period,
@@ -21,8 +25,12 @@ module kvr_dpwm_checker #(
       logic high;
       logic last_high_q;
       logic [10:0] run_q;  // cycles in the current high or not-high state
+      logic [11:0] run_now;  // the same, this cycle included
+      logic forcing_on;
 
       assign high = (pwm[2*ch+:2] == 2'b10);
+      assign run_now = (high == last_high_q) ? {1'b0, run_q} + 12'd1 : 12'd1;
+      assign forcing_on = force_on[ch] && !force_low[ch] && !force_tri[ch];
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -52,6 +60,13 @@ module kvr_dpwm_checker #(
           min_off
       )))
       else $error("dpwm channel %0d off for %0d cycles, min off %0d", ch, run_q, $past(min_off));
+
+      force_on_cut :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (forcing_on && cut[ch] && high && run_now >= {4'd0, min_on}) |=> !high)
+      else $error("dpwm channel %0d high after a cut in force on", ch);
+
+      cover property (@(posedge clk) disable iff (!rst_n) forcing_on && cut[ch] && high ##1 !high);
     end
   end
 
@@ -109,6 +124,10 @@ bind kvr_dpwm_channel kvr_dpwm_checker #(
     .pwm         (pwm_o),
     .min_on      (min_on_i),
     .min_off     (min_off_i),
+    .force_on    (ch_force_on_i),
+    .force_low   (ch_force_low_i),
+    .force_tri   (ch_force_tri_i),
+    .cut         (ch_cut_i),
     .frame_start (dpwm_frame_start_i),
     .frame_count (dpwm_frame_count_i),
     .period      (18'd0),
@@ -126,6 +145,10 @@ bind kvr_dpwm kvr_dpwm_checker #(
     .pwm         (pwm_o),
     .min_on      (min_on_i),
     .min_off     (min_off_i),
+    .force_on    (ch_force_on_i),
+    .force_low   (ch_force_low_i),
+    .force_tri   (ch_force_tri_i),
+    .cut         (ch_cut_i),
     .frame_start (dpwm_frame_start_o),
     .frame_count (dpwm_frame_count_o),
     .period      (lock_period_i),

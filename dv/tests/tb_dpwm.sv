@@ -604,6 +604,167 @@ module tb_dpwm #(
     set_defaults();
   endtask
 
+  // CUT IN FORCE ON
+  // Waits until every pin has been high for at least the minimum on time.
+  task automatic wait_all_on();
+    int run;
+    run = 0;
+    while (run <= int'(min_on)) begin
+      @(negedge clk);
+      run = (high == '1) ? run + 1 : 0;
+    end
+  endtask
+
+  // Follows a cut pin from its fall: it stays low until a frame start finds
+  // it low, then goes high once it has been low for the minimum off time.
+  task automatic follow_release(int ch, int cut_cycles, int others_from, string what);
+    int off_run;
+    bit released;
+    bit rose;
+    off_run = 0;
+    released = 1'b0;
+    rose = 1'b0;
+    for (int step = 0; step < 3000 && !rose; step++) begin
+      bit want_high;
+      off_run++;
+      if (frame_start) released = 1'b1;
+      want_high = released && off_run >= int'(min_off);
+      if (step + 1 >= cut_cycles) ch_cut[ch] = 1'b0;
+      for (int other = 0; other < P; other++) begin
+        if (other != ch && other >= others_from) begin
+          check(pwm[2*other+:2] == PIN_HIGH, $sformatf(
+                "%s: channel %0d left high after a cut on channel %0d", what, other, ch));
+        end
+      end
+      @(negedge clk);
+      if (pwm[2*ch+:2] == PIN_HIGH) begin
+        check(want_high, $sformatf(
+              "%s: channel %0d back on after %0d cycles, before its release", what, ch, off_run));
+        rose = 1'b1;
+      end else begin
+        check(pwm[2*ch+:2] == PIN_LOW, $sformatf("%s: channel %0d not low while cut", what, ch));
+        check(!want_high, $sformatf(
+              "%s: channel %0d still off %0d cycles after its release", what, ch, off_run));
+      end
+    end
+    check(rose, $sformatf("%s: channel %0d never came back on", what, ch));
+  endtask
+
+  task automatic wait_pin_high(int ch);
+    do @(negedge clk); while (pwm[2*ch+:2] != PIN_HIGH);
+  endtask
+
+  // Cuts a pin in the cycle after it rose and returns its width. The cut is
+  // held while the pin is high, or given for one cycle.
+  task automatic cut_early(int ch, bit held, output int width);
+    wait_pin_high(ch);
+    ch_cut[ch] = 1'b1;
+    width = 1;
+    do begin
+      @(negedge clk);
+      if (!held) ch_cut[ch] = 1'b0;
+      width++;
+    end while (pwm[2*ch+:2] == PIN_HIGH && width < 1000);
+    width--;
+  endtask
+
+  task automatic test_force_cut();
+    int ch;
+    int hold;
+    int width;
+    $display("cut in force on");
+    set_defaults();
+    ch_enable = '0;
+
+    // at random points, with the pin past its minimum on time
+    for (int round = 0; round < 24; round++) begin
+      ch = pick(0, P - 1);
+      min_on = 8'(pick(0, 40));
+      min_off = 8'(pick(0, 40));
+      ch_force_on = '1;
+      wait_all_on();
+      cycles(pick(0, 600));
+      hold = pick(1, 3);
+      ch_cut[ch] = 1'b1;
+      @(negedge clk);
+      check(pwm[2*ch+:2] == PIN_LOW, $sformatf(
+            "cut on channel %0d in force on took more than 1 cycle", ch));
+      follow_release(ch, hold, 0, "random cut");
+    end
+
+    // early in the pulse, ended at the minimum on time
+    min_on  = 8'd20;
+    min_off = 8'd10;
+    for (ch = 0; ch < P; ch++) begin
+      ch_force_on = '0;
+      wait_count(100);
+      ch_force_on = '1;
+      cut_early(ch, 1'b1, width);
+      check(width == int'(min_on), $sformatf("early cut on channel %0d gave %0d cycles", ch, width
+            ));
+      follow_release(ch, 2, 0, "early cut");
+    end
+
+    // a frame start inside the minimum on time does not release the hold
+    ch_force_on = '0;
+    wait_frame_start();
+    wait_count(int'(PERIOD_DEFAULT >> KVR_FRAC_W) - 8);
+    ch_force_on[0] = 1'b1;
+    cut_early(0, 1'b0, width);
+    check(width == int'(min_on), $sformatf("cut across the frame start gave %0d cycles", width));
+    check(frame_count < 30, "cut across the frame start ended in the wrong frame");
+    follow_release(0, 1, P, "cut across the frame start");
+    check(mon_last_off[0] > 400, $sformatf(
+          "cut across the frame start came back on after %0d cycles", mon_last_off[0]));
+
+    // the hold ends with force on
+    ch_force_on = '1;
+    wait_all_on();
+    wait_count(100);
+    ch_cut[0] = 1'b1;
+    @(negedge clk);
+    ch_cut[0] = 1'b0;
+    ch_force_on[0] = 1'b0;
+    ch_force_low[0] = 1'b1;
+    cycles(int'(min_off) + 2);
+    ch_force_low[0] = 1'b0;
+    ch_force_on[0]  = 1'b1;
+    do @(negedge clk); while (pwm[1:0] != PIN_HIGH && !frame_start);
+    check(!frame_start, "hold outlived force on");
+    set_defaults();
+  endtask
+
+  task automatic test_force_cut_random();
+    int one_shot;
+    $display("random cuts in force on");
+    set_defaults();
+    ch_force_on = '1;
+    for (int cycle = 0; cycle < RANDOM_CYCLES / 2; cycle++) begin
+      @(negedge clk);
+      lock_adjust_valid = 1'b0;
+      if (pick(0, 1999) == 0) lock_period = KVR_TIME_W'(pick(18'h11b55, 18'h2c455));
+      if (pick(0, 1999) == 0) begin
+        lock_adjust = KVR_COUNT_W'(pick(-40, 40));
+        lock_adjust_valid = 1'b1;
+      end
+      if (pick(0, 2999) == 0) min_on = 8'(pick(0, 40));
+      if (pick(0, 2999) == 0) min_off = 8'(pick(0, 40));
+      for (int ch = 0; ch < P; ch++) begin
+        if (ch_cut[ch] ? pick(0, 3) == 0 : pick(0, 149) == 0) ch_cut[ch] = ~ch_cut[ch];
+      end
+      one_shot = pick(0, 1999);
+      if (one_shot < 3 * P) begin
+        case (one_shot % 3)
+          0: ch_force_on[one_shot/3] = ~ch_force_on[one_shot/3];
+          1: ch_force_low[one_shot/3] = ~ch_force_low[one_shot/3];
+          default: ch_enable[one_shot/3] = ~ch_enable[one_shot/3];
+        endcase
+      end
+      if (pick(0, 39999) == 0) reset_now(pick(1, 4));
+    end
+    set_defaults();
+  endtask
+
   // RESET
   task automatic reset_now(int hold);
     #2 rst_n = 1'b0;
@@ -694,6 +855,8 @@ module tb_dpwm #(
     test_live_ontime();
     test_overrides();
     test_cut();
+    test_force_cut();
+    test_force_cut_random();
     test_reset();
     test_random();
     cycles(10);

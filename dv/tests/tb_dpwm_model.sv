@@ -45,6 +45,7 @@ module tb_dpwm_model #(
   bit requested[PHASES];
   bit waiting[PHASES];
   bit cut_seen[PHASES];
+  bit force_held[PHASES];
   bit match_before[PHASES];
   int offset_acc[PHASES];
   bit offset_carry[PHASES];
@@ -77,6 +78,7 @@ module tb_dpwm_model #(
         requested[ch] <= 1'b0;
         waiting[ch] <= 1'b0;
         cut_seen[ch] <= 1'b0;
+        force_held[ch] <= 1'b0;
         match_before[ch] <= 1'b0;
         offset_acc[ch] <= 0;
         offset_carry[ch] <= 1'b0;
@@ -117,6 +119,8 @@ module tb_dpwm_model #(
         int target;
         int offset_value;
         bit forced;
+        bit forcing_on;
+        bit force_cut;
         bit charging;
         bit switching;
         bit is_high;
@@ -139,6 +143,10 @@ module tb_dpwm_model #(
         switching = !forced && (charge[ch] || enable[ch]);
         is_high = (pin[ch] == HIGH);
 
+        // cut in force on, held until a frame start finds the pin not high
+        forcing_on = !force_tri[ch] && !force_low[ch] && force_on[ch];
+        force_cut = (cut[ch] && is_high) || (force_held[ch] && !(frame_start && !is_high));
+
         // request
         offset_value = int'(offset[ch*18+:18]);
         match = (int'(count) == (offset_value >> 8));
@@ -153,7 +161,7 @@ module tb_dpwm_model #(
 
         if (force_tri[ch]) want = TRI;
         else if (force_low[ch]) want = LOW;
-        else if (force_on[ch]) want = HIGH;
+        else if (force_on[ch]) want = force_cut ? LOW : HIGH;
         else if (switching && is_high) want = (done || cut[ch] || cut_seen[ch]) ? LOW : HIGH;
         else if (switching) want = (request || waiting[ch]) ? HIGH : LOW;
         else want = TRI;
@@ -167,8 +175,9 @@ module tb_dpwm_model #(
         else if (run[ch] < 1023) run[ch] <= run[ch] + 1;
         match_before[ch] <= match;
         if (frame_start || slot_request) requested[ch] <= slot_request;
-        waiting[ch]  <= switching && !is_high && next != HIGH && (request || waiting[ch]);
+        waiting[ch] <= switching && !is_high && next != HIGH && (request || waiting[ch]);
         cut_seen[ch] <= switching && is_high && next == HIGH && (cut[ch] || cut_seen[ch]);
+        force_held[ch] <= forcing_on && force_cut;
 
         // dither
         if (DITHER > 0) begin
