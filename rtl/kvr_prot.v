@@ -24,6 +24,7 @@ module kvr_prot #(
     rx_type_i,
     rx_id_i,
     rx_payload_i,
+    rx_own_i,
     tx_req_o,
     tx_type_o,
     tx_id_o,
@@ -68,6 +69,7 @@ module kvr_prot #(
   input wire [KVR_FTYPE_W-1:0] rx_type_i;
   input wire [KVR_FID_W-1:0] rx_id_i;
   input wire [KVR_PAYLOAD_W-1:0] rx_payload_i;
+  input wire rx_own_i;  // frame sent by this die
   output wire tx_req_o;
   output wire [KVR_FTYPE_W-1:0] tx_type_o;
   output wire [KVR_FID_W-1:0] tx_id_o;
@@ -167,18 +169,18 @@ module kvr_prot #(
   reg prot_ov_q;
   reg prot_remote_q;
   reg prot_tx_pending_q;
-  reg prot_own_expected_q;  // own FAULT frame not yet received back
   reg [KVR_FID_W-1:0] prot_tx_id_q;
 
   wire prot_ov_set = verr_valid_i && (verr_i < ov_limit_i);
   wire prot_tx_start = prot_ov_set && !prot_ov_q && !prot_tx_pending_q;
   wire prot_rx_fault = rx_valid_i && (rx_type_i == KVR_FT_FAULT);
-  wire prot_rx_own = prot_rx_fault && prot_own_expected_q && (rx_id_i == prot_tx_id_q);
+  wire prot_rx_own = prot_rx_fault && rx_own_i;
   wire prot_remote_set = prot_rx_fault && !prot_rx_own;
 
-  // Any FAULT frame forces low whatever its code, so the payload is not read.
+  // Any FAULT frame forces low whatever its code or id, so neither is read.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [KVR_PAYLOAD_W-1:0] prot_rx_payload_unused = rx_payload_i;
+  wire [KVR_FID_W-1:0] prot_rx_id_unused = rx_id_i;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
@@ -186,7 +188,6 @@ module kvr_prot #(
       prot_ov_q <= 1'b0;
       prot_remote_q <= 1'b0;
       prot_tx_pending_q <= 1'b0;
-      prot_own_expected_q <= 1'b0;
       prot_tx_id_q <= {KVR_FID_W{1'b0}};
     end else begin
       prot_ov_q <= prot_ov_set || (prot_ov_q && !fault_clear_i[FAULT_OV]);
@@ -196,14 +197,6 @@ module kvr_prot #(
         prot_tx_pending_q <= 1'b1;
       end else if (tx_done_i) begin
         prot_tx_pending_q <= 1'b0;
-      end
-
-      // The link may deliver the own frame in the cycle of tx_done or after it,
-      // so the own-frame match is held until the frame is seen.
-      if (prot_tx_start) begin
-        prot_own_expected_q <= 1'b1;
-      end else if (prot_rx_own) begin
-        prot_own_expected_q <= 1'b0;
       end
 
       if (prot_tx_start) begin

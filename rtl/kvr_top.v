@@ -542,6 +542,7 @@ module kvr_top #(
       .rx_type_i         (link_rx_type),
       .rx_id_i           (link_rx_id),
       .rx_payload_i      (link_rx_payload),
+      .rx_own_i          (link_rx_own),
       .tx_req_o          (link_tx_req[KVR_TX_PROT]),
       .tx_type_o         (link_tx_type[KVR_TX_PROT*KVR_FTYPE_W+:KVR_FTYPE_W]),
       .tx_id_o           (link_tx_id[KVR_TX_PROT*KVR_FID_W+:KVR_FID_W]),

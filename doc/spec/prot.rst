@@ -17,7 +17,8 @@ Overcurrent
 * An event raises ``prot_cut_o`` for that phase in the next cycle. The cut
   stays high while the high side is on and falls one cycle after the high
   side turns off. The DPWM ends the on-time once the minimum on time has
-  passed.
+  passed, in a switching pulse and in the all-on of a load step alike, and
+  keeps a phase cut in all-on off until the next frame start.
 * A frame runs from one ``dpwm_frame_start_i`` cycle to the cycle before the
   next, so an event in the frame start cycle counts toward the new frame.
   At each frame start a phase whose closing frame had an event adds one to
@@ -26,6 +27,16 @@ Overcurrent
   fault is latched in the cycle after that frame start, on
   ``prot_phase_fault_o`` and in FAULT bit n, and the count restarts. The
   enumeration unit then drops the phase as if its stage were absent.
+* A cut in all-on is an OC event like any other. Every frame in which a phase
+  is cut counts, so a phase cut in every frame of a long all-on latches its
+  fault at the frame start that closes its ``oc_count_i``-th such frame.
+
+The OC path from a valid sample at the die's ``isense_i`` to the PWM pin takes
+2 cycles. A sample above the limit in cycle ``t`` raises the cut in cycle
+``t + 1``, and the pin is low from cycle ``t + 2``, provided the pin has been
+high for ``min_on_i`` cycles by cycle ``t + 1``. Otherwise the pin goes low
+in the cycle after the minimum on time has passed. The samples enter the
+unit with no register in front of it.
 
 Overvoltage and the FAULT frame
 -------------------------------
@@ -38,10 +49,10 @@ Overvoltage and the FAULT frame
   ``{enum_index_i, enum_epoch_i}`` taken at the request, and payload code 1
   in bits [23:20]. ``tx_req_o`` and the frame are held unchanged until
   ``tx_done_i``. A new OV while a frame is pending sends no second frame.
-* The die receives its own frame back. From the request until the first
-  FAULT frame with the requested id is received, such a frame is taken as
-  the die's own. Every other received FAULT frame, whatever its code,
-  latches the remote fault (FAULT bit 6) and also raises
+* The die receives its own frame back, marked by ``rx_own_i`` (the link's
+  ``rx_own_o``). A FAULT frame received with ``rx_own_i`` high is the die's
+  own and changes nothing. Every other received FAULT frame, whatever its
+  code or id, latches the remote fault (FAULT bit 6) and also raises
   ``prot_force_low_o``. Force low lasts until both bits 4 and 6 are clear.
 
 Undervoltage
@@ -64,8 +75,11 @@ Verification
 
 ``tb_prot`` compares every output in every cycle with a reference model
 written from the rules above, over directed cases (cut and latch after the
-set count, count reset, absent code, set beating clear, the FAULT frame with
-its own delivery and a remote frame, the UV count, reset with a pending
+set count, count reset, absent code, cuts in an all-on held across frames up
+to the latch, set beating clear, the FAULT frame with its own delivery, a
+remote frame that carries the pending id, the UV count, reset with a pending
 frame) and 60,000 random cycles for 1, 2 and 4 phases.
 ``kvr_prot_checker`` is bound to the unit and checks the frame handshake,
-the sticky fault bits and the timing of cuts and latches.
+the sticky fault bits and the timing of cuts and latches, including a cut in
+the cycle after every OC sample. ``kvr_pwm_checker`` checks the whole 2-cycle
+path at the die's pins in ``tb_die``.

@@ -3,11 +3,14 @@ module kvr_prot_checker #(
     parameter PHASES_PER_DIE = 4,
     parameter FTYPE_W = 4,
     parameter FID_W = 8,
-    parameter PAYLOAD_W = 24
+    parameter PAYLOAD_W = 24,
+    parameter ISENSE_W = 10
 ) (
     input logic clk,
     input logic rst_n,
     input logic [6:0] fault_clear_i,
+    input logic [ISENSE_W-1:0] oc_limit_i,
+    input logic [PHASES_PER_DIE*ISENSE_W-1:0] isense_i,
     input logic dpwm_frame_start_i,
     input logic [PHASES_PER_DIE-1:0] dpwm_high_i,
     input logic [PHASES_PER_DIE-1:0] isense_valid_i,
@@ -24,6 +27,7 @@ module kvr_prot_checker #(
 );
 
   localparam P = PHASES_PER_DIE;
+  localparam logic [ISENSE_W-1:0] ABSENT = '1;
 
   wire  [FTYPE_W+FID_W+PAYLOAD_W-1:0] frame = {tx_type_o, tx_id_o, tx_payload_o};
   logic [FTYPE_W+FID_W+PAYLOAD_W-1:0] frame_q;
@@ -82,9 +86,30 @@ module kvr_prot_checker #(
   endgenerate
 
   // PER PHASE
+  // The OC samples are a module-level vector. Verilator binds a name local to
+  // a generate block to the wrong block when a named property reads it across
+  // |=>, and an inline assertion does not have this fault.
+  logic [P-1:0] oc_sample;
+
+  always_comb begin
+    for (int index = 0; index < P; index++) begin
+      oc_sample[index] = isense_valid_i[index] && dpwm_high_i[index] &&
+          (isense_i[index*ISENSE_W+:ISENSE_W] != ABSENT) &&
+          (isense_i[index*ISENSE_W+:ISENSE_W] > oc_limit_i);
+    end
+  end
+
   genvar ph;
   generate
     for (ph = 0; ph < P; ph = ph + 1) begin : g_phase
+      // The DPWM takes the high side off in the cycle after the cut, in every
+      // mode, so this cycle is half of the OC path from sample to pin.
+      property p_cut_next_cycle;
+        @(posedge clk) disable iff (!rst_n) oc_sample[ph] |=> prot_cut_o[ph];
+      endproperty
+      assert property (p_cut_next_cycle)
+      else $error("PROT: no cut %0d in the cycle after an OC sample", ph);
+
       property p_cut_after_sample;
         @(posedge clk) disable iff (!rst_n) (!prot_cut_o[ph] ##1 prot_cut_o[ph]) |-> $past(
             isense_valid_i[ph] && dpwm_high_i[ph]

@@ -32,6 +32,7 @@ module tb_prot #(
   logic [3:0] rx_type;
   logic [7:0] rx_id;
   logic [23:0] rx_payload;
+  logic rx_own;
   wire tx_req;
   wire [3:0] tx_type;
   wire [7:0] tx_id;
@@ -72,6 +73,7 @@ module tb_prot #(
       .rx_type_i         (rx_type),
       .rx_id_i           (rx_id),
       .rx_payload_i      (rx_payload),
+      .rx_own_i          (rx_own),
       .tx_req_o          (tx_req),
       .tx_type_o         (tx_type),
       .tx_id_o           (tx_id),
@@ -90,6 +92,8 @@ module tb_prot #(
       .clk               (clk),
       .rst_n             (rst_n),
       .fault_clear_i     (fault_clear_i),
+      .oc_limit_i        (oc_limit_i),
+      .isense_i          (isense_i),
       .dpwm_frame_start_i(dpwm_frame_start_i),
       .dpwm_high_i       (dpwm_high_i),
       .isense_valid_i    (isense_valid_i),
@@ -120,7 +124,6 @@ module tb_prot #(
   logic m_uv;
   logic m_remote;
   logic m_pending;
-  logic m_expect_own;
   logic [7:0] m_id;
   int frames_sent;
   int remote_frames;
@@ -138,7 +141,6 @@ module tb_prot #(
       m_uv <= 1'b0;
       m_remote <= 1'b0;
       m_pending <= 1'b0;
-      m_expect_own <= 1'b0;
       m_id <= '0;
     end else begin
       logic ov_hit;
@@ -195,9 +197,7 @@ module tb_prot #(
       end else if (tx_done) begin
         m_pending <= 1'b0;
       end
-      own = rx_valid && rx_type == TYPE_FAULT && m_expect_own && rx_id == m_id;
-      if (start) m_expect_own <= 1'b1;
-      else if (own) m_expect_own <= 1'b0;
+      own = rx_valid && rx_type == TYPE_FAULT && rx_own;
       if (rx_valid && rx_type == TYPE_FAULT && !own) begin
         m_remote <= 1'b1;
         remote_frames++;
@@ -260,6 +260,7 @@ module tb_prot #(
     rx_type = '0;
     rx_id = '0;
     rx_payload = '0;
+    rx_own = 1'b0;
     tx_done = 1'b0;
   endtask
 
@@ -270,6 +271,7 @@ module tb_prot #(
     verr_valid = 1'b0;
     frame_start = 1'b0;
     rx_valid = 1'b0;
+    rx_own = 1'b0;
     tx_done = 1'b0;
   endtask
 
@@ -350,6 +352,49 @@ module tb_prot #(
     if (phase_fault[0] || cut[0]) fail("absent code or off-time sample counted");
   endtask
 
+  // All-on: every high side is held on across frames, and the DPWM takes the
+  // cut phase off in the cycle after the cut and back on at the frame start.
+  task automatic test_oc_all_on();
+    int ph;
+    int cut_at;
+    int off_at;
+    ph = P - 1;
+    oc_count = 4'd3;
+    for (int other = 0; other < P; other++) isense[other] = 10'd500;
+    high = '1;
+    for (int f = 0; f < 3; f++) begin
+      frame_start = 1'b1;
+      high[ph] = 1'b1;
+      cut_at = -1;
+      off_at = -1;
+      for (int t = 0; t < 40; t++) begin
+        if (t == 5 + 7 * f) begin
+          isense[ph]   = 10'd1000;
+          isense_valid = '1;
+        end
+        if (cut_at >= 0 && off_at < 0) begin
+          high[ph] = 1'b0;
+          off_at   = t;
+        end
+        if (cut[ph] && cut_at < 0) cut_at = t;
+        if (off_at >= 0 && t == off_at + 1 && cut[ph]) fail("cut held after the high side fell");
+        if (cut & ~(P'(1) << ph)) fail("cut on a phase without an OC sample");
+        cycle();
+      end
+      if (cut_at != 6 + 7 * f)
+        fail($sformatf("all-on cut at %0d, sample at %0d", cut_at, 5 + 7 * f));
+      if (phase_fault[ph]) fail("all-on phase fault before the third frame ended");
+    end
+    frame_start = 1'b1;
+    high[ph] = 1'b1;
+    cycle();
+    if (!phase_fault[ph] || !fault[ph]) fail("no latch after 3 frames of all-on cuts");
+    high = '0;
+    fault_clear = 7'h0f;
+    cycle();
+    oc_count = 4'd4;
+  endtask
+
   task automatic test_set_wins();
     oc_count = 4'd1;
     oc_frame(1 % P, 1'b1, 10);
@@ -386,14 +431,30 @@ module tb_prot #(
       repeat (3) cycle();
     end
     if (tx_id !== {3'd5, 5'd17}) fail("frame id changed while held");
+    // another die's frame with the same id is still remote
+    rx_valid = 1'b1;
+    rx_type = TYPE_FAULT;
+    rx_id = {3'd5, 5'd17};
+    rx_payload = {CODE_OV, 20'd0};
+    cycle();
+    if (!fault[6] || !tx_req) fail("FAULT frame with the pending id but not own not latched");
+    fault_clear = 7'h40;
+    cycle();
     // own frame comes back with tx_done; it must not set the remote bit
     rx_valid = 1'b1;
+    rx_own = 1'b1;
     rx_type = TYPE_FAULT;
     rx_id = {3'd5, 5'd17};
     rx_payload = {CODE_OV, 20'd0};
     tx_done = 1'b1;
     cycle();
     if (tx_req || fault[6]) fail("own FAULT frame taken as remote");
+    // a second copy flagged as own, after the request ended
+    rx_valid = 1'b1;
+    rx_own   = 1'b1;
+    rx_type  = TYPE_FAULT;
+    cycle();
+    if (fault[6]) fail("own FAULT frame after tx_done taken as remote");
     fault_clear = 7'h10;
     cycle();
     if (fault[4] || force_low) fail("OV not cleared");
@@ -498,6 +559,7 @@ module tb_prot #(
         if (link_wait == 0) begin
           tx_done = 1'b1;
           rx_valid = 1'b1;
+          rx_own = 1'b1;
           rx_type = tx_type;
           rx_id = tx_id;
           rx_payload = tx_payload;
@@ -505,7 +567,8 @@ module tb_prot #(
       end else if ($urandom_range(0, 799) == 0) begin
         rx_valid = 1'b1;
         rx_type = 4'($urandom_range(0, 3));
-        rx_id = 8'($urandom());
+        rx_id = $urandom_range(0, 1) ? tx_id : 8'($urandom());
+        rx_own = $urandom_range(0, 3) == 0;
         rx_payload = {CODE_OV, 20'd0};
       end
       if ($urandom_range(0, 4999) == 0) begin
@@ -533,6 +596,7 @@ module tb_prot #(
     do_reset();
     test_oc_cut_and_latch();
     test_oc_count_reset();
+    test_oc_all_on();
     test_set_wins();
     test_ov_frame();
     test_uv_count();
