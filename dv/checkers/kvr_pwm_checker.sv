@@ -19,6 +19,7 @@ module kvr_pwm_checker #(
     input wire                pslverr
 );
   `include "kvr_regmap.vh"
+  `include "kvr_widths.vh"
 
   int errors = 0;
   logic [7:0] min_on;
@@ -72,11 +73,22 @@ module kvr_pwm_checker #(
     $error("pwm checker: APB transfer completed in reset");
   end
 
+  // OVERCURRENT PATH
+  // The bind gives the die's pins only, so the current samples and the
+  // settings in force are read from the bound die by an upward name.
+  wire [PHASES*KVR_ISENSE_W-1:0] isense = kvr_top.isense_i;
+  wire [PHASES-1:0] isense_valid = kvr_top.isense_valid_i;
+  wire [KVR_ISENSE_W-1:0] oc_limit = kvr_top.regs_prot[KVR_ISENSE_W-1:0];
+  wire [7:0] min_on_now = kvr_top.regs_min_time[7:0];
+  wire all_on = kvr_top.vloop_force_on;
+
   // PER PHASE
   for (genvar p = 0; p < PHASES; p++) begin : g_phase
-    wire  is_high = (pwm_o[2*p+:2] == 2'b10);
-    int   high_run;
-    int   low_run;
+    wire is_high = (pwm_o[2*p+:2] == 2'b10);
+    wire [KVR_ISENSE_W-1:0] sample = isense[p*KVR_ISENSE_W+:KVR_ISENSE_W];
+    wire oc_sample = isense_valid[p] && (sample != KVR_ISENSE_ABSENT) && (sample > oc_limit);
+    int high_run;
+    int low_run;
     logic fell_once;
 
     always @(posedge clk or negedge rst_n) begin
@@ -116,6 +128,21 @@ module kvr_pwm_checker #(
       errors++;
       $error("pwm checker: phase %0d off for %0d cycles, minimum %0d", p, low_run, min_off);
     end
+
+    // A sample above the OC limit in a high cycle takes the pin off two cycles
+    // later, in all-on as in switching, once the minimum on time has passed in
+    // the cycle of the cut.
+    a_oc_cut :
+    assert property (@(posedge clk) disable iff (!rst_n || reset_seen !== 1'b1)
+        (oc_sample && is_high) ##1 (is_high && high_run + 1 >= int'(min_on_now)) |=> !is_high)
+    else begin
+      errors++;
+      $error("pwm checker: phase %0d still high 2 cycles after an OC sample", p);
+    end
+
+    c_oc_cut_all_on :
+    cover property (@(posedge clk) disable iff (!rst_n || reset_seen !== 1'b1)
+        (all_on && oc_sample && is_high) ##1 is_high ##1 !is_high);
   end
 
 endmodule
