@@ -1,7 +1,8 @@
 # Tool commands of the flow. The rest of the build names only these variables.
 
 # SIMULATION
-SIM_CMD := poppy sim
+# The first error ends a run, as it does in Verilator, so a failing test stops early.
+SIM_CMD := poppy sim --stop-after-errors 1
 SIM_LINT_CMD := poppy sim --lint-only
 
 # SYNTHESIS, ELABORATION CHECK, EQUIVALENCE, PLACE AND ROUTE
@@ -10,7 +11,7 @@ ELAB_CMD := gatesyn lint --rules chip --no-latches
 EQUIV_CMD := eqcheck
 PNR_EXE := /usr/local/bin/laypnr
 
-export SIM_CMD
+export SIM_CMD SIM_LINT_CMD
 
 # SYNTHESIS SETTINGS
 # The stock flow's slow corner on the primary threshold voltage (RVT), with
