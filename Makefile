@@ -6,12 +6,13 @@ BUILD ?= build
 TOP_F := rtl/kvr_top.f
 TEST_SELECT ?=
 PY ?= python3
+JOBS ?= $(shell nproc)
 
 # Verilator builds share their runtime objects through ccache when it is there
 export OBJCACHE ?= $(shell command -v ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
-.PHONY: all ci lint test elab model formal synth mutants coverage clean
+.PHONY: all ci lint test sweep elab model formal synth mutants coverage clean
 
 all: lint test elab
 
@@ -27,10 +28,22 @@ lint:
 	done
 	@echo "lint: all builds clean"
 
+# TESTS, every list in both simulators, with Verilator's coverage kept for make coverage
+TEST_RESULTS := $(BUILD)/test/results.tsv
+TEST_SOURCES := $(wildcard rtl/*.v rtl/*.f rtl/include/*.vh dv/bfm/*.sv dv/checkers/*.sv \
+  dv/tests/*.sv dv/tests/*.f dv/tests/*.list) dv/tests/known_failures.txt dv/run_tests.py
+
 test:
 	$(PY) -m pytest -q -p no:cacheprovider dv/model
 	$(PY) dv/tests/check_regs_header.py
-	$(PY) dv/run_tests.py --build $(BUILD)/test $(TEST_SELECT)
+	$(PY) dv/run_tests.py --build $(BUILD)/test --jobs $(JOBS) $(TEST_SELECT)
+
+$(TEST_RESULTS): $(TEST_SOURCES)
+	$(MAKE) test
+
+# Longer runs, outside CI
+sweep:
+	$(PY) dv/run_tests.py --build $(BUILD)/sweep --jobs $(JOBS) --list 'dv/tests/sweep/*.list' $(TEST_SELECT)
 
 elab:
 	@mkdir -p $(BUILD)/elab
@@ -40,14 +53,14 @@ elab:
 model:
 	$(MAKE) -C model
 
-# COVERAGE, line and branch in Verilator with the checkers' cover points
-coverage:
-	$(PY) dv/coverage.py --build $(BUILD)/coverage $(TEST_SELECT)
+# COVERAGE, line and branch in Verilator with the checkers' cover points, from make test's runs
+coverage: $(TEST_RESULTS)
+	$(PY) dv/coverage.py --tests $(BUILD)/test --build $(BUILD)/coverage $(TEST_SELECT)
 
 # MUTANTS, deliberate one-line faults run on copies of the RTL
 MUTANT_UNITS := dpwm vloop link enum lock share seq regs prot
 mutants:
-	$(PY) dv/mutants/mutants.py run --build $(BUILD)/mutants $(MUTANT_UNITS)
+	$(PY) dv/mutants/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS) $(MUTANT_UNITS)
 
 # FORMAL, bounded proofs of enumeration at three dies
 formal:
@@ -58,7 +71,7 @@ clean:
 	rm -rf $(BUILD)
 
 # CONTINUOUS INTEGRATION, the README's test command
-ci: lint elab test formal mutants coverage
+ci: lint elab test coverage formal mutants
 
 # SYNTHESIS, full-size die at the slow corner
 SYNTH_DIR := $(BUILD)/synth

@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import collections
-import concurrent.futures
+import csv
 import glob
 import os
 import re
@@ -14,7 +14,6 @@ import run_tests  # noqa: E402
 
 ROOT = run_tests.ROOT
 GOAL = 90.0  # percent of lines and of branches
-COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 EXCLUSIONS = "dv/coverage_exclusions.txt"
 CHECKERS = "dv/checkers/*.sv"
 DAT_HEADER = "# SystemC::Coverage-3"
@@ -24,91 +23,34 @@ class CoverageError(Exception):
     pass
 
 
-# TEST RUNS
+# TEST RESULTS
 
-def config_key(test):
-    # Same naming as run_tests.verilator_sim, so a folder matches its test build
-    return "_".join([test["top"], os.path.basename(test["filelist"]).replace(".f", "")] +
-                    [p.replace("=", "") for p in test["params"]])
+def test_data(tests, results):
+    if not os.path.exists(results):
+        raise CoverageError("%s is missing, so make test has not run" % os.path.relpath(results, ROOT))
+    status = {}
+    for row in list(csv.DictReader(open(results), delimiter="\t")):
+        if row["simulator"] == "verilator":
+            status[row["test"]] = row["status"]
 
-
-def build_command(test, mdir):
-    # Take the test build's own Verilator command, so that coverage measures
-    # exactly the configuration that make test runs, and add the coverage options.
-    captured = []
-
-    def capture(cmd, log, timeout):
-        captured.extend(cmd)
-        return 0, 0.0
-
-    saved = run_tests.run
-    run_tests.run = capture
-    try:
-        run_tests.verilator_build(test, mdir, None, None)
-    finally:
-        run_tests.run = saved
-    if not captured or captured[0] != "verilator":
-        raise CoverageError("no Verilator command from run_tests.verilator_build")
-    return captured + COVERAGE_FLAGS
-
-
-def run_config(key, tests, command, build, timeout):
-    mdir = os.path.join(build, "vl_" + key)
-    log = os.path.join(build, key + ".vl.log")
-    code, secs = run_tests.run(command, log, timeout)
-    if code != 0:
-        return [(test, "BUILD", None, log, secs) for test in tests]
-
-    results = []
-    exe = os.path.join(mdir, "V" + tests[0]["top"])
+    # Only a passing run counts, because a failing one may reach logic wrongly
+    data, errors, known = [], [], []
     for test in tests:
-        dat = os.path.join(build, test["name"] + ".dat")
-        if os.path.exists(dat):
-            os.remove(dat)
-        runlog = os.path.join(build, test["name"] + ".vlrun.log")
-        code, secs = run_tests.run([exe, "+verilator+seed+" + test["seed"], "+verilator+rand+reset+2",
-                                    "+seed=" + test["seed"], "+verilator+coverage+file+" + dat],
-                                   runlog, timeout)
-        status = "PASS" if run_tests.passed(code, runlog) else "FAIL"
-        results.append((test, status, dat if os.path.exists(dat) else None, runlog, secs))
-    return results
-
-
-def run_suite(tests, known, build, jobs, timeout):
-    configs = collections.OrderedDict()
-    for test in tests:
-        configs.setdefault(config_key(test), []).append(test)
-    commands = {key: build_command(group[0], os.path.join(build, "vl_" + key))
-                for key, group in configs.items()}
-
-    data, errors = [], []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = [pool.submit(run_config, key, group, commands[key], build, timeout)
-                   for key, group in configs.items()]
-        for future in concurrent.futures.as_completed(futures):
-            for test, status, dat, log, secs in future.result():
-                name = test["name"]
-                # A known failure is excused its verdict, never a build that breaks
-                if status == "FAIL" and name in known:
-                    status = "KNOWN"
-
-                # Only a passing run counts, because a failing one may reach logic wrongly
-                if status == "PASS" and dat:
-                    data.append(dat)
-                    note = ""
-                elif status == "PASS":
-                    note = "no coverage data"
-                    errors.append("%s: no coverage data (%s)" % (name, os.path.relpath(log, ROOT)))
-                else:
-                    note = "not counted"
-                    if status != "KNOWN":
-                        errors.append("%s: %s, not counted (%s)" % (
-                            name, "build failed" if status == "BUILD" else "test failed",
-                            os.path.relpath(log, ROOT)))
-                print("%-6s %-40s %6.1f s  %s" % (status, name, secs,
-                                                 note and "%s, %s" % (note, os.path.relpath(log, ROOT))),
-                      flush=True)
-    return sorted(data), errors
+        name = test["name"]
+        dat = os.path.join(os.path.dirname(results), name + ".dat")
+        if name not in status:
+            errors.append("%s: not in %s" % (name, os.path.relpath(results, ROOT)))
+        elif status[name] == "KNOWN":
+            known.append(name)
+        elif status[name] != "PASS":
+            errors.append("%s: %s in the test run, not counted" % (name, status[name]))
+        elif not os.path.exists(dat):
+            errors.append("%s: passed but wrote no coverage data" % name)
+        else:
+            data.append(dat)
+    print("coverage data from %d passing tests, %d known failures not counted%s" % (
+        len(data), len(known), "".join(" " + name for name in known)))
+    return data, errors
 
 
 # COVERAGE DATA
@@ -302,40 +244,31 @@ def report(lines, branches, files, build):
             out.write("%s:%d%s\n" % (path, first, "" if first == last else "-%d" % last))
     print("uncovered lines and branches: %s, annotated sources: %s" % (
         os.path.relpath(listing, ROOT), os.path.relpath(os.path.join(build, "annotated"), ROOT)))
-    return percent(totals[1], totals[0]), percent(totals[3], totals[2]), totals
+    return percent(totals[1], totals[0]), percent(totals[3], totals[2])
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Line, branch and cover-point coverage in Verilator")
+    parser = argparse.ArgumentParser(description="Line, branch and cover-point coverage of make test's runs")
     parser.add_argument("--list", action="append")
+    parser.add_argument("--tests", default="build/test", help="the test runner's build folder")
     parser.add_argument("--build", default="build/coverage")
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
-    parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("select", nargs="*")
     args = parser.parse_args()
     build = os.path.join(ROOT, args.build)
     os.makedirs(build, exist_ok=True)
 
-    checks = collections.OrderedDict()
+    checks = dict.fromkeys(("runs", "line", "branch", "cover points"), False)
     errors = []
     try:
-        for tool in ("verilator", "verilator_coverage"):
-            if not shutil.which(tool):
-                raise CoverageError("%s not found" % tool)
-
-        # Tests and their runs
-        lists = args.list or sorted(glob.glob(os.path.join(ROOT, "dv/tests/*.list")))
-        tests = []
-        for path in lists:
-            tests += run_tests.read_list(os.path.join(ROOT, path), args.select)
+        if not shutil.which("verilator_coverage"):
+            raise CoverageError("verilator_coverage not found")
+        tests = run_tests.read_tests(args.list or [run_tests.LISTS], args.select)
         if not tests:
             raise CoverageError("no test selected")
-        known = run_tests.read_known(os.path.join(ROOT, "dv/tests/known_failures.txt"))
         exclusions = read_exclusions(os.path.join(ROOT, EXCLUSIONS))
-        data, run_errors = run_suite(tests, known, build, args.jobs, args.timeout)
-        errors += run_errors
+        data, errors = test_data(tests, os.path.join(ROOT, args.tests, run_tests.RESULTS))
         if not data:
-            raise CoverageError("no test wrote coverage data")
+            raise CoverageError("no coverage data")
 
         # Merged data, RTL only
         points = read_points(merge(data, build))
@@ -348,7 +281,7 @@ def main():
         errors += apply_exclusions(lines, branches, exclusions)
         checks["runs"] = not errors
 
-        line_pct, branch_pct, totals = report(lines, branches, files, build)
+        line_pct, branch_pct = report(lines, branches, files, build)
         print("exclusions: %d from %s" % (len(exclusions), EXCLUSIONS))
         for rule in exclusions:
             print("  %s:%s %s" % (rule["file"], rule["span"], rule["reason"]))
@@ -368,12 +301,9 @@ def main():
                                      cover["name"]))
         print("cover points hit: %d of %d" % (sum(1 for c in covers if c["hits"]), len(covers)))
         checks["cover points"] = all(cover["hits"] for cover in covers)
-    except (CoverageError, OSError, subprocess.CalledProcessError) as error:
+    except (CoverageError, OSError, KeyError, subprocess.CalledProcessError) as error:
         errors.append(str(error))
-        checks.setdefault("runs", False)
         checks["runs"] = False
-        for name in ("line", "branch", "cover points"):
-            checks.setdefault(name, False)
 
     for error in errors:
         print("error: %s" % error)
