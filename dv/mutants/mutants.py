@@ -1,20 +1,19 @@
 #!/usr/bin/env python3
-"""Draw one-line RTL faults once, and run each on a copy of the design.
-
-These are deliberate test bugs. Each is applied to a copy of rtl/ in the build
-folder, never to the product.
-"""
 import argparse
 import concurrent.futures
 import csv
-import glob
 import os
 import re
+import shlex
 import shutil
 import subprocess
 import sys
+import time
 
-ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+import run_tests  # noqa: E402
+
+ROOT = run_tests.ROOT
 TABLE = os.path.join(ROOT, "dv/mutants/table.tsv")
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 
@@ -136,40 +135,58 @@ def write_table(rows):
         writer.writerows(rows)
 
 
-def run_one(row, build):
+def fold(text):
+    return " ".join(text.split())
+
+
+def locate(row, lines):
+    # A row pins a line, but the RTL moves under it, so a unique copy of its text elsewhere in the file stands in
+    index = int(row["line"]) - 1
+    if index < len(lines) and fold(row["old"]) in fold(lines[index]):
+        return index
+    found = [number for number, text in enumerate(lines) if fold(row["old"]) in fold(text)]
+    return found[0] if len(found) == 1 else None
+
+
+def apply(row, text):
+    if row["old"] in text:
+        return text.replace(row["old"], row["new"], 1)
+    indent = text[:len(text) - len(text.lstrip())]
+    return indent + fold(text).replace(fold(row["old"]), fold(row["new"]), 1)
+
+
+def run_one(row, build, tests, timeout):
+    start = time.time()
+    result = try_mutant(row, build, tests, timeout)
+    return row, result, time.time() - start
+
+
+def try_mutant(row, build, tests, timeout):
     work = os.path.join(build, row["id"])
     shutil.rmtree(work, ignore_errors=True)
-    os.makedirs(work)
-    for folder in ("rtl", "dv", "formal"):
-        shutil.copytree(os.path.join(ROOT, folder), os.path.join(work, folder),
-                        ignore=shutil.ignore_patterns("__pycache__"))
+    shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(work, "rtl"))
+    for folder in ("dv", "formal"):
+        os.symlink(os.path.join(ROOT, folder), os.path.join(work, folder))
     target = os.path.join(work, row["file"])
     lines = open(target).read().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or row["old"] not in lines[index]:
-        return row, "line gone"
-    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    index = locate(row, lines)
+    if index is None:
+        return "line gone"
+    lines[index] = apply(row, lines[index])
     open(target, "w").write("\n".join(lines))
-    proc = subprocess.run([sys.executable, os.path.join(work, "dv/run_tests.py"), "--sim",
-                           "both", "--build", "build", "--jobs", "2", row["test"]],
-                          cwd=work, capture_output=True, text=True)
-    if "no test selected" in proc.stdout:
-        return row, "no test"
-    if proc.returncode == 0:
-        return row, prove_equivalent(row, work)
-    logs = glob.glob(os.path.join(work, "build", "*.vlrun.log"))
-    logs += glob.glob(os.path.join(work, "build", "*.event.log"))
-    ran = False
-    for log in logs:
-        text = open(log, errors="replace").read()
-        if "TIMEOUT after" in text:
-            continue
-        if "TEST FAILED" in text or "Assertion" in text or "TEST PASSED" in text:
-            ran = True
-            if "TEST PASSED" not in text or "TEST FAILED" in text or "Assertion" in text:
-                return row, "killed"
-    return row, "time-out" if ran or any("TIMEOUT after" in open(l, errors="replace").read()
-                                         for l in logs) else "build error"
+    if row["test"] not in tests:
+        return "no test"
+
+    # A failure counts as a kill only where the mutant compiles, and a wall-clock time-out never does
+    test, _, status, _, _ = run_tests.event_sim(tests[row["test"]], work, timeout, root=work)[0]
+    if status == "PASS":
+        return prove_equivalent(row, work)
+    if status == "TIMEOUT":
+        return "time-out"
+    lint = shlex.split(os.environ["SIM_LINT_CMD"]) + ["-f", "rtl/kvr_top.f", "-f", test["filelist"],
+                                                    "--top", test["top"]] + ["-G" + p for p in test["params"]]
+    code, _ = run_tests.run(lint, os.path.join(work, "lint.log"), timeout, work)
+    return "killed" if code == 0 else "build error"
 
 
 def prove_equivalent(row, work):
@@ -204,6 +221,28 @@ def read_waivers():
     return waivers
 
 
+def table_committed():
+    proc = subprocess.run(["git", "status", "--porcelain", "--", TABLE], cwd=ROOT, capture_output=True, text=True)
+    tracked = subprocess.run(["git", "ls-files", "--error-unmatch", TABLE], cwd=ROOT, capture_output=True)
+    return proc.returncode == 0 and not proc.stdout.strip() and tracked.returncode == 0
+
+
+def relocate(args):
+    rows = read_table()
+    gone = 0
+    for row in rows:
+        lines = open(os.path.join(ROOT, row["file"])).read().split("\n")
+        index = locate(row, lines)
+        if index is None:
+            print("%s line gone: %s:%s %s" % (row["id"], row["file"], row["line"], row["old"]))
+            gone += 1
+        elif index + 1 != int(row["line"]):
+            print("%s moved: %s:%s to %d" % (row["id"], row["file"], row["line"], index + 1))
+            row["line"] = str(index + 1)
+    write_table(rows)
+    return 1 if gone else 0
+
+
 def run(args):
     waivers = read_waivers()
     rows = [r for r in read_table() if r["unit"] in args.units and
@@ -211,15 +250,23 @@ def run(args):
     if not rows:
         print("no mutant for units %s" % " ".join(args.units))
         return 1
+    if not table_committed():
+        print("%s has changes that are not committed, and mutants run only from a committed table"
+              % os.path.relpath(TABLE, ROOT))
+        return 1
+    if not os.environ.get("SIM_CMD") or not os.environ.get("SIM_LINT_CMD"):
+        print("no simulator: SIM_CMD and SIM_LINT_CMD are set by tools/flow.mk")
+        return 1
+    tests = {test["name"]: test for test in run_tests.read_tests([run_tests.LISTS], [])}
     build = os.path.join(ROOT, args.build)
     os.makedirs(build, exist_ok=True)
     killed = other = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, result in pool.map(lambda r: run_one(r, build), rows):
+        for row, result, secs in pool.map(lambda r: run_one(r, build, tests, args.timeout), rows):
             if result == "survived" and row["id"] in waivers:
                 result = "waived"
-            print("%s %-6s %-11s %s:%s  %s" % (row["id"], row["unit"], result, row["file"],
-                                               row["line"], row["test"]), flush=True)
+            print("%s %-6s %-11s %6.1f s  %s:%s  %s" % (row["id"], row["unit"], result, secs, row["file"],
+                                                       row["line"], row["test"]), flush=True)
             if result in ("killed", "waived", "equivalent"):
                 killed += 1
             else:
@@ -235,13 +282,15 @@ def main():
     p_draw.add_argument("--count", type=int, default=30)
     p_draw.add_argument("--seed", default="4255")
     p_draw.add_argument("units", nargs="+")
+    sub.add_parser("relocate")
     p_run = sub.add_parser("run")
     p_run.add_argument("--build", default="build/mutants")
     p_run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    p_run.add_argument("--timeout", type=int, default=900)
     p_run.add_argument("--only", nargs="*")
     p_run.add_argument("units", nargs="+")
     args = parser.parse_args()
-    return draw(args) if args.command == "draw" else run(args)
+    return dict(draw=draw, relocate=relocate, run=run)[args.command](args)
 
 
 if __name__ == "__main__":
