@@ -30,14 +30,15 @@ lint:
 
 # TESTS, every list in both simulators, with Verilator's coverage kept for make coverage
 TEST_RESULTS := $(BUILD)/test/results.tsv
-TEST_SOURCES := $(wildcard rtl/*.v rtl/*.f rtl/include/*.vh dv/bfm/*.sv dv/checkers/*.sv \
-  dv/tests/*.sv dv/tests/*.f dv/tests/*.list) dv/tests/known_failures.txt dv/run_tests.py
+TEST_SOURCES := $(wildcard rtl/*.v rtl/*.f rtl/include/*.vh dv/bfm/*.sv dv/checkers/*.sv formal/*.sv \
+  dv/tests/*.sv dv/tests/*.f dv/tests/*.list dv/tests/cases/*) dv/tests/known_failures.txt dv/run_tests.py
 
 test:
 	$(PY) -m pytest -q -p no:cacheprovider dv/model
 	$(PY) dv/tests/check_regs_header.py
 	$(PY) dv/run_tests.py --build $(BUILD)/test --jobs $(JOBS) $(TEST_SELECT)
 
+# make coverage alone runs the tests first when a source is newer than their results
 $(TEST_RESULTS): $(TEST_SOURCES)
 	$(MAKE) test
 
@@ -71,6 +72,8 @@ clean:
 	rm -rf $(BUILD)
 
 # CONTINUOUS INTEGRATION, the README's test command
+# Its steps run in order even under make -j, because coverage reads the test run's results.
+.NOTPARALLEL: ci
 ci: lint elab test coverage formal mutants
 
 # SYNTHESIS, full-size die at the slow corner
