@@ -1,38 +1,235 @@
 Lock
 ====
 
-The lock unit (``kvr_lock``) sends the leader's SYNC pulse and turns the
-period and the die's slots into turn-on offsets. This landing holds the
-leader path and the offsets. The follower path is not built yet (see the
-last section).
+The lock unit (``kvr_lock``) keeps every die's frames on the leader's SYNC
+pulse and turns the period and the die's slots into turn-on offsets. The
+leader pulls SYNC at each of its frame starts. A follower measures where the
+leader's SYNC fall lands against its own frame start, moves the end of the
+frame in progress by that error and trims its period so that it runs at the
+leader's frequency in its own clock. When the leader's SYNC is lost, every
+die pulls SYNC itself and the dies align on the merged pulse.
 
-Leader SYNC
------------
+The unit is split into ``kvr_lock`` (modes, SYNC pull, offsets and the
+period in force), ``kvr_lock_follow`` (edges, capture window and phase
+error), ``kvr_lock_comp`` (frequency compensator) and ``kvr_lock_fallback``
+(interval counter).
 
-While ``enum_leader_i`` and ``enum_sync_en_i`` are both high, every frame
-start pulls SYNC. ``sync_pull_o`` is a flop. It goes high in the cycle after
-the frame start and stays high for exactly ``sync_width_i`` cycles, the value
-taken at the frame start. A width of 0 sends no pulse. When either input
-falls, the pull is released in the next cycle.
+Times are in cycles of the die's own clock. Periods, offsets and the trim
+are 10.8 counts. Cycle ``Y`` of an event is the cycle in which the unit sees
+it on its inputs.
 
-The leader applies no trim:
+Modes
+-----
 
-=======================  =====================================
-output                   leader value
-=======================  =====================================
-``lock_period_o``        ``period_i``
-``lock_adjust_valid_o``  low, ``lock_adjust_o`` is 0
-``lock_locked_o``        high
-``lock_fallback_o``      low
-``lock_trim_o``          0
-=======================  =====================================
+=================  =====================================================
+mode               condition
+=================  =====================================================
+off                ``enum_sync_en_i`` low
+leader             ``enum_sync_en_i`` and ``enum_leader_i`` high
+follower           ``enum_sync_en_i`` high, ``enum_leader_i`` low, not lost
+fallback           follower after SYNC loss, until it is left (below)
+=================  =====================================================
 
-Slot offsets
-------------
+=======================  ==========  ===========  ============  ==========
+output                   off         leader       follower      fallback
+=======================  ==========  ===========  ============  ==========
+``sync_pull_o``          released    pulse        released      pulse
+``lock_trim_o``          0           0            trim          trim, held
+``lock_locked_o``        low         high         see below     low
+``lock_fallback_o``      low         low          low           high
+``lock_adjust_valid_o``  low         low          phase loop    interval
+                                                                counter
+=======================  ==========  ===========  ============  ==========
 
-Every change of ``period_i``, ``enum_phases_i`` (N), ``seq_slot_i`` or
-``seq_slot_valid_i`` starts a new offset set. The unit keeps a snapshot of
-these inputs and works from it in two steps:
+A follower reports ``lock_locked_o`` high once a compensator window has
+completed since it became a follower, as long as its last capture window
+held an accepted fall.
+
+Fallback is left at a frame start with ``enum_cfg_switch_i`` high, which is
+the first frame of a new configuration from the leader, and whenever the die
+leaves the follower mode (off or leader). The die then returns to the
+follower mode with its loss count cleared and its trim kept.
+
+SYNC pulse
+----------
+
+In the leader and fallback modes every frame start pulls SYNC.
+``sync_pull_o`` is a flop. It goes high in the cycle after the frame start
+and stays high for exactly ``sync_width_i`` cycles, the value taken at the
+frame start. A width of 0 sends no pulse. When the die leaves both modes the
+pull is released in the next cycle.
+
+Edges and capture window
+------------------------
+
+``sync_sync_i`` is the SYNC line after the two-flop synchronizer. A *fall*
+is a cycle ``Y`` in which ``sync_sync_i`` is low and was high in ``Y - 1``.
+A fall counts only when more than ``blackout_i`` cycles have passed since
+the previous fall that counted (the first fall after reset counts). Every
+use of a fall below means a counted fall.
+
+The leader's pull is a flop, so its SYNC fall is seen
+
+.. math::
+
+   E = 3 + \text{line\_delay\_i}
+
+cycles after the leader's frame start (one cycle for the pull flop, two for
+the synchronizer, and the line delay). For the frame ``k`` that starts in
+cycle ``S_k`` the expected fall is ``X_k = S_k + E``, and the window is
+``W = capture_window_i`` cycles on either side of it:
+
+* *late part*: a fall in frame ``k`` whose frame count ``a``
+  (``dpwm_frame_count_i`` in cycle ``Y``) satisfies ``E - W <= a <= E + W``;
+* *early part*: the last fall of frame ``k - 1`` whose count was above
+  ``E + W``, when ``S_k - Y <= W - E``.
+
+The fall of the early part is accepted if there is one. Otherwise the first
+fall of the late part is accepted. At most one fall is accepted a window,
+and its phase error is
+
+.. math::
+
+   e = Y - X_k
+
+in counts, positive when the leader's edge comes later than expected. A
+window with no accepted fall is *missed*, which is decided at the next frame
+start. Only windows of frames that start in the follower or fallback mode
+count. The settings must keep ``E + W + max(W - E, 0)`` below the shortest
+frame, so windows never overlap.
+
+Phase loop
+----------
+
+In the follower mode every accepted fall gives an adjustment of
+``clamp(e, -max_slew_i, max_slew_i)`` counts on ``lock_adjust_o``, with
+``lock_adjust_valid_o`` high for one cycle, also when the value is 0. The
+adjustment is sent 3 cycles after the fall of the late part (``Y + 3``) or
+after the frame start of the early part (``S_k + 3``), so the timebase adds
+it to the frame in progress, which ends hundreds of counts later. The next
+accepted fall therefore measures the corrected frame. An adjustment one frame
+later would be measured twice and leave the loop undamped.
+
+Frequency compensator
+---------------------
+
+We follow the digital frequency compensator of *Plug-and-Play Digital
+Controllers for Scalable Low-Power Switch-Mode Power Supplies* (section
+3.3.4.2, Clock Generation Architecture): the compensator counts local clock
+cycles over ``M`` reference periods and compares the count with ``n * M``.
+Here the reference period is the spacing of accepted SYNC falls,
+``M = 2^L`` with ``L = log2_m_i``, and ``n`` is the trimmed period. The
+compensator runs in the follower mode only.
+
+Window
+~~~~~~
+
+A window opens at an accepted fall ``Y0`` when no window is open. The
+``M``-th accepted fall after it, ``YM``, closes the window and opens the
+next one, so windows of an unbroken run of accepted falls lie back to back.
+The count is
+
+.. math::
+
+   C = YM - Y0
+
+taken modulo ``2^26`` (a 26-bit cycle stamp, which holds ``M`` frames of
+any legal length for every ``L`` up to 15). ``L`` is read at each accepted
+fall. The window in progress is discarded, and the next accepted fall opens
+a new one, when:
+
+* a capture window is missed;
+* the die enters fallback or leaves the follower mode;
+* the period in force changes (see the last sections).
+
+Trim update
+~~~~~~~~~~~
+
+Let ``P`` be the period in force and ``t`` the trim, a signed integer in
+1/256 count with ``-2047 <= t <= 2047``. When a window closes:
+
+.. math::
+
+   n = P + t, \qquad D = 256 \cdot C - n \cdot 2^L
+
+``D`` is exact (a 36-bit signed value), in 1/256 count over ``M`` periods.
+Positive ``D`` means the leader's period is longer than ``n`` in the local
+clock.
+
+* In the *first window* the trim is set from the difference:
+  ``t' = clamp(t + floor(D / 2^L), -2047, 2047)``. The floor is an
+  arithmetic shift right by ``L``, so it rounds toward minus infinity.
+* In every later window the trim moves one LSB toward the count, outside a
+  zero-error bin ``z = zero_bin_i``: ``t' = min(t + 1, 2047)`` if
+  ``D > z * 2^L``, ``t' = max(t - 1, -2047)`` if ``D < -z * 2^L``, and
+  ``t' = t`` otherwise.
+
+The next window is a first window after reset, whenever the die enters the
+follower mode from off or leader, and after a change of the period in force.
+A first window that is discarded leaves the next one a first window. The trim
+is set to 0 in the off and leader modes and is kept through fallback.
+
+``lock_trim_o`` is ``t`` sign-extended to 18 bits. It changes in cycle
+``Y + 9`` of the closing fall ``YM`` (``S_k + 9`` for a fall of the early
+part), and ``lock_period_o = P + t`` (18 bits, which the legal periods
+never overflow) follows one cycle later. ``L`` and ``z`` must not change
+while a follower is running. The clamp at 2047 (8 counts) lies far beyond
+400 ppm of the longest period.
+
+SYNC loss
+---------
+
+The die counts missed windows in the follower mode and clears the count at
+every accepted fall. When the count reaches ``K = loss_count_i`` the die
+enters fallback at that frame start. ``K = 0`` turns loss detection off.
+
+Fallback
+--------
+
+In fallback every die pulls SYNC at its own frame start, so the line shows
+one pulse from the earliest fall to the latest release. Each die aligns on
+it with the up/down interval counter of the paper on phase alignment and
+frequency synchronization of parallel converters (section IV.C,
+Implementation). The counter counts up from the merged fall to the die's own
+pulse start and down from the end of its own pulse to the merged rise. A
+die that is late in the group sees a positive count and shortens its frame,
+and an early die lengthens its frame, so the group closes on its middle.
+
+The unit measures both intervals through the same latency ``E`` as the
+leader's pulse. For window ``k`` with accepted fall ``Yf`` and error ``e``:
+
+* the merged rise ``Yr`` is the first cycle after ``Yf + blackout_i`` in
+  which ``sync_sync_i`` is high, and ``q = Yr - Yf`` (saturating at 1023);
+* the die's own pulse start is seen at ``X_k`` and its release at
+  ``X_k + w``, where ``w`` is ``sync_width_i`` at ``S_k``;
+* the counter value is
+
+.. math::
+
+   V = (X_k - Yf) - (Yr - X_k - w) = w - 2e - q
+
+With ``f = fallback_bin_i``, the die sends an adjustment of -1 count when
+``V > f`` and +1 count when ``V < -f``, in cycle ``Yr + 3`` (or 3 cycles
+after the fall is accepted, if that is later). A rise that has not come by
+the next frame start gives no adjustment. Like the phase loop, the step goes
+to the frame in progress, which moves the die's next frame start by one
+count. The paper's one LSB a cycle is one count here. The phase loop and the
+compensator are idle in fallback.
+
+Leaving fallback only at a configuration switch keeps every die on the
+merged pulse until the leader's first frame of a new configuration, at
+which all dies start a frame together.
+
+Slot offsets and the period in force
+------------------------------------
+
+The *period in force* ``P`` is the period that ``lock_period_o`` carries
+(plus the trim) and from which the offsets in force were computed. A new
+period and the offsets computed from it always take effect at the same frame
+start. The timebase reads ``lock_period_o`` only in frame start cycles, so
+the unit changes it ahead of the frame start at which the offsets change.
+
+An offset set is computed in two steps:
 
 * ``kvr_div`` divides the 10.8 period by N, which gives the slot length
   ``floor(period / N)`` in 10.8 counts (18 cycles).
@@ -42,72 +239,123 @@ these inputs and works from it in two steps:
 
 A phase whose slot is not valid, or whose slot is not below N, gets offset
 0, and N = 0 gives 0 for every phase. Offsets are 0 from reset until the
-first set is applied.
+first set is applied, and until then ``P`` follows ``period_i`` one cycle
+late. Because every offset is ``slot * floor(period / N)`` with slot below
+N, it is always below the period it was computed from.
 
-A finished set is applied at the next frame start, if the inputs still
-match its snapshot, and ``lock_offset_o`` changes in the cycle after that
-frame start. A set is ready at most 32 cycles after the last input change,
-so the first frame start that comes 32 or more cycles after a change always
-carries the new offsets. If the inputs change while a set is being
-computed, that set is dropped and a new one starts when the divider is
-free. The offsets therefore never change between frame starts, and the
-offsets of one N are never mixed with another N.
+Period and slot changes
+~~~~~~~~~~~~~~~~~~~~~~~
 
-Because every offset is ``slot * floor(period / N)`` with slot below N, it
-is always below the period it was computed from.
+Every change of ``period_i``, ``enum_phases_i``, ``seq_slot_i`` or
+``seq_slot_valid_i`` starts a new set from a snapshot of them. A set whose
+snapshot still matches the inputs when it is ready is *armed*: ``P`` takes
+its period in the next cycle and ``lock_period_o`` one cycle after that. The
+armed set is applied at the first frame start at least 2 cycles after it was
+armed, and ``lock_offset_o`` changes in the cycle after that frame start. An
+armed set is always applied, even if the inputs change again, and no new set
+starts until it has been. A set whose snapshot no longer matches when it is
+ready is dropped and a new one starts.
 
-Not built
----------
+A set is armed at most 26 cycles after the last input change when the unit
+is idle. While the unit waits on an armed set or a commit (below), a change
+waits for the next frame start, so its set is in force at most two frame
+starts after the change.
 
-The follower path is not in the RTL yet. A die that is not the leader, or
-whose ``enum_sync_en_i`` is low, releases SYNC, reports ``lock_locked_o``
-low, gives ``lock_period_o = period_i`` with no trim and no adjustment, and
-still computes its offsets as above. The following are missing:
+Commit
+~~~~~~
 
-* the capture window around the expected frame start and the latency
-  compensation (two synchronizer cycles plus ``line_delay_i``);
-* the phase detector and its correction of at most ``max_slew_i`` counts
-  through ``lock_adjust_o`` on the frame in progress;
-* the frequency compensator over M = 2^``log2_m_i`` accepted SYNC periods
-  with its zero-error bin ``zero_bin_i``;
-* SYNC loss after ``loss_count_i`` empty windows, and the fallback with the
-  up/down interval counter (``fallback_bin_i``, ``blackout_i``), in which
-  every die pulls SYNC at its own frame start.
+While ``seq_next_ready_i`` is high, the unit computes the set of the pending
+configuration from ``P``, ``seq_next_phases_i``, ``seq_next_slot_i`` and
+``seq_next_slot_valid_i``, and holds it. It recomputes the set if these
+inputs or ``P`` change. Sets from ``period_i`` and the current slots are
+neither started nor armed while ``seq_next_ready_i`` is high.
 
-``line_delay_i``, ``capture_window_i``, ``max_slew_i``, ``log2_m_i``,
-``loss_count_i``, ``zero_bin_i``, ``fallback_bin_i``, ``blackout_i``,
-``dpwm_frame_count_i`` and ``sync_sync_i`` are not read, and their lint
-waivers say so.
+At a frame start with ``enum_cfg_switch_i`` high and the commit set ready,
+``lock_offset_o`` takes the commit set in the next cycle, the same cycle in
+which ``seq_slot_o`` and ``enum_phases_o`` take the new values. The commit set
+becomes the snapshot of the current inputs, so no second set follows when
+they match. A switch with no commit set ready leaves the offsets to the
+next period and slot set, which follows once the current inputs show the
+new configuration.
+
+Ports
+-----
+
+=============================  ====  =====  ==========================================
+port                           dir   width  meaning
+=============================  ====  =====  ==========================================
+``period_i``                   in    18     period setting, 10.8
+``sync_width_i``               in    8      SYNC pulse width, cycles
+``line_delay_i``               in    8      SYNC line delay, cycles
+``capture_window_i``           in    8      half width ``W`` of the capture window
+``max_slew_i``                 in    8      largest phase adjustment, counts
+``log2_m_i``                   in    4      ``L``, ``M = 2^L`` periods a window
+``loss_count_i``               in    4      ``K``, missed windows for loss
+``zero_bin_i``                 in    8      compensator zero-error bin ``z``
+``fallback_bin_i``             in    8      interval counter bin ``f``
+``blackout_i``                 in    8      blackout after a fall, cycles
+``enum_leader_i``              in    1      die is the leader
+``enum_sync_en_i``             in    1      frames are running
+``enum_phases_i``              in    6      N in force
+``enum_cfg_switch_i``          in    1      frame start begins a new configuration
+``seq_slot_i``                 in    5/ph   slots in force
+``seq_slot_valid_i``           in    1/ph   slot valid
+``seq_next_phases_i``          in    6      pending N
+``seq_next_slot_i``            in    5/ph   pending slots
+``seq_next_slot_valid_i``      in    1/ph   pending slot valid
+``seq_next_ready_i``           in    1      pending configuration is ready
+``dpwm_frame_start_i``         in    1      frame start of the timebase
+``dpwm_frame_count_i``         in    10     count in the frame
+``sync_sync_i``                in    1      synchronized SYNC line
+``sync_pull_o``                out   1      pull SYNC low
+``lock_period_o``              out   18     period for the next frame, ``P + t``
+``lock_adjust_o``              out   10     signed counts for the frame in progress
+``lock_adjust_valid_o``        out   1      adjustment strobe
+``lock_offset_o``              out   18/ph  turn-on offsets, 10.8
+``lock_locked_o``              out   1      lock holds
+``lock_fallback_o``            out   1      die is in fallback
+``lock_trim_o``                out   18     signed trim ``t``, 1/256 count
+=============================  ====  =====  ==========================================
 
 Limits of this version
 ----------------------
 
-* ``lock_period_o`` follows ``period_i`` at once, while the offsets for a
-  new period arrive at the next frame start after the set is ready. After a
-  period write the timebase can therefore run one or two frames with the
-  new period and the old offsets.
-* The unit sees only the N in force. When N changes at a commit frame F,
-  the offsets for it follow at the first frame start at least 32 cycles
-  later, one frame after F. Computing the set during the commit lead needs
-  the pending N and the activation frame as inputs.
+* The channels compare the offset in the frame start cycle too, while the
+  offsets of a commit change one cycle later. A phase whose old or new
+  offset has an integer part of 0 therefore takes the old offset in the
+  first frame of a commit. Period changes are not affected, because slot 0
+  is at offset 0 in every period.
+* A window is missed when the leader's frame is cut short by an align or an
+  adjustment moves the frame start out of the window. The phase loop has no
+  wider acquisition mode, so a follower more than ``W`` counts out of phase
+  at the first frame of the follower mode ends in fallback.
 
 Verification
 ------------
 
-``tb_lock`` drives the unit with a stand-in timebase and checks it against
-a reference model written from this page. It runs under the event simulator
-and Verilator at 1, 3 and 4 phases a die. The bound checker
-``kvr_lock_checker`` asserts the pulse width, the release by a follower,
-that a pulse starts only at a frame start and that every offset is below a
-settled period.
+``tb_lock`` drives the unit with stand-in timebases and a stand-in leader and
+checks it against a reference model written from this page. Each list line
+runs one scenario (parameter ``SCENARIO``) under the event simulator and
+Verilator. The bound checker ``kvr_lock_checker`` asserts the pulse width,
+that a pulse starts only at a frame start and only in the leader and
+fallback modes, that every offset is below the period in force, that an
+adjustment stays within ``max_slew_i`` and that a fallback adjustment is one
+count.
 
-* SYNC pulse timing and width every cycle, with random widths and with the
-  leader and sync enable dropped at random times.
-* Offsets for N of 1, 3, 4, 31 and 32 at periods of 531.25, 283.33 and
-  708.33 counts, slots at or beyond N and invalid slots.
-* N changes of 16 to 32 and 32 to 16 with new slots. Offsets change only in
-  the cycle after a frame start.
-* 60 random settings, a quarter of them changed again before the set was
-  ready.
-* Reset during a divide and during a pulse. Outputs are clear in reset and
-  offsets stay 0 until the first set.
+* Leader path and offsets: SYNC pulse timing and width every cycle,
+  offsets for N of 1, 3, 4, 31 and 32 at periods of 531.25, 283.33 and
+  708.33 counts, N changes of 16 to 32 and 32 to 16, 60 random settings and
+  reset during a divide and during a pulse.
+* Follower: a leader on a clock 50, 200, 314 and 400 ppm apart. The trims
+  are checked against the compensator model, and every frame start and the
+  last slot's turn-on must lie within 3 counts of the leader's over 2,000
+  periods.
+* Compensator: the first-window trim and the one-LSB steps, checked against
+  the model from the accepted falls.
+* SYNC loss after ``K`` missed windows, with the trim kept.
+* Fallback with two and three dies whose pulses merge, converging within 5%
+  of the period.
+* Period writes 531.25, 283.33 and 708.33 at 4 phases, where every frame
+  uses the offsets of its own period.
+* Commit switches with N of 16 to 32 and 32 to 16, where the offsets change
+  in the cycle after the switch frame start.
