@@ -17,8 +17,13 @@ module kvr_lock #(
     enum_leader_i,
     enum_sync_en_i,
     enum_phases_i,
+    enum_cfg_switch_i,
     seq_slot_i,
     seq_slot_valid_i,
+    seq_next_phases_i,
+    seq_next_slot_i,
+    seq_next_slot_valid_i,
+    seq_next_ready_i,
     dpwm_frame_start_i,
     dpwm_frame_count_i,
     sync_sync_i,
@@ -39,9 +44,6 @@ module kvr_lock #(
   // SETTINGS
   input wire [KVR_TIME_W-1:0] period_i;
   input wire [7:0] sync_width_i;
-  // The follower path is not built, so its settings and the line input
-  // are not read yet.
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [7:0] line_delay_i;
   input wire [7:0] capture_window_i;  // half width, counts
   input wire [7:0] max_slew_i;
@@ -50,23 +52,25 @@ module kvr_lock #(
   input wire [7:0] zero_bin_i;
   input wire [7:0] fallback_bin_i;
   input wire [7:0] blackout_i;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // STACK
   input wire enum_leader_i;
   input wire enum_sync_en_i;  // frames are running
   input wire [KVR_NPHASE_W-1:0] enum_phases_i;  // N
+  input wire enum_cfg_switch_i;  // read at frame starts only
   input wire [PHASES_PER_DIE*KVR_PHASE_W-1:0] seq_slot_i;
   input wire [PHASES_PER_DIE-1:0] seq_slot_valid_i;
+  input wire [KVR_NPHASE_W-1:0] seq_next_phases_i;
+  input wire [PHASES_PER_DIE*KVR_PHASE_W-1:0] seq_next_slot_i;
+  input wire [PHASES_PER_DIE-1:0] seq_next_slot_valid_i;
+  input wire seq_next_ready_i;
 
   // TIMEBASE
   input wire dpwm_frame_start_i;
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [KVR_COUNT_W-1:0] dpwm_frame_count_i;
 
   // SYNC LINE
   input wire sync_sync_i;
-  /* verilator lint_on UNUSEDSIGNAL */
   output wire sync_pull_o;
 
   // OUTPUTS
@@ -81,9 +85,51 @@ module kvr_lock #(
   localparam SLOT_STEPS = KVR_PHASE_W;
   localparam STEP_W = 3;
   localparam SETTINGS_W = KVR_TIME_W + KVR_NPHASE_W + PHASES_PER_DIE * (KVR_PHASE_W + 1);
+  localparam ERROR_W = KVR_COUNT_W + 1;
+  localparam STAMP_W = 26;
+  localparam TRIM_W = 12;
 
-  // LEADER SYNC PULSE
-  wire lock_drive_sync = enum_leader_i & enum_sync_en_i;
+  // MODES
+  wire lock_leader = enum_leader_i && enum_sync_en_i;
+  wire lock_follower = !enum_leader_i && enum_sync_en_i;
+
+  reg lock_fallback_q;
+  reg [3:0] lock_misses_q;
+
+  wire lock_accept;
+  wire signed [ERROR_W-1:0] lock_error;
+  wire [STAMP_W-1:0] lock_stamp;
+  wire lock_miss;
+  wire lock_rise;
+  wire [KVR_COUNT_W-1:0] lock_rise_time;
+
+  wire lock_tracking = lock_follower && !lock_fallback_q;
+  wire lock_lost = lock_tracking && lock_miss && (loss_count_i != 4'd0) &&
+      (lock_misses_q + 4'd1 >= loss_count_i);
+  wire lock_switch = dpwm_frame_start_i && enum_cfg_switch_i;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_fallback_q <= 1'b0;
+      lock_misses_q   <= 4'd0;
+    end else begin
+      if (!lock_follower || lock_switch) begin
+        lock_fallback_q <= 1'b0;
+      end else if (lock_lost) begin
+        lock_fallback_q <= 1'b1;
+      end
+
+      if (!lock_tracking || lock_accept || lock_lost) begin
+        lock_misses_q <= 4'd0;
+      end else if (lock_miss && lock_misses_q != 4'hf) begin
+        lock_misses_q <= lock_misses_q + 4'd1;
+      end
+    end
+  end
+
+  // SYNC PULSE
+  // The leader pulses every frame, and in fallback every die does.
+  wire lock_drive_sync = lock_leader || lock_fallback_q;
 
   reg [7:0] lock_sync_left_q;
   reg lock_sync_pull_q;
@@ -104,26 +150,140 @@ module kvr_lock #(
     end
   end
 
-  // CHANGE DETECTION
-  // The settings snapshot covers everything an offset depends on. A set
-  // computed from a snapshot that no longer matches is never applied.
+  // FOLLOWER
+  kvr_lock_follow u_follow (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .line_delay_i      (line_delay_i),
+      .capture_window_i  (capture_window_i),
+      .blackout_i        (blackout_i),
+      .follow_run_i      (lock_follower),
+      .dpwm_frame_start_i(dpwm_frame_start_i),
+      .dpwm_frame_count_i(dpwm_frame_count_i),
+      .sync_sync_i       (sync_sync_i),
+      .follow_accept_o   (lock_accept),
+      .follow_error_o    (lock_error),
+      .follow_stamp_o    (lock_stamp),
+      .follow_miss_o     (lock_miss),
+      .follow_rise_o     (lock_rise),
+      .follow_rise_time_o(lock_rise_time)
+  );
+
+  // PERIOD IN FORCE
+  reg [KVR_TIME_W-1:0] lock_period_force_q;
+  reg [KVR_TIME_W-1:0] lock_period_prev_q;
+  reg [KVR_TIME_W-1:0] lock_period_q;
+
+  wire signed [TRIM_W-1:0] lock_trim;
+  wire lock_trimmed;
+  wire lock_period_moved = lock_period_force_q != lock_period_prev_q;
+
+  kvr_lock_comp u_comp (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .log2_m_i       (log2_m_i),
+      .zero_bin_i     (zero_bin_i),
+      .comp_clear_i   (!lock_follower),
+      .comp_run_i     (lock_tracking),
+      .comp_restart_i (lock_period_moved),
+      .comp_period_i  (lock_period_force_q),
+      .follow_accept_i(lock_accept),
+      .follow_stamp_i (lock_stamp),
+      .follow_miss_i  (lock_miss),
+      .comp_trim_o    (lock_trim),
+      .comp_trimmed_o (lock_trimmed)
+  );
+
+  // FALLBACK
+  wire lock_step_valid;
+  wire lock_step_late;
+
+  kvr_lock_fallback u_fallback (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .sync_width_i         (sync_width_i),
+      .fallback_bin_i       (fallback_bin_i),
+      .fallback_run_i       (lock_follower && lock_fallback_q),
+      .dpwm_frame_start_i   (dpwm_frame_start_i),
+      .follow_accept_i      (lock_accept),
+      .follow_error_i       (lock_error),
+      .follow_rise_i        (lock_rise),
+      .follow_rise_time_i   (lock_rise_time),
+      .fallback_step_valid_o(lock_step_valid),
+      .fallback_step_late_o (lock_step_late)
+  );
+
+  // ADJUSTMENT
+  // The phase error is clamped to the slew limit. In fallback the interval
+  // counter moves the frame by one count instead.
+  wire signed [ERROR_W-1:0] lock_slew = $signed({{(ERROR_W - 8) {1'b0}}, max_slew_i});
+
+  reg signed [KVR_COUNT_W-1:0] lock_adjust_q;
+  reg lock_adjust_valid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_adjust_q <= {KVR_COUNT_W{1'b0}};
+      lock_adjust_valid_q <= 1'b0;
+    end else if (lock_tracking && lock_accept) begin
+      lock_adjust_valid_q <= 1'b1;
+      if (lock_error > lock_slew) begin
+        lock_adjust_q <= lock_slew[KVR_COUNT_W-1:0];
+      end else if (lock_error < -lock_slew) begin
+        lock_adjust_q <= -lock_slew[KVR_COUNT_W-1:0];
+      end else begin
+        lock_adjust_q <= lock_error[KVR_COUNT_W-1:0];
+      end
+    end else if (lock_follower && lock_fallback_q && lock_step_valid) begin
+      lock_adjust_valid_q <= 1'b1;
+      lock_adjust_q <= lock_step_late ? -10'sd1 : 10'sd1;
+    end else begin
+      lock_adjust_valid_q <= 1'b0;
+      lock_adjust_q <= {KVR_COUNT_W{1'b0}};
+    end
+  end
+
+  // SET ENGINE
+  // One divider and one multiplier serve two kinds of set: the set of the
+  // current settings, which is armed and applied at a frame start, and the
+  // set of a pending configuration, which is held until its switch. The
+  // snapshot covers everything an offset depends on.
   wire [SETTINGS_W-1:0] lock_settings = {period_i, enum_phases_i, seq_slot_i, seq_slot_valid_i};
+  wire [SETTINGS_W-1:0] lock_next_settings = {
+    lock_period_force_q, seq_next_phases_i, seq_next_slot_i, seq_next_slot_valid_i
+  };
 
   reg [SETTINGS_W-1:0] lock_snapshot_q;
   reg lock_snapshot_valid_q;
   reg lock_calc_busy_q;
+  reg lock_calc_commit_q;  // set in progress is a commit set
   reg lock_mul_busy_q;
   reg [STEP_W-1:0] lock_mul_step_q;
-  reg lock_pending_q;
+  reg lock_armed_q;
+  reg lock_armed_shown_q;  // lock_period_o already carries the armed period
+  reg lock_commit_held_q;
+  reg lock_applied_q;  // a set has been applied since reset
 
   wire lock_div_done;
   wire lock_div_busy;
-  wire lock_settings_changed = !lock_snapshot_valid_q || (lock_settings != lock_snapshot_q);
-  wire lock_calc_start = lock_settings_changed && !lock_calc_busy_q && !lock_div_busy;
-  wire lock_apply = dpwm_frame_start_i && lock_pending_q && !lock_settings_changed;
+  wire lock_mul_done = lock_mul_busy_q && (lock_mul_step_q == SLOT_STEPS - 1);
+  wire lock_settings_match = lock_snapshot_valid_q && (lock_settings == lock_snapshot_q);
+  wire lock_next_match = lock_snapshot_valid_q && (lock_next_settings == lock_snapshot_q);
+  wire lock_engine_free = !lock_calc_busy_q && !lock_div_busy && !lock_armed_q;
+
+  wire lock_start_commit = lock_engine_free && seq_next_ready_i &&
+      !(lock_commit_held_q && lock_next_match);
+  wire lock_start_current = lock_engine_free && !seq_next_ready_i && !lock_settings_match;
+  wire lock_calc_start = lock_start_commit || lock_start_current;
+
+  wire lock_apply_commit = lock_switch && lock_commit_held_q && lock_next_match;
+  wire lock_apply_armed = dpwm_frame_start_i && lock_armed_shown_q && !lock_apply_commit;
+  wire lock_apply = lock_apply_commit || lock_apply_armed;
 
   // SLOT LENGTH
   wire [KVR_TIME_W-1:0] lock_div_quotient;
+  wire [KVR_TIME_W-1:0] lock_div_period = lock_start_commit ? lock_period_force_q : period_i;
+  wire [KVR_NPHASE_W-1:0] lock_div_phases = lock_start_commit ? seq_next_phases_i : enum_phases_i;
 
   kvr_div #(
       .DIVIDEND_W(KVR_TIME_W),
@@ -132,8 +292,8 @@ module kvr_lock #(
       .clk           (clk),
       .rst_n         (rst_n),
       .div_start_i   (lock_calc_start),
-      .div_dividend_i(period_i),
-      .div_divisor_i (enum_phases_i),
+      .div_dividend_i(lock_div_period),
+      .div_divisor_i (lock_div_phases),
       .div_busy_o    (lock_div_busy),
       .div_done_o    (lock_div_done),
       .div_quotient_o(lock_div_quotient)
@@ -146,31 +306,53 @@ module kvr_lock #(
       lock_snapshot_q <= {SETTINGS_W{1'b0}};
       lock_snapshot_valid_q <= 1'b0;
       lock_calc_busy_q <= 1'b0;
+      lock_calc_commit_q <= 1'b0;
       lock_mul_busy_q <= 1'b0;
       lock_mul_step_q <= {STEP_W{1'b0}};
       lock_slot_len_q <= {KVR_TIME_W{1'b0}};
-      lock_pending_q <= 1'b0;
+      lock_armed_q <= 1'b0;
+      lock_armed_shown_q <= 1'b0;
+      lock_commit_held_q <= 1'b0;
+      lock_applied_q <= 1'b0;
+      lock_period_force_q <= {KVR_TIME_W{1'b0}};
     end else begin
       if (lock_calc_start) begin
-        lock_snapshot_q <= lock_settings;
+        lock_snapshot_q <= lock_start_commit ? lock_next_settings : lock_settings;
         lock_snapshot_valid_q <= 1'b1;
         lock_calc_busy_q <= 1'b1;
-        lock_pending_q <= 1'b0;
+        lock_calc_commit_q <= lock_start_commit;
+        lock_commit_held_q <= 1'b0;
       end else if (lock_div_done) begin
         lock_slot_len_q <= lock_div_quotient;
         lock_mul_busy_q <= 1'b1;
         lock_mul_step_q <= {STEP_W{1'b0}};
       end else if (lock_mul_busy_q) begin
         lock_mul_step_q <= lock_mul_step_q + 1'b1;
-        if (lock_mul_step_q == SLOT_STEPS - 1) begin
+        if (lock_mul_done) begin
           lock_mul_busy_q  <= 1'b0;
           lock_calc_busy_q <= 1'b0;
-          lock_pending_q   <= 1'b1;
         end
       end
 
+      // ready set: hold a commit set, arm a current one, or drop it
+      if (lock_mul_done && lock_calc_commit_q) begin
+        lock_commit_held_q <= seq_next_ready_i && lock_next_match;
+      end else if (lock_apply_commit || !seq_next_ready_i) begin
+        lock_commit_held_q <= 1'b0;
+      end
+
+      if (lock_mul_done && !lock_calc_commit_q && !seq_next_ready_i && lock_settings_match) begin
+        lock_armed_q <= 1'b1;
+        lock_period_force_q <= lock_snapshot_q[SETTINGS_W-1-:KVR_TIME_W];
+      end else if (lock_apply_armed) begin
+        lock_armed_q <= 1'b0;
+      end else if (!lock_applied_q && !lock_armed_q) begin
+        lock_period_force_q <= period_i;
+      end
+      lock_armed_shown_q <= lock_armed_q && !lock_apply_armed;
+
       if (lock_apply) begin
-        lock_pending_q <= 1'b0;
+        lock_applied_q <= 1'b1;
       end
     end
   end
@@ -218,16 +400,31 @@ module kvr_lock #(
     end
   end
 
+  // PERIOD OUT
+  // The trim is 0 outside the follower mode, so the leader sends the period
+  // in force untrimmed.
+  wire signed [KVR_TIME_W-1:0] lock_trim_long = {
+    {(KVR_TIME_W - TRIM_W) {lock_trim[TRIM_W-1]}}, lock_trim
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_period_prev_q <= {KVR_TIME_W{1'b0}};
+      lock_period_q <= {KVR_TIME_W{1'b0}};
+    end else begin
+      lock_period_prev_q <= lock_period_force_q;
+      lock_period_q <= lock_period_force_q + lock_trim_long;
+    end
+  end
+
   // OUTPUTS
-  // The follower path (capture, phase detector, compensator and fallback)
-  // is not built, so a follower runs untrimmed and reports no lock.
   assign sync_pull_o = lock_sync_pull_q;
-  assign lock_period_o = period_i;
-  assign lock_adjust_o = {KVR_COUNT_W{1'b0}};
-  assign lock_adjust_valid_o = 1'b0;
+  assign lock_period_o = lock_period_q;
+  assign lock_adjust_o = lock_adjust_q;
+  assign lock_adjust_valid_o = lock_adjust_valid_q;
   assign lock_offset_o = lock_offset_q;
-  assign lock_locked_o = lock_drive_sync;
-  assign lock_fallback_o = 1'b0;
-  assign lock_trim_o = {KVR_TIME_W{1'b0}};
+  assign lock_locked_o = lock_leader || (lock_tracking && lock_trimmed && lock_misses_q == 4'd0);
+  assign lock_fallback_o = lock_fallback_q;
+  assign lock_trim_o = lock_trim_long;
 
 endmodule

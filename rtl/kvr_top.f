@@ -14,6 +14,9 @@ rtl/kvr_link_ring.v
 rtl/kvr_link.v
 rtl/kvr_enum_entropy.v
 rtl/kvr_enum.v
+rtl/kvr_lock_follow.v
+rtl/kvr_lock_comp.v
+rtl/kvr_lock_fallback.v
 rtl/kvr_lock.v
 rtl/kvr_share.v
 rtl/kvr_seq_meas.v

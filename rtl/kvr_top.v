@@ -216,6 +216,15 @@ module kvr_top #(
   wire [P-1:0] seq_slot_valid;
   wire [P*KVR_CHARGE_W-1:0] seq_local_charge;
 
+  // COMMIT
+  // The configuration commit between enumeration, sequencer and lock is not
+  // wired yet, so no switch comes and the pending values are the current ones.
+  wire enum_cfg_switch = 1'b0;
+  wire [KVR_NPHASE_W-1:0] seq_next_phases = enum_phases;
+  wire [P*KVR_PHASE_W-1:0] seq_next_slot = seq_slot;
+  wire [P-1:0] seq_next_slot_valid = seq_slot_valid;
+  wire seq_next_ready = 1'b0;
+
   wire [P-1:0] prot_cut;
   wire [P-1:0] prot_phase_fault;
   wire prot_force_low;
@@ -418,34 +427,39 @@ module kvr_top #(
   kvr_lock #(
       .PHASES_PER_DIE(P)
   ) u_lock (
-      .clk                (clk),
-      .rst_n              (core_rst_n),
-      .period_i           (regs_period[KVR_TIME_W-1:0]),
-      .sync_width_i       (regs_lock[31:24]),
-      .line_delay_i       (regs_bus[15:8]),
-      .capture_window_i   (regs_lock[15:8]),
-      .max_slew_i         (regs_lock[23:16]),
-      .log2_m_i           (regs_lock[3:0]),
-      .loss_count_i       (regs_lock[7:4]),
-      .zero_bin_i         (regs_lock_bin[7:0]),
-      .fallback_bin_i     (regs_lock_bin[15:8]),
-      .blackout_i         (regs_lock_bin[23:16]),
-      .enum_leader_i      (enum_leader),
-      .enum_sync_en_i     (enum_sync_en),
-      .enum_phases_i      (enum_phases),
-      .seq_slot_i         (seq_slot),
-      .seq_slot_valid_i   (seq_slot_valid),
-      .dpwm_frame_start_i (dpwm_frame_start),
-      .dpwm_frame_count_i (dpwm_frame_count),
-      .sync_sync_i        (sync_sync),
-      .sync_pull_o        (sync_pull_o),
-      .lock_period_o      (lock_period),
-      .lock_adjust_o      (lock_adjust),
-      .lock_adjust_valid_o(lock_adjust_valid),
-      .lock_offset_o      (lock_offset),
-      .lock_locked_o      (lock_locked),
-      .lock_fallback_o    (lock_fallback),
-      .lock_trim_o        (lock_trim)
+      .clk                  (clk),
+      .rst_n                (core_rst_n),
+      .period_i             (regs_period[KVR_TIME_W-1:0]),
+      .sync_width_i         (regs_lock[31:24]),
+      .line_delay_i         (regs_bus[15:8]),
+      .capture_window_i     (regs_lock[15:8]),
+      .max_slew_i           (regs_lock[23:16]),
+      .log2_m_i             (regs_lock[3:0]),
+      .loss_count_i         (regs_lock[7:4]),
+      .zero_bin_i           (regs_lock_bin[7:0]),
+      .fallback_bin_i       (regs_lock_bin[15:8]),
+      .blackout_i           (regs_lock_bin[23:16]),
+      .enum_leader_i        (enum_leader),
+      .enum_sync_en_i       (enum_sync_en),
+      .enum_phases_i        (enum_phases),
+      .enum_cfg_switch_i    (enum_cfg_switch),
+      .seq_slot_i           (seq_slot),
+      .seq_slot_valid_i     (seq_slot_valid),
+      .seq_next_phases_i    (seq_next_phases),
+      .seq_next_slot_i      (seq_next_slot),
+      .seq_next_slot_valid_i(seq_next_slot_valid),
+      .seq_next_ready_i     (seq_next_ready),
+      .dpwm_frame_start_i   (dpwm_frame_start),
+      .dpwm_frame_count_i   (dpwm_frame_count),
+      .sync_sync_i          (sync_sync),
+      .sync_pull_o          (sync_pull_o),
+      .lock_period_o        (lock_period),
+      .lock_adjust_o        (lock_adjust),
+      .lock_adjust_valid_o  (lock_adjust_valid),
+      .lock_offset_o        (lock_offset),
+      .lock_locked_o        (lock_locked),
+      .lock_fallback_o      (lock_fallback),
+      .lock_trim_o          (lock_trim)
   );
 
   kvr_share #(

@@ -170,10 +170,13 @@ A first window that is discarded leaves the next one a first window. The trim
 is set to 0 in the off and leader modes and is kept through fallback.
 
 ``lock_trim_o`` is ``t`` sign-extended to 18 bits. It changes in cycle
-``Y + 9`` of the closing fall ``YM`` (``S_k + 9`` for a fall of the early
+``Y + 8`` of the closing fall ``YM`` (``S_k + 8`` for a fall of the early
 part), and ``lock_period_o = P + t`` (18 bits, which the legal periods
-never overflow) follows one cycle later. ``L`` and ``z`` must not change
-while a follower is running. The clamp at 2047 (8 counts) lies far beyond
+never overflow) follows one cycle later. A discard in the cycles between
+the closing fall and the update cancels the update when its cause is
+leaving the follower mode or a change of the period in force, but not when
+it is fallback or a missed window. ``L`` and ``z`` must not change while a
+follower is running. The clamp at 2047 (8 counts) lies far beyond
 400 ppm of the longest period.
 
 SYNC loss
@@ -181,7 +184,8 @@ SYNC loss
 
 The die counts missed windows in the follower mode and clears the count at
 every accepted fall. When the count reaches ``K = loss_count_i`` the die
-enters fallback at that frame start. ``K = 0`` turns loss detection off.
+enters fallback 2 cycles after that frame start, so its first fallback
+pulse comes at the next frame start. ``K = 0`` turns loss detection off.
 
 Fallback
 --------
@@ -209,8 +213,8 @@ leader's pulse. For window ``k`` with accepted fall ``Yf`` and error ``e``:
    V = (X_k - Yf) - (Yr - X_k - w) = w - 2e - q
 
 With ``f = fallback_bin_i``, the die sends an adjustment of -1 count when
-``V > f`` and +1 count when ``V < -f``, in cycle ``Yr + 3`` (or 3 cycles
-after the fall is accepted, if that is later). A rise that has not come by
+``V > f`` and +1 count when ``V < -f``, in cycle ``Yr + 4`` or ``Y + 5``
+(``S_k + 5`` for a fall of the early part), whichever is later. A rise that has not come by
 the next frame start gives no adjustment. Like the phase loop, the step goes
 to the frame in progress, which moves the die's next frame start by one
 count. The paper's one LSB a cycle is one count here. The phase loop and the
