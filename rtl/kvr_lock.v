@@ -128,7 +128,8 @@ module kvr_lock #(
   end
 
   // SYNC PULSE
-  // The leader pulses every frame, and in fallback every die does.
+  // The leader pulses every frame, and in fallback every die does. A die that
+  // leaves fallback at a switch sends no pulse at that frame start.
   wire lock_drive_sync = lock_leader || lock_fallback_q;
 
   reg [7:0] lock_sync_left_q;
@@ -138,7 +139,7 @@ module kvr_lock #(
     if (!rst_n) begin
       lock_sync_left_q <= 8'd0;
       lock_sync_pull_q <= 1'b0;
-    end else if (!lock_drive_sync) begin
+    end else if (!lock_drive_sync || (lock_switch && !lock_leader)) begin
       lock_sync_left_q <= 8'd0;
       lock_sync_pull_q <= 1'b0;
     end else if (dpwm_frame_start_i) begin
@@ -402,7 +403,8 @@ module kvr_lock #(
 
   // PERIOD OUT
   // The trim is 0 outside the follower mode, so the leader sends the period
-  // in force untrimmed.
+  // in force untrimmed. Until the first set is armed the setting passes
+  // straight through, so the first frame after reset has its full length.
   wire signed [KVR_TIME_W-1:0] lock_trim_long = {
     {(KVR_TIME_W - TRIM_W) {lock_trim[TRIM_W-1]}}, lock_trim
   };
@@ -419,7 +421,7 @@ module kvr_lock #(
 
   // OUTPUTS
   assign sync_pull_o = lock_sync_pull_q;
-  assign lock_period_o = lock_period_q;
+  assign lock_period_o = (lock_applied_q || lock_armed_shown_q) ? lock_period_q : period_i;
   assign lock_adjust_o = lock_adjust_q;
   assign lock_adjust_valid_o = lock_adjust_valid_q;
   assign lock_offset_o = lock_offset_q;

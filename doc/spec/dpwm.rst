@@ -16,7 +16,10 @@ The frame counter runs from 0 to the frame's last count, and
   ``lock_period_i``. The frame is ``L`` counts long, where ``L`` is the
   integer part of ``P`` plus the carry of an 8-bit accumulator to which the
   fraction of ``P`` is added once a frame. A period of 531.25 gives three
-  frames of 531 and one of 532.
+  frames of 531 and one of 532. ``lock_period_i`` is read in frame start
+  cycles only, so the lock unit can present the next period ahead of the
+  frame start that is to use it, and a period written in the middle of a
+  frame never changes that frame.
 * ``lock_adjust_i`` with ``lock_adjust_valid_i`` adds a signed number of
   counts to the length of the frame in progress. An adjust in a cycle that
   closes the frame (its last cycle, or a cycle with ``enum_frame_align_i``)

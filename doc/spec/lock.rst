@@ -57,7 +57,8 @@ In the leader and fallback modes every frame start pulls SYNC.
 ``sync_pull_o`` is a flop. It goes high in the cycle after the frame start
 and stays high for exactly ``sync_width_i`` cycles, the value taken at the
 frame start. A width of 0 sends no pulse. When the die leaves both modes the
-pull is released in the next cycle.
+pull is released in the next cycle. A die in fallback sends no pulse at the
+frame start of a configuration switch, because it leaves fallback there.
 
 Edges and capture window
 ------------------------
@@ -185,7 +186,8 @@ SYNC loss
 The die counts missed windows in the follower mode and clears the count at
 every accepted fall. When the count reaches ``K = loss_count_i`` the die
 enters fallback 2 cycles after that frame start, so its first fallback
-pulse comes at the next frame start. ``K = 0`` turns loss detection off.
+pulse comes at the next frame start. The window of the frame that begins
+there already belongs to fallback. ``K = 0`` turns loss detection off.
 
 Fallback
 --------
@@ -243,8 +245,8 @@ An offset set is computed in two steps:
 
 A phase whose slot is not valid, or whose slot is not below N, gets offset
 0, and N = 0 gives 0 for every phase. Offsets are 0 from reset until the
-first set is applied, and until then ``P`` follows ``period_i`` one cycle
-late. Because every offset is ``slot * floor(period / N)`` with slot below
+first set is applied. Until the first set is armed, ``lock_period_o`` is
+``period_i`` itself and ``P`` follows ``period_i`` one cycle late. Because every offset is ``slot * floor(period / N)`` with slot below
 N, it is always below the period it was computed from.
 
 Period and slot changes

@@ -4,15 +4,23 @@ module kvr_lock_checker #(
 ) (
     input logic clk,
     input logic rst_n,
-    input logic [17:0] period_i,
     input logic [7:0] sync_width_i,
+    input logic [7:0] max_slew_i,
     input logic enum_leader_i,
     input logic enum_sync_en_i,
     input logic dpwm_frame_start_i,
     input logic sync_pull_o,
-    input logic [PHASES_PER_DIE*18-1:0] lock_offset_o
+    input logic [17:0] lock_period_o,
+    input logic signed [9:0] lock_adjust_o,
+    input logic lock_adjust_valid_o,
+    input logic [PHASES_PER_DIE*18-1:0] lock_offset_o,
+    input logic lock_fallback_o,
+    input logic signed [17:0] lock_trim_o
 );
   localparam TIME_W = 18;
+
+  wire leader = enum_leader_i && enum_sync_en_i;
+  wire drive = leader || lock_fallback_o;
 
   // SYNC PULSE LENGTH
   logic [8:0] pull_run_q;
@@ -33,8 +41,6 @@ module kvr_lock_checker #(
     end
   end
 
-  wire drive = enum_leader_i && enum_sync_en_i;
-
   sync_pull_width :
   assert property (@(posedge clk) disable iff (!rst_n) ($fell(
       sync_pull_o
@@ -45,46 +51,61 @@ module kvr_lock_checker #(
 
   sync_released_by_follower :
   assert property (@(posedge clk) disable iff (!rst_n) !drive |=> !sync_pull_o)
-  else $error("SYNC pulled while not the leader");
+  else $error("SYNC pulled while neither the leader nor in fallback");
 
   sync_starts_at_frame :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       sync_pull_o
   ) |-> $past(
       dpwm_frame_start_i
+  ) && $past(
+      drive
   ))
-  else $error("SYNC pull began away from a frame start");
+  else $error("SYNC pull began away from the die's own frame start");
 
-  // OFFSETS BELOW THE PERIOD
-  // The offsets belong to period_i once two frame starts have passed since
-  // its last change, because a set is ready well inside one frame.
-  logic [1:0] settled_q;
-  logic [TIME_W-1:0] period_q;
+  // ADJUSTMENT LIMITS
+  wire [9:0] adjust_size = lock_adjust_o[9] ? -lock_adjust_o : lock_adjust_o;
+
+  adjust_within_slew :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lock_adjust_valid_o && !lock_fallback_o |-> adjust_size <= {2'b00, max_slew_i})
+  else $error("adjust %0d beyond the slew limit %0d", lock_adjust_o, max_slew_i);
+
+  adjust_one_in_fallback :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lock_adjust_valid_o && lock_fallback_o |-> adjust_size == 10'd1)
+  else $error("fallback adjust %0d is not one count", lock_adjust_o);
+
+  adjust_only_follower :
+  assert property (@(posedge clk) disable iff (!rst_n) lock_adjust_valid_o |-> !leader)
+  else $error("adjust on the leader");
+
+  // OFFSETS BELOW THE PERIOD IN FORCE
+  // The period in force is what the timebase took at the last frame start.
+  // Offsets change only in the cycle after a frame start, together with it.
+  logic [TIME_W-1:0] frame_period_q;
+  logic frame_seen_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      settled_q <= '0;
-      period_q  <= '0;
-    end else begin
-      period_q <= period_i;
-      if (period_i != period_q) begin
-        settled_q <= '0;
-      end else if (dpwm_frame_start_i && settled_q != 2'd2) begin
-        settled_q <= settled_q + 2'd1;
-      end
+      frame_period_q <= '0;
+      frame_seen_q   <= 1'b0;
+    end else if (dpwm_frame_start_i) begin
+      frame_period_q <= lock_period_o - lock_trim_o;
+      frame_seen_q   <= 1'b1;
     end
   end
 
   for (genvar phase = 0; phase < PHASES_PER_DIE; phase++) begin : g_phase
     offset_below_period :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (settled_q == 2'd2 && period_i == period_q) |-> (lock_offset_o[phase*TIME_W+:TIME_W] < period_i))
+        (frame_seen_q && frame_period_q != '0) |-> (lock_offset_o[phase*TIME_W+:TIME_W] < frame_period_q))
     else
       $error(
-          "phase %0d offset %h not below period %h",
+          "phase %0d offset %h not below the period in force %h",
           phase,
           lock_offset_o[phase*TIME_W+:TIME_W],
-          period_i
+          frame_period_q
       );
   end
 
@@ -93,13 +114,18 @@ endmodule
 bind kvr_lock kvr_lock_checker #(
     .PHASES_PER_DIE(PHASES_PER_DIE)
 ) u_lock_checker (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .period_i          (period_i),
-    .sync_width_i      (sync_width_i),
-    .enum_leader_i     (enum_leader_i),
-    .enum_sync_en_i    (enum_sync_en_i),
-    .dpwm_frame_start_i(dpwm_frame_start_i),
-    .sync_pull_o       (sync_pull_o),
-    .lock_offset_o     (lock_offset_o)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .sync_width_i       (sync_width_i),
+    .max_slew_i         (max_slew_i),
+    .enum_leader_i      (enum_leader_i),
+    .enum_sync_en_i     (enum_sync_en_i),
+    .dpwm_frame_start_i (dpwm_frame_start_i),
+    .sync_pull_o        (sync_pull_o),
+    .lock_period_o      (lock_period_o),
+    .lock_adjust_o      (lock_adjust_o),
+    .lock_adjust_valid_o(lock_adjust_valid_o),
+    .lock_offset_o      (lock_offset_o),
+    .lock_fallback_o    (lock_fallback_o),
+    .lock_trim_o        (lock_trim_o)
 );

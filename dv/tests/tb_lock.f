@@ -1,2 +1,3 @@
 dv/checkers/kvr_lock_checker.sv
 dv/tests/tb_lock.sv
+dv/tests/tb_lock_model.sv

@@ -1,6 +1,11 @@
-// Unit testbench of the lock unit on the leader path.
+// Unit testbench of the lock unit: leader, follower, compensator, fallback and set switching.
 module tb_lock;
   parameter PHASES_PER_DIE = 4;
+  parameter SCENARIO = 0;  // 0 leader and offsets, 1 follower, 2 compensator, 3 loss, 4 merge, 5 period writes, 6 commit
+  parameter PPM = 200;  // leader clock slower than the follower's by this much
+  parameter LOG2_M = 4;
+  parameter LOSS_COUNT = 2;
+  parameter DIES = 1;  // dies on the line, 2 or 3 in the merge scenario
 
   localparam TIME_W = 18;
   localparam SLOT_W = 5;
@@ -9,19 +14,54 @@ module tb_lock;
   localparam [TIME_W-1:0] PERIOD_DEFAULT = 18'h21340;  // 531.25
   localparam [TIME_W-1:0] PERIOD_MIN = 18'h11b55;  // 283.33
   localparam [TIME_W-1:0] PERIOD_MAX = 18'h2c455;  // 708.33
+  localparam longint HALF = 1000000;  // half clock period, so one unit is one ppm
+  localparam int LINE_DELAY = 5;  // cycles
+  localparam longint MAX_CYCLES = 2400000;
+  localparam int CHECK_PERIODS = 2000;
+  localparam real TARGET_COUNTS = 3.0;
 
+  // CLOCKS
   logic clk;
+  logic lead_clk;
+  longint lead_half;
+
+  initial begin
+    clk = 1'b0;
+    forever #(HALF) clk = ~clk;
+  end
+
+  initial begin
+    lead_half = HALF + PPM;
+    lead_clk  = 1'b0;
+    forever #(lead_half) lead_clk = ~lead_clk;
+  end
+
+  // DIE 0 SETTINGS AND STACK
   logic rst_n;
   logic [TIME_W-1:0] period;
   logic [7:0] sync_width;
+  logic [7:0] capture_window;
+  logic [7:0] max_slew;
+  logic [3:0] log2_m;
+  logic [3:0] loss_count;
+  logic [7:0] zero_bin;
+  logic [7:0] fallback_bin;
+  logic [7:0] blackout;
   logic leader;
   logic sync_en;
   logic [NPHASE_W-1:0] phases;
   logic [PHASES_PER_DIE*SLOT_W-1:0] slots;
   logic [PHASES_PER_DIE-1:0] slot_valid;
-  logic frame_start;
-  logic [9:0] frame_count;
-  logic sync_line;
+  logic switch_armed;
+  logic [NPHASE_W-1:0] next_phases;
+  logic [PHASES_PER_DIE*SLOT_W-1:0] next_slots;
+  logic [PHASES_PER_DIE-1:0] next_valid;
+  logic next_ready;
+
+  wire frame_start;
+  wire [9:0] frame_count;
+  wire cfg_switch = switch_armed && frame_start;
+  wire sync_sync;
   wire sync_pull;
   wire [TIME_W-1:0] lock_period;
   wire signed [9:0] lock_adjust;
@@ -38,67 +78,335 @@ module tb_lock;
   kvr_lock #(
       .PHASES_PER_DIE(PHASES_PER_DIE)
   ) dut (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .period_i           (period),
-      .sync_width_i       (sync_width),
-      .line_delay_i       (8'd5),
-      .capture_window_i   (8'd32),
-      .max_slew_i         (8'd8),
-      .log2_m_i           (4'd4),
-      .loss_count_i       (4'd2),
-      .zero_bin_i         (8'd1),
-      .fallback_bin_i     (8'd2),
-      .blackout_i         (8'd8),
-      .enum_leader_i      (leader),
-      .enum_sync_en_i     (sync_en),
-      .enum_phases_i      (phases),
-      .seq_slot_i         (slots),
-      .seq_slot_valid_i   (slot_valid),
-      .dpwm_frame_start_i (frame_start),
-      .dpwm_frame_count_i (frame_count),
-      .sync_sync_i        (sync_line),
-      .sync_pull_o        (sync_pull),
-      .lock_period_o      (lock_period),
-      .lock_adjust_o      (lock_adjust),
-      .lock_adjust_valid_o(lock_adjust_valid),
-      .lock_offset_o      (lock_offset),
-      .lock_locked_o      (lock_locked),
-      .lock_fallback_o    (lock_fallback),
-      .lock_trim_o        (lock_trim)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .period_i             (period),
+      .sync_width_i         (sync_width),
+      .line_delay_i         (8'(LINE_DELAY)),
+      .capture_window_i     (capture_window),
+      .max_slew_i           (max_slew),
+      .log2_m_i             (log2_m),
+      .loss_count_i         (loss_count),
+      .zero_bin_i           (zero_bin),
+      .fallback_bin_i       (fallback_bin),
+      .blackout_i           (blackout),
+      .enum_leader_i        (leader),
+      .enum_sync_en_i       (sync_en),
+      .enum_phases_i        (phases),
+      .enum_cfg_switch_i    (cfg_switch),
+      .seq_slot_i           (slots),
+      .seq_slot_valid_i     (slot_valid),
+      .seq_next_phases_i    (next_phases),
+      .seq_next_slot_i      (next_slots),
+      .seq_next_slot_valid_i(next_valid),
+      .seq_next_ready_i     (next_ready),
+      .dpwm_frame_start_i   (frame_start),
+      .dpwm_frame_count_i   (frame_count),
+      .sync_sync_i          (sync_sync),
+      .sync_pull_o          (sync_pull),
+      .lock_period_o        (lock_period),
+      .lock_adjust_o        (lock_adjust),
+      .lock_adjust_valid_o  (lock_adjust_valid),
+      .lock_offset_o        (lock_offset),
+      .lock_locked_o        (lock_locked),
+      .lock_fallback_o      (lock_fallback),
+      .lock_trim_o          (lock_trim)
   );
 
-  always begin
-    clk = 1'b0;
-    #1;
-    clk = 1'b1;
-    #1;
+  // The real timebase reads the period and the adjustments as it will on the die.
+  kvr_dpwm #(
+      .PHASES_PER_DIE(PHASES_PER_DIE),
+      .DITHER_BITS   (0)
+  ) u_timebase (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .lock_period_i      (lock_period),
+      .lock_adjust_i      (lock_adjust),
+      .lock_adjust_valid_i(lock_adjust_valid),
+      .enum_frame_align_i (1'b0),
+      .dpwm_frame_start_o (frame_start),
+      .dpwm_frame_count_o (frame_count),
+      .lock_offset_i      (lock_offset),
+      .vloop_ontime_s4_i  ('0),
+      .share_trim_i       ('0),
+      .charge_ontime_i    ('0),
+      .min_on_i           (8'd0),
+      .min_off_i          (8'd0),
+      .ch_enable_i        ('0),
+      .ch_charge_i        ('0),
+      .ch_force_on_i      ('0),
+      .ch_force_low_i     ('0),
+      .ch_force_tri_i     ('0),
+      .ch_cut_i           ('0),
+      .pwm_o              (),
+      .dpwm_high_o        (),
+      .dpwm_ontime_s5_o   ()
+  );
+
+  kvr_sync u_line_sync (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .sync_d_i(sync_line),
+      .sync_q_o(sync_sync)
+  );
+
+  tb_lock_model m0 (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .line_delay       (8'(LINE_DELAY)),
+      .capture_window   (capture_window),
+      .blackout         (blackout),
+      .max_slew         (max_slew),
+      .log2_m           (log2_m),
+      .loss_count       (loss_count),
+      .zero_bin         (zero_bin),
+      .fallback_bin     (fallback_bin),
+      .sync_width       (sync_width),
+      .period_force     (period),
+      .leader           (leader),
+      .sync_en          (sync_en),
+      .cfg_switch       (cfg_switch),
+      .frame_start      (frame_start),
+      .frame_count      (frame_count),
+      .sync_sync        (sync_sync),
+      .lock_adjust      (lock_adjust),
+      .lock_adjust_valid(lock_adjust_valid),
+      .lock_trim        (lock_trim),
+      .lock_period      (lock_period),
+      .lock_fallback    (lock_fallback),
+      .lock_locked      (lock_locked)
+  );
+
+  // STAND-IN LEADER
+  // A timebase with the fraction accumulator and a SYNC pull flop in its own
+  // clock, as the leader die has.
+  bit lead_run;
+  bit lead_on;
+  int lead_count;
+  int lead_length;
+  int lead_fraction;
+  int lead_left;
+  logic lead_pull;
+  longint lead_starts[$];
+
+  always @(posedge lead_clk) begin
+    if (!lead_run) begin
+      lead_count <= 0;
+      lead_pull <= 1'b0;
+      lead_left <= 0;
+      lead_fraction <= 0;
+    end else begin
+      if (lead_count == 0) begin
+        int sum;
+        sum = lead_fraction + int'(period[7:0]);
+        lead_length = int'(period[TIME_W-1:8]) + (sum >> 8);
+        lead_fraction <= sum & 255;
+        lead_starts.push_back($time - 2 * lead_half);
+        if (lead_starts.size() > 4) void'(lead_starts.pop_front());
+        lead_left <= sync_width;
+        lead_pull <= lead_on && (sync_width != 0);
+      end else if (lead_left != 0) begin
+        lead_left <= lead_left - 1;
+        lead_pull <= lead_pull && (lead_left != 1);
+      end
+      lead_count <= (lead_count + 1 >= lead_length) ? 0 : lead_count + 1;
+    end
   end
 
-  // TIMEBASE STAND-IN
-  // Frames last the integer part of the period, which is all the lock unit sees.
+  // SYNC LINE
+  // Every pull reaches the line LINE_DELAY cycles later. The line is low
+  // while any die pulls.
+  logic lead_pull_line;
+  logic dut_pull_line;
+  logic [DIES-1:0] die_pull_line;
+  wire [DIES-1:0] die_pull;
+
+  assign die_pull[0] = 1'b0;
+
+  initial begin
+    lead_pull_line = 1'b0;
+    dut_pull_line = 1'b0;
+    die_pull_line = '0;
+  end
+
+  always @(lead_pull) lead_pull_line <= #(2 * HALF * LINE_DELAY) lead_pull;
+  always @(sync_pull) dut_pull_line <= #(2 * HALF * LINE_DELAY) sync_pull;
+
+  wire sync_line = !(lead_pull_line || dut_pull_line || |die_pull_line);
+
+  // OTHER DIES
+  // Further followers with their own clocks for the merged fallback pulse.
+  logic [DIES-1:0] die_rst_n;
+  longint die_start[DIES];
+  int die_errors[DIES];
+  localparam longint DIE_PPM[3] = '{0, 150, -250};
+
+  genvar die;
+  generate
+    for (die = 1; die < DIES; die = die + 1) begin : g_die
+      logic die_clk;
+      wire die_frame_start;
+      wire [9:0] die_frame_count;
+      wire die_sync_sync;
+      wire [TIME_W-1:0] die_period;
+      wire signed [9:0] die_adjust;
+      wire die_adjust_valid;
+      wire [PHASES_PER_DIE*TIME_W-1:0] die_offset;
+      wire die_locked;
+      wire die_fallback;
+      wire signed [TIME_W-1:0] die_trim;
+
+      initial begin
+        die_clk = 1'b0;
+        forever #(HALF + DIE_PPM[die]) die_clk = ~die_clk;
+      end
+
+      always @(die_pull[die]) die_pull_line[die] <= #(2 * HALF * LINE_DELAY) die_pull[die];
+
+      int die_cycles;
+
+      always @(posedge die_clk) begin
+        if (die_frame_start) die_start[die] = $time - 2 * (HALF + DIE_PPM[die]);
+        die_cycles = die_rst_n[die] ? die_cycles + 1 : 0;
+        u_model.check_enable = die_cycles > 4;
+        die_errors[die] = u_model.errors;
+      end
+
+      kvr_lock #(
+          .PHASES_PER_DIE(PHASES_PER_DIE)
+      ) u_lock (
+          .clk                  (die_clk),
+          .rst_n                (die_rst_n[die]),
+          .period_i             (period),
+          .sync_width_i         (sync_width),
+          .line_delay_i         (8'(LINE_DELAY)),
+          .capture_window_i     (capture_window),
+          .max_slew_i           (max_slew),
+          .log2_m_i             (log2_m),
+          .loss_count_i         (loss_count),
+          .zero_bin_i           (zero_bin),
+          .fallback_bin_i       (fallback_bin),
+          .blackout_i           (blackout),
+          .enum_leader_i        (1'b0),
+          .enum_sync_en_i       (sync_en),
+          .enum_phases_i        (phases),
+          .enum_cfg_switch_i    (1'b0),
+          .seq_slot_i           (slots),
+          .seq_slot_valid_i     (slot_valid),
+          .seq_next_phases_i    (phases),
+          .seq_next_slot_i      (slots),
+          .seq_next_slot_valid_i(slot_valid),
+          .seq_next_ready_i     (1'b0),
+          .dpwm_frame_start_i   (die_frame_start),
+          .dpwm_frame_count_i   (die_frame_count),
+          .sync_sync_i          (die_sync_sync),
+          .sync_pull_o          (die_pull[die]),
+          .lock_period_o        (die_period),
+          .lock_adjust_o        (die_adjust),
+          .lock_adjust_valid_o  (die_adjust_valid),
+          .lock_offset_o        (die_offset),
+          .lock_locked_o        (die_locked),
+          .lock_fallback_o      (die_fallback),
+          .lock_trim_o          (die_trim)
+      );
+
+      kvr_dpwm #(
+          .PHASES_PER_DIE(PHASES_PER_DIE),
+          .DITHER_BITS   (0)
+      ) u_timebase (
+          .clk                (die_clk),
+          .rst_n              (die_rst_n[die]),
+          .lock_period_i      (die_period),
+          .lock_adjust_i      (die_adjust),
+          .lock_adjust_valid_i(die_adjust_valid),
+          .enum_frame_align_i (1'b0),
+          .dpwm_frame_start_o (die_frame_start),
+          .dpwm_frame_count_o (die_frame_count),
+          .lock_offset_i      (die_offset),
+          .vloop_ontime_s4_i  ('0),
+          .share_trim_i       ('0),
+          .charge_ontime_i    ('0),
+          .min_on_i           (8'd0),
+          .min_off_i          (8'd0),
+          .ch_enable_i        ('0),
+          .ch_charge_i        ('0),
+          .ch_force_on_i      ('0),
+          .ch_force_low_i     ('0),
+          .ch_force_tri_i     ('0),
+          .ch_cut_i           ('0),
+          .pwm_o              (),
+          .dpwm_high_o        (),
+          .dpwm_ontime_s5_o   ()
+      );
+
+      kvr_sync u_line_sync (
+          .clk     (die_clk),
+          .rst_n   (die_rst_n[die]),
+          .sync_d_i(sync_line),
+          .sync_q_o(die_sync_sync)
+      );
+
+      tb_lock_model u_model (
+          .clk              (die_clk),
+          .rst_n            (die_rst_n[die]),
+          .line_delay       (8'(LINE_DELAY)),
+          .capture_window   (capture_window),
+          .blackout         (blackout),
+          .max_slew         (max_slew),
+          .log2_m           (log2_m),
+          .loss_count       (loss_count),
+          .zero_bin         (zero_bin),
+          .fallback_bin     (fallback_bin),
+          .sync_width       (sync_width),
+          .period_force     (period),
+          .leader           (1'b0),
+          .sync_en          (sync_en),
+          .cfg_switch       (1'b0),
+          .frame_start      (die_frame_start),
+          .frame_count      (die_frame_count),
+          .sync_sync        (die_sync_sync),
+          .lock_adjust      (die_adjust),
+          .lock_adjust_valid(die_adjust_valid),
+          .lock_trim        (die_trim),
+          .lock_period      (die_period),
+          .lock_fallback    (die_fallback),
+          .lock_locked      (die_locked)
+      );
+    end
+  endgenerate
+
+  // WATCHDOG AND FRAME TIMES
   always @(posedge clk) begin
     edge_count <= edge_count + 1;
-    if (frame_count + 10'd1 >= period[TIME_W-1:8]) frame_count <= 10'd0;
-    else frame_count <= frame_count + 10'd1;
+    if (edge_count > MAX_CYCLES) begin
+      $display("TEST FAILED: cycle watchdog");
+      $finish;
+    end
+    if (frame_start) die_start[0] = $time - 2 * HALF;
   end
 
-  assign frame_start = (frame_count == 10'd0);
-  assign sync_line   = !sync_pull;
-
-  // REFERENCE MODEL
+  // REFERENCE MODEL OF THE OFFSETS
   function automatic logic [TIME_W-1:0] expected_offset(input logic [TIME_W-1:0] t, input int n,
                                                         input int slot, input bit valid);
     if (!valid || n == 0 || slot >= n) return '0;
     return TIME_W'(slot * (t / n));
   endfunction
 
+  function automatic logic [PHASES_PER_DIE*TIME_W-1:0] expected_set(
+      input logic [TIME_W-1:0] t, input int n, input logic [PHASES_PER_DIE*SLOT_W-1:0] s,
+      input logic [PHASES_PER_DIE-1:0] v);
+    logic [PHASES_PER_DIE*TIME_W-1:0] set;
+    for (int phase = 0; phase < PHASES_PER_DIE; phase++)
+    set[phase*TIME_W+:TIME_W] = expected_offset(t, n, s[phase*SLOT_W+:SLOT_W], v[phase]);
+    return set;
+  endfunction
+
   task automatic fail(input string what);
     errors++;
-    $display("ERROR %0t: %s", $time, what);
+    if (errors < 30) $display("ERROR %0t: %s", $time, what);
   endtask
 
-  // SYNC PULSE MODEL
+  // LEADER SYNC PULSE MODEL
   longint pulse_edge;
   bit pulse_valid;
   int pulse_width;
@@ -115,7 +423,7 @@ module tb_lock;
     end
   end
 
-  // CYCLE CHECKS
+  // LEADER CYCLE CHECKS
   logic [PHASES_PER_DIE*TIME_W-1:0] offset_seen;
   bit frame_edge;
   bit reset_edge;
@@ -127,23 +435,126 @@ module tb_lock;
   end
 
   always @(negedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      if (reset_seen && (lock_offset !== '0 || sync_pull !== 1'b0))
+        fail("outputs not cleared in reset");
+    end else if (SCENARIO == 0) begin
       bit pull_expected;
       pull_expected = pulse_valid && (edge_count - 1 - pulse_edge) < pulse_width;
       checks++;
       if (sync_pull !== pull_expected)
         fail($sformatf("SYNC pull %b, expected %b", sync_pull, pull_expected));
-      if (lock_period !== period) fail("lock period differs from the period setting");
       if (lock_adjust_valid !== 1'b0) fail("adjust valid on the leader path");
-      if (lock_locked !== (leader && sync_en)) fail("locked does not follow the leader");
       if (lock_fallback !== 1'b0 || lock_trim !== '0) fail("fallback or trim without a follower");
-      if (!reset_edge && lock_offset !== offset_seen && !frame_edge)
-        fail("offsets changed away from a frame start");
-    end else if (reset_seen && (lock_offset !== '0 || sync_pull !== 1'b0)) begin
-      fail("outputs not cleared in reset");
     end
+    if (rst_n && !reset_edge && lock_offset !== offset_seen && !frame_edge)
+      fail("offsets changed away from a frame start");
     offset_seen = lock_offset;
     reset_seen  = !rst_n;
+  end
+
+  // Locked follows the mode inputs without a register, so it is sampled at
+  // the clock edge, away from the stimulus at the falling edge.
+  always @(posedge clk) begin
+    if (rst_n && SCENARIO == 0 && lock_locked !== (leader && sync_en))
+      fail($sformatf("locked %b with leader %b and sync enable %b", lock_locked, leader, sync_en));
+  end
+
+  // OWN PERIOD OF EVERY FRAME
+  // At each frame start the timebase takes lock_period. The offsets in force
+  // from the next cycle must come from that period, for one of the recent
+  // configurations, and the frame must be as long as that period gives.
+  typedef struct {
+    int n;
+    logic [PHASES_PER_DIE*SLOT_W-1:0] s;
+    logic [PHASES_PER_DIE-1:0] v;
+  } config_t;
+  config_t recent[$];
+  bit own_period_check;
+  int frames_checked;
+  logic [TIME_W-1:0] frame_period;
+  longint frame_begin;
+  bit frame_pending;
+
+  task automatic note_config(input int n, input logic [PHASES_PER_DIE*SLOT_W-1:0] s,
+                             input logic [PHASES_PER_DIE-1:0] v);
+    recent.push_back('{n, s, v});
+    if (recent.size() > 4) void'(recent.pop_front());
+  endtask
+
+  always @(posedge clk) begin
+    if (own_period_check && rst_n) begin
+      if (frame_edge && frame_pending) begin
+        bit found;
+        found = 0;
+        foreach (recent[i])
+        if (lock_offset == expected_set(frame_period, recent[i].n, recent[i].s, recent[i].v))
+          found = 1;
+        checks++;
+        if (!found)
+          fail($sformatf("offsets %h do not belong to the period %h in force", lock_offset,
+                         frame_period));
+      end
+      if (frame_start) begin
+        if (frame_pending) begin
+          int length;
+          length = int'(edge_count - frame_begin);
+          checks++;
+          frames_checked++;
+          if (length != int'(frame_period[TIME_W-1:8]) &&
+              !(length == int'(frame_period[TIME_W-1:8]) + 1 && frame_period[7:0] != 0))
+            fail($sformatf("frame of %0d cycles for period %h", length, frame_period));
+        end
+        frame_pending = 1;
+        frame_begin = edge_count;
+        frame_period = lock_period;
+      end
+    end else begin
+      frame_pending = 0;
+    end
+  end
+
+  // PHASE MEASUREMENT
+  // Each follower frame start is compared with the nearest leader frame
+  // start, in leader counts, and so is the turn-on of the last slot.
+  bit measure;
+  real worst_frame;
+  real worst_turn_on;
+  int periods_measured;
+
+  longint own_starts[$];
+  int own_offsets[$];
+
+  // A frame start is measured 40 cycles later, when the leader's nearest
+  // frame start has certainly been seen.
+  always @(posedge clk) begin
+    if (measure && frame_start) begin
+      own_starts.push_back($time - 2 * HALF);
+      own_offsets.push_back(int'(lock_offset[(PHASES_PER_DIE-1)*TIME_W+8+:10]));
+    end
+    if (own_starts.size() > 0 && own_starts[0] + 80 * HALF < $time) begin
+      longint own;
+      longint best;
+      real error;
+      real turn_on_error;
+      int last_offset;
+      own = own_starts.pop_front();
+      last_offset = own_offsets.pop_front();
+      best = lead_starts[0];
+      foreach (lead_starts[i]) begin
+        if ((lead_starts[i] > own ? lead_starts[i] - own : own - lead_starts[i]) <
+            (best > own ? best - own : own - best))
+          best = lead_starts[i];
+      end
+      error = real'(own - best) / real'(2 * lead_half);
+      turn_on_error = (real'(own - best) + real'(last_offset) * real'(2 * HALF - 2 * lead_half)) /
+          real'(2 * lead_half);
+      if (error < 0) error = -error;
+      if (turn_on_error < 0) turn_on_error = -turn_on_error;
+      if (error > worst_frame) worst_frame = error;
+      if (turn_on_error > worst_turn_on) worst_turn_on = turn_on_error;
+      periods_measured++;
+    end
   end
 
   // STIMULUS
@@ -155,29 +566,32 @@ module tb_lock;
     phases = NPHASE_W'(n);
     slots = s;
     slot_valid = v;
+    note_config(n, s, v);
   endtask
 
-  // first frame start at least SETTLE cycles on, then every offset is checked
+  // A set is in force at the first frame start SETTLE cycles after the change,
+  // or one frame later when an armed set was still waiting.
   task automatic check_applied();
     longint start;
+    logic [PHASES_PER_DIE*TIME_W-1:0] want;
     start = edge_count;
+    want  = expected_set(period, phases, slots, slot_valid);
     do @(posedge clk); while (!(frame_start && edge_count - start >= SETTLE));
     @(negedge clk);
-    for (int phase = 0; phase < PHASES_PER_DIE; phase++) begin
-      logic [TIME_W-1:0] want;
-      want = expected_offset(period, phases, slots[phase*SLOT_W+:SLOT_W], slot_valid[phase]);
-      checks++;
-      if (lock_offset[phase*TIME_W+:TIME_W] !== want)
-        fail($sformatf(
-             "N=%0d period=%h phase %0d slot %0d: offset %h, expected %h",
-             phases,
-             period,
-             phase,
-             slots[phase*SLOT_W+:SLOT_W],
-             lock_offset[phase*TIME_W+:TIME_W],
-             want
-             ));
+    if (lock_offset !== want) begin
+      wait_frames(1);
+      @(negedge clk);
     end
+    checks++;
+    if (lock_offset !== want || lock_period !== period)
+      fail($sformatf(
+           "N=%0d period=%h: offsets %h period %h, expected %h",
+           phases,
+           period,
+           lock_offset,
+           lock_period,
+           want
+           ));
   endtask
 
   function automatic logic [PHASES_PER_DIE*SLOT_W-1:0] spread_slots(input int n, input int first);
@@ -194,30 +608,36 @@ module tb_lock;
     end
   endtask
 
+  task automatic wait_lead_periods(input int count);
+    repeat (count) begin
+      @(posedge lead_clk);
+      while (lead_count != 0) @(posedge lead_clk);
+    end
+  endtask
+
+  // Releases the follower so that its first full frame starts about
+  // `offset` counts after a leader frame start. The first frame after reset
+  // is 2 cycles long.
+  task automatic start_follower(input int offset);
+    rst_n = 1'b0;
+    leader = 1'b0;
+    sync_en = 1'b1;
+    lead_run = 1'b1;
+    @(posedge lead_clk iff lead_count == 0);
+    #(2 * HALF * (longint'(int'(period[TIME_W-1:8]) + offset) - 3));
+    @(negedge clk);
+    rst_n = 1'b1;
+    lead_on = 1'b1;
+    repeat (4) @(negedge clk);
+    m0.check_enable = 1'b1;
+  endtask
+
   int seed;
   int directed_n[5] = '{1, 3, 4, 31, 32};
   logic [TIME_W-1:0] directed_t[3] = '{PERIOD_DEFAULT, PERIOD_MIN, PERIOD_MAX};
 
-  initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
-    rst_n = 1'b0;
-    period = PERIOD_DEFAULT;
-    sync_width = 8'd16;
-    leader = 1'b1;
-    sync_en = 1'b0;
-    phases = '0;
-    slots = '0;
-    slot_valid = '0;
-    frame_count = 10'd0;
-    repeat (5) @(negedge clk);
-    rst_n = 1'b1;
-
-    // offsets stay zero until a set is valid
-    repeat (3) @(negedge clk);
-    if (lock_offset !== '0) fail("offsets not zero before the first set");
-
-    // leader SYNC at each frame start
+  // SCENARIOS
+  task automatic leader_and_offsets();
     @(negedge clk);
     sync_en = 1'b1;
     wait_frames(3);
@@ -234,7 +654,7 @@ module tb_lock;
     configure(PERIOD_DEFAULT, 32, {SLOT_W'(31), SLOT_W'(30), SLOT_W'(16), SLOT_W'(1)}, 4'b1010);
     check_applied();
 
-    // N changes together with the slots, offsets move at a frame start only
+    // N changes together with the slots
     configure(PERIOD_DEFAULT, 16, spread_slots(16, 0), '1);
     check_applied();
     configure(PERIOD_DEFAULT, 32, spread_slots(32, 1), '1);
@@ -291,17 +711,261 @@ module tb_lock;
       if (lock_offset !== '0) fail("offsets not zero after reset");
       check_applied();
     end
+  endtask
 
+  task automatic follower();
+    real expected_trim;
+    start_follower(int'($urandom_range(0, 24)) - 12);
+    wait_lead_periods(200);
+    m0.clear_stats();
+    worst_frame = 0;
+    worst_turn_on = 0;
+    measure = 1'b1;
+    wait_lead_periods(CHECK_PERIODS);
+    measure = 1'b0;
+    expected_trim = real'(period) * real'(PPM) * 1.0e-6;
+    $display("PPM %0d: worst frame start %.2f counts, last slot turn-on %.2f counts over %0d periods",
+             PPM, worst_frame, worst_turn_on, periods_measured);
+    $display("PPM %0d: trim %0d (rate %.1f), first window %0d, largest accepted error %0d",
+             PPM, lock_trim, expected_trim, m0.first_trim, m0.max_error);
+    checks++;
+    if (worst_frame > TARGET_COUNTS || worst_turn_on > TARGET_COUNTS)
+      fail("phase error beyond the 3-count target");
+    if (periods_measured < CHECK_PERIODS - 5) fail("too few periods measured");
+    if (!lock_locked || lock_fallback) fail("follower not locked");
+    if (real'(lock_trim) > expected_trim + 20.0 || real'(lock_trim) < expected_trim - 20.0)
+      fail("trim far from the clock rate");
+  endtask
+
+  task automatic compensator();
+    int steps_before;
+    start_follower(4);
+    wait_lead_periods(3 * (1 << LOG2_M) + 4);
+    checks++;
+    if (m0.windows < 1) fail("no compensator window closed");
+    $display("first window trim %0d, expected about %.1f", m0.first_trim,
+             real'(period) * real'(PPM) * 1.0e-6);
+    // the leader clock moves by 300 ppm, and the trim follows one LSB a window
+    steps_before = m0.trim_steps;
+    lead_half = HALF + PPM - 300;
+    wait_lead_periods(60 * (1 << LOG2_M));
+    $display("trim %0d after %0d one-LSB steps, expected about %.1f", lock_trim,
+             m0.trim_steps - steps_before, real'(period) * real'(PPM - 300) * 1.0e-6);
+    checks++;
+    if (m0.trim_steps - steps_before < 30) fail("trim did not step toward the count");
+    if (real'(lock_trim) > real'(period) * real'(PPM - 300) * 1.0e-6 + 24.0 ||
+        real'(lock_trim) < real'(period) * real'(PPM - 300) * 1.0e-6 - 24.0)
+      fail("trim did not reach the new rate");
+  endtask
+
+  task automatic loss();
+    logic signed [TIME_W-1:0] trim_kept;
+    start_follower(-3);
+    wait_lead_periods(40);
+    checks++;
+    if (!lock_locked) fail("not locked before the loss");
+    trim_kept = lock_trim;
+    lead_on = 1'b0;
+    wait_frames(LOSS_COUNT + 2);
+    checks++;
+    if (!lock_fallback || lock_locked) fail("no fallback after the loss");
+    if (lock_trim !== trim_kept) fail("trim not kept in fallback");
+    wait_frames(20);
+    // the leader returns and the die leaves fallback at a switch
+    lead_on = 1'b1;
+    wait_frames(10);
+    checks++;
+    if (!lock_fallback) fail("left fallback without a switch");
+    @(negedge clk);
+    switch_armed = 1'b1;
+    wait_frames(1);
+    @(negedge clk);
+    switch_armed = 1'b0;
+    wait_frames(2 * (1 << LOG2_M) + 4);
+    checks++;
+    if (lock_fallback || !lock_locked) fail("not locked again after the switch");
+  endtask
+
+  task automatic merge();
+    real worst;
+    capture_window = 8'd64;
+    sync_width = 8'd64;
+    rst_n = 1'b0;
+    leader = 1'b0;
+    sync_en = 1'b1;
+    repeat (3) @(negedge clk);
+    // die 2 starts first, die 0 25 counts later and die 1 30 counts after that
+    if (DIES > 2) die_rst_n[DIES-1] = 1'b1;
+    #(2 * HALF * 25);
+    rst_n = 1'b1;
+    #(2 * HALF * 30);
+    die_rst_n[DIES > 1 ? 1 : 0] = 1'b1;
+    repeat (4) @(negedge clk);
+    m0.check_enable = 1'b1;
+    wait_frames(150);
+    worst = 0;
+    for (int frame = 0; frame < 300; frame++) begin
+      longint low;
+      longint high;
+      wait_frames(1);
+      repeat (265) @(posedge clk);
+      low  = die_start[0];
+      high = die_start[0];
+      for (int d = 1; d < DIES; d++) begin
+        if (die_start[d] < low) low = die_start[d];
+        if (die_start[d] > high) high = die_start[d];
+      end
+      if (real'(high - low) / real'(2 * HALF) > worst) worst = real'(high - low) / real'(2 * HALF);
+      if (m0.verbose && frame % 50 == 0)
+        for (int d = 1; d < DIES; d++)
+        $display("frame %0d die %0d starts %.1f counts from die 0", frame, d,
+                 real'(die_start[d] - die_start[0]) / real'(2 * HALF));
+    end
+    $display("%0d dies: largest frame start spread %.2f counts after convergence (5%% is %.1f)",
+             DIES, worst, real'(period) / 256.0 * 0.05);
+    checks++;
+    if (!lock_fallback) fail("die 0 not in fallback");
+    if (worst > real'(period) / 256.0 * 0.05) fail("dies not within 5% of the period");
+    if (m0.fallback_steps < 5) fail("interval counter made too few steps");
+  endtask
+
+  task automatic period_writes();
+    logic [TIME_W-1:0] order[3] = '{PERIOD_DEFAULT, PERIOD_MIN, PERIOD_MAX};
+    configure(PERIOD_DEFAULT, 4, spread_slots(4, 0), '1);
+    @(negedge clk);
+    sync_en = 1'b1;
+    wait_frames(3);
+    own_period_check = 1'b1;
+    for (int round = 0; round < 30; round++) begin
+      logic [TIME_W-1:0] t;
+      int lead;
+      t = order[(round + 1) % 3];
+      // writes land from 40 cycles before a frame end up to the frame start
+      lead = round < 10 ? round : $urandom_range(0, 40);
+      wait_frames(1);
+      while (frame_count + 10'(lead) + 10'd2 < 10'(lock_period[TIME_W-1:8])) @(negedge clk);
+      configure(t, 4, spread_slots(4, 0), '1);
+      wait_frames(2);
+      @(negedge clk);
+      checks++;
+      if (frame_period !== t) fail($sformatf("period %h not in force two frames after the write", t));
+    end
+    wait_frames(3);
+    $display("%0d frames checked against the period in force", frames_checked);
+  endtask
+
+  task automatic commit_switch(input int n_new, input int first);
+    logic [PHASES_PER_DIE*TIME_W-1:0] old_set;
+    logic [PHASES_PER_DIE*TIME_W-1:0] new_set;
+    logic [PHASES_PER_DIE*SLOT_W-1:0] s_new;
+    s_new = spread_slots(n_new, first);
+    new_set = expected_set(period, n_new, s_new, '1);
+    old_set = expected_set(period, phases, slots, slot_valid);
+    @(negedge clk);
+    next_phases = NPHASE_W'(n_new);
+    next_slots = s_new;
+    next_valid = '1;
+    next_ready = 1'b1;
+    note_config(n_new, s_new, '1);
     wait_frames(2);
-    $display("%0d checks, %0d errors", checks, errors);
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED");
-    $finish;
-  end
+    @(negedge clk);
+    switch_armed = 1'b1;
+    @(posedge clk);
+    while (!frame_start) begin
+      checks++;
+      if (lock_offset !== old_set) fail("offsets changed before the switch");
+      @(posedge clk);
+    end
+    // the sequencer and enumeration move to the new values after the switch
+    @(negedge clk);
+    switch_armed = 1'b0;
+    next_ready = 1'b0;
+    phases = NPHASE_W'(n_new);
+    slots = s_new;
+    checks++;
+    if (lock_offset !== new_set) fail($sformatf("offsets %h after the switch, expected %h", lock_offset, new_set));
+    for (int frame = 0; frame < 3; frame++) begin
+      wait_frames(1);
+      @(negedge clk);
+      checks++;
+      if (lock_offset !== new_set) fail("offsets moved after the switch");
+    end
+  endtask
+
+  task automatic commits();
+    configure(PERIOD_DEFAULT, 16, spread_slots(16, 0), '1);
+    @(negedge clk);
+    sync_en = 1'b1;
+    check_applied();
+    own_period_check = 1'b1;
+    commit_switch(32, 1);
+    commit_switch(16, 2);
+    commit_switch(32, 3);
+    commit_switch(16, 0);
+  endtask
 
   initial begin
-    #4000000;
-    $display("TEST FAILED: timeout");
+    errors = 0;
+    checks = 0;
+    frames_checked = 0;
+    periods_measured = 0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    rst_n = 1'b0;
+    die_rst_n = 1'b0;
+    period = PERIOD_DEFAULT;
+    sync_width = 8'd16;
+    capture_window = 8'd32;
+    max_slew = 8'd8;
+    log2_m = 4'(LOG2_M);
+    loss_count = 4'(LOSS_COUNT);
+    zero_bin = 8'd1;
+    fallback_bin = 8'd2;
+    blackout = 8'd8;
+    leader = 1'b1;
+    sync_en = 1'b0;
+    phases = 6'd4;
+    slots = spread_slots(4, 0);
+    slot_valid = '1;
+    switch_armed = 1'b0;
+    next_phases = phases;
+    next_slots = slots;
+    next_valid = slot_valid;
+    next_ready = 1'b0;
+    edge_count = 0;
+    lead_run = 1'b0;
+    lead_on = 1'b0;
+    if (SCENARIO == 0) loss_count = 4'd0;
+    measure = 1'b0;
+    own_period_check = 1'b0;
+    note_config(4, slots, slot_valid);
+    if (SCENARIO == 0) begin
+      phases = '0;
+      slots  = '0;
+      slot_valid = '0;
+    end
+    repeat (5) @(negedge clk);
+    if (SCENARIO == 0 || SCENARIO >= 5) rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+    if (SCENARIO == 0 && lock_offset !== '0) fail("offsets not zero before the first set");
+
+    case (SCENARIO)
+      0: leader_and_offsets();
+      1: follower();
+      2: compensator();
+      3: loss();
+      4: merge();
+      5: period_writes();
+      default: commits();
+    endcase
+
+    wait_frames(2);
+    errors += m0.errors;
+    if (SCENARIO == 4) for (int d = 1; d < DIES; d++) errors += die_errors[d];
+    $display("%0d checks, %0d model windows, %0d accepted falls, %0d errors", checks, m0.windows,
+             m0.accepts, errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
     $finish;
   end
 

@@ -1,0 +1,366 @@
+// Reference model of one die's follower, compensator and fallback, written from the lock page.
+module tb_lock_model (
+    input logic clk,
+    input logic rst_n,
+    input logic [7:0] line_delay,
+    input logic [7:0] capture_window,
+    input logic [7:0] blackout,
+    input logic [7:0] max_slew,
+    input logic [3:0] log2_m,
+    input logic [3:0] loss_count,
+    input logic [7:0] zero_bin,
+    input logic [7:0] fallback_bin,
+    input logic [7:0] sync_width,
+    input logic [17:0] period_force,  // P, constant while the model runs
+    input logic leader,
+    input logic sync_en,
+    input logic cfg_switch,
+    input logic frame_start,
+    input logic [9:0] frame_count,
+    input logic sync_sync,
+    input logic signed [9:0] lock_adjust,
+    input logic lock_adjust_valid,
+    input logic signed [17:0] lock_trim,
+    input logic [17:0] lock_period,
+    input logic lock_fallback,
+    input logic lock_locked
+);
+  localparam int TRIM_MAX = 2047;
+  localparam longint STAMP_MOD = 64'd1 << 26;
+
+  typedef struct {
+    longint cycle;
+    int value;
+  } event_t;
+
+  int errors;
+  int accepts;
+  int misses_seen;
+  int windows;
+  int fallback_steps;
+  int first_trim;
+  int trim_steps;  // later windows that moved the trim
+  int max_error;  // largest |e| of the accepted falls since clear_stats
+  bit check_enable;  // compare every cycle
+
+  longint cycle;
+
+  // EDGES
+  bit line_prev;
+  int since;
+  bit rise_wait;
+
+  // WINDOWS
+  bit cand;
+  longint cand_y;
+  bit window_valid;
+  bit taken;
+
+  // MODES
+  bit fallback;
+  longint fallback_visible_at;
+  bit fallback_shown;
+  int misses;
+
+  // COMPENSATOR
+  bit comp_open;
+  longint comp_start;
+  int comp_periods;
+  bit first;
+  bit trimmed;
+  int trim;  // model trim after the latest update
+  int trim_shown;
+  longint trim_at;
+  int trim_pending;
+  bit trim_change;
+
+  // FALLBACK PAIRING
+  bit fb_fall;
+  int fb_error;
+  longint fb_accept;
+  bit fb_rise;
+  longint fb_rise_at;
+  int fb_rise_time;
+  bit fb_done;
+  int fb_width;
+  bit fb_decision;
+  longint fb_decide_at;
+  int fb_value;
+
+  event_t adjust_queue[$];
+
+  task automatic fail(input string what);
+    errors++;
+    if (errors < 20) $display("ERROR %0t model %m: %s", $time, what);
+  endtask
+
+  task automatic clear_stats();
+    max_error = 0;
+    accepts = 0;
+  endtask
+
+  function automatic int clamp(input int value, input int low, input int high);
+    return value < low ? low : (value > high ? high : value);
+  endfunction
+
+  task automatic compensate(input longint y);
+    int last;
+    last = (1 << log2_m) - 1;
+    if (verbose) $display("%0t %m open %b periods %0d last %0d", $time, comp_open, comp_periods, last);
+    if (!comp_open) begin
+      comp_open = 1;
+      comp_start = y;
+      comp_periods = 0;
+    end else if (comp_periods == last) begin
+      longint count;
+      longint trimmed_period;
+      longint diff;
+      longint bin;
+      int next;
+      count = (y - comp_start) % STAMP_MOD;
+      trimmed_period = longint'(period_force) + trim;
+      diff = 256 * count - (trimmed_period <<< log2_m);
+      bin = longint'(zero_bin) <<< log2_m;
+      if (first) begin
+        longint step;
+        step = diff >>> log2_m;
+        if (step > 100000) step = 100000;
+        if (step < -100000) step = -100000;
+        next = clamp(trim + int'(step), -TRIM_MAX, TRIM_MAX);
+        first_trim = next;
+      end else begin
+        next = trim;
+        if (diff > bin) next = clamp(trim + 1, -TRIM_MAX, TRIM_MAX);
+        else if (diff < -bin) next = clamp(trim - 1, -TRIM_MAX, TRIM_MAX);
+        if (next != trim) trim_steps++;
+      end
+      windows++;
+      first = 0;
+      trimmed = 1;
+      trim = next;
+      trim_pending = next;
+      trim_at = cycle + 8;
+      trim_change = 1;
+      comp_start = y;
+      comp_periods = 0;
+    end else begin
+      comp_periods++;
+    end
+  endtask
+
+  bit verbose;
+
+  initial begin
+    verbose = $test$plusargs("lock_verbose");
+    errors = 0;
+    accepts = 0;
+    misses_seen = 0;
+    windows = 0;
+    fallback_steps = 0;
+    first_trim = 0;
+    trim_steps = 0;
+    max_error = 0;
+    check_enable = 0;
+  end
+
+  task automatic accept(input longint y, input int e);
+    bit tracking;
+    tracking = sync_en && !leader && !fallback;
+    if (verbose) $display("%0t %m accept y %0d e %0d at %0d fallback %b", $time, y, e, cycle, fallback);
+    taken = 1;
+    accepts++;
+    if ((e < 0 ? -e : e) > max_error) max_error = e < 0 ? -e : e;
+    if (tracking) begin
+      misses = 0;
+      adjust_queue.push_back('{cycle + 3, clamp(e, -int'(max_slew), int'(max_slew))});
+      compensate(y);
+    end else if (sync_en && !leader && fallback) begin
+      fb_fall = 1;
+      fb_error = e;
+      fb_accept = cycle;
+      fb_rise = 0;
+    end
+  endtask
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle = 0;
+      line_prev = 1;
+      since = 1023;
+      rise_wait = 0;
+      cand = 0;
+      window_valid = 0;
+      taken = 0;
+      fallback = 0;
+      fallback_shown = 0;
+      fallback_visible_at = -1;
+      misses = 0;
+      comp_open = 0;
+      first = 1;
+      trimmed = 0;
+      trim = 0;
+      trim_shown = 0;
+      trim_change = 0;
+      fb_fall = 0;
+      fb_rise = 0;
+      fb_done = 0;
+      fb_decision = 0;
+      adjust_queue.delete();
+    end else begin
+      bit follower;
+      bit fall;
+      bit counted;
+      bit rise;
+      int latency;
+      int window;
+      int count;
+      follower = sync_en && !leader;
+      latency = 3 + line_delay;
+      window = capture_window;
+      count = frame_count;
+
+      // outputs of this cycle
+      if (check_enable && lock_period !== 18'(period_force + trim_shown))
+        fail($sformatf("period out %h, expected %h", lock_period, 18'(period_force + trim_shown)));
+      if (trim_change && cycle >= trim_at) begin
+        trim_shown  = trim_pending;
+        trim_change = 0;
+      end
+      if (fallback_visible_at >= 0 && cycle >= fallback_visible_at) begin
+        fallback_shown = fallback;
+        fallback_visible_at = -1;
+      end
+      if (check_enable) begin
+        if (lock_trim !== 18'(trim_shown))
+          fail($sformatf("trim %0d, expected %0d", lock_trim, trim_shown));
+        if (lock_fallback !== fallback_shown)
+          fail($sformatf("fallback %b, expected %b", lock_fallback, fallback_shown));
+        if (adjust_queue.size() > 0 && adjust_queue[0].cycle == cycle) begin
+          if (!lock_adjust_valid || int'(lock_adjust) != adjust_queue[0].value)
+            fail($sformatf(
+                 "adjust %b %0d, expected %0d at %0d", lock_adjust_valid, lock_adjust,
+                 adjust_queue[0].value, cycle
+                 ));
+          void'(adjust_queue.pop_front());
+        end else if (lock_adjust_valid) begin
+          fail($sformatf("unexpected adjust %0d", lock_adjust));
+        end
+        if (frame_count == 10'(latency + window + 12) && fallback_visible_at < 0 &&
+            lock_locked !== (leader && sync_en || follower && !fallback && trimmed && misses == 0))
+          fail($sformatf("locked %b", lock_locked));
+      end
+      while (adjust_queue.size() > 0 && adjust_queue[0].cycle < cycle) void'(adjust_queue.pop_front());
+
+      // fallback decision due in this cycle
+      if (fb_decision && cycle == fb_decide_at) begin
+        fb_decision = 0;
+        if (!frame_start && fallback && follower) begin
+          if (fb_value > int'(fallback_bin)) begin
+            adjust_queue.push_back('{cycle + 3, -1});
+            fallback_steps++;
+          end else if (fb_value < -int'(fallback_bin)) begin
+            adjust_queue.push_back('{cycle + 3, 1});
+            fallback_steps++;
+          end
+        end
+      end
+
+      // edges
+      fall = line_prev && !sync_sync;
+      counted = fall && since > blackout;
+      rise = rise_wait && sync_sync && since > blackout;
+      if (rise) begin
+        rise_wait = 0;
+      end
+
+      // leaving the follower mode
+      if (!follower) begin
+        if (fallback) begin
+          fallback = 0;
+          fallback_visible_at = cycle + 1;
+        end
+        misses = 0;
+        comp_open = 0;
+        first = 1;
+        trimmed = 0;
+        if (trim != 0 || trim_change) begin
+          trim = 0;
+          trim_pending = 0;
+          trim_at = cycle + 1;
+          trim_change = 1;
+        end
+      end
+
+      // frame start: close the last window, open the next
+      if (frame_start) begin
+        if (window_valid && follower && !taken) begin
+          if (verbose) $display("%0t %m miss at %0d", $time, cycle);
+          misses_seen++;
+          comp_open = 0;
+          if (!fallback) begin
+            misses++;
+            if (loss_count != 0 && misses >= loss_count && !cfg_switch) begin
+              fallback = 1;
+              misses = 0;
+              fallback_visible_at = cycle + 2;
+            end
+          end
+        end
+        if (cfg_switch && fallback) begin
+          fallback = 0;
+          misses = 0;
+          comp_open = 0;
+          fallback_visible_at = cycle + 1;
+        end
+        window_valid = follower;
+        taken = 0;
+        fb_fall = 0;
+        fb_rise = 0;
+        fb_done = 0;
+        fb_decision = 0;
+        fb_width = sync_width;
+      end
+
+      // A rise is stored before this cycle's acceptance, which drops it.
+      if (rise && fallback) begin
+        fb_rise = 1;
+        fb_rise_at = cycle;
+        fb_rise_time = since;
+      end
+
+      if (frame_start) begin
+        if (cand && int'(cycle - cand_y) <= window - latency)
+          accept(cand_y, int'(cand_y - (cycle + latency)));
+        cand = 0;
+      end
+
+      if (counted) begin
+        if (count >= latency - window && count <= latency + window && !taken)
+          accept(cycle, count - latency);
+        else if (count > latency + window) begin
+          cand   = 1;
+          cand_y = cycle;
+        end
+      end
+
+      if (fallback && fb_fall && fb_rise && !fb_done && !fb_decision) begin
+        longint later;
+        later = fb_rise_at + 1 > fb_accept + 2 ? fb_rise_at + 1 : fb_accept + 2;
+        fb_decision = 1;
+        fb_decide_at = later;
+        fb_value = fb_width - 2 * fb_error - fb_rise_time;
+        fb_done = 1;
+      end
+
+      if (counted) begin
+        since = 1;
+        rise_wait = 1;
+      end else if (since < 1023) begin
+        since++;
+      end
+      line_prev = sync_sync;
+      cycle++;
+    end
+  end
+
+endmodule
