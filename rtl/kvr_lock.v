@@ -342,7 +342,9 @@ module kvr_lock #(
         lock_commit_held_q <= 1'b0;
       end
 
-      if (lock_mul_done && !lock_calc_commit_q && !seq_next_ready_i && lock_settings_match) begin
+      // A commit set that finishes after its switch matches the current
+      // settings by then, so it is armed like a current set.
+      if (lock_mul_done && !seq_next_ready_i && lock_settings_match) begin
         lock_armed_q <= 1'b1;
         lock_period_force_q <= lock_snapshot_q[SETTINGS_W-1-:KVR_TIME_W];
       end else if (lock_apply_armed) begin

@@ -53,6 +53,7 @@ module kvr_lock_comp (
 
   // WINDOW
   reg comp_open_q;
+  reg comp_skip_q;  // next accepted fall opens no window
   reg [STAMP_W-1:0] comp_start_q;
   reg [PERIODS_W-1:0] comp_periods_q;
   reg [PERIODS_W-1:0] comp_last_period_q;  // M - 1
@@ -60,16 +61,26 @@ module kvr_lock_comp (
   wire comp_discard = comp_clear_i || comp_restart_i || !comp_run_i || follow_miss_i;
   wire comp_close = follow_accept_i && comp_open_q && (comp_periods_q == comp_last_period_q);
 
+  // After a new period the leader may take it one frame later than this
+  // die, so the first accepted fall is skipped and the window opens at the
+  // second.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       comp_open_q <= 1'b0;
+      comp_skip_q <= 1'b1;
       comp_start_q <= {STAMP_W{1'b0}};
       comp_periods_q <= {PERIODS_W{1'b0}};
       comp_last_period_q <= {PERIODS_W{1'b0}};
     end else begin
       comp_last_period_q <= ({{(PERIODS_W - 1) {1'b0}}, 1'b1} << log2_m_i) - 1'b1;
 
-      if (comp_discard) begin
+      if (comp_restart_i) begin
+        comp_skip_q <= 1'b1;
+      end else if (follow_accept_i && comp_run_i && !follow_miss_i) begin
+        comp_skip_q <= 1'b0;
+      end
+
+      if (comp_discard || comp_skip_q) begin
         comp_open_q <= 1'b0;
       end else if (follow_accept_i) begin
         comp_open_q <= 1'b1;

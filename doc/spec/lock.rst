@@ -47,8 +47,8 @@ held an accepted fall.
 
 Fallback is left at a frame start with ``enum_cfg_switch_i`` high, which is
 the first frame of a new configuration from the leader, and whenever the die
-leaves the follower mode (off or leader). The die then returns to the
-follower mode with its loss count cleared and its trim kept.
+leaves the follower mode (off or leader). After a switch the die is a
+follower again, with its loss count cleared and its trim kept.
 
 SYNC pulse
 ----------
@@ -125,7 +125,10 @@ compensator runs in the follower mode only.
 Window
 ~~~~~~
 
-A window opens at an accepted fall ``Y0`` when no window is open. The
+A window opens at an accepted fall ``Y0`` when no window is open, except
+that the first accepted fall after reset and after a change of the period
+in force opens none, because the leader may take a new period one frame
+later than this die. The
 ``M``-th accepted fall after it, ``YM``, closes the window and opens the
 next one, so windows of an unbroken run of accepted falls lie back to back.
 The count is
@@ -216,10 +219,10 @@ leader's pulse. For window ``k`` with accepted fall ``Yf`` and error ``e``:
 
 With ``f = fallback_bin_i``, the die sends an adjustment of -1 count when
 ``V > f`` and +1 count when ``V < -f``, in cycle ``Yr + 4`` or ``Y + 5``
-(``S_k + 5`` for a fall of the early part), whichever is later. A rise that has not come by
-the next frame start gives no adjustment. Like the phase loop, the step goes
-to the frame in progress, which moves the die's next frame start by one
-count. The paper's one LSB a cycle is one count here. The phase loop and the
+(``S_k + 5`` for a fall of the early part), whichever is later. A rise that
+has not come by the next frame start gives no adjustment. Like the phase
+loop, the step goes to the frame in progress, which moves the die's next
+frame start by one count. The paper's one LSB a cycle is one count here. The phase loop and the
 compensator are idle in fallback.
 
 Leaving fallback only at a configuration switch keeps every die on the
@@ -246,8 +249,9 @@ An offset set is computed in two steps:
 A phase whose slot is not valid, or whose slot is not below N, gets offset
 0, and N = 0 gives 0 for every phase. Offsets are 0 from reset until the
 first set is applied. Until the first set is armed, ``lock_period_o`` is
-``period_i`` itself and ``P`` follows ``period_i`` one cycle late. Because every offset is ``slot * floor(period / N)`` with slot below
-N, it is always below the period it was computed from.
+``period_i`` itself and ``P`` follows ``period_i`` one cycle late. Because
+every offset is ``slot * floor(period / N)`` with slot below N, it is always
+below the period it was computed from.
 
 Period and slot changes
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -280,9 +284,11 @@ At a frame start with ``enum_cfg_switch_i`` high and the commit set ready,
 ``lock_offset_o`` takes the commit set in the next cycle, the same cycle in
 which ``seq_slot_o`` and ``enum_phases_o`` take the new values. The commit set
 becomes the snapshot of the current inputs, so no second set follows when
-they match. A switch with no commit set ready leaves the offsets to the
-next period and slot set, which follows once the current inputs show the
-new configuration.
+they match. A switch with no commit set ready leaves the offsets in place. A
+commit set that is still being computed at the switch is armed when it is
+ready, because it matches the current inputs by then, and otherwise the
+next current set follows. Either way the new offsets are in force at most
+two frame starts after the switch.
 
 Ports
 -----
@@ -364,4 +370,8 @@ count.
 * Period writes 531.25, 283.33 and 708.33 at 4 phases, where every frame
   uses the offsets of its own period.
 * Commit switches with N of 16 to 32 and 32 to 16, where the offsets change
-  in the cycle after the switch frame start.
+  in the cycle after the switch frame start, and two switches whose pending
+  configuration was ready only 6 cycles ahead.
+
+Further seeds, clock offsets, window lengths and loss counts are in
+``dv/tests/sweep/lock_sweep.list``, which is run by hand.

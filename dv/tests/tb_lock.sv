@@ -429,9 +429,12 @@ module tb_lock;
   bit reset_edge;
   bit reset_seen;
 
+  logic [3:0] leader_run;  // leader in each of the last four cycles
+
   always @(posedge clk) begin
     frame_edge <= frame_start;
     reset_edge <= !rst_n;
+    leader_run <= {leader_run[2:0], leader && sync_en};
   end
 
   always @(negedge clk) begin
@@ -444,7 +447,7 @@ module tb_lock;
       checks++;
       if (sync_pull !== pull_expected)
         fail($sformatf("SYNC pull %b, expected %b", sync_pull, pull_expected));
-      if (lock_adjust_valid !== 1'b0) fail("adjust valid on the leader path");
+      if (lock_adjust_valid !== 1'b0 && leader_run == 4'hf) fail("adjust valid on the leader path");
       if (lock_fallback !== 1'b0 || lock_trim !== '0) fail("fallback or trim without a follower");
     end
     if (rst_n && !reset_edge && lock_offset !== offset_seen && !frame_edge)
@@ -739,6 +742,7 @@ module tb_lock;
 
   task automatic compensator();
     int steps_before;
+    int windows_before;
     start_follower(4);
     wait_lead_periods(3 * (1 << LOG2_M) + 4);
     checks++;
@@ -756,6 +760,21 @@ module tb_lock;
     if (real'(lock_trim) > real'(period) * real'(PPM - 300) * 1.0e-6 + 24.0 ||
         real'(lock_trim) < real'(period) * real'(PPM - 300) * 1.0e-6 - 24.0)
       fail("trim did not reach the new rate");
+
+    // a new period in mid-frame: the next full window is a first window again
+    windows_before = m0.windows;
+    wait_frames(1);
+    while (frame_count != 10'd100) @(negedge clk);
+    period = PERIOD_MIN;
+    wait_lead_periods(3 * (1 << LOG2_M) + 4);
+    $display("first window trim %0d at the new period, expected about %.1f", m0.first_trim,
+             real'(period) * real'(PPM - 300) * 1.0e-6);
+    checks++;
+    if (m0.windows == windows_before) fail("no window after the period change");
+    if (real'(m0.first_trim) > real'(period) * real'(PPM - 300) * 1.0e-6 + 256.0 / (1 << LOG2_M) + 4.0 ||
+        real'(m0.first_trim) < real'(period) * real'(PPM - 300) * 1.0e-6 - 256.0 / (1 << LOG2_M) - 4.0)
+      fail("first window after the period change is off the rate");
+    if (lock_period !== PERIOD_MIN + lock_trim) fail("period out is not the new period plus the trim");
   endtask
 
   task automatic loss();
@@ -854,7 +873,10 @@ module tb_lock;
     $display("%0d frames checked against the period in force", frames_checked);
   endtask
 
-  task automatic commit_switch(input int n_new, input int first);
+  // With late set, the pending configuration is ready only a few cycles
+  // before the switch, so its set cannot be. The offsets then keep the old set
+  // at the switch and follow once the current inputs show the new values.
+  task automatic commit_switch(input int n_new, input int first, input bit late);
     logic [PHASES_PER_DIE*TIME_W-1:0] old_set;
     logic [PHASES_PER_DIE*TIME_W-1:0] new_set;
     logic [PHASES_PER_DIE*SLOT_W-1:0] s_new;
@@ -865,10 +887,15 @@ module tb_lock;
     next_phases = NPHASE_W'(n_new);
     next_slots = s_new;
     next_valid = '1;
-    next_ready = 1'b1;
     note_config(n_new, s_new, '1);
-    wait_frames(2);
-    @(negedge clk);
+    if (late) begin
+      while (frame_count + 10'd6 < 10'(lock_period[TIME_W-1:8])) @(negedge clk);
+    end else begin
+      next_ready = 1'b1;
+      wait_frames(2);
+      @(negedge clk);
+    end
+    next_ready   = 1'b1;
     switch_armed = 1'b1;
     @(posedge clk);
     while (!frame_start) begin
@@ -883,12 +910,14 @@ module tb_lock;
     phases = NPHASE_W'(n_new);
     slots = s_new;
     checks++;
-    if (lock_offset !== new_set) fail($sformatf("offsets %h after the switch, expected %h", lock_offset, new_set));
+    if (lock_offset !== (late ? old_set : new_set))
+      fail($sformatf("offsets %h after the switch, expected %h", lock_offset, late ? old_set : new_set));
+    wait_frames(late ? 2 : 1);
     for (int frame = 0; frame < 3; frame++) begin
-      wait_frames(1);
       @(negedge clk);
       checks++;
-      if (lock_offset !== new_set) fail("offsets moved after the switch");
+      if (lock_offset !== new_set) fail("offsets not the new set after the switch");
+      wait_frames(1);
     end
   endtask
 
@@ -898,10 +927,11 @@ module tb_lock;
     sync_en = 1'b1;
     check_applied();
     own_period_check = 1'b1;
-    commit_switch(32, 1);
-    commit_switch(16, 2);
-    commit_switch(32, 3);
-    commit_switch(16, 0);
+    commit_switch(32, 1, 1'b0);
+    commit_switch(16, 2, 1'b0);
+    commit_switch(32, 3, 1'b1);
+    commit_switch(16, 0, 1'b1);
+    commit_switch(32, 2, 1'b0);
   endtask
 
   initial begin

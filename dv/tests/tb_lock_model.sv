@@ -42,6 +42,7 @@ module tb_lock_model (
   int trim_steps;  // later windows that moved the trim
   int max_error;  // largest |e| of the accepted falls since clear_stats
   bit check_enable;  // compare every cycle
+  bit verbose;
 
   longint cycle;
 
@@ -63,6 +64,12 @@ module tb_lock_model (
   int misses;
 
   // COMPENSATOR
+  // The period in force follows period_force 30 cycles late. The testbench
+  // writes the period where no fall is accepted within that time.
+  logic [17:0] period_model;
+  logic [17:0] period_target;
+  longint period_at;
+  bit skip;
   bit comp_open;
   longint comp_start;
   int comp_periods;
@@ -106,6 +113,10 @@ module tb_lock_model (
   task automatic compensate(input longint y);
     int last;
     last = (1 << log2_m) - 1;
+    if (skip) begin
+      skip = 0;
+      return;
+    end
     if (verbose) $display("%0t %m open %b periods %0d last %0d", $time, comp_open, comp_periods, last);
     if (!comp_open) begin
       comp_open = 1;
@@ -118,7 +129,7 @@ module tb_lock_model (
       longint bin;
       int next;
       count = (y - comp_start) % STAMP_MOD;
-      trimmed_period = longint'(period_force) + trim;
+      trimmed_period = longint'(period_model) + trim;
       diff = 256 * count - (trimmed_period <<< log2_m);
       bin = longint'(zero_bin) <<< log2_m;
       if (first) begin
@@ -147,8 +158,6 @@ module tb_lock_model (
       comp_periods++;
     end
   endtask
-
-  bit verbose;
 
   initial begin
     verbose = $test$plusargs("lock_verbose");
@@ -196,6 +205,10 @@ module tb_lock_model (
       fallback_visible_at = -1;
       misses = 0;
       comp_open = 0;
+      skip = 1;
+      period_model = period_force;
+      period_target = period_force;
+      period_at = 0;
       first = 1;
       trimmed = 0;
       trim = 0;
@@ -219,9 +232,22 @@ module tb_lock_model (
       window = capture_window;
       count = frame_count;
 
+      // period in force
+      if (period_force != period_target) begin
+        period_target = period_force;
+        period_at = cycle + 30;
+      end
+      if (cycle == period_at && period_model != period_target) begin
+        period_model = period_target;
+        comp_open = 0;
+        first = 1;
+        skip = 1;
+      end
+
       // outputs of this cycle
-      if (check_enable && lock_period !== 18'(period_force + trim_shown))
-        fail($sformatf("period out %h, expected %h", lock_period, 18'(period_force + trim_shown)));
+      if (check_enable && period_model == period_target && cycle > period_at + 2 &&
+          lock_period !== 18'(period_model + trim_shown))
+        fail($sformatf("period out %h, expected %h", lock_period, 18'(period_model + trim_shown)));
       if (trim_change && cycle >= trim_at) begin
         trim_shown  = trim_pending;
         trim_change = 0;
