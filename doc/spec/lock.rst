@@ -337,6 +337,13 @@ Limits of this version
   offset has an integer part of 0 therefore takes the old offset in the
   first frame of a commit. Period changes are not affected, because slot 0
   is at offset 0 in every period.
+* The one-LSB steps follow the median of the window count rather than its
+  mean. With a short window the leader's fraction pattern (531, 531, 531 and
+  532 cycles at 531.25) then holds the trim away from the clock rate: with
+  ``M = 1`` at 200 ppm it settled at -63 LSB instead of +27 LSB
+  (``tb_lock_sweep_follow_200ppm_m1``), although the phase loop still held
+  every edge within 3 counts. With the reset value ``M = 16`` the trim stayed
+  within 20 LSB of the rate in every test.
 * A window is missed when the leader's frame is cut short by an align or an
   adjustment moves the frame start out of the window. The phase loop has no
   wider acquisition mode, so a follower more than ``W`` counts out of phase

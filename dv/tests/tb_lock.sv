@@ -61,6 +61,7 @@ module tb_lock;
   wire frame_start;
   wire [9:0] frame_count;
   wire cfg_switch = switch_armed && frame_start;
+  wire sync_line;
   wire sync_sync;
   wire sync_pull;
   wire [TIME_W-1:0] lock_period;
@@ -232,7 +233,7 @@ module tb_lock;
   always @(lead_pull) lead_pull_line <= #(2 * HALF * LINE_DELAY) lead_pull;
   always @(sync_pull) dut_pull_line <= #(2 * HALF * LINE_DELAY) sync_pull;
 
-  wire sync_line = !(lead_pull_line || dut_pull_line || |die_pull_line);
+  assign sync_line = !(lead_pull_line || dut_pull_line || |die_pull_line);
 
   // OTHER DIES
   // Further followers with their own clocks for the merged fallback pulse.
