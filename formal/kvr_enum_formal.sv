@@ -275,16 +275,16 @@ module kvr_enum_formal #(
     // treat every die alike, so the two rankings cover all six up to rotation.
     always @* begin
       if (start_q) begin
-        assume (g_die[k].u_enum.enum_timer_q >= LISTEN_END - LISTEN_SLACK);
-        assume (g_die[k].u_enum.enum_timer_q < LISTEN_END);
+        assume (g_die[k].u_enum.u_start.enum_timer_q >= LISTEN_END - LISTEN_SLACK);
+        assume (g_die[k].u_enum.u_start.enum_timer_q < LISTEN_END);
       end
       if (rst_n && state[k] == KVR_ST_CONTEND) begin
-        assume (g_die[k].u_enum.enum_backoff_q <= BACKOFF_MAX);
+        assume (g_die[k].u_enum.u_start.enum_backoff_q <= BACKOFF_MAX);
       end
       assume (hop_pick[k] < HOP_MAX);
       assume (seq_pick[k] < SEQ_MAX);
-      if (rst_n && g_die[k].u_enum.enum_claim_drawn_q) begin
-        assume (g_die[k].u_enum.enum_nonce_q == (RANKING ? (DIES - k) % DIES : k));
+      if (rst_n && g_die[k].u_enum.u_start.enum_claim_drawn_q) begin
+        assume (g_die[k].u_enum.u_start.enum_nonce_q == (RANKING ? (DIES - k) % DIES : k));
       end
     end
   end
@@ -294,12 +294,12 @@ module kvr_enum_formal #(
   // that nonce[11:0], the tag, differs between dies that have drawn one.
   always @* begin
     if (rst_n) begin
-      if (g_die[0].u_enum.enum_claim_drawn_q && g_die[1].u_enum.enum_claim_drawn_q)
-        assume (g_die[0].u_enum.enum_nonce_q[11:0] != g_die[1].u_enum.enum_nonce_q[11:0]);
-      if (g_die[0].u_enum.enum_claim_drawn_q && g_die[2].u_enum.enum_claim_drawn_q)
-        assume (g_die[0].u_enum.enum_nonce_q[11:0] != g_die[2].u_enum.enum_nonce_q[11:0]);
-      if (g_die[1].u_enum.enum_claim_drawn_q && g_die[2].u_enum.enum_claim_drawn_q)
-        assume (g_die[1].u_enum.enum_nonce_q[11:0] != g_die[2].u_enum.enum_nonce_q[11:0]);
+      if (g_die[0].u_enum.u_start.enum_claim_drawn_q && g_die[1].u_enum.u_start.enum_claim_drawn_q)
+        assume (g_die[0].u_enum.u_start.enum_nonce_q[11:0] != g_die[1].u_enum.u_start.enum_nonce_q[11:0]);
+      if (g_die[0].u_enum.u_start.enum_claim_drawn_q && g_die[2].u_enum.u_start.enum_claim_drawn_q)
+        assume (g_die[0].u_enum.u_start.enum_nonce_q[11:0] != g_die[2].u_enum.u_start.enum_nonce_q[11:0]);
+      if (g_die[1].u_enum.u_start.enum_claim_drawn_q && g_die[2].u_enum.u_start.enum_claim_drawn_q)
+        assume (g_die[1].u_enum.u_start.enum_nonce_q[11:0] != g_die[2].u_enum.u_start.enum_nonce_q[11:0]);
     end
   end
 

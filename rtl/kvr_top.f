@@ -13,6 +13,8 @@ rtl/kvr_link_rx.v
 rtl/kvr_link_ring.v
 rtl/kvr_link.v
 rtl/kvr_enum_entropy.v
+rtl/kvr_enum_start.v
+rtl/kvr_enum_run.v
 rtl/kvr_enum.v
 rtl/kvr_lock.v
 rtl/kvr_share.v

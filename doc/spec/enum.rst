@@ -4,7 +4,10 @@ Enumeration and die state
 The enumeration unit (``kvr_enum``) owns the die state. It takes a die from
 reset to RUN by the start-up rules of the bus protocol: contention on the
 bus, one token round on the ring, announcements, ENUM, charging and START.
-The entropy pool is a separate module (``kvr_enum_entropy``).
+``kvr_enum`` is the unit's top and holds two modules along the protocol's
+own boundary. ``kvr_enum_start`` takes the die from reset to RUN or JOIN and
+holds the entropy pool (``kvr_enum_entropy``). ``kvr_enum_run`` holds the
+frame number and everything that happens in RUN.
 
 Die states
 ----------

@@ -195,7 +195,7 @@ bind kvr_enum kvr_enum_checker #(
     .ring_tx_payload_o (ring_tx_payload_o),
     .ring_tx_done_i    (ring_tx_done_i),
     .enum_state_o      (enum_state_o),
-    .enum_leader_q     (enum_leader_q),
+    .enum_leader_q     (u_start.enum_leader_q),
     .enum_index_o      (enum_index_o),
     .enum_index_valid_o(enum_index_valid_o),
     .enum_run_o        (enum_run_o),
