@@ -23,8 +23,13 @@ on one shared clock. The dies see the same bus and ring models:
   requested on ``ring_tx_req_o`` reaches the next die 1 or 2 cycles later,
   chosen freely on every hop.
 * A sequencer stand-in raises ``seq_done_i`` two cycles after each charge
-  start. ``enable_i`` is high. The phase enables, absences and faults are
-  free at reset and held afterwards. ``dpwm_frame_start_i`` is free.
+  start and reports the die's own N as M (``seq_phases_i``). ``enable_i``
+  is high. The phase enables, absences and faults are free at reset and
+  held afterwards. ``dpwm_frame_start_i`` is free.
+* ``share_interval_i`` is 128, as after reset. The run module's interval
+  timer then needs 32,768 cycles to tick, so no heartbeat, silence or
+  re-election rule can act within the depth, and the proofs cover
+  start-up only.
 
 A frame takes 1,152 cycles and a token hop about as long in the design. The
 harness shortens both to one or two cycles. Only the order of events matters
@@ -93,12 +98,13 @@ Every task runs to a depth of 60 steps, 12 steps beyond the bound.
 =========  ===============  =====  =================================  ========
 task       engine           depth  result                             run time
 =========  ===============  =====  =================================  ========
-rise       abc bmc3         60     pass, no property fails            119 s
-fall       abc bmc3         60     pass, no property fails            145 s
-cover_run  smtbmc (yices)   60     ``c_all_run`` reached at step 35   66 s
+rise       abc bmc3         60     pass, no property fails            220 s
+fall       abc bmc3         60     pass, no property fails            214 s
+cover_run  smtbmc (yices)   60     ``c_all_run`` reached at step 35   83 s
 =========  ===============  =====  =================================  ========
 
-``make formal`` runs the tasks two at a time and took 189 s on 2 cores. The
+``make formal`` runs the tasks two at a time and took 300 s on 2 cores of
+a machine shared with other jobs, with the run module in the design. The
 shortest start-up in the harness takes 35 cycles, and every start-up ends
 within the 48-cycle bound.
 
@@ -114,7 +120,9 @@ the last reset. That bound covers a follow timeout, then a full start-up
 with the listen window, the longest backoff and a ring timeout, one SHARE
 interval, 16 frames, 8 token hops and the sequencer stand-in's 7,000 cycles.
 The follow timeout is needed in case P1, where the followers of a reset
-starter time out and enumerate again.
+starter time out and enumerate again. The one-leader and agreement properties are
+checked until a run-time test injects its fault, because re-election and
+commits then change the leader and N on purpose.
 
 We ran the eleven enumeration tests in the event simulator with the
 checker bound, and every property held. With a first bound of 131,072
@@ -131,6 +139,9 @@ What is not proved
   and a die that leaves reset while the others enumerate.
 * Timeouts, stuck ring inputs, lost frames, resets after start-up and
   ``enable_i`` low.
+* Every run-time rule: heartbeats, DATA silence, re-election, commits and
+  epochs. These have simulation tests only.
+* N = M with M below the ENUM's N.
 * Different clock rates, delivery of one frame to different dies in
   different cycles, and hops longer than 2 cycles.
 * Equal tags. The specification excludes them by assumption.

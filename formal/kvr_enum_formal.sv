@@ -255,6 +255,10 @@ module kvr_enum_formal #(
         .enum_frame_align_o(),
         .seq_charge_start_o(charge_start[k]),
         .seq_done_i        (seq_done_q[k]),
+        .seq_phases_i      (phases[k]),
+        .seq_next_phases_i (phases[k]),
+        .seq_table_sum_i   (8'd0),
+        .share_interval_i  (16'd128),
         .enum_state_o      (state[k]),
         .enum_index_o      (index[k]),
         .enum_index_valid_o(index_valid[k]),
@@ -267,7 +271,10 @@ module kvr_enum_formal #(
         .enum_epoch_o      (),
         .enum_frame_num_o  (),
         .enum_run_o        (run[k]),
-        .enum_softstart_o  ()
+        .enum_softstart_o  (),
+        .enum_cfg_start_o  (),
+        .enum_cfg_members_o(),
+        .enum_cfg_switch_o ()
     );
 
     // START STATE, BACKOFF AND NONCE

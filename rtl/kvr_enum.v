@@ -36,6 +36,10 @@ module kvr_enum #(
     enum_frame_align_o,
     seq_charge_start_o,
     seq_done_i,
+    seq_phases_i,
+    seq_next_phases_i,
+    seq_table_sum_i,
+    share_interval_i,
     enum_state_o,
     enum_index_o,
     enum_index_valid_o,
@@ -48,7 +52,10 @@ module kvr_enum #(
     enum_epoch_o,
     enum_frame_num_o,
     enum_run_o,
-    enum_softstart_o
+    enum_softstart_o,
+    enum_cfg_start_o,
+    enum_cfg_members_o,
+    enum_cfg_switch_o
 );
   `include "kvr_widths.vh"
   `include "kvr_frames.vh"
@@ -95,6 +102,10 @@ module kvr_enum #(
   output wire enum_frame_align_o;
   output wire seq_charge_start_o;
   input wire seq_done_i;  // permutation ready
+  input wire [KVR_NPHASE_W-1:0] seq_phases_i;  // present phases M, with seq_done_i
+  input wire [KVR_NPHASE_W-1:0] seq_next_phases_i;  // N of the pending configuration
+  input wire [KVR_TABLE_SUM_W-1:0] seq_table_sum_i;
+  input wire [15:0] share_interval_i;  // units of 256 cycles
 
   // DIE STATE
   output wire [KVR_STATE_W-1:0] enum_state_o;
@@ -111,11 +122,25 @@ module kvr_enum #(
   output wire enum_run_o;
   output wire enum_softstart_o;
 
+  // COMMIT
+  output wire enum_cfg_start_o;
+  output wire [MAX_DIES-1:0] enum_cfg_members_o;
+  output wire enum_cfg_switch_o;
+
 
   localparam P = PHASES_PER_DIE;
 
   // START-UP
+  wire start_tx_req;
+  wire [KVR_FTYPE_W-1:0] start_tx_type;
+  wire [KVR_FID_W-1:0] start_tx_id;
+  wire [KVR_PAYLOAD_W-1:0] start_tx_payload;
   wire [KVR_STATE_W-1:0] start_state;
+  wire [KVR_DIE_W-1:0] start_index;
+  wire start_index_valid;
+  wire start_leader;
+  wire [KVR_NDIE_W-1:0] start_dies;
+  wire [KVR_NPHASE_W-1:0] start_phases;
   wire [P-1:0] start_live_mask;
   wire start_align;
 
@@ -138,11 +163,11 @@ module kvr_enum #(
       .rx_own_i          (rx_own_i),
       .link_bus_idle_i   (link_bus_idle_i),
       .link_bus_active_i (link_bus_active_i),
-      .tx_req_o          (tx_req_o),
-      .tx_type_o         (tx_type_o),
-      .tx_id_o           (tx_id_o),
-      .tx_payload_o      (tx_payload_o),
-      .tx_done_i         (tx_done_i),
+      .tx_req_o          (start_tx_req),
+      .tx_type_o         (start_tx_type),
+      .tx_id_o           (start_tx_id),
+      .tx_payload_o      (start_tx_payload),
+      .tx_done_i         (tx_done_i && start_tx_req),
       .rin_sync_i        (rin_sync_i),
       .ring_toggle_o     (ring_toggle_o),
       .ring_tx_req_o     (ring_tx_req_o),
@@ -155,35 +180,84 @@ module kvr_enum #(
       .enum_frame_align_o(start_align),
       .seq_charge_start_o(seq_charge_start_o),
       .seq_done_i        (seq_done_i),
+      .seq_phases_i      (seq_phases_i),
       .enum_state_o      (start_state),
-      .enum_index_o      (enum_index_o),
-      .enum_index_valid_o(enum_index_valid_o),
-      .enum_leader_o     (enum_leader_o),
-      .enum_dies_o       (enum_dies_o),
-      .enum_phases_o     (enum_phases_o),
+      .enum_index_o      (start_index),
+      .enum_index_valid_o(start_index_valid),
+      .enum_leader_o     (start_leader),
+      .enum_dies_o       (start_dies),
+      .enum_phases_o     (start_phases),
       .enum_first_phase_o(enum_first_phase_o),
       .enum_live_mask_o  (start_live_mask),
       .enum_softstart_o  (enum_softstart_o)
   );
 
   // RUN
+  wire run_tx_req;
+  wire [KVR_FTYPE_W-1:0] run_tx_type;
+  wire [KVR_FID_W-1:0] run_tx_id;
+  wire [KVR_PAYLOAD_W-1:0] run_tx_payload;
+  wire run_join;
+  wire run_leader;
+  wire [KVR_NPHASE_W-1:0] run_phases;
+
   kvr_enum_run #(
-      .PHASES_PER_DIE(P)
+      .PHASES_PER_DIE(P),
+      .MAX_DIES      (MAX_DIES)
   ) u_run (
       .clk               (clk),
       .rst_n             (rst_n),
       .start_state_i     (start_state),
+      .start_index_i     (start_index),
+      .start_leader_i    (start_leader),
+      .start_dies_i      (start_dies),
+      .start_phases_i    (start_phases),
       .start_live_mask_i (start_live_mask),
       .start_align_i     (start_align),
+      .start_tx_busy_i   (start_tx_req),
+      .rx_valid_i        (rx_valid_i),
+      .rx_type_i         (rx_type_i),
+      .rx_id_i           (rx_id_i),
+      .rx_payload_i      (rx_payload_i),
+      .rx_own_i          (rx_own_i),
+      .link_bus_idle_i   (link_bus_idle_i),
+      .link_bus_active_i (link_bus_active_i),
+      .tx_req_o          (run_tx_req),
+      .tx_type_o         (run_tx_type),
+      .tx_id_o           (run_tx_id),
+      .tx_payload_o      (run_tx_payload),
+      .tx_done_i         (tx_done_i && !start_tx_req),
+      .share_interval_i  (share_interval_i),
       .dpwm_frame_start_i(dpwm_frame_start_i),
+      .seq_next_phases_i (seq_next_phases_i),
+      .seq_table_sum_i   (seq_table_sum_i),
+      .run_join_o        (run_join),
+      .run_leader_o      (run_leader),
+      .run_phases_o      (run_phases),
       .enum_active_mask_o(enum_active_mask_o),
       .enum_epoch_o      (enum_epoch_o),
       .enum_frame_num_o  (enum_frame_num_o),
-      .enum_run_o        (enum_run_o)
+      .enum_run_o        (enum_run_o),
+      .enum_cfg_start_o  (enum_cfg_start_o),
+      .enum_cfg_members_o(enum_cfg_members_o),
+      .enum_cfg_switch_o (enum_cfg_switch_o)
   );
 
   // OUTPUTS
-  assign enum_state_o = start_state;
+  // The start-up register keeps the port until its frame is done, and the
+  // run register loads only while it is free.
+  wire st_run = start_state == KVR_ST_RUN;
+
+  assign tx_req_o = start_tx_req || run_tx_req;
+  assign tx_type_o = start_tx_req ? start_tx_type : run_tx_type;
+  assign tx_id_o = start_tx_req ? start_tx_id : run_tx_id;
+  assign tx_payload_o = start_tx_req ? start_tx_payload : run_tx_payload;
+  assign enum_state_o = run_join ? KVR_ST_JOIN : start_state;
+  assign enum_index_o = run_join ? {KVR_DIE_W{1'b0}} : start_index;
+  assign enum_index_valid_o = start_index_valid && !run_join;
+  assign enum_leader_o = st_run ? (run_leader && !run_join) : start_leader;
+  assign enum_dies_o = start_dies;
+  assign enum_phases_o = run_phases;
   assign enum_live_mask_o = start_live_mask;
   assign enum_frame_align_o = start_align;
 

@@ -1,19 +1,47 @@
-// Run-time die state: frame numbers, membership and configuration commits.
+// Run-time die state: heartbeats, re-election and configuration commits.
 module kvr_enum_run #(
-    parameter PHASES_PER_DIE = 4
+    parameter PHASES_PER_DIE = 4,
+    parameter MAX_DIES = 8
 ) (
     clk,
     rst_n,
     start_state_i,
+    start_index_i,
+    start_leader_i,
+    start_dies_i,
+    start_phases_i,
     start_live_mask_i,
     start_align_i,
+    start_tx_busy_i,
+    rx_valid_i,
+    rx_type_i,
+    rx_id_i,
+    rx_payload_i,
+    rx_own_i,
+    link_bus_idle_i,
+    link_bus_active_i,
+    tx_req_o,
+    tx_type_o,
+    tx_id_o,
+    tx_payload_o,
+    tx_done_i,
+    share_interval_i,
     dpwm_frame_start_i,
+    seq_next_phases_i,
+    seq_table_sum_i,
+    run_join_o,
+    run_leader_o,
+    run_phases_o,
     enum_active_mask_o,
     enum_epoch_o,
     enum_frame_num_o,
-    enum_run_o
+    enum_run_o,
+    enum_cfg_start_o,
+    enum_cfg_members_o,
+    enum_cfg_switch_o
 );
   `include "kvr_widths.vh"
+  `include "kvr_frames.vh"
   `include "kvr_states.vh"
 
   input wire clk;
@@ -21,46 +49,551 @@ module kvr_enum_run #(
 
   // START-UP
   input wire [KVR_STATE_W-1:0] start_state_i;
+  input wire [KVR_DIE_W-1:0] start_index_i;
+  input wire start_leader_i;
+  input wire [KVR_NDIE_W-1:0] start_dies_i;
+  input wire [KVR_NPHASE_W-1:0] start_phases_i;
   input wire [PHASES_PER_DIE-1:0] start_live_mask_i;
   input wire start_align_i;
+  input wire start_tx_busy_i;
 
-  // TIMEBASE
+  // BUS
+  input wire rx_valid_i;
+  input wire [KVR_FTYPE_W-1:0] rx_type_i;
+  input wire [KVR_FID_W-1:0] rx_id_i;
+  input wire [KVR_PAYLOAD_W-1:0] rx_payload_i;
+  input wire rx_own_i;
+  input wire link_bus_idle_i;
+  input wire link_bus_active_i;
+  output wire tx_req_o;
+  output wire [KVR_FTYPE_W-1:0] tx_type_o;
+  output wire [KVR_FID_W-1:0] tx_id_o;
+  output wire [KVR_PAYLOAD_W-1:0] tx_payload_o;
+  input wire tx_done_i;
+  input wire [15:0] share_interval_i;  // units of 256 cycles
+
+  // TIMEBASE AND SEQUENCER
   input wire dpwm_frame_start_i;
+  input wire [KVR_NPHASE_W-1:0] seq_next_phases_i;
+  input wire [KVR_TABLE_SUM_W-1:0] seq_table_sum_i;
 
   // DIE STATE
+  output wire run_join_o;
+  output wire run_leader_o;
+  output wire [KVR_NPHASE_W-1:0] run_phases_o;
   output wire [PHASES_PER_DIE-1:0] enum_active_mask_o;
   output wire [KVR_EPOCH_W-1:0] enum_epoch_o;
   output wire [KVR_FRAME_NUM_W-1:0] enum_frame_num_o;
   output wire enum_run_o;
 
+  // COMMIT
+  output wire enum_cfg_start_o;
+  output wire [MAX_DIES-1:0] enum_cfg_members_o;
+  output wire enum_cfg_switch_o;
+
   localparam P = PHASES_PER_DIE;
+  localparam MISS_W = 3;
+  localparam [MISS_W-1:0] MISS_LIMIT = 3'd4;  // four ticks, three whole intervals silent
+  localparam TICK_W = 24;
+  localparam QUIET_W = 25;
+  localparam REPEAT_W = 11;
+  localparam [KVR_FRAME_NUM_W-1:0] LEAD_FRAMES = KVR_COMMIT_LEAD;
+  localparam [KVR_FRAME_NUM_W-1:0] LATE_FRAMES = KVR_COMMIT_SEARCH + KVR_COMMIT_GO;
+  localparam [KVR_FRAME_NUM_W-1:0] F_SPAN = 16'd1024;  // F field reaches this far ahead
 
+  // STATE
+  reg run_started_q;
+  reg run_join_q;
+  reg run_leader_q;
+  reg run_candidate_q;
+  reg [1:0] run_window_q;  // interval ticks since the last LEADER_CLAIM
+  reg [KVR_DIE_W-1:0] run_leader_index_q;
+  reg [KVR_EPOCH_W-1:0] run_epoch_q;  // in force
+  reg [KVR_EPOCH_W-1:0] run_seen_q;  // newest epoch heard in a frame id
+  reg [KVR_EPOCH_W-1:0] run_top_q;  // newest epoch used or heard
+  reg [MAX_DIES-1:0] run_members_q;
+  reg [KVR_NPHASE_W-1:0] run_phases_q;
+  reg run_off_q;
+  reg [KVR_FRAME_NUM_W-1:0] run_frame_num_q;
+  reg run_align_prev_q;
+
+  // PENDING CONFIGURATION
+  reg run_held_q;
+  reg run_go_q;
+  reg [KVR_EPOCH_W-1:0] run_held_epoch_q;
+  reg [KVR_DIE_W-1:0] run_held_leader_q;
+  reg [MAX_DIES-1:0] run_held_members_q;
+  reg [KVR_FRAME_NUM_W-1:0] run_held_frame_q;  // activation frame F
+  reg run_cfg_start_q;
+
+  // LEADER
+  reg run_commit_q;
+  reg run_recommit_q;
+  reg [MAX_DIES-1:0] run_acked_q;
+  reg [MAX_DIES*MISS_W-1:0] run_miss_q;
+  reg [MISS_W-1:0] run_miss_leader_q;
+  reg [REPEAT_W-1:0] run_repeat_q;
+
+  // TIMERS
+  reg [TICK_W-1:0] run_tick_q;
+  reg [QUIET_W-1:0] run_quiet_q;
+
+  // TRANSMIT
+  reg run_pend_config_q;
+  reg run_pend_go_q;
+  reg run_pend_ack_q;
+  reg run_pend_claim_q;
+  reg [KVR_EPOCH_W-1:0] run_ack_epoch_q;
+  reg [KVR_DIE_W-1:0] run_ack_leader_q;
+  reg run_tx_req_q;
+  reg [KVR_FTYPE_W-1:0] run_tx_type_q;
+  reg [KVR_FID_W-1:0] run_tx_id_q;
+  reg [KVR_PAYLOAD_W-1:0] run_tx_payload_q;
+
+  // STATE DECODE
   wire st_run = start_state_i == KVR_ST_RUN;
+  wire run_enter = st_run && !run_started_q;
+  wire running = st_run && run_started_q && !run_join_q;
+  wire [MAX_DIES-1:0] self_bit = {{(MAX_DIES - 1) {1'b0}}, 1'b1} << start_index_i;
+  wire others_present = |(run_members_q & ~self_bit);
 
-  // FRAME NUMBER
-  // The frame start that an align produces is the start of frame 0, so it
-  // does not advance the count.
-  reg enum_align_prev_q;
-  reg [KVR_FRAME_NUM_W-1:0] enum_frame_num_q;
+  // EPOCH ORDER, modulo 32
+  function automatic newer;
+    input [KVR_EPOCH_W-1:0] a;
+    input [KVR_EPOCH_W-1:0] b;
+    reg [KVR_EPOCH_W-1:0] diff;
+    begin
+      diff  = a - b;
+      newer = (diff != {KVR_EPOCH_W{1'b0}}) && !diff[KVR_EPOCH_W-1];
+    end
+  endfunction
+
+  // INTERVAL TICK
+  wire share_on = share_interval_i != 16'd0;
+  wire tick = running && share_on && (run_tick_q >= {share_interval_i - 16'd1, 8'hff});
+  wire [QUIET_W-1:0] silence_limit = {share_interval_i, 9'd0};
+  wire silent = share_on && others_present && (run_quiet_q >= silence_limit);
+
+  // RECEIVED FRAME
+  wire rx_other = running && rx_valid_i && !rx_own_i;
+  wire rx_mine = running && rx_valid_i && rx_own_i;
+  wire [KVR_DIE_W-1:0] rx_index = rx_id_i[KVR_FID_INDEX_LSB+:KVR_DIE_W];
+  wire [KVR_EPOCH_W-1:0] rx_epoch = rx_id_i[KVR_EPOCH_W-1:0];
+  wire rx_config = rx_type_i == KVR_FT_CONFIG;
+  wire rx_ack = rx_type_i == KVR_FT_ACK;
+  wire rx_claim = rx_type_i == KVR_FT_LEADER_CLAIM;
+  wire rx_share = rx_type_i == KVR_FT_SHARE;
+  wire rx_indexed = rx_config || rx_ack || rx_claim || rx_share;
+  wire rx_stamped = rx_ack || rx_claim || rx_share;  // id holds the sender's epoch in force
+  wire rx_go = rx_payload_i[KVR_PL_CONFIG_GO];
+  wire [MAX_DIES-1:0] rx_members = rx_payload_i[KVR_PL_CONFIG_MEMBERS_LSB+:MAX_DIES];
+  wire [KVR_TABLE_SUM_W-1:0] rx_sum = rx_payload_i[KVR_PL_CONFIG_SUM_LSB+:KVR_TABLE_SUM_W];
+  wire [KVR_EPOCH_W-1:0] rx_pl_epoch = rx_payload_i[KVR_PL_EPOCH_LSB+:KVR_EPOCH_W];
+  wire [KVR_DIE_W-1:0] rx_pl_leader = rx_payload_i[KVR_PL_ACK_LEADER_LSB+:KVR_DIE_W];
+  wire rx_lower = rx_index < start_index_i;
+  wire rx_member_self = |(rx_members & self_bit);
+  wire rx_from_leader = rx_index == run_leader_index_q;
+
+  // The F field holds F[9:3]. F lies less than 1,024 frames ahead, so the
+  // first frame number with those bits after now is F.
+  wire [KVR_FRAME_NUM_W-1:0] rx_frame_low = {
+    run_frame_num_q[KVR_FRAME_NUM_W-1:10], rx_payload_i[KVR_PL_CONFIG_FRAME_LSB+:7], 3'b000
+  };
+  wire [KVR_FRAME_NUM_W-1:0] rx_frame_ahead = rx_frame_low - run_frame_num_q;
+  wire [KVR_FRAME_NUM_W-1:0] rx_frame = (rx_frame_ahead[KVR_FRAME_NUM_W-1] ||
+      (rx_frame_ahead == {KVR_FRAME_NUM_W{1'b0}})) ? rx_frame_low + F_SPAN : rx_frame_low;
+
+  // RECEIVE RULES
+  wire lead_or_claim = run_leader_q || run_candidate_q;
+  wire hold_same = run_held_q && (run_held_epoch_q == rx_epoch) && (run_held_leader_q == rx_index);
+  wire config_new = rx_other && rx_config && !rx_go && !(lead_or_claim && !rx_lower) && newer(
+      rx_epoch, run_epoch_q
+  ) && !run_go_q;
+  wire act_answer = rx_other && lead_or_claim && !rx_lower && ((rx_config && !rx_go) || rx_claim);
+  wire act_accept = config_new && rx_member_self && (rx_sum == seq_table_sum_i);
+  wire act_drop = config_new && !(rx_member_self && (rx_sum == seq_table_sum_i));
+  wire act_go = rx_other && rx_config && rx_go && hold_same;
+  wire act_ack = rx_other && rx_ack && run_leader_q && run_commit_q && !run_go_q &&
+      (rx_pl_epoch == run_held_epoch_q) && (rx_pl_leader == start_index_i);
+  wire claim_queued = run_pend_claim_q || (run_tx_req_q && (run_tx_type_q == KVR_FT_LEADER_CLAIM));
+  wire claim_heard = rx_other && rx_claim &&
+      (lead_or_claim || claim_queued || (run_miss_leader_q == MISS_LIMIT));
+  wire act_follow = (claim_heard && rx_lower) || act_accept;
+  wire act_yield = act_follow && run_leader_q;
+  wire older_member = rx_other && rx_share && run_leader_q && newer(
+      run_epoch_q, rx_epoch
+  ) && |(run_members_q & ({{(MAX_DIES - 1) {1'b0}}, 1'b1} << rx_index));
+
+  // LEADER DECISIONS
+  // The frames ahead of F are measured from the current frame number. A
+  // commit that still lacks an ACK this close to F is replaced.
+  wire [KVR_FRAME_NUM_W-1:0] held_ahead = run_held_frame_q - run_frame_num_q;
+  wire commit_late = run_commit_q && !run_go_q && (held_ahead <= LATE_FRAMES);
+  reg [MAX_DIES-1:0] missed;
+  integer die;
+  always @* begin
+    for (die = 0; die < MAX_DIES; die = die + 1) begin
+      missed[die] = run_miss_q[die*MISS_W+:MISS_W] == MISS_LIMIT;
+    end
+  end
+  wire [MAX_DIES-1:0] keep_members = (run_members_q & ~missed) | self_bit;
+  wire drop_due = |(run_members_q & missed & ~self_bit) &&
+      (!run_commit_q || |(run_held_members_q & missed & ~self_bit));
+  wire free_to_commit = running && run_leader_q && !run_go_q && !rx_valid_i &&
+      (!run_held_q || (run_held_leader_q == start_index_i));
+  wire commit_begin = free_to_commit && (drop_due || commit_late ||
+      (run_recommit_q && !run_commit_q));
+  wire config_queued = run_pend_config_q || (run_tx_req_q && (run_tx_type_q == KVR_FT_CONFIG));
+  wire all_acked = &run_acked_q;
+  wire go_ready = running && run_leader_q && run_commit_q && !run_go_q && !config_queued &&
+      all_acked && !commit_late && !rx_valid_i && !commit_begin;
+  wire repeat_due = running && run_commit_q && !run_go_q && !config_queued && !all_acked &&
+      (run_repeat_q == {REPEAT_W{1'b1}});
+  wire claim_due = running && !run_leader_q && !run_candidate_q && !claim_queued &&
+      (run_miss_leader_q == MISS_LIMIT) && !rx_valid_i;
+  wire window_done = running && run_candidate_q && (run_window_q == 2'd2) && !rx_valid_i;
+
+  // New commits use the next epoch after every epoch used or heard, so an
+  // epoch names exactly one configuration.
+  wire [KVR_EPOCH_W-1:0] commit_epoch = run_top_q + 1'b1;
+  wire [KVR_FRAME_NUM_W-1:0] commit_frame = (run_frame_num_q + LEAD_FRAMES + 16'd7) & ~16'd7;
+
+  // FRAME START
+  wire frame_step = st_run && dpwm_frame_start_i && !run_align_prev_q;
+  wire frame_f = running && run_held_q && (run_frame_num_q + 1'b1 == run_held_frame_q);
+  wire switch_now = frame_step && frame_f && run_go_q;
+  wire fall_off = frame_step && frame_f && !run_go_q;
+
+  // TRANSMIT
+  wire tx_load = running && !run_tx_req_q && !rx_valid_i && !start_tx_busy_i &&
+      (run_pend_config_q || run_pend_go_q || run_pend_ack_q || run_pend_claim_q);
+  wire [7:0] members_byte = {{(8 - MAX_DIES) {1'b0}}, run_held_members_q};
+  wire [KVR_PAYLOAD_W-1:0] config_payload = {
+    run_pend_go_q, members_byte, seq_table_sum_i, run_held_frame_q[9:3]
+  };
+  wire [KVR_FID_W-1:0] own_id = {start_index_i, run_epoch_q};
+
+  integer entry;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_started_q <= 1'b0;
+      run_join_q <= 1'b0;
+      run_leader_q <= 1'b0;
+      run_candidate_q <= 1'b0;
+      run_window_q <= 2'd0;
+      run_leader_index_q <= {KVR_DIE_W{1'b0}};
+      run_epoch_q <= {KVR_EPOCH_W{1'b0}};
+      run_seen_q <= {KVR_EPOCH_W{1'b0}};
+      run_top_q <= {KVR_EPOCH_W{1'b0}};
+      run_members_q <= {MAX_DIES{1'b0}};
+      run_phases_q <= {KVR_NPHASE_W{1'b0}};
+      run_off_q <= 1'b0;
+      run_held_q <= 1'b0;
+      run_go_q <= 1'b0;
+      run_held_epoch_q <= {KVR_EPOCH_W{1'b0}};
+      run_held_leader_q <= {KVR_DIE_W{1'b0}};
+      run_held_members_q <= {MAX_DIES{1'b0}};
+      run_held_frame_q <= {KVR_FRAME_NUM_W{1'b0}};
+      run_cfg_start_q <= 1'b0;
+      run_commit_q <= 1'b0;
+      run_recommit_q <= 1'b0;
+      run_acked_q <= {MAX_DIES{1'b0}};
+      run_miss_q <= {MAX_DIES * MISS_W{1'b0}};
+      run_miss_leader_q <= {MISS_W{1'b0}};
+      run_repeat_q <= {REPEAT_W{1'b0}};
+      run_tick_q <= {TICK_W{1'b0}};
+      run_quiet_q <= {QUIET_W{1'b0}};
+      run_pend_config_q <= 1'b0;
+      run_pend_go_q <= 1'b0;
+      run_pend_ack_q <= 1'b0;
+      run_pend_claim_q <= 1'b0;
+      run_ack_epoch_q <= {KVR_EPOCH_W{1'b0}};
+      run_ack_leader_q <= {KVR_DIE_W{1'b0}};
+    end else begin
+      run_cfg_start_q <= 1'b0;
+
+      // entry from START
+      if (run_enter) begin
+        run_started_q <= 1'b1;
+        run_leader_q  <= start_leader_i;
+        run_members_q <= ~({MAX_DIES{1'b1}} << start_dies_i);
+        run_phases_q  <= start_phases_i;
+      end
+
+      // interval tick, bus silence and CONFIG repeat timers
+      if (!running || tick) begin
+        run_tick_q <= {TICK_W{1'b0}};
+      end else begin
+        run_tick_q <= run_tick_q + 1'b1;
+      end
+      if (!running || rx_other) begin
+        run_quiet_q <= {QUIET_W{1'b0}};
+      end else if (!silent) begin
+        run_quiet_q <= run_quiet_q + 1'b1;
+      end
+      if (!link_bus_idle_i || link_bus_active_i || run_tx_req_q || config_queued) begin
+        run_repeat_q <= {REPEAT_W{1'b0}};
+      end else if (run_repeat_q != {REPEAT_W{1'b1}}) begin
+        run_repeat_q <= run_repeat_q + 1'b1;
+      end
+      if (silent) begin
+        run_off_q <= 1'b1;
+      end
+
+      // missed heartbeats
+      if (tick) begin
+        if (run_miss_leader_q != MISS_LIMIT && !run_leader_q) begin
+          run_miss_leader_q <= run_miss_leader_q + 1'b1;
+        end
+        for (entry = 0; entry < MAX_DIES; entry = entry + 1) begin
+          if (run_miss_q[entry*MISS_W+:MISS_W] != MISS_LIMIT) begin
+            run_miss_q[entry*MISS_W+:MISS_W] <= run_miss_q[entry*MISS_W+:MISS_W] + 1'b1;
+          end
+        end
+        if (run_candidate_q && run_window_q != 2'd2) begin
+          run_window_q <= run_window_q + 1'b1;
+        end
+      end
+      if (rx_other && rx_indexed) begin
+        for (entry = 0; entry < MAX_DIES; entry = entry + 1) begin
+          if (rx_index == entry[KVR_DIE_W-1:0]) begin
+            run_miss_q[entry*MISS_W+:MISS_W] <= {MISS_W{1'b0}};
+          end
+        end
+        if (rx_from_leader && !run_leader_q) begin
+          run_miss_leader_q <= {MISS_W{1'b0}};
+        end
+      end
+
+      // frame starts and the activation frame
+      if (start_align_i) begin
+        run_frame_num_q <= {KVR_FRAME_NUM_W{1'b0}};
+      end else if (frame_step) begin
+        run_frame_num_q <= run_frame_num_q + 1'b1;
+      end
+      if (switch_now) begin
+        run_epoch_q <= run_held_epoch_q;
+        run_members_q <= run_held_members_q;
+        run_phases_q <= seq_next_phases_i;
+        run_off_q <= silent;
+        if (!newer(run_seen_q, run_held_epoch_q)) begin
+          run_seen_q <= run_held_epoch_q;
+        end
+      end
+      if (fall_off) begin
+        run_off_q <= 1'b1;
+      end
+      if (switch_now || fall_off) begin
+        run_held_q <= 1'b0;
+        run_go_q   <= 1'b0;
+        if (run_held_leader_q == start_index_i) begin
+          run_commit_q <= 1'b0;
+        end
+      end
+
+      // epochs heard
+      if (rx_other && rx_stamped && newer(rx_epoch, run_seen_q)) begin
+        run_seen_q <= rx_epoch;
+      end
+      if (rx_other && rx_stamped && newer(rx_epoch, run_top_q)) begin
+        run_top_q <= rx_epoch;
+      end
+      if (rx_other && (rx_claim || rx_ack) && newer(rx_pl_epoch, run_top_q)) begin
+        run_top_q <= rx_pl_epoch;
+      end
+      if (older_member && !run_commit_q) begin
+        run_recommit_q <= 1'b1;
+      end
+
+      // transmit register loads
+      if (tx_load) begin
+        if (run_pend_go_q) begin
+          run_pend_go_q <= 1'b0;
+        end else if (run_pend_config_q) begin
+          run_pend_config_q <= 1'b0;
+        end else if (run_pend_ack_q) begin
+          run_pend_ack_q <= 1'b0;
+        end else begin
+          run_pend_claim_q <= 1'b0;
+        end
+      end
+
+      // leadership
+      if (act_answer) begin
+        run_pend_claim_q <= 1'b1;
+      end
+      if (rx_other && rx_claim && run_candidate_q) begin
+        run_window_q <= 2'd0;
+      end
+      if (act_follow) begin
+        run_leader_q <= 1'b0;
+        run_candidate_q <= 1'b0;
+        run_leader_index_q <= rx_index;
+        run_miss_leader_q <= {MISS_W{1'b0}};
+        run_pend_claim_q <= 1'b0;
+      end
+      if (act_yield) begin
+        run_commit_q <= 1'b0;
+        run_recommit_q <= 1'b0;
+        run_pend_config_q <= 1'b0;
+        run_pend_go_q <= 1'b0;
+        if (run_held_leader_q == start_index_i && !run_go_q) begin
+          run_held_q <= 1'b0;
+        end
+      end
+      if (claim_due) begin
+        run_pend_claim_q <= 1'b1;
+      end
+      if (rx_mine && rx_claim && !run_leader_q) begin
+        run_candidate_q <= 1'b1;
+        run_window_q <= 2'd0;
+      end
+
+      // The new leader marks the old one as missed, so its first commit
+      // drops it.
+      if (window_done) begin
+        run_candidate_q <= 1'b0;
+        run_leader_q <= 1'b1;
+        run_miss_leader_q <= {MISS_W{1'b0}};
+        for (entry = 0; entry < MAX_DIES; entry = entry + 1) begin
+          run_miss_q[entry*MISS_W+:MISS_W] <=
+              (run_leader_index_q == entry[KVR_DIE_W-1:0]) ? MISS_LIMIT : {MISS_W{1'b0}};
+        end
+        run_leader_index_q <= start_index_i;
+        run_commit_q <= 1'b0;
+        run_recommit_q <= 1'b0;
+      end
+
+      // configurations received
+      if (act_accept) begin
+        run_pend_ack_q   <= 1'b1;
+        run_ack_epoch_q  <= rx_epoch;
+        run_ack_leader_q <= rx_index;
+        if (!hold_same) begin
+          run_held_q <= 1'b1;
+          run_go_q <= 1'b0;
+          run_held_epoch_q <= rx_epoch;
+          run_held_leader_q <= rx_index;
+          run_held_members_q <= rx_members;
+          run_held_frame_q <= rx_frame;
+          run_cfg_start_q <= 1'b1;
+        end
+        if (newer(rx_epoch, run_top_q)) begin
+          run_top_q <= rx_epoch;
+        end
+      end
+      if (act_go) begin
+        run_go_q <= 1'b1;
+      end
+      if (act_ack) begin
+        for (entry = 0; entry < MAX_DIES; entry = entry + 1) begin
+          if (rx_index == entry[KVR_DIE_W-1:0]) begin
+            run_acked_q[entry] <= 1'b1;
+          end
+        end
+      end
+
+      // commits of the leader
+      if (commit_begin) begin
+        run_commit_q <= 1'b1;
+        run_recommit_q <= 1'b0;
+        run_top_q <= commit_epoch;
+        run_held_q <= 1'b1;
+        run_go_q <= 1'b0;
+        run_held_epoch_q <= commit_epoch;
+        run_held_leader_q <= start_index_i;
+        run_held_members_q <= keep_members;
+        run_held_frame_q <= commit_frame;
+        run_cfg_start_q <= 1'b1;
+        run_acked_q <= ~keep_members | self_bit;
+        run_pend_config_q <= 1'b1;
+        run_pend_go_q <= 1'b0;
+      end
+      if (repeat_due) begin
+        run_pend_config_q <= 1'b1;
+      end
+      if (go_ready) begin
+        run_go_q <= 1'b1;
+        run_pend_go_q <= 1'b1;
+      end
+
+      // dropped from the configuration or a table that differs
+      if (act_drop) begin
+        run_join_q <= 1'b1;
+        run_leader_q <= 1'b0;
+        run_candidate_q <= 1'b0;
+        run_held_q <= 1'b0;
+        run_go_q <= 1'b0;
+        run_commit_q <= 1'b0;
+        run_pend_config_q <= 1'b0;
+        run_pend_go_q <= 1'b0;
+        run_pend_ack_q <= 1'b0;
+        run_pend_claim_q <= 1'b0;
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      enum_align_prev_q <= 1'b0;
-      enum_frame_num_q  <= {KVR_FRAME_NUM_W{1'b0}};
+      run_align_prev_q <= 1'b0;
     end else begin
-      enum_align_prev_q <= start_align_i;
-      if (start_align_i) begin
-        enum_frame_num_q <= {KVR_FRAME_NUM_W{1'b0}};
-      end else if (st_run && dpwm_frame_start_i && !enum_align_prev_q) begin
-        enum_frame_num_q <= enum_frame_num_q + 1'b1;
+      run_align_prev_q <= start_align_i;
+    end
+  end
+
+  // TRANSMIT REGISTER
+  // A request leaves before tx_done only in a cycle that delivers another
+  // die's frame, because our own frame cannot be on the line then.
+  wire tx_withdraw = run_tx_req_q && (act_drop ||
+      (act_yield && (run_tx_type_q == KVR_FT_CONFIG)) ||
+      (act_follow && (run_tx_type_q == KVR_FT_LEADER_CLAIM)));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_tx_req_q <= 1'b0;
+      run_tx_type_q <= {KVR_FTYPE_W{1'b0}};
+      run_tx_id_q <= {KVR_FID_W{1'b0}};
+      run_tx_payload_q <= {KVR_PAYLOAD_W{1'b0}};
+    end else if (run_tx_req_q) begin
+      if (tx_done_i || tx_withdraw) begin
+        run_tx_req_q <= 1'b0;
+      end
+    end else if (tx_load) begin
+      run_tx_req_q <= 1'b1;
+      if (run_pend_go_q || run_pend_config_q) begin
+        run_tx_type_q <= KVR_FT_CONFIG;
+        run_tx_id_q <= {start_index_i, run_held_epoch_q};
+        run_tx_payload_q <= config_payload;
+      end else if (run_pend_ack_q) begin
+        run_tx_type_q <= KVR_FT_ACK;
+        run_tx_id_q <= own_id;
+        run_tx_payload_q <= {run_ack_epoch_q, run_ack_leader_q, {(KVR_PAYLOAD_W - 8) {1'b0}}};
+      end else begin
+        run_tx_type_q <= KVR_FT_LEADER_CLAIM;
+        run_tx_id_q <= own_id;
+        run_tx_payload_q <= {run_top_q, {(KVR_PAYLOAD_W - KVR_EPOCH_W) {1'b0}}};
       end
     end
   end
 
   // OUTPUTS
-  assign enum_active_mask_o = st_run ? start_live_mask_i : {P{1'b0}};
-  assign enum_epoch_o = {KVR_EPOCH_W{1'b0}};
-  assign enum_frame_num_o = enum_frame_num_q;
-  assign enum_run_o = st_run;
+  // Phases are tri-stated after DATA silence, after an activation frame
+  // without GO, and while a newer epoch than ours has been heard.
+  wire phases_on = running && !run_off_q && !silent && !newer(run_seen_q, run_epoch_q);
+
+  assign tx_req_o = run_tx_req_q;
+  assign tx_type_o = run_tx_type_q;
+  assign tx_id_o = run_tx_id_q;
+  assign tx_payload_o = run_tx_payload_q;
+  assign run_join_o = run_join_q;
+  assign run_leader_o = run_started_q ? run_leader_q : start_leader_i;
+  assign run_phases_o = run_started_q ? run_phases_q : start_phases_i;
+  assign enum_active_mask_o = phases_on ? start_live_mask_i : {P{1'b0}};
+  assign enum_epoch_o = run_epoch_q;
+  assign enum_frame_num_o = run_frame_num_q;
+  assign enum_run_o = st_run && !run_join_q;
+  assign enum_cfg_start_o = run_cfg_start_q;
+  assign enum_cfg_members_o = run_held_members_q;
+  assign enum_cfg_switch_o = frame_f && run_go_q;
 
 endmodule

@@ -35,6 +35,7 @@ module kvr_enum_start #(
     enum_frame_align_o,
     seq_charge_start_o,
     seq_done_i,
+    seq_phases_i,
     enum_state_o,
     enum_index_o,
     enum_index_valid_o,
@@ -89,6 +90,7 @@ module kvr_enum_start #(
   output wire enum_frame_align_o;
   output wire seq_charge_start_o;
   input wire seq_done_i;  // permutation ready
+  input wire [KVR_NPHASE_W-1:0] seq_phases_i;  // present phases M, with seq_done_i
 
   // DIE STATE
   output wire [KVR_STATE_W-1:0] enum_state_o;
@@ -363,7 +365,7 @@ module kvr_enum_start #(
   wire [3:0] live_nibble = {{(4 - P) {1'b0}}, enum_live_q};
   wire [KVR_PAYLOAD_W-1:0] announce_payload = {enum_first_q, live_count, live_nibble, enum_tag_q};
   wire [KVR_PAYLOAD_W-1:0] result_payload = {enum_dies_q, enum_phases_q, 2'b00, enum_tag_q};
-  wire tx_load = !enum_tx_req_q && !rx_valid_i && !token_turn &&
+  wire tx_load = !enum_tx_req_q && !rx_valid_i && !token_turn && !st_run &&
       (enum_pend_claim_q || enum_pend_announce_q || enum_pend_enum_q || enum_pend_start_q);
 
   // DIE STATE
@@ -548,6 +550,7 @@ module kvr_enum_start #(
       end
       if (charge_done) begin
         enum_state_q <= KVR_ST_START;
+        enum_phases_q <= seq_phases_i;
         enum_pend_start_q <= 1'b1;
       end
     end

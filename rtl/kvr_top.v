@@ -195,6 +195,17 @@ module kvr_top #(
   wire enum_softstart;
   wire enum_sync_en;
 
+  // COMMIT
+  // seq_phases and seq_next_phases stand in for the sequencer outputs of the
+  // same names until the sequencer drives them. The table checksum is 0 on
+  // every die until the sequencer computes one.
+  wire enum_cfg_start;
+  wire [MAX_DIES-1:0] enum_cfg_members;
+  wire enum_cfg_switch;
+  wire [KVR_NPHASE_W-1:0] seq_phases = enum_phases;
+  wire [KVR_NPHASE_W-1:0] seq_next_phases = enum_phases;
+  wire [KVR_TABLE_SUM_W-1:0] seq_table_sum = {KVR_TABLE_SUM_W{1'b0}};
+
   wire [KVR_TIME_W-1:0] lock_period;
   wire signed [KVR_COUNT_W-1:0] lock_adjust;
   wire lock_adjust_valid;
@@ -397,6 +408,10 @@ module kvr_top #(
       .enum_frame_align_o(enum_frame_align),
       .seq_charge_start_o(enum_charge_start),
       .seq_done_i        (seq_done),
+      .seq_phases_i      (seq_phases),
+      .seq_next_phases_i (seq_next_phases),
+      .seq_table_sum_i   (seq_table_sum),
+      .share_interval_i  (regs_bus[31:16]),
       .enum_state_o      (enum_state),
       .enum_index_o      (enum_index),
       .enum_index_valid_o(enum_index_valid),
@@ -409,7 +424,10 @@ module kvr_top #(
       .enum_epoch_o      (enum_epoch),
       .enum_frame_num_o  (enum_frame_num),
       .enum_run_o        (enum_run),
-      .enum_softstart_o  (enum_softstart)
+      .enum_softstart_o  (enum_softstart),
+      .enum_cfg_start_o  (enum_cfg_start),
+      .enum_cfg_members_o(enum_cfg_members),
+      .enum_cfg_switch_o (enum_cfg_switch)
   );
 
   // SYNC runs from the first aligned frame

@@ -15,3 +15,7 @@ lint_off -rule UNUSEDSIGNAL -file "*kvr_top.v" -match "*'share_phase_avg'*"
 lint_off -rule UNUSEDSIGNAL -file "*kvr_top.v" -match "*'share_heartbeat'*"
 lint_off -rule UNUSEDSIGNAL -file "*kvr_top.v" -match "*'lock_trim'*"
 lint_off -rule UNUSEDSIGNAL -file "*kvr_top.v" -match "*'dpwm_ontime_s5'*"
+
+// The commit outputs of enumeration feed the sequencer and lock, which take
+// them up when their commit inputs are built.
+lint_off -rule UNUSEDSIGNAL -file "*kvr_top.v" -match "*'enum_cfg_*"

@@ -29,9 +29,10 @@ code  state    what the die does
                token and the announcements. Other dies wait for ENUM.
 3     CHARGE   Holds D and N from ENUM. The sequencer measures the phases.
 4     START    Leader only. START is requested or on the bus.
-5     RUN      The die regulates and counts frames.
-6     JOIN     The die stays tri-stated (live mask 0) and waits. The join
-               sequence is not built yet.
+5     RUN      The die regulates, counts frames, sends heartbeats and takes
+               part in re-election and configuration commits.
+6     JOIN     The die stays tri-stated and waits. The join sequence is not
+               built yet.
 ====  =======  ==============================================================
 
 Normal start-up
@@ -62,7 +63,9 @@ Normal start-up
   pulses ``seq_charge_start_o``. The leader pulses it when its own ENUM is
   delivered, so every die starts the walk on the same frame.
 * The leader requests START once ``seq_done_i`` is high after having been
-  low since its charge start.
+  low since its charge start. It takes N from ``seq_phases_i`` there, which
+  is the count M of phases the sequencer found present, so START carries
+  N = M and every die takes that N.
 * START is acted on at its delivery. Every die in CHARGE with the leader's
   tag and an index below D, and the leader through its own frame, pulses
   ``enum_frame_align_o`` and ``enum_softstart_o``, sets the frame number to
@@ -87,7 +90,7 @@ CLAIM     [23:0] ``nonce[31:8]``
 ANNOUNCE  [23:19] first global phase, [18:16] live count, [15:12] live mask,
           [11:0] tag
 ENUM      [23:20] D, [19:14] N, [11:0] tag
-START     [23:20] D, [19:14] N, [11:0] tag
+START     [23:20] D, [19:14] N (= M), [11:0] tag
 token     [23:20] die count, [19:14] phase count, [13:0] ``nonce[21:8]``,
           with ``nonce[7:0]`` in the id
 ========  ====================================================================
@@ -121,10 +124,11 @@ CHARGE or START     Lower CLAIM or ANNOUNCE: follow. The leader repeats ENUM
                     its tag with an index below D: RUN, any other START:
                     join. SHARE: join, except at the leader. Lower token:
                     take.
-RUN, JOIN           nothing
+RUN, JOIN           no start-up frame (see Run)
 ==================  =========================================================
 
-Frame types that are not listed are ignored from FOLLOW on. A token whose
+Frame types that are not listed are ignored from FOLLOW on, and RUN and JOIN
+take no start-up frame. A token whose
 die count has reached ``MAX_DIES`` is discarded, unless it is the starter's
 own. A CLAIM whose tag equals the starter's own is ranked on the rest of the
 nonce, so two starters with equal tags still settle.
@@ -187,6 +191,82 @@ tag, joins or times out. Live phases take consecutive global numbers in
 local index order from ``enum_first_phase_o``. Before RING and in JOIN the
 live mask is 0, so every phase is tri-stated.
 
+Run
+---
+
+``kvr_enum_run`` takes over when the die enters RUN. It starts with epoch 0,
+the member map of indices 0 to D-1, the leader at index 0 and N from START.
+
+Heartbeats and silence
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every running die has its own interval timer, which ticks every
+``SHARE_INTERVAL`` (``share_interval_i`` x 256 cycles, from
+``BUS.SHARE_INTERVAL``). The leader keeps a missed-heartbeat count for each
+index, and every follower keeps one for the leader. A count rises at every
+tick and is cleared by every SHARE, CONFIG, ACK or LEADER_CLAIM from that
+index. A count of 4 takes at least three whole intervals without a
+heartbeat and stands for three missed heartbeats. With ``share_interval_i``
+at 0 no timer ticks and every run-time rule that counts time stays off.
+
+A die whose member map holds another die tri-states when it has heard no
+frame of another die for two ``SHARE_INTERVAL``. Its own frames do not
+count. The leader can drop a die only after three whole intervals without
+its heartbeat, so the die is off first.
+
+Re-election
+~~~~~~~~~~~
+
+* A follower whose leader count reaches 4 sends LEADER_CLAIM.
+* A die whose own LEADER_CLAIM is delivered is a candidate. Its claim window
+  ends at the second tick with no LEADER_CLAIM heard, 1 to 2 intervals, and
+  the die then leads.
+* A candidate or leader that hears a LEADER_CLAIM or a CONFIG from a lower
+  index follows it, withdraws its own CONFIG, GO and LEADER_CLAIM, and drops
+  a commit of its own that has no GO yet. One that hears either from a
+  higher index sends LEADER_CLAIM again.
+* A die with a LEADER_CLAIM pending or a leader count of 4 follows a lower
+  LEADER_CLAIM as well. Other followers ignore LEADER_CLAIM and take the new
+  leader from its first CONFIG.
+* The new leader sets the count of the old leader to 4, so its first commit
+  drops the old leader.
+
+Configuration commits
+~~~~~~~~~~~~~~~~~~~~~
+
+The leader starts a commit when a member's count reaches 4, when a commit
+of its own still lacks an ACK 544 frames before F, and when it hears SHARE
+from a member with an older epoch (a member that missed a GO). It starts
+none while it holds a CONFIG of another leader or its own GO.
+
+#. The leader takes the next epoch after every epoch it has used or heard,
+   the members in force without those at count 4, and F as the first
+   multiple of 8 at least ``KVR_COMMIT_LEAD`` (672) frames ahead. It
+   pulses ``enum_cfg_start_o`` and sends CONFIG.
+#. A member that hears a CONFIG with an epoch newer than its own, holding no
+   GO, takes it as its pending configuration, pulses ``enum_cfg_start_o``
+   once for it and answers ACK. It follows the sender as leader. A repeat
+   of the same CONFIG is answered again without a new pulse.
+#. The leader sends CONFIG again after 2,048 quiet bus cycles while an ACK
+   is missing, and sends CONFIG with GO once every member has answered with
+   an ACK naming the epoch and the leader.
+#. A die holding the CONFIG of the GO's epoch and leader takes the GO.
+#. At the frame start that begins F a die holding GO raises
+   ``enum_cfg_switch_o`` and takes the epoch, the member map and N from
+   ``seq_next_phases_i``. A die holding the CONFIG without GO tri-states.
+
+A die that hears a CONFIG that leaves it out, or whose table checksum
+differs from ``seq_table_sum_i``, tri-states and enters JOIN. A die that
+hears SHARE, ACK or LEADER_CLAIM with an epoch newer (modulo 32) than its
+own tri-states until its own epoch is at least that new.
+
+The lead is counted at the shortest frame period (283.33 cycles): 128
+frames for CONFIG, the ACKs and repeats, 528 frames for the permutation
+search (147,510 cycles at N = 32) and 16 frames for the GO.
+
+A die that tri-stated under the silence, newer-epoch or missing-GO rule
+turns its phases on again only at its next switch.
+
 Outputs
 -------
 
@@ -196,30 +276,35 @@ output                value
 enum_index_valid_o    high in RING, CHARGE, START and RUN
 enum_leader_o         starter or leader flag, with a valid index
 enum_dies_o           D from ENUM or START, 0 before
-enum_phases_o         N from ENUM or START, 0 before
+enum_phases_o         N from ENUM or START, then N in force from each switch
 enum_live_mask_o      sampled live mask
-enum_active_mask_o    live mask in RUN, 0 otherwise
-enum_epoch_o          0
+enum_active_mask_o    live mask in RUN, 0 while tri-stated by a run rule
+enum_epoch_o          epoch in force, 0 from START
 enum_run_o            high in RUN
 ring_toggle_o         high in LISTEN and CONTEND
+enum_cfg_start_o      one-cycle pulse when the die takes a new pending
+                      configuration
+enum_cfg_members_o    member map of the pending configuration
+enum_cfg_switch_o     at a frame start, high when it begins F and the die
+                      holds GO
 ====================  =======================================================
+
+The commit inputs are ``seq_phases_i`` (M, with ``seq_done_i``),
+``seq_next_phases_i`` (N of the pending configuration, read at the switch),
+``seq_table_sum_i`` (8-bit checksum of the sequencer's table) and
+``share_interval_i``.
 
 Rules not built yet
 -------------------
 
-The run rules come with the stack work. RUN and JOIN ignore every frame, so
-they slot in as new actions of those two states.
-
-* SHARE heartbeat counting, and LEADER_CLAIM after three missed leader
-  heartbeats, with re-election.
-* Two-phase configuration commits (CONFIG, ACK, GO) and epochs other than 0.
-* Join (JOIN, GRANT, TABLE, REPORT). A die in JOIN waits tri-stated.
-* The rule that a die tri-states after two ``SHARE_INTERVAL`` of DATA
-  silence.
-* Shedding. The active mask equals the live mask in RUN.
+* Join (JOIN, GRANT, TABLE, REPORT). A die in JOIN waits tri-stated, and a
+  die whose checksum differs enters JOIN without sending a JOIN frame.
+* A die that tri-stated without missing a commit (DATA silence that ends)
+  stays off until the leader commits again, and nothing makes the leader
+  commit for it.
+* Shedding and SYNC mode changes, which will start commits of their own.
 * A follower whose leader is lost during charging waits up to the charge
-  timeout. Its sequencer may stay in its walk, which the stack work has to
-  cover.
+  timeout. Its sequencer may stay in its walk.
 
 Verification
 ------------
@@ -231,7 +316,11 @@ one receiver) and a ring model (a token hop of 1,152 cycles, RIN stuck high
 or low). Each die has its own clock (-159 to +132 ppm), phase offset and
 reset. A SHARE stand-in sends a heartbeat every 32,768 cycles from each
 running die, and a sequencer stand-in raises ``seq_done_i`` 3,000 to 7,000
-cycles after each charge start. The expected results come from a reference
+cycles after each charge start. It reports M, which is N less the phases
+the test makes absent, and raises its next-ready flag 147,510 cycles after
+every ``enum_cfg_start_o``. The frame starts come from one counter on the
+reference clock, restarted by any align, as lock would keep them. The
+expected results come from a reference
 in the testbench that follows the rules above: the starter is the sender of
 the first CLAIM, indices follow the ring from it, and the ring ends at the
 first die whose RIN is stuck. ``kvr_enum_checker`` is bound to every
@@ -252,18 +341,44 @@ enum_stuck_other    RIN of the third die in ring order stuck low, D = 2,
 enum_reset_mid      a follower reset after taking the token, it joins
 enum_p1             protocol case P1 with ``MAX_DIES`` = 3
 enum_p2             protocol case P2
+enum_absent         two dies, one phase reported absent at charge, every die
+                    runs with N = M
+enum_drop3, 8       3 and 8 dies, the heartbeats of the last die stop, the
+                    leader's commit starts 2 to 4 intervals later, drops it,
+                    and every other die switches at the same F
+enum_p3             protocol case P3, index 1 leads after the claim window
+enum_p5             protocol case P5, the queued CONFIG is never sent
+enum_p9             protocol case P9
+enum_p4             protocol case P4 at four dies, the commit that drops
+                    index 3 is replaced when index 2 goes silent, and only
+                    the last epoch is switched to
 ==================  =========================================================
 
 Every test also checks unique indices, one index-0 leader, indices below D,
 one align and one soft-start per running die, and that every die ends in RUN
-or JOIN. Of the protocol's cases only P1 and P2 fall in start-up. P3 to P10
-need heartbeats, commits, join or SYNC and wait for the stack work.
+or JOIN. The run-time tests use 284-cycle frames and check that every
+switching die switches at F, 672 to 680 frames after the commit start, into
+the expected epoch, members and N, that no die switches before its
+sequencer stand-in is ready, and that two dies with phases on always hold
+the same epoch and N. ``kvr_enum_checker`` asserts that a die switches only
+with a GO for that epoch and frame seen on the bus, that the epoch changes
+only at a switch, that a leader's commit takes the epoch one above the
+newest it knows, and that a die leads only at the end of a claim window
+with no lower LEADER_CLAIM heard.
+
+In P3 the testbench drops the first LEADER_CLAIM of index 1 at index 2. In
+P5 the LEADER_CLAIM and CONFIG frames of index 1 are lost at index 2 until
+both lead, and the bus is then held until both have CONFIG requested. In P4 the heartbeats of index 3 stop, the DATA pin of index 2 opens once the
+drop commit has started, and the first CONFIG without index 2 is lost at
+index 1. In P9
+the follower's DATA pin opens, so it neither sends nor hears, and the test
+checks that it tri-states within two intervals and before the drop commit.
+P6 to P8 and P10 need join or SYNC and have no unit test.
 
 In P2 the testbench drops die 0's frames at die 2 and hides their line
 activity, and releases die 2 once die 0 is the starter. With the seed in the
 list, die 2 takes the token, misses ENUM and START, and joins when it hears
 SHARE.
 
-All eleven tests pass in the event simulator and in Verilator. The test
-bus model delivers a frame whose sender was reset during it, where the link
+The test bus model delivers a frame whose sender was reset during it, where the link
 would flag and discard it.

@@ -96,6 +96,33 @@ holding a CONFIG of another leader starts no commit of its own until that F
 has passed. A die that sees a frame with a newer epoch than it holds
 tri-states its phases until it has that configuration.
 
+Run frames
+~~~~~~~~~~
+
+The id of SHARE, ACK and LEADER_CLAIM is ``{index, epoch}`` with the
+sender's epoch in force. CONFIG carries the new epoch in its id instead,
+because the epoch in force does not fit beside the member map and F. F is
+always a multiple of 8 and less than 1,024 frames ahead, so ``F[9:3]``
+names it.
+
+============  ================================  ==============================
+frame         id                                payload
+============  ================================  ==============================
+CONFIG        leader index, new epoch           [23] GO, [22:15] member map
+                                                (bit k for index k), [14:7]
+                                                table checksum, [6:0]
+                                                ``F[9:3]``
+ACK           own index, epoch in force         [23:19] epoch acknowledged,
+                                                [18:16] leader index
+LEADER_CLAIM  own index, epoch in force         [23:19] newest epoch used or
+                                                heard
+============  ================================  ==============================
+
+Unused payload bits are 0. The lead from the first CONFIG to F
+(``KVR_COMMIT_LEAD``) is 672 frames at the shortest frame period: 128 for
+CONFIG, the ACKs and repeats, 528 for the worst permutation search at
+N = 32 and 16 for the GO. GRANT, TABLE and REPORT are defined with join.
+
 Heartbeats and line faults
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -197,6 +224,11 @@ What the models leave out
 * More than one fault of each kind per run, and a die that can hear DATA but
   not drive it.
 * Clock rates. Timer ratios are taken from the rules above, not measured.
+* Two points where the RTL follows the rules above more closely than the run
+  model. The model lets a candidate take a CONFIG from a higher index,
+  where the RTL answers it with LEADER_CLAIM. The model drops the old
+  leader once its heartbeats have run out, where the RTL marks it missed
+  when the new leader takes over.
 
 Checks
 ------
@@ -266,7 +298,9 @@ Tests for the RTL
 -----------------
 
 The testbench must run each case below on the multi-die testbench, with the
-slot-collision monitor and the agreement checks on.
+slot-collision monitor and the agreement checks on. The enumeration unit
+test (``dv/tests/tb_enum.sv``) runs P1 to P5 and P9. The others need
+join or SYNC and have no unit test yet.
 
 =====  ============================================  ===========================
 case   stimulus                                      expected outcome

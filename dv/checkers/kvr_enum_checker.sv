@@ -17,6 +17,8 @@ module kvr_enum_checker #(
     input logic rx_valid_i,
     input logic rx_own_i,
     input logic [FTYPE_W-1:0] rx_type_i,
+    input logic [FID_W-1:0] rx_id_i,
+    input logic [PAYLOAD_W-1:0] rx_payload_i,
     input logic ring_tx_req_o,
     input logic [FID_W-1:0] ring_tx_id_o,
     input logic [PAYLOAD_W-1:0] ring_tx_payload_o,
@@ -26,7 +28,16 @@ module kvr_enum_checker #(
     input logic [DIE_W-1:0] enum_index_o,
     input logic enum_index_valid_o,
     input logic enum_run_o,
-    input logic enum_frame_align_o
+    input logic enum_frame_align_o,
+    input logic enum_leader_o,
+    input logic [4:0] enum_epoch_o,
+    input logic [15:0] enum_frame_num_o,
+    input logic dpwm_frame_start_i,
+    input logic enum_cfg_start_o,
+    input logic enum_cfg_switch_o,
+    input logic run_candidate_q,
+    input logic [4:0] run_top_q,
+    input logic [4:0] run_held_epoch_q
 );
   localparam [STATE_W-1:0] ST_LISTEN = 3'd0;
   localparam [STATE_W-1:0] ST_CONTEND = 3'd1;
@@ -37,6 +48,9 @@ module kvr_enum_checker #(
   localparam [STATE_W-1:0] ST_JOIN = 3'd6;
   localparam [STATE_W-1:0] ST_FOLLOW = 3'd7;
   localparam [FTYPE_W-1:0] FT_START = 4'd3;
+  localparam [FTYPE_W-1:0] FT_CONFIG = 4'd1;
+  localparam [FTYPE_W-1:0] FT_LEADER_CLAIM = 4'd6;
+  localparam GO_BIT = 23;
 
   wire other_delivered = rx_valid_i && !rx_own_i;
   wire index_state = (enum_state_o == ST_RING) || (enum_state_o == ST_CHARGE) ||
@@ -99,10 +113,11 @@ module kvr_enum_checker #(
   else $error("kvr_enum_checker: RUN entered from a state other than CHARGE or START");
 
   property p_run_stays;
-    @(posedge clk) disable iff (!rst_n) enum_state_o == ST_RUN |=> enum_state_o == ST_RUN;
+    @(posedge clk) disable iff (!rst_n) enum_state_o == ST_RUN |=> enum_state_o == ST_RUN ||
+        enum_state_o == ST_JOIN;
   endproperty
   assert property (p_run_stays)
-  else $error("kvr_enum_checker: RUN left without a reset");
+  else $error("kvr_enum_checker: RUN left for a state other than JOIN");
 
   property p_join_stays;
     @(posedge clk) disable iff (!rst_n) enum_state_o == ST_JOIN |=> enum_state_o == ST_JOIN;
@@ -157,6 +172,95 @@ module kvr_enum_checker #(
   assert property (p_one_align)
   else $error("kvr_enum_checker: more than one frame align for one START");
 
+
+  // COMMITS
+  // The GO seen on the bus, our own included, for the activation frame.
+  logic go_seen;
+  logic [4:0] go_epoch;
+  logic [6:0] go_frame;  // F[9:3]
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      go_seen  <= 1'b0;
+      go_epoch <= '0;
+      go_frame <= '0;
+    end else if (rx_valid_i && rx_type_i == FT_CONFIG && rx_payload_i[GO_BIT]) begin
+      go_seen  <= 1'b1;
+      go_epoch <= rx_id_i[4:0];
+      go_frame <= rx_payload_i[6:0];
+    end else if (dpwm_frame_start_i && enum_cfg_switch_o) begin
+      go_seen <= 1'b0;
+    end
+  end
+
+  wire switching = dpwm_frame_start_i && enum_cfg_switch_o;
+
+  property p_switch_go;
+    @(posedge clk) disable iff (!rst_n) switching |-> go_seen;
+  endproperty
+  assert property (p_switch_go)
+  else $error("kvr_enum_checker: switch without a GO on the bus");
+
+  property p_switch_frame;
+    @(posedge clk) disable iff (!rst_n) switching |=> enum_epoch_o == $past(
+        go_epoch
+    ) && enum_frame_num_o[9:0] == {$past(
+        go_frame
+    ), 3'b000};
+  endproperty
+  assert property (p_switch_frame)
+  else $error("kvr_enum_checker: switch into another epoch or frame than the GO named");
+
+  property p_epoch_only_at_switch;
+    @(posedge clk) disable iff (!rst_n) !$stable(
+        enum_epoch_o
+    ) |-> $past(
+        switching
+    );
+  endproperty
+  assert property (p_epoch_only_at_switch)
+  else $error("kvr_enum_checker: epoch changed outside a switch");
+
+  property p_epoch_step;
+    @(posedge clk) disable iff (!rst_n) enum_cfg_start_o && enum_leader_o |->
+        run_held_epoch_q == $past(
+        run_top_q
+    ) + 5'd1;
+  endproperty
+  assert property (p_epoch_step)
+  else $error("kvr_enum_checker: commit epoch not one above the newest epoch known");
+
+  // LEADERSHIP
+  // A die leads in RUN only at the end of a claim window in which it heard no
+  // lower LEADER_CLAIM.
+  logic lower_claim;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lower_claim <= 1'b0;
+    end else if (rx_valid_i && rx_own_i && rx_type_i == FT_LEADER_CLAIM) begin
+      lower_claim <= 1'b0;
+    end else if (rx_valid_i && !rx_own_i && rx_type_i == FT_LEADER_CLAIM &&
+                 rx_id_i[7:5] < enum_index_o) begin
+      lower_claim <= 1'b1;
+    end
+  end
+
+  property p_lead_after_window;
+    @(posedge clk) disable iff (!rst_n) enum_run_o && $past(
+        enum_run_o
+    ) && enum_leader_o && !$past(
+        enum_leader_o
+    ) |-> $past(
+        run_candidate_q
+    ) && !$past(
+        lower_claim
+    );
+  endproperty
+  assert property (p_lead_after_window)
+  else $error("kvr_enum_checker: leadership taken outside a claim window");
+
+  cover property (@(posedge clk) disable iff (!rst_n) switching);
+  cover property (@(posedge clk) disable iff (!rst_n) enum_run_o && $fell(enum_leader_o));
+
   // COVERAGE
   cover property (@(posedge clk) disable iff (!rst_n) enum_state_o == ST_FOLLOW);
   cover property (@(posedge clk) disable iff (!rst_n) enum_state_o == ST_JOIN);
@@ -190,14 +294,25 @@ bind kvr_enum kvr_enum_checker #(
     .rx_valid_i        (rx_valid_i),
     .rx_own_i          (rx_own_i),
     .rx_type_i         (rx_type_i),
+    .rx_id_i           (rx_id_i),
+    .rx_payload_i      (rx_payload_i),
     .ring_tx_req_o     (ring_tx_req_o),
     .ring_tx_id_o      (ring_tx_id_o),
     .ring_tx_payload_o (ring_tx_payload_o),
     .ring_tx_done_i    (ring_tx_done_i),
     .enum_state_o      (enum_state_o),
-    .enum_leader_q     (u_start.enum_leader_q),
+    .enum_leader_q     (enum_leader_o),
     .enum_index_o      (enum_index_o),
     .enum_index_valid_o(enum_index_valid_o),
     .enum_run_o        (enum_run_o),
-    .enum_frame_align_o(enum_frame_align_o)
+    .enum_frame_align_o(enum_frame_align_o),
+    .enum_leader_o     (enum_leader_o),
+    .enum_epoch_o      (enum_epoch_o),
+    .enum_frame_num_o  (enum_frame_num_o),
+    .dpwm_frame_start_i(dpwm_frame_start_i),
+    .enum_cfg_start_o  (enum_cfg_start_o),
+    .enum_cfg_switch_o (enum_cfg_switch_o),
+    .run_candidate_q   (u_run.run_candidate_q),
+    .run_top_q         (u_run.run_top_q),
+    .run_held_epoch_q  (u_run.run_held_epoch_q)
 );

@@ -14,9 +14,11 @@ module tb_enum #(
   localparam FRAME_CYCLES = 1152;
   localparam RING_CYCLES = 1152;  // one token hop
   localparam TOGGLE_CYCLES = 64;
-  localparam DPWM_PERIOD = 531;
   localparam LIMIT_CYCLES = 1500000;
-  localparam SHARE_INTERVAL = 32768;
+  localparam SHARE_UNITS = 128;  // SHARE_INTERVAL in units of 256 cycles
+  localparam SHARE_INTERVAL = SHARE_UNITS * 256;
+  localparam SEARCH_CYCLES = 147510;  // worst permutation search at N = 32
+  localparam COMMIT_LEAD = 672;  // frames, from the protocol specification
 
   // SCENARIOS
   localparam TEST_SINGLE = 0;
@@ -27,6 +29,15 @@ module tb_enum #(
   localparam TEST_P1 = 5;
   localparam TEST_P2 = 6;
   localparam TEST_SINGLE_STUCK = 7;
+  localparam TEST_P3 = 8;
+  localparam TEST_P5 = 9;
+  localparam TEST_P9 = 10;
+  localparam TEST_DROP = 11;
+  localparam TEST_ABSENT = 12;
+  localparam TEST_P4 = 13;
+  localparam bit RUN_TEST = (TEST >= TEST_P3 && TEST <= TEST_DROP) || TEST == TEST_P4;
+  // run-time tests use the shortest frame period, so the commit lead is short
+  localparam DPWM_PERIOD = RUN_TEST ? 284 : 531;
 
   // STIMULUS
   logic [DUTS-1:0] rst_n;
@@ -42,6 +53,20 @@ module tb_enum #(
   real period[DUTS];
   real offset[DUTS];
   int seq_delay[DUTS];
+  int charge_absent;  // phases the sequencer stand-in reports absent
+  logic [15:0] lose_types;
+  logic faults_on;  // a run-time fault has been injected
+  logic [DUTS-1:0] share_stop;
+  logic [DUTS-1:0] open_pin;
+  logic bus_hold;
+  logic drop_arm;
+  logic [3:0] drop_type;
+  int drop_sender;
+  int drop_receiver;
+  logic [23:0] drop_mask;
+  logic [23:0] drop_value;
+  logic drop_done;
+  int sent_by[DUTS][16];
   int errors;
   int seed;
 
@@ -81,6 +106,21 @@ module tb_enum #(
   logic [DUTS-1:0][15:0] frame_num;
   logic [DUTS-1:0] run;
   logic [DUTS-1:0] softstart;
+  logic [DUTS-1:0][4:0] epoch;
+  logic [DUTS-1:0] cfg_start;
+  logic [DUTS-1:0][MAX_DIES-1:0] cfg_members;
+  logic [DUTS-1:0] cfg_switch;
+  logic [DUTS-1:0][5:0] seq_phases;
+  logic [DUTS-1:0][5:0] seq_next_phases;
+  logic [DUTS-1:0] next_ready;
+  int switch_count[DUTS];
+  int switch_frame[DUTS];
+  int commit_count[DUTS];
+  longint commit_time[DUTS];  // bus cycle of the last commit start as leader
+  int commit_frame[DUTS];
+  logic [MAX_DIES-1:0] commit_members[DUTS];
+  longint off_time[DUTS];  // bus cycle the active mask last fell to 0 in RUN
+  longint now;
   logic [DUTS-1:0][P*KVR_ISENSE_W-1:0] isense;
   logic [DUTS-1:0][P-1:0] isense_valid;
   int align_count[DUTS];
@@ -92,6 +132,19 @@ module tb_enum #(
   initial begin
     bus_clk = 1'b0;
     forever #(PERIOD_NS / 2.0) bus_clk = ~bus_clk;
+  end
+
+  always @(posedge bus_clk) now <= now + 1;
+
+  // SHARED TIMEBASE
+  // Lock keeps every die's frame starts together, so the stand-in takes
+  // them from one counter on the reference clock, restarted by any align.
+  int   frame_count;
+  logic frame_toggle;
+  always @(posedge bus_clk) begin
+    if (|(frame_align & rst_n) || frame_count == DPWM_PERIOD - 1) frame_count <= 0;
+    else frame_count <= frame_count + 1;
+    if (frame_count == DPWM_PERIOD - 1) frame_toggle <= ~frame_toggle;
   end
 
   logic bus_idle;
@@ -120,6 +173,17 @@ module tb_enum #(
       .tx_id             ({share_id, tx_id}),
       .tx_payload        ({share_payload, tx_payload}),
       .lose              (lose),
+      .lose_types        (lose_types),
+      .open_pin          (open_pin),
+      .hold              (bus_hold),
+      .drop_arm          (drop_arm),
+      .drop_type         (drop_type),
+      .drop_sender       (drop_sender),
+      .drop_receiver     (drop_receiver),
+      .drop_mask         (drop_mask),
+      .drop_value        (drop_value),
+      .drop_done         (drop_done),
+      .sent_by           (sent_by),
       .bus_idle          (bus_idle),
       .bus_active        (bus_active),
       .active_seen       (active_seen),
@@ -262,40 +326,90 @@ module tb_enum #(
         end
         if (run[d]) begin
           share_count <= (share_count == SHARE_INTERVAL - 1) ? 0 : share_count + 1;
-          if (share_count == SHARE_INTERVAL - 1 && !share_req[d]) begin
+          if (share_count == SHARE_INTERVAL - 1 && !share_req[d] && !share_stop[d]) begin
             share_req[d] <= 1'b1;
-            share_id[d]  <= {index[d], 5'd0};
+            share_id[d]  <= {index[d], epoch[d]};
           end
         end
       end
     end
 
-    // sequencer stand-in, done a fixed time after each charge start
+    // sequencer stand-in, done a fixed time after each charge start, and
+    // ready with the next configuration a worst-case search after its start
     int seq_count;
+    int next_count;
     always @(posedge clk[d] or negedge rst_n[d]) begin
       if (!rst_n[d]) begin
         seq_done[d] <= 1'b0;
-        seq_count   <= 0;
-      end else if (charge_start[d]) begin
-        seq_done[d] <= 1'b0;
-        seq_count   <= seq_delay[d];
-      end else if (seq_count > 1) begin
-        seq_count <= seq_count - 1;
-      end else if (seq_count == 1) begin
-        seq_count   <= 0;
-        seq_done[d] <= 1'b1;
+        seq_count <= 0;
+        seq_phases[d] <= '0;
+        next_ready[d] <= 1'b0;
+        next_count <= 0;
+        seq_next_phases[d] <= '0;
+      end else begin
+        if (charge_start[d]) begin
+          seq_done[d] <= 1'b0;
+          seq_count <= seq_delay[d];
+          seq_phases[d] <= phases[d] - 6'(charge_absent);
+        end else if (seq_count > 1) begin
+          seq_count <= seq_count - 1;
+        end else if (seq_count == 1) begin
+          seq_count   <= 0;
+          seq_done[d] <= 1'b1;
+        end
+        if (cfg_start[d]) begin
+          next_ready[d] <= 1'b0;
+          next_count <= SEARCH_CYCLES;
+          seq_next_phases[d] <= 6'(members_phases(cfg_members[d]));
+        end else if (next_count > 1) begin
+          next_count <= next_count - 1;
+        end else if (next_count == 1) begin
+          next_count <= 0;
+          next_ready[d] <= 1'b1;
+        end
       end
     end
 
-    // DPWM timebase stand-in, restarted by the align
-    int dpwm_count;
+    // switches, commits and tri-states seen at this die
+    logic [P-1:0] active_prev;
     always @(posedge clk[d] or negedge rst_n[d]) begin
       if (!rst_n[d]) begin
-        dpwm_count <= 0;
+        switch_count[d] <= 0;
+        commit_count[d] <= 0;
+        active_prev <= '0;
+      end else begin
+        active_prev <= active_mask[d];
+        if (frame_start[d] && cfg_switch[d]) begin
+          switch_count[d] <= switch_count[d] + 1;
+          switch_frame[d] <= int'(frame_num[d]) + 1;
+          $display("%0t die %0d: switch to frame %0d", $time, d, frame_num[d] + 1);
+          if (!next_ready[d]) fail($sformatf("die %0d switched before its permutation", d));
+        end
+        if (cfg_start[d]) begin
+          $display("%0t die %0d: pending configuration, members %b", $time, d, cfg_members[d]);
+          if (leader[d]) begin
+            commit_count[d] <= commit_count[d] + 1;
+            commit_time[d] <= now;
+            commit_frame[d] <= int'(frame_num[d]);
+            commit_members[d] <= cfg_members[d];
+          end
+        end
+        if (run[d] && active_mask[d] == '0 && active_prev != '0) begin
+          off_time[d] <= now;
+          $display("%0t die %0d: phases tri-stated", $time, d);
+        end
+      end
+    end
+
+    // frame starts from the shared timebase, and one at each align
+    logic toggle_seen;
+    always @(posedge clk[d] or negedge rst_n[d]) begin
+      if (!rst_n[d]) begin
+        toggle_seen <= frame_toggle;
         frame_start[d] <= 1'b1;
       end else begin
-        frame_start[d] <= frame_align[d] || (dpwm_count == DPWM_PERIOD - 1);
-        dpwm_count <= (frame_align[d] || dpwm_count == DPWM_PERIOD - 1) ? 0 : dpwm_count + 1;
+        toggle_seen <= frame_toggle;
+        frame_start[d] <= frame_align[d] || (toggle_seen != frame_toggle);
       end
     end
 
@@ -324,6 +438,8 @@ module tb_enum #(
         );
       if (rst_n[d] && state[d] != $past(state[d]))
         $display("%0t die %0d: state %0d", $time, d, state[d]);
+      if (rst_n[d] && run[d] && leader[d] != $past(leader[d]))
+        $display("%0t die %0d: leader %0d", $time, d, leader[d]);
     end
 
     // pulse counts
@@ -376,6 +492,10 @@ module tb_enum #(
         .enum_frame_align_o(frame_align[d]),
         .seq_charge_start_o(charge_start[d]),
         .seq_done_i        (seq_done[d]),
+        .seq_phases_i      (seq_phases[d]),
+        .seq_next_phases_i (seq_next_phases[d]),
+        .seq_table_sum_i   (8'h5a),
+        .share_interval_i  (16'(SHARE_UNITS)),
         .enum_state_o      (state[d]),
         .enum_index_o      (index[d]),
         .enum_index_valid_o(index_valid[d]),
@@ -385,10 +505,13 @@ module tb_enum #(
         .enum_first_phase_o(first_phase[d]),
         .enum_live_mask_o  (live_mask[d]),
         .enum_active_mask_o(active_mask[d]),
-        .enum_epoch_o      (),
+        .enum_epoch_o      (epoch[d]),
         .enum_frame_num_o  (frame_num[d]),
         .enum_run_o        (run[d]),
-        .enum_softstart_o  (softstart[d])
+        .enum_softstart_o  (softstart[d]),
+        .enum_cfg_start_o  (cfg_start[d]),
+        .enum_cfg_members_o(cfg_members[d]),
+        .enum_cfg_switch_o (cfg_switch[d])
     );
   end
 
@@ -427,8 +550,24 @@ module tb_enum #(
       sum += live_count(die_at);
       exp_dies++;
     end
-    exp_phases = sum;
+    exp_phases = sum - charge_absent;
   endtask
+
+  // N of a configuration from the live phases of its member dies
+  function automatic int members_phases(logic [MAX_DIES-1:0] members);
+    int n = 0;
+    for (int d = 0; d < DUTS; d++) if (index_valid[d] && members[index[d]]) n += live_count(d);
+    return n;
+  endfunction
+
+  function automatic int die_of_index(int i);
+    for (int d = 0; d < DUTS; d++) if (index_valid[d] && index[d] == i) return d;
+    return -1;
+  endfunction
+
+  function automatic logic [MAX_DIES-1:0] index_bit(int d);
+    return MAX_DIES'(1) << index[d];
+  endfunction
 
   // CHECKS
   task automatic fail(input string text);
@@ -523,9 +662,108 @@ module tb_enum #(
     rst_n[d] = 1'b1;
   endtask
 
+
+  // RUN-TIME CHECKS
+  task automatic wait_cycles(input longint cycles);
+    repeat (cycles) @(posedge bus_clk);
+  endtask
+
+  task automatic wait_switched(input logic [DUTS-1:0] dies, input int count, input longint limit);
+    longint start = now;
+    bit done = 1'b0;
+    while (!done && now - start < limit) begin
+      @(posedge bus_clk);
+      done = 1'b1;
+      for (int d = 0; d < DUTS; d++) if (dies[d] && switch_count[d] < count) done = 1'b0;
+    end
+    if (!done) fail("the commit did not switch every member");
+    wait_cycles(4 * DPWM_PERIOD);
+  endtask
+
+  // Every member of the new configuration switched at the same frame F, the
+  // commit lead from the leader's commit start, into the expected epoch, N
+  // and member map. Dies outside it never switched.
+  task automatic check_commit(input int lead, input logic [DUTS-1:0] dies, input int new_epoch,
+                              input logic [MAX_DIES-1:0] members);
+    int f = -1;
+    int n = members_phases(members);
+    $display("commit by die %0d at frame %0d, members %b, expected N %0d", lead,
+             commit_frame[lead], commit_members[lead], n);
+    if (commit_members[lead] != members)
+      fail($sformatf("commit members %b, expected %b", commit_members[lead], members));
+    for (int d = 0; d < DUTS; d++) begin
+      if (!dies[d]) begin
+        if (switch_count[d] != 0) fail($sformatf("die %0d outside the commit switched", d));
+        continue;
+      end
+      $display("die %0d: switched at %0d, epoch %0d, N %0d, active %b", d, switch_frame[d],
+               epoch[d], phases[d], active_mask[d]);
+      if (f < 0) f = switch_frame[d];
+      if (switch_frame[d] != f)
+        fail($sformatf("die %0d switched at frame %0d, not %0d", d, switch_frame[d], f));
+      if (epoch[d] != new_epoch) fail($sformatf("die %0d epoch %0d", d, epoch[d]));
+      if (phases[d] != n) fail($sformatf("die %0d N %0d, expected %0d", d, phases[d], n));
+      if (active_mask[d] != live_mask[d]) fail($sformatf("die %0d is still tri-stated", d));
+    end
+    if (f - commit_frame[lead] < COMMIT_LEAD || f - commit_frame[lead] > COMMIT_LEAD + 8)
+      fail($sformatf("activation frame %0d is not the commit lead after %0d", f, commit_frame[lead]
+           ));
+  endtask
+
+  function automatic int leaders_running();
+    int n = 0;
+    for (int d = 0; d < DUTS; d++) n += int'(run[d] && leader[d]);
+    return n;
+  endfunction
+
+  // Two dies with phases on must hold the same configuration, or two phases
+  // share a slot.
+  always @(posedge bus_clk) begin
+    for (int a = 0; a < DUTS; a++) begin
+      for (int b = 0; b < a; b++) begin
+        if (rst_n[a] && rst_n[b] && active_mask[a] != '0 && active_mask[b] != '0 &&
+            (epoch[a] != epoch[b] || phases[a] != phases[b]))
+          fail($sformatf("dies %0d and %0d switch on different configurations", a, b));
+      end
+    end
+  end
+
+  localparam longint COMMIT_CYCLES = longint'(COMMIT_LEAD + 8) * DPWM_PERIOD;
+
+  function automatic logic [MAX_DIES-1:0] all_indices();
+    return ~(MAX_DIES'('1) << DUTS);
+  endfunction
+
+  task automatic start_stack();
+    release_all(0, 0);
+    wait_settled();
+    check_invariants();
+    check_reference(first_claim_sender);
+    wait_cycles(2 * SHARE_INTERVAL);
+    faults_on = 1'b1;
+  endtask
+
+  // The leader drops a die after three missed heartbeats, counted at the
+  // ticks of its own interval timer, so the commit starts two to four
+  // intervals after the die's last heartbeat.
+  task automatic check_drop_time(input int lead, input longint t0);
+    longint after = commit_time[lead] - t0;
+    $display("drop commit %0d cycles after the fault", after);
+    if (commit_count[lead] < 1) fail("no drop commit");
+    else if (after < 2 * SHARE_INTERVAL || after > 4 * SHARE_INTERVAL + 4096)
+      fail($sformatf("drop commit %0d cycles after the fault", after));
+  endtask
+
   // SEQUENCE
   initial begin
     int ppm;
+    int victim;
+    int head;
+    int one;
+    int two;
+    int sent_before;
+    longint t0;
+    logic [MAX_DIES-1:0] victim_bit;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     errors = 0;
@@ -535,6 +773,21 @@ module tb_enum #(
     rin_stuck_level = '0;
     lose = '0;
     isense_noise = 1'b0;
+    lose_types = '1;
+    faults_on = 1'b0;
+    charge_absent = (TEST == TEST_ABSENT) ? 1 : 0;
+    share_stop = '0;
+    open_pin = '0;
+    bus_hold = 1'b0;
+    drop_arm = 1'b0;
+    drop_type = KVR_FT_LEADER_CLAIM;
+    drop_sender = -1;
+    drop_receiver = -1;
+    drop_mask = '0;
+    drop_value = '0;
+    now = 0;
+    frame_count = 0;
+    frame_toggle = 1'b0;
     for (int d = 0; d < DUTS; d++) begin
       ppm = (d * 97 + 31) % 381 - 190;
       period[d] = PERIOD_NS * (1.0 + ppm * 1.0e-6);
@@ -546,6 +799,11 @@ module tb_enum #(
       token_sent[d] = 0;
       token_id[d] = '0;
       token_payload[d] = '0;
+      switch_frame[d] = -1;
+      commit_time[d] = 0;
+      commit_frame[d] = 0;
+      commit_members[d] = '0;
+      off_time[d] = -1;
       if (TEST == TEST_COMMON && d > 0) begin
         phase_en[d] = P'($urandom_range(1, (1 << P) - 1));
         if ($urandom_range(0, 3) == 0) share_absent[d][$urandom_range(0, P-1)] = 1'b1;
@@ -564,7 +822,7 @@ module tb_enum #(
         check_invariants();
         check_reference(0);
       end
-      TEST_COMMON: begin
+      TEST_COMMON, TEST_ABSENT: begin
         release_all(0, 0);
         wait_settled();
         check_invariants();
@@ -627,6 +885,122 @@ module tb_enum #(
             "die %0d: state %0d index %0d D %0d N %0d", d, state[d], index[d], dies[d], phases[d]
         );
       end
+      TEST_DROP: begin
+        // the heartbeats of the last die in ring order stop
+        start_stack();
+        victim = die_of_index(DUTS - 1);
+        victim_bit = index_bit(victim);
+        head = die_of_index(0);
+        $display("%0t: heartbeats of die %0d stop", $time, victim);
+        t0 = now;
+        share_stop[victim] = 1'b1;
+        wait_switched(~(DUTS'(1) << victim), 1, COMMIT_CYCLES + 6 * SHARE_INTERVAL);
+        check_drop_time(head, t0);
+        if (state[victim] != KVR_ST_JOIN) fail("the silent die did not join");
+        if (active_mask[victim] != '0) fail("the silent die is not tri-stated");
+        check_commit(head, ~(DUTS'(1) << victim), 1, ~victim_bit & all_indices());
+        if (leaders_running() != 1) fail("not one leader");
+      end
+      TEST_P9: begin
+        // the DATA pin of a follower opens
+        start_stack();
+        victim = die_of_index(1);
+        victim_bit = index_bit(victim);
+        head = die_of_index(0);
+        $display("%0t: DATA pin of die %0d opens", $time, victim);
+        t0 = now;
+        open_pin[victim] = 1'b1;
+        while (active_mask[victim] != '0 && now - t0 < 2 * SHARE_INTERVAL + 64) @(posedge bus_clk);
+        if (active_mask[victim] != '0) fail("the deaf die was not tri-stated within two intervals");
+        $display("%0t: die %0d tri-stated after %0d cycles", $time, victim, now - t0);
+        wait_switched(~(DUTS'(1) << victim), 1, COMMIT_CYCLES + 6 * SHARE_INTERVAL);
+        check_drop_time(head, t0);
+        if (off_time[victim] < 0 || off_time[victim] >= commit_time[head])
+          fail("the deaf die was not tri-stated before the drop commit");
+        if (active_mask[victim] != '0 || epoch[victim] != 0) fail("the deaf die switched");
+        check_commit(head, ~(DUTS'(1) << victim), 1, ~victim_bit & all_indices());
+        if (leaders_running() != 1) fail("not one leader");
+      end
+      TEST_P3: begin
+        // the leader is reset and the first LEADER_CLAIM of index 1 is lost
+        // at index 2
+        start_stack();
+        head = die_of_index(0);
+        one = die_of_index(1);
+        two = die_of_index(2);
+        drop_sender = one;
+        drop_receiver = two;
+        drop_arm = 1'b1;
+        pulse_reset(head, 1000);
+        wait_switched((DUTS'(1) << one) | (DUTS'(1) << two), 1,
+                      COMMIT_CYCLES + 10 * SHARE_INTERVAL);
+        if (!drop_done) fail("scenario not reached: no LEADER_CLAIM of index 1 was lost");
+        if (sent_by[two][KVR_FT_LEADER_CLAIM] == 0)
+          fail("scenario not reached: index 2 never claimed");
+        if (leaders_running() != 1 || !leader[one]) fail("index 1 is not the one leader");
+        if (state[head] != KVR_ST_JOIN) fail("the reset leader did not join");
+        check_commit(one, (DUTS'(1) << one) | (DUTS'(1) << two), 1, 3'b110);
+      end
+      TEST_P5: begin
+        // two leaders after the leader reset, index 2 with a CONFIG queued
+        // when the CONFIG of index 1 reaches it
+        start_stack();
+        head = die_of_index(0);
+        one = die_of_index(1);
+        two = die_of_index(2);
+        lose[one][two] = 1'b1;
+        lose_types = 16'h0;
+        lose_types[KVR_FT_LEADER_CLAIM] = 1'b1;
+        lose_types[KVR_FT_CONFIG] = 1'b1;
+        pulse_reset(head, 1000);
+        t0 = now;
+        while (!(leader[one] && leader[two]) && now - t0 < 12 * SHARE_INTERVAL) @(posedge bus_clk);
+        if (!(leader[one] && leader[two])) fail("scenario not reached: no two leaders");
+        bus_hold = 1'b1;
+        lose = '0;
+        t0 = now;
+        while (!(tx_req[one] && tx_type[one] == KVR_FT_CONFIG && tx_req[two] &&
+                 tx_type[two] == KVR_FT_CONFIG) && now - t0 < 20000)
+        @(posedge bus_clk);
+        if (!(tx_req[two] && tx_type[two] == KVR_FT_CONFIG))
+          fail("scenario not reached: index 2 has no CONFIG queued");
+        sent_before = sent_by[two][KVR_FT_CONFIG];
+        $display("%0t: bus released with CONFIG queued at dies %0d and %0d", $time, one, two);
+        bus_hold = 1'b0;
+        wait_switched((DUTS'(1) << one) | (DUTS'(1) << two), 1, COMMIT_CYCLES + 6 * SHARE_INTERVAL);
+        if (sent_by[two][KVR_FT_CONFIG] != sent_before) fail("the yielding leader sent its CONFIG");
+        if (leaders_running() != 1 || !leader[one]) fail("index 1 is not the one leader");
+        check_commit(one, (DUTS'(1) << one) | (DUTS'(1) << two), epoch[one], 3'b110);
+      end
+      TEST_P4: begin
+        // index 2 goes silent during a drop commit of index 3, and the CONFIG
+        // that replaces the commit without index 2 is lost at index 1
+        start_stack();
+        head = die_of_index(0);
+        one = die_of_index(1);
+        two = die_of_index(2);
+        victim = die_of_index(3);
+        drop_type = KVR_FT_CONFIG;
+        drop_sender = head;
+        drop_receiver = one;
+        drop_mask = 24'h800000 | (24'h008000 << 2);
+        drop_value = '0;
+        drop_arm = 1'b1;
+        share_stop[victim] = 1'b1;
+        t0 = now;
+        while (commit_count[head] == 0 && now - t0 < 6 * SHARE_INTERVAL) @(posedge bus_clk);
+        if (commit_count[head] == 0) fail("scenario not reached: no drop commit");
+        $display("%0t: DATA pin of die %0d opens during the commit", $time, two);
+        open_pin[two] = 1'b1;
+        wait_switched((DUTS'(1) << head) | (DUTS'(1) << one), 1,
+                      COMMIT_CYCLES + 10 * SHARE_INTERVAL);
+        if (!drop_done) fail("scenario not reached: the replacing CONFIG was not lost");
+        if (state[victim] != KVR_ST_JOIN) fail("the silent die did not join");
+        if (active_mask[two] != '0 || switch_count[two] != 0) fail("the deaf die switched");
+        if (epoch[head] < 2) fail("the first commit was not replaced");
+        check_commit(head, (DUTS'(1) << head) | (DUTS'(1) << one), epoch[head], 4'b0011);
+        if (leaders_running() != 1) fail("not one leader");
+      end
       default: fail("unknown test");
     endcase
 
@@ -658,6 +1032,7 @@ bind tb_enum kvr_enum_props #(
 ) u_enum_props (
     .clk        (bus_clk),
     .rst_n      (&rst_n),
+    .startup    (!faults_on),
     .state      (state),
     .index      (index),
     .index_valid(index_valid),

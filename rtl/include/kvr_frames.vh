@@ -62,12 +62,29 @@ localparam KVR_TX_SHARE = 3;
 // CHARGE   [23:19] global phase, [18:1] charge time or absent code
 // SKIP     [23:19] global phase
 // START    [23:20] D, [19:14] N, [11:0] starter nonce tag
-// CONFIG, ACK, LEADER_CLAIM, GRANT, TABLE, REPORT are defined with the stack
+// CONFIG   id {leader index, new epoch}, [23] GO, [22:15] member map,
+//          [14:7] table checksum, [6:0] F[9:3]
+// ACK      [23:19] epoch acknowledged, [18:16] leader index
+// LEADER_CLAIM [23:19] newest epoch used or heard
+// GRANT, TABLE, REPORT are defined with join
 // SHARE    [23:12] die current sum, [11:9] active count
 // FAULT    [23:20] fault code
 // TOKEN    [23:20] die count, [19:14] phase count, [13:0] nonce[21:8]
 localparam KVR_NONCE_TAG_W = 12;  // starter nonce[11:0] in ANNOUNCE, ENUM, START
 localparam KVR_FAULT_OV = 4'd1;
+localparam KVR_PL_EPOCH_LSB = 19;  // ACK and LEADER_CLAIM epoch
+localparam KVR_PL_ACK_LEADER_LSB = 16;
+localparam KVR_PL_CONFIG_GO = 23;
+localparam KVR_PL_CONFIG_MEMBERS_LSB = 15;
+localparam KVR_PL_CONFIG_SUM_LSB = 7;
+localparam KVR_PL_CONFIG_FRAME_LSB = 0;  // F[9:3], F is a multiple of 8
+localparam KVR_TABLE_SUM_W = 8;
+
+// COMMIT LEAD, in frames at the shortest period of 283.33 cycles
+localparam KVR_COMMIT_SEARCH = 528;  // permutation search, 147,510 cycles at N = 32
+localparam KVR_COMMIT_GO = 16;  // GO frame behind one frame in flight
+localparam KVR_COMMIT_ACKS = 128;  // CONFIG, ACKs and repeats
+localparam KVR_COMMIT_LEAD = KVR_COMMIT_ACKS + KVR_COMMIT_SEARCH + KVR_COMMIT_GO;
 
 // RING
 localparam KVR_RING_TOGGLE_CYCLES = 64;  // ROUT half period while listening
