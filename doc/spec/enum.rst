@@ -352,6 +352,9 @@ enum_p9             protocol case P9
 enum_p4             protocol case P4 at four dies, the commit that drops
                     index 3 is replaced when index 2 goes silent, and only
                     the last epoch is switched to
+enum_go_lost        the GO of a drop commit is lost at index 1, which
+                    tri-states at F, the leader commits again on its
+                    older-epoch SHARE, and both switch at the new F
 ==================  =========================================================
 
 Every test also checks unique indices, one index-0 leader, indices below D,

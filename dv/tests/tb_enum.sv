@@ -35,7 +35,8 @@ module tb_enum #(
   localparam TEST_DROP = 11;
   localparam TEST_ABSENT = 12;
   localparam TEST_P4 = 13;
-  localparam bit RUN_TEST = (TEST >= TEST_P3 && TEST <= TEST_DROP) || TEST == TEST_P4;
+  localparam TEST_GO_LOST = 14;
+  localparam bit RUN_TEST = (TEST >= TEST_P3 && TEST <= TEST_DROP) || TEST >= TEST_P4;
   // run-time tests use the shortest frame period, so the commit lead is short
   localparam DPWM_PERIOD = RUN_TEST ? 284 : 531;
 
@@ -999,6 +1000,30 @@ module tb_enum #(
         if (active_mask[two] != '0 || switch_count[two] != 0) fail("the deaf die switched");
         if (epoch[head] < 2) fail("the first commit was not replaced");
         check_commit(head, (DUTS'(1) << head) | (DUTS'(1) << one), epoch[head], 4'b0011);
+        if (leaders_running() != 1) fail("not one leader");
+      end
+      TEST_GO_LOST: begin
+        // the GO of a drop commit is lost at index 1, which tri-states at F
+        // and switches on with the leader's next commit
+        start_stack();
+        head = die_of_index(0);
+        one = die_of_index(1);
+        victim = die_of_index(2);
+        drop_type = KVR_FT_CONFIG;
+        drop_sender = head;
+        drop_receiver = one;
+        drop_mask = 24'h800000;
+        drop_value = 24'h800000;
+        drop_arm = 1'b1;
+        share_stop[victim] = 1'b1;
+        wait_switched(DUTS'(1) << head, 1, COMMIT_CYCLES + 6 * SHARE_INTERVAL);
+        if (!drop_done) fail("scenario not reached: no GO was lost");
+        if (active_mask[one] != '0 || switch_count[one] != 0)
+          fail("the die without GO did not tri-state at F");
+        wait_switched(DUTS'(1) << one, 1, COMMIT_CYCLES + 4 * SHARE_INTERVAL);
+        if (switch_count[head] != 2) fail("the leader did not switch twice");
+        if (state[victim] != KVR_ST_JOIN) fail("the silent die did not join");
+        check_commit(head, (DUTS'(1) << head) | (DUTS'(1) << one), 2, 3'b011);
         if (leaders_running() != 1) fail("not one leader");
       end
       default: fail("unknown test");
