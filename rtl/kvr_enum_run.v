@@ -288,6 +288,7 @@ module kvr_enum_run #(
       run_members_q <= {MAX_DIES{1'b0}};
       run_phases_q <= {KVR_NPHASE_W{1'b0}};
       run_off_q <= 1'b0;
+      run_frame_num_q <= {KVR_FRAME_NUM_W{1'b0}};
       run_held_q <= 1'b0;
       run_go_q <= 1'b0;
       run_held_epoch_q <= {KVR_EPOCH_W{1'b0}};
