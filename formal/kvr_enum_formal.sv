@@ -255,6 +255,10 @@ module kvr_enum_formal #(
         .enum_frame_align_o(),
         .seq_charge_start_o(charge_start[k]),
         .seq_done_i        (seq_done_q[k]),
+        .seq_phases_i      (phases[k]),
+        .seq_next_phases_i (phases[k]),
+        .seq_table_sum_i   (8'd0),
+        .share_interval_i  (16'd128),
         .enum_state_o      (state[k]),
         .enum_index_o      (index[k]),
         .enum_index_valid_o(index_valid[k]),
@@ -267,7 +271,10 @@ module kvr_enum_formal #(
         .enum_epoch_o      (),
         .enum_frame_num_o  (),
         .enum_run_o        (run[k]),
-        .enum_softstart_o  ()
+        .enum_softstart_o  (),
+        .enum_cfg_start_o  (),
+        .enum_cfg_members_o(),
+        .enum_cfg_switch_o ()
     );
 
     // START STATE, BACKOFF AND NONCE
@@ -275,16 +282,16 @@ module kvr_enum_formal #(
     // treat every die alike, so the two rankings cover all six up to rotation.
     always @* begin
       if (start_q) begin
-        assume (g_die[k].u_enum.enum_timer_q >= LISTEN_END - LISTEN_SLACK);
-        assume (g_die[k].u_enum.enum_timer_q < LISTEN_END);
+        assume (g_die[k].u_enum.u_start.enum_timer_q >= LISTEN_END - LISTEN_SLACK);
+        assume (g_die[k].u_enum.u_start.enum_timer_q < LISTEN_END);
       end
       if (rst_n && state[k] == KVR_ST_CONTEND) begin
-        assume (g_die[k].u_enum.enum_backoff_q <= BACKOFF_MAX);
+        assume (g_die[k].u_enum.u_start.enum_backoff_q <= BACKOFF_MAX);
       end
       assume (hop_pick[k] < HOP_MAX);
       assume (seq_pick[k] < SEQ_MAX);
-      if (rst_n && g_die[k].u_enum.enum_claim_drawn_q) begin
-        assume (g_die[k].u_enum.enum_nonce_q == (RANKING ? (DIES - k) % DIES : k));
+      if (rst_n && g_die[k].u_enum.u_start.enum_claim_drawn_q) begin
+        assume (g_die[k].u_enum.u_start.enum_nonce_q == (RANKING ? (DIES - k) % DIES : k));
       end
     end
   end
@@ -294,12 +301,12 @@ module kvr_enum_formal #(
   // that nonce[11:0], the tag, differs between dies that have drawn one.
   always @* begin
     if (rst_n) begin
-      if (g_die[0].u_enum.enum_claim_drawn_q && g_die[1].u_enum.enum_claim_drawn_q)
-        assume (g_die[0].u_enum.enum_nonce_q[11:0] != g_die[1].u_enum.enum_nonce_q[11:0]);
-      if (g_die[0].u_enum.enum_claim_drawn_q && g_die[2].u_enum.enum_claim_drawn_q)
-        assume (g_die[0].u_enum.enum_nonce_q[11:0] != g_die[2].u_enum.enum_nonce_q[11:0]);
-      if (g_die[1].u_enum.enum_claim_drawn_q && g_die[2].u_enum.enum_claim_drawn_q)
-        assume (g_die[1].u_enum.enum_nonce_q[11:0] != g_die[2].u_enum.enum_nonce_q[11:0]);
+      if (g_die[0].u_enum.u_start.enum_claim_drawn_q && g_die[1].u_enum.u_start.enum_claim_drawn_q)
+        assume (g_die[0].u_enum.u_start.enum_nonce_q[11:0] != g_die[1].u_enum.u_start.enum_nonce_q[11:0]);
+      if (g_die[0].u_enum.u_start.enum_claim_drawn_q && g_die[2].u_enum.u_start.enum_claim_drawn_q)
+        assume (g_die[0].u_enum.u_start.enum_nonce_q[11:0] != g_die[2].u_enum.u_start.enum_nonce_q[11:0]);
+      if (g_die[1].u_enum.u_start.enum_claim_drawn_q && g_die[2].u_enum.u_start.enum_claim_drawn_q)
+        assume (g_die[1].u_enum.u_start.enum_nonce_q[11:0] != g_die[2].u_enum.u_start.enum_nonce_q[11:0]);
     end
   end
 
