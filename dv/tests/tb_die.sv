@@ -3,8 +3,7 @@
 module tb_die #(
     parameter int PHASES_PER_DIE = 4,
     parameter int MAX_DIES       = 8,
-    parameter int DITHER_BITS    = 4,
-    parameter bit RESET_TEST     = 1'b0
+    parameter int DITHER_BITS    = 4
 );
   import kvr_frame_pkg::*;
   `include "kvr_widths.vh"
@@ -13,7 +12,6 @@ module tb_die #(
   `include "kvr_regmap.vh"
 
   localparam int P = PHASES_PER_DIE;
-  localparam int LIVE = 1;  // phases with a stage fitted, from phase 0 up
   localparam real CLK_NS = 2.353;
 
   // PLANT AND ADC
@@ -143,6 +141,12 @@ module tb_die #(
   );
 
   // STAGES AND PLANT
+  // Phase 0 alone has a stage fitted unless a scenario fits more before the
+  // first reset. A stage can also be taken away later to report absent.
+  int live_count = 1;  // stages fitted at enumeration, from phase 0 up
+  int start_phases = 1;  // N expected in START and STACK
+  logic [P-1:0] stage_absent = ~P'(1);
+  logic [P-1:0] absent_watch = ~P'(1);  // phases that must never go high
   real phase_current[P];
   real vout;
   wire [2*P-1:0] bridge;
@@ -158,6 +162,7 @@ module tb_die #(
   );
 
   wire [31:0] stage_illegal[P];
+  int forced_code[P] = '{default: -1};  // sensed code imposed on a stage, -1 for none
 
   for (genvar p = 0; p < P; p++) begin : g_stage
     kvr_stage_model #(
@@ -166,13 +171,14 @@ module tb_die #(
         .clk(clk),
         .pwm(pwm[2*p+:2]),
         .current(phase_current[p]),
-        .absent(p >= LIVE),
+        .absent(stage_absent[p]),
         .armed(reset_applied),
         .bridge(bridge[2*p+:2]),
         .isense(isense[10*p+:10]),
         .isense_valid(isense_valid[p])
     );
     assign stage_illegal[p] = u_stage.illegal_codes;
+    always @(forced_code[p]) u_stage.forced_code = forced_code[p];
   end
 
   kvr_adc_model #(
@@ -307,6 +313,18 @@ module tb_die #(
   logic sync_last;
   logic rout_last;
 
+  // Every turn-on of every phase, with the end of that phase's previous
+  // pulse and whether the die pulled ALERT (all-on) in that cycle.
+  typedef struct {
+    int     phase;
+    longint at;
+    longint last_off;
+    bit     all_on;
+  } turn_on_t;
+  turn_on_t phase_ons[$];
+  longint phase_off[P];  // first cycle not high after the last pulse
+  logic [1:0] pin_last[P];
+
   initial begin
     cycle = 0;
     forever begin
@@ -322,17 +340,27 @@ module tb_die #(
     pwm0_last = 2'b00;
     sync_last = 1'b0;
     rout_last = 1'b1;
+    for (int p = 0; p < P; p++) begin
+      phase_off[p] = 0;
+      pin_last[p]  = 2'b00;
+    end
     forever begin
       @(negedge clk);
       if (rst_n === 1'b1) begin
+        for (int p = 0; p < P; p++) begin
+          if (pwm[2*p+:2] == KVR_PWM_HIGH && pin_last[p] != KVR_PWM_HIGH)
+            phase_ons.push_back('{p, cycle, phase_off[p], alert_pull === 1'b1});
+          if (pwm[2*p+:2] != KVR_PWM_HIGH && pin_last[p] == KVR_PWM_HIGH) phase_off[p] = cycle;
+        end
         if (pwm[1:0] == KVR_PWM_HIGH && pwm0_last != KVR_PWM_HIGH) turn_ons.push_back(cycle);
         if (pwm[1:0] != KVR_PWM_HIGH && pwm0_last == KVR_PWM_HIGH) turn_offs.push_back(cycle);
         if (sync_pull === 1'b1 && !sync_last) sync_rises.push_back(cycle);
         if (sync_pull !== 1'b1 && sync_last) sync_falls.push_back(cycle);
         if (ring !== rout_last) rout_edges.push_back(cycle);
-        for (int p = LIVE; p < P; p++) if (pwm[2*p+:2] == KVR_PWM_HIGH) absent_high++;
+        for (int p = 0; p < P; p++) if (absent_watch[p] && pwm[2*p+:2] == KVR_PWM_HIGH) absent_high++;
       end
       pwm0_last = pwm[1:0];
+      for (int p = 0; p < P; p++) pin_last[p] = pwm[2*p+:2];
       sync_last = (sync_pull === 1'b1);
       rout_last = ring;
       if (vout > vout_max) vout_max = vout;
@@ -483,7 +511,15 @@ module tb_die #(
   // RESET
   // The die runs from its random or unknown start state for a few cycles
   // before the first reset, so that the checkers see the reset take hold.
-  task automatic apply_reset(input int hold_cycles, input bit first_access_write);
+  // The first access after release is either held from the release cycle
+  // across the reset synchronizer, or set up in the first cycle in which
+  // the die is out of reset, three edges after a release between edges.
+  localparam int ACCESS_READ_HELD = 0;
+  localparam int ACCESS_WRITE_HELD = 1;
+  localparam int ACCESS_READ_FIRST = 2;
+  localparam int ACCESS_WRITE_FIRST = 3;
+
+  task automatic apply_reset(input int hold_cycles, input int first_access);
     bit completed;
     logic [31:0] data;
     logic slverr;
@@ -512,8 +548,21 @@ module tb_die #(
     rst_n = 1'b1;
     release_cycle = cycle;
 
-    // access in the first cycle after release
-    if (first_access_write) begin
+    // access in the first cycle after release or out of reset
+    if (first_access >= ACCESS_READ_FIRST) repeat (3) @(posedge clk);
+    if (first_access == ACCESS_WRITE_FIRST) begin
+      u_apb.transfer(1'b1, KVR_REG_KP, KP_VALUE, data, slverr, 1'b1);
+      check(slverr === 1'b0 && u_apb.last_wait_cycles == 1, "first_out_of_reset_write", $sformatf(
+            "pslverr %b, access phase of %0d cycles", slverr, u_apb.last_wait_cycles));
+      read_reg(KVR_REG_KP, data);
+      check(data === KP_VALUE, "first_out_of_reset_write_readback", $sformatf("KP 0x%08h", data));
+    end else if (first_access == ACCESS_READ_FIRST) begin
+      u_apb.transfer(1'b0, KVR_REG_ID, 32'h0, data, slverr, 1'b1);
+      check(data === KVR_ID_VALUE && slverr === 1'b0 && u_apb.last_wait_cycles == 1,
+            "first_out_of_reset_read", $sformatf(
+            "ID 0x%08h pslverr %b, access phase of %0d cycles", data, slverr,
+            u_apb.last_wait_cycles));
+    end else if (first_access == ACCESS_WRITE_HELD) begin
       u_apb.transfer(1'b1, KVR_REG_KP, KP_VALUE, data, slverr, 1'b1);
       check(slverr === 1'b0, "first_cycle_write", $sformatf(
             "pslverr %b, %0d wait cycles", slverr, u_apb.last_wait_cycles));
@@ -610,14 +659,14 @@ module tb_die #(
     find_frame(KVR_RT_TOKEN, claim_end, 8000, frame, found, 1'b1);
     check(
         found && frame.crc_ok && frame.id == nonce[7:0] && frame.payload[23:20] == 4'd1 &&
-              frame.payload[19:14] == 6'(LIVE) && frame.payload[13:0] == nonce[21:8],
+              frame.payload[19:14] == 6'(live_count) && frame.payload[13:0] == nonce[21:8],
         "ring_token", found ? $sformatf(
         "id 0x%02h payload 0x%06h, nonce 0x%08h", frame.id, frame.payload, nonce) : "none");
 
     find_frame(KVR_FT_ANNOUNCE, claim_end, 8000, frame, found);
     check(
         found && frame.crc_ok && frame.id[7:5] == 3'd0 && frame.payload[23:19] == 5'd0 &&
-              frame.payload[18:16] == 3'(LIVE) && frame.payload[15:12] == 4'((1 << LIVE) - 1) &&
+              frame.payload[18:16] == 3'(live_count) && frame.payload[15:12] == 4'((1 << live_count) - 1) &&
               frame.payload[11:0] == nonce[11:0],
         "announce_frame", found ? $sformatf("id 0x%02h payload 0x%06h", frame.id, frame.payload
         ) : "none");
@@ -625,14 +674,14 @@ module tb_die #(
     find_frame(KVR_FT_ENUM, claim_end, 8000, frame, found);
     check(
         found && frame.crc_ok && frame.payload[23:20] == 4'd1 &&
-              frame.payload[19:14] == 6'(LIVE) && frame.payload[13:12] == 2'b00 &&
+              frame.payload[19:14] == 6'(live_count) && frame.payload[13:12] == 2'b00 &&
               frame.payload[11:0] == nonce[11:0],
         "enum_frame", found ? $sformatf("id 0x%02h payload 0x%06h", frame.id, frame.payload
         ) : "none");
     enum_end = found ? frame.end_cycle : cycle;
     wait_cycles(100);
     read_reg(KVR_REG_STACK, stack);
-    check(stack[3:0] == 4'd1 && stack[9:4] == 6'(LIVE), "stack_d1_n1", $sformatf(
+    check(stack[3:0] == 4'd1 && stack[9:4] == 6'(live_count), "stack_d1_n1", $sformatf(
           "STACK 0x%08h: D %0d N %0d", stack, stack[3:0], stack[9:4]));
   endtask
 
@@ -692,7 +741,7 @@ module tb_die #(
     find_frame(KVR_FT_START, enum_end, 60000, frame, found);
     check(
         found && frame.crc_ok && frame.payload[23:20] == 4'd1 &&
-              frame.payload[19:14] == 6'(LIVE) && frame.payload[13:12] == 2'b00 &&
+              frame.payload[19:14] == 6'(start_phases) && frame.payload[13:12] == 2'b00 &&
               frame.payload[11:0] == nonce[11:0],
         "start_frame", found ? $sformatf("payload 0x%06h", frame.payload) : "none");
     start_end = found ? frame.end_cycle : cycle;
@@ -783,7 +832,10 @@ module tb_die #(
     check(reached, "softstart_done", "STATUS soft-start done");
     softstart_done = at;
     report("softstart_cycles", at - start_end);
-    measure("slot_error_softstart_counts", slot_error(start_end - 3 * 24 - 16, cycle), SLOT_LIMIT);
+    if (live_count == 1)
+      measure("slot_error_softstart_counts", slot_error(start_end - 3 * 24 - 16, cycle),
+              SLOT_LIMIT);
+    else check_slot_timing(start_end, cycle, "softstart", 1'b0, 20);
     check(vout_max <= VREF + SOFTSTART_OVERSHOOT_V, "softstart_overshoot", $sformatf(
           "peak %0.4f V", vout_max));
   endtask
@@ -980,7 +1032,7 @@ module tb_die #(
     wait_cycles(300 + $urandom_range(100));
     #($urandom_range(2000) / 1000.0);
     $display("reset in the CLAIM frame at cycle %0d", cycle);
-    apply_reset(20, 1'b0);
+    apply_reset(20, ACCESS_READ_HELD);
     read_reg(KVR_REG_STATUS, status);
     check(status[2:0] === KVR_ST_LISTEN, "reset_mid_listen", $sformatf("STATUS 0x%08h", status));
     configure();
@@ -996,7 +1048,7 @@ module tb_die #(
     wait_cycles(200);
     #($urandom_range(2000) / 1000.0);
     $display("reset in the ring token at cycle %0d", cycle);
-    apply_reset(20, 1'b1);
+    apply_reset(20, ACCESS_WRITE_HELD);
     read_reg(KVR_REG_STATUS, status);
     check(status[2:0] === KVR_ST_LISTEN, "reset_mid_ring_listen", $sformatf("STATUS 0x%08h", status
           ));
@@ -1004,16 +1056,45 @@ module tb_die #(
     run_listen();
     run_contend();
     run_ring();
+
+    // in the START frame, read in the first cycle out of reset
+    run_charge();
+    find_frame(KVR_FT_CHARGE, enum_end, 8000, frame, found);
+    fall = -1;
+    while (found && fall < 0 && cycle < frame.end_cycle + 60000) begin
+      @(negedge clk);
+      if (data_line === 1'b0 && cycle > frame.end_cycle) fall = cycle;
+    end
+    check(fall >= 0, "reset_mid_start_started", "START frame on DATA after CHARGE");
+    wait_cycles(300 + $urandom_range(400));
+    #($urandom_range(2000) / 1000.0);
+    $display("reset in the START frame at cycle %0d", cycle);
+    apply_reset(20, ACCESS_READ_FIRST);
+    read_reg(KVR_REG_STATUS, status);
+    check(status[2:0] === KVR_ST_LISTEN, "reset_mid_start_listen", $sformatf(
+          "STATUS 0x%08h", status));
+    discharge_output();
+    configure();
+    reach_regulation();
+
+    // in a SYNC pulse, write in the first cycle out of reset
+    fall = sync_rises.size();
+    while (sync_rises.size() == fall) @(negedge clk);
+    wait_cycles(2 + $urandom_range(10));
+    #($urandom_range(2000) / 1000.0);
+    $display("reset in a SYNC pulse at cycle %0d, %0d cycles after its start", cycle,
+             cycle - sync_rises[$]);
+    apply_reset(20, ACCESS_WRITE_FIRST);
+    read_reg(KVR_REG_STATUS, status);
+    check(status[2:0] === KVR_ST_LISTEN, "reset_mid_sync_listen", $sformatf(
+          "STATUS 0x%08h", status));
+    discharge_output();
+    configure();
+    reach_regulation();
+    run_regulation();
   endtask
 
   // DIRECTED SCENARIOS
-  // A seed of 100 or more selects the scenario seed / 100, which runs after
-  // the die regulates. The test runner passes nothing but the seed.
-  localparam int SCENARIO_ALERT = 1;
-  localparam int SCENARIO_OVERCURRENT = 2;
-  localparam int SCENARIO_OVERVOLTAGE = 3;
-  localparam int SCENARIO_UNDERVOLTAGE = 4;
-  localparam int SCENARIO_RESET = 5;
   localparam int OC_LIMIT = KVR_PROT_RESET[9:0];
   localparam int OC_COUNT = KVR_PROT_COUNT_RESET[3:0];
   localparam int UV_COUNT = KVR_PROT_COUNT_RESET[15:8];
@@ -1178,7 +1259,7 @@ module tb_die #(
     pin_before = pwm[1:0];
     monitor_enable = 1'b0;
     wait_cycles(8);
-    g_stage[0].u_stage.forced_code = OC_LIMIT + 20;
+    forced_code[0] = OC_LIMIT + 20;
     run_frames = 0;
     events = 0;
     frame_count = 0;
@@ -1243,7 +1324,7 @@ module tb_die #(
     measure("oc_cut_late_cycles", worst_late, 0);
     read_fault(fault);
     check(fault[3:0] == 4'b0001, "oc_fault_bit", $sformatf("FAULT 0x%08h", fault));
-    g_stage[0].u_stage.forced_code = -1;
+    forced_code[0] = -1;
     write_reg(KVR_REG_FAULT, 32'h1, 1'b0);
     wait_cycles(4);
     read_fault(fault);
@@ -1397,7 +1478,7 @@ module tb_die #(
     wait_cycles(100 + $urandom_range(200));
     #($urandom_range(2000) / 1000.0);
     $display("reset in charge at cycle %0d", cycle);
-    apply_reset(20, 1'b1);
+    apply_reset(20, ACCESS_WRITE_HELD);
     read_reg(KVR_REG_STATUS, status);
     check(status[2:0] === KVR_ST_LISTEN, "reset_charge_listen", $sformatf("STATUS 0x%08h", status));
     discharge_output();
@@ -1408,7 +1489,7 @@ module tb_die #(
     wait_cycles(3);
     #($urandom_range(2000) / 1000.0);
     $display("reset in regulation at cycle %0d, %0d cycles into a pulse", cycle, cycle - rise);
-    apply_reset(20, 1'b0);
+    apply_reset(20, ACCESS_READ_HELD);
     read_reg(KVR_REG_STATUS, status);
     check(status[2:0] === KVR_ST_LISTEN, "reset_regulation_listen", $sformatf(
           "STATUS 0x%08h", status));
@@ -1418,32 +1499,531 @@ module tb_die #(
     run_regulation();
   endtask
 
-  task automatic run_scenario(input int scenario);
-    case (scenario)
-      SCENARIO_ALERT: begin
-        reach_regulation();
-        run_remote_alert(KVR_MIN_TIME_RESET[15:8]);
-        run_min_on_cut(KVR_MIN_TIME_RESET[7:0]);
-        write_min_time(16, 12);
-        wait_cycles(8 * FRAME_CYCLES);
-        run_remote_alert(12);
-        run_min_on_cut(16);
+
+  // ALL STAGES FITTED
+  // Charge times come from the CHARGE frames on DATA, and the slots that
+  // the ranking and pairing rules give are worked out here from them.
+  localparam logic [17:0] CHARGE_ABSENT = 18'h3ffff;
+  localparam int ABSENT_PHASE = 2;
+  localparam int OC_PHASE = (P > 1) ? 1 : 0;
+
+  int absent_at_charge = -1;  // stage taken away after the ring, -1 for none
+  logic [17:0] charge_table[$];  // by global phase
+  int model_slot[P];
+  bit model_valid[P];
+  logic [17:0] periods_in_use[$];
+
+  task automatic run_charge_table();
+    frame_t frame;
+    bit found;
+    longint limit;
+    logic [17:0] charge_time;
+    int present, rank, pairs;
+    charge_table.delete();
+    for (int g = 0; g < live_count; g++) begin
+      found = 1'b0;
+      limit = cycle + 400000;
+      while (!found && cycle < limit) begin
+        foreach (data_frames[i])
+        if (!found && data_frames[i].start_cycle >= enum_end &&
+              (data_frames[i].ftype == KVR_FT_CHARGE || data_frames[i].ftype == KVR_FT_SKIP) &&
+              data_frames[i].payload[23:19] == 5'(g)) begin
+          frame = data_frames[i];
+          found = 1'b1;
+        end
+        if (!found) @(posedge clk);
       end
-      SCENARIO_OVERCURRENT: begin
-        reach_regulation();
-        run_overcurrent();
+      charge_time = !found ? CHARGE_ABSENT : (frame.ftype == KVR_FT_SKIP) ? CHARGE_ABSENT :
+          frame.payload[18:1];
+      check(found && frame.crc_ok && frame.ftype == KVR_FT_CHARGE, $sformatf("charge_frame_g%0d", g),
+            found ? $sformatf("type %0d payload 0x%06h", frame.ftype, frame.payload) : "none");
+      if (g == absent_at_charge)
+        check(charge_time == CHARGE_ABSENT, $sformatf("charge_absent_g%0d", g), $sformatf(
+              "time 0x%05h for the stage taken away", charge_time));
+      else
+        check(charge_time != CHARGE_ABSENT && charge_time > 0, $sformatf("charge_present_g%0d", g),
+              $sformatf("time %0d", charge_time));
+      charge_table.push_back(charge_time);
+    end
+
+    // ranking on {time, g}, then pairs of ranks half the slots apart
+    present = 0;
+    foreach (charge_table[g]) if (charge_table[g] != CHARGE_ABSENT) present++;
+    pairs = present / 2;
+    for (int n = 0; n < P; n++) begin
+      model_valid[n] = (n < live_count) && (charge_table[n] != CHARGE_ABSENT);
+      model_slot[n]  = 0;
+      if (model_valid[n]) begin
+        rank = 0;
+        foreach (charge_table[h])
+        if (charge_table[h] != CHARGE_ABSENT &&
+              (charge_table[h] < charge_table[n] || (charge_table[h] == charge_table[n] && h < n)))
+          rank++;
+        model_slot[n] = (rank >= 2 * pairs) ? present - 1 : (rank % 2 == 0) ? rank / 2 :
+            rank / 2 + pairs;
       end
-      SCENARIO_OVERVOLTAGE: begin
-        reach_regulation();
-        run_overvoltage();
+      $display("phase %0d: charge time 0x%05h, slot %0d%s", n, (n < live_count) ?
+               charge_table[n] : CHARGE_ABSENT, model_slot[n], model_valid[n] ? "" : " (none)");
+    end
+    check(present == start_phases, "charge_present_count", $sformatf(
+          "%0d present phases, %0d expected", present, start_phases));
+  endtask
+
+  // N, the permutation and the local charge times as the registers show them
+  task automatic check_stack_registers();
+    logic [31:0] stack, slots, local_charge;
+    bit [31:0] used;
+    int doubled, outside;
+    read_reg(KVR_REG_STACK, stack);
+    check(stack[3:0] == 4'd1 && stack[9:4] == 6'(start_phases) && stack[15] == 1'b1,
+          "stack_after_start", $sformatf(
+          "STACK 0x%08h: D %0d N %0d permutation valid %b, expected N %0d",
+          stack,
+          stack[3:0],
+          stack[9:4],
+          stack[15],
+          start_phases
+          ));
+    read_reg(KVR_REG_SLOTS, slots);
+    used = '0;
+    doubled = 0;
+    outside = 0;
+    for (int n = 0; n < P; n++)
+    if (model_valid[n]) begin
+      int slot;
+      slot = slots[8*n+:5];
+      if (slot >= start_phases) outside++;
+      else if (used[slot]) doubled++;
+      else used[slot] = 1'b1;
+      check(slot == model_slot[n], $sformatf("slot_phase%0d", n), $sformatf(
+            "SLOTS gives %0d, ranking and pairing give %0d", slot, model_slot[n]));
+    end
+    check(doubled == 0 && outside == 0 && used == (32'd1 << start_phases) - 1, "slots_bijection",
+          $sformatf("SLOTS 0x%08h: %0d doubled, %0d not below N = %0d", slots, doubled, outside,
+                    start_phases));
+    for (int n = 0; n < P && n < live_count; n++) begin
+      read_reg(KVR_REG_LOCAL_CHARGE0 + 12'(4 * n), local_charge);
+      check(local_charge[17:0] == charge_table[n], $sformatf("local_charge%0d", n), $sformatf(
+            "LOCAL_CHARGE%0d 0x%05h, frame 0x%05h", n, local_charge[17:0], charge_table[n]));
+    end
+  endtask
+
+  task automatic reach_regulation_all();
+    periods_in_use.delete();
+    periods_in_use.push_back(KVR_PERIOD_RESET[17:0]);
+    run_listen();
+    run_contend();
+    run_ring();
+    if (absent_at_charge >= 0) stage_absent[absent_at_charge] = 1'b1;
+    run_charge();
+    run_charge_table();
+    run_start();
+    if (absent_at_charge >= 0) absent_watch[absent_at_charge] = 1'b1;
+    wait_cycles(200);
+    check_stack_registers();
+    run_sync();
+    run_softstart();
+    u_plant.connect_load(LOAD_OHM);
+    wait_cycles(20000);
+  endtask
+
+  // SLOT TIMING
+  // Each frame runs from one SYNC pull to the next, and its length tells
+  // which of the written periods it used. A turn-on of phase n must come
+  // slot * floor(T / N) counts after the pull (an extra count with dither),
+  // or the minimum off time after that phase's last pulse if later.
+  // Turn-ons under all-on are not slot turn-ons and are left out.
+  function automatic logic [17:0] frame_period(input longint length);
+    foreach (periods_in_use[i])
+    if (length == periods_in_use[i][17:8] || length == periods_in_use[i][17:8] + 1)
+      return periods_in_use[i];
+    return '0;
+  endfunction
+
+  function automatic longint slot_offset(input int slot, input logic [17:0] period, input int n);
+    longint length;
+    length = longint'(period) / n;
+    return (length * slot) >>> 8;
+  endfunction
+
+  task automatic check_slot_timing(input longint from, input longint to, input string name,
+                                   input bit every_slot, input int min_checked);
+    int checked, wrong, unslotted, all_on, doubled, empty, odd_frames, worst, frames;
+    int first, last, tolerance;
+    longint expected, error;
+    logic [17:0] period;
+    tolerance = (DITHER_BITS > 0) ? 1 : 0;
+    checked = 0;
+    wrong = 0;
+    unslotted = 0;
+    all_on = 0;
+    doubled = 0;
+    empty = 0;
+    odd_frames = 0;
+    worst = 0;
+    frames = 0;
+    first = -1;
+    last = -1;
+    foreach (sync_rises[k])
+    if (sync_rises[k] >= from && k + 1 < sync_rises.size() && sync_rises[k+1] <= to) begin
+      if (first < 0) first = k;
+      last = k;
+    end
+    for (int k = first; k >= 0 && k <= last; k++) begin
+      int per_slot[32];
+      int per_phase[P];
+      int count;
+      bit forced;
+      frames++;
+      period = frame_period(sync_rises[k+1] - sync_rises[k]);
+      if (period == '0) begin
+        odd_frames++;
+        $display("%s: frame at %0d is %0d cycles, which fits no written period", name,
+                 sync_rises[k], sync_rises[k+1] - sync_rises[k]);
+        continue;
       end
-      SCENARIO_UNDERVOLTAGE: begin
-        reach_regulation();
-        run_undervoltage();
+      foreach (per_slot[s]) per_slot[s] = 0;
+      foreach (per_phase[n]) per_phase[n] = 0;
+      count = 0;
+      forced = 1'b0;
+      foreach (phase_ons[i])
+      if (phase_ons[i].at >= sync_rises[k] && phase_ons[i].at < sync_rises[k+1]) begin
+        int n;
+        n = phase_ons[i].phase;
+        if (phase_ons[i].all_on) begin
+          all_on++;
+          forced = 1'b1;
+          continue;
+        end
+        if (!model_valid[n]) begin
+          unslotted++;
+          $display("%s: phase %0d has no slot and turned on at %0d", name, n, phase_ons[i].at);
+          continue;
+        end
+        count++;
+        per_phase[n]++;
+        per_slot[model_slot[n]]++;
+        expected = sync_rises[k] + slot_offset(model_slot[n], period, start_phases);
+        if (phase_ons[i].last_off + min_time_value[15:8] > expected)
+          expected = phase_ons[i].last_off + min_time_value[15:8];
+        error = phase_ons[i].at - expected;
+        checked++;
+        if (error < 0 || error > tolerance) begin
+          wrong++;
+          if (wrong <= 20)
+            $display("%s: phase %0d slot %0d turned on at %0d, %0d counts after the pull at %0d, expected %0d (period 0x%05h)",
+                     name, n, model_slot[n], phase_ons[i].at, phase_ons[i].at - sync_rises[k],
+                     sync_rises[k], expected - sync_rises[k], period);
+        end
+        if (error < 0) error = -error;
+        if (error > worst) worst = int'(error);
       end
-      SCENARIO_RESET: run_reset_charge_regulation();
-      default: check(1'b0, "scenario", $sformatf("no scenario %0d", scenario));
-    endcase
+      foreach (per_phase[n]) if (per_phase[n] > 1) doubled++;
+      for (int s = 0; s < start_phases; s++) begin
+        if (per_slot[s] > 1) doubled++;
+        if (every_slot && !forced && count > 0 && per_slot[s] == 0) begin
+          empty++;
+          $display("%s: slot %0d empty in the frame at %0d", name, s, sync_rises[k]);
+        end
+      end
+    end
+    report($sformatf("%s_slot_turn_ons", name), checked);
+    report($sformatf("%s_all_on_turn_ons", name), all_on);
+    measure($sformatf("%s_slot_error_counts", name), worst, tolerance);
+    check(checked >= min_checked && wrong == 0 && unslotted == 0 && odd_frames == 0,
+          $sformatf("%s_slot_timing", name), $sformatf(
+          "%0d turn-ons in %0d frames, %0d off their slot, %0d without a slot, %0d frames of no written period",
+          checked,
+          frames,
+          wrong,
+          unslotted,
+          odd_frames
+          ));
+    check(doubled == 0 && empty == 0, $sformatf("%s_slots_filled", name), $sformatf(
+          "%0d doubled, %0d empty slots over %0d frames", doubled, empty, frames));
+  endtask
+
+  // ABSENT PHASE
+  task automatic run_absent_phase();
+    longint from;
+    from = cycle;
+    wait_cycles(60 * FRAME_CYCLES);
+    check_slot_timing(from, cycle, "absent_phase", 1'b1, 3 * 50);
+  endtask
+
+  // PERIOD CHANGE
+  // The period and the offsets computed from it take effect at one frame
+  // start. The switch must come by the first frame start 34 or more cycles
+  // after the write completes (the write reaches the unit a cycle later,
+  // and a set is ready 32 cycles after that). Each write is placed to
+  // complete 2 to 28 cycles before a frame start, where a new period could
+  // meet the old offsets.
+  task automatic run_period_change();
+    logic [17:0] written[3] = '{KVR_PERIOD_MIN[17:0], KVR_PERIOD_MAX[17:0], KVR_PERIOD_RESET[17:0]};
+    logic [17:0] old_period;
+    longint from, write_at, deadline, switch_at;
+    int late, early;
+    from = cycle;
+    wait_cycles(20 * FRAME_CYCLES);
+    old_period = KVR_PERIOD_RESET[17:0];
+    foreach (written[w]) begin
+      int rises, lead;
+      longint target;
+      periods_in_use.push_back(written[w]);
+      lead = 2 + $urandom_range(26);
+      rises = sync_rises.size();
+      while (sync_rises.size() == rises) @(posedge clk);
+      target = sync_rises[$] + old_period[17:8] - lead - 3;
+      while (cycle < target) @(posedge clk);
+      write_reg(KVR_REG_PERIOD, 32'(written[w]), 1'b0);
+      write_at = cycle;
+      $display("period 0x%05h written at %0d, aimed %0d cycles before a frame start", written[w],
+               write_at, lead);
+      wait_cycles(50 * (written[w][17:8] + 1));
+      deadline = -1;
+      switch_at = -1;
+      late = 0;
+      early = 0;
+      foreach (sync_rises[k])
+      if (k + 1 < sync_rises.size() && sync_rises[k] > write_at - 2 * 720 && sync_rises[k+1] < cycle) begin
+        logic [17:0] period;
+        period = frame_period(sync_rises[k+1] - sync_rises[k]);
+        if (deadline < 0 && sync_rises[k] - 1 >= write_at + 34) deadline = sync_rises[k];
+        if (switch_at < 0 && period == written[w]) switch_at = sync_rises[k];
+        if (sync_rises[k] < write_at && period != old_period) early++;
+        if (switch_at >= 0 && period != written[w]) late++;
+      end
+      $display("period 0x%05h written at %0d, first frame of it at %0d, deadline %0d", written[w],
+               write_at, switch_at, deadline);
+      check(switch_at >= 0 && deadline >= 0 && switch_at <= deadline && early == 0 && late == 0,
+            $sformatf("period_switch_0x%05h", written[w]), $sformatf(
+            "first frame at %0d, deadline %0d, %0d frames changed early, %0d frames back to the old period",
+            switch_at,
+            deadline,
+            early,
+            late
+            ));
+      old_period = written[w];
+    end
+    check_slot_timing(from, cycle, "period_change", 1'b0, 4 * 100);
+  endtask
+
+  // OVERCURRENT UNDER ALL-ON
+  // In each of three load steps the stage of one phase reports a code above
+  // the OC limit until all-on ends, while the others report their real
+  // current. Every OC sample taken with the high side on must end that high
+  // run at the edge two cycles after the sample, or at the minimum on time
+  // if later, under all-on as under switching, and the phase must then stay
+  // off for the minimum off time. After the last step the code stays above
+  // the limit. The testbench counts frames with an event and expects the
+  // latch at the frame start at which the count reaches OC_COUNT.
+  localparam int OC_ROUNDS = 3;
+
+  task automatic run_overcurrent_all_on();
+    longint detect, rise, fall, expected_off, latch_frame, tristate_at, first_set, last_clear;
+    longint limit_all;
+    longint high_at[P];
+    int worst_high[P];
+    longint events[$];
+    int beyond, count, frames_seen, all_on_events, switching_events, late, worst_late;
+    int min_off_bad, other_after, rounds_detected, all_on_cycles, all_on_longest;
+    bit polling, stepping, step_armed;
+    logic [31:0] fault;
+    logic [1:0] pin, pin_before;
+    monitor_enable = 1'b0;
+    foreach (worst_high[n]) worst_high[n] = -1;
+    rise = -1;
+    fall = -1;
+    expected_off = -1;
+    latch_frame = -1;
+    tristate_at = -1;
+    first_set = -1;
+    last_clear = -1;
+    count = 0;
+    frames_seen = sync_rises.size();
+    all_on_events = 0;
+    switching_events = 0;
+    late = 0;
+    worst_late = 0;
+    min_off_bad = 0;
+    rounds_detected = 0;
+    all_on_cycles = 0;
+    all_on_longest = 0;
+    polling = 1'b1;
+    stepping = 1'b1;
+    step_armed = 1'b0;
+    pin_before = pwm[2*OC_PHASE+:2];
+    limit_all = cycle + (OC_ROUNDS * 40 + 20) * FRAME_CYCLES;
+    fork
+      // FAULT poll
+      while (polling) begin
+        logic [31:0] value;
+        read_reg(KVR_REG_FAULT, value);
+        if (value[OC_PHASE] && first_set < 0) first_set = cycle;
+        if (!value[OC_PHASE]) last_clear = cycle;
+      end
+
+      // load steps, each applied 16 to 30 cycles after a phase 0 turn-off
+      begin
+        for (int round = 0; round < OC_ROUNDS; round++) begin
+          int offs;
+          longint limit;
+          offs = turn_offs.size();
+          while (turn_offs.size() == offs) @(posedge clk);
+          wait_cycles(16 + 7 * round);
+          forced_code[OC_PHASE] = OC_LIMIT + 1;
+          u_plant.set_load_current(STEP_AMPS);
+          step_armed = 1'b1;
+          $display("OC round %0d: step at cycle %0d", round, cycle);
+          limit = cycle + 4000;
+          while (alert_pull !== 1'b1 && cycle < limit) @(negedge clk);
+          while (alert_pull === 1'b1 && cycle < limit) begin
+            @(negedge clk);
+            all_on_cycles++;
+          end
+          wait_cycles(64);
+          if (round < OC_ROUNDS - 1) begin
+            forced_code[OC_PHASE] = -1;
+            u_plant.set_load_current(0.0);
+            wait_cycles(30 * FRAME_CYCLES);
+          end
+        end
+        stepping = 1'b0;
+      end
+
+      begin
+        while (cycle < limit_all && (stepping || latch_frame < 0 || cycle < latch_frame + 2 * FRAME_CYCLES)) begin
+          @(negedge clk);
+          pin = pwm[2*OC_PHASE+:2];
+
+          // testbench detection of each step, and all-on of the other phases
+          if (step_armed) begin
+            step_armed = 1'b0;
+            detect = -1;
+            beyond = 0;
+            foreach (high_at[n]) high_at[n] = -1;
+          end
+          if (detect < 0 && verr_valid) begin
+            beyond = (verr > STEP_WINDOW) ? beyond + 1 : 0;
+            if (beyond == 2) begin
+              detect = cycle + 1;
+              rounds_detected++;
+            end
+          end
+          if (detect >= 0 && cycle >= detect)
+            for (int n = 0; n < P; n++)
+            if (high_at[n] < 0 && pwm[2*n+:2] == KVR_PWM_HIGH) begin
+              high_at[n] = cycle;
+              if (cycle - detect > worst_high[n]) worst_high[n] = int'(cycle - detect);
+            end
+
+          // frame count model, an event in the frame start cycle is the new frame's
+          if (sync_rises.size() != frames_seen) begin
+            longint start, closing;
+            bit had_event;
+            frames_seen = sync_rises.size();
+            start = sync_rises[$] - 1;
+            closing = (sync_rises.size() > 1) ? sync_rises[$-1] - 1 : start;
+            had_event = 1'b0;
+            foreach (events[i]) if (events[i] >= closing && events[i] < start) had_event = 1'b1;
+            count = had_event ? count + 1 : 0;
+            if (latch_frame < 0 && count >= ((OC_COUNT == 0) ? 1 : OC_COUNT)) begin
+              latch_frame = start;
+              count = 0;
+              $display("OC count reaches %0d at the frame start in cycle %0d", OC_COUNT, start);
+            end
+          end
+
+          // high runs of the phase in overcurrent
+          if (pin != KVR_PWM_HIGH && pin_before == KVR_PWM_HIGH) begin
+            if (expected_off >= 0 && cycle > expected_off) begin
+              late++;
+              if (cycle - expected_off > worst_late) worst_late = int'(cycle - expected_off);
+              $display("OC high run from %0d ended at %0d, expected by %0d", rise, cycle,
+                       expected_off);
+            end
+            expected_off = -1;
+            fall = cycle;
+          end
+          if (pin == KVR_PWM_HIGH && pin_before != KVR_PWM_HIGH) begin
+            if (fall > rise && rise >= 0 && cycle - fall < min_time_value[15:8]) begin
+              min_off_bad++;
+              $display("OC phase high again at %0d, %0d cycles after %0d", cycle, cycle - fall,
+                       fall);
+            end
+            rise = cycle;
+          end
+          if (expected_off >= 0 && cycle > expected_off + 200) begin
+            late++;
+            worst_late = 200;
+            $display("OC high run from %0d not ended 200 cycles after %0d", rise, expected_off);
+            expected_off = -1;
+          end
+          pin_before = pin;
+
+          // OC sample with the high side on
+          if (isense_valid[OC_PHASE] && pin == KVR_PWM_HIGH &&
+              isense[10*OC_PHASE+:10] > OC_LIMIT && isense[10*OC_PHASE+:10] != 10'd1023) begin
+            events.push_back(cycle);
+            if (alert_pull === 1'b1) all_on_events++;
+            else switching_events++;
+            $display("OC event in cycle %0d, high from %0d%s", cycle, rise,
+                     (alert_pull === 1'b1) ? ", all-on" : "");
+            if (expected_off < 0)
+              expected_off = (cycle + 2 > rise + min_time_value[7:0]) ? cycle + 2 :
+                  rise + min_time_value[7:0];
+          end
+          if (latch_frame >= 0 && tristate_at < 0 && cycle > latch_frame && pin == KVR_PWM_TRI)
+            tristate_at = cycle;
+        end
+        polling = 1'b0;
+      end
+    join
+
+    check(rounds_detected == OC_ROUNDS, "oc_steps_detected_by_testbench", $sformatf(
+          "%0d of %0d steps seen as two samples beyond the step window", rounds_detected, OC_ROUNDS));
+    for (int n = 0; n < P; n++)
+    if (n != OC_PHASE) begin
+      check(worst_high[n] >= 0, $sformatf("oc_step_high_side_phase%0d", n),
+            "high side on after every step");
+      measure($sformatf("loadstep_to_high_side_cycles_phase%0d", n), worst_high[n], STEP_LIMIT);
+    end
+    report("oc_all_on_cycles", all_on_cycles);
+    report("oc_all_on_events", all_on_events);
+    report("oc_switching_events", switching_events);
+    check(all_on_events >= 2, "oc_events_under_all_on", $sformatf(
+          "%0d OC samples while the die pulled ALERT, at least 2 needed", all_on_events));
+    check(late == 0, "oc_cut_all_on", $sformatf(
+          "%0d high runs not ended by the expected edge, worst by %0d", late, worst_late));
+    measure("oc_all_on_cut_late_cycles", worst_late, 0);
+    check(min_off_bad == 0, "oc_min_off_after_cut", $sformatf(
+          "%0d turn-ons inside the minimum off time after a cut", min_off_bad));
+
+    // latch at the predicted frame start, seen by the FAULT poll
+    check(latch_frame >= 0, "oc_count_reached", $sformatf("%0d events", events.size()));
+    if (latch_frame >= 0) begin
+      check(first_set > latch_frame && first_set <= latch_frame + 8 && last_clear <= latch_frame + 3,
+            "oc_latch_frame", $sformatf(
+            "FAULT bit %0d first read set at %0d, last read clear at %0d, latch due in cycle %0d",
+            OC_PHASE,
+            first_set,
+            last_clear,
+            latch_frame + 1
+            ));
+      check(tristate_at > latch_frame, "oc_phase_dropped", $sformatf(
+            "phase %0d tri-stated at %0d", OC_PHASE, tristate_at));
+      if (tristate_at > latch_frame) report("oc_latch_to_tristate_cycles", tristate_at - latch_frame);
+    end
+    read_fault(fault);
+    check(fault[6:0] == 7'(1 << OC_PHASE), "oc_fault_bits", $sformatf("FAULT 0x%08h", fault));
+    other_after = turn_ons.size();
+    wait_cycles(2 * FRAME_CYCLES);
+    check(turn_ons.size() > other_after, "oc_others_switch", "phase 0 switches after the latch");
+    forced_code[OC_PHASE] = -1;
+    write_reg(KVR_REG_FAULT, 32'(1 << OC_PHASE), 1'b0);
+    wait_cycles(4);
+    read_fault(fault);
+    check(fault[6:0] == 7'h00, "oc_fault_cleared", $sformatf("FAULT 0x%08h", fault));
   endtask
 
   // SEQUENCE
@@ -1466,37 +2046,7 @@ module tb_die #(
     return 99;
   endfunction
 
-  initial begin
-    string test;
-    int seed, last_stage;
-    test = RESET_TEST ? "reset_mid" : "flow";
-    seed = 1;
-    void'($value$plusargs("test=%s", test));
-    void'($value$plusargs("seed=%d", seed));
-    void'($urandom(seed));
-    $display("tb_die: test %s, seed %0d, PHASES_PER_DIE %0d, DITHER_BITS %0d", test, seed, P,
-             DITHER_BITS);
-    last_stage = (test == "flow" || test == "reset_mid") ? 99 : stage_number(test);
-
-    // random start, then reset
-    rst_n = 1'b1;
-    wait_cycles(8);
-    apply_reset(24, 1'b0);
-    check_reset_values();
-    configure();
-
-    if (test == "reset_mid") begin
-      run_reset_mid();
-      finish_test();
-    end
-    if (seed >= 100) begin
-      $display("tb_die: scenario %0d", seed / 100);
-      run_scenario(seed / 100);
-      finish_test();
-    end
-
-    // finish_test does not return in every simulator, so the flow waits
-    if (seed >= 100 || test == "reset_mid") wait (0);
+  task automatic run_flow(input int last_stage);
     if (last_stage >= 1) run_listen();
     if (last_stage >= 2) run_contend();
     if (last_stage >= 3) run_ring();
@@ -1508,6 +2058,96 @@ module tb_die #(
     if (last_stage >= 9) run_latency();
     if (last_stage >= 10) run_loadstep();
     if (last_stage >= 11) run_release();
+  endtask
+
+  // Scenarios with a stage on every phase need the four-phase build.
+  function automatic bit all_stages(input string scenario);
+    return scenario == "overcurrent_all_on" || scenario == "period_change" ||
+        scenario == "absent_phase";
+  endfunction
+
+  task automatic run_scenario(input string scenario);
+    case (scenario)
+      "flow": run_flow(99);
+      "reset_mid": run_reset_mid();
+      "alert_min_times": begin
+        reach_regulation();
+        run_remote_alert(KVR_MIN_TIME_RESET[15:8]);
+        run_min_on_cut(KVR_MIN_TIME_RESET[7:0]);
+        write_min_time(16, 12);
+        wait_cycles(8 * FRAME_CYCLES);
+        run_remote_alert(12);
+        run_min_on_cut(16);
+      end
+      "overcurrent": begin
+        reach_regulation();
+        run_overcurrent();
+      end
+      "overvoltage": begin
+        reach_regulation();
+        run_overvoltage();
+      end
+      "undervoltage": begin
+        reach_regulation();
+        run_undervoltage();
+      end
+      "reset_charge": run_reset_charge_regulation();
+      "overcurrent_all_on": begin
+        reach_regulation_all();
+        run_overcurrent_all_on();
+      end
+      "period_change": begin
+        reach_regulation_all();
+        run_period_change();
+      end
+      "absent_phase": begin
+        reach_regulation_all();
+        run_absent_phase();
+      end
+      default: check(1'b0, "scenario", $sformatf("no scenario named %s", scenario));
+    endcase
+  endtask
+
+  // The scenario is named by +scenario=NAME and is required, so that a test
+  // cannot fall back to another one. The seed only draws random values.
+  initial begin
+    string scenario, stop;
+    int seed, last_stage;
+    bit named;
+    seed = 1;
+    stop = "";
+    named = $value$plusargs("scenario=%s", scenario);
+    void'($value$plusargs("test=%s", stop));
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    if (!named) scenario = "";
+    $display("tb_die: scenario %s, seed %0d, PHASES_PER_DIE %0d, DITHER_BITS %0d", scenario, seed,
+             P, DITHER_BITS);
+    last_stage = (stop == "") ? 99 : stage_number(stop);
+
+    if (all_stages(scenario)) begin
+      live_count = P;
+      start_phases = P;
+      stage_absent = '0;
+      absent_watch = '0;
+    end
+    if (scenario == "absent_phase") begin
+      absent_at_charge = ABSENT_PHASE;
+      start_phases = P - 1;
+    end
+
+    // random start, then reset
+    rst_n = 1'b1;
+    wait_cycles(8);
+    apply_reset(24, ACCESS_READ_HELD);
+    check_reset_values();
+    configure();
+
+    if (!named) check(1'b0, "scenario", "no +scenario=NAME plusarg");
+    else if (all_stages(scenario) && P != 4)
+      check(1'b0, "scenario", $sformatf("%s needs PHASES_PER_DIE=4", scenario));
+    else if (scenario == "flow") run_flow(last_stage);
+    else run_scenario(scenario);
     finish_test();
   end
 
