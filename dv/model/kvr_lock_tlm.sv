@@ -1,0 +1,79 @@
+package kvr_lock_tlm_pkg;
+
+  localparam longint TRIM_MAX = 2047;
+  localparam longint STAMP_MASK = (64'd1 << 26) - 1;
+
+  // COMPENSATOR STATE
+  typedef struct {
+    longint trim;   // t, 1/256 count
+    bit     first;  // the next window to close is a first window
+    bit     open;
+    longint start;  // cycle stamp of the fall that opened the window
+    int     falls;  // accepted falls since it opened
+  } kvr_lock_comp_t;
+
+  // RESULT OF ONE CLOSED WINDOW
+  typedef struct {
+    longint count;       // C
+    longint difference;  // D
+    longint trim_before;
+    longint trim_after;
+    bit     first;
+  } kvr_lock_window_t;
+
+  function automatic longint clamp_trim(input longint value);
+    if (value > TRIM_MAX) return TRIM_MAX;
+    if (value < -TRIM_MAX) return -TRIM_MAX;
+    return value;
+  endfunction
+
+  // Reset, and entry to the follower mode from off or leader. The trim is 0
+  // in off and leader, so it starts from 0 here.
+  function automatic void comp_reset(inout kvr_lock_comp_t state);
+    state.trim  = 0;
+    state.first = 1'b1;
+    state.open  = 1'b0;
+    state.start = 0;
+    state.falls = 0;
+  endfunction
+
+  // Missed capture window, fallback, leaving the follower mode or a change of
+  // the period in force. Only the last makes the next window a first window.
+  function automatic void comp_discard(inout kvr_lock_comp_t state, input bit period_change);
+    state.open = 1'b0;
+    if (period_change) state.first = 1'b1;
+  endfunction
+
+  // One accepted fall at cycle stamp y. Returns 1 when it closes a window,
+  // with the arithmetic of that window in result.
+  function automatic bit comp_fall(inout kvr_lock_comp_t state, input longint y,
+                                   input longint period, input int log2_m, input int zero_bin,
+                                   output kvr_lock_window_t result);
+    longint n, bin;
+    result = '{default: 0};
+    if (!state.open) begin
+      state.open  = 1'b1;
+      state.start = y;
+      state.falls = 0;
+      return 1'b0;
+    end
+    state.falls++;
+    if (state.falls < (1 << log2_m)) return 1'b0;
+
+    result.count = (y - state.start) & STAMP_MASK;
+    n = period + state.trim;
+    result.difference = 256 * result.count - (n <<< log2_m);
+    result.trim_before = state.trim;
+    result.first = state.first;
+    bin = longint'(zero_bin) <<< log2_m;
+    if (state.first) state.trim = clamp_trim(state.trim + (result.difference >>> log2_m));
+    else if (result.difference > bin) state.trim = clamp_trim(state.trim + 1);
+    else if (result.difference < -bin) state.trim = clamp_trim(state.trim - 1);
+    result.trim_after = state.trim;
+    state.first = 1'b0;
+    state.start = y;
+    state.falls = 0;
+    return 1'b1;
+  endfunction
+
+endpackage

@@ -1,0 +1,2 @@
+dv/model/kvr_lock_tlm.sv
+dv/tests/tb_lock_tlm.sv
