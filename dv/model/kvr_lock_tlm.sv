@@ -14,8 +14,8 @@ package kvr_lock_tlm_pkg;
 
   // RESULT OF ONE CLOSED WINDOW
   typedef struct {
-    longint count;       // C
-    longint difference;  // D
+    longint count;        // C
+    longint difference;   // D
     longint trim_before;
     longint trim_after;
     bit     first;

@@ -357,7 +357,8 @@ module tb_die #(
         if (sync_pull === 1'b1 && !sync_last) sync_rises.push_back(cycle);
         if (sync_pull !== 1'b1 && sync_last) sync_falls.push_back(cycle);
         if (ring !== rout_last) rout_edges.push_back(cycle);
-        for (int p = 0; p < P; p++) if (absent_watch[p] && pwm[2*p+:2] == KVR_PWM_HIGH) absent_high++;
+        for (int p = 0; p < P; p++)
+        if (absent_watch[p] && pwm[2*p+:2] == KVR_PWM_HIGH) absent_high++;
       end
       pwm0_last = pwm[1:0];
       for (int p = 0; p < P; p++) pin_last[p] = pwm[2*p+:2];
@@ -560,8 +561,8 @@ module tb_die #(
       u_apb.transfer(1'b0, KVR_REG_ID, 32'h0, data, slverr, 1'b1);
       check(data === KVR_ID_VALUE && slverr === 1'b0 && u_apb.last_wait_cycles == 1,
             "first_out_of_reset_read", $sformatf(
-            "ID 0x%08h pslverr %b, access phase of %0d cycles", data, slverr,
-            u_apb.last_wait_cycles));
+            "ID 0x%08h pslverr %b, access phase of %0d cycles", data, slverr, u_apb.last_wait_cycles
+            ));
     end else if (first_access == ACCESS_WRITE_HELD) begin
       u_apb.transfer(1'b1, KVR_REG_KP, KP_VALUE, data, slverr, 1'b1);
       check(slverr === 1'b0, "first_cycle_write", $sformatf(
@@ -1071,8 +1072,8 @@ module tb_die #(
     $display("reset in the START frame at cycle %0d", cycle);
     apply_reset(20, ACCESS_READ_FIRST);
     read_reg(KVR_REG_STATUS, status);
-    check(status[2:0] === KVR_ST_LISTEN, "reset_mid_start_listen", $sformatf(
-          "STATUS 0x%08h", status));
+    check(status[2:0] === KVR_ST_LISTEN, "reset_mid_start_listen", $sformatf("STATUS 0x%08h", status
+          ));
     discharge_output();
     configure();
     reach_regulation();
@@ -1086,8 +1087,8 @@ module tb_die #(
              cycle - sync_rises[$]);
     apply_reset(20, ACCESS_WRITE_FIRST);
     read_reg(KVR_REG_STATUS, status);
-    check(status[2:0] === KVR_ST_LISTEN, "reset_mid_sync_listen", $sformatf(
-          "STATUS 0x%08h", status));
+    check(status[2:0] === KVR_ST_LISTEN, "reset_mid_sync_listen", $sformatf("STATUS 0x%08h", status
+          ));
     discharge_output();
     configure();
     reach_regulation();
@@ -1535,8 +1536,8 @@ module tb_die #(
       end
       charge_time = !found ? CHARGE_ABSENT : (frame.ftype == KVR_FT_SKIP) ? CHARGE_ABSENT :
           frame.payload[18:1];
-      check(found && frame.crc_ok && frame.ftype == KVR_FT_CHARGE, $sformatf("charge_frame_g%0d", g),
-            found ? $sformatf("type %0d payload 0x%06h", frame.ftype, frame.payload) : "none");
+      check(found && frame.crc_ok && frame.ftype == KVR_FT_CHARGE, $sformatf("charge_frame_g%0d", g
+            ), found ? $sformatf("type %0d payload 0x%06h", frame.ftype, frame.payload) : "none");
       if (g == absent_at_charge)
         check(charge_time == CHARGE_ABSENT, $sformatf("charge_absent_g%0d", g), $sformatf(
               "time 0x%05h for the stage taken away", charge_time));
@@ -1562,8 +1563,9 @@ module tb_die #(
         model_slot[n] = (rank >= 2 * pairs) ? present - 1 : (rank % 2 == 0) ? rank / 2 :
             rank / 2 + pairs;
       end
-      $display("phase %0d: charge time 0x%05h, slot %0d%s", n, (n < live_count) ?
-               charge_table[n] : CHARGE_ABSENT, model_slot[n], model_valid[n] ? "" : " (none)");
+      $display("phase %0d: charge time 0x%05h, slot %0d%s", n,
+               (n < live_count) ? charge_table[n] : CHARGE_ABSENT, model_slot[n],
+               model_valid[n] ? "" : " (none)");
     end
     check(present == start_phases, "charge_present_count", $sformatf(
           "%0d present phases, %0d expected", present, start_phases));
@@ -1589,18 +1591,19 @@ module tb_die #(
     doubled = 0;
     outside = 0;
     for (int n = 0; n < P; n++)
-    if (model_valid[n]) begin
-      int slot;
-      slot = slots[8*n+:5];
-      if (slot >= start_phases) outside++;
-      else if (used[slot]) doubled++;
-      else used[slot] = 1'b1;
-      check(slot == model_slot[n], $sformatf("slot_phase%0d", n), $sformatf(
-            "SLOTS gives %0d, ranking and pairing give %0d", slot, model_slot[n]));
-    end
+      if (model_valid[n]) begin
+        int slot;
+        slot = slots[8*n+:5];
+        if (slot >= start_phases) outside++;
+        else if (used[slot]) doubled++;
+        else used[slot] = 1'b1;
+        check(slot == model_slot[n], $sformatf("slot_phase%0d", n), $sformatf(
+              "SLOTS gives %0d, ranking and pairing give %0d", slot, model_slot[n]));
+      end
     check(doubled == 0 && outside == 0 && used == (32'd1 << start_phases) - 1, "slots_bijection",
-          $sformatf("SLOTS 0x%08h: %0d doubled, %0d not below N = %0d", slots, doubled, outside,
-                    start_phases));
+          $sformatf(
+          "SLOTS 0x%08h: %0d doubled, %0d not below N = %0d", slots, doubled, outside, start_phases
+          ));
     for (int n = 0; n < P && n < live_count; n++) begin
       read_reg(KVR_REG_LOCAL_CHARGE0 + 12'(4 * n), local_charge);
       check(local_charge[17:0] == charge_table[n], $sformatf("local_charge%0d", n), $sformatf(
@@ -1665,13 +1668,13 @@ module tb_die #(
     first = -1;
     last = -1;
     foreach (sync_rises[k])
-    if (sync_rises[k] >= from && k + 1 < sync_rises.size() && sync_rises[k+1] <= to) begin
-      if (first < 0) first = k;
-      last = k;
-    end
+      if (sync_rises[k] >= from && k + 1 < sync_rises.size() && sync_rises[k+1] <= to) begin
+        if (first < 0) first = k;
+        last = k;
+      end
     for (int k = first; k >= 0 && k <= last; k++) begin
-      int per_slot[32];
-      int per_phase[P];
+      int per_slot [32];
+      int per_phase[ P];
       int count;
       bit forced;
       frames++;
@@ -1684,7 +1687,7 @@ module tb_die #(
       end
       foreach (per_slot[s]) per_slot[s] = 0;
       foreach (per_phase[n]) per_phase[n] = 0;
-      count = 0;
+      count  = 0;
       forced = 1'b0;
       foreach (phase_ons[i])
       if (phase_ons[i].at >= sync_rises[k] && phase_ons[i].at < sync_rises[k+1]) begin
@@ -1711,9 +1714,17 @@ module tb_die #(
         if (error < 0 || error > tolerance) begin
           wrong++;
           if (wrong <= 20)
-            $display("%s: phase %0d slot %0d turned on at %0d, %0d counts after the pull at %0d, expected %0d (period 0x%05h)",
-                     name, n, model_slot[n], phase_ons[i].at, phase_ons[i].at - sync_rises[k],
-                     sync_rises[k], expected - sync_rises[k], period);
+            $display(
+                "%s: phase %0d slot %0d turned on at %0d, %0d counts after the pull at %0d, expected %0d (period 0x%05h)",
+                name,
+                n,
+                model_slot[n],
+                phase_ons[i].at,
+                phase_ons[i].at - sync_rises[k],
+                sync_rises[k],
+                expected - sync_rises[k],
+                period
+            );
         end
         if (error < 0) error = -error;
         if (error > worst) worst = int'(error);
@@ -1730,8 +1741,8 @@ module tb_die #(
     report($sformatf("%s_slot_turn_ons", name), checked);
     report($sformatf("%s_all_on_turn_ons", name), all_on);
     measure($sformatf("%s_slot_error_counts", name), worst, tolerance);
-    check(checked >= min_checked && wrong == 0 && unslotted == 0 && odd_frames == 0,
-          $sformatf("%s_slot_timing", name), $sformatf(
+    check(checked >= min_checked && wrong == 0 && unslotted == 0 && odd_frames == 0, $sformatf(
+          "%s_slot_timing", name), $sformatf(
           "%0d turn-ons in %0d frames, %0d off their slot, %0d without a slot, %0d frames of no written period",
           checked,
           frames,
@@ -1753,9 +1764,10 @@ module tb_die #(
 
   // PERIOD CHANGE
   // The period and the offsets computed from it take effect at one frame
-  // start. The switch must come by the first frame start 34 or more cycles
-  // after the write completes (the write reaches the unit a cycle later,
-  // and a set is ready 32 cycles after that). Each write is placed to
+  // start. The switch must come by the first frame start 29 or more cycles
+  // after the write completes: the write reaches the unit a cycle later, an
+  // idle unit arms the set within 26 cycles, and the set is applied at the
+  // first frame start 2 or more cycles after that. Each write is placed to
   // complete 2 to 28 cycles before a frame start, where a new period could
   // meet the old offsets.
   task automatic run_period_change();
@@ -1770,7 +1782,7 @@ module tb_die #(
       int rises, lead;
       longint target;
       periods_in_use.push_back(written[w]);
-      lead = 2 + $urandom_range(26);
+      lead  = 2 + $urandom_range(26);
       rises = sync_rises.size();
       while (sync_rises.size() == rises) @(posedge clk);
       target = sync_rises[$] + old_period[17:8] - lead - 3;
@@ -1788,7 +1800,7 @@ module tb_die #(
       if (k + 1 < sync_rises.size() && sync_rises[k] > write_at - 2 * 720 && sync_rises[k+1] < cycle) begin
         logic [17:0] period;
         period = frame_period(sync_rises[k+1] - sync_rises[k]);
-        if (deadline < 0 && sync_rises[k] - 1 >= write_at + 34) deadline = sync_rises[k];
+        if (deadline < 0 && sync_rises[k] - 1 >= write_at + 29) deadline = sync_rises[k];
         if (switch_at < 0 && period == written[w]) switch_at = sync_rises[k];
         if (sync_rises[k] < write_at && period != old_period) early++;
         if (switch_at >= 0 && period != written[w]) late++;
@@ -1809,15 +1821,17 @@ module tb_die #(
   endtask
 
   // OVERCURRENT UNDER ALL-ON
-  // In each of three load steps the stage of one phase reports a code above
-  // the OC limit until all-on ends, while the others report their real
-  // current. Every OC sample taken with the high side on must end that high
+  // In each load step the stage of one phase reports a code above the OC
+  // limit until all-on ends, while the others report their real current.
+  // Steps are repeated, at most ten, until three OC samples have fallen
+  // under all-on, because all-on can be shorter than the sense interval. Every OC sample taken with the high side on must end that high
   // run at the edge two cycles after the sample, or at the minimum on time
   // if later, under all-on as under switching, and the phase must then stay
   // off for the minimum off time. After the last step the code stays above
   // the limit. The testbench counts frames with an event and expects the
   // latch at the frame start at which the count reaches OC_COUNT.
   localparam int OC_ROUNDS = 3;
+  localparam int OC_ROUNDS_MAX = 10;
 
   task automatic run_overcurrent_all_on();
     longint detect, rise, fall, expected_off, latch_frame, tristate_at, first_set, last_clear;
@@ -1826,7 +1840,7 @@ module tb_die #(
     int worst_high[P];
     longint events[$];
     int beyond, count, frames_seen, all_on_events, switching_events, late, worst_late;
-    int min_off_bad, other_after, rounds_detected, all_on_cycles, all_on_longest;
+    int min_off_bad, other_after, rounds, rounds_detected, all_on_cycles;
     bit polling, stepping, step_armed;
     logic [31:0] fault;
     logic [1:0] pin, pin_before;
@@ -1846,14 +1860,14 @@ module tb_die #(
     late = 0;
     worst_late = 0;
     min_off_bad = 0;
+    rounds = 0;
     rounds_detected = 0;
     all_on_cycles = 0;
-    all_on_longest = 0;
     polling = 1'b1;
     stepping = 1'b1;
     step_armed = 1'b0;
     pin_before = pwm[2*OC_PHASE+:2];
-    limit_all = cycle + (OC_ROUNDS * 40 + 20) * FRAME_CYCLES;
+    limit_all = cycle + (OC_ROUNDS_MAX * 40 + 20) * FRAME_CYCLES;
     fork
       // FAULT poll
       while (polling) begin
@@ -1863,18 +1877,18 @@ module tb_die #(
         if (!value[OC_PHASE]) last_clear = cycle;
       end
 
-      // load steps, each applied 16 to 30 cycles after a phase 0 turn-off
+      // load steps, each applied 16 to 44 cycles after a phase 0 turn-off
       begin
-        for (int round = 0; round < OC_ROUNDS; round++) begin
+        forever begin
           int offs;
           longint limit;
           offs = turn_offs.size();
           while (turn_offs.size() == offs) @(posedge clk);
-          wait_cycles(16 + 7 * round);
+          wait_cycles(16 + (7 * rounds) % 29);
           forced_code[OC_PHASE] = OC_LIMIT + 1;
           u_plant.set_load_current(STEP_AMPS);
           step_armed = 1'b1;
-          $display("OC round %0d: step at cycle %0d", round, cycle);
+          $display("OC round %0d: step at cycle %0d", rounds, cycle);
           limit = cycle + 4000;
           while (alert_pull !== 1'b1 && cycle < limit) @(negedge clk);
           while (alert_pull === 1'b1 && cycle < limit) begin
@@ -1882,11 +1896,11 @@ module tb_die #(
             all_on_cycles++;
           end
           wait_cycles(64);
-          if (round < OC_ROUNDS - 1) begin
-            forced_code[OC_PHASE] = -1;
-            u_plant.set_load_current(0.0);
-            wait_cycles(30 * FRAME_CYCLES);
-          end
+          rounds++;
+          if (rounds >= OC_ROUNDS_MAX || (rounds >= OC_ROUNDS && all_on_events >= OC_ROUNDS)) break;
+          forced_code[OC_PHASE] = -1;
+          u_plant.set_load_current(0.0);
+          wait_cycles(30 * FRAME_CYCLES);
         end
         stepping = 1'b0;
       end
@@ -1980,19 +1994,23 @@ module tb_die #(
       end
     join
 
-    check(rounds_detected == OC_ROUNDS, "oc_steps_detected_by_testbench", $sformatf(
-          "%0d of %0d steps seen as two samples beyond the step window", rounds_detected, OC_ROUNDS));
+    check(rounds_detected == rounds, "oc_steps_detected_by_testbench", $sformatf(
+          "%0d of %0d steps seen as two samples beyond the step window", rounds_detected, rounds));
     for (int n = 0; n < P; n++)
-    if (n != OC_PHASE) begin
-      check(worst_high[n] >= 0, $sformatf("oc_step_high_side_phase%0d", n),
-            "high side on after every step");
-      measure($sformatf("loadstep_to_high_side_cycles_phase%0d", n), worst_high[n], STEP_LIMIT);
-    end
+      if (n != OC_PHASE) begin
+        check(worst_high[n] >= 0, $sformatf("oc_step_high_side_phase%0d", n),
+              "high side on after every step");
+        measure($sformatf("loadstep_to_high_side_cycles_phase%0d", n), worst_high[n], STEP_LIMIT);
+      end
     report("oc_all_on_cycles", all_on_cycles);
     report("oc_all_on_events", all_on_events);
     report("oc_switching_events", switching_events);
-    check(all_on_events >= 2, "oc_events_under_all_on", $sformatf(
-          "%0d OC samples while the die pulled ALERT, at least 2 needed", all_on_events));
+    check(all_on_events >= OC_ROUNDS, "oc_events_under_all_on", $sformatf(
+          "%0d OC samples while the die pulled ALERT in %0d steps, at least %0d needed",
+          all_on_events,
+          rounds,
+          OC_ROUNDS
+          ));
     check(late == 0, "oc_cut_all_on", $sformatf(
           "%0d high runs not ended by the expected edge, worst by %0d", late, worst_late));
     measure("oc_all_on_cut_late_cycles", worst_late, 0);
@@ -2002,17 +2020,19 @@ module tb_die #(
     // latch at the predicted frame start, seen by the FAULT poll
     check(latch_frame >= 0, "oc_count_reached", $sformatf("%0d events", events.size()));
     if (latch_frame >= 0) begin
-      check(first_set > latch_frame && first_set <= latch_frame + 8 && last_clear <= latch_frame + 3,
-            "oc_latch_frame", $sformatf(
-            "FAULT bit %0d first read set at %0d, last read clear at %0d, latch due in cycle %0d",
-            OC_PHASE,
-            first_set,
-            last_clear,
-            latch_frame + 1
-            ));
+      check(
+          first_set > latch_frame && first_set <= latch_frame + 8 && last_clear <= latch_frame + 3,
+          "oc_latch_frame", $sformatf(
+          "FAULT bit %0d first read set at %0d, last read clear at %0d, latch due in cycle %0d",
+          OC_PHASE,
+          first_set,
+          last_clear,
+          latch_frame + 1
+          ));
       check(tristate_at > latch_frame, "oc_phase_dropped", $sformatf(
             "phase %0d tri-stated at %0d", OC_PHASE, tristate_at));
-      if (tristate_at > latch_frame) report("oc_latch_to_tristate_cycles", tristate_at - latch_frame);
+      if (tristate_at > latch_frame)
+        report("oc_latch_to_tristate_cycles", tristate_at - latch_frame);
     end
     read_fault(fault);
     check(fault[6:0] == 7'(1 << OC_PHASE), "oc_fault_bits", $sformatf("FAULT 0x%08h", fault));
@@ -2114,8 +2134,8 @@ module tb_die #(
     string scenario, stop;
     int seed, last_stage;
     bit named;
-    seed = 1;
-    stop = "";
+    seed  = 1;
+    stop  = "";
     named = $value$plusargs("scenario=%s", scenario);
     void'($value$plusargs("test=%s", stop));
     void'($value$plusargs("seed=%d", seed));
@@ -2126,7 +2146,7 @@ module tb_die #(
     last_stage = (stop == "") ? 99 : stage_number(stop);
 
     if (all_stages(scenario)) begin
-      live_count = P;
+      live_count   = P;
       start_phases = P;
       stage_absent = '0;
       absent_watch = '0;

@@ -27,8 +27,8 @@ module tb_lock_tlm #(
   // CLOCKS AND RESET
   // The leader's clock is faster than the die's by ppm parts per million
   // (slower when negative). A 1 fs step resolves 50 ppm of a 2.353 ns cycle.
-  int ppm;
-  real leader_half_ns;
+  int   ppm;
+  real  leader_half_ns;
   logic clk = 1'b0;
   logic leader_clk = 1'b0;
   logic rst_n = 1'b0;
@@ -242,7 +242,8 @@ module tb_lock_tlm #(
     e = y - (frame_begin + E);
     accepted = 1'b1;
     accepted_falls++;
-    adjusts.push_back('{effect_at + 3, (e > MAX_SLEW) ? MAX_SLEW : (e < -MAX_SLEW) ? -MAX_SLEW : e});
+    adjusts.push_back('{effect_at + 3, (e > MAX_SLEW) ? MAX_SLEW : (e < -MAX_SLEW) ? -MAX_SLEW : e
+                      });
     if (windows >= 2) begin
       if ((e < 0 ? -e : e) > worst_phase) worst_phase = int'(e < 0 ? -e : e);
     end
@@ -329,8 +330,12 @@ module tb_lock_tlm #(
       if (lock_period !== 18'(longint'(PERIOD) + trim_previous)) begin
         period_errors++;
         if (period_errors <= 10)
-          $display("cycle %0d: lock_period_o 0x%05h, expected 0x%05h", cycle, lock_period,
-                   18'(longint'(PERIOD) + trim_previous));
+          $display(
+              "cycle %0d: lock_period_o 0x%05h, expected 0x%05h",
+              cycle,
+              lock_period,
+              18'(longint'(PERIOD) + trim_previous)
+          );
       end
       if (adjusts.size() > 0 && adjusts[0].at == cycle) begin
         timed_t adjust;
@@ -338,14 +343,23 @@ module tb_lock_tlm #(
         if (lock_adjust_valid !== 1'b1 || longint'(lock_adjust) != adjust.value) begin
           adjust_errors++;
           if (adjust_errors <= 10)
-            $display("cycle %0d: adjust valid %b value %0d, expected %0d", cycle,
-                     lock_adjust_valid, lock_adjust, adjust.value);
+            $display(
+                "cycle %0d: adjust valid %b value %0d, expected %0d",
+                cycle,
+                lock_adjust_valid,
+                lock_adjust,
+                adjust.value
+            );
         end
       end else if (lock_adjust_valid !== 1'b0) begin
         adjust_errors++;
         if (adjust_errors <= 10)
-          $display("cycle %0d: adjust valid %b value %0d, none expected", cycle, lock_adjust_valid,
-                   lock_adjust);
+          $display(
+              "cycle %0d: adjust valid %b value %0d, none expected",
+              cycle,
+              lock_adjust_valid,
+              lock_adjust
+          );
       end
       if (sync_pull !== 1'b0) pull_errors++;
     end
@@ -354,7 +368,7 @@ module tb_lock_tlm #(
   // SEQUENCE
   initial begin
     real ideal;
-    bit named;
+    bit  named;
     named = $value$plusargs("ppm=%d", ppm);
     $display("tb_lock_tlm: leader %0d ppm, PHASES_PER_DIE %0d", ppm, P);
     leader_half_ns = CLK_NS / 2.0 * (1.0 - ppm * 1.0e-6);
@@ -377,8 +391,10 @@ module tb_lock_tlm #(
       check(period_errors == 0, "period_every_cycle", $sformatf(
             "%0d cycles with lock_period_o not the period plus the trim", period_errors));
       check(adjust_errors == 0, "phase_adjustments", $sformatf(
-            "%0d adjustments off the phase loop rule over %0d accepted falls", adjust_errors,
-            accepted_falls));
+            "%0d adjustments off the phase loop rule over %0d accepted falls",
+            adjust_errors,
+            accepted_falls
+            ));
       check(pull_errors == 0 && lock_fallback === 1'b0, "follower_releases_sync", $sformatf(
             "%0d cycles pulled, fallback %b", pull_errors, lock_fallback));
       check(lock_locked === 1'b1, "locked", $sformatf("lock_locked_o %b", lock_locked));
