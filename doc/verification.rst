@@ -6,8 +6,9 @@ wired to its own RIN, one open-drain line model each for DATA, SYNC and
 ALERT, a smart power stage model per phase, a buck plant integrated in real
 numbers and an error ADC. Phase 0 has a stage fitted, and the other phases
 of a four-phase build have stages that report the absent code, so the die
-has exactly one live phase. Every expected value comes from these models and
-from the specification, never from the design. The testbench runs in the
+has exactly one live phase. The scenarios with a stage on every phase fit
+all four before the first reset. Every expected value comes from these
+models and from the specification, never from the design. The testbench runs in the
 event simulator and in Verilator with ``--timing``.
 
 Models
@@ -91,10 +92,15 @@ listen toggle, not as an error.
 Tests
 -----
 
-Each list entry runs the whole sequence below, stage by stage, and prints
+Every list entry names its scenario with a ``+scenario=NAME`` plusarg. A
+missing plusarg or an unknown name fails the test, so a test cannot fall
+back to another scenario, and the seed only draws the random values (backoff
+entropy, ADC and current-sense phases, reset points). Every test prints
 ``CHECK PASS`` or ``CHECK FAIL`` for every check and ``MEASURE name value
-limit`` for every measured figure (``-`` when there is no limit). A
-``+test=NAME`` plusarg stops the flow after the named stage, for debugging.
+limit`` for every measured figure (``-`` when there is no limit).
+
+The ``flow`` scenario runs the whole sequence below, stage by stage. A
+``+test=NAME`` plusarg stops it after the named stage, for debugging.
 
 ===================  ==============================================================
 stage                checks
@@ -132,26 +138,32 @@ release              20 A released; no turn-on from detection plus 6 cycles unti
                      advanced, regulation band at 10 A
 ===================  ==============================================================
 
-The reset test (``RESET_TEST=1``) resets the die in the middle of its CLAIM
-frame and again in the middle of its ring token, each time at a random point
-in the clock cycle. After the first it reads ID in the first cycle, and after
-the second it writes KP in the first cycle and reads it back. It then checks
-that the die listens again, contends and finishes enumeration with D = 1 and
-N = 1.
-
 Directed scenarios
 ------------------
 
-The test runner passes only a seed, so a seed of 100 or more selects the
-scenario seed / 100. Every scenario runs in the one-phase build with no
-dither (``PHASES_PER_DIE=1 DITHER_BITS=0``), which shares one Verilator build
-with ``tb_die_flow_p1_d0``. Except for the reset scenario, each one first
-brings the die through the flow to soft-start done and 20,000 cycles of
-regulation at 10 A.
+The scenarios of the one-phase build with no dither (``PHASES_PER_DIE=1
+DITHER_BITS=0``) share one Verilator build with ``tb_die_flow_p1_d0``, and
+those with a stage on every phase share one with ``tb_die_flow_p4_d0``.
+Except for the reset scenarios, each one first brings the die through the
+flow to soft-start done and 20,000 cycles of regulation at 10 A.
+
+Every reset is applied at a random point in the clock cycle, and is followed
+by an APB access in one of two places. A held access has its setup phase in
+the release cycle and must complete once the die is out of reset. A
+first-cycle access has its setup phase in the third cycle after a release
+between two edges, which is the first cycle out of reset, and must complete
+with no wait state.
 
 =======================  ====  ================================================================
 test                     seed  checks
 =======================  ====  ================================================================
+tb_die_reset_mid         5     Resets in the CLAIM frame (held ID read), in the ring token
+                               (held KP write), in the die's START frame (first-cycle ID
+                               read) and 2 to 12 cycles into a SYNC pulse in regulation
+                               (first-cycle KP write and read-back). After each, STATUS
+                               must read LISTEN, and the die must listen, contend and
+                               enumerate again. After the last it must reach regulation and
+                               hold the band at 10 A.
 tb_die_alert_min_times   101   The testbench pulls ALERT 0 to 14 cycles after a turn-off, 15
                                times. The high side must come on, never before the minimum off
                                time has passed, the die must not pull ALERT itself, and the
@@ -186,6 +198,65 @@ tb_die_reset_charge      501   Reset during the charge measurement with a KP wri
                                flow and the regulation band again. The output is drained through
                                a load while the die listens, because the plant is not reset.
 =======================  ====  ================================================================
+
+Three scenarios run with a stage on each of the four phases (``PHASES_PER_DIE=4
+DITHER_BITS=0``). Each checks the CHARGE frame of every global phase and
+ranks the present phases on charge time, the lower global phase first on a
+tie. It pairs ranks 2k and 2k + 1 into slots k and k + M/2 (the last rank
+takes slot M - 1 when the count M of present phases is odd), as the
+sequencer specification gives. After START it checks that STACK reads
+D = 1, N = M and a valid permutation, that SLOTS gives the slots of that
+ranking, which form a bijection on 0 to M - 1, and that every
+LOCAL_CHARGEn equals its frame.
+
+The slot check takes the frames between successive SYNC pulls and tells the
+period of each from its length. Every turn-on of phase n must come
+``slot * floor(T / N)`` counts after the pull of its frame (T in 10.8
+counts, the result truncated to whole counts, one count later allowed with
+dither), or the minimum off time after that phase's previous pulse if that
+is later. Turn-ons while the die pulls ALERT are all-on and are not checked
+against slots. No phase may turn on twice in a frame, no two phases may
+share a slot in a frame, and a phase without a slot must never turn on. The
+check runs over soft-start as well.
+
+=========================  ====  ==============================================================
+test                       seed  checks
+=========================  ====  ==============================================================
+tb_die_overcurrent_all_on  11    Three load steps of 20 A, each 16, 23 and 30 cycles after a
+                                 phase 0 turn-off. From each step until all-on has ended,
+                                 the stage of phase 1 reports code 961, one above the OC limit,
+                                 and the other stages report their real current. Every sample
+                                 of phase 1 taken with its high side on must end that high run
+                                 at the edge two cycles after the sample, or at the minimum on
+                                 time if later, under all-on as under switching, and the phase
+                                 must then stay off for the minimum off time. At least 2 such
+                                 samples must fall under all-on. Every other phase must be high
+                                 within 24 cycles of the testbench's detection in every step.
+                                 Between steps the load returns to 10 A for 30 frames, so the
+                                 OC count restarts. After the last step the code stays above
+                                 the limit, and the testbench counts frames with an event to
+                                 predict the frame start at which the count reaches 4. A FAULT
+                                 read running all along must show bit 1 set no earlier than
+                                 the cycle after that frame start, and no more than 8 cycles
+                                 later. Phase 1 must then be tri-stated, FAULT must read 0x2,
+                                 phase 0 must keep switching, and a W1C write must clear it.
+tb_die_period_change       12    PERIOD is written to 283.33, 708.33 and 531.25 counts, 50
+                                 frames apart. Each write completes 2 to 28 cycles before a
+                                 frame start, where the new period could meet the old offsets.
+                                 Every frame must have the length of one written period. The
+                                 first frame of the new period must start no later than the
+                                 first frame start 29 or more cycles after the write, and no
+                                 frame before the write or after the switch may have another
+                                 period. The slot check runs over every frame.
+tb_die_absent_phase        13    The stage of phase 2 is taken away after the ring, so the die
+                                 enumerates four live phases and phase 2 charges to its
+                                 timeout. Its CHARGE frame must carry the absent code. START
+                                 must carry N = 3, the count of present phases, and the
+                                 register checks above apply with N = 3. Over 60 frames of
+                                 regulation the slot check must pass, every slot must be used
+                                 once in every frame, and phase 2 must never turn on after
+                                 START.
+=========================  ====  ==============================================================
 
 Every test ends with the checker error counts, the stage models' count of
 code 11, and a check that phases without a stage were never driven high.
@@ -227,27 +298,37 @@ figure                                  limit  how it is measured
                                                limit is 2 or the remaining minimum on time
 ``slot_error_counts``                   3      distance of each phase 0 turn-on from the
                                                nearest SYNC pull, slot 0 at offset 0
+``loadstep_to_high_side_cycles_phaseN`` 24     as above for each phase that is not in
+                                               overcurrent, worst of three steps
+``oc_all_on_cut_late_cycles``           0      edges by which an OC cut ends a high run,
+                                               all-on included, later than the rules give
+``NAME_slot_error_counts``              0      distance of each turn-on from its slot in
+                                               the four-stage scenarios (1 with dither),
+                                               for soft-start and the scenario's window
 ======================================  =====  =============================================
 
 Results
 -------
 
-All eleven list entries passed in both simulators. The figures below are
-from ``tb_die_flow`` (4 phases, 4 dither bits, seed 1) in the event
-simulator, and from the scenarios, which gave the same figures in both.
+The eleven entries of the flow and the one-phase scenarios passed in both
+simulators. The three four-stage scenarios fail on the design as it stands
+and are listed in ``dv/tests/known_failures.txt`` with their reasons, as the
+cases below show. The figures are from ``tb_die_flow`` (4 phases, 4 dither
+bits, seed 1) in the event simulator, and from the one-phase scenarios,
+which gave the same figures in both.
 
 ======================================  ============
 figure                                  result
 ======================================  ============
-listen_quiet_cycles                     37,642
-charge time, frame and testbench        6,352 and 6,061 cycles
+listen_quiet_cycles                     38,618
+charge time, frame and testbench        6,432 and 6,054 cycles
 softstart_cycles                        18,476
-period average at 10 A                  697.3 to 702.9 mV
+period average at 10 A                  696.1 to 703.5 mV
 sample_to_pwm_edge_cycles               6
 loadstep_to_high_side_cycles            2
 loadstep_to_alert_cycles                1
-output minimum after the 20 A step      636 mV
-output maximum after the 20 A release   780 mV
+output minimum after the 20 A step      631 mV
+output maximum after the 20 A release   784 mV
 frames skipped on release               3
 slot_error_counts                       0
 remote_alert_to_high_side_cycles        11 (MIN_OFF 10), 13 (MIN_OFF 12)
@@ -257,14 +338,32 @@ oc_cut_late_cycles                      0
 OC latch to phase tri-state             8 cycles
 ov_sample_to_low_cycles                 1, limit 2
 UV count reached to tri-state           1 cycle
+loadstep_to_high_side_cycles_phaseN     2 (phases 0, 2 and 3, four stages)
+OC latch to phase tri-state, 4 stages   2 cycles
 ======================================  ============
 
-A single-die flow simulates 330,000 cycles (0.78 ms). It took 2 to 7 s of
+The four-stage scenarios gave these results in both simulators:
+
+* ``tb_die_overcurrent_all_on``: under all-on the OC phase stayed high until
+  all-on ended, 30 and 31 cycles past the edge that the rules give (event
+  simulator and Verilator). Cuts of switching pulses were on time, and the
+  latch came at the predicted frame start.
+* ``tb_die_period_change``: the first frame after a write that completed 5
+  to 19 cycles before a frame start already had the new period, and its
+  phases turned on at the offsets of the old period (for example slot 1 at
+  132 counts in a frame of 283.33, where 70 is its slot). A write 28 cycles
+  ahead was on time in the event simulator.
+* ``tb_die_absent_phase``: START carried N = 4 and STACK read N = 4. The
+  ranking, the slots (a bijection on 0 to 2) and LOCAL_CHARGEn matched the
+  frames, but the offsets were those of T/4, and phase 2 turned on at
+  offset 0 in every frame although its stage reported absent.
+
+A single-die flow simulates 330,000 cycles (0.78 ms). It took 2 to 9 s of
 wall time in the event simulator and 4 to 11 s in Verilator, depending on
 load. A Verilator build of one configuration takes about 50 s alone, and the
-list has five configurations. The whole list took 1.3 min of wall time on 8
-cores with the Verilator objects in the compiler cache, and 5 min from a
-cold cache.
+list has five configurations, the self-test included. With two jobs on a
+heavily loaded machine the whole list took 12 min of wall time from a cold
+cache.
 
 Not yet covered
 ---------------
@@ -276,12 +375,72 @@ Not yet covered
 * SHARE frame contents, shedding, lock and fallback.
 * The rejoin of a phase after its OC fault is cleared, and regulation after
   a UV clear. The scenarios check the FAULT bits only.
+* The regulation band with four stages. The gains were chosen for one
+  phase, so the four-stage scenarios do not check it.
+* A stage that fails during regulation rather than at charging.
 * The compensator monitor in builds with more than one phase or with
   dither.
 * The event simulator runs from unknown values (four states), not from a
   random two-state start. Verilator runs from a random start.
 * Cover points are not yet written as covergroups. Each stage's checks act
   as its cover point for now: the path was reached when its check passed.
+
+Lock compensator model
+----------------------
+
+``dv/model/kvr_lock_tlm.sv`` is a model of the lock unit's frequency
+compensator, written from the lock specification alone. It takes the
+accepted SYNC falls in local clock counts, with a discard for a missed
+capture window, and gives the count ``C``, the difference ``D`` and the trim
+of every window that closes: the first window's trim from ``D / M``, then
+one LSB a window outside the zero-error bin.
+
+``tb_lock_tlm`` drives one ``kvr_lock`` through its documented ports as a
+follower with four phases and the register reset values. A stand-in leader
+on its own clock pulls SYNC at each of its frame starts, the line adds
+10 ns, and two testbench flops stand in for the synchronizer. A stand-in
+timebase follows ``lock_period_o`` and applies ``lock_adjust_o`` as the DPWM
+specification gives. The testbench finds the counted falls, the capture
+windows and the accepted fall of each frame from the lock specification,
+feeds them to the model, and checks in every cycle that ``lock_trim_o``
+equals the model's trim from cycle ``Y + 8`` of each closing fall, that
+``lock_period_o`` is the period plus the trim of the cycle before, and that
+every adjustment comes 3 cycles after its fall with the clamped phase
+error. It also checks that no capture window is missed, that the unit keeps
+SYNC released, that ``lock_locked_o`` is high at the end, and that the
+phase error stays within 3 counts from the third window on. Each run lasts
+2,000 leader frames (124 windows of M = 16).
+
+=========================  ===================================
+test                       leader clock against the die's
+=========================  ===================================
+tb_lock_tlm_fast50ppm      50 ppm faster
+tb_lock_tlm_slow200ppm     200 ppm slower
+tb_lock_tlm_fast314ppm     314 ppm faster
+tb_lock_tlm_slow400ppm     400 ppm slower
+=========================  ===================================
+
+The lock RTL on this branch does not yet have the ports of the rewritten
+lock specification (``enum_cfg_switch_i`` and the ``seq_next_*`` inputs),
+so the four tests do not build here and are listed as known failures.
+Against the lock unit that brings those ports, built outside the
+repository, all four passed in both simulators with no trim, period or
+adjustment error and a worst phase error of 2 counts.
+
+=========  ===========  =====================  ===================
+leader     first trim   trim at the end        ideal trim
+=========  ===========  =====================  ===================
++50 ppm    -16          -1                     -6.8
+-200 ppm   +16          +30                    +27.2
++314 ppm   -48          -47                    -42.7
+-400 ppm   +48          +50                    +54.4
+=========  ===========  =====================  ===================
+
+The trim is in 1/256 count. The count ``C`` is whole cycles, so the first
+window resolves 16 LSB of trim at M = 16, and the later one-LSB steps follow
+the sign of ``D`` of single windows. At 50 ppm the trim therefore settles
+near the edge of the zero-error bin rather than at the ideal value, and the
+phase loop carries the rest.
 
 Planned stack tests
 -------------------
