@@ -7,6 +7,7 @@ package kvr_lock_tlm_pkg;
   typedef struct {
     longint trim;   // t, 1/256 count
     bit     first;  // the next window to close is a first window
+    bit     skip;   // the next accepted fall opens no window
     bit     open;
     longint start;  // cycle stamp of the fall that opened the window
     int     falls;  // accepted falls since it opened
@@ -28,20 +29,27 @@ package kvr_lock_tlm_pkg;
   endfunction
 
   // Reset, and entry to the follower mode from off or leader. The trim is 0
-  // in off and leader, so it starts from 0 here.
-  function automatic void comp_reset(inout kvr_lock_comp_t state);
+  // in off and leader, so it starts from 0 here. The first accepted fall
+  // after reset opens no window.
+  function automatic void comp_reset(inout kvr_lock_comp_t state, input bit after_reset = 1'b1);
     state.trim  = 0;
     state.first = 1'b1;
+    state.skip  = after_reset;
     state.open  = 1'b0;
     state.start = 0;
     state.falls = 0;
   endfunction
 
   // Missed capture window, fallback, leaving the follower mode or a change of
-  // the period in force. Only the last makes the next window a first window.
+  // the period in force. Only the last makes the next window a first window,
+  // and its first accepted fall opens none, because the leader may take the
+  // new period a frame later.
   function automatic void comp_discard(inout kvr_lock_comp_t state, input bit period_change);
     state.open = 1'b0;
-    if (period_change) state.first = 1'b1;
+    if (period_change) begin
+      state.first = 1'b1;
+      state.skip  = 1'b1;
+    end
   endfunction
 
   // One accepted fall at cycle stamp y. Returns 1 when it closes a window,
@@ -51,6 +59,10 @@ package kvr_lock_tlm_pkg;
                                    output kvr_lock_window_t result);
     longint n, bin;
     result = '{default: 0};
+    if (!state.open && state.skip) begin
+      state.skip = 1'b0;
+      return 1'b0;
+    end
     if (!state.open) begin
       state.open  = 1'b1;
       state.start = y;

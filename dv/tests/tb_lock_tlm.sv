@@ -379,7 +379,7 @@ module tb_lock_tlm #(
     end else begin
       wait (leader_frames >= FRAMES);
       ideal = -1.0e-6 * ppm * PERIOD;
-      check(windows >= FRAMES / (1 << LOG2_M) - 2 && first_windows == 1, "windows", $sformatf(
+      check(windows >= FRAMES / (1 << LOG2_M) - 3 && first_windows == 1, "windows", $sformatf(
             "%0d windows closed, %0d of them first windows, %0d capture windows missed",
             windows,
             first_windows,
