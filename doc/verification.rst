@@ -393,7 +393,8 @@ compensator, written from the lock specification alone. It takes the
 accepted SYNC falls in local clock counts, with a discard for a missed
 capture window, and gives the count ``C``, the difference ``D`` and the trim
 of every window that closes: the first window's trim from ``D / M``, then
-one LSB a window outside the zero-error bin.
+one LSB a window outside the zero-error bin. The first accepted fall after
+reset or after a change of the period in force opens no window.
 
 ``tb_lock_tlm`` drives one ``kvr_lock`` through its documented ports as a
 follower with four phases and the register reset values. A stand-in leader
@@ -423,17 +424,18 @@ tb_lock_tlm_slow400ppm     400 ppm slower
 The lock RTL on this branch does not yet have the ports of the rewritten
 lock specification (``enum_cfg_switch_i`` and the ``seq_next_*`` inputs),
 so the four tests do not build here and are listed as known failures.
-Against the lock unit that brings those ports, built outside the
-repository, all four passed in both simulators with no trim, period or
-adjustment error and a worst phase error of 2 counts.
+Against the lock RTL under development that has those ports, all four
+passed in both simulators with no trim, period or adjustment error, 124
+windows each and a worst phase error of 2 counts. The trims below are the
+same in both simulators.
 
 =========  ===========  =====================  ===================
 leader     first trim   trim at the end        ideal trim
 =========  ===========  =====================  ===================
 +50 ppm    -16          -1                     -6.8
--200 ppm   +16          +30                    +27.2
+-200 ppm   +32          +30                    +27.2
 +314 ppm   -48          -47                    -42.7
--400 ppm   +48          +50                    +54.4
+-400 ppm   +48          +49                    +54.4
 =========  ===========  =====================  ===================
 
 The trim is in 1/256 count. The count ``C`` is whole cycles, so the first
