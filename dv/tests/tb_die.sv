@@ -1827,7 +1827,9 @@ module tb_die #(
   // under all-on, because all-on can be shorter than the sense interval. Every OC sample taken with the high side on must end that high
   // run at the edge two cycles after the sample, or at the minimum on time
   // if later, under all-on as under switching, and the phase must then stay
-  // off for the minimum off time. After the last step the code stays above
+  // off for the minimum off time. Under all-on it must also stay off until
+  // the next frame start, while a phase whose all-on has ended can take its
+  // switching pulse of that frame. After the last step the code stays above
   // the limit. The testbench counts frames with an event and expects the
   // latch at the frame start at which the count reaches OC_COUNT.
   localparam int OC_ROUNDS = 3;
@@ -1841,7 +1843,8 @@ module tb_die #(
     longint events[$];
     int beyond, count, frames_seen, all_on_events, switching_events, late, worst_late;
     int min_off_bad, other_after, rounds, rounds_detected, all_on_cycles;
-    bit polling, stepping, step_armed;
+    bit polling, stepping, step_armed, held, sync_before;
+    int hold_bad;
     logic [31:0] fault;
     logic [1:0] pin, pin_before;
     monitor_enable = 1'b0;
@@ -1862,6 +1865,9 @@ module tb_die #(
     min_off_bad = 0;
     rounds = 0;
     rounds_detected = 0;
+    held = 1'b0;
+    sync_before = 1'b1;
+    hold_bad = 0;
     all_on_cycles = 0;
     polling = 1'b1;
     stepping = 1'b1;
@@ -1949,7 +1955,10 @@ module tb_die #(
           end
 
           // high runs of the phase in overcurrent
+          if (sync_pull === 1'b1 && !sync_before) held = 1'b0;
+          sync_before = (sync_pull === 1'b1);
           if (pin != KVR_PWM_HIGH && pin_before == KVR_PWM_HIGH) begin
+            if (expected_off >= 0) held = 1'b1;
             if (expected_off >= 0 && cycle > expected_off) begin
               late++;
               if (cycle - expected_off > worst_late) worst_late = int'(cycle - expected_off);
@@ -1965,6 +1974,12 @@ module tb_die #(
               $display("OC phase high again at %0d, %0d cycles after %0d", cycle, cycle - fall,
                        fall);
             end
+            if (held && alert_pull === 1'b1) begin
+              hold_bad++;
+              $display("OC phase high again at %0d, before the frame start after the cut at %0d",
+                       cycle, fall);
+            end
+            held = 1'b0;
             rise = cycle;
           end
           if (expected_off >= 0 && cycle > expected_off + 200) begin
@@ -2016,6 +2031,8 @@ module tb_die #(
     measure("oc_all_on_cut_late_cycles", worst_late, 0);
     check(min_off_bad == 0, "oc_min_off_after_cut", $sformatf(
           "%0d turn-ons inside the minimum off time after a cut", min_off_bad));
+    check(hold_bad == 0, "oc_held_to_frame_start", $sformatf(
+          "%0d turn-ons under all-on before the frame start that follows a cut", hold_bad));
 
     // latch at the predicted frame start, seen by the FAULT poll
     check(latch_frame >= 0, "oc_count_reached", $sformatf("%0d events", events.size()));
