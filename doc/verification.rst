@@ -94,10 +94,11 @@ Tests
 
 Every list entry names its scenario with a ``+scenario=NAME`` plusarg. A
 missing plusarg or an unknown name fails the test, so a test cannot fall
-back to another scenario, and the seed only draws the random values (backoff
-entropy, ADC and current-sense phases, reset points). Every test prints
-``CHECK PASS`` or ``CHECK FAIL`` for every check and ``MEASURE name value
-limit`` for every measured figure (``-`` when there is no limit).
+back to another scenario, and the seed only draws the random values (ADC and
+current-sense phases, reset points, the placing of period writes). Every
+test prints ``CHECK PASS`` or ``CHECK FAIL`` for every check and ``MEASURE
+name value limit`` for every measured figure (``-`` when there is no
+limit).
 
 The ``flow`` scenario runs the whole sequence below, stage by stage. A
 ``+test=NAME`` plusarg stops it after the named stage, for debugging.
@@ -222,16 +223,19 @@ check runs over soft-start as well.
 =========================  ====  ==============================================================
 test                       seed  checks
 =========================  ====  ==============================================================
-tb_die_overcurrent_all_on  11    Three load steps of 20 A, each 16, 23 and 30 cycles after a
-                                 phase 0 turn-off. From each step until all-on has ended,
-                                 the stage of phase 1 reports code 961, one above the OC limit,
-                                 and the other stages report their real current. Every sample
-                                 of phase 1 taken with its high side on must end that high run
-                                 at the edge two cycles after the sample, or at the minimum on
-                                 time if later, under all-on as under switching, and the phase
-                                 must then stay off for the minimum off time. At least 2 such
-                                 samples must fall under all-on. Every other phase must be high
-                                 within 24 cycles of the testbench's detection in every step.
+tb_die_overcurrent_all_on  11    Load steps of 20 A, each 16 to 44 cycles after a phase 0
+                                 turn-off. From each step until all-on has ended, the stage
+                                 of phase 1 reports code 961, one above the OC limit, and the
+                                 other stages report their real current. Every sample of
+                                 phase 1 taken with its high side on must end that high run at
+                                 the edge two cycles after the sample, or at the minimum on
+                                 time if later, under all-on as under switching. The phase must
+                                 then stay off for the minimum off time, and under all-on also
+                                 until the next frame start. All-on can be shorter than the
+                                 sense interval, so the steps are repeated, at most ten, until
+                                 3 samples have fallen under all-on, and fewer fail the test.
+                                 Every other phase must be high within 24 cycles of the
+                                 testbench's detection in every step.
                                  Between steps the load returns to 10 A for 30 frames, so the
                                  OC count restarts. After the last step the code stays above
                                  the limit, and the testbench counts frames with an event to
@@ -357,6 +361,14 @@ The four-stage scenarios gave these results in both simulators:
   ranking, the slots (a bijection on 0 to 2) and LOCAL_CHARGEn matched the
   frames, but the offsets were those of T/4, and phase 2 turned on at
   offset 0 in every frame although its stage reported absent.
+
+We also ran these scenarios, outside the repository, on the RTL of the
+units that are being changed for them. ``tb_die_overcurrent_all_on`` passed
+in both simulators with the DPWM and protection changes, and
+``tb_die_period_change`` passed in both with the new lock unit. With the
+enumeration changes alone, ``tb_die_absent_phase`` still saw N = 4 in START
+in the event simulator. The enumeration and sequencer changes did not
+build together at that point, so their combination was not run.
 
 A single-die flow simulates 330,000 cycles (0.78 ms). It took 2 to 9 s of
 wall time in the event simulator and 4 to 11 s in Verilator, depending on
