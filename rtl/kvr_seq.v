@@ -27,12 +27,23 @@ module kvr_seq #(
     tx_payload_o,
     tx_done_i,
     enum_epoch_i,
+    ripple_duty_i,
+    dpwm_frame_start_i,
+    enum_cfg_start_i,
+    enum_cfg_members_i,
+    enum_cfg_switch_i,
     seq_charge_o,
     seq_discharge_o,
     seq_done_o,
     seq_slot_o,
     seq_slot_valid_o,
-    seq_local_charge_o
+    seq_local_charge_o,
+    seq_phases_o,
+    seq_table_sum_o,
+    seq_next_phases_o,
+    seq_next_slot_o,
+    seq_next_slot_valid_o,
+    seq_next_ready_o
 );
   `include "kvr_widths.vh"
   `include "kvr_frames.vh"
@@ -41,6 +52,10 @@ module kvr_seq #(
   localparam TABLE_ADDR_W = (MAX_PHASES > 16) ? 5 : (MAX_PHASES > 8) ? 4 :
       (MAX_PHASES > 4) ? 3 : (MAX_PHASES > 2) ? 2 : 1;
   localparam LOCAL_W = (PHASES_PER_DIE > 2) ? 2 : 1;
+  localparam ENTRY_W = KVR_DIE_W + KVR_CHARGE_W;  // owner die and charge time
+  localparam SUM_W = 8;
+  localparam [SUM_W-1:0] SUM_POLY = 8'h07;
+  localparam [SUM_W-1:0] SUM_INIT = 8'hff;
   localparam SKIP_W = 22;  // 2 * 16 * timeout + settle + 4096 fits
   localparam [SKIP_W-1:0] SKIP_MARGIN = 22'd4096;
   localparam [LOCAL_W:0] PUBLISH_LAST = PHASES_PER_DIE[LOCAL_W:0] - 1'b1;
@@ -56,6 +71,8 @@ module kvr_seq #(
   localparam [SEQ_STATE_W-1:0] SEQ_RANK = 3'd2;
   localparam [SEQ_STATE_W-1:0] SEQ_PUBLISH = 3'd3;
   localparam [SEQ_STATE_W-1:0] SEQ_DONE = 3'd4;
+  localparam [SEQ_STATE_W-1:0] SEQ_COUNT = 3'd5;
+  localparam [SEQ_STATE_W-1:0] SEQ_SEARCH = 3'd6;
 
   input wire clk;
   input wire rst_n;
@@ -82,6 +99,13 @@ module kvr_seq #(
   input wire [PHASES_PER_DIE-1:0] enum_live_mask_i;
   input wire [KVR_EPOCH_W-1:0] enum_epoch_i;
 
+  // CONFIGURATION COMMIT
+  input wire [7:0] ripple_duty_i;  // nominal duty, 1/256
+  input wire dpwm_frame_start_i;
+  input wire enum_cfg_start_i;
+  input wire [MAX_DIES-1:0] enum_cfg_members_i;
+  input wire enum_cfg_switch_i;
+
   // BUS
   input wire rx_valid_i;
   input wire [KVR_FTYPE_W-1:0] rx_type_i;
@@ -105,18 +129,26 @@ module kvr_seq #(
   output wire [PHASES_PER_DIE*KVR_PHASE_W-1:0] seq_slot_o;
   output wire [PHASES_PER_DIE-1:0] seq_slot_valid_o;
   output wire [PHASES_PER_DIE*KVR_CHARGE_W-1:0] seq_local_charge_o;
+  output wire [KVR_NPHASE_W-1:0] seq_phases_o;  // M in force
+  output wire [SUM_W-1:0] seq_table_sum_o;
+
+  // PENDING CONFIGURATION
+  output wire [KVR_NPHASE_W-1:0] seq_next_phases_o;
+  output wire [PHASES_PER_DIE*KVR_PHASE_W-1:0] seq_next_slot_o;
+  output wire [PHASES_PER_DIE-1:0] seq_next_slot_valid_o;
+  output wire seq_next_ready_o;
 
   reg [SEQ_STATE_W-1:0] seq_state_q;
   reg seq_start_prev_q;
   reg [KVR_NPHASE_W-1:0] seq_phases_q;
   reg [KVR_NPHASE_W-1:0] seq_last_q;
-  reg [KVR_NPHASE_W-1:0] seq_phase_q;  // global phase being measured
-  reg [KVR_NPHASE_W-1:0] seq_present_q;
+  reg [KVR_NPHASE_W-1:0] seq_phase_q;  // global phase being measured or counted
   reg [PHASES_PER_DIE-1:0] seq_live_q;
   reg [PHASES_PER_DIE*KVR_NPHASE_W-1:0] seq_global_q;
   reg seq_started_q;
   reg [PHASES_PER_DIE-1:0] seq_meas_sel_q;
   reg seq_rank_start_q;
+  reg seq_search_start_q;
   reg [SKIP_W-1:0] seq_skip_base_q;
   reg [SKIP_W-1:0] seq_skip_limit_q;
   reg [SKIP_W-1:0] seq_timer_q;
@@ -130,23 +162,49 @@ module kvr_seq #(
   reg [PHASES_PER_DIE*KVR_PHASE_W-1:0] seq_slot_q;
   reg [PHASES_PER_DIE-1:0] seq_slot_valid_q;
 
+  // COUNT WALK
+  reg [7:0] seq_members_q;
+  reg seq_next_q;  // the walk after the count is for a pending configuration
+  reg [KVR_NPHASE_W-1:0] seq_present_q;
+  reg [KVR_CHARGE_W-1:0] seq_shortest_q;
+  reg [SUM_W-1:0] seq_sum_q;
+  reg [SUM_W-1:0] seq_table_sum_q;
+
+  // RESULTS IN FORCE AND PENDING
+  reg seq_done_q;
+  reg [KVR_NPHASE_W-1:0] seq_phases_out_q;
+  reg [KVR_NPHASE_W-1:0] seq_next_phases_q;
+  reg [PHASES_PER_DIE*KVR_PHASE_W-1:0] seq_next_slot_q;
+  reg [PHASES_PER_DIE-1:0] seq_next_slot_valid_q;
+  reg seq_next_ready_q;
+  reg seq_cfg_pending_q;
+  reg seq_late_q;  // switch came before the pending configuration was ready
+
   wire seq_meas_busy;
   wire seq_meas_charge;
   wire seq_meas_discharge;
   wire seq_meas_ready;
   wire [KVR_CHARGE_W-1:0] seq_meas_time;
   wire [TABLE_ADDR_W-1:0] seq_rank_rd_addr;
-  wire [KVR_CHARGE_W-1:0] seq_rank_rd_data;
   wire seq_rank_wr_en;
   wire [TABLE_ADDR_W-1:0] seq_rank_wr_addr;
   wire [KVR_PHASE_W-1:0] seq_rank_wr_slot;
   wire seq_rank_wr_valid;
   wire seq_rank_done;
+  wire [TABLE_ADDR_W-1:0] seq_search_time_addr;
+  wire [TABLE_ADDR_W-1:0] seq_search_perm_rd_addr;
+  wire seq_search_perm_wr_en;
+  wire [TABLE_ADDR_W-1:0] seq_search_perm_wr_addr;
+  wire [KVR_PHASE_W:0] seq_search_perm_wr;
+  wire seq_search_done;
+  wire [ENTRY_W-1:0] seq_table_rd;
   wire [KVR_PHASE_W:0] seq_perm_rd_data;
 
   // START
   wire seq_start = enum_charge_start_i && !seq_start_prev_q &&
-      ((seq_state_q == SEQ_IDLE) || (seq_state_q == SEQ_DONE));
+      ((seq_state_q == SEQ_IDLE) || (seq_state_q == SEQ_DONE) || seq_next_q);
+  wire seq_cfg_start = enum_cfg_start_i && seq_done_q && !seq_start;
+  wire seq_restart = seq_start || seq_cfg_start;
 
   // Global numbers of the live local phases, in local index order
   reg [PHASES_PER_DIE*KVR_NPHASE_W-1:0] seq_global_start;
@@ -175,8 +233,22 @@ module kvr_seq #(
   wire seq_rx_hit = seq_rx_frame &&
       (rx_payload_i[PAYLOAD_PHASE_LSB+:KVR_PHASE_W] == seq_phase_q[KVR_PHASE_W-1:0]);
   wire seq_advance = (seq_state_q == SEQ_WALK) && seq_rx_hit;
-  wire [KVR_CHARGE_W-1:0] seq_rx_time = (rx_type_i == KVR_FT_SKIP) ? KVR_CHARGE_ABSENT :
+  wire seq_rx_skip = rx_type_i == KVR_FT_SKIP;
+  wire [KVR_CHARGE_W-1:0] seq_rx_time = seq_rx_skip ? KVR_CHARGE_ABSENT :
       rx_payload_i[PAYLOAD_TIME_LSB+:KVR_CHARGE_W];
+  wire [KVR_DIE_W-1:0] seq_rx_owner = seq_rx_skip ? {KVR_DIE_W{1'b0}} :
+      rx_id_i[KVR_FID_INDEX_LSB+:KVR_DIE_W];
+
+  // TABLE ENTRY OF THE CONFIGURATION
+  // A phase of a die outside the member map reads as absent.
+  wire [KVR_DIE_W-1:0] seq_table_owner = seq_table_rd[KVR_CHARGE_W+:KVR_DIE_W];
+  wire [KVR_CHARGE_W-1:0] seq_table_time = seq_table_rd[KVR_CHARGE_W-1:0];
+  wire [KVR_CHARGE_W-1:0] seq_member_time = seq_members_q[seq_table_owner] ? seq_table_time :
+      KVR_CHARGE_ABSENT;
+  wire seq_member_present = seq_member_time != KVR_CHARGE_ABSENT;
+  wire [TABLE_ADDR_W-1:0] seq_table_rd_addr = (seq_state_q == SEQ_COUNT) ?
+      seq_phase_q[TABLE_ADDR_W-1:0] : (seq_state_q == SEQ_SEARCH) ? seq_search_time_addr :
+      seq_rank_rd_addr;
 
   // LOCAL MEASUREMENT
   wire seq_meas_start = (seq_state_q == SEQ_WALK) && (|seq_local_match) && !seq_started_q &&
@@ -191,6 +263,33 @@ module kvr_seq #(
   wire seq_skip_due = enum_leader_i && (seq_timer_q == seq_skip_limit_q) && !seq_skip_sent_q;
   wire seq_load_skip = seq_tx_free && !seq_meas_ready && seq_skip_due;
 
+  // TABLE CHECKSUM, CRC-8 of the owner and time of each phase
+  function [SUM_W-1:0] seq_sum_entry;
+    input [SUM_W-1:0] crc;
+    input [ENTRY_W-1:0] entry;
+    reg [23:0] word;
+    integer bit_index;
+    begin
+      word = {{(24 - ENTRY_W) {1'b0}}, entry};
+      seq_sum_entry = crc;
+      for (bit_index = 23; bit_index >= 0; bit_index = bit_index - 1) begin
+        seq_sum_entry = {seq_sum_entry[SUM_W-2:0], 1'b0} ^
+            ((seq_sum_entry[SUM_W-1] ^ word[bit_index]) ? SUM_POLY : {SUM_W{1'b0}});
+      end
+    end
+  endfunction
+
+  // MEMBER MAP, one bit for every die index
+  wire [7:0] seq_members_in;
+  generate
+    if (MAX_DIES < 8) begin : g_members_pad
+      assign seq_members_in = {{(8 - MAX_DIES) {1'b0}}, enum_cfg_members_i};
+    end else begin : g_members_full
+      assign seq_members_in = enum_cfg_members_i[7:0];
+    end
+  endgenerate
+
+  // SEQUENCER STATE
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_state_q <= SEQ_IDLE;
@@ -198,73 +297,110 @@ module kvr_seq #(
       seq_phases_q <= {KVR_NPHASE_W{1'b0}};
       seq_last_q <= {KVR_NPHASE_W{1'b0}};
       seq_phase_q <= {KVR_NPHASE_W{1'b0}};
-      seq_present_q <= {KVR_NPHASE_W{1'b0}};
       seq_live_q <= {PHASES_PER_DIE{1'b0}};
       seq_global_q <= {(PHASES_PER_DIE * KVR_NPHASE_W) {1'b0}};
       seq_started_q <= 1'b0;
       seq_meas_sel_q <= {PHASES_PER_DIE{1'b0}};
       seq_rank_start_q <= 1'b0;
+      seq_search_start_q <= 1'b0;
       seq_publish_q <= {(LOCAL_W + 1) {1'b0}};
+      seq_members_q <= 8'h00;
+      seq_next_q <= 1'b0;
+      seq_present_q <= {KVR_NPHASE_W{1'b0}};
+      seq_shortest_q <= {KVR_CHARGE_W{1'b0}};
+      seq_sum_q <= SUM_INIT;
     end else begin
       seq_start_prev_q <= enum_charge_start_i;
       seq_rank_start_q <= 1'b0;
+      seq_search_start_q <= 1'b0;
 
       if (seq_meas_start) begin
         seq_started_q  <= 1'b1;
         seq_meas_sel_q <= seq_local_match;
       end
 
-      case (seq_state_q)
-        SEQ_IDLE, SEQ_DONE: begin
-          if (seq_start) begin
-            seq_phases_q <= enum_phases_i;
-            seq_last_q <= enum_phases_i - 1'b1;
-            seq_phase_q <= {KVR_NPHASE_W{1'b0}};
-            seq_present_q <= {KVR_NPHASE_W{1'b0}};
-            seq_live_q <= enum_live_mask_i;
-            seq_global_q <= seq_global_start;
-            seq_started_q <= 1'b0;
-            if (enum_phases_i == {KVR_NPHASE_W{1'b0}}) begin
+      if (seq_start) begin
+        seq_phases_q <= enum_phases_i;
+        seq_last_q <= enum_phases_i - 1'b1;
+        seq_phase_q <= {KVR_NPHASE_W{1'b0}};
+        seq_live_q <= enum_live_mask_i;
+        seq_global_q <= seq_global_start;
+        seq_started_q <= 1'b0;
+        seq_members_q <= 8'hff;
+        seq_next_q <= 1'b0;
+        seq_state_q <= (enum_phases_i == {KVR_NPHASE_W{1'b0}}) ? SEQ_COUNT : SEQ_WALK;
+      end else if (seq_cfg_start) begin
+        seq_phase_q <= {KVR_NPHASE_W{1'b0}};
+        seq_members_q <= seq_members_in;
+        seq_next_q <= 1'b1;
+        seq_state_q <= SEQ_COUNT;
+      end
+
+      if (seq_restart) begin
+        seq_present_q <= {KVR_NPHASE_W{1'b0}};
+        seq_shortest_q <= KVR_CHARGE_ABSENT;
+        seq_sum_q <= SUM_INIT;
+      end else begin
+        case (seq_state_q)
+          SEQ_WALK: begin
+            if (seq_advance) begin
+              seq_phase_q   <= seq_phase_q + 1'b1;
+              seq_started_q <= 1'b0;
+              if (seq_phase_q == seq_last_q) begin
+                seq_phase_q <= {KVR_NPHASE_W{1'b0}};
+                seq_state_q <= SEQ_COUNT;
+              end
+            end
+          end
+
+          // present phases, shortest time and checksum, one entry a cycle
+          SEQ_COUNT: begin
+            seq_phase_q <= seq_phase_q + 1'b1;
+            if (seq_phase_q == seq_phases_q) begin
               seq_rank_start_q <= 1'b1;
               seq_state_q <= SEQ_RANK;
             end else begin
-              seq_state_q <= SEQ_WALK;
+              seq_sum_q <= seq_sum_entry(seq_sum_q, seq_table_rd);
+              if (seq_member_present) begin
+                seq_present_q <= seq_present_q + 1'b1;
+                if (seq_member_time < seq_shortest_q) begin
+                  seq_shortest_q <= seq_member_time;
+                end
+              end
             end
           end
-        end
 
-        SEQ_WALK: begin
-          if (seq_advance) begin
-            seq_phase_q   <= seq_phase_q + 1'b1;
-            seq_started_q <= 1'b0;
-            if (seq_rx_time != KVR_CHARGE_ABSENT) begin
-              seq_present_q <= seq_present_q + 1'b1;
-            end
-            if (seq_phase_q == seq_last_q) begin
-              seq_rank_start_q <= 1'b1;
-              seq_state_q <= SEQ_RANK;
+          SEQ_RANK: begin
+            if (seq_rank_done) begin
+              if (seq_present_q == {KVR_NPHASE_W{1'b0}}) begin
+                seq_publish_q <= {(LOCAL_W + 1) {1'b0}};
+                seq_state_q   <= SEQ_PUBLISH;
+              end else begin
+                seq_search_start_q <= 1'b1;
+                seq_state_q <= SEQ_SEARCH;
+              end
             end
           end
-        end
 
-        SEQ_RANK: begin
-          if (seq_rank_done) begin
-            seq_publish_q <= {(LOCAL_W + 1) {1'b0}};
-            seq_state_q   <= SEQ_PUBLISH;
+          SEQ_SEARCH: begin
+            if (seq_search_done) begin
+              seq_publish_q <= {(LOCAL_W + 1) {1'b0}};
+              seq_state_q   <= SEQ_PUBLISH;
+            end
           end
-        end
 
-        SEQ_PUBLISH: begin
-          seq_publish_q <= seq_publish_q + 1'b1;
-          if (seq_publish_q == PUBLISH_LAST) begin
-            seq_state_q <= SEQ_DONE;
+          SEQ_PUBLISH: begin
+            seq_publish_q <= seq_publish_q + 1'b1;
+            if (seq_publish_q == PUBLISH_LAST) begin
+              seq_next_q  <= 1'b0;
+              seq_state_q <= SEQ_DONE;
+            end
           end
-        end
 
-        default: begin
-          seq_state_q <= SEQ_IDLE;
-        end
-      endcase
+          default: begin
+          end
+        endcase
+      end
     end
   end
 
@@ -316,11 +452,19 @@ module kvr_seq #(
   end
 
   // LOCAL CHARGE TIMES AND SLOTS
+  wire seq_publish = seq_state_q == SEQ_PUBLISH;
+  wire seq_publish_end = seq_publish && (seq_publish_q == PUBLISH_LAST);
+  wire seq_move = dpwm_frame_start_i && seq_next_ready_q && (enum_cfg_switch_i || seq_late_q);
+  wire seq_switch_early = dpwm_frame_start_i && enum_cfg_switch_i && seq_cfg_pending_q &&
+      !seq_next_ready_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_local_charge_q <= {(PHASES_PER_DIE * KVR_CHARGE_W) {1'b0}};
       seq_slot_q <= {(PHASES_PER_DIE * KVR_PHASE_W) {1'b0}};
       seq_slot_valid_q <= {PHASES_PER_DIE{1'b0}};
+      seq_next_slot_q <= {(PHASES_PER_DIE * KVR_PHASE_W) {1'b0}};
+      seq_next_slot_valid_q <= {PHASES_PER_DIE{1'b0}};
     end else begin
       if (seq_start) begin
         seq_local_charge_q <= {(PHASES_PER_DIE * KVR_CHARGE_W) {1'b0}};
@@ -331,17 +475,75 @@ module kvr_seq #(
         if (seq_advance && seq_local_match[ph]) begin
           seq_local_charge_q[ph*KVR_CHARGE_W+:KVR_CHARGE_W] <= seq_rx_time;
         end
-        if ((seq_state_q == SEQ_PUBLISH) && (seq_publish_phase == ph[LOCAL_W-1:0])) begin
-          seq_slot_q[ph*KVR_PHASE_W+:KVR_PHASE_W] <= seq_perm_rd_data[KVR_PHASE_W-1:0];
-          seq_slot_valid_q[ph] <= seq_perm_rd_data[KVR_PHASE_W] && seq_live_q[ph] &&
-              (seq_global_q[ph*KVR_NPHASE_W+:KVR_NPHASE_W] < seq_phases_q);
+        if (seq_publish && (seq_publish_phase == ph[LOCAL_W-1:0])) begin
+          if (seq_next_q) begin
+            seq_next_slot_q[ph*KVR_PHASE_W+:KVR_PHASE_W] <= seq_perm_rd_data[KVR_PHASE_W-1:0];
+            seq_next_slot_valid_q[ph] <= seq_perm_rd_data[KVR_PHASE_W] && seq_live_q[ph] &&
+                (seq_global_q[ph*KVR_NPHASE_W+:KVR_NPHASE_W] < seq_phases_q);
+          end else begin
+            seq_slot_q[ph*KVR_PHASE_W+:KVR_PHASE_W] <= seq_perm_rd_data[KVR_PHASE_W-1:0];
+            seq_slot_valid_q[ph] <= seq_perm_rd_data[KVR_PHASE_W] && seq_live_q[ph] &&
+                (seq_global_q[ph*KVR_NPHASE_W+:KVR_NPHASE_W] < seq_phases_q);
+          end
         end
+      end
+
+      // A switch before the pending slots are ready leaves the local phases
+      // without a slot, so no two phases can meet in one slot.
+      if (seq_move) begin
+        seq_slot_q <= seq_next_slot_q;
+        seq_slot_valid_q <= seq_next_slot_valid_q;
+      end else if (seq_switch_early) begin
+        seq_slot_valid_q <= {PHASES_PER_DIE{1'b0}};
       end
     end
   end
 
   always @(*) begin
     seq_publish_phase = seq_publish_q[LOCAL_W-1:0];
+  end
+
+  // RESULT STATUS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_done_q <= 1'b0;
+      seq_phases_out_q <= {KVR_NPHASE_W{1'b0}};
+      seq_next_phases_q <= {KVR_NPHASE_W{1'b0}};
+      seq_next_ready_q <= 1'b0;
+      seq_cfg_pending_q <= 1'b0;
+      seq_late_q <= 1'b0;
+      seq_table_sum_q <= SUM_INIT;
+    end else if (seq_start) begin
+      seq_done_q <= 1'b0;
+      seq_next_ready_q <= 1'b0;
+      seq_cfg_pending_q <= 1'b0;
+      seq_late_q <= 1'b0;
+    end else if (seq_cfg_start) begin
+      seq_next_ready_q <= 1'b0;
+      seq_cfg_pending_q <= 1'b1;
+      seq_late_q <= 1'b0;
+    end else begin
+      if ((seq_state_q == SEQ_COUNT) && (seq_phase_q == seq_phases_q) && !seq_next_q) begin
+        seq_table_sum_q <= seq_sum_q;
+      end
+      if (seq_publish_end) begin
+        if (seq_next_q) begin
+          seq_next_phases_q <= seq_present_q;
+          seq_next_ready_q  <= 1'b1;
+        end else begin
+          seq_phases_out_q <= seq_present_q;
+          seq_done_q <= 1'b1;
+        end
+      end
+      if (seq_move) begin
+        seq_phases_out_q <= seq_next_phases_q;
+        seq_next_ready_q <= 1'b0;
+        seq_cfg_pending_q <= 1'b0;
+        seq_late_q <= 1'b0;
+      end else if (seq_switch_early) begin
+        seq_late_q <= 1'b1;
+      end
+    end
   end
 
   kvr_seq_meas u_meas (
@@ -362,9 +564,9 @@ module kvr_seq #(
       .meas_time_o       (seq_meas_time)
   );
 
-  // CHARGE-TIME TABLE, written from frames, read by the ranking
+  // CHARGE-TIME TABLE, owner die and time of each global phase
   kvr_regfile #(
-      .WIDTH (KVR_CHARGE_W),
+      .WIDTH (ENTRY_W),
       .DEPTH (MAX_PHASES),
       .ADDR_W(TABLE_ADDR_W)
   ) u_charge_table (
@@ -372,9 +574,9 @@ module kvr_seq #(
       .rst_n       (rst_n),
       .rf_wr_en_i  (seq_advance),
       .rf_wr_addr_i(seq_phase_q[TABLE_ADDR_W-1:0]),
-      .rf_wr_data_i(seq_rx_time),
-      .rf_rd_addr_i(seq_rank_rd_addr),
-      .rf_rd_data_o(seq_rank_rd_data)
+      .rf_wr_data_i({seq_rx_owner, seq_rx_time}),
+      .rf_rd_addr_i(seq_table_rd_addr),
+      .rf_rd_data_o(seq_table_rd)
   );
 
   kvr_seq_rank #(
@@ -386,7 +588,7 @@ module kvr_seq #(
       .rank_phases_i  (seq_phases_q),
       .rank_pairs_i   (seq_present_q[KVR_NPHASE_W-1:1]),
       .rank_rd_addr_o (seq_rank_rd_addr),
-      .rank_rd_data_i (seq_rank_rd_data),
+      .rank_rd_data_i (seq_member_time),
       .rank_wr_en_o   (seq_rank_wr_en),
       .rank_wr_addr_o (seq_rank_wr_addr),
       .rank_wr_slot_o (seq_rank_wr_slot),
@@ -394,7 +596,39 @@ module kvr_seq #(
       .rank_done_o    (seq_rank_done)
   );
 
+  kvr_seq_search #(
+      .ADDR_W(TABLE_ADDR_W),
+      .DEPTH (MAX_PHASES)
+  ) u_search (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .search_start_i       (seq_search_start_q),
+      .search_clear_i       (seq_restart),
+      .search_phases_i      (seq_phases_q),
+      .search_present_i     (seq_present_q),
+      .search_shortest_i    (seq_shortest_q),
+      .search_duty_i        (ripple_duty_i),
+      .search_time_addr_o   (seq_search_time_addr),
+      .search_time_i        (seq_member_time),
+      .search_perm_rd_addr_o(seq_search_perm_rd_addr),
+      .search_perm_rd_i     (seq_perm_rd_data),
+      .search_perm_wr_en_o  (seq_search_perm_wr_en),
+      .search_perm_wr_addr_o(seq_search_perm_wr_addr),
+      .search_perm_wr_o     (seq_search_perm_wr),
+      .search_done_o        (seq_search_done)
+  );
+
   // PERMUTATION, slot and valid bit of each global phase
+  wire seq_perm_search = seq_state_q == SEQ_SEARCH;
+  wire seq_perm_wr_en = seq_perm_search ? seq_search_perm_wr_en :
+      (seq_rank_wr_en && (seq_state_q == SEQ_RANK));
+  wire [TABLE_ADDR_W-1:0] seq_perm_wr_addr = seq_perm_search ? seq_search_perm_wr_addr :
+      seq_rank_wr_addr;
+  wire [KVR_PHASE_W:0] seq_perm_wr_data = seq_perm_search ? seq_search_perm_wr :
+      {seq_rank_wr_valid, seq_rank_wr_slot};
+  wire [TABLE_ADDR_W-1:0] seq_perm_rd_addr = seq_perm_search ? seq_search_perm_rd_addr :
+      seq_global_q[seq_publish_phase*KVR_NPHASE_W+:TABLE_ADDR_W];
+
   kvr_regfile #(
       .WIDTH (KVR_PHASE_W + 1),
       .DEPTH (MAX_PHASES),
@@ -402,10 +636,10 @@ module kvr_seq #(
   ) u_perm_table (
       .clk         (clk),
       .rst_n       (rst_n),
-      .rf_wr_en_i  (seq_rank_wr_en),
-      .rf_wr_addr_i(seq_rank_wr_addr),
-      .rf_wr_data_i({seq_rank_wr_valid, seq_rank_wr_slot}),
-      .rf_rd_addr_i(seq_global_q[seq_publish_phase*KVR_NPHASE_W+:TABLE_ADDR_W]),
+      .rf_wr_en_i  (seq_perm_wr_en),
+      .rf_wr_addr_i(seq_perm_wr_addr),
+      .rf_wr_data_i(seq_perm_wr_data),
+      .rf_rd_addr_i(seq_perm_rd_addr),
       .rf_rd_data_o(seq_perm_rd_data)
   );
 
@@ -416,9 +650,15 @@ module kvr_seq #(
   assign tx_payload_o = seq_tx_payload_q;
   assign seq_charge_o = {PHASES_PER_DIE{seq_meas_charge}} & seq_meas_sel_q;
   assign seq_discharge_o = {PHASES_PER_DIE{seq_meas_discharge}} & seq_meas_sel_q;
-  assign seq_done_o = seq_state_q == SEQ_DONE;
+  assign seq_done_o = seq_done_q;
   assign seq_slot_o = seq_slot_q;
   assign seq_slot_valid_o = seq_slot_valid_q;
   assign seq_local_charge_o = seq_local_charge_q;
+  assign seq_phases_o = seq_phases_out_q;
+  assign seq_table_sum_o = seq_table_sum_q;
+  assign seq_next_phases_o = seq_next_phases_q;
+  assign seq_next_slot_o = seq_next_slot_q;
+  assign seq_next_slot_valid_o = seq_next_slot_valid_q;
+  assign seq_next_ready_o = seq_next_ready_q;
 
 endmodule

@@ -94,20 +94,19 @@ module kvr_seq_rank #(
         rank_count_q <= rank_count_q + 1'b1;
       end
 
-      case (rank_state_q)
-        RANK_IDLE: begin
-          if (rank_start_i) begin
-            rank_last_q  <= rank_phases_i - 1'b1;
-            rank_pairs_q <= rank_pairs_i;
-            rank_phase_q <= {KVR_NPHASE_W{1'b0}};
-            if (rank_phases_i == {KVR_NPHASE_W{1'b0}}) begin
-              rank_done_q <= 1'b1;
-            end else begin
-              rank_state_q <= RANK_KEY;
-            end
-          end
+      // a start in any state begins again
+      if (rank_start_i) begin
+        rank_last_q  <= rank_phases_i - 1'b1;
+        rank_pairs_q <= rank_pairs_i;
+        rank_phase_q <= {KVR_NPHASE_W{1'b0}};
+        if (rank_phases_i == {KVR_NPHASE_W{1'b0}}) begin
+          rank_done_q  <= 1'b1;
+          rank_state_q <= RANK_IDLE;
+        end else begin
+          rank_state_q <= RANK_KEY;
         end
-
+      end else begin
+        case (rank_state_q)
         RANK_KEY: begin
           rank_key_time_q <= rank_rd_data_i;
           rank_other_q <= {KVR_NPHASE_W{1'b0}};
@@ -144,6 +143,7 @@ module kvr_seq_rank #(
           rank_state_q <= RANK_IDLE;
         end
       endcase
+      end
     end
   end
 

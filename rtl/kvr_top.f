@@ -18,6 +18,8 @@ rtl/kvr_lock.v
 rtl/kvr_share.v
 rtl/kvr_seq_meas.v
 rtl/kvr_seq_rank.v
+rtl/kvr_seq_cost.v
+rtl/kvr_seq_search.v
 rtl/kvr_seq.v
 rtl/kvr_regs.v
 rtl/kvr_prot.v

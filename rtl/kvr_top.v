@@ -34,6 +34,7 @@ module kvr_top #(
   `include "kvr_regmap.vh"
 
   localparam P = PHASES_PER_DIE;
+  localparam [7:0] RIPPLE_DUTY = 8'd15;  // 0.7 V from 12 V, in 1/256
 
   input wire clk;
   input wire rst_n;
@@ -215,6 +216,19 @@ module kvr_top #(
   wire [P*KVR_PHASE_W-1:0] seq_slot;
   wire [P-1:0] seq_slot_valid;
   wire [P*KVR_CHARGE_W-1:0] seq_local_charge;
+  wire [KVR_NPHASE_W-1:0] seq_phases;
+  wire [KVR_NPHASE_W-1:0] seq_next_phases;
+  wire [P*KVR_PHASE_W-1:0] seq_next_slot;
+  wire [P-1:0] seq_next_slot_valid;
+  wire seq_next_ready;
+  wire [7:0] seq_table_sum;
+
+  // COMMIT
+  // The configuration commit from enumeration is not built yet, so its
+  // start, member map and switch are held low.
+  wire enum_cfg_start = 1'b0;
+  wire [MAX_DIES-1:0] enum_cfg_members = {MAX_DIES{1'b0}};
+  wire enum_cfg_switch = 1'b0;
 
   wire [P-1:0] prot_cut;
   wire [P-1:0] prot_phase_fault;
@@ -509,12 +523,23 @@ module kvr_top #(
       .tx_payload_o       (link_tx_payload[KVR_TX_SEQ*KVR_PAYLOAD_W+:KVR_PAYLOAD_W]),
       .tx_done_i          (link_tx_done[KVR_TX_SEQ]),
       .enum_epoch_i       (enum_epoch),
+      .ripple_duty_i      (RIPPLE_DUTY),
+      .dpwm_frame_start_i (dpwm_frame_start),
+      .enum_cfg_start_i   (enum_cfg_start),
+      .enum_cfg_members_i (enum_cfg_members),
+      .enum_cfg_switch_i  (enum_cfg_switch),
       .seq_charge_o       (seq_charge),
       .seq_discharge_o    (seq_discharge),
       .seq_done_o         (seq_done),
       .seq_slot_o         (seq_slot),
       .seq_slot_valid_o   (seq_slot_valid),
-      .seq_local_charge_o (seq_local_charge)
+      .seq_local_charge_o (seq_local_charge),
+      .seq_phases_o       (seq_phases),
+      .seq_table_sum_o    (seq_table_sum),
+      .seq_next_phases_o  (seq_next_phases),
+      .seq_next_slot_o    (seq_next_slot),
+      .seq_next_slot_valid_o(seq_next_slot_valid),
+      .seq_next_ready_o   (seq_next_ready)
   );
 
   kvr_prot #(

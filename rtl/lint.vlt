@@ -15,3 +15,9 @@ lint_off -rule UNUSEDSIGNAL -file "*kvr_top.v" -match "*'share_phase_avg'*"
 lint_off -rule UNUSEDSIGNAL -file "*kvr_top.v" -match "*'share_heartbeat'*"
 lint_off -rule UNUSEDSIGNAL -file "*kvr_top.v" -match "*'lock_trim'*"
 lint_off -rule UNUSEDSIGNAL -file "*kvr_top.v" -match "*'dpwm_ontime_s5'*"
+
+// The sequencer's pending configuration, M and table checksum are read by
+// enumeration and lock once the configuration commit is wired in.
+lint_off -rule UNUSEDSIGNAL -file "*kvr_top.v" -match "*'seq_phases'*"
+lint_off -rule UNUSEDSIGNAL -file "*kvr_top.v" -match "*'seq_next_*"
+lint_off -rule UNUSEDSIGNAL -file "*kvr_top.v" -match "*'seq_table_sum'*"

@@ -6,10 +6,10 @@ module tb_seq #(
 );
   `include "kvr_widths.vh"
   `include "kvr_frames.vh"
+  import tb_seq_model_pkg::*;
 
   localparam P = PHASES_PER_DIE;
   localparam MAX_PHASES = PHASES_PER_DIE * MAX_DIES;
-  localparam ABSENT = 32'h3ffff;
   localparam TIME_MAX = 32'h3fffe;
   localparam THRESHOLD = 64;
   localparam ADC_PERIOD = 16;
@@ -43,6 +43,7 @@ module tb_seq #(
   logic [KVR_EPOCH_W-1:0] epoch;
   logic [15:0] settle_cycles;
   logic [15:0] charge_timeout;
+  logic [7:0] duty;
   logic adc_jitter;
   logic noise_en;
   logic skip_timing_check;
@@ -74,6 +75,8 @@ module tb_seq #(
   logic [DUTS-1:0][P*KVR_PHASE_W-1:0] seq_slot;
   logic [DUTS-1:0][P-1:0] seq_slot_valid;
   logic [DUTS-1:0][P*KVR_CHARGE_W-1:0] seq_local_charge;
+  logic [DUTS-1:0][KVR_NPHASE_W-1:0] seq_phases;
+  logic [DUTS-1:0][7:0] seq_table_sum;
 
   genvar die;
   generate
@@ -106,12 +109,23 @@ module tb_seq #(
           .tx_payload_o       (tx_payload[die]),
           .tx_done_i          (tx_done[die]),
           .enum_epoch_i       (epoch),
+          .ripple_duty_i      (duty),
+          .dpwm_frame_start_i (1'b0),
+          .enum_cfg_start_i   (1'b0),
+          .enum_cfg_members_i ({MAX_DIES{1'b0}}),
+          .enum_cfg_switch_i  (1'b0),
           .seq_charge_o       (seq_charge[die]),
           .seq_discharge_o    (seq_discharge[die]),
           .seq_done_o         (seq_done[die]),
           .seq_slot_o         (seq_slot[die]),
           .seq_slot_valid_o   (seq_slot_valid[die]),
-          .seq_local_charge_o (seq_local_charge[die])
+          .seq_local_charge_o (seq_local_charge[die]),
+          .seq_phases_o       (seq_phases[die]),
+          .seq_table_sum_o    (seq_table_sum[die]),
+          .seq_next_phases_o  (),
+          .seq_next_slot_o    (),
+          .seq_next_slot_valid_o(),
+          .seq_next_ready_o   ()
       );
     end
   endgenerate
@@ -123,6 +137,7 @@ module tb_seq #(
   bit ref_walking;
   int ref_table[32];
   int ref_from_die[32];
+  int ref_owner[32];  // index field of the CHARGE frame, 0 for SKIP
   int expect_time[32];
   bit expect_valid[32];
   int last_frame_cycle;
@@ -201,48 +216,49 @@ module tb_seq #(
     return {4'(type_code), 3'(index), epoch, payload};
   endfunction
 
-  // REFERENCE PERMUTATION, written from the ordering rules
+  // REFERENCE PERMUTATION, from the ordering search of the model package
   int ref_slot[32];
   bit ref_has_slot[32];
   int ref_present;
+  search_result_t ref_result;
 
   task automatic reference_permutation(input int count);
-    int order [32];
-    int used  [32];
-    int best;
-    int pairs;
+    phase_array_t times;
+    phase_array_t slots;
+    bit member[32];
+    for (int g = 0; g < 32; g++) begin
+      times[g]  = (g < count) ? ref_table[g] : ABSENT;
+      member[g] = 1;
+    end
+    slots = search_table(times, member, count, duty, ref_result);
     ref_present = 0;
     for (int g = 0; g < 32; g++) begin
-      used[g] = 0;
-      ref_has_slot[g] = 0;
-      ref_slot[g] = -1;
-    end
-    for (int g = 0; g < count; g++) begin
-      if (ref_table[g] != ABSENT) ref_present++;
-    end
-    // selection sort of the present phases, shortest time first, then index
-    for (int r = 0; r < ref_present; r++) begin
-      best = -1;
-      for (int g = 0; g < count; g++) begin
-        if (ref_table[g] != ABSENT && !used[g]) begin
-          if (best < 0 || ref_table[g] < ref_table[best]) best = g;
-        end
-      end
-      used[best] = 1;
-      order[r]   = best;
-    end
-    pairs = ref_present / 2;
-    for (int k = 0; k < pairs; k++) begin
-      ref_slot[order[2*k]] = k;
-      ref_slot[order[2*k+1]] = k + pairs;
-      ref_has_slot[order[2*k]] = 1;
-      ref_has_slot[order[2*k+1]] = 1;
-    end
-    if (ref_present % 2 == 1) begin
-      ref_slot[order[ref_present-1]] = ref_present - 1;
-      ref_has_slot[order[ref_present-1]] = 1;
+      ref_slot[g] = slots[g];
+      ref_has_slot[g] = slots[g] >= 0;
+      ref_present += ref_has_slot[g];
     end
   endtask
+
+  // Cycles from the last frame to done, with the candidate count of the model.
+  function automatic int done_latency(input int count);
+    int cycles;
+    cycles = count * (count + 3) + P + 2 + count + 1;
+    if (ref_present > 0)
+      cycles += 3 * count + 15 * ref_present + (ref_result.natural ? count : ref_present) + 6 +
+          ref_result.candidates * walk_cycles(ref_present, duty);
+    return cycles;
+  endfunction
+
+  function automatic bit [7:0] reference_sum(input int count);
+    bit [7:0] crc;
+    bit [23:0] word;
+    crc = 8'hff;
+    for (int g = 0; g < count; g++) begin
+      word = {3'b000, 3'(ref_owner[g]), 18'(ref_table[g])};
+      for (int b = 23; b >= 0; b--) crc = {crc[6:0], 1'b0} ^ ((crc[7] ^ word[b]) ? 8'h07 : 8'h00);
+    end
+    return crc;
+  endfunction
 
   // NEGEDGE MODELS
   always @(negedge clk) begin
@@ -519,6 +535,7 @@ module tb_seq #(
           end
         end
         ref_from_die[ref_phase] = bus_winner;
+        ref_owner[ref_phase] = (rx_type == KVR_FT_SKIP) ? 0 : int'(rx_id[7:5]);
         ref_phase++;
         last_frame_cycle = cycle;
         inject_armed = 0;
@@ -609,15 +626,21 @@ module tb_seq #(
     end
     if (ref_phase != phases) fail("done before every phase had a frame");
     latency = done_cycle - last_frame_cycle;
-    if (phases != 0 && latency != phases * (phases + 3) + P + 2)
-      fail($sformatf(
-           "done %0d cycles after the last frame, expected %0d",
-           latency,
-           phases * (phases + 3) + P + 2
-           ));
-    $display("walk N=%0d present=%0d skips=%0d cycles=%0d done_latency=%0d", phases,
-             ref_present_count(), skips_seen, done_cycle - walk_start_cycle, latency);
     reference_permutation(phases);
+    if (latency != done_latency(phases))
+      fail($sformatf(
+           "done %0d cycles after the last frame, expected %0d", latency, done_latency(phases)));
+    $display("walk N=%0d present=%0d duty=%0d skips=%0d cycles=%0d done_latency=%0d candidates=%0d",
+             phases, ref_present_count(), duty, skips_seen, done_cycle - walk_start_cycle, latency,
+             ref_result.candidates);
+    for (int d = 0; d < DUTS; d++) begin
+      if (!dies[d]) continue;
+      if (seq_phases[d] != ref_present)
+        fail($sformatf("die %0d seq_phases_o %0d, expected %0d", d, seq_phases[d], ref_present));
+      if (seq_table_sum[d] != reference_sum(phases))
+        fail($sformatf(
+             "die %0d table sum %02x, expected %02x", d, seq_table_sum[d], reference_sum(phases)));
+    end
     for (int s = 0; s < 32; s++) slot_owner[s] = -1;
     for (int d = 0; d < DUTS; d++) begin
       if (!dies[d]) continue;
@@ -720,6 +743,7 @@ module tb_seq #(
     epoch = '0;
     settle_cycles = 16'd8;
     charge_timeout = 16'd40;
+    duty = 8'd15;
     adc_jitter = 1'b0;
     noise_en = 1'b0;
     skip_timing_check = 1'b0;
@@ -831,6 +855,7 @@ module tb_seq #(
           settle_cycles = 16'($urandom_range(20));
           spread_phases(sizes[i]);
           phases = 6'(sizes[i]);
+          duty = 8'(1 + $urandom_range(254));
           adc_jitter = $urandom_range(1);
           for (int g = 0; g < phases; g++) begin
             plan_samples[g] = ($urandom_range(19) == 0) ? 0 :

@@ -1,0 +1,182 @@
+// Reference ordering search for the sequencer testbenches.
+package tb_seq_model_pkg;
+
+  localparam int ABSENT = 32'h3ffff;
+  localparam int WEIGHT_FRAC = 12;
+  localparam int PASS_LIMIT = 3;
+  localparam int WALK_LATENCY = 4;
+
+  typedef int phase_array_t[32];
+
+  // RESULT OF ONE SEARCH
+  typedef struct {
+    phase_array_t order;  // slot to present index
+    int candidates;
+    int passes;
+    bit natural;
+    longint cost;
+    longint natural_cost;
+  } search_result_t;
+
+  function automatic phase_array_t weights(input phase_array_t times, input int count);
+    phase_array_t result;
+    longint shortest;
+    longint numerator;
+    shortest = times[0];
+    for (int k = 1; k < count; k++) if (times[k] < shortest) shortest = times[k];
+    numerator = (shortest * shortest) << WEIGHT_FRAC;
+    for (int k = 0; k < 32; k++) result[k] = 0;
+    for (int k = 0; k < count; k++) begin
+      result[k] = int'(numerator / (longint'(times[k]) * longint'(times[k])));
+    end
+    return result;
+  endfunction
+
+  // RIPPLE COST, exact integer edge walk
+  function automatic longint cost_int(input phase_array_t slot_weights, input int count,
+                                      input int duty);
+    longint span;
+    longint whole;
+    longint fraction;
+    longint total;
+    longint active;
+    longint slope;
+    longint value;
+    longint high;
+    longint low;
+    span = count * duty;
+    whole = span >> 8;
+    fraction = span & 255;
+    total = 0;
+    for (int k = 0; k < count; k++) total += slot_weights[k];
+    active = 0;
+    for (int k = 1; k <= whole; k++) active += slot_weights[count-k];
+    value = 0;
+    high  = 0;
+    low   = 0;
+    for (int slot = 0; slot < count; slot++) begin
+      active += slot_weights[slot];
+      slope = ((count * active) << 8) - span * total;
+      value += slope * fraction;
+      if (value > high) high = value;
+      if (value < low) low = value;
+      active -= slot_weights[(slot-whole+count)%count];
+      slope = ((count * active) << 8) - span * total;
+      value += slope * (256 - fraction);
+      if (value > high) high = value;
+      if (value < low) low = value;
+    end
+    return high - low;
+  endfunction
+
+  function automatic longint order_cost(input phase_array_t order, input phase_array_t phase_weights,
+                                        input int count, input int duty);
+    phase_array_t slot_weights;
+    for (int k = 0; k < 32; k++) slot_weights[k] = 0;
+    for (int s = 0; s < count; s++) slot_weights[s] = phase_weights[order[s]];
+    return cost_int(slot_weights, count, duty);
+  endfunction
+
+  // PAIRED ORDER, ranks by time and then index
+  function automatic phase_array_t paired_order(input phase_array_t times, input int count);
+    phase_array_t rank_phase;
+    phase_array_t order;
+    bit used[32];
+    int best;
+    int pairs;
+    for (int k = 0; k < 32; k++) used[k] = 0;
+    for (int r = 0; r < count; r++) begin
+      best = -1;
+      for (int k = 0; k < count; k++) begin
+        if (!used[k] && (best < 0 || times[k] < times[best])) best = k;
+      end
+      used[best] = 1;
+      rank_phase[r] = best;
+    end
+    pairs = count / 2;
+    for (int r = 0; r < count; r++) begin
+      if (r % 2 == 1) order[r/2+pairs] = rank_phase[r];
+      else if (r / 2 == pairs) order[count-1] = rank_phase[r];
+      else order[r/2] = rank_phase[r];
+    end
+    return order;
+  endfunction
+
+  // SWAP DESCENT, natural order kept on a tie
+  function automatic search_result_t search(input phase_array_t times, input int count,
+                                            input int duty);
+    search_result_t result;
+    phase_array_t phase_weights;
+    phase_array_t order;
+    phase_array_t natural;
+    longint best;
+    longint trial;
+    bit swapped;
+    int held;
+    phase_weights = weights(times, count);
+    order = paired_order(times, count);
+    best = order_cost(order, phase_weights, count, duty);
+    result.candidates = 1;
+    result.passes = 0;
+    for (int pass = 0; pass < PASS_LIMIT; pass++) begin
+      result.passes++;
+      swapped = 0;
+      for (int first = 0; first < count - 1; first++) begin
+        for (int second = first + 1; second < count; second++) begin
+          held = order[first];
+          order[first] = order[second];
+          order[second] = held;
+          trial = order_cost(order, phase_weights, count, duty);
+          result.candidates++;
+          if (trial < best) begin
+            best = trial;
+            swapped = 1;
+          end else begin
+            held = order[first];
+            order[first] = order[second];
+            order[second] = held;
+          end
+        end
+      end
+      if (!swapped) break;
+    end
+    for (int k = 0; k < 32; k++) natural[k] = k;
+    result.natural_cost = order_cost(natural, phase_weights, count, duty);
+    result.candidates++;
+    result.natural = result.natural_cost <= best;
+    result.order = result.natural ? natural : order;
+    result.cost = result.natural ? result.natural_cost : best;
+    return result;
+  endfunction
+
+  // SLOTS OF A TABLE, -1 for a phase left out
+  function automatic phase_array_t search_table(input phase_array_t table_times,
+                                                input bit member[32], input int count,
+                                                input int duty, output search_result_t result);
+    phase_array_t present;
+    phase_array_t times;
+    phase_array_t slots;
+    int present_count;
+    present_count = 0;
+    for (int g = 0; g < 32; g++) slots[g] = -1;
+    for (int g = 0; g < count; g++) begin
+      if (table_times[g] != ABSENT && member[g]) begin
+        present[present_count] = g;
+        times[present_count] = table_times[g];
+        present_count++;
+      end
+    end
+    result.candidates = 0;
+    result.passes = 0;
+    result.natural = 1;
+    if (present_count == 0) return slots;
+    result = search(times, present_count, duty);
+    for (int s = 0; s < present_count; s++) slots[present[result.order[s]]] = s;
+    return slots;
+  endfunction
+
+  function automatic int walk_cycles(input int count, input int duty);
+    return ((count * duty) >> 8) + 2 * count + WALK_LATENCY;
+  endfunction
+
+endpackage
