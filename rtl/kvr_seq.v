@@ -310,8 +310,8 @@ module kvr_seq #(
       seq_shortest_q <= {KVR_CHARGE_W{1'b0}};
       seq_sum_q <= SUM_INIT;
     end else begin
-      seq_start_prev_q <= enum_charge_start_i;
-      seq_rank_start_q <= 1'b0;
+      seq_start_prev_q   <= enum_charge_start_i;
+      seq_rank_start_q   <= 1'b0;
       seq_search_start_q <= 1'b0;
 
       if (seq_meas_start) begin

@@ -83,8 +83,9 @@ module kvr_seq_cost (
   // SLOPE
   // The slope starts at minus the offset and moves by 256 N w at every edge,
   // so one narrow add a cycle replaces the multiply by the active sum.
-  wire signed [SLOPE_W-1:0] cost_slope_base = cost_first_q ?
-      -$signed({1'b0, cost_offset_i}) : cost_slope_q;
+  wire signed [SLOPE_W-1:0] cost_slope_base = cost_first_q ? -$signed(
+      {1'b0, cost_offset_i}
+  ) : cost_slope_q;
   wire signed [SLOPE_W-1:0] cost_delta = $signed({5'b00000, cost_weight_i, 8'h00});
   wire signed [SLOPE_W-1:0] cost_slope_next = (cost_edge && cost_odd_q) ?
       cost_slope_base - cost_delta : cost_slope_base + cost_delta;
@@ -145,7 +146,7 @@ module kvr_seq_cost (
         cost_odd_q  <= !cost_odd_q;
         cost_edge_q <= cost_edge_q + 1'b1;
         if (cost_odd_q) begin
-          cost_on_slot_q  <= cost_on_slot_q + 1'b1;
+          cost_on_slot_q <= cost_on_slot_q + 1'b1;
           cost_off_slot_q <= (cost_off_slot_q == cost_slot_last_q) ? {KVR_PHASE_W{1'b0}} :
               cost_off_slot_q + 1'b1;
         end
@@ -181,15 +182,15 @@ module kvr_seq_cost (
         cost_slope_q <= cost_slope_next;
       end
       cost_length_s1 <= cost_odd_q ? cost_off_length_q : cost_on_length_q;
-      cost_valid_s1 <= cost_edge && (cost_edge_q != cost_edge_last_q) && !cost_abort_i;
-      cost_last_s1 <= cost_edge && (cost_edge_q == cost_edge_last_q - 1'b1) && !cost_abort_i;
+      cost_valid_s1  <= cost_edge && (cost_edge_q != cost_edge_last_q) && !cost_abort_i;
+      cost_last_s1   <= cost_edge && (cost_edge_q == cost_edge_last_q - 1'b1) && !cost_abort_i;
 
-      cost_step_s2  <= cost_product;
-      cost_valid_s2 <= cost_valid_s1 && !cost_abort_i;
-      cost_last_s2  <= cost_last_s1 && !cost_abort_i;
+      cost_step_s2   <= cost_product;
+      cost_valid_s2  <= cost_valid_s1 && !cost_abort_i;
+      cost_last_s2   <= cost_last_s1 && !cost_abort_i;
 
-      cost_valid_s3 <= cost_valid_s2 && !cost_abort_i;
-      cost_last_s3  <= cost_last_s2 && !cost_abort_i;
+      cost_valid_s3  <= cost_valid_s2 && !cost_abort_i;
+      cost_last_s3   <= cost_last_s2 && !cost_abort_i;
       if (cost_valid_s2) begin
         cost_value_q <= cost_value_next;
       end

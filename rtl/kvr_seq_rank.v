@@ -107,42 +107,42 @@ module kvr_seq_rank #(
         end
       end else begin
         case (rank_state_q)
-        RANK_KEY: begin
-          rank_key_time_q <= rank_rd_data_i;
-          rank_other_q <= {KVR_NPHASE_W{1'b0}};
-          rank_count_q <= {KVR_PHASE_W{1'b0}};
-          rank_state_q <= RANK_SCAN;
-        end
-
-        // one table read and one key compare a cycle
-        RANK_SCAN: begin
-          rank_cmp_valid_q <= 1'b1;
-          rank_cmp_time_q <= rank_rd_data_i;
-          rank_cmp_index_q <= rank_other_q[KVR_PHASE_W-1:0];
-          rank_other_q <= rank_other_q + 1'b1;
-          if (rank_other_q == rank_last_q) begin
-            rank_state_q <= RANK_DRAIN;
+          RANK_KEY: begin
+            rank_key_time_q <= rank_rd_data_i;
+            rank_other_q <= {KVR_NPHASE_W{1'b0}};
+            rank_count_q <= {KVR_PHASE_W{1'b0}};
+            rank_state_q <= RANK_SCAN;
           end
-        end
 
-        RANK_DRAIN: begin
-          rank_state_q <= RANK_SLOT;
-        end
+          // one table read and one key compare a cycle
+          RANK_SCAN: begin
+            rank_cmp_valid_q <= 1'b1;
+            rank_cmp_time_q <= rank_rd_data_i;
+            rank_cmp_index_q <= rank_other_q[KVR_PHASE_W-1:0];
+            rank_other_q <= rank_other_q + 1'b1;
+            if (rank_other_q == rank_last_q) begin
+              rank_state_q <= RANK_DRAIN;
+            end
+          end
 
-        RANK_SLOT: begin
-          rank_phase_q <= rank_phase_q + 1'b1;
-          if (rank_phase_q == rank_last_q) begin
-            rank_done_q  <= 1'b1;
+          RANK_DRAIN: begin
+            rank_state_q <= RANK_SLOT;
+          end
+
+          RANK_SLOT: begin
+            rank_phase_q <= rank_phase_q + 1'b1;
+            if (rank_phase_q == rank_last_q) begin
+              rank_done_q  <= 1'b1;
+              rank_state_q <= RANK_IDLE;
+            end else begin
+              rank_state_q <= RANK_KEY;
+            end
+          end
+
+          default: begin
             rank_state_q <= RANK_IDLE;
-          end else begin
-            rank_state_q <= RANK_KEY;
           end
-        end
-
-        default: begin
-          rank_state_q <= RANK_IDLE;
-        end
-      endcase
+        endcase
       end
     end
   end

@@ -258,10 +258,10 @@ module kvr_seq_search #(
 
           SEARCH_OFFSET: begin
             search_offset_q <= search_span_q * search_sum_q;
-            search_phase_q <= {KVR_NPHASE_W{1'b0}};
-            search_slot_q <= {KVR_PHASE_W{1'b0}};
-            search_kind_q <= KIND_NATURAL;
-            search_state_q <= SEARCH_BUILD;
+            search_phase_q  <= {KVR_NPHASE_W{1'b0}};
+            search_slot_q   <= {KVR_PHASE_W{1'b0}};
+            search_kind_q   <= KIND_NATURAL;
+            search_state_q  <= SEARCH_BUILD;
           end
 
           // ORDER TABLE, natural and then paired

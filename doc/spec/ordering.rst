@@ -38,8 +38,8 @@ Ripple cost
 
 The cost of an order is the peak-to-peak of the summed inductor ripple over
 one period, with every phase switching at the nominal duty ``D``. ``D`` is
-given in 1/256 (``duty``, 8 bits, 1 to 255). The default is 15, which is
-0.7 V from 12 V. Where the walker takes ``duty`` from is not fixed yet.
+given in 1/256 (``duty``, 8 bits, 1 to 255). The sequencer takes it from
+``ripple_duty_i``, which ``kvr_top`` ties to 15 (0.7 V from 12 V).
 
 Let ``N`` be the phase count, ``X = N * duty``, ``q = X >> 8`` and
 ``f = X & 255``. The phase in slot ``s`` turns on at ``256 s`` and off at
@@ -108,11 +108,21 @@ same and the natural order is kept.
 Cycle count
 -----------
 
-The walker processes one edge per cycle. A candidate costs ``q`` cycles to
-form the starting ``A``, ``2N`` edge cycles and 4 cycles of latency
-(multiply, accumulate, extremes, compare). A swap only changes the slot to
-phase table, so the next candidate starts once the compare is done. The
-worst case has every pass keeping a swap and ``q = N - 1`` (duty 255):
+The walker (``kvr_seq_cost``) processes one edge per cycle. A candidate
+costs ``q`` cycles to form the starting ``A``, ``2N`` edge cycles and 4 cycles
+of latency. The walker keeps the slope itself rather than ``A``, starting
+from ``-X W`` and adding or subtracting ``256 N w`` at each edge, so an edge
+cycle holds one table read and one 31-bit add. The multiply by the interval
+length, the add into ``V``, the extremes, the peak-to-peak subtraction and
+the compare with the best cost each take a cycle of their own. The value after
+the last edge is 0 and is not needed, which saves one of these cycles.
+
+A trial swap is applied by exchanging the two slot addresses on the read
+side, so the order table is not written for a trial. A kept swap is written
+into the table in the tail of the next walk, when both entries have been
+read, and until then the reads go through it as well. The next candidate
+therefore starts in the cycle after the compare. The worst case has every
+pass keeping a swap and ``q = N - 1`` (duty 255):
 
 ====  ===============  ==========  ================  ================
 N     walk (cycles)    candidates  worst case        at duty 15
@@ -122,8 +132,12 @@ N     walk (cycles)    candidates  worst case        at duty 15
 ====  ===============  ==========  ================  ================
 
 At 32 phases the worst case is 347 us, about 278 periods at 800 kHz, and a
-re-slot's lead must cover it. The ranking itself takes ``N (N + 3)`` cycles
-(1,120 at 32 phases) and is not included.
+re-slot's lead must cover it. Around the candidates the sequencer spends
+``3N + 15M + R + 6`` cycles on the weights (16 cycles a present phase), the
+two order builds and the result, and ``N (N + 4) + 1`` on the count and the
+ranking, which :doc:`seq` gives in full. The whole worst case at 32 phases,
+from the last CHARGE frame to ``seq_done_o``, is 149,283 cycles (351 us),
+measured by ``seq_order_vectors``.
 
 Results
 -------
@@ -169,4 +183,9 @@ count and is not part of the search.
 ``make test`` runs ``test_ordering.py`` in about 3 s. It checks the target
 on seeds 1 to 3, the integer cost against the float cost, bijections at 1 to
 32 phases (3 and 31 included), absent phases and equal charge times. The
-2,000-draw run and the RTL comparison are not in CI.
+2,000-draw run is not in CI.
+
+The RTL is compared with the model by ``seq_order_vectors`` on the 150 draws
+of seeds 1 to 3. Every permutation equals the model's, so the worst ratio to
+the exhaustive best is the model's 1.0622 and no draw is worse than the
+natural order.

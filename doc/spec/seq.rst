@@ -25,9 +25,10 @@ walk. A rising edge during a walk or the ranking is ignored.
 
 Every die moves from g to g + 1 when it receives a CHARGE or SKIP frame whose
 payload names g, its own frames included, and stores the time in the table
-(the absent code for SKIP). Frames of other types, and frames that name any
-other phase, are ignored. Nothing but a frame moves the walk, because the
-dies' clocks differ.
+(the absent code for SKIP). With the time it stores the owner die of g, which
+is the index field of the CHARGE frame's id (0 for SKIP). Frames of other
+types, and frames that name any other phase, are ignored. Nothing but a frame
+moves the walk, because the dies' clocks differ.
 
 When g is a local phase, the die measures it:
 
@@ -85,57 +86,145 @@ current was received. A finished local measurement is sent in preference to
 SKIP. The timer runs on every die, so a die that becomes leader during a
 walk can skip at once.
 
-Ranking and slots
------------------
+Count, ranking and slots
+------------------------
 
-After the frame for N - 1 the table is ranked. The key of phase g is the
-charge time with g below it, so equal times order by global index, the lower
-index first. The absent code is larger than every present time, so absent
-phases rank after all present ones and get no slot.
+After the frame for N - 1 the sequencer walks the table once, one entry a
+cycle. It counts the present phases (M), finds the shortest present time and
+forms the table checksum. A phase is present when its time is not the absent
+code and its owner die is in the member set. At start-up the member set is
+every die, and for a pending configuration it is ``enum_cfg_members_i``.
 
-N in the pairing rule is M, the number of present phases. With
-P = floor(M / 2):
+The table is then ranked. The key of phase g is the charge time with g below
+it, so equal times order by global index, the lower index first. The absent
+code, and every phase outside the member set, ranks after all present phases
+and gets no slot.
+
+N in the pairing rule is M. With P = floor(M / 2):
 
 * ranks 2k and 2k + 1 form pair k, for k below P;
 * rank 2k takes slot k and rank 2k + 1 takes slot k + P;
 * with M odd, the last rank (M - 1) takes slot M - 1.
 
-A single present phase takes slot 0. The slots used are 0 to M - 1, so the
-slot length that goes with this permutation is T / M.
-
 The ranking reads the table one entry a cycle and compares one key a cycle.
 For each phase it reads its own key, counts the phases that order before it
 over N reads, and writes the slot and a valid bit into the permutation table.
-It then copies the slots of the local phases to ``seq_slot_o``, one a cycle.
 
-==================================  ==========================================
-quantity                            cycles
-==================================  ==========================================
-last frame to ``seq_done_o``        N (N + 3) + ``PHASES_PER_DIE`` + 2
-N = 32, four phases per die         1,126
-==================================  ==========================================
+The paired order is the start of the ordering search (``kvr_seq_search``),
+which is specified in :doc:`ordering`. The search rewrites the slots of the
+present phases in the permutation table. The slots used are always 0 to
+M - 1, so the slot length that goes with the permutation is T / M. Last, the
+slots of the local phases are copied out, one a cycle.
 
-The later swap descent on the ripple cost works on the permutation table
-between the ranking and the copy of the local slots.
+The nominal duty of the ripple cost comes from ``ripple_duty_i`` (1/256).
+``kvr_top`` ties it to 15, which is 0.7 V from 12 V.
+
+With C the number of costed orders (2 + passes x M (M - 1) / 2),
+q = floor(M x duty / 256), and R = N when the natural order is kept and M
+otherwise, ``seq_done_o`` rises
+
+L = N (N + 3) + ``PHASES_PER_DIE`` + 2 + N + 1 + 3N + 15M + C (q + 2M + 4) + R + 6
+
+cycles after the clock edge that takes the last frame. Without a present
+phase the search is skipped and the last five terms are 0.
+
+==========================================  ============  ==============
+case, four phases per die                   search        L
+==========================================  ============  ==============
+N = M = 32, duty 255, three full passes     148,124       149,283
+N = M = 32, duty 15, three full passes      103,424       104,583
+N = M = 8, duty 15, three full passes       1,878         1,981
+==========================================  ============  ==============
+
+The first row is the worst case. It is measured by ``seq_order_vectors``,
+whose last vector is a 32-phase table that runs every pass at duty 255, and
+every test of the sequencer checks L exactly against the model's candidate
+count.
+
+Pending configuration
+---------------------
+
+A configuration commit computes the permutation of its member set while the
+old one stays in force. A pulse on ``enum_cfg_start_i`` while
+``seq_done_o`` is high takes the member map and runs the count, ranking,
+search and copy again on the stored table. The local results go to
+``seq_next_slot_o`` and ``seq_next_slot_valid_o``, M goes to
+``seq_next_phases_o``, and ``seq_next_ready_o`` rises L cycles after the
+edge that takes the start pulse. It stays high until the slots move into
+force.
+
+At a frame start (``dpwm_frame_start_i``) with ``enum_cfg_switch_i`` high,
+``seq_slot_o``, ``seq_slot_valid_o`` and ``seq_phases_o`` take the pending
+values at the same clock edge at which the lock unit applies the new offsets,
+and ``seq_next_ready_o`` falls. A frame start without the switch changes
+nothing, and the slots in force change at no other time.
+
+Special cases:
+
+* A new start pulse before the switch replaces the member map and begins the
+  computation again. This is a commit superseded by a newer epoch.
+* If the switch comes before ``seq_next_ready_o``, the valid bits in force
+  are cleared at that frame start, so the local phases are tri-stated rather
+  than left in old slots next to a new configuration. The pending slots then
+  move into force at the first frame start after ready, with or without the
+  switch.
+* A rising edge of ``enum_charge_start_i`` during a pending computation
+  abandons it and starts a new walk. A start pulse before the first
+  ``seq_done_o`` is ignored.
+
+Table checksum
+--------------
+
+``seq_table_sum_o`` is the CRC-8 of the table with the link's polynomial
+(x^8 + x^2 + x + 1, initial value 0xFF, most significant bit first). The
+message is one 24-bit word per global phase, g = 0 to N - 1, made of three
+zero bits, the 3-bit owner die and the 18-bit charge time. It is formed in
+the count after the walk and is valid while ``seq_done_o`` is high. Two dies
+with the same checksum hold, with high probability, the same charge-time table
+and live-phase map, which is what a CONFIG frame checks.
 
 Results
 -------
 
-=========================  ===============================================
-port                       meaning
-=========================  ===============================================
-``seq_done_o``             high from the end of the copy until the next
-                           start edge or reset
-``seq_slot_o``             slot of each local phase, 5 bits a phase
-``seq_slot_valid_o``       the local phase is live, below N and present
-``seq_local_charge_o``     table entry of each live local phase, 18 bits
-                           a phase, the absent code if it was absent
-=========================  ===============================================
+=============================  =============================================
+port                           meaning
+=============================  =============================================
+``seq_done_o``                 high from the end of the first copy until the
+                               next start edge or reset
+``seq_slot_o``                 slot in force of each local phase, 5 bits a
+                               phase
+``seq_slot_valid_o``           the local phase is live, below N and present
+                               in the configuration in force
+``seq_phases_o``               M of the configuration in force, valid with
+                               ``seq_done_o``
+``seq_local_charge_o``         table entry of each live local phase, 18 bits
+                               a phase, the absent code if it was absent
+``seq_table_sum_o``            table checksum, 8 bits, valid with
+                               ``seq_done_o``
+``seq_next_slot_o``            pending slot of each local phase
+``seq_next_slot_valid_o``      the local phase has a pending slot
+``seq_next_phases_o``          M of the pending configuration
+``seq_next_ready_o``           the pending values are complete
+=============================  =============================================
 
-A start edge clears the valid bits and the local charge times. Reset clears
-every register of the sequencer, the tables included, and a die reset during
-a walk takes no further part in it. The other dies see its phases go silent
-and the leader skips them.
+=============================  =============================================
+input                          meaning
+=============================  =============================================
+``ripple_duty_i``              nominal duty of the ripple cost, 1/256, 1 to
+                               255
+``enum_cfg_start_i``           one-cycle pulse, a die takes a new pending
+                               configuration
+``enum_cfg_members_i``         member map, ``MAX_DIES`` bits, stable from the
+                               start pulse to the switch
+``enum_cfg_switch_i``          sampled with ``dpwm_frame_start_i``, the
+                               pending configuration goes into force
+``dpwm_frame_start_i``         frame start of the DPWM timebase
+=============================  =============================================
+
+A start edge clears the valid bits, the local charge times, ``seq_done_o``
+and ``seq_next_ready_o``. Reset clears every register of the sequencer, the
+tables included, and a die reset during a walk takes no further part in it.
+The other dies see its phases go silent and the leader skips them.
 
 Verification
 ------------
@@ -143,30 +232,56 @@ Verification
 The unit testbench (``dv/tests/tb_seq.sv``, list ``seq.list``) runs one to
 eight sequencers on a bus model with random arbitration and delivery delays,
 ``tx_done_i`` up to two cycles after delivery, and an output model driven by
-sample counts. Its reference walk, ranking and pairing are written from the
-rules above. The bound checker ``kvr_seq_checker`` asserts the transmit
-handshake, one local phase active at a time and distinct local slots once
-done. Every test of the list passes in the event simulator and in Verilator.
+sample counts. Its reference walk is written from the rules above, and its
+reference permutation is the ordering search of the model package
+(``dv/tests/tb_seq_model.sv``), a line-by-line copy of ``ordering.py``.
 
-==================  ====================================================
-test                content
-==================  ====================================================
-``seq_single``      one die with one phase, three walks, one from done
-``seq_local4``      four local phases, with frequent equal times
-``seq_remote``      three local phases among injected remote frames, with
-                    absent, saturated and foreign frames
-``seq_timeout``     local phases that never reach the threshold
-``seq_skip``        leader SKIP for its own phase, a follower's phase and a
-                    silent remote phase, with exact timing
-``seq_ties``        sixteen equal charge times
-``seq_random``      N = 1 to 32 on eight dies, with random live masks,
-                    timeouts and sample spacing (also two and three phases
-                    per die)
-``seq_odd``         N = 3 and 31
-``seq_reset``       reset of every die in charge, discharge, a held frame
-                    and ranking, then a start in the first cycle after
-                    reset; one die reset alone in its own charge
-==================  ====================================================
+The second testbench (``dv/tests/tb_seq_order.sv``) runs eight sequencers of
+four phases that measure nothing. It sends the CHARGE and SKIP frames itself
+and reads the slot of every global phase from the die that owns it. Its
+vectors (``dv/tests/cases/ordering_vectors.txt``) are written by
+``dv/model/ordering_vectors.py`` from the Python model, with the permutation,
+the latency, and for the 8-phase draws the true ripple of the model's order,
+of the exhaustive best and of the natural order.
 
-Not covered here: the sequencer inside ``kvr_top`` with the real link and
-enumeration, and clocks that differ between dies.
+The bound checker ``kvr_seq_checker`` asserts the transmit handshake, one
+local phase active at a time, distinct local slots below M in force and
+pending, a bijection of the permutation table onto 0 to M - 1 whenever it is
+published, ``seq_next_ready_o`` rising only after a start and held until a
+frame start, the switch moving the pending slots, and slots in force that
+change only at a frame start. Every test of the list passes in the event
+simulator and in Verilator.
+
+======================  ====================================================
+test                    content
+======================  ====================================================
+``seq_single``          one die with one phase, three walks, one from done
+``seq_local4``          four local phases, with frequent equal times
+``seq_remote``          three local phases among injected remote frames, with
+                        absent, saturated and foreign frames
+``seq_timeout``         local phases that never reach the threshold
+``seq_skip``            leader SKIP for its own phase, a follower's phase and
+                        a silent remote phase, with exact timing
+``seq_ties``            sixteen equal charge times
+``seq_random``          N = 1 to 32 on eight dies, with random live masks,
+                        timeouts, sample spacing and duty (also two and three
+                        phases per die)
+``seq_odd``             N = 3 and 31
+``seq_reset``           reset of every die in charge, discharge, a held frame
+                        and ranking, then a start in the first cycle after
+                        reset; one die reset alone in its own charge
+``seq_order_vectors``   the model's permutations of 150 draws at 8 phases
+                        (seeds 1 to 3), N = 3, 10 and 31, equal times at 8
+                        and 32, and the worst case; the true ripple within
+                        1.1 of the exhaustive best and never above the
+                        natural order's
+``seq_order_commit``    commits with random member sets, a superseded
+                        commit, a switch before ready and a walk started
+                        during a commit's search
+``seq_order_sweep``     N = 1 to 32 with random duty and absent phases, and
+                        equal times in the natural order
+======================  ====================================================
+
+Not covered here: the sequencer inside ``kvr_top`` with the real link,
+enumeration and lock, whose commit nets are tied low until the configuration
+commit is built, and clocks that differ between dies.

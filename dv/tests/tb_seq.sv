@@ -85,47 +85,47 @@ module tb_seq #(
           .PHASES_PER_DIE(PHASES_PER_DIE),
           .MAX_DIES      (MAX_DIES)
       ) u_dut (
-          .clk                (clk),
-          .rst_n              (rst_n[die]),
-          .charge_ontime_i    (10'd64),
-          .charge_threshold_i (9'(THRESHOLD)),
-          .settle_cycles_i    (settle_cycles),
-          .charge_timeout_i   (charge_timeout),
-          .verr_i             (verr),
-          .verr_valid_i       (verr_valid),
-          .enum_charge_start_i(charge_start[die]),
-          .enum_leader_i      (leader[die]),
-          .enum_index_i       (3'(die)),
-          .enum_phases_i      (phases),
-          .enum_first_phase_i (first_phase[die]),
-          .enum_live_mask_i   (live_mask[die]),
-          .rx_valid_i         (rx_valid),
-          .rx_type_i          (rx_type),
-          .rx_id_i            (rx_id),
-          .rx_payload_i       (rx_payload),
-          .tx_req_o           (tx_req[die]),
-          .tx_type_o          (tx_type[die]),
-          .tx_id_o            (tx_id[die]),
-          .tx_payload_o       (tx_payload[die]),
-          .tx_done_i          (tx_done[die]),
-          .enum_epoch_i       (epoch),
-          .ripple_duty_i      (duty),
-          .dpwm_frame_start_i (1'b0),
-          .enum_cfg_start_i   (1'b0),
-          .enum_cfg_members_i ({MAX_DIES{1'b0}}),
-          .enum_cfg_switch_i  (1'b0),
-          .seq_charge_o       (seq_charge[die]),
-          .seq_discharge_o    (seq_discharge[die]),
-          .seq_done_o         (seq_done[die]),
-          .seq_slot_o         (seq_slot[die]),
-          .seq_slot_valid_o   (seq_slot_valid[die]),
-          .seq_local_charge_o (seq_local_charge[die]),
-          .seq_phases_o       (seq_phases[die]),
-          .seq_table_sum_o    (seq_table_sum[die]),
-          .seq_next_phases_o  (),
-          .seq_next_slot_o    (),
+          .clk                  (clk),
+          .rst_n                (rst_n[die]),
+          .charge_ontime_i      (10'd64),
+          .charge_threshold_i   (9'(THRESHOLD)),
+          .settle_cycles_i      (settle_cycles),
+          .charge_timeout_i     (charge_timeout),
+          .verr_i               (verr),
+          .verr_valid_i         (verr_valid),
+          .enum_charge_start_i  (charge_start[die]),
+          .enum_leader_i        (leader[die]),
+          .enum_index_i         (3'(die)),
+          .enum_phases_i        (phases),
+          .enum_first_phase_i   (first_phase[die]),
+          .enum_live_mask_i     (live_mask[die]),
+          .rx_valid_i           (rx_valid),
+          .rx_type_i            (rx_type),
+          .rx_id_i              (rx_id),
+          .rx_payload_i         (rx_payload),
+          .tx_req_o             (tx_req[die]),
+          .tx_type_o            (tx_type[die]),
+          .tx_id_o              (tx_id[die]),
+          .tx_payload_o         (tx_payload[die]),
+          .tx_done_i            (tx_done[die]),
+          .enum_epoch_i         (epoch),
+          .ripple_duty_i        (duty),
+          .dpwm_frame_start_i   (1'b0),
+          .enum_cfg_start_i     (1'b0),
+          .enum_cfg_members_i   ({MAX_DIES{1'b0}}),
+          .enum_cfg_switch_i    (1'b0),
+          .seq_charge_o         (seq_charge[die]),
+          .seq_discharge_o      (seq_discharge[die]),
+          .seq_done_o           (seq_done[die]),
+          .seq_slot_o           (seq_slot[die]),
+          .seq_slot_valid_o     (seq_slot_valid[die]),
+          .seq_local_charge_o   (seq_local_charge[die]),
+          .seq_phases_o         (seq_phases[die]),
+          .seq_table_sum_o      (seq_table_sum[die]),
+          .seq_next_phases_o    (),
+          .seq_next_slot_o      (),
           .seq_next_slot_valid_o(),
-          .seq_next_ready_o   ()
+          .seq_next_ready_o     ()
       );
     end
   endgenerate
@@ -245,12 +245,14 @@ module tb_seq #(
     cycles = count * (count + 3) + P + 2 + count + 1;
     if (ref_present > 0)
       cycles += 3 * count + 15 * ref_present + (ref_result.natural ? count : ref_present) + 6 +
-          ref_result.candidates * walk_cycles(ref_present, duty);
+          ref_result.candidates * walk_cycles(
+          ref_present, duty
+      );
     return cycles;
   endfunction
 
   function automatic bit [7:0] reference_sum(input int count);
-    bit [7:0] crc;
+    bit [ 7:0] crc;
     bit [23:0] word;
     crc = 8'hff;
     for (int g = 0; g < count; g++) begin

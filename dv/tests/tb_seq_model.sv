@@ -69,8 +69,9 @@ package tb_seq_model_pkg;
     return high - low;
   endfunction
 
-  function automatic longint order_cost(input phase_array_t order, input phase_array_t phase_weights,
-                                        input int count, input int duty);
+  function automatic longint order_cost(input phase_array_t order,
+                                        input phase_array_t phase_weights, input int count,
+                                        input int duty);
     phase_array_t slot_weights;
     for (int k = 0; k < 32; k++) slot_weights[k] = 0;
     for (int s = 0; s < count; s++) slot_weights[s] = phase_weights[order[s]];
@@ -162,7 +163,7 @@ package tb_seq_model_pkg;
     for (int g = 0; g < count; g++) begin
       if (table_times[g] != ABSENT && member[g]) begin
         present[present_count] = g;
-        times[present_count] = table_times[g];
+        times[present_count]   = table_times[g];
         present_count++;
       end
     end

@@ -135,7 +135,7 @@ module tb_seq_order #(
   endfunction
 
   function automatic bit [7:0] table_sum(input int count);
-    bit [7:0] crc;
+    bit [ 7:0] crc;
     bit [23:0] word;
     crc = 8'hff;
     for (int g = 0; g < count; g++) begin
@@ -152,7 +152,9 @@ module tb_seq_order #(
     cycles = count * (count + 3) + P + 2 + count + 1;
     if (present > 0)
       cycles += 3 * count + 15 * present + (result.natural ? count : present) + 6 +
-          result.candidates * walk_cycles(present, duty_value);
+          result.candidates * walk_cycles(
+          present, duty_value
+      );
     return cycles;
   endfunction
 
@@ -221,7 +223,8 @@ module tb_seq_order #(
         else used[slots[g]] = 1;
       end
     end
-    for (int s = 0; s < present; s++) if (!used[s]) fail($sformatf("%s: slot %0d not given", what, s));
+    for (int s = 0; s < present; s++)
+      if (!used[s]) fail($sformatf("%s: slot %0d not given", what, s));
   endtask
 
   // TRUE RIPPLE of an order, as the model's floating-point cost
@@ -235,7 +238,7 @@ module tb_seq_order #(
     real high;
     real low;
     real true_duty;
-    int whole;
+    int  whole;
     true_duty = 0.7 / 12.0;
     for (int g = 0; g < count; g++) slot_weight[slots[g]] = weight[g];
     span = true_duty * count;
@@ -262,8 +265,8 @@ module tb_seq_order #(
   endfunction
 
   // Run the walk for the current table and check the slots, M and the checksum.
-  task automatic run_table(input int count, input phase_array_t expected, input int latency_expected,
-                           output phase_array_t slots);
+  task automatic run_table(input int count, input phase_array_t expected,
+                           input int latency_expected, output phase_array_t slots);
     int latency;
     int present;
     table_count = count;
@@ -273,15 +276,20 @@ module tb_seq_order #(
     present = 0;
     for (int g = 0; g < count; g++) present += (table_times[g] != ABSENT);
     if (latency != latency_expected)
-      fail($sformatf("N=%0d done %0d cycles after the last frame, expected %0d", count, latency,
-                     latency_expected));
+      fail($sformatf(
+           "N=%0d done %0d cycles after the last frame, expected %0d",
+           count,
+           latency,
+           latency_expected
+           ));
     slots = read_slots(0);
     check_slots(slots, expected, present, "slots");
     for (int d = 0; d < DUTS; d++) begin
       if (seq_phases[d] != present)
         fail($sformatf("die %0d seq_phases_o %0d, expected %0d", d, seq_phases[d], present));
       if (seq_table_sum[d] != table_sum(count))
-        fail($sformatf("die %0d table sum %02x, expected %02x", d, seq_table_sum[d], table_sum(count)));
+        fail($sformatf(
+             "die %0d table sum %02x, expected %02x", d, seq_table_sum[d], table_sum(count)));
     end
   endtask
 
@@ -297,8 +305,8 @@ module tb_seq_order #(
     real weight[32];
     real chosen, best, natural, model_ripple;
     real worst;
-    int cases;
-    int targets;
+    int  cases;
+    int  targets;
     worst = 0.0;
     cases = 0;
     targets = 0;
@@ -307,11 +315,24 @@ module tb_seq_order #(
       fail($sformatf("cannot open %s", VECTOR_FILE));
       return;
     end
-    while ($fgets(line, fd)) begin
+    while ($fgets(
+        line, fd
+    )) begin
       if (line.len() == 0 || line[0] == "#") continue;
       if (line.substr(0, 3) == "case") begin
-        if ($sscanf(line, "case %d %d %d %d %d %d %d %d %d", kind, count, duty_value, case_seed, draw,
-                    ripple_model, ripple_best, ripple_natural, latency_expected) != 9)
+        if ($sscanf(
+                line,
+                "case %d %d %d %d %d %d %d %d %d",
+                kind,
+                count,
+                duty_value,
+                case_seed,
+                draw,
+                ripple_model,
+                ripple_best,
+                ripple_natural,
+                latency_expected
+            ) != 9)
           fail($sformatf("unparsed line: %s", line));
         for (int k = 0; k < 32; k++) begin
           expected[k] = -1;
@@ -334,19 +355,33 @@ module tb_seq_order #(
           best = ripple_best / 1.0e12;
           natural = ripple_natural / 1.0e12;
           if (chosen > best * TARGET_RATIO)
-            fail($sformatf("seed %0d draw %0d ripple %f is %f times the best", case_seed, draw,
-                           chosen, chosen / best));
+            fail($sformatf(
+                 "seed %0d draw %0d ripple %f is %f times the best",
+                 case_seed,
+                 draw,
+                 chosen,
+                 chosen / best
+                 ));
           if (chosen > natural * (1.0 + 1.0e-6))
-            fail($sformatf("seed %0d draw %0d ripple %f above the natural order's %f", case_seed,
-                           draw, chosen, natural));
+            fail($sformatf(
+                 "seed %0d draw %0d ripple %f above the natural order's %f",
+                 case_seed,
+                 draw,
+                 chosen,
+                 natural
+                 ));
           if (chosen > model_ripple * (1.0 + 1.0e-6) || chosen < model_ripple * (1.0 - 1.0e-6))
-            fail($sformatf("seed %0d draw %0d ripple %f, model %f", case_seed, draw, chosen,
-                           model_ripple));
+            fail($sformatf(
+                 "seed %0d draw %0d ripple %f, model %f", case_seed, draw, chosen, model_ripple));
           if (chosen / best > worst) worst = chosen / best;
         end
         if (kind == KIND_WORST)
-          $display("worst case N=%0d duty %0d: done %0d cycles after the last frame", count,
-                   duty_value, latency_expected);
+          $display(
+              "worst case N=%0d duty %0d: done %0d cycles after the last frame",
+              count,
+              duty_value,
+              latency_expected
+          );
       end else begin
         fail($sformatf("unparsed line: %s", line));
       end
@@ -367,11 +402,10 @@ module tb_seq_order #(
     end
   endtask
 
-  function automatic phase_array_t expected_slots(input bit member[32], input int count,
-                                                  output search_result_t result,
-                                                  output int present);
+  function automatic phase_array_t expected_slots(
+      input bit member[32], input int count, output search_result_t result, output int present);
     phase_array_t slots;
-    slots = search_table(table_times, member, count, duty, result);
+    slots   = search_table(table_times, member, count, duty, result);
     present = 0;
     for (int g = 0; g < count; g++) present += (slots[g] >= 0);
     return slots;
@@ -391,7 +425,7 @@ module tb_seq_order #(
   // COMMITS
   task automatic commit_start(input logic [MAX_DIES-1:0] members);
     cfg_members = members;
-    cfg_start = 1'b1;
+    cfg_start   = 1'b1;
     @(negedge clk);
     cfg_start = 1'b0;
   endtask
@@ -425,12 +459,18 @@ module tb_seq_order #(
     end
     if (seq_next_ready != '1) fail("pending configuration never ready");
     if (cycle - start_cycle - 1 != result_latency(table_count, result, present, duty))
-      fail($sformatf("ready %0d cycles after the commit start, expected %0d",
-                     cycle - start_cycle - 1, result_latency(table_count, result, present, duty)));
+      fail($sformatf(
+           "ready %0d cycles after the commit start, expected %0d",
+           cycle - start_cycle - 1,
+           result_latency(
+               table_count, result, present, duty
+           )
+           ));
     check_slots(read_slots(1), expected, present, "pending slots");
     for (int d = 0; d < DUTS; d++) begin
       if (seq_next_phases[d] != present)
-        fail($sformatf("die %0d seq_next_phases_o %0d, expected %0d", d, seq_next_phases[d], present));
+        fail($sformatf("die %0d seq_next_phases_o %0d, expected %0d", d, seq_next_phases[d], present
+             ));
     end
     if (read_slots(0) != earlier) fail("slots in force changed before the switch");
   endtask
@@ -439,8 +479,8 @@ module tb_seq_order #(
     check_slots(read_slots(0), expected, present, "slots after the switch");
     for (int d = 0; d < DUTS; d++) begin
       if (seq_phases[d] != present)
-        fail($sformatf("die %0d seq_phases_o %0d after the switch, expected %0d", d, seq_phases[d],
-                       present));
+        fail($sformatf(
+             "die %0d seq_phases_o %0d after the switch, expected %0d", d, seq_phases[d], present));
     end
     if (seq_next_ready != '0) fail("ready still high after the switch");
   endtask
