@@ -19,7 +19,9 @@ module kvr_seq_cost (
   localparam WEIGHT_W = 18;  // phase count times weight
   localparam SLOPE_W = 31;
   localparam LENGTH_W = 9;
-  localparam STEP_W = 40;
+  localparam SPLIT = 4;  // length bits in the low product
+  localparam HIGH_W = SLOPE_W + LENGTH_W - SPLIT;
+  localparam LOW_W = SLOPE_W + SPLIT;
   localparam VALUE_W = 43;
   localparam COST_W = 42;
   localparam EDGE_W = KVR_NPHASE_W + 1;
@@ -61,7 +63,8 @@ module kvr_seq_cost (
   reg [LENGTH_W-1:0] cost_length_s1;
   reg cost_valid_s1;
   reg cost_last_s1;
-  reg signed [STEP_W-1:0] cost_step_s2;
+  reg signed [HIGH_W-1:0] cost_high_s2;
+  reg signed [LOW_W-1:0] cost_low_s2;
   reg cost_valid_s2;
   reg cost_last_s2;
   reg signed [VALUE_W-1:0] cost_value_q;
@@ -91,10 +94,20 @@ module kvr_seq_cost (
       cost_slope_base - cost_delta : cost_slope_base + cost_delta;
 
   // STEP AND RUNNING VALUE
-  wire signed [STEP_W-1:0] cost_product = cost_slope_q * $signed({1'b0, cost_length_s1});
-  wire signed [VALUE_W-1:0] cost_value_next = cost_value_q + {
-    {(VALUE_W - STEP_W) {cost_step_s2[STEP_W-1]}}, cost_step_s2
+  // The step is split at bit 4 of the length into two narrow products, and
+  // the add into the running value takes both, so neither cycle holds a
+  // full-width multiply.
+  wire signed [HIGH_W-1:0] cost_high_product = cost_slope_q * $signed(
+      {1'b0, cost_length_s1[LENGTH_W-1:SPLIT]}
+  );
+  wire signed [LOW_W-1:0] cost_low_product = cost_slope_q * $signed(
+      {1'b0, cost_length_s1[SPLIT-1:0]}
+  );
+  wire [VALUE_W-1:0] cost_high_term = {
+    {(VALUE_W - HIGH_W - SPLIT) {cost_high_s2[HIGH_W-1]}}, cost_high_s2, {SPLIT{1'b0}}
   };
+  wire [VALUE_W-1:0] cost_low_term = {{(VALUE_W - LOW_W) {cost_low_s2[LOW_W-1]}}, cost_low_s2};
+  wire [VALUE_W-1:0] cost_value_next = cost_value_q + cost_high_term + cost_low_term;
   // The maximum is never below zero and the minimum never above, so the sign
   // bit of the range is always clear.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -166,7 +179,8 @@ module kvr_seq_cost (
       cost_length_s1 <= {LENGTH_W{1'b0}};
       cost_valid_s1 <= 1'b0;
       cost_last_s1 <= 1'b0;
-      cost_step_s2 <= {STEP_W{1'b0}};
+      cost_high_s2 <= {HIGH_W{1'b0}};
+      cost_low_s2 <= {LOW_W{1'b0}};
       cost_valid_s2 <= 1'b0;
       cost_last_s2 <= 1'b0;
       cost_value_q <= {VALUE_W{1'b0}};
@@ -185,7 +199,8 @@ module kvr_seq_cost (
       cost_valid_s1  <= cost_edge && (cost_edge_q != cost_edge_last_q) && !cost_abort_i;
       cost_last_s1   <= cost_edge && (cost_edge_q == cost_edge_last_q - 1'b1) && !cost_abort_i;
 
-      cost_step_s2   <= cost_product;
+      cost_high_s2   <= cost_high_product;
+      cost_low_s2    <= cost_low_product;
       cost_valid_s2  <= cost_valid_s1 && !cost_abort_i;
       cost_last_s2   <= cost_last_s1 && !cost_abort_i;
 

@@ -28,6 +28,7 @@ module kvr_seq_search #(
   localparam SUM_W = 18;
   localparam SPAN_W = 13;  // N times duty
   localparam SQUARE_W = 2 * KVR_CHARGE_W;
+  localparam HALF_W = KVR_CHARGE_W / 2;
   localparam REM_W = SQUARE_W + 1;
   localparam OFFSET_W = 30;
   localparam COST_W = 42;
@@ -48,6 +49,7 @@ module kvr_seq_search #(
   localparam [STATE_W-1:0] SEARCH_BUILD = 4'd7;
   localparam [STATE_W-1:0] SEARCH_WALK = 4'd8;
   localparam [STATE_W-1:0] SEARCH_RESULT = 4'd9;
+  localparam [STATE_W-1:0] SEARCH_NUMERATOR = 4'd10;
 
   // CANDIDATES
   localparam KIND_W = 2;
@@ -87,7 +89,9 @@ module kvr_seq_search #(
   reg [KVR_PHASE_W-1:0] search_slot_q;  // next natural slot
   reg [KVR_CHARGE_W-1:0] search_shortest_q;
   reg [SQUARE_W-1:0] search_numerator_q;
-  reg [KVR_CHARGE_W-1:0] search_time_q;
+  reg [2*HALF_W-1:0] search_high_q;  // partial products of a square
+  reg [2*HALF_W-1:0] search_cross_q;
+  reg [2*HALF_W-1:0] search_low_q;
   reg [SQUARE_W-1:0] search_square_q;
   reg [REM_W-1:0] search_rem_q;
   reg [WEIGHT_W-1:0] search_weight_q;
@@ -127,6 +131,15 @@ module kvr_seq_search #(
   wire [KVR_PHASE_W-1:0] search_whole = search_span_q[SPAN_W-1:8];
   wire [7:0] search_fraction = search_span_q[7:0];
 
+  // SQUARES OVER TWO CYCLES, half-width products and then their sum
+  wire [KVR_CHARGE_W-1:0] search_square_in = (search_state_q == SEARCH_SETUP) ?
+      search_shortest_q : search_time_i;
+  wire [HALF_W-1:0] search_in_high = search_square_in[KVR_CHARGE_W-1:HALF_W];
+  wire [HALF_W-1:0] search_in_low = search_square_in[HALF_W-1:0];
+  wire [SQUARE_W-1:0] search_square_sum = {search_high_q, {(2 * HALF_W) {1'b0}}} +
+      {{(HALF_W - 1) {1'b0}}, search_cross_q, {(HALF_W + 1) {1'b0}}} +
+      {{(2 * HALF_W) {1'b0}}, search_low_q};
+
   // WEIGHT DIVISION, one quotient bit a cycle
   wire [REM_W:0] search_diff = {1'b0, search_rem_q} - {2'b00, search_square_q};
   wire search_fits = !search_diff[REM_W];
@@ -148,6 +161,18 @@ module kvr_seq_search #(
   wire search_row_end = search_second_q == search_count_q[KVR_PHASE_W-1:0] - 1'b1;
   wire search_next_pass = (search_swapped_q || search_better) &&
       (search_pass_q != PASS_LIMIT - 1'b1);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      search_high_q  <= {(2 * HALF_W) {1'b0}};
+      search_cross_q <= {(2 * HALF_W) {1'b0}};
+      search_low_q   <= {(2 * HALF_W) {1'b0}};
+    end else if ((search_state_q == SEARCH_SETUP) || (search_state_q == SEARCH_READ)) begin
+      search_high_q  <= search_in_high * search_in_high;
+      search_cross_q <= search_in_high * search_in_low;
+      search_low_q   <= search_in_low * search_in_low;
+    end
+  end
 
   // The natural order wins a tie, because it is costed first.
   wire search_natural = search_natural_cost_q <= search_best_q;
@@ -179,7 +204,6 @@ module kvr_seq_search #(
       search_slot_q <= {KVR_PHASE_W{1'b0}};
       search_shortest_q <= {KVR_CHARGE_W{1'b0}};
       search_numerator_q <= {SQUARE_W{1'b0}};
-      search_time_q <= {KVR_CHARGE_W{1'b0}};
       search_square_q <= {SQUARE_W{1'b0}};
       search_rem_q <= {REM_W{1'b0}};
       search_weight_q <= {WEIGHT_W{1'b0}};
@@ -212,14 +236,17 @@ module kvr_seq_search #(
       end else begin
         case (search_state_q)
           SEARCH_SETUP: begin
-            search_numerator_q <= search_shortest_q * search_shortest_q;
-            search_span_q <= search_count_q * search_duty_q;
+            search_span_q  <= search_count_q * search_duty_q;
+            search_state_q <= SEARCH_NUMERATOR;
+          end
+
+          SEARCH_NUMERATOR: begin
+            search_numerator_q <= search_square_sum;
             search_state_q <= SEARCH_READ;
           end
 
           // WEIGHTS, floor(t_min^2 * 4096 / t^2) for each present phase
           SEARCH_READ: begin
-            search_time_q <= search_time_i;
             if (search_time_i != KVR_CHARGE_ABSENT) begin
               search_state_q <= SEARCH_SQUARE;
             end else if (search_walk_end) begin
@@ -230,7 +257,7 @@ module kvr_seq_search #(
           end
 
           SEARCH_SQUARE: begin
-            search_square_q <= search_time_q * search_time_q;
+            search_square_q <= search_square_sum;
             search_rem_q <= {1'b0, search_numerator_q};
             search_bit_q <= WEIGHT_W[BIT_W-1:0];
             search_state_q <= SEARCH_DIVIDE;

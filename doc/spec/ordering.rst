@@ -112,10 +112,11 @@ The walker (``kvr_seq_cost``) processes one edge per cycle. A candidate
 costs ``q`` cycles to form the starting ``A``, ``2N`` edge cycles and 4 cycles
 of latency. The walker keeps the slope itself rather than ``A``, starting
 from ``-X W`` and adding or subtracting ``256 N w`` at each edge, so an edge
-cycle holds one table read and one 31-bit add. The multiply by the interval
-length, the add into ``V``, the extremes, the peak-to-peak subtraction and
-the compare with the best cost each take a cycle of their own. The value after
-the last edge is 0 and is not needed, which saves one of these cycles.
+cycle holds one table read and one 31-bit add. The product with the interval
+length (formed as two narrow products, split at bit 4 of the length), the add
+of both into ``V``, the extremes, the peak-to-peak subtraction and the compare
+with the best cost each take a cycle of their own. The value after the last
+edge is 0 and is not needed, which saves one of these cycles.
 
 A trial swap is applied by exchanging the two slot addresses on the read
 side, so the order table is not written for a trial. A kept swap is written
@@ -133,10 +134,10 @@ N     walk (cycles)    candidates  worst case        at duty 15
 
 At 32 phases the worst case is 347 us, about 278 periods at 800 kHz, and a
 re-slot's lead must cover it. Around the candidates the sequencer spends
-``3N + 15M + R + 6`` cycles on the weights (16 cycles a present phase), the
+``3N + 15M + R + 7`` cycles on the weights (16 cycles a present phase), the
 two order builds and the result, and ``N (N + 4) + 1`` on the count and the
 ranking, which :doc:`seq` gives in full. The whole worst case at 32 phases,
-from the last CHARGE frame to ``seq_done_o``, is 149,283 cycles (351 us),
+from the last CHARGE frame to ``seq_done_o``, is 149,284 cycles (351 us),
 measured by ``seq_order_vectors``.
 
 Results

@@ -16,12 +16,13 @@ Walk
 ----
 
 A rising edge of ``enum_charge_start_i`` starts the walk when the sequencer
-is idle or done. It captures N (``enum_phases_i``), the first global phase
+is idle, done, or computing a pending configuration. It captures N (``enum_phases_i``), the first global phase
 and the live mask, and then walks the global phases g = 0 to N - 1. The
 live local phases take consecutive global numbers from
 ``enum_first_phase_i`` in local index order. N must not exceed
 ``PHASES_PER_DIE * MAX_DIES``, and the settings must not change during a
-walk. A rising edge during a walk or the ranking is ignored.
+walk. A rising edge during the walk or the computation of the first
+permutation is ignored.
 
 Every die moves from g to g + 1 when it receives a CHARGE or SKIP frame whose
 payload names g, its own frames included, and stores the time in the table
@@ -123,7 +124,7 @@ With C the number of costed orders (2 + passes x M (M - 1) / 2),
 q = floor(M x duty / 256), and R = N when the natural order is kept and M
 otherwise, ``seq_done_o`` rises
 
-L = N (N + 3) + ``PHASES_PER_DIE`` + 2 + N + 1 + 3N + 15M + C (q + 2M + 4) + R + 6
+L = N (N + 3) + ``PHASES_PER_DIE`` + 2 + N + 1 + 3N + 15M + C (q + 2M + 4) + R + 7
 
 cycles after the clock edge that takes the last frame. Without a present
 phase the search is skipped and the last five terms are 0.
@@ -131,9 +132,9 @@ phase the search is skipped and the last five terms are 0.
 ==========================================  ============  ==============
 case, four phases per die                   search        L
 ==========================================  ============  ==============
-N = M = 32, duty 255, three full passes     148,124       149,283
-N = M = 32, duty 15, three full passes      103,424       104,583
-N = M = 8, duty 15, three full passes       1,878         1,981
+N = M = 32, duty 255, three full passes     148,125       149,284
+N = M = 32, duty 15, three full passes      103,425       104,584
+N = M = 8, duty 15, three full passes       1,879         1,982
 ==========================================  ============  ==============
 
 The first row is the worst case. It is measured by ``seq_order_vectors``,

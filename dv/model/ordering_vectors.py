@@ -29,7 +29,7 @@ def done_latency(table, duty, trace):
     if present:
         whole = model.duty_split(present, duty)[0]
         result = count if trace["chosen"] == "natural" else present
-        cycles += (3 * count + 15 * present + result + 6 +
+        cycles += (3 * count + 15 * present + result + 7 +
                    trace["candidates"] * (whole + 2 * present + model.WALK_LATENCY))
     return cycles
 

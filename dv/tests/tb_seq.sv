@@ -244,7 +244,7 @@ module tb_seq #(
     int cycles;
     cycles = count * (count + 3) + P + 2 + count + 1;
     if (ref_present > 0)
-      cycles += 3 * count + 15 * ref_present + (ref_result.natural ? count : ref_present) + 6 +
+      cycles += 3 * count + 15 * ref_present + (ref_result.natural ? count : ref_present) + 7 +
           ref_result.candidates * walk_cycles(
           ref_present, duty
       );
