@@ -1,4 +1,3 @@
-// Reference ordering search for the sequencer testbenches.
 package tb_seq_model_pkg;
 
   localparam int ABSENT = 32'h3ffff;
