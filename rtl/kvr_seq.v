@@ -164,7 +164,7 @@ module kvr_seq #(
 
   // COUNT WALK
   reg [7:0] seq_members_q;
-  reg seq_next_q;  // the walk after the count is for a pending configuration
+  reg seq_next_q;  // count, ranking and search are for a pending configuration
   reg [KVR_NPHASE_W-1:0] seq_present_q;
   reg [KVR_CHARGE_W-1:0] seq_shortest_q;
   reg [SUM_W-1:0] seq_sum_q;
