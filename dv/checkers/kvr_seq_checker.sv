@@ -198,6 +198,14 @@ module kvr_seq_checker #(
   assert property (p_switch_takes_next)
   else $error("kvr_seq_checker: switch did not move the pending slots into force");
 
+  // COMMIT CASES
+  cover property (@(posedge clk) disable iff (!rst_n)
+      seq_next_ready_o && dpwm_frame_start_i && enum_cfg_switch_i);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cfg_seen_q && !seq_next_ready_o && dpwm_frame_start_i && enum_cfg_switch_i);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cfg_seen_q && !seq_next_ready_o && enum_cfg_start_i);
+
   // SLOTS MOVE ONLY AT A FRAME START
   property p_slots_stable;
     @(posedge clk) disable iff (!rst_n)
