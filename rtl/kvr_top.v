@@ -34,6 +34,7 @@ module kvr_top #(
   `include "kvr_regmap.vh"
 
   localparam P = PHASES_PER_DIE;
+  localparam [7:0] RIPPLE_DUTY = 8'd15;  // 0.7 V from 12 V, in 1/256
 
   input wire clk;
   input wire rst_n;
@@ -196,15 +197,9 @@ module kvr_top #(
   wire enum_sync_en;
 
   // COMMIT
-  // seq_phases and seq_next_phases stand in for the sequencer outputs of the
-  // same names until the sequencer drives them. The table checksum is 0 on
-  // every die until the sequencer computes one.
   wire enum_cfg_start;
   wire [MAX_DIES-1:0] enum_cfg_members;
   wire enum_cfg_switch;
-  wire [KVR_NPHASE_W-1:0] seq_phases = enum_phases;
-  wire [KVR_NPHASE_W-1:0] seq_next_phases = enum_phases;
-  wire [KVR_TABLE_SUM_W-1:0] seq_table_sum = {KVR_TABLE_SUM_W{1'b0}};
 
   wire [KVR_TIME_W-1:0] lock_period;
   wire signed [KVR_COUNT_W-1:0] lock_adjust;
@@ -226,15 +221,12 @@ module kvr_top #(
   wire [P*KVR_PHASE_W-1:0] seq_slot;
   wire [P-1:0] seq_slot_valid;
   wire [P*KVR_CHARGE_W-1:0] seq_local_charge;
-
-  // COMMIT
-  // The configuration commit between enumeration, sequencer and lock is not
-  // wired yet, so no switch comes and the pending values are the current ones.
-  wire enum_cfg_switch = 1'b0;
-  wire [KVR_NPHASE_W-1:0] seq_next_phases = enum_phases;
-  wire [P*KVR_PHASE_W-1:0] seq_next_slot = seq_slot;
-  wire [P-1:0] seq_next_slot_valid = seq_slot_valid;
-  wire seq_next_ready = 1'b0;
+  wire [KVR_NPHASE_W-1:0] seq_phases;
+  wire [KVR_NPHASE_W-1:0] seq_next_phases;
+  wire [P*KVR_PHASE_W-1:0] seq_next_slot;
+  wire [P-1:0] seq_next_slot_valid;
+  wire seq_next_ready;
+  wire [KVR_TABLE_SUM_W-1:0] seq_table_sum;
 
   wire [P-1:0] prot_cut;
   wire [P-1:0] prot_phase_fault;
@@ -517,36 +509,47 @@ module kvr_top #(
       .PHASES_PER_DIE(P),
       .MAX_DIES      (MAX_DIES)
   ) u_seq (
-      .clk                (clk),
-      .rst_n              (core_rst_n),
-      .charge_ontime_i    (regs_charge[KVR_COUNT_W-1:0]),
-      .charge_threshold_i (regs_charge[16+:KVR_VERR_W]),
-      .settle_cycles_i    (regs_charge_time[15:0]),
-      .charge_timeout_i   (regs_charge_time[31:16]),
-      .verr_i             (verr_i),
-      .verr_valid_i       (verr_valid_i),
-      .enum_charge_start_i(enum_charge_start),
-      .enum_leader_i      (enum_leader),
-      .enum_index_i       (enum_index),
-      .enum_phases_i      (enum_phases),
-      .enum_first_phase_i (enum_first_phase),
-      .enum_live_mask_i   (enum_live_mask),
-      .rx_valid_i         (link_rx_valid),
-      .rx_type_i          (link_rx_type),
-      .rx_id_i            (link_rx_id),
-      .rx_payload_i       (link_rx_payload),
-      .tx_req_o           (link_tx_req[KVR_TX_SEQ]),
-      .tx_type_o          (link_tx_type[KVR_TX_SEQ*KVR_FTYPE_W+:KVR_FTYPE_W]),
-      .tx_id_o            (link_tx_id[KVR_TX_SEQ*KVR_FID_W+:KVR_FID_W]),
-      .tx_payload_o       (link_tx_payload[KVR_TX_SEQ*KVR_PAYLOAD_W+:KVR_PAYLOAD_W]),
-      .tx_done_i          (link_tx_done[KVR_TX_SEQ]),
-      .enum_epoch_i       (enum_epoch),
-      .seq_charge_o       (seq_charge),
-      .seq_discharge_o    (seq_discharge),
-      .seq_done_o         (seq_done),
-      .seq_slot_o         (seq_slot),
-      .seq_slot_valid_o   (seq_slot_valid),
-      .seq_local_charge_o (seq_local_charge)
+      .clk                  (clk),
+      .rst_n                (core_rst_n),
+      .charge_ontime_i      (regs_charge[KVR_COUNT_W-1:0]),
+      .charge_threshold_i   (regs_charge[16+:KVR_VERR_W]),
+      .settle_cycles_i      (regs_charge_time[15:0]),
+      .charge_timeout_i     (regs_charge_time[31:16]),
+      .verr_i               (verr_i),
+      .verr_valid_i         (verr_valid_i),
+      .enum_charge_start_i  (enum_charge_start),
+      .enum_leader_i        (enum_leader),
+      .enum_index_i         (enum_index),
+      .enum_phases_i        (enum_phases),
+      .enum_first_phase_i   (enum_first_phase),
+      .enum_live_mask_i     (enum_live_mask),
+      .rx_valid_i           (link_rx_valid),
+      .rx_type_i            (link_rx_type),
+      .rx_id_i              (link_rx_id),
+      .rx_payload_i         (link_rx_payload),
+      .tx_req_o             (link_tx_req[KVR_TX_SEQ]),
+      .tx_type_o            (link_tx_type[KVR_TX_SEQ*KVR_FTYPE_W+:KVR_FTYPE_W]),
+      .tx_id_o              (link_tx_id[KVR_TX_SEQ*KVR_FID_W+:KVR_FID_W]),
+      .tx_payload_o         (link_tx_payload[KVR_TX_SEQ*KVR_PAYLOAD_W+:KVR_PAYLOAD_W]),
+      .tx_done_i            (link_tx_done[KVR_TX_SEQ]),
+      .enum_epoch_i         (enum_epoch),
+      .ripple_duty_i        (RIPPLE_DUTY),
+      .dpwm_frame_start_i   (dpwm_frame_start),
+      .enum_cfg_start_i     (enum_cfg_start),
+      .enum_cfg_members_i   (enum_cfg_members),
+      .enum_cfg_switch_i    (enum_cfg_switch),
+      .seq_charge_o         (seq_charge),
+      .seq_discharge_o      (seq_discharge),
+      .seq_done_o           (seq_done),
+      .seq_slot_o           (seq_slot),
+      .seq_slot_valid_o     (seq_slot_valid),
+      .seq_local_charge_o   (seq_local_charge),
+      .seq_phases_o         (seq_phases),
+      .seq_table_sum_o      (seq_table_sum),
+      .seq_next_phases_o    (seq_next_phases),
+      .seq_next_slot_o      (seq_next_slot),
+      .seq_next_slot_valid_o(seq_next_slot_valid),
+      .seq_next_ready_o     (seq_next_ready)
   );
 
   kvr_prot #(
