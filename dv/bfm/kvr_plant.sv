@@ -21,6 +21,7 @@ module kvr_plant #(
   real load_slew;  // amps per ns, 0 for an ideal step
   real load_target;
   real time_s;
+  real inductance[PHASES];  // henry, L_H unless set per phase
 
   function automatic real load_current(input real volts);
     return ((load_ohm > 0.0) ? volts / load_ohm : 0.0) + load_amps;
@@ -39,7 +40,10 @@ module kvr_plant #(
     load_slew = 0.0;
     load_target = 0.0;
     time_s = 0.0;
-    for (int p = 0; p < PHASES; p++) current[p] = 0.0;
+    for (int p = 0; p < PHASES; p++) begin
+      current[p] = 0.0;
+      inductance[p] = L_H;
+    end
     forever begin
       #(STEP_NS);
       time_s += dt;
@@ -61,7 +65,7 @@ module kvr_plant #(
           default:
           v_switch = (current[p] > 0.0) ? -DIODE_V : (current[p] < 0.0) ? VIN + DIODE_V : vout;
         endcase
-        di   = (v_switch - vout - current[p] * DCR_OHM) / L_H * dt;
+        di   = (v_switch - vout - current[p] * DCR_OHM) / inductance[p] * dt;
         next = current[p] + di;
         // Both switches off: the diode stops conducting at zero current.
         if (bridge[2*p+:2] != 2'b10 && bridge[2*p+:2] != 2'b01 && (next * current[p] <= 0.0))
@@ -88,6 +92,10 @@ module kvr_plant #(
     load_target = amps;
     load_slew   = amps_per_ns;
     if (amps_per_ns <= 0.0) load_amps = amps;
+  endtask
+
+  task automatic set_inductance(input int phase, input real henry);
+    inductance[phase] = henry;
   endtask
 
   function automatic real load_now();
