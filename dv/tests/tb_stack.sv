@@ -65,6 +65,7 @@ module tb_stack #(
   bit     stages_armed = 1'b0;  // the pins are known a few cycles into reset
   int     charge_threshold = CHARGE_THRESHOLD;
   int     forced_starter = -1;
+  real    walk_load_ohm = 0.025;
 
   // SHARED WIRES AND LINES
   logic [DIES-1:0] die_rst_n;
@@ -144,6 +145,9 @@ module tb_stack #(
   int          apb_bfm_errors[DIES];
   int          data_faults[DIES];
   bit          step_armed = 1'b0;
+  real         step_first_ns = -1.0;
+  int          step_first_die = -1;
+  logic        [2*PHASES-1:0] step_pins;  // pins at the first detection
 
   // DIES
   for (genvar d = 0; d < DIES; d++) begin : g_die
@@ -300,7 +304,8 @@ module tb_stack #(
       for (int p = 0; p < P; p++)
         if (pwm[2*p+:2] === KVR_PWM_HIGH && pwm_last[2*p+:2] !== KVR_PWM_HIGH) begin
           note_turn_on(d, p, $realtime);
-          if (step_armed && first_high_ns[d*P+p] < 0.0) first_high_ns[d*P+p] = $realtime;
+          if (step_armed && step_first_ns >= 0.0 && first_high_ns[d*P+p] < 0.0)
+            first_high_ns[d*P+p] = $realtime;
         end
       pwm_last = pwm;
     end
@@ -327,7 +332,14 @@ module tb_stack #(
     always @(posedge clk) begin
       if (verr_valid === 1'b1 && die_rst_n[d]) begin
         beyond = (verr > STEP_WINDOW) ? beyond + 1 : 0;
-        if (beyond >= 2 && step_armed && detect_ns[d] < 0.0) detect_ns[d] = $realtime;
+        if (beyond >= 2 && step_armed && detect_ns[d] < 0.0) begin
+          detect_ns[d] = $realtime;
+          if (step_first_ns < 0.0) begin
+            step_first_ns = $realtime;
+            step_first_die = d;
+            step_pins = die_pwm;
+          end
+        end
       end
     end
   end
@@ -1006,7 +1018,7 @@ module tb_stack #(
     longint timeout;
     // The load is on from power-up. It damps the discharge after each
     // charge measurement, which keeps the walk short.
-    u_plant.connect_load(VREF / (AMPS_PER_PHASE * PHASES));
+    u_plant.connect_load(walk_load_ohm);
     #(20);
     die_rst_n = '0;
     #(30);
@@ -1018,11 +1030,12 @@ module tb_stack #(
         begin
           #(release_delay_ns[dd]);
           die_rst_n[dd] = 1'b1;
+          #(1);
+          configure(dd);
         end
       join_none
     end
-    #(1);
-    configure_all();
+    wait fork;
     $display("tb_stack: configured at %0.1f us", $realtime / 1000.0);
     timeout = 80000 + 12000 * PHASES;
     wait_settled(timeout, settled);
@@ -1061,24 +1074,16 @@ module tb_stack #(
     for (int g = 0; g < PHASES; g++) first_high_ns[g] = -1.0;
     step_armed = 1'b1;
     u_plant.set_load_current(STEP_AMPS_PER_PHASE * PHASES);
-    first_die = -1;
+    step_first_ns = -1.0;
     repeat (3000) begin
       @(posedge g_die[0].clk);
-      for (int d = 0; d < DIES; d++) if (detect_ns[d] >= 0.0 && first_die < 0) first_die = d;
-      if (first_die >= 0) break;
+      if (step_first_ns >= 0.0) break;
     end
-    check(first_die >= 0, "loadstep_detected", "a die saw two samples beyond the step window");
-    if (first_die < 0) return;
-    first_ns = detect_ns[first_die];
-    for (int d = 0; d < DIES; d++)
-      if (detect_ns[d] >= 0.0 && detect_ns[d] < first_ns) begin
-        first_ns = detect_ns[d];
-        first_die = d;
-      end
-    // a phase already high at the detection counts from the detection
-    for (int g = 0; g < PHASES; g++)
-      if (die_pwm[2*g+:2] == KVR_PWM_HIGH && first_high_ns[g] >= 0.0 && first_high_ns[g] < first_ns)
-        first_high_ns[g] = first_ns;
+    check(step_first_ns >= 0.0, "loadstep_detected", "a die saw two samples beyond the step window");
+    if (step_first_ns < 0.0) return;
+    first_ns = step_first_ns;
+    first_die = step_first_die;
+    for (int g = 0; g < PHASES; g++) if (step_pins[2*g+:2] == KVR_PWM_HIGH) first_high_ns[g] = first_ns;
     wait_cycles(200);
     step_armed = 1'b0;
     tick = clock_ns[first_die];
@@ -1244,11 +1249,15 @@ module tb_stack #(
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("periods=%d", periods));
     void'($value$plusargs("report_limit=%d", REPORT_LIMIT));
+    void'($value$plusargs("walk_load=%f", walk_load_ohm));
     trace_pins = $test$plusargs("trace_pins");
     void'($urandom(seed));
     $display("tb_stack: scenario %s, seed %0d, DIES %0d, PHASES_PER_DIE %0d, DITHER_BITS %0d",
              scenario, seed, DIES, P, DITHER_BITS);
     die_rst_n = '1;
+
+    // after the plant's own time-zero settings
+    #(1);
     setup();
     watchdog_cycles = 200000 + 14000 * PHASES + 700 * longint'(periods);
     if (scenario == "load_step") watchdog_cycles += 500000;
