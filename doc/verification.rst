@@ -344,3 +344,161 @@ assertion fires, including the testbench's cycle watchdog. A build error or
 a wall-clock time-out is no kill. A survivor with an equivalence job in
 ``dv/mutants/equiv/`` is proved equivalent with eqy, and at most two
 survivors are waived in ``dv/mutants/waivers.txt``, each with its reason.
+
+Stack verification
+------------------
+
+The stack testbench (``tb_stack``) connects 1 to 8 ``kvr_top`` dies
+(``DIES``, with ``PHASES_PER_DIE`` and ``DITHER_BITS`` passed to every die)
+to one plant and one set of shared lines. Each die has its own 425 MHz clock
+with its own frequency offset and phase, its own reset, its own error ADC,
+its own APB BFM and a stage model per phase. The expected results come from
+the stack model in ``dv/model/kvr_stack_tlm.sv`` and from the
+specification, never from the design. The testbench runs in the event
+simulator and in Verilator with ``--timing``, and every run ends with
+``TEST PASSED`` or ``TEST FAILED``. A cycle watchdog on the first die's
+clock ends a run that hangs.
+
+Stack models
+~~~~~~~~~~~~
+
+=======================  ======================================================
+part                     behaviour
+=======================  ======================================================
+clocks                   2.353 ns nominal, offset drawn per seed within
+                         +/-200 ppm and distinct, or spread evenly over
+                         ``+ppm_step`` between the first and last die; edges
+                         on an absolute time grid, so rounding does not add
+                         up to a frequency error
+lines                    DATA, SYNC and ALERT are ``kvr_line_model`` wired-AND
+                         lines with a 10 ns delay, pulled by every die
+ring                     ROUT of die k drives RIN of die k+1 and the last
+                         drives the first; one die drives its own RIN; a RIN
+                         can be stuck high or low
+stages                   ``kvr_stage_model`` per phase; an open phase is cut
+                         from its inductor but still reports currents, so it
+                         is live at the token and absent at charging
+plant                    ``kvr_plant`` with one inductor per phase of the
+                         stack, each drawn within 20% of 150 nH, a shared
+                         1 mF capacitor, a resistive load and a current sink
+ADC                      ``kvr_adc_model`` per die with its own sample phase,
+                         and offsets of up to 1 LSB with ``+adc_offsets``
+APB                      ``kvr_apb_bfm`` per die, served by a process in the
+                         die's block
+=======================  ======================================================
+
+We changed ``kvr_plant`` to hold one inductance per phase (``L_H`` unless
+set), which leaves ``tb_die`` unchanged. The testbench programs each die
+after its reset release, before it leaves LISTEN:
+
+==================  ==================  ==========================================
+register            value               reason
+==================  ==================  ==========================================
+KP, KI, KD          single-die gains    every die drives the same error with its
+                    divided by the      own phases
+                    stack's phases
+CHARGE              on-time 64,         the charge takes 3 to 4 periods, so
+                    threshold 150       charge times resolve the inductances
+                    (255 for equal
+                    charge times)
+CHARGE_TIME         settle 256,         the leader's SKIP deadline covers the
+                    timeout 1,024       discharge of the 1 mF plant
+==================  ==================  ==========================================
+
+A 25 mOhm load is on from power-up. It damps the discharge after each
+measurement, so the output returns to its start level within one walk step.
+Without it the undamped plant keeps some energy after each discharge, the
+output creeps up from phase to phase and later phases reach the threshold
+at the first sample.
+
+Stack model
+~~~~~~~~~~~
+
+``kvr_stack_tlm`` is a package written from the enumeration, sequencer,
+lock and ordering specifications. Given the starter, the live masks, the
+stuck ring inputs and the phases absent at charging, it predicts each die's
+index in ring order from the starter (or JOIN), D, N at ENUM, N at START
+(the present count M) and each die's first global phase. It gives the slot
+offset ``s * floor(T / N)`` and the ideal turn-on ``s * T / N``. Its
+ordering search is a port of ``search_table`` of ``dv/model/ordering.py``
+(natural order, paired order, swap descent on the integer ripple cost), run
+on the charge-time table read from the CHARGE and SKIP frames on DATA.
+
+Monitors
+~~~~~~~~
+
+The monitors are on in every stack test.
+
+===========================  ==================================================
+monitor                      rule
+===========================  ==================================================
+register poll, every 8       dies in RUN agree on D and N; the active phases of
+frames                       the dies in RUN hold distinct slots below N, all N
+                             of them once every die with an index runs, and
+                             exactly one of them leads
+pin slot timing              every turn-on of a die in RUN is within 3 counts
+                             of the leader's SYNC pull plus ``s * T / N`` in the
+                             leader's clock
+one turn-on a slot           turn-ons binned to the nearest slot of the
+                             leader's frame, never two in one slot
+no live phase without a      a phase that turns on in RUN must be active and
+slot                         hold a slot below N
+no empty slot                with ``slot_accuracy``, ``absent_phase`` and
+                             ``equal_charge``, every slot of every frame has a
+                             turn-on
+minimum on and off times     ``kvr_pwm_checker`` bound to every die
+frames                       ``kvr_frame_checker`` bound to every die; ring
+                             faults and long pulls are errors, DATA faults are
+                             counted and reported, since several senders can
+                             cause flagged and retried frames
+===========================  ==================================================
+
+We take the leader's SYNC pull (``sync_pull_o`` rising, one cycle after its
+frame start) as the reference, because the turn-on of slot 0 comes at the
+same clock edge. All-on moves every phase out of its slot, so turn-ons from
+an ALERT fall to two frames after its rise are counted but not checked.
+While the leader is out of a stack after a reset, the register poll checks
+agreement and distinct slots only, since the protocol keeps the old members
+until three heartbeats are missed.
+
+Scenarios
+~~~~~~~~~
+
+``+scenario=NAME`` selects the scenario and the seed only draws the
+clocks, phases and inductances. Every scenario starts all dies from one
+reset release and compares the start-up with the model before it runs.
+
+==================  ===========================================================
+scenario            stimulus and expected result
+==================  ===========================================================
+``startup``         one starter with index 0, indices in ring order, agreement
+                    on D and N, first phases in ANNOUNCE, the charge table
+                    complete, slots as the ordering model, then ``+periods``
+                    frames with the monitors
+``stuck_rin``       the starter is released 8 us early; RIN of the die
+                    ``+stuck_at`` places after it in ring order is stuck
+                    (``+stuck=high`` or ``low``); D by ring timeout, and the
+                    dies left out in JOIN and tri-stated
+``slot_accuracy``   ``+periods`` frames with the fill check, clock offsets from
+                    ``+ppm_step`` or drawn
+``load_step``       regulation at 10 A a phase, then a step of 20 A a phase;
+                    every live phase of every die has its high side on within
+                    24 cycles of the first die's second sample beyond the step
+                    window
+``leader_reset``    the leader is reset under load; a new leader, the reset
+                    die back in RUN, and the full checks after recovery
+``absent_phase``    one phase open at charging; every die's N equals the
+                    present count, slots as the model, no slot empty or
+                    doubled
+``equal_charge``    threshold 255, so every charge time is 16 cycles; the
+                    ordering specification keeps the natural order
+``twins``           two dies with identical clocks, phases, ADC and sense
+                    timing; reported against the distinct-nonce assumption
+==================  ===========================================================
+
+``dv/tests/stack.list`` holds the tests that CI runs. The sweep,
+``dv/tests/sweep/stack_sweep.list``, is written by
+``dv/tests/sweep/stack_sweep.py``: start-up over every build (dies 1 to 8,
+phases 1 to 4, dither 0 to 4), slot accuracy over 2,000 periods at 50, 200,
+314 and 400 ppm and with drawn offsets at 4 and 8 dies, and the named
+scenarios at two more builds. The sweep is not in CI and has not been run.

@@ -320,9 +320,12 @@ module tb_stack #(
     always @(posedge clk) begin
       pwm_checker_errors[d] = u_dut.u_pwm_checker.errors;
       frame_checker_errors[d] = u_dut.u_frame_checker.errors;
-      data_faults[d] = u_dut.u_frame_checker.u_data.code_violations +
-          u_dut.u_frame_checker.u_data.crc_errors + u_dut.u_frame_checker.u_data.timing_errors +
-          u_dut.u_frame_checker.u_data.window_errors;
+      data_faults[d] = {
+        u_dut.u_frame_checker.u_data.code_violations[7:0],
+        u_dut.u_frame_checker.u_data.crc_errors[7:0],
+        u_dut.u_frame_checker.u_data.timing_errors[7:0],
+        u_dut.u_frame_checker.u_data.window_errors[7:0]
+      };
       apb_bfm_errors[d] = u_apb.errors;
     end
 
@@ -536,6 +539,7 @@ module tb_stack #(
   // every die with an index runs.
   bit  poll_enable = 1'b0;
   bit  stack_complete;
+  bit  stack_transient = 1'b0;  // a die has left, and the commit that drops it may not have come
   int  agree_errors = 0;
   int  perm_errors = 0;
   int  polls = 0;
@@ -613,7 +617,7 @@ module tb_stack #(
     end
     if (first < 0) return;
     for (int s = 0; s < 32; s++) if (used[s] > 1) bad_perm = 1'b1;
-    if (stack_complete || require_complete) begin
+    if ((stack_complete && !stack_transient) || require_complete) begin
       if (active_count != n) bad_perm = 1'b1;
       for (int s = 0; s < n; s++) if (used[s] != 1) bad_perm = 1'b1;
       if (leaders != 1) bad_agree = 1'b1;
@@ -1128,6 +1132,7 @@ module tb_stack #(
     while (apb_busy[old_leader]) #(1);
     apb_busy[old_leader] = 1'b1;
     $display("tb_stack: leader die %0d reset at %0.1f us", old_leader, $realtime / 1000.0);
+    stack_transient = 1'b1;
     die_rst_n[old_leader] = 1'b0;
     wait_cycles(100);
     die_rst_n[old_leader] = 1'b1;
@@ -1151,7 +1156,8 @@ module tb_stack #(
     end
     for (int d = 0; d < DIES; d++) $display("tb_stack: %s", die_line(d));
     check(back, "leader_reset_recovered", "every die back in RUN with one leader");
-    check(leader_die != old_leader || DIES == 1, "new_leader", $sformatf(
+    stack_transient = 1'b0;
+    check(leader_die >= 0 && (leader_die != old_leader || DIES == 1), "new_leader", $sformatf(
           "leader die %0d, reset die %0d", leader_die, old_leader));
     if (back) begin
       check_agreement(1'b1);
@@ -1214,7 +1220,10 @@ module tb_stack #(
     end
     check(pwm_errors == 0, "pwm_checker", $sformatf("%0d min time or code errors", pwm_errors));
     check(frame_errors == 0, "frame_checker", $sformatf("%0d ring faults or long pulls", frame_errors));
-    for (int d = 0; d < DIES; d++) report($sformatf("die%0d_data_faults_seen", d), data_faults[d]);
+    for (int d = 0; d < DIES; d++)
+      $display("tb_stack: die %0d DATA faults seen, violations %0d CRC %0d timing %0d window %0d", d,
+               data_faults[d][31:24], data_faults[d][23:16], data_faults[d][15:8],
+               data_faults[d][7:0]);
     check(apb_errors == 0, "apb_bfm", $sformatf("%0d transfers without PREADY", apb_errors));
     $display("RESULT checks %0d failed %0d at %0.1f us, die 0 cycle %0d", checks, errors,
              $realtime / 1000.0, g_die[0].cycle);
