@@ -432,10 +432,11 @@ The monitors are on in every stack test.
 ===========================  ==================================================
 monitor                      rule
 ===========================  ==================================================
-register poll, every 8       dies in RUN agree on D and N; the active phases of
-frames                       the dies in RUN hold distinct slots below N, all N
-                             of them once every die with an index runs, and
-                             exactly one of them leads
+register poll, every 8       dies in RUN agree on D and N and report a valid
+frames                       permutation; the active phases of the dies in RUN
+                             hold distinct slots below N, all N of them once
+                             every die with an index runs, and exactly one of
+                             them leads
 pin slot timing              every turn-on of a die in RUN is within 3 counts
                              of the leader's SYNC pull plus ``s * T / N`` in the
                              leader's clock

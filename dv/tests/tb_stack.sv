@@ -570,13 +570,14 @@ module tb_stack #(
 
   function automatic string die_line(input int d);
     return $sformatf(
-        "die %0d state %0d index %0d leader %0d D %0d N %0d live %b active %b slots %0d %0d %0d %0d",
+        "die %0d state %0d index %0d leader %0d D %0d N %0d valid %0d live %b active %b slots %0d %0d %0d %0d",
         d,
         die_state[d],
         die_index[d],
         die_leader[d],
         die_dies[d],
         die_phases[d],
+        die_perm_valid[d],
         die_live[d],
         die_active[d],
         die_slot[d][0],
@@ -605,6 +606,7 @@ module tb_stack #(
           n = die_phases[d];
           dcount = die_dies[d];
         end else if (die_phases[d] != n || die_dies[d] != dcount) bad_agree = 1'b1;
+        if (!die_perm_valid[d]) bad_perm = 1'b1;
         for (int p = 0; p < P; p++)
           if (die_active[d][p]) begin
             active_count++;
