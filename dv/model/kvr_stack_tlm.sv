@@ -9,13 +9,13 @@ package kvr_stack_tlm;
   localparam int PASS_LIMIT = 3;
 
   typedef struct {
-    int dies;                      // D
-    int phases_enum;               // N carried by ENUM
-    int phases_start;              // N carried by START, the present count M
-    bit ring_closed;               // the token returned to the starter
-    int index[TLM_DIES];           // -1 for a die that joins
+    int dies;                       // D
+    int phases_enum;                // N carried by ENUM
+    int phases_start;               // N carried by START, the present count M
+    bit ring_closed;                // the token returned to the starter
+    int index[TLM_DIES];            // -1 for a die that joins
     int first_phase[TLM_DIES];
-    int global_phase[TLM_DIES][4]; // -1 for a local phase that is not live
+    int global_phase[TLM_DIES][4];  // -1 for a local phase that is not live
   } enum_result_t;
 
   // ENUMERATION
@@ -57,16 +57,16 @@ package kvr_stack_tlm;
     phase = 0;
     result.phases_start = 0;
     for (int k = 0; k < count; k++)
-      for (int d = 0; d < dies; d++)
-        if (result.index[d] == k) begin
-          result.first_phase[d] = phase;
-          for (int p = 0; p < 4; p++)
-            if (live_mask[d][p]) begin
-              result.global_phase[d][p] = phase;
-              phase++;
-              if (!absent_at_charge[d][p]) result.phases_start++;
-            end
-        end
+    for (int d = 0; d < dies; d++)
+    if (result.index[d] == k) begin
+      result.first_phase[d] = phase;
+      for (int p = 0; p < 4; p++)
+      if (live_mask[d][p]) begin
+        result.global_phase[d][p] = phase;
+        phase++;
+        if (!absent_at_charge[d][p]) result.phases_start++;
+      end
+    end
     result.phases_enum = phase;
     return result;
   endfunction
@@ -98,8 +98,8 @@ package kvr_stack_tlm;
     active = 0;
     for (int k = 1; k <= whole; k++) active += slot_weight[count-k];
     value = 0;
-    high = 0;
-    low = 0;
+    high  = 0;
+    low   = 0;
     for (int s = 0; s < count; s++) begin
       active += slot_weight[s];
       slope = ((count * active) << 8) - offset;
@@ -130,7 +130,7 @@ package kvr_stack_tlm;
     for (int phase = 0; phase < count; phase++) begin
       rank = 0;
       for (int other = 0; other < count; other++)
-        if (times[other] < times[phase] || (times[other] == times[phase] && other < phase)) rank++;
+      if (times[other] < times[phase] || (times[other] == times[phase] && other < phase)) rank++;
       if (rank % 2) order[rank/2+pairs] = phase;
       else if (rank / 2 == pairs) order[count-1] = phase;
       else order[rank/2] = phase;
@@ -151,17 +151,18 @@ package kvr_stack_tlm;
     count = 0;
     for (int g = 0; g < TLM_PHASES; g++) slot[g] = -1;
     for (int g = 0; g < phases; g++)
-      if (charge_table[g] != TLM_CHARGE_ABSENT) begin
-        present[count] = g;
-        times[count] = charge_table[g];
-        count++;
-      end
+    if (charge_table[g] != TLM_CHARGE_ABSENT) begin
+      present[count] = g;
+      times[count]   = charge_table[g];
+      count++;
+    end
     if (count == 0) return;
 
     // weights from the shortest time
     shortest = times[0];
     for (int k = 1; k < count; k++) if (times[k] < shortest) shortest = times[k];
-    for (int k = 0; k < count; k++) weight[k] = ((shortest * shortest) << 12) / (times[k] * times[k]);
+    for (int k = 0; k < count; k++)
+    weight[k] = ((shortest * shortest) << 12) / (times[k] * times[k]);
 
     paired_order(count, times, order);
     if (!paired_only) begin
@@ -169,19 +170,19 @@ package kvr_stack_tlm;
       for (int pass = 0; pass < PASS_LIMIT; pass++) begin
         swapped = 1'b0;
         for (int a = 0; a < count - 1; a++)
-          for (int b = a + 1; b < count; b++) begin
-            keep = order[a];
-            order[a] = order[b];
-            order[b] = keep;
-            trial = order_cost(count, order, weight, duty);
-            if (trial < best) begin
-              best = trial;
-              swapped = 1'b1;
-            end else begin
-              order[b] = order[a];
-              order[a] = keep;
-            end
+        for (int b = a + 1; b < count; b++) begin
+          keep = order[a];
+          order[a] = order[b];
+          order[b] = keep;
+          trial = order_cost(count, order, weight, duty);
+          if (trial < best) begin
+            best = trial;
+            swapped = 1'b1;
+          end else begin
+            order[b] = order[a];
+            order[a] = keep;
           end
+        end
         if (!swapped) break;
       end
 

@@ -46,40 +46,40 @@ module tb_stack #(
   localparam real PERIOD_COUNTS = 531.25;
   localparam longint PERIOD_FIXED = 'h21340;
   localparam int FRAME_CYCLES = 532;
-  int REPORT_LIMIT = 10;
+  int                   REPORT_LIMIT = 10;
 
   // SCENARIO SETTINGS, fixed before the clocks start
-  string  scenario = "startup";
-  int     seed = 1;
-  int     periods = 200;
-  real    ppm[DIES];
-  real    clock_ns[DIES];
-  real    clock_phase_ns[DIES];
-  real    release_delay_ns[DIES];
-  real    adc_offset_v[DIES];
-  bit     rin_stuck_high[DIES];
-  bit     rin_stuck_low[DIES];
-  bit     [3:0] phase_open[DIES];
-  bit     twins = 1'b0;
-  bit     setup_done = 1'b0;
-  bit     stages_armed = 1'b0;  // the pins are known a few cycles into reset
-  int     charge_threshold = CHARGE_THRESHOLD;
-  int     forced_starter = -1;
-  real    walk_load_ohm = 0.025;
+  string                scenario = "startup";
+  int                   seed = 1;
+  int                   periods = 200;
+  real                  ppm                                                                [  DIES];
+  real                  clock_ns                                                           [  DIES];
+  real                  clock_phase_ns                                                     [  DIES];
+  real                  release_delay_ns                                                   [  DIES];
+  real                  adc_offset_v                                                       [  DIES];
+  bit                   rin_stuck_high                                                     [  DIES];
+  bit                   rin_stuck_low                                                      [  DIES];
+  bit    [         3:0] phase_open                                                         [  DIES];
+  bit                   twins = 1'b0;
+  bit                   setup_done = 1'b0;
+  bit                   stages_armed = 1'b0;  // the pins are known a few cycles into reset
+  int                   charge_threshold = CHARGE_THRESHOLD;
+  int                   forced_starter = -1;
+  real                  walk_load_ohm = 0.025;
 
   // SHARED WIRES AND LINES
-  logic [DIES-1:0] die_rst_n;
-  wire  [DIES-1:0] die_data_pull;
-  wire  [DIES-1:0] die_sync_pull;
-  wire  [DIES-1:0] die_alert_pull;
-  wire  [DIES-1:0] die_rout;
-  wire  [2*PHASES-1:0] die_pwm;
-  wire  [2*PHASES-1:0] plant_bridge;
-  wire  data_line;
-  wire  sync_line;
-  wire  alert_line;
-  real  phase_current[PHASES];
-  real  vout;
+  logic  [    DIES-1:0] die_rst_n;
+  wire   [    DIES-1:0] die_data_pull;
+  wire   [    DIES-1:0] die_sync_pull;
+  wire   [    DIES-1:0] die_alert_pull;
+  wire   [    DIES-1:0] die_rout;
+  wire   [2*PHASES-1:0] die_pwm;
+  wire   [2*PHASES-1:0] plant_bridge;
+  wire                  data_line;
+  wire                  sync_line;
+  wire                  alert_line;
+  real                  phase_current                                                      [PHASES];
+  real                  vout;
 
   kvr_line_model #(
       .PULLERS (DIES),
@@ -118,59 +118,59 @@ module tb_stack #(
   // APB REQUESTS
   // Each die's BFM is served by a process in its own block, because a
   // generate block cannot be indexed by a variable.
-  int          apb_req[DIES];
-  int          apb_ack[DIES];
-  bit          apb_busy[DIES];
-  bit          apb_write[DIES];
+  int apb_req[DIES];
+  int apb_ack[DIES];
+  bit apb_busy[DIES];
+  bit apb_write[DIES];
   logic [11:0] apb_addr[DIES];
   logic [31:0] apb_wdata[DIES];
   logic [31:0] apb_rdata[DIES];
-  logic        apb_err[DIES];
+  logic apb_err[DIES];
 
   // MONITOR STATE
-  int          die_state[DIES];
-  int          die_index[DIES];  // -1 without a valid index
-  bit          die_leader[DIES];
-  bit          die_regulating[DIES];
-  bit          [3:0] die_live[DIES];
-  bit          [3:0] die_active[DIES];
-  int          die_dies[DIES];
-  int          die_phases[DIES];
-  bit          die_perm_valid[DIES];
-  int          die_slot[DIES][4];
-  real         detect_ns[DIES];
-  real         first_high_ns[PHASES];
-  int          pwm_checker_errors[DIES];
-  int          frame_checker_errors[DIES];
-  int          apb_bfm_errors[DIES];
-  int          data_faults[DIES];
-  bit          step_armed = 1'b0;
-  real         step_first_ns = -1.0;
-  int          step_first_die = -1;
-  logic        [2*PHASES-1:0] step_pins;  // pins at the first detection
+  int die_state[DIES];
+  int die_index[DIES];  // -1 without a valid index
+  bit die_leader[DIES];
+  bit die_regulating[DIES];
+  bit [3:0] die_live[DIES];
+  bit [3:0] die_active[DIES];
+  int die_dies[DIES];
+  int die_phases[DIES];
+  bit die_perm_valid[DIES];
+  int die_slot[DIES][4];
+  real detect_ns[DIES];
+  real first_high_ns[PHASES];
+  int pwm_checker_errors[DIES];
+  int frame_checker_errors[DIES];
+  int apb_bfm_errors[DIES];
+  int data_faults[DIES];
+  bit step_armed = 1'b0;
+  real step_first_ns = -1.0;
+  int step_first_die = -1;
+  logic [2*PHASES-1:0] step_pins;  // pins at the first detection
 
   // DIES
   for (genvar d = 0; d < DIES; d++) begin : g_die
-    logic             clk = 1'b0;
-    longint           cycle = 0;
-    wire  [     11:0] paddr;
-    wire              psel;
-    wire              penable;
-    wire              pwrite;
-    wire  [     31:0] pwdata;
-    wire  [     31:0] prdata;
-    wire              pready;
-    wire              pslverr;
-    wire  [  2*P-1:0] pwm;
-    wire  [ 10*P-1:0] isense;
-    wire  [    P-1:0] isense_valid;
-    wire signed [8:0] verr;
-    wire              verr_valid;
-    wire              data_pull;
-    wire              sync_pull;
-    wire              alert_pull;
-    wire              rout;
-    wire              rin;
+    logic                  clk = 1'b0;
+    longint                cycle = 0;
+    wire        [    11:0] paddr;
+    wire                   psel;
+    wire                   penable;
+    wire                   pwrite;
+    wire        [    31:0] pwdata;
+    wire        [    31:0] prdata;
+    wire                   pready;
+    wire                   pslverr;
+    wire        [ 2*P-1:0] pwm;
+    wire        [10*P-1:0] isense;
+    wire        [   P-1:0] isense_valid;
+    wire signed [     8:0] verr;
+    wire                   verr_valid;
+    wire                   data_pull;
+    wire                   sync_pull;
+    wire                   alert_pull;
+    wire                   rout;
+    wire                   rin;
 
     assign rin = rin_stuck_high[d] ? 1'b1 : rin_stuck_low[d] ? 1'b0 : die_rout[(d+DIES-1)%DIES];
     assign die_data_pull[d] = data_pull;
@@ -292,8 +292,8 @@ module tb_stack #(
         if (apb_write[d]) u_apb.write(apb_addr[d], apb_wdata[d], slverr);
         else u_apb.read(apb_addr[d], data, slverr);
         apb_rdata[d] = data;
-        apb_err[d] = slverr;
-        apb_ack[d] = apb_req[d];
+        apb_err[d]   = slverr;
+        apb_ack[d]   = apb_req[d];
       end
     end
 
@@ -302,11 +302,11 @@ module tb_stack #(
 
     always @(pwm) begin
       for (int p = 0; p < P; p++)
-        if (pwm[2*p+:2] === KVR_PWM_HIGH && pwm_last[2*p+:2] !== KVR_PWM_HIGH) begin
-          note_turn_on(d, p, $realtime);
-          if (step_armed && step_first_ns >= 0.0 && first_high_ns[d*P+p] < 0.0)
-            first_high_ns[d*P+p] = $realtime;
-        end
+      if (pwm[2*p+:2] === KVR_PWM_HIGH && pwm_last[2*p+:2] !== KVR_PWM_HIGH) begin
+        note_turn_on(d, p, $realtime);
+        if (step_armed && step_first_ns >= 0.0 && first_high_ns[d*P+p] < 0.0)
+          first_high_ns[d*P+p] = $realtime;
+      end
       pwm_last = pwm;
     end
 
@@ -398,9 +398,9 @@ module tb_stack #(
   task automatic apb(input int d, input bit write, input logic [11:0] addr,
                      input logic [31:0] wdata, output logic [31:0] rdata);
     while (apb_busy[d]) #(1);
-    apb_busy[d] = 1'b1;
+    apb_busy[d]  = 1'b1;
     apb_write[d] = write;
-    apb_addr[d] = addr;
+    apb_addr[d]  = addr;
     apb_wdata[d] = wdata;
     apb_req[d]++;
     // Polled, because a wait on an element picked by a variable index was
@@ -451,13 +451,13 @@ module tb_stack #(
     // clock offsets, distinct unless the dies are twins
     if ($value$plusargs("ppm_step=%d", ppm_step)) begin
       for (int d = 0; d < DIES; d++)
-        ppm[d] = (DIES == 1) ? 0.0 : -ppm_step / 2.0 + ppm_step * d / real'(DIES - 1);
+      ppm[d] = (DIES == 1) ? 0.0 : -ppm_step / 2.0 + ppm_step * d / real'(DIES - 1);
     end else begin
       do begin
         distinct = 1'b1;
         for (int d = 0; d < DIES; d++) ppm[d] = draw_ppm();
         for (int a = 0; a < DIES; a++)
-          for (int b = a + 1; b < DIES; b++) if (ppm[a] == ppm[b]) distinct = 1'b0;
+        for (int b = a + 1; b < DIES; b++) if (ppm[a] == ppm[b]) distinct = 1'b0;
       end while (!distinct);
     end
     if (scenario == "twins") begin
@@ -505,8 +505,8 @@ module tb_stack #(
     // inductances within 20% of nominal, except for equal charge times
     for (int g = 0; g < PHASES; g++)
       if (scenario != "equal_charge" && scenario != "twins")
-        u_plant.set_inductance(g, 150.0e-9 * (1.0 + L_SPREAD * (real'($urandom_range(2000)) /
-                                                                  1000.0 - 1.0)));
+        u_plant.set_inductance(g, 150.0e-9 * (1.0 + L_SPREAD * (real'($urandom_range(2000
+                               )) / 1000.0 - 1.0)));
   endtask
 
   // CONFIGURATION OF ONE DIE
@@ -537,18 +537,18 @@ module tb_stack #(
   // The dies in RUN must agree on D and N, and the active phases of the
   // dies in RUN must hold distinct slots below N, all N of them once
   // every die with an index runs.
-  bit  poll_enable = 1'b0;
-  bit  stack_complete;
-  bit  stack_transient = 1'b0;  // a die has left, and the commit that drops it may not have come
-  int  agree_errors = 0;
-  int  perm_errors = 0;
-  int  polls = 0;
+  bit poll_enable = 1'b0;
+  bit stack_complete;
+  bit stack_transient = 1'b0;  // a die has left, and the commit that drops it may not have come
+  int agree_errors = 0;
+  int perm_errors = 0;
+  int polls = 0;
 
   task automatic poll_die(input int d);
     logic [31:0] status, stack, slots;
     if (die_rst_n[d] !== 1'b1) begin
-      die_state[d] = -1;
-      die_index[d] = -1;
+      die_state[d]  = -1;
+      die_index[d]  = -1;
       die_leader[d] = 1'b0;
       die_active[d] = '0;
       return;
@@ -608,11 +608,11 @@ module tb_stack #(
         end else if (die_phases[d] != n || die_dies[d] != dcount) bad_agree = 1'b1;
         if (!die_perm_valid[d]) bad_perm = 1'b1;
         for (int p = 0; p < P; p++)
-          if (die_active[d][p]) begin
-            active_count++;
-            if (die_slot[d][p] >= die_phases[d]) bad_perm = 1'b1;
-            else used[die_slot[d][p]]++;
-          end
+        if (die_active[d][p]) begin
+          active_count++;
+          if (die_slot[d][p] >= die_phases[d]) bad_perm = 1'b1;
+          else used[die_slot[d][p]]++;
+        end
       end else if (die_index[d] >= 0 || die_state[d] < 0) begin
         stack_complete = 1'b0;
       end
@@ -693,7 +693,7 @@ module tb_stack #(
     int found;
     found = -1;
     for (int d = 0; d < DIES; d++)
-      if (die_state[d] == KVR_ST_RUN && die_leader[d] && found < 0) found = d;
+    if (die_state[d] == KVR_ST_RUN && die_leader[d] && found < 0) found = d;
     if (found != leader_die) begin
       leader_die = found;
       leader_rises.delete();
@@ -748,8 +748,15 @@ module tb_stack #(
           slot >= n) begin
         noslot_errors++;
         if (noslot_errors <= REPORT_LIMIT)
-          $display("pin monitor: die %0d phase %0d turned on at %0.1f ns with no slot (%s)",
-                   item.die, item.phase, item.at, die_line(item.die));
+          $display(
+              "pin monitor: die %0d phase %0d turned on at %0.1f ns with no slot (%s)",
+              item.die,
+              item.phase,
+              item.at,
+              die_line(
+                  item.die
+              )
+          );
         continue;
       end
 
@@ -764,13 +771,21 @@ module tb_stack #(
           best_frame = k;
         end
       end
-      if ((best < 0 ? -best : best) > worst_slot_error) worst_slot_error = (best < 0 ? -best : best);
+      if ((best < 0 ? -best : best) > worst_slot_error)
+        worst_slot_error = (best < 0 ? -best : best);
       if (best > SLOT_LIMIT || best < -SLOT_LIMIT) begin
         slot_errors++;
         if (first_slot_error_frame < 0) first_slot_error_frame = leader_frames;
         if (slot_errors <= REPORT_LIMIT)
-          $display("pin monitor: die %0d phase %0d slot %0d of %0d turned on %0.2f counts off, leader frame %0d",
-                   item.die, item.phase, slot, n, best, leader_frames);
+          $display(
+              "pin monitor: die %0d phase %0d slot %0d of %0d turned on %0.2f counts off, leader frame %0d",
+              item.die,
+              item.phase,
+              slot,
+              n,
+              best,
+              leader_frames
+          );
       end
 
       // occupancy of the nearest slot
@@ -790,8 +805,14 @@ module tb_stack #(
         frame_fill[key]++;
         double_errors++;
         if (double_errors <= REPORT_LIMIT)
-          $display("pin monitor: slot %0d of leader frame %0d turned on twice, die %0d phase %0d at %0.2f slots",
-                   bin, frame_number, item.die, item.phase, rel);
+          $display(
+              "pin monitor: slot %0d of leader frame %0d turned on twice, die %0d phase %0d at %0.2f slots",
+              bin,
+              frame_number,
+              item.die,
+              item.phase,
+              rel
+          );
       end else begin
         frame_fill[key] = 1;
       end
@@ -803,11 +824,11 @@ module tb_stack #(
     if (fill_check && leader_frames - 3 > fill_from_frame) begin
       frame_number = leader_frames - 3;
       for (int s = 0; s < n; s++)
-        if (!frame_fill.exists(frame_number * 64 + s)) begin
-          empty_errors++;
-          if (empty_errors <= REPORT_LIMIT)
-            $display("pin monitor: slot %0d of leader frame %0d had no turn-on", s, frame_number);
-        end
+      if (!frame_fill.exists(frame_number * 64 + s)) begin
+        empty_errors++;
+        if (empty_errors <= REPORT_LIMIT)
+          $display("pin monitor: slot %0d of leader frame %0d had no turn-on", s, frame_number);
+      end
     end
     begin
       longint stale[$];
@@ -840,7 +861,7 @@ module tb_stack #(
   endtask
 
   task automatic pins_off();
-    pin_check = 1'b0;
+    pin_check  = 1'b0;
     fill_check = 1'b0;
   endtask
 
@@ -849,13 +870,13 @@ module tb_stack #(
   task automatic wait_settled(input longint timeout, output bit settled);
     longint limit;
     int running, joined, listening;
-    limit = g_die[0].cycle + timeout;
+    limit   = g_die[0].cycle + timeout;
     settled = 1'b0;
     while (!settled && g_die[0].cycle < limit) begin
       wait_cycles(2000);
       poll_all();
       running = 0;
-      joined = 0;
+      joined  = 0;
       for (int d = 0; d < DIES; d++) begin
         if (die_state[d] == KVR_ST_RUN) running++;
         if (die_state[d] == KVR_ST_JOIN) joined++;
@@ -867,7 +888,8 @@ module tb_stack #(
 
   function automatic int find_frames(input logic [3:0] ftype, ref frame_t found[$]);
     found.delete();
-    foreach (data_frames[i]) if (data_frames[i].ftype == ftype && data_frames[i].crc_ok && !data_frames[i].flagged)
+    foreach (data_frames[i])
+    if (data_frames[i].ftype == ftype && data_frames[i].crc_ok && !data_frames[i].flagged)
       found.push_back(data_frames[i]);
     return found.size();
   endfunction
@@ -908,26 +930,27 @@ module tb_stack #(
     end
     expected = predict_enum(DIES, starter, live_mask, stuck, absent);
     $display("tb_stack: model D %0d, N %0d at ENUM, %0d at START, ring %s", expected.dies,
-             expected.phases_enum, expected.phases_start, expected.ring_closed ? "closed" :
-                                                                                 "timed out");
+             expected.phases_enum, expected.phases_start,
+             expected.ring_closed ? "closed" : "timed out");
     for (int d = 0; d < DIES; d++) begin
       if (expected.index[d] >= 0)
-        check(die_state[d] == KVR_ST_RUN && die_index[d] == expected.index[d] &&
+        check(
+            die_state[d] == KVR_ST_RUN && die_index[d] == expected.index[d] &&
                   die_dies[d] == expected.dies && die_phases[d] == expected.phases_start,
-              $sformatf("die%0d_run", d), $sformatf(
-              "state %0d index %0d D %0d N %0d, expected RUN index %0d D %0d N %0d",
-              die_state[d],
-              die_index[d],
-              die_dies[d],
-              die_phases[d],
-              expected.index[d],
-              expected.dies,
-              expected.phases_start
-              ));
+            $sformatf("die%0d_run", d), $sformatf(
+            "state %0d index %0d D %0d N %0d, expected RUN index %0d D %0d N %0d",
+            die_state[d],
+            die_index[d],
+            die_dies[d],
+            die_phases[d],
+            expected.index[d],
+            expected.dies,
+            expected.phases_start
+            ));
       else
         check(die_state[d] == KVR_ST_JOIN && die_active[d] == 4'h0, $sformatf("die%0d_join", d),
-              $sformatf("state %0d active %b, expected JOIN and tri-stated", die_state[d],
-                        die_active[d]));
+              $sformatf(
+              "state %0d active %b, expected JOIN and tri-stated", die_state[d], die_active[d]));
     end
 
     // frames
@@ -938,7 +961,8 @@ module tb_stack #(
       if (frames[i].payload[23:20] != expected.dies || frames[i].payload[19:14] != expected.phases_enum)
         ok = 1'b0;
     check(ok, "enum_frames", $sformatf(
-          "%0d ENUM frames, expected D %0d N %0d", enum_count, expected.dies, expected.phases_enum));
+          "%0d ENUM frames, expected D %0d N %0d", enum_count, expected.dies, expected.phases_enum
+          ));
     start_count = find_frames(KVR_FT_START, frames);
     ok = start_count == 1;
     foreach (frames[i])
@@ -957,14 +981,17 @@ module tb_stack #(
       if (expected.index[d] >= 0) begin
         ok = 1'b0;
         foreach (frames[i])
-          if (frames[i].id[7:5] == expected.index[d] &&
+        if (frames[i].id[7:5] == expected.index[d] &&
               frames[i].payload[11:0] == enum_tag &&
               frames[i].payload[23:19] == expected.first_phase[d] &&
               frames[i].payload[18:16] == P)
-            ok = 1'b1;
+          ok = 1'b1;
         check(ok, $sformatf("die%0d_first_phase", d), $sformatf(
-              "ANNOUNCE of index %0d with first phase %0d and %0d live", expected.index[d],
-              expected.first_phase[d], P));
+              "ANNOUNCE of index %0d with first phase %0d and %0d live",
+              expected.index[d],
+              expected.first_phase[d],
+              P
+              ));
       end
 
     // charge-time table from CHARGE and SKIP frames
@@ -987,7 +1014,8 @@ module tb_stack #(
         if (g >= 0)
           check((table_times[g] == TLM_CHARGE_ABSENT) == phase_open[d][p], $sformatf(
                 "die%0d_phase%0d_charge", d, p), $sformatf(
-                "global %0d time %0d, %s", g, table_times[g], phase_open[d][p] ? "open" : "fitted"));
+                "global %0d time %0d, %s", g, table_times[g], phase_open[d][p] ? "open" : "fitted"
+                ));
       end
 
     // slots against the ordering model
@@ -1006,8 +1034,8 @@ module tb_stack #(
         detail = {detail, $sformatf(" g%0d:%0d/%0d", g, die_slot[d][p], model_slot[g])};
       end
     check(ok, "slots_match_ordering_model", {"die/model", detail});
-    $display("tb_stack: slots %s the paired order of the sequencer section", paired_same ?
-                                                                             "match" : "differ from");
+    $display("tb_stack: slots %s the paired order of the sequencer section",
+             paired_same ? "match" : "differ from");
   endtask
 
   // Observes the stack for a number of leader frames with the monitors on.
@@ -1052,14 +1080,14 @@ module tb_stack #(
   // REGULATION
   task automatic wait_regulating(input longint timeout, output bit reached);
     longint limit;
-    limit = g_die[0].cycle + timeout;
+    limit   = g_die[0].cycle + timeout;
     reached = 1'b0;
     while (!reached && g_die[0].cycle < limit) begin
       wait_cycles(4000);
       poll_all();
       reached = 1'b1;
       for (int d = 0; d < DIES; d++)
-        if (die_state[d] == KVR_ST_RUN && !die_regulating[d]) reached = 1'b0;
+      if (die_state[d] == KVR_ST_RUN && !die_regulating[d]) reached = 1'b0;
     end
     check(reached, "regulating", "every die in RUN ends soft-start");
   endtask
@@ -1085,11 +1113,13 @@ module tb_stack #(
       @(posedge g_die[0].clk);
       if (step_first_ns >= 0.0) break;
     end
-    check(step_first_ns >= 0.0, "loadstep_detected", "a die saw two samples beyond the step window");
+    check(step_first_ns >= 0.0, "loadstep_detected",
+          "a die saw two samples beyond the step window");
     if (step_first_ns < 0.0) return;
-    first_ns = step_first_ns;
+    first_ns  = step_first_ns;
     first_die = step_first_die;
-    for (int g = 0; g < PHASES; g++) if (step_pins[2*g+:2] == KVR_PWM_HIGH) first_high_ns[g] = first_ns;
+    for (int g = 0; g < PHASES; g++)
+      if (step_pins[2*g+:2] == KVR_PWM_HIGH) first_high_ns[g] = first_ns;
     wait_cycles(200);
     step_armed = 1'b0;
     tick = clock_ns[first_die];
@@ -1103,15 +1133,23 @@ module tb_stack #(
           if (delay > worst) worst = delay;
           if (delay > STEP_LIMIT) begin
             late++;
-            $display("load step: die %0d phase %0d high side %0.1f cycles after detection at die %0d",
-                     d, p, delay, first_die);
+            $display(
+                "load step: die %0d phase %0d high side %0.1f cycles after detection at die %0d",
+                d, p, delay, first_die);
           end
         end
     measure("stack_loadstep_to_high_side_cycles", worst, STEP_LIMIT);
-    check(late == 0, "loadstep_every_phase", $sformatf("%0d phases later than %0d cycles", late,
-                                                       STEP_LIMIT));
+    check(late == 0, "loadstep_every_phase", $sformatf(
+          "%0d phases later than %0d cycles", late, STEP_LIMIT));
     wait_cycles(20000);
     check(alert_line === 1'b1, "loadstep_alert_released", "ALERT high after all-on");
+    for (int d = 0; d < DIES; d++) begin
+      logic [31:0] fault, status;
+      read_reg(d, KVR_REG_FAULT, fault);
+      read_reg(d, KVR_REG_STATUS, status);
+      $display("tb_stack: die %0d after the load step, FAULT 0x%08h STATUS 0x%08h ALERT pull %b",
+               d, fault, status, die_alert_pull[d]);
+    end
   endtask
 
   // LEADER RESET UNDER LOAD
@@ -1138,7 +1176,7 @@ module tb_stack #(
     die_rst_n[old_leader] = 1'b0;
     wait_cycles(100);
     die_rst_n[old_leader] = 1'b1;
-    apb_busy[old_leader] = 1'b0;
+    apb_busy[old_leader]  = 1'b0;
     configure(old_leader);
     poll_enable = 1'b1;
 
@@ -1173,7 +1211,7 @@ module tb_stack #(
   task automatic report_twins();
     int leaders, index0;
     leaders = 0;
-    index0 = 0;
+    index0  = 0;
     for (int d = 0; d < DIES; d++) begin
       if (die_leader[d]) leaders++;
       if (die_index[d] == 0) index0++;
@@ -1187,15 +1225,15 @@ module tb_stack #(
   // FINISH
   task automatic finish_test();
     int pwm_errors, frame_errors, apb_errors, stage_errors;
-    pwm_errors = 0;
+    pwm_errors   = 0;
     frame_errors = 0;
-    apb_errors = 0;
+    apb_errors   = 0;
     stage_errors = 0;
     pins_off();
     poll_enable = 1'b0;
     check(agree_errors == 0, "monitor_agreement", $sformatf(
-          "%0d polls of %0d with dies in RUN disagreeing on D, N or the leader", agree_errors,
-          polls));
+          "%0d polls of %0d with dies in RUN disagreeing on D, N or the leader", agree_errors, polls
+          ));
     check(perm_errors == 0, "monitor_permutation", $sformatf(
           "%0d polls of %0d with active slots not a bijection", perm_errors, polls));
     check(pin_checked > 0, "monitor_pins_ran", $sformatf("%0d turn-ons checked", pin_checked));
@@ -1221,11 +1259,17 @@ module tb_stack #(
       apb_errors += apb_bfm_errors[d];
     end
     check(pwm_errors == 0, "pwm_checker", $sformatf("%0d min time or code errors", pwm_errors));
-    check(frame_errors == 0, "frame_checker", $sformatf("%0d ring faults or long pulls", frame_errors));
+    check(frame_errors == 0, "frame_checker", $sformatf(
+          "%0d ring faults or long pulls", frame_errors));
     for (int d = 0; d < DIES; d++)
-      $display("tb_stack: die %0d DATA faults seen, violations %0d CRC %0d timing %0d window %0d", d,
-               data_faults[d][31:24], data_faults[d][23:16], data_faults[d][15:8],
-               data_faults[d][7:0]);
+      $display(
+          "tb_stack: die %0d DATA faults seen, violations %0d CRC %0d timing %0d window %0d",
+          d,
+          data_faults[d][31:24],
+          data_faults[d][23:16],
+          data_faults[d][15:8],
+          data_faults[d][7:0]
+      );
     check(apb_errors == 0, "apb_bfm", $sformatf("%0d transfers without PREADY", apb_errors));
     $display("RESULT checks %0d failed %0d at %0.1f us, die 0 cycle %0d", checks, errors,
              $realtime / 1000.0, g_die[0].cycle);
@@ -1249,7 +1293,8 @@ module tb_stack #(
     if ($test$plusargs("trace_vout"))
       forever begin
         #(500);
-        $display("trace %0.1f us vout %0.4f pwm %b verr0 %0d", $realtime / 1000.0, vout, die_pwm, g_die[0].verr);
+        $display("trace %0.1f us vout %0.4f pwm %b verr0 %0d", $realtime / 1000.0, vout, die_pwm,
+                 g_die[0].verr);
       end
   end
 
@@ -1282,8 +1327,9 @@ module tb_stack #(
       else check_startup();
       check_agreement(1'b1);
       wait_cycles(4 * FRAME_CYCLES);
-      observe(periods, scenario == "slot_accuracy" || scenario == "absent_phase" ||
-              scenario == "equal_charge");
+      observe(
+          periods,
+          scenario == "slot_accuracy" || scenario == "absent_phase" || scenario == "equal_charge");
       if (scenario == "load_step") run_load_step();
       if (scenario == "leader_reset") run_leader_reset();
     end
