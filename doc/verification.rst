@@ -503,3 +503,56 @@ scenario            stimulus and expected result
 phases 1 to 4, dither 0 to 4), slot accuracy over 2,000 periods at 50, 200,
 314 and 400 ppm and with drawn offsets at 4 and 8 dies, and the named
 scenarios at two more builds. The sweep is not in CI and has not been run.
+
+Stack results
+~~~~~~~~~~~~~
+
+Run times are the simulation alone on one core, with the build excluded,
+from one run of ``dv/tests/stack.list`` in both simulators. Each line names
+its build as dies x phases, dither.
+
+=============================  =========  =========  ==========  ==============================================
+test                           build      Verilator  event sim.  result
+=============================  =========  =========  ==========  ==============================================
+``stack_startup_d2``           2x4, 4     11.5 s     6.5 s       start-up as the model; follower turn-ons
+                                                                 leave their slots from leader frame 24 to 39
+``stack_startup_d4``           4x2, 0     15.6 s     11.6 s      start-up as the model; slots leave from
+                                                                 frame 12 to 26
+``stack_startup_d8``           8x1, 3     63.8 s     31.8 s      start-up as the model; slots leave from
+                                                                 frame 15 to 18
+``stack_single_p1``            1x1, 0     2.5 s      2.6 s       passes
+``stack_stuck_high_starter``   3x2, 1     14.7 s     8.2 s       D = 3 by ring timeout as the model; slots
+                                                                 leave
+``stack_stuck_low_other``      4x1, 2     20.8 s     10.1 s      D = 2, two dies in JOIN and tri-stated, as
+                                                                 the model; slots leave
+``stack_slots_400ppm``         2x4, 4     13.0 s     11.4 s      slots leave from frame 9 to 14
+``stack_load_step``            4x2, 4     21.7 s     14.1 s      every phase high 8.3 to 9.0 cycles after the
+                                                                 first detection (target 24); slots leave
+``stack_absent_phase``         3x3, 4     22.9 s     13.7 s      START and every die carry N = 9 with 8
+                                                                 present; the open phase switches at
+                                                                 offset 0 and doubles slot 0
+``stack_leader_reset``         3x2, 4     55.4 s     28.6 s      no new leader and no rejoin in 600,000
+                                                                 cycles
+``stack_equal_charge``         2x3, 0     5.2 s      7.6 s       paired order, where the ordering
+                                                                 specification keeps the natural order
+``stack_twins``                2x2, 4     2.5 s      5.5 s       both dies start with index 0, D = 1 and
+                                                                 N = 2, and both lead
+=============================  =========  =========  ==========  ==============================================
+
+Every test but ``stack_single_p1`` is in ``dv/tests/known_failures.txt``.
+In most tests the slots also differ from the ordering model, and they
+always equal the paired order of the sequencer section. The missing pieces
+are follower lock, the ordering search, N = M at START, re-election and
+join. Once they land, these tests must be taken off that list one by one.
+
+Other observations, not judged by a check:
+
+* The frame checker at every die counts 2 to 8 DATA mid-bit transitions
+  more than one cycle from nominal per run, and one code violation was seen
+  in ``stack_absent_phase``. Both come from frames that start at several dies
+  at nearly the same time.
+* While the followers drift, overlapping phases trip the load-step detector
+  many times (57 ALERT pulls in 200 frames of a two-die start-up).
+* With two dies of two phases, a step of 20 A a phase latched overcurrent on
+  both phases of one die during all-on, and ALERT was still pulled 20,000
+  cycles later.
