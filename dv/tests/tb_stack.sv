@@ -329,8 +329,23 @@ module tb_stack #(
       apb_bfm_errors[d] = u_apb.errors;
     end
 
-    // LOAD-STEP DETECTION, two samples beyond the window as the die sees them
+    // LOAD-STEP AND RELEASE DETECTION, two samples beyond a window as the die sees them
     int beyond = 0;
+    int below = 0;
+    bit skipping = 1'b0;
+
+    always @(posedge clk) begin
+      if (verr_valid === 1'b1 && die_rst_n[d]) begin
+        below = (verr < -RELEASE_WINDOW) ? below + 1 : 0;
+        if (below >= 2 && !skipping) begin
+          skipping = 1'b1;
+          skip_starts.push_back($realtime);
+        end else if (below == 0 && skipping) begin
+          skipping = 1'b0;
+          skip_ends.push_back($realtime);
+        end
+      end
+    end
 
     always @(posedge clk) begin
       if (verr_valid === 1'b1 && die_rst_n[d]) begin
@@ -674,7 +689,6 @@ module tb_stack #(
   int leader_die = -1;
   bit pin_check = 1'b0;
   bit alert_low = 1'b0;
-  real alert_quiet_from = 0.0;
   int alert_pulls = 0;
   int forced_turn_ons = 0;
   bit trace_pins = 1'b0;
@@ -682,6 +696,8 @@ module tb_stack #(
   longint fill_from_frame = -1;
   int frame_fill[longint];
   int pin_checked = 0;
+  int leader_checked = 0;
+  int leader_offset_errors = 0;
   int slot_errors = 0;
   int double_errors = 0;
   int noslot_errors = 0;
@@ -707,10 +723,6 @@ module tb_stack #(
     turn_on_t item;
     if (trace_pins) $display("trace turn-on die %0d phase %0d at %0.3f", d, p, at);
     if (!pin_check || leader_die < 0) return;
-    if (alert_low || at < alert_quiet_from) begin
-      forced_turn_ons++;
-      return;
-    end
     item.die = d;
     item.phase = p;
     item.at = at;
@@ -742,6 +754,10 @@ module tb_stack #(
     while (turn_ons.size() > 0 && turn_ons[0].at < now - 2.0 * SLOT_LIMIT * tick) begin
       item = turn_ons.pop_front();
       if (item.at < leader_rises[0]) continue;
+      if (under_all_on(item.at, item.at, tick)) begin
+        forced_turn_ons++;
+        continue;
+      end
       pin_checked++;
       slot = die_slot[item.die][item.phase];
       if (die_state[item.die] != KVR_ST_RUN || !die_active[item.die][item.phase] || slot < 0 ||
@@ -788,6 +804,25 @@ module tb_stack #(
           );
       end
 
+      // The leader's own turn-ons come exactly at the integer part of
+      // slot * floor(T / N) counts, or one count later on a dither carry.
+      if (item.die == leader_die) begin
+        int late;
+        late = $rtoi((item.at - leader_rises[best_frame]) / tick + 1000.5) - 1000 -
+            int'(slot_offset(slot, PERIOD_FIXED, n) >> 8);
+        leader_checked++;
+        if (late != 0 && !(DITHER_BITS > 0 && late == 1)) begin
+          leader_offset_errors++;
+          if (leader_offset_errors <= REPORT_LIMIT)
+            $display(
+                "pin monitor: leader phase %0d slot %0d turned on %0d counts from its offset",
+                item.phase,
+                slot,
+                late
+            );
+        end
+      end
+
       // occupancy of the nearest slot
       rel = (item.at - leader_rises[best_frame]) / slot_len;
       bin = $rtoi(rel + 0.5 + 1000.0) - 1000;
@@ -819,9 +854,14 @@ module tb_stack #(
     end
 
     // frames that no turn-on can reach any more
-    if (alert_low || now < alert_quiet_from + 4 * PERIOD_COUNTS * tick) fill_from_frame = -1;
+    if (under_all_on(
+            now - 4 * PERIOD_COUNTS * tick, now, tick
+        ) || near_release(
+            now - 4 * PERIOD_COUNTS * tick, now, tick
+        ))
+      fill_from_frame = -1;
     else if (fill_check && fill_from_frame < 0) fill_from_frame = leader_frames + 1;
-    if (fill_check && leader_frames - 3 > fill_from_frame) begin
+    if (fill_check && fill_from_frame >= 0 && leader_frames - 3 > fill_from_frame) begin
       frame_number = leader_frames - 3;
       for (int s = 0; s < n; s++)
       if (!frame_fill.exists(frame_number * 64 + s)) begin
@@ -837,19 +877,47 @@ module tb_stack #(
     end
   endfunction
 
-  // All-on turns every phase on outside its slot, so turn-ons from the
-  // ALERT fall to two frames after its rise are not slot turn-ons.
-  always @(alert_line) begin
-    if (alert_line === 1'b0) begin
+  // All-on turns every phase on outside its slot, so turn-ons from a few
+  // cycles before the first ALERT pull to two frames after the line is
+  // released again are counted but not checked. The detecting die turns
+  // its phases on before its pull reaches the line.
+  wire alert_any = (|die_alert_pull) || (alert_line === 1'b0);
+  real alert_starts[$];
+  real alert_ends[$];
+  real skip_starts[$];  // load release at any die, from its second sample
+  real skip_ends[$];
+
+  always @(alert_any) begin
+    if (alert_any) begin
       alert_low = 1'b1;
       alert_pulls++;
-      if (trace_pins) $display("trace ALERT fall at %0.3f", $realtime);
-      fill_from_frame = -1;
+      alert_starts.push_back($realtime);
+      if (trace_pins) $display("trace ALERT at %0.3f", $realtime);
     end else if (alert_low) begin
       alert_low = 1'b0;
-      alert_quiet_from = $realtime + 2 * FRAME_CYCLES * CLK_NS;
+      alert_ends.push_back($realtime);
     end
   end
+
+  // A load release skips pulses, so frames near one are not checked for
+  // empty slots. Starts and ends come from several dies and are not paired.
+  function automatic bit near_release(input real from, input real to, input real tick);
+    real last_start, last_end;
+    last_start = (skip_starts.size() > 0) ? skip_starts[$] : -1.0e12;
+    last_end   = (skip_ends.size() > 0) ? skip_ends[$] : -1.0e12;
+    return (skip_starts.size() > skip_ends.size()) || last_start >= from - 2 * PERIOD_COUNTS * tick ||
+        last_end >= from - 2 * PERIOD_COUNTS * tick;
+  endfunction
+
+  function automatic bit under_all_on(input real from, input real to, input real tick);
+    for (int k = alert_starts.size() - 1; k >= 0; k--) begin
+      if (to >= alert_starts[k] - 4 * tick &&
+          (k >= alert_ends.size() || from <= alert_ends[k] + 2 * PERIOD_COUNTS * tick))
+        return 1'b1;
+      if (k < alert_ends.size() && alert_ends[k] + 2 * PERIOD_COUNTS * tick < from) break;
+    end
+    return 1'b0;
+  endfunction
 
   task automatic pins_on(input bit fill);
     poll_all();
@@ -1249,6 +1317,11 @@ module tb_stack #(
           pin_checked,
           SLOT_LIMIT,
           first_slot_error_frame
+          ));
+    check(leader_offset_errors == 0, "monitor_leader_offsets", $sformatf(
+          "%0d of %0d leader turn-ons not at slot * floor(T / N)",
+          leader_offset_errors,
+          leader_checked
           ));
     report("slot_error_worst_counts", worst_slot_error);
     report("alert_pulls", alert_pulls);

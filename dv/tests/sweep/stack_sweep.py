@@ -30,6 +30,11 @@ def main():
         lines.append(LINE.format(name="sweep_slots_random_d%d" % dies, seed=seed, dies=dies, phases=4,
                                  dither=4, plusargs="+scenario=slot_accuracy +periods=2000"))
 
+    # one die, where lock has no follower
+    seed += 1
+    lines.append(LINE.format(name="sweep_slots_single", seed=seed, dies=1, phases=4, dither=4,
+                             plusargs="+scenario=slot_accuracy +periods=2000"))
+
     # named scenarios on more builds and seeds
     named = [("stuck_rin", "+stuck=high +stuck_at=0"), ("stuck_rin", "+stuck=low +stuck_at=0"),
              ("stuck_rin", "+stuck=high +stuck_at=1"), ("stuck_rin", "+stuck=low +stuck_at=3"),
