@@ -440,13 +440,18 @@ frames                       permutation; the active phases of the dies in RUN
 pin slot timing              every turn-on of a die in RUN is within 3 counts
                              of the leader's SYNC pull plus ``s * T / N`` in the
                              leader's clock
+leader offsets               the leader's own turn-ons come exactly at the
+                             integer part of ``s * floor(T / N)`` counts after
+                             its SYNC pull, or one count later on a dither
+                             carry
 one turn-on a slot           turn-ons binned to the nearest slot of the
                              leader's frame, never two in one slot
 no live phase without a      a phase that turns on in RUN must be active and
 slot                         hold a slot below N
 no empty slot                with ``slot_accuracy``, ``absent_phase`` and
                              ``equal_charge``, every slot of every frame has a
-                             turn-on
+                             turn-on, except near all-on and near a load
+                             release, which skips pulses
 minimum on and off times     ``kvr_pwm_checker`` bound to every die
 frames                       ``kvr_frame_checker`` bound to every die; ring
                              faults and long pulls are errors, DATA faults are
@@ -457,7 +462,9 @@ frames                       ``kvr_frame_checker`` bound to every die; ring
 We take the leader's SYNC pull (``sync_pull_o`` rising, one cycle after its
 frame start) as the reference, because the turn-on of slot 0 comes at the
 same clock edge. All-on moves every phase out of its slot, so turn-ons from
-an ALERT fall to two frames after its rise are counted but not checked.
+4 cycles before the first ALERT pull of any die to two frames after the
+line is released again are counted but not checked. The detecting die turns
+its phases on before its pull reaches the line.
 While the leader is out of a stack after a reset, the register poll checks
 agreement and distinct slots only, since the protocol keeps the old members
 until three heartbeats are missed.
@@ -501,41 +508,51 @@ scenario            stimulus and expected result
 ``dv/tests/sweep/stack_sweep.list``, is written by
 ``dv/tests/sweep/stack_sweep.py``: start-up over every build (dies 1 to 8,
 phases 1 to 4, dither 0 to 4), slot accuracy over 2,000 periods at 50, 200,
-314 and 400 ppm and with drawn offsets at 4 and 8 dies, and the named
-scenarios at two more builds. The sweep is not in CI and has not been run.
+314 and 400 ppm, with drawn offsets at 4 and 8 dies and on one die, and
+the named scenarios at two more builds. The sweep is not in CI. Of it we
+ran only the 2,000-period lines at 50, 200 and 314 ppm and the start-ups at
+8x4 and 3x3, in the event simulator. Each failed only on the slot checks
+and the ordering model, with the first turn-on out of its slot in leader
+frame 38, 30, 17, 20 and 22. The 8x4 start-up took 89 s.
 
 Stack results
 ~~~~~~~~~~~~~
 
 Run times are the simulation alone on one core, with the build excluded,
-from one run of ``dv/tests/stack.list`` in both simulators. Each line names
-its build as dies x phases, dither.
+from one run of ``dv/tests/stack.list`` in both simulators on the shared
+machine. Each line names its build as dies x phases, dither. The frame
+given is the first leader frame with a turn-on more than 3 counts from its
+slot, in the event simulator and in Verilator, which draw different clocks
+from one seed.
 
 =============================  =========  =========  ==========  ==============================================
 test                           build      Verilator  event sim.  result
 =============================  =========  =========  ==========  ==============================================
-``stack_startup_d2``           2x4, 4     11.5 s     6.5 s       start-up as the model; follower turn-ons
-                                                                 leave their slots from leader frame 24 to 39
-``stack_startup_d4``           4x2, 0     15.6 s     11.6 s      start-up as the model; slots leave from
-                                                                 frame 12 to 26
-``stack_startup_d8``           8x1, 3     63.8 s     31.8 s      start-up as the model; slots leave from
-                                                                 frame 15 to 18
-``stack_single_p1``            1x1, 0     2.5 s      2.6 s       passes
-``stack_stuck_high_starter``   3x2, 1     14.7 s     8.2 s       D = 3 by ring timeout as the model; slots
-                                                                 leave
-``stack_stuck_low_other``      4x1, 2     20.8 s     10.1 s      D = 2, two dies in JOIN and tri-stated, as
-                                                                 the model; slots leave
-``stack_slots_400ppm``         2x4, 4     13.0 s     11.4 s      slots leave from frame 9 to 14
-``stack_load_step``            4x2, 4     21.7 s     14.1 s      every phase high 8.3 to 9.0 cycles after the
-                                                                 first detection (target 24); slots leave
-``stack_absent_phase``         3x3, 4     22.9 s     13.7 s      START and every die carry N = 9 with 8
+``stack_startup_d2``           2x4, 4     9.3 s      8.9 s       start-up as the model; slots leave in
+                                                                 frame 77 and 24
+``stack_startup_d4``           4x2, 0     29.5 s     18.6 s      start-up as the model; slots leave in
+                                                                 frame 26 and 12
+``stack_startup_d8``           8x1, 3     70.5 s     30.6 s      start-up as the model; slots leave in
+                                                                 frame 15 and 18
+``stack_single_p1``            1x1, 0     3.0 s      2.6 s       passes
+``stack_stuck_high_starter``   3x2, 1     16.5 s     11.4 s      D = 3 by ring timeout as the model; slots
+                                                                 leave in frame 118 and 44
+``stack_stuck_low_other``      4x1, 2     15.8 s     12.7 s      D = 2, two dies in JOIN and tri-stated, as
+                                                                 the model; slots leave in frame 15 and 29
+``stack_slots_400ppm``         2x4, 4     12.5 s     10.1 s      slots leave in frame 9 and 14
+``stack_load_step``            4x2, 4     16.5 s     12.4 s      every phase high 8.3 and 9.0 cycles after
+                                                                 the first detection (target 24); slots
+                                                                 leave in frame 22 and 16
+``stack_absent_phase``         3x3, 4     21.0 s     15.4 s      START and every die carry N = 9 with 8
                                                                  present; the open phase switches at
                                                                  offset 0 and doubles slot 0
-``stack_leader_reset``         3x2, 4     55.4 s     28.6 s      no new leader and no rejoin in 600,000
+``stack_absent_single``        1x3, 0     1.7 s      1.4 s       START carries N = 3 with 2 present; the
+                                                                 leader's offsets are those of N = 3
+``stack_leader_reset``         3x2, 4     29.0 s     15.3 s      no new leader and no rejoin in 600,000
                                                                  cycles
-``stack_equal_charge``         2x3, 0     5.2 s      7.6 s       paired order, where the ordering
+``stack_equal_charge``         2x3, 0     3.2 s      2.8 s       paired order, where the ordering
                                                                  specification keeps the natural order
-``stack_twins``                2x2, 4     2.5 s      5.5 s       both dies start with index 0, D = 1 and
+``stack_twins``                2x2, 4     2.5 s      2.6 s       both dies start with index 0, D = 1 and
                                                                  N = 2, and both lead
 =============================  =========  =========  ==========  ==============================================
 
@@ -544,6 +561,8 @@ In most tests the slots also differ from the ordering model, and they
 always equal the paired order of the sequencer section. The missing pieces
 are follower lock, the ordering search, N = M at START, re-election and
 join. Once they land, these tests must be taken off that list one by one.
+Before that, ``dv/run_tests.py`` must pass the ``+`` words of a list line
+as plusargs, which the runner in this branch does not do yet.
 
 Other observations, not judged by a check:
 
