@@ -199,12 +199,23 @@ module kvr_seq_checker #(
   else $error("kvr_seq_checker: switch did not move the pending slots into force");
 
   // COMMIT CASES
-  cover property (@(posedge clk) disable iff (!rst_n)
-      seq_next_ready_o && dpwm_frame_start_i && enum_cfg_switch_i);
-  cover property (@(posedge clk) disable iff (!rst_n)
-      cfg_seen_q && !seq_next_ready_o && dpwm_frame_start_i && enum_cfg_switch_i);
-  cover property (@(posedge clk) disable iff (!rst_n)
-      cfg_seen_q && !seq_next_ready_o && enum_cfg_start_i);
+  property c_switch_ready;
+    @(posedge clk) disable iff (!rst_n) seq_next_ready_o && dpwm_frame_start_i && enum_cfg_switch_i;
+  endproperty
+  property c_switch_early;
+    @(posedge clk) disable iff (!rst_n)
+    cfg_seen_q && !seq_next_ready_o && dpwm_frame_start_i && enum_cfg_switch_i;
+  endproperty
+  property c_start_superseded;
+    @(posedge clk) disable iff (!rst_n) cfg_seen_q && !seq_next_ready_o && enum_cfg_start_i;
+  endproperty
+
+  cover_switch_ready :
+  cover property (c_switch_ready);
+  cover_switch_early :
+  cover property (c_switch_early);
+  cover_start_superseded :
+  cover property (c_start_superseded);
 
   // SLOTS MOVE ONLY AT A FRAME START
   property p_slots_stable;
