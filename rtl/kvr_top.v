@@ -277,9 +277,12 @@ module kvr_top #(
   // CHANNEL REQUESTS
   // A shed or faulted phase is tri-stated, and only switching phases skip
   // pulses, so a load release never turns on the low side of an idle stage.
-  wire [P-1:0] ch_enable = enum_active_mask;
-  wire [P-1:0] ch_force_on = {P{vloop_force_on}} & enum_live_mask & ~prot_phase_fault;
-  wire [P-1:0] ch_force_low = ({P{vloop_skip}} & enum_active_mask) | seq_discharge |
+  // A phase that was absent at charging has no slot, so it neither switches
+  // nor takes the load-step force-on.
+  wire [P-1:0] ch_slotted = enum_live_mask & seq_slot_valid;
+  wire [P-1:0] ch_enable = enum_active_mask & seq_slot_valid;
+  wire [P-1:0] ch_force_on = {P{vloop_force_on}} & ch_slotted & ~prot_phase_fault;
+  wire [P-1:0] ch_force_low = ({P{vloop_skip}} & ch_enable) | seq_discharge |
                               ({P{prot_force_low}} & enum_live_mask);
   wire [P-1:0] ch_force_tri = {P{prot_uv}} | prot_phase_fault | ~enum_live_mask;
 
