@@ -97,11 +97,11 @@ def build_key(test):
                     [param.replace("=", "") for param in test["params"]])
 
 
-def verilator_sims(tests, build, timeout):
+def verilator_sims(tests, build, timeout, root=ROOT):
     mdir = os.path.join(build, "vl_" + build_key(tests[0]))
     cmd = VERILATOR + ["-Mdir", mdir, "--top-module", tests[0]["top"], "-f", "rtl/kvr_top.f",
                        "-f", tests[0]["filelist"]] + ["-G" + param for param in tests[0]["params"]]
-    code, secs = run(cmd, mdir + ".log", timeout)
+    code, secs = run(cmd, mdir + ".log", timeout, root)
     if code != 0:
         return [(test, "verilator", "BUILD", secs, mdir + ".log") for test in tests]
 
@@ -114,7 +114,7 @@ def verilator_sims(tests, build, timeout):
             os.remove(dat)
         code, secs = run([os.path.join(mdir, "V" + test["top"]), "+verilator+seed+" + test["seed"],
                           "+verilator+rand+reset+2", "+seed=" + test["seed"],
-                          "+verilator+coverage+file+" + dat] + test["plusargs"], log, timeout)
+                          "+verilator+coverage+file+" + dat] + test["plusargs"], log, timeout, root)
         status = verdict(code, log)
         if status != "PASS" and os.path.exists(dat):
             os.remove(dat)

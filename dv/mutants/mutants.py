@@ -178,6 +178,10 @@ def try_mutant(row, build, tests, timeout):
         return "no test"
 
     # A failure counts as a kill only where the mutant compiles, and a wall-clock time-out never does
+    if row["id"] in read_reasons("verilator_rows.txt"):
+        test, _, status, _, _ = run_tests.verilator_sims([tests[row["test"]]], work, timeout, root=work)[0]
+        return {"PASS": None, "TIMEOUT": "time-out", "BUILD": "build error"}.get(status, "killed") or \
+            prove_equivalent(row, work)
     test, _, status, _, _ = run_tests.event_sim(tests[row["test"]], work, timeout, root=work)[0]
     if status == "PASS":
         return prove_equivalent(row, work)
@@ -204,6 +208,19 @@ def prove_equivalent(row, work):
     proc = subprocess.run(["eqy", "-f", "job.eqy"], cwd=job, capture_output=True, text=True,
                           env=env, timeout=900)
     return "equivalent" if proc.returncode == 0 and "DONE (PASS" in proc.stdout else "survived"
+
+
+def read_reasons(name):
+    path = os.path.join(ROOT, "dv/mutants", name)
+    reasons = {}
+    if os.path.exists(path):
+        for line in open(path):
+            if line.strip() and not line.startswith("#"):
+                row, _, reason = line.strip().partition(" ")
+                if not reason.strip():
+                    raise SystemExit("%s: %s has no reason" % (name, row))
+                reasons[row] = reason.strip()
+    return reasons
 
 
 def read_waivers():
