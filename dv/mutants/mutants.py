@@ -107,7 +107,7 @@ def draw(args):
     half = args.count // 2
     picked = shuf(control, min(half, len(control)), args.seed)
     picked += shuf(data, min(args.count - len(picked), len(data)), args.seed)
-    next_id = len(rows) + 1
+    next_id = max([int(r["id"][1:]) for r in rows] + [0]) + 1
     for unit, kind, path, number, body in picked:
         new = mutate(body)
         if new is None:
