@@ -184,8 +184,11 @@ module kvr_link (
   // The die that sent the last frame waits one bit time more. It sees its own
   // frame end first, so without the wait it would start a line delay ahead of
   // the others and break the start skew that arbitration allows for.
+  // The line is checked as well as the idle count, because the receiver takes
+  // a cycle to leave its hunt for a fall that the line already shows.
   wire link_bus_free = link_sent_last_q ? link_rx_idle_late : link_rx_idle;
-  wire link_start = link_bus_free && !link_tx_busy && !link_pending_q && (|link_select);
+  wire link_start = link_bus_free && data_sync_i && !link_tx_busy && !link_pending_q &&
+      (|link_select);
 
   kvr_link_tx #(
       .ARBITRATION(1)

@@ -48,8 +48,18 @@ module kvr_link_tx #(
   wire tx_last_crc = (tx_bit_q == KVR_BIT_CRC_LAST);
 
   // A recessive first half read back as dominant loses the bit
-  wire tx_lose = (ARBITRATION != 0) && tx_busy_q && tx_half_end && tx_in_data && tx_value_q &&
+  wire tx_lose_bit = (ARBITRATION != 0) && tx_busy_q && tx_half_end && tx_in_data && tx_value_q &&
       !line_i;
+
+  // LATE START
+  // Our own pull needs two cycles to come back through the synchronizer, so a
+  // low line before then is another die's start bit that reached the pin
+  // before ours began. We withdraw at once, because arbitration only holds for
+  // starts less than a line delay apart.
+  localparam [KVR_BIT_CYCLES_W-1:0] TX_ECHO_CYCLES = 2;
+  wire tx_late = (ARBITRATION != 0) && tx_busy_q && tx_bit_first && (tx_count_q < TX_ECHO_CYCLES) &&
+      !line_i;
+  wire tx_lose = tx_lose_bit || tx_late;
 
   kvr_link_crc u_crc (
       .crc_i(tx_crc_q),
