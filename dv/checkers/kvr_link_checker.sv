@@ -10,6 +10,8 @@ module kvr_link_checker (
     input logic [3:0] tx_done_o,
     input logic rx_valid_o,
     input logic rx_own_o,
+    input logic [35:0] rx_frame,
+    input logic data_sync_i,
     input logic data_pull_o,
     input logic link_bus_idle_o,
     input logic link_bus_active_o,
@@ -88,6 +90,97 @@ module kvr_link_checker (
   assert property (@(posedge clk) disable iff (!rst_n) $rose(tx_busy) |-> $past(link_bus_idle_o))
   else $error("link started a frame on a busy line");
 
+  // A die that already sees a low line never starts
+  a_start_line_high :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(tx_busy) |-> $past(data_sync_i))
+  else $error("link started a frame on a low line");
+
+  // LATE START
+  // A low line before the own start bit can return through the synchronizer
+  // is another die's start, so the transmitter withdraws in that cycle.
+  int unsigned since_tx_start_q;
+
+  logic tx_busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_busy_q <= 1'b0;
+      since_tx_start_q <= 2;
+    end else begin
+      tx_busy_q <= tx_busy;
+      if (tx_busy && !tx_busy_q) since_tx_start_q <= 0;
+      else if (since_tx_start_q < 2) since_tx_start_q <= since_tx_start_q + 1;
+    end
+  end
+
+  // the first two cycles of the start bit
+  a_late_start_withdraws :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_busy && (!tx_busy_q || since_tx_start_q == 0) && !data_sync_i |=> !tx_busy)
+  else $error("link kept sending after a start that came too late");
+
+  c_late_start :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tx_busy && (!tx_busy_q || since_tx_start_q == 0) && !data_sync_i);
+
+  // OWN FRAME
+  // The frame delivered as our own is the frame we started, so a second
+  // die that also believes it won shows up here.
+  logic [35:0] sent_frame_q;
+  logic [35:0] select_frame;
+
+  always_comb begin
+    select_frame = '0;
+    for (int p = PORTS - 1; p >= 0; p--) begin
+      if (tx_req_i[p]) select_frame = {tx_type_i[p*4+:4], tx_id_i[p*8+:8], tx_payload_i[p*24+:24]};
+    end
+  end
+
+  logic [35:0] select_frame_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      select_frame_q <= '0;
+      sent_frame_q   <= '0;
+    end else begin
+      select_frame_q <= select_frame;
+      if (tx_busy && !tx_busy_q) sent_frame_q <= select_frame_q;
+    end
+  end
+
+  a_own_is_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_own_o |-> rx_frame == sent_frame_q)
+  else $error("link delivered %h as its own frame, sent %h", rx_frame, sent_frame_q);
+
+  // FLAG ECHO
+  // A whole bit time of low samples in the window is a flag. The die pulls
+  // from the next cycle to the end of its window and does not deliver.
+  int unsigned low_run_q;
+  logic flag_counted_q;
+  wire flag_seen = rx_window && !data_sync_i && (low_run_q + 1 >= bit_cycles_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      low_run_q <= 0;
+      flag_counted_q <= 1'b0;
+    end else begin
+      low_run_q <= (rx_window && !data_sync_i) ? low_run_q + 1 : 0;
+      if ($rose(rx_window)) flag_counted_q <= flag_seen;
+      else if (flag_seen) flag_counted_q <= 1'b1;
+    end
+  end
+
+  a_flag_echo :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_window && (flag_seen || (flag_counted_q && $past(
+      rx_window
+  ))) |=> data_pull_o || !rx_window)
+  else $error("link counted a flag and did not pull the line");
+
+  a_flag_discards :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_valid_o |-> !flag_counted_q)
+  else $error("link delivered a frame after counting a flag");
+
   a_retry_needs_request :
   assert property (@(posedge clk) disable iff (!rst_n) link_retry_event_o |-> |tx_req_i)
   else $error("link retry with no request held");
@@ -120,6 +213,20 @@ module kvr_link_checker (
 
 endmodule
 
+// Bus checker of several dies on one line, sampled on one die's clock.
+module kvr_link_bus_checker #(
+    parameter int DIES = 2
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [DIES-1:0] sending  // own frame past the arbitration field
+);
+  a_one_winner :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sending))
+  else $error("link: %b all sending past arbitration", sending);
+
+endmodule
+
 bind kvr_link kvr_link_checker u_link_checker (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -131,6 +238,8 @@ bind kvr_link kvr_link_checker u_link_checker (
     .tx_done_o         (tx_done_o),
     .rx_valid_o        (rx_valid_o),
     .rx_own_o          (rx_own_o),
+    .rx_frame          ({rx_type_o, rx_id_o, rx_payload_o}),
+    .data_sync_i       (data_sync_i),
     .data_pull_o       (data_pull_o),
     .link_bus_idle_o   (link_bus_idle_o),
     .link_bus_active_o (link_bus_active_o),
