@@ -1,4 +1,4 @@
-`timescale 1ns / 1ps
+`timescale 1ns / 1fs
 
 // Unit testbench of the link: several dies on one wired-AND line and a ring.
 module tb_link;
@@ -6,12 +6,27 @@ module tb_link;
   parameter int BIT_CYCLES = 24;
   parameter int DELAY_PS = 10000;
   parameter int RANDOM_FRAMES = 40;
+  parameter int TEST = 0;  // 0 all units, 1 start skew, 2 error window glitches
+  parameter int PPM_MODE = 0;  // 0 random within 200 ppm, 1 alternate +200 and -200
+  parameter int SKEW_ROUNDS = 40;
+  parameter int GLITCH_KIND = 2;  // 0 whole line, 1 one pin, 2 both
+  parameter int GLITCH_ALL_WIDTHS = 0;  // 0 the listed widths, 1 every width in range
+  parameter int GLITCH_MIN = 1;
+  parameter int GLITCH_MAX = 2 * BIT_CYCLES;
+  parameter int OFFSET_STEP = 1;
+  parameter real WATCHDOG_NS = 50.0e6;
 
   localparam real PERIOD_NS = 2.353;
   localparam int PORTS = 4;
   localparam int DATA_W = 36;
   localparam int FRAME_BITS = 45;  // start, type, id, payload, CRC
   localparam int SAMPLE = BIT_CYCLES / 2 - 2;
+  localparam int HALF = BIT_CYCLES / 2;
+  localparam int ARB_LAST_BIT = 36;  // last payload bit
+  localparam int WINDOW_BIT = 45;  // first bit of the error window
+  localparam real DELAY_NS = DELAY_PS / 1000.0;
+  localparam real SELF_NS = 0.2;
+  localparam real TIE_NS = 0.001;  // closer than this to a clock edge is a race
 
   // DIES AND LINES
   wire [DIES-1:0] clk;
@@ -36,6 +51,7 @@ module tb_link;
   wire [DIES-1:0] bus_active;
   wire [DIES-1:0] retry_event;
   wire [DIES-1:0] flag_event;
+  wire [DIES-1:0] sending;
 
   logic [DIES-1:0] ring_toggle;
   logic [DIES-1:0] ring_req;
@@ -59,6 +75,12 @@ module tb_link;
   bit ring_forward;
   logic [31:0] ring_pend[DIES][$];
 
+  real req_ns[DIES];  // last request rise
+  real pos_ns[DIES];  // last rising clock edge
+  real fall_ns[DIES];
+  bit end_armed;
+  int end_state[DIES];  // 1 delivered, 2 discarded
+
   int errors;
   int checks;
   int seed;
@@ -66,10 +88,19 @@ module tb_link;
 
   tb_link_line #(
       .DIES    (DIES),
-      .DELAY_NS(DELAY_PS / 1000.0)
+      .DELAY_NS(DELAY_NS),
+      .SELF_NS (SELF_NS)
   ) u_line (
       .pull(pull),
       .line(line)
+  );
+
+  kvr_link_bus_checker #(
+      .DIES(DIES)
+  ) u_bus_checker (
+      .clk    (clk[0]),
+      .rst_n  (&rst_n),
+      .sending(sending)
   );
 
   // Inertial delay, because ROUT never pulses shorter than the line delay
@@ -169,7 +200,10 @@ module tb_link;
           // the frame is set up a cycle ahead of the request
           frame[d][p] = pend[d][p][0];
           @(negedge clk_d);
-          if (rst_n[d]) req[d][p] = 1'b1;
+          if (rst_n[d]) begin
+            req[d][p] = 1'b1;
+            req_ns[d] = $realtime;
+          end
         end
       end
     endtask
@@ -205,9 +239,19 @@ module tb_link;
           if (rx_valid[d]) rx_log[d].push_back({rx_own[d], rx_frame[d]});
           if (retry_event[d]) retry_count[d]++;
           if (flag_event[d]) flag_count[d]++;
+          if (end_armed && end_state[d] == 0) begin
+            if (rx_valid[d]) end_state[d] = 1;
+            else if (flag_event[d]) end_state[d] = 2;
+          end
         end
       end
     endtask
+
+    always @(posedge clk_d) pos_ns[d] = $realtime;
+    always @(negedge line[d]) if (fall_ns[d] < 0.0) fall_ns[d] = $realtime;
+
+    // At most one die is still sending once the arbitration field is over
+    assign sending[d] = u_link.u_tx.tx_busy_q && (u_link.u_tx.tx_bit_q > ARB_LAST_BIT);
 
     initial begin
       req[d] = '0;
@@ -660,6 +704,285 @@ module tb_link;
            ));
   endtask
 
+  // START SKEW
+  // Requests reach the dies of a round at random times on an idle bus. A die
+  // whose start edge comes before the first start's fall reaches its pin is a
+  // contender, and the lowest contender wins. A later die either never starts
+  // or withdraws in its start bit. The rest follow from a common frame end,
+  // lowest first. Starts within a picosecond of the bound may go either way.
+  task automatic test_skew(input int rounds, input real max_skew_ns);
+    int contenders_seen = 0;
+    int late_seen = 0;
+    $display("start skew, %0d rounds up to %0.2f ns", rounds, max_skew_ns);
+    for (int r = 0; r < rounds; r++) begin
+      int dies[$];
+      real skew[DIES];
+      logic [DATA_W-1:0] fr[DIES];
+      logic [DATA_W-1:0] rest[$];
+      logic [DATA_W-1:0] sure_min;
+      logic [DATA_W-1:0] any_min;
+      logic [DATA_W-1:0] first;
+      logic [DATA_W-1:0] expected[$];
+      real first_edge;
+      int n = (r == 0) ? DIES : $urandom_range(2, DIES);
+      bit same = (r % 4 == 0);
+      int flags_before = sum(flag_count);
+      for (int d = 0; d < DIES; d++) dies.push_back(d);
+      dies.shuffle();
+      while (dies.size() > n) void'(dies.pop_back());
+
+      wait_quiet('1);
+      #($urandom_range(0, 999) * bit_ns(0) / 1000.0);
+      foreach (dies[i]) begin
+        int d = dies[i];
+        fr[d] = new_frame(d, 4'($urandom_range(0, 3)), 8'($urandom_range(0, 3)), 12'($urandom));
+        skew[d] = same ? 0.0 : $urandom_range(0, 10000) * max_skew_ns / 10000.0;
+        req_ns[d] = -1.0;
+      end
+      foreach (dies[i]) begin
+        fork
+          automatic int d = dies[i];
+          begin
+            #(skew[d]);
+            send(d, $urandom_range(0, PORTS - 1), fr[d]);
+          end
+        join_none
+      end
+      wait fork;
+      wait_quiet('1);
+
+      // reference
+      first_edge = 1.0e30;
+      foreach (dies[i]) begin
+        int d = dies[i];
+        if (req_ns[d] + half_ns[d] < first_edge) first_edge = req_ns[d] + half_ns[d];
+      end
+      sure_min = '1;
+      any_min  = '1;
+      foreach (dies[i]) begin
+        int  d = dies[i];
+        real lead = first_edge + DELAY_NS - (req_ns[d] + half_ns[d]);
+        if (lead > TIE_NS) begin
+          contenders_seen++;
+          if (fr[d] < sure_min) sure_min = fr[d];
+        end else begin
+          late_seen++;
+        end
+        if (lead > -TIE_NS && fr[d] < any_min) any_min = fr[d];
+      end
+      first = (rx_log[0].size() > 0) ? rx_log[0][0][DATA_W-1:0] : '0;
+      checks++;
+      if (first != sure_min && first != any_min) begin
+        fail($sformatf("skew round %0d: first frame %h, expected %h", r, first, sure_min));
+        first = sure_min;
+      end
+      foreach (dies[i]) if (fr[dies[i]] != first) rest.push_back(fr[dies[i]]);
+      rest.sort();
+      expected.push_back(first);
+      foreach (rest[i]) expected.push_back(rest[i]);
+      check_logs($sformatf("skew round %0d", r), expected, '1);
+      checks++;
+      if (sum(flag_count) != flags_before)
+        fail($sformatf("skew round %0d: a frame was flagged", r));
+    end
+    $display("start skew: %0d contenders and %0d later dies", contenders_seen, late_seen);
+  endtask
+
+  // ERROR WINDOW REFERENCE
+  // Each die's window is found from the line at its pin as the spec times it.
+  // The receiver takes the first rising edge after the last mid-bit fall as the
+  // middle of that bit, and the window is the next 2 bit times of samples. A die
+  // counts a flag at its B-th low sample in a row and then pulls from two cycles
+  // later to the end of its window. Counts are repeated until no die changes.
+  function automatic real next_edge(input int die, input real t, inout bit tie);
+    real period = 2.0 * half_ns[die];
+    real edge_ns = pos_ns[die] - $floor((pos_ns[die] - t) / period) * period;
+    if (edge_ns - t < TIE_NS) begin
+      if (edge_ns - t > -TIE_NS) tie = 1'b1;
+      if (edge_ns <= t) edge_ns += period;
+    end
+    return edge_ns;
+  endfunction
+
+  function automatic bit low_at(input real s, input real from_ns, input real to_ns, inout bit tie);
+    if ((s - from_ns < TIE_NS && s - from_ns > -TIE_NS) || (s - to_ns < TIE_NS && s - to_ns > -TIE_NS))
+      tie = 1'b1;
+    return (s > from_ns) && (s <= to_ns);
+  endfunction
+
+  task automatic window_reference(input logic [DATA_W-1:0] f, input int sender, input int pin,
+                                  input real from_ns, input real to_ns, output bit counted[DIES],
+                                  output bit tie);
+    logic [FRAME_BITS-1:0] bits = {1'b0, f, crc8(f)};
+    real t_sender = 2.0 * half_ns[sender];
+    real start_ns[DIES];
+    real count_ns[DIES];
+    int last_one = 1;
+    tie = 1'b0;
+    for (int k = 1; k < FRAME_BITS; k++) if (bits[FRAME_BITS-1-k]) last_one = k;
+    for (int d = 0; d < DIES; d++) begin
+      real period = 2.0 * half_ns[d];
+      real mid = fall_ns[d] + (last_one * BIT_CYCLES + HALF) * t_sender;
+      start_ns[d] = next_edge(d, mid, tie) + ((WINDOW_BIT - last_one) * BIT_CYCLES - HALF) * period;
+      counted[d] = 1'b0;
+      count_ns[d] = 0.0;
+    end
+    for (int pass = 0; pass <= DIES; pass++) begin
+      bit changed = 1'b0;
+      for (int d = 0; d < DIES; d++) begin
+        real period = 2.0 * half_ns[d];
+        int  run = 0;
+        if (counted[d]) continue;
+        for (int k = 0; k < 2 * BIT_CYCLES; k++) begin
+          real s = start_ns[d] + k * period;
+          bit  low = (pin < 0 || pin == d) ? low_at(s, from_ns, to_ns, tie) : 1'b0;
+          for (int e = 0; e < DIES; e++) begin
+            real echo_period = 2.0 * half_ns[e];
+            real delay = (e == d) ? SELF_NS : DELAY_NS;
+            if (!counted[e]) continue;
+            if (low_at(
+                    s,
+                    count_ns[e] + 2 * echo_period + delay,
+                    start_ns[e] + (2 * BIT_CYCLES + 1) * echo_period + delay,
+                    tie
+                ))
+              low = 1'b1;
+          end
+          run = low ? run + 1 : 0;
+          if (run == BIT_CYCLES) begin
+            counted[d] = 1'b1;
+            count_ns[d] = s;
+            changed = 1'b1;
+            break;
+          end
+        end
+      end
+      if (!changed) break;
+    end
+  endtask
+
+  // ERROR WINDOW GLITCHES
+  int glitch_cases;
+  int glitch_ties;
+  int glitch_split;
+  int glitch_none;
+  int glitch_all_count;
+
+  task automatic glitch_case(input int kind, input int sender, input real offset, input real width);
+    logic [DATA_W-1:0] f = new_frame(
+        sender, 4'($urandom_range(0, 14)), 8'($urandom), 12'($urandom)
+    );
+    int pin = (kind == 0) ? -1 : $urandom_range(0, DIES - 1);
+    real t_sender = 2.0 * half_ns[sender];
+    real from_ns;
+    real to_ns;
+    bit counted[DIES];
+    bit tie;
+    int discards = 0;
+    for (int d = 0; d < DIES; d++) end_state[d] = 0;
+    wait_quiet('1);
+    for (int d = 0; d < DIES; d++) fall_ns[d] = -1.0;
+    end_armed = 1'b1;
+    send(sender, $urandom_range(0, PORTS - 1), f);
+    for (int d = 0; d < DIES; d++) begin
+      while (fall_ns[d] < 0.0) @(posedge clk[0]);
+    end
+    from_ns = fall_ns[sender] + WINDOW_BIT * BIT_CYCLES * t_sender + offset * t_sender;
+    to_ns   = from_ns + width * t_sender;
+    #(from_ns - $realtime);
+    if (pin < 0) u_line.glitch_all(to_ns - from_ns);
+    else u_line.glitch_one(pin, to_ns - from_ns);
+    wait_quiet('1);
+    end_armed = 1'b0;
+
+    window_reference(f, sender, pin, from_ns, to_ns, counted, tie);
+    glitch_cases++;
+    for (int d = 0; d < DIES; d++) discards += counted[d];
+    if (tie) glitch_ties++;
+    else if (discards == 0) glitch_none++;
+    else if (discards == DIES) glitch_all_count++;
+    else glitch_split++;
+    if (discards != 0 && discards != DIES && !tie)
+      $display(
+          "split: kind %0d pin %0d sender %0d offset %0.2f width %0.2f, %0d of %0d discard",
+          kind,
+          pin,
+          sender,
+          offset,
+          width,
+          discards,
+          DIES
+      );
+
+    for (int d = 0; d < DIES; d++) begin
+      int copies = 0;
+      int expected_copies = ((end_state[d] == 1) ? 1 : 0) + ((end_state[sender] == 2) ? 1 : 0);
+      checks++;
+      if (end_state[d] == 0) begin
+        fail($sformatf("glitch offset %0.2f width %0.2f: die %0d ended no frame", offset, width, d
+             ));
+      end else if (!tie && end_state[d] != (counted[d] ? 2 : 1)) begin
+        fail($sformatf(
+             "glitch kind %0d pin %0d offset %0.2f width %0.2f: die %0d %s, expected %s",
+             kind,
+             pin,
+             offset,
+             width,
+             d,
+             (end_state[d] == 2) ? "discarded" : "delivered",
+             counted[d] ? "discard" : "delivery"
+             ));
+      end
+      foreach (rx_log[d][i]) begin
+        if (rx_log[d][i] == {(d == sender), f}) copies++;
+        else fail($sformatf("glitch: die %0d delivered %h", d, rx_log[d][i]));
+      end
+      if (copies != expected_copies)
+        fail($sformatf(
+             "glitch: die %0d delivered %0d copies, expected %0d", d, copies, expected_copies));
+      rx_log[d].delete();
+    end
+  endtask
+
+  task automatic test_glitches();
+    int widths[$];
+    int last_offset = 2 * BIT_CYCLES + $ceil(DELAY_NS / PERIOD_NS) + 2;
+    int n = 0;
+    glitch_cases = 0;
+    glitch_ties = 0;
+    glitch_split = 0;
+    glitch_none = 0;
+    glitch_all_count = 0;
+    if (GLITCH_ALL_WIDTHS != 0) begin
+      for (int w = GLITCH_MIN; w <= GLITCH_MAX; w++) widths.push_back(w);
+    end else begin
+      widths = '{
+          1,
+          3,
+          HALF,
+          BIT_CYCLES - 2,
+          BIT_CYCLES - 1,
+          BIT_CYCLES,
+          BIT_CYCLES + 1,
+          BIT_CYCLES + 6,
+          3 * HALF,
+          2 * BIT_CYCLES
+      };
+    end
+    $display("error window glitches, widths %0d to %0d, offsets -2 to %0d", widths[0],
+             widths[widths.size()-1], last_offset);
+    foreach (widths[i]) begin
+      for (int o = -2; o <= last_offset; o += OFFSET_STEP) begin
+        int  kind = (GLITCH_KIND == 2) ? (n % 2) : GLITCH_KIND;
+        real fraction = $urandom_range(0, 999) / 1000.0;
+        glitch_case(kind, n % DIES, o + fraction, widths[i] - 0.5 + fraction);
+        n++;
+      end
+    end
+    $display("glitch cases %0d: %0d delivered by all, %0d discarded by all, %0d split, %0d races",
+             glitch_cases, glitch_none, glitch_all_count, glitch_split, glitch_ties);
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -670,10 +993,16 @@ module tb_link;
     rst_n = '0;
     ring_toggle = '0;
     ring_forward = 1'b0;
+    end_armed = 1'b0;
     for (int d = 0; d < DIES; d++) begin
-      automatic int ppm = $urandom_range(0, 400) - 200;
+      automatic
+      int
+      ppm = (PPM_MODE != 0) ? ((d % 2 == 0) ? 200 : -200) : $urandom_range(
+          0, 400
+      ) - 200;
       half_ns[d] = PERIOD_NS * (1.0 + ppm * 1.0e-6) / 2.0;
       phase_ns[d] = $urandom_range(0, 999) * PERIOD_NS / 1000.0;
+      fall_ns[d] = 0.0;
       retry_count[d] = 0;
       flag_count[d] = 0;
       ring_count[d] = 0;
@@ -694,15 +1023,21 @@ module tb_link;
     end
     wait_quiet('1);
 
-    test_loopback();
-    test_arbitration(12);
-    test_crc_error();
-    test_code_violation();
-    test_window_glitch();
-    test_withdraw();
-    test_ring();
-    test_reset();
-    test_random(RANDOM_FRAMES);
+    if (TEST == 1) begin
+      test_skew(SKEW_ROUNDS, DELAY_NS + 4 * PERIOD_NS);
+    end else if (TEST == 2) begin
+      test_glitches();
+    end else begin
+      test_loopback();
+      test_arbitration(12);
+      test_crc_error();
+      test_code_violation();
+      test_window_glitch();
+      test_withdraw();
+      test_ring();
+      test_reset();
+      test_random(RANDOM_FRAMES);
+    end
 
     $display("checks %0d, errors %0d, retries %0d, flags %0d", checks, errors, sum(retry_count),
              sum(flag_count));
@@ -713,7 +1048,7 @@ module tb_link;
 
 
   initial begin
-    #(50.0e6);
+    #(WATCHDOG_NS);
     $display("TEST FAILED: timeout");
     $finish;
   end

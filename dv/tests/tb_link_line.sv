@@ -1,4 +1,4 @@
-`timescale 1ns / 1ps
+`timescale 1ns / 1fs
 
 // Wired-AND DATA line with a delay between dies and glitch injection.
 module tb_link_line #(
