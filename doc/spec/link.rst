@@ -11,9 +11,9 @@ A bit lasts ``BIT_CYCLES`` clocks (register BUS, default 24). The bit value
 is driven in the first half and its inverse in the second half, so a 0 is
 low then high and a 1 is high then low. Low is dominant on the wired-AND
 line. With an odd ``BIT_CYCLES`` the first half is the shorter one. The idle
-line is high. Half a bit must exceed the line delay plus the synchronizer and
-the start skew, so ``BIT_CYCLES`` must be at least twice the line delay in
-cycles plus 8 (18 for a 10 ns line at 425 MHz).
+line is high. The first half (``BIT_CYCLES/2`` rounded down) must be at least
+twice the line delay in cycles plus 3, so ``BIT_CYCLES`` must be at least 24
+for a 10 ns line at 425 MHz. The reason is given under arbitration.
 
 Frame
 -----
@@ -46,15 +46,42 @@ the lowest type, then the lowest id, then the lowest payload wins. Two dies
 never send identical frames because indices and nonces differ. A loser
 retries when the bus is next idle.
 
-The compare sees the line through the two-flop synchronizer, so the other
-transmitter's first half must reach the pin at least 3 cycles before the
-second half starts. This is where the minimum bit time comes from. It holds
-for transmitters that start within one cycle of each other, which is the
-case when all of them wait for the same frame end. A die that starts before
-it has seen another die's start, up to the line delay plus 2 cycles later,
-needs a first half of twice the line delay plus 5 cycles. When that is not
-met both frames are destroyed, flagged and retried, and the retry starts
-from a common frame end.
+Start skew
+~~~~~~~~~~
+
+A die starts a frame only when its receiver reports an idle bus and the
+synchronized line is high, so a die that already sees another start bit
+never starts. Dies can still start up to the line delay plus 2 cycles apart,
+because a start bit needs the line delay to reach another die and 2 more
+cycles to pass its synchronizer. We sort the later dies by what they see in
+the first 2 cycles of their own start bit, before their own pull can return
+through the synchronizer.
+
+* A die that reads a low line in either cycle started after another start
+  bit had reached its pin. It stops driving at once, counts as a loser of
+  arbitration and retries when the bus is next idle. Its pull lasts at most 2
+  cycles and falls inside the other start bit's first half at every die, or
+  delays that bit's mid-bit rise by at most a cycle, which the receivers
+  tolerate.
+* Every other die started less than the line delay after the first, and
+  arbitrates.
+
+Take two contenders that start ``S`` cycles apart, where ``D`` is the
+largest delay from one die's pin to another's, in cycles. The later one's first half reaches the earlier one's pin
+``S + D`` cycles into the bit. The compare reads the line through the
+synchronizer, so it sees the pin as it was 2 cycles before the second half
+starts, and a synchronizer that resolves late costs one more cycle. Because
+``S`` stays below ``D``, the first half must be at least ``2D + 3`` cycles,
+which also covers the drift of less than half a cycle at 400 ppm over the
+arbitration field. A first half that is too short makes the earlier die read
+the later die's previous second half, so both frames are destroyed, flagged
+and retried.
+
+With this minimum every start skew up to the line delay plus 2 cycles is
+covered. A bit time of twice the line delay plus 8 cycles (a first half of
+``D + 4``) covers a start skew of only 1 cycle, or 1.75 cycles at 18 cycles
+a bit on a 10 ns line. That is enough for dies that all wait for the same
+frame end, but not for a request that arrives while the bus is idle.
 
 The die whose own frame was delivered last waits one bit time more (4 bit
 times of recessive line) before it starts again. It sees its own frame end
@@ -93,11 +120,41 @@ waits for the next start.
 
 A flag starts on the line within twice the line delay plus 3 cycles of the
 window start at every die, so every die counts it when ``BIT_CYCLES`` is at
-least twice the line delay plus 4. A glitch shorter than a bit time minus 2
-cycles is ignored by every die. A glitch of about one bit time that ends in
-the second half of the window can be counted by some dies and not by others,
-because the echo of a late count comes too late to be a whole bit. The
-protocol does not rely on all-or-none delivery.
+least twice the line delay plus 4.
+
+Glitches in the window
+~~~~~~~~~~~~~~~~~~~~~~
+
+A die counts a flag at its ``BIT_CYCLES``-th low window sample in a row and
+pulls from 2 cycles later to the end of its window. Its pull reaches another
+die a line delay later. It makes that die count only if the line there is
+still low when it arrives, so that the glitch and the pull form one run. The
+pull alone never fills a bit time of another die's window, because the window
+is only two bit times long. A glitch therefore has the same outcome at every
+die, except when it gives some dies a whole bit time of low samples and not
+others, and ends before their pulls arrive. These are the cases:
+
+* A glitch on the line whose part inside the windows is between
+  ``BIT_CYCLES - 1`` and ``BIT_CYCLES`` cycles long, anywhere in the window.
+  Dies sample it at different clock phases, so some count one sample fewer.
+* A glitch on the line across the start of the window. The sender's window
+  starts a line delay before the others', so the sender can count a glitch
+  whose part inside the others' windows is too short. The sender alone
+  discards and sends the frame again, and the others receive it twice.
+* A glitch on the line across the end of the window that starts between
+  ``BIT_CYCLES`` cycles and ``BIT_CYCLES`` plus the line delay before the
+  other dies' windows end. Those dies discard, and the sender, whose window
+  has ended, delivers its own frame and reports it done.
+* A glitch of at least ``BIT_CYCLES`` cycles at one die's pin only. That die
+  alone discards.
+
+Any other glitch is ignored by every die or counted by every die. A glitch
+shorter than ``BIT_CYCLES - 1`` cycles is always ignored. The protocol does
+not rely on all-or-none delivery. A frame lost at some receivers is covered by
+the acknowledged commit, which repeats CONFIG until every member has
+acknowledged and leaves a die without GO tri-stated at the activation frame.
+A frame delivered and then sent again by its sender is a case the protocol
+models allow.
 
 A frame in which the line stays high for 2 bit times has lost its sender,
 for example to a reset. Every die abandons it at once, with no flag, and
@@ -135,8 +192,9 @@ port                      meaning
 ========================  ============================================
 ``link_bus_idle_o``       the line has been high for 3 bit times
 ``link_bus_active_o``     pulse when a start bit is confirmed
-``link_retry_event_o``    pulse when the own frame lost arbitration or
-                          was discarded and will be sent again
+``link_retry_event_o``    pulse when the own frame lost arbitration,
+                          withdrew a late start or was discarded, and
+                          will be sent again
 ``link_flag_event_o``     pulse when a frame is discarded (flag counted
                           or frame abandoned)
 ========================  ============================================
