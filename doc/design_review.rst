@@ -28,7 +28,10 @@ Findings
        its current samples. Distinct nonces are a stated assumption.
      - ``tb_enum`` multi-die start-up from one reset (frame-level bus);
        ``make model`` (colliding claims); ``make formal`` (unique indices at
-       three dies, bounded). The RTL stack test is not written yet.
+       three dies, bounded); ``stack_startup_d2``, ``_d4`` and ``_d8`` on
+       the RTL stack (indices and D and N agree with the model, slot checks
+       listed as known failures); ``stack_twins`` shows the outcome outside
+       the assumption.
    * - 2
      - A 3-cycle glitch in the error window was a flag to one die and not
        to another, so a commit split the stack.
@@ -36,17 +39,20 @@ Findings
      - Flags count only when dominant for a whole bit and are echoed.
        Commits are two-phase (CONFIG, ACK from every member, CONFIG with
        GO), and a die holding CONFIG without GO at frame F tri-states.
-     - ``tb_link`` glitch in the error window; ``make model`` (frames lost
-       at one receiver). Glitch during a commit needs the stack test, not
-       yet written.
+     - ``tb_link_glitch_*`` (every glitch length and offset in the error
+       window against the rule in the link specification, which states the
+       cases where dies can disagree); ``enum_go_lost`` and ``enum_p4``
+       (a lost GO or CONFIG); ``make model``. A glitch during a commit on
+       the RTL stack is not run yet.
    * - 3
      - A local charge-time timeout with clocks 400 ppm apart left a phase in
        one die's table and out of another's.
      - serious
      - Absence is decided by frames: the owner sends the absent code and the
        leader sends SKIP.
-     - ``tb_seq`` timeout and SKIP cases. The ±200 ppm stack run is not
-       written yet.
+     - ``tb_seq`` timeout and SKIP cases; ``stack_absent_phase`` with clocks
+       drawn within ±200 ppm (listed as a known failure while its slot
+       checks fail).
    * - 4
      - A load step that cancelled shedding locally reached dies on both
        sides of a commit's frame start.
@@ -68,16 +74,19 @@ Findings
        phase loop rang up to MAX_SLEW.
      - serious
      - The correction is applied to the frame in progress.
-     - Follower lock not built yet. Planned: 3-count target at 50, 200, 314
-       and 400 ppm.
+     - ``tb_lock_follow_50ppm``, ``_200ppm``, ``_314ppm`` and ``_400ppm``
+       (2,000 periods, worst 2.29 counts) and ``tb_lock_tlm_*`` against the
+       compensator model. On the RTL stack ``stack_slots_400ppm`` is listed
+       as a known failure.
    * - 7
      - The divider started only when N changed at frame F, so frame F used
        new slots with the old slot length.
      - serious
      - The slot length and permutation are computed in the commit lead and
        switch with N at F.
-     - ``tb_lock`` applies offsets and N together at a frame start. The
-       commit-lead inputs are not built yet.
+     - ``tb_lock_commit`` (N 16 to 32 and 32 to 16 in the lead, applied
+       with the offsets at F) and ``seq_order_commit``. A stack re-slot on
+       the RTL is not run yet.
    * - 8
      - A 1 LSB ADC offset between two dies drove their integrators apart.
      - serious
@@ -89,7 +98,10 @@ Findings
        already driven its second half.
      - serious
      - Default BIT_CYCLES 24, minimum twice the line delay plus 8.
-     - ``tb_link`` simultaneous starts at the minimum and default bit times.
+     - ``tb_link_skew_*`` (2 to 8 dies, start skews up to the line delay
+       plus two cycles, ±200 ppm). The minimum was raised to a half bit of
+       twice the line delay plus 3 cycles (24 cycles a bit at 10 ns), because
+       the plan's figure covered a skew of one cycle only.
    * - 10
      - The pairing rule of *Plug-and-Play Digital Controllers for Scalable
        Low-Power Switch-Mode Power Supplies* (section 3.3.3) alone reached 1.12
@@ -97,8 +109,9 @@ Findings
      - serious
      - The paired order starts a bounded swap descent on the ripple cost,
        and the natural order is costed too.
-     - ``dv/model/test_ordering.py`` (Python model). The RTL descent is not
-       built yet.
+     - ``dv/model/test_ordering.py`` (Python model) and
+       ``seq_order_vectors`` (the RTL equals the model on 150 draws at 8
+       phases, worst 1.062 times the exhaustive best).
    * - 11
      - Each clamp put a 32-bit add and a compare in series.
      - minor
@@ -139,17 +152,21 @@ Second review
    * - R3
      - A failed SYNC line made the stack elect and drop healthy leaders one
        after another.
-     - Settled in the protocol: SYNC loss starts fallback only, LEADER_CLAIM
-       needs three missed leader heartbeats, and a commit drops only a die
-       whose heartbeats stopped. Not built in RTL yet.
-     - ``make model`` (SYNC line failure).
+     - SYNC loss starts fallback only, LEADER_CLAIM needs three missed
+       leader heartbeats, and a commit drops only a die whose heartbeats
+       stopped. Built in the lock and enumeration RTL.
+     - ``make model`` (SYNC line failure); ``tb_lock_loss_k2`` and ``_k3``;
+       ``enum_p3``, ``enum_drop3`` and ``enum_drop8``. The SYNC line failure
+       on the RTL stack is not run yet.
    * - R4
      - A rejoining die ranked a different charge-time table.
      - Settled in the protocol: TABLE transfer before the join re-slot and a
-       table checksum in every CONFIG. Not built in RTL yet.
+       table checksum in every CONFIG. The checksum is built and carried in
+       CONFIG. Join and TABLE are not built yet.
      - ``make model`` (join with a stale table).
    * - R5
      - A die deaf to DATA kept its old slots after a commit dropped it.
-     - Settled in the protocol: GO after every ACK, and a die that hears no
-       frame for two SHARE_INTERVAL tri-states. Not built in RTL yet.
-     - ``make model`` (open DATA pin).
+     - GO after every ACK, and a die that hears no frame for two
+       SHARE_INTERVAL tri-states. Built in the enumeration RTL.
+     - ``make model`` (open DATA pin); ``enum_p9`` and ``enum_go_lost``. The
+       open DATA pin on the RTL stack is not run yet.
