@@ -66,6 +66,7 @@ module tb_stack #(
   int                   charge_threshold = CHARGE_THRESHOLD;
   int                   forced_starter = -1;
   real                  walk_load_ohm = 0.025;
+  int                   line_delay = -1;  // BUS.LINE_DELAY left at reset unless set
 
   // SHARED WIRES AND LINES
   logic  [    DIES-1:0] die_rst_n;
@@ -535,6 +536,13 @@ module tb_stack #(
     write_reg(d, KVR_REG_SOFTSTART, SOFTSTART_STEP);
     write_reg(d, KVR_REG_CHARGE, (charge_threshold << 16) | CHARGE_ONTIME);
     write_reg(d, KVR_REG_CHARGE_TIME, (CHARGE_TIMEOUT << 16) | CHARGE_SETTLE);
+
+    // Only while the die is disabled, as the bus settings require
+    if (line_delay >= 0) begin
+      write_reg(d, KVR_REG_CTRL, 32'h0000_00f0);
+      write_reg(d, KVR_REG_BUS, (32'h0080 << 16) | (line_delay << 8) | 32'h18);
+      write_reg(d, KVR_REG_CTRL, 32'h0000_00f1);
+    end
   endtask
 
   task automatic configure_all();
@@ -1199,11 +1207,10 @@ module tb_stack #(
           real delay;
           delay = (first_high_ns[d*P+p] < 0.0) ? 1.0e6 : (first_high_ns[d*P+p] - first_ns) / tick;
           if (delay > worst) worst = delay;
+          $display("load step: die %0d phase %0d high side %0.1f cycles after detection at die %0d",
+                   d, p, delay, first_die);
           if (delay > STEP_LIMIT) begin
             late++;
-            $display(
-                "load step: die %0d phase %0d high side %0.1f cycles after detection at die %0d",
-                d, p, delay, first_die);
           end
         end
     measure("stack_loadstep_to_high_side_cycles", worst, STEP_LIMIT);
@@ -1225,8 +1232,8 @@ module tb_stack #(
   // after which the stack agrees on every phase again.
   task automatic run_leader_reset();
     int old_leader, leaders, running;
-    logic [31:0] unused;
-    bit reached, back;
+    logic [31:0] unused, stack;
+    bit reached, back, epoch_ok;
     longint limit;
     u_plant.connect_load(VREF / (AMPS_PER_PHASE * PHASES));
     wait_regulating(400000, reached);
@@ -1263,11 +1270,23 @@ module tb_stack #(
       back = running == DIES && leaders == 1;
     end
     for (int d = 0; d < DIES; d++) $display("tb_stack: %s", die_line(d));
-    check(back, "leader_reset_recovered", "every die back in RUN with one leader");
-    stack_transient = 1'b0;
     check(leader_die >= 0 && (leader_die != old_leader || DIES == 1), "new_leader", $sformatf(
           "leader die %0d, reset die %0d", leader_die, old_leader));
-    if (back) begin
+
+    // survivors after the drop commit, checked whether or not the reset die is back
+    running = 0;
+    epoch_ok = 1'b1;
+    for (int d = 0; d < DIES; d++)
+    if (d != old_leader && die_state[d] == KVR_ST_RUN) begin
+      running++;
+      read_reg(d, KVR_REG_STACK, stack);
+      if (stack[14:10] == 5'd0) epoch_ok = 1'b0;
+    end
+    check(running == DIES - 1 && epoch_ok, "survivors_committed", $sformatf(
+          "%0d of %0d survivors in RUN, epoch above 0 at every one %0d", running, DIES - 1, epoch_ok));
+    check(back, "leader_reset_rejoined", "the reset die back in RUN, one leader");
+    stack_transient = 1'b0;
+    if (leader_die >= 0) begin
       check_agreement(1'b1);
       observe(40, 1'b0);
     end
@@ -1379,6 +1398,7 @@ module tb_stack #(
     void'($value$plusargs("periods=%d", periods));
     void'($value$plusargs("report_limit=%d", REPORT_LIMIT));
     void'($value$plusargs("walk_load=%f", walk_load_ohm));
+    void'($value$plusargs("line_delay=%d", line_delay));
     trace_pins = $test$plusargs("trace_pins");
     void'($urandom(seed));
     $display("tb_stack: scenario %s, seed %0d, DIES %0d, PHASES_PER_DIE %0d, DITHER_BITS %0d",
