@@ -666,8 +666,10 @@ scenario            stimulus and expected result
                     every live phase of every die has its high side on within
                     24 cycles of the first die's second sample beyond the step
                     window
-``leader_reset``    the leader is reset under load; a new leader, the reset
-                    die back in RUN, and the full checks after recovery
+``leader_reset``    the leader is reset under load; a new leader, every
+                    survivor in RUN with an epoch above 0 after the drop
+                    commit, the reset die back in RUN, and the full checks
+                    on the dies in RUN afterwards
 ``absent_phase``    one phase open at charging; every die's N equals the
                     present count, slots as the model, no slot empty or
                     doubled
@@ -682,69 +684,131 @@ scenario            stimulus and expected result
 ``dv/tests/sweep/stack_sweep.py``: start-up over every build (dies 1 to 8,
 phases 1 to 4, dither 0 to 4), slot accuracy over 2,000 periods at 50, 200,
 314 and 400 ppm, with drawn offsets at 4 and 8 dies and on one die, and
-the named scenarios at two more builds. The sweep is not in CI. Of it we
-ran only the 2,000-period lines at 50, 200 and 314 ppm and the start-ups at
-8x4 and 3x3, in the event simulator. Each failed only on the slot checks
-and the ordering model, with the first turn-on out of its slot in leader
-frame 38, 30, 17, 20 and 22. The 8x4 start-up took 89 s.
+the named scenarios at two more builds. The sweep is not in CI.
+
+``+line_delay=K`` writes BUS.LINE_DELAY on every die, with CTRL.ENABLE low
+around the write. No list line uses it. It serves to show the cause of the
+slot timing failures below.
 
 Stack results
 ~~~~~~~~~~~~~
 
-Run times are the simulation alone on one core, with the build excluded,
-from one run of ``dv/tests/stack.list`` in both simulators on the shared
-machine. Each line names its build as dies x phases, dither. The frame
-given is the first leader frame with a turn-on more than 3 counts from its
-slot, in the event simulator and in Verilator, which draw different clocks
-from one seed.
+These come from one run of ``dv/tests/stack.list`` in both simulators on the
+shared machine (``dv/run_tests.py --jobs 3 stack_``), with the design that
+holds follower lock, the ordering search, N = M at START, re-election and
+drop commits. Verilator times are the simulation alone, and event simulator
+times include its compile. Each line names its build as dies x phases,
+dither. The slot error is the worst turn-on error in counts, event simulator
+first. The two simulators draw different clocks from one seed. The
+lines of ``stack_load_step``, ``stack_leader_reset`` and
+``stack_absent_single`` are from a second run after the last testbench
+change, which touched only the first two.
 
-=============================  =========  =========  ==========  ==============================================
-test                           build      Verilator  event sim.  result
-=============================  =========  =========  ==========  ==============================================
-``stack_startup_d2``           2x4, 4     9.3 s      8.9 s       start-up as the model; slots leave in
-                                                                 frame 77 and 24
-``stack_startup_d4``           4x2, 0     29.5 s     18.6 s      start-up as the model; slots leave in
-                                                                 frame 26 and 12
-``stack_startup_d8``           8x1, 3     70.5 s     30.6 s      start-up as the model; slots leave in
-                                                                 frame 15 and 18
-``stack_single_p1``            1x1, 0     3.0 s      2.6 s       passes
-``stack_stuck_high_starter``   3x2, 1     16.5 s     11.4 s      D = 3 by ring timeout as the model; slots
-                                                                 leave in frame 118 and 44
-``stack_stuck_low_other``      4x1, 2     15.8 s     12.7 s      D = 2, two dies in JOIN and tri-stated, as
-                                                                 the model; slots leave in frame 15 and 29
-``stack_slots_400ppm``         2x4, 4     12.5 s     10.1 s      slots leave in frame 9 and 14
-``stack_load_step``            4x2, 4     16.5 s     12.4 s      every phase high 8.3 and 9.0 cycles after
-                                                                 the first detection (target 24); slots
-                                                                 leave in frame 22 and 16
-``stack_absent_phase``         3x3, 4     21.0 s     15.4 s      START and every die carry N = 9 with 8
-                                                                 present; the open phase switches at
-                                                                 offset 0 and doubles slot 0
-``stack_absent_single``        1x3, 0     1.7 s      1.4 s       START carries N = 3 with 2 present; the
-                                                                 leader's offsets are those of N = 3
-``stack_leader_reset``         3x2, 4     29.0 s     15.3 s      no new leader and no rejoin in 600,000
-                                                                 cycles
-``stack_equal_charge``         2x3, 0     3.2 s      2.8 s       paired order, where the ordering
-                                                                 specification keeps the natural order
-``stack_twins``                2x2, 4     2.5 s      2.6 s       both dies start with index 0, D = 1 and
-                                                                 N = 2, and both lead
-=============================  =========  =========  ==========  ==============================================
+=============================  =========  =========  ==========  ===========  ====================================
+test                           build      Verilator  event sim.  slot error   result
+=============================  =========  =========  ==========  ===========  ====================================
+``stack_startup_d2``           2x4, 4     8.0 s      9.0 s       3.17, 3.19   start-up as the model; slot timing
+``stack_startup_d4``           4x2, 0     14.8 s     9.5 s       3.59, 3.64   start-up as the model; slot timing
+``stack_startup_d8``           8x1, 3     49.7 s     24.4 s      3.07, 3.64   start-up as the model; slot timing
+``stack_single_p1``            1x1, 0     1.7 s      1.9 s       0, 0         passes in both
+``stack_stuck_high_starter``   3x2, 1     10.0 s     9.7 s       3.33, 2.91   D = 3 by ring timeout as the model;
+                                                                              slot timing in the event simulator
+``stack_stuck_low_other``      4x1, 2     10.3 s     9.9 s       2.55, 3.12   D = 2, two dies in JOIN, as the
+                                                                              model; slot timing in Verilator
+``stack_slots_400ppm``         2x4, 4     8.7 s      10.0 s      3.32, 3.27   slot timing
+``stack_load_step``            4x2, 4     12.3 s     11.7 s      2.62, 3.13   load step passes (below); slot
+                                                                              timing in Verilator
+``stack_absent_phase``         3x3, 4     14.7 s     14.5 s      3.21, 3.29   START carries N = 8 of 9 and the
+                                                                              slots are the model's; STATUS.ACTIVE
+                                                                              and slot timing
+``stack_absent_single``        1x3, 0     1.3 s      2.8 s       0.63, 0.63   N = 2 of 3, the open phase stays
+                                                                              off; STATUS.ACTIVE
+``stack_leader_reset``         3x2, 4     34.0 s     21.3 s      2.32, 2.51   new leader and drop commit to N = 4
+                                                                              pass; the reset die stays in JOIN
+``stack_equal_charge``         2x3, 0     6.7 s      7.6 s       3.13, 2.50   natural order kept; slot timing in
+                                                                              the event simulator
+``stack_twins``                2x2, 4     9.4 s      4.7 s       -            both dies take index 0 and lead
+=============================  =========  =========  ==========  ===========  ====================================
 
-Every test but ``stack_single_p1`` is in ``dv/tests/known_failures.txt``.
-In most tests the slots also differ from the ordering model, and they
-always equal the paired order of the sequencer section. The missing pieces
-are follower lock, the ordering search, N = M at START, re-election and
-join. Once they land, these tests must be taken off that list one by one.
-Before that, ``dv/run_tests.py`` must pass the ``+`` words of a list line
-as plusargs, which the runner in this branch does not do yet.
+Only ``stack_single_p1`` passes in both simulators, so every other test stays
+in ``dv/tests/known_failures.txt`` with its reason. In every start-up the
+dies agree with the stack model on indices, D, N at ENUM and START, first
+phases, the charge table and the slots of the ordering search.
+
+The load step of ``stack_load_step`` put every phase's high side on within
+24 cycles of the first detection (target 24):
+
+=====  ======  ====================  ====================
+die    phase   event sim. (cycles)   Verilator (cycles)
+=====  ======  ====================  ====================
+0      0, 1    8.3, 8.3              2.6, 2.6
+1      0, 1    7.1, 7.1              9.0, 9.0
+2      0, 1    7.6, 7.6              0.0, 8.7
+3      0, 1    2.0, 2.0              2.0, 2.0
+=====  ======  ====================  ====================
+
+Die 3 detected first in both runs. A phase already high at the detection
+counts as 0.
+
+Design failures
+~~~~~~~~~~~~~~~
+
+* Slot timing. A follower's turn-ons reach 3.0 to 3.6 counts early, beyond
+  the 3-count limit, in every multi-die test at some seed. We measured the
+  frame-start error of every follower turn-on in ``stack_startup_d4``
+  (Verilator, offsets without dither removed). It lies between -2.9 and
+  +0.1 counts with a mean of -1.2 to -1.4 at every die. The lock section
+  expects the leader's SYNC fall at ``E = 3 + line_delay_i`` cycles, with two
+  cycles for the synchronizer. The 10 ns line of this testbench is 4.25
+  cycles, and BUS.LINE_DELAY is 5 for it, as the register table gives. The
+  synchronizer takes 1 to 2 cycles from the pin, so a locked follower starts
+  its frames 0.75 to 1.75 counts early. The beat of the leader's and the
+  follower's frame lengths (531 and 532 counts) adds about one count, and an
+  offset without dither is truncated by up to one. With ``+line_delay=4`` the
+  same start-up of ``stack_startup_d4`` had a worst error of 2.59 counts,
+  and the 50 ppm sweep line 2.41, both in the event simulator.
+* STATUS.ACTIVE. The phase that is open at charging has no slot and never
+  switches, as specified, but its ACTIVE bit stays set (SLOTS reads N for
+  it). The register table defines ACTIVE as the switching local phases, so
+  the register poll finds more active phases than N.
+* Rejoin. Join is not built, so the reset leader stays in JOIN. The
+  survivors elect a new leader, commit N = 4 and pass every monitor for 40
+  frames after that.
+* Twins. Dies with identical clocks and reset timing draw identical
+  nonces, which the enumeration specification excludes by assumption, and
+  both lead.
+
+Sweep
+~~~~~
+
+We ran the four 2,000-period slot-accuracy lines of the sweep in the event
+simulator (2x4, dither 4, 21 to 28 s each). The other sweep lines were not
+run.
+
+======  ==========  ===================================================
+ppm     worst       result
+======  ==========  ===================================================
+50      3.41        46 of 3,875 checked turn-ons beyond 3 counts
+200     3.25        27 of 3,529
+314     3.20        4 of 2,087, and 14 empty slots in frames 556 and 557
+400     3.84        36 of 1,984, and 28 empty slots in two whole frames
+======  ==========  ===================================================
+
+The empty frames were not traced to a cause.
 
 Other observations, not judged by a check:
 
-* The frame checker at every die counts 2 to 8 DATA mid-bit transitions
-  more than one cycle from nominal per run, and one code violation was seen
-  in ``stack_absent_phase``. Both come from frames that start at several dies
-  at nearly the same time.
-* While the followers drift, overlapping phases trip the load-step detector
-  many times (57 ALERT pulls in 200 frames of a two-die start-up).
-* With two dies of two phases, a step of 20 A a phase latched overcurrent on
-  both phases of one die during all-on, and ALERT was still pulled 20,000
-  cycles later.
+* The load-step detector trips often in steady state at the 25 mOhm walk
+  load (17 to 120 ALERT pulls in a 200-frame start-up, 348 to 564 in 2,000
+  frames). The pin monitor does not check turn-ons near all-on, so about
+  half of the turn-ons in a start-up test, and more in the sweep, go
+  unchecked. The loop gains are the single-die gains divided by the phase
+  count and were not tuned for the stack.
+* The frame checker at a die counts 0 to 23 DATA mid-bit transitions more
+  than one cycle from nominal per run, up to 3 code violations and up to one
+  window error. No CRC error was seen. We take them to come from frames that
+  start at several dies at nearly the same time, which the link flags and
+  retries, but did not trace them.
+* After the step of 20 A a phase, both phases of every die latched
+  overcurrent (FAULT 0x3) in the event simulator, and of three dies in
+  Verilator. ALERT was released in both.
