@@ -687,8 +687,9 @@ phases 1 to 4, dither 0 to 4), slot accuracy over 2,000 periods at 50, 200,
 the named scenarios at two more builds. The sweep is not in CI.
 
 ``+line_delay=K`` writes BUS.LINE_DELAY on every die, with CTRL.ENABLE low
-around the write. No list line uses it. It serves to show the cause of the
-slot timing failures below.
+around the write, and ``+step_window=K`` and ``+release_window=K`` replace
+the load-step and release windows of 10 error LSB. No list line uses them.
+They serve to trace the slot timing failures and the ALERT pulls below.
 
 Stack results
 ~~~~~~~~~~~~~
@@ -798,12 +799,17 @@ The empty frames were not traced to a cause.
 
 Other observations, not judged by a check:
 
-* The load-step detector trips often in steady state at the 25 mOhm walk
-  load (17 to 120 ALERT pulls in a 200-frame start-up, 348 to 564 in 2,000
-  frames). The pin monitor does not check turn-ons near all-on, so about
-  half of the turn-ons in a start-up test, and more in the sweep, go
-  unchecked. The loop gains are the single-die gains divided by the phase
-  count and were not tuned for the stack.
+* The load-step detector trips often (17 to 120 ALERT pulls in a 200-frame
+  start-up, 348 to 564 in 2,000 frames). The pin monitor does not check
+  turn-ons near all-on, so about a third of the turn-ons in a start-up test
+  go unchecked. In ``stack_startup_d2`` the observation starts while the
+  output still lags the soft-start ramp. The raw error is near 90 LSB when
+  the die starts to regulate, which the detector takes as a load step. From
+  about 535 us the output then swings by about 50 mV around the reference,
+  and the windows of 10 LSB trip both detectors in turn. With windows of 40
+  LSB the same run still had 22 pulls. The soft-start step (0x20) and the
+  loop gains (the single-die gains divided by the phase count) were not
+  tuned for the 1 mF stack, and we did not find the cause of the swing.
 * The frame checker at a die counts 0 to 23 DATA mid-bit transitions more
   than one cycle from nominal per run, up to 3 code violations and up to one
   window error. No CRC error was seen. We take them to come from frames that

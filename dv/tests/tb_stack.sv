@@ -30,8 +30,6 @@ module tb_stack #(
   localparam int KP_ONE_PHASE = 'h2000;
   localparam int KI_ONE_PHASE = 'h10;
   localparam int KD_ONE_PHASE = 'h400;
-  localparam int STEP_WINDOW = 10;
-  localparam int RELEASE_WINDOW = 10;
   localparam int SOFTSTART_STEP = 'h20;
   localparam int CHARGE_ONTIME = 64;
   localparam int CHARGE_THRESHOLD = 150;  // 0.1 V
@@ -67,6 +65,8 @@ module tb_stack #(
   int                   forced_starter = -1;
   real                  walk_load_ohm = 0.025;
   int                   line_delay = -1;  // BUS.LINE_DELAY left at reset unless set
+  int                   step_window = 10;  // error LSB
+  int                   release_window = 10;
 
   // SHARED WIRES AND LINES
   logic  [    DIES-1:0] die_rst_n;
@@ -337,7 +337,7 @@ module tb_stack #(
 
     always @(posedge clk) begin
       if (verr_valid === 1'b1 && die_rst_n[d]) begin
-        below = (verr < -RELEASE_WINDOW) ? below + 1 : 0;
+        below = (verr < -release_window) ? below + 1 : 0;
         if (below >= 2 && !skipping) begin
           skipping = 1'b1;
           skip_starts.push_back($realtime);
@@ -350,7 +350,7 @@ module tb_stack #(
 
     always @(posedge clk) begin
       if (verr_valid === 1'b1 && die_rst_n[d]) begin
-        beyond = (verr > STEP_WINDOW) ? beyond + 1 : 0;
+        beyond = (verr > step_window) ? beyond + 1 : 0;
         if (beyond >= 2 && step_armed && detect_ns[d] < 0.0) begin
           detect_ns[d] = $realtime;
           if (step_first_ns < 0.0) begin
@@ -532,7 +532,7 @@ module tb_stack #(
     write_reg(d, KVR_REG_KP, KP_ONE_PHASE / gain_div);
     write_reg(d, KVR_REG_KI, (KI_ONE_PHASE / gain_div > 0) ? KI_ONE_PHASE / gain_div : 1);
     write_reg(d, KVR_REG_KD, KD_ONE_PHASE / gain_div);
-    write_reg(d, KVR_REG_STEP_WINDOW, (RELEASE_WINDOW << 16) | STEP_WINDOW);
+    write_reg(d, KVR_REG_STEP_WINDOW, (release_window << 16) | step_window);
     write_reg(d, KVR_REG_SOFTSTART, SOFTSTART_STEP);
     write_reg(d, KVR_REG_CHARGE, (charge_threshold << 16) | CHARGE_ONTIME);
     write_reg(d, KVR_REG_CHARGE_TIME, (CHARGE_TIMEOUT << 16) | CHARGE_SETTLE);
@@ -1399,6 +1399,8 @@ module tb_stack #(
     void'($value$plusargs("report_limit=%d", REPORT_LIMIT));
     void'($value$plusargs("walk_load=%f", walk_load_ohm));
     void'($value$plusargs("line_delay=%d", line_delay));
+    void'($value$plusargs("step_window=%d", step_window));
+    void'($value$plusargs("release_window=%d", release_window));
     trace_pins = $test$plusargs("trace_pins");
     void'($urandom(seed));
     $display("tb_stack: scenario %s, seed %0d, DIES %0d, PHASES_PER_DIE %0d, DITHER_BITS %0d",
