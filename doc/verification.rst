@@ -801,15 +801,17 @@ Other observations, not judged by a check:
 
 * The load-step detector trips often (17 to 120 ALERT pulls in a 200-frame
   start-up, 348 to 564 in 2,000 frames). The pin monitor does not check
-  turn-ons near all-on, so about a third of the turn-ons in a start-up test
-  go unchecked. In ``stack_startup_d2`` the observation starts while the
-  output still lags the soft-start ramp. The raw error is near 90 LSB when
-  the die starts to regulate, which the detector takes as a load step. From
-  about 535 us the output then swings by about 50 mV around the reference,
-  and the windows of 10 LSB trip both detectors in turn. With windows of 40
-  LSB the same run still had 22 pulls. The soft-start step (0x20) and the
-  loop gains (the single-die gains divided by the phase count) were not
-  tuned for the 1 mF stack, and we did not find the cause of the swing.
+  turn-ons near all-on, so a third to a half of the turn-ons in a start-up
+  test go unchecked. In ``stack_startup_d2`` the observation starts while
+  the output still lags the soft-start ramp (an error of 93 LSB at 400 us in
+  the event simulator), and the first pulls come near the end of the ramp,
+  which suggests the detector sees the remaining error once the die
+  regulates. In the Verilator run the output then swings by about 50 mV
+  around the reference from about 535 us, and the windows of 10 LSB trip
+  both detectors in turn. With windows of 40 LSB the event simulator run
+  still had 22 pulls. The soft-start step (0x20) and the loop gains (the
+  single-die gains divided by the phase count) were not tuned for the 1 mF
+  stack, and we did not find the cause of the swing.
 * The frame checker at a die counts 0 to 23 DATA mid-bit transitions more
   than one cycle from nominal per run, up to 3 code violations and up to one
   window error. No CRC error was seen. We take them to come from frames that
