@@ -162,7 +162,7 @@ SHARE             27:16    TRIM_LIMIT    0x200   trim limit, 1/256 count
 SHED              11:0     DROP          0       drop threshold, die current sum LSB
 SHED              27:16    ADD           0       add threshold, die current sum LSB
 BUS               7:0      BIT_CYCLES    24      bus bit time
-BUS               15:8     LINE_DELAY    5       line delay (10 ns)
+BUS               15:8     LINE_DELAY    4       SYNC line delay, cycles (10 ns)
 BUS               31:16    SHARE_INT.    128     share interval in 256 cycles (32,768)
 LOCK              3:0      LOG2_M        4       M = 16 reference periods
 LOCK              7:4      LOSS_COUNT    2       K, missed SYNC edges for loss

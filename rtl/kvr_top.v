@@ -595,7 +595,7 @@ module kvr_top #(
 
   // STATUS WORDS
   wire [3:0] live_nibble = {{(4 - P) {1'b0}}, enum_live_mask};
-  wire [3:0] active_nibble = {{(4 - P) {1'b0}}, enum_active_mask};
+  wire [3:0] active_nibble = {{(4 - P) {1'b0}}, ch_enable};
   wire [19:0] slots_packed = {{(4 - P) * KVR_PHASE_W{1'b0}}, seq_slot};
   wire [4*KVR_CHARGE_W-1:0] charge_packed = {{(4 - P) * KVR_CHARGE_W{1'b0}}, seq_local_charge};
   wire [7:0] retry_count;

@@ -136,7 +136,7 @@
 #define KVR_BUS_SHARE_INTERVAL_W         16u
 #define KVR_BUS_SHARE_INTERVAL_MASK      0xffff0000u
 #define KVR_BUS_WMASK                    0xffffffffu
-#define KVR_BUS_RESET                    0x00800518u
+#define KVR_BUS_RESET                    0x00800418u
 
 /* LOCK, M = 2^LOG2_M reference cycles, K missed SYNC edges for loss */
 #define KVR_LOCK_LOG2_M_LSB              0u

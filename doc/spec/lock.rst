@@ -76,7 +76,13 @@ The leader's pull is a flop, so its SYNC fall is seen
    E = 3 + \text{line\_delay\_i}
 
 cycles after the leader's frame start (one cycle for the pull flop, two for
-the synchronizer, and the line delay). For the frame ``k`` that starts in
+the synchronizer, and the line delay). An asynchronous fall is captured 1 to
+2 cycles after it reaches the pin, 1.5 on average, so ``line_delay_i`` is
+programmed as the line delay in cycles less half a cycle, rounded to the
+nearest cycle. A 10 ns line at 425 MHz (4.25 cycles) takes 4, the reset
+value. Programming the plain line delay rounded up would start every locked
+follower's frames about one count early, which uses a third of the slot
+budget. For the frame ``k`` that starts in
 cycle ``S_k`` the expected fall is ``X_k = S_k + E``, and the window is
 ``W = capture_window_i`` cycles on either side of it:
 

@@ -116,7 +116,7 @@ localparam KVR_BUS_LINE_DELAY_W = 8;
 localparam KVR_BUS_SHARE_INTERVAL_LSB = 16;
 localparam KVR_BUS_SHARE_INTERVAL_W = 16;
 localparam [31:0] KVR_BUS_WMASK = 32'hffff_ffff;
-localparam [31:0] KVR_BUS_RESET = 32'h0080_0518;
+localparam [31:0] KVR_BUS_RESET = 32'h0080_0418;
 
 // LOCK, M = 2^LOG2_M reference cycles, K missed SYNC edges for loss
 localparam KVR_LOCK_LOG2_M_LSB = 0;
