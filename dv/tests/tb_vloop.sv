@@ -1,6 +1,4 @@
-module tb_vloop #(
-    parameter int CASE = 0
-);
+module tb_vloop;
   `include "kvr_widths.vh"
 
   localparam int ClockHalf = 10;  // time units, no timescale is set
@@ -761,31 +759,57 @@ module tb_vloop #(
 
   // MAIN
   int seed;
+  string scenario;
+  int selected;  // case number, 0 for every case
+
+  // The case is named by +scenario=NAME so that every case shares one build
+  function automatic int case_number(input string name);
+    case (name)
+      "all": return 0;
+      "latency": return 1;
+      "softstart": return 2;
+      "windup": return 3;
+      "step_window": return 4;
+      "step_limit": return 5;
+      "preload": return 6;
+      "remote": return 7;
+      "release": return 8;
+      "hold": return 9;
+      "reset": return 10;
+      "random": return 11;
+      default: return -1;
+    endcase
+  endfunction
 
   initial begin
     rst_n = 1'b0;
     enum_run_i = 1'b0;
     defaults();
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "";
+    selected = case_number(scenario);
     process::self().srandom(seed);
-    $display("tb_vloop case %0d seed %0d", CASE, seed);
-    for (int c = 1; c <= Cases; c++) begin
-      if (CASE == 0 || CASE == c) begin
-        case (c)
-          1: case_latency();
-          2: case_softstart();
-          3: case_windup();
-          4: case_step_window();
-          5: case_step_limit();
-          6: case_preload();
-          7: case_remote();
-          8: case_release();
-          9: case_hold();
-          10: case_reset();
-          default: case_random();
-        endcase
+    $display("tb_vloop scenario %s seed %0d", scenario, seed);
+    if (scenario == "") expect_true("no +scenario=NAME plusarg", 1'b0);
+    else if (selected < 0) expect_true($sformatf("no scenario named %s", scenario), 1'b0);
+    else
+      for (int c = 1; c <= Cases; c++) begin
+        if (selected == 0 || selected == c) begin
+          case (c)
+            1: case_latency();
+            2: case_softstart();
+            3: case_windup();
+            4: case_step_window();
+            5: case_step_limit();
+            6: case_preload();
+            7: case_remote();
+            8: case_release();
+            9: case_hold();
+            10: case_reset();
+            default: case_random();
+          endcase
+        end
       end
-    end
     idle(4);
     $display("%0d checks in %0d cycles", checks, cycle);
     if (errors == 0 && monitor_errors == 0) $display("TEST PASSED");
