@@ -354,8 +354,10 @@ Verification
 
 ``tb_lock`` drives the unit with stand-in timebases and a stand-in leader and
 checks it against a reference model written from this page. Each list line
-runs one scenario (parameter ``SCENARIO``) under the event simulator and
-Verilator. The bound checker ``kvr_lock_checker`` asserts the pulse width,
+runs one scenario under the event simulator and Verilator. The scenario is
+named by ``+scenario=NAME``, and the leader clock offset, ``M`` and ``K`` are
+set at run time by ``+ppm=``, ``+log2_m=`` and ``+loss_count=``. A missing or
+unknown scenario name fails the test. The bound checker ``kvr_lock_checker`` asserts the pulse width,
 that a pulse starts only at a frame start and only in the leader and
 fallback modes, that every offset is below the period in force, that an
 adjustment stays within ``max_slew_i`` and that a fallback adjustment is one

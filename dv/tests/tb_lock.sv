@@ -1,10 +1,6 @@
 // Unit testbench of the lock unit: leader, follower, compensator, fallback and set switching.
 module tb_lock;
   parameter PHASES_PER_DIE = 4;
-  parameter SCENARIO = 0;  // 0 leader and offsets, 1 follower, 2 compensator, 3 loss, 4 merge, 5 period writes, 6 commit
-  parameter PPM = 200;  // leader clock slower than the follower's by this much
-  parameter LOG2_M = 4;
-  parameter LOSS_COUNT = 2;
   parameter DIES = 1;  // dies on the line, 2 or 3 in the merge scenario
 
   localparam TIME_W = 18;
@@ -20,6 +16,43 @@ module tb_lock;
   localparam int CHECK_PERIODS = 2000;
   localparam real TARGET_COUNTS = 3.0;
 
+  // RUN SETTINGS
+  typedef enum int {
+    LEADER,
+    FOLLOWER,
+    COMPENSATOR,
+    LOSS,
+    MERGE,
+    PERIOD_WRITES,
+    COMMIT,
+    UNKNOWN
+  } scenario_e;
+
+  string scenario_name;
+  scenario_e scenario;
+  int ppm;  // leader clock slower than the follower's by this much
+  int log2_m_setting;
+  int loss_count_setting;
+
+  // Called by every initial block that needs the settings at time 0, because
+  // the order of initial blocks is not defined.
+  function automatic void read_settings();
+    if (!$value$plusargs("scenario=%s", scenario_name)) scenario_name = "";
+    case (scenario_name)
+      "leader": scenario = LEADER;
+      "follower": scenario = FOLLOWER;
+      "compensator": scenario = COMPENSATOR;
+      "loss": scenario = LOSS;
+      "merge": scenario = MERGE;
+      "period_writes": scenario = PERIOD_WRITES;
+      "commit": scenario = COMMIT;
+      default: scenario = UNKNOWN;
+    endcase
+    if (!$value$plusargs("ppm=%d", ppm)) ppm = 200;
+    if (!$value$plusargs("log2_m=%d", log2_m_setting)) log2_m_setting = 4;
+    if (!$value$plusargs("loss_count=%d", loss_count_setting)) loss_count_setting = 2;
+  endfunction
+
   // CLOCKS
   logic clk;
   logic lead_clk;
@@ -31,7 +64,8 @@ module tb_lock;
   end
 
   initial begin
-    lead_half = HALF + PPM;
+    read_settings();
+    lead_half = HALF + ppm;
     lead_clk  = 1'b0;
     forever #(lead_half) lead_clk = ~lead_clk;
   end
@@ -442,7 +476,7 @@ module tb_lock;
     if (!rst_n) begin
       if (reset_seen && (lock_offset !== '0 || sync_pull !== 1'b0))
         fail("outputs not cleared in reset");
-    end else if (SCENARIO == 0) begin
+    end else if (scenario == LEADER) begin
       bit pull_expected;
       pull_expected = pulse_valid && (edge_count - 1 - pulse_edge) < pulse_width;
       checks++;
@@ -460,7 +494,7 @@ module tb_lock;
   // Locked follows the mode inputs without a register, so it is sampled at
   // the clock edge, away from the stimulus at the falling edge.
   always @(posedge clk) begin
-    if (rst_n && SCENARIO == 0 && lock_locked !== (leader && sync_en))
+    if (rst_n && scenario == LEADER && lock_locked !== (leader && sync_en))
       fail($sformatf("locked %b with leader %b and sync enable %b", lock_locked, leader, sync_en));
   end
 
@@ -727,11 +761,11 @@ module tb_lock;
     measure = 1'b1;
     wait_lead_periods(CHECK_PERIODS);
     measure = 1'b0;
-    expected_trim = real'(period) * real'(PPM) * 1.0e-6;
+    expected_trim = real'(period) * real'(ppm) * 1.0e-6;
     $display("PPM %0d: worst frame start %.2f counts, last slot turn-on %.2f counts over %0d periods",
-             PPM, worst_frame, worst_turn_on, periods_measured);
+             ppm, worst_frame, worst_turn_on, periods_measured);
     $display("PPM %0d: trim %0d (rate %.1f), first window %0d, largest accepted error %0d",
-             PPM, lock_trim, expected_trim, m0.first_trim, m0.max_error);
+             ppm, lock_trim, expected_trim, m0.first_trim, m0.max_error);
     checks++;
     if (worst_frame > TARGET_COUNTS || worst_turn_on > TARGET_COUNTS)
       fail("phase error beyond the 3-count target");
@@ -745,21 +779,21 @@ module tb_lock;
     int steps_before;
     int windows_before;
     start_follower(4);
-    wait_lead_periods(3 * (1 << LOG2_M) + 4);
+    wait_lead_periods(3 * (1 << log2_m_setting) + 4);
     checks++;
     if (m0.windows < 1) fail("no compensator window closed");
     $display("first window trim %0d, expected about %.1f", m0.first_trim,
-             real'(period) * real'(PPM) * 1.0e-6);
+             real'(period) * real'(ppm) * 1.0e-6);
     // the leader clock moves by 300 ppm, and the trim follows one LSB a window
     steps_before = m0.trim_steps;
-    lead_half = HALF + PPM - 300;
-    wait_lead_periods(60 * (1 << LOG2_M));
+    lead_half = HALF + ppm - 300;
+    wait_lead_periods(60 * (1 << log2_m_setting));
     $display("trim %0d after %0d one-LSB steps, expected about %.1f", lock_trim,
-             m0.trim_steps - steps_before, real'(period) * real'(PPM - 300) * 1.0e-6);
+             m0.trim_steps - steps_before, real'(period) * real'(ppm - 300) * 1.0e-6);
     checks++;
     if (m0.trim_steps - steps_before < 30) fail("trim did not step toward the count");
-    if (real'(lock_trim) > real'(period) * real'(PPM - 300) * 1.0e-6 + 24.0 ||
-        real'(lock_trim) < real'(period) * real'(PPM - 300) * 1.0e-6 - 24.0)
+    if (real'(lock_trim) > real'(period) * real'(ppm - 300) * 1.0e-6 + 24.0 ||
+        real'(lock_trim) < real'(period) * real'(ppm - 300) * 1.0e-6 - 24.0)
       fail("trim did not reach the new rate");
 
     // a new period in mid-frame: the next full window is a first window again
@@ -767,13 +801,13 @@ module tb_lock;
     wait_frames(1);
     while (frame_count != 10'd100) @(negedge clk);
     period = PERIOD_MIN;
-    wait_lead_periods(3 * (1 << LOG2_M) + 4);
+    wait_lead_periods(3 * (1 << log2_m_setting) + 4);
     $display("first window trim %0d at the new period, expected about %.1f", m0.first_trim,
-             real'(period) * real'(PPM - 300) * 1.0e-6);
+             real'(period) * real'(ppm - 300) * 1.0e-6);
     checks++;
     if (m0.windows == windows_before) fail("no window after the period change");
-    if (real'(m0.first_trim) > real'(period) * real'(PPM - 300) * 1.0e-6 + 256.0 / (1 << LOG2_M) + 4.0 ||
-        real'(m0.first_trim) < real'(period) * real'(PPM - 300) * 1.0e-6 - 256.0 / (1 << LOG2_M) - 4.0)
+    if (real'(m0.first_trim) > real'(period) * real'(ppm - 300) * 1.0e-6 + 256.0 / (1 << log2_m_setting) + 4.0 ||
+        real'(m0.first_trim) < real'(period) * real'(ppm - 300) * 1.0e-6 - 256.0 / (1 << log2_m_setting) - 4.0)
       fail("first window after the period change is off the rate");
     if (lock_period !== PERIOD_MIN + lock_trim) fail("period out is not the new period plus the trim");
   endtask
@@ -786,7 +820,7 @@ module tb_lock;
     if (!lock_locked) fail("not locked before the loss");
     trim_kept = lock_trim;
     lead_on = 1'b0;
-    wait_frames(LOSS_COUNT + 2);
+    wait_frames(loss_count_setting + 2);
     checks++;
     if (!lock_fallback || lock_locked) fail("no fallback after the loss");
     if (lock_trim !== trim_kept) fail("trim not kept in fallback");
@@ -801,7 +835,7 @@ module tb_lock;
     wait_frames(1);
     @(negedge clk);
     switch_armed = 1'b0;
-    wait_frames(2 * (1 << LOG2_M) + 4);
+    wait_frames(2 * (1 << log2_m_setting) + 4);
     checks++;
     if (lock_fallback || !lock_locked) fail("not locked again after the switch");
   endtask
@@ -942,14 +976,15 @@ module tb_lock;
     periods_measured = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+    read_settings();
     rst_n = 1'b0;
     die_rst_n = 1'b0;
     period = PERIOD_DEFAULT;
     sync_width = 8'd16;
     capture_window = 8'd32;
     max_slew = 8'd8;
-    log2_m = 4'(LOG2_M);
-    loss_count = 4'(LOSS_COUNT);
+    log2_m = 4'(log2_m_setting);
+    loss_count = 4'(loss_count_setting);
     zero_bin = 8'd1;
     fallback_bin = 8'd2;
     blackout = 8'd8;
@@ -966,33 +1001,36 @@ module tb_lock;
     edge_count = 0;
     lead_run = 1'b0;
     lead_on = 1'b0;
-    if (SCENARIO == 0) loss_count = 4'd0;
+    if (scenario == LEADER) loss_count = 4'd0;
     measure = 1'b0;
     own_period_check = 1'b0;
     note_config(4, slots, slot_valid);
-    if (SCENARIO == 0) begin
+    if (scenario == LEADER) begin
       phases = '0;
       slots  = '0;
       slot_valid = '0;
     end
     repeat (5) @(negedge clk);
-    if (SCENARIO == 0 || SCENARIO >= 5) rst_n = 1'b1;
+    if (scenario inside {LEADER, PERIOD_WRITES, COMMIT}) rst_n = 1'b1;
     repeat (3) @(negedge clk);
-    if (SCENARIO == 0 && lock_offset !== '0) fail("offsets not zero before the first set");
+    if (scenario == LEADER && lock_offset !== '0) fail("offsets not zero before the first set");
 
-    case (SCENARIO)
-      0: leader_and_offsets();
-      1: follower();
-      2: compensator();
-      3: loss();
-      4: merge();
-      5: period_writes();
-      default: commits();
+    case (scenario)
+      LEADER: leader_and_offsets();
+      FOLLOWER: follower();
+      COMPENSATOR: compensator();
+      LOSS: loss();
+      MERGE: merge();
+      PERIOD_WRITES: period_writes();
+      COMMIT: commits();
+      default:
+        if (scenario_name == "") fail("no +scenario=NAME plusarg");
+        else fail($sformatf("no scenario named %s", scenario_name));
     endcase
 
     wait_frames(2);
     errors += m0.errors;
-    if (SCENARIO == 4) for (int d = 1; d < DIES; d++) errors += die_errors[d];
+    if (scenario == MERGE) for (int d = 1; d < DIES; d++) errors += die_errors[d];
     $display("%0d checks, %0d model windows, %0d accepted falls, %0d errors", checks, m0.windows,
              m0.accepts, errors);
     if (errors == 0) $display("TEST PASSED");
