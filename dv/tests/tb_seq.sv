@@ -1,8 +1,7 @@
 module tb_seq #(
     parameter PHASES_PER_DIE = 4,
     parameter MAX_DIES = 8,
-    parameter DUTS = 1,
-    parameter TEST = 0
+    parameter DUTS = 1
 );
   `include "kvr_widths.vh"
   `include "kvr_frames.vh"
@@ -24,6 +23,25 @@ module tb_seq #(
   localparam TEST_RANDOM = 6;
   localparam TEST_ODD = 7;
   localparam TEST_RESET = 8;
+  localparam TEST_UNKNOWN = -1;
+
+  string scenario;
+  int test;
+
+  function automatic int test_number(input string name);
+    case (name)
+      "single": return TEST_SINGLE;
+      "local": return TEST_LOCAL;
+      "remote": return TEST_REMOTE;
+      "timeout": return TEST_TIMEOUT;
+      "skip": return TEST_SKIP;
+      "ties": return TEST_TIES;
+      "random": return TEST_RANDOM;
+      "odd": return TEST_ODD;
+      "reset": return TEST_RESET;
+      default: return TEST_UNKNOWN;
+    endcase
+  endfunction
 
   logic clk;
   always begin
@@ -738,6 +756,8 @@ module tb_seq #(
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "";
+    test = test_number(scenario);
     void'($urandom(seed));
     rst_n = '0;
     charge_start = '0;
@@ -754,7 +774,7 @@ module tb_seq #(
     rst_n = '1;
     wait_cycles(3);
 
-    case (TEST)
+    case (test)
       TEST_SINGLE: begin
         // one die with one phase, twice, the second time from done
         for (walks = 0; walks < 3; walks++) begin
@@ -779,12 +799,12 @@ module tb_seq #(
           else spread_phases(DUTS * P);
           phases = 6'(DUTS * P);
           for (int g = 0; g < phases; g++) begin
-            plan_samples[g] = (TEST == TEST_TIES) ? 3 : 1 + $urandom_range(2);
+            plan_samples[g] = (test == TEST_TIES) ? 3 : 1 + $urandom_range(2);
           end
-          adc_jitter = (TEST == TEST_LOCAL) && walks[0];
+          adc_jitter = (test == TEST_LOCAL) && walks[0];
           start_walk();
           finish_walk(200000, 1, '1);
-          if (TEST == TEST_TIES) begin
+          if (test == TEST_TIES) begin
             // equal times rank by global index
             for (int g = 0; g < phases; g++) begin
               if (ref_table[g] != 48) fail("tie plan did not give equal times");
@@ -850,7 +870,7 @@ module tb_seq #(
 
       TEST_RANDOM, TEST_ODD: begin
         int sizes[$];
-        if (TEST == TEST_ODD) sizes = '{3, MAX_PHASES - 1, 3, MAX_PHASES - 1};
+        if (test == TEST_ODD) sizes = '{3, MAX_PHASES - 1, 3, MAX_PHASES - 1};
         else for (int n = 1; n <= MAX_PHASES; n++) sizes.push_back(n);
         foreach (sizes[i]) begin
           clear_plan();
@@ -917,7 +937,9 @@ module tb_seq #(
         if (skips_seen != P) fail($sformatf("%0d SKIP frames, expected %0d", skips_seen, P));
       end
 
-      default: fail("unknown test");
+      default:
+        if (scenario == "") fail("no +scenario=NAME plusarg");
+        else fail($sformatf("no scenario named %s", scenario));
     endcase
 
     wait_cycles(20);
