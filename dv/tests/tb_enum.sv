@@ -2,8 +2,7 @@
 module tb_enum #(
     parameter PHASES_PER_DIE = 4,
     parameter MAX_DIES = 8,
-    parameter DUTS = 1,
-    parameter TEST = 0
+    parameter DUTS = 1
 );
   `include "kvr_widths.vh"
   `include "kvr_frames.vh"
@@ -36,9 +35,33 @@ module tb_enum #(
   localparam TEST_ABSENT = 12;
   localparam TEST_P4 = 13;
   localparam TEST_GO_LOST = 14;
-  localparam bit RUN_TEST = (TEST >= TEST_P3 && TEST <= TEST_DROP) || TEST >= TEST_P4;
-  // run-time tests use the shortest frame period, so the commit lead is short
-  localparam DPWM_PERIOD = RUN_TEST ? 284 : 531;
+  localparam TEST_UNKNOWN = -1;
+
+  string scenario;
+  int test;
+  int dpwm_period;  // frame period of the timebase stand-in, cycles
+  longint commit_cycles;
+
+  function automatic int test_number(input string name);
+    case (name)
+      "single": return TEST_SINGLE;
+      "common": return TEST_COMMON;
+      "stuck_starter": return TEST_STUCK_STARTER;
+      "stuck_other": return TEST_STUCK_OTHER;
+      "reset_mid": return TEST_RESET_MID;
+      "starter_reset": return TEST_P1;
+      "late_contender": return TEST_P2;
+      "single_stuck": return TEST_SINGLE_STUCK;
+      "claim_lost": return TEST_P3;
+      "two_leaders": return TEST_P5;
+      "data_open": return TEST_P9;
+      "drop": return TEST_DROP;
+      "absent": return TEST_ABSENT;
+      "commit_replaced": return TEST_P4;
+      "go_lost": return TEST_GO_LOST;
+      default: return TEST_UNKNOWN;
+    endcase
+  endfunction
 
   // STIMULUS
   logic [DUTS-1:0] rst_n;
@@ -143,9 +166,9 @@ module tb_enum #(
   int   frame_count;
   logic frame_toggle;
   always @(posedge bus_clk) begin
-    if (|(frame_align & rst_n) || frame_count == DPWM_PERIOD - 1) frame_count <= 0;
+    if (|(frame_align & rst_n) || frame_count == dpwm_period - 1) frame_count <= 0;
     else frame_count <= frame_count + 1;
-    if (frame_count == DPWM_PERIOD - 1) frame_toggle <= ~frame_toggle;
+    if (frame_count == dpwm_period - 1) frame_toggle <= ~frame_toggle;
   end
 
   logic bus_idle;
@@ -647,7 +670,7 @@ module tb_enum #(
     end
     if (!settled()) fail("start-up did not finish");
     // let the frame counters run, then sample them mid-frame
-    repeat (20 * DPWM_PERIOD + DPWM_PERIOD / 2) @(posedge bus_clk);
+    repeat (20 * dpwm_period + dpwm_period / 2) @(posedge bus_clk);
   endtask
 
   task automatic release_all(input int gap_cycles, input int first);
@@ -678,7 +701,7 @@ module tb_enum #(
       for (int d = 0; d < DUTS; d++) if (dies[d] && switch_count[d] < count) done = 1'b0;
     end
     if (!done) fail("the commit did not switch every member");
-    wait_cycles(4 * DPWM_PERIOD);
+    wait_cycles(4 * dpwm_period);
   endtask
 
   // Every member of the new configuration switched at the same frame F, the
@@ -729,8 +752,6 @@ module tb_enum #(
     end
   end
 
-  localparam longint COMMIT_CYCLES = longint'(COMMIT_LEAD + 8) * DPWM_PERIOD;
-
   function automatic logic [MAX_DIES-1:0] all_indices();
     return ~(MAX_DIES'('1) << DUTS);
   endfunction
@@ -766,8 +787,16 @@ module tb_enum #(
     longint t0;
     logic [MAX_DIES-1:0] victim_bit;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "";
+    test = test_number(scenario);
     void'($urandom(seed));
     errors = 0;
+
+    // run-time tests use the shortest frame period, so the commit lead is short
+    if ((test >= TEST_P3 && test <= TEST_DROP) || test >= TEST_P4) dpwm_period = 284;
+    else dpwm_period = 531;
+    commit_cycles = longint'(COMMIT_LEAD + 8) * dpwm_period;
+
     rst_n = '0;
     enable = '1;
     rin_stuck = '0;
@@ -776,7 +805,7 @@ module tb_enum #(
     isense_noise = 1'b0;
     lose_types = '1;
     faults_on = 1'b0;
-    charge_absent = (TEST == TEST_ABSENT) ? 1 : 0;
+    charge_absent = (test == TEST_ABSENT) ? 1 : 0;
     share_stop = '0;
     open_pin = '0;
     bus_hold = 1'b0;
@@ -805,7 +834,7 @@ module tb_enum #(
       commit_frame[d] = 0;
       commit_members[d] = '0;
       off_time[d] = -1;
-      if (TEST == TEST_COMMON && d > 0) begin
+      if (test == TEST_COMMON && d > 0) begin
         phase_en[d] = P'($urandom_range(1, (1 << P) - 1));
         if ($urandom_range(0, 3) == 0) share_absent[d][$urandom_range(0, P-1)] = 1'b1;
         if ($urandom_range(0, 3) == 0) phase_fault[d][$urandom_range(0, P-1)] = 1'b1;
@@ -815,9 +844,9 @@ module tb_enum #(
     end
     repeat (20) @(posedge bus_clk);
 
-    case (TEST)
+    case (test)
       TEST_SINGLE, TEST_SINGLE_STUCK: begin
-        if (TEST == TEST_SINGLE_STUCK) rin_stuck[0] = 1'b1;
+        if (test == TEST_SINGLE_STUCK) rin_stuck[0] = 1'b1;
         release_all(0, 0);
         wait_settled();
         check_invariants();
@@ -831,7 +860,7 @@ module tb_enum #(
       end
       TEST_STUCK_STARTER, TEST_STUCK_OTHER: begin
         // die 0 leaves reset early and starts the stack
-        if (TEST == TEST_STUCK_STARTER) begin
+        if (test == TEST_STUCK_STARTER) begin
           rin_stuck[0] = 1'b1;
           rin_stuck_level[0] = 1'b1;
         end else begin
@@ -895,7 +924,7 @@ module tb_enum #(
         $display("%0t: heartbeats of die %0d stop", $time, victim);
         t0 = now;
         share_stop[victim] = 1'b1;
-        wait_switched(~(DUTS'(1) << victim), 1, COMMIT_CYCLES + 6 * SHARE_INTERVAL);
+        wait_switched(~(DUTS'(1) << victim), 1, commit_cycles + 6 * SHARE_INTERVAL);
         check_drop_time(head, t0);
         if (state[victim] != KVR_ST_JOIN) fail("the silent die did not join");
         if (active_mask[victim] != '0) fail("the silent die is not tri-stated");
@@ -914,7 +943,7 @@ module tb_enum #(
         while (active_mask[victim] != '0 && now - t0 < 2 * SHARE_INTERVAL + 64) @(posedge bus_clk);
         if (active_mask[victim] != '0) fail("the deaf die was not tri-stated within two intervals");
         $display("%0t: die %0d tri-stated after %0d cycles", $time, victim, now - t0);
-        wait_switched(~(DUTS'(1) << victim), 1, COMMIT_CYCLES + 6 * SHARE_INTERVAL);
+        wait_switched(~(DUTS'(1) << victim), 1, commit_cycles + 6 * SHARE_INTERVAL);
         check_drop_time(head, t0);
         if (off_time[victim] < 0 || off_time[victim] >= commit_time[head])
           fail("the deaf die was not tri-stated before the drop commit");
@@ -934,7 +963,7 @@ module tb_enum #(
         drop_arm = 1'b1;
         pulse_reset(head, 1000);
         wait_switched((DUTS'(1) << one) | (DUTS'(1) << two), 1,
-                      COMMIT_CYCLES + 10 * SHARE_INTERVAL);
+                      commit_cycles + 10 * SHARE_INTERVAL);
         if (!drop_done) fail("scenario not reached: no LEADER_CLAIM of index 1 was lost");
         if (sent_by[two][KVR_FT_LEADER_CLAIM] == 0)
           fail("scenario not reached: index 2 never claimed");
@@ -968,7 +997,7 @@ module tb_enum #(
         sent_before = sent_by[two][KVR_FT_CONFIG];
         $display("%0t: bus released with CONFIG queued at dies %0d and %0d", $time, one, two);
         bus_hold = 1'b0;
-        wait_switched((DUTS'(1) << one) | (DUTS'(1) << two), 1, COMMIT_CYCLES + 6 * SHARE_INTERVAL);
+        wait_switched((DUTS'(1) << one) | (DUTS'(1) << two), 1, commit_cycles + 6 * SHARE_INTERVAL);
         if (sent_by[two][KVR_FT_CONFIG] != sent_before) fail("the yielding leader sent its CONFIG");
         if (leaders_running() != 1 || !leader[one]) fail("index 1 is not the one leader");
         check_commit(one, (DUTS'(1) << one) | (DUTS'(1) << two), epoch[one], 3'b110);
@@ -994,7 +1023,7 @@ module tb_enum #(
         $display("%0t: DATA pin of die %0d opens during the commit", $time, two);
         open_pin[two] = 1'b1;
         wait_switched((DUTS'(1) << head) | (DUTS'(1) << one), 1,
-                      COMMIT_CYCLES + 10 * SHARE_INTERVAL);
+                      commit_cycles + 10 * SHARE_INTERVAL);
         if (!drop_done) fail("scenario not reached: the replacing CONFIG was not lost");
         if (state[victim] != KVR_ST_JOIN) fail("the silent die did not join");
         if (active_mask[two] != '0 || switch_count[two] != 0) fail("the deaf die switched");
@@ -1016,17 +1045,19 @@ module tb_enum #(
         drop_value = 24'h800000;
         drop_arm = 1'b1;
         share_stop[victim] = 1'b1;
-        wait_switched(DUTS'(1) << head, 1, COMMIT_CYCLES + 6 * SHARE_INTERVAL);
+        wait_switched(DUTS'(1) << head, 1, commit_cycles + 6 * SHARE_INTERVAL);
         if (!drop_done) fail("scenario not reached: no GO was lost");
         if (active_mask[one] != '0 || switch_count[one] != 0)
           fail("the die without GO did not tri-state at F");
-        wait_switched(DUTS'(1) << one, 1, COMMIT_CYCLES + 4 * SHARE_INTERVAL);
+        wait_switched(DUTS'(1) << one, 1, commit_cycles + 4 * SHARE_INTERVAL);
         if (switch_count[head] != 2) fail("the leader did not switch twice");
         if (state[victim] != KVR_ST_JOIN) fail("the silent die did not join");
         check_commit(head, (DUTS'(1) << head) | (DUTS'(1) << one), 2, 3'b011);
         if (leaders_running() != 1) fail("not one leader");
       end
-      default: fail("unknown test");
+      default:
+        if (scenario == "") fail("no +scenario=NAME plusarg");
+        else fail($sformatf("no scenario named %s", scenario));
     endcase
 
     $display("frames on the bus: %0d", frames_sent);
