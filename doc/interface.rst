@@ -112,7 +112,7 @@ offset  name            access  reset         content
 0x024   SOFTSTART       RW      0x00000010    soft-start step
 0x028   SHARE           RW      0x02000404    current share gains
 0x02C   SHED            RW      0x00000000    shedding thresholds
-0x030   BUS             RW      0x00800518    bus bit time and share interval
+0x030   BUS             RW      0x00800418    bus bit time and share interval
 0x034   LOCK            RW      0x10082024    frequency lock settings
 0x038   LOCK_BIN        RW      0x00080201    interval alignment settings
 0x03C   CHARGE          RW      0x00400040    charge-time measurement

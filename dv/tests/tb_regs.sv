@@ -142,7 +142,7 @@ module tb_regs;
     add_reg('h024, "SOFTSTART", KIND_RW, 32'h10, 32'h0000_ffff);
     add_reg('h028, "SHARE", KIND_RW, (32'h200 << 16) | (32'd4 << 8) | 32'd4, 32'h0fff_ffff);
     add_reg('h02c, "SHED", KIND_RW, 32'd0, 32'h0fff_0fff);
-    add_reg('h030, "BUS", KIND_RW, ((32'd32768 / 256) << 16) | (32'd5 << 8) | 32'd24,
+    add_reg('h030, "BUS", KIND_RW, ((32'd32768 / 256) << 16) | (32'd4 << 8) | 32'd24,
             32'hffff_ffff);
     add_reg('h034, "LOCK", KIND_RW,
             (32'd16 << 24) | (32'd8 << 16) | (32'd32 << 8) | (32'd2 << 4) | 32'd4, 32'hffff_ffff);

@@ -33,19 +33,28 @@ from an error sample to the updated PWM edge at 425 MHz.
 
 - Four DPWM channels with 10.8 fractional periods, offsets and on-times,
   0 to 4 bits of dither, minimum on and off times held against every
-  request, and force-on, force-low and tri-state overrides.
+  request, and force-on, force-low and tri-state overrides. A cycle-by-cycle
+  overcurrent cut ends a switching pulse or a forced all-on alike.
 - Fixed-point PID with clamping anti-windup, soft-start, a two-sample
   load-step detector that pulls the shared ALERT line, and load-release
   pulse skipping.
 - Manchester frames on the wired-AND DATA line with bitwise arbitration,
-  CRC-8 and echoed error flags, and a ring port for enumeration.
+  withdrawal of a late start, CRC-8 and echoed error flags, and a ring port
+  for enumeration.
 - Masterless start-up: contention on random nonces, ring enumeration of
-  dies and live phases, and START aligning every die's frame timer.
-- Charge-time estimation of every phase at start-up and a slot permutation
+  dies and live phases, and START aligning every die's frame timer with N
+  equal to the phases present after charging.
+- Run-time membership: SHARE heartbeats, re-election by LEADER_CLAIM, the
+  DATA-silence and newer-epoch rules, and two-phase configuration commits
+  that switch N, the permutation and the slot length at one frame.
+- Charge-time estimation of every phase and a ripple-aware slot order
+  (ranking, pairing and a bounded swap descent, against the natural order)
   computed alike on every die.
-- Leader SYNC at every frame start and slot offsets of T/N.
-- Per-phase current averaging, SHARE heartbeats, the die share error into
-  the integrator and per-phase trims.
+- Leader SYNC, follower phase lock with a digital frequency compensator,
+  and fallback to interval alignment when SYNC is lost. A new period and its
+  slot offsets take effect at one frame start.
+- Per-phase current averaging, the die share error into the integrator and
+  per-phase trims.
 - APB3 registers, cycle-by-cycle overcurrent, overvoltage with a stack-wide
   FAULT frame, and undervoltage.
 
@@ -54,9 +63,10 @@ from an error sample to the updated PWM edge at 425 MHz.
 | folder | contents |
 |---|---|
 | rtl/ | the RTL, its include files and `kvr_top.f` |
-| dv/ | bus-functional models, bound checkers, tests, reference models |
+| dv/ | bus-functional models, bound checkers, tests, reference models, mutants |
 | doc/ | specification (`doc/index.rst`), `interface.rst`, review and verification notes |
 | model/ | Murphi models of the bus protocol |
+| formal/ | bounded proofs of enumeration |
 | syn/ | timing constraints |
 | sw/ | C register header |
 | tools/ | tool commands and versions (see `tools/README.rst`) |
@@ -69,81 +79,111 @@ The test command, which CI runs, is:
 make ci
 ```
 
-It runs `make lint` (Verilator and slang on four builds), `make elab` (the
-synthesis tool's elaboration check), `make test` (the Python model tests,
-the register header check, and every test list in `dv/tests/` in the event
-simulator and in Verilator), `make formal` (bounded proofs of enumeration),
-`make mutants` (the 30 one-line faults of `dv/mutants/table.tsv`, each on a
-copy of the RTL) and `make coverage` (line and branch coverage in
-Verilator). On 8 cores the whole run takes about 40 minutes. `make model`
-runs the protocol models and `make synth` the synthesis of the full-size
-die, and both stay outside CI. The tools each step uses are listed in
-`tools/README.rst`.
+It runs, in order:
+
+| target | what it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on four builds |
+| `make elab` | the synthesis tool's elaboration check |
+| `make test` | the Python model tests, the register header check, and every list in `dv/tests/` in the event simulator and in Verilator; the Verilator builds are instrumented for coverage, so this one pass gives both the verdicts and the coverage data |
+| `make coverage` | merges the coverage data of `make test` and checks 90% of lines and branches and every cover point; it runs `make test` first when a source is newer than the results |
+| `make formal` | bounded proofs of enumeration at three dies |
+| `make mutants` | the 30 one-line faults of `dv/mutants/table.tsv`, each on a copy of the RTL against its named test, in one simulator |
+
+CI_FIGURES
+
+Outside CI, `make sweep` runs the longer lists in `dv/tests/sweep/`
+(the stack matrix of dies 1 to 8, phases 1 to 4 and dither 0 to 4, the
+2,000-period slot runs, and longer lock, link and sequencer runs). It has
+not been run in full: SWEEP_FIGURES `make model` runs the protocol models
+and `make synth` the synthesis of the full-size die. `JOBS` sets the number
+of parallel runs. The tools each step uses are listed in `tools/README.rst`.
 
 ## Measured results
 
-Figures from one die, with the default build unless the row says otherwise.
-The stack figures (slot accuracy across dies, fallback, stack-wide load-step
-latency and the ordering target on the RTL) need the multi-die work and have
-not been measured.
+Default build unless the row says otherwise. A figure marked unit-level was
+measured on one unit with a stand-in for the rest of the die. The stack
+figures come from the multi-die testbench, whose slot checks still fail (see
+the known issues).
 
 | figure | target | measured | make target |
 |---|---|---|---|
 | error sample to updated PWM edge, at the pin | 6 cycles at most | 6 cycles | `make test` (`tb_die_flow*`) |
 | load-step detection to high side on, detecting die | 24 cycles at most | 2 cycles | `make test` (`tb_die_flow*`) |
 | ALERT pulled to high side on, min off 10 and 12 | 24 cycles at most | 11 and 13 cycles | `make test` (`tb_die_alert_min_times`) |
-| compensator against the reference model | bit exact | bit exact, three seeds, about 34,000 samples each | `make test` (`tb_vloop_tlm_*`) |
+| first load-step detection to high side on for every phase of the stack, 10 ns ALERT | 24 cycles at most | LOADSTEP_FIGURE | `make test` (`stack_load_step`) |
+| overcurrent sample to high side off, switching or all-on | stated 2 cycles | 2 cycles | `make test` (`tb_dpwm*`, `tb_die_overcurrent*`) |
+| turn-on within its slot, follower at 50, 200, 314 and 400 ppm, 2,000 periods, unit-level | 3 counts | 2.03, 1.87, 2.29 and 1.75 counts | `make test` (`tb_lock_follow_*`) |
+| turn-on within its slot, fallback with 2 and 3 dies, unit-level | 5% of the period (26.6 counts) | 1.08 and 2.21 counts | `make test` (`tb_lock_merge_*`) |
+| frequency compensator against the reference model | bit exact | bit exact at 50, 200, 314 and 400 ppm | `make test` (`tb_lock_tlm_*`) |
+| PID compensator against the reference model | bit exact | bit exact, three seeds, about 34,000 samples each | `make test` (`tb_vloop_tlm_*`) |
 | fixed-point loop against the floating-point model | within 1 LSB | within 0.9375 of 1/256 count | `make test` (`dv/model`) |
-| ordering search against the exhaustive best, Python model only | 1.1 at most over 50 draws | 1.062 worst of ten seeds | `make test` (`dv/model`) |
-| worst setup slack at 425 MHz, ASAP7 slow corner, before layout | 0 ps or more | +69.4 ps (netlist), +120 ps (estimate) | `make synth` |
-| cells, full-size die | none | 18,181 (3,865 registers) | `make synth` |
+| RTL order against the exhaustive best, 50 draws at 8 phases, three seeds | 1.1 at most, never worse than natural | 1.009, 1.015 and 1.062; equal to the Python model on all 150 | `make test` (`seq_order_vectors`) |
+| ordering search, worst case at N = 32 | stated | 149,284 cycles | `make test` (`seq_order_vectors`) |
+| worst setup slack at 425 MHz, ASAP7 slow corner, before layout | 0 ps or more | +31.6 ps (netlist), +136 ps (estimate) | `make synth` |
+| cells, full-size die | none | 32,910 (7,035 registers) | `make synth` |
 | protocol models at three dies | no error in 5 minutes | 80,882 and 439,658 states, 11 s and 29 s | `make model` |
 | enumeration proofs at three dies | proved | bounded to depth 60, finish bound 48 harness cycles | `make formal` |
-| RTL line and branch coverage, all tests | 90% each | 98.1% lines, 97.4% branches, 16 of 16 cover points | `make coverage` |
-| one-line mutants killed | 30, at most two waived | 27 killed, 1 proved equivalent, 2 waived as equivalent | `make mutants` |
+| RTL line and branch coverage, all tests | 90% each | COVERAGE_FIGURE | `make coverage` |
+| one-line mutants killed | 30, at most two waived | MUTANT_FIGURE | `make mutants` |
+
+The model rows and the lock rows other than the compensator model were not
+run again in this landing's CI run; `make model` was last run when the
+models were written, and the lock figures are those the tests printed in
+their own runs.
 
 ## Known issues
 
-See `dv/tests/known_failures.txt` for failing tests, and the list below.
+Failing tests are listed with their reasons in `dv/tests/known_failures.txt`.
 
 Features not built yet:
 
-- The follower side of lock: capture window, phase detector, frequency
-  compensator, SYNC loss and fallback with the interval counter. A die alone
-  is always the leader, so the single-die path does not use them.
-- The run-time protocol of the stack: heartbeat counting, re-election,
-  join, two-phase configuration commits, the TABLE transfer and the
-  DATA-silence rule. The rules are settled in the protocol section of the
-  specification and checked by `make model`. A die that hears stack traffic
-  at start-up enters JOIN and stays tri-stated there.
-- The swap descent and the natural-order candidate of the ordering search
-  in RTL. The sequencer ranks and pairs. The search is fixed in the Python
-  model (`dv/model/ordering.py`).
+- Join: a die that leaves reset into a running stack, or whose table
+  checksum differs, enters JOIN and stays tri-stated. JOIN, GRANT, TABLE and
+  REPORT are not built, so a reset die does not come back.
 - Shedding, the full-set activation after a load step and the on-time
   preload of a die whose first phase returns.
+- The full register map of the stack (lock, shed and commit settings and
+  status) and the register tests of the stack.
 
 Weaknesses found and left open:
 
-- An overcurrent cut ends switching pulses only, not a forced all-on, so a
-  stage in overcurrent during a load step is held on until all-on ends.
-- The minimum bit time (twice the line delay plus 8 cycles) guarantees
-  arbitration only when contenders start within about one cycle of each
-  other. A later starter can cause a flag and a retry. Not tested.
-- A glitch of about one bit time that ends in the second half of the error
-  window can count as a flag at some dies and not at others. Not tested.
-- Dies compare the 12-bit starter nonce tag, so two starters with equal tags
-  could give duplicate indices. The distinct-nonce assumption covers it.
-- When phases report absent during charging, the sequencer places the M
-  present phases in slots 0 to M-1 while lock divides the period by N.
-  Enumeration must commit N = M with the stack work.
-- The protection unit has no `rx_own` input and recognizes its own FAULT
-  frame by its pending request and id.
-- If the leader is lost during charging, the followers wait for their
-  charge timeout (4,194,304 cycles).
-- After a period write, one or two frames run with the new period and the
-  old slot offsets.
-- Before layout the worst setup slack is 69 ps (enumeration timer and the
-  integrator stage). Hold at the fast corner, layout and equivalence have
+- On the RTL stack the follower turn-ons leave their slots within tens of
+  frames, so every multi-die slot check fails (`stack_*` in the known
+  failures). The follower lock meets its slot target at unit level.
+- At a commit the channel compares its offset in the frame-start cycle,
+  while the new offsets arrive one cycle later. A phase whose old or new
+  offset is 0 turns on at its old offset in frame F, which can put two
+  phases in one slot for that frame. No test commits on the RTL stack yet.
+- A die tri-stated by the DATA-silence rule without a missed commit stays
+  off until some later commit, and nothing triggers one.
+- A lasting two-way split of the stack, which the protocol model does not
+  cover, can give two single-member configurations that both switch.
+- With SHARE_INTERVAL at 0 there are no heartbeats, no re-election and no
+  silence rule. The BUS register accepts bit times below the stated minimum.
+- `enum_cfg_switch` is combinational from a 16-bit add and compare.
+- The follower lock has no acquisition mode: a follower more than a capture
+  window out of phase when it starts following ends in fallback. Fallback
+  converges only while the dies' pulses overlap. Period changes are not
+  coordinated across the stack.
+- With M = 1 the compensator's one-LSB steps follow the median of the
+  window count, so the trim settles away from the clock rate (two lock sweep
+  tests, listed). At M = 16 the trim also stops short of the rate and the
+  phase loop carries the rest.
+- A glitch of about one bit time in the error window, or one that crosses
+  its start or end, can be counted as a flag by some dies and not by
+  others. The link specification lists the exact cases. The two-phase
+  commit does not rely on all-or-none delivery.
+- A die that starts a frame after another die's start bit has reached its
+  pin withdraws and loses that frame, even if its own frame would have won.
+- Two dies with identical clocks and reset timing draw identical nonces and
+  both lead (`stack_twins`), outside the stated distinct-nonce assumption.
+- Formal proofs cover start-up enumeration only. The run-time protocol is
+  covered by the protocol model and by simulation.
+- The nominal duty that the ordering cost uses is a constant, not a
+  register field.
+- Before layout the worst setup slack is 31.6 ps, in the sequencer's
+  ripple-cost walker. Hold at the fast corner, layout and equivalence have
   not been run.
 - The event simulator starts from X. Random initial state is exercised in
   the Verilator runs only.
