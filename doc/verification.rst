@@ -202,13 +202,13 @@ tb_die_reset_charge      501   Reset during the charge measurement with a KP wri
 
 Three scenarios run with a stage on each of the four phases (``PHASES_PER_DIE=4
 DITHER_BITS=0``). Each checks the CHARGE frame of every global phase and
-ranks the present phases on charge time, the lower global phase first on a
-tie. It pairs ranks 2k and 2k + 1 into slots k and k + M/2 (the last rank
-takes slot M - 1 when the count M of present phases is odd), as the
-sequencer specification gives. After START it checks that STACK reads
-D = 1, N = M and a valid permutation, that SLOTS gives the slots of that
-ranking, which form a bijection on 0 to M - 1, and that every
-LOCAL_CHARGEn equals its frame.
+runs the ordering search of ``kvr_stack_tlm`` on the M present phases of
+that table at the nominal duty of 15/256, which is the value ``kvr_top``
+ties to the sequencer. The search starts from the ranked and paired order
+and keeps the natural order on a tie, as the phase ordering specification
+gives. After START it checks that STACK reads D = 1, N = M and a valid
+permutation, that SLOTS gives the slots of the search, which form a
+bijection on 0 to M - 1, and that every LOCAL_CHARGEn equals its frame.
 
 The slot check takes the frames between successive SYNC pulls and tells the
 period of each from its length. Every turn-on of phase n must come

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 dv/bfm/kvr_frame_pkg.sv
+dv/model/kvr_stack_tlm.sv
 dv/bfm/kvr_line_model.sv
 dv/bfm/kvr_stage_model.sv
 dv/bfm/kvr_plant.sv

@@ -1502,10 +1502,11 @@ module tb_die #(
 
 
   // ALL STAGES FITTED
-  // Charge times come from the CHARGE frames on DATA, and the slots that
-  // the ranking and pairing rules give are worked out here from them.
+  // Charge times come from the CHARGE frames on DATA, and the expected slots
+  // come from the ordering search of the stack model on that table.
   localparam logic [17:0] CHARGE_ABSENT = 18'h3ffff;
   localparam int ABSENT_PHASE = 2;
+  localparam int RIPPLE_DUTY = kvr_stack_tlm::DUTY_NOMINAL;  // kvr_top ties ripple_duty_i to 15
   localparam int OC_PHASE = (P > 1) ? 1 : 0;
 
   int absent_at_charge = -1;  // stage taken away after the ring, -1 for none
@@ -1519,7 +1520,10 @@ module tb_die #(
     bit found;
     longint limit;
     logic [17:0] charge_time;
-    int present, rank, pairs;
+    int present;
+    int phase_times[kvr_stack_tlm::TLM_PHASES];
+    int searched[kvr_stack_tlm::TLM_PHASES];
+    int paired[kvr_stack_tlm::TLM_PHASES];
     charge_table.delete();
     for (int g = 0; g < live_count; g++) begin
       found = 1'b0;
@@ -1547,25 +1551,19 @@ module tb_die #(
       charge_table.push_back(charge_time);
     end
 
-    // ranking on {time, g}, then pairs of ranks half the slots apart
+    // ordering search
     present = 0;
     foreach (charge_table[g]) if (charge_table[g] != CHARGE_ABSENT) present++;
-    pairs = present / 2;
+    for (int g = 0; g < kvr_stack_tlm::TLM_PHASES; g++)
+      phase_times[g] = (g < live_count) ? int'(charge_table[g]) : kvr_stack_tlm::TLM_CHARGE_ABSENT;
+    kvr_stack_tlm::search_slots(live_count, phase_times, RIPPLE_DUTY, 1'b0, searched);
+    kvr_stack_tlm::search_slots(live_count, phase_times, RIPPLE_DUTY, 1'b1, paired);
     for (int n = 0; n < P; n++) begin
       model_valid[n] = (n < live_count) && (charge_table[n] != CHARGE_ABSENT);
-      model_slot[n]  = 0;
-      if (model_valid[n]) begin
-        rank = 0;
-        foreach (charge_table[h])
-        if (charge_table[h] != CHARGE_ABSENT &&
-              (charge_table[h] < charge_table[n] || (charge_table[h] == charge_table[n] && h < n)))
-          rank++;
-        model_slot[n] = (rank >= 2 * pairs) ? present - 1 : (rank % 2 == 0) ? rank / 2 :
-            rank / 2 + pairs;
-      end
+      model_slot[n]  = model_valid[n] ? searched[n] : 0;
       $display("phase %0d: charge time 0x%05h, slot %0d%s", n,
                (n < live_count) ? charge_table[n] : CHARGE_ABSENT, model_slot[n],
-               model_valid[n] ? "" : " (none)");
+               !model_valid[n] ? " (none)" : $sformatf(" (paired slot %0d)", paired[n]));
     end
     check(present == start_phases, "charge_present_count", $sformatf(
           "%0d present phases, %0d expected", present, start_phases));
@@ -1598,7 +1596,7 @@ module tb_die #(
         else if (used[slot]) doubled++;
         else used[slot] = 1'b1;
         check(slot == model_slot[n], $sformatf("slot_phase%0d", n), $sformatf(
-              "SLOTS gives %0d, ranking and pairing give %0d", slot, model_slot[n]));
+              "SLOTS gives %0d, the ordering search gives %0d", slot, model_slot[n]));
       end
     check(doubled == 0 && outside == 0 && used == (32'd1 << start_phases) - 1, "slots_bijection",
           $sformatf(
