@@ -657,7 +657,9 @@ module tb_die #(
     frame_t frame;
     bit found;
     logic [31:0] stack;
-    find_frame(KVR_RT_TOKEN, claim_end, 8000, frame, found, 1'b1);
+    // CLAIM is delivered at the end of its error window, a bit time before
+    // the decoder's frame end, and the token may start from there.
+    find_frame(KVR_RT_TOKEN, claim_end - bit_cycles, 8000, frame, found, 1'b1);
     check(
         found && frame.crc_ok && frame.id == nonce[7:0] && frame.payload[23:20] == 4'd1 &&
               frame.payload[19:14] == 6'(live_count) && frame.payload[13:0] == nonce[21:8],
