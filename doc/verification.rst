@@ -751,20 +751,21 @@ Sweep
 ~~~~~
 
 We ran the four 2,000-period slot-accuracy lines of the sweep in the event
-simulator (2x4, dither 4, 21 to 28 s each), with BUS.LINE_DELAY at 5, before
-its reset value changed to 4. They have not been run again since, and the
-other sweep lines were not run.
+simulator (2x4, dither 4, about 30 s each, ``make sweep``). The other sweep
+lines were not run.
 
 ======  ==========  ===================================================
 ppm     worst       result
 ======  ==========  ===================================================
-50      3.41        46 of 3,875 checked turn-ons beyond 3 counts
-200     3.25        27 of 3,529
-314     3.20        4 of 2,087, and 14 empty slots in frames 556 and 557
-400     3.84        36 of 1,984, and 28 empty slots in two whole frames
+50      2.41        passes, no empty slot
+200     2.38        passes, no empty slot
+314     2.20        passes, no empty slot
+400     2.49        passes, no empty slot
 ======  ==========  ===================================================
 
-The empty frames were not traced to a cause.
+With BUS.LINE_DELAY at 5 the same lines had failed at 3.20 to 3.84 counts,
+and the 314 and 400 ppm lines had two whole frames with no turn-on, which
+were not traced and did not recur.
 
 Other observations, not judged by a check:
 

@@ -103,15 +103,16 @@ of parallel runs. The tools each step uses are listed in `tools/README.rst`.
 
 Default build unless the row says otherwise. A figure marked unit-level was
 measured on one unit with a stand-in for the rest of the die. The stack
-figures come from the multi-die testbench, whose slot checks still fail (see
-the known issues).
+figures come from the multi-die testbench (`tb_stack`).
 
 | figure | target | measured | make target |
 |---|---|---|---|
 | error sample to updated PWM edge, at the pin | 6 cycles at most | 6 cycles | `make test` (`tb_die_flow*`) |
 | load-step detection to high side on, detecting die | 24 cycles at most | 2 cycles | `make test` (`tb_die_flow*`) |
 | ALERT pulled to high side on, min off 10 and 12 | 24 cycles at most | 11 and 13 cycles | `make test` (`tb_die_alert_min_times`) |
-| first load-step detection to high side on for every phase of the stack, 10 ns ALERT | 24 cycles at most | LOADSTEP_FIGURE | `make test` (`stack_load_step`) |
+| first load-step detection to high side on for every phase of the stack, 10 ns ALERT | 24 cycles at most | 8.3 cycles (event simulator), 9.0 (Verilator) | `make test` (`stack_load_step`) |
+| turn-on within its slot, stacks of 1 to 8 dies, clocks within ±200 ppm and at 400 ppm, 200 frames | 3 counts | 2.71 counts worst over 12 tests | `make test` (`stack_*`) |
+| turn-on within its slot over 2,000 periods, 2 dies at 50, 200, 314 and 400 ppm, event simulator | 3 counts | 2.41, 2.38, 2.20 and 2.49 counts | `make sweep` (`sweep_slots_*ppm`) |
 | overcurrent sample to high side off, switching or all-on | stated 2 cycles | 2 cycles | `make test` (`tb_dpwm*`, `tb_die_overcurrent*`) |
 | turn-on within its slot, follower at 50, 200, 314 and 400 ppm, 2,000 periods, unit-level | 3 counts | 2.03, 1.87, 2.29 and 1.75 counts | `make test` (`tb_lock_follow_*`) |
 | turn-on within its slot, fallback with 2 and 3 dies, unit-level | 5% of the period (26.6 counts) | 1.08 and 2.21 counts | `make test` (`tb_lock_merge_*`) |
@@ -148,9 +149,10 @@ Features not built yet:
 
 Weaknesses found and left open:
 
-- On the RTL stack the follower turn-ons leave their slots within tens of
-  frames, so every multi-die slot check fails (`stack_*` in the known
-  failures). The follower lock meets its slot target at unit level.
+- In the stack tests the load-step detector trips often (tens of ALERT
+  pulls in 200 frames), and after a step of 20 A a phase the phases latched
+  overcurrent. The loop gains and soft-start were chosen for one die and
+  were not tuned for a stack.
 - At a commit the channel compares its offset in the frame-start cycle,
   while the new offsets arrive one cycle later. A phase whose old or new
   offset is 0 turns on at its old offset in frame F, which can put two
