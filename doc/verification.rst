@@ -257,9 +257,11 @@ tb_die_absent_phase        13    The stage of phase 2 is taken away after the ri
                                  timeout. Its CHARGE frame must carry the absent code. START
                                  must carry N = 3, the count of present phases, and the
                                  register checks above apply with N = 3. Over 60 frames of
-                                 regulation the slot check must pass, every slot must be used
-                                 once in every frame, and phase 2 must never turn on after
-                                 START.
+                                 regulation the slot check must pass and every slot must be
+                                 used once in every frame. A 20 A load step then follows with
+                                 the checks of the load-step stage, and phases 0, 1 and 3 must
+                                 each be high while the die pulls ALERT. Phase 2 must never
+                                 turn on after START, all-on included.
 =========================  ====  ==============================================================
 
 Every test ends with the checker error counts, the stage models' count of

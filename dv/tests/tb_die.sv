@@ -1757,9 +1757,33 @@ module tb_die #(
   // ABSENT PHASE
   task automatic run_absent_phase();
     longint from;
+    int high_before;
+    logic [P-1:0] all_on_high;
+    bit stepping;
     from = cycle;
     wait_cycles(60 * FRAME_CYCLES);
     check_slot_timing(from, cycle, "absent_phase", 1'b1, 3 * 50);
+
+    // load step with the absent phase left out of all-on
+    high_before = absent_high;
+    all_on_high = '0;
+    stepping = 1'b1;
+    fork
+      while (stepping) begin
+        @(negedge clk);
+        if (alert_pull === 1'b1)
+          for (int p = 0; p < P; p++) if (pwm[2*p+:2] == KVR_PWM_HIGH) all_on_high[p] = 1'b1;
+      end
+    join_none
+    run_loadstep();
+    stepping = 1'b0;
+    check(absent_high == high_before && all_on_high == ~(P'(1) << ABSENT_PHASE),
+          "absent_phase_all_on", $sformatf(
+          "phases high under all-on %b, phase %0d high for %0d cycles in the load step",
+          all_on_high,
+          ABSENT_PHASE,
+          absent_high - high_before
+          ));
   endtask
 
   // PERIOD CHANGE
