@@ -90,12 +90,19 @@ It runs, in order:
 | `make formal` | bounded proofs of enumeration at three dies |
 | `make mutants` | the 30 one-line faults of `dv/mutants/table.tsv`, each on a copy of the RTL against its named test, in one simulator |
 
-CI_FIGURES
+A clean clone's `bash .ci/run` took 21 minutes 53 seconds of wall time and
+132 CPU-minutes (user plus system) on 8 cores, so it is expected to take
+about 70 minutes on 2 cores. The budget is 30 minutes on 8 cores and 180
+CPU-minutes, to fit CI's 120 minutes on 2 cores. Nearly all of it is
+`make test`, whose 126 tests need 72 Verilator builds.
 
 Outside CI, `make sweep` runs the longer lists in `dv/tests/sweep/`
 (the stack matrix of dies 1 to 8, phases 1 to 4 and dither 0 to 4, the
 2,000-period slot runs, and longer lock, link and sequencer runs). It has
-not been run in full: SWEEP_FIGURES `make model` runs the protocol models
+not been run in full. Of its lines, the four 2,000-period slot runs (all
+pass), the lock lines (the two M = 1 compensator lines fail and are listed),
+the sequencer lines (all pass) and the link lines (all pass in the event
+simulator) were run in this landing, each list on its own. `make model` runs the protocol models
 and `make synth` the synthesis of the full-size die. `JOBS` sets the number
 of parallel runs. The tools each step uses are listed in `tools/README.rst`.
 
@@ -125,8 +132,8 @@ figures come from the multi-die testbench (`tb_stack`).
 | cells, full-size die | none | 32,910 (7,035 registers) | `make synth` |
 | protocol models at three dies | no error in 5 minutes | 80,882 and 439,658 states, 11 s and 29 s | `make model` |
 | enumeration proofs at three dies | proved | bounded to depth 60, finish bound 48 harness cycles | `make formal` |
-| RTL line and branch coverage, all tests | 90% each | COVERAGE_FIGURE | `make coverage` |
-| one-line mutants killed | 30, at most two waived | MUTANT_FIGURE | `make mutants` |
+| RTL line and branch coverage, all tests | 90% each | 98.0% lines, 98.1% branches, 24 of 24 cover points | `make coverage` |
+| one-line mutants killed | 30, at most two waived | 27 killed, 1 proved equivalent (M18), 2 waived as equivalent (M20, M27) | `make mutants` |
 
 The model rows and the lock rows other than the compensator model were not
 run again in this landing's CI run; `make model` was last run when the
