@@ -40,6 +40,7 @@ localparam [KVR_FTYPE_W-1:0] KVR_FT_CLAIM = 4'd11;
 localparam [KVR_FTYPE_W-1:0] KVR_FT_SHARE = 4'd12;
 localparam [KVR_FTYPE_W-1:0] KVR_FT_TABLE = 4'd13;
 localparam [KVR_FTYPE_W-1:0] KVR_FT_REPORT = 4'd14;
+localparam [KVR_FTYPE_W-1:0] KVR_FT_ACTIVE = 4'd15;
 
 // RING FRAME TYPES
 localparam [KVR_FTYPE_W-1:0] KVR_RT_TOKEN = 4'd0;
@@ -66,7 +67,15 @@ localparam KVR_TX_SHARE = 3;
 //          [14:7] table checksum, [6:0] F[9:3]
 // ACK      [23:19] epoch acknowledged, [18:16] leader index
 // LEADER_CLAIM [23:19] newest epoch used or heard
-// GRANT, TABLE, REPORT are defined with join
+// ACTIVE   id {leader index, new epoch}, sent ahead of every CONFIG without
+//          GO: [23:18] active count A (0 for every live phase of the members),
+//          [17:0] leader on-time, 10.8 counts
+// JOIN     id nonce[7:0]; [23:20] live mask, [19:0] nonce[27:8]
+// GRANT    id {leader index, epoch}; [23:16] joiner nonce[7:0],
+//          [15:13] granted index, [12:8] first global phase, [7:0] see protocol
+// TABLE    id {owner index, epoch}; [23:19] global phase, [18:1] charge time or
+//          absent code, [0] last entry of the table
+// REPORT   id {own index, epoch}; [23:16] table checksum, [15:12] live mask
 // SHARE    [23:12] die current sum, [11:9] active count
 // FAULT    [23:20] fault code
 // TOKEN    [23:20] die count, [19:14] phase count, [13:0] nonce[21:8]
@@ -79,6 +88,17 @@ localparam KVR_PL_CONFIG_MEMBERS_LSB = 15;
 localparam KVR_PL_CONFIG_SUM_LSB = 7;
 localparam KVR_PL_CONFIG_FRAME_LSB = 0;  // F[9:3], F is a multiple of 8
 localparam KVR_TABLE_SUM_W = 8;
+localparam KVR_PL_ACTIVE_COUNT_LSB = 18;
+localparam KVR_PL_ACTIVE_ONTIME_LSB = 0;
+localparam KVR_PL_JOIN_LIVE_LSB = 20;
+localparam KVR_PL_GRANT_NONCE_LSB = 16;
+localparam KVR_PL_GRANT_INDEX_LSB = 13;
+localparam KVR_PL_GRANT_FIRST_LSB = 8;
+localparam KVR_PL_TABLE_PHASE_LSB = 19;
+localparam KVR_PL_TABLE_TIME_LSB = 1;
+localparam KVR_PL_TABLE_LAST = 0;
+localparam KVR_PL_REPORT_SUM_LSB = 16;
+localparam KVR_PL_REPORT_LIVE_LSB = 12;
 
 // COMMIT LEAD, in frames at the shortest period of 283.33 cycles
 localparam KVR_COMMIT_SEARCH = 528;  // permutation search, 147,510 cycles at N = 32
