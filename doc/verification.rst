@@ -281,37 +281,37 @@ flag and a short pulse in the error window.
 Targets
 -------
 
-======================================  =====  =============================================
-figure                                  limit  how it is measured
-======================================  =====  =============================================
-``sample_to_pwm_edge_cycles``           6      from the edge that samples ``verr_valid_i``
-                                               with the injected sample to the edge after
-                                               which the pin is no longer high; the pulse
-                                               has been on for at least 3 cycles when the
-                                               sample is taken, and its normal on-time is
-                                               about 31 cycles
-``loadstep_to_high_side_cycles``        24     from the edge that samples the second sample
-                                               beyond the step window to the edge after which
-                                               the live phase is high; the step is applied
-                                               16 cycles after a turn-off
-``remote_alert_to_high_side_cycles``    24     from one edge before the testbench pulls
-                                               ALERT to the edge after which the phase is
-                                               high, worst of 15 pulls at MIN_OFF 10 and
-                                               again at 12
-``oc_cut_late_cycles``                  0      edges by which an OC cut ends a pulse later
-                                               than the protection and DPWM rules give
-``ov_sample_to_low_cycles``             note   from the OV sample edge to low side on, the
-                                               limit is 2 or the remaining minimum on time
-``slot_error_counts``                   3      distance of each phase 0 turn-on from the
-                                               nearest SYNC pull, slot 0 at offset 0
-``loadstep_to_high_side_cycles_phaseN`` 24     as above for each phase that is not in
-                                               overcurrent, worst of three steps
-``oc_all_on_cut_late_cycles``           0      edges by which an OC cut ends a high run,
-                                               all-on included, later than the rules give
-``NAME_slot_error_counts``              0      distance of each turn-on from its slot in
-                                               the four-stage scenarios (1 with dither),
-                                               for soft-start and the scenario's window
-======================================  =====  =============================================
+========================================  =====  =============================================
+figure                                    limit  how it is measured
+========================================  =====  =============================================
+``sample_to_pwm_edge_cycles``             6      from the edge that samples ``verr_valid_i``
+                                                 with the injected sample to the edge after
+                                                 which the pin is no longer high; the pulse
+                                                 has been on for at least 3 cycles when the
+                                                 sample is taken, and its normal on-time is
+                                                 about 31 cycles
+``loadstep_to_high_side_cycles``          24     from the edge that samples the second sample
+                                                 beyond the step window to the edge after which
+                                                 the live phase is high; the step is applied
+                                                 16 cycles after a turn-off
+``remote_alert_to_high_side_cycles``      24     from one edge before the testbench pulls
+                                                 ALERT to the edge after which the phase is
+                                                 high, worst of 15 pulls at MIN_OFF 10 and
+                                                 again at 12
+``oc_cut_late_cycles``                    0      edges by which an OC cut ends a pulse later
+                                                 than the protection and DPWM rules give
+``ov_sample_to_low_cycles``               note   from the OV sample edge to low side on, the
+                                                 limit is 2 or the remaining minimum on time
+``slot_error_counts``                     3      distance of each phase 0 turn-on from the
+                                                 nearest SYNC pull, slot 0 at offset 0
+``loadstep_to_high_side_cycles_phaseN``   24     as above for each phase that is not in
+                                                 overcurrent, worst of three steps
+``oc_all_on_cut_late_cycles``             0      edges by which an OC cut ends a high run,
+                                                 all-on included, later than the rules give
+``NAME_slot_error_counts``                0      distance of each turn-on from its slot in
+                                                 the four-stage scenarios (1 with dither),
+                                                 for soft-start and the scenario's window
+========================================  =====  =============================================
 
 Results
 -------
