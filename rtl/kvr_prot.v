@@ -34,7 +34,8 @@ module kvr_prot #(
     prot_phase_fault_o,
     prot_force_low_o,
     prot_uv_o,
-    prot_fault_o
+    prot_fault_o,
+    prot_cut_start_o
 );
   `include "kvr_widths.vh"
   `include "kvr_frames.vh"
@@ -82,6 +83,7 @@ module kvr_prot #(
   output wire prot_force_low_o;  // OV, local or remote
   output wire prot_uv_o;  // latched, tri-state the die
   output wire [6:0] prot_fault_o;  // FAULT register bits
+  output wire prot_cut_start_o;  // a cut rises on some phase
 
   localparam P = PHASES_PER_DIE;
   localparam OC_COUNT_W = 4;
@@ -96,6 +98,7 @@ module kvr_prot #(
   reg [P-1:0] prot_oc_seen_q;  // event in the frame in progress
   reg [P-1:0] prot_phase_fault_q;
   reg [P*OC_COUNT_W-1:0] prot_oc_frames_q;
+  reg prot_cut_start_q;
 
   genvar ph;
   generate
@@ -138,6 +141,14 @@ module kvr_prot #(
       end
     end
   endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prot_cut_start_q <= 1'b0;
+    end else begin
+      prot_cut_start_q <= |(prot_oc_event & ~prot_cut_q);
+    end
+  end
 
   // UNDERVOLTAGE
   reg [UV_COUNT_W-1:0] prot_uv_samples_q;
@@ -218,5 +229,6 @@ module kvr_prot #(
   assign prot_force_low_o = prot_ov_q || prot_remote_q;
   assign prot_uv_o = prot_uv_q;
   assign prot_fault_o = {prot_remote_q, prot_uv_q, prot_ov_q, prot_oc_nibble};
+  assign prot_cut_start_o = prot_cut_start_q;
 
 endmodule

@@ -23,7 +23,8 @@ module kvr_prot_checker #(
     input logic [PHASES_PER_DIE-1:0] prot_phase_fault_o,
     input logic prot_force_low_o,
     input logic prot_uv_o,
-    input logic [6:0] prot_fault_o
+    input logic [6:0] prot_fault_o,
+    input logic prot_cut_start_o
 );
 
   localparam P = PHASES_PER_DIE;
@@ -71,6 +72,20 @@ module kvr_prot_checker #(
   endproperty
   assert property (p_phase_fault)
   else $error("PROT: phase faults differ from FAULT bits");
+
+  // CUT COUNT PULSE
+  logic [P-1:0] cut_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cut_q <= '0;
+    else cut_q <= prot_cut_o;
+  end
+
+  property p_cut_start;
+    @(posedge clk) disable iff (!rst_n) prot_cut_start_o == |(prot_cut_o & ~cut_q);
+  endproperty
+  assert property (p_cut_start)
+  else $error("PROT: cut start pulse differs from a rising cut");
 
   // STICKY BITS
   genvar bit_index;

@@ -43,6 +43,7 @@ module tb_prot #(
   wire force_low;
   wire uv;
   wire [6:0] fault;
+  wire cut_start;
 
   always_comb begin
     for (int ph = 0; ph < P; ph++) isense_bus[ph*10+:10] = isense[ph];
@@ -83,7 +84,8 @@ module tb_prot #(
       .prot_phase_fault_o(phase_fault),
       .prot_force_low_o  (force_low),
       .prot_uv_o         (uv),
-      .prot_fault_o      (fault)
+      .prot_fault_o      (fault),
+      .prot_cut_start_o  (cut_start)
   );
 
   bind kvr_prot kvr_prot_checker #(
@@ -106,7 +108,8 @@ module tb_prot #(
       .prot_phase_fault_o(prot_phase_fault_o),
       .prot_force_low_o  (prot_force_low_o),
       .prot_uv_o         (prot_uv_o),
-      .prot_fault_o      (prot_fault_o)
+      .prot_fault_o      (prot_fault_o),
+      .prot_cut_start_o  (prot_cut_start_o)
   );
 
   initial begin
@@ -116,6 +119,8 @@ module tb_prot #(
 
   // REFERENCE MODEL, one update a rising edge from the inputs of the cycle before
   logic [P-1:0] m_cut;
+  logic m_cut_start;
+  int cut_starts;
   logic [P-1:0] m_seen;
   int m_frames[P];
   logic [P-1:0] m_phase_fault;
@@ -133,6 +138,7 @@ module tb_prot #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       m_cut <= '0;
+      m_cut_start <= 1'b0;
       m_seen <= '0;
       m_phase_fault <= '0;
       for (int ph = 0; ph < P; ph++) m_frames[ph] <= 0;
@@ -146,11 +152,14 @@ module tb_prot #(
       logic ov_hit;
       logic start;
       logic own;
+      logic new_cut;
+      new_cut = 1'b0;
       for (int ph = 0; ph < P; ph++) begin
         logic oc_hit;
         int   limit;
         oc_hit = isense_valid[ph] && high[ph] && isense[ph] != 10'd1023 && isense[ph] > oc_limit;
         m_cut[ph] <= oc_hit || (m_cut[ph] && high[ph]);
+        if (oc_hit && !m_cut[ph]) new_cut = 1'b1;
         limit = (oc_count == 0) ? 1 : int'(oc_count);
         if (frame_start) begin
           m_seen[ph] <= oc_hit;
@@ -188,6 +197,9 @@ module tb_prot #(
         m_uv <= m_uv && !fault_clear[5];
       end
 
+      m_cut_start <= new_cut;
+      if (new_cut) cut_starts++;
+
       ov_hit = verr_valid && verr < ov_limit;
       m_ov <= ov_hit || (m_ov && !fault_clear[4]);
       start = ov_hit && !m_ov && !m_pending;
@@ -222,6 +234,8 @@ module tb_prot #(
     if (rst_n) begin
       compared++;
       if (cut !== m_cut) fail($sformatf("cut %b, expected %b", cut, m_cut));
+      if (cut_start !== m_cut_start)
+        fail($sformatf("cut start %b, expected %b", cut_start, m_cut_start));
       if (phase_fault !== m_phase_fault)
         fail($sformatf("phase fault %b, expected %b", phase_fault, m_phase_fault));
       if (fault !== {m_remote, m_uv, m_ov, 4'(m_phase_fault)}) begin
@@ -233,7 +247,7 @@ module tb_prot #(
       if (m_pending && (tx_type !== TYPE_FAULT || tx_id !== m_id || tx_payload !== {CODE_OV, 20'd0})) begin
         fail($sformatf("frame %h %h %h", tx_type, tx_id, tx_payload));
       end
-    end else if (cut !== '0 || fault !== '0 || tx_req !== 1'b0) begin
+    end else if (cut !== '0 || cut_start !== 1'b0 || fault !== '0 || tx_req !== 1'b0) begin
       fail("outputs not cleared in reset");
     end
   end
@@ -407,6 +421,25 @@ module tb_prot #(
     fault_clear = 7'h10;
     cycle();
     if (!fault[4]) fail("OV clear beat a set in the same cycle");
+    uv_count = 8'd1;
+    regulating = 1'b1;
+    run = 1'b1;
+    verr = 9'sd200;
+    verr_valid = 1'b1;
+    fault_clear = 7'h20;
+    cycle();
+    if (!uv) fail("UV clear beat a set in the same cycle");
+    regulating = 1'b0;
+    run = 1'b0;
+    uv_count = 8'd16;
+    rx_valid = 1'b1;
+    rx_type = TYPE_FAULT;
+    rx_id = {3'd6, 5'd1};
+    fault_clear = 7'h40;
+    verr = -9'sd200;
+    verr_valid = 1'b1;
+    cycle();
+    if (!fault[6] || !fault[4]) fail("remote clear beat a FAULT frame, or OV lost beside it");
     fault_clear = 7'h7f;
     cycle();
     if (fault != '0) fail("clear all");
@@ -589,6 +622,7 @@ module tb_prot #(
     if ($value$plusargs("seed=%d", seed)) $display("seed %0d", seed);
     void'($urandom(seed));
     oc_latches = 0;
+    cut_starts = 0;
     uv_latches = 0;
     remote_frames = 0;
     rst_n = 1'b0;
@@ -603,8 +637,8 @@ module tb_prot #(
     test_reset_mid_frame();
     test_random(60000);
     repeat (4) cycle();
-    $display("compared %0d cycles, OC latches %0d, UV latches %0d, remote frames %0d", compared,
-             oc_latches, uv_latches, remote_frames);
+    $display("compared %0d cycles, cuts %0d, OC latches %0d, UV latches %0d, remote frames %0d",
+             compared, cut_starts, oc_latches, uv_latches, remote_frames);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
