@@ -28,6 +28,7 @@ module kvr_regs (
     regs_charge_time_o,
     regs_prot_o,
     regs_prot_count_o,
+    regs_shed_dwell_o,
     regs_fault_clear_o,
     status_i,
     stack_i,
@@ -36,7 +37,16 @@ module kvr_regs (
     fault_i,
     ontime_i,
     local_charge_i,
-    events_i
+    lock_trim_i,
+    lock_locked_i,
+    lock_fallback_i,
+    vloop_step_i,
+    vloop_release_i,
+    link_retry_i,
+    link_flag_i,
+    enum_commit_i,
+    link_grant_i,
+    prot_cut_start_i
 );
   `include "kvr_widths.vh"
   `include "kvr_regmap.vh"
@@ -73,6 +83,7 @@ module kvr_regs (
   output wire [31:0] regs_charge_time_o;
   output wire [31:0] regs_prot_o;
   output wire [31:0] regs_prot_count_o;
+  output wire [31:0] regs_shed_dwell_o;
   output wire [6:0] regs_fault_clear_o;
 
   // STATUS
@@ -83,7 +94,18 @@ module kvr_regs (
   input wire [6:0] fault_i;
   input wire [31:0] ontime_i;
   input wire [127:0] local_charge_i;
-  input wire [31:0] events_i;
+  input signed [KVR_TIME_W-1:0] lock_trim_i;
+  input wire lock_locked_i;
+  input wire lock_fallback_i;
+
+  // EVENT PULSES
+  input wire vloop_step_i;
+  input wire vloop_release_i;
+  input wire link_retry_i;
+  input wire link_flag_i;
+  input wire enum_commit_i;  // configuration switch taken
+  input wire link_grant_i;  // GRANT frame seen on DATA
+  input wire prot_cut_start_i;  // a cut started on some phase
 
   // SETTING REGISTERS
   reg [31:0] regs_ctrl_q;
@@ -104,8 +126,110 @@ module kvr_regs (
   reg [31:0] regs_charge_time_q;
   reg [31:0] regs_prot_q;
   reg [31:0] regs_prot_count_q;
+  reg [31:0] regs_shed_dwell_q;
   reg [KVR_FAULT_W-1:0] regs_fault_clear_q;
   reg regs_ready_q;  // low in reset, so no transfer completes
+
+  // EVENT COUNTERS
+  reg regs_fallback_q;
+  wire regs_sync_loss_event = lock_fallback_i && !regs_fallback_q;
+  wire [7:0] regs_steps;
+  wire [7:0] regs_releases;
+  wire [7:0] regs_retries;
+  wire [7:0] regs_flags;
+  wire [7:0] regs_commits;
+  wire [7:0] regs_joins;
+  wire [7:0] regs_oc_cuts;
+  wire [7:0] regs_sync_losses;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_fallback_q <= 1'b0;
+    end else begin
+      regs_fallback_q <= lock_fallback_i;
+    end
+  end
+
+  kvr_event_count u_count_step (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .count_event_i(vloop_step_i),
+      .count_value_o(regs_steps)
+  );
+
+  kvr_event_count u_count_release (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .count_event_i(vloop_release_i),
+      .count_value_o(regs_releases)
+  );
+
+  kvr_event_count u_count_retry (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .count_event_i(link_retry_i),
+      .count_value_o(regs_retries)
+  );
+
+  kvr_event_count u_count_flag (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .count_event_i(link_flag_i),
+      .count_value_o(regs_flags)
+  );
+
+  kvr_event_count u_count_commit (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .count_event_i(enum_commit_i),
+      .count_value_o(regs_commits)
+  );
+
+  kvr_event_count u_count_join (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .count_event_i(link_grant_i),
+      .count_value_o(regs_joins)
+  );
+
+  kvr_event_count u_count_oc_cut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .count_event_i(prot_cut_start_i),
+      .count_value_o(regs_oc_cuts)
+  );
+
+  kvr_event_count u_count_sync_loss (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .count_event_i(regs_sync_loss_event),
+      .count_value_o(regs_sync_losses)
+  );
+
+  // STATUS WORDS
+  reg [31:0] regs_events_word;
+  reg [31:0] regs_lock_status_word;
+  reg [31:0] regs_stack_events_word;
+
+  always @(*) begin
+    regs_events_word = 32'd0;
+    regs_events_word[KVR_EVENTS_STEPS_LSB+:KVR_EVENTS_STEPS_W] = regs_steps;
+    regs_events_word[KVR_EVENTS_RELEASES_LSB+:KVR_EVENTS_RELEASES_W] = regs_releases;
+    regs_events_word[KVR_EVENTS_RETRIES_LSB+:KVR_EVENTS_RETRIES_W] = regs_retries;
+    regs_events_word[KVR_EVENTS_FLAGS_LSB+:KVR_EVENTS_FLAGS_W] = regs_flags;
+
+    regs_lock_status_word = 32'd0;
+    regs_lock_status_word[KVR_LOCK_STATUS_TRIM_LSB+:KVR_LOCK_STATUS_TRIM_W] = lock_trim_i;
+    regs_lock_status_word[KVR_LOCK_STATUS_LOCKED] = lock_locked_i;
+    regs_lock_status_word[KVR_LOCK_STATUS_FALLBACK] = lock_fallback_i;
+    regs_lock_status_word[KVR_LOCK_STATUS_SYNC_LOSSES_LSB+:KVR_LOCK_STATUS_SYNC_LOSSES_W] =
+        regs_sync_losses;
+
+    regs_stack_events_word = 32'd0;
+    regs_stack_events_word[KVR_STACK_EVENTS_COMMITS_LSB+:KVR_STACK_EVENTS_COMMITS_W] = regs_commits;
+    regs_stack_events_word[KVR_STACK_EVENTS_JOINS_LSB+:KVR_STACK_EVENTS_JOINS_W] = regs_joins;
+    regs_stack_events_word[KVR_STACK_EVENTS_OC_CUTS_LSB+:KVR_STACK_EVENTS_OC_CUTS_W] = regs_oc_cuts;
+  end
 
   // ADDRESS DECODE
   reg [31:0] regs_read_data;
@@ -139,6 +263,7 @@ module kvr_regs (
       KVR_REG_CHARGE_TIME: regs_read_data = regs_charge_time_q;
       KVR_REG_PROT: regs_read_data = regs_prot_q;
       KVR_REG_PROT_COUNT: regs_read_data = regs_prot_count_q;
+      KVR_REG_SHED_DWELL: regs_read_data = regs_shed_dwell_q;
       KVR_REG_STATUS: begin
         regs_read_data = status_i;
         regs_addr_read_only = 1'b1;
@@ -177,7 +302,15 @@ module kvr_regs (
         regs_addr_read_only = 1'b1;
       end
       KVR_REG_EVENTS: begin
-        regs_read_data = events_i;
+        regs_read_data = regs_events_word;
+        regs_addr_read_only = 1'b1;
+      end
+      KVR_REG_LOCK_STATUS: begin
+        regs_read_data = regs_lock_status_word;
+        regs_addr_read_only = 1'b1;
+      end
+      KVR_REG_STACK_EVENTS: begin
+        regs_read_data = regs_stack_events_word;
         regs_addr_read_only = 1'b1;
       end
       default: regs_addr_hit = 1'b0;
@@ -228,6 +361,7 @@ module kvr_regs (
       regs_charge_time_q <= KVR_CHARGE_TIME_RESET;
       regs_prot_q <= KVR_PROT_RESET;
       regs_prot_count_q <= KVR_PROT_COUNT_RESET;
+      regs_shed_dwell_q <= KVR_SHED_DWELL_RESET;
     end else if (regs_write) begin
       case (paddr)
         KVR_REG_CTRL: regs_ctrl_q <= pwdata & KVR_CTRL_WMASK;
@@ -248,6 +382,7 @@ module kvr_regs (
         KVR_REG_CHARGE_TIME: regs_charge_time_q <= pwdata & KVR_CHARGE_TIME_WMASK;
         KVR_REG_PROT: regs_prot_q <= pwdata & KVR_PROT_WMASK;
         KVR_REG_PROT_COUNT: regs_prot_count_q <= pwdata & KVR_PROT_COUNT_WMASK;
+        KVR_REG_SHED_DWELL: regs_shed_dwell_q <= pwdata & KVR_SHED_DWELL_WMASK;
         default: ;
       endcase
     end
@@ -283,6 +418,7 @@ module kvr_regs (
   assign regs_charge_time_o = regs_charge_time_q;
   assign regs_prot_o = regs_prot_q;
   assign regs_prot_count_o = regs_prot_count_q;
+  assign regs_shed_dwell_o = regs_shed_dwell_q;
   assign regs_fault_clear_o = regs_fault_clear_q;
 
 endmodule

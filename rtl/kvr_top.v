@@ -134,6 +134,7 @@ module kvr_top #(
   wire [31:0] regs_charge_time;
   wire [31:0] regs_prot;
   wire [31:0] regs_prot_count;
+  wire [31:0] regs_shed_dwell;
   wire [6:0] regs_fault_clear;
   wire [31:0] status_word;
   wire [31:0] stack_word;
@@ -141,7 +142,6 @@ module kvr_top #(
   wire [31:0] slots_word;
   wire [31:0] ontime_word;
   wire [127:0] local_charge_word;
-  wire [31:0] events_word;
 
   // UNIT NETS
   wire dpwm_frame_start;
@@ -233,6 +233,15 @@ module kvr_top #(
   wire prot_force_low;
   wire prot_uv;
   wire [6:0] prot_fault;
+  wire prot_cut_start;
+
+  // STATUS SOURCES
+  // Enumeration does not give the leader index in force or the active count
+  // yet, so both read 0.
+  wire [KVR_DIE_W-1:0] enum_leader_index = {KVR_DIE_W{1'b0}};
+  wire [KVR_NPHASE_W-1:0] enum_active_count = {KVR_NPHASE_W{1'b0}};
+  wire enum_commit = enum_cfg_switch && dpwm_frame_start;
+  wire link_grant = link_rx_valid && (link_rx_type == KVR_FT_GRANT);
 
   kvr_regs u_regs (
       .clk               (clk),
@@ -263,6 +272,7 @@ module kvr_top #(
       .regs_charge_time_o(regs_charge_time),
       .regs_prot_o       (regs_prot),
       .regs_prot_count_o (regs_prot_count),
+      .regs_shed_dwell_o (regs_shed_dwell),
       .regs_fault_clear_o(regs_fault_clear),
       .status_i          (status_word),
       .stack_i           (stack_word),
@@ -271,7 +281,16 @@ module kvr_top #(
       .fault_i           (prot_fault),
       .ontime_i          (ontime_word),
       .local_charge_i    (local_charge_word),
-      .events_i          (events_word)
+      .lock_trim_i       (lock_trim),
+      .lock_locked_i     (lock_locked),
+      .lock_fallback_i   (lock_fallback),
+      .vloop_step_i      (vloop_step_event),
+      .vloop_release_i   (vloop_release_event),
+      .link_retry_i      (link_retry_event),
+      .link_flag_i       (link_flag_event),
+      .enum_commit_i     (enum_commit),
+      .link_grant_i      (link_grant),
+      .prot_cut_start_i  (prot_cut_start)
   );
 
   // CHANNEL REQUESTS
@@ -590,7 +609,8 @@ module kvr_top #(
       .prot_phase_fault_o(prot_phase_fault),
       .prot_force_low_o  (prot_force_low),
       .prot_uv_o         (prot_uv),
-      .prot_fault_o      (prot_fault)
+      .prot_fault_o      (prot_fault),
+      .prot_cut_start_o  (prot_cut_start)
   );
 
   // STATUS WORDS
@@ -598,10 +618,6 @@ module kvr_top #(
   wire [3:0] active_nibble = {{(4 - P) {1'b0}}, ch_enable};
   wire [19:0] slots_packed = {{(4 - P) * KVR_PHASE_W{1'b0}}, seq_slot};
   wire [4*KVR_CHARGE_W-1:0] charge_packed = {{(4 - P) * KVR_CHARGE_W{1'b0}}, seq_local_charge};
-  wire [7:0] retry_count;
-  wire [7:0] flag_count;
-  wire [7:0] step_count;
-  wire [7:0] release_count;
 
   assign status_word = {
     8'd0,
@@ -619,7 +635,9 @@ module kvr_top #(
     1'b0,
     enum_state
   };
-  assign stack_word = {16'd0, seq_done, enum_epoch, enum_phases, enum_dies};
+  assign stack_word = {
+    6'd0, enum_active_count, 1'b0, enum_leader_index, seq_done, enum_epoch, enum_phases, enum_dies
+  };
   assign frame_num_word = {16'd0, enum_frame_num};
   assign slots_word = {
     3'd0,
@@ -642,34 +660,5 @@ module kvr_top #(
     {(32 - KVR_CHARGE_W) {1'b0}},
     charge_packed[0+:KVR_CHARGE_W]
   };
-  assign events_word = {flag_count, retry_count, release_count, step_count};
-
-  kvr_event_count u_count_step (
-      .clk          (clk),
-      .rst_n        (core_rst_n),
-      .count_event_i(vloop_step_event),
-      .count_value_o(step_count)
-  );
-
-  kvr_event_count u_count_release (
-      .clk          (clk),
-      .rst_n        (core_rst_n),
-      .count_event_i(vloop_release_event),
-      .count_value_o(release_count)
-  );
-
-  kvr_event_count u_count_retry (
-      .clk          (clk),
-      .rst_n        (core_rst_n),
-      .count_event_i(link_retry_event),
-      .count_value_o(retry_count)
-  );
-
-  kvr_event_count u_count_flag (
-      .clk          (clk),
-      .rst_n        (core_rst_n),
-      .count_event_i(link_flag_event),
-      .count_value_o(flag_count)
-  );
 
 endmodule

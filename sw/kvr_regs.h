@@ -21,6 +21,7 @@
 #define KVR_REG_CHARGE_TIME              0x040u
 #define KVR_REG_PROT                     0x044u
 #define KVR_REG_PROT_COUNT               0x048u
+#define KVR_REG_SHED_DWELL               0x04cu
 #define KVR_REG_STATUS                   0x080u
 #define KVR_REG_STACK                    0x084u
 #define KVR_REG_FRAME_NUM                0x088u
@@ -32,6 +33,8 @@
 #define KVR_REG_LOCAL_CHARGE2            0x0a0u
 #define KVR_REG_LOCAL_CHARGE3            0x0a4u
 #define KVR_REG_EVENTS                   0x0a8u
+#define KVR_REG_LOCK_STATUS              0x0acu
+#define KVR_REG_STACK_EVENTS             0x0b0u
 
 /* ID */
 #define KVR_ID_VALUE                     0x4b565201u
@@ -213,6 +216,13 @@
 #define KVR_PROT_COUNT_WMASK             0x0000ff0fu
 #define KVR_PROT_COUNT_RESET             0x00001004u
 
+/* SHED_DWELL, frames between shed decisions */
+#define KVR_SHED_DWELL_DWELL_LSB         0u
+#define KVR_SHED_DWELL_DWELL_W           16u
+#define KVR_SHED_DWELL_DWELL_MASK        0x0000ffffu
+#define KVR_SHED_DWELL_WMASK             0x0000ffffu
+#define KVR_SHED_DWELL_RESET             0x00000100u
+
 /* STATUS */
 #define KVR_STATUS_STATE_LSB             0u
 #define KVR_STATUS_STATE_W               3u
@@ -253,6 +263,12 @@
 #define KVR_STACK_EPOCH_MASK             0x00007c00u
 #define KVR_STACK_PERM_VALID             15u
 #define KVR_STACK_PERM_VALID_MASK        0x00008000u
+#define KVR_STACK_LEADER_LSB             16u
+#define KVR_STACK_LEADER_W               3u
+#define KVR_STACK_LEADER_MASK            0x00070000u
+#define KVR_STACK_ACTIVE_COUNT_LSB       20u
+#define KVR_STACK_ACTIVE_COUNT_W         6u
+#define KVR_STACK_ACTIVE_COUNT_MASK      0x03f00000u
 
 /* FRAME_NUM */
 #define KVR_FRAME_NUM_VALUE_LSB          0u
@@ -297,5 +313,28 @@
 #define KVR_EVENTS_FLAGS_LSB             24u
 #define KVR_EVENTS_FLAGS_W               8u
 #define KVR_EVENTS_FLAGS_MASK            0xff000000u
+
+/* LOCK_STATUS, trim signed 10.8 counts, saturating loss count */
+#define KVR_LOCK_STATUS_TRIM_LSB         0u
+#define KVR_LOCK_STATUS_TRIM_W           18u
+#define KVR_LOCK_STATUS_TRIM_MASK        0x0003ffffu
+#define KVR_LOCK_STATUS_LOCKED           20u
+#define KVR_LOCK_STATUS_LOCKED_MASK      0x00100000u
+#define KVR_LOCK_STATUS_FALLBACK         21u
+#define KVR_LOCK_STATUS_FALLBACK_MASK    0x00200000u
+#define KVR_LOCK_STATUS_SYNC_LOSSES_LSB  24u
+#define KVR_LOCK_STATUS_SYNC_LOSSES_W    8u
+#define KVR_LOCK_STATUS_SYNC_LOSSES_MASK 0xff000000u
+
+/* STACK_EVENTS, saturating counts */
+#define KVR_STACK_EVENTS_COMMITS_LSB     0u
+#define KVR_STACK_EVENTS_COMMITS_W       8u
+#define KVR_STACK_EVENTS_COMMITS_MASK    0x000000ffu
+#define KVR_STACK_EVENTS_JOINS_LSB       8u
+#define KVR_STACK_EVENTS_JOINS_W         8u
+#define KVR_STACK_EVENTS_JOINS_MASK      0x0000ff00u
+#define KVR_STACK_EVENTS_OC_CUTS_LSB     16u
+#define KVR_STACK_EVENTS_OC_CUTS_W       8u
+#define KVR_STACK_EVENTS_OC_CUTS_MASK    0x00ff0000u
 
 #endif

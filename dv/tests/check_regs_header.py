@@ -75,6 +75,51 @@ def expected_mask(name, params):
     return None
 
 
+def register_fields(params):
+    """Field masks of each register, by the longest register name that prefixes the field."""
+    registers = sorted((name[len("KVR_REG_"):] for name in params if name.startswith("KVR_REG_")),
+                       key=len, reverse=True)
+    fields = {}
+    for name in params:
+        if name.endswith(("_WMASK", "_RESET", "_W")) or name.startswith("KVR_REG_"):
+            continue
+        base = re.sub(r"_(LSB|BIT)$", "", name)
+        mask = expected_mask(base + "_MASK", params)
+        if mask is None:
+            continue
+        for register in registers:
+            if base.startswith("KVR_%s_" % register):
+                fields.setdefault(register, []).append((base, mask))
+                break
+    return fields
+
+
+def check_layout(params):
+    """Offsets are distinct words, fields do not overlap, and writable bits are exactly the fields."""
+    messages = []
+    checks = 0
+    offsets = {}
+    for name, value in params.items():
+        if name.startswith("KVR_REG_"):
+            checks += 1
+            if value % 4:
+                messages.append("%s is not word aligned" % name)
+            if value in offsets:
+                messages.append("%s and %s share offset 0x%03x" % (offsets[value], name, value))
+            offsets[value] = name
+    for register, masks in sorted(register_fields(params).items()):
+        checks += 1
+        union = 0
+        for name, mask in masks:
+            if union & mask:
+                messages.append("%s overlaps another field of %s" % (name, register))
+            union |= mask
+        wmask = params.get("KVR_%s_WMASK" % register)
+        if wmask is not None and wmask != union:
+            messages.append("%s write mask 0x%08x, its fields cover 0x%08x" % (register, wmask, union))
+    return checks, messages
+
+
 def compile_header(path):
     compiler = shutil.which("cc") or shutil.which("gcc")
     if compiler is None:
@@ -145,6 +190,11 @@ def main():
                 messages.append("%s sets bits outside its write mask" % name)
             else:
                 passed += 1
+
+    checks, layout_messages = check_layout(params)
+    failed += len(layout_messages)
+    passed += checks - len(layout_messages)
+    messages += layout_messages
 
     error = compile_header(HEADER)
     if error:

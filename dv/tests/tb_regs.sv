@@ -35,7 +35,7 @@ module tb_regs;
   wire [31:0] prdata;
   wire pready;
   wire pslverr;
-  wire [31:0] settings[19];
+  wire [31:0] settings[20];
   wire [6:0] regs_fault_clear;
   logic [31:0] status_word;
   logic [31:0] stack_word;
@@ -44,7 +44,10 @@ module tb_regs;
   logic [6:0] fault_bits;
   logic [31:0] ontime_word;
   logic [127:0] local_charge_word;
-  logic [31:0] events_word;
+  logic [17:0] lock_trim;
+  logic lock_locked;
+  logic lock_fallback;
+  logic [6:0] event_pulse;  // step, release, retry, flag, commit, grant, cut
 
   kvr_regs u_dut (
       .clk               (clk),
@@ -75,6 +78,7 @@ module tb_regs;
       .regs_charge_time_o(settings[16]),
       .regs_prot_o       (settings[17]),
       .regs_prot_count_o (settings[18]),
+      .regs_shed_dwell_o (settings[19]),
       .regs_fault_clear_o(regs_fault_clear),
       .status_i          (status_word),
       .stack_i           (stack_word),
@@ -83,7 +87,16 @@ module tb_regs;
       .fault_i           (fault_bits),
       .ontime_i          (ontime_word),
       .local_charge_i    (local_charge_word),
-      .events_i          (events_word)
+      .lock_trim_i       (lock_trim),
+      .lock_locked_i     (lock_locked),
+      .lock_fallback_i   (lock_fallback),
+      .vloop_step_i      (event_pulse[0]),
+      .vloop_release_i   (event_pulse[1]),
+      .link_retry_i      (event_pulse[2]),
+      .link_flag_i       (event_pulse[3]),
+      .enum_commit_i     (event_pulse[4]),
+      .link_grant_i      (event_pulse[5]),
+      .prot_cut_start_i  (event_pulse[6])
   );
 
   assign settings[0] = 32'd0;
@@ -103,6 +116,34 @@ module tb_regs;
   initial begin
     clk = 1'b0;
     forever #HALF clk = ~clk;
+  end
+
+  // EVENT COUNTER MODEL, saturating at 255, a SYNC loss at each rise of fallback
+  int event_count[7];
+  int loss_count;
+  logic fallback_before;
+  int pulse_rate = 0;  // one pulse in this many cycles a counter, 0 for none
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < 7; i++) event_count[i] <= 0;
+      loss_count <= 0;
+      fallback_before <= 1'b0;
+    end else begin
+      for (int i = 0; i < 7; i++) begin
+        if (event_pulse[i] && event_count[i] < 255) event_count[i] <= event_count[i] + 1;
+      end
+      if (lock_fallback && !fallback_before && loss_count < 255) loss_count <= loss_count + 1;
+      fallback_before <= lock_fallback;
+    end
+  end
+
+  always @(negedge clk) begin
+    for (int i = 0; i < 7; i++) begin
+      event_pulse[i] <= (pulse_rate == 1) || (pulse_rate > 1 && $urandom_range(1, pulse_rate) == 1);
+    end
+    if (pulse_rate > 1 && $urandom_range(1, 4 * pulse_rate) == 1) lock_fallback <= !lock_fallback;
+    else if (pulse_rate == 1) lock_fallback <= !lock_fallback;
   end
 
   // SCOREBOARD
@@ -151,6 +192,7 @@ module tb_regs;
     add_reg('h040, "CHARGE_TIME", KIND_RW, ((32'd65536 / 16) << 16) | 32'd1024, 32'hffff_ffff);
     add_reg('h044, "PROT", KIND_RW, PROT_DEFAULT, 32'hff9f_f3ff);
     add_reg('h048, "PROT_COUNT", KIND_RW, (32'd16 << 8) | 32'd4, 32'h0000_ff0f);
+    add_reg('h04c, "SHED_DWELL", KIND_RW, 32'd256, 32'h0000_ffff);
     add_reg('h080, "STATUS", KIND_RO, '0, '0);
     add_reg('h084, "STACK", KIND_RO, '0, '0);
     add_reg('h088, "FRAME_NUM", KIND_RO, '0, '0);
@@ -162,6 +204,8 @@ module tb_regs;
     add_reg('h0a0, "LOCAL_CHARGE2", KIND_RO, '0, '0);
     add_reg('h0a4, "LOCAL_CHARGE3", KIND_RO, '0, '0);
     add_reg('h0a8, "EVENTS", KIND_RO, '0, '0);
+    add_reg('h0ac, "LOCK_STATUS", KIND_RO, '0, '0);
+    add_reg('h0b0, "STACK_EVENTS", KIND_RO, '0, '0);
   endtask
 
   function automatic int slot_of(input logic [11:0] addr);
@@ -172,11 +216,6 @@ module tb_regs;
   function automatic kind_t kind_of(input logic [11:0] addr);
     int s = slot_of(addr);
     return (s < 0) ? KIND_NONE : kind[s];
-  endfunction
-
-  // setting port of each read-write slot, in map order
-  function automatic int port_of(input int s);
-    return (s >= 1 && s <= 18) ? s : 0;
   endfunction
 
   function automatic logic [31:0] expected_read(input logic [11:0] addr);
@@ -198,7 +237,10 @@ module tb_regs;
           12'h09c: return local_charge_word[63:32];
           12'h0a0: return local_charge_word[95:64];
           12'h0a4: return local_charge_word[127:96];
-          default: return events_word;
+          12'h0a8:
+          return {8'(event_count[3]), 8'(event_count[2]), 8'(event_count[1]), 8'(event_count[0])};
+          12'h0ac: return {8'(loss_count), 2'd0, lock_fallback, lock_locked, 2'd0, lock_trim};
+          default: return {8'd0, 8'(event_count[6]), 8'(event_count[5]), 8'(event_count[4])};
         endcase
       end
       default:  return 32'd0;
@@ -219,7 +261,7 @@ module tb_regs;
   endtask
 
   task automatic check_settings(input string where);
-    for (int s = 1; s <= 18; s++) begin
+    for (int s = 1; s <= 19; s++) begin
       if (settings[s] !== model[s]) begin
         fail($sformatf("%s: %s port %h, expected %h", where, reg_name[s], settings[s], model[s]));
       end
@@ -356,7 +398,8 @@ module tb_regs;
     fault_bits = 7'($urandom());
     ontime_word = $urandom();
     local_charge_word = {$urandom(), $urandom(), $urandom(), $urandom()};
-    events_word = $urandom();
+    lock_trim = 18'($urandom());
+    lock_locked = 1'($urandom());
   endtask
 
   task automatic apply_reset(input int cycles);
@@ -411,9 +454,9 @@ module tb_regs;
 
   task automatic test_errors();
     logic [11:0] unmapped[] = '{
-        12'h04c,
+        12'h050,
         12'h07c,
-        12'h0ac,
+        12'h0b4,
         12'h0fc,
         12'h100,
         12'hffc,
@@ -454,8 +497,43 @@ module tb_regs;
   task automatic test_status();
     repeat (20) begin
       randomize_status();
-      for (int s = 32; s < 43; s++) read_reg(12'(s * 4));
+      for (int s = 32; s < 45; s++) read_reg(12'(s * 4));
     end
+  endtask
+
+  // Counters count while they are read, then saturate, and reset clears them.
+  task automatic test_counters();
+    logic [31:0] d;
+    bit e;
+    randomize_status();
+    pulse_rate = 6;
+    repeat (60) begin
+      read_reg(12'h0a8);
+      read_reg(12'h0ac);
+      read_reg(12'h0b0);
+    end
+    pulse_rate = 1;
+    repeat (600) @(negedge clk);
+    pulse_rate = 0;
+    repeat (2) @(negedge clk);
+    read_reg(12'h0a8);
+    read_reg(12'h0b0);
+    read_reg(12'h0ac);
+    bus_setup(1'b0, 12'h0a8, 32'd0);
+    bus_access();
+    bus_complete(d, e);
+    if (d !== 32'hffff_ffff) fail($sformatf("EVENTS not saturated: %h", d));
+    bus_setup(1'b0, 12'h0b0, 32'd0);
+    bus_access();
+    bus_complete(d, e);
+    if (d !== 32'h00ff_ffff) fail($sformatf("STACK_EVENTS not saturated: %h", d));
+    bus_setup(1'b0, 12'h0ac, 32'd0);
+    bus_access();
+    bus_complete(d, e);
+    if (d[31:24] !== 8'hff) fail($sformatf("SYNC loss count not saturated: %h", d));
+    apply_reset(2);
+    lock_fallback = 1'b0;
+    for (int s = 42; s < 45; s++) read_reg(12'(s * 4));
   endtask
 
   // Starts a transfer, resets the block at the given phase, and lets the master finish it.
@@ -566,7 +644,9 @@ module tb_regs;
     fault_bits = '0;
     ontime_word = '0;
     local_charge_word = '0;
-    events_word = '0;
+    lock_trim = '0;
+    lock_locked = 1'b0;
+    lock_fallback = 1'b0;
     @(negedge clk);
     monitor_on = 1'b1;
     test_abandon_in_reset();
@@ -575,12 +655,14 @@ module tb_regs;
     test_errors();
     test_fault_clear();
     test_status();
+    test_counters();
     test_reset_mid_transfer(1'b1, 1);
     test_reset_mid_transfer(1'b0, 1);
     test_reset_mid_transfer(1'b1, 0);
     test_first_cycle_after_reset();
     apply_reset(2);
     test_reset_values();
+    pulse_rate = 16;
     test_random(3000);
     repeat (4) @(negedge clk);
     $display("transfers %0d, error responses %0d", transfers, error_responses);

@@ -20,6 +20,7 @@ localparam [11:0] KVR_REG_CHARGE = 12'h03c;
 localparam [11:0] KVR_REG_CHARGE_TIME = 12'h040;
 localparam [11:0] KVR_REG_PROT = 12'h044;
 localparam [11:0] KVR_REG_PROT_COUNT = 12'h048;
+localparam [11:0] KVR_REG_SHED_DWELL = 12'h04c;
 localparam [11:0] KVR_REG_STATUS = 12'h080;  // RO
 localparam [11:0] KVR_REG_STACK = 12'h084;  // RO
 localparam [11:0] KVR_REG_FRAME_NUM = 12'h088;  // RO
@@ -31,6 +32,8 @@ localparam [11:0] KVR_REG_LOCAL_CHARGE1 = 12'h09c;  // RO
 localparam [11:0] KVR_REG_LOCAL_CHARGE2 = 12'h0a0;  // RO
 localparam [11:0] KVR_REG_LOCAL_CHARGE3 = 12'h0a4;  // RO
 localparam [11:0] KVR_REG_EVENTS = 12'h0a8;  // RO
+localparam [11:0] KVR_REG_LOCK_STATUS = 12'h0ac;  // RO
+localparam [11:0] KVR_REG_STACK_EVENTS = 12'h0b0;  // RO
 
 // ID
 localparam [31:0] KVR_ID_VALUE = 32'h4b56_5201;
@@ -176,6 +179,12 @@ localparam KVR_PROT_COUNT_UV_W = 8;
 localparam [31:0] KVR_PROT_COUNT_WMASK = 32'h0000_ff0f;
 localparam [31:0] KVR_PROT_COUNT_RESET = 32'h0000_1004;
 
+// SHED_DWELL, frames between shed decisions
+localparam KVR_SHED_DWELL_DWELL_LSB = 0;
+localparam KVR_SHED_DWELL_DWELL_W = 16;
+localparam [31:0] KVR_SHED_DWELL_WMASK = 32'h0000_ffff;
+localparam [31:0] KVR_SHED_DWELL_RESET = 32'h0000_0100;
+
 // STATUS
 localparam KVR_STATUS_STATE_LSB = 0;
 localparam KVR_STATUS_STATE_W = 3;
@@ -201,6 +210,10 @@ localparam KVR_STACK_PHASES_W = 6;
 localparam KVR_STACK_EPOCH_LSB = 10;
 localparam KVR_STACK_EPOCH_W = 5;
 localparam KVR_STACK_PERM_VALID = 15;
+localparam KVR_STACK_LEADER_LSB = 16;
+localparam KVR_STACK_LEADER_W = 3;
+localparam KVR_STACK_ACTIVE_COUNT_LSB = 20;
+localparam KVR_STACK_ACTIVE_COUNT_W = 6;
 
 // FRAME_NUM
 localparam KVR_FRAME_NUM_VALUE_LSB = 0;
@@ -234,3 +247,19 @@ localparam KVR_EVENTS_RETRIES_LSB = 16;
 localparam KVR_EVENTS_RETRIES_W = 8;
 localparam KVR_EVENTS_FLAGS_LSB = 24;
 localparam KVR_EVENTS_FLAGS_W = 8;
+
+// LOCK_STATUS, trim signed 10.8 counts, saturating loss count
+localparam KVR_LOCK_STATUS_TRIM_LSB = 0;
+localparam KVR_LOCK_STATUS_TRIM_W = 18;
+localparam KVR_LOCK_STATUS_LOCKED = 20;
+localparam KVR_LOCK_STATUS_FALLBACK = 21;
+localparam KVR_LOCK_STATUS_SYNC_LOSSES_LSB = 24;
+localparam KVR_LOCK_STATUS_SYNC_LOSSES_W = 8;
+
+// STACK_EVENTS, saturating counts
+localparam KVR_STACK_EVENTS_COMMITS_LSB = 0;
+localparam KVR_STACK_EVENTS_COMMITS_W = 8;
+localparam KVR_STACK_EVENTS_JOINS_LSB = 8;
+localparam KVR_STACK_EVENTS_JOINS_W = 8;
+localparam KVR_STACK_EVENTS_OC_CUTS_LSB = 16;
+localparam KVR_STACK_EVENTS_OC_CUTS_W = 8;
