@@ -10,6 +10,7 @@ module kvr_apb_checker #(
     input logic penable,
     input logic pwrite,
     input logic [DATA_W-1:0] pwdata,
+    input logic [DATA_W-1:0] prdata,
     input logic pready,
     input logic pslverr
 );
@@ -69,6 +70,25 @@ module kvr_apb_checker #(
   endproperty
   assert property (p_no_ready_in_reset)
   else $error("APB: transfer completed in reset");
+
+  property p_read_data_zero;
+    @(posedge clk) !(pready && !pwrite) |-> (prdata == '0);
+  endproperty
+  assert property (p_read_data_zero)
+  else $error("APB: read data outside a read access");
+
+  logic out_of_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_of_reset <= 1'b0;
+    else out_of_reset <= 1'b1;
+  end
+
+  property p_no_wait_out_of_reset;
+    @(posedge clk) disable iff (!rst_n) (psel && penable && out_of_reset) |-> pready;
+  endproperty
+  assert property (p_no_wait_out_of_reset)
+  else $error("APB: wait state with the register file out of reset");
 
   // COVERAGE
   cover property (@(posedge clk) disable iff (!rst_n) psel && penable && pready && pslverr);

@@ -109,6 +109,7 @@ module tb_regs;
       .penable(penable),
       .pwrite (pwrite),
       .pwdata (pwdata),
+      .prdata (prdata),
       .pready (pready),
       .pslverr(pslverr)
   );
