@@ -27,6 +27,9 @@ Overcurrent
   fault is latched in the cycle after that frame start, on
   ``prot_phase_fault_o`` and in FAULT bit n, and the count restarts. The
   enumeration unit then drops the phase as if its stage were absent.
+* ``prot_cut_start_o`` is high for one cycle with every rise of a cut, on
+  any phase. Cuts that rise on several phases in one cycle give one pulse.
+  The register file counts these pulses (STACK_EVENTS.OC_CUTS).
 * A cut in all-on is an OC event like any other. Every frame in which a phase
   is cut counts, so a phase cut in every frame of a long all-on latches its
   fault at the frame start that closes its ``oc_count_i``-th such frame.
@@ -64,6 +67,36 @@ below the limit resets it. The count is also reset while either input is
 low. When it reaches ``uv_count_i`` (0 acts as 1), UV is latched in the next
 cycle (FAULT bit 5) and ``prot_uv_o`` tri-states every phase of the die.
 
+Start-up, charging and re-slots
+-------------------------------
+
+The unit does not look at the die state, except that UV is armed only while
+``enum_run_i`` and ``vloop_regulating_i`` are high. Every other rule acts
+from the first cycle after reset.
+
+* Start-up. The DPWM frame timer runs from reset, so frame starts come at
+  the PERIOD setting before the die has an index, and the OC counts advance
+  on them. A phase that does not switch has no OC event and keeps a count of
+  0. OV is judged on every error sample. A FAULT frame sent before the die
+  has an index carries ``{enum_index_i, enum_epoch_i}`` as they stand, which
+  need not name the die. Every other die takes it as remote all the same.
+* Charging. The charge pulses of the phase being measured are switching
+  pulses, so the cut ends them and they count toward the OC latch. A phase
+  that latches is tri-stated and never reaches the charge threshold, so its
+  charge ends in the timeout and the phase is recorded with the absent code,
+  which gives it no slot. The live mask was already sampled at the token and
+  keeps the phase. A phase whose fault is latched before the token is not
+  live at all. OV or a remote FAULT forces every
+  live phase low, the one being charged included, and a charge that has not
+  met its threshold then ends in the timeout. UV is not armed, because the
+  loop does not regulate before RUN.
+* Re-slots. The counts and latches belong to local phases, not slots, so a
+  configuration switch changes none of them. A phase that is shed at the
+  switch stops switching, has no OC event in its next frame and restarts its
+  count from 0. A phase whose fault latches in RUN stays in its slot,
+  tri-stated, until a later configuration leaves it out. UV stays armed
+  through a switch as long as the loop regulates.
+
 Reset
 -----
 
@@ -76,10 +109,12 @@ Verification
 ``tb_prot`` compares every output in every cycle with a reference model
 written from the rules above, over directed cases (cut and latch after the
 set count, count reset, absent code, cuts in an all-on held across frames up
-to the latch, set beating clear, the FAULT frame with its own delivery, a
-remote frame that carries the pending id, the UV count, reset with a pending
-frame) and 60,000 random cycles for 1, 2 and 4 phases.
+to the latch, set beating clear for the OC, OV, UV and remote bits, OV and a
+remote frame in one cycle, the FAULT frame with its own delivery, a remote
+frame that carries the pending id, the UV count, reset with a pending frame)
+and 60,000 random cycles for 1, 2 and 4 phases. The cut start pulse is
+compared in every cycle too.
 ``kvr_prot_checker`` is bound to the unit and checks the frame handshake,
-the sticky fault bits and the timing of cuts and latches, including a cut in
-the cycle after every OC sample. ``kvr_pwm_checker`` checks the whole 2-cycle
+the sticky fault bits, the cut start pulse and the timing of cuts and
+latches, including a cut in the cycle after every OC sample. ``kvr_pwm_checker`` checks the whole 2-cycle
 path at the die's pins in ``tb_die``.
