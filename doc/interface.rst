@@ -4,7 +4,8 @@ Die interface
 A Keynsham-VR die has one clock, one reset, an APB3 register port, the power
 stage and ADC pins of its phases, three open-drain lines shared by every die
 of the stack and a ring input and output. Everything the die does is seen at
-these pins and in the registers below. ``P`` is ``PHASES_PER_DIE`` (1 to 4).
+these pins, in the frames on DATA and in the registers below. ``P`` is
+``PHASES_PER_DIE`` (1 to 4).
 
 Ports
 -----
@@ -40,26 +41,32 @@ port                dir   width         meaning
 Timing
 ------
 
-* APB runs on ``clk`` with no wait states. ``pready`` is high in every
-  access phase (``psel`` and ``penable`` high) and low everywhere else, and
-  ``prdata`` and ``pslverr`` are valid while ``pready`` is high. ``prdata``
-  is 0 outside a read access. A write takes effect at the clock edge that
-  completes the access.
+* APB runs on ``clk`` with no wait states out of reset. ``pready`` is high in
+  every access phase (``psel`` and ``penable`` high) once the register file
+  is out of reset, and low everywhere else. ``prdata`` and ``pslverr`` are
+  valid while ``pready`` is high, and ``prdata`` is 0 outside a read access.
+  A write takes effect at the clock edge that completes the access, and the
+  new value reaches the units in the next cycle.
 * ``isense_valid_i`` and ``verr_valid_i`` are one-cycle strobes synchronous
   to ``clk``, and the data is sampled with its strobe. A current sample is
   expected every 32 cycles per phase and an error sample every 16 cycles.
   The current code 1023 means the stage reports itself absent or faulted.
+  Samples enter the units with no register in front of them.
 * DATA, SYNC, ALERT and RIN are asynchronous. Each enters through a two-flop
   synchronizer, so a die sees a line change 2 to 3 cycles after it reaches
-  the pin, plus the line delay. The pull outputs come from flops, and a line
-  is low whenever any die pulls it.
+  the pin, plus the line delay. The pull outputs and ROUT come from flops,
+  and a shared line is low whenever any die pulls it.
 * ``pwm_o`` codes are 00 tri-state, 01 low side on and 10 high side on. The
   code 11 is never driven. The pins come from flops, and every pin obeys the
   minimum on and off times of MIN_TIME.
-* Bus frames on DATA, their bit coding, arbitration, error flags and frame
-  types are given in the link specification, sections "Bit coding",
-  "Frame", "Arbitration", "Receiver" and "Frame types". Ring frames on
-  RIN and ROUT are in its section "Ring".
+* An error sample reaches the PWM edge it changes in 6 cycles, and an
+  overcurrent sample takes the high side off in 2 cycles once the minimum
+  on time has passed. The voltage loop and protection specifications give
+  the cycle-level rules.
+* A SYNC pulse is ``SYNC_WIDTH`` cycles long and starts in the cycle after
+  the sender's frame start. An ALERT pull starts with a load step and ends
+  at the first error sample inside the step window or after STEP_CTRL.LIMIT
+  cycles, whichever is first.
 
 Reset
 -----
@@ -70,18 +77,80 @@ release edge. While in reset the die:
 
 * releases DATA, SYNC and ALERT and drives every ``pwm_o`` to tri-state;
 * drives ROUT high;
-* holds ``pready`` low, so no APB transfer completes, and no write takes
+* holds ``pready`` low, so no APB transfer completes and no write takes
   effect;
-* returns every register to the reset value in the tables below and clears
-  every fault bit.
+* returns every register to the reset value in the tables below, clears
+  every fault bit and event counter, and drops every frame request.
 
 A transfer whose access phase is held across the reset completes in the
 first cycle in which the register file is out of reset, with the register
-values of that cycle. A master may also abandon a transfer while the die is
-in reset. An access whose setup phase falls in the first cycle after reset
-completes with no wait state. The reset of one die leaves the rest of the
-stack running, and the die rejoins it as the enumeration specification
-describes.
+values of that cycle. A write held in this way takes effect. A master may
+also abandon a transfer while the die is in reset. An access whose setup
+phase falls in the first cycle after reset completes with no wait state. The
+reset of one die leaves the rest of the stack running, and the die rejoins
+it as the enumeration specification describes.
+
+Frames
+------
+
+Frames on DATA are 48 bit times long. The link specification gives the bit
+coding, arbitration, error flags and retries (sections "Bit coding",
+"Frame", "Arbitration" and "Receiver"), and the ring in its section "Ring".
+Every frame has a 4-bit type, an 8-bit id and a 24-bit payload, sent in that
+order, most significant bit first. The lowest type, then the lowest id, then
+the lowest payload wins arbitration. An indexed id is ``{index[2:0],
+epoch[4:0]}``. Unused payload bits are 0, and the charge time 0x3FFFF is the
+absent code. The starter nonce tag is ``nonce[11:0]`` of the starter that
+the sender follows.
+
+=====  ============  ===========================  ==========================================  ===========================
+type   frame         id                           payload                                     sent by
+=====  ============  ===========================  ==========================================  ===========================
+0      FAULT         sender index and epoch in    [23:20] fault code, 1 for overvoltage       a die whose OV sets
+                     force, at the request
+1      CONFIG        leader index, new epoch      [23] GO, [22:15] member map (bit k for      the leader, repeated until
+                                                  index k), [14:7] table checksum, [6:0]      every member acknowledged
+                                                  ``F[9:3]`` of the activation frame F
+2      ACK           own index, epoch in force    [23:19] epoch acknowledged, [18:16]         each member, once a CONFIG
+                                                  leader index                                is pending
+3      START         own index, epoch 0           [23:20] D, [19:14] N, [11:0] starter        the leader after charging
+                                                  nonce tag
+4      SKIP          own index, epoch in force    [23:19] global phase                        the leader, for a phase
+                                                                                              whose owner is silent
+5      CHARGE        own index, epoch in force    [23:19] global phase, [18:1] charge time    the owner of the phase
+                                                  in cycles or the absent code
+6      LEADER_CLAIM  own index, epoch in force    [23:19] newest epoch used or heard          a follower after three
+                                                                                              missed leader heartbeats
+7      ANNOUNCE      own index, epoch 0           [23:19] first global phase, [18:16] live    a die that took the token
+                                                  count, [15:12] live mask, [11:0] starter
+                                                  nonce tag
+8      ENUM          own index, epoch 0           [23:20] D, [19:14] N, [11:0] starter        the starter
+                                                  nonce tag
+9      GRANT         leader index, epoch in       [23:16] joiner ``nonce[7:0]``, [15:13]      the leader, to a joiner
+                     force                        granted index, [12:8] first global phase,
+                                                  [7:0] frame number rule (enumeration
+                                                  specification)
+10     JOIN          ``nonce[7:0]``               [23:20] live mask, [19:0] ``nonce[27:8]``   a die joining a running
+                                                                                              stack
+11     CLAIM         ``nonce[7:0]``               [23:0] ``nonce[31:8]``                      a contender at start-up
+12     SHARE         own index, epoch in force    [23:12] die current sum, [11:9] active      every running die, once a
+                                                  local phase count                           SHARE_INTERVAL
+13     TABLE         owner index, epoch in force  [23:19] global phase, [18:1] charge time    the leader's sequencer, one
+                                                  or the absent code, [0] last entry          frame an entry, in global
+                                                                                              order
+14     REPORT        own index, epoch             [23:16] table checksum, [15:12] live mask   a joiner once locked
+15     ACTIVE        leader index, new epoch      [23:18] active count A (0 for every live    the leader, just ahead of
+                                                  phase of the members), [17:0] leader        every CONFIG without GO
+                                                  on-time in 10.8 counts
+ring   token         starter ``nonce[7:0]``       [23:20] die count, [19:14] phase count,     the starter, then each die
+(0)                                               [13:0] ``nonce[21:8]``                      that takes it, on ROUT
+=====  ============  ===========================  ==========================================  ===========================
+
+A member takes a CONFIG as pending only once it holds the ACTIVE of the same
+leader and epoch. Every die in RUN, and a joiner that holds a grant, writes
+every TABLE entry it receives into its charge-time table. The bus protocol
+specification gives the order of the frames in a commit, a join and a
+re-election.
 
 Register map
 ------------
@@ -95,7 +164,11 @@ the table is unmapped.
 * A write to an RO register completes with ``pslverr`` high and has no
   effect.
 * Bits outside the fields of an RW register are reserved. They read 0 and
-  ignore writes. Every written field reads back the value written.
+  ignore writes. Every written field reads back the value written, except
+  PERIOD, which is clamped.
+
+The C header ``sw/kvr_regs.h`` gives every offset, field position, width,
+mask, write mask and reset value below.
 
 ======  ==============  ======  ============  ===============================
 offset  name            access  reset         content
@@ -119,8 +192,9 @@ offset  name            access  reset         content
 0x040   CHARGE_TIME     RW      0x10000400    charge-time settle and timeout
 0x044   PROT            RW      0x401803C0    protection limits
 0x048   PROT_COUNT      RW      0x00001004    protection counts
+0x04C   SHED_DWELL      RW      0x00000100    frames between shed decisions
 0x080   STATUS          RO      note 1        die state
-0x084   STACK           RO      note 1        stack size and epoch
+0x084   STACK           RO      note 1        stack size, epoch and leader
 0x088   FRAME_NUM       RO      note 1        frame number
 0x08C   SLOTS           RO      note 1        slots of the local phases
 0x090   FAULT           W1C     0x00000000    latched faults
@@ -129,7 +203,9 @@ offset  name            access  reset         content
 0x09C   LOCAL_CHARGE1   RO      note 1        charge time of local phase 1
 0x0A0   LOCAL_CHARGE2   RO      note 1        charge time of local phase 2
 0x0A4   LOCAL_CHARGE3   RO      note 1        charge time of local phase 3
-0x0A8   EVENTS          RO      note 1        event counters
+0x0A8   EVENTS          RO      0x00000000    loop and link event counters
+0x0AC   LOCK_STATUS     RO      note 1        compensator trim, lock, SYNC losses
+0x0B0   STACK_EVENTS    RO      0x00000000    stack event counters
 ======  ==============  ======  ============  ===============================
 
 Note 1: status registers show the live state of the die, which is the reset
@@ -161,6 +237,7 @@ SHARE             15:8     TRIM_GAIN     4       trim gain
 SHARE             27:16    TRIM_LIMIT    0x200   trim limit, 1/256 count
 SHED              11:0     DROP          0       drop threshold, die current sum LSB
 SHED              27:16    ADD           0       add threshold, die current sum LSB
+SHED_DWELL        15:0     DWELL         256     frames between shed decisions
 BUS               7:0      BIT_CYCLES    24      bus bit time
 BUS               15:8     LINE_DELAY    4       SYNC line delay, cycles (10 ns)
 BUS               31:16    SHARE_INT.    128     share interval in 256 cycles (32,768)
@@ -188,40 +265,49 @@ Note 2: KP 0x800, KI 0x40, KD 0x400.
 A PERIOD write below 283.33 counts (0x11B55, 1.5 MHz) or above 708.33
 counts (0x2C455, 600 kHz) stores the nearer limit.
 
-Status and faults
-~~~~~~~~~~~~~~~~~
+Status, faults and counters
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-=========  =======  =============  =========================================
-register   bits     field          meaning
-=========  =======  =============  =========================================
-STATUS     2:0      STATE          die state, as in the enumeration spec
-STATUS     6:4      INDEX          die index
-STATUS     7        INDEX_VALID    the index is assigned
-STATUS     8        LEADER         the die is the timing leader
-STATUS     9        LOCKED         frequency lock holds
-STATUS     10       FALLBACK       interval alignment in use
-STATUS     11       REGULATING     the loop regulates with soft-start done
-STATUS     12       ALL_ON         all-on requested
-STATUS     13       SKIP           pulses skipped after a load release
-STATUS     19:16    LIVE           live local phases
-STATUS     23:20    ACTIVE         switching local phases
-STACK      3:0      DIES           D
-STACK      9:4      PHASES         N
-STACK      14:10    EPOCH          configuration epoch
-STACK      15       PERM_VALID     the slot permutation is valid
-FRAME_NUM  15:0     VALUE          frame number
-SLOTS      8n+4:8n  SLOT           slot of local phase n
-FAULT      3:0      OC             OC fault latched, one bit a phase
-FAULT      4        OV             overvoltage
-FAULT      5        UV             undervoltage
-FAULT      6        REMOTE         FAULT frame from another die
-ONTIME     17:0     VALUE          loop on-time, 10.8 counts
-LOCAL_CH.  17:0     VALUE          charge time of the phase, 0x3FFFF absent
-EVENTS     7:0      STEPS          load steps, saturating
-EVENTS     15:8     RELEASES       load releases, saturating
-EVENTS     23:16    RETRIES        frames retried, saturating
-EVENTS     31:24    FLAGS          error flags seen, saturating
-=========  =======  =============  =========================================
+============  =======  =============  ==============================================
+register      bits     field          meaning
+============  =======  =============  ==============================================
+STATUS        2:0      STATE          die state, as in the enumeration spec
+STATUS        6:4      INDEX          die index
+STATUS        7        INDEX_VALID    the index is assigned
+STATUS        8        LEADER         the die is the starter or timing leader
+STATUS        9        LOCKED         frequency lock holds
+STATUS        10       FALLBACK       interval alignment in use
+STATUS        11       REGULATING     the loop regulates with soft-start done
+STATUS        12       ALL_ON         all-on requested
+STATUS        13       SKIP           pulses skipped after a load release
+STATUS        19:16    LIVE           live local phases
+STATUS        23:20    ACTIVE         switching local phases
+STACK         3:0      DIES           D
+STACK         9:4      PHASES         N in force
+STACK         14:10    EPOCH          configuration epoch in force
+STACK         15       PERM_VALID     the slot permutation is valid
+STACK         18:16    LEADER         index of the leader in force
+STACK         25:20    ACTIVE_COUNT   active count A in force, 0 for no shedding
+FRAME_NUM     15:0     VALUE          frame number
+SLOTS         8n+4:8n  SLOT           slot of local phase n
+FAULT         3:0      OC             OC fault latched, one bit a phase
+FAULT         4        OV             overvoltage
+FAULT         5        UV             undervoltage
+FAULT         6        REMOTE         FAULT frame from another die
+ONTIME        17:0     VALUE          loop on-time, 10.8 counts
+LOCAL_CH.     17:0     VALUE          charge time of the phase, 0x3FFFF absent
+LOCK_STATUS   17:0     TRIM           compensator trim, signed 10.8 counts
+LOCK_STATUS   20       LOCKED         frequency lock holds
+LOCK_STATUS   21       FALLBACK       interval alignment in use
+LOCK_STATUS   31:24    SYNC_LOSSES    SYNC losses, counter
+EVENTS        7:0      STEPS          load steps, counter
+EVENTS        15:8     RELEASES       load releases, counter
+EVENTS        23:16    RETRIES        own frames sent again, counter
+EVENTS        31:24    FLAGS          frames discarded, counter
+STACK_EVENTS  7:0      COMMITS        configuration switches taken, counter
+STACK_EVENTS  15:8     JOINS          GRANT frames seen, counter
+STACK_EVENTS  23:16    OC_CUTS        overcurrent cuts, counter
+============  =======  =============  ==============================================
 
 FAULT reads the latched bits. Writing a 1 to a bit clears it in the second
 cycle after the access, and a 0 leaves it alone. The protection
@@ -229,28 +315,33 @@ specification gives the conditions that set each bit. Force low follows
 bits 4 and 6 and the UV tri-state follows bit 5, so both end when software
 clears their bits.
 
-Requests that meet
-------------------
+Every counter is 8 bits wide, counts at most one event a cycle, stops at
+255 and returns to 0 only in reset. The register file counts pulses from
+these sources:
 
-================================================  ==============================================
-case                                              outcome
-================================================  ==============================================
-Software clears a FAULT bit in the cycle          The set wins, and the bit stays set.
-that hardware sets it
-A FAULT bit is cleared while its condition        The next sample or frame that meets the
-persists                                          condition sets it again.
-Two APB transfers                                 Never at once, because APB has one master
-                                                  and one transfer at a time.
-A read of a status or FAULT register in the       The read returns the value of the cycle in
-cycle that it changes                             which the access phase completes.
-Local OV and a remote FAULT frame in one cycle    Both bits 4 and 6 are set.
-OV sets again while a FAULT frame is pending      No second frame is sent.
-Two dies start frames together                    Bitwise arbitration on DATA, lowest type then
-                                                  lowest id wins, and the loser retries (link
-                                                  specification, "Arbitration").
-Protection and another unit request a frame       Link port 0 (protection) is served first.
-in one cycle
-================================================  ==============================================
+==============  =============================================================
+counter         one count for each
+==============  =============================================================
+STEPS           load step detected by the voltage loop
+RELEASES        load release detected by the voltage loop
+RETRIES         own frame that lost arbitration, withdrew a late start or was
+                discarded, and will be sent again
+FLAGS           frame discarded by the link (flag counted or frame abandoned)
+COMMITS         frame start at which the die switched to a new configuration
+                (``enum_cfg_switch_o`` high)
+JOINS           GRANT frame delivered by the link, the die's own included, so
+                every die counts each grant of the stack once
+OC_CUTS         cycle in which an overcurrent cut rises on one or more phases
+SYNC_LOSSES     rise of LOCK_STATUS.FALLBACK, which the lock unit enters only
+                on SYNC loss
+==============  =============================================================
+
+TRIM is 0 in the off and leader modes of the lock unit and is kept through
+fallback. LEADER reads the leader in force on every member, and ACTIVE_COUNT
+reads A of the configuration in force. Both come from the enumeration unit.
+
+When settings are taken
+~~~~~~~~~~~~~~~~~~~~~~~
 
 A write to a setting reaches its unit in the cycle after the access. The
 table below says when the unit acts on it. A field marked "at once" acts on
@@ -268,7 +359,9 @@ KP, KI, KD, STEP_WINDOW,   at the next error sample
 STEP_CTRL, SOFTSTART
 SHARE                      at the next share computation, and a trim limit
                            at the next frame start
-SHED                       no effect, shedding is not built yet
+SHED, SHED_DWELL           at the leader's next shed decision (current share
+                           specification, "Shedding"); they must be equal on
+                           every die, because any die can lead
 BUS.BIT_CYCLES,            at once; write them only while CTRL.ENABLE is 0,
 LINE_DELAY                 because a change in a frame corrupts it and every
                            die must use the same values
@@ -281,16 +374,127 @@ PROT_COUNT.OC              at the next frame start
 PROT_COUNT.UV              at the next error sample
 =========================  ==================================================
 
+Requests that meet
+------------------
+
+Where two requests can reach one register, bit, line or unit in the same
+cycle, the outcome is fixed as below. "Order is free" means that either
+outcome is allowed and nothing depends on it.
+
+Registers and faults
+~~~~~~~~~~~~~~~~~~~~
+
+================================================  ==============================================
+case                                              outcome
+================================================  ==============================================
+Two APB transfers                                 Never at once, because APB has one master and
+                                                  one transfer at a time.
+Software clears a FAULT bit in the cycle that     The set wins and the bit stays set. The clear
+protection sets it                                acts in the cycle after the access, so this is
+                                                  the cycle in which it is judged.
+An OC latch at a frame start meets the clear of   The latch wins, and the phase's count restarts
+that phase's bit                                  from 0.
+A FAULT bit is cleared while its condition        The next sample or frame that meets the
+persists                                          condition sets it again, and a new OV sends a
+                                                  new FAULT frame.
+A write of 0 to a FAULT bit                       No effect on that bit.
+A read of a status, FAULT or counter register     The read returns the value before the clock
+in the cycle that the value changes               edge that completes the access. A count made in
+                                                  that cycle shows in the next read.
+Two events of one counter in one cycle            Counted once. Only OC_CUTS has several sources
+                                                  (one a phase).
+An event at a count of 255                        The count stays at 255.
+A write to a setting in a cycle in which a unit   The unit uses the old value in that cycle and
+reads it                                          the new one from the next.
+A transfer held across reset, or started in the   It completes in the first cycle out of reset
+first cycle after reset                           with no wait state, and a write takes effect.
+================================================  ==============================================
+
+Protection and the channels
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+================================================  ==============================================
+case                                              outcome
+================================================  ==============================================
+Local OV and a remote FAULT frame in one cycle    Both bits 4 and 6 are set.
+OV sets again while a FAULT frame is pending      No second frame is sent.
+OV is cleared while its FAULT frame is pending    The frame is still sent, and the request holds
+                                                  until the link reports it done.
+The die's own FAULT frame is delivered            It sets no remote bit (``rx_own`` marks it).
+Several requests on one channel                   One wins, in the DPWM order: tri-state (UV,
+                                                  phase fault, not live), force low (OV or
+                                                  remote FAULT, skip, discharge), force on (load
+                                                  step), charge, switching.
+UV and OV latched together                        Tri-state wins, so the die's phases are off.
+An OC cut during force on or a switching pulse    The high side goes off once the minimum on time
+                                                  has passed. Force on stays off until the next
+                                                  frame start.
+A load step with a phase shed or a phase          A shed phase takes the force on if it is live,
+faulted                                           present and not latched faulted. A faulted
+                                                  phase stays tri-stated.
+================================================  ==============================================
+
+Lines and frames
+~~~~~~~~~~~~~~~~
+
+================================================  ==============================================
+case                                              outcome
+================================================  ==============================================
+Two dies start frames together                    Bitwise arbitration on DATA, lowest type, then
+                                                  id, then payload wins, and the loser retries
+                                                  when the bus is next idle (link specification,
+                                                  "Arbitration"). FAULT, type 0, beats every
+                                                  other frame.
+A die starts a frame after another die's start    It withdraws in the first 2 cycles and
+bit has reached its pin                           retries, even if its own frame would have won.
+Two units of one die request a frame in one       The link serves the lowest port first:
+cycle                                             protection, enumeration, sequencer, current
+                                                  share. The others wait for the next idle bus.
+A unit withdraws its request as another frame     The link specification, "Transmit ports",
+is delivered                                      gives the outcome by the time of the drop.
+A frame is received in the cycle a timer of the   The timer does not fire in that cycle.
+enumeration unit expires
+Several dies pull SYNC or ALERT                   The line is low while any die pulls it. Dies in
+                                                  fallback pull SYNC together on purpose.
+Two LEADER_CLAIM frames                           Arbitration orders them on DATA. A candidate
+                                                  that hears a lower claim follows it, and one
+                                                  that hears a higher claim sends its own again.
+A CONFIG from a lower index reaches a leader or   The die follows that leader and withdraws its
+candidate                                         own CONFIG, GO and TABLE requests.
+A CONFIG arrives while the die holds a GO         It is not taken until the F of the GO has
+                                                  passed.
+A CONFIG arrives without the ACTIVE of its        It is not taken as pending until that ACTIVE
+leader and epoch                                  is held. The leader repeats both.
+A shed request while a commit is busy             Enumeration ignores it, and the current share
+                                                  unit asks again later.
+A JOIN arrives during a commit that still         The leader replaces the commit with a new
+counts the joiner                                 epoch.
+A configuration switch while the die is in        The lock unit leaves fallback at the switch
+fallback                                          frame start and sends no SYNC pulse there.
+A frame align and the last cycle of a frame       The align closes the frame, and the frame start
+                                                  follows in the next cycle.
+A lock adjustment in the last cycle of a frame    It is added to the next frame.
+================================================  ==============================================
+
 Verification
 ------------
 
 ``tb_regs`` checks every register against a reference map typed from the
 tables above: reset values, read-back through the write masks, the PERIOD
 clamp, ``pslverr`` on unmapped addresses and on writes to RO registers, the
-FAULT clear pulse, status reads, transfers held across a reset, a transfer
-abandoned in reset, a transfer in the first cycle after reset and 3,000
-random transfers with resets among them. ``kvr_apb_checker`` is bound to
-the register file and checks the APB3 handshake. ``check_regs_header.py``
-checks the software header against the register map include. The die-level
-rules above that belong to other units (frame arbitration, when a unit
-takes a setting) are not tested by these unit tests.
+FAULT clear pulse with the FAULT bits set in the same cycle, status reads,
+the counters against a model of their sources (counting, saturation and
+reset), transfers held across a reset, a transfer abandoned in reset, a
+transfer in the first cycle after reset and 3,000 random transfers with
+event pulses and resets among them. ``kvr_apb_checker`` is bound to the
+register file and checks the APB3 handshake, read data outside a read and
+wait states out of reset. ``check_regs_header.py`` checks the software
+header against the register map include, and the map for word-aligned
+distinct offsets, fields that do not overlap and write masks that equal the
+union of the fields.
+
+The set-against-clear cases of the FAULT bits are tested in ``tb_prot``. The
+rows above that belong to other units (frame arbitration, commits, the
+channel order, when a unit takes a setting) are tested, where they are, by
+those units' tests and not by these unit tests. The STACK leader and active
+count fields and the JOINS counter are not tested at die level.
