@@ -333,6 +333,8 @@ module kvr_top #(
       .enum_softstart_i     (enum_softstart),
       .share_err_i          (share_err),
       .integ_hold_i         (~|enum_active_mask),
+      .vloop_preload_i      (1'b0),
+      .vloop_preload_value_i({KVR_TIME_W{1'b0}}),
       .alert_sync_i         (alert_sync),
       .alert_pull_o         (alert_pull_o),
       .vloop_ontime_s4_o    (vloop_ontime_s4),

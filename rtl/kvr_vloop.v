@@ -17,6 +17,8 @@ module kvr_vloop (
     enum_softstart_i,
     share_err_i,
     integ_hold_i,
+    vloop_preload_i,
+    vloop_preload_value_i,
     alert_sync_i,
     alert_pull_o,
     vloop_ontime_s4_o,
@@ -51,6 +53,8 @@ module kvr_vloop (
   input wire enum_softstart_i;  // start soft-start
   input signed [KVR_SHARE_ERR_W-1:0] share_err_i;  // integrator units per sample
   input wire integ_hold_i;  // freeze the integrator
+  input wire vloop_preload_i;  // load the on-time below
+  input wire [KVR_TIME_W-1:0] vloop_preload_value_i;
 
   // ALERT LINE
   input wire alert_sync_i;  // low while any die pulls
@@ -348,6 +352,8 @@ module kvr_vloop (
     {(VLOOP_U_W - VLOOP_BUMP_W - KVR_INTEG_SHIFT) {1'b0}}, step_bump_i, {KVR_INTEG_SHIFT{1'b0}}
   };
   wire [VLOOP_MAX_W-1:0] vloop_max = {period_i, {KVR_INTEG_SHIFT{1'b0}}};
+  wire [KVR_TIME_W-1:0] vloop_load_time = (vloop_preload_value_i > period_i) ? period_i :
+                                                                                vloop_preload_value_i;
 
   // The inverted limit is minus the limit minus one, so a clear sign bit
   // means strictly above the limit.
@@ -385,6 +391,10 @@ module kvr_vloop (
     end else begin
       if (!enum_run_i) begin
         vloop_integ_q <= {KVR_INTEG_W{1'b0}};
+      end else if (vloop_preload_i) begin
+        vloop_integ_q <= {
+          {(KVR_INTEG_W - VLOOP_MAX_W) {1'b0}}, vloop_load_time, {KVR_INTEG_SHIFT{1'b0}}
+        };
       end else if (integ_hold_i) begin
         vloop_integ_q <= vloop_integ_q;
       end else if (vloop_all_on_end) begin
@@ -396,6 +406,8 @@ module kvr_vloop (
 
       if (!enum_run_i) begin
         vloop_ontime_s4 <= {KVR_TIME_W{1'b0}};
+      end else if (vloop_preload_i) begin
+        vloop_ontime_s4 <= vloop_load_time;
       end else if (vloop_valid_s3) begin
         vloop_ontime_s4 <= vloop_ontime_next;
       end

@@ -26,8 +26,9 @@ edge      register                                unit
 ========  ======================================  ========================
 
 The pipeline takes a sample every cycle. ``vloop_ontime_s4_o`` changes only
-at edge 4 of a taken sample, or when the die stops running. Settings and
-side inputs are read in the cycle before the edge that uses them:
+at edge 4 of a taken sample, at an on-time preload, or when the die stops
+running. Settings and side inputs are read in the cycle before the edge that
+uses them:
 
 ======================================  =====================================
 input                                   read at
@@ -38,6 +39,7 @@ input                                   read at
 ``period_i``, ``integ_hold_i``          edge 4, and at the preload edge
 ``step_limit_i``                        the edge at which all-on starts
 ``step_bump_i``                         the edge at which all-on ends
+``vloop_preload_i`` and its value       the preload edge
 ======================================  =====================================
 
 Arithmetic
@@ -123,6 +125,26 @@ edge 1, and every output below is a register that changes at that edge.
   skip and both detectors are cleared at every edge.
 * ``alert_pull_o``, ``vloop_force_on_o`` and ``vloop_skip_o`` are low in
   every cycle in which ``enum_run_i`` is low.
+
+On-time preload
+---------------
+
+The integrator of a die with no active phase is held, so its on-time falls
+behind the stack while its phases are shed. When the die's first phase
+becomes active again at a configuration switch, ``vloop_preload_i`` pulses
+for one cycle with ``vloop_preload_value_i``, the leader's on-time in 10.8
+counts.
+
+At the edge that samples the pulse, while ``enum_run_i`` is high, the loop
+takes ``v = min(value, period)`` and sets the on-time to ``v`` and the
+integrator to ``v << 4``. The new on-time reaches the PWM at once, and the
+next sample starts from the loaded integrator, so its on-time is ``v`` plus
+its own P, D, I and share terms.
+
+* The preload wins over ``integ_hold_i``, the preload at the end of all-on
+  and edge 4 of a sample in the same cycle. That sample's on-time and
+  integrator step are lost.
+* A pulse while ``enum_run_i`` is low does nothing.
 
 Reset
 -----

@@ -6,6 +6,7 @@ module kvr_vloop_checker #(
     input logic rst_n,
     input logic enum_run_i,
     input logic integ_hold_i,
+    input logic vloop_preload_i,
     input logic [TIME_W-1:0] period_i,
     input logic [TIME_W-1:0] vloop_ontime_s4_o,
     input logic vloop_force_on_o,
@@ -32,8 +33,12 @@ module kvr_vloop_checker #(
   else $error("on-time %0d above the period", vloop_ontime_s4_o);
 
   ontime_held_between_samples :
-  assert property (!vloop_valid_s3 && enum_run_i |=> $stable(vloop_ontime_s4_o))
+  assert property (!vloop_valid_s3 && !vloop_preload_i && enum_run_i |=> $stable(vloop_ontime_s4_o))
   else $error("on-time changed without a sample at edge 4");
+
+  ontime_preload_within_period :
+  assert property (vloop_preload_i && enum_run_i |=> vloop_ontime_s4_o <= $past(period_i))
+  else $error("preloaded on-time %0d above the period", vloop_ontime_s4_o);
 
   ontime_zero_when_stopped :
   assert property (!enum_run_i |=> vloop_ontime_s4_o == '0)
@@ -62,7 +67,7 @@ module kvr_vloop_checker #(
 
   // INTEGRATOR
   integ_frozen_on_hold :
-  assert property (integ_hold_i && enum_run_i |=> $stable(vloop_integ_q))
+  assert property (integ_hold_i && !vloop_preload_i && enum_run_i |=> $stable(vloop_integ_q))
   else $error("integrator moved under hold");
 
   integ_zero_when_stopped :
@@ -80,6 +85,8 @@ module kvr_vloop_checker #(
   cover property (vloop_release_event_o);
   cover_hold_during_sample :
   cover property (vloop_valid_s3 && integ_hold_i);
+  cover_preload_under_hold :
+  cover property (vloop_preload_i && integ_hold_i && enum_run_i);
   cover_full_on_time :
   cover property (vloop_valid_s3 ##1 vloop_ontime_s4_o == period_i);
 
@@ -93,6 +100,7 @@ bind kvr_vloop kvr_vloop_checker #(
     .rst_n                (rst_n),
     .enum_run_i           (enum_run_i),
     .integ_hold_i         (integ_hold_i),
+    .vloop_preload_i      (vloop_preload_i),
     .period_i             (period_i),
     .vloop_ontime_s4_o    (vloop_ontime_s4_o),
     .vloop_force_on_o     (vloop_force_on_o),

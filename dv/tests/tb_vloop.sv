@@ -7,7 +7,7 @@ module tb_vloop;
   localparam int PeriodMin = 72533;  // 1.5 MHz
   localparam int PeriodMax = 181333;  // 600 kHz
   localparam int RandomSamples = 300;
-  localparam int Cases = 11;
+  localparam int Cases = 12;
 
   // DUT PORTS
   logic clk;
@@ -27,6 +27,8 @@ module tb_vloop;
   logic enum_softstart_i;
   logic signed [KVR_SHARE_ERR_W-1:0] share_err_i;
   logic integ_hold_i;
+  logic vloop_preload_i;
+  logic [KVR_TIME_W-1:0] vloop_preload_value_i;
   logic alert_sync_i;
   logic alert_pull_o;
   logic [KVR_TIME_W-1:0] vloop_ontime_s4_o;
@@ -54,6 +56,8 @@ module tb_vloop;
       .enum_softstart_i     (enum_softstart_i),
       .share_err_i          (share_err_i),
       .integ_hold_i         (integ_hold_i),
+      .vloop_preload_i      (vloop_preload_i),
+      .vloop_preload_value_i(vloop_preload_value_i),
       .alert_sync_i         (alert_sync_i),
       .alert_pull_o         (alert_pull_o),
       .vloop_ontime_s4_o    (vloop_ontime_s4_o),
@@ -223,6 +227,12 @@ module tb_vloop;
     m_integ = (value > integ_limit()) ? integ_limit() : value;
   endtask
 
+  task automatic model_load(input longint value);
+    longint clamped;
+    clamped = (value > longint'(period_i)) ? longint'(period_i) : value;
+    m_integ = clamped * 16;
+  endtask
+
   // CHECKS
   int errors;
   int checks;
@@ -269,6 +279,8 @@ module tb_vloop;
     enum_softstart_i = 1'b0;
     share_err_i = '0;
     integ_hold_i = 1'b0;
+    vloop_preload_i = 1'b0;
+    vloop_preload_value_i = '0;
     line_cut = 1'b0;
     remote_pull = 1'b0;
   endtask
@@ -729,6 +741,76 @@ module tb_vloop;
     sample_check(45, 1'b0);
   endtask
 
+  // CASE 12 ON-TIME PRELOAD
+  // One-cycle pulse sampled at the next rising edge; the on-time and the
+  // integrator must show the clamped value after it.
+  task automatic pulse_load(input longint value, input bit running);
+    longint want;
+    @(negedge clk);
+    vloop_preload_i = 1'b1;
+    vloop_preload_value_i = KVR_TIME_W'(value);
+    @(negedge clk);
+    vloop_preload_i = 1'b0;
+    vloop_preload_value_i = KVR_TIME_W'($urandom);
+    if (running) begin
+      model_load(value);
+      want = m_integ / 16;
+    end else begin
+      want = 0;
+    end
+    expect_eq("on-time after the preload", longint'(vloop_ontime_s4_o), want);
+    expect_integ("integrator after the preload");
+  endtask
+
+  task automatic case_ontime_load();
+    longint value;
+    $display("case: on-time preload");
+    reset_dut(1'b1);
+    sample_check(40, 1'b0);
+    sample_check(-10, 1'b0);
+
+    // loads through the hold of a die with no active phase
+    integ_hold_i = 1'b1;
+    sample_check(30, 1'b1);
+    pulse_load(60000, 1'b1);
+    sample_check(30, 1'b1);
+    expect_eq("integrator held after the preload", longint'(u_dut.vloop_integ_q), 60000 * 16);
+    integ_hold_i = 1'b0;
+    sample_check(5, 1'b0);
+    sample_check(-5, 1'b0);
+
+    // clamped at the period
+    pulse_load(200000, 1'b1);
+    expect_eq("preload clamp", longint'(vloop_ontime_s4_o), PeriodDefault);
+    sample_check(-20, 1'b0);
+    period_i = PeriodMin;
+    pulse_load(PeriodMin + 1, 1'b1);
+    expect_eq("preload clamp at a new period", longint'(vloop_ontime_s4_o), PeriodMin);
+    period_i = PeriodDefault;
+    sample_check(0, 1'b0);
+
+    // a preload at edge 4 of a sample wins over the sample
+    for (int n = 0; n < 8; n++) begin
+      longint ignored;
+      int verr;
+      value = $urandom_range(PeriodDefault);
+      verr  = int'($urandom_range(200)) - 100;
+      model_take(verr, 1'b0, ignored);
+      send(verr);
+      idle(2);
+      pulse_load(value, 1'b1);
+      sample_check(int'($urandom_range(100)) - 50, 1'b0);
+    end
+
+    // ignored while stopped
+    enum_run_i = 1'b0;
+    model_stop();
+    idle(2);
+    pulse_load(50000, 1'b0);
+    enum_run_i = 1'b1;
+    sample_check(20, 1'b0);
+  endtask
+
   // CASE 11 RANDOM INITIAL STATE AND RANDOM SAMPLES
   task automatic case_random();
     int verr;
@@ -777,6 +859,7 @@ module tb_vloop;
       "hold": return 9;
       "reset": return 10;
       "random": return 11;
+      "ontime_preload": return 12;
       default: return -1;
     endcase
   endfunction
@@ -806,7 +889,8 @@ module tb_vloop;
             8: case_release();
             9: case_hold();
             10: case_reset();
-            default: case_random();
+            11: case_random();
+            default: case_ontime_load();
           endcase
         end
       end

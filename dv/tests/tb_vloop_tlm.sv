@@ -62,6 +62,8 @@ module tb_vloop_tlm;
       .enum_softstart_i(softstart),
       .share_err_i(share_err),
       .integ_hold_i(integ_hold),
+      .vloop_preload_i(1'b0),
+      .vloop_preload_value_i('0),
       .alert_sync_i(alert_sync),
       .alert_pull_o(alert_pull),
       .vloop_ontime_s4_o(ontime),
