@@ -9,6 +9,9 @@ module kvr_share #(
     trim_gain_i,
     trim_limit_i,
     share_interval_i,
+    shed_drop_i,
+    shed_add_i,
+    shed_dwell_i,
     isense_i,
     isense_valid_i,
     dpwm_frame_start_i,
@@ -16,6 +19,12 @@ module kvr_share #(
     enum_index_i,
     enum_epoch_i,
     enum_active_mask_i,
+    live_mask_i,
+    enum_leader_i,
+    enum_members_i,
+    enum_commit_busy_i,
+    enum_active_count_i,
+    vloop_all_on_i,
     rx_valid_i,
     rx_type_i,
     rx_id_i,
@@ -29,7 +38,9 @@ module kvr_share #(
     share_phase_avg_o,
     share_err_o,
     share_trim_o,
-    share_heartbeat_o
+    share_heartbeat_o,
+    share_shed_req_o,
+    share_shed_count_o
 );
   `include "kvr_widths.vh"
   `include "kvr_frames.vh"
@@ -42,6 +53,9 @@ module kvr_share #(
   input wire [7:0] trim_gain_i;
   input wire [KVR_TRIM_W-1:0] trim_limit_i;
   input wire [15:0] share_interval_i;  // units of 256 cycles
+  input wire [11:0] shed_drop_i;  // current code per remaining phase
+  input wire [11:0] shed_add_i;  // current code per active phase
+  input wire [15:0] shed_dwell_i;  // frames
 
   // CURRENT SAMPLES
   input wire [PHASES_PER_DIE*KVR_ISENSE_W-1:0] isense_i;
@@ -53,6 +67,12 @@ module kvr_share #(
   input wire [KVR_DIE_W-1:0] enum_index_i;
   input wire [KVR_EPOCH_W-1:0] enum_epoch_i;
   input wire [PHASES_PER_DIE-1:0] enum_active_mask_i;
+  input wire [PHASES_PER_DIE-1:0] live_mask_i;  // phases that own a table entry
+  input wire enum_leader_i;
+  input wire [MAX_DIES-1:0] enum_members_i;
+  input wire enum_commit_busy_i;
+  input wire [KVR_NPHASE_W-1:0] enum_active_count_i;
+  input wire vloop_all_on_i;
 
   // BUS
   input wire rx_valid_i;
@@ -74,6 +94,8 @@ module kvr_share #(
   output signed [KVR_SHARE_ERR_W-1:0] share_err_o;
   output wire [PHASES_PER_DIE*KVR_TRIM_W-1:0] share_trim_o;
   output wire share_heartbeat_o;
+  output wire share_shed_req_o;
+  output wire [KVR_NPHASE_W-1:0] share_shed_count_o;
 
   localparam SAMPLES_LOG2 = 3;
   localparam SAMPLES = 1 << SAMPLES_LOG2;
@@ -81,6 +103,8 @@ module kvr_share #(
   localparam ACC_COUNT_W = SAMPLES_LOG2 + 1;
   localparam COUNT_W = 3;  // active phases of one die
   localparam ENTRY_W = KVR_CURRENT_SUM_W + COUNT_W;
+  localparam WORD_W = ENTRY_W + COUNT_W;  // entry and live count
+  localparam LIVE_LSB = 6;  // SHARE payload [8:6], live count
   localparam TOTAL_SUM_W = KVR_CURRENT_SUM_W + KVR_DIE_W;
   localparam TOTAL_COUNT_W = COUNT_W + KVR_DIE_W;
   localparam DIFF_W = KVR_ISENSE_W + 1;
@@ -306,6 +330,17 @@ module kvr_share #(
     end
   end
 
+  // LIVE COUNT
+  reg [COUNT_W-1:0] share_live_count;
+  integer live_index;
+
+  always @(*) begin
+    share_live_count = {COUNT_W{1'b0}};
+    for (live_index = 0; live_index < PHASES_PER_DIE; live_index = live_index + 1) begin
+      share_live_count = share_live_count + {{(COUNT_W - 1) {1'b0}}, live_mask_i[live_index]};
+    end
+  end
+
   // SHARE FRAME
   reg [TIMER_W-1:0] share_timer_q;
   reg share_tx_req_q;
@@ -315,6 +350,7 @@ module kvr_share #(
   reg [KVR_ISENSE_W-1:0] share_sent_mean_q;
   reg share_sent_valid_q;
   reg share_heartbeat_q;
+  reg [COUNT_W-1:0] share_live_count_q;
 
   wire share_timer_on = enum_run_i && (share_interval_i != 16'd0);
   wire [TIMER_W-1:0] share_timer_load = {share_interval_i - 16'd1, 8'hff};
@@ -331,8 +367,10 @@ module kvr_share #(
       share_sent_mean_q <= {KVR_ISENSE_W{1'b0}};
       share_sent_valid_q <= 1'b0;
       share_heartbeat_q <= 1'b0;
+      share_live_count_q <= {COUNT_W{1'b0}};
     end else begin
-      share_heartbeat_q <= share_tx_done;
+      share_heartbeat_q  <= share_tx_done;
+      share_live_count_q <= share_live_count;
 
       if (!share_timer_on || share_timer_fire) begin
         share_timer_q <= share_timer_load;
@@ -348,32 +386,64 @@ module kvr_share #(
       end else if (share_timer_fire && !share_tx_req_q) begin
         share_tx_req_q <= 1'b1;
         share_tx_id_q <= {enum_index_i, enum_epoch_i};
-        share_tx_payload_q <= {share_report_sum_q, share_report_count_q, 9'd0};
+        share_tx_payload_q <= {
+          share_report_sum_q, share_report_count_q, share_live_count_q, {LIVE_LSB{1'b0}}
+        };
         share_tx_mean_q <= share_report_mean_q;
       end
     end
   end
 
   // STACK TABLE
-  wire share_rx_hit = rx_valid_i && (rx_type_i == KVR_FT_SHARE) &&
-      ({1'b0, rx_id_i[KVR_FID_W-1:KVR_FID_INDEX_LSB]} < DIE_LIMIT);
+  // Entries of dies outside the member map are zeroed by a scan that visits
+  // one index a cycle, so the totals lose them through the usual deltas.
+  reg [TABLE_DEPTH-1:0] share_reported_q;
+  reg [KVR_DIE_W-1:0] share_scan_q;
+
+  wire [TABLE_DEPTH-1:0] share_members = {{(TABLE_DEPTH - MAX_DIES) {1'b0}}, enum_members_i};
   wire [KVR_DIE_W-1:0] share_rx_index = rx_id_i[KVR_FID_W-1:KVR_FID_INDEX_LSB];
-  wire [ENTRY_W-1:0] share_rx_entry = rx_payload_i[KVR_PAYLOAD_W-1:KVR_PAYLOAD_W-ENTRY_W];
-  wire [ENTRY_W-1:0] share_old_entry;
+  wire share_rx_hit = rx_valid_i && (rx_type_i == KVR_FT_SHARE) &&
+      ({1'b0, share_rx_index} < DIE_LIMIT) && share_members[share_rx_index];
+  wire [KVR_DIE_W-1:0] share_table_index = share_rx_hit ? share_rx_index : share_scan_q;
+  wire [WORD_W-1:0] share_old_word;
+  wire share_clear = !share_rx_hit && !share_members[share_scan_q] &&
+      (share_old_word != {WORD_W{1'b0}});
+  wire share_table_write = share_rx_hit || share_clear;
+  wire [ENTRY_W-1:0] share_rx_entry = share_rx_hit ?
+      rx_payload_i[KVR_PAYLOAD_W-1:KVR_PAYLOAD_W-ENTRY_W] : {ENTRY_W{1'b0}};
+  wire [COUNT_W-1:0] share_rx_live = share_rx_hit ?
+      rx_payload_i[LIVE_LSB+:COUNT_W] : {COUNT_W{1'b0}};
+  wire [ENTRY_W-1:0] share_old_entry = share_old_word[WORD_W-1:COUNT_W];
+  wire [COUNT_W-1:0] share_old_live = share_old_word[COUNT_W-1:0];
 
   kvr_regfile #(
-      .WIDTH (ENTRY_W),
+      .WIDTH (WORD_W),
       .DEPTH (TABLE_DEPTH),
       .ADDR_W(KVR_DIE_W)
   ) u_table (
       .clk         (clk),
       .rst_n       (rst_n),
-      .rf_wr_en_i  (share_rx_hit),
-      .rf_wr_addr_i(share_rx_index),
-      .rf_wr_data_i(share_rx_entry),
-      .rf_rd_addr_i(share_rx_index),
-      .rf_rd_data_o(share_old_entry)
+      .rf_wr_en_i  (share_table_write),
+      .rf_wr_addr_i(share_table_index),
+      .rf_wr_data_i({share_rx_entry, share_rx_live}),
+      .rf_rd_addr_i(share_table_index),
+      .rf_rd_data_o(share_old_word)
   );
+
+  // a die counts as reported in the cycle its entry reaches the totals
+  reg [TABLE_DEPTH-1:0] share_report_hit_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      share_report_hit_q <= {TABLE_DEPTH{1'b0}};
+      share_reported_q <= {TABLE_DEPTH{1'b0}};
+      share_scan_q <= {KVR_DIE_W{1'b0}};
+    end else begin
+      share_report_hit_q <= {{(TABLE_DEPTH - 1) {1'b0}}, share_rx_hit} << share_rx_index;
+      share_reported_q <= (share_reported_q | share_report_hit_q) & share_members;
+      share_scan_q <= share_scan_q + 1'b1;
+    end
+  end
 
   reg share_delta_valid_q;
   reg signed [KVR_CURRENT_SUM_W:0] share_delta_sum_q;
@@ -391,8 +461,8 @@ module kvr_share #(
       share_total_sum_q   <= {TOTAL_SUM_W{1'b0}};
       share_total_count_q <= {TOTAL_COUNT_W{1'b0}};
     end else begin
-      share_delta_valid_q <= share_rx_hit;
-      if (share_rx_hit) begin
+      share_delta_valid_q <= share_table_write;
+      if (share_table_write) begin
         share_delta_sum_q <= {1'b0, share_rx_entry[ENTRY_W-1:COUNT_W]} -
             {1'b0, share_old_entry[ENTRY_W-1:COUNT_W]};
         share_delta_count_q <= {1'b0, share_rx_entry[COUNT_W-1:0]} -
@@ -407,6 +477,56 @@ module kvr_share #(
       end
     end
   end
+
+  // LIVE TOTALS
+  reg signed [COUNT_W:0] share_delta_live_q;
+  reg signed [1:0] share_delta_dies_q;
+  reg [KVR_NPHASE_W-1:0] share_total_live_q;
+  reg [KVR_NDIE_W-1:0] share_total_dies_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      share_delta_live_q <= {(COUNT_W + 1) {1'b0}};
+      share_delta_dies_q <= 2'b00;
+      share_total_live_q <= {KVR_NPHASE_W{1'b0}};
+      share_total_dies_q <= {KVR_NDIE_W{1'b0}};
+    end else begin
+      if (share_table_write) begin
+        share_delta_live_q <= {1'b0, share_rx_live} - {1'b0, share_old_live};
+        share_delta_dies_q <= {1'b0, |share_rx_live} - {1'b0, |share_old_live};
+      end
+      if (share_delta_valid_q) begin
+        share_total_live_q <= share_total_live_q +
+            {{(KVR_NPHASE_W - COUNT_W - 1) {share_delta_live_q[COUNT_W]}}, share_delta_live_q};
+        share_total_dies_q <= share_total_dies_q +
+            {{(KVR_NDIE_W - 2) {share_delta_dies_q[1]}}, share_delta_dies_q};
+      end
+    end
+  end
+
+  // SHEDDING
+  wire share_table_ready = (share_members != {TABLE_DEPTH{1'b0}}) &&
+      ((share_reported_q & share_members) == share_members);
+
+  kvr_share_shed u_shed (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .shed_drop_i        (shed_drop_i),
+      .shed_add_i         (shed_add_i),
+      .shed_dwell_i       (shed_dwell_i),
+      .dpwm_frame_start_i (dpwm_frame_start_i),
+      .enum_run_i         (enum_run_i),
+      .enum_leader_i      (enum_leader_i),
+      .enum_commit_busy_i (enum_commit_busy_i),
+      .enum_active_count_i(enum_active_count_i),
+      .vloop_all_on_i     (vloop_all_on_i),
+      .share_stack_sum_i  (share_total_sum_q),
+      .share_live_total_i (share_total_live_q),
+      .share_live_dies_i  (share_total_dies_q),
+      .share_table_ready_i(share_table_ready),
+      .share_shed_req_o   (share_shed_req_o),
+      .share_shed_count_o (share_shed_count_o)
+  );
 
   // STACK AVERAGE
   reg share_stack_valid_q;

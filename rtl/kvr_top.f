@@ -20,6 +20,7 @@ rtl/kvr_lock_follow.v
 rtl/kvr_lock_comp.v
 rtl/kvr_lock_fallback.v
 rtl/kvr_lock.v
+rtl/kvr_share_shed.v
 rtl/kvr_share.v
 rtl/kvr_seq_meas.v
 rtl/kvr_seq_rank.v

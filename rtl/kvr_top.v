@@ -214,6 +214,8 @@ module kvr_top #(
   wire signed [KVR_SHARE_ERR_W-1:0] share_err;
   wire [P*KVR_TRIM_W-1:0] share_trim;
   wire share_heartbeat;
+  wire share_shed_req;
+  wire [KVR_NPHASE_W-1:0] share_shed_count;
 
   wire [P-1:0] seq_charge;
   wire [P-1:0] seq_discharge;
@@ -477,37 +479,62 @@ module kvr_top #(
       .lock_trim_o          (lock_trim)
   );
 
+  // SHED INPUTS
+  // A phase owns a table entry when it is live and was present at charging.
+  // The member map, commit state and active count are tied off until
+  // enumeration gives them, and the shed request goes nowhere until then.
+  wire [P-1:0] share_live_mask;
+
+  genvar live_phase;
+  generate
+    for (live_phase = 0; live_phase < P; live_phase = live_phase + 1) begin : g_live
+      assign share_live_mask[live_phase] = enum_live_mask[live_phase] &&
+          (seq_local_charge[live_phase*KVR_CHARGE_W+:KVR_CHARGE_W] != KVR_CHARGE_ABSENT);
+    end
+  endgenerate
+
   kvr_share #(
       .PHASES_PER_DIE(P),
       .MAX_DIES      (MAX_DIES)
   ) u_share (
-      .clk               (clk),
-      .rst_n             (core_rst_n),
-      .share_gain_i      (regs_share[7:0]),
-      .trim_gain_i       (regs_share[15:8]),
-      .trim_limit_i      (regs_share[16+:KVR_TRIM_W]),
-      .share_interval_i  (regs_bus[31:16]),
-      .isense_i          (isense_i),
-      .isense_valid_i    (isense_valid_i),
-      .dpwm_frame_start_i(dpwm_frame_start),
-      .enum_run_i        (enum_run),
-      .enum_index_i      (enum_index),
-      .enum_epoch_i      (enum_epoch),
-      .enum_active_mask_i(enum_active_mask),
-      .rx_valid_i        (link_rx_valid),
-      .rx_type_i         (link_rx_type),
-      .rx_id_i           (link_rx_id),
-      .rx_payload_i      (link_rx_payload),
-      .tx_req_o          (link_tx_req[KVR_TX_SHARE]),
-      .tx_type_o         (link_tx_type[KVR_TX_SHARE*KVR_FTYPE_W+:KVR_FTYPE_W]),
-      .tx_id_o           (link_tx_id[KVR_TX_SHARE*KVR_FID_W+:KVR_FID_W]),
-      .tx_payload_o      (link_tx_payload[KVR_TX_SHARE*KVR_PAYLOAD_W+:KVR_PAYLOAD_W]),
-      .tx_done_i         (link_tx_done[KVR_TX_SHARE]),
-      .share_absent_o    (share_absent),
-      .share_phase_avg_o (share_phase_avg),
-      .share_err_o       (share_err),
-      .share_trim_o      (share_trim),
-      .share_heartbeat_o (share_heartbeat)
+      .clk                (clk),
+      .rst_n              (core_rst_n),
+      .share_gain_i       (regs_share[7:0]),
+      .trim_gain_i        (regs_share[15:8]),
+      .trim_limit_i       (regs_share[16+:KVR_TRIM_W]),
+      .share_interval_i   (regs_bus[31:16]),
+      .shed_drop_i        (regs_shed[11:0]),
+      .shed_add_i         (regs_shed[27:16]),
+      .shed_dwell_i       (16'd256),
+      .isense_i           (isense_i),
+      .isense_valid_i     (isense_valid_i),
+      .dpwm_frame_start_i (dpwm_frame_start),
+      .enum_run_i         (enum_run),
+      .enum_index_i       (enum_index),
+      .enum_epoch_i       (enum_epoch),
+      .enum_active_mask_i (enum_active_mask),
+      .live_mask_i        (share_live_mask),
+      .enum_leader_i      (enum_leader),
+      .enum_members_i     ({MAX_DIES{1'b1}}),
+      .enum_commit_busy_i (1'b0),
+      .enum_active_count_i({KVR_NPHASE_W{1'b0}}),
+      .vloop_all_on_i     (vloop_force_on),
+      .rx_valid_i         (link_rx_valid),
+      .rx_type_i          (link_rx_type),
+      .rx_id_i            (link_rx_id),
+      .rx_payload_i       (link_rx_payload),
+      .tx_req_o           (link_tx_req[KVR_TX_SHARE]),
+      .tx_type_o          (link_tx_type[KVR_TX_SHARE*KVR_FTYPE_W+:KVR_FTYPE_W]),
+      .tx_id_o            (link_tx_id[KVR_TX_SHARE*KVR_FID_W+:KVR_FID_W]),
+      .tx_payload_o       (link_tx_payload[KVR_TX_SHARE*KVR_PAYLOAD_W+:KVR_PAYLOAD_W]),
+      .tx_done_i          (link_tx_done[KVR_TX_SHARE]),
+      .share_absent_o     (share_absent),
+      .share_phase_avg_o  (share_phase_avg),
+      .share_err_o        (share_err),
+      .share_trim_o       (share_trim),
+      .share_heartbeat_o  (share_heartbeat),
+      .share_shed_req_o   (share_shed_req),
+      .share_shed_count_o (share_shed_count)
   );
 
   kvr_seq #(

@@ -16,3 +16,6 @@ lint_off -rule UNUSEDSIGNAL -file "*kvr_top.v" -match "*'share_heartbeat'*"
 lint_off -rule UNUSEDSIGNAL -file "*kvr_top.v" -match "*'lock_trim'*"
 lint_off -rule UNUSEDSIGNAL -file "*kvr_top.v" -match "*'dpwm_ontime_s5'*"
 
+
+// The shed request reaches enumeration once it takes share_shed_req_i.
+lint_off -rule UNUSEDSIGNAL -file "*kvr_top.v" -match "*'share_shed_*"

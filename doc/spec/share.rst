@@ -2,9 +2,10 @@ Current share
 =============
 
 The share unit (``kvr_share``) averages each phase's current over a frame,
-sends the die's sum and active count in its SHARE frame, keeps the table of
-every die's last SHARE frame and derives the die's share error and the
-per-phase on-time trims. Shedding decisions are not in this unit yet.
+sends the die's sum, active count and live count in its SHARE frame, keeps
+the table of every member die's last SHARE frame and derives the die's share
+error and the per-phase on-time trims. On the leader it also decides how
+many phases are active (``kvr_share_shed``).
 
 Phase averages
 --------------
@@ -30,6 +31,10 @@ taken at the frame start:
 
 All three change together, within 24 cycles of the frame start.
 
+The live count is the number of phases set in ``live_mask_i``, which marks
+the local phases that own an entry in the charge-time table (live, and
+present at charging). It does not change when phases are shed.
+
 SHARE frame
 -----------
 
@@ -45,20 +50,33 @@ field      value
 =========  ========================================
 type       ``KVR_FT_SHARE``
 id         ``{enum_index_i, enum_epoch_i}`` at the request
-payload    [23:12] die sum, [11:9] active count, [8:0] zero
+payload    [23:12] die sum, [11:9] active count, [8:6] live count,
+           [5:0] zero
 =========  ========================================
 
-When the frame is done, its die mean becomes the sent mean, and it is
+The live count is taken from ``live_mask_i`` two cycles before the request
+rises. When the frame is done, its die mean becomes the sent mean, and it is
 valid when the active count sent was not 0.
 
 Stack table and share error
 ---------------------------
 
-Every received SHARE frame, the die's own included, writes (die sum, active
-count) into an eight-entry table at the sender index ``rx_id_i[7:5]``.
-Indices at or beyond ``MAX_DIES`` are ignored. Running totals of the table
-follow every write, and ``kvr_div`` gives the stack average
-``floor(total sum / total count)`` when the total count is not 0.
+Every received SHARE frame from a member die, the die's own included, writes
+(die sum, active count, live count) into an eight-entry table at the sender
+index ``rx_id_i[7:5]``. A die is a member when its bit is set in
+``enum_members_i``. Frames from other dies and indices at or beyond
+``MAX_DIES`` are ignored.
+
+The entry of a die that is not a member is cleared. A scan visits one index
+a cycle and zeroes a non-member's entry that is not already zero, so an entry
+is gone within 8 cycles of the member map dropping its die. A die that
+leaves the stack therefore leaves the stack average, and a die that joins
+counts only from its first SHARE frame.
+
+Running totals of the table follow every write: the total sum and active
+count, the total live count L and the number of dies with a live count above
+0. ``kvr_div`` gives the stack average ``floor(total sum / total count)``
+when the total count is not 0.
 
 The share error, in integrator units per voltage-loop sample, is
 
@@ -66,9 +84,10 @@ The share error, in integrator units per voltage-loop sample, is
 
 It is 0 unless ``enum_run_i`` is high, a local phase is active, the sent
 mean is valid and the stack average exists. It settles within 48 cycles of
-a table write or a sent frame. We use the sent mean rather than the mean of
-the latest frame so that every die works from the values the others hold,
-and a die alone on the stack always has a share error of 0.
+a table write, a sent frame or a change of the member map. We use the sent
+mean rather than the mean of the latest frame so that every die works from
+the values the others hold, and a die alone on the stack always has a share
+error of 0.
 
 Trims
 -----
@@ -86,18 +105,158 @@ die with one active phase has a step of 0, so a trim that starts at 0 stays
 there. A trim is clamped again only at a frame start, so a smaller limit
 takes effect at the next one.
 
+Shedding decision
+-----------------
+
+The leader compares the stack current with two thresholds and asks
+enumeration for a commit with a new active count A. Every die runs the
+decision, and only the leader's requests leave the unit. A count moves one
+phase per commit, except for the full set after an all-on and the repairs
+below.
+
+The stack current S is the total sum of the table, in current codes. The
+thresholds are per phase:
+
+* ``shed_add_i`` (SHED.ADD) is the current per active phase above which a
+  phase is added. With C phases active, one is added when ``S > ADD x C``.
+* ``shed_drop_i`` (SHED.DROP) is the current per remaining phase below which
+  a phase is dropped. One is dropped when ``S < DROP x (C - 1)``, that is,
+  when the phases left after the drop would each carry less than DROP.
+
+With ADD above DROP neither step can undo the other at once, at any C.
+Shedding is enabled only while DROP is not 0 and ADD is above DROP. While it
+is disabled the leader asks for the full set whenever phases are shed, so the
+reset values of 0 keep every live phase active.
+
+Counts
+~~~~~~
+
+* L is the table's total live count and C the count in force:
+  ``C = L`` when ``enum_active_count_i`` is 0 or at least L, and
+  ``C = enum_active_count_i`` otherwise.
+* The minimum M is 2 when two or more member dies report live phases, and 1
+  otherwise. In the shed order the last phases to go are the local phases 0
+  of the non-leader dies, so two active phases always lie on two dies.
+* A request never asks for less than M or more than L. The full set is sent
+  as count 0, so a die that joins later is active too.
+
+Rules
+~~~~~
+
+The decision is taken once a frame. Its inputs are sampled at the end of
+the frame start cycle c, and the request is asserted in cycle c + 3. The
+first rule that holds sets the target T:
+
+=====  ==========================================  ===================
+rule   condition                                   T
+=====  ==========================================  ===================
+1      an all-on has ended since the count was     L (sent as 0)
+       last full, or shedding is disabled, and
+       ``C < L``
+2      ``C < M``                                   M
+3      dwell passed, ``C < L`` and ``S > ADD x C``  C + 1
+4      dwell passed, ``C > M`` and                 C - 1
+       ``S < DROP x (C - 1)``
+=====  ==========================================  ===================
+
+A target equal to L is sent as 0. No rule applies unless every member has
+sent a SHARE frame since it became a member, L is not 0, and at least one
+frame start has passed since the last request and the end of the last busy
+period. The dwell has passed when the frame starts counted since then
+(saturating at 65,535) reach ``shed_dwell_i``. The counter restarts while
+``enum_run_i`` is low, while ``enum_commit_busy_i`` is high and at every
+request.
+
+``share_shed_req_o`` is a one-cycle pulse with ``share_shed_count_o``. It is
+asserted only if ``enum_run_i`` and ``enum_leader_i`` are high and
+``enum_commit_busy_i`` and ``vloop_all_on_i`` are low, in both cycle c + 2
+and cycle c + 3. A request that is gated off is not remembered, and the next
+frame decides again. A request that enumeration ignores is asked again at a
+later frame, after the dwell for rules 3 and 4.
+
+All-on and load release
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A load step changes no configuration. While ``vloop_all_on_i`` is high no
+request is made. When it falls while the die runs, the die marks the add as
+due, and the leader's next request is the full set (rule 1), which waits
+only for the busy flag and one frame start. The mark is cleared at a frame
+start where the count in force is full and the table is complete, or when
+the die stops.
+
+A load release while a commit is pending acts through pulse skipping only.
+The unit makes no request while ``enum_commit_busy_i`` is high, so a drop
+waits for the pending commit and then for the dwell.
+
+Ports
+~~~~~
+
+==========================  =====  ========================================
+port                        bits   meaning
+==========================  =====  ========================================
+``shed_drop_i``             12     DROP, current code per remaining phase
+``shed_add_i``              12     ADD, current code per active phase
+``shed_dwell_i``            16     dwell in frames, 0 acts as 1
+``live_mask_i``             P      local phases that own a table entry
+``enum_leader_i``           1      the die is leader
+``enum_members_i``          D      member map in force
+``enum_commit_busy_i``      1      a commit is in progress
+``enum_active_count_i``     6      A in force, 0 for every live phase
+``vloop_all_on_i``          1      all-on in progress
+``share_shed_req_o``        1      one-cycle commit request
+``share_shed_count_o``      6      requested A, 0 for every live phase
+==========================  =====  ========================================
+
+P is ``PHASES_PER_DIE`` and D is ``MAX_DIES``.
+
+Current-share accuracy
+----------------------
+
+Two loops set the currents. Per-phase trims spread the current evenly within
+a die, so inductance spread and stage gain mismatch inside a die are taken
+out until a trim reaches its limit. The share error equalizes the die means
+through each die's own integrator.
+
+In steady state each die's integrator step, ``ki x e + share_err``, must
+average zero. Die d samples the common error e with its own ADC offset o(d),
+so its share difference settles at ``-KI x (e + o(d)) / GAIN`` codes, and
+the count-weighted differences of all dies sum to zero. Two dies' measured
+means therefore differ by ``KI x |o(a) - o(b)| / GAIN``. The terms below add
+to that for the current each stage actually carries:
+
+=========================================  ==============================
+source                                     difference between two dies
+=========================================  ==============================
+error ADC offsets of +1 and -1 LSB         ``2 x KI / GAIN`` codes
+current ADC offsets of +1 and -1 LSB       2 codes
+floors of the phase average and die mean   below 2 codes
+stage gain mismatch of m                   ``2 x m x I`` (I per phase)
+=========================================  ==============================
+
+We state the accuracy as the largest difference between any two dies' mean
+phase currents in steady state, in current codes, averaged over at least
+eight SHARE intervals:
+
+``2 x KI / GAIN + 4 + 2 x m x I``
+
+At the reset values (KI 64, GAIN 4) this is 36 codes plus the gain term,
+and at GAIN 32 it is 8 codes plus the gain term. A larger GAIN also speeds
+up the share loop, and its stability at large gains has not been analysed.
+Inductance spread adds no term while the trims are inside their limit. The
+figure assumes every die has the same active count. It has not been
+measured at the top level in this landing.
+
 Not covered
 -----------
 
-* Table entries are kept until the same index sends again or the die is
-  reset. A die that leaves the stack stays in the stack average until its
-  index is reused, because the unit has no input for the live die map.
-* Shedding decisions (add and drop thresholds) are not built.
+* The live count does not drop for a phase that is later latched faulted,
+  because it follows the charge-time table.
+* A SHARE frame whose live count is above ``PHASES_PER_DIE`` is taken as
+  sent. Every die of a stack has the same phase count, so only a corrupted
+  frame that passes the CRC can carry one.
 
-Shedding
---------
-
-Shedding is not built yet. These rules bind it.
+Shedding rules of the stack
+---------------------------
 
 * A load step changes no configuration. Every die keeps the permutation of
   the full phase set next to the one in force. After an all-on the leader
@@ -106,9 +265,8 @@ Shedding is not built yet. These rules bind it.
   slots. Later commits shed phases again.
 * The integrator of a die with no active phase holds (``integ_hold_i`` is
   wired to the empty active mask). When the die's first phase is added, or
-  the die joins, its integrator is preloaded from the running on-time that
-  the leader broadcasts in its SHARE frame, so the new phase starts near the
-  stack's duty.
+  the die joins, its voltage loop is preloaded with the leader's on-time
+  from the ACTIVE frame, so the new phase starts near the stack's duty.
 * The leader's phases are shed first, and the active set spans at least two
   dies while two are live.
 
@@ -123,13 +281,41 @@ stand-in serves each request after 1 to 900 cycles and echoes the frame
 back as a receive.
 
 * Averages and absent flags at every frame start, trims two cycles later.
-* Request spacing, fields and payload of every SHARE frame, and the
-  heartbeat.
+* Request spacing, fields and payload of every SHARE frame, the live count
+  included, and the heartbeat.
 * The share error after frames injected for random dies, other frame types
   ignored, saturation at gain 255 and trims at their clamp.
+* Random member maps with random live masks, where frames of non-members
+  are dropped and their entries leave the stack average.
 * One active phase alone on the stack, with no trim and no share error.
 * Stopping the run, and reset three times with a request pending.
+* No shed request with the thresholds at 0.
+
+``tb_share_shed`` checks the decision against a reference model of the
+rules above, every cycle, under both simulators. Frames last 30 to 70
+cycles, the testbench injects the SHARE frames of the member dies, and a
+commit stand-in raises the busy flag after a request and switches the
+active count at a frame start. Scenarios, selected by ``+scenario=NAME``:
+
+=========  ==============================================================
+scenario   what it drives
+=========  ==============================================================
+steps      falling current down to the two-die minimum, a hold inside the
+           band, a current exactly at each threshold and one code beyond,
+           and rising current back to the full set, on 2 to 8 dies
+gating     all-on with the add after it, a load release during the add
+           commit, a commit of another kind, a follower, a stopped die,
+           and requests that enumeration ignores
+members    members that leave (their frames then ignored) and join (no
+           decision until they report), other frame types, thresholds at 0
+           and ADD not above DROP
+single     one die, down to one phase and back
+random     600 random actions on a random stack, twice
+=========  ==============================================================
 
 The bound checker ``kvr_share_checker`` asserts that a request is held with
 stable fields until done, that the heartbeat follows a done, that the share
-error is 0 while stopped and that trims stay within a stable limit.
+error is 0 while stopped, that trims stay within a stable limit, that a shed
+request is a single cycle made only by a running leader outside a commit and
+an all-on, that its count is below L and not 1 while two dies are live, and
+that the live totals stay within the stack's size.

@@ -1,6 +1,7 @@
 // Bound checker of the current-share unit.
 module kvr_share_checker #(
-    parameter PHASES_PER_DIE = 4
+    parameter PHASES_PER_DIE = 4,
+    parameter MAX_DIES = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -13,7 +14,15 @@ module kvr_share_checker #(
     input logic tx_done_i,
     input logic [15:0] share_err_o,
     input logic [PHASES_PER_DIE*12-1:0] share_trim_o,
-    input logic share_heartbeat_o
+    input logic share_heartbeat_o,
+    input logic enum_leader_i,
+    input logic enum_commit_busy_i,
+    input logic vloop_all_on_i,
+    input logic share_shed_req_o,
+    input logic [5:0] share_shed_count_o,
+    input logic [5:0] share_total_live_q,
+    input logic [3:0] share_total_dies_q,
+    input logic share_clear
 );
   localparam TRIM_W = 12;
 
@@ -34,6 +43,40 @@ module kvr_share_checker #(
       tx_req_o && tx_done_i
   ))
   else $error("heartbeat without a sent frame");
+
+  // SHED REQUEST
+  shed_req_gated :
+  assert property (@(posedge clk) disable iff (!rst_n) share_shed_req_o |->
+      (enum_run_i && enum_leader_i && !enum_commit_busy_i && !vloop_all_on_i))
+  else $error("shed request while busy, in all-on, stopped or not leader");
+
+  shed_req_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) share_shed_req_o |=> !share_shed_req_o)
+  else $error("shed request longer than one cycle");
+
+  shed_count_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) share_shed_req_o |->
+      (share_shed_count_o < share_total_live_q &&
+       (share_shed_count_o != 6'd1 || share_total_dies_q < 4'd2)))
+  else
+    $error(
+        "shed count %0d with %0d live phases on %0d dies",
+        share_shed_count_o,
+        share_total_live_q,
+        share_total_dies_q
+    );
+
+  live_totals_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      share_total_live_q <= PHASES_PER_DIE * MAX_DIES && share_total_dies_q <= MAX_DIES)
+  else $error("live totals %0d phases on %0d dies", share_total_live_q, share_total_dies_q);
+
+  cover_shed_drop :
+  cover property (@(posedge clk) share_shed_req_o && share_shed_count_o != '0);
+  cover_shed_full :
+  cover property (@(posedge clk) share_shed_req_o && share_shed_count_o == '0);
+  cover_member_cleared :
+  cover property (@(posedge clk) share_clear);
 
   // OUTPUT LIMITS
   err_zero_when_stopped :
@@ -56,18 +99,27 @@ module kvr_share_checker #(
 endmodule
 
 bind kvr_share kvr_share_checker #(
-    .PHASES_PER_DIE(PHASES_PER_DIE)
+    .PHASES_PER_DIE(PHASES_PER_DIE),
+    .MAX_DIES      (MAX_DIES)
 ) u_share_checker (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .enum_run_i       (enum_run_i),
-    .trim_limit_i     (trim_limit_i),
-    .tx_req_o         (tx_req_o),
-    .tx_type_o        (tx_type_o),
-    .tx_id_o          (tx_id_o),
-    .tx_payload_o     (tx_payload_o),
-    .tx_done_i        (tx_done_i),
-    .share_err_o      (share_err_o),
-    .share_trim_o     (share_trim_o),
-    .share_heartbeat_o(share_heartbeat_o)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .enum_run_i        (enum_run_i),
+    .trim_limit_i      (trim_limit_i),
+    .tx_req_o          (tx_req_o),
+    .tx_type_o         (tx_type_o),
+    .tx_id_o           (tx_id_o),
+    .tx_payload_o      (tx_payload_o),
+    .tx_done_i         (tx_done_i),
+    .share_err_o       (share_err_o),
+    .share_trim_o      (share_trim_o),
+    .share_heartbeat_o (share_heartbeat_o),
+    .enum_leader_i     (enum_leader_i),
+    .enum_commit_busy_i(enum_commit_busy_i),
+    .vloop_all_on_i    (vloop_all_on_i),
+    .share_shed_req_o  (share_shed_req_o),
+    .share_shed_count_o(share_shed_count_o),
+    .share_total_live_q(share_total_live_q),
+    .share_total_dies_q(share_total_dies_q),
+    .share_clear       (share_clear)
 );

@@ -24,6 +24,10 @@ module tb_share;
   logic [2:0] index;
   logic [4:0] epoch;
   logic [P-1:0] active;
+  logic [P-1:0] live;
+  logic [MAX_DIES-1:0] members;
+  wire shed_req;
+  wire [5:0] shed_count;
   logic rx_valid;
   logic [3:0] rx_type;
   logic [7:0] rx_id;
@@ -47,33 +51,44 @@ module tb_share;
       .PHASES_PER_DIE(P),
       .MAX_DIES      (MAX_DIES)
   ) dut (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .share_gain_i      (share_gain),
-      .trim_gain_i       (trim_gain),
-      .trim_limit_i      (trim_limit),
-      .share_interval_i  (share_interval),
-      .isense_i          (isense),
-      .isense_valid_i    (isense_valid),
-      .dpwm_frame_start_i(frame_start),
-      .enum_run_i        (run),
-      .enum_index_i      (index),
-      .enum_epoch_i      (epoch),
-      .enum_active_mask_i(active),
-      .rx_valid_i        (rx_valid),
-      .rx_type_i         (rx_type),
-      .rx_id_i           (rx_id),
-      .rx_payload_i      (rx_payload),
-      .tx_req_o          (tx_req),
-      .tx_type_o         (tx_type),
-      .tx_id_o           (tx_id),
-      .tx_payload_o      (tx_payload),
-      .tx_done_i         (tx_done),
-      .share_absent_o    (absent),
-      .share_phase_avg_o (phase_avg),
-      .share_err_o       (share_err),
-      .share_trim_o      (trim),
-      .share_heartbeat_o (heartbeat)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .share_gain_i       (share_gain),
+      .trim_gain_i        (trim_gain),
+      .trim_limit_i       (trim_limit),
+      .share_interval_i   (share_interval),
+      .shed_drop_i        (12'd0),
+      .shed_add_i         (12'd0),
+      .shed_dwell_i       (16'd256),
+      .isense_i           (isense),
+      .isense_valid_i     (isense_valid),
+      .dpwm_frame_start_i (frame_start),
+      .enum_run_i         (run),
+      .enum_index_i       (index),
+      .enum_epoch_i       (epoch),
+      .enum_active_mask_i (active),
+      .live_mask_i        (live),
+      .enum_leader_i      (1'b1),
+      .enum_members_i     (members),
+      .enum_commit_busy_i (1'b0),
+      .enum_active_count_i(6'd0),
+      .vloop_all_on_i     (1'b0),
+      .rx_valid_i         (rx_valid),
+      .rx_type_i          (rx_type),
+      .rx_id_i            (rx_id),
+      .rx_payload_i       (rx_payload),
+      .tx_req_o           (tx_req),
+      .tx_type_o          (tx_type),
+      .tx_id_o            (tx_id),
+      .tx_payload_o       (tx_payload),
+      .tx_done_i          (tx_done),
+      .share_absent_o     (absent),
+      .share_phase_avg_o  (phase_avg),
+      .share_err_o        (share_err),
+      .share_trim_o       (trim),
+      .share_heartbeat_o  (heartbeat),
+      .share_shed_req_o   (shed_req),
+      .share_shed_count_o (shed_count)
   );
 
   always begin
@@ -254,7 +269,13 @@ module tb_share;
           end
         end
       end
-      if (rx_valid && rx_type == FT_SHARE && rx_id[7:5] < MAX_DIES) begin
+      for (int die = 0; die < MAX_DIES; die++) begin
+        if (!members[die]) begin
+          table_sum[die]   = 0;
+          table_count[die] = 0;
+        end
+      end
+      if (rx_valid && rx_type == FT_SHARE && rx_id[7:5] < MAX_DIES && members[rx_id[7:5]]) begin
         table_sum[rx_id[7:5]] = rx_payload[23:12];
         table_count[rx_id[7:5]] = rx_payload[11:9];
         quiet_edge = edge_count;
@@ -265,6 +286,15 @@ module tb_share;
         quiet_edge = edge_count;
       end
     end
+  end
+
+  // The live count in a request is the mask two edges before it is seen.
+  logic [P-1:0] live_last;
+  logic [P-1:0] live_before;
+
+  always @(posedge clk) begin
+    live_before <= live_last;
+    live_last   <= live;
   end
 
   // CHECKS
@@ -332,8 +362,10 @@ module tb_share;
         checks++;
         if (spacing != longint'(share_interval) * 256)
           fail($sformatf("SHARE request after %0d cycles", spacing));
-        if (tx_type !== FT_SHARE || tx_id !== {index, epoch} || tx_payload[8:0] !== '0)
+        if (tx_type !== FT_SHARE || tx_id !== {index, epoch} || tx_payload[5:0] !== '0)
           fail("SHARE type or id wrong");
+        if (tx_payload[8:6] !== 3'($countones(live_before)))
+          fail($sformatf("SHARE live count %0d, live mask %b", tx_payload[8:6], live_before));
         if (!(tx_payload[23:9] === {12'(report_sum), 3'(report_count)} ||
               (edge_count - frame_edge <= REPORT_LAG &&
                tx_payload[23:9] === {12'(last_report_sum), 3'(last_report_count)})))
@@ -343,6 +375,7 @@ module tb_share;
       end
       if (heartbeat !== (edge_count - 1 == last_done_edge))
         fail("heartbeat not one cycle after done");
+      if (shed_req !== 1'b0) fail("shed request with the thresholds at 0");
     end
     req_seen = tx_req;
     if (tx_done) last_done_edge = edge_count;
@@ -362,7 +395,7 @@ module tb_share;
     while (force_rx) @(negedge clk);
     force_type = kind;
     force_id = {3'(die), 5'($urandom)};
-    force_payload = {12'(sum), 3'(count), 9'($urandom)};
+    force_payload = {12'(sum), 3'(count), 3'($urandom_range(0, P)), 6'($urandom)};
     force_rx = 1'b1;
   endtask
 
@@ -375,6 +408,12 @@ module tb_share;
     @(negedge clk);
     while (frame_left < 100) @(negedge clk);
     active = mask;
+    quiet_edge = edge_count;
+  endtask
+
+  task automatic change_members(input logic [MAX_DIES-1:0] map);
+    @(negedge clk);
+    members = map;
     quiet_edge = edge_count;
   endtask
 
@@ -394,6 +433,8 @@ module tb_share;
     index = 3'($urandom_range(0, MAX_DIES - 1));
     epoch = 5'($urandom);
     active = '1;
+    live = '1;
+    members = '1;
     rx_type = '0;
     rx_id = '0;
     rx_payload = '0;
@@ -432,6 +473,20 @@ module tb_share;
     end
     for (int phase = 0; phase < P; phase++) absent_mode[phase] = 1'b0;
     change_mask('1);
+
+    // members leave and return; a die outside the map leaves the stack average
+    for (int round = 0; round < 10; round++) begin
+      change_members(MAX_DIES'($urandom) | (MAX_DIES'(1) << index));
+      live = P'($urandom);
+      repeat ($urandom_range(100, 600)) @(negedge clk);
+      for (int frame = 0; frame < 3; frame++) begin
+        inject($urandom_range(0, MAX_DIES - 1), $urandom_range(0, 3600), $urandom_range(0, 4),
+               FT_SHARE);
+        repeat ($urandom_range(60, 400)) @(negedge clk);
+      end
+    end
+    change_members('1);
+    live = '1;
 
     // large currents saturate the share error and clamp the trims
     share_gain = 8'd255;

@@ -1,0 +1,2 @@
+dv/checkers/kvr_share_checker.sv
+dv/tests/tb_share_shed.sv

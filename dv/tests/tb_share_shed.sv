@@ -1,0 +1,743 @@
+// Unit testbench of the leader's shedding decision and the member table.
+module tb_share_shed;
+  parameter PHASES_PER_DIE = 4;
+  parameter MAX_DIES = 8;
+
+  localparam P = PHASES_PER_DIE;
+  localparam FT_SHARE = 4'd12;
+  localparam REQ_LAG = 3;  // frame start cycle to request cycle
+  localparam QUIET_BEFORE = 14;  // cycles kept free of table changes before a frame start
+  localparam QUIET_AFTER = 4;  // and after one
+
+  logic clk;
+  logic rst_n;
+  logic [11:0] shed_drop;
+  logic [11:0] shed_add;
+  logic [15:0] shed_dwell;
+  logic frame_start;
+  logic run;
+  logic [2:0] index;
+  logic [MAX_DIES-1:0] members;
+  logic leader;
+  logic busy;
+  logic [5:0] active_count;
+  logic all_on;
+  logic rx_valid;
+  logic [3:0] rx_type;
+  logic [7:0] rx_id;
+  logic [23:0] rx_payload;
+  wire tx_req;
+  wire [3:0] tx_type;
+  wire [7:0] tx_id;
+  wire [23:0] tx_payload;
+  wire [P-1:0] absent;
+  wire [P*10-1:0] phase_avg;
+  wire signed [15:0] share_err;
+  wire [P*12-1:0] trim;
+  wire heartbeat;
+  wire shed_req;
+  wire [5:0] shed_count;
+
+  kvr_share #(
+      .PHASES_PER_DIE(P),
+      .MAX_DIES      (MAX_DIES)
+  ) dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .share_gain_i       (8'd4),
+      .trim_gain_i        (8'd4),
+      .trim_limit_i       (12'd256),
+      .share_interval_i   (16'd0),
+      .shed_drop_i        (shed_drop),
+      .shed_add_i         (shed_add),
+      .shed_dwell_i       (shed_dwell),
+      .isense_i           ('0),
+      .isense_valid_i     ('0),
+      .dpwm_frame_start_i (frame_start),
+      .enum_run_i         (run),
+      .enum_index_i       (index),
+      .enum_epoch_i       (5'd3),
+      .enum_active_mask_i ('1),
+      .live_mask_i        ('1),
+      .enum_leader_i      (leader),
+      .enum_members_i     (members),
+      .enum_commit_busy_i (busy),
+      .enum_active_count_i(active_count),
+      .vloop_all_on_i     (all_on),
+      .rx_valid_i         (rx_valid),
+      .rx_type_i          (rx_type),
+      .rx_id_i            (rx_id),
+      .rx_payload_i       (rx_payload),
+      .tx_req_o           (tx_req),
+      .tx_type_o          (tx_type),
+      .tx_id_o            (tx_id),
+      .tx_payload_o       (tx_payload),
+      .tx_done_i          (1'b0),
+      .share_absent_o     (absent),
+      .share_phase_avg_o  (phase_avg),
+      .share_err_o        (share_err),
+      .share_trim_o       (trim),
+      .share_heartbeat_o  (heartbeat),
+      .share_shed_req_o   (shed_req),
+      .share_shed_count_o (shed_count)
+  );
+
+  always begin
+    clk = 1'b0;
+    #1;
+    clk = 1'b1;
+    #1;
+  end
+
+  int errors;
+  int checks;
+  longint cycle;
+
+  task automatic fail(input string what);
+    errors++;
+    $display("ERROR %0t: %s", $time, what);
+  endtask
+
+  // FRAME SOURCE
+  int frame_left;
+  int frame_age;
+  int frame_min;
+  int frame_max;
+  longint frames_seen;
+
+  always @(negedge clk) begin
+    frame_start = 1'b0;
+    if (rst_n) begin
+      frame_age++;
+      if (frame_left == 0) begin
+        frame_start = 1'b1;
+        frame_age   = 0;
+        frame_left  = $urandom_range(frame_min, frame_max) - 1;
+      end else begin
+        frame_left--;
+      end
+    end
+  end
+
+  // Table changes are made between frame starts, away from the snapshot.
+  // Frame state is read at the rising edge, where the source does not move.
+  task automatic wait_quiet();
+    @(posedge clk);
+    while (frame_left < QUIET_BEFORE || frame_age < QUIET_AFTER) @(posedge clk);
+    @(negedge clk);
+  endtask
+
+  task automatic wait_frames(input int count);
+    repeat (count) begin
+      @(posedge clk);
+      while (!frame_start) @(posedge clk);
+    end
+    @(negedge clk);
+  endtask
+
+  // STACK STAND-IN
+  int die_live[8];  // live phases a die reports
+  int die_sum [8];  // die current sum it reports
+
+  task automatic send_share(input int die);
+    wait_quiet();
+    rx_valid = 1'b1;
+    rx_type = FT_SHARE;
+    rx_id = {3'(die), 5'($urandom)};
+    rx_payload = {12'(die_sum[die]), 3'($urandom_range(0, P)), 3'(die_live[die]), 6'($urandom)};
+    @(negedge clk);
+    rx_valid = 1'b0;
+  endtask
+
+  task automatic send_other(input int die);
+    wait_quiet();
+    rx_valid = 1'b1;
+    rx_type = 4'($urandom_range(0, 11));
+    rx_id = {3'(die), 5'($urandom)};
+    rx_payload = 24'($urandom);
+    @(negedge clk);
+    rx_valid = 1'b0;
+  endtask
+
+  // Spreads a stack current over the member dies by live count, and reports it.
+  task automatic set_current(input int total);
+    int live;
+    int left;
+    live = 0;
+    left = total;
+    for (int die = 0; die < MAX_DIES; die++) if (members[die]) live += die_live[die];
+    for (int die = 0; die < MAX_DIES; die++) begin
+      if (members[die] && live != 0) begin
+        die_sum[die] = total * die_live[die] / live;
+        if (die_sum[die] > 4095) die_sum[die] = 4095;
+      end else begin
+        die_sum[die] = 0;
+      end
+      left -= die_sum[die];
+    end
+    // the rounding remainder goes to the first die with room
+    for (int die = 0; die < MAX_DIES; die++) begin
+      if (members[die] && left > 0 && die_sum[die] < 4095) begin
+        int room;
+        room = (4095 - die_sum[die] < left) ? 4095 - die_sum[die] : left;
+        die_sum[die] += room;
+        left -= room;
+      end
+    end
+    for (int die = 0; die < MAX_DIES; die++) if (members[die]) send_share(die);
+  endtask
+
+  task automatic set_members(input logic [MAX_DIES-1:0] map);
+    wait_quiet();
+    members = map;
+  endtask
+
+  // COMMIT STAND-IN
+  // A request raises the busy flag a few cycles later and switches the
+  // active count at a frame start. In ignore mode requests are dropped.
+  bit commit_auto;
+  bit commit_ignore;
+  int commit_pending_count;
+  bit commit_pending;
+  int commits;
+  int ignored;
+
+  always @(posedge clk) begin
+    if (rst_n && shed_req && commit_auto && !commit_pending) begin
+      if (commit_ignore) begin
+        ignored++;
+      end else begin
+        commit_pending = 1'b1;
+        commit_pending_count = shed_count;
+      end
+    end
+  end
+
+  initial begin
+    commit_pending = 1'b0;
+    forever begin
+      @(negedge clk);
+      if (commit_pending) begin
+        repeat ($urandom_range(0, 3)) @(negedge clk);
+        busy = 1'b1;
+        wait_frames($urandom_range(1, 4));
+        active_count = 6'(commit_pending_count);
+        repeat ($urandom_range(1, 20)) @(negedge clk);
+        busy = 1'b0;
+        commits++;
+        commit_pending = 1'b0;
+      end
+    end
+  end
+
+  // REFERENCE MODEL
+  int m_sum[8];
+  int m_live[8];
+  bit m_reported[8];
+  int m_frames;
+  bit m_add_due;
+  bit m_all_on_last;
+  bit m_pending;
+  longint m_pending_cycle;
+  bit m_want;
+  int m_target;
+  bit m_open2;
+  int m_stack_sum;
+  int m_live_total;
+  int m_live_dies;
+  bit m_table_ready;
+  int last_count;  // count in force at the last snapshot
+  int last_min;
+
+  // outcome counts
+  int n_add;
+  int n_drop;
+  int n_full;
+  int n_min;
+  int n_full_after_all_on;
+  int n_at_min;
+  int n_band_hold;
+
+  task automatic model_reset();
+    for (int die = 0; die < 8; die++) begin
+      m_sum[die] = 0;
+      m_live[die] = 0;
+      m_reported[die] = 1'b0;
+    end
+    m_frames = 0;
+    m_add_due = 1'b0;
+    m_all_on_last = 1'b0;
+    m_pending = 1'b0;
+  endtask
+
+  task automatic model_totals();
+    m_stack_sum   = 0;
+    m_live_total  = 0;
+    m_live_dies   = 0;
+    m_table_ready = members != '0;
+    for (int die = 0; die < MAX_DIES; die++) begin
+      if (members[die]) begin
+        m_stack_sum += m_sum[die];
+        m_live_total += m_live[die];
+        if (m_live[die] != 0) m_live_dies++;
+        if (!m_reported[die]) m_table_ready = 1'b0;
+      end
+    end
+  endtask
+
+  function automatic bit gates_open();
+    return run && leader && !busy && !all_on;
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      model_reset();
+    end else begin
+      bit expect_req;
+      bit full;
+      int count;
+
+      // request check
+      expect_req = 1'b0;
+      if (m_pending && cycle == m_pending_cycle + 2) m_open2 = gates_open();
+      if (m_pending && cycle == m_pending_cycle + REQ_LAG) begin
+        expect_req = m_want && m_open2 && gates_open();
+        m_pending  = 1'b0;
+      end
+      checks++;
+      if (shed_req !== expect_req)
+        fail($sformatf("shed request %b, expected %b", shed_req, expect_req));
+      else if (expect_req && shed_count !== 6'(m_target))
+        fail($sformatf("shed count %0d, expected %0d", shed_count, m_target));
+      if (expect_req) begin
+        if (m_target == 0) n_full++;
+        if (m_target == 0 && m_add_due) n_full_after_all_on++;
+      end
+
+      // members and table
+      for (int die = 0; die < MAX_DIES; die++) begin
+        if (!members[die]) begin
+          m_sum[die] = 0;
+          m_live[die] = 0;
+          m_reported[die] = 1'b0;
+        end
+      end
+      model_totals();
+      full  = (active_count == 0) || (active_count >= m_live_total);
+      count = full ? m_live_total : int'(active_count);
+
+      // frame snapshot and decision
+      if (frame_start) begin
+        bit enabled;
+        bit settled;
+        bit dwell_ok;
+        bit short;
+        bit want_full;
+        bit want_min;
+        bit want_add;
+        bit want_drop;
+        int min_count;
+        int target;
+        frames_seen++;
+        enabled = (shed_drop != 0) && (shed_add > shed_drop);
+        settled = m_frames != 0;
+        dwell_ok = settled && (m_frames >= shed_dwell);
+        min_count = (m_live_dies >= 2) ? 2 : 1;
+        short = count < m_live_total;
+        want_full = (m_add_due || !enabled) && short;
+        want_min = enabled && (count < min_count);
+        want_add = enabled && dwell_ok && short && (m_stack_sum > int'(shed_add) * count);
+        want_drop = enabled && dwell_ok && (count > min_count) &&
+            (m_stack_sum < int'(shed_drop) * (count - 1));
+        if (want_full) target = m_live_total;
+        else if (want_min) target = min_count;
+        else if (want_add) target = count + 1;
+        else target = count - 1;
+        m_pending = 1'b1;
+        m_pending_cycle = cycle;
+        m_want = m_table_ready && (m_live_total != 0) && settled &&
+            (want_full || want_min || want_add || want_drop);
+        m_target = (target >= m_live_total) ? 0 : target;
+        if (m_want && !want_full && !want_min) begin
+          if (want_add) n_add++;
+          else n_drop++;
+        end
+        if (m_want && want_min) n_min++;
+        if (m_table_ready && enabled && dwell_ok && !want_add && !want_drop && count > min_count &&
+            count < m_live_total)
+          n_band_hold++;
+        if (m_table_ready && count == min_count && m_live_total > min_count) n_at_min++;
+        last_count = count;
+        last_min   = min_count;
+      end
+
+      // dwell counter and add after all-on
+      if (!run || busy || expect_req) m_frames = 0;
+      else if (frame_start && m_frames != 65535) m_frames++;
+      if (!run) m_add_due = 1'b0;
+      else if (m_all_on_last && !all_on) m_add_due = 1'b1;
+      else if (frame_start && m_table_ready && full) m_add_due = 1'b0;
+      m_all_on_last = all_on;
+
+      // SHARE frames of members
+      if (rx_valid && rx_type == FT_SHARE && rx_id[7:5] < MAX_DIES && members[rx_id[7:5]]) begin
+        m_sum[rx_id[7:5]] = rx_payload[23:12];
+        m_live[rx_id[7:5]] = rx_payload[8:6];
+        m_reported[rx_id[7:5]] = 1'b1;
+      end
+    end
+  end
+
+  // STACK SET-UP
+  int dies;
+
+  task automatic build_stack(input int die_count, input bit random_live);
+    logic [MAX_DIES-1:0] map;
+    map  = '0;
+    dies = die_count;
+    for (int die = 0; die < MAX_DIES; die++) die_live[die] = 0;
+    while ($countones(map) < die_count) map[$urandom_range(0, MAX_DIES-1)] = 1'b1;
+    for (int die = 0; die < MAX_DIES; die++)
+      if (map[die]) die_live[die] = random_live ? $urandom_range(1, P) : P;
+    index = 3'($urandom_range(0, MAX_DIES - 1));
+    while (!map[index]) index = 3'($urandom_range(0, MAX_DIES - 1));
+    set_members(map);
+  endtask
+
+  function automatic int live_total();
+    int live;
+    live = 0;
+    for (int die = 0; die < MAX_DIES; die++) if (members[die]) live += die_live[die];
+    return live;
+  endfunction
+
+  function automatic int count_in_force();
+    return (active_count == 0 || active_count >= live_total()) ? live_total() : int'(active_count);
+  endfunction
+
+  task automatic settings(input int drop, input int band, input int dwell);
+    wait_quiet();
+    shed_drop  = 12'(drop);
+    shed_add   = 12'(drop + band);
+    shed_dwell = 16'(dwell);
+  endtask
+
+  // Lets the commit stand-in finish and waits out the dwell.
+  task automatic settle(input int frames);
+    wait_frames(frames);
+    while (busy || commit_pending) @(negedge clk);
+    wait_frames(int'(shed_dwell) + 2);
+  endtask
+
+  task automatic reset_dut();
+    @(negedge clk);
+    rst_n = 1'b0;
+    run = 1'b0;
+    leader = 1'b0;
+    busy = 1'b0;
+    all_on = 1'b0;
+    active_count = '0;
+    members = '0;
+    commit_auto = 1'b1;
+    commit_ignore = 1'b0;
+    rx_valid = 1'b0;
+    shed_drop = '0;
+    shed_add = '0;
+    shed_dwell = 16'd4;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    frame_left = 5;
+  endtask
+
+  task automatic start_run();
+    @(negedge clk);
+    run = 1'b1;
+    leader = 1'b1;
+  endtask
+
+  // SCENARIOS
+  // Current falls phase by phase to the minimum, holds in the band, then rises to the full set.
+  task automatic scenario_steps(input int die_count);
+    int drop;
+    int band;
+    int total;
+    int live;
+    build_stack(die_count, 1'b1);
+    start_run();
+    drop = $urandom_range(100, 300);
+    band = $urandom_range(40, 150);
+    settings(drop, band, $urandom_range(2, 8));
+    live = live_total();
+    set_current((drop + band / 2) * live);
+    settle(2);
+    if (active_count != 0) fail("shed with the current inside the band at the full set");
+
+    // falling current, one step per commit down to the minimum
+    for (int step = 0; step < live + 2; step++) begin
+      total = drop * (count_in_force() - 1) - $urandom_range(1, drop / 2);
+      if (total < 0) total = 0;
+      set_current(total);
+      settle(3);
+    end
+    if (count_in_force() != ((dies >= 2) ? 2 : 1))
+      fail($sformatf("count %0d after the fall", count_in_force()));
+
+    // inside the band nothing moves
+    total = drop * count_in_force() + band / 2;
+    set_current(total);
+    settle(10);
+    if (count_in_force() != ((dies >= 2) ? 2 : 1)) fail("count moved inside the band");
+
+    // exactly at a threshold nothing moves, one code beyond it does
+    set_current((drop + band) * count_in_force());
+    settle(4);
+    if (count_in_force() != ((dies >= 2) ? 2 : 1)) fail("add at exactly ADD per phase");
+    set_current((drop + band) * count_in_force() + 1);
+    settle(4);
+    if (live > ((dies >= 2) ? 2 : 1)) begin
+      total = count_in_force();
+      set_current(drop * (total - 1));
+      settle(4);
+      if (count_in_force() != total) fail("drop at exactly DROP per remaining phase");
+      set_current(drop * (total - 1) - 1);
+      settle(4);
+      if (count_in_force() != total - 1) fail("no drop one code below DROP per remaining phase");
+    end
+
+    // rising current, one step per commit up to the full set
+    for (int step = 0; step < live + 2; step++) begin
+      total = (drop + band) * count_in_force() + $urandom_range(1, band);
+      set_current(total);
+      settle(3);
+    end
+    if (count_in_force() != live) fail($sformatf("count %0d after the rise", count_in_force()));
+  endtask
+
+  // All-on, other commits, leadership and run, with a shed stack.
+  task automatic scenario_gating();
+    int drop;
+    int band;
+    build_stack($urandom_range((P == 1) ? 3 : 2, MAX_DIES), 1'b0);
+    start_run();
+    drop = $urandom_range(100, 300);
+    band = $urandom_range(40, 150);
+    settings(drop, band, $urandom_range(3, 10));
+    for (int round = 0; round < 6; round++) begin
+      // shed to the minimum
+      set_current(drop);
+      while (count_in_force() > ((dies >= 2) ? 2 : 1)) settle(1);
+
+      // all-on with the current high; no decision until it ends, then the full set
+      set_current((drop + band) * live_total() + 10);
+      @(negedge clk);
+      all_on = 1'b1;
+      wait_frames($urandom_range(1, 12));
+      repeat ($urandom_range(0, 30)) @(negedge clk);
+      all_on = 1'b0;
+      // a load release during the add commit waits for it
+      wait_frames(1);
+      set_current(0);
+      settle(6);
+    end
+
+    // a commit of another kind holds decisions off until it ends
+    set_current((drop + band) * live_total() + 10);
+    @(negedge clk);
+    busy = 1'b1;
+    wait_frames(20);
+    busy = 1'b0;
+    settle(2);
+
+    // a follower and a stopped die make no request
+    set_current(0);
+    @(negedge clk);
+    leader = 1'b0;
+    wait_frames(int'(shed_dwell) + 10);
+    leader = 1'b1;
+    settle(2);
+    @(negedge clk);
+    run = 1'b0;
+    wait_frames(10);
+    run = 1'b1;
+    settle(4);
+
+    // requests dropped by enumeration are asked again
+    commit_ignore = 1'b1;
+    set_current((drop + band) * live_total() + 10);
+    wait_frames(3 * int'(shed_dwell) + 10);
+    commit_ignore = 1'b0;
+    settle(4);
+    if (ignored < 2) fail($sformatf("%0d ignored requests, expected a repeat", ignored));
+  endtask
+
+  // Members leave and join, non-members' frames are dropped, thresholds at 0.
+  task automatic scenario_members();
+    int drop;
+    int band;
+    logic [MAX_DIES-1:0] map;
+    build_stack(MAX_DIES >= 3 ? 3 : MAX_DIES, 1'b1);
+    start_run();
+    drop = $urandom_range(100, 300);
+    band = $urandom_range(40, 150);
+    settings(drop, band, $urandom_range(2, 6));
+    set_current(drop * 2);
+    settle(4);
+    for (int round = 0; round < 8; round++) begin
+      // a member leaves, its entry no longer counts
+      map = members;
+      if ($countones(map) > 1) begin
+        int gone;
+        gone = $urandom_range(0, MAX_DIES - 1);
+        while (!map[gone] || gone == index) gone = $urandom_range(0, MAX_DIES - 1);
+        map[gone] = 1'b0;
+        set_members(map);
+        send_share(gone);
+        settle(3);
+      end
+
+      // a die joins and holds decisions off until it has reported
+      map = members;
+      if ($countones(map) < MAX_DIES) begin
+        int joined;
+        joined = $urandom_range(0, MAX_DIES - 1);
+        while (map[joined]) joined = $urandom_range(0, MAX_DIES - 1);
+        die_live[joined] = $urandom_range(0, P);
+        die_sum[joined] = $urandom_range(0, 1000);
+        map[joined] = 1'b1;
+        set_members(map);
+        wait_frames(int'(shed_dwell) + 4);
+        send_share(joined);
+      end
+      send_other($urandom_range(0, 7));
+      set_current($urandom_range(0, (drop + band) * live_total()));
+      settle(3);
+    end
+
+    // thresholds at 0 bring back the full set
+    set_current(0);
+    settle(4);
+    settings(0, 0, 2);
+    settle(4);
+    if (count_in_force() != live_total()) fail("thresholds at 0 left phases shed");
+    settings(300, 0, 2);
+    set_current(0);
+    settle(4);
+    if (count_in_force() != live_total()) fail("ADD not above DROP shed a phase");
+  endtask
+
+  // One die alone keeps one phase at the least.
+  task automatic scenario_single();
+    build_stack(1, 1'b0);
+    start_run();
+    settings(200, 100, 2);
+    set_current(0);
+    for (int step = 0; step < P + 1; step++) settle(3);
+    if (count_in_force() != 1) fail($sformatf("single die at %0d phases", count_in_force()));
+    set_current(4000);
+    for (int step = 0; step < P + 1; step++) settle(3);
+    if (count_in_force() != live_total()) fail("single die not back to the full set");
+  endtask
+
+  // Everything at random.
+  task automatic scenario_random();
+    build_stack($urandom_range(1, MAX_DIES), 1'b1);
+    start_run();
+    settings($urandom_range(50, 300), $urandom_range(20, 200), $urandom_range(0, 6));
+    for (int round = 0; round < 600; round++) begin
+      case ($urandom_range(
+          0, 15
+      ))
+        0: settings($urandom_range(0, 300), $urandom_range(0, 200), $urandom_range(0, 6));
+        1, 2: begin
+          @(negedge clk);
+          all_on = 1'b1;
+          wait_frames($urandom_range(0, 3));
+          repeat ($urandom_range(0, 40)) @(negedge clk);
+          all_on = 1'b0;
+        end
+        3: begin
+          // a commit of another kind
+          while (commit_pending) @(negedge clk);
+          busy = 1'b1;
+          wait_frames($urandom_range(0, 4));
+          busy = 1'b0;
+        end
+        4: begin
+          @(negedge clk);
+          leader = $urandom_range(0, 3) != 0;
+        end
+        5: set_members(members ^ (MAX_DIES'(1) << $urandom_range(0, MAX_DIES - 1)));
+        6, 7: send_share($urandom_range(0, MAX_DIES - 1));
+        8: send_other($urandom_range(0, 7));
+        9: begin
+          @(negedge clk);
+          run = 1'b0;
+          wait_frames($urandom_range(0, 3));
+          run = 1'b1;
+        end
+        default: set_current($urandom_range(0, 300 * live_total()));
+      endcase
+      wait_frames($urandom_range(0, 6));
+    end
+    @(negedge clk);
+    leader = 1'b1;
+  endtask
+
+  // MAIN
+  int seed;
+  string scenario;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "";
+    void'($urandom(seed));
+    frame_min = 30;
+    frame_max = 70;
+    frame_left = 5;
+    rst_n = 1'b0;
+    reset_dut();
+    $display("tb_share_shed scenario %s seed %0d", scenario, seed);
+    case (scenario)
+      "steps": begin
+        scenario_steps($urandom_range(2, MAX_DIES));
+        reset_dut();
+        scenario_steps(2);
+        if (n_add == 0 || n_drop == 0 || n_band_hold == 0 || n_at_min == 0)
+          fail($sformatf(
+               "steps seen: %0d add, %0d drop, %0d band, %0d at minimum",
+               n_add,
+               n_drop,
+               n_band_hold,
+               n_at_min
+               ));
+      end
+      "gating": begin
+        scenario_gating();
+        if (n_full_after_all_on == 0) fail("no full-set request after an all-on");
+      end
+      "members": scenario_members();
+      "single":  scenario_single();
+      "random": begin
+        scenario_random();
+        reset_dut();
+        scenario_random();
+      end
+      default:   fail($sformatf("no scenario named '%s'", scenario));
+    endcase
+    repeat (10) @(negedge clk);
+    $display("%0d checks, %0d frames, %0d commits; %0d add, %0d drop, %0d full, %0d minimum",
+             checks, frames_seen, commits, n_add, n_drop, n_full, n_min);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+  // WATCHDOG
+  initial begin
+    repeat (3_000_000) @(posedge clk);
+    $display("TEST FAILED: watchdog at 3,000,000 cycles");
+    $finish;
+  end
+
+endmodule
