@@ -258,11 +258,10 @@ Not covered
 Shedding rules of the stack
 ---------------------------
 
-* A load step changes no configuration. Every die keeps the permutation of
-  the full phase set next to the one in force. After an all-on the leader
-  widens one SYNC pulse to twice ``SYNC_WIDTH``, and every die switches to
-  the full set at the next frame start, so the woken phases keep their
-  slots. Later commits shed phases again.
+* A load step changes no configuration. It acts only through the force-on,
+  which every live phase takes, shed or not, and needs no slot. The leader
+  commits the full set after the all-on ends, and later commits shed phases
+  again.
 * The integrator of a die with no active phase holds (``integ_hold_i`` is
   wired to the empty active mask). When the die's first phase is added, or
   the die joins, its voltage loop is preloaded with the leader's on-time
@@ -312,6 +311,9 @@ members    members that leave (their frames then ignored) and join (no
 single     one die, down to one phase and back
 random     600 random actions on a random stack, twice
 =========  ==============================================================
+
+CI runs every scenario at 4 phases and 8 dies. ``make sweep`` adds steps
+and random at 2 phases with 4 dies, and gating and random at 1 phase.
 
 The bound checker ``kvr_share_checker`` asserts that a request is held with
 stable fields until done, that the heartbeat follows a done, that the share
