@@ -172,7 +172,9 @@ asserted only if ``enum_run_i`` and ``enum_leader_i`` are high and
 ``enum_commit_busy_i`` and ``vloop_all_on_i`` are low, in both cycle c + 2
 and cycle c + 3. A request that is gated off is not remembered, and the next
 frame decides again. A request that enumeration ignores is asked again at a
-later frame, after the dwell for rules 3 and 4.
+later frame, after the dwell for rules 3 and 4. Enumeration must therefore
+raise ``enum_commit_busy_i`` before the second frame start after a request
+it takes, or the unit can ask again.
 
 All-on and load release
 ~~~~~~~~~~~~~~~~~~~~~~~
