@@ -104,7 +104,7 @@ module kvr_share #(
   localparam COUNT_W = 3;  // active phases of one die
   localparam ENTRY_W = KVR_CURRENT_SUM_W + COUNT_W;
   localparam WORD_W = ENTRY_W + COUNT_W;  // entry and live count
-  localparam LIVE_LSB = 6;  // SHARE payload [8:6], live count
+  localparam LIVE_LSB = KVR_PL_SHARE_LIVE_LSB;
   localparam TOTAL_SUM_W = KVR_CURRENT_SUM_W + KVR_DIE_W;
   localparam TOTAL_COUNT_W = COUNT_W + KVR_DIE_W;
   localparam DIFF_W = KVR_ISENSE_W + 1;

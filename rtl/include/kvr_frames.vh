@@ -76,7 +76,7 @@ localparam KVR_TX_SHARE = 3;
 // TABLE    id {owner index, epoch}; [23:19] global phase, [18:1] charge time or
 //          absent code, [0] last entry of the table
 // REPORT   id {own index, epoch}; [23:16] table checksum, [15:12] live mask
-// SHARE    [23:12] die current sum, [11:9] active count
+// SHARE    [23:12] die current sum, [11:9] active count, [8:6] live count
 // FAULT    [23:20] fault code
 // TOKEN    [23:20] die count, [19:14] phase count, [13:0] nonce[21:8]
 localparam KVR_NONCE_TAG_W = 12;  // starter nonce[11:0] in ANNOUNCE, ENUM, START
@@ -99,6 +99,7 @@ localparam KVR_PL_TABLE_TIME_LSB = 1;
 localparam KVR_PL_TABLE_LAST = 0;
 localparam KVR_PL_REPORT_SUM_LSB = 16;
 localparam KVR_PL_REPORT_LIVE_LSB = 12;
+localparam KVR_PL_SHARE_LIVE_LSB = 6;
 
 // COMMIT LEAD, in frames at the shortest period of 283.33 cycles
 localparam KVR_COMMIT_SEARCH = 528;  // permutation search, 147,510 cycles at N = 32
