@@ -792,3 +792,149 @@ Other observations, not judged by a check:
 * After the step of 20 A a phase, both phases of every die latched
   overcurrent (FAULT 0x3) in the event simulator, and of three dies in
   Verilator. ALERT was released in both.
+
+Shedding verification
+---------------------
+
+The shedding scenarios run on the stack testbench and live in
+``dv/tests/tb_stack_shed.svh``, which ``tb_stack`` includes. They use the
+same dies, plant, lines and monitors, and add a poll of every die once a
+leader frame, a model of the shed order and a log of the run frames on
+DATA (ACTIVE, CONFIG, REPORT and LEADER_CLAIM). Expected results come from
+the current share specification, the enumeration and protocol
+specifications and the shed order rule below, never from the design.
+
+Frame poll
+~~~~~~~~~~
+
+Every die is read in parallel 24 cycles after the leader's SYNC pull, so
+that every die has passed the frame start and a switch never falls inside
+one poll. The poll reads STATUS, STACK, SLOTS and FRAME_NUM and feeds the
+stack monitors above as well, so their slot and pin checks follow every
+switch. The checks below run on the dies in RUN at every poll. The count
+checks wait while a die with an index is out of RUN or a die is being reset.
+
+========================  =====================================================
+check                     rule
+========================  =====================================================
+agreement                 the same epoch, STACK.ACTIVE_COUNT and leader index
+                          on every die, and D, N and a bijective permutation
+                          (the stack monitor)
+active count              the phases active on all dies, and N, equal the
+                          count A in force (A = 0 means every live phase)
+shed order                each die's active mask equals the model's for A
+two dies                  while two dies have live phases, active phases on at
+                          least two of them
+ACTIVE frame              the last ACTIVE frame of the leader and epoch in
+                          force carries A
+shed phases tri-stated    a phase shed at two polls in a row leaves code 00
+                          only under all-on (checked on every pin change)
+slots                     the stack pin monitor: a turn-on needs an active
+                          phase and its slot, one turn-on a slot, 3 counts
+minimum on and off        ``kvr_pwm_checker`` on every die, so re-added phases
+                          are covered
+========================  =====================================================
+
+The shed order model takes the live phases of the dies in RUN, gives each
+the rank ``16 x local index + 15`` for the leader or ``16 x local index +
+die index`` for the others, and sheds the ``L - A`` highest ranks. The local
+index counts the die's live phases below the phase, since those are its
+table entries. A phase whose OC fault the test latched is taken out of L.
+
+Stimulus
+~~~~~~~~
+
+The load is a resistor stepped once a frame along a ramp. A current sink
+left the plant too little damping in our first runs. Every scenario starts
+from the stack in regulation, ramps the load from the start-up 28 A to the
+high level over 64 frames, and then writes the shedding settings on every
+die:
+
+=================  ==========  ==============================================
+setting            value       reason
+=================  ==========  ==============================================
+SHED.DROP          30          3 A, below the light load a phase or a stack
+SHED.ADD           60          6 A, twice DROP, so no add follows a drop on a
+                               falling load
+SHED_DWELL         16          short, so that each step costs about one
+                               commit lead (672 frames)
+high load          5 A a phase
+light load         0.2 A a phase
+=================  ==========  ==============================================
+
+The light and high loads sit far enough from both thresholds that the
+stack ends at its fewest and at every phase whether the thresholds compare
+the stack current or the current a phase. ``+shed_drop``, ``+shed_add``,
+``+shed_dwell``, ``+high_amps``, ``+low_amps``, ``+shed_ramp`` (frames) and
+``+share_gain`` (SHARE.GAIN) change them.
+
+Scenarios
+~~~~~~~~~
+
+=====================  =======================================================
+scenario               stimulus and expected result
+=====================  =======================================================
+``shed_ramp``          the load falls to the light load over ``+shed_ramp``
+                       frames (400) and rises again; the count reaches
+                       ``+shed_low_count`` (2) or fewer and then every live
+                       phase, and never moves against the ramp
+``shed_release``       a fall to 1.5 A a phase; 8 frames before F of the first
+                       shed commit the load drops to the light load; a die
+                       skips pulses, the commit switches at F, and no ACTIVE
+                       or CONFIG of another epoch is sent before F
+``shed_step``          a fall to the light load; a step to 3 A a phase 100
+                       cycles into frame F + ``+step_offset`` of the first
+                       shed commit; every live phase, shed ones included, has
+                       its high side on within 24 cycles of the first
+                       detection, the commit switches at F, no other
+                       configuration comes before all-on ends, and the next
+                       one is the full set with its ACTIVE frame after the
+                       ALERT release
+``shed_leader_reset``  the leader is reset at the fewest active phases; a new
+                       leader's commit reaches every survivor, the largest
+                       error sample of any die stays below the UV limit (128
+                       LSB), and no survivor latches UV
+``shed_dropout``       a follower is reset at the high load; the survivors
+                       switch to a configuration without it, and after its
+                       REPORT the add brings every live phase back
+``shed_oc``            a follower's phase senses code 1000 until its OC fault
+                       latches; a commit then removes the phase, the rest stay
+                       active and the phase stays tri-stated
+``share_accuracy``     stage gains drawn within ``+gain_spread`` of 1, the
+                       stack's inductance spread, and ADC offsets of +1 and
+                       -1 LSB on alternate dies (``+adc_pm1``); after 372
+                       frames at the high load the mean current of every
+                       phase over ``+share_frames`` frames (200); no die may
+                       latch a fault
+=====================  =======================================================
+
+F comes from the CONFIG of the commit and is turned into a leader frame
+count through the leader's FRAME_NUM read at the same poll. The share
+figure is the largest difference between two dies' mean phase currents,
+reported in amperes and in current codes. The current share specification
+states no figure yet, so the test reports it and checks it only against
+``+share_limit`` (codes) when a list line gives one.
+
+``dv/tests/stack_shed.list`` holds the CI lines, at 4 dies of 2 phases (8
+to 2 and back) and 3 dies of 2 phases. ``dv/tests/sweep/stack_shed.list``
+has 8 dies of 4 phases (32 to 8 or fewer and back), the step at every
+offset from F-4 to F+4, and the other scenarios at 8 dies.
+
+Shedding results
+~~~~~~~~~~~~~~~~
+
+We ran the CI lines in both simulators on a design without shedding, join,
+the ACTIVE commit or the SHED_DWELL register (``dv/run_tests.py
+stack_shed``, part of ``make test``). They fail as expected and stay in
+``dv/tests/known_failures.txt`` until those are merged. The sweep lines
+were not run.
+
+``share_accuracy`` fails for a different reason. At 4 dies of 2 phases
+and 5 A a phase, the dies' on-times part about 60 frames after the stack
+regulates. One die's on-time falls to 0 with its phases near -90 A while
+the others source the difference, and within about 100 frames three of the
+four dies latch overcurrent on both phases. We saw it in the event
+simulator with the stage gains and ADC offsets of the test, with neither,
+with SHARE.GAIN 4 and 1, with 3 A and 5 A a phase, and with a resistive
+or a current-sink load, and in Verilator with the list's settings. The
+figure it reports is therefore not a share accuracy.
