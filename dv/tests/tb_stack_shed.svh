@@ -34,7 +34,8 @@
   int shed_leader_index[DIES];
   int shed_frame_number[DIES];
   bit [3:0] shed_removed[DIES];  // latched OC faults the test caused
-  bit [3:0] shed_before[DIES];  // shed at the previous poll
+  bit [3:0] shed_before[DIES];  // shed at the last two polls
+  bit [3:0] shed_previous[DIES];  // shed at the last poll
   bit shed_watch = 1'b0;
   int shed_polls = 0;
   int shed_agree_errors = 0;
@@ -289,13 +290,20 @@
     while (shed_pin_events.size() > 0) begin
       shed_pin_t item;
       item = shed_pin_events.pop_front();
+      // a phase added at this frame start can turn on a little before the
+      // leader's SYNC pull
+      if (leader >= 0 && die_active[item.die][item.phase] && leader_rises.size() > 0)
+        if (item.at >= leader_rises[$] - 16 * tick) continue;
       if (!under_all_on(item.at, item.at, tick))
         shed_report(
             shed_pin_errors, $sformatf(
             "shed phase %0d of die %0d left tri-state at %0.1f ns", item.phase, item.die, item.at));
     end
     if (leader < 0) begin
-      for (int d = 0; d < DIES; d++) shed_before[d] = '0;
+      for (int d = 0; d < DIES; d++) begin
+        shed_before[d]   = '0;
+        shed_previous[d] = '0;
+      end
       return;
     end
 
@@ -375,7 +383,19 @@
       for (int d = 0; d < DIES; d++)
       if (die_state[d] == KVR_ST_RUN) shed_pins_now[d] = shed_live(d) & ~die_active[d];
     end
-    for (int d = 0; d < DIES; d++) shed_before[d] = shed_pins_now[d];
+    for (int d = 0; d < DIES; d++) begin
+      shed_before[d]   = shed_pins_now[d] & shed_previous[d];
+      shed_previous[d] = shed_pins_now[d];
+    end
+
+    // a shed phase left low or high since its last pulse
+    for (int d = 0; d < DIES; d++)
+      for (int p = 0; p < P; p++)
+        if (shed_before[d][p] && die_pwm[2*(d*P+p)+:2] !== KVR_PWM_TRI && !under_all_on(
+                $realtime - 2 * FRAME_CYCLES * tick, $realtime, tick
+            ))
+          shed_report(shed_pin_errors, $sformatf(
+                      "shed phase %0d of die %0d drives code %b", p, d, die_pwm[2*(d*P+p)+:2]));
   endtask
 
   // One poll a leader frame, a few cycles after the leader's SYNC pull, so
