@@ -844,8 +844,7 @@ table entries. A phase whose OC fault the test latched is taken out of L.
 Stimulus
 ~~~~~~~~
 
-The load is a resistor stepped once a frame along a ramp. A current sink
-left the plant too little damping in our first runs. Every scenario starts
+The load is a resistor, changed once a frame along a ramp. Every scenario starts
 from the stack in regulation, ramps the load from the start-up 28 A to the
 high level over 64 frames, and then writes the shedding settings on every
 die:
@@ -853,20 +852,24 @@ die:
 =================  ==========  ==============================================
 setting            value       reason
 =================  ==========  ==============================================
-SHED.DROP          30          3 A, below the light load a phase or a stack
-SHED.ADD           60          6 A, twice DROP, so no add follows a drop on a
-                               falling load
+SHED.DROP          30          current codes a phase
+SHED.ADD           40          above DROP, so the band holds at either load
 SHED_DWELL         16          short, so that each step costs about one
                                commit lead (672 frames)
 high load          5 A a phase
-light load         0.2 A a phase
+light load         0.05 A a phase
 =================  ==========  ==============================================
 
-The light and high loads sit far enough from both thresholds that the
-stack ends at its fewest and at every phase whether the thresholds compare
-the stack current or the current a phase. ``+shed_drop``, ``+shed_add``,
-``+shed_dwell``, ``+high_amps``, ``+low_amps``, ``+shed_ramp`` (frames) and
-``+share_gain`` (SHARE.GAIN) change them.
+The levels are chosen for thresholds compared per phase, where a phase is
+added while the stack current S exceeds ADD times the active count C and
+dropped while S is below DROP times C - 1. At 5 A a phase (50 codes) S
+exceeds ADD x C at every C, so the stack returns to every live phase. At
+the light load the sensed current is mostly the clipped negative half of
+the ripple (about 7 codes a phase, since a negative current reads 0), so S
+stays below DROP x (C - 1) down to the two-die minimum of 2.
+``+shed_drop``, ``+shed_add``, ``+shed_dwell``, ``+high_amps``,
+``+low_amps``, ``+shed_ramp`` (frames) and ``+share_gain`` (SHARE.GAIN)
+change them.
 
 Scenarios
 ~~~~~~~~~
@@ -904,16 +907,18 @@ scenario               stimulus and expected result
                        stack's inductance spread, and ADC offsets of +1 and
                        -1 LSB on alternate dies (``+adc_pm1``); after 372
                        frames at the high load the mean current of every
-                       phase over ``+share_frames`` frames (200); no die may
-                       latch a fault
+                       phase over ``+share_frames`` frames (496, eight share
+                       intervals); no die may latch a fault
 =====================  =======================================================
 
 F comes from the CONFIG of the commit and is turned into a leader frame
 count through the leader's FRAME_NUM read at the same poll. The share
-figure is the largest difference between two dies' mean phase currents,
-reported in amperes and in current codes. The current share specification
-states no figure yet, so the test reports it and checks it only against
-``+share_limit`` (codes) when a list line gives one.
+figure is the largest difference between two dies' mean phase currents in
+current codes. It is checked against ``2 x KI / GAIN + 4 + 2 x m x I``
+codes, with KI and SHARE.GAIN read from the first die, m the stage gain
+spread and I the high load in codes, which is the accuracy the current
+share specification gives for the design. ``+share_limit`` (codes) replaces
+it.
 
 ``dv/tests/stack_shed.list`` holds the CI lines, at 4 dies of 2 phases (8
 to 2 and back) and 3 dies of 2 phases. ``dv/tests/sweep/stack_shed.list``

@@ -10,19 +10,19 @@
   localparam int SHED_OC_CODE = 1000;  // above the OC reset limit of 960
   localparam real SHED_AMPS_PER_CODE = 0.1;
 
-  int  shed_drop = 30;  // die current sum LSB
-  int  shed_add = 60;
+  int  shed_drop = 30;  // current code a phase
+  int  shed_add = 40;
   int  shed_dwell = 16;  // frames
   int  shed_low_count = 2;  // the down ramp ends at this count or below
   int  shed_ramp_frames = 400;
   int  shed_step_offset = 0;  // frames from F of the shed commit
   real shed_high_amps = 5.0;  // a phase
-  real shed_low_amps = 0.2;  // a phase
+  real shed_low_amps = 0.05;  // a phase
   real shed_release_amps = 1.5;  // before a release, a phase
   real shed_step_amps = 3.0;  // after a step, a phase
   real shed_gain_spread = 0.0;  // stage current gain within this fraction of 1
   real shed_share_limit = -1.0;  // stated share figure in codes, none below 0
-  int  shed_share_frames = 200;
+  int  shed_share_frames = 8 * SHED_INTERVAL_FRAMES;
   int  shed_share_gain = -1;  // SHARE.GAIN left at reset unless set
   bit  shed_adc_pm1 = 1'b0;  // ADC offsets of +1 and -1 LSB on alternate dies
 
@@ -51,6 +51,7 @@
   longint shed_ref_leader = -1;  // leader_frames at the last poll
   int shed_ref_number = 0;  // the leader's FRAME_NUM at that poll
   bit [3:0] shed_pins_now[DIES];
+  bit [3:0] shed_active_seen[DIES];
 
   typedef struct {
     int     epoch;
@@ -307,6 +308,20 @@
       return;
     end
 
+    // active masks as they change
+    for (int d = 0; d < DIES; d++) begin
+      if (die_active[d] != shed_active_seen[d])
+        $display(
+            "shed: die %0d state %0d active %b to %b at leader frame %0d",
+            d,
+            die_state[d],
+            shed_active_seen[d],
+            die_active[d],
+            leader_frames
+        );
+      shed_active_seen[d] = die_active[d];
+    end
+
     // agreement on the configuration in force
     same = 1'b1;
     for (int d = 0; d < DIES; d++)
@@ -439,9 +454,8 @@
       end
   endtask
 
-  // The load is a resistor, stepped once a frame along a ramp. A current
-  // sink in its place left the plant with too little damping, and after
-  // about 50 frames the dies latched overcurrent at 3 A a phase.
+  // LOAD
+  // A resistor, changed once a frame along a ramp.
   real shed_load_amps = 0.0;
   int  shed_ramp_id = 0;
 
@@ -469,8 +483,6 @@
     join_none
   endtask
 
-  // The start-up resistor stays until the ramp, because a step of a few
-  // amperes a phase makes all-on run until the phases latch overcurrent.
   task automatic shed_start(input bit enable);
     bit reached;
     wait_regulating(400000, reached);
@@ -514,10 +526,12 @@
 
   // Counts in force move one way during a ramp.
   function automatic bit shed_monotonic(input int from, input bit down);
-    for (int i = from + 1; i < shed_history.size(); i++)
-    if (down ? shed_history[i].count > shed_history[i-1].count && shed_history[i].count != 0 :
-        shed_history[i].count < shed_history[i-1].count && shed_history[i-1].count != 0)
-      return 1'b0;
+    int earlier, later;
+    for (int i = from + 1; i < shed_history.size(); i++) begin
+      earlier = shed_count_eff(shed_history[i-1].count);
+      later   = shed_count_eff(shed_history[i].count);
+      if (down ? later > earlier : later < earlier) return 1'b0;
+    end
     return 1'b1;
   endfunction
 
@@ -557,7 +571,7 @@
   endtask
 
   function automatic longint shed_switched_at(input int epoch);
-    foreach (shed_history[i])
+    for (int i = shed_history.size() - 1; i >= 0; i--)
     if (shed_history[i].epoch == epoch) return shed_history[i].leader_frame;
     return -1;
   endfunction
@@ -598,6 +612,10 @@
     shed_set_load(shed_low_amps * PHASES, shed_ramp_frames);
     shed_wait_frames(shed_ramp_frames);
     shed_wait_count(shed_low_count, 1'b1, "shed_down");
+
+    // above the two-die minimum a drop can still be pending
+    if (shed_active_eff > 2)
+      shed_wait_frames(shed_dwell + KVR_COMMIT_LEAD + 2 * SHED_INTERVAL_FRAMES);
     check(shed_monotonic(from, 1'b1), "shed_down_monotonic", "no add while the load falls");
     shed_wait_frames(SHED_INTERVAL_FRAMES);
 
@@ -752,7 +770,7 @@
 
   // Leader reset at the fewest active phases.
   task automatic run_shed_leader_reset();
-    int old_leader, old_index, old_epoch, new_leader;
+    int old_leader, old_epoch, new_leader;
     bit committed;
     longint limit;
     logic [31:0] fault;
@@ -766,7 +784,6 @@
       shed_finish();
       return;
     end
-    old_index = die_index[old_leader];
     old_epoch = shed_epoch[old_leader];
 
     shed_worst_error = -256;
@@ -809,7 +826,7 @@
         check(!fault[KVR_FAULT_UV_BIT], $sformatf("die%0d_no_uv", d), $sformatf(
               "FAULT 0x%08h", fault));
       end
-    if (die_state[old_leader] != KVR_ST_RUN) stack_transient = 1'b0;
+    stack_transient = 1'b0;
     shed_wait_frames(16);
     shed_finish();
   endtask
@@ -943,8 +960,10 @@
   // offsets. The figure is the largest difference between two dies' mean
   // phase currents over shed_share_frames frames in steady state.
   task automatic run_shed_share_accuracy();
-    real sum[PHASES], die_mean[DIES], spread, phase_spread, low, high;
+    real sum[PHASES], die_mean[DIES], spread, phase_spread, low, high, stated;
     longint samples, limit;
+    logic [31:0] ki, share;
+    int gain;
     for (int g = 0; g < PHASES; g++) begin
       shed_stage_gain[g] = 1.0 + shed_gain_spread * (real'($urandom_range(2000)) / 1000.0 - 1.0);
       shed_forced_sense[g] = -1;
@@ -1000,9 +1019,16 @@
     check(samples > 1000, "share_samples", $sformatf("%0d samples", samples));
     report("share_die_mean_spread_amps", spread);
     report("share_phase_spread_in_die_amps", phase_spread);
-    if (shed_share_limit >= 0.0)
-      measure("share_die_mean_spread_codes", spread / SHED_AMPS_PER_CODE, shed_share_limit);
-    else report("share_die_mean_spread_codes", spread / SHED_AMPS_PER_CODE);
+
+    // stated figure, from the programmed KI and SHARE.GAIN and the mean
+    // phase current in codes
+    read_reg(0, KVR_REG_KI, ki);
+    read_reg(0, KVR_REG_SHARE, share);
+    gain = share[KVR_SHARE_GAIN_LSB+:KVR_SHARE_GAIN_W];
+    check(gain != 0, "share_gain_set", $sformatf("SHARE 0x%08h", share));
+    stated = (shed_share_limit >= 0.0) ? shed_share_limit : 2.0 * ki / ((gain != 0) ? gain : 1) + 4.0 +
+        2.0 * shed_gain_spread * shed_high_amps / SHED_AMPS_PER_CODE;
+    measure("share_die_mean_spread_codes", spread / SHED_AMPS_PER_CODE, stated);
     shed_finish();
   endtask
 
