@@ -849,16 +849,16 @@ from the stack in regulation, ramps the load from the start-up 28 A to the
 high level over 64 frames, and then writes the shedding settings on every
 die:
 
-=================  ==========  ==============================================
-setting            value       reason
-=================  ==========  ==============================================
-SHED.DROP          30          current codes a phase
-SHED.ADD           40          above DROP, so the band holds at either load
-SHED_DWELL         16          short, so that each step costs about one
-                               commit lead (672 frames)
+=================  ===============  ============================================
+setting            value            reason
+=================  ===============  ============================================
+SHED.DROP          30               current codes a phase
+SHED.ADD           40               above DROP, so the band holds at either load
+SHED_DWELL         16               short, so that each step costs about one
+                                    commit lead (672 frames)
 high load          5 A a phase
 light load         0.05 A a phase
-=================  ==========  ==============================================
+=================  ===============  ============================================
 
 The levels are chosen for thresholds compared per phase, where a phase is
 added while the stack current S exceeds ADD times the active count C and
@@ -928,18 +928,52 @@ offset from F-4 to F+4, and the other scenarios at 8 dies.
 Shedding results
 ~~~~~~~~~~~~~~~~
 
-We ran the CI lines in both simulators on a design without shedding, join,
-the ACTIVE commit or the SHED_DWELL register (``dv/run_tests.py
-stack_shed``, part of ``make test``). They fail as expected and stay in
-``dv/tests/known_failures.txt`` until those are merged. The sweep lines
-were not run.
+We ran the CI lines in both simulators (``dv/run_tests.py --list
+dv/tests/stack_shed.list``, part of ``make test``) on a design without
+shedding decisions, join, the ACTIVE commit, the removal of an OC-faulted
+phase or the SHED_DWELL register. Every line fails and stays in
+``dv/tests/known_failures.txt`` with its reason. The times are those of
+these failing runs, which stop at the first missing step. A passing run
+waits for every commit, and each commit adds about 672 frames (357,000
+cycles), so the ramp, release, step and dropout lines will take longer once
+the features are merged. The sweep lines were not run.
 
-``share_accuracy`` fails for a different reason. At 4 dies of 2 phases
-and 5 A a phase, the dies' on-times part about 60 frames after the stack
-regulates. One die's on-time falls to 0 with its phases near -90 A while
-the others source the difference, and within about 100 frames three of the
-four dies latch overcurrent on both phases. We saw it in the event
-simulator with the stage gains and ADC offsets of the test, with neither,
-with SHARE.GAIN 4 and 1, with 3 A and 5 A a phase, and with a resistive
-or a current-sink load, and in Verilator with the list's settings. The
-figure it reports is therefore not a share accuracy.
+===========================  =====  =========  ==========================================
+test                         event  Verilator  first failing step
+===========================  =====  =========  ==========================================
+``stack_shed_ramp_d2``       28 s   50 s       no shed commit (count stays 4 of 4)
+``stack_shed_release``       16 s   23 s       no CONFIG with a smaller ACTIVE count
+``stack_shed_step_at_f``     21 s   33 s       no CONFIG with a smaller ACTIVE count
+``stack_shed_leader_reset``  34 s   45 s       no shed commit (count stays 6 of 6)
+``stack_shed_dropout``       31 s   126 s      the drop commit comes, no join, see below
+``stack_shed_oc``            19 s   35 s       the OC fault latches, no commit removes it
+``stack_share_accuracy``     19 s   21 s       a die latches overcurrent, see below
+===========================  =====  =========  ==========================================
+
+Every line also fails its SHED_DWELL write (PSLVERR at 0x04C), except
+``stack_share_accuracy``, which writes no shedding setting.
+
+Design failures and weaknesses found:
+
+* Share. At 2 dies of 2 phases and 5 A a phase, the dies' on-times part
+  within about 60 frames of the stack regulating. One die's on-time falls
+  to 0 while the other carries the load, and one die latches overcurrent on
+  both phases (FAULT 0x3). The figure is then 97.2 codes (event simulator)
+  and 97.9 codes (Verilator) against the stated 11 codes (KI 4, GAIN 4, m
+  0.05, I 50 codes). At 4 dies of 2 phases three dies latched, and we saw
+  it there in the event simulator at 3 A, 5 A and 10 A a phase, with and
+  without the stage gains and ADC offsets, with SHARE.GAIN 4 and 1, and with
+  a resistive load or a current sink.
+* Two-die dropout. When the follower of a two-die stack is reset, the leader
+  hears no frame of another die for two share intervals and the DATA-silence
+  rule tri-states its phases (about 74 frames after the reset), so the rail
+  has no switching phase. The leader's drop commit switches to epoch 1 with
+  N = 2 about 870 frames after the reset, but the leader's phases stay off
+  until the end of the run (about 2,100 frames later), where the enumeration
+  specification turns them on again at the die's next switch.
+* Start-up. An earlier 4-die line with seed 22 drew clocks of 8, 7, 4 and
+  77 ppm. Two dies took index 0 and led, each with D = 1, and the other two
+  stayed in JOIN. The clocks were distinct, so this lies outside the
+  distinct-nonce assumption only if clocks a few ppm apart count as equal.
+  We moved the CI lines to 2 and 3 dies for run time and did not rerun that
+  seed.
