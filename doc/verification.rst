@@ -828,7 +828,8 @@ two dies                  while two dies have live phases, active phases on at
 ACTIVE frame              the last ACTIVE frame of the leader and epoch in
                           force carries A
 shed phases tri-stated    a phase shed at two polls in a row leaves code 00
-                          only under all-on (checked on every pin change)
+                          only under all-on (checked at every pin change and
+                          every poll)
 slots                     the stack pin monitor: a turn-on needs an active
                           phase and its slot, one turn-on a slot, 3 counts
 minimum on and off        ``kvr_pwm_checker`` on every die, so re-added phases
@@ -844,10 +845,10 @@ table entries. A phase whose OC fault the test latched is taken out of L.
 Stimulus
 ~~~~~~~~
 
-The load is a resistor, changed once a frame along a ramp. Every scenario starts
-from the stack in regulation, ramps the load from the start-up 28 A to the
-high level over 64 frames, and then writes the shedding settings on every
-die:
+The load is a resistor, changed once a frame along a ramp. Every scenario
+starts from the stack in regulation, ramps the load from the start-up 28 A
+to the high level over 64 frames, and then writes the shedding settings on
+every die:
 
 =================  ===============  ============================================
 setting            value            reason
@@ -864,9 +865,9 @@ The levels are chosen for thresholds compared per phase, where a phase is
 added while the stack current S exceeds ADD times the active count C and
 dropped while S is below DROP times C - 1. At 5 A a phase (50 codes) S
 exceeds ADD x C at every C, so the stack returns to every live phase. At
-the light load the sensed current is mostly the clipped negative half of
-the ripple (about 7 codes a phase, since a negative current reads 0), so S
-stays below DROP x (C - 1) down to the two-die minimum of 2.
+the light load the sensed current is mostly the positive half of the
+ripple, because a negative current reads 0. We estimate it at about 7 codes
+a phase, so S stays below DROP x (C - 1) down to the two-die minimum of 2.
 ``+shed_drop``, ``+shed_add``, ``+shed_dwell``, ``+high_amps``,
 ``+low_amps``, ``+shed_ramp`` (frames) and ``+share_gain`` (SHARE.GAIN)
 change them.
@@ -920,10 +921,13 @@ spread and I the high load in codes, which is the accuracy the current
 share specification gives for the design. ``+share_limit`` (codes) replaces
 it.
 
-``dv/tests/stack_shed.list`` holds the CI lines, at 4 dies of 2 phases (8
-to 2 and back) and 3 dies of 2 phases. ``dv/tests/sweep/stack_shed.list``
-has 8 dies of 4 phases (32 to 8 or fewer and back), the step at every
-offset from F-4 to F+4, and the other scenarios at 8 dies.
+``dv/tests/stack_shed.list`` holds the CI lines, on 2 dies of 2 phases (4
+to 2 and back) and, for the leader reset, 3 dies of 2 phases. Each commit
+costs about 672 frames, so a larger stack does not fit the run time of a CI
+line. ``dv/tests/sweep/stack_shed.list`` has the ramp on 4 dies of 2 phases
+(8 to 2 and back) and on 8 dies of 4 phases (32 to 8 or fewer and back, at
+0.69 A a phase), the step at every offset from F-4 to F+4, and the release,
+leader reset, dropout, OC and share scenarios on 4 and 8 dies.
 
 Shedding results
 ~~~~~~~~~~~~~~~~

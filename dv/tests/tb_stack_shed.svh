@@ -80,14 +80,19 @@
   shed_pin_t shed_pin_events[$];
 
   // RUN FRAMES ON DATA
-  initial begin
+  // Taken from the testbench's own frame queue at every poll. A frame's end
+  // is placed by the decoder's cycle count on the first die's clock.
+  int shed_frames_read = 0;
+
+  function automatic void shed_collect();
     shed_frame_t item;
-    wait (setup_done);
-    forever begin
-      @(u_data_decoder.frame_done);
-      item.frame = u_data_decoder.last;
-      item.leader_frame = leader_frames;
-      item.at = $realtime;
+    longint ago;
+    while (shed_frames_read < data_frames.size()) begin
+      item.frame = data_frames[shed_frames_read];
+      shed_frames_read++;
+      ago = u_data_decoder.cycle - item.frame.end_cycle;
+      item.at = $realtime - ago * clock_ns[0];
+      item.leader_frame = leader_frames - ago / FRAME_CYCLES;
       if (item.frame.crc_ok && !item.frame.flagged &&
           (item.frame.ftype == KVR_FT_ACTIVE || item.frame.ftype == KVR_FT_CONFIG ||
            item.frame.ftype == KVR_FT_REPORT || item.frame.ftype == KVR_FT_LEADER_CLAIM)) begin
@@ -98,11 +103,11 @@
               item.frame.id[7:5],
               item.frame.id[4:0],
               item.frame.payload[23:18],
-              leader_frames
+              item.leader_frame
           );
       end
     end
-  end
+  endfunction
 
   // PER-DIE HELPERS
   // Stage gain mismatch and the OC fault are imposed through the stage
@@ -283,6 +288,7 @@
     bit [3:0] expect_mask[DIES];
     bit same;
     shed_polls++;
+    shed_collect();
     leader = leader_die;
     shed_complete = 1'b0;
 
