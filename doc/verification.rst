@@ -927,31 +927,34 @@ costs about 672 frames, so a larger stack does not fit the run time of a CI
 line. ``dv/tests/sweep/stack_shed.list`` has the ramp on 4 dies of 2 phases
 (8 to 2 and back) and on 8 dies of 4 phases (32 to 8 or fewer and back, at
 0.69 A a phase), the step at every offset from F-4 to F+4, and the release,
-leader reset, dropout, OC and share scenarios on 4 and 8 dies.
+leader reset, dropout, OC and share scenarios on 4 and 8 dies, and the
+dropout on 2 dies, which takes longer than a CI line should.
 
 Shedding results
 ~~~~~~~~~~~~~~~~
 
-We ran the CI lines in both simulators (``dv/run_tests.py --list
-dv/tests/stack_shed.list``, part of ``make test``) on a design without
-shedding decisions, join, the ACTIVE commit, the removal of an OC-faulted
-phase or the SHED_DWELL register. Every line fails and stays in
-``dv/tests/known_failures.txt`` with its reason. The times are those of
-these failing runs, which stop at the first missing step. A passing run
-waits for every commit, and each commit adds about 672 frames (357,000
-cycles), so the ramp, release, step and dropout lines will take longer once
-the features are merged. The sweep lines were not run.
+We ran the CI lines and the two-die dropout line of the sweep in both
+simulators (``dv/run_tests.py --list dv/tests/stack_shed.list``, part of
+``make test``) on a design without shedding decisions, join, the ACTIVE
+commit, the removal of an OC-faulted phase or the SHED_DWELL register.
+Every line fails and stays in ``dv/tests/known_failures.txt`` with its
+reason. The times are those of these failing runs on a loaded machine,
+which stop at the first missing step. A passing run waits for every
+commit, and each commit adds about 672 frames (357,000 cycles), so once the
+features are merged the ramp, release, step and leader reset lines will
+take longer than the 60 s a CI line should, at least in Verilator. The
+other sweep lines were not run.
 
 ===========================  =====  =========  ==========================================
 test                         event  Verilator  first failing step
 ===========================  =====  =========  ==========================================
-``stack_shed_ramp_d2``       28 s   50 s       no shed commit (count stays 4 of 4)
-``stack_shed_release``       16 s   23 s       no CONFIG with a smaller ACTIVE count
-``stack_shed_step_at_f``     21 s   33 s       no CONFIG with a smaller ACTIVE count
-``stack_shed_leader_reset``  34 s   45 s       no shed commit (count stays 6 of 6)
-``stack_shed_dropout``       31 s   126 s      the drop commit comes, no join, see below
-``stack_shed_oc``            19 s   35 s       the OC fault latches, no commit removes it
-``stack_share_accuracy``     19 s   21 s       a die latches overcurrent, see below
+``stack_shed_ramp_d2``       25 s   74 s       no shed commit (count stays 4 of 4)
+``stack_shed_release``       17 s   35 s       no CONFIG with a smaller ACTIVE count
+``stack_shed_step_at_f``     18 s   43 s       no CONFIG with a smaller ACTIVE count
+``stack_shed_leader_reset``  22 s   70 s       no shed commit (count stays 6 of 6)
+``stack_shed_oc``            12 s   32 s       the OC fault latches, no commit removes it
+``stack_share_accuracy``     9 s    13 s       a die latches overcurrent, see below
+``sweep_shed_dropout_d2p2``  25 s   84 s       the drop commit comes, no join, see below
 ===========================  =====  =========  ==========================================
 
 Every line also fails its SHED_DWELL write (PSLVERR at 0x04C), except
