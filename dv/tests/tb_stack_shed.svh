@@ -511,7 +511,7 @@
   // with its dwell and a few share intervals.
   task automatic shed_wait_count(input int target, input bit down, input string name);
     longint limit;
-    int changes, seen;
+    int seen;
     bit reached;
     seen = shed_history.size();
     limit = g_die[0].cycle + longint'(shed_dwell + KVR_COMMIT_LEAD + 4 * SHED_INTERVAL_FRAMES) *
