@@ -792,3 +792,195 @@ Other observations, not judged by a check:
 * After the step of 20 A a phase, both phases of every die latched
   overcurrent (FAULT 0x3) in the event simulator, and of three dies in
   Verilator. ALERT was released in both.
+
+Shedding verification
+---------------------
+
+The shedding scenarios run on the stack testbench and live in
+``dv/tests/tb_stack_shed.svh``, which ``tb_stack`` includes. They use the
+same dies, plant, lines and monitors, and add a poll of every die once a
+leader frame, a model of the shed order and a log of the run frames on
+DATA (ACTIVE, CONFIG, REPORT and LEADER_CLAIM). Expected results come from
+the current share specification, the enumeration and protocol
+specifications and the shed order rule below, never from the design.
+
+Frame poll
+~~~~~~~~~~
+
+Every die is read in parallel 24 cycles after the leader's SYNC pull, so
+that every die has passed the frame start and a switch never falls inside
+one poll. The poll reads STATUS, STACK, SLOTS and FRAME_NUM and feeds the
+stack monitors above as well, so their slot and pin checks follow every
+switch. The checks below run on the dies in RUN at every poll. The count
+checks wait while a die with an index is out of RUN or a die is being reset.
+
+========================  =====================================================
+check                     rule
+========================  =====================================================
+agreement                 the same epoch, STACK.ACTIVE_COUNT and leader index
+                          on every die, and D, N and a bijective permutation
+                          (the stack monitor)
+active count              the phases active on all dies, and N, equal the
+                          count A in force (A = 0 means every live phase)
+shed order                each die's active mask equals the model's for A
+two dies                  while two dies have live phases, active phases on at
+                          least two of them
+ACTIVE frame              the last ACTIVE frame of the leader and epoch in
+                          force carries A
+shed phases tri-stated    a phase shed at two polls in a row leaves code 00
+                          only under all-on (checked at every pin change and
+                          every poll)
+slots                     the stack pin monitor: a turn-on needs an active
+                          phase and its slot, one turn-on a slot, 3 counts
+minimum on and off        ``kvr_pwm_checker`` on every die, so re-added phases
+                          are covered
+========================  =====================================================
+
+The shed order model takes the live phases of the dies in RUN, gives each
+the rank ``16 x local index + 15`` for the leader or ``16 x local index +
+die index`` for the others, and sheds the ``L - A`` highest ranks. The local
+index counts the die's live phases below the phase, since those are its
+table entries. A phase whose OC fault the test latched is taken out of L.
+
+Stimulus
+~~~~~~~~
+
+The load is a resistor, changed once a frame along a ramp. Every scenario
+starts from the stack in regulation, ramps the load from the start-up 28 A
+to the high level over 64 frames, and then writes the shedding settings on
+every die:
+
+=================  ===============  ============================================
+setting            value            reason
+=================  ===============  ============================================
+SHED.DROP          30               current codes a phase
+SHED.ADD           40               above DROP, so the band holds at either load
+SHED_DWELL         16               short, so that each step costs about one
+                                    commit lead (672 frames)
+high load          5 A a phase
+light load         0.05 A a phase
+=================  ===============  ============================================
+
+The levels are chosen for thresholds compared per phase, where a phase is
+added while the stack current S exceeds ADD times the active count C and
+dropped while S is below DROP times C - 1. At 5 A a phase (50 codes) S
+exceeds ADD x C at every C, so the stack returns to every live phase. At
+the light load the sensed current is mostly the positive half of the
+ripple, because a negative current reads 0. We estimate it at about 7 codes
+a phase, so S stays below DROP x (C - 1) down to the two-die minimum of 2.
+``+shed_drop``, ``+shed_add``, ``+shed_dwell``, ``+high_amps``,
+``+low_amps``, ``+shed_ramp`` (frames) and ``+share_gain`` (SHARE.GAIN)
+change them.
+
+Scenarios
+~~~~~~~~~
+
+=====================  =======================================================
+scenario               stimulus and expected result
+=====================  =======================================================
+``shed_ramp``          the load falls to the light load over ``+shed_ramp``
+                       frames (400) and rises again; the count reaches
+                       ``+shed_low_count`` (2) or fewer and then every live
+                       phase, and never moves against the ramp
+``shed_release``       a fall to 1.5 A a phase; 8 frames before F of the first
+                       shed commit the load drops to the light load; a die
+                       skips pulses, the commit switches at F, and no ACTIVE
+                       or CONFIG of another epoch is sent before F
+``shed_step``          a fall to the light load; a step to 3 A a phase 100
+                       cycles into frame F + ``+step_offset`` of the first
+                       shed commit; every live phase, shed ones included, has
+                       its high side on within 24 cycles of the first
+                       detection, the commit switches at F, no other
+                       configuration comes before all-on ends, and the next
+                       one is the full set with its ACTIVE frame after the
+                       ALERT release
+``shed_leader_reset``  the leader is reset at the fewest active phases; a new
+                       leader's commit reaches every survivor, the largest
+                       error sample of any die stays below the UV limit (128
+                       LSB), and no survivor latches UV
+``shed_dropout``       a follower is reset at the high load; the survivors
+                       switch to a configuration without it, and after its
+                       REPORT the add brings every live phase back
+``shed_oc``            a follower's phase senses code 1000 until its OC fault
+                       latches; a commit then removes the phase, the rest stay
+                       active and the phase stays tri-stated
+``share_accuracy``     stage gains drawn within ``+gain_spread`` of 1, the
+                       stack's inductance spread, and ADC offsets of +1 and
+                       -1 LSB on alternate dies (``+adc_pm1``); after 372
+                       frames at the high load the mean current of every
+                       phase over ``+share_frames`` frames (496, eight share
+                       intervals); no die may latch a fault
+=====================  =======================================================
+
+F comes from the CONFIG of the commit and is turned into a leader frame
+count through the leader's FRAME_NUM read at the same poll. The share
+figure is the largest difference between two dies' mean phase currents in
+current codes. It is checked against ``2 x KI / GAIN + 4 + 2 x m x I``
+codes, with KI and SHARE.GAIN read from the first die, m the stage gain
+spread and I the high load in codes, which is the accuracy the current
+share specification gives for the design. ``+share_limit`` (codes) replaces
+it.
+
+``dv/tests/stack_shed.list`` holds the CI lines, on 2 dies of 2 phases (4
+to 2 and back) and, for the leader reset, 3 dies of 2 phases. Each commit
+costs about 672 frames, so a larger stack does not fit the run time of a CI
+line. ``dv/tests/sweep/stack_shed.list`` has the ramp on 4 dies of 2 phases
+(8 to 2 and back) and on 8 dies of 4 phases (32 to 8 or fewer and back, at
+0.69 A a phase), the step at every offset from F-4 to F+4, and the release,
+leader reset, dropout, OC and share scenarios on 4 and 8 dies, and the
+dropout on 2 dies, which takes longer than a CI line should.
+
+Shedding results
+~~~~~~~~~~~~~~~~
+
+We ran the CI lines and the two-die dropout line of the sweep in both
+simulators (``dv/run_tests.py --list dv/tests/stack_shed.list``, part of
+``make test``) on a design without shedding decisions, join, the ACTIVE
+commit, the removal of an OC-faulted phase or the SHED_DWELL register.
+Every line fails and stays in ``dv/tests/known_failures.txt`` with its
+reason. The times are those of these failing runs on a loaded machine,
+which stop at the first missing step. A passing run waits for every
+commit, and each commit adds about 672 frames (357,000 cycles), so once the
+features are merged the ramp, release, step and leader reset lines will
+take longer than the 60 s a CI line should, at least in Verilator. The
+other sweep lines were not run.
+
+===========================  =====  =========  ==========================================
+test                         event  Verilator  first failing step
+===========================  =====  =========  ==========================================
+``stack_shed_ramp_d2``       25 s   74 s       no shed commit (count stays 4 of 4)
+``stack_shed_release``       17 s   35 s       no CONFIG with a smaller ACTIVE count
+``stack_shed_step_at_f``     18 s   43 s       no CONFIG with a smaller ACTIVE count
+``stack_shed_leader_reset``  22 s   70 s       no shed commit (count stays 6 of 6)
+``stack_shed_oc``            12 s   32 s       the OC fault latches, no commit removes it
+``stack_share_accuracy``     9 s    13 s       a die latches overcurrent, see below
+``sweep_shed_dropout_d2p2``  25 s   84 s       the drop commit comes, no join, see below
+===========================  =====  =========  ==========================================
+
+Every line also fails its SHED_DWELL write (PSLVERR at 0x04C), except
+``stack_share_accuracy``, which writes no shedding setting.
+
+Design failures and weaknesses found:
+
+* Share. At 2 dies of 2 phases and 5 A a phase, the dies' on-times part
+  within about 60 frames of the stack regulating. One die's on-time falls
+  to 0 while the other carries the load, and one die latches overcurrent on
+  both phases (FAULT 0x3). The figure is then 97.2 codes (event simulator)
+  and 97.9 codes (Verilator) against the stated 11 codes (KI 4, GAIN 4, m
+  0.05, I 50 codes). At 4 dies of 2 phases three dies latched, and we saw
+  it there in the event simulator at 3 A, 5 A and 10 A a phase, with and
+  without the stage gains and ADC offsets, with SHARE.GAIN 4 and 1, and with
+  a resistive load or a current sink.
+* Two-die dropout. When the follower of a two-die stack is reset, the leader
+  hears no frame of another die for two share intervals and the DATA-silence
+  rule tri-states its phases (about 74 frames after the reset), so the rail
+  has no switching phase. The leader's drop commit switches to epoch 1 with
+  N = 2 about 870 frames after the reset, but the leader's phases stay off
+  until the end of the run (about 2,100 frames later), where the enumeration
+  specification turns them on again at the die's next switch.
+* Start-up. An earlier 4-die line with seed 22 drew clocks of 8, 7, 4 and
+  77 ppm. Two dies took index 0 and led, each with D = 1, and the other two
+  stayed in JOIN. The clocks were distinct, so this lies outside the
+  distinct-nonce assumption only if clocks a few ppm apart count as equal.
+  We moved the CI lines to 2 and 3 dies for run time and did not rerun that
+  seed.
