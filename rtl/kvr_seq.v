@@ -32,6 +32,14 @@ module kvr_seq #(
     enum_cfg_start_i,
     enum_cfg_members_i,
     enum_cfg_switch_i,
+    enum_cfg_active_i,
+    enum_cfg_leader_i,
+    enum_table_send_i,
+    enum_joining_i,
+    enum_join_add_i,
+    enum_join_index_i,
+    enum_join_live_i,
+    seq_table_sent_o,
     seq_charge_o,
     seq_discharge_o,
     seq_done_o,
@@ -65,14 +73,18 @@ module kvr_seq #(
   localparam PAYLOAD_TIME_LSB = 1;
 
   // SEQUENCER STATES
-  localparam SEQ_STATE_W = 3;
-  localparam [SEQ_STATE_W-1:0] SEQ_IDLE = 3'd0;
-  localparam [SEQ_STATE_W-1:0] SEQ_WALK = 3'd1;
-  localparam [SEQ_STATE_W-1:0] SEQ_RANK = 3'd2;
-  localparam [SEQ_STATE_W-1:0] SEQ_PUBLISH = 3'd3;
-  localparam [SEQ_STATE_W-1:0] SEQ_DONE = 3'd4;
-  localparam [SEQ_STATE_W-1:0] SEQ_COUNT = 3'd5;
-  localparam [SEQ_STATE_W-1:0] SEQ_SEARCH = 3'd6;
+  localparam SEQ_STATE_W = 4;
+  localparam [SEQ_STATE_W-1:0] SEQ_IDLE = 4'd0;
+  localparam [SEQ_STATE_W-1:0] SEQ_WALK = 4'd1;
+  localparam [SEQ_STATE_W-1:0] SEQ_RANK = 4'd2;
+  localparam [SEQ_STATE_W-1:0] SEQ_PUBLISH = 4'd3;
+  localparam [SEQ_STATE_W-1:0] SEQ_DONE = 4'd4;
+  localparam [SEQ_STATE_W-1:0] SEQ_COUNT = 4'd5;
+  localparam [SEQ_STATE_W-1:0] SEQ_SEARCH = 4'd6;
+  localparam [SEQ_STATE_W-1:0] SEQ_SHED = 4'd7;
+  localparam [SEQ_STATE_W-1:0] SEQ_MEDIAN = 4'd8;
+  localparam [SEQ_STATE_W-1:0] SEQ_APPEND = 4'd9;
+  localparam [SEQ_STATE_W-1:0] SEQ_SEND = 4'd10;
 
   input wire clk;
   input wire rst_n;
@@ -105,11 +117,21 @@ module kvr_seq #(
   input wire enum_cfg_start_i;
   input wire [MAX_DIES-1:0] enum_cfg_members_i;
   input wire enum_cfg_switch_i;
+  input wire [KVR_NPHASE_W-1:0] enum_cfg_active_i;  // A, 0 for every live phase
+  input wire [KVR_DIE_W-1:0] enum_cfg_leader_i;
+
+  // TABLE TRANSFER AND JOIN
+  input wire enum_table_send_i;
+  input wire enum_joining_i;
+  input wire enum_join_add_i;
+  input wire [KVR_DIE_W-1:0] enum_join_index_i;
+  input wire [KVR_NPHASE_W-1:0] enum_join_live_i;
+  output wire seq_table_sent_o;
 
   // BUS
   input wire rx_valid_i;
   input wire [KVR_FTYPE_W-1:0] rx_type_i;
-  // A CHARGE or SKIP frame counts whoever sent it, and payload bit 0 is unused.
+  // A frame counts whatever epoch its id carries.
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [KVR_FID_W-1:0] rx_id_i;
   input wire [KVR_PAYLOAD_W-1:0] rx_payload_i;
@@ -140,15 +162,17 @@ module kvr_seq #(
 
   reg [SEQ_STATE_W-1:0] seq_state_q;
   reg seq_start_prev_q;
-  reg [KVR_NPHASE_W-1:0] seq_phases_q;
+  reg [KVR_NPHASE_W-1:0] seq_phases_q;  // N, entries in the table
   reg [KVR_NPHASE_W-1:0] seq_last_q;
-  reg [KVR_NPHASE_W-1:0] seq_phase_q;  // global phase being measured or counted
+  reg [KVR_NPHASE_W-1:0] seq_phase_q;  // global phase being measured, counted or sent
   reg [PHASES_PER_DIE-1:0] seq_live_q;
   reg [PHASES_PER_DIE*KVR_NPHASE_W-1:0] seq_global_q;
   reg seq_started_q;
   reg [PHASES_PER_DIE-1:0] seq_meas_sel_q;
   reg seq_rank_start_q;
   reg seq_search_start_q;
+  reg seq_shed_start_q;
+  reg seq_median_start_q;
   reg [SKIP_W-1:0] seq_skip_base_q;
   reg [SKIP_W-1:0] seq_skip_limit_q;
   reg [SKIP_W-1:0] seq_timer_q;
@@ -164,11 +188,26 @@ module kvr_seq #(
 
   // COUNT WALK
   reg [7:0] seq_members_q;
+  reg [KVR_NPHASE_W-1:0] seq_active_q;
+  reg [KVR_DIE_W-1:0] seq_leader_q;
   reg seq_next_q;  // count, ranking and search are for a pending configuration
+  reg seq_sum_only_q;  // count for the checksum alone
   reg [KVR_NPHASE_W-1:0] seq_present_q;
   reg [KVR_CHARGE_W-1:0] seq_shortest_q;
   reg [SUM_W-1:0] seq_sum_q;
   reg [SUM_W-1:0] seq_table_sum_q;
+
+  // TABLE TRANSFER AND JOIN
+  reg [MAX_PHASES-1:0] seq_entry_valid_q;
+  reg seq_joining_prev_q;
+  reg seq_sum_due_q;
+  reg seq_add_due_q;
+  reg seq_send_due_q;
+  reg seq_cfg_due_q;
+  reg [KVR_DIE_W-1:0] seq_add_index_q;
+  reg [KVR_NPHASE_W-1:0] seq_add_live_q;  // entries still to append
+  reg seq_send_last_q;  // last entry is in the frame holder
+  reg seq_sent_q;
 
   // RESULTS IN FORCE AND PENDING
   reg seq_done_q;
@@ -197,14 +236,31 @@ module kvr_seq #(
   wire [TABLE_ADDR_W-1:0] seq_search_perm_wr_addr;
   wire [KVR_PHASE_W:0] seq_search_perm_wr;
   wire seq_search_done;
-  wire [ENTRY_W-1:0] seq_table_rd;
+  wire [TABLE_ADDR_W-1:0] seq_shed_rd_addr;
+  wire seq_shed_wr_en;
+  wire [TABLE_ADDR_W-1:0] seq_shed_wr_addr;
+  wire seq_shed_wr;
+  wire seq_shed_done;
+  wire seq_shed_rd;
+  wire [TABLE_ADDR_W-1:0] seq_median_rd_addr;
+  wire seq_median_done;
+  wire [KVR_CHARGE_W-1:0] seq_median_value;
+  wire [ENTRY_W-1:0] seq_table_raw;
   wire [KVR_PHASE_W:0] seq_perm_rd_data;
 
   // START
-  wire seq_start = enum_charge_start_i && !seq_start_prev_q &&
-      ((seq_state_q == SEQ_IDLE) || (seq_state_q == SEQ_DONE) || seq_next_q);
-  wire seq_cfg_start = enum_cfg_start_i && seq_done_q && !seq_start;
-  wire seq_restart = seq_start || seq_cfg_start;
+  wire seq_idle = (seq_state_q == SEQ_IDLE) || (seq_state_q == SEQ_DONE);
+  wire seq_start = enum_charge_start_i && !seq_start_prev_q && (seq_idle || seq_next_q);
+  wire seq_join_rise = enum_joining_i && !seq_joining_prev_q && !seq_start;
+
+  // CONFIGURATION START
+  // A start that arrives while the table is being extended or sent waits
+  // for the end of it, so the frames already promised are all sent.
+  wire seq_table_busy = (seq_state_q == SEQ_MEDIAN) || (seq_state_q == SEQ_APPEND) ||
+      (seq_state_q == SEQ_SEND);
+  wire seq_cfg_take = enum_cfg_start_i && (seq_done_q || enum_joining_i) && !seq_start &&
+      !seq_join_rise;
+  wire seq_cfg_defer = seq_cfg_take && seq_table_busy;
 
   // Global numbers of the live local phases, in local index order
   reg [PHASES_PER_DIE*KVR_NPHASE_W-1:0] seq_global_start;
@@ -239,16 +295,72 @@ module kvr_seq #(
   wire [KVR_DIE_W-1:0] seq_rx_owner = seq_rx_skip ? {KVR_DIE_W{1'b0}} :
       rx_id_i[KVR_FID_INDEX_LSB+:KVR_DIE_W];
 
+  // RECEIVED TABLE ENTRIES
+  // An entry restarts a count, ranking or search in progress, and the
+  // computation of a pending configuration even once it is ready, so a
+  // result always belongs to the table as it stands. When idle it starts a
+  // count for the checksum.
+  wire seq_computing = (seq_state_q == SEQ_SHED) || (seq_state_q == SEQ_COUNT) ||
+      (seq_state_q == SEQ_RANK) || (seq_state_q == SEQ_SEARCH) || (seq_state_q == SEQ_PUBLISH);
+  wire seq_rx_table = rx_valid_i && (rx_type_i == KVR_FT_TABLE) &&
+      (seq_done_q || enum_joining_i) && (seq_state_q != SEQ_WALK) && !seq_start && !seq_join_rise;
+  wire [KVR_PHASE_W-1:0] seq_rx_table_phase = rx_payload_i[KVR_PL_TABLE_PHASE_LSB+:KVR_PHASE_W];
+  wire [KVR_NPHASE_W-1:0] seq_rx_table_count = {1'b0, seq_rx_table_phase} + 1'b1;
+  wire [KVR_CHARGE_W-1:0] seq_rx_table_time = rx_payload_i[KVR_PL_TABLE_TIME_LSB+:KVR_CHARGE_W];
+  wire seq_rx_table_last = rx_payload_i[KVR_PL_TABLE_LAST];
+  wire seq_recompute = seq_rx_table && (seq_computing || seq_idle) && !seq_cfg_take;
+  wire seq_serve = seq_idle && !seq_start && !seq_join_rise && !seq_cfg_take && !seq_recompute;
+  wire seq_serve_add = seq_serve && seq_add_due_q;
+  wire seq_serve_sum = seq_serve && !seq_add_due_q && seq_sum_due_q;
+  wire seq_serve_send = seq_serve && !seq_add_due_q && !seq_sum_due_q && seq_send_due_q;
+  wire seq_serve_cfg = seq_serve && !seq_add_due_q && !seq_sum_due_q && !seq_send_due_q &&
+      seq_cfg_due_q;
+  wire seq_cfg_start = (seq_cfg_take && !seq_cfg_defer) || seq_serve_cfg;
+  // SWITCH
+  wire seq_move = dpwm_frame_start_i && seq_next_ready_q && (enum_cfg_switch_i || seq_late_q);
+  wire seq_switch_early = dpwm_frame_start_i && enum_cfg_switch_i && seq_cfg_pending_q &&
+      !seq_next_ready_q;
+
+  wire seq_preempt = seq_start || seq_join_rise || seq_cfg_start || seq_recompute;
+  wire seq_renew = seq_recompute && (seq_next_q || (seq_cfg_pending_q && !seq_move));
+
+  // JOIN ADD
+  wire seq_append_room = seq_phases_q != MAX_PHASES[KVR_NPHASE_W-1:0];
+  wire seq_append_end = (seq_state_q == SEQ_APPEND) &&
+      ((seq_add_live_q == {KVR_NPHASE_W{1'b0}}) || !seq_append_room);
+  wire seq_append_write = (seq_state_q == SEQ_APPEND) && !seq_append_end && !seq_rx_table;
+
+  // TABLE SENDING
+  wire seq_send = seq_state_q == SEQ_SEND;
+  wire seq_load_table = seq_send && !seq_tx_req_q && !seq_send_last_q &&
+      (seq_phases_q != {KVR_NPHASE_W{1'b0}});
+  wire seq_send_finish = seq_send && ((seq_phases_q == {KVR_NPHASE_W{1'b0}}) ||
+                                      (seq_send_last_q && seq_tx_req_q && tx_done_i));
+
   // TABLE ENTRY OF THE CONFIGURATION
-  // A phase of a die outside the member map reads as absent.
+  // A phase of a die outside the member map, or one that the active count
+  // sheds, reads as absent.
+  wire [TABLE_ADDR_W-1:0] seq_table_rd_addr =
+      ((seq_state_q == SEQ_COUNT) || seq_send) ? seq_phase_q[TABLE_ADDR_W-1:0] :
+      (seq_state_q == SEQ_SEARCH) ? seq_search_time_addr :
+      (seq_state_q == SEQ_SHED) ? seq_shed_rd_addr :
+      (seq_state_q == SEQ_MEDIAN) ? seq_median_rd_addr : seq_rank_rd_addr;
+  wire [ENTRY_W-1:0] seq_table_rd = seq_entry_valid_q[seq_table_rd_addr] ? seq_table_raw :
+      {{KVR_DIE_W{1'b0}}, KVR_CHARGE_ABSENT};
   wire [KVR_DIE_W-1:0] seq_table_owner = seq_table_rd[KVR_CHARGE_W+:KVR_DIE_W];
   wire [KVR_CHARGE_W-1:0] seq_table_time = seq_table_rd[KVR_CHARGE_W-1:0];
-  wire [KVR_CHARGE_W-1:0] seq_member_time = seq_members_q[seq_table_owner] ? seq_table_time :
-      KVR_CHARGE_ABSENT;
+  wire seq_member = seq_members_q[seq_table_owner] && !(seq_next_q && seq_shed_rd);
+  wire [KVR_CHARGE_W-1:0] seq_member_time = seq_member ? seq_table_time : KVR_CHARGE_ABSENT;
   wire seq_member_present = seq_member_time != KVR_CHARGE_ABSENT;
-  wire [TABLE_ADDR_W-1:0] seq_table_rd_addr = (seq_state_q == SEQ_COUNT) ?
-      seq_phase_q[TABLE_ADDR_W-1:0] : (seq_state_q == SEQ_SEARCH) ? seq_search_time_addr :
-      seq_rank_rd_addr;
+  wire seq_count_end = !seq_preempt && (seq_state_q == SEQ_COUNT) && (seq_phase_q == seq_phases_q);
+
+  // TABLE WRITE
+  wire seq_table_wr_en = seq_advance || seq_rx_table || seq_append_write;
+  wire [TABLE_ADDR_W-1:0] seq_table_wr_addr = seq_advance ? seq_phase_q[TABLE_ADDR_W-1:0] :
+      seq_rx_table ? seq_rx_table_phase[TABLE_ADDR_W-1:0] : seq_phases_q[TABLE_ADDR_W-1:0];
+  wire [ENTRY_W-1:0] seq_table_wr_data = seq_advance ? {seq_rx_owner, seq_rx_time} :
+      seq_rx_table ? {rx_id_i[KVR_FID_INDEX_LSB+:KVR_DIE_W], seq_rx_table_time} :
+      {seq_add_index_q, seq_median_value};
 
   // LOCAL MEASUREMENT
   wire seq_meas_start = (seq_state_q == SEQ_WALK) && (|seq_local_match) && !seq_started_q &&
@@ -297,15 +409,15 @@ module kvr_seq #(
       seq_phases_q <= {KVR_NPHASE_W{1'b0}};
       seq_last_q <= {KVR_NPHASE_W{1'b0}};
       seq_phase_q <= {KVR_NPHASE_W{1'b0}};
-      seq_live_q <= {PHASES_PER_DIE{1'b0}};
-      seq_global_q <= {(PHASES_PER_DIE * KVR_NPHASE_W) {1'b0}};
       seq_started_q <= 1'b0;
       seq_meas_sel_q <= {PHASES_PER_DIE{1'b0}};
       seq_rank_start_q <= 1'b0;
       seq_search_start_q <= 1'b0;
+      seq_shed_start_q <= 1'b0;
+      seq_median_start_q <= 1'b0;
       seq_publish_q <= {(LOCAL_W + 1) {1'b0}};
-      seq_members_q <= 8'h00;
       seq_next_q <= 1'b0;
+      seq_sum_only_q <= 1'b0;
       seq_present_q <= {KVR_NPHASE_W{1'b0}};
       seq_shortest_q <= {KVR_CHARGE_W{1'b0}};
       seq_sum_q <= SUM_INIT;
@@ -313,33 +425,60 @@ module kvr_seq #(
       seq_start_prev_q   <= enum_charge_start_i;
       seq_rank_start_q   <= 1'b0;
       seq_search_start_q <= 1'b0;
+      seq_shed_start_q   <= 1'b0;
+      seq_median_start_q <= 1'b0;
 
       if (seq_meas_start) begin
         seq_started_q  <= 1'b1;
         seq_meas_sel_q <= seq_local_match;
       end
 
+      if (seq_rx_table) begin
+        if (seq_rx_table_last || (seq_rx_table_count > seq_phases_q)) begin
+          seq_phases_q <= seq_rx_table_count;
+        end
+      end
+
+      if (seq_start || seq_cfg_start || seq_recompute || seq_serve_sum || seq_append_end) begin
+        seq_present_q <= {KVR_NPHASE_W{1'b0}};
+        seq_shortest_q <= KVR_CHARGE_ABSENT;
+        seq_sum_q <= SUM_INIT;
+      end
+
       if (seq_start) begin
         seq_phases_q <= enum_phases_i;
         seq_last_q <= enum_phases_i - 1'b1;
         seq_phase_q <= {KVR_NPHASE_W{1'b0}};
-        seq_live_q <= enum_live_mask_i;
-        seq_global_q <= seq_global_start;
         seq_started_q <= 1'b0;
-        seq_members_q <= 8'hff;
         seq_next_q <= 1'b0;
+        seq_sum_only_q <= 1'b0;
         seq_state_q <= (enum_phases_i == {KVR_NPHASE_W{1'b0}}) ? SEQ_COUNT : SEQ_WALK;
-      end else if (seq_cfg_start) begin
-        seq_phase_q <= {KVR_NPHASE_W{1'b0}};
-        seq_members_q <= seq_members_in;
+      end else if (seq_join_rise) begin
+        seq_phases_q <= {KVR_NPHASE_W{1'b0}};
+        seq_next_q <= 1'b0;
+        seq_sum_only_q <= 1'b0;
+        seq_state_q <= seq_done_q ? SEQ_DONE : SEQ_IDLE;
+      end else if (seq_cfg_start || seq_renew) begin
         seq_next_q <= 1'b1;
+        seq_sum_only_q <= 1'b0;
+        seq_shed_start_q <= 1'b1;
+        seq_state_q <= SEQ_SHED;
+      end else if (seq_recompute) begin
+        seq_phase_q <= {KVR_NPHASE_W{1'b0}};
+        if (seq_idle) begin
+          seq_sum_only_q <= 1'b1;
+        end
         seq_state_q <= SEQ_COUNT;
-      end
-
-      if (seq_restart) begin
-        seq_present_q <= {KVR_NPHASE_W{1'b0}};
-        seq_shortest_q <= KVR_CHARGE_ABSENT;
-        seq_sum_q <= SUM_INIT;
+      end else if (seq_serve_add) begin
+        seq_median_start_q <= 1'b1;
+        seq_state_q <= SEQ_MEDIAN;
+      end else if (seq_serve_sum) begin
+        seq_phase_q <= {KVR_NPHASE_W{1'b0}};
+        seq_sum_only_q <= 1'b1;
+        seq_state_q <= SEQ_COUNT;
+      end else if (seq_serve_send) begin
+        seq_phase_q <= {KVR_NPHASE_W{1'b0}};
+        seq_state_q <= SEQ_SEND;
       end else begin
         case (seq_state_q)
           SEQ_WALK: begin
@@ -353,12 +492,24 @@ module kvr_seq #(
             end
           end
 
+          SEQ_SHED: begin
+            if (seq_shed_done && !seq_shed_start_q) begin
+              seq_phase_q <= {KVR_NPHASE_W{1'b0}};
+              seq_state_q <= SEQ_COUNT;
+            end
+          end
+
           // present phases, shortest time and checksum, one entry a cycle
           SEQ_COUNT: begin
             seq_phase_q <= seq_phase_q + 1'b1;
-            if (seq_phase_q == seq_phases_q) begin
-              seq_rank_start_q <= 1'b1;
-              seq_state_q <= SEQ_RANK;
+            if (seq_count_end) begin
+              if (seq_sum_only_q) begin
+                seq_sum_only_q <= 1'b0;
+                seq_state_q <= seq_done_q ? SEQ_DONE : SEQ_IDLE;
+              end else begin
+                seq_rank_start_q <= 1'b1;
+                seq_state_q <= SEQ_RANK;
+              end
             end else begin
               seq_sum_q <= seq_sum_entry(seq_sum_q, seq_table_rd);
               if (seq_member_present) begin
@@ -371,7 +522,7 @@ module kvr_seq #(
           end
 
           SEQ_RANK: begin
-            if (seq_rank_done) begin
+            if (seq_rank_done && !seq_rank_start_q) begin
               if (seq_present_q == {KVR_NPHASE_W{1'b0}}) begin
                 seq_publish_q <= {(LOCAL_W + 1) {1'b0}};
                 seq_state_q   <= SEQ_PUBLISH;
@@ -383,7 +534,7 @@ module kvr_seq #(
           end
 
           SEQ_SEARCH: begin
-            if (seq_search_done) begin
+            if (seq_search_done && !seq_search_start_q) begin
               seq_publish_q <= {(LOCAL_W + 1) {1'b0}};
               seq_state_q   <= SEQ_PUBLISH;
             end
@@ -397,9 +548,120 @@ module kvr_seq #(
             end
           end
 
+          SEQ_MEDIAN: begin
+            if (seq_median_done && !seq_median_start_q) begin
+              seq_state_q <= SEQ_APPEND;
+            end
+          end
+
+          // entries of the new die, then the checksum
+          SEQ_APPEND: begin
+            if (seq_append_end) begin
+              seq_phase_q <= {KVR_NPHASE_W{1'b0}};
+              seq_sum_only_q <= 1'b1;
+              seq_state_q <= SEQ_COUNT;
+            end else if (seq_append_write) begin
+              seq_phases_q <= seq_phases_q + 1'b1;
+            end
+          end
+
+          SEQ_SEND: begin
+            if (seq_load_table) begin
+              seq_phase_q <= seq_phase_q + 1'b1;
+            end
+            if (seq_send_finish) begin
+              seq_state_q <= SEQ_DONE;
+            end
+          end
+
           default: begin
           end
         endcase
+      end
+    end
+  end
+
+  // TABLE TRANSFER AND JOIN REQUESTS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_entry_valid_q <= {MAX_PHASES{1'b0}};
+      seq_joining_prev_q <= 1'b0;
+      seq_sum_due_q <= 1'b0;
+      seq_add_due_q <= 1'b0;
+      seq_send_due_q <= 1'b0;
+      seq_cfg_due_q <= 1'b0;
+      seq_add_index_q <= {KVR_DIE_W{1'b0}};
+      seq_add_live_q <= {KVR_NPHASE_W{1'b0}};
+      seq_send_last_q <= 1'b0;
+      seq_sent_q <= 1'b0;
+      seq_members_q <= 8'h00;
+      seq_active_q <= {KVR_NPHASE_W{1'b0}};
+      seq_leader_q <= {KVR_DIE_W{1'b0}};
+      seq_live_q <= {PHASES_PER_DIE{1'b0}};
+      seq_global_q <= {(PHASES_PER_DIE * KVR_NPHASE_W) {1'b0}};
+    end else begin
+      seq_joining_prev_q <= enum_joining_i;
+      seq_sent_q <= seq_send_finish;
+
+      if (seq_table_wr_en) begin
+        seq_entry_valid_q[seq_table_wr_addr] <= 1'b1;
+      end
+
+      // configuration of the computation
+      if (seq_start || seq_join_rise || seq_cfg_take) begin
+        seq_live_q   <= enum_live_mask_i;
+        seq_global_q <= seq_global_start;
+      end
+      if (seq_start) begin
+        seq_members_q <= 8'hff;
+      end else if (seq_cfg_take) begin
+        seq_members_q <= seq_members_in;
+        seq_active_q  <= enum_cfg_active_i;
+        seq_leader_q  <= enum_cfg_leader_i;
+      end
+
+      // requests wait until the sequencer is done
+      if (enum_join_add_i && seq_done_q) begin
+        seq_add_due_q   <= 1'b1;
+        seq_add_index_q <= enum_join_index_i;
+        seq_add_live_q  <= enum_join_live_i;
+      end else if (seq_serve_add) begin
+        seq_add_due_q <= 1'b0;
+      end
+      if (seq_append_write) begin
+        seq_add_live_q <= seq_add_live_q - 1'b1;
+      end
+      if (enum_table_send_i && seq_done_q) begin
+        seq_send_due_q <= 1'b1;
+      end else if (seq_serve_send) begin
+        seq_send_due_q <= 1'b0;
+      end
+      if (seq_rx_table && !seq_recompute) begin
+        seq_sum_due_q <= 1'b1;
+      end else if (seq_serve_sum || seq_cfg_start) begin
+        seq_sum_due_q <= 1'b0;
+      end
+      if (seq_cfg_defer) begin
+        seq_cfg_due_q <= 1'b1;
+      end else if (seq_cfg_start) begin
+        seq_cfg_due_q <= 1'b0;
+      end
+      if (seq_load_table && (seq_phase_q == seq_phases_q - 1'b1)) begin
+        seq_send_last_q <= 1'b1;
+      end else if (seq_send_finish) begin
+        seq_send_last_q <= 1'b0;
+      end
+
+      // a die that takes a grant starts from an empty table
+      if (seq_join_rise) begin
+        seq_entry_valid_q <= {MAX_PHASES{1'b0}};
+        seq_sum_due_q <= 1'b1;
+      end
+      if (seq_start || seq_join_rise) begin
+        seq_add_due_q   <= 1'b0;
+        seq_send_due_q  <= 1'b0;
+        seq_cfg_due_q   <= 1'b0;
+        seq_send_last_q <= 1'b0;
       end
     end
   end
@@ -441,6 +703,13 @@ module kvr_seq #(
       if (tx_done_i) begin
         seq_tx_req_q <= 1'b0;
       end
+    end else if (seq_load_table) begin
+      seq_tx_req_q <= 1'b1;
+      seq_tx_type_q <= KVR_FT_TABLE;
+      seq_tx_id_q <= {seq_table_owner, enum_epoch_i};
+      seq_tx_payload_q <= {
+        seq_phase_q[KVR_PHASE_W-1:0], seq_table_time, seq_phase_q == seq_phases_q - 1'b1
+      };
     end else if (seq_load_charge || seq_load_skip) begin
       seq_tx_req_q <= 1'b1;
       seq_tx_type_q <= seq_load_charge ? KVR_FT_CHARGE : KVR_FT_SKIP;
@@ -453,10 +722,7 @@ module kvr_seq #(
 
   // LOCAL CHARGE TIMES AND SLOTS
   wire seq_publish = seq_state_q == SEQ_PUBLISH;
-  wire seq_publish_end = seq_publish && (seq_publish_q == PUBLISH_LAST);
-  wire seq_move = dpwm_frame_start_i && seq_next_ready_q && (enum_cfg_switch_i || seq_late_q);
-  wire seq_switch_early = dpwm_frame_start_i && enum_cfg_switch_i && seq_cfg_pending_q &&
-      !seq_next_ready_q;
+  wire seq_publish_end = seq_publish && (seq_publish_q == PUBLISH_LAST) && !seq_preempt;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -475,7 +741,11 @@ module kvr_seq #(
         if (seq_advance && seq_local_match[ph]) begin
           seq_local_charge_q[ph*KVR_CHARGE_W+:KVR_CHARGE_W] <= seq_rx_time;
         end
-        if (seq_publish && (seq_publish_phase == ph[LOCAL_W-1:0])) begin
+        if (seq_rx_table && seq_live_q[ph] &&
+            (seq_global_q[ph*KVR_NPHASE_W+:KVR_NPHASE_W] == {1'b0, seq_rx_table_phase})) begin
+          seq_local_charge_q[ph*KVR_CHARGE_W+:KVR_CHARGE_W] <= seq_rx_table_time;
+        end
+        if (seq_publish && !seq_preempt && (seq_publish_phase == ph[LOCAL_W-1:0])) begin
           if (seq_next_q) begin
             seq_next_slot_q[ph*KVR_PHASE_W+:KVR_PHASE_W] <= seq_perm_rd_data[KVR_PHASE_W-1:0];
             seq_next_slot_valid_q[ph] <= seq_perm_rd_data[KVR_PHASE_W] && seq_live_q[ph] &&
@@ -518,12 +788,15 @@ module kvr_seq #(
       seq_next_ready_q <= 1'b0;
       seq_cfg_pending_q <= 1'b0;
       seq_late_q <= 1'b0;
-    end else if (seq_cfg_start) begin
+    end else if (seq_join_rise || seq_cfg_take) begin
       seq_next_ready_q <= 1'b0;
-      seq_cfg_pending_q <= 1'b1;
+      seq_cfg_pending_q <= seq_cfg_take;
       seq_late_q <= 1'b0;
     end else begin
-      if ((seq_state_q == SEQ_COUNT) && (seq_phase_q == seq_phases_q) && !seq_next_q) begin
+      if (seq_renew) begin
+        seq_next_ready_q <= 1'b0;
+      end
+      if (seq_count_end) begin
         seq_table_sum_q <= seq_sum_q;
       end
       if (seq_publish_end) begin
@@ -536,6 +809,7 @@ module kvr_seq #(
         end
       end
       if (seq_move) begin
+        seq_done_q <= 1'b1;
         seq_phases_out_q <= seq_next_phases_q;
         seq_next_ready_q <= 1'b0;
         seq_cfg_pending_q <= 1'b0;
@@ -572,11 +846,59 @@ module kvr_seq #(
   ) u_charge_table (
       .clk         (clk),
       .rst_n       (rst_n),
-      .rf_wr_en_i  (seq_advance),
-      .rf_wr_addr_i(seq_phase_q[TABLE_ADDR_W-1:0]),
-      .rf_wr_data_i({seq_rx_owner, seq_rx_time}),
+      .rf_wr_en_i  (seq_table_wr_en),
+      .rf_wr_addr_i(seq_table_wr_addr),
+      .rf_wr_data_i(seq_table_wr_data),
       .rf_rd_addr_i(seq_table_rd_addr),
-      .rf_rd_data_o(seq_table_rd)
+      .rf_rd_data_o(seq_table_raw)
+  );
+
+  kvr_seq_shed #(
+      .MAX_PHASES(MAX_PHASES),
+      .ADDR_W    (TABLE_ADDR_W)
+  ) u_shed (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .shed_start_i   (seq_shed_start_q),
+      .shed_phases_i  (seq_phases_q),
+      .shed_members_i (seq_members_q),
+      .shed_leader_i  (seq_leader_q),
+      .shed_active_i  (seq_active_q),
+      .shed_rd_addr_o (seq_shed_rd_addr),
+      .shed_rd_owner_i(seq_table_owner),
+      .shed_rd_time_i (seq_table_time),
+      .shed_wr_en_o   (seq_shed_wr_en),
+      .shed_wr_addr_o (seq_shed_wr_addr),
+      .shed_wr_shed_o (seq_shed_wr),
+      .shed_done_o    (seq_shed_done)
+  );
+
+  // SHED TABLE, one bit for each global phase of the pending configuration
+  kvr_regfile #(
+      .WIDTH (1),
+      .DEPTH (MAX_PHASES),
+      .ADDR_W(TABLE_ADDR_W)
+  ) u_shed_table (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rf_wr_en_i  (seq_shed_wr_en && (seq_state_q == SEQ_SHED)),
+      .rf_wr_addr_i(seq_shed_wr_addr),
+      .rf_wr_data_i(seq_shed_wr),
+      .rf_rd_addr_i(seq_table_rd_addr),
+      .rf_rd_data_o(seq_shed_rd)
+  );
+
+  kvr_seq_median #(
+      .ADDR_W(TABLE_ADDR_W)
+  ) u_median (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .median_start_i  (seq_median_start_q),
+      .median_phases_i (seq_phases_q),
+      .median_rd_addr_o(seq_median_rd_addr),
+      .median_rd_time_i(seq_table_time),
+      .median_done_o   (seq_median_done),
+      .median_value_o  (seq_median_value)
   );
 
   kvr_seq_rank #(
@@ -603,7 +925,7 @@ module kvr_seq #(
       .clk                  (clk),
       .rst_n                (rst_n),
       .search_start_i       (seq_search_start_q),
-      .search_clear_i       (seq_restart),
+      .search_clear_i       (seq_preempt),
       .search_phases_i      (seq_phases_q),
       .search_present_i     (seq_present_q),
       .search_shortest_i    (seq_shortest_q),
@@ -621,7 +943,7 @@ module kvr_seq #(
   // PERMUTATION, slot and valid bit of each global phase
   wire seq_perm_search = seq_state_q == SEQ_SEARCH;
   wire seq_perm_wr_en = seq_perm_search ? seq_search_perm_wr_en :
-      (seq_rank_wr_en && (seq_state_q == SEQ_RANK));
+      (seq_rank_wr_en && (seq_state_q == SEQ_RANK) && !seq_rank_start_q);
   wire [TABLE_ADDR_W-1:0] seq_perm_wr_addr = seq_perm_search ? seq_search_perm_wr_addr :
       seq_rank_wr_addr;
   wire [KVR_PHASE_W:0] seq_perm_wr_data = seq_perm_search ? seq_search_perm_wr :
@@ -660,5 +982,6 @@ module kvr_seq #(
   assign seq_next_slot_o = seq_next_slot_q;
   assign seq_next_slot_valid_o = seq_next_slot_valid_q;
   assign seq_next_ready_o = seq_next_ready_q;
+  assign seq_table_sent_o = seq_sent_q;
 
 endmodule

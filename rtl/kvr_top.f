@@ -25,6 +25,8 @@ rtl/kvr_seq_meas.v
 rtl/kvr_seq_rank.v
 rtl/kvr_seq_cost.v
 rtl/kvr_seq_search.v
+rtl/kvr_seq_shed.v
+rtl/kvr_seq_median.v
 rtl/kvr_seq.v
 rtl/kvr_regs.v
 rtl/kvr_prot.v

@@ -227,6 +227,10 @@ module kvr_top #(
   wire [P-1:0] seq_next_slot_valid;
   wire seq_next_ready;
   wire [KVR_TABLE_SUM_W-1:0] seq_table_sum;
+  // The enumeration takes the end of a table transfer once join is in.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire seq_table_sent;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   wire [P-1:0] prot_cut;
   wire [P-1:0] prot_phase_fault;
@@ -541,6 +545,14 @@ module kvr_top #(
       .enum_cfg_start_i     (enum_cfg_start),
       .enum_cfg_members_i   (enum_cfg_members),
       .enum_cfg_switch_i    (enum_cfg_switch),
+      .enum_cfg_active_i    ({KVR_NPHASE_W{1'b0}}),
+      .enum_cfg_leader_i    (enum_index),
+      .enum_table_send_i    (1'b0),
+      .enum_joining_i       (1'b0),
+      .enum_join_add_i      (1'b0),
+      .enum_join_index_i    ({KVR_DIE_W{1'b0}}),
+      .enum_join_live_i     ({KVR_NPHASE_W{1'b0}}),
+      .seq_table_sent_o     (seq_table_sent),
       .seq_charge_o         (seq_charge),
       .seq_discharge_o      (seq_discharge),
       .seq_done_o           (seq_done),
