@@ -242,9 +242,10 @@ def slots_of(order):
     return slots
 
 
-def search_table(table, duty=DUTY_NOMINAL, pass_limit=PASS_LIMIT):
-    """Slot of every global phase, None for an absent one."""
-    present = [phase for phase, time in enumerate(table) if time != CHARGE_ABSENT]
+def search_table(table, duty=DUTY_NOMINAL, pass_limit=PASS_LIMIT, active=None):
+    """Slot of every global phase, None for an absent or shed one."""
+    present = [phase for phase, time in enumerate(table)
+               if time != CHARGE_ABSENT and (active is None or phase in active)]
     slots = [None] * len(table)
     if not present:
         return slots
@@ -252,6 +253,41 @@ def search_table(table, duty=DUTY_NOMINAL, pass_limit=PASS_LIMIT):
     for slot, local in enumerate(order):
         slots[present[local]] = slot
     return slots
+
+
+# ACTIVE SET
+def local_indices(table, owners, members):
+    """Position of each live phase among the live phases of its die."""
+    seen = {}
+    local = [None] * len(table)
+    for phase, (time, owner) in enumerate(zip(table, owners)):
+        if time != CHARGE_ABSENT and owner in members:
+            local[phase] = seen.get(owner, 0)
+            seen[owner] = local[phase] + 1
+    return local
+
+
+def shed_order(table, owners, members, leader):
+    """Live phases of the members, first shed first."""
+    local = local_indices(table, owners, members)
+    live = [phase for phase in range(len(table)) if local[phase] is not None]
+    return sorted(live, key=lambda phase: (local[phase], owners[phase] == leader, owners[phase]),
+                  reverse=True)
+
+
+def active_set(table, owners, members, leader, active):
+    """Phases that stay active for the active count (0 keeps every live phase)."""
+    order = shed_order(table, owners, members, leader)
+    shed = 0 if active == 0 or active >= len(order) else len(order) - active
+    return set(order[shed:])
+
+
+def median_time(table):
+    """Lower median of the present charge times, the absent code without one."""
+    present = sorted((time, phase) for phase, time in enumerate(table) if time != CHARGE_ABSENT)
+    if not present:
+        return CHARGE_ABSENT
+    return present[(len(present) - 1) // 2][0]
 
 
 # CYCLE COUNT
@@ -267,6 +303,10 @@ def search_cycles(phases, pass_limit=PASS_LIMIT, duty=None):
 
 def rank_cycles(phases):
     return phases * (phases + 3)
+
+
+def shed_cycles(phases, max_phases=32):
+    return 2 * phases + max_phases + 4
 
 
 # STUDY

@@ -137,3 +137,63 @@ def test_cycle_counts():
     assert model.walk_cycles(8) == 7 + 16 + 4
     assert model.search_cycles(8) == (2 + 3 * 28) * 27
     assert model.search_cycles(32) == (2 + 3 * 496) * 99
+
+
+# ACTIVE SET
+def stack_table(live_counts, time=4192):
+    """Table of dies whose live phases take consecutive global numbers."""
+    table, owners = [], []
+    for die, count in enumerate(live_counts):
+        table += [time + 16 * len(table) for _ in range(count)]
+        owners += [die] * count
+    return table, owners
+
+
+def test_shed_order_takes_highest_local_index_first():
+    table, owners = stack_table([4, 2, 3])
+    # local 3 of die 0, local 2 of dies 2 and 0, then local 1 with the leader first
+    order = model.shed_order(table, owners, {0, 1, 2}, leader=1)
+    assert order[:6] == [3, 8, 2, 5, 7, 1]
+    assert [owners[phase] for phase in order[6:]] == [1, 2, 0]
+
+
+def test_active_count_zero_and_above_live_keep_every_phase():
+    table, owners = stack_table([4, 4])
+    assert model.active_set(table, owners, {0, 1}, 0, 0) == set(range(8))
+    assert model.active_set(table, owners, {0, 1}, 0, 9) == set(range(8))
+
+
+@pytest.mark.parametrize("leader", [0, 3])
+def test_active_sets_nest_and_spread_over_dies(leader):
+    table, owners = stack_table([4, 4, 4, 4])
+    members = {0, 1, 2, 3}
+    previous = set()
+    for active in range(1, 17):
+        kept = model.active_set(table, owners, members, leader, active)
+        assert len(kept) == active and previous < kept
+        previous = kept
+    # four active phases are the first phase of every die
+    assert model.active_set(table, owners, members, leader, 4) == {0, 4, 8, 12}
+    # the leader's first phase is the first to go at three
+    assert 4 * leader not in model.active_set(table, owners, members, leader, 3)
+
+
+def test_active_set_skips_absent_phases_and_other_dies():
+    table, owners = stack_table([3, 3])
+    table[1] = model.CHARGE_ABSENT
+    # die 0 keeps local indices 0 and 1 on global phases 0 and 2
+    assert model.local_indices(table, owners, {0, 1}) == [0, None, 1, 0, 1, 2]
+    assert model.active_set(table, owners, {0}, 0, 1) == {0}
+    slots = model.search_table(table, active=model.active_set(table, owners, {0, 1}, 1, 3))
+    assert sorted(slot for slot in slots if slot is not None) == [0, 1, 2]
+    assert slots[1] is None and slots[5] is None
+
+
+@pytest.mark.parametrize("table, median", [
+    ([500, 300, 400], 400),
+    ([500, 300, 400, 600], 400),
+    ([500, model.CHARGE_ABSENT, 300], 300),
+    ([model.CHARGE_ABSENT], model.CHARGE_ABSENT),
+])
+def test_median_is_the_lower_middle(table, median):
+    assert model.median_time(table) == median
