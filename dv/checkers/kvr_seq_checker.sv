@@ -27,6 +27,7 @@ module kvr_seq_checker #(
     input logic dpwm_frame_start_i,
     input logic enum_cfg_start_i,
     input logic enum_cfg_switch_i,
+    input logic enum_joining_i,
     input logic [NPHASE_W-1:0] seq_next_phases_o,
     input logic [PHASES_PER_DIE*PHASE_W-1:0] seq_next_slot_o,
     input logic [PHASES_PER_DIE-1:0] seq_next_slot_valid_o,
@@ -37,7 +38,15 @@ module kvr_seq_checker #(
     input logic [NPHASE_W-1:0] seq_present_q,
     input logic seq_perm_wr_en,
     input logic [ADDR_W-1:0] seq_perm_wr_addr,
-    input logic [PHASE_W:0] seq_perm_wr_data
+    input logic [PHASE_W:0] seq_perm_wr_data,
+    // table transfer and active count
+    input logic seq_table_sent_o,
+    input logic [NPHASE_W-1:0] seq_active_q,
+    input logic seq_recompute,
+    input logic seq_computing,
+    input logic seq_cfg_defer,
+    input logic seq_preempt,
+    input logic seq_move
 );
 
   localparam MAX_PHASES = PHASES_PER_DIE * MAX_DIES;
@@ -157,16 +166,13 @@ module kvr_seq_checker #(
 
   // PENDING CONFIGURATION
   logic cfg_seen_q;
-  logic ready_prev_q;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cfg_seen_q   <= 1'b0;
-      ready_prev_q <= 1'b0;
+      cfg_seen_q <= 1'b0;
     end else begin
-      ready_prev_q <= seq_next_ready_o;
       if (enum_charge_start_i) cfg_seen_q <= 1'b0;
-      else if (enum_cfg_start_i && seq_done_o) cfg_seen_q <= 1'b1;
-      else if (!seq_next_ready_o && ready_prev_q) cfg_seen_q <= 1'b0;
+      else if (enum_cfg_start_i && (seq_done_o || enum_joining_i)) cfg_seen_q <= 1'b1;
+      else if (seq_move) cfg_seen_q <= 1'b0;
     end
   end
 
@@ -180,11 +186,11 @@ module kvr_seq_checker #(
 
   property p_ready_held;
     @(posedge clk) disable iff (!rst_n)
-    seq_next_ready_o && !dpwm_frame_start_i && !enum_cfg_start_i && !enum_charge_start_i |=>
-      seq_next_ready_o;
+    seq_next_ready_o && !dpwm_frame_start_i && !enum_cfg_start_i && !enum_charge_start_i &&
+      !seq_preempt |=> seq_next_ready_o;
   endproperty
   assert property (p_ready_held)
-  else $error("kvr_seq_checker: seq_next_ready_o fell outside a frame start");
+  else $error("kvr_seq_checker: seq_next_ready_o fell outside a frame start or restart");
 
   property p_switch_takes_next;
     @(posedge clk) disable iff (!rst_n)
@@ -216,6 +222,38 @@ module kvr_seq_checker #(
   cover property (c_switch_early);
   cover_start_superseded :
   cover property (c_start_superseded);
+
+  // TABLE TRANSFER
+  property p_sent_pulse;
+    @(posedge clk) disable iff (!rst_n) seq_table_sent_o |=> !seq_table_sent_o;
+  endproperty
+  assert property (p_sent_pulse)
+  else $error("kvr_seq_checker: seq_table_sent_o high for more than one cycle");
+
+  property p_sent_after_done;
+    @(posedge clk) disable iff (!rst_n) $rose(
+        seq_table_sent_o
+    ) && $past(
+        tx_req_o
+    ) |-> $past(
+        tx_done_i
+    );
+  endproperty
+  assert property (p_sent_after_done)
+  else $error("kvr_seq_checker: table sent while its last frame was still held");
+
+  // ACTIVE COUNT, no more pending slots than A
+  property p_next_within_active;
+    @(posedge clk) disable iff (!rst_n)
+    seq_next_ready_o && (seq_active_q != '0) |-> seq_next_phases_o <= seq_active_q;
+  endproperty
+  assert property (p_next_within_active)
+  else $error("kvr_seq_checker: pending phase count above the active count");
+
+  cover_table_recompute :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_recompute && seq_computing);
+  cover_cfg_deferred :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_cfg_defer);
 
   // SLOTS MOVE ONLY AT A FRAME START
   property p_slots_stable;
@@ -260,6 +298,7 @@ bind kvr_seq kvr_seq_checker #(
     .dpwm_frame_start_i   (dpwm_frame_start_i),
     .enum_cfg_start_i     (enum_cfg_start_i),
     .enum_cfg_switch_i    (enum_cfg_switch_i),
+    .enum_joining_i       (enum_joining_i),
     .seq_next_phases_o    (seq_next_phases_o),
     .seq_next_slot_o      (seq_next_slot_o),
     .seq_next_slot_valid_o(seq_next_slot_valid_o),
@@ -269,5 +308,12 @@ bind kvr_seq kvr_seq_checker #(
     .seq_present_q        (seq_present_q),
     .seq_perm_wr_en       (seq_perm_wr_en),
     .seq_perm_wr_addr     (seq_perm_wr_addr),
-    .seq_perm_wr_data     (seq_perm_wr_data)
+    .seq_perm_wr_data     (seq_perm_wr_data),
+    .seq_table_sent_o     (seq_table_sent_o),
+    .seq_active_q         (seq_active_q),
+    .seq_recompute        (seq_recompute),
+    .seq_computing        (seq_computing),
+    .seq_cfg_defer        (seq_cfg_defer),
+    .seq_preempt          (seq_preempt),
+    .seq_move             (seq_move)
 );

@@ -23,6 +23,7 @@ module tb_seq #(
   localparam TEST_RANDOM = 6;
   localparam TEST_ODD = 7;
   localparam TEST_RESET = 8;
+  localparam TEST_JOIN = 9;
   localparam TEST_UNKNOWN = -1;
 
   string scenario;
@@ -39,6 +40,7 @@ module tb_seq #(
       "random": return TEST_RANDOM;
       "odd": return TEST_ODD;
       "reset": return TEST_RESET;
+      "join": return TEST_JOIN;
       default: return TEST_UNKNOWN;
     endcase
   endfunction
@@ -72,6 +74,17 @@ module tb_seq #(
   int plan_remote_time[32];
   int plan_silent[32];
   int plan_delay[32];
+  logic frame_start;
+  logic [DUTS-1:0] cfg_start;
+  logic [MAX_DIES-1:0] cfg_members;
+  logic cfg_switch;
+  logic [KVR_NPHASE_W-1:0] cfg_active;
+  logic [KVR_DIE_W-1:0] cfg_leader;
+  logic [DUTS-1:0] table_send;
+  logic [DUTS-1:0] joining;
+  logic [DUTS-1:0] join_add;
+  logic [KVR_DIE_W-1:0] join_index;
+  logic [KVR_NPHASE_W-1:0] join_live;
 
   // BUS AND OUTPUT, driven by the models
   logic rx_valid;
@@ -95,6 +108,11 @@ module tb_seq #(
   logic [DUTS-1:0][P*KVR_CHARGE_W-1:0] seq_local_charge;
   logic [DUTS-1:0][KVR_NPHASE_W-1:0] seq_phases;
   logic [DUTS-1:0][7:0] seq_table_sum;
+  logic [DUTS-1:0] table_sent;
+  logic [DUTS-1:0][KVR_NPHASE_W-1:0] seq_next_phases;
+  logic [DUTS-1:0][P*KVR_PHASE_W-1:0] seq_next_slot;
+  logic [DUTS-1:0][P-1:0] seq_next_slot_valid;
+  logic [DUTS-1:0] seq_next_ready;
 
   genvar die;
   generate
@@ -128,10 +146,18 @@ module tb_seq #(
           .tx_done_i            (tx_done[die]),
           .enum_epoch_i         (epoch),
           .ripple_duty_i        (duty),
-          .dpwm_frame_start_i   (1'b0),
-          .enum_cfg_start_i     (1'b0),
-          .enum_cfg_members_i   ({MAX_DIES{1'b0}}),
-          .enum_cfg_switch_i    (1'b0),
+          .dpwm_frame_start_i   (frame_start),
+          .enum_cfg_start_i     (cfg_start[die]),
+          .enum_cfg_members_i   (cfg_members),
+          .enum_cfg_switch_i    (cfg_switch),
+          .enum_cfg_active_i    (cfg_active),
+          .enum_cfg_leader_i    (cfg_leader),
+          .enum_table_send_i    (table_send[die]),
+          .enum_joining_i       (joining[die]),
+          .enum_join_add_i      (join_add[die]),
+          .enum_join_index_i    (join_index),
+          .enum_join_live_i     (join_live),
+          .seq_table_sent_o     (table_sent[die]),
           .seq_charge_o         (seq_charge[die]),
           .seq_discharge_o      (seq_discharge[die]),
           .seq_done_o           (seq_done[die]),
@@ -140,10 +166,10 @@ module tb_seq #(
           .seq_local_charge_o   (seq_local_charge[die]),
           .seq_phases_o         (seq_phases[die]),
           .seq_table_sum_o      (seq_table_sum[die]),
-          .seq_next_phases_o    (),
-          .seq_next_slot_o      (),
-          .seq_next_slot_valid_o(),
-          .seq_next_ready_o     ()
+          .seq_next_phases_o    (seq_next_phases[die]),
+          .seq_next_slot_o      (seq_next_slot[die]),
+          .seq_next_slot_valid_o(seq_next_slot_valid[die]),
+          .seq_next_ready_o     (seq_next_ready[die])
       );
     end
   endgenerate
@@ -161,6 +187,18 @@ module tb_seq #(
   int last_frame_cycle;
   int skips_seen;
   int walk_start_cycle;
+  int edge_count;  // clock edges, free of the negedge ordering
+  always @(posedge clk) edge_count++;
+
+  // TABLE TRANSFER MODEL
+  int table_entries;  // entries of the reference table
+  bit table_expect;
+  int table_sender;
+  int table_seen;
+  int table_sent_count;
+  int table_sum_edge;  // edge after which the receivers' checksums are due
+  logic [DUTS-1:0] table_sum_dies;
+  int done_cycle[DUTS];
 
   task automatic model_fail(input string text);
     model_errors++;
@@ -452,6 +490,32 @@ module tb_seq #(
       endcase
     end
 
+    // TABLE SENT, the cycle after the last frame's done
+    for (int d = 0; d < DUTS; d++) begin
+      if (table_sent[d] && rst_n[d]) begin
+        table_sent_count++;
+        if (!table_expect || d != table_sender) model_fail($sformatf("die %0d table sent", d));
+        else if (table_seen != table_entries)
+          model_fail($sformatf("table sent after %0d of %0d frames", table_seen, table_entries));
+        else if (done_cycle[d] != cycle - 1) model_fail("table sent not the cycle after done");
+      end
+    end
+
+    // TABLE CHECKSUMS OF THE RECEIVERS
+    if (table_expect && edge_count == table_sum_edge) begin
+      for (int d = 0; d < DUTS; d++) begin
+        if (table_sum_dies[d] && seq_table_sum[d] != reference_sum(table_entries))
+          model_fail($sformatf(
+                     "die %0d table sum %02x at the stated edge, expected %02x",
+                     d,
+                     seq_table_sum[d],
+                     reference_sum(
+                         table_entries
+                     )
+                     ));
+      end
+    end
+
     // ARBITRATION AND DELIVERY
     rx_valid = 1'b0;
     tx_done  = '0;
@@ -518,6 +582,30 @@ module tb_seq #(
           end
         end
       endcase
+    end
+
+    for (int d = 0; d < DUTS; d++) if (tx_done[d]) done_cycle[d] = cycle;
+
+    // TABLE FRAMES, in global order from the leader
+    if (rx_valid && rx_type == KVR_FT_TABLE) begin
+      if (!table_expect || table_seen >= table_entries) begin
+        model_fail("TABLE frame not expected");
+      end else begin
+        if (bus_winner != table_sender) model_fail($sformatf("die %0d sent TABLE", bus_winner));
+        if (rx_payload[23:19] != 5'(table_seen) || rx_payload[18:1] != 18'(ref_table[table_seen]) ||
+            rx_id != {3'(ref_owner[table_seen]), epoch} ||
+            rx_payload[0] != (table_seen == table_entries - 1))
+          model_fail($sformatf(
+                     "TABLE frame %0d id %02x payload %06x, expected time %0d owner %0d",
+                     table_seen,
+                     rx_id,
+                     rx_payload,
+                     ref_table[table_seen],
+                     ref_owner[table_seen]
+                     ));
+        table_seen++;
+        if (table_seen == table_entries) table_sum_edge = edge_count + table_entries + 2;
+      end
     end
 
     // REFERENCE WALK
@@ -734,6 +822,132 @@ module tb_seq #(
     rst_n = rst_n | dies;
   endtask
 
+  // JOIN AND COMMITS
+
+  // Append the entries of a new die with the median time of the present ones.
+  task automatic reference_join(input int index, input int live);
+    phase_array_t times;
+    int median;
+    for (int g = 0; g < 32; g++) times[g] = (g < table_entries) ? ref_table[g] : ABSENT;
+    median = median_time(times, table_entries);
+    for (int k = 0; k < live; k++) begin
+      ref_table[table_entries] = median;
+      ref_owner[table_entries] = index;
+      table_entries++;
+    end
+  endtask
+
+  // Slots of the reference table for a member map, active count and leader.
+  task automatic reference_commit(input logic [MAX_DIES-1:0] members, input int active,
+                                  input int leader, output phase_array_t slots,
+                                  output int present, output int latency);
+    phase_array_t times;
+    phase_array_t owners;
+    phase_array_t kept;
+    bit die_member[8];
+    bit member[32];
+    search_result_t result;
+    for (int d = 0; d < 8; d++) die_member[d] = (d < MAX_DIES) ? members[d] : 1'b0;
+    for (int g = 0; g < 32; g++) begin
+      times[g]  = (g < table_entries) ? ref_table[g] : ABSENT;
+      owners[g] = (g < table_entries) ? ref_owner[g] : 0;
+    end
+    kept = active_set(times, owners, die_member, leader, active, table_entries);
+    for (int g = 0; g < 32; g++) member[g] = kept[g];
+    slots = search_table(times, member, table_entries, duty, result);
+    present = 0;
+    for (int g = 0; g < 32; g++) present += (slots[g] >= 0);
+    latency = table_entries * (table_entries + 3) + P + 2 + table_entries + 1 +
+        shed_cycles(table_entries, MAX_PHASES);
+    if (present > 0)
+      latency += 3 * table_entries + 15 * present + (result.natural ? table_entries : present) + 7 +
+          result.candidates * walk_cycles(present, duty);
+  endtask
+
+  // Check the pending or the slots in force of some dies against the reference.
+  task automatic check_config(input logic [DUTS-1:0] dies, input bit next,
+                              input phase_array_t slots, input int present, input string what);
+    bit used[32];
+    int g;
+    int slot;
+    bit valid;
+    for (int s = 0; s < 32; s++) used[s] = 0;
+    for (int d = 0; d < DUTS; d++) begin
+      if (!dies[d]) continue;
+      if ((next ? seq_next_phases[d] : seq_phases[d]) != present)
+        fail($sformatf("%s: die %0d phase count %0d, expected %0d", what, d,
+                       next ? seq_next_phases[d] : seq_phases[d], present));
+      for (int p = 0; p < P; p++) begin
+        g = first_phase[d] + local_offset(live_mask[d], p);
+        valid = next ? seq_next_slot_valid[d][p] : seq_slot_valid[d][p];
+        slot = next ? seq_next_slot[d][p*KVR_PHASE_W+:KVR_PHASE_W] :
+            seq_slot[d][p*KVR_PHASE_W+:KVR_PHASE_W];
+        if (!live_mask[d][p] || g >= table_entries) begin
+          if (valid) fail($sformatf("%s: die %0d phase %0d has a slot", what, d, p));
+        end else if (valid != (slots[g] >= 0)) begin
+          fail($sformatf("%s: die %0d phase %0d (global %0d) valid %0b, expected slot %0d", what,
+                         d, p, g, valid, slots[g]));
+        end else if (valid) begin
+          if (slot != slots[g])
+            fail($sformatf("%s: global phase %0d slot %0d, expected %0d", what, g, slot, slots[g]));
+          if (used[slot]) fail($sformatf("%s: slot %0d given twice", what, slot));
+          used[slot] = 1;
+        end
+      end
+    end
+  endtask
+
+  // Commit on every die, check the pending slots and their latency, and switch.
+  task automatic commit_and_switch(input logic [MAX_DIES-1:0] members, input int active,
+                                   input int leader);
+    phase_array_t slots;
+    int present;
+    int latency;
+    int start_edge;
+    int waited;
+    logic [DUTS-1:0] dies;
+    dies = rst_n;
+    reference_commit(members, active, leader, slots, present, latency);
+    cfg_members = members;
+    cfg_active = KVR_NPHASE_W'(active);
+    cfg_leader = KVR_DIE_W'(leader);
+    start_edge = edge_count;
+    cfg_start = dies;
+    @(negedge clk);
+    cfg_start = '0;
+    waited = 0;
+    while ((seq_next_ready & dies) != dies && waited < 400000) begin
+      if ((seq_next_ready & dies) != '0) begin
+        fail($sformatf("dies ready at different cycles, %b of %b", seq_next_ready, dies));
+        break;
+      end
+      @(negedge clk);
+      waited++;
+    end
+    if ((seq_next_ready & dies) != dies) begin
+      fail("pending configuration never ready");
+      return;
+    end
+    if (edge_count - start_edge - 1 != latency)
+      fail($sformatf("ready %0d cycles after the commit start, expected %0d",
+                     edge_count - start_edge - 1, latency));
+    $display("commit members %02x A=%0d leader %0d: %0d of %0d entries active, latency %0d",
+             members, active, leader, present, table_entries, latency);
+    check_config(dies, 1, slots, present, "pending");
+    frame_start = 1'b1;
+    cfg_switch  = 1'b1;
+    @(negedge clk);
+    frame_start = 1'b0;
+    cfg_switch  = 1'b0;
+    check_config(dies, 0, slots, present, "in force");
+    for (int s = 0; s < present; s++) begin
+      bit found;
+      found = 0;
+      for (int g = 0; g < table_entries; g++) found |= (slots[g] == s);
+      if (!found) fail($sformatf("reference leaves slot %0d empty", s));
+    end
+  endtask
+
   // Spread count phases over the dies, each die taking up to P of them.
   task automatic spread_phases(input int count);
     int left;
@@ -769,6 +983,19 @@ module tb_seq #(
     adc_jitter = 1'b0;
     noise_en = 1'b0;
     skip_timing_check = 1'b0;
+    frame_start = 1'b0;
+    cfg_start = '0;
+    cfg_members = '0;
+    cfg_switch = 1'b0;
+    cfg_active = '0;
+    cfg_leader = '0;
+    table_send = '0;
+    joining = '0;
+    join_add = '0;
+    join_index = '0;
+    join_live = '0;
+    table_expect = 0;
+    table_entries = 0;
     clear_plan();
     wait_cycles(5);
     rst_n = '1;
@@ -935,6 +1162,118 @@ module tb_seq #(
         reset_dies(2'b10);
         finish_walk(300000, 0, 2'b01);
         if (skips_seen != P) fail($sformatf("%0d SKIP frames, expected %0d", skips_seen, P));
+      end
+
+      TEST_JOIN: begin
+        // the last die joins a stack that walked without it, once with an
+        // even and once with an odd present count
+        for (walks = 0; walks < 2; walks++) begin
+          int joiner;
+          int first;
+          int live;
+          int active;
+          logic [P-1:0] mask;
+          logic [MAX_DIES-1:0] members;
+          phase_array_t slots;
+          int present;
+          int latency;
+          joiner = DUTS - 1;
+          clear_plan();
+          rst_n[joiner] = 1'b0;
+          first = 0;
+          for (int d = 0; d < joiner; d++) begin
+            mask = '0;
+            while (mask == '0) mask = P'($urandom);
+            place_die(d, first, mask);
+            first += $countones(mask);
+          end
+          phases = 6'(first);
+          if ((first % 2) != walks) plan_samples[$urandom_range(first-1)] = 0;
+          start_walk();
+          finish_walk(400000, 1, ~(DUTS'(1) << joiner));
+          if (ref_present_count() % 2 != walks)
+            fail($sformatf("walk %0d left %0d present phases", walks, ref_present_count()));
+          table_entries = first;
+
+          // grant, join add and table transfer
+          rst_n[joiner] = 1'b1;
+          wait_cycles(3);
+          mask = '0;
+          while (mask == '0) mask = P'($urandom);
+          live = $countones(mask);
+          first_phase[joiner] = 5'(table_entries);
+          live_mask[joiner] = mask;
+          joining[joiner] = 1'b1;
+          wait_cycles(2);
+          reference_join(joiner, live);
+          $display("join of die %0d with %0d phases, median %0d of %0d present", joiner, live,
+                   ref_table[table_entries-1], ref_present_count());
+          table_seen = 0;
+          table_sent_count = 0;
+          table_sender = 0;
+          table_sum_edge = -1;
+          table_sum_dies = '0;
+          for (int d = 1; d < DUTS; d++) table_sum_dies[d] = 1'b1;
+          table_expect = 1;
+          join_index = KVR_DIE_W'(joiner);
+          join_live = KVR_NPHASE_W'(live);
+          join_add[0] = 1'b1;
+          table_send[0] = 1'b1;
+          @(negedge clk);
+          join_add[0] = 1'b0;
+          table_send[0] = 1'b0;
+
+          // On the second join die 1 computes a configuration through the
+          // transfer and die 0 is asked for one while it sends.
+          members = '0;
+          for (int d = 0; d < DUTS; d++) members[d] = 1'b1;
+          active = 1 + $urandom_range(table_entries - 1);
+          if (walks == 1) begin
+            wait (table_seen == 1);
+            table_sum_dies[1] = 1'b0;
+            cfg_members = members;
+            cfg_active = KVR_NPHASE_W'(active);
+            cfg_leader = 3'd0;
+            @(negedge clk);
+            cfg_start[1:0] = 2'b11;
+            @(negedge clk);
+            cfg_start = '0;
+          end
+          while (table_sent_count == 0 && cycle < 150000000) @(negedge clk);
+          wait_cycles(3 * table_entries + 200);
+          if (table_sent_count != 1)
+            fail($sformatf("%0d table sent pulses", table_sent_count));
+          if (table_seen != table_entries)
+            fail($sformatf("%0d TABLE frames, expected %0d", table_seen, table_entries));
+          if (walks == 1) begin
+            while ((seq_next_ready & 2'b11) != 2'b11) @(negedge clk);
+            reference_commit(members, active, 0, slots, present, latency);
+            check_config(2'b11, 1, slots, present, "pending through the transfer");
+          end
+          for (int d = 0; d < DUTS; d++) begin
+            if (seq_table_sum[d] != reference_sum(table_entries))
+              fail($sformatf("die %0d table sum %02x, expected %02x", d, seq_table_sum[d],
+                             reference_sum(table_entries)));
+          end
+          for (int p = 0; p < P; p++) begin
+            if (live_mask[joiner][p] &&
+                seq_local_charge[joiner][p*KVR_CHARGE_W+:KVR_CHARGE_W] != 18'(ref_table[table_entries-1]))
+              fail($sformatf("joiner phase %0d charge time %0d, expected %0d", p,
+                             seq_local_charge[joiner][p*KVR_CHARGE_W+:KVR_CHARGE_W],
+                             ref_table[table_entries-1]));
+          end
+          table_expect = 0;
+
+          // the joiner's first configuration, then shed and member changes
+          commit_and_switch(members, active, $urandom_range(joiner));
+          if (!seq_done[joiner]) fail("joiner not done after its first switch");
+          joining[joiner] = 1'b0;
+          commit_and_switch(members, 0, $urandom_range(joiner));
+          commit_and_switch(members, 1, joiner);
+          members[$urandom_range(joiner)] = 1'b0;
+          commit_and_switch(members, 2 + $urandom_range(4), $urandom_range(joiner));
+          commit_and_switch(members, 40, 0);
+        end
       end
 
       default:

@@ -175,6 +175,66 @@ package tb_seq_model_pkg;
     return slots;
   endfunction
 
+  // ACTIVE SET, 1 for a phase that stays active
+  function automatic phase_array_t active_set(input phase_array_t table_times,
+                                              input phase_array_t owners, input bit members[8],
+                                              input int leader, input int active, input int count);
+    phase_array_t local_index;
+    phase_array_t kept;
+    int seen[8];
+    int order[$];
+    int live;
+    int shed;
+    int best;
+    int key;
+    int best_key;
+    for (int die = 0; die < 8; die++) seen[die] = 0;
+    for (int g = 0; g < 32; g++) begin
+      local_index[g] = -1;
+      kept[g] = 0;
+    end
+    for (int g = 0; g < count; g++) begin
+      if (table_times[g] != ABSENT && members[owners[g]]) begin
+        local_index[g] = seen[owners[g]];
+        seen[owners[g]]++;
+      end
+    end
+    // shed order: highest local index, then the leader, then the highest die
+    live = 0;
+    for (int g = 0; g < count; g++) live += (local_index[g] >= 0);
+    for (int taken = 0; taken < live; taken++) begin
+      best = -1;
+      best_key = -1;
+      for (int g = 0; g < count; g++) begin
+        if (local_index[g] < 0 || kept[g]) continue;
+        key = local_index[g] * 16 + ((owners[g] == leader) ? 8 : 0) + owners[g];
+        if (key > best_key) begin
+          best = g;
+          best_key = key;
+        end
+      end
+      kept[best] = 1;
+      order.push_back(best);
+    end
+    shed = (active == 0 || active >= live) ? 0 : live - active;
+    for (int g = 0; g < 32; g++) kept[g] = 0;
+    for (int k = shed; k < live; k++) kept[order[k]] = 1;
+    return kept;
+  endfunction
+
+  // LOWER MEDIAN of the present charge times
+  function automatic int median_time(input phase_array_t table_times, input int count);
+    int sorted_times[$];
+    for (int g = 0; g < count; g++) if (table_times[g] != ABSENT) sorted_times.push_back(table_times[g]);
+    if (sorted_times.size() == 0) return ABSENT;
+    sorted_times.sort();
+    return sorted_times[(sorted_times.size()-1)/2];
+  endfunction
+
+  function automatic int shed_cycles(input int count, input int max_phases);
+    return 2 * count + max_phases + 4;
+  endfunction
+
   function automatic int walk_cycles(input int count, input int duty);
     return ((count * duty) >> 8) + 2 * count + WALK_LATENCY;
   endfunction

@@ -1,7 +1,6 @@
 module tb_seq_order #(
     parameter PHASES_PER_DIE = 4,
-    parameter MAX_DIES = 8,
-    parameter TEST = 0
+    parameter MAX_DIES = 8
 );
   `include "kvr_widths.vh"
   `include "kvr_frames.vh"
@@ -15,10 +14,7 @@ module tb_seq_order #(
   localparam real TARGET_RATIO = 1.1;
   localparam int WATCHDOG_CYCLES = 30_000_000;
 
-  // SCENARIOS
-  localparam TEST_VECTORS = 0;
-  localparam TEST_COMMIT = 1;
-  localparam TEST_SWEEP = 2;
+  string scenario;
 
   // KINDS OF VECTOR CASE
   localparam KIND_TARGET = 0;
@@ -42,6 +38,8 @@ module tb_seq_order #(
   logic cfg_start;
   logic [MAX_DIES-1:0] cfg_members;
   logic cfg_switch;
+  logic [KVR_NPHASE_W-1:0] cfg_active;
+  logic [KVR_DIE_W-1:0] cfg_leader;
   logic rx_valid;
   logic [KVR_FTYPE_W-1:0] rx_type;
   logic [KVR_FID_W-1:0] rx_id;
@@ -99,6 +97,14 @@ module tb_seq_order #(
           .enum_cfg_start_i     (cfg_start),
           .enum_cfg_members_i   (cfg_members),
           .enum_cfg_switch_i    (cfg_switch),
+          .enum_cfg_active_i    (cfg_active),
+          .enum_cfg_leader_i    (cfg_leader),
+          .enum_table_send_i    (1'b0),
+          .enum_joining_i       (1'b0),
+          .enum_join_add_i      (1'b0),
+          .enum_join_index_i    (3'd0),
+          .enum_join_live_i     (6'd0),
+          .seq_table_sent_o     (),
           .seq_charge_o         (seq_charge[die]),
           .seq_discharge_o      (seq_discharge[die]),
           .seq_done_o           (seq_done[die]),
@@ -423,8 +429,11 @@ module tb_seq_order #(
   endtask
 
   // COMMITS
-  task automatic commit_start(input logic [MAX_DIES-1:0] members);
+  task automatic commit_start(input logic [MAX_DIES-1:0] members, input int active = 0,
+                              input int leader = 0);
     cfg_members = members;
+    cfg_active  = KVR_NPHASE_W'(active);
+    cfg_leader  = KVR_DIE_W'(leader);
     cfg_start   = 1'b1;
     @(negedge clk);
     cfg_start = 1'b0;
@@ -440,17 +449,24 @@ module tb_seq_order #(
 
   // Start a commit, wait for ready and check the pending slots against the model.
   task automatic commit_ready(input logic [MAX_DIES-1:0] members, output phase_array_t expected,
-                              output int present);
+                              output int present, input int active = 0, input int leader = 0);
     bit member[32];
+    bit die_member[8];
+    phase_array_t owners;
+    phase_array_t kept;
     search_result_t result;
     int start_cycle;
     int waited;
+    int latency;
     phase_array_t earlier;
-    for (int g = 0; g < 32; g++) member[g] = members[owner_of(g)];
+    for (int d = 0; d < 8; d++) die_member[d] = (d < MAX_DIES) ? members[d] : 1'b0;
+    for (int g = 0; g < 32; g++) owners[g] = (table_times[g] == ABSENT) ? 0 : owner_of(g);
+    kept = active_set(table_times, owners, die_member, leader, active, table_count);
+    for (int g = 0; g < 32; g++) member[g] = kept[g];
     expected = expected_slots(member, table_count, result, present);
     earlier = read_slots(0);
     start_cycle = cycle;
-    commit_start(members);
+    commit_start(members, active, leader);
     waited = 0;
     while (seq_next_ready != '1 && waited < 400000) begin
       if (seq_next_ready != '0) fail("dies ready at different cycles");
@@ -458,13 +474,11 @@ module tb_seq_order #(
       waited++;
     end
     if (seq_next_ready != '1) fail("pending configuration never ready");
-    if (cycle - start_cycle - 1 != result_latency(table_count, result, present, duty))
+    latency = result_latency(table_count, result, present, duty) +
+        shed_cycles(table_count, MAX_PHASES);
+    if (cycle - start_cycle - 1 != latency)
       fail($sformatf(
-           "ready %0d cycles after the commit start, expected %0d",
-           cycle - start_cycle - 1,
-           result_latency(
-               table_count, result, present, duty
-           )
+           "ready %0d cycles after the commit start, expected %0d", cycle - start_cycle - 1, latency
            ));
     check_slots(read_slots(1), expected, present, "pending slots");
     for (int d = 0; d < DUTS; d++) begin
@@ -544,6 +558,43 @@ module tb_seq_order #(
     end
   endtask
 
+  // ACTIVE SETS
+  // Several active counts, leaders and member maps on each table, each
+  // switched into force.
+  task automatic run_active();
+    phase_array_t expected;
+    int present;
+    int live;
+    int active;
+    int leader;
+    int count;
+    logic [MAX_DIES-1:0] members;
+    for (int walk = 0; walk < 5; walk++) begin
+      count = (walk == 0) ? MAX_PHASES : 2 + $urandom_range(MAX_PHASES - 2);
+      duty  = 8'(DUTY_NOMINAL);
+      draw_table(count, (walk >= 2) ? 5 : 0);
+      initial_walk(count);
+      for (int commit = 0; commit < 6; commit++) begin
+        members = (commit < 2) ? {MAX_DIES{1'b1}} : MAX_DIES'($urandom);
+        live = 0;
+        for (int g = 0; g < count; g++) live += (table_times[g] != ABSENT) && members[owner_of(g)];
+        case (commit)
+          0: active = live;
+          1: active = 1;
+          2: active = 0;
+          3: active = live + 1;
+          default: active = (live > 0) ? 1 + $urandom_range(live - 1) : 0;
+        endcase
+        leader = $urandom_range(MAX_DIES - 1);
+        commit_ready(members, expected, present, active, leader);
+        if (present != ((active == 0 || active > live) ? live : active))
+          fail($sformatf("model kept %0d of %0d live phases for A=%0d", present, live, active));
+        frame(1);
+        check_in_force(expected, present);
+      end
+    end
+  endtask
+
   // BIJECTION AT EVERY COUNT
   task automatic run_sweep();
     for (int count = 1; count <= MAX_PHASES; count++) begin
@@ -575,6 +626,8 @@ module tb_seq_order #(
     cfg_start = 1'b0;
     cfg_members = '0;
     cfg_switch = 1'b0;
+    cfg_active = '0;
+    cfg_leader = '0;
     rx_valid = 1'b0;
     rx_type = '0;
     rx_id = '0;
@@ -583,11 +636,14 @@ module tb_seq_order #(
     rst_n = 1'b1;
     repeat (3) @(negedge clk);
 
-    case (TEST)
-      TEST_VECTORS: run_vectors();
-      TEST_COMMIT: run_commits();
-      TEST_SWEEP: run_sweep();
-      default: fail("unknown test");
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "";
+    case (scenario)
+      "vectors": run_vectors();
+      "commit": run_commits();
+      "sweep": run_sweep();
+      "active": run_active();
+      "": fail("no +scenario=NAME plusarg");
+      default: fail($sformatf("no scenario named %s", scenario));
     endcase
 
     repeat (20) @(negedge clk);
