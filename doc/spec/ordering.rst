@@ -8,6 +8,11 @@ nothing better. The reference model is ``dv/model/ordering.py`` and its
 tests are ``dv/model/test_ordering.py``. The RTL must match the model's
 integer cost and its choice bit for bit.
 
+A pending configuration is searched over its active phases only, and its
+shed phases are treated as absent. The active set follows the shed order of
+:doc:`seq` (section Active set). In the model it is ``active_set``, which
+``search_table`` takes as the set of phases to keep.
+
 Charge time and weights
 -----------------------
 
@@ -183,8 +188,11 @@ count and is not part of the search.
 
 ``make test`` runs ``test_ordering.py`` in about 3 s. It checks the target
 on seeds 1 to 3, the integer cost against the float cost, bijections at 1 to
-32 phases (3 and 31 included), absent phases and equal charge times. The
-2,000-draw run is not in CI.
+32 phases (3 and 31 included), absent phases and equal charge times. It also
+checks the shed order on a stack of uneven dies, active sets that grow by one
+phase at a time with A, the first phase of every die being the last to go,
+absent phases and non-members left out of the local index, and the lower
+median. The 2,000-draw run is not in CI.
 
 The RTL is compared with the model by ``seq_order_vectors`` on the 150 draws
 of seeds 1 to 3. Every permutation equals the model's, so the worst ratio to

@@ -93,8 +93,10 @@ Count, ranking and slots
 After the frame for N - 1 the sequencer walks the table once, one entry a
 cycle. It counts the present phases (M), finds the shortest present time and
 forms the table checksum. A phase is present when its time is not the absent
-code and its owner die is in the member set. At start-up the member set is
-every die, and for a pending configuration it is ``enum_cfg_members_i``.
+code, its owner die is in the member set and it is not shed. At start-up the
+member set is every die and no phase is shed. For a pending configuration the
+member set is ``enum_cfg_members_i`` and the shed phases follow from the
+active count (section Active set).
 
 The table is then ranked. The key of phase g is the charge time with g below
 it, so equal times order by global index, the lower index first. The absent
@@ -145,14 +147,16 @@ count.
 Pending configuration
 ---------------------
 
-A configuration commit computes the permutation of its member set while the
-old one stays in force. A pulse on ``enum_cfg_start_i`` while
-``seq_done_o`` is high takes the member map and runs the count, ranking,
-search and copy again on the stored table. The local results go to
-``seq_next_slot_o`` and ``seq_next_slot_valid_o``, M goes to
-``seq_next_phases_o``, and ``seq_next_ready_o`` rises L cycles after the
-edge that takes the start pulse. It stays high until the slots move into
-force.
+A configuration commit computes the permutation of its active set while
+the old one stays in force. A pulse on ``enum_cfg_start_i`` while
+``seq_done_o`` or ``enum_joining_i`` is high takes the member map, the
+active count, the leader index, the first global phase and the live mask.
+It then runs the shed passes (below) and the count, ranking, search and copy
+again on the stored table. The local results go to ``seq_next_slot_o`` and
+``seq_next_slot_valid_o``, M goes to ``seq_next_phases_o``, and
+``seq_next_ready_o`` rises L + 2N + ``PHASES_PER_DIE * MAX_DIES`` + 4 cycles
+after the edge that takes the start pulse, with M the active phases in L. It
+stays high until the slots move into force.
 
 At a frame start (``dpwm_frame_start_i``) with ``enum_cfg_switch_i`` high,
 ``seq_slot_o``, ``seq_slot_valid_o`` and ``seq_phases_o`` take the pending
@@ -164,6 +168,9 @@ Special cases:
 
 * A new start pulse before the switch replaces the member map and begins the
   computation again. This is a commit superseded by a newer epoch.
+* A start pulse while the table is being extended or sent (below) is held
+  until that ends, and the latency counts from the cycle the computation
+  begins.
 * If the switch comes before ``seq_next_ready_o``, the valid bits in force
   are cleared at that frame start, so the local phases are tri-stated rather
   than left in old slots next to a new configuration. The pending slots then
@@ -173,14 +180,116 @@ Special cases:
   abandons it and starts a new walk. A start pulse before the first
   ``seq_done_o`` is ignored.
 
+Active set
+----------
+
+The live phases of a configuration are the present phases of its member
+dies. They are ordered for shedding:
+
+* highest local index first, where the local index of a phase is the number
+  of live phases of the same owner die at lower global numbers;
+* among equal local indices, the leader's phase first
+  (``enum_cfg_leader_i``), then the other dies from the highest index down.
+
+With L live phases and the active count A (``enum_cfg_active_i``), the first
+L - A phases of this order are shed when A is 1 to L - 1. With A = 0, or A
+at or above L, no phase is shed. The count, ranking and search see a shed
+phase as absent, so N in the pairing rule is the active count,
+``seq_next_phases_o`` is A (L when nothing is shed) and a shed local phase
+has ``seq_next_slot_valid_o`` low. Absent entries do not take a local index,
+because a SKIP entry carries owner 0. The sequencer does not enforce the
+two-die minimum of the active count.
+
+The shed bits are formed by ``kvr_seq_shed`` before the count, in three
+passes over the table:
+
+#. It counts the live phases of each die, one entry a cycle.
+#. It walks the local indices from ``PHASES_PER_DIE * MAX_DIES - 1`` down to
+   0, one a cycle, and sheds every phase of an index while the count allows.
+   The first index that can only be shed in part is the boundary, and the
+   dies whose boundary phase goes are chosen in the order above.
+#. It counts the local indices again and writes one shed bit per entry.
+
+These passes add 2N + ``PHASES_PER_DIE * MAX_DIES`` + 4 cycles to every
+pending configuration, A = 0 included, and nothing to the walk. The search
+runs over the active phases only, so its worst case is the one of M = 32
+given above, and the worst pending configuration at N = 32 takes 149,384
+cycles by the formula. The commit tests check the formula exactly on every
+commit, but none of them runs that worst case.
+
+Table transfer
+--------------
+
+A pulse on ``enum_table_send_i`` while ``seq_done_o`` is high asks the
+sequencer to send the table. Once it is done, and after any join add and
+checksum count that are due, it sends one TABLE frame per entry, g = 0 to
+N - 1, one at a time on its own link port. ``seq_table_sent_o`` is high for
+one cycle, in the cycle after ``tx_done_i`` of the last frame. With N = 0 no
+frame is sent and the pulse follows at once.
+
+================  ======================================================
+field             value
+================  ======================================================
+type              ``KVR_FT_TABLE``
+id                ``{owner die of entry g, enum_epoch_i}``
+payload [23:19]   g
+payload [18:1]    charge time or the absent code
+payload [0]       1 for the last entry (g = N - 1)
+================  ======================================================
+
+A die with ``seq_done_o`` or ``enum_joining_i`` high writes every TABLE frame
+it receives, its own included, into entry g, with the owner from the index
+field of the id. A frame with the last bit sets N to g + 1, and any other
+frame raises N to g + 1 when that is larger. An entry of a live local phase
+also updates ``seq_local_charge_o``. TABLE frames are ignored during a walk.
+
+A written entry restarts the work in progress at the edge that writes it:
+
+* idle or done, or while the checksum is counted, a count forms the
+  checksum again;
+* during a pending computation, or while a pending configuration waits for
+  its switch, the computation begins again at its shed passes and
+  ``seq_next_ready_o`` stays low until it ends (a switch in the same cycle
+  moves the old pending slots into force first);
+* while the sequencer appends or sends, the checksum count follows at the
+  end.
+
+A rising edge of ``enum_joining_i`` empties the table (every entry reads as
+owner 0 with the absent code, and N = 0), abandons a pending computation and
+its ready flag, drops the join add and send requests, and takes the first
+global phase and live mask again. The slots in force are kept. The pending
+slots of the joiner's first configuration move into force at its switch like
+any others, and ``seq_done_o`` rises with them.
+
+Join add
+--------
+
+A pulse on ``enum_join_add_i`` while ``seq_done_o`` is high appends
+``enum_join_live_i`` entries owned by ``enum_join_index_i`` at g = N, N + 1
+and so on, never beyond ``PHASES_PER_DIE * MAX_DIES`` entries. Each entry
+takes the lower median of the present charge times in the table, whatever
+their owner. With P present entries ranked by time and then global index, it
+is the time of rank floor((P - 1) / 2), so for an even P it is the lower of
+the two middle times. Without a present entry the new entries carry the
+absent code. The sequencer does not check that the index owns no entry.
+
+``kvr_seq_median`` finds it with a count pass and one ranking pass per
+entry, N + N (N + 3) cycles. The checksum count follows the append, and only
+then is a send served. Requests that wait are served when the sequencer is
+done, in this order: join add, checksum count, send, held configuration
+start.
+
 Table checksum
 --------------
 
 ``seq_table_sum_o`` is the CRC-8 of the table with the link's polynomial
 (x^8 + x^2 + x + 1, initial value 0xFF, most significant bit first). The
 message is one 24-bit word per global phase, g = 0 to N - 1, made of three
-zero bits, the 3-bit owner die and the 18-bit charge time. It is formed in
-the count after the walk and is valid while ``seq_done_o`` is high. Two dies
+zero bits, the 3-bit owner die and the 18-bit charge time. Every count forms
+it, and it changes only at the end of one. It is valid while ``seq_done_o``
+is high, and after a TABLE entry is written to a die that is idle or done it
+holds the new table from the (N + 1)-th edge after the edge that writes the
+entry, as long as no other entry is written meanwhile. Two dies
 with the same checksum hold, with high probability, the same charge-time table
 and live-phase map, which is what a CONFIG frame checks.
 
@@ -190,8 +299,9 @@ Results
 =============================  =============================================
 port                           meaning
 =============================  =============================================
-``seq_done_o``                 high from the end of the first copy until the
-                               next start edge or reset
+``seq_done_o``                 high from the end of the first copy, or from
+                               a joiner's first switch, until the next start
+                               edge or reset
 ``seq_slot_o``                 slot in force of each local phase, 5 bits a
                                phase
 ``seq_slot_valid_o``           the local phase is live, below N and present
@@ -206,6 +316,7 @@ port                           meaning
 ``seq_next_slot_valid_o``      the local phase has a pending slot
 ``seq_next_phases_o``          M of the pending configuration
 ``seq_next_ready_o``           the pending values are complete
+``seq_table_sent_o``           one-cycle pulse, the last TABLE frame is done
 =============================  =============================================
 
 =============================  =============================================
@@ -219,6 +330,17 @@ input                          meaning
                                start pulse to the switch
 ``enum_cfg_switch_i``          sampled with ``dpwm_frame_start_i``, the
                                pending configuration goes into force
+``enum_cfg_active_i``          active count A, 6 bits, 0 for every live
+                               phase, taken with the start pulse
+``enum_cfg_leader_i``          leader index, 3 bits, taken with the start
+                               pulse
+``enum_table_send_i``          one-cycle pulse, send the table
+``enum_joining_i``             the die holds a grant and has not switched
+                               into a configuration yet
+``enum_join_add_i``            one-cycle pulse, append the entries of a new
+                               die
+``enum_join_index_i``          index of the new die, 3 bits
+``enum_join_live_i``           live phases of the new die, 6 bits
 ``dpwm_frame_start_i``         frame start of the DPWM timebase
 =============================  =============================================
 
@@ -249,9 +371,12 @@ The bound checker ``kvr_seq_checker`` asserts the transmit handshake, one
 local phase active at a time, distinct local slots below M in force and
 pending, a bijection of the permutation table onto 0 to M - 1 whenever it is
 published, ``seq_next_ready_o`` rising only after a start and held until a
-frame start, the switch moving the pending slots, and slots in force that
-change only at a frame start. Every test of the list passes in the event
-simulator and in Verilator.
+frame start or a restart, the switch moving the pending slots, slots in force
+that change only at a frame start, ``seq_table_sent_o`` as a one-cycle pulse
+after the last frame is done, and no more pending phases than a nonzero
+active count. Its cover points include a TABLE entry that restarts a
+computation and a configuration start held during a send. Every test of the
+list passes in the event simulator and in Verilator.
 
 ======================  ====================================================
 test                    content
@@ -281,8 +406,26 @@ test                    content
                         during a commit's search
 ``seq_order_sweep``     N = 1 to 32 with random duty and absent phases, and
                         equal times in the natural order
+``seq_order_active``    five tables (N = 32 and random sizes, absent phases
+                        on three), six commits each with A = L, 1, 0, L + 1
+                        and random, random leaders and member maps, each
+                        switched into force
+``seq_join``            a die joins after a walk of three, with an even and
+                        an odd present count: the join add, the TABLE frames
+                        against the reference table, every die's checksum at
+                        the stated edge, the joiner's first configuration,
+                        then commits with A = 0, 1, a random A with one die
+                        left out and A above L; on the second join one die
+                        computes a configuration through the transfer and
+                        the sender is asked for one while it sends
 ======================  ====================================================
 
+The reference active set of both testbenches is ``active_set`` of the model
+package, written from the rule above like ``active_set`` in ``ordering.py``,
+and the reference median is the model package's ``median_time``. Every
+commit checks the pending slots, M and the latency exactly.
+
 Not covered here: the sequencer inside ``kvr_top`` with the real link,
-enumeration and lock, whose commit nets are tied low until the configuration
-commit is built, and clocks that differ between dies.
+enumeration and lock (the active count, leader, table and join inputs are
+tied off in ``kvr_top`` until the enumeration drives them), and clocks that
+differ between dies.
