@@ -546,7 +546,7 @@ module kvr_top #(
       .enum_cfg_members_i   (enum_cfg_members),
       .enum_cfg_switch_i    (enum_cfg_switch),
       .enum_cfg_active_i    ({KVR_NPHASE_W{1'b0}}),
-      .enum_cfg_leader_i    (enum_index),
+      .enum_cfg_leader_i    ({KVR_DIE_W{1'b0}}),
       .enum_table_send_i    (1'b0),
       .enum_joining_i       (1'b0),
       .enum_join_add_i      (1'b0),
