@@ -9,6 +9,8 @@ module kvr_dpwm #(
     lock_adjust_i,
     lock_adjust_valid_i,
     enum_frame_align_i,
+    lock_load_i,
+    lock_load_count_i,
     dpwm_frame_start_o,
     dpwm_frame_count_o,
     lock_offset_i,
@@ -38,6 +40,8 @@ module kvr_dpwm #(
   input signed [KVR_COUNT_W-1:0] lock_adjust_i;  // counts added to the frame in progress
   input wire lock_adjust_valid_i;
   input wire enum_frame_align_i;  // restart the frame now
+  input wire lock_load_i;  // move the count, frame end kept
+  input wire [KVR_COUNT_W-1:0] lock_load_count_i;  // count of the next cycle, not 0
   output wire dpwm_frame_start_o;
   output wire [KVR_COUNT_W-1:0] dpwm_frame_count_o;
 
@@ -124,8 +128,14 @@ module kvr_dpwm #(
       dpwm_period_q <= {KVR_TIME_W{1'b0}};
       dpwm_limit_hi_q <= {DPWM_TRIM_SUM_W{1'b0}};
     end else begin
-      dpwm_count_q <= dpwm_frame_close ? {KVR_COUNT_W{1'b0}} : dpwm_count_q + 1'b1;
-      dpwm_frame_start_q <= dpwm_frame_close;
+      if (lock_load_i) begin
+        dpwm_count_q <= lock_load_count_i;
+      end else if (dpwm_frame_close) begin
+        dpwm_count_q <= {KVR_COUNT_W{1'b0}};
+      end else begin
+        dpwm_count_q <= dpwm_count_q + 1'b1;
+      end
+      dpwm_frame_start_q <= dpwm_frame_close && !lock_load_i;
 
       if (dpwm_frame_start_q || lock_adjust_valid_i) begin
         dpwm_last_q <= dpwm_last_next;

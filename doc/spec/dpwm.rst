@@ -30,6 +30,13 @@ The frame counter runs from 0 to the frame's last count, and
 * ``enum_frame_align_i`` closes the frame, so the count is 0 and the frame
   start is high in the next cycle. It does not touch the fraction
   accumulator.
+* ``lock_load_i`` sets the count of the next cycle to ``lock_load_count_i``,
+  which is never 0, and keeps the last count, so the frame in progress ends
+  as a frame that had reached the loaded count there would. A load in a
+  cycle that closes the frame wins, so that close gives no frame start. A
+  load touches neither the fraction accumulator nor a held adjust. The lock
+  unit loads the count only while a joining die acquires the leader's
+  frames.
 * The first cycle after reset is a frame start.
 
 Trim stage
@@ -55,8 +62,11 @@ ends the cycle in which the decision is made, so a pulse requested in the
 cycle at count ``k`` is high from count ``k + 1``.
 
 * In enable mode the turn-on request is made in the cycle in which the count
-  equals the integer part of the channel's offset (``lock_offset_i``). The
-  on-time is the channel's ``dpwm_ontime_s5``.
+  equals the integer part of the channel's offset (``lock_offset_i``), the
+  frame start cycle included. The on-time is the channel's
+  ``dpwm_ontime_s5``. An offset or enable that changes in a frame start
+  cycle is therefore in force for that frame, which is how the lock unit
+  presents a new set.
 * In charge mode the request is made in the frame start cycle (offset 0), and
   the on-time is ``charge_ontime_i``.
 * The on-time compare reads the live on-time in every cycle, so a new
@@ -173,7 +183,10 @@ the pin is low in the next cycle, stays low until the release, comes back on
 no later than the release allows and that the other phases stay on. It also
 covers a cut early in the pulse, a frame start inside the minimum on time, the
 hold ending with force on, and a random run of forced phases with random cuts,
-minimum times and frame lengths. The bound checker ``kvr_dpwm_checker``
+minimum times and frame lengths. Count loads are checked at counts 300 and
+520 and in a closing cycle, and at random in the random run. Offsets and
+enables that change in a frame start cycle (offset 0 to 100 and back, enable
+lost and gained at offset 0) must give the new turn-on in that frame. The bound checker ``kvr_dpwm_checker``
 asserts legal pins, the minimum on and off times, the frame length, and that a
 cut in force on takes the pin off in the next cycle once the pin has been high
 for the minimum on time. Verilator starts the design from random register

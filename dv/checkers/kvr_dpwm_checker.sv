@@ -92,7 +92,9 @@ module kvr_dpwm_checker #(
         moved_before_q <= moved_q;
         moved_q <= adjust_valid || align;
       end else begin
-        if (length_q != 11'h7ff) length_q <= length_q + 11'd1;
+        // a load keeps the frame end, so the count restarts there
+        if (align) length_q <= 11'd1;
+        else if (length_q != 11'h7ff) length_q <= length_q + 11'd1;
         moved_q <= moved_q || adjust_valid || align;
       end
     end
@@ -153,5 +155,5 @@ bind kvr_dpwm kvr_dpwm_checker #(
     .frame_count (dpwm_frame_count_o),
     .period      (lock_period_i),
     .adjust_valid(lock_adjust_valid_i),
-    .align       (enum_frame_align_i)
+    .align       (enum_frame_align_i || lock_load_i)
 );

@@ -20,6 +20,8 @@ module tb_dpwm #(
   logic signed [KVR_COUNT_W-1:0] lock_adjust;
   logic lock_adjust_valid;
   logic enum_frame_align;
+  logic lock_load;
+  logic [KVR_COUNT_W-1:0] lock_load_count;
   logic [P*KVR_TIME_W-1:0] lock_offset;
   logic [KVR_TIME_W-1:0] vloop_ontime_s4;
   logic [P*KVR_TRIM_W-1:0] share_trim;
@@ -54,6 +56,8 @@ module tb_dpwm #(
       .lock_adjust_i      (lock_adjust),
       .lock_adjust_valid_i(lock_adjust_valid),
       .enum_frame_align_i (enum_frame_align),
+      .lock_load_i        (lock_load),
+      .lock_load_count_i  (lock_load_count),
       .dpwm_frame_start_o (frame_start),
       .dpwm_frame_count_o (frame_count),
       .lock_offset_i      (lock_offset),
@@ -83,6 +87,8 @@ module tb_dpwm #(
       .adjust       (lock_adjust),
       .adjust_valid (lock_adjust_valid),
       .align        (enum_frame_align),
+      .load         (lock_load),
+      .load_count   (lock_load_count),
       .offset       (lock_offset),
       .ontime_s4    (vloop_ontime_s4),
       .trim         (share_trim),
@@ -266,6 +272,8 @@ module tb_dpwm #(
     lock_adjust = '0;
     lock_adjust_valid = 1'b0;
     enum_frame_align = 1'b0;
+    lock_load = 1'b0;
+    lock_load_count = '0;
     for (int ch = 0; ch < P; ch++) begin
       lock_offset[ch*KVR_TIME_W+:KVR_TIME_W] = slot_offset(ch, PERIOD_DEFAULT);
     end
@@ -287,6 +295,8 @@ module tb_dpwm #(
     lock_adjust = KVR_COUNT_W'($urandom);
     lock_adjust_valid = 1'($urandom);
     enum_frame_align = 1'($urandom);
+    lock_load = 1'($urandom);
+    lock_load_count = KVR_COUNT_W'($urandom);
     lock_offset = {P{KVR_TIME_W'($urandom)}};
     vloop_ontime_s4 = KVR_TIME_W'($urandom);
     share_trim = {P{KVR_TRIM_W'($urandom)}};
@@ -333,6 +343,14 @@ module tb_dpwm #(
     lock_adjust = '0;
   endtask
 
+  task automatic pulse_load(int value);
+    lock_load_count = KVR_COUNT_W'(value);
+    lock_load = 1'b1;
+    @(negedge clk);
+    lock_load = 1'b0;
+    lock_load_count = '0;
+  endtask
+
   task automatic test_adjust();
     longint total;
     int length;
@@ -372,6 +390,25 @@ module tb_dpwm #(
     frame_length(length);
     check(length == 531, $sformatf("frame after align has %0d counts", length));
 
+    // a load keeps the frame end, so the count runs on from the loaded value
+    measure_frames(2, total);
+    wait_count(300);
+    pulse_load(10);
+    check(!frame_start && frame_count == 10, "load did not move the count");
+    frame_length(length);
+    check(length == 301 + 521, $sformatf("frame with a load at 300 has %0d counts", length));
+    wait_count(520);
+    pulse_load(500);
+    frame_length(length);
+    check(length == 521 + 31, $sformatf("frame with a load at 520 has %0d counts", length));
+    wait_count(530);
+    pulse_load(7);
+    check(!frame_start && frame_count == 7, "load in the closing cycle gave a frame start");
+    frame_length(length);
+    check(length == 531 + 524, $sformatf("frame with a load at its end has %0d counts", length));
+    measure_frames(2, total);
+    check(total == 1062, $sformatf("frames after a load have %0d counts", total));
+
     lock_period = 18'h2c400;  // 708.00
     measure_frames(2, total);
     wait_count(100);
@@ -407,6 +444,61 @@ module tb_dpwm #(
       check(total == expected, $sformatf(
             "channel %0d offset sum %0d, expected %0d", ch, total, expected));
     end
+  endtask
+
+  // Offsets and enables that change in a frame start cycle, as the lock
+  // presents a new set, are in force for that frame's turn-on.
+  task automatic test_frame_start_change();
+    logic [KVR_TIME_W-1:0] offset_before[4] = '{18'h0, 18'h06400, 18'h0, 18'h0};
+    logic [KVR_TIME_W-1:0] offset_after[4] = '{18'h06400, 18'h0, 18'h0, 18'h0};
+    bit enable_before[4] = '{1, 1, 1, 0};
+    bit enable_after[4] = '{1, 1, 0, 1};
+    int rise_after[4] = '{101, 1, -1, 1};
+    int rises_before[P];
+    $display("offsets changed at a frame start");
+    set_defaults();
+    lock_period = 18'h21300;  // 531.00
+    vloop_ontime_s4 = 18'h01400;  // 20.0
+    min_on = 8'd2;
+    min_off = 8'd2;
+
+    // whole offsets leave no dither carry behind
+    lock_offset = '0;
+    for (int frame = 0; frame < 3; frame++) wait_frame_start();
+
+    for (int round = 0; round < 4; round++) begin
+      wait_count(200);
+      for (int ch = 0; ch < P; ch++) begin
+        lock_offset[ch*KVR_TIME_W+:KVR_TIME_W] = offset_before[(ch+round)%4];
+        ch_enable[ch] = enable_before[(ch+round)%4];
+      end
+      wait_frame_start();
+      wait_frame_start();
+      for (int ch = 0; ch < P; ch++) begin
+        lock_offset[ch*KVR_TIME_W+:KVR_TIME_W] = offset_after[(ch+round)%4];
+        ch_enable[ch] = enable_after[(ch+round)%4];
+        rises_before[ch] = mon_rises[ch];
+      end
+      wait_frame_start();
+      for (int ch = 0; ch < P; ch++) begin
+        int kind;
+        kind = (ch + round) % 4;
+        if (rise_after[kind] < 0) begin
+          check(mon_rises[ch] == rises_before[ch], $sformatf(
+                "channel %0d turned on after losing its enable at a frame start", ch));
+        end else begin
+          check(mon_rises[ch] == rises_before[ch] + 1 && mon_last_rise_pos[ch] == rise_after[kind],
+                $sformatf(
+                "channel %0d: %0d turn-ons, first high at %0d, expected one at %0d",
+                ch,
+                mon_rises[ch] - rises_before[ch],
+                mon_last_rise_pos[ch],
+                rise_after[kind]
+                ));
+        end
+      end
+    end
+    set_defaults();
   endtask
 
   task automatic measure_widths(int n);
@@ -800,6 +892,7 @@ module tb_dpwm #(
       @(negedge clk);
       lock_adjust_valid = 1'b0;
       enum_frame_align = 1'b0;
+      lock_load = 1'b0;
       ch_cut = '0;
       if (pick(0, 2999) == 0) lock_period = KVR_TIME_W'(pick(18'h11b55, 18'h2c455));
       if (pick(0, 1999) == 0) begin
@@ -807,6 +900,10 @@ module tb_dpwm #(
         lock_adjust_valid = 1'b1;
       end
       if (pick(0, 7999) == 0) enum_frame_align = 1'b1;
+      if (pick(0, 7999) == 0) begin
+        lock_load = 1'b1;
+        lock_load_count = KVR_COUNT_W'(pick(1, 1023));
+      end
       if (pick(0, 499) == 0) begin
         lock_offset[pick(0, P-1)*KVR_TIME_W+:KVR_TIME_W] = KVR_TIME_W'(pick(0, 18'h11800));
       end
@@ -850,6 +947,7 @@ module tb_dpwm #(
     test_frames();
     test_adjust();
     test_offsets();
+    test_frame_start_change();
     test_ontime_dither();
     test_trim_clamp();
     test_live_ontime();

@@ -8,6 +8,8 @@ module tb_dpwm_model #(
     input logic signed [9:0] adjust,
     input logic adjust_valid,
     input logic align,
+    input logic load,
+    input logic [9:0] load_count,
     input logic [PHASES*18-1:0] offset,
     input logic [17:0] ontime_s4,
     input logic [PHASES*12-1:0] trim,
@@ -107,8 +109,8 @@ module tb_dpwm_model #(
       end
       if (closes) held_adjust <= step;
       else if (frame_start) held_adjust <= 0;
-      count <= closes ? 10'd0 : count + 10'd1;
-      frame_start <= closes;
+      count <= load ? load_count : closes ? 10'd0 : count + 10'd1;
+      frame_start <= closes && !load;
 
       for (int ch = 0; ch < PHASES; ch++) begin
         int sum_trim;
