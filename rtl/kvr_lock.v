@@ -18,6 +18,7 @@ module kvr_lock #(
     enum_sync_en_i,
     enum_phases_i,
     enum_cfg_switch_i,
+    enum_acquire_i,
     seq_slot_i,
     seq_slot_valid_i,
     seq_next_phases_i,
@@ -32,6 +33,9 @@ module kvr_lock #(
     lock_adjust_o,
     lock_adjust_valid_o,
     lock_offset_o,
+    lock_slot_valid_o,
+    lock_load_o,
+    lock_load_count_o,
     lock_locked_o,
     lock_fallback_o,
     lock_trim_o
@@ -58,6 +62,7 @@ module kvr_lock #(
   input wire enum_sync_en_i;  // frames are running
   input wire [KVR_NPHASE_W-1:0] enum_phases_i;  // N
   input wire enum_cfg_switch_i;  // read at frame starts only
+  input wire enum_acquire_i;  // align the frame timer on the next SYNC fall
   input wire [PHASES_PER_DIE*KVR_PHASE_W-1:0] seq_slot_i;
   input wire [PHASES_PER_DIE-1:0] seq_slot_valid_i;
   input wire [KVR_NPHASE_W-1:0] seq_next_phases_i;
@@ -78,6 +83,9 @@ module kvr_lock #(
   output signed [KVR_COUNT_W-1:0] lock_adjust_o;
   output wire lock_adjust_valid_o;
   output wire [PHASES_PER_DIE*KVR_TIME_W-1:0] lock_offset_o;
+  output wire [PHASES_PER_DIE-1:0] lock_slot_valid_o;  // phase has an offset in force
+  output wire lock_load_o;
+  output wire [KVR_COUNT_W-1:0] lock_load_count_o;
   output wire lock_locked_o;
   output wire lock_fallback_o;
   output signed [KVR_TIME_W-1:0] lock_trim_o;
@@ -91,11 +99,16 @@ module kvr_lock #(
 
   // MODES
   wire lock_leader = enum_leader_i && enum_sync_en_i;
-  wire lock_follower = !enum_leader_i && enum_sync_en_i;
+  wire lock_follower = !enum_leader_i && (enum_sync_en_i || enum_acquire_i);
 
   reg lock_fallback_q;
   reg [3:0] lock_misses_q;
+  reg lock_aligned_q;  // count loaded since enum_acquire_i rose
+  reg lock_settled_q;  // a frame has started since the load
 
+  wire lock_acquiring = lock_follower && enum_acquire_i && !lock_settled_q;
+
+  wire lock_fall;
   wire lock_accept;
   wire signed [ERROR_W-1:0] lock_error;
   wire [STAMP_W-1:0] lock_stamp;
@@ -103,7 +116,7 @@ module kvr_lock #(
   wire lock_rise;
   wire [KVR_COUNT_W-1:0] lock_rise_time;
 
-  wire lock_tracking = lock_follower && !lock_fallback_q;
+  wire lock_tracking = lock_follower && !lock_fallback_q && !lock_acquiring;
   wire lock_lost = lock_tracking && lock_miss && (loss_count_i != 4'd0) &&
       (lock_misses_q + 4'd1 >= loss_count_i);
   wire lock_switch = dpwm_frame_start_i && enum_cfg_switch_i;
@@ -158,10 +171,11 @@ module kvr_lock #(
       .line_delay_i      (line_delay_i),
       .capture_window_i  (capture_window_i),
       .blackout_i        (blackout_i),
-      .follow_run_i      (lock_follower),
+      .follow_run_i      (lock_follower && !lock_acquiring),
       .dpwm_frame_start_i(dpwm_frame_start_i),
       .dpwm_frame_count_i(dpwm_frame_count_i),
       .sync_sync_i       (sync_sync_i),
+      .follow_fall_o     (lock_fall),
       .follow_accept_o   (lock_accept),
       .follow_error_o    (lock_error),
       .follow_stamp_o    (lock_stamp),
@@ -169,6 +183,37 @@ module kvr_lock #(
       .follow_rise_o     (lock_rise),
       .follow_rise_time_o(lock_rise_time)
   );
+
+  // ACQUISITION
+  // The first fall sets the count to where the leader's frame puts it, which
+  // is E when the fall is seen. The load reaches the count two cycles later.
+  // Tracking waits for the next frame start, so the phase loop does not
+  // correct the same fall a second time.
+  reg lock_load_q;
+  reg [KVR_COUNT_W-1:0] lock_load_count_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_aligned_q <= 1'b0;
+      lock_settled_q <= 1'b0;
+      lock_load_q <= 1'b0;
+      lock_load_count_q <= {KVR_COUNT_W{1'b0}};
+    end else begin
+      if (!lock_follower || !enum_acquire_i) begin
+        lock_aligned_q <= 1'b0;
+        lock_settled_q <= 1'b0;
+      end else begin
+        if (lock_fall) begin
+          lock_aligned_q <= 1'b1;
+        end
+        if (lock_aligned_q && !lock_load_q && dpwm_frame_start_i) begin
+          lock_settled_q <= 1'b1;
+        end
+      end
+      lock_load_q <= lock_follower && enum_acquire_i && !lock_aligned_q && lock_fall;
+      lock_load_count_q <= {{(KVR_COUNT_W - 8) {1'b0}}, line_delay_i} + 10'd6;
+    end
+  end
 
   // PERIOD IN FORCE
   reg [KVR_TIME_W-1:0] lock_period_force_q;
@@ -184,7 +229,7 @@ module kvr_lock #(
       .rst_n          (rst_n),
       .log2_m_i       (log2_m_i),
       .zero_bin_i     (zero_bin_i),
-      .comp_clear_i   (!lock_follower),
+      .comp_clear_i   (!lock_follower || lock_acquiring),
       .comp_run_i     (lock_tracking),
       .comp_restart_i (lock_period_moved),
       .comp_period_i  (lock_period_force_q),
@@ -364,8 +409,11 @@ module kvr_lock #(
   // Each phase multiplies its slot by the slot length with one shift-add
   // per cycle, most significant slot bit first.
   wire [PHASES_PER_DIE*KVR_TIME_W-1:0] lock_product;
+  wire [PHASES_PER_DIE-1:0] lock_product_used;
 
-  reg  [PHASES_PER_DIE*KVR_TIME_W-1:0] lock_offset_q;
+  reg [PHASES_PER_DIE*KVR_TIME_W-1:0] lock_offset_q;
+  reg [PHASES_PER_DIE-1:0] lock_used_q;
+  reg lock_stale_q;  // slots moved at a switch ahead of their offsets
 
   genvar phase;
   generate
@@ -392,16 +440,38 @@ module kvr_lock #(
       end
 
       assign lock_product[phase*KVR_TIME_W+:KVR_TIME_W] = product_q;
+      assign lock_product_used[phase] = slot_used;
     end
   endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lock_offset_q <= {PHASES_PER_DIE * KVR_TIME_W{1'b0}};
-    end else if (lock_apply) begin
-      lock_offset_q <= lock_product;
+      lock_used_q   <= {PHASES_PER_DIE{1'b0}};
+      lock_stale_q  <= 1'b0;
+    end else begin
+      if (lock_apply) begin
+        lock_offset_q <= lock_product;
+        lock_used_q   <= lock_product_used;
+      end
+
+      if (lock_switch) begin
+        lock_stale_q <= !lock_apply_commit && seq_next_ready_i;
+      end else if (lock_apply) begin
+        lock_stale_q <= 1'b0;
+      end
     end
   end
+
+  // The channels compare the offset in the frame start cycle too, so a set
+  // being applied is shown from that cycle. A switch that applies no commit
+  // set fires no phase in its frame start cycle, and none until the next set
+  // when the sequencer's slots moved there.
+  wire [PHASES_PER_DIE*KVR_TIME_W-1:0] lock_offset_shown = lock_apply ? lock_product : lock_offset_q;
+  wire [PHASES_PER_DIE-1:0] lock_used_shown = lock_apply ? lock_product_used : lock_used_q;
+  wire [PHASES_PER_DIE-1:0] lock_slot_valid = lock_switch ?
+      (lock_used_shown & {PHASES_PER_DIE{lock_apply_commit}}) :
+      (lock_used_shown & seq_slot_valid_i & {PHASES_PER_DIE{lock_apply || !lock_stale_q}});
 
   // PERIOD OUT
   // The trim is 0 outside the follower mode, so the leader sends the period
@@ -426,7 +496,10 @@ module kvr_lock #(
   assign lock_period_o = (lock_applied_q || lock_armed_shown_q) ? lock_period_q : period_i;
   assign lock_adjust_o = lock_adjust_q;
   assign lock_adjust_valid_o = lock_adjust_valid_q;
-  assign lock_offset_o = lock_offset_q;
+  assign lock_offset_o = lock_offset_shown;
+  assign lock_slot_valid_o = lock_slot_valid;
+  assign lock_load_o = lock_load_q;
+  assign lock_load_count_o = lock_load_count_q;
   assign lock_locked_o = lock_leader || (lock_tracking && lock_trimmed && lock_misses_q == 4'd0);
   assign lock_fallback_o = lock_fallback_q;
   assign lock_trim_o = lock_trim_long;

@@ -9,6 +9,7 @@ module kvr_lock_follow (
     dpwm_frame_start_i,
     dpwm_frame_count_i,
     sync_sync_i,
+    follow_fall_o,
     follow_accept_o,
     follow_error_o,
     follow_stamp_o,
@@ -37,6 +38,7 @@ module kvr_lock_follow (
   input wire sync_sync_i;
 
   // RESULTS
+  output wire follow_fall_o;  // counted fall, any count
   output wire follow_accept_o;
   output signed [ERROR_W-1:0] follow_error_o;
   output wire [STAMP_W-1:0] follow_stamp_o;
@@ -124,6 +126,7 @@ module kvr_lock_follow (
   reg [STAMP_W-1:0] follow_early_stamp_s1;
   reg follow_rise_s1;
   reg [KVR_COUNT_W-1:0] follow_rise_time_s1;
+  reg follow_fall_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -137,6 +140,7 @@ module kvr_lock_follow (
       follow_early_stamp_s1 <= {STAMP_W{1'b0}};
       follow_rise_s1 <= 1'b0;
       follow_rise_time_s1 <= {KVR_COUNT_W{1'b0}};
+      follow_fall_s1 <= 1'b0;
     end else begin
       if (follow_counted && follow_after_close) begin
         follow_cand_q <= 1'b1;
@@ -155,6 +159,7 @@ module kvr_lock_follow (
 
       follow_rise_s1 <= follow_rise;
       follow_rise_time_s1 <= follow_since_q;
+      follow_fall_s1 <= follow_counted;
     end
   end
 
@@ -195,6 +200,7 @@ module kvr_lock_follow (
     end
   end
 
+  assign follow_fall_o = follow_fall_s1;
   assign follow_accept_o = follow_accept_q;
   assign follow_error_o = follow_error_q;
   assign follow_stamp_o = follow_stamp_q;

@@ -205,6 +205,9 @@ module kvr_top #(
   wire signed [KVR_COUNT_W-1:0] lock_adjust;
   wire lock_adjust_valid;
   wire [P*KVR_TIME_W-1:0] lock_offset;
+  wire [P-1:0] lock_slot_valid;
+  wire lock_load;
+  wire [KVR_COUNT_W-1:0] lock_load_count;
   wire lock_locked;
   wire lock_fallback;
   wire signed [KVR_TIME_W-1:0] lock_trim;
@@ -278,9 +281,10 @@ module kvr_top #(
   // A shed or faulted phase is tri-stated, and only switching phases skip
   // pulses, so a load release never turns on the low side of an idle stage.
   // A phase that was absent at charging has no slot, so it neither switches
-  // nor takes the load-step force-on.
+  // nor takes the load-step force-on. A phase switches only on an offset
+  // the lock has in force, so a configuration switch moves it at once.
   wire [P-1:0] ch_slotted = enum_live_mask & seq_slot_valid;
-  wire [P-1:0] ch_enable = enum_active_mask & seq_slot_valid;
+  wire [P-1:0] ch_enable = enum_active_mask & lock_slot_valid;
   wire [P-1:0] ch_force_on = {P{vloop_force_on}} & ch_slotted & ~prot_phase_fault;
   wire [P-1:0] ch_force_low = ({P{vloop_skip}} & ch_enable) | seq_discharge |
                               ({P{prot_force_low}} & enum_live_mask);
@@ -296,6 +300,8 @@ module kvr_top #(
       .lock_adjust_i      (lock_adjust),
       .lock_adjust_valid_i(lock_adjust_valid),
       .enum_frame_align_i (enum_frame_align),
+      .lock_load_i        (lock_load),
+      .lock_load_count_i  (lock_load_count),
       .dpwm_frame_start_o (dpwm_frame_start),
       .dpwm_frame_count_o (dpwm_frame_count),
       .lock_offset_i      (lock_offset),
@@ -456,6 +462,7 @@ module kvr_top #(
       .enum_sync_en_i       (enum_sync_en),
       .enum_phases_i        (enum_phases),
       .enum_cfg_switch_i    (enum_cfg_switch),
+      .enum_acquire_i       (1'b0),
       .seq_slot_i           (seq_slot),
       .seq_slot_valid_i     (seq_slot_valid),
       .seq_next_phases_i    (seq_next_phases),
@@ -470,6 +477,9 @@ module kvr_top #(
       .lock_adjust_o        (lock_adjust),
       .lock_adjust_valid_o  (lock_adjust_valid),
       .lock_offset_o        (lock_offset),
+      .lock_slot_valid_o    (lock_slot_valid),
+      .lock_load_o          (lock_load),
+      .lock_load_count_o    (lock_load_count),
       .lock_locked_o        (lock_locked),
       .lock_fallback_o      (lock_fallback),
       .lock_trim_o          (lock_trim)

@@ -26,7 +26,8 @@ mode               condition
 =================  =====================================================
 off                ``enum_sync_en_i`` low
 leader             ``enum_sync_en_i`` and ``enum_leader_i`` high
-follower           ``enum_sync_en_i`` high, ``enum_leader_i`` low, not lost
+follower           ``enum_leader_i`` low, ``enum_sync_en_i`` or
+                   ``enum_acquire_i`` high, not lost
 fallback           follower after SYNC loss, until it is left (below)
 =================  =====================================================
 
@@ -42,8 +43,8 @@ output                   off         leader       follower      fallback
 =======================  ==========  ===========  ============  ==========
 
 A follower reports ``lock_locked_o`` high once a compensator window has
-completed since it became a follower, as long as its last capture window
-held an accepted fall.
+completed since it became a follower or since its acquisition (below), as
+long as its last capture window held an accepted fall.
 
 Fallback is left at a frame start with ``enum_cfg_switch_i`` high, which is
 the first frame of a new configuration from the leader, and whenever the die
@@ -116,6 +117,38 @@ after the frame start of the early part (``S_k + 3``), so the timebase adds
 it to the frame in progress, which ends hundreds of counts later. The next
 accepted fall therefore measures the corrected frame. An adjustment one frame
 later would be measured twice and leave the loop undamped.
+
+Acquisition
+-----------
+
+A die that joins a running stack starts with its frames at any phase
+against the leader's, far outside the capture window. While
+``enum_acquire_i`` is high the die is a follower, also with
+``enum_sync_en_i`` low, and it aligns its frame timer on the first counted
+fall with no capture window. For a fall in cycle ``Y``:
+
+* ``lock_load_o`` is high in cycle ``Y + 2`` with ``lock_load_count_o =
+  line_delay_i + 6``, so the timebase count is ``E + 3`` in cycle ``Y + 3``.
+  That is the count a locked follower has there, because it sees the
+  leader's fall at count ``E``.
+* The timebase keeps the end of the frame in progress, which is therefore
+  lengthened or shortened by less than a period, and the next frame start
+  lies where the leader's next frame start is expected.
+* Until the first frame start after the load the die counts no window,
+  sends no adjustment, keeps the compensator cleared with a trim of 0 and
+  reports ``lock_locked_o`` low. From that frame start the phase loop and
+  the compensator run as for any follower.
+
+Only the first fall after ``enum_acquire_i`` rises loads the count. Later
+falls are left to the phase loop, and a second acquisition needs the input
+to fall and rise again. The count jumps at the load, so the die's channels
+must not switch while it acquires.
+
+With the leader's SYNC running, the load comes at most one period plus
+``E + 2`` cycles after ``enum_acquire_i`` rises. ``lock_locked_o`` rises at
+most ``M + 3`` periods after it: one period to the first fall, one accepted
+fall that opens no window after reset, ``M`` periods of window and 9 cycles
+for the trim.
 
 Frequency compensator
 ---------------------
@@ -267,7 +300,8 @@ Every change of ``period_i``, ``enum_phases_i``, ``seq_slot_i`` or
 snapshot still matches the inputs when it is ready is *armed*: ``P`` takes
 its period in the next cycle and ``lock_period_o`` one cycle after that. The
 armed set is applied at the first frame start at least 2 cycles after it was
-armed, and ``lock_offset_o`` changes in the cycle after that frame start. An
+armed. ``lock_offset_o`` shows the new set from that frame start cycle on,
+because the channels compare the offset in the frame start cycle too. An
 armed set is always applied, even if the inputs change again, and no new set
 starts until it has been. A set whose snapshot no longer matches when it is
 ready is dropped and a new one starts.
@@ -287,14 +321,37 @@ inputs or ``P`` change. Sets from ``period_i`` and the current slots are
 neither started nor armed while ``seq_next_ready_i`` is high.
 
 At a frame start with ``enum_cfg_switch_i`` high and the commit set ready,
-``lock_offset_o`` takes the commit set in the next cycle, the same cycle in
-which ``seq_slot_o`` and ``enum_phases_o`` take the new values. The commit set
+``lock_offset_o`` shows the commit set from that frame start cycle on, one
+cycle before ``seq_slot_o`` and ``enum_phases_o`` take the new values. The commit set
 becomes the snapshot of the current inputs, so no second set follows when
 they match. A switch with no commit set ready leaves the offsets in place. A
 commit set that is still being computed at the switch is armed when it is
 ready, because it matches the current inputs by then, and otherwise the
 next current set follows. Either way the new offsets are in force at most
 two frame starts after the switch.
+
+Phases with an offset
+~~~~~~~~~~~~~~~~~~~~~
+
+The die enables a phase's channel only while ``lock_slot_valid_o`` is high
+for it, so no phase turns on at an offset that does not belong to its slot.
+The output is built from the *used* bits of a set, a used phase being one
+with a valid slot below N:
+
+* At a switch frame start (``enum_cfg_switch_i`` high) it carries the used
+  bits of the commit set when that set is applied, and is low for every
+  phase otherwise.
+* When the switch applied no commit set and ``seq_next_ready_i`` was high
+  there, the sequencer's slots have moved while the offsets have not, so the
+  output stays low until the next set is applied.
+* Elsewhere it is the used bits of the set in force (of the set being
+  applied in a frame start cycle) and ``seq_slot_valid_i``, so a phase
+  whose slot is withdrawn stops at once, and a phase with a new slot waits
+  for its offset.
+
+In the first frame of a configuration every phase therefore turns on at its
+new offset, and a phase with no slot in the new configuration does not turn
+on. A phase whose offset is not ready at the switch skips that frame.
 
 Ports
 -----
@@ -316,6 +373,7 @@ port                           dir   width  meaning
 ``enum_sync_en_i``             in    1      frames are running
 ``enum_phases_i``              in    6      N in force
 ``enum_cfg_switch_i``          in    1      frame start begins a new configuration
+``enum_acquire_i``             in    1      align on the next SYNC fall (joiner)
 ``seq_slot_i``                 in    5/ph   slots in force
 ``seq_slot_valid_i``           in    1/ph   slot valid
 ``seq_next_phases_i``          in    6      pending N
@@ -329,7 +387,10 @@ port                           dir   width  meaning
 ``lock_period_o``              out   18     period for the next frame, ``P + t``
 ``lock_adjust_o``              out   10     signed counts for the frame in progress
 ``lock_adjust_valid_o``        out   1      adjustment strobe
+``lock_load_o``                out   1      load the timebase count
+``lock_load_count_o``          out   10     count of the cycle after the load
 ``lock_offset_o``              out   18/ph  turn-on offsets, 10.8
+``lock_slot_valid_o``          out   1/ph   phase has an offset in force
 ``lock_locked_o``              out   1      lock holds
 ``lock_fallback_o``            out   1      die is in fallback
 ``lock_trim_o``                out   18     signed trim ``t``, 1/256 count
@@ -338,11 +399,6 @@ port                           dir   width  meaning
 Limits of this version
 ----------------------
 
-* The channels compare the offset in the frame start cycle too, while the
-  offsets of a commit change one cycle later. A phase whose old or new
-  offset has an integer part of 0 therefore takes the old offset in the
-  first frame of a commit. Period changes are not affected, because slot 0
-  is at offset 0 in every period.
 * The one-LSB steps follow the median of the window count rather than its
   mean. With a short window the leader's fraction pattern (531, 531, 531 and
   532 cycles at 531.25) then holds the trim away from the clock rate: with
@@ -351,9 +407,9 @@ Limits of this version
   every edge within 3 counts. With the reset value ``M = 16`` the trim stayed
   within 20 LSB of the rate in every test.
 * A window is missed when the leader's frame is cut short by an align or an
-  adjustment moves the frame start out of the window. The phase loop has no
-  wider acquisition mode, so a follower more than ``W`` counts out of phase
-  at the first frame of the follower mode ends in fallback.
+  adjustment moves the frame start out of the window. Only a joiner acquires
+  (``enum_acquire_i``), so any other follower more than ``W`` counts out of
+  phase at the first frame of the follower mode ends in fallback.
 
 Verification
 ------------
@@ -384,9 +440,20 @@ count.
   of the period.
 * Period writes 531.25, 283.33 and 708.33 at 4 phases, where every frame
   uses the offsets of its own period.
-* Commit switches with N of 16 to 32 and 32 to 16, where the offsets change
-  in the cycle after the switch frame start, and two switches whose pending
-  configuration was ready only 6 cycles ahead.
+* Commit switches with N of 16 to 32 and 32 to 16, phases moving to and
+  from offset 0, a phase losing its slot at offset 0 and gaining it again,
+  and two switches whose pending configuration was ready only 6 cycles
+  ahead. The offsets must change in the switch frame start cycle, and the
+  timebase's channels, enabled from ``lock_slot_valid_o``, must turn on in
+  the frames before, at and after each switch at the counts that the
+  reference model (``kvr_lock_tlm_pkg``) gives, and at most once a frame.
+* Acquisition at 50, -200 and 400 ppm, four rounds each from a random phase
+  of the die's free-running frames. Each round must load the count exactly
+  once, within a period of the rise of ``enum_acquire_i``, lock within
+  ``M + 3`` periods without pulling SYNC or entering fallback, and keep
+  every frame start and the last slot's turn-on within 3 counts of the
+  leader's over the next 100 periods, counted from the first frame after
+  the load.
 
 Further seeds, clock offsets, window lengths and loss counts are in
 ``dv/tests/sweep/lock_sweep.list``, which is run by hand.

@@ -8,12 +8,17 @@ module kvr_lock_checker #(
     input logic [7:0] max_slew_i,
     input logic enum_leader_i,
     input logic enum_sync_en_i,
+    input logic enum_cfg_switch_i,
+    input logic enum_acquire_i,
+    input logic [PHASES_PER_DIE-1:0] seq_slot_valid_i,
     input logic dpwm_frame_start_i,
     input logic sync_pull_o,
     input logic [17:0] lock_period_o,
     input logic signed [9:0] lock_adjust_o,
     input logic lock_adjust_valid_o,
     input logic [PHASES_PER_DIE*18-1:0] lock_offset_o,
+    input logic [PHASES_PER_DIE-1:0] lock_slot_valid_o,
+    input logic lock_load_o,
     input logic lock_fallback_o,
     input logic signed [17:0] lock_trim_o
 );
@@ -80,11 +85,42 @@ module kvr_lock_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) lock_adjust_valid_o |-> !leader)
   else $error("adjust on the leader");
 
+  // ACQUISITION
+  // One load for each rise of the acquire input, on a follower only.
+  logic loaded_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) loaded_q <= 1'b0;
+    else if (!enum_acquire_i) loaded_q <= 1'b0;
+    else if (lock_load_o) loaded_q <= 1'b1;
+  end
+
+  load_while_acquiring :
+  assert property (@(posedge clk) disable iff (!rst_n) lock_load_o |-> $past(
+      enum_acquire_i && !enum_leader_i
+  ))
+  else $error("count load without acquisition");
+
+  load_once :
+  assert property (@(posedge clk) disable iff (!rst_n) lock_load_o |-> !loaded_q)
+  else $error("second count load in one acquisition");
+
+  // PHASES WITH AN OFFSET
+  // Outside a switch frame start a phase is enabled only with its slot.
+  slot_valid_within_slots :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(dpwm_frame_start_i && enum_cfg_switch_i) |-> (lock_slot_valid_o & ~seq_slot_valid_i) == '0)
+  else $error("phase enabled without a slot, %b against %b", lock_slot_valid_o, seq_slot_valid_i);
+
+  cover property (@(posedge clk) disable iff (!rst_n)
+      dpwm_frame_start_i && enum_cfg_switch_i && (lock_slot_valid_o & ~seq_slot_valid_i) != '0);
+
   // OFFSETS BELOW THE PERIOD IN FORCE
-  // The period in force is what the timebase took at the last frame start.
-  // Offsets change only in the cycle after a frame start, together with it.
+  // The period in force is what the timebase takes at a frame start, which is
+  // also the only cycle in which the offsets change.
   logic [TIME_W-1:0] frame_period_q;
   logic frame_seen_q;
+  wire [TIME_W-1:0] frame_period = dpwm_frame_start_i ? lock_period_o - lock_trim_o : frame_period_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -99,13 +135,13 @@ module kvr_lock_checker #(
   for (genvar phase = 0; phase < PHASES_PER_DIE; phase++) begin : g_phase
     offset_below_period :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (frame_seen_q && frame_period_q != '0) |-> (lock_offset_o[phase*TIME_W+:TIME_W] < frame_period_q))
+        (frame_seen_q && frame_period != '0) |-> (lock_offset_o[phase*TIME_W+:TIME_W] < frame_period))
     else
       $error(
           "phase %0d offset %h not below the period in force %h",
           phase,
           lock_offset_o[phase*TIME_W+:TIME_W],
-          frame_period_q
+          frame_period
       );
   end
 
@@ -120,12 +156,17 @@ bind kvr_lock kvr_lock_checker #(
     .max_slew_i         (max_slew_i),
     .enum_leader_i      (enum_leader_i),
     .enum_sync_en_i     (enum_sync_en_i),
+    .enum_cfg_switch_i  (enum_cfg_switch_i),
+    .enum_acquire_i     (enum_acquire_i),
+    .seq_slot_valid_i   (seq_slot_valid_i),
     .dpwm_frame_start_i (dpwm_frame_start_i),
     .sync_pull_o        (sync_pull_o),
     .lock_period_o      (lock_period_o),
     .lock_adjust_o      (lock_adjust_o),
     .lock_adjust_valid_o(lock_adjust_valid_o),
     .lock_offset_o      (lock_offset_o),
+    .lock_slot_valid_o  (lock_slot_valid_o),
+    .lock_load_o        (lock_load_o),
     .lock_fallback_o    (lock_fallback_o),
     .lock_trim_o        (lock_trim_o)
 );

@@ -88,4 +88,21 @@ package kvr_lock_tlm_pkg;
     return 1'b1;
   endfunction
 
+  // SLOT OFFSETS
+  // Offset of a slot in 10.8 counts, 0 for a phase with no slot.
+  function automatic longint slot_offset(input longint period, input int phases, input int slot,
+                                         input bit valid);
+    if (!valid || phases == 0 || slot >= phases) return 0;
+    return longint'(slot) * (period / phases);
+  endfunction
+
+  // Count at which an enabled channel without dither is first high in a
+  // frame, or -1 when the phase has no slot. The request is made at the
+  // integer count of the offset.
+  function automatic int turn_on_count(input longint period, input int phases, input int slot,
+                                       input bit valid);
+    if (!valid || phases == 0 || slot >= phases) return -1;
+    return int'(slot_offset(period, phases, slot, valid) >>> 8) + 1;
+  endfunction
+
 endpackage

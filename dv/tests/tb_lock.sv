@@ -25,6 +25,7 @@ module tb_lock;
     MERGE,
     PERIOD_WRITES,
     COMMIT,
+    ACQUIRE,
     UNKNOWN
   } scenario_e;
 
@@ -46,6 +47,7 @@ module tb_lock;
       "merge": scenario = MERGE;
       "period_writes": scenario = PERIOD_WRITES;
       "commit": scenario = COMMIT;
+      "acquire": scenario = ACQUIRE;
       default: scenario = UNKNOWN;
     endcase
     if (!$value$plusargs("ppm=%d", ppm)) ppm = 200;
@@ -54,8 +56,8 @@ module tb_lock;
   endfunction
 
   // CLOCKS
-  logic clk;
-  logic lead_clk;
+  logic   clk;
+  logic   lead_clk;
   longint lead_half;
 
   initial begin
@@ -91,6 +93,8 @@ module tb_lock;
   logic [PHASES_PER_DIE*SLOT_W-1:0] next_slots;
   logic [PHASES_PER_DIE-1:0] next_valid;
   logic next_ready;
+  logic acquire;
+  bit channels_on;  // the timebase's channels switch on the lock's slots
 
   wire frame_start;
   wire [9:0] frame_count;
@@ -102,9 +106,13 @@ module tb_lock;
   wire signed [9:0] lock_adjust;
   wire lock_adjust_valid;
   wire [PHASES_PER_DIE*TIME_W-1:0] lock_offset;
+  wire [PHASES_PER_DIE-1:0] lock_slot_valid;
+  wire lock_load;
+  wire [9:0] lock_load_count;
   wire lock_locked;
   wire lock_fallback;
   wire signed [TIME_W-1:0] lock_trim;
+  wire [2*PHASES_PER_DIE-1:0] pwm;
 
   int errors;
   int checks;
@@ -129,6 +137,7 @@ module tb_lock;
       .enum_sync_en_i       (sync_en),
       .enum_phases_i        (phases),
       .enum_cfg_switch_i    (cfg_switch),
+      .enum_acquire_i       (acquire),
       .seq_slot_i           (slots),
       .seq_slot_valid_i     (slot_valid),
       .seq_next_phases_i    (next_phases),
@@ -143,6 +152,9 @@ module tb_lock;
       .lock_adjust_o        (lock_adjust),
       .lock_adjust_valid_o  (lock_adjust_valid),
       .lock_offset_o        (lock_offset),
+      .lock_slot_valid_o    (lock_slot_valid),
+      .lock_load_o          (lock_load),
+      .lock_load_count_o    (lock_load_count),
       .lock_locked_o        (lock_locked),
       .lock_fallback_o      (lock_fallback),
       .lock_trim_o          (lock_trim)
@@ -159,21 +171,23 @@ module tb_lock;
       .lock_adjust_i      (lock_adjust),
       .lock_adjust_valid_i(lock_adjust_valid),
       .enum_frame_align_i (1'b0),
+      .lock_load_i        (lock_load),
+      .lock_load_count_i  (lock_load_count),
       .dpwm_frame_start_o (frame_start),
       .dpwm_frame_count_o (frame_count),
       .lock_offset_i      (lock_offset),
-      .vloop_ontime_s4_i  ('0),
+      .vloop_ontime_s4_i  (18'h00a00),
       .share_trim_i       ('0),
       .charge_ontime_i    ('0),
       .min_on_i           (8'd0),
       .min_off_i          (8'd0),
-      .ch_enable_i        ('0),
+      .ch_enable_i        (channels_on ? lock_slot_valid : '0),
       .ch_charge_i        ('0),
       .ch_force_on_i      ('0),
       .ch_force_low_i     ('0),
       .ch_force_tri_i     ('0),
       .ch_cut_i           ('0),
-      .pwm_o              (),
+      .pwm_o              (pwm),
       .dpwm_high_o        (),
       .dpwm_ontime_s5_o   ()
   );
@@ -260,8 +274,8 @@ module tb_lock;
 
   initial begin
     lead_pull_line = 1'b0;
-    dut_pull_line = 1'b0;
-    die_pull_line = '0;
+    dut_pull_line  = 1'b0;
+    die_pull_line  = '0;
   end
 
   always @(lead_pull) lead_pull_line <= #(2 * HALF * LINE_DELAY) lead_pull;
@@ -287,6 +301,8 @@ module tb_lock;
       wire signed [9:0] die_adjust;
       wire die_adjust_valid;
       wire [PHASES_PER_DIE*TIME_W-1:0] die_offset;
+      wire die_load;
+      wire [9:0] die_load_count;
       wire die_locked;
       wire die_fallback;
       wire signed [TIME_W-1:0] die_trim;
@@ -326,6 +342,7 @@ module tb_lock;
           .enum_sync_en_i       (sync_en),
           .enum_phases_i        (phases),
           .enum_cfg_switch_i    (1'b0),
+          .enum_acquire_i       (1'b0),
           .seq_slot_i           (slots),
           .seq_slot_valid_i     (slot_valid),
           .seq_next_phases_i    (phases),
@@ -340,6 +357,9 @@ module tb_lock;
           .lock_adjust_o        (die_adjust),
           .lock_adjust_valid_o  (die_adjust_valid),
           .lock_offset_o        (die_offset),
+          .lock_slot_valid_o    (),
+          .lock_load_o          (die_load),
+          .lock_load_count_o    (die_load_count),
           .lock_locked_o        (die_locked),
           .lock_fallback_o      (die_fallback),
           .lock_trim_o          (die_trim)
@@ -355,6 +375,8 @@ module tb_lock;
           .lock_adjust_i      (die_adjust),
           .lock_adjust_valid_i(die_adjust_valid),
           .enum_frame_align_i (1'b0),
+          .lock_load_i        (die_load),
+          .lock_load_count_i  (die_load_count),
           .dpwm_frame_start_o (die_frame_start),
           .dpwm_frame_count_o (die_frame_count),
           .lock_offset_i      (die_offset),
@@ -423,8 +445,7 @@ module tb_lock;
   // REFERENCE MODEL OF THE OFFSETS
   function automatic logic [TIME_W-1:0] expected_offset(input logic [TIME_W-1:0] t, input int n,
                                                         input int slot, input bit valid);
-    if (!valid || n == 0 || slot >= n) return '0;
-    return TIME_W'(slot * (t / n));
+    return TIME_W'(kvr_lock_tlm_pkg::slot_offset(longint'(t), n, slot, valid));
   endfunction
 
   function automatic logic [PHASES_PER_DIE*TIME_W-1:0] expected_set(
@@ -485,7 +506,7 @@ module tb_lock;
       if (lock_adjust_valid !== 1'b0 && leader_run == 4'hf) fail("adjust valid on the leader path");
       if (lock_fallback !== 1'b0 || lock_trim !== '0) fail("fallback or trim without a follower");
     end
-    if (rst_n && !reset_edge && lock_offset !== offset_seen && !frame_edge)
+    if (rst_n && !reset_edge && lock_offset !== offset_seen && !frame_start)
       fail("offsets changed away from a frame start");
     offset_seen = lock_offset;
     reset_seen  = !rst_n;
@@ -530,8 +551,8 @@ module tb_lock;
           found = 1;
         checks++;
         if (!found)
-          fail($sformatf("offsets %h do not belong to the period %h in force", lock_offset,
-                         frame_period));
+          fail($sformatf(
+               "offsets %h do not belong to the period %h in force", lock_offset, frame_period));
       end
       if (frame_start) begin
         if (frame_pending) begin
@@ -544,8 +565,8 @@ module tb_lock;
             fail($sformatf("frame of %0d cycles for period %h", length, frame_period));
         end
         frame_pending = 1;
-        frame_begin = edge_count;
-        frame_period = lock_period;
+        frame_begin   = edge_count;
+        frame_period  = lock_period;
       end
     end else begin
       frame_pending = 0;
@@ -594,6 +615,58 @@ module tb_lock;
       periods_measured++;
     end
   end
+
+  // TURN-ONS OF EVERY FRAME
+  // The count at which each channel is first high in a frame, -1 for none.
+  int fire_now[PHASES_PER_DIE];
+  int fire_last[PHASES_PER_DIE];
+  int fire_frames;
+  int fire_twice;  // second turn-ons within one frame
+  bit [PHASES_PER_DIE-1:0] fire_high_before;
+
+  always @(negedge clk) begin
+    if (frame_start) begin
+      fire_last = fire_now;
+      foreach (fire_now[phase]) fire_now[phase] = -1;
+      fire_frames++;
+    end
+    for (int phase = 0; phase < PHASES_PER_DIE; phase++) begin
+      bit high;
+      high = (pwm[2*phase+:2] == 2'b10);
+      if (high && !fire_high_before[phase]) begin
+        if (fire_now[phase] >= 0) fire_twice++;
+        fire_now[phase] = int'(frame_count);
+      end
+      fire_high_before[phase] = high;
+    end
+  end
+
+  // Turn-ons of the frame in progress, returned at the next frame start.
+  task automatic frame_turn_ons(output int turn_on[PHASES_PER_DIE]);
+    int seen;
+    seen = fire_frames;
+    while (fire_frames == seen) @(negedge clk);
+    turn_on = fire_last;
+  endtask
+
+  task automatic check_turn_ons(input string frame, input int turn_on[PHASES_PER_DIE], input int n,
+                                input logic [PHASES_PER_DIE*SLOT_W-1:0] s,
+                                input logic [PHASES_PER_DIE-1:0] v, input bit none);
+    for (int phase = 0; phase < PHASES_PER_DIE; phase++) begin
+      int want;
+      want = none ? -1 : kvr_lock_tlm_pkg::turn_on_count(longint'(period), n,
+                                                         int'(s[phase*SLOT_W+:SLOT_W]), v[phase]);
+      checks++;
+      if (turn_on[phase] != want)
+        fail($sformatf(
+             "%s: phase %0d first high at count %0d, expected %0d",
+             frame,
+             phase,
+             turn_on[phase],
+             want
+             ));
+    end
+  endtask
 
   // STIMULUS
   task automatic configure(input logic [TIME_W-1:0] t, input int n,
@@ -664,7 +737,7 @@ module tb_lock;
     @(posedge lead_clk iff lead_count == 0);
     #(2 * HALF * (longint'(int'(period[TIME_W-1:8]) + offset) - 3));
     @(negedge clk);
-    rst_n = 1'b1;
+    rst_n   = 1'b1;
     lead_on = 1'b1;
     repeat (4) @(negedge clk);
     m0.check_enable = 1'b1;
@@ -762,10 +835,11 @@ module tb_lock;
     wait_lead_periods(CHECK_PERIODS);
     measure = 1'b0;
     expected_trim = real'(period) * real'(ppm) * 1.0e-6;
-    $display("PPM %0d: worst frame start %.2f counts, last slot turn-on %.2f counts over %0d periods",
-             ppm, worst_frame, worst_turn_on, periods_measured);
-    $display("PPM %0d: trim %0d (rate %.1f), first window %0d, largest accepted error %0d",
-             ppm, lock_trim, expected_trim, m0.first_trim, m0.max_error);
+    $display(
+        "PPM %0d: worst frame start %.2f counts, last slot turn-on %.2f counts over %0d periods",
+        ppm, worst_frame, worst_turn_on, periods_measured);
+    $display("PPM %0d: trim %0d (rate %.1f), first window %0d, largest accepted error %0d", ppm,
+             lock_trim, expected_trim, m0.first_trim, m0.max_error);
     checks++;
     if (worst_frame > TARGET_COUNTS || worst_turn_on > TARGET_COUNTS)
       fail("phase error beyond the 3-count target");
@@ -809,7 +883,8 @@ module tb_lock;
     if (real'(m0.first_trim) > real'(period) * real'(ppm - 300) * 1.0e-6 + 256.0 / (1 << log2_m_setting) + 4.0 ||
         real'(m0.first_trim) < real'(period) * real'(ppm - 300) * 1.0e-6 - 256.0 / (1 << log2_m_setting) - 4.0)
       fail("first window after the period change is off the rate");
-    if (lock_period !== PERIOD_MIN + lock_trim) fail("period out is not the new period plus the trim");
+    if (lock_period !== PERIOD_MIN + lock_trim)
+      fail("period out is not the new period plus the trim");
   endtask
 
   task automatic loss();
@@ -819,7 +894,7 @@ module tb_lock;
     checks++;
     if (!lock_locked) fail("not locked before the loss");
     trim_kept = lock_trim;
-    lead_on = 1'b0;
+    lead_on   = 1'b0;
     wait_frames(loss_count_setting + 2);
     checks++;
     if (!lock_fallback || lock_locked) fail("no fallback after the loss");
@@ -853,7 +928,7 @@ module tb_lock;
     #(2 * HALF * 25);
     rst_n = 1'b1;
     #(2 * HALF * 30);
-    die_rst_n[DIES > 1 ? 1 : 0] = 1'b1;
+    die_rst_n[DIES>1?1 : 0] = 1'b1;
     repeat (4) @(negedge clk);
     m0.check_enable = 1'b1;
     wait_frames(150);
@@ -872,8 +947,12 @@ module tb_lock;
       if (real'(high - low) / real'(2 * HALF) > worst) worst = real'(high - low) / real'(2 * HALF);
       if (m0.verbose && frame % 50 == 0)
         for (int d = 1; d < DIES; d++)
-        $display("frame %0d die %0d starts %.1f counts from die 0", frame, d,
-                 real'(die_start[d] - die_start[0]) / real'(2 * HALF));
+        $display(
+            "frame %0d die %0d starts %.1f counts from die 0",
+            frame,
+            d,
+            real'(die_start[d] - die_start[0]) / real'(2 * HALF)
+        );
     end
     $display("%0d dies: largest frame start spread %.2f counts after convergence (5%% is %.1f)",
              DIES, worst, real'(period) / 256.0 * 0.05);
@@ -893,7 +972,7 @@ module tb_lock;
     for (int round = 0; round < 30; round++) begin
       logic [TIME_W-1:0] t;
       int lead;
-      t = order[(round + 1) % 3];
+      t = order[(round+1)%3];
       // writes land from 40 cycles before a frame end up to the frame start
       lead = round < 10 ? round : $urandom_range(0, 40);
       wait_frames(1);
@@ -902,7 +981,8 @@ module tb_lock;
       wait_frames(2);
       @(negedge clk);
       checks++;
-      if (frame_period !== t) fail($sformatf("period %h not in force two frames after the write", t));
+      if (frame_period !== t)
+        fail($sformatf("period %h not in force two frames after the write", t));
     end
     wait_frames(3);
     $display("%0d frames checked against the period in force", frames_checked);
@@ -910,19 +990,28 @@ module tb_lock;
 
   // With late set, the pending configuration is ready only a few cycles
   // before the switch, so its set cannot be. The offsets then keep the old set
-  // at the switch and follow once the current inputs show the new values.
-  task automatic commit_switch(input int n_new, input int first, input bit late);
+  // at the switch and follow once the current inputs show the new values, and
+  // no phase turns on in the switch frame.
+  task automatic commit_switch(input int n_new, input int first, input bit late,
+                               input logic [PHASES_PER_DIE-1:0] v_new);
     logic [PHASES_PER_DIE*TIME_W-1:0] old_set;
     logic [PHASES_PER_DIE*TIME_W-1:0] new_set;
     logic [PHASES_PER_DIE*SLOT_W-1:0] s_new;
-    s_new = spread_slots(n_new, first);
-    new_set = expected_set(period, n_new, s_new, '1);
+    logic [PHASES_PER_DIE*SLOT_W-1:0] s_old;
+    logic [PHASES_PER_DIE-1:0] v_old;
+    int n_old;
+    int turn_on[PHASES_PER_DIE];
+    s_new   = spread_slots(n_new, first);
+    new_set = expected_set(period, n_new, s_new, v_new);
     old_set = expected_set(period, phases, slots, slot_valid);
+    n_old   = int'(phases);
+    s_old   = slots;
+    v_old   = slot_valid;
     @(negedge clk);
     next_phases = NPHASE_W'(n_new);
-    next_slots = s_new;
-    next_valid = '1;
-    note_config(n_new, s_new, '1);
+    next_slots  = s_new;
+    next_valid  = v_new;
+    note_config(n_new, s_new, v_new);
     if (late) begin
       while (frame_count + 10'd6 < 10'(lock_period[TIME_W-1:8])) @(negedge clk);
     end else begin
@@ -944,10 +1033,16 @@ module tb_lock;
     next_ready = 1'b0;
     phases = NPHASE_W'(n_new);
     slots = s_new;
+    slot_valid = v_new;
     checks++;
     if (lock_offset !== (late ? old_set : new_set))
-      fail($sformatf("offsets %h after the switch, expected %h", lock_offset, late ? old_set : new_set));
-    wait_frames(late ? 2 : 1);
+      fail($sformatf(
+           "offsets %h after the switch, expected %h", lock_offset, late ? old_set : new_set));
+    check_turn_ons("frame before the switch", fire_last, n_old, s_old, v_old, 1'b0);
+    frame_turn_ons(turn_on);
+    check_turn_ons("switch frame", turn_on, n_new, s_new, v_new, late);
+    frame_turn_ons(turn_on);
+    check_turn_ons("frame after the switch", turn_on, n_new, s_new, v_new, 1'b0);
     for (int frame = 0; frame < 3; frame++) begin
       @(negedge clk);
       checks++;
@@ -960,13 +1055,102 @@ module tb_lock;
     configure(PERIOD_DEFAULT, 16, spread_slots(16, 0), '1);
     @(negedge clk);
     sync_en = 1'b1;
+    channels_on = 1'b1;
     check_applied();
     own_period_check = 1'b1;
-    commit_switch(32, 1, 1'b0);
-    commit_switch(16, 2, 1'b0);
-    commit_switch(32, 3, 1'b1);
-    commit_switch(16, 0, 1'b1);
-    commit_switch(32, 2, 1'b0);
+    commit_switch(32, 1, 1'b0, '1);
+    commit_switch(16, 2, 1'b0, '1);
+    commit_switch(32, 3, 1'b1, '1);
+    commit_switch(16, 0, 1'b1, '1);
+    commit_switch(32, 2, 1'b0, '1);
+    commit_switch(16, 0, 1'b0, '1);
+    // phase 0 leaves offset 0 without a slot, then gains slot 0 again
+    commit_switch(16, 0, 1'b0, ~PHASES_PER_DIE'(1));
+    commit_switch(32, 0, 1'b0, '1);
+    commit_switch(32, 1, 1'b0, ~PHASES_PER_DIE'(2));
+    commit_switch(16, 0, 1'b0, '1);
+    checks++;
+    if (fire_twice != 0) fail($sformatf("%0d second turn-ons in one frame", fire_twice));
+  endtask
+
+  // ACQUISITION
+  // The die runs its own frames at a random phase against the leader until
+  // the acquire input rises. The first SYNC fall then moves its count, and
+  // follower lock follows within M + 3 leader periods.
+  int loads_seen;
+  longint load_cycle;
+
+  always @(posedge clk) begin
+    if (rst_n && lock_load) begin
+      loads_seen++;
+      load_cycle = edge_count;
+    end
+  end
+
+  task automatic acquisition();
+    int lead_cycles;
+    leader = 1'b0;
+    sync_en = 1'b0;
+    lead_run = 1'b1;
+    lead_on = 1'b1;
+    lead_cycles = int'(period[TIME_W-1:8]) + 1;
+    for (int round = 0; round < 4; round++) begin
+      longint rise_cycle;
+      longint locked_cycle;
+      longint limit;
+      int loads_before;
+      bit pulled;
+      bit fell_back;
+      @(negedge clk);
+      rst_n   = 1'b0;
+      acquire = 1'b0;
+      repeat ($urandom_range(2, 2 * lead_cycles)) @(negedge clk);
+      rst_n = 1'b1;
+      repeat ($urandom_range(10, 3 * lead_cycles)) @(negedge clk);
+      loads_before = loads_seen;
+      acquire = 1'b1;
+      rise_cycle = edge_count;
+      limit = longint'((1 << log2_m_setting) + 3) * longint'(lead_cycles) + 64;
+      pulled = 1'b0;
+      fell_back = 1'b0;
+      while (!lock_locked && edge_count - rise_cycle < 2 * limit) begin
+        @(negedge clk);
+        pulled |= sync_pull;
+        fell_back |= lock_fallback;
+        if (loads_seen != loads_before && !measure) begin
+          worst_frame = 0;
+          worst_turn_on = 0;
+          periods_measured = 0;
+          measure = 1'b1;
+        end
+      end
+      locked_cycle = edge_count;
+      $display(
+          "round %0d: count loaded %0d cycles and locked %0d cycles (%.2f periods) after acquire rose",
+          round, load_cycle - rise_cycle, locked_cycle - rise_cycle,
+          real'(locked_cycle - rise_cycle) / real'(lead_cycles));
+      checks++;
+      if (loads_seen != loads_before + 1)
+        fail($sformatf("%0d count loads for one acquisition", loads_seen - loads_before));
+      else if (load_cycle - rise_cycle > lead_cycles + LINE_DELAY + 8)
+        fail("count loaded later than the first SYNC fall");
+      if (!lock_locked) fail("not locked within twice the bound");
+      else if (locked_cycle - rise_cycle > limit) fail("locked later than M + 3 periods");
+      wait_lead_periods(100);
+      measure = 1'b0;
+      repeat (100) @(negedge clk);
+      pulled |= sync_pull;
+      fell_back |= lock_fallback;
+      $display(
+          "round %0d: worst frame start %.2f counts, last slot turn-on %.2f counts over %0d periods",
+          round, worst_frame, worst_turn_on, periods_measured);
+      checks++;
+      if (pulled || fell_back) fail("SYNC pulled or fallback during acquisition");
+      if (!lock_locked || loads_seen != loads_before + 1) fail("lock lost after acquisition");
+      if (worst_frame > TARGET_COUNTS || worst_turn_on > TARGET_COUNTS)
+        fail("frame starts beyond 3 counts of the leader after acquisition");
+      if (periods_measured < 95) fail("too few periods measured");
+    end
   endtask
 
   initial begin
@@ -998,6 +1182,11 @@ module tb_lock;
     next_slots = slots;
     next_valid = slot_valid;
     next_ready = 1'b0;
+    acquire = 1'b0;
+    channels_on = 1'b0;
+    fire_frames = 0;
+    fire_twice = 0;
+    loads_seen = 0;
     edge_count = 0;
     lead_run = 1'b0;
     lead_on = 1'b0;
@@ -1007,7 +1196,7 @@ module tb_lock;
     note_config(4, slots, slot_valid);
     if (scenario == LEADER) begin
       phases = '0;
-      slots  = '0;
+      slots = '0;
       slot_valid = '0;
     end
     repeat (5) @(negedge clk);
@@ -1023,9 +1212,10 @@ module tb_lock;
       MERGE: merge();
       PERIOD_WRITES: period_writes();
       COMMIT: commits();
+      ACQUIRE: acquisition();
       default:
-        if (scenario_name == "") fail("no +scenario=NAME plusarg");
-        else fail($sformatf("no scenario named %s", scenario_name));
+      if (scenario_name == "") fail("no +scenario=NAME plusarg");
+      else fail($sformatf("no scenario named %s", scenario_name));
     endcase
 
     wait_frames(2);

@@ -167,6 +167,7 @@ module tb_lock_tlm #(
       .enum_sync_en_i(1'b1),
       .enum_phases_i(6'(P)),
       .enum_cfg_switch_i(1'b0),
+      .enum_acquire_i(1'b0),
       .seq_slot_i(slots),
       .seq_slot_valid_i({P{1'b1}}),
       .seq_next_phases_i(6'd0),
@@ -181,6 +182,9 @@ module tb_lock_tlm #(
       .lock_adjust_o(lock_adjust),
       .lock_adjust_valid_o(lock_adjust_valid),
       .lock_offset_o(lock_offset),
+      .lock_slot_valid_o(),
+      .lock_load_o(),
+      .lock_load_count_o(),
       .lock_locked_o(lock_locked),
       .lock_fallback_o(lock_fallback),
       .lock_trim_o(lock_trim)
