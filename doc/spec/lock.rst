@@ -134,21 +134,25 @@ fall with no capture window. For a fall in cycle ``Y``:
 * The timebase keeps the end of the frame in progress, which is therefore
   lengthened or shortened by less than a period, and the next frame start
   lies where the leader's next frame start is expected.
-* Until the first frame start after the load the die counts no window,
-  sends no adjustment, keeps the compensator cleared with a trim of 0 and
-  reports ``lock_locked_o`` low. From that frame start the phase loop and
-  the compensator run as for any follower.
+* From the rise of ``enum_acquire_i`` until the first frame start after
+  the load the die counts no window, sends no adjustment, keeps the
+  compensator cleared with a trim of 0 and reports ``lock_locked_o`` low.
+  From that frame start the phase loop and the compensator run as for any
+  follower.
 
 Only the first fall after ``enum_acquire_i`` rises loads the count. Later
 falls are left to the phase loop, and a second acquisition needs the input
 to fall and rise again. The count jumps at the load, so the die's channels
 must not switch while it acquires.
 
-With the leader's SYNC running, the load comes at most one period plus
+With the leader's SYNC running, the load comes at most one period and
 ``E + 2`` cycles after ``enum_acquire_i`` rises. ``lock_locked_o`` rises at
-most ``M + 3`` periods after it: one period to the first fall, one accepted
-fall that opens no window after reset, ``M`` periods of window and 9 cycles
-for the trim.
+most ``M + 3`` periods and ``E + 9`` cycles after it: one period to the
+first fall, one to the accepted fall that opens no window after reset, one
+to the fall that opens the first window, ``M`` periods of window and 9
+cycles for the trim. With ``M = 16`` at 531.25 counts the bound is about
+10,110 cycles for a line delay of 5, and the acquisition tests measured
+18.1 to 19.0 periods (``make test``, ``tb_lock_acquire_*``).
 
 Frequency compensator
 ---------------------
@@ -422,8 +426,10 @@ set at run time by ``+ppm=``, ``+log2_m=`` and ``+loss_count=``. A missing or
 unknown scenario name fails the test. The bound checker ``kvr_lock_checker`` asserts the pulse width,
 that a pulse starts only at a frame start and only in the leader and
 fallback modes, that every offset is below the period in force, that an
-adjustment stays within ``max_slew_i`` and that a fallback adjustment is one
-count.
+adjustment stays within ``max_slew_i``, that a fallback adjustment is one
+count, that the count is loaded at most once for each rise of
+``enum_acquire_i`` and only on a follower, and that outside a switch frame
+start no phase is enabled without its ``seq_slot_valid_i``.
 
 * Leader path and offsets: SYNC pulse timing and width every cycle,
   offsets for N of 1, 3, 4, 31 and 32 at periods of 531.25, 283.33 and
@@ -443,10 +449,11 @@ count.
 * Commit switches with N of 16 to 32 and 32 to 16, phases moving to and
   from offset 0, a phase losing its slot at offset 0 and gaining it again,
   and two switches whose pending configuration was ready only 6 cycles
-  ahead. The offsets must change in the switch frame start cycle, and the
-  timebase's channels, enabled from ``lock_slot_valid_o``, must turn on in
-  the frames before, at and after each switch at the counts that the
-  reference model (``kvr_lock_tlm_pkg``) gives, and at most once a frame.
+  ahead, after which no phase may turn on in the switch frame. The offsets
+  must change in the switch frame start cycle, and the timebase's channels,
+  enabled from ``lock_slot_valid_o``, must turn on in the frames before, at
+  and after each switch at the counts that the reference model
+  (``kvr_lock_tlm_pkg``) gives, and at most once a frame.
 * Acquisition at 50, -200 and 400 ppm, four rounds each from a random phase
   of the die's free-running frames. Each round must load the count exactly
   once, within a period of the rise of ``enum_acquire_i``, lock within
