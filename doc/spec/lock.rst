@@ -143,7 +143,9 @@ fall with no capture window. For a fall in cycle ``Y``:
 Only the first fall after ``enum_acquire_i`` rises loads the count. Later
 falls are left to the phase loop, and a second acquisition needs the input
 to fall and rise again. The count jumps at the load, so the die's channels
-must not switch while it acquires.
+must not switch while it acquires. ``enum_acquire_i`` must stay high until
+``enum_sync_en_i`` is high, because a cycle with both low leaves the
+follower mode and clears the trim and the lock.
 
 With the leader's SYNC running, the load comes at most one period and
 ``E + 2`` cycles after ``enum_acquire_i`` rises. ``lock_locked_o`` rises at
