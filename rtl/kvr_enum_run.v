@@ -13,6 +13,13 @@ module kvr_enum_run #(
     start_live_mask_i,
     start_align_i,
     start_tx_busy_i,
+    hold_i,
+    hold_load_i,
+    hold_frame_i,
+    hold_epoch_i,
+    hold_leader_i,
+    join_member_i,
+    join_tx_busy_i,
     rx_valid_i,
     rx_type_i,
     rx_id_i,
@@ -29,16 +36,31 @@ module kvr_enum_run #(
     dpwm_frame_start_i,
     seq_next_phases_i,
     seq_table_sum_i,
+    vloop_ontime_i,
+    share_shed_req_i,
+    share_shed_count_i,
     run_join_o,
     run_leader_o,
     run_phases_o,
+    run_pending_o,
+    run_active_o,
+    run_leading_o,
+    run_missed_o,
+    run_switch_o,
+    run_mismatch_o,
     enum_active_mask_o,
     enum_epoch_o,
     enum_frame_num_o,
     enum_run_o,
     enum_cfg_start_o,
     enum_cfg_members_o,
-    enum_cfg_switch_o
+    enum_cfg_switch_o,
+    enum_cfg_active_o,
+    enum_cfg_leader_o,
+    enum_cfg_ontime_o,
+    enum_active_count_o,
+    enum_members_o,
+    enum_commit_busy_o
 );
   `include "kvr_widths.vh"
   `include "kvr_frames.vh"
@@ -56,6 +78,15 @@ module kvr_enum_run #(
   input wire [PHASES_PER_DIE-1:0] start_live_mask_i;
   input wire start_align_i;
   input wire start_tx_busy_i;
+
+  // JOIN
+  input wire hold_i;  // joiner holding a grant
+  input wire hold_load_i;
+  input wire [KVR_FRAME_NUM_W-1:0] hold_frame_i;
+  input wire [KVR_EPOCH_W-1:0] hold_epoch_i;
+  input wire [KVR_DIE_W-1:0] hold_leader_i;
+  input wire [MAX_DIES-1:0] join_member_i;  // reported joiner at the leader
+  input wire join_tx_busy_i;
 
   // BUS
   input wire rx_valid_i;
@@ -77,10 +108,21 @@ module kvr_enum_run #(
   input wire [KVR_NPHASE_W-1:0] seq_next_phases_i;
   input wire [KVR_TABLE_SUM_W-1:0] seq_table_sum_i;
 
+  // SHEDDING
+  input wire [KVR_TIME_W-1:0] vloop_ontime_i;
+  input wire share_shed_req_i;
+  input wire [KVR_NPHASE_W-1:0] share_shed_count_i;
+
   // DIE STATE
   output wire run_join_o;
   output wire run_leader_o;
   output wire [KVR_NPHASE_W-1:0] run_phases_o;
+  output wire run_pending_o;  // a frame waits for the transmit register
+  output wire run_active_o;
+  output wire run_leading_o;
+  output wire run_missed_o;
+  output wire run_switch_o;
+  output wire run_mismatch_o;
   output wire [PHASES_PER_DIE-1:0] enum_active_mask_o;
   output wire [KVR_EPOCH_W-1:0] enum_epoch_o;
   output wire [KVR_FRAME_NUM_W-1:0] enum_frame_num_o;
@@ -90,6 +132,12 @@ module kvr_enum_run #(
   output wire enum_cfg_start_o;
   output wire [MAX_DIES-1:0] enum_cfg_members_o;
   output wire enum_cfg_switch_o;
+  output wire [KVR_NPHASE_W-1:0] enum_cfg_active_o;
+  output wire [KVR_DIE_W-1:0] enum_cfg_leader_o;
+  output wire [KVR_TIME_W-1:0] enum_cfg_ontime_o;
+  output wire [KVR_NPHASE_W-1:0] enum_active_count_o;
+  output wire [MAX_DIES-1:0] enum_members_o;
+  output wire enum_commit_busy_o;
 
   localparam P = PHASES_PER_DIE;
   localparam MISS_W = 3;
@@ -125,6 +173,16 @@ module kvr_enum_run #(
   reg [MAX_DIES-1:0] run_held_members_q;
   reg [KVR_FRAME_NUM_W-1:0] run_held_frame_q;  // activation frame F
   reg run_cfg_start_q;
+  reg [KVR_NPHASE_W-1:0] run_held_active_q;
+  reg [KVR_TIME_W-1:0] run_held_ontime_q;
+
+  // ACTIVE FRAME HEARD
+  reg run_act_valid_q;
+  reg [KVR_EPOCH_W-1:0] run_act_epoch_q;
+  reg [KVR_DIE_W-1:0] run_act_leader_q;
+  reg [KVR_NPHASE_W-1:0] run_act_count_q;
+  reg [KVR_TIME_W-1:0] run_act_ontime_q;
+  reg [KVR_NPHASE_W-1:0] run_active_q;  // A in force
 
   // LEADER
   reg run_commit_q;
@@ -133,6 +191,9 @@ module kvr_enum_run #(
   reg [MAX_DIES*MISS_W-1:0] run_miss_q;
   reg [MISS_W-1:0] run_miss_leader_q;
   reg [REPEAT_W-1:0] run_repeat_q;
+  reg run_shed_q;
+  reg [7:0] run_settled_q;  // frames since our last switch, saturating
+  reg [KVR_NPHASE_W-1:0] run_shed_count_q;
 
   // TIMERS
   reg [TICK_W-1:0] run_tick_q;
@@ -141,6 +202,7 @@ module kvr_enum_run #(
   // TRANSMIT
   reg run_pend_config_q;
   reg run_pend_go_q;
+  reg run_pend_active_q;
   reg run_pend_ack_q;
   reg run_pend_claim_q;
   reg [KVR_EPOCH_W-1:0] run_ack_epoch_q;
@@ -156,6 +218,7 @@ module kvr_enum_run #(
   wire running = st_run && run_started_q && !run_join_q;
   wire [MAX_DIES-1:0] self_bit = {{(MAX_DIES - 1) {1'b0}}, 1'b1} << start_index_i;
   wire others_present = |(run_members_q & ~self_bit);
+  wire cfg_live = running || hold_i;  // takes configurations
 
   // EPOCH ORDER, modulo 32
   function automatic newer;
@@ -177,13 +240,15 @@ module kvr_enum_run #(
   // RECEIVED FRAME
   wire rx_other = running && rx_valid_i && !rx_own_i;
   wire rx_mine = running && rx_valid_i && rx_own_i;
+  wire rx_cfg = cfg_live && rx_valid_i && !rx_own_i;
   wire [KVR_DIE_W-1:0] rx_index = rx_id_i[KVR_FID_INDEX_LSB+:KVR_DIE_W];
   wire [KVR_EPOCH_W-1:0] rx_epoch = rx_id_i[KVR_EPOCH_W-1:0];
   wire rx_config = rx_type_i == KVR_FT_CONFIG;
   wire rx_ack = rx_type_i == KVR_FT_ACK;
   wire rx_claim = rx_type_i == KVR_FT_LEADER_CLAIM;
   wire rx_share = rx_type_i == KVR_FT_SHARE;
-  wire rx_indexed = rx_config || rx_ack || rx_claim || rx_share;
+  wire rx_active = rx_type_i == KVR_FT_ACTIVE;
+  wire rx_indexed = rx_config || rx_ack || rx_claim || rx_share || rx_active;
   wire rx_stamped = rx_ack || rx_claim || rx_share;  // id holds the sender's epoch in force
   wire rx_go = rx_payload_i[KVR_PL_CONFIG_GO];
   wire [MAX_DIES-1:0] rx_members = rx_payload_i[KVR_PL_CONFIG_MEMBERS_LSB+:MAX_DIES];
@@ -193,6 +258,9 @@ module kvr_enum_run #(
   wire rx_lower = rx_index < start_index_i;
   wire rx_member_self = |(rx_members & self_bit);
   wire rx_from_leader = rx_index == run_leader_index_q;
+  wire rx_sum_ok = rx_sum == seq_table_sum_i;
+  wire [KVR_NPHASE_W-1:0] rx_active_count = rx_payload_i[KVR_PL_ACTIVE_COUNT_LSB+:KVR_NPHASE_W];
+  wire [KVR_TIME_W-1:0] rx_ontime = rx_payload_i[KVR_PL_ACTIVE_ONTIME_LSB+:KVR_TIME_W];
 
   // The F field holds F[9:3]. F lies less than 1,024 frames ahead, so the
   // first frame number with those bits after now is F.
@@ -206,13 +274,19 @@ module kvr_enum_run #(
   // RECEIVE RULES
   wire lead_or_claim = run_leader_q || run_candidate_q;
   wire hold_same = run_held_q && (run_held_epoch_q == rx_epoch) && (run_held_leader_q == rx_index);
-  wire config_new = rx_other && rx_config && !rx_go && !(lead_or_claim && !rx_lower) && newer(
+  wire config_new = rx_cfg && rx_config && !rx_go && !(lead_or_claim && !rx_lower) && newer(
       rx_epoch, run_epoch_q
   ) && !run_go_q;
   wire act_answer = rx_other && lead_or_claim && !rx_lower && ((rx_config && !rx_go) || rx_claim);
-  wire act_accept = config_new && rx_member_self && (rx_sum == seq_table_sum_i);
-  wire act_drop = config_new && !(rx_member_self && (rx_sum == seq_table_sum_i));
-  wire act_go = rx_other && rx_config && rx_go && hold_same;
+
+  // A CONFIG is taken only with the ACTIVE of its epoch and leader. A
+  // joiner ignores every CONFIG that leaves it out.
+  wire active_held = run_act_valid_q && (run_act_epoch_q == rx_epoch) &&
+      (run_act_leader_q == rx_index);
+  wire act_accept = config_new && rx_member_self && rx_sum_ok && active_held;
+  wire act_drop = config_new && running && !(rx_member_self && rx_sum_ok);
+  wire act_mismatch = config_new && hold_i && rx_member_self && !rx_sum_ok;
+  wire act_go = rx_cfg && rx_config && rx_go && hold_same;
   wire act_ack = rx_other && rx_ack && run_leader_q && run_commit_q && !run_go_q &&
       (rx_pl_epoch == run_held_epoch_q) && (rx_pl_leader == start_index_i);
   wire claim_queued = run_pend_claim_q || (run_tx_req_q && (run_tx_type_q == KVR_FT_LEADER_CLAIM));
@@ -230,20 +304,37 @@ module kvr_enum_run #(
   wire [KVR_FRAME_NUM_W-1:0] held_ahead = run_held_frame_q - run_frame_num_q;
   wire commit_late = run_commit_q && !run_go_q && (held_ahead <= LATE_FRAMES);
   reg [MAX_DIES-1:0] missed;
+  reg [MAX_DIES-1:0] overdue;  // two or more heartbeats missed
   integer die;
   always @* begin
     for (die = 0; die < MAX_DIES; die = die + 1) begin
-      missed[die] = run_miss_q[die*MISS_W+:MISS_W] == MISS_LIMIT;
+      missed[die]  = run_miss_q[die*MISS_W+:MISS_W] == MISS_LIMIT;
+      overdue[die] = run_miss_q[die*MISS_W+:MISS_W] >= 3'd2;
     end
   end
-  wire [MAX_DIES-1:0] keep_members = (run_members_q & ~missed) | self_bit;
+  wire [MAX_DIES-1:0] keep_members = (run_members_q & ~missed) | self_bit | join_member_i;
   wire drop_due = |(run_members_q & missed & ~self_bit) &&
       (!run_commit_q || |(run_held_members_q & missed & ~self_bit));
+
+  // A reported joiner is added by the next commit of our own. A commit that
+  // counts a joiner whose report was voided is replaced.
+  wire join_due = |(join_member_i & ~run_members_q) && !run_commit_q;
+  wire join_stale = run_commit_q && !run_go_q &&
+      |(run_held_members_q & ~run_members_q & ~join_member_i);
+  wire shed_due = run_shed_q && !run_commit_q;
   wire free_to_commit = running && run_leader_q && !run_go_q && !rx_valid_i &&
       (!run_held_q || (run_held_leader_q == start_index_i));
   wire commit_begin = free_to_commit && (drop_due || commit_late ||
-      (run_recommit_q && !run_commit_q));
-  wire config_queued = run_pend_config_q || (run_tx_req_q && (run_tx_type_q == KVR_FT_CONFIG));
+      (run_recommit_q && !run_commit_q) || join_due || join_stale || shed_due);
+  wire config_queued = run_pend_config_q || run_pend_active_q ||
+      (run_tx_req_q && ((run_tx_type_q == KVR_FT_CONFIG) || (run_tx_type_q == KVR_FT_ACTIVE)));
+
+  // Membership changes switch every live phase on (A of 0). A replaced
+  // commit keeps its own A.
+  wire membership_change = drop_due || join_due || join_stale;
+  wire [KVR_NPHASE_W-1:0] commit_active = membership_change ? {KVR_NPHASE_W{1'b0}} :
+      shed_due ? run_shed_count_q : run_commit_q ? run_held_active_q : run_active_q;
+  wire commit_busy = run_held_q || run_commit_q;
   wire all_acked = &run_acked_q;
   wire go_ready = running && run_leader_q && run_commit_q && !run_go_q && !config_queued &&
       all_acked && !commit_late && !rx_valid_i && !commit_begin;
@@ -259,18 +350,21 @@ module kvr_enum_run #(
   wire [KVR_FRAME_NUM_W-1:0] commit_frame = (run_frame_num_q + LEAD_FRAMES + 16'd7) & ~16'd7;
 
   // FRAME START
-  wire frame_step = st_run && dpwm_frame_start_i && !run_align_prev_q;
-  wire frame_f = running && run_held_q && (run_frame_num_q + 1'b1 == run_held_frame_q);
+  wire frame_step = (st_run || hold_i) && dpwm_frame_start_i && !run_align_prev_q;
+  wire frame_f = cfg_live && run_held_q && (run_frame_num_q + 1'b1 == run_held_frame_q);
   wire switch_now = frame_step && frame_f && run_go_q;
   wire fall_off = frame_step && frame_f && !run_go_q;
 
   // TRANSMIT
-  wire tx_load = running && !run_tx_req_q && !rx_valid_i && !start_tx_busy_i &&
-      (run_pend_config_q || run_pend_go_q || run_pend_ack_q || run_pend_claim_q);
+  wire run_pending = run_pend_config_q || run_pend_go_q || run_pend_active_q ||
+      run_pend_ack_q || run_pend_claim_q;
+  wire tx_load = cfg_live && !run_tx_req_q && !rx_valid_i && !start_tx_busy_i &&
+      !join_tx_busy_i && run_pending;
   wire [7:0] members_byte = {{(8 - MAX_DIES) {1'b0}}, run_held_members_q};
   wire [KVR_PAYLOAD_W-1:0] config_payload = {
     run_pend_go_q, members_byte, seq_table_sum_i, run_held_frame_q[9:3]
   };
+  wire [KVR_PAYLOAD_W-1:0] active_payload = {run_held_active_q, run_held_ontime_q};
   wire [KVR_FID_W-1:0] own_id = {start_index_i, run_epoch_q};
 
   integer entry;
@@ -296,6 +390,18 @@ module kvr_enum_run #(
       run_held_members_q <= {MAX_DIES{1'b0}};
       run_held_frame_q <= {KVR_FRAME_NUM_W{1'b0}};
       run_cfg_start_q <= 1'b0;
+      run_held_active_q <= {KVR_NPHASE_W{1'b0}};
+      run_held_ontime_q <= {KVR_TIME_W{1'b0}};
+      run_act_valid_q <= 1'b0;
+      run_act_epoch_q <= {KVR_EPOCH_W{1'b0}};
+      run_act_leader_q <= {KVR_DIE_W{1'b0}};
+      run_act_count_q <= {KVR_NPHASE_W{1'b0}};
+      run_act_ontime_q <= {KVR_TIME_W{1'b0}};
+      run_active_q <= {KVR_NPHASE_W{1'b0}};
+      run_shed_q <= 1'b0;
+      run_shed_count_q <= {KVR_NPHASE_W{1'b0}};
+      run_settled_q <= 8'hff;
+      run_pend_active_q <= 1'b0;
       run_commit_q <= 1'b0;
       run_recommit_q <= 1'b0;
       run_acked_q <= {MAX_DIES{1'b0}};
@@ -319,6 +425,33 @@ module kvr_enum_run #(
         run_leader_q  <= start_leader_i;
         run_members_q <= ~({MAX_DIES{1'b1}} << start_dies_i);
         run_phases_q  <= start_phases_i;
+      end
+
+      // grant held by a joiner, frame number from the grant
+      if (hold_load_i) begin
+        run_started_q <= 1'b1;
+        run_leader_q <= 1'b0;
+        run_candidate_q <= 1'b0;
+        run_leader_index_q <= hold_leader_i;
+        run_epoch_q <= hold_epoch_i;
+        run_seen_q <= hold_epoch_i;
+        run_top_q <= hold_epoch_i;
+        run_members_q <= {MAX_DIES{1'b0}};
+        run_phases_q <= {KVR_NPHASE_W{1'b0}};
+        run_off_q <= 1'b1;
+        run_held_q <= 1'b0;
+        run_go_q <= 1'b0;
+        run_commit_q <= 1'b0;
+        run_recommit_q <= 1'b0;
+        run_shed_q <= 1'b0;
+        run_act_valid_q <= 1'b0;
+        run_active_q <= {KVR_NPHASE_W{1'b0}};
+        run_miss_leader_q <= {MISS_W{1'b0}};
+        run_pend_config_q <= 1'b0;
+        run_pend_go_q <= 1'b0;
+        run_pend_active_q <= 1'b0;
+        run_pend_ack_q <= 1'b0;
+        run_pend_claim_q <= 1'b0;
       end
 
       // interval tick, bus silence and CONFIG repeat timers
@@ -369,14 +502,28 @@ module kvr_enum_run #(
       // frame starts and the activation frame
       if (start_align_i) begin
         run_frame_num_q <= {KVR_FRAME_NUM_W{1'b0}};
+      end else if (hold_load_i) begin
+        run_frame_num_q <= hold_frame_i;
       end else if (frame_step) begin
         run_frame_num_q <= run_frame_num_q + 1'b1;
+      end
+      if (switch_now) begin
+        run_settled_q <= 8'd0;
+      end else if (frame_step && run_settled_q != 8'hff) begin
+        run_settled_q <= run_settled_q + 1'b1;
       end
       if (switch_now) begin
         run_epoch_q <= run_held_epoch_q;
         run_members_q <= run_held_members_q;
         run_phases_q <= seq_next_phases_i;
+        run_active_q <= run_held_active_q;
         run_off_q <= silent;
+        run_join_q <= 1'b0;
+        for (entry = 0; entry < MAX_DIES; entry = entry + 1) begin
+          if (run_held_members_q[entry] && !run_members_q[entry]) begin
+            run_miss_q[entry*MISS_W+:MISS_W] <= {MISS_W{1'b0}};
+          end
+        end
         if (!newer(run_seen_q, run_held_epoch_q)) begin
           run_seen_q <= run_held_epoch_q;
         end
@@ -402,14 +549,33 @@ module kvr_enum_run #(
       if (rx_other && (rx_claim || rx_ack) && newer(rx_pl_epoch, run_top_q)) begin
         run_top_q <= rx_pl_epoch;
       end
-      if (older_member && !run_commit_q) begin
+      // A SHARE queued before our switch can arrive after it with the old
+      // epoch, so older epochs are acted on only 128 frames after a switch.
+      if (older_member && !run_commit_q && run_settled_q[7]) begin
         run_recommit_q <= 1'b1;
+      end
+
+      // shed request of the leader's share unit
+      if (share_shed_req_i && running && run_leader_q && !commit_busy) begin
+        run_shed_q <= 1'b1;
+        run_shed_count_q <= share_shed_count_i;
+      end
+
+      // ACTIVE of a commit
+      if (rx_cfg && rx_active) begin
+        run_act_valid_q  <= 1'b1;
+        run_act_epoch_q  <= rx_epoch;
+        run_act_leader_q <= rx_index;
+        run_act_count_q  <= rx_active_count;
+        run_act_ontime_q <= rx_ontime;
       end
 
       // transmit register loads
       if (tx_load) begin
         if (run_pend_go_q) begin
           run_pend_go_q <= 1'b0;
+        end else if (run_pend_active_q) begin
+          run_pend_active_q <= 1'b0;
         end else if (run_pend_config_q) begin
           run_pend_config_q <= 1'b0;
         end else if (run_pend_ack_q) begin
@@ -436,7 +602,9 @@ module kvr_enum_run #(
       if (act_yield) begin
         run_commit_q <= 1'b0;
         run_recommit_q <= 1'b0;
+        run_shed_q <= 1'b0;
         run_pend_config_q <= 1'b0;
+        run_pend_active_q <= 1'b0;
         run_pend_go_q <= 1'b0;
         if (run_held_leader_q == start_index_i && !run_go_q) begin
           run_held_q <= 1'b0;
@@ -477,6 +645,8 @@ module kvr_enum_run #(
           run_held_leader_q <= rx_index;
           run_held_members_q <= rx_members;
           run_held_frame_q <= rx_frame;
+          run_held_active_q <= run_act_count_q;
+          run_held_ontime_q <= run_act_ontime_q;
           run_cfg_start_q <= 1'b1;
         end
         if (newer(rx_epoch, run_top_q)) begin
@@ -505,12 +675,17 @@ module kvr_enum_run #(
         run_held_leader_q <= start_index_i;
         run_held_members_q <= keep_members;
         run_held_frame_q <= commit_frame;
+        run_held_active_q <= commit_active;
+        run_held_ontime_q <= vloop_ontime_i;
         run_cfg_start_q <= 1'b1;
         run_acked_q <= ~keep_members | self_bit;
+        run_shed_q <= 1'b0;
+        run_pend_active_q <= 1'b1;
         run_pend_config_q <= 1'b1;
         run_pend_go_q <= 1'b0;
       end
       if (repeat_due) begin
+        run_pend_active_q <= 1'b1;
         run_pend_config_q <= 1'b1;
       end
       if (go_ready) begin
@@ -526,7 +701,9 @@ module kvr_enum_run #(
         run_held_q <= 1'b0;
         run_go_q <= 1'b0;
         run_commit_q <= 1'b0;
+        run_shed_q <= 1'b0;
         run_pend_config_q <= 1'b0;
+        run_pend_active_q <= 1'b0;
         run_pend_go_q <= 1'b0;
         run_pend_ack_q <= 1'b0;
         run_pend_claim_q <= 1'b0;
@@ -546,7 +723,7 @@ module kvr_enum_run #(
   // A request leaves before tx_done only in a cycle that delivers another
   // die's frame, because our own frame cannot be on the line then.
   wire tx_withdraw = run_tx_req_q && (act_drop ||
-      (act_yield && (run_tx_type_q == KVR_FT_CONFIG)) ||
+      (act_yield && ((run_tx_type_q == KVR_FT_CONFIG) || (run_tx_type_q == KVR_FT_ACTIVE))) ||
       (act_follow && (run_tx_type_q == KVR_FT_LEADER_CLAIM)));
 
   always @(posedge clk or negedge rst_n) begin
@@ -561,7 +738,11 @@ module kvr_enum_run #(
       end
     end else if (tx_load) begin
       run_tx_req_q <= 1'b1;
-      if (run_pend_go_q || run_pend_config_q) begin
+      if (run_pend_active_q && !run_pend_go_q) begin
+        run_tx_type_q <= KVR_FT_ACTIVE;
+        run_tx_id_q <= {start_index_i, run_held_epoch_q};
+        run_tx_payload_q <= active_payload;
+      end else if (run_pend_go_q || run_pend_config_q) begin
         run_tx_type_q <= KVR_FT_CONFIG;
         run_tx_id_q <= {start_index_i, run_held_epoch_q};
         run_tx_payload_q <= config_payload;
@@ -596,5 +777,17 @@ module kvr_enum_run #(
   assign enum_cfg_start_o = run_cfg_start_q;
   assign enum_cfg_members_o = run_held_members_q;
   assign enum_cfg_switch_o = frame_f && run_go_q;
+  assign enum_cfg_active_o = run_held_active_q;
+  assign enum_cfg_leader_o = run_held_leader_q;
+  assign enum_cfg_ontime_o = run_held_ontime_q;
+  assign enum_active_count_o = run_active_q;
+  assign enum_members_o = run_members_q;
+  assign enum_commit_busy_o = commit_busy;
+  assign run_pending_o = run_pending;
+  assign run_active_o = running;
+  assign run_leading_o = running && run_leader_q;
+  assign run_missed_o = |(run_members_q & overdue & ~self_bit);
+  assign run_switch_o = switch_now;
+  assign run_mismatch_o = act_mismatch;
 
 endmodule

@@ -44,7 +44,14 @@ module kvr_enum_start #(
     enum_phases_o,
     enum_first_phase_o,
     enum_live_mask_o,
-    enum_softstart_o
+    enum_softstart_o,
+    entropy_o,
+    announce_o,
+    join_done_i,
+    join_index_i,
+    join_first_i,
+    join_live_i,
+    join_dies_i
 );
   `include "kvr_widths.vh"
   `include "kvr_frames.vh"
@@ -102,6 +109,15 @@ module kvr_enum_start #(
   output wire [KVR_PHASE_W-1:0] enum_first_phase_o;
   output wire [PHASES_PER_DIE-1:0] enum_live_mask_o;
   output wire enum_softstart_o;
+
+  // JOIN
+  output wire [20:0] entropy_o;  // joiner nonce
+  output wire announce_o;  // ANNOUNCE of the followed tag, own included
+  input wire join_done_i;
+  input wire [KVR_DIE_W-1:0] join_index_i;
+  input wire [KVR_PHASE_W-1:0] join_first_i;
+  input wire [PHASES_PER_DIE-1:0] join_live_i;
+  input wire [KVR_NDIE_W-1:0] join_dies_i;
 
 
   localparam P = PHASES_PER_DIE;
@@ -553,6 +569,16 @@ module kvr_enum_start #(
         enum_phases_q <= seq_phases_i;
         enum_pend_start_q <= 1'b1;
       end
+
+      // joined at the switch into the first configuration
+      if (join_done_i) begin
+        enum_state_q  <= KVR_ST_RUN;
+        enum_leader_q <= 1'b0;
+        enum_index_q  <= join_index_i;
+        enum_first_q  <= join_first_i;
+        enum_live_q   <= join_live_i;
+        enum_dies_q   <= join_dies_i;
+      end
     end
   end
 
@@ -657,5 +683,7 @@ module kvr_enum_start #(
   assign enum_first_phase_o = enum_first_q;
   assign enum_live_mask_o = enum_live_q;
   assign enum_softstart_o = enum_softstart_q;
+  assign entropy_o = enum_entropy[20:0];
+  assign announce_o = rx_valid_i && rx_announce && rx_same && (st_ring || st_ready);
 
 endmodule
