@@ -4,10 +4,13 @@ Enumeration and die state
 The enumeration unit (``kvr_enum``) owns the die state. It takes a die from
 reset to RUN by the start-up rules of the bus protocol: contention on the
 bus, one token round on the ring, announcements, ENUM, charging and START.
-``kvr_enum`` is the unit's top and holds two modules along the protocol's
-own boundary. ``kvr_enum_start`` takes the die from reset to RUN or JOIN and
+``kvr_enum`` is the unit's top and holds three modules along the protocol's
+own boundaries. ``kvr_enum_start`` takes the die from reset to RUN or JOIN and
 holds the entropy pool (``kvr_enum_entropy``). ``kvr_enum_run`` holds the
-frame number and everything that happens in RUN.
+frame number and everything that happens in RUN, including the pending
+configuration of a joiner. ``kvr_enum_join`` holds both sides of join, the
+joiner's and the leader's, and the table layout that the leader grants
+from.
 
 Die states
 ----------
@@ -31,8 +34,9 @@ code  state    what the die does
 4     START    Leader only. START is requested or on the bus.
 5     RUN      The die regulates, counts frames, sends heartbeats and takes
                part in re-election and configuration commits.
-6     JOIN     The die stays tri-stated and waits. The join sequence is not
-               built yet.
+6     JOIN     The die stays tri-stated and joins the running stack (see
+               Join). It enters RUN at the switch into its first
+               configuration.
 ====  =======  ==============================================================
 
 Normal start-up
@@ -287,29 +291,138 @@ enum_cfg_start_o      one-cycle pulse when the die takes a new pending
 enum_cfg_members_o    member map of the pending configuration
 enum_cfg_switch_o     at a frame start, high when it begins F and the die
                       holds GO
+enum_cfg_active_o     A of the pending configuration, from its start to the
+                      switch
+enum_cfg_leader_o     leader index of the pending configuration
+enum_cfg_ontime_o     on-time from the pending configuration's ACTIVE
+enum_active_count_o   A in force, 0 from START
+enum_members_o        member map in force
+enum_commit_busy_o    from a commit's start (leader) or a pending
+                      configuration (member) until its F has passed or it
+                      was abandoned
+enum_acquire_o        in JOIN, until ``lock_locked_i`` is high
+enum_joining_o        from the second GRANT to the switch into the first
+                      configuration
+enum_table_send_o     one-cycle pulse, the leader's sequencer sends TABLE
+enum_join_add_o       one-cycle pulse with ``enum_join_index_o`` and
+                      ``enum_join_live_o`` (live count), entries appended
+                      for an index new to the stack
 ====================  =======================================================
 
 The commit inputs are ``seq_phases_i`` (M, with ``seq_done_i``),
 ``seq_next_phases_i`` (N of the pending configuration, read at the switch),
-``seq_table_sum_i`` (8-bit checksum of the sequencer's table) and
-``share_interval_i``.
+``seq_table_sum_i`` (8-bit checksum of the sequencer's table),
+``seq_table_sent_i`` (pulse after the last TABLE frame) and
+``share_interval_i``. Shedding takes ``share_shed_req_i``,
+``share_shed_count_i`` and ``vloop_ontime_i``, and join takes
+``lock_locked_i``.
+
+ACTIVE and shedding
+~~~~~~~~~~~~~~~~~~~
+
+The leader sends ACTIVE immediately ahead of every CONFIG without GO, with
+the same id, and repeats both together. Its payload holds A of the
+commit and ``vloop_ontime_i`` sampled when the commit starts. A die records
+the last ACTIVE it heard, and takes a CONFIG (and answers ACK) only when that
+ACTIVE has the CONFIG's epoch and leader. A of the pending configuration and
+its on-time are then held in ``enum_cfg_active_o`` and
+``enum_cfg_ontime_o`` until the switch, where A becomes
+``enum_active_count_o``.
+
+A pulse on ``share_shed_req_i`` at the leader, while no commit of its own is
+busy, asks for a shed commit with the same members and A from
+``share_shed_count_i``. The request is held until the leader is free to
+commit, and is dropped when a membership commit starts first or the die
+stops leading. A pulse while ``enum_commit_busy_o`` is high is ignored.
+
+=========================  ====================================================
+commit                     A
+=========================  ====================================================
+drop, join, joiner voided  0, every live phase of the members on
+shed                       ``share_shed_count_i``
+replacing our own commit   A of the commit replaced
+recommit on an old epoch   A in force
+=========================  ====================================================
+
+Join
+----
+
+``kvr_enum_join`` runs the join of the bus protocol. A die is in JOIN when
+the start-up rules made it join or when the run rules dropped it (a CONFIG
+that leaves it out or whose checksum differs).
+
+Joiner
+~~~~~~
+
+#. On entering JOIN the die raises ``enum_acquire_o`` and draws bits [23:3]
+   of its nonce. A die that left RUN puts its old index in bits [27:24].
+#. Three ``SHARE_INTERVAL`` after entering JOIN, with ``lock_locked_i``
+   high, it samples its live mask and sends the first JOIN. It sends JOIN
+   again every ``SHARE_INTERVAL`` with the attempt count stepped until a
+   GRANT echoes its nonce.
+#. The first GRANT gives the index, the first phase and the low byte of the
+   frame number. The die sends the second JOIN at once.
+#. The second GRANT, from the same leader with the same index, completes
+   the frame number. The die loads it, with the grant's epoch and leader,
+   and raises ``enum_joining_o``. ``enum_index_o`` and
+   ``enum_first_phase_o`` show the grant from here, while
+   ``enum_index_valid_o`` and ``enum_live_mask_o`` stay low.
+#. After every TABLE entry with the last bit set, and 32 cycles for its
+   sequencer to update the checksum, the die sends REPORT with
+   ``seq_table_sum_i``, once ``lock_locked_i`` is high.
+#. It takes the add commit like a member. At the switch it enters RUN with
+   the granted index, first phase and live mask, and D one above the highest
+   member of the configuration. A CONFIG that leaves the joiner out is
+   ignored.
+
+A joiner that hears a CONFIG naming it with another checksum, or holds its
+grant for 2^21 cycles without a TABLE or CONFIG, asks again from the first
+JOIN. Lock lost before the grant makes it wait for lock again.
+
+Leader
+~~~~~~
+
+#. A JOIN delivered to the leader at least 32 cycles from either frame start
+   is answered with a GRANT for the index picked by the protocol's rules.
+   Its frame number byte is the frame number at the JOIN delivery.
+#. At the delivery of its second GRANT the leader pulses
+   ``enum_join_add_o`` (for an index that owns no entries) and one cycle
+   later ``enum_table_send_o``.
+#. After ``seq_table_sent_i`` it waits for REPORT from the granted index. A
+   matching checksum makes the joiner a reported joiner, and the next commit
+   of the leader adds it (A of 0). A checksum that differs, or a change of
+   ``seq_table_sum_i`` after the report, sends TABLE again.
+#. The join ends at the switch of a configuration that holds the joiner. At
+   that switch every die clears the missed-heartbeat count of the members it
+   adds.
+
+Every die keeps the first global phase of each index that owns entries,
+from the ANNOUNCE frames of its own tag during start-up and from every TABLE
+pass it takes (entry 0 starts a new pass, the last entry gives the table
+length), so a new leader grants from the same layout.
 
 Rules not built yet
 -------------------
 
-* Join (JOIN, GRANT, TABLE, REPORT). A die in JOIN waits tri-stated, and a
-  die whose checksum differs enters JOIN without sending a JOIN frame.
 * A die that tri-stated without missing a commit (DATA silence that ends)
   stays off until the leader commits again, and nothing makes the leader
   commit for it.
-* Shedding and SYNC mode changes, which will start commits of their own.
+* SYNC mode changes, which will start commits of their own.
+* A phase whose OC fault latches (``prot_phase_fault_i``) after the die took
+  its live mask stays in the live mask and the active set. It is not handled
+  like a dropout yet.
+* A die that rejoins at an index that owns entries is assumed to have the
+  same live phases as the entries. A different die with another live count
+  at that index would be granted the old entries.
+* Join needs a non-zero ``SHARE_INTERVAL``, because its waits are counted in
+  it.
 * A follower whose leader is lost during charging waits up to the charge
   timeout. Its sequencer may stay in its walk.
 
 Verification
 ------------
 
-``dv/tests/tb_enum.sv`` connects 1 to 4 ``kvr_enum`` instances through a
+``dv/tests/tb_enum.sv`` connects 1 to 8 ``kvr_enum`` instances through a
 frame-level bus model (arbitration by lowest type, id and payload, delivery
 to every die with ``rx_own`` for the sender, 1,152 cycles a frame, loss at
 one receiver) and a ring model (a token hop of 1,152 cycles, RIN stuck high
@@ -318,7 +431,15 @@ reset. A SHARE stand-in sends a heartbeat every 32,768 cycles from each
 running die, and a sequencer stand-in raises ``seq_done_i`` 3,000 to 7,000
 cycles after each charge start. It reports M, which is N less the phases
 the test makes absent, and raises its next-ready flag 147,510 cycles after
-every ``enum_cfg_start_o``. The frame starts come from one counter on the
+every ``enum_cfg_start_o``. The sequencer stand-in also holds a charge-time
+table, built at START from the live phases in global order (1,000 + 13 x
+phase cycles), written from every TABLE frame while the die runs or holds a
+grant, appended with 1,500-cycle entries on ``enum_join_add_o`` and sent
+entry by entry on ``enum_table_send_o``. Its checksum is the low byte of the
+sum of owner x 37 + time + phase x 11 over the entries. In the join tests a
+lock stand-in raises ``lock_locked_i`` eight frames after
+``enum_acquire_o``, and in the other tests it stays low. The frame starts
+come from one counter on the
 reference clock, restarted by any align, as lock would keep them. The
 expected results come from a reference
 in the testbench that follows the rules above: the starter is the sender of
@@ -347,7 +468,8 @@ enum_drop3, 8       3 and 8 dies, the heartbeats of the last die stop, the
                     leader's commit starts 2 to 4 intervals later, drops it,
                     and every other die switches at the same F
 enum_p3             protocol case P3, index 1 leads after the claim window
-enum_p5             protocol case P5, the queued CONFIG is never sent
+enum_p5             protocol case P5, the queued ACTIVE and CONFIG are never
+                    sent
 enum_p9             protocol case P9
 enum_p4             protocol case P4 at four dies, the commit that drops
                     index 3 is replaced when index 2 goes silent, and only
@@ -355,7 +477,28 @@ enum_p4             protocol case P4 at four dies, the commit that drops
 enum_go_lost        the GO of a drop commit is lost at index 1, which
                     tri-states at F, the leader commits again on its
                     older-epoch SHARE, and both switch at the new F
+enum_join_follower  index 2 is reset, is dropped, and joins again at
+                    index 2 with its old first phase and no entries
+                    appended
+enum_join_leader    the leader is reset, index 1 leads and drops it, and
+                    the old leader joins again at index 0
+enum_join_collide   indices 2 and 3 of four dies are reset together, the
+                    bus is held until both have JOIN requested, and both
+                    join one after the other
+enum_checksum       the table of index 1 is changed, it answers the shed
+                    commit with JOIN and no ACK, is dropped and joins again
+                    at index 1 with the leader's table
+enum_shed           a shed commit with A = L - 3, a second request during
+                    it is ignored
+enum_active_lost    as enum_shed with the first ACTIVE lost at index 1,
+                    which sends no ACK until the repeat
 ==================  =========================================================
+
+The join tests end with every die in RUN on one epoch, the full member map,
+N of every member's live phases, phases on, one leader, distinct indices, the
+same table checksum and the same frame number, sampled mid-frame. The shed
+tests check A, the leader and the on-time of the pending configuration at
+every die, A in force after the switch, and one commit only.
 
 Every test also checks unique indices, one index-0 leader, indices below D,
 one align and one soft-start per running die, and that every die ends in RUN
@@ -365,18 +508,22 @@ the expected epoch, members and N, that no die switches before its
 sequencer stand-in is ready, and that two dies with phases on always hold
 the same epoch and N. ``kvr_enum_checker`` asserts that a die switches only
 with a GO for that epoch and frame seen on the bus, that the epoch changes
-only at a switch, that a leader's commit takes the epoch one above the
-newest it knows, and that a die leads only at the end of a claim window
-with no lower LEADER_CLAIM heard.
+only at a switch or when a joiner takes its grant, that a leader's commit
+takes the epoch one above the newest it knows, and that a die leads only at
+the end of a claim window with no lower LEADER_CLAIM heard. It also asserts
+that every ACK is requested while the die holds the ACTIVE of the epoch
+acknowledged, that only a leader requests GRANT, that ACTIVE is requested
+only in a commit, that ``enum_acquire_o`` and ``enum_joining_o`` are high
+only in JOIN, and that JOIN is left only for RUN at a switch.
 
 In P3 the testbench drops the first LEADER_CLAIM of index 1 at index 2. In
 P5 the LEADER_CLAIM and CONFIG frames of index 1 are lost at index 2 until
-both lead, and the bus is then held until both have CONFIG requested. In P4 the heartbeats of index 3 stop, the DATA pin of index 2 opens once the
-drop commit has started, and the first CONFIG without index 2 is lost at
-index 1. In P9
-the follower's DATA pin opens, so it neither sends nor hears, and the test
-checks that it tri-states within two intervals and before the drop commit.
-P6 to P8 and P10 need join or SYNC and have no unit test.
+both lead, and the bus is then held until both have ACTIVE or CONFIG
+requested. In P4 the heartbeats of index 3 stop, the DATA pin of index 2
+opens once the drop commit has started, and the first CONFIG without index 2
+is lost at index 1. In P9 the follower's DATA pin opens, so it neither sends
+nor hears, and the test checks that it tri-states within two intervals and
+before the drop commit. P6 to P8 and P10 have no unit test yet.
 
 In P2 the testbench drops die 0's frames at die 2 and hides their line
 activity, and releases die 2 once die 0 is the starter. With the seed in the

@@ -75,13 +75,17 @@ Configuration commit
 A commit has two phases on the bus. Both use the CONFIG frame type, with a GO
 bit in the payload.
 
-#. The leader sends CONFIG with the new epoch, the member map, the activation
-   frame F and the checksum of the charge-time table and live-phase map that
-   the configuration is built from. It repeats CONFIG until every member
-   has acknowledged.
-#. A member acknowledges with ACK, which names the epoch and the leader. A
-   member whose own table checksum differs sends JOIN in place of ACK and
-   fetches the table again.
+#. The leader sends ACTIVE and then CONFIG, both with the id ``{leader
+   index, new epoch}``. ACTIVE carries the active count A of the new
+   configuration and the leader's on-time. CONFIG carries the member map, the
+   activation frame F and the checksum of the charge-time table and
+   live-phase map that the configuration is built from. The leader repeats
+   both until every member has acknowledged.
+#. A member takes a CONFIG as its pending configuration only while it holds
+   the ACTIVE of the same epoch and leader, and then acknowledges with ACK,
+   which names the epoch and the leader. A member that missed the ACTIVE
+   stays silent until the repeat. A member whose own table checksum differs
+   sends JOIN in place of ACK and fetches the table again.
 #. Once every member has acknowledged, the leader sends CONFIG with GO set
    before F.
 #. At frame F, a die holding GO switches N, the permutation and the slot
@@ -108,6 +112,10 @@ names it.
 ============  ================================  ==============================
 frame         id                                payload
 ============  ================================  ==============================
+ACTIVE        leader index, new epoch           [23:18] active count A (0 for
+                                                every live phase of the
+                                                members), [17:0] leader
+                                                on-time, 10.8 counts
 CONFIG        leader index, new epoch           [23] GO, [22:15] member map
                                                 (bit k for index k), [14:7]
                                                 table checksum, [6:0]
@@ -122,6 +130,11 @@ Unused payload bits are 0. The lead from the first CONFIG to F
 (``KVR_COMMIT_LEAD``) is 672 frames at the shortest frame period: 128 for
 CONFIG, the ACKs and repeats, 528 for the worst permutation search at
 N = 32 and 16 for the GO. GRANT, TABLE and REPORT are defined with join.
+
+A commit that changes the member map (a drop or a join) sets A to 0, so every
+live phase of the new members is on. A shed commit keeps the members and
+sets the A that the leader's share unit asked for. A commit that replaces
+one of the leader's own commits keeps that commit's A.
 
 Heartbeats and line faults
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -148,13 +161,86 @@ old leader.
 Join
 ~~~~
 
-A die that leaves reset into a running stack sends JOIN. The leader sends
-TABLE with the charge-time table, the live-phase map and the index grant. The
-joiner locks and sends REPORT with the table checksum. The leader commits the
-add only when the checksum matches its own table. Any commit that changes the
-table voids the report, and the leader sends TABLE again. Until then the
-leader keeps the joiner out of every commit, and a commit in progress that
-still counts the joiner is replaced with a new epoch.
+A die that leaves reset into a running stack, or leaves RUN because it was
+dropped or its checksum differs, joins. It asks its lock unit to align its
+frame timer to the leader's SYNC, waits three ``SHARE_INTERVAL`` and for
+lock, and then asks for its grant in two JOIN and GRANT exchanges. The
+first gives the index, the first global phase and bits [7:0] of the leader's
+frame number, and the second gives bits [15:8]. The joiner then holds a
+grant, writes every TABLE entry it hears into its table, and sends REPORT
+with its checksum after the last entry. The leader commits the add only when
+the checksum matches its own table. Any commit that changes the table voids
+the report, and the leader sends TABLE again. Until then the leader keeps the
+joiner out of every commit, and a commit in progress that still counts the
+joiner is replaced with a new epoch. The joiner takes the add commit like a
+member (ACTIVE, CONFIG, ACK, GO) and switches on at F with its new index.
+
+============  ================================  ==============================
+frame         id                                payload
+============  ================================  ==============================
+JOIN          ``nonce[7:0]``                    [23:20] live mask, [19:0]
+                                                ``nonce[27:8]``
+GRANT         leader index, epoch in force      [23:16] ``nonce[7:0]`` of the
+                                                JOIN answered, [15:13] granted
+                                                index, [12:8] first global
+                                                phase, [7:0] frame number
+                                                byte
+TABLE         owner index, epoch in force       [23:19] global phase, [18:1]
+                                                charge time or absent code,
+                                                [0] last entry
+REPORT        own index, epoch of the TABLE     [23:16] table checksum,
+                                                [15:12] live mask
+============  ================================  ==============================
+
+The joiner's nonce is laid out as follows.
+
+=============  =============================================================
+bits           meaning
+=============  =============================================================
+[27]           set when the die knows its old index (it left RUN without a
+               reset)
+[26:24]        old index, when bit 27 is set
+[23:3]         drawn from the entropy pool on entering JOIN
+[2:1]          attempt count, stepped at every new JOIN
+[0]            0 asks for frame number bits [7:0], 1 for bits [15:8]
+=============  =============================================================
+
+The leader's rules are these.
+
+* Only the leader answers JOIN, and it serves one joiner at a time. It
+  identifies the joiner by nonce bits [27:3] and ignores other joiners
+  until the add is committed or abandoned.
+* It grants no new joiner while a member has missed two heartbeats, so a
+  member that was reset is dropped before it can rejoin under a new index.
+* The granted index is the old index of bit 27 when that index is not a
+  member, otherwise the lowest index that is not a member. The first global
+  phase is that of the index's entries when it owns entries, and otherwise
+  the table length, where the leader's sequencer appends entries for the
+  joiner's live count.
+* The frame number byte is the leader's frame number at the delivery of the
+  JOIN answered, bits [7:0] for nonce bit 0 clear and bits [15:8] for it
+  set. A JOIN delivered less than 32 cycles after a frame start, or less
+  than 32 cycles before the next one (by the length of the last frame), is
+  not answered, because the joiner could place the delivery in the
+  neighbouring frame.
+* After the delivery of its second GRANT the leader has its sequencer send
+  TABLE, and it waits for REPORT. A REPORT whose checksum differs from the
+  leader's table makes the leader send TABLE again.
+
+The joiner counts frame starts from its own JOIN deliveries. With the first
+GRANT it takes the low byte, less its count at the first JOIN. With the
+second it forms the leader's frame number at the second JOIN as the GRANT
+byte above that low byte, and adds the frames counted since then. This is
+exact whatever the queue delay of either frame, as long as the two dies'
+frame starts stay within the 32-cycle guard of each other, which lock
+assures. A joiner takes only a GRANT that echoes the nonce, attempt count
+and selector of its last JOIN delivered. It repeats JOIN every
+``SHARE_INTERVAL`` while no matching GRANT arrives. It starts again from the
+first JOIN when a second GRANT names another index or leader, when lock is
+lost before its grant, when a CONFIG that names it carries another checksum,
+and when it has held its grant for 2^21 cycles without a TABLE or CONFIG.
+The leader gives a join up when it stops leading or after 2^21 cycles with
+no JOIN or REPORT of the joiner.
 
 Decisions
 ---------
@@ -179,6 +265,16 @@ We settled these points while building the models.
   switched on by the next re-slot with a stale table.
 * ENUM drops the die map, which is implied by D, and carries the starter's
   nonce tag instead. ANNOUNCE and START carry it too.
+* The frame number is handed over in two GRANTs, because GRANT has only 8
+  free bits and no other leader frame has room. Each GRANT refers to the
+  delivery of its JOIN, which both dies see, so the queue delay of the GRANT
+  does not matter.
+* The leader grants no new joiner while a member has missed two
+  heartbeats. A member that was reset otherwise joins before its drop and
+  takes a new index with new entries, while its old entries stay.
+* The leader acts on a member's SHARE with an older epoch only 128 frames
+  after its own switch, because a SHARE queued before F can reach the bus
+  after F with the old epoch.
 
 Model abstractions
 ------------------
@@ -299,8 +395,9 @@ Tests for the RTL
 
 The testbench must run each case below on the multi-die testbench, with the
 slot-collision monitor and the agreement checks on. The enumeration unit
-test (``dv/tests/tb_enum.sv``) runs P1 to P5 and P9. The others need
-join or SYNC and have no unit test yet.
+test (``dv/tests/tb_enum.sv``) runs P1 to P5 and P9, and the join cases
+listed in the enumeration specification. P6 to P8 and P10 have no unit test
+yet.
 
 =====  ============================================  ===========================
 case   stimulus                                      expected outcome

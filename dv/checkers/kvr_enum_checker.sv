@@ -37,7 +37,13 @@ module kvr_enum_checker #(
     input logic enum_cfg_switch_o,
     input logic run_candidate_q,
     input logic [4:0] run_top_q,
-    input logic [4:0] run_held_epoch_q
+    input logic [4:0] run_held_epoch_q,
+    input logic hold_load,
+    input logic enum_joining_o,
+    input logic enum_acquire_o,
+    input logic run_act_valid_q,
+    input logic [4:0] run_act_epoch_q,
+    input logic enum_commit_busy_o
 );
   localparam [STATE_W-1:0] ST_LISTEN = 3'd0;
   localparam [STATE_W-1:0] ST_CONTEND = 3'd1;
@@ -50,9 +56,13 @@ module kvr_enum_checker #(
   localparam [FTYPE_W-1:0] FT_START = 4'd3;
   localparam [FTYPE_W-1:0] FT_CONFIG = 4'd1;
   localparam [FTYPE_W-1:0] FT_LEADER_CLAIM = 4'd6;
+  localparam [FTYPE_W-1:0] FT_ACK = 4'd2;
+  localparam [FTYPE_W-1:0] FT_GRANT = 4'd9;
+  localparam [FTYPE_W-1:0] FT_ACTIVE = 4'd15;
   localparam GO_BIT = 23;
 
   wire other_delivered = rx_valid_i && !rx_own_i;
+  wire switching = dpwm_frame_start_i && enum_cfg_switch_o;
   wire index_state = (enum_state_o == ST_RING) || (enum_state_o == ST_CHARGE) ||
       (enum_state_o == ST_START) || (enum_state_o == ST_RUN);
 
@@ -107,10 +117,12 @@ module kvr_enum_checker #(
         enum_state_o
     ) == ST_CHARGE || $past(
         enum_state_o
-    ) == ST_START;
+    ) == ST_START || $past(
+        enum_state_o
+    ) == ST_JOIN;
   endproperty
   assert property (p_no_skip_to_run)
-  else $error("kvr_enum_checker: RUN entered from a state other than CHARGE or START");
+  else $error("kvr_enum_checker: RUN entered from a state other than CHARGE, START or JOIN");
 
   property p_run_stays;
     @(posedge clk) disable iff (!rst_n) enum_state_o == ST_RUN |=> enum_state_o == ST_RUN ||
@@ -119,11 +131,24 @@ module kvr_enum_checker #(
   assert property (p_run_stays)
   else $error("kvr_enum_checker: RUN left for a state other than JOIN");
 
+  // A joiner leaves JOIN only for RUN, right after the switch into its
+  // first configuration.
   property p_join_stays;
-    @(posedge clk) disable iff (!rst_n) enum_state_o == ST_JOIN |=> enum_state_o == ST_JOIN;
+    @(posedge clk) disable iff (!rst_n) enum_state_o == ST_JOIN ##1 enum_state_o != ST_JOIN |->
+        enum_state_o == ST_RUN && ($past(
+        switching, 1
+    ) || $past(
+        switching, 2
+    ));
   endproperty
   assert property (p_join_stays)
-  else $error("kvr_enum_checker: JOIN left without a reset");
+  else $error("kvr_enum_checker: JOIN left other than at a switch");
+
+  property p_joining_state;
+    @(posedge clk) disable iff (!rst_n) (enum_joining_o || enum_acquire_o) |-> enum_state_o == ST_JOIN;
+  endproperty
+  assert property (p_joining_state)
+  else $error("kvr_enum_checker: joining or acquire outside JOIN");
 
   // INDEX
   property p_index_state;
@@ -192,8 +217,6 @@ module kvr_enum_checker #(
     end
   end
 
-  wire switching = dpwm_frame_start_i && enum_cfg_switch_o;
-
   property p_switch_go;
     @(posedge clk) disable iff (!rst_n) switching |-> go_seen;
   endproperty
@@ -214,11 +237,40 @@ module kvr_enum_checker #(
     @(posedge clk) disable iff (!rst_n) !$stable(
         enum_epoch_o
     ) |-> $past(
-        switching
+        switching || hold_load
     );
   endproperty
   assert property (p_epoch_only_at_switch)
-  else $error("kvr_enum_checker: epoch changed outside a switch");
+  else $error("kvr_enum_checker: epoch changed outside a switch or a grant");
+
+  // ACTIVE AND JOIN FRAMES
+  logic tx_req_prev;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tx_req_prev <= 1'b0;
+    else tx_req_prev <= tx_req_o;
+  end
+  wire tx_load = tx_req_o && !tx_req_prev;
+
+  property p_ack_with_active;
+    @(posedge clk) disable iff (!rst_n) tx_load && tx_type_o == FT_ACK |->
+        run_act_valid_q && run_act_epoch_q == tx_payload_o[23:19];
+  endproperty
+  assert property (p_ack_with_active)
+  else $error("kvr_enum_checker: ACK without the ACTIVE of that epoch");
+
+  property p_grant_by_leader;
+    @(posedge clk) disable iff (!rst_n) tx_load && tx_type_o == FT_GRANT |-> enum_leader_o;
+  endproperty
+  assert property (p_grant_by_leader)
+  else $error("kvr_enum_checker: GRANT requested by a die that does not lead");
+
+  property p_active_in_commit;
+    @(posedge clk) disable iff (!rst_n) tx_load && tx_type_o == FT_ACTIVE |-> enum_commit_busy_o;
+  endproperty
+  assert property (p_active_in_commit)
+  else $error("kvr_enum_checker: ACTIVE requested outside a commit");
+
+  cover property (@(posedge clk) disable iff (!rst_n) enum_state_o == ST_JOIN ##1 enum_state_o == ST_RUN);
 
   property p_epoch_step;
     @(posedge clk) disable iff (!rst_n) enum_cfg_start_o && enum_leader_o |->
@@ -314,5 +366,11 @@ bind kvr_enum kvr_enum_checker #(
     .enum_cfg_switch_o (enum_cfg_switch_o),
     .run_candidate_q   (u_run.run_candidate_q),
     .run_top_q         (u_run.run_top_q),
-    .run_held_epoch_q  (u_run.run_held_epoch_q)
+    .run_held_epoch_q  (u_run.run_held_epoch_q),
+    .hold_load         (u_run.hold_load_i),
+    .enum_joining_o    (enum_joining_o),
+    .enum_acquire_o    (enum_acquire_o),
+    .run_act_valid_q   (u_run.run_act_valid_q),
+    .run_act_epoch_q   (u_run.run_act_epoch_q),
+    .enum_commit_busy_o(enum_commit_busy_o)
 );

@@ -35,6 +35,12 @@ module tb_enum #(
   localparam TEST_ABSENT = 12;
   localparam TEST_P4 = 13;
   localparam TEST_GO_LOST = 14;
+  localparam TEST_JOIN_FOLLOWER = 15;
+  localparam TEST_JOIN_LEADER = 16;
+  localparam TEST_JOIN_COLLIDE = 17;
+  localparam TEST_MISMATCH = 18;
+  localparam TEST_SHED = 19;
+  localparam TEST_ACTIVE_LOST = 20;
   localparam TEST_UNKNOWN = -1;
 
   string scenario;
@@ -59,6 +65,12 @@ module tb_enum #(
       "absent": return TEST_ABSENT;
       "commit_replaced": return TEST_P4;
       "go_lost": return TEST_GO_LOST;
+      "join_follower": return TEST_JOIN_FOLLOWER;
+      "join_leader": return TEST_JOIN_LEADER;
+      "join_collide": return TEST_JOIN_COLLIDE;
+      "checksum": return TEST_MISMATCH;
+      "shed": return TEST_SHED;
+      "active_lost": return TEST_ACTIVE_LOST;
       default: return TEST_UNKNOWN;
     endcase
   endfunction
@@ -93,6 +105,10 @@ module tb_enum #(
   int sent_by[DUTS][16];
   int errors;
   int seed;
+  logic lock_on;  // lock stand-in answers acquire, only in the join tests
+  logic [DUTS-1:0] corrupt;  // change one table entry of the die once
+  logic [DUTS-1:0] shed_req;
+  logic [DUTS-1:0][5:0] shed_count;
 
   // DUT SIGNALS
   logic [DUTS-1:0] tx_req;
@@ -137,6 +153,26 @@ module tb_enum #(
   logic [DUTS-1:0][5:0] seq_phases;
   logic [DUTS-1:0][5:0] seq_next_phases;
   logic [DUTS-1:0] next_ready;
+  logic [DUTS-1:0] acquire;
+  logic [DUTS-1:0] locked;
+  logic [DUTS-1:0][5:0] cfg_active;
+  logic [DUTS-1:0][2:0] cfg_leader;
+  logic [DUTS-1:0][17:0] cfg_ontime;
+  logic [DUTS-1:0][5:0] active_count;
+  logic [DUTS-1:0][MAX_DIES-1:0] members;
+  logic [DUTS-1:0] commit_busy;
+  logic [DUTS-1:0] table_send;
+  logic [DUTS-1:0] joining;
+  logic [DUTS-1:0] join_add;
+  logic [DUTS-1:0][2:0] join_index;
+  logic [DUTS-1:0][5:0] join_live;
+  logic [DUTS-1:0] table_sent;
+  logic [DUTS-1:0][7:0] table_sum;
+  int active_rx[DUTS];  // ACTIVE frames delivered to each die
+  int join_adds[DUTS];
+  int cfg_active_seen[DUTS];
+  int cfg_leader_seen[DUTS];
+  int cfg_ontime_seen[DUTS];
   int switch_count[DUTS];
   int switch_frame[DUTS];
   int commit_count[DUTS];
@@ -179,7 +215,11 @@ module tb_enum #(
   logic [7:0] last_id[DUTS];
   logic [23:0] last_payload[DUTS];
   logic last_own[DUTS];
-  int done_count[2*DUTS];
+  int done_count[3*DUTS];
+  logic [DUTS-1:0] table_req;
+  logic [DUTS-1:0][3:0] table_type;
+  logic [DUTS-1:0][7:0] table_id;
+  logic [DUTS-1:0][23:0] table_payload;
   logic [DUTS-1:0] share_req;
   logic [DUTS-1:0][3:0] share_type;
   logic [DUTS-1:0][7:0] share_id;
@@ -189,13 +229,14 @@ module tb_enum #(
 
   tb_enum_bus #(
       .DUTS(DUTS),
+      .REQS(3 * DUTS),
       .FRAME_CYCLES(FRAME_CYCLES)
   ) u_bus (
       .clk               (bus_clk),
-      .tx_req            ({share_req & rst_n, tx_req & rst_n}),
-      .tx_type           ({share_type, tx_type}),
-      .tx_id             ({share_id, tx_id}),
-      .tx_payload        ({share_payload, tx_payload}),
+      .tx_req            ({table_req & rst_n, share_req & rst_n, tx_req & rst_n}),
+      .tx_type           ({table_type, share_type, tx_type}),
+      .tx_id             ({table_id, share_id, tx_id}),
+      .tx_payload        ({table_payload, share_payload, tx_payload}),
       .lose              (lose),
       .lose_types        (lose_types),
       .open_pin          (open_pin),
@@ -394,6 +435,117 @@ module tb_enum #(
       end
     end
 
+    // charge-time table of the sequencer stand-in, the leader's TABLE
+    // sender and the join add
+    int tbl_owner[32];
+    int tbl_time[32];
+    int tbl_len;
+    int send_next;  // next entry to send, -1 when idle
+    int table_done_seen;
+    logic corrupted;
+    logic joining_prev;
+    always @(posedge clk[d] or negedge rst_n[d]) begin
+      if (!rst_n[d]) begin
+        corrupted <= 1'b0;
+        joining_prev <= 1'b0;
+        tbl_len <= 0;
+        send_next <= -1;
+        table_done_seen <= done_count[2*DUTS+d];
+        table_req[d] <= 1'b0;
+        table_type[d] <= KVR_FT_TABLE;
+        table_id[d] <= '0;
+        table_payload[d] <= '0;
+        table_sent[d] <= 1'b0;
+        join_adds[d] <= 0;
+      end else begin
+        table_sent[d] <= 1'b0;
+        // every die builds the same table at START, one entry per live phase
+        if (softstart[d]) begin
+          automatic int total = 0;
+          for (int e = 0; e < DUTS; e++) begin
+            if (!index_valid[e]) continue;
+            for (int k = 0; k < live_count(e); k++) begin
+              tbl_owner[int'(first_phase[e])+k] <= int'(index[e]);
+              tbl_time[int'(first_phase[e])+k]  <= 1000 + 13 * (int'(first_phase[e]) + k);
+            end
+            total += live_count(e);
+          end
+          tbl_len <= total;
+        end
+        joining_prev <= joining[d];
+        if (joining[d] && !joining_prev) tbl_len <= 0;
+        if (corrupt[d] && !corrupted) begin
+          corrupted   <= 1'b1;
+          tbl_time[0] <= tbl_time[0] + 1;
+        end
+        if (rx_valid[d] && rx_type[d] == KVR_FT_TABLE && (run[d] || joining[d])) begin
+          tbl_owner[rx_payload[d][23:19]] <= int'(rx_id[d][7:5]);
+          tbl_time[rx_payload[d][23:19]]  <= int'(rx_payload[d][18:1]);
+          if (rx_payload[d][0]) tbl_len <= int'(rx_payload[d][23:19]) + 1;
+        end
+        if (join_add[d]) begin
+          join_adds[d] <= join_adds[d] + 1;
+          for (int k = 0; k < 32; k++) begin
+            if (k >= tbl_len && k < tbl_len + int'(join_live[d])) begin
+              tbl_owner[k] <= int'(join_index[d]);
+              tbl_time[k]  <= 1500;
+            end
+          end
+          tbl_len <= tbl_len + int'(join_live[d]);
+        end
+        if (table_done_seen != done_count[2*DUTS+d]) begin
+          table_done_seen <= done_count[2*DUTS+d];
+          table_req[d] <= 1'b0;
+          if (send_next >= tbl_len) begin
+            send_next <= -1;
+            table_sent[d] <= 1'b1;
+          end
+        end else if (table_send[d]) begin
+          send_next <= 0;
+        end else if (send_next >= 0 && send_next < tbl_len && !table_req[d] && !join_add[d]) begin
+          table_req[d] <= 1'b1;
+          table_id[d] <= {3'(tbl_owner[send_next]), epoch[d]};
+          table_payload[d] <= {5'(send_next), 18'(tbl_time[send_next]), send_next == tbl_len - 1};
+          send_next <= send_next + 1;
+        end
+      end
+    end
+
+    // checksum of the table, one cycle behind it
+    always @(posedge clk[d]) begin
+      int sum;
+      sum = 0;
+      for (int k = 0; k < tbl_len; k++) sum += tbl_owner[k] * 37 + tbl_time[k] + k * 11;
+      table_sum[d] <= 8'(sum);
+    end
+
+    // lock stand-in, locked eight frames after acquire
+    int lock_frames;
+    always @(posedge clk[d] or negedge rst_n[d]) begin
+      if (!rst_n[d]) begin
+        lock_frames <= 0;
+        locked[d]   <= 1'b0;
+      end else if (lock_on && acquire[d] && frame_start[d]) begin
+        lock_frames <= lock_frames + 1;
+        if (lock_frames >= 7) locked[d] <= 1'b1;
+      end
+    end
+
+    // ACTIVE frames delivered, and the pending ACTIVE fields at each start
+    always @(posedge clk[d] or negedge rst_n[d]) begin
+      if (!rst_n[d]) begin
+        active_rx[d] <= 0;
+      end else begin
+        if (rx_valid[d] && !rx_own[d] && rx_type[d] == KVR_FT_ACTIVE)
+          active_rx[d] <= active_rx[d] + 1;
+        if (cfg_start[d]) begin
+          cfg_active_seen[d] <= int'(cfg_active[d]);
+          cfg_leader_seen[d] <= int'(cfg_leader[d]);
+          cfg_ontime_seen[d] <= int'(cfg_ontime[d]);
+        end
+      end
+    end
+
     // switches, commits and tri-states seen at this die
     logic [P-1:0] active_prev;
     always @(posedge clk[d] or negedge rst_n[d]) begin
@@ -483,59 +635,76 @@ module tb_enum #(
         .PHASES_PER_DIE(P),
         .MAX_DIES      (MAX_DIES)
     ) u_enum (
-        .clk               (clk[d]),
-        .rst_n             (rst_n[d]),
-        .enable_i          (enable[d]),
-        .phase_en_i        (phase_en[d]),
-        .share_absent_i    (share_absent[d]),
-        .prot_phase_fault_i(phase_fault[d]),
-        .isense_i          (isense[d]),
-        .isense_valid_i    (isense_valid[d]),
-        .rx_valid_i        (rx_valid[d]),
-        .rx_type_i         (rx_type[d]),
-        .rx_id_i           (rx_id[d]),
-        .rx_payload_i      (rx_payload[d]),
-        .rx_own_i          (rx_own[d]),
-        .link_bus_idle_i   (bus_idle || !active_seen[d]),
-        .link_bus_active_i (active_seen[d]),
-        .tx_req_o          (tx_req[d]),
-        .tx_type_o         (tx_type[d]),
-        .tx_id_o           (tx_id[d]),
-        .tx_payload_o      (tx_payload[d]),
-        .tx_done_i         (tx_done[d]),
-        .rin_sync_i        (rin_sync[d]),
-        .ring_toggle_o     (ring_toggle[d]),
-        .ring_tx_req_o     (ring_req[d]),
-        .ring_tx_id_o      (ring_id[d]),
-        .ring_tx_payload_o (ring_payload[d]),
-        .ring_tx_done_i    (ring_done[d]),
-        .ring_rx_valid_i   (ring_rx_valid[d]),
-        .ring_rx_id_i      (ring_rx_id[d]),
-        .ring_rx_payload_i (ring_rx_payload[d]),
-        .dpwm_frame_start_i(frame_start[d]),
-        .enum_frame_align_o(frame_align[d]),
-        .seq_charge_start_o(charge_start[d]),
-        .seq_done_i        (seq_done[d]),
-        .seq_phases_i      (seq_phases[d]),
-        .seq_next_phases_i (seq_next_phases[d]),
-        .seq_table_sum_i   (8'h5a),
-        .share_interval_i  (16'(SHARE_UNITS)),
-        .enum_state_o      (state[d]),
-        .enum_index_o      (index[d]),
-        .enum_index_valid_o(index_valid[d]),
-        .enum_leader_o     (leader[d]),
-        .enum_dies_o       (dies[d]),
-        .enum_phases_o     (phases[d]),
-        .enum_first_phase_o(first_phase[d]),
-        .enum_live_mask_o  (live_mask[d]),
-        .enum_active_mask_o(active_mask[d]),
-        .enum_epoch_o      (epoch[d]),
-        .enum_frame_num_o  (frame_num[d]),
-        .enum_run_o        (run[d]),
-        .enum_softstart_o  (softstart[d]),
-        .enum_cfg_start_o  (cfg_start[d]),
-        .enum_cfg_members_o(cfg_members[d]),
-        .enum_cfg_switch_o (cfg_switch[d])
+        .clk                (clk[d]),
+        .rst_n              (rst_n[d]),
+        .enable_i           (enable[d]),
+        .phase_en_i         (phase_en[d]),
+        .share_absent_i     (share_absent[d]),
+        .prot_phase_fault_i (phase_fault[d]),
+        .isense_i           (isense[d]),
+        .isense_valid_i     (isense_valid[d]),
+        .rx_valid_i         (rx_valid[d]),
+        .rx_type_i          (rx_type[d]),
+        .rx_id_i            (rx_id[d]),
+        .rx_payload_i       (rx_payload[d]),
+        .rx_own_i           (rx_own[d]),
+        .link_bus_idle_i    (bus_idle || !active_seen[d]),
+        .link_bus_active_i  (active_seen[d]),
+        .tx_req_o           (tx_req[d]),
+        .tx_type_o          (tx_type[d]),
+        .tx_id_o            (tx_id[d]),
+        .tx_payload_o       (tx_payload[d]),
+        .tx_done_i          (tx_done[d]),
+        .rin_sync_i         (rin_sync[d]),
+        .ring_toggle_o      (ring_toggle[d]),
+        .ring_tx_req_o      (ring_req[d]),
+        .ring_tx_id_o       (ring_id[d]),
+        .ring_tx_payload_o  (ring_payload[d]),
+        .ring_tx_done_i     (ring_done[d]),
+        .ring_rx_valid_i    (ring_rx_valid[d]),
+        .ring_rx_id_i       (ring_rx_id[d]),
+        .ring_rx_payload_i  (ring_rx_payload[d]),
+        .dpwm_frame_start_i (frame_start[d]),
+        .enum_frame_align_o (frame_align[d]),
+        .seq_charge_start_o (charge_start[d]),
+        .seq_done_i         (seq_done[d]),
+        .seq_phases_i       (seq_phases[d]),
+        .seq_next_phases_i  (seq_next_phases[d]),
+        .seq_table_sum_i    (table_sum[d]),
+        .seq_table_sent_i   (table_sent[d]),
+        .share_interval_i   (16'(SHARE_UNITS)),
+        .share_shed_req_i   (shed_req[d]),
+        .share_shed_count_i (shed_count[d]),
+        .vloop_ontime_i     (18'(32'h0002_3400 + d)),
+        .lock_locked_i      (locked[d]),
+        .enum_acquire_o     (acquire[d]),
+        .enum_state_o       (state[d]),
+        .enum_index_o       (index[d]),
+        .enum_index_valid_o (index_valid[d]),
+        .enum_leader_o      (leader[d]),
+        .enum_dies_o        (dies[d]),
+        .enum_phases_o      (phases[d]),
+        .enum_first_phase_o (first_phase[d]),
+        .enum_live_mask_o   (live_mask[d]),
+        .enum_active_mask_o (active_mask[d]),
+        .enum_epoch_o       (epoch[d]),
+        .enum_frame_num_o   (frame_num[d]),
+        .enum_run_o         (run[d]),
+        .enum_softstart_o   (softstart[d]),
+        .enum_cfg_start_o   (cfg_start[d]),
+        .enum_cfg_members_o (cfg_members[d]),
+        .enum_cfg_switch_o  (cfg_switch[d]),
+        .enum_cfg_active_o  (cfg_active[d]),
+        .enum_cfg_leader_o  (cfg_leader[d]),
+        .enum_cfg_ontime_o  (cfg_ontime[d]),
+        .enum_active_count_o(active_count[d]),
+        .enum_members_o     (members[d]),
+        .enum_commit_busy_o (commit_busy[d]),
+        .enum_table_send_o  (table_send[d]),
+        .enum_joining_o     (joining[d]),
+        .enum_join_add_o    (join_add[d]),
+        .enum_join_index_o  (join_index[d]),
+        .enum_join_live_o   (join_live[d])
     );
   end
 
@@ -578,9 +747,10 @@ module tb_enum #(
   endtask
 
   // N of a configuration from the live phases of its member dies
-  function automatic int members_phases(logic [MAX_DIES-1:0] members);
+  function automatic int members_phases(logic [MAX_DIES-1:0] map);
     int n = 0;
-    for (int d = 0; d < DUTS; d++) if (index_valid[d] && members[index[d]]) n += live_count(d);
+    for (int d = 0; d < DUTS; d++)
+    if ((index_valid[d] || joining[d]) && map[index[d]]) n += live_count(d);
     return n;
   endfunction
 
@@ -734,6 +904,11 @@ module tb_enum #(
            ));
   endtask
 
+  // ACTIVE or CONFIG of a commit waits in the die's transmit register
+  function automatic bit commit_queued(int d);
+    return tx_req[d] && (tx_type[d] == KVR_FT_CONFIG || tx_type[d] == KVR_FT_ACTIVE);
+  endfunction
+
   function automatic int leaders_running();
     int n = 0;
     for (int d = 0; d < DUTS; d++) n += int'(run[d] && leader[d]);
@@ -751,6 +926,10 @@ module tb_enum #(
       end
     end
   end
+
+  function automatic logic [DUTS-1:0] all_dies();
+    return '1;
+  endfunction
 
   function automatic logic [MAX_DIES-1:0] all_indices();
     return ~(MAX_DIES'('1) << DUTS);
@@ -776,6 +955,57 @@ module tb_enum #(
       fail($sformatf("drop commit %0d cycles after the fault", after));
   endtask
 
+  // JOIN AND SHED CHECKS
+  task automatic wait_running(input logic [DUTS-1:0] dies, input longint limit);
+    longint start = now;
+    bit done = 1'b0;
+    while (!done && now - start < limit) begin
+      @(posedge bus_clk);
+      done = 1'b1;
+      for (int d = 0; d < DUTS; d++)
+      if (dies[d] && !(run[d] && state[d] == KVR_ST_RUN && active_mask[d] != '0)) done = 1'b0;
+    end
+    if (!done) fail("a joiner did not reach RUN with its phases on");
+    else $display("%0t: joiners running after %0d cycles", $time, now - start);
+  endtask
+
+  // Every die runs on one configuration with the same table and frame
+  // number, sampled mid-frame.
+  task automatic check_stack(input int lead);
+    while (frame_count != dpwm_period / 2) @(posedge bus_clk);
+    for (int a = 0; a < DUTS; a++) begin
+      $display(
+          "die %0d: state %0d index %0d first %0d leader %0d epoch %0d N %0d members %b frame %0d sum %02h",
+          a, state[a], index[a], first_phase[a], leader[a], epoch[a], phases[a], members[a],
+          frame_num[a], table_sum[a]);
+      if (state[a] != KVR_ST_RUN || !run[a]) fail($sformatf("die %0d is not in RUN", a));
+      if (active_mask[a] != live_mask[a] || live_mask[a] != live_expected(a))
+        fail($sformatf("die %0d phases are not all on", a));
+      if (members[a] != all_indices()) fail($sformatf("die %0d members %b", a, members[a]));
+      if (leader[a] != (a == lead)) fail($sformatf("die %0d leader flag %0d", a, leader[a]));
+      if (phases[a] != members_phases(all_indices()))
+        fail($sformatf("die %0d N %0d, expected %0d", a, phases[a], members_phases(all_indices())));
+      for (int b = 0; b < a; b++) begin
+        if (index[a] == index[b])
+          fail($sformatf("dies %0d and %0d share index %0d", a, b, index[a]));
+        if (epoch[a] != epoch[b]) fail($sformatf("dies %0d and %0d hold different epochs", a, b));
+        if (frame_num[a] != frame_num[b])
+          fail($sformatf(
+               "dies %0d and %0d frame numbers %0d and %0d", a, b, frame_num[a], frame_num[b]));
+        if (table_sum[a] != table_sum[b])
+          fail($sformatf("dies %0d and %0d table checksums differ", a, b));
+      end
+    end
+  endtask
+
+  task automatic shed(input int lead, input int count);
+    @(posedge clk[lead]);
+    shed_count[lead] <= 6'(count);
+    shed_req[lead]   <= 1'b1;
+    @(posedge clk[lead]);
+    shed_req[lead] <= 1'b0;
+  endtask
+
   // SEQUENCE
   initial begin
     int ppm;
@@ -795,6 +1025,10 @@ module tb_enum #(
     // run-time tests use the shortest frame period, so the commit lead is short
     if ((test >= TEST_P3 && test <= TEST_DROP) || test >= TEST_P4) dpwm_period = 284;
     else dpwm_period = 531;
+    lock_on = test >= TEST_JOIN_FOLLOWER && test <= TEST_MISMATCH;
+    corrupt = '0;
+    shed_req = '0;
+    shed_count = '0;
     commit_cycles = longint'(COMMIT_LEAD + 8) * dpwm_period;
 
     rst_n = '0;
@@ -989,16 +1223,14 @@ module tb_enum #(
         bus_hold = 1'b1;
         lose = '0;
         t0 = now;
-        while (!(tx_req[one] && tx_type[one] == KVR_FT_CONFIG && tx_req[two] &&
-                 tx_type[two] == KVR_FT_CONFIG) && now - t0 < 20000)
-        @(posedge bus_clk);
-        if (!(tx_req[two] && tx_type[two] == KVR_FT_CONFIG))
-          fail("scenario not reached: index 2 has no CONFIG queued");
-        sent_before = sent_by[two][KVR_FT_CONFIG];
+        while (!(commit_queued(one) && commit_queued(two)) && now - t0 < 20000) @(posedge bus_clk);
+        if (!commit_queued(two)) fail("scenario not reached: index 2 has no commit frame queued");
+        sent_before = sent_by[two][KVR_FT_CONFIG] + sent_by[two][KVR_FT_ACTIVE];
         $display("%0t: bus released with CONFIG queued at dies %0d and %0d", $time, one, two);
         bus_hold = 1'b0;
         wait_switched((DUTS'(1) << one) | (DUTS'(1) << two), 1, commit_cycles + 6 * SHARE_INTERVAL);
-        if (sent_by[two][KVR_FT_CONFIG] != sent_before) fail("the yielding leader sent its CONFIG");
+        if (sent_by[two][KVR_FT_CONFIG] + sent_by[two][KVR_FT_ACTIVE] != sent_before)
+          fail("the yielding leader sent its ACTIVE or CONFIG");
         if (leaders_running() != 1 || !leader[one]) fail("index 1 is not the one leader");
         check_commit(one, (DUTS'(1) << one) | (DUTS'(1) << two), epoch[one], 3'b110);
       end
@@ -1055,9 +1287,114 @@ module tb_enum #(
         check_commit(head, (DUTS'(1) << head) | (DUTS'(1) << one), 2, 3'b011);
         if (leaders_running() != 1) fail("not one leader");
       end
+      TEST_JOIN_FOLLOWER, TEST_JOIN_LEADER: begin
+        // a follower, or the leader, is reset and joins again after the
+        // drop commit, with its old index and entries
+        start_stack();
+        head = die_of_index(0);
+        one = die_of_index(1);
+        victim = (test == TEST_JOIN_LEADER) ? head : die_of_index(2);
+        two = int'(index[victim]);
+        one = int'(first_phase[victim]);
+        pulse_reset(victim, 1000);
+        wait_running(DUTS'(1) << victim, 60 * SHARE_INTERVAL);
+        if (index[victim] != two)
+          fail($sformatf("the joiner took index %0d, not %0d", index[victim], two));
+        if (first_phase[victim] != one) fail("the joiner took another first phase");
+        if (join_adds[die_of_index(test==TEST_JOIN_LEADER?1 : 0)] != 0)
+          fail("entries appended for an index that owns entries");
+        check_stack(die_of_index(test == TEST_JOIN_LEADER ? 1 : 0));
+      end
+      TEST_JOIN_COLLIDE: begin
+        // two followers are reset together and their JOIN frames meet in
+        // arbitration
+        start_stack();
+        head = die_of_index(0);
+        one  = die_of_index(DUTS - 2);
+        two  = die_of_index(DUTS - 1);
+        pulse_reset(one, 1000);
+        pulse_reset(two, 10);
+        t0 = now;
+        while (!(tx_req[one] && tx_type[one] == KVR_FT_JOIN) && now - t0 < 10 * SHARE_INTERVAL)
+        @(posedge bus_clk);
+        bus_hold = 1'b1;
+        t0 = now;
+        while (!(tx_req[two] && tx_type[two] == KVR_FT_JOIN) && now - t0 < 2 * SHARE_INTERVAL)
+        @(posedge bus_clk);
+        if (!(tx_req[one] && tx_type[one] == KVR_FT_JOIN && tx_req[two] && tx_type[two] == KVR_FT_JOIN))
+          fail("scenario not reached: the two JOIN frames were not requested together");
+        $display("%0t: bus released with JOIN queued at dies %0d and %0d", $time, one, two);
+        bus_hold = 1'b0;
+        wait_running((DUTS'(1) << one) | (DUTS'(1) << two), 80 * SHARE_INTERVAL);
+        check_stack(head);
+      end
+      TEST_MISMATCH: begin
+        // the table of index 1 differs, it answers the shed commit with
+        // JOIN, is dropped and joins again with the leader's table
+        start_stack();
+        head = die_of_index(0);
+        victim = die_of_index(1);
+        corrupt[victim] = 1'b1;
+        shed(head, members_phases(all_indices()) - 2);
+        t0 = now;
+        while (state[victim] != KVR_ST_JOIN && now - t0 < 4 * SHARE_INTERVAL) @(posedge bus_clk);
+        if (state[victim] != KVR_ST_JOIN) fail("the die with another table did not leave RUN");
+        if (sent_by[victim][KVR_FT_ACK] != 0) fail("the die with another table sent ACK");
+        wait_running(DUTS'(1) << victim, 60 * SHARE_INTERVAL);
+        if (index[victim] != 1) fail($sformatf("the joiner took index %0d, not 1", index[victim]));
+        check_stack(head);
+      end
+      TEST_SHED, TEST_ACTIVE_LOST: begin
+        // a shed commit keeps the members and sets A; in active_lost the
+        // first ACTIVE is lost at index 1, which must not answer until it
+        // holds both frames
+        start_stack();
+        head = die_of_index(0);
+        one = die_of_index(1);
+        sent_before = active_rx[one];
+        if (test == TEST_ACTIVE_LOST) begin
+          drop_type = KVR_FT_ACTIVE;
+          drop_sender = head;
+          drop_receiver = one;
+          drop_arm = 1'b1;
+        end
+        victim = members_phases(all_indices()) - 3;
+        shed(head, victim);
+        wait (commit_busy[head]);
+        repeat (2000) @(posedge bus_clk);
+        shed(head, 2);  // ignored while the commit is busy
+        while (commit_busy[head]) begin
+          @(posedge bus_clk);
+          if (tx_req[one] && tx_type[one] == KVR_FT_ACK && active_rx[one] == sent_before)
+            fail("index 1 answered a CONFIG without its ACTIVE");
+        end
+        wait_switched(all_dies(), 1, commit_cycles);
+        if (test == TEST_ACTIVE_LOST) begin
+          if (!drop_done) fail("scenario not reached: no ACTIVE was lost");
+          if (sent_by[head][KVR_FT_ACTIVE] < 2) fail("the leader did not repeat ACTIVE");
+        end
+        check_commit(head, all_dies(), 1, all_indices());
+        for (int d = 0; d < DUTS; d++) begin
+          if (cfg_active_seen[d] != victim || active_count[d] != victim)
+            fail($sformatf(
+                 "die %0d A pending %0d, in force %0d, expected %0d",
+                 d,
+                 cfg_active_seen[d],
+                 active_count[d],
+                 victim
+                 ));
+          if (cfg_leader_seen[d] != 0)
+            fail($sformatf("die %0d pending leader %0d", d, cfg_leader_seen[d]));
+          if (cfg_ontime_seen[d] != 32'h0002_3400 + head)
+            fail($sformatf("die %0d on-time %h", d, cfg_ontime_seen[d]));
+          if (members[d] != all_indices()) fail($sformatf("die %0d members changed", d));
+        end
+        wait_cycles(2 * SHARE_INTERVAL);
+        if (commit_count[head] != 1) fail("the shed request during the commit was not ignored");
+      end
       default:
-        if (scenario == "") fail("no +scenario=NAME plusarg");
-        else fail($sformatf("no scenario named %s", scenario));
+      if (scenario == "") fail("no +scenario=NAME plusarg");
+      else fail($sformatf("no scenario named %s", scenario));
     endcase
 
     $display("frames on the bus: %0d", frames_sent);
