@@ -182,6 +182,7 @@ module kvr_enum #(
   wire start_align;
   wire [20:0] start_entropy;
   wire start_announce;
+  wire start_announce_clear;
   wire [KVR_PHASE_W-1:0] start_first_phase;
   wire [KVR_NDIE_W-1:0] join_dies;
 
@@ -249,6 +250,7 @@ module kvr_enum #(
       .enum_softstart_o  (enum_softstart_o),
       .entropy_o         (start_entropy),
       .announce_o        (start_announce),
+      .announce_clear_o  (start_announce_clear),
       .join_done_i       (join_done),
       .join_index_i      (join_grant_index),
       .join_first_i      (join_grant_first),
@@ -269,7 +271,8 @@ module kvr_enum #(
   wire run_leading;
   wire run_missed;
   wire run_switch;
-  wire run_mismatch;
+  wire run_retry;
+  wire run_no_go;
   wire [MAX_DIES-1:0] run_cfg_members;
   wire [MAX_DIES-1:0] run_members;
   wire [KVR_EPOCH_W-1:0] run_epoch;
@@ -326,7 +329,8 @@ module kvr_enum #(
       .run_leading_o      (run_leading),
       .run_missed_o       (run_missed),
       .run_switch_o       (run_switch),
-      .run_mismatch_o     (run_mismatch),
+      .run_retry_o        (run_retry),
+      .run_no_go_o        (run_no_go),
       .enum_active_mask_o (enum_active_mask_o),
       .enum_epoch_o       (run_epoch),
       .enum_frame_num_o   (run_frame_num),
@@ -355,7 +359,7 @@ module kvr_enum #(
       .share_absent_i      (share_absent_i),
       .prot_phase_fault_i  (prot_phase_fault_i),
       .entropy_i           (start_entropy),
-      .start_state_i       (start_state),
+      .announce_clear_i    (start_announce_clear),
       .announce_i          (start_announce),
       .rx_valid_i          (rx_valid_i),
       .rx_type_i           (rx_type_i),
@@ -382,7 +386,8 @@ module kvr_enum #(
       .run_frame_num_i     (run_frame_num),
       .run_switch_i        (run_switch),
       .run_switch_members_i(run_cfg_members),
-      .run_mismatch_i      (run_mismatch),
+      .run_retry_i         (run_retry),
+      .run_no_go_i         (run_no_go),
       .hold_o              (join_hold),
       .hold_load_o         (join_hold_load),
       .hold_frame_o        (join_hold_frame),

@@ -12,7 +12,7 @@ module kvr_enum_join #(
     share_absent_i,
     prot_phase_fault_i,
     entropy_i,
-    start_state_i,
+    announce_clear_i,
     announce_i,
     rx_valid_i,
     rx_type_i,
@@ -39,7 +39,8 @@ module kvr_enum_join #(
     run_frame_num_i,
     run_switch_i,
     run_switch_members_i,
-    run_mismatch_i,
+    run_retry_i,
+    run_no_go_i,
     hold_o,
     hold_load_o,
     hold_frame_o,
@@ -72,7 +73,7 @@ module kvr_enum_join #(
   input wire [PHASES_PER_DIE-1:0] share_absent_i;
   input wire [PHASES_PER_DIE-1:0] prot_phase_fault_i;
   input wire [20:0] entropy_i;  // nonce bits that identify the joiner
-  input wire [KVR_STATE_W-1:0] start_state_i;
+  input wire announce_clear_i;
   input wire announce_i;  // ANNOUNCE of the followed tag delivered
 
   // BUS
@@ -99,13 +100,14 @@ module kvr_enum_join #(
   input wire run_active_i;  // running member
   input wire run_leading_i;
   input wire [MAX_DIES-1:0] run_members_i;
-  input wire run_missed_i;  // a member has missed two heartbeats
+  input wire run_missed_i;  // a member went a whole interval without heartbeat
   input wire [KVR_DIE_W-1:0] run_index_i;
   input wire [KVR_EPOCH_W-1:0] run_epoch_i;
   input wire [KVR_FRAME_NUM_W-1:0] run_frame_num_i;
   input wire run_switch_i;
   input wire [MAX_DIES-1:0] run_switch_members_i;
-  input wire run_mismatch_i;  // CONFIG naming the joiner with another checksum
+  input wire run_retry_i;  // CONFIG naming the joiner with another checksum
+  input wire run_no_go_i;  // F passed without GO while holding the grant
 
   // JOINER
   output wire hold_o;
@@ -264,7 +266,7 @@ module kvr_enum_join #(
   wire grant_high_same = (rx_grant_index == jn_index_q) && (rx_index == jn_leader_q);
   wire grant_high = grant_mine && (jn_step_q == JN_HIGH) && grant_high_same;
   wire grant_other = grant_mine && (jn_step_q == JN_HIGH) && !grant_high_same;
-  wire jn_restart = (jn_hold && (run_mismatch_i || (jn_limit_q == {LIMIT_W{1'b1}}))) || grant_other;
+  wire jn_restart = (jn_hold && (run_retry_i || (jn_limit_q == {LIMIT_W{1'b1}}))) || grant_other;
   wire jn_switched = jn_hold && run_switch_i;
 
   // The leader's frame number at the second JOIN delivery is the GRANT byte
@@ -331,8 +333,6 @@ module kvr_enum_join #(
   // Every die learns where each index's entries start, from the
   // announcements at start-up and from every TABLE pass, so whichever die
   // leads can grant an index with its first global phase.
-  wire early = (start_state_i == KVR_ST_LISTEN) || (start_state_i == KVR_ST_CONTEND) ||
-      (start_state_i == KVR_ST_FOLLOW);
   wire table_taken = rx_valid_i && rx_table && (run_active_i || jn_hold);
   wire [KVR_PHASE_W-1:0] announce_first = rx_payload_i[23:19];
   wire [KVR_NPHASE_W-1:0] announce_end = {1'b0, announce_first} +
@@ -344,7 +344,7 @@ module kvr_enum_join #(
       map_owned_q  <= {MAX_DIES{1'b0}};
       map_first_q  <= {MAX_DIES * KVR_PHASE_W{1'b0}};
       map_length_q <= {KVR_NPHASE_W{1'b0}};
-    end else if (early) begin
+    end else if (announce_clear_i) begin
       map_owned_q  <= {MAX_DIES{1'b0}};
       map_length_q <= {KVR_NPHASE_W{1'b0}};
     end else if (announce_i) begin
@@ -507,6 +507,16 @@ module kvr_enum_join #(
         jn_timer_q <= {WAIT_W{1'b0}};
         jn_table_q <= 1'b0;
         pend_join_q <= 1'b1;
+        pend_report_q <= 1'b0;
+      end
+      // Our index became a member without us, so we wait for its drop and
+      // ask for it again under a new nonce.
+      if (jn_hold && run_no_go_i) begin
+        jn_step_q <= JN_WAIT;
+        jn_timer_q <= {WAIT_W{1'b0}};
+        jn_waited_q <= 1'b0;
+        jn_nonce_q[NONCE_W-1:NONCE_W-4] <= {1'b1, jn_index_q};
+        jn_table_q <= 1'b0;
         pend_report_q <= 1'b0;
       end
       if (jn_lock_lost) begin

@@ -47,7 +47,8 @@ module kvr_enum_run #(
     run_leading_o,
     run_missed_o,
     run_switch_o,
-    run_mismatch_o,
+    run_retry_o,
+    run_no_go_o,
     enum_active_mask_o,
     enum_epoch_o,
     enum_frame_num_o,
@@ -122,7 +123,8 @@ module kvr_enum_run #(
   output wire run_leading_o;
   output wire run_missed_o;
   output wire run_switch_o;
-  output wire run_mismatch_o;
+  output wire run_retry_o;  // CONFIG naming the joiner with another checksum
+  output wire run_no_go_o;  // F of the joiner's configuration passed without GO
   output wire [PHASES_PER_DIE-1:0] enum_active_mask_o;
   output wire [KVR_EPOCH_W-1:0] enum_epoch_o;
   output wire [KVR_FRAME_NUM_W-1:0] enum_frame_num_o;
@@ -788,6 +790,7 @@ module kvr_enum_run #(
   assign run_leading_o = running && run_leader_q;
   assign run_missed_o = |(run_members_q & overdue & ~self_bit);
   assign run_switch_o = switch_now;
-  assign run_mismatch_o = act_mismatch;
+  assign run_retry_o = act_mismatch;
+  assign run_no_go_o = fall_off && hold_i;
 
 endmodule

@@ -47,6 +47,7 @@ module kvr_enum_start #(
     enum_softstart_o,
     entropy_o,
     announce_o,
+    announce_clear_o,
     join_done_i,
     join_index_i,
     join_first_i,
@@ -113,6 +114,7 @@ module kvr_enum_start #(
   // JOIN
   output wire [20:0] entropy_o;  // joiner nonce
   output wire announce_o;  // ANNOUNCE of the followed tag, own included
+  output wire announce_clear_o;  // tag dropped or changed
   input wire join_done_i;
   input wire [KVR_DIE_W-1:0] join_index_i;
   input wire [KVR_PHASE_W-1:0] join_first_i;
@@ -684,6 +686,7 @@ module kvr_enum_start #(
   assign enum_live_mask_o = enum_live_q;
   assign enum_softstart_o = enum_softstart_q;
   assign entropy_o = enum_entropy[20:0];
-  assign announce_o = rx_valid_i && rx_announce && rx_same && (st_ring || st_ready);
+  assign announce_o = rx_valid_i && rx_announce && rx_same && (st_follow || st_ring || st_ready);
+  assign announce_clear_o = st_early || act_follow || act_join;
 
 endmodule

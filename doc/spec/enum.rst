@@ -377,7 +377,9 @@ Joiner
 
 A joiner that hears a CONFIG naming it with another checksum, or holds its
 grant for 2^21 cycles without a TABLE or CONFIG, asks again from the first
-JOIN. Lock lost before the grant makes it wait for lock again.
+JOIN. One that reaches the F of its pending configuration without GO waits
+three ``SHARE_INTERVAL`` again and asks for its granted index with bit 27 of
+the nonce. Lock lost before the grant makes it wait for lock again.
 
 Leader
 ~~~~~~
@@ -488,6 +490,9 @@ enum_join_collide   indices 2 and 3 of four dies are reset together, the
 enum_checksum       the table of index 1 is changed, it answers the shed
                     commit with JOIN and no ACK, is dropped and joins again
                     at index 1 with the leader's table
+enum_join_go_lost   protocol case P8, the GO of the add commit is lost at
+                    the joiner, which stays off at F, waits for its drop and
+                    joins again at the same index with a second TABLE
 enum_shed           a shed commit with A = L - 3, a second request during
                     it is ignored
 enum_active_lost    as enum_shed with the first ACTIVE lost at index 1,
@@ -523,7 +528,7 @@ requested. In P4 the heartbeats of index 3 stop, the DATA pin of index 2
 opens once the drop commit has started, and the first CONFIG without index 2
 is lost at index 1. In P9 the follower's DATA pin opens, so it neither sends
 nor hears, and the test checks that it tri-states within two intervals and
-before the drop commit. P6 to P8 and P10 have no unit test yet.
+before the drop commit. P6, P7 and P10 have no unit test yet.
 
 In P2 the testbench drops die 0's frames at die 2 and hides their line
 activity, and releases die 2 once die 0 is the starter. With the seed in the

@@ -210,8 +210,9 @@ The leader's rules are these.
 * Only the leader answers JOIN, and it serves one joiner at a time. It
   identifies the joiner by nonce bits [27:3] and ignores other joiners
   until the add is committed or abandoned.
-* It grants no new joiner while a member has missed two heartbeats, so a
-  member that was reset is dropped before it can rejoin under a new index.
+* It grants no new joiner while the missed-heartbeat count of a member is 2
+  or more (a whole interval without its heartbeat), so a member that was
+  reset is dropped before it can rejoin under a new index.
 * The granted index is the old index of bit 27 when that index is not a
   member, otherwise the lowest index that is not a member. The first global
   phase is that of the index's entries when it owns entries, and otherwise
@@ -238,7 +239,11 @@ and selector of its last JOIN delivered. It repeats JOIN every
 ``SHARE_INTERVAL`` while no matching GRANT arrives. It starts again from the
 first JOIN when a second GRANT names another index or leader, when lock is
 lost before its grant, when a CONFIG that names it carries another checksum,
-and when it has held its grant for 2^21 cycles without a TABLE or CONFIG.
+and when it has held its grant for 2^21 cycles without a TABLE or CONFIG. A
+joiner that reaches the F of its pending configuration without GO may now be
+counted as a member by the others, so it waits three ``SHARE_INTERVAL``
+again, until that index is dropped, and asks for it under a new nonce with
+bit 27 set.
 The leader gives a join up when it stops leading or after 2^21 cycles with
 no JOIN or REPORT of the joiner.
 
@@ -269,9 +274,9 @@ We settled these points while building the models.
   free bits and no other leader frame has room. Each GRANT refers to the
   delivery of its JOIN, which both dies see, so the queue delay of the GRANT
   does not matter.
-* The leader grants no new joiner while a member has missed two
-  heartbeats. A member that was reset otherwise joins before its drop and
-  takes a new index with new entries, while its old entries stay.
+* The leader grants no new joiner while a member has gone a whole interval
+  without a heartbeat. A member that was reset otherwise joins before its
+  drop and takes a new index with new entries, while its old entries stay.
 * The leader acts on a member's SHARE with an older epoch only 128 frames
   after its own switch, because a SHARE queued before F can reach the bus
   after F with the old epoch.
@@ -395,9 +400,9 @@ Tests for the RTL
 
 The testbench must run each case below on the multi-die testbench, with the
 slot-collision monitor and the agreement checks on. The enumeration unit
-test (``dv/tests/tb_enum.sv``) runs P1 to P5 and P9, and the join cases
-listed in the enumeration specification. P6 to P8 and P10 have no unit test
-yet.
+test (``dv/tests/tb_enum.sv``) runs P1 to P5, P8 and P9, and the join
+cases listed in the enumeration specification. P6, P7 and P10 have no unit
+test yet.
 
 =====  ============================================  ===========================
 case   stimulus                                      expected outcome

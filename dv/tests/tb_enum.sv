@@ -41,6 +41,7 @@ module tb_enum #(
   localparam TEST_MISMATCH = 18;
   localparam TEST_SHED = 19;
   localparam TEST_ACTIVE_LOST = 20;
+  localparam TEST_JOIN_GO_LOST = 21;
   localparam TEST_UNKNOWN = -1;
 
   string scenario;
@@ -71,6 +72,7 @@ module tb_enum #(
       "checksum": return TEST_MISMATCH;
       "shed": return TEST_SHED;
       "active_lost": return TEST_ACTIVE_LOST;
+      "join_go_lost": return TEST_JOIN_GO_LOST;
       default: return TEST_UNKNOWN;
     endcase
   endfunction
@@ -1025,7 +1027,7 @@ module tb_enum #(
     // run-time tests use the shortest frame period, so the commit lead is short
     if ((test >= TEST_P3 && test <= TEST_DROP) || test >= TEST_P4) dpwm_period = 284;
     else dpwm_period = 531;
-    lock_on = test >= TEST_JOIN_FOLLOWER && test <= TEST_MISMATCH;
+    lock_on = (test >= TEST_JOIN_FOLLOWER && test <= TEST_MISMATCH) || test == TEST_JOIN_GO_LOST;
     corrupt = '0;
     shed_req = '0;
     shed_count = '0;
@@ -1304,6 +1306,32 @@ module tb_enum #(
         if (join_adds[die_of_index(test==TEST_JOIN_LEADER?1 : 0)] != 0)
           fail("entries appended for an index that owns entries");
         check_stack(die_of_index(test == TEST_JOIN_LEADER ? 1 : 0));
+      end
+      TEST_JOIN_GO_LOST: begin
+        // protocol case P8: the GO of the add commit is lost at the joiner,
+        // which must stay off at F and join again with a new TABLE
+        start_stack();
+        head   = die_of_index(0);
+        victim = die_of_index(DUTS - 1);
+        pulse_reset(victim, 1000);
+        t0 = now;
+        while (!joining[victim] && now - t0 < 30 * SHARE_INTERVAL) @(posedge bus_clk);
+        if (!joining[victim]) fail("scenario not reached: the joiner took no grant");
+        drop_type = KVR_FT_CONFIG;
+        drop_sender = head;
+        drop_receiver = victim;
+        drop_mask = 24'h800000;
+        drop_value = 24'h800000;
+        drop_arm = 1'b1;
+        wait_switched(DUTS'(1) << head, switch_count[head] + 1, commit_cycles + 4 * SHARE_INTERVAL);
+        if (!drop_done) fail("scenario not reached: the GO was not lost");
+        if (switch_count[victim] != 0 || active_mask[victim] != '0)
+          fail("the joiner without GO switched");
+        drop_arm = 1'b0;
+        wait_running(DUTS'(1) << victim, 60 * SHARE_INTERVAL);
+        if (sent_by[head][KVR_FT_TABLE] < 2 * members_phases(all_indices()))
+          fail("the leader did not send TABLE again");
+        check_stack(head);
       end
       TEST_JOIN_COLLIDE: begin
         // two followers are reset together and their JOIN frames meet in
