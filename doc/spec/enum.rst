@@ -398,10 +398,11 @@ Leader
    that switch every die clears the missed-heartbeat count of the members it
    adds.
 
-Every die keeps the first global phase of each index that owns entries,
-from the ANNOUNCE frames of its own tag during start-up and from every TABLE
-pass it takes (entry 0 starts a new pass, the last entry gives the table
-length), so a new leader grants from the same layout.
+Every die keeps the first global phase of each index that owns entries, so
+a new leader grants from the same layout. It learns them from the ANNOUNCE
+frames of the tag it follows (FOLLOW to START, cleared when the tag changes)
+and from every TABLE pass it takes, where entry 0 starts a new pass and the
+last entry gives the table length.
 
 Rules not built yet
 -------------------
