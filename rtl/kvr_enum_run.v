@@ -61,7 +61,8 @@ module kvr_enum_run #(
     enum_cfg_ontime_o,
     enum_active_count_o,
     enum_members_o,
-    enum_commit_busy_o
+    enum_commit_busy_o,
+    enum_leader_index_o
 );
   `include "kvr_widths.vh"
   `include "kvr_frames.vh"
@@ -140,6 +141,7 @@ module kvr_enum_run #(
   output wire [KVR_NPHASE_W-1:0] enum_active_count_o;
   output wire [MAX_DIES-1:0] enum_members_o;
   output wire enum_commit_busy_o;
+  output wire [KVR_DIE_W-1:0] enum_leader_index_o;  // leader in force
 
   localparam P = PHASES_PER_DIE;
   localparam MISS_W = 3;
@@ -771,6 +773,7 @@ module kvr_enum_run #(
   assign tx_payload_o = run_tx_payload_q;
   assign run_join_o = run_join_q;
   assign run_leader_o = run_started_q ? run_leader_q : start_leader_i;
+  assign enum_leader_index_o = run_leader_index_q;
   assign run_phases_o = run_started_q ? run_phases_q : start_phases_i;
   assign enum_active_mask_o = phases_on ? start_live_mask_i : {P{1'b0}};
   assign enum_epoch_o = run_epoch_q;

@@ -256,7 +256,7 @@ module kvr_top #(
   wire [KVR_NPHASE_W-1:0] enum_join_live;
 
   // STATUS SOURCES
-  wire [KVR_DIE_W-1:0] enum_leader_index = {KVR_DIE_W{1'b0}};
+  wire [KVR_DIE_W-1:0] enum_leader_index;
   wire enum_commit = enum_cfg_switch && dpwm_frame_start;
   wire link_grant = link_rx_valid && (link_rx_type == KVR_FT_GRANT);
 
@@ -491,6 +491,7 @@ module kvr_top #(
       .enum_active_count_o(enum_active_count),
       .enum_members_o     (enum_members),
       .enum_commit_busy_o (enum_commit_busy),
+      .enum_leader_index_o(enum_leader_index),
       .enum_table_send_o  (enum_table_send),
       .enum_joining_o     (enum_joining),
       .enum_join_add_o    (enum_join_add),
