@@ -318,7 +318,7 @@ module kvr_top #(
   // the lock has in force, so a configuration switch moves it at once.
   wire [P-1:0] ch_present;
   wire [P-1:0] ch_enable = enum_active_mask & lock_slot_valid;
-  wire [P-1:0] ch_force_on = {P{vloop_force_on && seq_done}} & ch_present & ~prot_phase_fault;
+  wire [P-1:0] ch_force_on = {P{vloop_force_on && enum_run}} & ch_present & ~prot_phase_fault;
   wire [P-1:0] ch_force_low = ({P{vloop_skip}} & ch_enable) | seq_discharge |
                               ({P{prot_force_low}} & enum_live_mask);
   wire [P-1:0] ch_force_tri = {P{prot_uv}} | prot_phase_fault | ~enum_live_mask;
