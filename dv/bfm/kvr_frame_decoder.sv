@@ -17,18 +17,20 @@ module kvr_frame_decoder #(
     WINDOW
   } state_t;
 
-  frame_t last;
-  event   frame_done;
-  bit     verbose = 1'b0;
-  longint cycle;
-  int     frames;
-  int     code_violations;
-  int     crc_errors;
-  int     timing_errors;
-  int     window_errors;
-  int     flags;
-  int     short_starts;
-  int     worst_mid_skew;  // cycles, largest distance of a mid-bit transition from nominal
+  frame_t       last;
+  event         frame_done;
+  bit           verbose = 1'b0;
+  longint       cycle;
+  int           frames;
+  int           code_violations;
+  int           crc_errors;
+  int           timing_errors;
+  int           window_errors;
+  int           flags;
+  int           short_starts;
+  int           worst_mid_skew;  // cycles, largest distance of a mid-bit transition from nominal
+  int           bit_index = -1;  // bit of the frame in progress, -1 when idle
+  logic   [3:0] type_seen;  // type field of the frame in progress, once received
 
   // DECODER
   // The line is sampled at the observing clock. The start fall sets bit
@@ -62,6 +64,7 @@ module kvr_frame_decoder #(
 
       if (!enable) begin
         state = IDLE;
+        bit_index = -1;
         high_run = 0;
         prev = sample;
         continue;
@@ -73,6 +76,7 @@ module kvr_frame_decoder #(
             state = FRAME;
             pos = 0;
             bit_number = 0;
+            bit_index = 0;
             mid_seen = 1'b0;
             last.start_cycle = cycle;
           end
@@ -120,6 +124,8 @@ module kvr_frame_decoder #(
           end
           if (state == FRAME && pos == B - 1) begin
             bit_number++;
+            bit_index = bit_number;
+            if (bit_number == 5) type_seen = bits[3:0];
             mid_seen = 1'b0;
             pos = -1;
             if (bit_number == FRAME_BITS) begin
@@ -171,6 +177,7 @@ module kvr_frame_decoder #(
         default: state = IDLE;
       endcase
 
+      if (state == IDLE) bit_index = -1;
       high_run = sample ? high_run + 1 : 0;
       prev = sample;
     end
