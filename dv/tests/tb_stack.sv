@@ -4,7 +4,8 @@ module tb_stack #(
     parameter int DIES           = 2,
     parameter int PHASES_PER_DIE = 4,
     parameter int DITHER_BITS    = 4,
-    parameter int MAX_DIES       = 8
+    parameter int MAX_DIES       = 8,
+    parameter int DATA_LINE_PS   = 10000
 );
   import kvr_frame_pkg::*;
   import kvr_stack_tlm::*;
@@ -26,7 +27,8 @@ module tb_stack #(
 
   // REGISTER SETTINGS
   // The loop gains of the single-die test are divided by the phase count,
-  // since every die drives the same error with its own phases.
+  // which keeps the crossover where it was as the output filter's resonance
+  // rises with the phases in parallel.
   localparam int KP_ONE_PHASE = 'h2000;
   localparam int KI_ONE_PHASE = 'h10;
   localparam int KD_ONE_PHASE = 'h400;
@@ -44,47 +46,74 @@ module tb_stack #(
   localparam real PERIOD_COUNTS = 531.25;
   localparam longint PERIOD_FIXED = 'h21340;
   localparam int FRAME_CYCLES = 532;
-  int                   REPORT_LIMIT = 10;
+  localparam real FALLBACK_LIMIT = 0.05 * PERIOD_COUNTS;  // counts
+  localparam int SHARE_INTERVAL_RESET = 128;
+  localparam int SHARE_GAIN_RESET = 4;
+  localparam int SHARE_GAIN_STACK = 0;  // the share path runs away at every gain tried
+  localparam int STEP_WINDOW_RESET = 40;
+  localparam int STEP_LIMIT_RESET = 2048;
+  localparam int LINE_DELAY_RESET = 4;
+  localparam real LINE_NS = 10.0;
+  localparam real DATA_LINE_NS = DATA_LINE_PS / 1000.0;
+  localparam int GLITCH_CYCLES = 3;
+  int REPORT_LIMIT = 10;
 
   // SCENARIO SETTINGS, fixed before the clocks start
-  string                scenario = "startup";
-  int                   seed = 1;
-  int                   periods = 200;
-  real                  ppm                                                                [  DIES];
-  real                  clock_ns                                                           [  DIES];
-  real                  clock_phase_ns                                                     [  DIES];
-  real                  release_delay_ns                                                   [  DIES];
-  real                  adc_offset_v                                                       [  DIES];
-  bit                   rin_stuck_high                                                     [  DIES];
-  bit                   rin_stuck_low                                                      [  DIES];
-  bit    [         3:0] phase_open                                                         [  DIES];
-  bit                   twins = 1'b0;
-  bit                   setup_done = 1'b0;
-  bit                   stages_armed = 1'b0;  // the pins are known a few cycles into reset
-  int                   charge_threshold = CHARGE_THRESHOLD;
-  int                   forced_starter = -1;
-  real                  walk_load_ohm = 0.025;
-  int                   line_delay = -1;  // BUS.LINE_DELAY left at reset unless set
-  int                   step_window = 10;  // error LSB
-  int                   release_window = 10;
+  string scenario = "startup";
+  int seed = 1;
+  int periods = 200;
+  real ppm[DIES];
+  real clock_ns[DIES];
+  real clock_phase_ns[DIES];
+  real release_delay_ns[DIES];
+  real adc_offset_v[DIES];
+  bit rin_stuck_high[DIES];
+  bit rin_stuck_low[DIES];
+  bit [3:0] phase_open[DIES];
+  bit twins = 1'b0;
+  bit setup_done = 1'b0;
+  bit stages_armed = 1'b0;  // the pins are known a few cycles into reset
+  int charge_threshold = CHARGE_THRESHOLD;
+  int forced_starter = -1;
+  real walk_load_ohm = 0.025;
+  int line_delay = -1;  // BUS.LINE_DELAY left at reset unless set
+  int step_window = STEP_WINDOW_RESET;  // error LSB
+  int release_window = STEP_WINDOW_RESET;
+  int bit_cycles = KVR_BIT_CYCLES_DEFAULT;
+  int share_interval = SHARE_INTERVAL_RESET;
+  int kp_setting;
+  int ki_setting;
+  int kd_setting;
+  int softstart_setting = SOFTSTART_STEP;
+  int share_gain = SHARE_GAIN_STACK;
+  int step_bump = -1;  // STEP_CTRL left at reset unless set
+  int fault_periods = 300;
+
+  // LINE AND PIN FAULTS
+  bit data_open[DIES];  // DATA pin open: reads recessive, pull cut
+  bit sync_open = 1'b0;  // SYNC open: every pull cut, the line high
+  bit die_isolated[DIES];  // cut off or held in reset, out of the agreement
+  real slot_limit = SLOT_LIMIT;
+  real last_turn_on[DIES];
+  int sync_pulls[DIES];
 
   // SHARED WIRES AND LINES
-  logic  [    DIES-1:0] die_rst_n;
-  wire   [    DIES-1:0] die_data_pull;
-  wire   [    DIES-1:0] die_sync_pull;
-  wire   [    DIES-1:0] die_alert_pull;
-  wire   [    DIES-1:0] die_rout;
-  wire   [2*PHASES-1:0] die_pwm;
-  wire   [2*PHASES-1:0] plant_bridge;
-  wire                  data_line;
-  wire                  sync_line;
-  wire                  alert_line;
-  real                  phase_current                                                      [PHASES];
-  real                  vout;
+  logic [DIES-1:0] die_rst_n;
+  wire [DIES-1:0] die_data_pull;
+  wire [DIES-1:0] die_sync_pull;
+  wire [DIES-1:0] die_alert_pull;
+  wire [DIES-1:0] die_rout;
+  wire [2*PHASES-1:0] die_pwm;
+  wire [2*PHASES-1:0] plant_bridge;
+  wire data_line;
+  wire sync_line;
+  wire alert_line;
+  real phase_current[PHASES];
+  real vout;
 
   kvr_line_model #(
       .PULLERS (DIES),
-      .DELAY_NS(10.0)
+      .DELAY_NS(DATA_LINE_NS)
   ) u_data_line (
       .pull(die_data_pull),
       .line(data_line)
@@ -92,7 +121,7 @@ module tb_stack #(
 
   kvr_line_model #(
       .PULLERS (DIES),
-      .DELAY_NS(10.0)
+      .DELAY_NS(LINE_NS)
   ) u_sync_line (
       .pull(die_sync_pull),
       .line(sync_line)
@@ -100,7 +129,7 @@ module tb_stack #(
 
   kvr_line_model #(
       .PULLERS (DIES),
-      .DELAY_NS(10.0)
+      .DELAY_NS(LINE_NS)
   ) u_alert_line (
       .pull(die_alert_pull),
       .line(alert_line)
@@ -137,6 +166,8 @@ module tb_stack #(
   bit [3:0] die_active[DIES];
   int die_dies[DIES];
   int die_phases[DIES];
+  int die_epoch[DIES];
+  bit die_fallback[DIES];
   bit die_perm_valid[DIES];
   int die_slot[DIES][4];
   real detect_ns[DIES];
@@ -172,10 +203,12 @@ module tb_stack #(
     wire                   alert_pull;
     wire                   rout;
     wire                   rin;
+    wire                   data_in;
 
     assign rin = rin_stuck_high[d] ? 1'b1 : rin_stuck_low[d] ? 1'b0 : die_rout[(d+DIES-1)%DIES];
-    assign die_data_pull[d] = data_pull;
-    assign die_sync_pull[d] = sync_pull;
+    assign data_in = data_open[d] ? 1'b1 : data_line;
+    assign die_data_pull[d] = data_pull && !data_open[d];
+    assign die_sync_pull[d] = sync_pull && !sync_open;
     assign die_alert_pull[d] = alert_pull;
     assign die_rout[d] = rout;
     assign die_pwm[2*P*d+:2*P] = pwm;
@@ -219,7 +252,7 @@ module tb_stack #(
         .isense_valid_i(isense_valid),
         .verr_i(verr),
         .verr_valid_i(verr_valid),
-        .data_i(data_line),
+        .data_i(data_in),
         .data_pull_o(data_pull),
         .sync_i(sync_line),
         .sync_pull_o(sync_pull),
@@ -311,7 +344,12 @@ module tb_stack #(
       pwm_last = pwm;
     end
 
-    always @(posedge sync_pull) note_sync(d, $realtime);
+    always @(posedge data_pull) note_pull_start(d);
+
+    always @(posedge sync_pull) begin
+      sync_pulls[d]++;
+      note_sync(d, $realtime);
+    end
 
     // Several senders make DATA faults that the link is specified to flag
     // and retry, so DATA faults seen by the frame checker are counted and
@@ -373,15 +411,81 @@ module tb_stack #(
       .clk(g_die[0].clk),
       .enable(1'b1),
       .line(data_line),
-      .bit_cycles(KVR_BIT_CYCLES_DEFAULT)
+      .bit_cycles(8'(bit_cycles))
   );
+
+  real data_frame_ns[$];  // end of each frame's error window
 
   initial begin
     forever begin
       @(u_data_decoder.frame_done);
       data_frames.push_back(u_data_decoder.last);
+      data_frame_ns.push_back($realtime);
     end
   end
+
+  // GLITCHES IN THE ERROR WINDOW OF COMMIT FRAMES
+  // A glitch of GLITCH_CYCLES is placed at the next offset of the list in the
+  // window of every CONFIG and ACTIVE frame while glitch_commit is set. The
+  // line model adds its delay twice to a glitch, once before and once on the
+  // line, so the call is made that much earlier.
+  bit glitch_commit = 1'b0;
+  int glitch_offsets[5] = '{-2, 10, 22, 35, 46};  // cycles from the window start
+  int glitch_next = 0;
+  int glitches_done = 0;
+
+  initial begin
+    int last_bit;
+    wait (setup_done);
+    last_bit = -1;
+    forever begin
+      @(posedge g_die[0].clk);
+      if (glitch_commit && u_data_decoder.bit_index == KVR_FRAME_BITS - 1 &&
+          last_bit != KVR_FRAME_BITS - 1 && (u_data_decoder.type_seen == KVR_FT_CONFIG ||
+                                             u_data_decoder.type_seen == KVR_FT_ACTIVE)) begin
+        fork
+          automatic int offset = glitch_offsets[glitch_next%5];
+          automatic real tick = clock_ns[0];
+          automatic logic [3:0] ftype = u_data_decoder.type_seen;
+          begin
+            #((bit_cycles + offset) * tick - 2.0 * DATA_LINE_NS);
+            $display(
+                "tb_stack: glitch of %0d cycles at %0d cycles into the window of a type %0d frame",
+                GLITCH_CYCLES, offset, ftype);
+            u_data_line.glitch(GLITCH_CYCLES * tick);
+          end
+        join_none
+        glitch_next++;
+        glitches_done++;
+      end
+      last_bit = u_data_decoder.bit_index;
+    end
+  end
+
+  // FRAME STARTS THAT MEET
+  // A round begins with the first pull after the line has been idle, and
+  // every die that pulls within a line delay and 3 cycles of it started
+  // together with it.
+  real line_rise_ns = 0.0;
+  real round_ns = -1.0e12;
+  int  round_size = 0;
+  int  rounds = 0;
+  int  rounds_shared = 0;
+  int  most_starters = 0;
+
+  always @(posedge data_line) line_rise_ns = $realtime;
+
+  function automatic void note_pull_start(input int d);
+    if ($realtime - round_ns <= DATA_LINE_NS + 3 * CLK_NS) begin
+      round_size++;
+      if (round_size == 2) rounds_shared++;
+      if (round_size > most_starters) most_starters = round_size;
+    end else if (data_line === 1'b1 && $realtime - line_rise_ns >= 2 * bit_cycles * CLK_NS) begin
+      round_ns   = $realtime;
+      round_size = 1;
+      rounds++;
+    end
+  endfunction
 
   // RESULTS
   int errors = 0;
@@ -458,6 +562,10 @@ module tb_stack #(
       rin_stuck_high[d] = 1'b0;
       rin_stuck_low[d] = 1'b0;
       phase_open[d] = '0;
+      data_open[d] = 1'b0;
+      die_isolated[d] = 1'b0;
+      last_turn_on[d] = -1.0;
+      sync_pulls[d] = 0;
       die_index[d] = -1;
       die_state[d] = -1;
       detect_ns[d] = -1.0;
@@ -476,6 +584,16 @@ module tb_stack #(
         for (int b = a + 1; b < DIES; b++) if (ppm[a] == ppm[b]) distinct = 1'b0;
       end while (!distinct);
     end
+    // Every die on one clock, released in turn so that the ring timing, and
+    // with it the nonce, differs. The dies then enter RUN in the same cycle
+    // and their SHARE requests meet at every interval.
+    if (scenario == "simultaneous") begin
+      for (int d = 0; d < DIES; d++) begin
+        ppm[d] = 0.0;
+        clock_phase_ns[d] = 0.0;
+        release_delay_ns[d] = 97.0 * d;
+      end
+    end
     if (scenario == "twins") begin
       twins = 1'b1;
       for (int d = 0; d < DIES; d++) begin
@@ -484,10 +602,24 @@ module tb_stack #(
       end
     end
 
-    // ADC offsets of up to 1 LSB
+    // ADC offsets of up to 1 LSB, or of exactly +1 and -1 LSB on alternate dies
     if ($test$plusargs("adc_offsets"))
       for (int d = 0; d < DIES; d++)
         adc_offset_v[d] = (real'($urandom_range(2000)) / 1000.0 - 1.0) * ADC_LSB;
+    if (scenario == "share_offsets")
+      for (int d = 0; d < DIES; d++) adc_offset_v[d] = (d % 2 == 0) ? ADC_LSB : -ADC_LSB;
+
+    // loop gains
+    kp_setting = KP_ONE_PHASE / PHASES;
+    ki_setting = (KI_ONE_PHASE / PHASES > 0) ? KI_ONE_PHASE / PHASES : 1;
+    kd_setting = KD_ONE_PHASE / PHASES;
+    void'($value$plusargs("kp=%d", kp_setting));
+    void'($value$plusargs("ki=%d", ki_setting));
+    void'($value$plusargs("kd=%d", kd_setting));
+    void'($value$plusargs("softstart=%d", softstart_setting));
+    if (scenario == "share_offsets") share_gain = -1;
+    void'($value$plusargs("share_gain=%d", share_gain));
+    void'($value$plusargs("bump=%d", step_bump));
 
     // stuck ring input, counted in ring order from a starter that is
     // released early so that it wins contention
@@ -514,8 +646,9 @@ module tb_stack #(
 
     for (int d = 0; d < DIES; d++) begin
       clock_ns[d] = CLK_NS / (1.0 + ppm[d] * 1.0e-6);
-      $display("tb_stack: die %0d clock %0.0f ppm, phase %0.3f ns, release +%0.0f ns", d, ppm[d],
-               clock_phase_ns[d], release_delay_ns[d]);
+      $display(
+          "tb_stack: die %0d clock %0.0f ppm, phase %0.3f ns, release +%0.0f ns, ADC %0.2f LSB", d,
+          ppm[d], clock_phase_ns[d], release_delay_ns[d], adc_offset_v[d] / ADC_LSB);
     end
 
     // inductances within 20% of nominal, except for equal charge times
@@ -527,20 +660,27 @@ module tb_stack #(
 
   // CONFIGURATION OF ONE DIE
   task automatic configure(input int d);
-    int gain_div;
-    gain_div = PHASES;
-    write_reg(d, KVR_REG_KP, KP_ONE_PHASE / gain_div);
-    write_reg(d, KVR_REG_KI, (KI_ONE_PHASE / gain_div > 0) ? KI_ONE_PHASE / gain_div : 1);
-    write_reg(d, KVR_REG_KD, KD_ONE_PHASE / gain_div);
+    logic [31:0] share;
+    write_reg(d, KVR_REG_KP, kp_setting);
+    write_reg(d, KVR_REG_KI, ki_setting);
+    write_reg(d, KVR_REG_KD, kd_setting);
     write_reg(d, KVR_REG_STEP_WINDOW, (release_window << 16) | step_window);
-    write_reg(d, KVR_REG_SOFTSTART, SOFTSTART_STEP);
+    write_reg(d, KVR_REG_SOFTSTART, softstart_setting);
+    if (step_bump >= 0) write_reg(d, KVR_REG_STEP_CTRL, (step_bump << 16) | STEP_LIMIT_RESET);
+    if (share_gain >= 0) begin
+      read_reg(d, KVR_REG_SHARE, share);
+      write_reg(d, KVR_REG_SHARE, {share[31:8], 8'(share_gain)});
+    end
     write_reg(d, KVR_REG_CHARGE, (charge_threshold << 16) | CHARGE_ONTIME);
     write_reg(d, KVR_REG_CHARGE_TIME, (CHARGE_TIMEOUT << 16) | CHARGE_SETTLE);
 
     // Only while the die is disabled, as the bus settings require
-    if (line_delay >= 0) begin
+    if (line_delay >= 0 || bit_cycles != KVR_BIT_CYCLES_DEFAULT ||
+        share_interval != SHARE_INTERVAL_RESET) begin
       write_reg(d, KVR_REG_CTRL, 32'h0000_00f0);
-      write_reg(d, KVR_REG_BUS, (32'h0080 << 16) | (line_delay << 8) | 32'h18);
+      write_reg(d, KVR_REG_BUS,
+                (share_interval << 16) | (((line_delay >= 0) ? line_delay :
+                                                            LINE_DELAY_RESET) << 8) | bit_cycles);
       write_reg(d, KVR_REG_CTRL, 32'h0000_00f1);
     end
   endtask
@@ -588,6 +728,8 @@ module tb_stack #(
     die_dies[d] = stack[3:0];
     die_phases[d] = stack[9:4];
     die_perm_valid[d] = stack[15];
+    die_epoch[d] = stack[14:10];
+    die_fallback[d] = status[10];
     for (int p = 0; p < 4; p++) die_slot[d][p] = (p < P) ? int'(slots[8*p+:5]) : -1;
   endtask
 
@@ -622,6 +764,7 @@ module tb_stack #(
     stack_complete = 1'b1;
     foreach (used[s]) used[s] = 0;
     for (int d = 0; d < DIES; d++) begin
+      if (die_isolated[d]) continue;
       if (die_state[d] == KVR_ST_RUN) begin
         if (die_leader[d]) leaders++;
         if (first < 0) begin
@@ -717,7 +860,7 @@ module tb_stack #(
     int found;
     found = -1;
     for (int d = 0; d < DIES; d++)
-    if (die_state[d] == KVR_ST_RUN && die_leader[d] && found < 0) found = d;
+    if (die_state[d] == KVR_ST_RUN && die_leader[d] && !die_isolated[d] && found < 0) found = d;
     if (found != leader_die) begin
       leader_die = found;
       leader_rises.delete();
@@ -730,6 +873,13 @@ module tb_stack #(
   function automatic void note_turn_on(input int d, input int p, input real at);
     turn_on_t item;
     if (trace_pins) $display("trace turn-on die %0d phase %0d at %0.3f", d, p, at);
+    last_turn_on[d] = at;
+    if (near_check) begin
+      item.die = d;
+      item.phase = p;
+      item.at = at;
+      near_ons.push_back(item);
+    end
     if (!pin_check || leader_die < 0) return;
     item.die = d;
     item.phase = p;
@@ -759,7 +909,7 @@ module tb_stack #(
     if (n <= 0) return;
     now = leader_rises[count-1];
     slot_len = PERIOD_COUNTS / n * tick;
-    while (turn_ons.size() > 0 && turn_ons[0].at < now - 2.0 * SLOT_LIMIT * tick) begin
+    while (turn_ons.size() > 0 && turn_ons[0].at < now - 2.0 * slot_limit * tick) begin
       item = turn_ons.pop_front();
       if (item.at < leader_rises[0]) continue;
       if (under_all_on(item.at, item.at, tick)) begin
@@ -797,7 +947,7 @@ module tb_stack #(
       end
       if ((best < 0 ? -best : best) > worst_slot_error)
         worst_slot_error = (best < 0 ? -best : best);
-      if (best > SLOT_LIMIT || best < -SLOT_LIMIT) begin
+      if (best > slot_limit || best < -slot_limit) begin
         slot_errors++;
         if (first_slot_error_frame < 0) first_slot_error_frame = leader_frames;
         if (slot_errors <= REPORT_LIMIT)
@@ -884,6 +1034,48 @@ module tb_stack #(
       foreach (stale[i]) frame_fill.delete(stale[i]);
     end
   endfunction
+
+  // SLOT SHARING ACROSS A COMMIT
+  // Register polls lag a switch, so across a commit a second monitor needs
+  // no slot at all. Two turn-ons of different phases closer than half the
+  // shortest slot (T / PHASES) share a slot, whichever configuration each
+  // die is in. All-on is left out as above.
+  bit near_check = 1'b0;
+  turn_on_t near_ons[$];
+  int near_errors = 0;
+  int near_checked = 0;
+
+  initial begin
+    real gap;
+    turn_on_t first;
+    wait (setup_done);
+    gap = PERIOD_COUNTS / PHASES / 2.0 * CLK_NS;
+    forever begin
+      wait_cycles(FRAME_CYCLES);
+      while (near_ons.size() > 0 && near_ons[0].at < $realtime - 2 * PERIOD_COUNTS * CLK_NS) begin
+        first = near_ons.pop_front();
+        if (under_all_on(first.at, first.at, CLK_NS)) continue;
+        near_checked++;
+        foreach (near_ons[j]) begin
+          if (near_ons[j].at - first.at >= gap) break;
+          if ((near_ons[j].die != first.die || near_ons[j].phase != first.phase) && !under_all_on(
+                  near_ons[j].at, near_ons[j].at, CLK_NS
+              )) begin
+            near_errors++;
+            if (near_errors <= REPORT_LIMIT)
+              $display(
+                  "pin monitor: die %0d phase %0d and die %0d phase %0d turned on %0.2f counts apart",
+                  first.die,
+                  first.phase,
+                  near_ons[j].die,
+                  near_ons[j].phase,
+                  (near_ons[j].at - first.at) / CLK_NS
+              );
+          end
+        end
+      end
+    end
+  end
 
   // All-on turns every phase on outside its slot, so turn-ons from a few
   // cycles before the first ALERT pull to two frames after the line is
@@ -1115,12 +1307,24 @@ module tb_stack #(
   endtask
 
   // Observes the stack for a number of leader frames with the monitors on.
+  int verr_low = 0;
+  int verr_high = 0;
+  bit verr_track = 1'b0;
+
+  always @(posedge g_die[0].clk)
+    if (verr_track && g_die[0].verr_valid === 1'b1 && !alert_low && die_regulating[0]) begin
+      if (g_die[0].verr < verr_low) verr_low = g_die[0].verr;
+      if (g_die[0].verr > verr_high) verr_high = g_die[0].verr;
+    end
+
   task automatic observe(input int frames, input bit fill);
     longint end_frame;
+    verr_track = 1'b1;
     pins_on(fill);
     end_frame = leader_frames + frames;
     while (leader_frames < end_frame && leader_die >= 0) wait_cycles(FRAME_CYCLES);
     if (leader_die < 0) check(1'b0, "leader_present", "no die in RUN leads");
+    verr_track = 1'b0;
     pins_off();
   endtask
 
@@ -1274,21 +1478,466 @@ module tb_stack #(
           "leader die %0d, reset die %0d", leader_die, old_leader));
 
     // survivors after the drop commit, checked whether or not the reset die is back
-    running = 0;
+    running  = 0;
     epoch_ok = 1'b1;
     for (int d = 0; d < DIES; d++)
-    if (d != old_leader && die_state[d] == KVR_ST_RUN) begin
-      running++;
-      read_reg(d, KVR_REG_STACK, stack);
-      if (stack[14:10] == 5'd0) epoch_ok = 1'b0;
-    end
+      if (d != old_leader && die_state[d] == KVR_ST_RUN) begin
+        running++;
+        read_reg(d, KVR_REG_STACK, stack);
+        if (stack[14:10] == 5'd0) epoch_ok = 1'b0;
+      end
     check(running == DIES - 1 && epoch_ok, "survivors_committed", $sformatf(
-          "%0d of %0d survivors in RUN, epoch above 0 at every one %0d", running, DIES - 1, epoch_ok));
+          "%0d of %0d survivors in RUN, epoch above 0 at every one %0d", running, DIES - 1, epoch_ok
+          ));
     check(back, "leader_reset_rejoined", "the reset die back in RUN, one leader");
     stack_transient = 1'b0;
     if (leader_die >= 0) begin
       check_agreement(1'b1);
       observe(40, 1'b0);
+    end
+  endtask
+
+  // DIE RESET AND COMMITS
+  // A die held in reset keeps its BFM parked and is left out of the
+  // agreement checks.
+  task automatic reset_die(input int d, input bit hold);
+    while (apb_busy[d]) #(1);
+    apb_busy[d] = 1'b1;
+    $display("tb_stack: die %0d reset at %0.1f us%s", d, $realtime / 1000.0, hold ? ", held" : "");
+    die_rst_n[d] = 1'b0;
+    if (hold) begin
+      die_isolated[d] = 1'b1;
+      return;
+    end
+    wait_cycles(100);
+    die_rst_n[d] = 1'b1;
+    apb_busy[d]  = 1'b0;
+    configure(d);
+  endtask
+
+  function automatic int pick_follower();
+    int candidates[$];
+    for (int d = 0; d < DIES; d++)
+    if (die_state[d] == KVR_ST_RUN && !die_leader[d]) candidates.push_back(d);
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom_range(candidates.size()-1)];
+  endfunction
+
+  // Waits until every die in RUN that the testbench has not cut off reads an
+  // epoch other than the one given, which is the switch of the next commit.
+  task automatic wait_commit(input int old_epoch, input longint timeout, output bit done);
+    longint limit;
+    int running;
+    limit = g_die[0].cycle + timeout;
+    done  = 1'b0;
+    while (!done && g_die[0].cycle < limit) begin
+      wait_cycles(4000);
+      poll_all();
+      running = 0;
+      done = 1'b1;
+      for (int d = 0; d < DIES; d++)
+      if (!die_isolated[d] && die_state[d] == KVR_ST_RUN) begin
+        running++;
+        if (die_epoch[d] == old_epoch) done = 1'b0;
+      end
+      if (running == 0) done = 1'b0;
+    end
+    for (int d = 0; d < DIES; d++) $display("tb_stack: %s epoch %0d", die_line(d), die_epoch[d]);
+  endtask
+
+  // Every die in RUN that is not cut off holds one epoch and the N given.
+  task automatic check_survivors(input string name, input int phases);
+    int epoch, running;
+    bit same;
+    epoch   = -1;
+    running = 0;
+    same    = 1'b1;
+    for (int d = 0; d < DIES; d++)
+      if (!die_isolated[d] && die_state[d] == KVR_ST_RUN) begin
+        running++;
+        if (epoch < 0) epoch = die_epoch[d];
+        if (die_epoch[d] != epoch || die_phases[d] != phases) same = 1'b0;
+      end
+    check(same && running > 0, name, $sformatf(
+          "%0d dies in RUN at epoch %0d with N %0d, expected one epoch and N %0d",
+          running,
+          epoch,
+          die_phases[pick_running()],
+          phases
+          ));
+  endtask
+
+  function automatic int pick_running();
+    for (int d = 0; d < DIES; d++) if (!die_isolated[d] && die_state[d] == KVR_ST_RUN) return d;
+    return 0;
+  endfunction
+
+  function automatic int count_frames(input int from, input logic [3:0] ftype);
+    int count;
+    count = 0;
+    for (int i = from; i < data_frames.size(); i++)
+    if (data_frames[i].ftype == ftype && data_frames[i].crc_ok && !data_frames[i].flagged) count++;
+    return count;
+  endfunction
+
+  // SYNC LINE STUCK
+  // The line is stuck low, or open so that it reads high and no pull reaches
+  // it. The leader keeps its own frames and the followers enter fallback.
+  // With no edge on the line the fallback counter has nothing to align on,
+  // so each follower runs on its held trim. Turn-ons are measured against
+  // the leader's own frame start, as before the fault.
+  task automatic run_sync_stuck();
+    string stuck;
+    int leader_before, first_frame, claims, configs, followers, in_fallback;
+    longint end_frame;
+    bit checked_mode;
+    stuck = "high";
+    void'($value$plusargs("stuck=%s", stuck));
+    poll_all();
+    leader_before = leader_die;
+    report("slot_error_worst_counts_locked", worst_slot_error);
+    worst_slot_error = 0.0;
+    slot_limit = FALLBACK_LIMIT;
+    first_frame = data_frames.size();
+    pins_on(1'b1);
+    $display("tb_stack: SYNC stuck %s at %0.1f us", stuck, $realtime / 1000.0);
+    if (stuck == "low") u_sync_line.glitch_low = 1'b1;
+    else sync_open = 1'b1;
+
+    end_frame = leader_frames + fault_periods;
+    checked_mode = 1'b0;
+    while (leader_frames < end_frame && leader_die >= 0) begin
+      wait_cycles(FRAME_CYCLES);
+      if (!checked_mode && leader_frames > end_frame - fault_periods + 16) begin
+        poll_all();
+        followers   = 0;
+        in_fallback = 0;
+        for (int d = 0; d < DIES; d++)
+        if (die_state[d] == KVR_ST_RUN && !die_leader[d]) begin
+          followers++;
+          if (die_fallback[d]) in_fallback++;
+        end
+        check(in_fallback == followers && !die_fallback[leader_before], "followers_in_fallback",
+              $sformatf(
+              "%0d of %0d followers in fallback, leader fallback %0d",
+              in_fallback,
+              followers,
+              die_fallback[leader_before]
+              ));
+        checked_mode = 1'b1;
+      end
+    end
+    pins_off();
+    poll_all();
+    for (int d = 0; d < DIES; d++) $display("tb_stack: %s", die_line(d));
+    claims  = count_frames(first_frame, KVR_FT_LEADER_CLAIM);
+    configs = count_frames(first_frame, KVR_FT_CONFIG);
+    check(checked_mode, "fallback_polled", "the modes were read 16 frames into the fault");
+    check(claims == 0 && configs == 0 && leader_die == leader_before, "no_election", $sformatf(
+          "%0d LEADER_CLAIM and %0d CONFIG frames, leader die %0d before and %0d after",
+          claims,
+          configs,
+          leader_before,
+          leader_die
+          ));
+    for (int d = 0; d < DIES; d++)
+      check(die_state[d] == KVR_ST_RUN && die_active[d] == die_live[d] && die_live[d] != 0,
+            $sformatf("die%0d_switching", d), die_line(d));
+    measure("fallback_slot_error_counts", worst_slot_error, FALLBACK_LIMIT);
+  endtask
+
+  // DATA PIN OPEN
+  // A follower's receiver reads the line recessive and its pull no longer
+  // reaches the line. The die must tri-state under the silence rule before
+  // the leader's commit that drops it, and the rest re-slot.
+  task automatic run_data_open();
+    int victim, old_epoch, old_n, first_frame, syncs, claims, config_index;
+    real open_ns, config_ns, interval_ns, off_ns;
+    bit done;
+    logic [31:0] status;
+    poll_all();
+    victim = pick_follower();
+    check(victim >= 0, "data_open_victim", "a follower in RUN");
+    if (victim < 0) return;
+    old_epoch = die_epoch[victim];
+    old_n = die_phases[victim];
+    interval_ns = share_interval * 256.0 * CLK_NS;
+    first_frame = data_frames.size();
+    syncs = sync_pulls[victim];
+    stack_transient = 1'b1;
+    near_check = 1'b1;
+    die_isolated[victim] = 1'b1;
+    open_ns = $realtime;
+    data_open[victim] = 1'b1;
+    $display("tb_stack: DATA pin of die %0d open at %0.1f us", victim, open_ns / 1000.0);
+    wait_commit(old_epoch, 1200000, done);
+    check(done, "drop_commit", "every other die switched to a new epoch");
+
+    // tri-state ahead of the first CONFIG
+    config_index = -1;
+    for (int i = first_frame; i < data_frames.size(); i++)
+      if (config_index < 0 && data_frames[i].ftype == KVR_FT_CONFIG && data_frames[i].crc_ok &&
+        !data_frames[i].flagged)
+        config_index = i;
+    config_ns = (config_index >= 0) ?
+        data_frame_ns[config_index] - (TOTAL_BITS - 1) * bit_cycles * CLK_NS : 1.0e15;
+    off_ns = last_turn_on[victim] - open_ns;
+    report("data_open_last_turn_on_intervals", off_ns / interval_ns);
+    check(config_index >= 0 && last_turn_on[victim] < config_ns, "tristate_before_drop", $sformatf(
+          "last turn-on %0.1f us, first CONFIG %0.1f us",
+          last_turn_on[victim] / 1000.0,
+          config_ns / 1000.0
+          ));
+    check(off_ns <= 2.0 * interval_ns + PERIOD_COUNTS * CLK_NS, "tristate_within_two_intervals",
+          $sformatf("last turn-on %0.2f intervals after the open", off_ns / interval_ns));
+    read_reg(victim, KVR_REG_STATUS, status);
+    check(status[23:20] == 4'h0, "open_die_tristated", $sformatf("STATUS 0x%08h", status));
+    check(sync_pulls[victim] == syncs, "open_die_no_sync", $sformatf(
+          "%0d SYNC pulls after the open", sync_pulls[victim] - syncs));
+    claims = count_frames(first_frame, KVR_FT_LEADER_CLAIM);
+    report("leader_claims_after_open", claims);
+
+    // the rest re-slot
+    stack_transient = 1'b0;
+    poll_all();
+    check_survivors("survivors_reslotted", old_n - P);
+    check_agreement(1'b1);
+    observe(40, 1'b1);
+  endtask
+
+  // GLITCHES ON THE COMMIT FRAMES
+  // A follower is held in reset, so the leader drops it by a commit. A
+  // glitch of GLITCH_CYCLES lies in the error window of every CONFIG and
+  // ACTIVE frame, at offsets taken in turn from +glitch_first.
+  task automatic run_commit_glitch();
+    int victim, old_epoch, old_n, first_frame, bad, go_frames;
+    logic [31:0] events_before[DIES];
+    logic [31:0] events_after;
+    bit done;
+    poll_all();
+    victim = pick_follower();
+    check(victim >= 0, "glitch_victim", "a follower in RUN");
+    if (victim < 0) return;
+    old_epoch = die_epoch[victim];
+    old_n = die_phases[victim];
+    for (int d = 0; d < DIES; d++) read_reg(d, KVR_REG_EVENTS, events_before[d]);
+    void'($value$plusargs("glitch_first=%d", glitch_next));
+    first_frame = data_frames.size();
+    stack_transient = 1'b1;
+    near_check = 1'b1;
+    glitch_commit = 1'b1;
+    reset_die(victim, 1'b1);
+    wait_commit(old_epoch, 1200000, done);
+    check(done, "drop_commit", "every other die switched to a new epoch");
+    wait_cycles(8 * FRAME_CYCLES);
+    glitch_commit = 1'b0;
+    stack_transient = 1'b0;
+
+    // every glitched frame delivered, every die in one configuration
+    bad = 0;
+    go_frames = 0;
+    for (int i = first_frame; i < data_frames.size(); i++)
+      if (data_frames[i].ftype == KVR_FT_CONFIG || data_frames[i].ftype == KVR_FT_ACTIVE) begin
+        if (!data_frames[i].crc_ok || data_frames[i].flagged) bad++;
+        else if (data_frames[i].ftype == KVR_FT_CONFIG && data_frames[i].payload[KVR_PL_CONFIG_GO])
+          go_frames++;
+      end
+    report("glitches", glitches_done);
+    check(glitches_done >= 2 && go_frames > 0, "glitched_commit_frames", $sformatf(
+          "%0d glitches, %0d GO frames", glitches_done, go_frames));
+    check(bad == 0, "glitched_frames_delivered", $sformatf(
+          "%0d commit frames flagged or with a CRC error on the line", bad));
+    for (int d = 0; d < DIES; d++)
+      if (!die_isolated[d]) begin
+        read_reg(d, KVR_REG_EVENTS, events_after);
+        $display("tb_stack: die %0d EVENTS 0x%08h before, 0x%08h after", d, events_before[d],
+                 events_after);
+      end
+    poll_all();
+    check_survivors("one_configuration", old_n - P);
+    check_agreement(1'b1);
+    observe(40, 1'b1);
+  endtask
+
+  // FOLLOWER RESET UNDER LOAD
+  // The survivors drop the reset follower by a commit, and it must come back
+  // in a later configuration with its phases slotted.
+  task automatic run_follower_reset();
+    int victim, old_epoch, old_n, drop_epoch, running;
+    bit reached, done, back;
+    longint limit;
+    u_plant.connect_load(VREF / (AMPS_PER_PHASE * PHASES));
+    wait_regulating(400000, reached);
+    wait_cycles(20000);
+    poll_all();
+    victim = pick_follower();
+    check(victim >= 0, "reset_victim", "a follower in RUN");
+    if (victim < 0) return;
+    old_epoch = die_epoch[victim];
+    old_n = die_phases[victim];
+    pins_off();
+    stack_transient = 1'b1;
+    near_check = 1'b1;
+    die_isolated[victim] = 1'b1;
+    reset_die(victim, 1'b0);
+    wait_commit(old_epoch, 1200000, done);
+    check(done, "drop_commit", "every other die switched to a new epoch");
+    check_survivors("survivors_committed", old_n - P);
+    drop_epoch = die_epoch[pick_running()];
+
+    // rejoin
+    die_isolated[victim] = 1'b0;
+    back = 1'b0;
+    limit = g_die[0].cycle + 1000000;
+    while (!back && g_die[0].cycle < limit) begin
+      wait_cycles(8000);
+      poll_all();
+      running = 0;
+      for (int d = 0; d < DIES; d++) if (die_state[d] == KVR_ST_RUN) running++;
+      back = running == DIES && die_epoch[victim] != drop_epoch && die_epoch[victim] != old_epoch &&
+          die_active[victim] != 0;
+    end
+    for (int d = 0; d < DIES; d++) $display("tb_stack: %s epoch %0d", die_line(d), die_epoch[d]);
+    check(back, "follower_rejoined", $sformatf(
+          "die %0d back in RUN with its phases on, in a configuration after epoch %0d",
+          victim,
+          drop_epoch
+          ));
+    stack_transient = 1'b0;
+    if (back) begin
+      check_survivors("rejoined_configuration", old_n);
+      check_agreement(1'b1);
+      observe(40, 1'b0);
+    end
+  endtask
+
+  // CURRENT SHARE WITH ADC OFFSETS
+  // Alternate dies read the output 1 LSB high and 1 LSB low. A die's
+  // integrator takes ki * (e + o) + gain * (average - mean) every sample, so
+  // it settles only where the two cancel, and over a long run the sent means
+  // of two dies differ by ki * (o_a - o_b) / gain codes. The floors of the
+  // die mean and the per-phase averages add up to one code more, in either
+  // direction. Both halves of the run are checked, so a drift shows.
+  task automatic run_share_offsets();
+    int first_frame, index, gain, settle_frames, count[2][DIES];
+    real sum[2][DIES], mean, lowest, highest, bound, spread[2];
+    bit reached;
+    u_plant.connect_load(VREF / (AMPS_PER_PHASE * PHASES));
+    wait_regulating(400000, reached);
+    settle_frames = 100;
+    wait_cycles(settle_frames * FRAME_CYCLES);
+    poll_all();
+    first_frame = data_frames.size();
+    observe(fault_periods, 1'b0);
+    gain  = (share_gain >= 0) ? share_gain : SHARE_GAIN_RESET;
+    bound = real'(ki_setting) * 2.0 / gain + 1.0;
+    foreach (count[h, d]) begin
+      count[h][d] = 0;
+      sum[h][d]   = 0.0;
+    end
+    for (int i = first_frame; i < data_frames.size(); i++)
+      if (data_frames[i].ftype == KVR_FT_SHARE && data_frames[i].crc_ok && !data_frames[i].flagged &&
+        data_frames[i].payload[11:9] != 0) begin
+        int h;
+        h = (2 * (i - first_frame) < data_frames.size() - first_frame) ? 0 : 1;
+        index = data_frames[i].id[7:5];
+        for (int d = 0; d < DIES; d++)
+        if (die_index[d] == index) begin
+          sum[h][d] += data_frames[i].payload[23:12] / data_frames[i].payload[11:9];
+          count[h][d]++;
+        end
+      end
+    for (int h = 0; h < 2; h++) begin
+      lowest  = 1.0e9;
+      highest = -1.0e9;
+      for (int d = 0; d < DIES; d++) begin
+        check(count[h][d] >= 4, $sformatf("share_frames_half%0d_die%0d", h, d), $sformatf(
+              "%0d SHARE frames", count[h][d]));
+        mean = (count[h][d] > 0) ? sum[h][d] / count[h][d] : 0.0;
+        $display("tb_stack: half %0d die %0d ADC %0.0f LSB, mean sent %0.3f codes over %0d frames",
+                 h, d, adc_offset_v[d] / ADC_LSB, mean, count[h][d]);
+        if (mean < lowest) lowest = mean;
+        if (mean > highest) highest = mean;
+      end
+      spread[h] = highest - lowest;
+    end
+    report("share_mean_spread_first_half_codes", spread[0]);
+    measure("share_mean_spread_codes", spread[1] > spread[0] ? spread[1] : spread[0], bound);
+  endtask
+
+  // FRAME STARTS THAT MEET
+  // Every die runs on one clock, so the dies enter RUN in the same cycle and
+  // their SHARE requests meet at every interval. Each round of arbitration
+  // must deliver exactly one frame, with no flag.
+  task automatic run_simultaneous();
+    int first_frame, first_round, intervals, bad, shares[MAX_DIES], rounds_seen;
+    logic [31:0] events_before[DIES];
+    logic [31:0] events_after;
+    bit fair;
+    intervals = 6;
+    for (int d = 0; d < DIES; d++) read_reg(d, KVR_REG_EVENTS, events_before[d]);
+    first_frame   = data_frames.size();
+    first_round   = rounds;
+    rounds_shared = 0;
+    most_starters = 0;
+    wait_cycles(intervals * share_interval * 256);
+    rounds_seen = rounds - first_round;
+    wait_cycles(4 * TOTAL_BITS * bit_cycles);
+    bad = 0;
+    foreach (shares[i]) shares[i] = 0;
+    for (int i = first_frame; i < data_frames.size(); i++) begin
+      if (!data_frames[i].crc_ok || data_frames[i].flagged) bad++;
+      else if (data_frames[i].ftype == KVR_FT_SHARE) shares[data_frames[i].id[7:5]]++;
+    end
+    report("rounds", rounds_seen);
+    report("rounds_with_two_or_more_starts", rounds_shared);
+    report("most_starts_in_one_round", most_starters);
+    check(rounds_shared > 0, "starts_met", $sformatf(
+          "%0d rounds with two or more starts, at most %0d", rounds_shared, most_starters));
+    check(bad == 0 && data_frames.size() - first_frame >= rounds_seen, "one_frame_a_round",
+          $sformatf(
+          "%0d frames delivered, %0d flagged or bad, in %0d rounds",
+          data_frames.size() - first_frame - bad,
+          bad,
+          rounds_seen
+          ));
+    fair = 1'b1;
+    for (int d = 0; d < DIES; d++) begin
+      if (die_index[d] < 0) continue;
+      if (shares[die_index[d]] < intervals - 1 || shares[die_index[d]] > intervals + 1) fair = 1'b0;
+      read_reg(d, KVR_REG_EVENTS, events_after);
+      $display("tb_stack: die %0d index %0d SHARE frames %0d, retries %0d, flags %0d", d,
+               die_index[d], shares[die_index[d]], events_after[23:16] - events_before[d][23:16],
+               events_after[31:24] - events_before[d][31:24]);
+      if (events_after[31:24] != events_before[d][31:24]) bad++;
+    end
+    check(fair, "share_every_interval", $sformatf("%0d intervals, one SHARE each per die", intervals
+          ));
+    check(bad == 0, "no_flags_seen", "EVENTS.FLAGS unchanged at every die");
+  endtask
+
+  // JOIN AFTER A STUCK RING
+  // The dies left out by the ring must join the running stack.
+  task automatic run_stuck_join();
+    int running;
+    bit joined;
+    longint limit;
+    joined = 1'b0;
+    near_check = 1'b1;
+    limit = g_die[0].cycle + 1000000;
+    while (!joined && g_die[0].cycle < limit) begin
+      wait_cycles(8000);
+      poll_all();
+      running = 0;
+      for (int d = 0; d < DIES; d++) if (die_state[d] == KVR_ST_RUN) running++;
+      joined = running == DIES;
+    end
+    for (int d = 0; d < DIES; d++) $display("tb_stack: %s epoch %0d", die_line(d), die_epoch[d]);
+    check(joined, "left_out_dies_joined", $sformatf("%0d of %0d dies in RUN", running, DIES));
+    if (joined) begin
+      check_survivors("joined_configuration", PHASES);
+      check_agreement(1'b1);
+      observe(40, 1'b1);
     end
   endtask
 
@@ -1328,13 +1977,17 @@ module tb_stack #(
           "%0d turn-ons of phases without a slot", noslot_errors));
     check(double_errors == 0, "monitor_one_turn_on_a_slot", $sformatf(
           "%0d slots with two turn-ons", double_errors));
+    check(near_errors == 0, "monitor_no_shared_slot", $sformatf(
+          "%0d of %0d turn-ons checked across commits with another phase within half a slot",
+          near_errors,
+          near_checked
+          ));
     check(empty_errors == 0, "monitor_no_empty_slot", $sformatf(
           "%0d empty slots in filled frames", empty_errors));
     check(slot_errors == 0, "monitor_slot_timing", $sformatf(
-          "%0d of %0d turn-ons beyond %0d counts, first in leader frame %0d",
+          "%0d of %0d turn-ons beyond their limit, first in leader frame %0d",
           slot_errors,
           pin_checked,
-          SLOT_LIMIT,
           first_slot_error_frame
           ));
     check(leader_offset_errors == 0, "monitor_leader_offsets", $sformatf(
@@ -1344,6 +1997,8 @@ module tb_stack #(
           ));
     report("slot_error_worst_counts", worst_slot_error);
     report("alert_pulls", alert_pulls);
+    report("verr_lowest_regulating_die0", verr_low);
+    report("verr_highest_regulating_die0", verr_high);
     report("turn_ons_under_all_on", forced_turn_ons);
     for (int d = 0; d < DIES; d++) begin
       pwm_errors += pwm_checker_errors[d];
@@ -1363,6 +2018,14 @@ module tb_stack #(
           data_faults[d][7:0]
       );
     check(apb_errors == 0, "apb_bfm", $sformatf("%0d transfers without PREADY", apb_errors));
+    for (int d = 0; d < DIES; d++)
+      if (die_rst_n[d] === 1'b1) begin
+        logic [31:0] ontime, status;
+        read_reg(d, KVR_REG_ONTIME, ontime);
+        read_reg(d, KVR_REG_STATUS, status);
+        $display("tb_stack: die %0d at the end, ONTIME %0.2f counts, STATUS 0x%08h", d,
+                 ontime[17:0] / 256.0, status);
+      end
     $display("RESULT checks %0d failed %0d at %0.1f us, die 0 cycle %0d", checks, errors,
              $realtime / 1000.0, g_die[0].cycle);
     if (errors == 0) $display("TEST PASSED");
@@ -1397,9 +2060,16 @@ module tb_stack #(
   task automatic dispatch(output bit handled);
     handled = 1'b1;
     case (scenario)
-      "startup", "slot_accuracy", "absent_phase", "equal_charge", "stuck_rin", "twins": ;
+      "startup", "slot_accuracy", "absent_phase", "equal_charge", "twins": ;
+      "stuck_rin": if ($test$plusargs("expect_join")) run_stuck_join();
       "load_step": run_load_step();
       "leader_reset": run_leader_reset();
+      "follower_reset": run_follower_reset();
+      "sync_stuck": run_sync_stuck();
+      "data_open": run_data_open();
+      "commit_glitch": run_commit_glitch();
+      "share_offsets": run_share_offsets();
+      "simultaneous": run_simultaneous();
       default: begin
         run_shed_scenario(handled);
         if (!handled) run_fault_scenario(handled);
@@ -1418,6 +2088,9 @@ module tb_stack #(
     void'($value$plusargs("line_delay=%d", line_delay));
     void'($value$plusargs("step_window=%d", step_window));
     void'($value$plusargs("release_window=%d", release_window));
+    void'($value$plusargs("bit_cycles=%d", bit_cycles));
+    void'($value$plusargs("share_interval=%d", share_interval));
+    void'($value$plusargs("fault_periods=%d", fault_periods));
     trace_pins = $test$plusargs("trace_pins");
     void'($urandom(seed));
     $display("tb_stack: scenario %s, seed %0d, DIES %0d, PHASES_PER_DIE %0d, DITHER_BITS %0d",
@@ -1430,6 +2103,12 @@ module tb_stack #(
     watchdog_cycles = 200000 + 14000 * PHASES + 700 * longint'(periods);
     if (scenario == "load_step") watchdog_cycles += 500000;
     if (scenario == "leader_reset") watchdog_cycles += 1200000;
+    if (scenario == "follower_reset") watchdog_cycles += 3200000;
+    if (scenario == "data_open" || scenario == "commit_glitch") watchdog_cycles += 1400000;
+    if (scenario == "stuck_rin" && $test$plusargs("expect_join")) watchdog_cycles += 1600000;
+    if (scenario == "sync_stuck") watchdog_cycles += 700 * longint'(fault_periods);
+    if (scenario == "share_offsets") watchdog_cycles += 500000 + 700 * longint'(fault_periods);
+    if (scenario == "simultaneous") watchdog_cycles += 8 * 256 * longint'(share_interval);
     void'($value$plusargs("watchdog=%d", watchdog_cycles));
     setup_done = 1'b1;
 
