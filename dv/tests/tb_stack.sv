@@ -22,6 +22,7 @@ module tb_stack #(
   localparam real VREF = 0.7;
   localparam real ADC_LSB = 4.0e-3;
   localparam real AMPS_PER_PHASE = 10.0;
+  localparam real AMPS_PER_CODE = 0.1;  // stage model current sense
   localparam real STEP_AMPS_PER_PHASE = 20.0;
   localparam real L_SPREAD = 0.2;  // inductances within 20% of 150 nH
 
@@ -59,7 +60,7 @@ module tb_stack #(
   int REPORT_LIMIT = 10;
 
   // SCENARIO SETTINGS, fixed before the clocks start
-  string scenario = "startup";
+  string scenario = "";  // a missing +scenario fails as an unknown name
   int seed = 1;
   int periods = 200;
   real ppm[DIES];
@@ -823,11 +824,11 @@ module tb_stack #(
   end
 
   // PIN MONITOR
-  // Every turn-on of a die in RUN must fall within SLOT_LIMIT counts of
-  // its slot, which is the leader's SYNC pull plus s x T/N in the leader's
-  // clock. Turn-ons are binned to the nearest slot of the leader's frame,
-  // and no slot may hold two. With the fill check on, every slot of every
-  // frame holds one.
+  // Every turn-on of a die in RUN must fall within slot_limit counts of
+  // its slot (SLOT_LIMIT, or FALLBACK_LIMIT with SYNC stuck), which is the
+  // leader's SYNC pull plus s x T/N in the leader's clock. Turn-ons are
+  // binned to the nearest slot of the leader's frame, and no slot may hold
+  // two. With the fill check on, every slot of every frame holds one.
   typedef struct {
     int  die;
     int  phase;
@@ -1595,6 +1596,8 @@ module tb_stack #(
     void'($value$plusargs("stuck=%s", stuck));
     poll_all();
     leader_before = leader_die;
+    check(leader_before >= 0, "leader_before_fault", $sformatf("die %0d leads", leader_before));
+    if (leader_before < 0) return;
     report("slot_error_worst_counts_locked", worst_slot_error);
     worst_slot_error = 0.0;
     slot_limit = FALLBACK_LIMIT;
@@ -1788,7 +1791,7 @@ module tb_stack #(
     // rejoin
     die_isolated[victim] = 1'b0;
     back = 1'b0;
-    limit = g_die[0].cycle + 1000000;
+    limit = g_die[0].cycle + 700000;
     while (!back && g_die[0].cycle < limit) begin
       wait_cycles(8000);
       poll_all();
@@ -1861,6 +1864,23 @@ module tb_stack #(
       end
       spread[h] = highest - lowest;
     end
+    // load carried and no fault, since a stack that shut down sends means of 0
+    for (int d = 0; d < DIES; d++) begin
+      logic [31:0] fault;
+      read_reg(d, KVR_REG_FAULT, fault);
+      check(fault == 32'h0, $sformatf("share_die%0d_no_fault", d), $sformatf("FAULT 0x%08h", fault
+            ));
+    end
+    mean = 0.0;
+    for (int d = 0; d < DIES; d++) mean += (count[1][d] > 0) ? sum[1][d] / count[1][d] : 0.0;
+    mean = mean / DIES;
+    check(
+        mean >= 0.75 * AMPS_PER_PHASE / AMPS_PER_CODE && mean <= 1.25 * AMPS_PER_PHASE / AMPS_PER_CODE,
+        "share_means_carry_load", $sformatf(
+        "mean of the dies' sent means %0.1f codes, load %0.1f codes a phase",
+        mean,
+        AMPS_PER_PHASE / AMPS_PER_CODE
+        ));
     report("share_mean_spread_first_half_codes", spread[0]);
     measure("share_mean_spread_codes", spread[1] > spread[0] ? spread[1] : spread[0], bound);
   endtask
@@ -1924,7 +1944,7 @@ module tb_stack #(
     longint limit;
     joined = 1'b0;
     near_check = 1'b1;
-    limit = g_die[0].cycle + 1000000;
+    limit = g_die[0].cycle + 700000;
     while (!joined && g_die[0].cycle < limit) begin
       wait_cycles(8000);
       poll_all();
@@ -1977,11 +1997,12 @@ module tb_stack #(
           "%0d turn-ons of phases without a slot", noslot_errors));
     check(double_errors == 0, "monitor_one_turn_on_a_slot", $sformatf(
           "%0d slots with two turn-ons", double_errors));
-    check(near_errors == 0, "monitor_no_shared_slot", $sformatf(
-          "%0d of %0d turn-ons checked across commits with another phase within half a slot",
-          near_errors,
-          near_checked
-          ));
+    if (near_check)
+      check(near_errors == 0 && near_checked > 0, "monitor_no_shared_slot", $sformatf(
+            "%0d of %0d turn-ons checked across commits with another phase within half a slot",
+            near_errors,
+            near_checked
+            ));
     check(empty_errors == 0, "monitor_no_empty_slot", $sformatf(
           "%0d empty slots in filled frames", empty_errors));
     check(slot_errors == 0, "monitor_slot_timing", $sformatf(
@@ -2020,11 +2041,12 @@ module tb_stack #(
     check(apb_errors == 0, "apb_bfm", $sformatf("%0d transfers without PREADY", apb_errors));
     for (int d = 0; d < DIES; d++)
       if (die_rst_n[d] === 1'b1) begin
-        logic [31:0] ontime, status;
+        logic [31:0] ontime, status, fault;
         read_reg(d, KVR_REG_ONTIME, ontime);
         read_reg(d, KVR_REG_STATUS, status);
-        $display("tb_stack: die %0d at the end, ONTIME %0.2f counts, STATUS 0x%08h", d,
-                 ontime[17:0] / 256.0, status);
+        read_reg(d, KVR_REG_FAULT, fault);
+        $display("tb_stack: die %0d at the end, ONTIME %0.2f counts, STATUS 0x%08h, FAULT 0x%08h",
+                 d, ontime[17:0] / 256.0, status, fault);
       end
     $display("RESULT checks %0d failed %0d at %0.1f us, die 0 cycle %0d", checks, errors,
              $realtime / 1000.0, g_die[0].cycle);

@@ -55,6 +55,7 @@ def main():
               ("sync_open", 8, 2, "+scenario=sync_stuck +stuck=high +fault_periods=2000"),
               ("data_open", 4, 4, "+scenario=data_open"),
               ("data_open", 8, 2, "+scenario=data_open"),
+              ("follower_reset", 3, 2, "+scenario=follower_reset +share_interval=32"),
               ("follower_reset", 4, 4, "+scenario=follower_reset"),
               ("follower_reset", 8, 2, "+scenario=follower_reset"),
               ("stuck_join_high", 4, 4, "+scenario=stuck_rin +stuck=high +stuck_at=0 +expect_join"),
