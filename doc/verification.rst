@@ -829,37 +829,37 @@ wall time on a loaded machine, event simulator first.
 =============================  =======  ===========  ==========  ==============================
 test                           build    slot error   time (s)    result
 =============================  =======  ===========  ==========  ==============================
-``stack_startup_d2``           2x4, 4   2.21, 2.19   11, 15      passes in both
-``stack_startup_d4``           4x2, 0   2.62, 2.71   16, 33      passes in both
-``stack_startup_d8``           8x1, 3   2.19, 2.43   30, 94      passes in both
-``stack_single_p1``            1x1, 0   0, 0         3, 3        passes in both
-``stack_stuck_high_starter``   3x2, 1   2.33, 1.91   13, 18      D = 3 by ring timeout; passes
+``stack_startup_d2``           2x4, 4   2.21, 2.19   5, 8        passes in both
+``stack_startup_d4``           4x2, 0   2.62, 2.71   7, 14       passes in both
+``stack_startup_d8``           8x1, 3   2.19, 2.43   16, 46      passes in both
+``stack_single_p1``            1x1, 0   0, 0         2, 2        passes in both
+``stack_stuck_high_starter``   3x2, 1   2.33, 1.91   6, 9        D = 3 by ring timeout; passes
                                                                  in both
-``stack_stuck_low_other``      4x1, 2   1.57, 1.68   9, 20       D = 2, two dies in JOIN;
+``stack_stuck_low_other``      4x1, 2   1.57, 1.68   6, 12       D = 2, two dies in JOIN;
                                                                  passes in both
-``stack_slots_400ppm``         2x4, 4   2.33, 1.90   7, 17       passes in both
-``stack_load_step``            4x2, 4   1.62, 2.13   10, 16      passes in both
-``stack_absent_phase``         3x3, 4   2.44, 2.18   10, 16      N = 8 of 9; passes in both
-``stack_absent_single``        1x3, 0   0.63, 0.63   2, 3        N = 2 of 3; passes in both
-``stack_leader_reset``         3x2, 4   2.14, 1.51   16, 40      new leader and drop commit to
+``stack_slots_400ppm``         2x4, 4   2.33, 1.90   5, 9        passes in both
+``stack_load_step``            4x2, 4   1.62, 2.13   7, 11       passes in both
+``stack_absent_phase``         3x3, 4   2.44, 2.18   7, 14       N = 8 of 9; passes in both
+``stack_absent_single``        1x3, 0   0.63, 0.63   2, 2        N = 2 of 3; passes in both
+``stack_leader_reset``         3x2, 4   2.14, 1.51   13, 33      new leader and drop commit to
                                                                  N = 4 pass; the reset die
                                                                  stays in JOIN
-``stack_equal_charge``         2x3, 0   2.13, 2.48   4, 8        natural order kept; passes in
+``stack_equal_charge``         2x3, 0   2.13, 2.48   4, 4        natural order kept; passes in
                                                                  both
-``stack_twins``                2x2, 4   -            5, 6        both dies take index 0 and
+``stack_twins``                2x2, 4   -            4, 4        both dies take index 0 and
                                                                  lead
-``stack_sync_stuck_low``       2x4, 4   13.95,       7, 19       passes in both
+``stack_sync_stuck_low``       2x4, 4   13.95,       7, 10       passes in both
                                         14.28
-``stack_sync_open``            2x4, 4   17.26,       7, 19       passes in both
+``stack_sync_open``            2x4, 4   17.26,       6, 10       passes in both
                                         10.28
-``stack_data_open``            3x2, 4   2.47, 2.39   13, 30      last turn-on 1.75 and 1.61
+``stack_data_open``            3x2, 4   2.47, 2.39   11, 24      last turn-on 1.75 and 1.61
                                                                  intervals after the open;
                                                                  passes in both
-``stack_commit_glitch``        3x2, 4   2.40, 2.34   17, 30      glitches at -2 and 10 cycles
+``stack_commit_glitch``        3x2, 4   2.40, 2.34   13, 21      glitches at -2 and 10 cycles
                                                                  on CONFIG and GO; passes in
                                                                  both
-``stack_share_offsets_d2``     2x4, 4   -            13, 22      fails in both (below)
-``stack_simultaneous_d8``      8x1, 3   0.84, 1.63   55, 40      up to 8 starts in one round,
+``stack_share_offsets_d2``     2x4, 4   -            9, 12       fails in both (below)
+``stack_simultaneous_d8``      8x1, 3   0.84, 1.63   16, 31      up to 8 starts in one round,
                                                                  42 rounds with two or more;
                                                                  passes in both
 =============================  =======  ===========  ==========  ==============================
@@ -910,9 +910,9 @@ Design failures
   ``stack_share_offsets_d2`` one die ended at its on-time clamp (531.25
   counts) sending a mean of 0 with every phase latched overcurrent (FAULT
   0xF), while the other sent 160 codes with three phases latched (FAULT
-  0xD), in the event simulator. The Verilator run ended with one die at its
-  clamp sending 0 and the other sending 156 to 196 codes, and FAULT was not
-  read in it. At 8 dies (400 frames) every die ended at its clamp and sent
+  0xD), in the event simulator. In Verilator the die at its clamp also read
+  FAULT 0xF, and the other sent 156 to 196 codes with two phases latched
+  (FAULT 0x6). At 8 dies (400 frames) every die ended at its clamp and sent
   0 in both simulators, with FAULT 0x21 (overcurrent and undervoltage) in
   the event simulator, so the stack had shut down. The check passed there
   only because every mean was 0, so the scenario now also requires the
