@@ -954,8 +954,20 @@ With BUS.LINE_DELAY at 5 the same lines had failed at 3.20 to 3.84 counts,
 and the 314 and 400 ppm lines had two whole frames with no turn-on, which
 were not traced and did not recur.
 
-Of the sweep lines added with the fault scenarios we ran the four SYNC lines
-in the event simulator (above). The other new sweep lines were not run.
+Of the sweep lines added with the fault scenarios we ran these in the event
+simulator, each list selection on its own:
+
+* the four SYNC lines, which fail (above);
+* ``sweep_commit_glitch_0`` to ``4``, which put the glitch at every one of
+  the five offsets on a CONFIG and on a GO between them, all passing;
+* ``sweep_data_open_d4_p4`` and ``d8_p2`` at the reset interval, passing,
+  with the last turn-on 1.54 intervals after the open in both;
+* ``sweep_simultaneous_d2`` to ``d8`` at 24 cycles, and 4 and 8 dies on the
+  5 ns line at 16 and 24 cycles, all passing with every die starting in the
+  same round (up to 8) and no flag.
+
+The follower reset, stuck-ring join and share lines of the sweep were not
+run. They need join or fail as the CI lines above do, and are listed.
 
 Other observations, not judged by a check:
 
