@@ -966,8 +966,13 @@ simulator, each list selection on its own:
   5 ns line at 16 and 24 cycles, all passing with every die starting in the
   same round (up to 8) and no flag.
 
-The follower reset, stuck-ring join and share lines of the sweep were not
-run. They need join or fail as the CI lines above do, and are listed.
+* ``sweep_share_offsets_*`` over 2,000 frames, which fail: at 2 dies the
+  spread was 155.9 codes at gain 4 and 163.5 codes at gain 1 (bounds 2 and
+  5), with phases of both dies latched overcurrent, and at 8 dies it was
+  626.1 codes with seven dies latched.
+
+The follower reset and stuck-ring join lines of the sweep were not run.
+They need join, and are listed.
 
 Other observations, not judged by a check:
 
