@@ -2087,6 +2087,317 @@ module tb_die #(
     check(fault[6:0] == 7'h00, "oc_fault_cleared", $sformatf("FAULT 0x%08h", fault));
   endtask
 
+  // REGISTER MAP FROM THE HEADER
+  // The software header is read as text at run time, so that a register or
+  // field added to it is checked without a change here. A name that the
+  // header defines with a value this reader cannot parse fails the test.
+  localparam int ACCESS_RW = 0;
+  localparam int ACCESS_RO = 1;
+  localparam int ACCESS_W1C = 2;
+  localparam int APB_SPACE = 4096;
+
+  string header_path = "sw/kvr_regs.h";
+  logic [31:0] header[string];
+
+  typedef struct {
+    string       name;
+    logic [11:0] offset;
+    int access;
+    bit          has_reset;
+    logic [31:0] reset;
+    logic [31:0] wmask;
+    bit          clamped;
+    logic [31:0] low;
+    logic [31:0] high;
+  } register_t;
+  register_t registers[$];
+
+  function automatic bit is_decimal(input string text);
+    if (text.len() == 0) return 1'b0;
+    for (int i = 0; i < text.len(); i++) if (text[i] < "0" || text[i] > "9") return 1'b0;
+    return 1'b1;
+  endfunction
+
+  task automatic read_header(output bit ok);
+    int fd, unparsed;
+    string line, word, name, value;
+    void'($value$plusargs("regs_header=%s", header_path));
+    header.delete();
+    fd = $fopen(header_path, "r");
+    check(fd != 0, "header_open", header_path);
+    ok = 1'b0;
+    if (fd == 0) return;
+    unparsed = 0;
+    while (!$feof(
+        fd
+    )) begin
+      line = "";
+      void'($fgets(line, fd));
+      if ($sscanf(line, "%s %s %s", word, name, value) != 3 || word != "#define") continue;
+      if (value.len() > 1 && (value[value.len()-1] == "u" || value[value.len()-1] == "U"))
+        value = value.substr(0, value.len() - 2);
+      if (value.len() > 2 && value.substr(0, 1) == "0x")
+        header[name] = value.substr(2, value.len() - 1).atohex();
+      else if (is_decimal(value)) header[name] = value.atoi();
+      else begin
+        unparsed++;
+        $display("header: %s = %s not parsed", name, value);
+      end
+    end
+    $fclose(fd);
+    ok = unparsed == 0 && header.num() > 0;
+    check(ok, "header_parsed", $sformatf(
+          "%0d names from %s, %0d not parsed", header.num(), header_path, unparsed));
+  endtask
+
+  function automatic logic [31:0] header_value(input string name, input logic [31:0] default_value);
+    return header.exists(name) ? header[name] : default_value;
+  endfunction
+
+  // Field of a register value by its mask in the header, as KVR_STATUS_STATE
+  function automatic logic [31:0] field(input string prefix, input logic [31:0] value);
+    logic [31:0] mask;
+    mask = header[{prefix, "_MASK"}];
+    if (mask == 0) return '0;
+    value = value & mask;
+    while (!mask[0]) begin
+      mask  = mask >> 1;
+      value = value >> 1;
+    end
+    return value;
+  endfunction
+
+  // Access types follow the interface's rules: a register with a write mask
+  // and a reset value is RW, FAULT is W1C, and a register with neither is
+  // RO. A write mask alone is taken as W1C only for FAULT.
+  task automatic collect_registers(output bit ok);
+    register_t item;
+    string name;
+    ok = 1'b1;
+    registers.delete();
+    foreach (header[key]) begin
+      if (key.len() <= 8 || key.substr(0, 7) != "KVR_REG_") continue;
+      name = key.substr(8, key.len() - 1);
+      item.name = name;
+      item.offset = header[key][11:0];
+      item.has_reset = header.exists({"KVR_", name, "_RESET"});
+      item.reset = header_value({"KVR_", name, "_RESET"}, '0);
+      item.wmask = header_value({"KVR_", name, "_WMASK"}, '0);
+      item.clamped = header.exists({"KVR_", name, "_MIN"}) && header.exists({"KVR_", name, "_MAX"});
+      item.low = header_value({"KVR_", name, "_MIN"}, '0);
+      item.high = header_value({"KVR_", name, "_MAX"}, '1);
+      if (name == "FAULT") begin
+        item.access = ACCESS_W1C;
+        item.has_reset = 1'b1;  // every fault bit clears in reset
+      end else if (header.exists({"KVR_", name, "_WMASK"}) && item.has_reset) begin
+        item.access = ACCESS_RW;
+      end else if (!header.exists({"KVR_", name, "_WMASK"})) begin
+        item.access = ACCESS_RO;
+        if (header.exists({"KVR_", name, "_VALUE"})) begin
+          item.has_reset = 1'b1;
+          item.reset = header[{"KVR_", name, "_VALUE"}];
+        end
+      end else begin
+        ok = 1'b0;
+        check(1'b0, $sformatf("header_access_%s", name), "write mask without a reset value");
+        continue;
+      end
+      registers.push_back(item);
+    end
+    foreach (registers[i])
+      foreach (registers[j])
+        if (i < j && registers[i].offset == registers[j].offset) begin
+          ok = 1'b0;
+          check(1'b0, "header_offsets_distinct", $sformatf(
+                "%s and %s at 0x%03h", registers[i].name, registers[j].name, registers[i].offset));
+        end
+    check(registers.size() > 0, "header_registers", $sformatf(
+          "%0d registers in the header", registers.size()));
+  endtask
+
+  function automatic logic [31:0] stored_value(input register_t item, input logic [31:0] written);
+    logic [31:0] kept;
+    kept = written & item.wmask;
+    if (item.clamped && kept < item.low) kept = item.low;
+    if (item.clamped && kept > item.high) kept = item.high;
+    return kept;
+  endfunction
+
+  function automatic string access_name(input int access);
+    return (access == ACCESS_RW) ? "RW" : (access == ACCESS_W1C) ? "W1C" : "RO";
+  endfunction
+
+  task automatic apb_access(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                            output logic [31:0] rdata, output logic slverr);
+    u_apb.transfer(write, addr, wdata, rdata, slverr);
+  endtask
+
+  task automatic check_register_resets(input string when);
+    logic [31:0] data;
+    logic slverr;
+    int wrong;
+    wrong = 0;
+    foreach (registers[i]) begin
+      apb_access(1'b0, registers[i].offset, '0, data, slverr);
+      if (slverr !== 1'b0 || (registers[i].has_reset && data !== registers[i].reset)) begin
+        wrong++;
+        $display("%s: %s (0x%03h, %s) read 0x%08h pslverr %b, reset 0x%08h", when,
+                 registers[i].name, registers[i].offset, access_name(registers[i].access), data,
+                 slverr, registers[i].reset);
+      end
+    end
+    check(wrong == 0, {"register_resets_", when}, $sformatf(
+          "%0d of %0d registers read without error and at the header's reset value",
+          registers.size() - wrong,
+          registers.size()
+          ));
+  endtask
+
+  task automatic run_registers();
+    logic [31:0] data, previous, written, expected[int];
+    logic slverr;
+    bit ok, mapped[int];
+    int bad_rw, bad_ro, bad_w1c, bad_unmapped, bad_unaligned, bad_kept, unmapped, unaligned;
+    logic [31:0] status;
+
+    read_header(ok);
+    if (ok) collect_registers(ok);
+    if (!ok) return;
+    foreach (registers[i])
+      $display(
+          "header: %-16s 0x%03h %-3s reset %s mask 0x%08h%s",
+          registers[i].name,
+          registers[i].offset,
+          access_name(
+              registers[i].access
+          ),
+          registers[i].has_reset ? $sformatf(
+              "0x%08h", registers[i].reset
+          ) : "live",
+          registers[i].wmask,
+          registers[i].clamped ? $sformatf(
+              " clamp 0x%05h to 0x%05h", registers[i].low, registers[i].high
+          ) : ""
+      );
+
+    // reset values, read in the first cycle after reset
+    apply_reset(24, ACCESS_READ_FIRST);
+    check_register_resets("after_reset");
+    read_reg(header["KVR_REG_STATUS"][11:0], status);
+    check(field("KVR_STATUS_STATE", status) == KVR_ST_LISTEN && field(
+          "KVR_STATUS_INDEX_VALID", status) == 0 && field("KVR_STATUS_LEADER", status) == 0,
+          "register_status_listen", $sformatf("STATUS 0x%08h", status));
+
+    // RW: every field holds what is written, reserved bits read 0
+    bad_rw = 0;
+    foreach (registers[i]) begin
+      logic [31:0] patterns[4];
+      if (registers[i].access != ACCESS_RW) continue;
+      patterns = '{32'hffff_ffff, 32'h0000_0000, $urandom(), ~registers[i].reset};
+      foreach (patterns[k]) begin
+        apb_access(1'b1, registers[i].offset, patterns[k], data, slverr);
+        if (slverr !== 1'b0) bad_rw++;
+        apb_access(1'b0, registers[i].offset, '0, data, slverr);
+        if (slverr !== 1'b0 || data !== stored_value(registers[i], patterns[k])) begin
+          bad_rw++;
+          $display("%s: wrote 0x%08h, read 0x%08h pslverr %b, expected 0x%08h", registers[i].name,
+                   patterns[k], data, slverr, stored_value(registers[i], patterns[k]));
+        end
+      end
+      written = registers[i].reset;
+      apb_access(1'b1, registers[i].offset, written, data, slverr);
+      expected[registers[i].offset] = stored_value(registers[i], written);
+    end
+    check(bad_rw == 0, "register_rw_fields", $sformatf(
+          "%0d wrong transfers over four patterns a register", bad_rw));
+
+    // RO: PSLVERR and no effect
+    bad_ro = 0;
+    foreach (registers[i]) begin
+      if (registers[i].access != ACCESS_RO) continue;
+      apb_access(1'b0, registers[i].offset, '0, previous, slverr);
+      apb_access(1'b1, registers[i].offset, ~previous, data, slverr);
+      if (slverr !== 1'b1) begin
+        bad_ro++;
+        $display("%s: write completed with pslverr %b", registers[i].name, slverr);
+      end
+      apb_access(1'b0, registers[i].offset, '0, data, slverr);
+      if (slverr !== 1'b0 || data === ~previous ||
+          (registers[i].has_reset && data !== registers[i].reset)) begin
+        bad_ro++;
+        $display("%s: read 0x%08h after writing 0x%08h, previous 0x%08h", registers[i].name, data,
+                 ~previous, previous);
+      end
+    end
+    check(bad_ro == 0, "register_ro_writes", $sformatf(
+          "%0d RO writes without PSLVERR or with an effect", bad_ro));
+
+    // W1C: writing ones to clear bits leaves them clear
+    bad_w1c = 0;
+    foreach (registers[i]) begin
+      if (registers[i].access != ACCESS_W1C) continue;
+      apb_access(1'b1, registers[i].offset, 32'hffff_ffff, data, slverr);
+      if (slverr !== 1'b0) bad_w1c++;
+      apb_access(1'b0, registers[i].offset, '0, data, slverr);
+      if (slverr !== 1'b0 || data !== '0) bad_w1c++;
+    end
+    check(bad_w1c == 0, "register_w1c_clear", $sformatf(
+          "%0d wrong transfers writing ones to clear W1C bits", bad_w1c));
+
+    // unmapped words and unaligned addresses
+    foreach (registers[i]) mapped[registers[i].offset] = 1'b1;
+    bad_unmapped = 0;
+    unmapped = 0;
+    for (int a = 0; a < APB_SPACE; a += 4) begin
+      if (mapped.exists(a)) continue;
+      unmapped++;
+      apb_access(1'b0, 12'(a), '0, data, slverr);
+      if (slverr !== 1'b1 || data !== '0) begin
+        bad_unmapped++;
+        if (bad_unmapped <= 10)
+          $display("unmapped 0x%03h: read 0x%08h pslverr %b", a, data, slverr);
+      end
+      apb_access(1'b1, 12'(a), $urandom(), data, slverr);
+      if (slverr !== 1'b1) begin
+        bad_unmapped++;
+        if (bad_unmapped <= 10) $display("unmapped 0x%03h: write pslverr %b", a, slverr);
+      end
+    end
+    check(bad_unmapped == 0, "register_unmapped", $sformatf(
+          "%0d wrong transfers at %0d unmapped words", bad_unmapped, unmapped));
+    bad_unaligned = 0;
+    unaligned = 0;
+    foreach (registers[i])
+      for (int b = 1; b < 4; b++) begin
+        unaligned++;
+        apb_access(1'b0, registers[i].offset + 12'(b), '0, data, slverr);
+        if (slverr !== 1'b1 || data !== '0) bad_unaligned++;
+        apb_access(1'b1, registers[i].offset + 12'(b), 32'hffff_ffff, data, slverr);
+        if (slverr !== 1'b1) bad_unaligned++;
+      end
+    check(bad_unaligned == 0, "register_unaligned", $sformatf(
+          "%0d wrong transfers at %0d unaligned addresses", bad_unaligned, unaligned));
+
+    // the RW registers kept their values through the refused writes
+    bad_kept = 0;
+    foreach (expected[a]) begin
+      apb_access(1'b0, 12'(a), '0, data, slverr);
+      if (slverr !== 1'b0 || data !== expected[a]) begin
+        bad_kept++;
+        $display("0x%03h read 0x%08h after refused writes, expected 0x%08h", a, data, expected[a]);
+      end
+    end
+    check(bad_kept == 0, "register_refused_no_effect", $sformatf(
+          "%0d RW registers changed by writes to RO, unmapped or unaligned addresses", bad_kept));
+
+    // every register back at reset after writes of ones
+    foreach (registers[i])
+      if (registers[i].access == ACCESS_RW)
+        apb_access(1'b1, registers[i].offset, 32'hffff_ffff, data, slverr);
+    apply_reset(24, ACCESS_READ_HELD);
+    check_register_resets("after_second_reset");
+  endtask
+
   // SEQUENCE
   function automatic int stage_number(input string name);
     string names[12] = '{
@@ -2165,6 +2476,7 @@ module tb_die #(
         reach_regulation_all();
         run_absent_phase();
       end
+      "registers": run_registers();
       default: check(1'b0, "scenario", $sformatf("no scenario named %s", scenario));
     endcase
   endtask
