@@ -1390,9 +1390,26 @@ module tb_stack #(
       end
   end
 
+  // SCENARIO DISPATCH
+  `include "tb_stack_shed.svh"
+  `include "tb_stack_fault.svh"
+
+  task automatic dispatch(output bit handled);
+    handled = 1'b1;
+    case (scenario)
+      "startup", "slot_accuracy", "absent_phase", "equal_charge", "stuck_rin", "twins": ;
+      "load_step": run_load_step();
+      "leader_reset": run_leader_reset();
+      default: begin
+        run_shed_scenario(handled);
+        if (!handled) run_fault_scenario(handled);
+      end
+    endcase
+  endtask
+
   // SEQUENCE
   initial begin
-    bit settled;
+    bit settled, handled;
     void'($value$plusargs("scenario=%s", scenario));
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("periods=%d", periods));
@@ -1425,8 +1442,8 @@ module tb_stack #(
       observe(
           periods,
           scenario == "slot_accuracy" || scenario == "absent_phase" || scenario == "equal_charge");
-      if (scenario == "load_step") run_load_step();
-      if (scenario == "leader_reset") run_leader_reset();
+      dispatch(handled);
+      check(handled, "scenario_known", scenario);
     end
     finish_test();
   end
