@@ -665,7 +665,7 @@ module kvr_enum_join #(
   assign grant_live_o = jn_live_q;
   assign join_done_o = jn_done_q;
   assign join_member_o = (ld_step_q == LD_READY) ? ld_bit : {MAX_DIES{1'b0}};
-  assign enum_acquire_o = (jn_step_q == JN_WAIT || jn_asking) && !lock_locked_i;
+  assign enum_acquire_o = (jn_step_q != JN_IDLE);
   assign enum_joining_o = jn_hold;
   assign enum_table_send_o = ld_send_q;
   assign enum_join_add_o = ld_add_q;

@@ -232,10 +232,7 @@ module kvr_top #(
   wire [P-1:0] seq_next_slot_valid;
   wire seq_next_ready;
   wire [KVR_TABLE_SUM_W-1:0] seq_table_sum;
-  // The enumeration takes the end of a table transfer once join is in.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire seq_table_sent;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   wire [P-1:0] prot_cut;
   wire [P-1:0] prot_phase_fault;
@@ -244,11 +241,22 @@ module kvr_top #(
   wire [6:0] prot_fault;
   wire prot_cut_start;
 
+  // SHED AND JOIN
+  wire [KVR_NPHASE_W-1:0] enum_cfg_active;
+  wire [KVR_DIE_W-1:0] enum_cfg_leader;
+  wire [KVR_TIME_W-1:0] enum_cfg_ontime;
+  wire [KVR_NPHASE_W-1:0] enum_active_count;
+  wire [MAX_DIES-1:0] enum_members;
+  wire enum_commit_busy;
+  wire enum_table_send;
+  wire enum_joining;
+  wire enum_acquire;
+  wire enum_join_add;
+  wire [KVR_DIE_W-1:0] enum_join_index;
+  wire [KVR_NPHASE_W-1:0] enum_join_live;
+
   // STATUS SOURCES
-  // Enumeration does not give the leader index in force or the active count
-  // yet, so both read 0.
   wire [KVR_DIE_W-1:0] enum_leader_index = {KVR_DIE_W{1'b0}};
-  wire [KVR_NPHASE_W-1:0] enum_active_count = {KVR_NPHASE_W{1'b0}};
   wire enum_commit = enum_cfg_switch && dpwm_frame_start;
   wire link_grant = link_rx_valid && (link_rx_type == KVR_FT_GRANT);
 
@@ -308,9 +316,9 @@ module kvr_top #(
   // A phase that was absent at charging has no slot, so it neither switches
   // nor takes the load-step force-on. A phase switches only on an offset
   // the lock has in force, so a configuration switch moves it at once.
-  wire [P-1:0] ch_slotted = enum_live_mask & seq_slot_valid;
+  wire [P-1:0] ch_present;
   wire [P-1:0] ch_enable = enum_active_mask & lock_slot_valid;
-  wire [P-1:0] ch_force_on = {P{vloop_force_on}} & ch_slotted & ~prot_phase_fault;
+  wire [P-1:0] ch_force_on = {P{vloop_force_on && seq_done}} & ch_present & ~prot_phase_fault;
   wire [P-1:0] ch_force_low = ({P{vloop_skip}} & ch_enable) | seq_discharge |
                               ({P{prot_force_low}} & enum_live_mask);
   wire [P-1:0] ch_force_tri = {P{prot_uv}} | prot_phase_fault | ~enum_live_mask;
@@ -346,6 +354,12 @@ module kvr_top #(
       .dpwm_ontime_s5_o   (dpwm_ontime_s5)
   );
 
+  // PRELOAD
+  // A die whose first phase becomes active at a switch starts its loop from
+  // the leader's on-time.
+  wire vloop_preload = enum_cfg_switch && dpwm_frame_start && !(|ch_enable) &&
+      (|(seq_next_slot_valid & ch_present));
+
   kvr_vloop u_vloop (
       .clk                  (clk),
       .rst_n                (core_rst_n),
@@ -364,8 +378,8 @@ module kvr_top #(
       .enum_softstart_i     (enum_softstart),
       .share_err_i          (share_err),
       .integ_hold_i         (~|enum_active_mask),
-      .vloop_preload_i      (1'b0),
-      .vloop_preload_value_i({KVR_TIME_W{1'b0}}),
+      .vloop_preload_i      (vloop_preload),
+      .vloop_preload_value_i(enum_cfg_ontime),
       .alert_sync_i         (alert_sync),
       .alert_pull_o         (alert_pull_o),
       .vloop_ontime_s4_o    (vloop_ontime_s4),
@@ -448,14 +462,13 @@ module kvr_top #(
       .seq_phases_i       (seq_phases),
       .seq_next_phases_i  (seq_next_phases),
       .seq_table_sum_i    (seq_table_sum),
-      .seq_table_sent_i   (1'b0),
+      .seq_table_sent_i   (seq_table_sent),
       .share_interval_i   (regs_bus[31:16]),
-      .share_shed_req_i   (1'b0),
-      .share_shed_count_i ({KVR_NPHASE_W{1'b0}}),
+      .share_shed_req_i   (share_shed_req),
+      .share_shed_count_i (share_shed_count),
       .vloop_ontime_i     (vloop_ontime_s4),
       .lock_locked_i      (lock_locked),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .enum_acquire_o     (),
+      .enum_acquire_o     (enum_acquire),
       .enum_state_o       (enum_state),
       .enum_index_o       (enum_index),
       .enum_index_valid_o (enum_index_valid),
@@ -472,18 +485,17 @@ module kvr_top #(
       .enum_cfg_start_o   (enum_cfg_start),
       .enum_cfg_members_o (enum_cfg_members),
       .enum_cfg_switch_o  (enum_cfg_switch),
-      .enum_cfg_active_o  (),
-      .enum_cfg_leader_o  (),
-      .enum_cfg_ontime_o  (),
-      .enum_active_count_o(),
-      .enum_members_o     (),
-      .enum_commit_busy_o (),
-      .enum_table_send_o  (),
-      .enum_joining_o     (),
-      .enum_join_add_o    (),
-      .enum_join_index_o  (),
-      .enum_join_live_o   ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .enum_cfg_active_o  (enum_cfg_active),
+      .enum_cfg_leader_o  (enum_cfg_leader),
+      .enum_cfg_ontime_o  (enum_cfg_ontime),
+      .enum_active_count_o(enum_active_count),
+      .enum_members_o     (enum_members),
+      .enum_commit_busy_o (enum_commit_busy),
+      .enum_table_send_o  (enum_table_send),
+      .enum_joining_o     (enum_joining),
+      .enum_join_add_o    (enum_join_add),
+      .enum_join_index_o  (enum_join_index),
+      .enum_join_live_o   (enum_join_live)
   );
 
   // SYNC runs from the first aligned frame
@@ -508,7 +520,7 @@ module kvr_top #(
       .enum_sync_en_i       (enum_sync_en),
       .enum_phases_i        (enum_phases),
       .enum_cfg_switch_i    (enum_cfg_switch),
-      .enum_acquire_i       (1'b0),
+      .enum_acquire_i       (enum_acquire),
       .seq_slot_i           (seq_slot),
       .seq_slot_valid_i     (seq_slot_valid),
       .seq_next_phases_i    (seq_next_phases),
@@ -531,16 +543,13 @@ module kvr_top #(
       .lock_trim_o          (lock_trim)
   );
 
-  // SHED INPUTS
+  // PRESENT PHASES
   // A phase owns a table entry when it is live and was present at charging.
-  // The member map, commit state and active count are tied off until
-  // enumeration gives them, and the shed request goes nowhere until then.
-  wire [P-1:0] share_live_mask;
-
+  // Shed phases are present, so they take the load-step force-on.
   genvar live_phase;
   generate
     for (live_phase = 0; live_phase < P; live_phase = live_phase + 1) begin : g_live
-      assign share_live_mask[live_phase] = enum_live_mask[live_phase] &&
+      assign ch_present[live_phase] = enum_live_mask[live_phase] &&
           (seq_local_charge[live_phase*KVR_CHARGE_W+:KVR_CHARGE_W] != KVR_CHARGE_ABSENT);
     end
   endgenerate
@@ -557,7 +566,7 @@ module kvr_top #(
       .share_interval_i   (regs_bus[31:16]),
       .shed_drop_i        (regs_shed[11:0]),
       .shed_add_i         (regs_shed[27:16]),
-      .shed_dwell_i       (16'd256),
+      .shed_dwell_i       (regs_shed_dwell[15:0]),
       .isense_i           (isense_i),
       .isense_valid_i     (isense_valid_i),
       .dpwm_frame_start_i (dpwm_frame_start),
@@ -565,11 +574,11 @@ module kvr_top #(
       .enum_index_i       (enum_index),
       .enum_epoch_i       (enum_epoch),
       .enum_active_mask_i (enum_active_mask),
-      .live_mask_i        (share_live_mask),
+      .live_mask_i        (ch_present),
       .enum_leader_i      (enum_leader),
-      .enum_members_i     ({MAX_DIES{1'b1}}),
-      .enum_commit_busy_i (1'b0),
-      .enum_active_count_i({KVR_NPHASE_W{1'b0}}),
+      .enum_members_i     (enum_members),
+      .enum_commit_busy_i (enum_commit_busy),
+      .enum_active_count_i(enum_active_count),
       .vloop_all_on_i     (vloop_force_on),
       .rx_valid_i         (link_rx_valid),
       .rx_type_i          (link_rx_type),
@@ -622,13 +631,13 @@ module kvr_top #(
       .enum_cfg_start_i     (enum_cfg_start),
       .enum_cfg_members_i   (enum_cfg_members),
       .enum_cfg_switch_i    (enum_cfg_switch),
-      .enum_cfg_active_i    ({KVR_NPHASE_W{1'b0}}),
-      .enum_cfg_leader_i    ({KVR_DIE_W{1'b0}}),
-      .enum_table_send_i    (1'b0),
-      .enum_joining_i       (1'b0),
-      .enum_join_add_i      (1'b0),
-      .enum_join_index_i    ({KVR_DIE_W{1'b0}}),
-      .enum_join_live_i     ({KVR_NPHASE_W{1'b0}}),
+      .enum_cfg_active_i    (enum_cfg_active),
+      .enum_cfg_leader_i    (enum_cfg_leader),
+      .enum_table_send_i    (enum_table_send),
+      .enum_joining_i       (enum_joining),
+      .enum_join_add_i      (enum_join_add),
+      .enum_join_index_i    (enum_join_index),
+      .enum_join_live_i     (enum_join_live),
       .seq_table_sent_o     (seq_table_sent),
       .seq_charge_o         (seq_charge),
       .seq_discharge_o      (seq_discharge),
