@@ -435,7 +435,7 @@ module kvr_enum #(
   assign enum_leader_o = st_run ? (run_leader && !run_join) : start_leader;
   assign enum_dies_o = start_dies;
   assign enum_phases_o = run_phases;
-  assign enum_live_mask_o = start_live_mask;
+  assign enum_live_mask_o = join_hold ? join_grant_live : start_live_mask;
   assign enum_frame_align_o = start_align;
 
 endmodule

@@ -364,9 +364,9 @@ Joiner
    frame number. The die sends the second JOIN at once.
 #. The second GRANT, from the same leader with the same index, completes
    the frame number. The die loads it, with the grant's epoch and leader,
-   and raises ``enum_joining_o``. ``enum_index_o`` and
-   ``enum_first_phase_o`` show the grant from here, while
-   ``enum_index_valid_o`` and ``enum_live_mask_o`` stay low.
+   and raises ``enum_joining_o``. ``enum_index_o``, ``enum_first_phase_o``
+   and ``enum_live_mask_o`` show the grant from here, so the sequencer
+   numbers the joiner's phases, while ``enum_index_valid_o`` stays low.
 #. After every TABLE entry with the last bit set, and 32 cycles for its
    sequencer to update the checksum, the die sends REPORT with
    ``seq_table_sum_i``, once ``lock_locked_i`` is high.
