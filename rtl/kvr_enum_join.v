@@ -330,9 +330,11 @@ module kvr_enum_join #(
   // TABLE LAYOUT
   // Every die learns where each index's entries start, from the
   // announcements at start-up and from every TABLE pass, so whichever die
-  // leads can grant an index with its first global phase.
-  wire early = (start_state_i == KVR_ST_LISTEN) || (start_state_i == KVR_ST_CONTEND) ||
-      (start_state_i == KVR_ST_FOLLOW);
+  // leads can grant an index with its first global phase. The starter
+  // announces while the other dies still follow, and an announcement of
+  // phase 0 starts a new layout, as entry 0 of a TABLE pass does, so a die
+  // that moves to a lower starter keeps none of the old one's entries.
+  wire early = (start_state_i == KVR_ST_LISTEN) || (start_state_i == KVR_ST_CONTEND);
   wire table_taken = rx_valid_i && rx_table && (run_active_i || jn_hold);
   wire [KVR_PHASE_W-1:0] announce_first = rx_payload_i[23:19];
   wire [KVR_NPHASE_W-1:0] announce_end = {1'b0, announce_first} +
@@ -352,9 +354,11 @@ module kvr_enum_join #(
         if (rx_index_wide == entry) begin
           map_owned_q[entry] <= 1'b1;
           map_first_q[entry*KVR_PHASE_W+:KVR_PHASE_W] <= announce_first;
+        end else if (announce_first == {KVR_PHASE_W{1'b0}}) begin
+          map_owned_q[entry] <= 1'b0;
         end
       end
-      if (announce_end > map_length_q) begin
+      if (announce_end > map_length_q || announce_first == {KVR_PHASE_W{1'b0}}) begin
         map_length_q <= announce_end;
       end
     end else if (table_taken) begin

@@ -684,6 +684,6 @@ module kvr_enum_start #(
   assign enum_live_mask_o = enum_live_q;
   assign enum_softstart_o = enum_softstart_q;
   assign entropy_o = enum_entropy[20:0];
-  assign announce_o = rx_valid_i && rx_announce && rx_same && (st_ring || st_ready);
+  assign announce_o = rx_valid_i && rx_announce && rx_same && (st_follow || st_ring || st_ready);
 
 endmodule

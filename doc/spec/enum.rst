@@ -397,9 +397,10 @@ Leader
    adds.
 
 Every die keeps the first global phase of each index that owns entries,
-from the ANNOUNCE frames of its own tag during start-up and from every TABLE
-pass it takes (entry 0 starts a new pass, the last entry gives the table
-length), so a new leader grants from the same layout.
+from the ANNOUNCE frames of its own tag during start-up, FOLLOW included,
+and from every TABLE pass it takes, so a new leader grants from the same
+layout. An ANNOUNCE of first phase 0 and TABLE entry 0 each start a new
+layout, and the last TABLE entry gives the table length.
 
 Rules not built yet
 -------------------
