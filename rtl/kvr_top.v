@@ -356,9 +356,23 @@ module kvr_top #(
 
   // PRELOAD
   // A die whose first phase becomes active at a switch starts its loop from
-  // the leader's on-time.
-  wire vloop_preload = enum_cfg_switch && dpwm_frame_start && !(|ch_enable) &&
+  // the leader's on-time. A joiner enters RUN two cycles after its switch,
+  // and the loop ignores a preload outside RUN, so the request waits for
+  // RUN. The on-time of the configuration is held until the next CONFIG.
+  wire preload_at_switch = enum_cfg_switch && dpwm_frame_start && !(|ch_enable) &&
       (|(seq_next_slot_valid & ch_present));
+  reg preload_due_q;
+  wire vloop_preload = preload_due_q && enum_run;
+
+  always @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      preload_due_q <= 1'b0;
+    end else if (preload_at_switch) begin
+      preload_due_q <= 1'b1;
+    end else if (vloop_preload) begin
+      preload_due_q <= 1'b0;
+    end
+  end
 
   kvr_vloop u_vloop (
       .clk                  (clk),
