@@ -401,7 +401,8 @@ module kvr_enum #(
       .enum_join_live_o    (enum_join_live_o)
   );
 
-  // D OF A JOINED DIE, one above the highest member of its first configuration
+  // D IN RUN, one above the highest member in force, so a joiner and the
+  // members show the same D
   reg [KVR_NDIE_W-1:0] members_top;
   integer die;
   always @* begin
@@ -433,7 +434,7 @@ module kvr_enum #(
   assign enum_members_o = run_members;
   assign enum_index_valid_o = start_index_valid && !run_join;
   assign enum_leader_o = st_run ? (run_leader && !run_join) : start_leader;
-  assign enum_dies_o = start_dies;
+  assign enum_dies_o = (st_run && !run_join) ? members_top : start_dies;
   assign enum_phases_o = run_phases;
   assign enum_live_mask_o = join_hold ? join_grant_live : start_live_mask;
   assign enum_frame_align_o = start_align;

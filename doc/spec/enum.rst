@@ -279,7 +279,8 @@ output                value
 ====================  =======================================================
 enum_index_valid_o    high in RING, CHARGE, START and RUN
 enum_leader_o         starter or leader flag, with a valid index
-enum_dies_o           D from ENUM or START, 0 before
+enum_dies_o           D from ENUM or START, 0 before, in RUN one above the
+                      highest member in force
 enum_phases_o         N from ENUM or START, then N in force from each switch
 enum_live_mask_o      sampled live mask
 enum_active_mask_o    live mask in RUN, 0 while tri-stated by a run rule
