@@ -460,7 +460,9 @@ module kvr_enum_run #(
       end else begin
         run_tick_q <= run_tick_q + 1'b1;
       end
-      if (!running || rx_other) begin
+      // A die without other members has nobody to hear, so its silence
+      // starts only when a switch gives it company.
+      if (!running || rx_other || !others_present) begin
         run_quiet_q <= {QUIET_W{1'b0}};
       end else if (!silent) begin
         run_quiet_q <= run_quiet_q + 1'b1;
