@@ -434,7 +434,7 @@ module kvr_enum #(
   assign enum_members_o = run_members;
   assign enum_index_valid_o = start_index_valid && !run_join;
   assign enum_leader_o = st_run ? (run_leader && !run_join) : start_leader;
-  assign enum_dies_o = (st_run && !run_join) ? members_top : start_dies;
+  assign enum_dies_o = (st_run && !run_join && |run_members) ? members_top : start_dies;
   assign enum_phases_o = run_phases;
   assign enum_live_mask_o = join_hold ? join_grant_live : start_live_mask;
   assign enum_frame_align_o = start_align;
