@@ -67,6 +67,7 @@ module kvr_enum #(
     enum_cfg_ontime_o,
     enum_active_count_o,
     enum_members_o,
+    enum_leader_index_o,
     enum_commit_busy_o,
     enum_table_send_o,
     enum_joining_o,
@@ -156,6 +157,7 @@ module kvr_enum #(
   output wire [KVR_TIME_W-1:0] enum_cfg_ontime_o;
   output wire [KVR_NPHASE_W-1:0] enum_active_count_o;  // A in force
   output wire [MAX_DIES-1:0] enum_members_o;
+  output wire [KVR_DIE_W-1:0] enum_leader_index_o;  // leader in force
   output wire enum_commit_busy_o;
 
   // JOIN
@@ -339,6 +341,7 @@ module kvr_enum #(
       .enum_cfg_ontime_o  (enum_cfg_ontime_o),
       .enum_active_count_o(enum_active_count_o),
       .enum_members_o     (run_members),
+      .enum_leader_index_o(enum_leader_index_o),
       .enum_commit_busy_o (enum_commit_busy_o)
   );
 

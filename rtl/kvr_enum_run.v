@@ -60,6 +60,7 @@ module kvr_enum_run #(
     enum_cfg_ontime_o,
     enum_active_count_o,
     enum_members_o,
+    enum_leader_index_o,
     enum_commit_busy_o
 );
   `include "kvr_widths.vh"
@@ -137,6 +138,7 @@ module kvr_enum_run #(
   output wire [KVR_TIME_W-1:0] enum_cfg_ontime_o;
   output wire [KVR_NPHASE_W-1:0] enum_active_count_o;
   output wire [MAX_DIES-1:0] enum_members_o;
+  output wire [KVR_DIE_W-1:0] enum_leader_index_o;  // leader in force
   output wire enum_commit_busy_o;
 
   localparam P = PHASES_PER_DIE;
@@ -784,6 +786,7 @@ module kvr_enum_run #(
   assign enum_cfg_ontime_o = run_held_ontime_q;
   assign enum_active_count_o = run_active_q;
   assign enum_members_o = run_members_q;
+  assign enum_leader_index_o = run_leader_index_q;
   assign enum_commit_busy_o = commit_busy;
   assign run_pending_o = run_pending;
   assign run_active_o = running;

@@ -247,6 +247,7 @@ module kvr_top #(
   wire [KVR_TIME_W-1:0] enum_cfg_ontime;
   wire [KVR_NPHASE_W-1:0] enum_active_count;
   wire [MAX_DIES-1:0] enum_members;
+  wire [KVR_DIE_W-1:0] enum_leader_index;
   wire enum_commit_busy;
   wire enum_table_send;
   wire enum_joining;
@@ -256,7 +257,6 @@ module kvr_top #(
   wire [KVR_NPHASE_W-1:0] enum_join_live;
 
   // STATUS SOURCES
-  wire [KVR_DIE_W-1:0] enum_leader_index = {KVR_DIE_W{1'b0}};
   wire enum_commit = enum_cfg_switch && dpwm_frame_start;
   wire link_grant = link_rx_valid && (link_rx_type == KVR_FT_GRANT);
 
@@ -504,6 +504,7 @@ module kvr_top #(
       .enum_cfg_ontime_o  (enum_cfg_ontime),
       .enum_active_count_o(enum_active_count),
       .enum_members_o     (enum_members),
+      .enum_leader_index_o(enum_leader_index),
       .enum_commit_busy_o (enum_commit_busy),
       .enum_table_send_o  (enum_table_send),
       .enum_joining_o     (enum_joining),

@@ -298,6 +298,8 @@ enum_cfg_leader_o     leader index of the pending configuration
 enum_cfg_ontime_o     on-time from the pending configuration's ACTIVE
 enum_active_count_o   A in force, 0 from START
 enum_members_o        member map in force
+enum_leader_index_o   index of the leader in force, from START, a grant or a
+                      LEADER_CLAIM that wins
 enum_commit_busy_o    from a commit's start (leader) or a pending
                       configuration (member) until its F has passed or it
                       was abandoned
