@@ -303,7 +303,8 @@ enum_leader_index_o   index of the leader in force, from START, a grant or a
 enum_commit_busy_o    from a commit's start (leader) or a pending
                       configuration (member) until its F has passed or it
                       was abandoned
-enum_acquire_o        in JOIN, until ``lock_locked_i`` is high
+enum_acquire_o        from entering JOIN until the switch into the first
+                      configuration, or until the die leaves JOIN
 enum_joining_o        from the second GRANT to the switch into the first
                       configuration
 enum_table_send_o     one-cycle pulse, the leader's sequencer sends TABLE
