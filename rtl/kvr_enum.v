@@ -67,8 +67,8 @@ module kvr_enum #(
     enum_cfg_ontime_o,
     enum_active_count_o,
     enum_members_o,
-    enum_commit_busy_o,
     enum_leader_index_o,
+    enum_commit_busy_o,
     enum_table_send_o,
     enum_joining_o,
     enum_join_add_o,
@@ -157,8 +157,8 @@ module kvr_enum #(
   output wire [KVR_TIME_W-1:0] enum_cfg_ontime_o;
   output wire [KVR_NPHASE_W-1:0] enum_active_count_o;  // A in force
   output wire [MAX_DIES-1:0] enum_members_o;
-  output wire enum_commit_busy_o;
   output wire [KVR_DIE_W-1:0] enum_leader_index_o;  // leader in force
+  output wire enum_commit_busy_o;
 
   // JOIN
   output wire enum_table_send_o;
@@ -409,7 +409,8 @@ module kvr_enum #(
       .enum_join_live_o    (enum_join_live_o)
   );
 
-  // D OF A JOINED DIE, one above the highest member of its first configuration
+  // D IN RUN, one above the highest member in force, so a joiner and the
+  // members show the same D
   reg [KVR_NDIE_W-1:0] members_top;
   integer die;
   always @* begin
@@ -441,9 +442,9 @@ module kvr_enum #(
   assign enum_members_o = run_members;
   assign enum_index_valid_o = start_index_valid && !run_join;
   assign enum_leader_o = st_run ? (run_leader && !run_join) : start_leader;
-  assign enum_dies_o = start_dies;
+  assign enum_dies_o = (st_run && !run_join && |run_members) ? members_top : start_dies;
   assign enum_phases_o = run_phases;
-  assign enum_live_mask_o = start_live_mask;
+  assign enum_live_mask_o = join_hold ? join_grant_live : start_live_mask;
   assign enum_frame_align_o = start_align;
 
 endmodule

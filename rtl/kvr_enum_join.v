@@ -352,9 +352,11 @@ module kvr_enum_join #(
         if (rx_index_wide == entry) begin
           map_owned_q[entry] <= 1'b1;
           map_first_q[entry*KVR_PHASE_W+:KVR_PHASE_W] <= announce_first;
+        end else if (announce_first == {KVR_PHASE_W{1'b0}}) begin
+          map_owned_q[entry] <= 1'b0;
         end
       end
-      if (announce_end > map_length_q) begin
+      if (announce_end > map_length_q || announce_first == {KVR_PHASE_W{1'b0}}) begin
         map_length_q <= announce_end;
       end
     end else if (table_taken) begin

@@ -140,8 +140,8 @@ module kvr_enum_run #(
   output wire [KVR_TIME_W-1:0] enum_cfg_ontime_o;
   output wire [KVR_NPHASE_W-1:0] enum_active_count_o;
   output wire [MAX_DIES-1:0] enum_members_o;
-  output wire enum_commit_busy_o;
   output wire [KVR_DIE_W-1:0] enum_leader_index_o;  // leader in force
+  output wire enum_commit_busy_o;
 
   localparam P = PHASES_PER_DIE;
   localparam MISS_W = 3;
@@ -464,7 +464,9 @@ module kvr_enum_run #(
       end else begin
         run_tick_q <= run_tick_q + 1'b1;
       end
-      if (!running || rx_other) begin
+      // A die without other members has nobody to hear, so its silence
+      // starts only when a switch gives it company.
+      if (!running || rx_other || !others_present) begin
         run_quiet_q <= {QUIET_W{1'b0}};
       end else if (!silent) begin
         run_quiet_q <= run_quiet_q + 1'b1;

@@ -279,7 +279,8 @@ output                value
 ====================  =======================================================
 enum_index_valid_o    high in RING, CHARGE, START and RUN
 enum_leader_o         starter or leader flag, with a valid index
-enum_dies_o           D from ENUM or START, 0 before
+enum_dies_o           D from ENUM or START, 0 before, in RUN one above the
+                      highest member in force
 enum_phases_o         N from ENUM or START, then N in force from each switch
 enum_live_mask_o      sampled live mask
 enum_active_mask_o    live mask in RUN, 0 while tri-stated by a run rule
@@ -297,10 +298,13 @@ enum_cfg_leader_o     leader index of the pending configuration
 enum_cfg_ontime_o     on-time from the pending configuration's ACTIVE
 enum_active_count_o   A in force, 0 from START
 enum_members_o        member map in force
+enum_leader_index_o   index of the leader in force, from START, a grant or a
+                      LEADER_CLAIM that wins
 enum_commit_busy_o    from a commit's start (leader) or a pending
                       configuration (member) until its F has passed or it
                       was abandoned
-enum_acquire_o        in JOIN, until ``lock_locked_i`` is high
+enum_acquire_o        from entering JOIN until the switch into the first
+                      configuration, or until the die leaves JOIN
 enum_joining_o        from the second GRANT to the switch into the first
                       configuration
 enum_table_send_o     one-cycle pulse, the leader's sequencer sends TABLE
@@ -364,9 +368,9 @@ Joiner
    frame number. The die sends the second JOIN at once.
 #. The second GRANT, from the same leader with the same index, completes
    the frame number. The die loads it, with the grant's epoch and leader,
-   and raises ``enum_joining_o``. ``enum_index_o`` and
-   ``enum_first_phase_o`` show the grant from here, while
-   ``enum_index_valid_o`` and ``enum_live_mask_o`` stay low.
+   and raises ``enum_joining_o``. ``enum_index_o``, ``enum_first_phase_o``
+   and ``enum_live_mask_o`` show the grant from here, so the sequencer
+   numbers the joiner's phases, while ``enum_index_valid_o`` stays low.
 #. After every TABLE entry with the last bit set, and 32 cycles for its
    sequencer to update the checksum, the die sends REPORT with
    ``seq_table_sum_i``, once ``lock_locked_i`` is high.
