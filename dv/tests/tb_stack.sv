@@ -1461,8 +1461,10 @@ module tb_stack #(
     poll_enable = 1'b1;
 
     // new leader and rejoin
+    // The rejoin takes two commits, the drop and then the add, each with a
+    // lead of 672 frames, after three missed heartbeats.
     back = 1'b0;
-    limit = g_die[0].cycle + 600000;
+    limit = g_die[0].cycle + 1500000;
     while (!back && g_die[0].cycle < limit) begin
       wait_cycles(8000);
       poll_all();
@@ -2124,7 +2126,7 @@ module tb_stack #(
     setup();
     watchdog_cycles = 200000 + 14000 * PHASES + 700 * longint'(periods);
     if (scenario == "load_step") watchdog_cycles += 500000;
-    if (scenario == "leader_reset") watchdog_cycles += 1200000;
+    if (scenario == "leader_reset") watchdog_cycles += 2200000;
     if (scenario == "follower_reset") watchdog_cycles += 3200000;
     if (scenario == "data_open" || scenario == "commit_glitch") watchdog_cycles += 1400000;
     if (scenario == "stuck_rin" && $test$plusargs("expect_join")) watchdog_cycles += 1600000;
