@@ -113,6 +113,9 @@ module kvr_share #(
   localparam ERR_DIFF_W = TOTAL_SUM_W + 1;
   localparam ERR_PROD_W = ERR_DIFF_W + 9;
   localparam TIMER_W = 24;
+  localparam WINDOW_W = 7;
+  localparam [WINDOW_W-1:0] WINDOW_CYCLES = 16;  // one error sample period
+  localparam [WINDOW_W-1:0] WINDOW_START = 64;  // settle time plus the window
   localparam TABLE_DEPTH = 1 << KVR_DIE_W;
   localparam [KVR_DIE_W:0] DIE_LIMIT = MAX_DIES[KVR_DIE_W:0];
   localparam [KVR_TRIM_W-1:0] TRIM_MAX = {1'b0, {(KVR_TRIM_W - 1) {1'b1}}};
@@ -574,6 +577,25 @@ module kvr_share #(
     end
   end
 
+  // SHARE WINDOW
+  // The error reaches the integrator once per sent frame, so the loop gain
+  // per interval does not grow with the interval. The window opens after
+  // the settle time of the own frame's table write and lasts one error
+  // sample period.
+  reg [WINDOW_W-1:0] share_window_q;
+
+  wire share_window = (share_window_q != {WINDOW_W{1'b0}}) && (share_window_q <= WINDOW_CYCLES);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      share_window_q <= {WINDOW_W{1'b0}};
+    end else if (share_tx_done) begin
+      share_window_q <= WINDOW_START;
+    end else if (share_window_q != {WINDOW_W{1'b0}}) begin
+      share_window_q <= share_window_q - 1'b1;
+    end
+  end
+
   // SHARE ERROR
   reg signed [ERR_DIFF_W-1:0] share_err_diff_q;
   reg signed [ERR_PROD_W-1:0] share_err_prod_q;
@@ -603,7 +625,7 @@ module kvr_share #(
           share_stack_valid_q;
       share_err_prod_q <= share_err_diff_q * $signed({1'b0, share_gain_i});
       share_err_on_s2 <= share_err_on_s1 && enum_run_i;
-      if (!(share_err_on_s2 && enum_run_i)) begin
+      if (!(share_err_on_s2 && enum_run_i && share_window)) begin
         share_err_q <= {KVR_SHARE_ERR_W{1'b0}};
       end else if (share_err_high) begin
         share_err_q <= {1'b0, {(KVR_SHARE_ERR_W - 1) {1'b1}}};

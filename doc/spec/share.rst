@@ -78,16 +78,55 @@ count, the total live count L and the number of dies with a live count above
 0. ``kvr_div`` gives the stack average ``floor(total sum / total count)``
 when the total count is not 0.
 
-The share error, in integrator units per voltage-loop sample, is
+The share error, in integrator units (2^-12 count), is
 
 ``share_err_o = sat16((stack average - sent mean) * share_gain_i)``
 
-It is 0 unless ``enum_run_i`` is high, a local phase is active, the sent
-mean is valid and the stack average exists. It settles within 48 cycles of
-a table write, a sent frame or a change of the member map. We use the sent
-mean rather than the mean of the latest frame so that every die works from
-the values the others hold, and a die alone on the stack always has a share
+during a window of 16 cycles, from 50 to 65 cycles after ``tx_done_i`` of
+the die's own SHARE frame, and 0 at every other time. With the error
+samples 16 cycles apart, the voltage loop adds it to the integrator at
+exactly one sample per sent frame. The own frame is written to the table in
+the cycle of ``tx_done_i``, and the value settles within 48 cycles of a table
+write, so the window sees the frame just sent.
+
+The error is also 0 unless ``enum_run_i`` is high, a local phase is active,
+the sent mean is valid and the stack average exists. We use the sent mean
+rather than the mean of the latest frame so that every die works from the
+values the others hold, and a die alone on the stack always has a share
 error of 0.
+
+Share loop gain
+~~~~~~~~~~~~~~~
+
+The share information changes once a SHARE interval, so the error is applied
+once an interval. Applying it at every error sample, hundreds of times
+between two frames, multiplies the loop gain by the samples in an interval
+(512 at SHARE_INTERVAL 32), and the dies' on-times run to their clamps.
+
+The plant of the share loop is the current difference between dies for a
+difference in on-time. One count of on-time difference shifts the phase's
+average switch voltage by Vin / T, and only the stage resistance R limits
+the current it drives, so
+
+``K = Vin / (T x R x A)``
+
+codes per count, where T is the period in counts and A the current code
+scale. With the figures of the stack testbench (Vin 12 V, T 531.25 counts,
+R 0.5 mOhm of inductor DCR, A 0.1 A per code) K is 452 codes per count. A
+die whose mean is x codes above the stack average moves its on-time by
+``GAIN x x / 4096`` counts, so the loop gain per interval is
+
+``lambda = GAIN x K / 4096``
+
+which is 0.11 for every step of GAIN and 0.44 at the reset value of 4. Each
+die's deviation from the stack average sees this same gain, whatever the
+number of dies from 2 to 8. The measurement lags the correction by up to one
+interval, and a loop of gain lambda with one interval of delay is stable for
+lambda below 1, that is for GAIN up to 8 with this plant. The reset value
+therefore leaves a margin of 2 in gain. The circulating current between dies
+settles with L / R (300 us with 150 nH), which is longer than the interval,
+so the current moves less than the full K in one interval and the real
+limit lies above GAIN 8, but we state only the bound of lambda below 1.
 
 Trims
 -----
@@ -219,34 +258,60 @@ a die, so inductance spread and stage gain mismatch inside a die are taken
 out until a trim reaches its limit. The share error equalizes the die means
 through each die's own integrator.
 
-In steady state each die's integrator step, ``ki x e + share_err``, must
-average zero. Die d samples the common error e with its own ADC offset o(d),
-so its share difference settles at ``-KI x (e + o(d)) / GAIN`` codes, and
-the count-weighted differences of all dies sum to zero. Two dies' measured
-means therefore differ by ``KI x |o(a) - o(b)| / GAIN``. The terms below add
-to that for the current each stage actually carries:
+In steady state each die's integrator must return to the same value every
+interval. Die d samples the common error e with its own ADC offset o(d),
+and takes ``16 x SHARE_INTERVAL`` error samples of ``KI x (e + o(d))`` in an
+interval and one share error. Its share difference therefore settles at
+``-16 x SHARE_INTERVAL x KI x (e + o(d)) / GAIN`` codes, and the
+count-weighted differences of all dies sum to zero. Two dies' measured means
+differ by ``16 x SHARE_INTERVAL x KI x |o(a) - o(b)| / GAIN``. The terms
+below add to that for the current each stage actually carries:
 
-=========================================  ==============================
+=========================================  ===================================
 source                                     difference between two dies
-=========================================  ==============================
-error ADC offsets of +1 and -1 LSB         ``2 x KI / GAIN`` codes
+=========================================  ===================================
+error ADC offsets of +1 and -1 LSB         ``32 x SHARE_INTERVAL x KI / GAIN``
+                                           codes
 current ADC offsets of +1 and -1 LSB       2 codes
 floors of the phase average and die mean   below 2 codes
 stage gain mismatch of m                   ``2 x m x I`` (I per phase)
-=========================================  ==============================
+=========================================  ===================================
 
 We state the accuracy as the largest difference between any two dies' mean
 phase currents in steady state, in current codes, averaged over at least
 eight SHARE intervals:
 
-``2 x KI / GAIN + 4 + 2 x m x I``
+``32 x SHARE_INTERVAL x KI / GAIN + 4 + 2 x m x I``
 
-At the reset values (KI 64, GAIN 4) this is 36 codes plus the gain term,
-and at GAIN 32 it is 8 codes plus the gain term. A larger GAIN also speeds
-up the share loop, and its stability at large gains has not been analysed.
+The first term is the integrator drift that the offsets cause over one
+interval, divided by GAIN, and the stability bound above keeps GAIN at 8 or
+below. A useful figure therefore needs a short SHARE_INTERVAL or a small KI.
+At the settings of ``stack_share_offsets_d2`` (SHARE_INTERVAL 32, KI 2,
+GAIN 4) the first term is 512 codes, five times the 100 codes a phase
+carries. At those of ``stack_share_accuracy`` (SHARE_INTERVAL 128, KI 4) it
+is 4,096 codes. The share loop cannot hold offsets of 1 LSB at these
+settings, and both tests fail (see the results below).
+
 Inductance spread adds no term while the trims are inside their limit. The
-figure assumes every die has the same active count. It has not been
-measured at the top level in this landing.
+figure assumes every die has the same active count.
+
+Results
+~~~~~~~
+
+``python3 dv/run_tests.py --sim event stack_share`` (the stack tests are
+outside ``make test``) gave, with the window above:
+
+* ``stack_share_offsets_d2``: no fault, the dies' on-times steady at 32.7
+  and 30.5 counts, sent means of 659 and 0 codes in the second half. The
+  check against the bound of the stack testbench (``2 x KI / GAIN + 1``, 2
+  codes) fails.
+* ``stack_share_accuracy`` runs with SHARE.GAIN 0, which its
+  ``share_gain_set`` check rejects. Run by hand with ``+share_gain=4``, die 0
+  latched overcurrent and carried 0 A, and the spread was 99 codes against
+  the 11 codes the testbench computes.
+
+The bounds both testbenches compute follow the figure this page gave before
+the window, ``2 x KI / GAIN``, and no longer match it.
 
 Not covered
 -----------
@@ -285,7 +350,10 @@ back as a receive.
 * Request spacing, fields and payload of every SHARE frame, the live count
   included, and the heartbeat.
 * The share error after frames injected for random dies, other frame types
-  ignored, saturation at gain 255 and trims at their clamp.
+  ignored, saturation at gain 255 and trims at their clamp. The share error
+  is checked in its window once the inputs have been quiet for 48 cycles,
+  and must be 0 at every other cycle. The test fails if no non-zero share
+  error was checked.
 * Random member maps with random live masks, where frames of non-members
   are dropped and their entries leave the stack average.
 * One active phase alone on the stack, with no trim and no share error.
@@ -319,7 +387,7 @@ and random at 2 phases with 4 dies, and gating and random at 1 phase.
 
 The bound checker ``kvr_share_checker`` asserts that a request is held with
 stable fields until done, that the heartbeat follows a done, that the share
-error is 0 while stopped, that trims stay within a stable limit, that a shed
+error is 0 while stopped and outside its window after a done, that trims stay within a stable limit, that a shed
 request is a single cycle made only by a running leader outside a commit and
 an all-on, that its count is below L and not 1 while two dies are live, and
 that the live totals stay within the stack's size.

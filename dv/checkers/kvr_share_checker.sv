@@ -83,6 +83,32 @@ module kvr_share_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) !enum_run_i |=> (share_err_o == '0))
   else $error("share error while not running");
 
+  // The share error may be non-zero only in cycles 50 to 65 after a sent frame.
+  localparam int WINDOW_FIRST = 49;  // counted from 0 in the cycle after done
+  localparam int WINDOW_LAST = 64;
+  int unsigned since_done;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) since_done <= WINDOW_LAST + 1;
+    else if (tx_req_o && tx_done_i) since_done <= 0;
+    else if (since_done <= WINDOW_LAST) since_done <= since_done + 1;
+  end
+
+  err_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (share_err_o != '0) |-> (since_done >= WINDOW_FIRST && since_done <= WINDOW_LAST))
+  else
+    $error(
+        "share error %0d outside its window, %0d cycles after done",
+        $signed(
+            share_err_o
+        ),
+        since_done
+    );
+
+  cover_err_applied :
+  cover property (@(posedge clk) share_err_o != '0);
+
   for (genvar phase = 0; phase < PHASES_PER_DIE; phase++) begin : g_phase
     wire signed [TRIM_W-1:0] trim = share_trim_o[phase*TRIM_W+:TRIM_W];
     wire signed [TRIM_W+1:0] limit = trim_limit_i[TRIM_W-1] ? 14'sd2047 : $signed(

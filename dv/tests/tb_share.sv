@@ -9,6 +9,8 @@ module tb_share;
   localparam FT_SHARE = 4'd12;
   localparam INTERVAL = 4;  // x 256 cycles
   localparam SETTLE = 48;  // cycles for a table change to reach the share error
+  localparam WINDOW_FIRST = 50;  // share error window, cycles after done
+  localparam WINDOW_LAST = 65;
   localparam REPORT_LAG = 24;  // cycles from a frame start to its die report
 
   logic clk;
@@ -302,6 +304,8 @@ module tb_share;
   longint run_edge;
   bit req_seen;
   bit req_first;
+  bit in_window;
+  int window_checks;
 
   always @(negedge clk) begin
     if (rst_n && stimulus_on) begin
@@ -329,8 +333,13 @@ module tb_share;
                ));
       end
 
-      // share error once the inputs have been quiet
-      if (edge_count - quiet_edge > SETTLE) begin
+      // share error in its window once the inputs have been quiet, 0 outside
+      in_window = edge_count - last_done_edge >= WINDOW_FIRST &&
+          edge_count - last_done_edge <= WINDOW_LAST;
+      if (!in_window) begin
+        checks++;
+        if (share_err !== 16'd0) fail($sformatf("share error %0d outside its window", share_err));
+      end else if (edge_count - quiet_edge > SETTLE) begin
         int total_sum;
         int total_count;
         int want;
@@ -344,6 +353,7 @@ module tb_share;
         if (run && active != 0 && sent_valid && total_count != 0)
           want = sat16(longint'(total_sum / total_count - sent_mean) * share_gain);
         checks++;
+        if (want != 0) window_checks++;
         if (share_err !== 16'(want))
           fail($sformatf(
                "share error %0d, expected %0d (stack %0d/%0d, mean %0d)",
@@ -523,7 +533,8 @@ module tb_share;
       repeat (3000) @(negedge clk);
     end
 
-    $display("%0d checks, %0d errors", checks, errors);
+    if (window_checks == 0) fail("no non-zero share error was checked in a window");
+    $display("%0d checks, %0d errors, %0d share errors applied", checks, errors, window_checks);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
