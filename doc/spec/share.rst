@@ -113,8 +113,8 @@ the current it drives, so
 codes per count, where T is the period in counts and A the current code
 scale. With the figures of the stack testbench (Vin 12 V, T 531.25 counts,
 R 0.5 mOhm of inductor DCR, A 0.1 A per code) K is 452 codes per count. A
-die whose mean is x codes above the stack average moves its on-time by
-``GAIN x x / 4096`` counts, so the loop gain per interval is
+die whose mean is n codes above the stack average moves its on-time by
+``GAIN x n / 4096`` counts, so the loop gain per interval is
 
 ``lambda = GAIN x K / 4096``
 
@@ -309,6 +309,11 @@ outside ``make test``) gave, with the window above:
   ``share_gain_set`` check rejects. Run by hand with ``+share_gain=4``, die 0
   latched overcurrent and carried 0 A, and the spread was 99 codes against
   the 11 codes the testbench computes.
+
+The three ``sweep_share_offsets`` lines of ``make sweep``, run the same way,
+gave a steady spread of 518 codes with the other die at 0 (figure 516) at
+GAIN 4, and an overcurrent latch at GAIN 1 (figure 2,052) and on 8 dies at
+SHARE_INTERVAL 64 (figure 1,028).
 
 The bounds both testbenches compute follow the figure this page gave before
 the window, ``2 x KI / GAIN``, and no longer match it.
