@@ -298,8 +298,9 @@ figure assumes every die has the same active count.
 Results
 ~~~~~~~
 
-``python3 dv/run_tests.py --sim event stack_share`` (the stack tests are
-outside ``make test``) gave, with the window above:
+``make test`` runs the stack share tests. We ran them under the event
+simulator alone (``dv/run_tests.py --sim event stack_share``), with the
+window above:
 
 * ``stack_share_offsets_d2``: no fault, the dies' on-times steady at 32.7
   and 30.5 counts, sent means of 659 and 0 codes in the second half. The
