@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/tests
 dv/bfm/kvr_frame_pkg.sv
 dv/model/kvr_stack_tlm.sv
 dv/bfm/kvr_line_model.sv

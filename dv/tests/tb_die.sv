@@ -2087,6 +2087,323 @@ module tb_die #(
     check(fault[6:0] == 7'h00, "oc_fault_cleared", $sformatf("FAULT 0x%08h", fault));
   endtask
 
+  // FAULTS IN START-UP
+  // OC and OV act in every die state, and UV counts only in regulation.
+  // Each OC sample with the high side on must end that high run two
+  // cycles later, or at the minimum on time if that is later.
+  task automatic watch_cuts(input int limit_code, input longint cycles, output int events,
+                            output int late, output int worst);
+    longint rise, expected_off, limit;
+    logic [1:0] pin_before;
+    events = 0;
+    late = 0;
+    worst = 0;
+    rise = -1;
+    expected_off = -1;
+    pin_before = pwm[1:0];
+    limit = cycle + cycles;
+    while (cycle < limit) begin
+      @(negedge clk);
+      if (pwm[1:0] == KVR_PWM_HIGH && pin_before != KVR_PWM_HIGH) rise = cycle;
+      if (pwm[1:0] != KVR_PWM_HIGH && expected_off >= 0) begin
+        if (cycle > expected_off) begin
+          late++;
+          if (cycle - expected_off > worst) worst = int'(cycle - expected_off);
+          $display("OC high run from %0d ended at %0d, expected by %0d", rise, cycle, expected_off);
+        end
+        expected_off = -1;
+      end
+      if (expected_off >= 0 && cycle > expected_off + 200) begin
+        late++;
+        worst = 200;
+        expected_off = -1;
+      end
+      if (isense_valid[0] && pwm[1:0] == KVR_PWM_HIGH && isense[9:0] > limit_code &&
+          isense[9:0] != 10'd1023) begin
+        events++;
+        if (expected_off < 0)
+          expected_off = (cycle + 2 > rise + min_time_value[7:0]) ? cycle + 2 :
+              rise + min_time_value[7:0];
+      end
+      pin_before = pwm[1:0];
+    end
+  endtask
+
+  // The code is forced over the first three charge pulses only, which span
+  // fewer than OC_COUNT frames, so no fault may latch and start-up goes on.
+  task automatic run_oc_charge();
+    longint rise, from;
+    bit found;
+    int events, late, worst, pulses;
+    logic [31:0] fault;
+    monitor_enable = 1'b0;
+    run_listen();
+    run_contend();
+    run_ring();
+    wait_turn_on(rise, found);
+    check(found, "oc_charge_pulse", "charge pulse on phase 0");
+    forced_code[0] = OC_LIMIT + 20;
+    from = turn_ons.size();
+    fork
+      watch_cuts(OC_LIMIT, 3 * FRAME_CYCLES, events, late, worst);
+    join_none
+    while (turn_ons.size() < from + 3 && cycle < rise + 3 * FRAME_CYCLES) @(negedge clk);
+    pulses = turn_ons.size() - from + 1;
+    wait_cycles(40);
+    forced_code[0] = -1;
+    wait fork;
+    report("oc_charge_events", events);
+    check(events > 0 && late == 0, "oc_charge_cut", $sformatf(
+          "%0d OC samples in %0d charge pulses, %0d high runs not ended by the expected edge, worst by %0d",
+          events,
+          pulses,
+          late,
+          worst
+          ));
+    read_fault(fault);
+    check(fault[6:0] == 7'h00, "oc_charge_no_latch", $sformatf(
+          "FAULT 0x%08h after OC samples in at most three frames", fault));
+    run_start();
+    run_sync();
+    run_softstart();
+    read_fault(fault);
+    check(fault[6:0] == 7'h00, "oc_charge_startup_clean", $sformatf("FAULT 0x%08h", fault));
+    monitor_enable = 1'b1;
+    run_regulation();
+  endtask
+
+  task automatic run_ov_charge();
+    longint rise, edge0, expected_low, low_at;
+    bit found, reached;
+    int other, resumed;
+    logic [31:0] fault;
+    frame_t frame;
+    longint at;
+    monitor_enable = 1'b0;
+    run_listen();
+    run_contend();
+    run_ring();
+    wait_turn_on(rise, found);
+    check(found, "ov_charge_pulse", "charge pulse on phase 0");
+    fork
+      u_adc.inject(-9'sd200);
+    join_none
+    edge0 = -1;
+    while (edge0 < 0 && cycle < rise + 100) begin
+      @(negedge clk);
+      if (verr_valid && u_adc.injected) edge0 = cycle + 1;
+    end
+    expected_low = (edge0 + 2 > rise + min_time_value[7:0]) ? edge0 + 2 :
+        rise + min_time_value[7:0];
+    low_at = -1;
+    while (low_at < 0 && cycle < edge0 + 100) begin
+      @(negedge clk);
+      if (cycle >= edge0 && pwm[1:0] == KVR_PWM_LOW) low_at = cycle;
+    end
+    check(low_at >= 0, "ov_charge_force_low", "phase 0 low side on");
+    measure("ov_charge_sample_to_low_cycles", low_at - edge0, expected_low - edge0);
+    count_other(KVR_PWM_LOW, 3 * FRAME_CYCLES, other);
+    check(other == 0, "ov_charge_held_low", $sformatf("%0d cycles not low side on", other));
+    find_frame(KVR_FT_FAULT, edge0, 4000, frame, found);
+    check(found && frame.crc_ok && frame.payload[23:20] == 4'd1 && frame.id == 8'h00,
+          "ov_charge_fault_frame", found ? $sformatf(
+          "id 0x%02h payload 0x%06h", frame.id, frame.payload) : "none");
+    read_fault(fault);
+    check(fault[6:0] == 7'h10, "ov_charge_fault_bits", $sformatf("FAULT 0x%08h", fault));
+    write_reg(KVR_REG_FAULT, 32'h10, 1'b0);
+    wait_cycles(4);
+    read_fault(fault);
+    check(fault[6:0] == 7'h00, "ov_charge_fault_cleared", $sformatf("FAULT 0x%08h", fault));
+
+    // The injected sample is also below the charge threshold, so it may end
+    // the phase's measurement. Start-up must go on once the fault is clear.
+    wait_status(32'h0000_0007, 32'(KVR_ST_RUN), 200000, reached, at);
+    check(reached, "ov_charge_run_reached", "the die reaches RUN after the cleared fault");
+    if (!reached) return;
+    wait_status(32'h0000_0800, 32'h0000_0800, 300000, reached, at);
+    check(reached, "ov_charge_softstart_done", "soft-start ends after the cleared fault");
+    monitor_enable = 1'b1;
+    u_plant.connect_load(LOAD_OHM);
+    run_regulation();
+  endtask
+
+  // The output is far below the reference through charging and soft-start,
+  // which the UV rule must ignore. The testbench counts the longest run of
+  // samples beyond the UV limit to show that the condition was there.
+  task automatic run_uv_startup();
+    int run, longest, uv_limit;
+    bit watching;
+    logic [31:0] fault, status;
+    uv_limit = $signed(KVR_PROT_RESET[31:23]);
+    run = 0;
+    longest = 0;
+    watching = 1'b1;
+    fork
+      while (watching) begin
+        @(negedge clk);
+        if (verr_valid) begin
+          run = (verr > uv_limit) ? run + 1 : 0;
+          if (run > longest) longest = run;
+        end
+      end
+    join_none
+    run_listen();
+    run_contend();
+    run_ring();
+    run_charge();
+    read_fault(fault);
+    check(fault[6:0] == 7'h00, "uv_charge_no_latch", $sformatf(
+          "FAULT 0x%08h after charging, longest run of %0d samples beyond the UV limit", fault,
+          longest));
+    run_start();
+    uv_limit = UV_LIMIT_TEST;
+    write_reg(KVR_REG_PROT, (UV_LIMIT_TEST << 23) | (KVR_PROT_RESET & 32'h007f_ffff));
+    longest = 0;
+    run_sync();
+    run_softstart();
+    watching = 1'b0;
+    read_fault(fault);
+    read_reg(KVR_REG_STATUS, status);
+    report("uv_softstart_longest_run", longest);
+    check(fault[6:0] == 7'h00, "uv_softstart_no_latch", $sformatf(
+          "FAULT 0x%08h after soft-start, longest run of %0d samples beyond the UV limit", fault,
+          longest));
+    check(longest >= UV_COUNT, "uv_startup_condition", $sformatf(
+          "%0d samples in a row beyond the UV limit %0d in soft-start, the count is %0d", longest,
+          uv_limit, UV_COUNT));
+    write_reg(KVR_REG_PROT, KVR_PROT_RESET);
+    u_plant.connect_load(LOAD_OHM);
+    wait_cycles(20000);
+    run_undervoltage();
+  endtask
+
+  // SETTINGS AT THE PINS
+  int old_sync_width = KVR_LOCK_RESET[31:24];
+
+
+  // SYNC_WIDTH is taken at the next frame start, so a write inside a pulse
+  // leaves that pulse at the old width.
+  task automatic run_sync_width(input int width);
+    int rises, first, wrong, pulses;
+    longint write_at;
+    rises = sync_rises.size();
+    while (sync_rises.size() == rises) @(posedge clk);
+    wait_cycles(3);
+    write_reg(KVR_REG_LOCK, (width << 24) | (KVR_LOCK_RESET & 32'h00ff_ffff), 1'b0);
+    write_at = cycle;
+    first = sync_rises.size() - 1;
+    wait_cycles(5 * FRAME_CYCLES);
+    wrong  = 0;
+    pulses = 0;
+    for (int i = first; i + 1 < sync_rises.size(); i++)
+      foreach (sync_falls[j])
+        if (sync_falls[j] > sync_rises[i] && sync_falls[j] < sync_rises[i+1]) begin
+          int expected;
+          expected = (sync_rises[i] <= write_at) ? old_sync_width : width;
+          pulses++;
+          if (sync_falls[j] - sync_rises[i] != expected) begin
+            wrong++;
+            $display("SYNC pulse at %0d is %0d cycles, expected %0d (write at %0d)",
+                     sync_rises[i], sync_falls[j] - sync_rises[i], expected, write_at);
+          end
+        end
+    check(pulses >= 4 && wrong == 0, $sformatf("sync_width_%0d", width), $sformatf(
+          "%0d pulses after a write inside a pulse, %0d of the wrong width", pulses, wrong));
+    old_sync_width = width;
+  endtask
+
+  // PROT.OC is taken at the next sample. The stage reports a code between
+  // the new and the reset limit, so only samples after the write are OC.
+  task automatic run_oc_limit();
+    int events, late, worst, new_limit;
+    logic [31:0] fault;
+    monitor_enable = 1'b0;
+    new_limit = OC_LIMIT - 200;
+    forced_code[0] = OC_LIMIT - 100;
+    watch_cuts(OC_LIMIT, 2 * FRAME_CYCLES, events, late, worst);
+    check(events == 0, "oc_limit_none_before", $sformatf(
+          "%0d OC samples at code %0d before the write", events, OC_LIMIT - 100));
+    write_reg(KVR_REG_PROT, (KVR_PROT_RESET & 32'hffff_fc00) | 32'(new_limit), 1'b0);
+    wait_cycles(1);
+    watch_cuts(new_limit, 2 * FRAME_CYCLES, events, late, worst);
+    forced_code[0] = -1;
+    write_reg(KVR_REG_PROT, KVR_PROT_RESET);
+    check(events > 0 && late == 0, "oc_limit_next_sample", $sformatf(
+          "%0d OC samples against the new limit %0d, %0d high runs not ended by the expected edge, worst by %0d",
+          events,
+          new_limit,
+          late,
+          worst
+          ));
+    read_fault(fault);
+    check(fault[6:1] == 6'h00, "oc_limit_fault_bits", $sformatf("FAULT 0x%08h", fault));
+    write_reg(KVR_REG_FAULT, 32'h1, 1'b0);
+    monitor_enable = 1'b1;
+  endtask
+
+  // CTRL
+  // A die with ENABLE low stays in LISTEN and sends nothing. The phase
+  // enables sampled at the token set the live phases, and the disabled
+  // phases stay tri-stated.
+  task automatic run_ctrl_enable();
+    longint fall, enable_at;
+    bit found;
+    frame_t frame;
+    logic [31:0] status;
+    write_reg(KVR_REG_CTRL, 32'h0000_00f0);
+    fall = -1;
+    while (fall < 0 && cycle < release_cycle + LISTEN_CYCLES + BACKOFF_MAX + 8000) begin
+      @(negedge clk);
+      if (data_line === 1'b0) fall = cycle;
+    end
+    check(fall < 0, "ctrl_disabled_silent", $sformatf(
+          "no DATA pull %0d cycles after reset with ENABLE low", cycle - release_cycle));
+    read_reg(KVR_REG_STATUS, status);
+    check(status[2:0] === KVR_ST_LISTEN, "ctrl_disabled_listen", $sformatf("STATUS 0x%08h", status));
+
+    write_reg(KVR_REG_CTRL, 32'h0000_00f1);
+    enable_at = cycle;
+    find_frame(KVR_FT_CLAIM, enable_at, LISTEN_CYCLES + BACKOFF_MAX + 4000, frame, found);
+    check(found, "ctrl_enabled_claim", found ? $sformatf(
+          "CLAIM %0d cycles after ENABLE was set", frame.start_cycle - enable_at) : $sformatf(
+          "none in %0d cycles after ENABLE was set", cycle - enable_at));
+    if (!found) return;
+    release_cycle = enable_at;
+    run_contend();
+    run_ring();
+    run_charge();
+    run_start();
+    run_sync();
+    run_softstart();
+    run_regulation();
+  endtask
+
+  task automatic run_phase_enables();
+    logic [31:0] status;
+    longint from;
+    periods_in_use.delete();
+    periods_in_use.push_back(KVR_PERIOD_RESET[17:0]);
+    write_reg(KVR_REG_CTRL, 32'h0000_0031);
+    run_listen();
+    run_contend();
+    run_ring();
+    run_charge();
+    run_charge_table();
+    run_start();
+    wait_cycles(200);
+    check_stack_registers();
+    read_reg(KVR_REG_STATUS, status);
+    check(status[19:16] == 4'b0011 && status[23:20] == 4'b0011, "ctrl_live_phases", $sformatf(
+          "STATUS 0x%08h, live and active 0011 expected", status));
+    run_sync();
+    run_softstart();
+    u_plant.connect_load(LOAD_OHM);
+    wait_cycles(20000);
+    from = cycle;
+    wait_cycles(40 * FRAME_CYCLES);
+    check_slot_timing(from, cycle, "phase_enables", 1'b1, 2 * 30);
+  endtask
+
   // REGISTER MAP FROM THE HEADER
   // The software header is read as text at run time, so that a register or
   // field added to it is checked without a change here. A name that the
@@ -2095,9 +2412,6 @@ module tb_die #(
   localparam int ACCESS_RO = 1;
   localparam int ACCESS_W1C = 2;
   localparam int APB_SPACE = 4096;
-
-  string header_path = "sw/kvr_regs.h";
-  logic [31:0] header[string];
 
   typedef struct {
     string       name;
@@ -2112,60 +2426,7 @@ module tb_die #(
   } register_t;
   register_t registers[$];
 
-  function automatic bit is_decimal(input string text);
-    if (text.len() == 0) return 1'b0;
-    for (int i = 0; i < text.len(); i++) if (text[i] < "0" || text[i] > "9") return 1'b0;
-    return 1'b1;
-  endfunction
-
-  task automatic read_header(output bit ok);
-    int fd, unparsed;
-    string line, word, name, value;
-    void'($value$plusargs("regs_header=%s", header_path));
-    header.delete();
-    fd = $fopen(header_path, "r");
-    check(fd != 0, "header_open", header_path);
-    ok = 1'b0;
-    if (fd == 0) return;
-    unparsed = 0;
-    while (!$feof(
-        fd
-    )) begin
-      line = "";
-      void'($fgets(line, fd));
-      if ($sscanf(line, "%s %s %s", word, name, value) != 3 || word != "#define") continue;
-      if (value.len() > 1 && (value[value.len()-1] == "u" || value[value.len()-1] == "U"))
-        value = value.substr(0, value.len() - 2);
-      if (value.len() > 2 && value.substr(0, 1) == "0x")
-        header[name] = value.substr(2, value.len() - 1).atohex();
-      else if (is_decimal(value)) header[name] = value.atoi();
-      else begin
-        unparsed++;
-        $display("header: %s = %s not parsed", name, value);
-      end
-    end
-    $fclose(fd);
-    ok = unparsed == 0 && header.num() > 0;
-    check(ok, "header_parsed", $sformatf(
-          "%0d names from %s, %0d not parsed", header.num(), header_path, unparsed));
-  endtask
-
-  function automatic logic [31:0] header_value(input string name, input logic [31:0] default_value);
-    return header.exists(name) ? header[name] : default_value;
-  endfunction
-
-  // Field of a register value by its mask in the header, as KVR_STATUS_STATE
-  function automatic logic [31:0] field(input string prefix, input logic [31:0] value);
-    logic [31:0] mask;
-    mask = header[{prefix, "_MASK"}];
-    if (mask == 0) return '0;
-    value = value & mask;
-    while (!mask[0]) begin
-      mask  = mask >> 1;
-      value = value >> 1;
-    end
-    return value;
-  endfunction
+  `include "tb_regs_header.svh"
 
   // Access types follow the interface's rules: a register with a write mask
   // and a reset value is RW, FAULT is W1C, and a register with neither is
@@ -2435,7 +2696,7 @@ module tb_die #(
   // Scenarios with a stage on every phase need the four-phase build.
   function automatic bit all_stages(input string scenario);
     return scenario == "overcurrent_all_on" || scenario == "period_change" ||
-        scenario == "absent_phase";
+        scenario == "absent_phase" || scenario == "phase_enables";
   endfunction
 
   task automatic run_scenario(input string scenario);
@@ -2477,6 +2738,18 @@ module tb_die #(
         run_absent_phase();
       end
       "registers": run_registers();
+      "oc_charge": run_oc_charge();
+      "ov_charge": run_ov_charge();
+      "uv_startup": run_uv_startup();
+      "settings": begin
+        reach_regulation();
+        run_sync_width(40);
+        run_sync_width(24);
+        run_oc_limit();
+        run_regulation();
+      end
+      "ctrl_enable": run_ctrl_enable();
+      "phase_enables": run_phase_enables();
       default: check(1'b0, "scenario", $sformatf("no scenario named %s", scenario));
     endcase
   endtask
@@ -2507,6 +2780,11 @@ module tb_die #(
     if (scenario == "absent_phase") begin
       absent_at_charge = ABSENT_PHASE;
       start_phases = P - 1;
+    end
+    if (scenario == "phase_enables") begin
+      live_count   = 2;
+      start_phases = 2;
+      absent_watch = 4'b1100;
     end
 
     // random start, then reset
