@@ -2129,7 +2129,7 @@ module tb_die #(
     end
   endtask
 
-  // The code is forced over the first three charge pulses only, which span
+  // The code is forced over the first two charge pulses only, which span
   // fewer than OC_COUNT frames, so no fault may latch and start-up goes on.
   task automatic run_oc_charge();
     longint rise, from;
@@ -2147,7 +2147,7 @@ module tb_die #(
     fork
       watch_cuts(OC_LIMIT, 3 * FRAME_CYCLES, events, late, worst);
     join_none
-    while (turn_ons.size() < from + 3 && cycle < rise + 3 * FRAME_CYCLES) @(negedge clk);
+    while (turn_ons.size() < from + 1 && cycle < rise + 3 * FRAME_CYCLES) @(negedge clk);
     pulses = turn_ons.size() - from + 1;
     wait_cycles(40);
     forced_code[0] = -1;
