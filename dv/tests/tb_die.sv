@@ -2253,8 +2253,10 @@ module tb_die #(
     run_charge();
     read_fault(fault);
     check(fault[6:0] == 7'h00, "uv_charge_no_latch", $sformatf(
-          "FAULT 0x%08h after charging, longest run of %0d samples beyond the UV limit", fault,
-          longest));
+          "FAULT 0x%08h after charging, longest run of %0d samples beyond the UV limit",
+          fault,
+          longest
+          ));
     run_start();
     uv_limit = UV_LIMIT_TEST;
     write_reg(KVR_REG_PROT, (UV_LIMIT_TEST << 23) | (KVR_PROT_RESET & 32'h007f_ffff));
@@ -2266,11 +2268,16 @@ module tb_die #(
     read_reg(KVR_REG_STATUS, status);
     report("uv_softstart_longest_run", longest);
     check(fault[6:0] == 7'h00, "uv_softstart_no_latch", $sformatf(
-          "FAULT 0x%08h after soft-start, longest run of %0d samples beyond the UV limit", fault,
-          longest));
+          "FAULT 0x%08h after soft-start, longest run of %0d samples beyond the UV limit",
+          fault,
+          longest
+          ));
     check(longest >= UV_COUNT, "uv_startup_condition", $sformatf(
-          "%0d samples in a row beyond the UV limit %0d in soft-start, the count is %0d", longest,
-          uv_limit, UV_COUNT));
+          "%0d samples in a row beyond the UV limit %0d in soft-start, the count is %0d",
+          longest,
+          uv_limit,
+          UV_COUNT
+          ));
     write_reg(KVR_REG_PROT, KVR_PROT_RESET);
     u_plant.connect_load(LOAD_OHM);
     wait_cycles(20000);
@@ -2303,8 +2310,8 @@ module tb_die #(
           pulses++;
           if (sync_falls[j] - sync_rises[i] != expected) begin
             wrong++;
-            $display("SYNC pulse at %0d is %0d cycles, expected %0d (write at %0d)",
-                     sync_rises[i], sync_falls[j] - sync_rises[i], expected, write_at);
+            $display("SYNC pulse at %0d is %0d cycles, expected %0d (write at %0d)", sync_rises[i],
+                     sync_falls[j] - sync_rises[i], expected, write_at);
           end
         end
     check(pulses >= 4 && wrong == 0, $sformatf("sync_width_%0d", width), $sformatf(
@@ -2359,7 +2366,8 @@ module tb_die #(
     check(fall < 0, "ctrl_disabled_silent", $sformatf(
           "no DATA pull %0d cycles after reset with ENABLE low", cycle - release_cycle));
     read_reg(KVR_REG_STATUS, status);
-    check(status[2:0] === KVR_ST_LISTEN, "ctrl_disabled_listen", $sformatf("STATUS 0x%08h", status));
+    check(status[2:0] === KVR_ST_LISTEN, "ctrl_disabled_listen", $sformatf("STATUS 0x%08h", status
+          ));
 
     write_reg(KVR_REG_CTRL, 32'h0000_00f1);
     enable_at = cycle;
@@ -2545,8 +2553,8 @@ module tb_die #(
     apply_reset(24, ACCESS_READ_FIRST);
     check_register_resets("after_reset");
     read_reg(header["KVR_REG_STATUS"][11:0], status);
-    check(field("KVR_STATUS_STATE", status) == KVR_ST_LISTEN && field(
-          "KVR_STATUS_INDEX_VALID", status) == 0 && field("KVR_STATUS_LEADER", status) == 0,
+    check(header_field("KVR_STATUS_STATE", status) == KVR_ST_LISTEN && header_field(
+          "KVR_STATUS_INDEX_VALID", status) == 0 && header_field("KVR_STATUS_LEADER", status) == 0,
           "register_status_listen", $sformatf("STATUS 0x%08h", status));
 
     // RW: every field holds what is written, reserved bits read 0

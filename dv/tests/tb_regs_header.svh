@@ -44,7 +44,7 @@ function automatic logic [31:0] header_value(input string name, input logic [31:
 endfunction
 
 // Field of a register value by its mask in the header, as KVR_STATUS_STATE
-function automatic logic [31:0] field(input string prefix, input logic [31:0] value);
+function automatic logic [31:0] header_field(input string prefix, input logic [31:0] value);
   logic [31:0] mask;
   mask = header[{prefix, "_MASK"}];
   if (mask == 0) return '0;

@@ -54,7 +54,7 @@ end
 
 for (genvar d = 0; d < DIES; d++) begin : g_fault
   for (genvar p = 0; p < P; p++) begin : g_code
-    always @(posedge g_die[d].clk) g_die[d].g_stage[p].u_stage.forced_code = fault_code[d][p];
+    always @(fault_code[d][p]) g_die[d].g_stage[p].u_stage.forced_code = fault_code[d][p];
   end
 
   initial begin
@@ -697,14 +697,15 @@ task automatic run_status_fields();
     if (die_state[d] != KVR_ST_RUN) continue;
     read_reg(d, KVR_REG_STACK, stack);
     read_reg(d, header["KVR_REG_SHED_DWELL"][11:0], dwell);
-    check(leader_die >= 0 && field("KVR_STACK_LEADER", stack) == die_index[leader_die], $sformatf(
-          "stack_leader_die%0d", d), $sformatf(
+    check(leader_die >= 0 && header_field("KVR_STACK_LEADER", stack) == die_index[leader_die],
+          $sformatf("stack_leader_die%0d", d), $sformatf(
           "STACK 0x%08h, leader die %0d has index %0d", stack, leader_die, die_index[leader_die]
           ));
     // without shedding every live phase is active, which A = 0 also means
-    check(field("KVR_STACK_ACTIVE_COUNT", stack) == 0 || field("KVR_STACK_ACTIVE_COUNT", stack
-          ) == die_phases[d], $sformatf("stack_active_count_die%0d", d), $sformatf(
-          "STACK 0x%08h, N %0d", stack, die_phases[d]));
+    check(header_field("KVR_STACK_ACTIVE_COUNT", stack) == 0 || header_field(
+          "KVR_STACK_ACTIVE_COUNT", stack) == die_phases[d], $sformatf(
+          "stack_active_count_die%0d", d), $sformatf("STACK 0x%08h, N %0d", stack, die_phases[d]
+          ));
     check(dwell == header["KVR_SHED_DWELL_RESET"] && dwell == 32'd256, $sformatf(
           "shed_dwell_reset_die%0d", d), $sformatf("SHED_DWELL 0x%08h", dwell));
   end
