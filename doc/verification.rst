@@ -792,3 +792,201 @@ Other observations, not judged by a check:
 * After the step of 20 A a phase, both phases of every die latched
   overcurrent (FAULT 0x3) in the event simulator, and of three dies in
   Verilator. ALERT was released in both.
+
+Register and reset verification
+-------------------------------
+
+We check the register map, protection and resets at the die's pins, in
+``tb_die`` for one die and in ``tb_stack`` for stacks. Offsets, write masks,
+reset values and field masks come from the software header
+``sw/kvr_regs.h``, which the testbench reads as text at run time
+(``dv/tests/tb_regs_header.svh``), not from the RTL's include file. A
+register or field added to the header is therefore checked without a change
+to the test. A ``#define`` whose value is neither a hexadecimal nor a
+decimal number fails the test, as does a header that cannot be opened.
+
+Access types follow the interface's rules. A register with a write mask and
+a reset value in the header is RW, FAULT is W1C, and a register with neither
+is RO. A write mask without a reset value on any other register fails the
+test, because its access type cannot be told.
+
+Register map
+~~~~~~~~~~~~
+
+``tb_die_registers`` runs in the default build and checks:
+
+* every register's reset value, read in the first cycle after reset and
+  again after a second reset that follows writes of all ones;
+* every RW register with four patterns (ones, zeros, random, the inverse of
+  the reset value), where the read value is the write masked by the write
+  mask and, for a register with ``_MIN`` and ``_MAX`` in the header, held
+  to those limits;
+* every RO register, where a write completes with ``pslverr`` and leaves
+  the value unchanged;
+* writing ones to FAULT while it is clear;
+* every unmapped word address of the 4 KB space and every unaligned address
+  of a mapped register, read and written, where each transfer completes with
+  ``pslverr`` and reads 0;
+* that no refused write changed an RW register.
+
+The stack fields added to the header at the merge (STACK.LEADER,
+STACK.ACTIVE_COUNT and SHED_DWELL) are checked by ``stack_status_fields``
+in a stack of three dies: LEADER is the leader's index at every die,
+ACTIVE_COUNT is 0 or N while nothing is shed, and SHED_DWELL reads 256.
+
+Settings at the pins
+~~~~~~~~~~~~~~~~~~~~
+
+===========================  ===============================================
+test                         checks
+===========================  ===============================================
+``tb_die_settings``          LOCK.SYNC_WIDTH written inside a SYNC pulse: that
+                             pulse keeps its width and every later one has
+                             the new width (40, then 24). PROT.OC lowered
+                             below a code the stage reports: no OC sample
+                             before the write, and every sample after it with
+                             the high side on ends the pulse on time.
+``tb_die_phase_enables``     PHASE_EN 0011 with four stages fitted: the token
+                             and ANNOUNCE carry two live phases, START has
+                             N = 2, STATUS.LIVE and ACTIVE read 0011, the slots
+                             match the ordering model, phases 2 and 3 never
+                             turn on, and every slot is filled for 40 frames.
+``tb_die_ctrl_enable``       ENABLE low after reset: no DATA pull past the
+                             listen window and STATE stays LISTEN. ENABLE set:
+                             CLAIM follows within the listen window and the
+                             longest backoff, then start-up and regulation.
+===========================  ===============================================
+
+PERIOD and MIN_TIME are checked at the pins by ``tb_die_period_change`` and
+``tb_die_alert_min_times``.
+
+Faults
+~~~~~~
+
+Protection acts in every die state. An OC sample with the high side on ends
+the pulse two cycles later, or at the minimum on time, and an OV sample
+forces the live phases low and sends FAULT. UV counts only in regulation.
+
+===========================  ===============================================
+test                         checks
+===========================  ===============================================
+``tb_die_oc_charge``         An OC code over the first three charge pulses:
+                             every pulse cut on time, no latch in fewer than
+                             OC_COUNT frames, start-up and regulation after.
+``tb_die_ov_charge``         OV in a charge pulse: low side on within the
+                             protection path, held three frames, FAULT frame
+                             with id {0, 0} and code 1, FAULT 0x10, clear,
+                             RUN and soft-start after the clear.
+``tb_die_uv_startup``        No UV latch through charging (default limit) and
+                             soft-start (limit 20), where the testbench sees
+                             runs of samples beyond the limit far longer than
+                             UV_COUNT, then the latch in regulation.
+``stack_fault_ov``           OV at a follower of three dies: its phases low,
+                             FAULT frame with its index and epoch, every
+                             phase of every die low for three frames, OV at
+                             that die and REMOTE at the others, clear, every
+                             phase switches again, then 40 frames of the
+                             stack monitors.
+``stack_fault_uv``           UV run one short of the count, then the count at
+                             a follower: that die tri-stated, the others
+                             switching, UV at that die alone, clear, the die
+                             switches again.
+``stack_fault_oc``           OC code on one phase of a follower: every cut on
+                             time, latch after OC_COUNT frames, that phase
+                             tri-stated, the others switching, OC bit at that
+                             die alone.
+``stack_fault_oc_reslot``    as above, then every die agrees on N - 1 with the
+                             faulted phase inactive.
+``stack_fault_ov_commit``    a follower reset, then OV at the leader while the
+                             drop commit is pending: the OV checks above, and
+                             every survivor switches to one epoch.
+``stack_clean_regulation``   200 frames of regulation at 2 A a phase with
+                             nothing injected: no FAULT bit at any die.
+===========================  ===============================================
+
+Every stack fault scenario first requires a regulating stack with every
+FAULT register clear, and runs at 2 A a phase.
+
+Resets
+~~~~~~
+
+``tb_die`` resets the die in CLAIM, in the ring token, in START, in a SYNC
+pulse, in charging and in regulation (``tb_die_reset_mid``,
+``tb_die_reset_charge``), with reads and writes held across the reset and
+set up in the first cycle out of reset. ``stack_reset_mid_traffic`` resets a
+follower of three dies while a frame is on DATA and one cycle into the
+access phase of an APB read. Its outputs must be released 1 ns into the
+reset, the read must not complete in reset and must complete after it with
+the ID value, and every phase of the other dies must switch. The die is then
+reset again and a write set up in its first cycle out of reset must complete
+with no wait state and read back. ``stack_reset_mid_traffic_rejoin`` also
+requires the die back in RUN.
+
+Verilator runs every test from a random initial state
+(``+verilator+rand+reset+2``). The event simulator starts from unknown
+values, because the test runner has no option for its two-state random
+start.
+
+Register and reset results
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Run times are wall-clock seconds of one run on the shared 8-core machine,
+from ``python3 dv/run_tests.py`` on the lists ``die.list`` and
+``stack_fault.list``. A known failure is listed with its reason in
+``dv/tests/known_failures.txt``.
+
+===================================  ==========  ==========  ===================
+test                                 event       Verilator   result
+===================================  ==========  ==========  ===================
+``tb_die_registers``                 0.6 s       0.7 s       known failure
+``tb_die_oc_charge``                 1.2 s       3.6 s       pass
+``tb_die_ov_charge``                 1.7 s       6.4 s       pass
+``tb_die_uv_startup``                1.1 s       3.3 s       pass
+``tb_die_settings``                  1.6 s       5.9 s       pass
+``tb_die_ctrl_enable``               0.7 s       2.6 s       known failure
+``tb_die_phase_enables``             1.0 s       4.3 s       pass
+``stack_fault_ov``                   7.0 s       10.3 s      pass, Verilator
+                                                             known failure
+``stack_fault_uv``                   6.1 s       17.1 s      pass
+``stack_fault_oc``                   4.6 s       4.4 s       pass, Verilator
+                                                             known failure
+``stack_fault_oc_reslot``            8.9 s       25.1 s      known failure
+``stack_reset_mid_traffic``          7.3 s       12.3 s      pass, Verilator
+                                                             known failure
+``stack_reset_mid_traffic_rejoin``   17.1 s      46.3 s      known failure
+``stack_fault_ov_commit``            14.6 s      20.8 s      known failure
+``stack_status_fields``              6.0 s       6.7 s       known failure
+``stack_clean_regulation``           11.4 s      14.5 s      known failure
+===================================  ==========  ==========  ===================
+
+The failures fall into three groups:
+
+* The RTL and the interface disagree. A PERIOD write with reserved bits set
+  is clamped on the whole word, where the reserved bits should be ignored
+  first. A die whose ENABLE is set after the listen window never contends.
+* Features that are not merged yet: join, the new stack fields of the
+  header, and the removal of an OC-latched phase by a commit.
+* Phases of a stack latch OC from a real phase current above the OC code
+  (96 A) at 2 A a phase of load: with nothing injected
+  (``stack_clean_regulation``), after a die's reset, and after a phase is
+  removed or the phases were held low. Protection reacts as specified to
+  currents that the loop and current share let grow, so these scenarios are
+  listed until the stack's loop and share settings are chosen. The OV
+  scenario in a commit is blocked by the same latch before its OV sample,
+  so its commit checks have not run to a pass.
+
+Not covered
+~~~~~~~~~~~
+
+* Faults during start-up and charging in a stack. They are covered for one
+  die only.
+* A fault during a re-slot of one die alone, which makes no commit in these
+  scenarios.
+* An OC latch during charging. The present rules do not state the outcome.
+  In one run the only phase of a single die latched in charging, CHARGE
+  reported it absent and START carried N = 0.
+* The remaining settings of the "taken" table at the pins, other than
+  PERIOD, MIN_TIME, SYNC_WIDTH, PROT.OC and CTRL.
+* A clear and a set of one FAULT bit in the same cycle at the die's pins,
+  which ``tb_prot`` checks at unit level.
+* The event simulator's two-state random start.
