@@ -696,6 +696,7 @@ module tb_die #(
     int high_cycles;
     logic [31:0] local_charge;
     int design_time;
+    logic [1:0] pin_before;
     charge_start = -1;
     charge_end = -1;
     first_width = -1;
@@ -703,8 +704,9 @@ module tb_die #(
     high_cycles = 0;
     found = 1'b0;
     while (charge_end < 0 && cycle < enum_end + 200000) begin
+      pin_before = pwm[1:0];
       @(negedge clk);
-      if (charge_start < 0 && pwm[1:0] == KVR_PWM_HIGH) begin
+      if (charge_start < 0 && pwm[1:0] == KVR_PWM_HIGH && pin_before != KVR_PWM_HIGH) begin
         charge_start = cycle;
         rise = cycle;
       end
