@@ -31,7 +31,7 @@ lint:
 # TESTS, every list in both simulators, with Verilator's coverage kept for make coverage
 TEST_RESULTS := $(BUILD)/test/results.tsv
 TEST_SOURCES := $(wildcard rtl/*.v rtl/*.f rtl/include/*.vh dv/bfm/*.sv dv/checkers/*.sv formal/*.sv \
-  dv/tests/*.sv dv/tests/*.f dv/tests/*.list dv/tests/cases/*) dv/tests/known_failures.txt dv/run_tests.py
+  dv/tests/*.sv dv/tests/*.svh dv/tests/*.f dv/tests/*.list dv/tests/cases/* sw/*.h) dv/tests/known_failures.txt dv/run_tests.py
 
 test:
 	$(PY) -m pytest -q -p no:cacheprovider dv/model

@@ -46,17 +46,30 @@ from an error sample to the updated PWM edge at 425 MHz.
   equal to the phases present after charging.
 - Run-time membership: SHARE heartbeats, re-election by LEADER_CLAIM, the
   DATA-silence and newer-epoch rules, and two-phase configuration commits
-  that switch N, the permutation and the slot length at one frame.
+  (ACTIVE and CONFIG, ACKs, GO) that switch N, the permutation and the slot
+  length at one frame.
+- Join: a die that leaves reset into a running stack aligns its frames on
+  the leader's SYNC, asks for an index with JOIN, learns the frame number
+  from two GRANT frames, takes the charge-time table from TABLE frames and
+  reports its checksum, and the leader adds its phases by commit.
 - Charge-time estimation of every phase and a ripple-aware slot order
   (ranking, pairing and a bounded swap descent, against the natural order)
-  computed alike on every die.
+  computed alike on every die, over the active phases of each configuration.
 - Leader SYNC, follower phase lock with a digital frequency compensator,
-  and fallback to interval alignment when SYNC is lost. A new period and its
-  slot offsets take effect at one frame start.
-- Per-phase current averaging, the die share error into the integrator and
-  per-phase trims.
-- APB3 registers, cycle-by-cycle overcurrent, overvoltage with a stack-wide
-  FAULT frame, and undervoltage.
+  acquisition for a joining die, and fallback to interval alignment when
+  SYNC is lost. A new period and its slot offsets, and a commit's new
+  offsets, take effect at one frame start.
+- Per-phase current averaging, the die share error into the integrator once
+  a SHARE interval, and per-phase trims.
+- Phase shedding: the leader adds or drops one phase at a time against
+  per-phase thresholds with hysteresis and a dwell, keeps active phases on
+  two dies, and commits each count. Every die derives the same active set
+  from a fixed shed order. Shed phases are tri-stated but take the load-step
+  force-on, and a die whose first phase returns starts from the leader's
+  on-time.
+- APB3 registers with status, lock status and event counters,
+  cycle-by-cycle overcurrent, overvoltage with a stack-wide FAULT frame, and
+  undervoltage.
 
 ## Layout
 
