@@ -29,9 +29,10 @@ Findings
      - ``tb_enum`` multi-die start-up from one reset (frame-level bus);
        ``make model`` (colliding claims); ``make formal`` (unique indices at
        three dies, bounded); ``stack_startup_d2``, ``_d4`` and ``_d8`` on
-       the RTL stack (indices and D and N agree with the model, slot checks
-       listed as known failures); ``stack_twins`` shows the outcome outside
-       the assumption.
+       the RTL stack (indices, D and N agree with the model);
+       ``stack_twins`` shows the outcome outside the assumption. One
+       earlier 4-die run with clocks 8, 7, 4 and 77 ppm gave two dies
+       index 0 (doc/verification.rst, stack section); it was not rerun.
    * - 2
      - A 3-cycle glitch in the error window was a flag to one die and not
        to another, so a commit split the stack.
@@ -42,33 +43,39 @@ Findings
      - ``tb_link_glitch_*`` (every glitch length and offset in the error
        window against the rule in the link specification, which states the
        cases where dies can disagree); ``enum_go_lost`` and ``enum_p4``
-       (a lost GO or CONFIG); ``make model``. A glitch during a commit on
-       the RTL stack is not run yet.
+       (a lost GO or CONFIG); ``make model``; ``stack_commit_glitch``
+       (3-cycle glitches in the error window of the CONFIG and GO frames of
+       a drop commit on the RTL stack, five positions in ``make sweep``).
    * - 3
      - A local charge-time timeout with clocks 400 ppm apart left a phase in
        one die's table and out of another's.
      - serious
      - Absence is decided by frames: the owner sends the absent code and the
        leader sends SKIP.
-     - ``tb_seq`` timeout and SKIP cases; ``stack_absent_phase`` with clocks
-       drawn within ±200 ppm (listed as a known failure while its slot
-       checks fail).
+     - ``tb_seq`` timeout and SKIP cases; ``stack_absent_phase`` and
+       ``stack_absent_single`` with clocks drawn within ±200 ppm.
    * - 4
      - A load step that cancelled shedding locally reached dies on both
        sides of a commit's frame start.
      - serious
      - A load step changes no configuration. It acts only through force-on,
        and the leader commits the add after all-on ends.
-     - Not built yet (shedding). Planned: load step at each offset from F-4
-       to F+4 around a shed commit.
+     - ``enum_shed`` and ``tb_share_shed_gating`` (no decision during
+       all-on, the add after it) at unit level; ``stack_shed_step_at_f``
+       and the F-4 to F+4 lines of ``make sweep``. The stack line is a known
+       failure: the plant step of the test moves the error by 19 LSB, short
+       of the 40 LSB window, so no die detects it. The sweep lines were not
+       run.
    * - 5
      - Shedding left the last active phases on the leader, and a leader
        reset left no active phase while re-election waited.
      - serious
      - The leader's phases are shed first and the active set spans at least
        two dies.
-     - Not built yet (shedding). Planned: leader reset at the minimum active
-       count under load.
+     - ``tb_share_shed_members`` (two-die minimum) and ``seq_order_active``
+       (shed order, leader's phase first); ``stack_shed_leader_reset`` is a
+       known failure, because with the share error off the stack sum swings
+       and the leader adds phases back before the count reaches 2.
    * - 6
      - The lock correction was applied one frame late at full gain, so the
        phase loop rang up to MAX_SLEW.
@@ -76,30 +83,42 @@ Findings
      - The correction is applied to the frame in progress.
      - ``tb_lock_follow_50ppm``, ``_200ppm``, ``_314ppm`` and ``_400ppm``
        (2,000 periods, worst 2.29 counts) and ``tb_lock_tlm_*`` against the
-       compensator model. On the RTL stack ``stack_slots_400ppm`` is listed
-       as a known failure.
+       compensator model. ``stack_slots_400ppm`` on the RTL stack
+       (200 frames) and the 2,000-period runs at 50, 200, 314 and 400 ppm in
+       ``make sweep`` (2.41, 2.38, 2.20 and 2.49 counts, before this
+       landing's stack settings).
    * - 7
      - The divider started only when N changed at frame F, so frame F used
        new slots with the old slot length.
      - serious
      - The slot length and permutation are computed in the commit lead and
        switch with N at F.
-     - ``tb_lock_commit`` (N 16 to 32 and 32 to 16 in the lead, applied
-       with the offsets at F) and ``seq_order_commit``. A stack re-slot on
-       the RTL is not run yet.
+     - ``tb_lock_commit`` (16 to 32 and 32 to 16 slots, moves to and from
+       offset 0, the new offsets in force from the frame-start cycle of F)
+       and ``seq_order_commit``; re-slots on the RTL stack in
+       ``stack_shed_ramp_d2`` (4 to 2 and back), ``stack_leader_reset`` and
+       ``stack_commit_glitch`` (drop and add commits). The 32 to 8 and back
+       run at 8 dies of 4 phases is in ``make sweep`` and was not run.
    * - 8
      - A 1 LSB ADC offset between two dies drove their integrators apart.
      - serious
-     - The die share error is added into its own integrator.
-     - ``tb_share`` (share error) and ``tb_vloop`` (integrator input). The
-       two-die offset run is not written yet.
+     - The die share error is added into its own integrator, once per SHARE
+       frame the die sends, so the share loop is stable (share
+       specification).
+     - ``tb_share`` and ``tb_vloop`` at unit level; ``stack_share_offsets_d2``
+       and ``stack_share_accuracy`` on the RTL stack are known failures. The
+       loop no longer runs away, but one interval of integrator drift from
+       a 1 LSB offset holds the dies far apart (512 codes stated at the
+       test's settings).
    * - 9
      - At 16 cycles a bit with a 10 ns line the loser of arbitration had
        already driven its second half.
      - serious
      - Default BIT_CYCLES 24, minimum twice the line delay plus 8.
      - ``tb_link_skew_*`` (2 to 8 dies, start skews up to the line delay
-       plus two cycles, ±200 ppm). The minimum was raised to a half bit of
+       plus two cycles, ±200 ppm); ``stack_simultaneous_d8`` on the RTL
+       stack, and 2 to 8 dies at 16 and 24 cycles with a 5 ns line in
+       ``make sweep``. The minimum was raised to a half bit of
        twice the line delay plus 3 cycles (24 cycles a bit at 10 ns), because
        the plan's figure covered a skew of one cycle only.
    * - 10
@@ -137,18 +156,19 @@ Second review
    * - R1
      - After a load step the shed phases have no slot and stop, leaving a
        few phases with the full load until a commit completes.
-     - Not built yet. Rule for the shedding work: every die keeps the
-       full-set permutation, and after all-on the leader marks a SYNC pulse
-       by its width so that every die activates the full set at the next
-       frame start.
-     - Planned: load step from 2 of 32 active phases.
+     - Not built. Shed phases take the force-on, and after all-on the
+       leader commits the full set, which takes a commit lead. The fast path
+       (a SYNC pulse marked by its width) is not built.
+     - ``stack_shed_step_at_f`` (known failure, see finding 4).
    * - R2
      - The integrator of a die with no active phase winds up on its share
        error.
-     - The integrator holds while the die has no active phase. The preload
-       from a broadcast on-time for a die whose first phase returns is not
-       built yet.
-     - ``tb_vloop`` hold case. The shedding test is planned.
+     - The integrator holds while the die has no active phase. A die whose
+       first phase becomes active at a switch is preloaded with the on-time
+       the leader sends in ACTIVE.
+     - ``tb_vloop`` hold case and ``tb_vloop_ontime_preload``;
+       ``stack_stuck_low_join`` (a joiner's preload on the RTL stack, in
+       ``make sweep``).
    * - R3
      - A failed SYNC line made the stack elect and drop healthy leaders one
        after another.
@@ -156,17 +176,21 @@ Second review
        leader heartbeats, and a commit drops only a die whose heartbeats
        stopped. Built in the lock and enumeration RTL.
      - ``make model`` (SYNC line failure); ``tb_lock_loss_k2`` and ``_k3``;
-       ``enum_p3``, ``enum_drop3`` and ``enum_drop8``. The SYNC line failure
-       on the RTL stack is not run yet.
+       ``enum_p3``, ``enum_drop3`` and ``enum_drop8``; ``stack_sync_stuck_low``
+       and ``stack_sync_open`` (no election, every die in fallback). With the
+       line dead the 5% fallback limit is passed after about 700 periods
+       (sweep lines, known failures).
    * - R4
      - A rejoining die ranked a different charge-time table.
      - Settled in the protocol: TABLE transfer before the join re-slot and a
        table checksum in every CONFIG. The checksum is built and carried in
-       CONFIG. Join and TABLE are not built yet.
-     - ``make model`` (join with a stale table).
+       CONFIG. Join, TABLE and REPORT are built.
+     - ``make model`` (join with a stale table); ``enum_join_*`` and
+       ``enum_checksum``; ``seq_join``; ``stack_leader_reset`` on the RTL
+       stack.
    * - R5
      - A die deaf to DATA kept its old slots after a commit dropped it.
      - GO after every ACK, and a die that hears no frame for two
        SHARE_INTERVAL tri-states. Built in the enumeration RTL.
-     - ``make model`` (open DATA pin); ``enum_p9`` and ``enum_go_lost``. The
-       open DATA pin on the RTL stack is not run yet.
+     - ``make model`` (open DATA pin); ``enum_p9`` and ``enum_go_lost``. ``stack_data_open`` on the RTL stack (tri-stated
+       before the drop CONFIG).
