@@ -1232,7 +1232,13 @@ module tb_stack #(
     check(ok, "enum_frames", $sformatf(
           "%0d ENUM frames, expected D %0d N %0d", enum_count, expected.dies, expected.phases_enum
           ));
+    // The die can enter RUN a few cycles before the decoder reports the end
+    // of START, so the frame log gets a short grace time.
     start_count = find_frames(KVR_FT_START, frames);
+    for (int wait_step = 0; wait_step < 64 && start_count == 0; wait_step++) begin
+      wait_cycles(8);
+      start_count = find_frames(KVR_FT_START, frames);
+    end
     ok = start_count == 1;
     foreach (frames[i])
       if (frames[i].payload[23:20] != expected.dies ||

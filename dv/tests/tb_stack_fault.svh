@@ -238,7 +238,7 @@ task automatic clear_faults(input bit [7:0] dies);
   for (int d = 0; d < DIES; d++) if (dies[d]) apb(d, 1'b1, KVR_REG_FAULT, FAULT_ALL_BITS, unused);
 endtask
 
-function automatic int pick_follower();
+function automatic int fault_pick_follower();
   for (int d = DIES - 1; d >= 0; d--) if (d != leader_die && die_state[d] == KVR_ST_RUN) return d;
   return -1;
 endfunction
@@ -266,7 +266,7 @@ task automatic fault_prepare(input real amps_per_phase, output bit ready);
   wait_regulating(400000, ready);
   wait_cycles(20000);
   poll_all();
-  ready = ready && leader_die >= 0 && pick_follower() >= 0;
+  ready = ready && leader_die >= 0 && fault_pick_follower() >= 0;
   read_faults(fault);
   detail = "";
   for (int d = 0; d < DIES; d++) begin
@@ -275,7 +275,7 @@ task automatic fault_prepare(input real amps_per_phase, output bit ready);
   end
   check(
       ready, "fault_stack_ready", $sformatf(
-      "regulating, leader die %0d, follower die %0d, FAULT%s", leader_die, pick_follower(), detail
+      "regulating, leader die %0d, follower die %0d, FAULT%s", leader_die, fault_pick_follower(), detail
       ));
 endtask
 
@@ -360,7 +360,7 @@ task automatic run_fault_ov();
   int d;
   fault_prepare(fault_amps, ready);
   if (!ready) return;
-  d = pick_follower();
+  d = fault_pick_follower();
   pins_off();
   fault_overvoltage(d, "ov");
   wait_cycles(20000);
@@ -379,7 +379,7 @@ task automatic run_fault_uv();
   string detail;
   fault_prepare(fault_amps, ready);
   if (!ready) return;
-  d = pick_follower();
+  d = fault_pick_follower();
   write_reg(d, KVR_REG_STEP_WINDOW, (release_window << 16) | 40);
   write_reg(d, KVR_REG_PROT, (FAULT_UV_LIMIT_TEST << 23) | (KVR_PROT_RESET & 32'h007f_ffff));
   pins_off();
@@ -434,7 +434,7 @@ task automatic run_fault_oc();
   logic [31:0] fault[DIES], stack_before, status;
   fault_prepare(fault_amps, ready);
   if (!ready) return;
-  d = pick_follower();
+  d = fault_pick_follower();
   n = 0;
   read_reg(d, KVR_REG_STACK, stack_before);
   oc_phase_watched[d] = n;
@@ -517,7 +517,7 @@ task automatic run_reset_mid_traffic();
   longint limit, fall_wait;
   fault_prepare(fault_amps, ready);
   if (!ready) return;
-  d = pick_follower();
+  d = fault_pick_follower();
 
   // a frame on DATA
   fall_wait = g_die[0].cycle + 200000;
@@ -611,7 +611,7 @@ task automatic run_fault_ov_commit();
   logic [31:0] stack;
   fault_prepare(fault_amps, ready);
   if (!ready) return;
-  d = pick_follower();
+  d = fault_pick_follower();
   s = leader_die;
 
   poll_enable = 1'b0;

@@ -159,54 +159,78 @@ Failing tests are listed with their reasons in `dv/tests/known_failures.txt`.
 
 Features not built yet:
 
-- Join: a die that leaves reset into a running stack, or whose table
-  checksum differs, enters JOIN and stays tri-stated. JOIN, GRANT, TABLE and
-  REPORT are not built, so a reset die does not come back.
-- Shedding, the full-set activation after a load step and the on-time
-  preload of a die whose first phase returns.
-- The full register map of the stack (lock, shed and commit settings and
-  status) and the register tests of the stack.
+- A phase whose overcurrent fault latches in RUN is tri-stated, but no
+  commit removes it from the configuration, so its slot stays empty
+  (`stack_shed_oc`, `stack_fault_oc_reslot`).
+- The fast full-set activation after a load step (a marked SYNC pulse).
+  After all-on the leader commits the full set, which takes a commit lead.
+
+Targets and checks that are missed:
+
+- Current share. The share error is applied once per SHARE frame, so the
+  loop is stable, but the integrator drift of one SHARE interval from a
+  1 LSB ADC offset is what the loop can correct. The share specification
+  states 32 x SHARE_INTERVAL x KI / GAIN + 4 + 2mI codes, 512 codes at the
+  settings of `stack_share_offsets_d2`, far above what a phase carries.
+  The stack tests run with SHARE.GAIN 0 and current trims only, and their
+  dies still part at light load (`stack_shed_leader_reset`).
+- Fallback with the SYNC line stuck or open: with no edge to align on, the
+  followers run on their held trims and pass 5% of the period after about
+  700 periods (75 to 104 counts after 2,000, `sweep_sync_*`). Fallback
+  with a working line is measured at unit level only.
+- Stack tests latch overcurrent without an injected fault in some seeds,
+  most after a follower reset (`stack_clean_regulation`,
+  `stack_fault_ov_commit`, `stack_reset_mid_traffic_rejoin`).
+- The shed step and release tests use plant steps that move the error less
+  than the 40 LSB windows, so no die detects them (`stack_shed_step_at_f`,
+  `stack_shed_release`).
+- Several stack tests pass in the event simulator and fail in Verilator,
+  whose random start and draw order differ (`stack_follower_reset`,
+  `stack_shed_ramp_d2`, `stack_fault_ov`, `stack_fault_oc`,
+  `stack_reset_mid_traffic`, `tb_die_flow`). They are not diagnosed.
+- A PERIOD write with reserved bits set is clamped on the whole word, and a
+  CTRL.ENABLE set after the listen window leaves the die in LISTEN
+  (`tb_die_registers`, `tb_die_ctrl_enable`).
 
 Weaknesses found and left open:
 
-- In the stack tests the load-step detector trips often (tens of ALERT
-  pulls in 200 frames), and after a step of 20 A a phase the phases latched
-  overcurrent. The loop gains and soft-start were chosen for one die and
-  were not tuned for a stack.
-- At a commit the channel compares its offset in the frame-start cycle,
-  while the new offsets arrive one cycle later. A phase whose old or new
-  offset is 0 turns on at its old offset in frame F, which can put two
-  phases in one slot for that frame. No test commits on the RTL stack yet.
+- A 4-die start-up with clocks 8, 7, 4 and 77 ppm gave two dies index 0
+  once. The seed was not rerun. Dies with identical clocks and reset timing
+  draw identical nonces and both lead (`stack_twins`), outside the stated
+  distinct-nonce assumption.
 - A die tri-stated by the DATA-silence rule without a missed commit stays
-  off until some later commit, and nothing triggers one.
+  off until some later commit, and nothing triggers one. In a two-die stack
+  the survivor of a follower reset is tri-stated by the silence rule for
+  about 800 frames before its drop commit.
 - A lasting two-way split of the stack, which the protocol model does not
   cover, can give two single-member configurations that both switch.
-- With SHARE_INTERVAL at 0 there are no heartbeats, no re-election and no
-  silence rule. The BUS register accepts bit times below the stated minimum.
-- `enum_cfg_switch` is combinational from a 16-bit add and compare.
-- The follower lock has no acquisition mode: a follower more than a capture
-  window out of phase when it starts following ends in fallback. Fallback
-  converges only while the dies' pulses overlap. Period changes are not
-  coordinated across the stack.
-- With M = 1 the compensator's one-LSB steps follow the median of the
-  window count, so the trim settles away from the clock rate (two lock sweep
-  tests, listed). At M = 16 the trim also stops short of the rate and the
-  phase loop carries the rest.
+- With SHARE_INTERVAL at 0 there are no heartbeats, no re-election, no
+  join and no silence rule. The BUS register accepts bit times below the
+  stated minimum.
+- The joiner's frame number is exact only while its frame starts stay
+  within 32 cycles of the leader's. A die rejoining at an index that owns
+  table entries is taken to have the same live phases.
+- `enum_cfg_switch` is an increment and compare of the frame number on the
+  path into the channels.
+- Fallback converges only while the dies' pulses overlap. Period changes
+  are not coordinated across the stack. With M = 1 the compensator's
+  one-LSB steps follow the median of the window count (two lock sweep
+  tests, listed), and at M = 16 the trim stops short of the rate.
 - A glitch of about one bit time in the error window, or one that crosses
   its start or end, can be counted as a flag by some dies and not by
   others. The link specification lists the exact cases. The two-phase
   commit does not rely on all-or-none delivery.
 - A die that starts a frame after another die's start bit has reached its
   pin withdraws and loses that frame, even if its own frame would have won.
-- Two dies with identical clocks and reset timing draw identical nonces and
-  both lead (`stack_twins`), outside the stated distinct-nonce assumption.
-- Formal proofs cover start-up enumeration only. The run-time protocol is
-  covered by the protocol model and by simulation.
+- The 32-cycle current sample interval can be longer than a low-duty
+  on-time, so such a pulse cannot be cut by overcurrent.
+- The stack current the leader sheds on can be one SHARE interval old, and
+  a SHARE frame with a live count above the phase count is accepted.
+- Formal proofs cover start-up enumeration only. The Murphi run model does
+  not include the ACTIVE frame or the two-step grant. The run-time protocol
+  is covered by the protocol model and by simulation.
 - The nominal duty that the ordering cost uses is a constant, not a
   register field.
-- Before layout the worst setup slack is 31.6 ps, in the sequencer's
-  ripple-cost walker. Hold at the fast corner, layout and equivalence have
-  not been run.
 - The event simulator starts from X. Random initial state is exercised in
   the Verilator runs only.
 - `sw/kvr_regs.h` was first drafted from the register map by a script that
