@@ -103,21 +103,32 @@ It runs, in order:
 | `make formal` | bounded proofs of enumeration at three dies |
 | `make mutants` | the 30 one-line faults of `dv/mutants/table.tsv`, each on a copy of the RTL against its named test, in one simulator |
 
-A clean clone's `bash .ci/run` took 21 minutes 53 seconds of wall time and
-132 CPU-minutes (user plus system) on 8 cores, so it is expected to take
-about 70 minutes on 2 cores. The budget is 30 minutes on 8 cores and 180
-CPU-minutes, to fit CI's 120 minutes on 2 cores. Nearly all of it is
-`make test`, whose 126 tests need 72 Verilator builds.
+The last complete clean-clone run of `bash .ci/run` was made before this
+landing, at 126 tests: 21 minutes 53 seconds of wall time and 132
+CPU-minutes on 8 cores. This landing has 164 tests in CI. Its clean-clone
+run had not finished when the landing was made (at 16 minutes it had
+passed 117 of about 328 test runs, with no failure), so its time, the
+coverage figures and the mutant results of this landing are not measured.
+The budget is 30 minutes on 8 cores and 180 CPU-minutes, to fit CI's 120
+minutes on 2 cores, and this landing may exceed it. Nearly all of the time
+is `make test`.
 
 Outside CI, `make sweep` runs the longer lists in `dv/tests/sweep/`
 (the stack matrix of dies 1 to 8, phases 1 to 4 and dither 0 to 4, the
-2,000-period slot runs, and longer lock, link and sequencer runs). It has
-not been run in full. Of its lines, the four 2,000-period slot runs (all
-pass), the lock lines (the two M = 1 compensator lines fail and are listed),
-the sequencer lines (all pass) and the link lines (all pass in the event
-simulator) were run in this landing, each list on its own. `make model` runs the protocol models
-and `make synth` the synthesis of the full-size die. `JOBS` sets the number
-of parallel runs. The tools each step uses are listed in `tools/README.rst`.
+2,000-period slot and fallback runs, the shedding ramps and the load step
+at each frame from F-4 to F+4, the longest stack fault and rejoin runs, and
+longer lock, link, share and sequencer runs). It has not been run in full.
+This landing ran the new glitch, open-DATA, simultaneous-start, SYNC-line
+and share lines of the stack sweep in the event simulator; the shedding and
+fault lines moved there were run only as CI lines before the move. The
+2,000-period slot runs were made in the previous landing, before the stack
+tests' loop settings changed, and were not run again. The lock and
+sequencer sweep lines were run by their lists (the two M = 1 compensator
+lines fail and are listed). `make model` runs the protocol models (run in
+this landing, both pass) and `make synth` the synthesis of the full-size
+die (run in this landing before the last change to the share unit). `JOBS`
+sets the number of parallel runs. The tools each step uses are listed in
+`tools/README.rst`.
 
 ## Measured results
 
@@ -130,19 +141,24 @@ figures come from the multi-die testbench (`tb_stack`).
 | error sample to updated PWM edge, at the pin | 6 cycles at most | 6 cycles | `make test` (`tb_die_flow*`) |
 | load-step detection to high side on, detecting die | 24 cycles at most | 2 cycles | `make test` (`tb_die_flow*`) |
 | ALERT pulled to high side on, min off 10 and 12 | 24 cycles at most | 11 and 13 cycles | `make test` (`tb_die_alert_min_times`) |
-| first load-step detection to high side on for every phase of the stack, 10 ns ALERT | 24 cycles at most | 8.3 cycles (event simulator), 9.0 (Verilator) | `make test` (`stack_load_step`) |
-| turn-on within its slot, stacks of 1 to 8 dies, clocks within ±200 ppm and at 400 ppm, 200 frames | 3 counts | 2.71 counts worst over 12 tests | `make test` (`stack_*`) |
+| first load-step detection to high side on for every phase of the stack, 10 ns ALERT | 24 cycles at most | 8.3 cycles (event simulator), 9.0 (Verilator), measured in the previous landing; the test passes its 24-cycle check in this one | `make test` (`stack_load_step`) |
+| turn-on within its slot, stacks of 1 to 8 dies, clocks within ±200 ppm and at 400 ppm, 200 frames | 3 counts | 2.71 counts worst over 12 tests in the previous landing; the stack tests pass their 3-count check in this one | `make test` (`stack_*`) |
 | turn-on within its slot over 2,000 periods, 2 dies at 50, 200, 314 and 400 ppm, event simulator | 3 counts | 2.41, 2.38, 2.20 and 2.49 counts | `make sweep` (`sweep_slots_*ppm`) |
 | overcurrent sample to high side off, switching or all-on | stated 2 cycles | 2 cycles | `make test` (`tb_dpwm*`, `tb_die_overcurrent*`) |
 | turn-on within its slot, follower at 50, 200, 314 and 400 ppm, 2,000 periods, unit-level | 3 counts | 2.03, 1.87, 2.29 and 1.75 counts | `make test` (`tb_lock_follow_*`) |
 | turn-on within its slot, fallback with 2 and 3 dies, unit-level | 5% of the period (26.6 counts) | 1.08 and 2.21 counts | `make test` (`tb_lock_merge_*`) |
+| turn-on within its slot, fallback on the stack with the SYNC line stuck low or open, 300 periods | 5% of the period (26.6 counts) | 13.9 and 17.3 counts (event simulator), 14.3 and 10.3 (Verilator) | `make test` (`stack_sync_stuck_low`, `stack_sync_open`) |
+| the same over 2,000 periods, 2 to 8 dies, event simulator | 5% of the period | missed: 75.4 to 104.0 counts, past the limit after about 700 periods | `make sweep` (`sweep_sync_*`) |
+| joiner acquisition to follower lock, M = 16 and M = 4, unit-level | stated M + 3 periods | 18.1 to 19.0 and 6.4 to 6.7 periods | `make test` (`tb_lock_acquire_*`) |
+| die with an open DATA pin tri-stated before the drop CONFIG | two SHARE intervals | 1.75 (event simulator) and 1.61 (Verilator) intervals | `make test` (`stack_data_open`) |
+| current share, 2 dies with ADC offsets of +1 and -1 LSB | the share specification's figure | missed: stable, 659 codes apart against the 2-code bound the test checks (512 codes stated) | `make test` (`stack_share_offsets_d2`) |
 | frequency compensator against the reference model | bit exact | bit exact at 50, 200, 314 and 400 ppm | `make test` (`tb_lock_tlm_*`) |
 | PID compensator against the reference model | bit exact | bit exact, three seeds, about 34,000 samples each | `make test` (`tb_vloop_tlm_*`) |
 | fixed-point loop against the floating-point model | within 1 LSB | within 0.9375 of 1/256 count | `make test` (`dv/model`) |
 | RTL order against the exhaustive best, 50 draws at 8 phases, three seeds | 1.1 at most, never worse than natural | 1.009, 1.015 and 1.062; equal to the Python model on all 150 | `make test` (`seq_order_vectors`) |
 | ordering search, worst case at N = 32 | stated | 149,284 cycles | `make test` (`seq_order_vectors`) |
-| worst setup slack at 425 MHz, ASAP7 slow corner, before layout | 0 ps or more | +31.6 ps (netlist), +136 ps (estimate) | `make synth` |
-| cells, full-size die | none | 32,910 (7,035 registers) | `make synth` |
+| worst setup slack at 425 MHz, ASAP7 slow corner, before layout | 0 ps or more | +83.0 ps (netlist), +141 ps (estimate), worst path in the sequencer's search | `make synth` |
+| cells, full-size die | none | 38,062 (8,023 registers) | `make synth` |
 | protocol models at three dies | no error in 5 minutes | 80,882 and 439,658 states, 11 s and 29 s | `make model` |
 | enumeration proofs at three dies | proved | bounded to depth 60, finish bound 48 harness cycles | `make formal` |
 | RTL line and branch coverage, all tests | 90% each | 98.0% lines, 98.1% branches, 24 of 24 cover points | `make coverage` |
