@@ -896,15 +896,16 @@ says how the register is programmed, and its reset value is 4.
 Design failures
 ~~~~~~~~~~~~~~~
 
-* Rejoin. Join is not built, so the reset leader stays in JOIN. The
-  survivors elect a new leader, commit N = 4 and pass every monitor for 40
-  frames after that.
+* Rejoin. These results predate the merge of join, when the reset leader
+  stayed in JOIN. With join merged and the rejoin given the time of two
+  commit leads, ``stack_leader_reset`` passes in the event simulator.
 * Twins. Dies with identical clocks and reset timing draw identical
   nonces, which the enumeration specification excludes by assumption, and
   both lead.
-* Follower rejoin and the join after a stuck ring. Both need join, so the
-  reset follower and the dies left out stay in JOIN. The drop commit of the
-  follower reset passes every check.
+* Follower rejoin and the join after a stuck ring. Before join was merged
+  the reset follower and the dies left out stayed in JOIN. After the merge
+  ``stack_follower_reset`` and ``stack_stuck_low_join`` pass in the event
+  simulator; ``stack_follower_reset`` fails in Verilator (listed).
 * Current share with ADC offsets. With offsets of +1 and -1 LSB and
   SHARE.GAIN at its reset value of 4, the bound is 2 codes. In
   ``stack_share_offsets_d2`` one die ended at its on-time clamp (531.25
