@@ -106,8 +106,8 @@ It runs, in order:
 The last complete clean-clone run of `bash .ci/run` was made before this
 landing, at 126 tests: 21 minutes 53 seconds of wall time and 132
 CPU-minutes on 8 cores. This landing has 164 tests in CI. Its clean-clone
-run had not finished when the landing was made (at 16 minutes it had
-passed 117 of about 328 test runs, with no failure), so its time, the
+run had not finished when the landing was made (at 36 minutes it had
+passed 315 of about 328 test runs, with no failure), so its time, the
 coverage figures and the mutant results of this landing are not measured.
 The budget is 30 minutes on 8 cores and 180 CPU-minutes, to fit CI's 120
 minutes on 2 cores, and this landing may exceed it. Nearly all of the time
