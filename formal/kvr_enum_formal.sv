@@ -259,6 +259,7 @@ module kvr_enum_formal #(
         .seq_next_phases_i  (phases[k]),
         .seq_table_sum_i    (8'd0),
         .seq_table_sent_i   (1'b0),
+        .seq_local_charge_i ({P{18'h3ffff}}),
         .share_interval_i   (16'd128),
         .share_shed_req_i   (1'b0),
         .share_shed_count_i (6'd0),

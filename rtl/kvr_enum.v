@@ -40,6 +40,7 @@ module kvr_enum #(
     seq_next_phases_i,
     seq_table_sum_i,
     seq_table_sent_i,
+    seq_local_charge_i,
     share_interval_i,
     share_shed_req_i,
     share_shed_count_i,
@@ -124,6 +125,7 @@ module kvr_enum #(
   input wire [KVR_NPHASE_W-1:0] seq_next_phases_i;  // N of the pending configuration
   input wire [KVR_TABLE_SUM_W-1:0] seq_table_sum_i;
   input wire seq_table_sent_i;  // last TABLE frame done
+  input wire [PHASES_PER_DIE*KVR_CHARGE_W-1:0] seq_local_charge_i;
   input wire [15:0] share_interval_i;  // units of 256 cycles
 
   // SHEDDING AND LOCK
@@ -203,6 +205,17 @@ module kvr_enum #(
   wire [P-1:0] join_grant_live;
   wire join_done;
   wire [MAX_DIES-1:0] join_member;
+
+  // OC FAULT ENTRIES
+  // A TABLE frame of another die in RUN is an entry write, because only the
+  // leader sends table passes and its own come back marked as its own.
+  wire fault_tx_req;
+  wire [KVR_FTYPE_W-1:0] fault_tx_type;
+  wire [KVR_FID_W-1:0] fault_tx_id;
+  wire [KVR_PAYLOAD_W-1:0] fault_tx_payload;
+  wire fault_pending;
+  wire fault_written;
+  wire entry_written = fault_written || (rx_valid_i && !rx_own_i && (rx_type_i == KVR_FT_TABLE));
 
   kvr_enum_start #(
       .PHASES_PER_DIE(P),
@@ -303,7 +316,7 @@ module kvr_enum #(
       .hold_epoch_i       (join_hold_epoch),
       .hold_leader_i      (join_hold_leader),
       .join_member_i      (join_member),
-      .join_tx_busy_i     (join_tx_req),
+      .join_tx_busy_i     (join_tx_req || fault_tx_req),
       .rx_valid_i         (rx_valid_i),
       .rx_type_i          (rx_type_i),
       .rx_id_i            (rx_id_i),
@@ -323,6 +336,7 @@ module kvr_enum #(
       .vloop_ontime_i     (vloop_ontime_i),
       .share_shed_req_i   (share_shed_req_i),
       .share_shed_count_i (share_shed_count_i),
+      .entry_written_i    (entry_written),
       .run_join_o         (run_join),
       .run_leader_o       (run_leader),
       .run_phases_o       (run_phases),
@@ -349,6 +363,13 @@ module kvr_enum #(
       .enum_leader_index_o(enum_leader_index_o)
   );
 
+  // Each register loads only while the others are idle and have nothing
+  // pending, so the port holds one frame at a time.
+  wire join_tx_free = !start_tx_req && !run_tx_req && !run_pending && !fault_tx_req &&
+      !fault_pending;
+  wire fault_tx_free = !start_tx_req && !run_tx_req && !run_pending && !join_tx_req;
+  wire fault_tx_done = tx_done_i && !start_tx_req && !run_tx_req && !join_tx_req && fault_tx_req;
+
   kvr_enum_join #(
       .PHASES_PER_DIE(P),
       .MAX_DIES      (MAX_DIES)
@@ -374,7 +395,7 @@ module kvr_enum #(
       .tx_id_o             (join_tx_id),
       .tx_payload_o        (join_tx_payload),
       .tx_done_i           (tx_done_i && !start_tx_req && !run_tx_req && join_tx_req),
-      .tx_free_i           (!start_tx_req && !run_tx_req && !run_pending),
+      .tx_free_i           (join_tx_free),
       .dpwm_frame_start_i  (dpwm_frame_start_i),
       .lock_locked_i       (lock_locked_i),
       .share_interval_i    (share_interval_i),
@@ -409,6 +430,31 @@ module kvr_enum #(
       .enum_join_live_o    (enum_join_live_o)
   );
 
+  kvr_enum_fault #(
+      .PHASES_PER_DIE(P)
+  ) u_fault (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .run_active_i      (run_active),
+      .commit_busy_i     (enum_commit_busy_o),
+      .seq_done_i        (seq_done_i),
+      .live_mask_i       (start_live_mask),
+      .first_phase_i     (start_first_phase),
+      .index_i           (start_index),
+      .epoch_i           (run_epoch),
+      .prot_phase_fault_i(prot_phase_fault_i),
+      .seq_local_charge_i(seq_local_charge_i),
+      .rx_valid_i        (rx_valid_i),
+      .tx_free_i         (fault_tx_free),
+      .tx_req_o          (fault_tx_req),
+      .tx_type_o         (fault_tx_type),
+      .tx_id_o           (fault_tx_id),
+      .tx_payload_o      (fault_tx_payload),
+      .tx_done_i         (fault_tx_done),
+      .fault_pending_o   (fault_pending),
+      .fault_written_o   (fault_written)
+  );
+
   // D IN RUN, one above the highest member in force, so a joiner and the
   // members show the same D
   reg [KVR_NDIE_W-1:0] members_top;
@@ -428,11 +474,13 @@ module kvr_enum #(
   // run register loads only while it is free.
   wire st_run = start_state == KVR_ST_RUN;
 
-  assign tx_req_o = start_tx_req || run_tx_req || join_tx_req;
-  assign tx_type_o = start_tx_req ? start_tx_type : run_tx_req ? run_tx_type : join_tx_type;
-  assign tx_id_o = start_tx_req ? start_tx_id : run_tx_req ? run_tx_id : join_tx_id;
-  assign tx_payload_o = start_tx_req ? start_tx_payload :
-      run_tx_req ? run_tx_payload : join_tx_payload;
+  assign tx_req_o = start_tx_req || run_tx_req || join_tx_req || fault_tx_req;
+  assign tx_type_o = start_tx_req ? start_tx_type : run_tx_req ? run_tx_type :
+      join_tx_req ? join_tx_type : fault_tx_type;
+  assign tx_id_o = start_tx_req ? start_tx_id : run_tx_req ? run_tx_id :
+      join_tx_req ? join_tx_id : fault_tx_id;
+  assign tx_payload_o = start_tx_req ? start_tx_payload : run_tx_req ? run_tx_payload :
+      join_tx_req ? join_tx_payload : fault_tx_payload;
   assign enum_state_o = run_join ? KVR_ST_JOIN : start_state;
   assign enum_index_o = join_hold ? join_grant_index : run_join ? {KVR_DIE_W{1'b0}} : start_index;
   assign enum_first_phase_o = join_hold ? join_grant_first : start_first_phase;

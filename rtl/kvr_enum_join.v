@@ -332,7 +332,9 @@ module kvr_enum_join #(
   // TABLE LAYOUT
   // Every die learns where each index's entries start, from the
   // announcements at start-up and from every TABLE pass, so whichever die
-  // leads can grant an index with its first global phase.
+  // leads can grant an index with its first global phase. Only a joiner
+  // starts its layout again at entry 0, because a running die also takes
+  // single entry writes, and no entry of a running stack changes owner.
   wire table_taken = rx_valid_i && rx_table && (run_active_i || jn_hold);
   wire [KVR_PHASE_W-1:0] announce_first = rx_payload_i[23:19];
   wire [KVR_NPHASE_W-1:0] announce_end = {1'b0, announce_first} +
@@ -366,7 +368,7 @@ module kvr_enum_join #(
             map_first_q[entry*KVR_PHASE_W+:KVR_PHASE_W] <= rx_table_phase;
           end
           map_owned_q[entry] <= 1'b1;
-        end else if (rx_table_phase == {KVR_PHASE_W{1'b0}}) begin
+        end else if (rx_table_phase == {KVR_PHASE_W{1'b0}} && jn_hold) begin
           map_owned_q[entry] <= 1'b0;
         end
       end

@@ -39,6 +39,7 @@ module kvr_enum_run #(
     vloop_ontime_i,
     share_shed_req_i,
     share_shed_count_i,
+    entry_written_i,
     run_join_o,
     run_leader_o,
     run_phases_o,
@@ -115,6 +116,9 @@ module kvr_enum_run #(
   input wire share_shed_req_i;
   input wire [KVR_NPHASE_W-1:0] share_shed_count_i;
 
+  // OC FAULT ENTRIES
+  input wire entry_written_i;  // a table entry write of ours or another die is delivered
+
   // DIE STATE
   output wire run_join_o;
   output wire run_leader_o;
@@ -152,6 +156,7 @@ module kvr_enum_run #(
   localparam [KVR_FRAME_NUM_W-1:0] LEAD_FRAMES = KVR_COMMIT_LEAD;
   localparam [KVR_FRAME_NUM_W-1:0] LATE_FRAMES = KVR_COMMIT_SEARCH + KVR_COMMIT_GO;
   localparam [KVR_FRAME_NUM_W-1:0] F_SPAN = 16'd1024;  // F field reaches this far ahead
+  localparam ENTRY_WAIT_W = 6;  // the checksum count takes up to 33 cycles
 
   // STATE
   reg run_started_q;
@@ -198,6 +203,8 @@ module kvr_enum_run #(
   reg run_shed_q;
   reg [7:0] run_settled_q;  // frames since our last switch, saturating
   reg [KVR_NPHASE_W-1:0] run_shed_count_q;
+  reg run_entry_q;  // an entry write waits for its commit
+  reg [ENTRY_WAIT_W-1:0] run_entry_wait_q;
 
   // TIMERS
   reg [TICK_W-1:0] run_tick_q;
@@ -326,16 +333,20 @@ module kvr_enum_run #(
   wire join_stale = run_commit_q && !run_go_q &&
       |(run_held_members_q & ~run_members_q & ~join_member_i);
   wire shed_due = run_shed_q && !run_commit_q;
+
+  // A table entry write is committed once the checksum holds it, and after
+  // our own commit in progress, which may have been formed without it.
+  wire entry_due = run_entry_q && (run_entry_wait_q == {ENTRY_WAIT_W{1'b1}}) && !run_commit_q;
   wire free_to_commit = running && run_leader_q && !run_go_q && !rx_valid_i &&
       (!run_held_q || (run_held_leader_q == start_index_i));
   wire commit_begin = free_to_commit && (drop_due || commit_late ||
-      (run_recommit_q && !run_commit_q) || join_due || join_stale || shed_due);
+      (run_recommit_q && !run_commit_q) || join_due || join_stale || shed_due || entry_due);
   wire config_queued = run_pend_config_q || run_pend_active_q ||
       (run_tx_req_q && ((run_tx_type_q == KVR_FT_CONFIG) || (run_tx_type_q == KVR_FT_ACTIVE)));
 
-  // Membership changes switch every live phase on (A of 0). A replaced
-  // commit keeps its own A.
-  wire membership_change = drop_due || join_due || join_stale;
+  // Membership and table changes switch every live phase on (A of 0). A
+  // replaced commit keeps its own A.
+  wire membership_change = drop_due || join_due || join_stale || entry_due;
   wire [KVR_NPHASE_W-1:0] commit_active = membership_change ? {KVR_NPHASE_W{1'b0}} :
       shed_due ? run_shed_count_q : run_commit_q ? run_held_active_q : run_active_q;
   wire commit_busy = run_held_q || run_commit_q;
@@ -404,6 +415,8 @@ module kvr_enum_run #(
       run_active_q <= {KVR_NPHASE_W{1'b0}};
       run_shed_q <= 1'b0;
       run_shed_count_q <= {KVR_NPHASE_W{1'b0}};
+      run_entry_q <= 1'b0;
+      run_entry_wait_q <= {ENTRY_WAIT_W{1'b0}};
       run_settled_q <= 8'hff;
       run_pend_active_q <= 1'b0;
       run_commit_q <= 1'b0;
@@ -448,6 +461,7 @@ module kvr_enum_run #(
         run_commit_q <= 1'b0;
         run_recommit_q <= 1'b0;
         run_shed_q <= 1'b0;
+        run_entry_q <= 1'b0;
         run_act_valid_q <= 1'b0;
         run_active_q <= {KVR_NPHASE_W{1'b0}};
         run_miss_leader_q <= {MISS_W{1'b0}};
@@ -567,6 +581,14 @@ module kvr_enum_run #(
         run_shed_count_q <= share_shed_count_i;
       end
 
+      // table entry writes heard by the leader
+      if (entry_written_i && running && run_leader_q) begin
+        run_entry_q <= 1'b1;
+        run_entry_wait_q <= {ENTRY_WAIT_W{1'b0}};
+      end else if (run_entry_q && run_entry_wait_q != {ENTRY_WAIT_W{1'b1}}) begin
+        run_entry_wait_q <= run_entry_wait_q + 1'b1;
+      end
+
       // ACTIVE of a commit
       if (rx_cfg && rx_active) begin
         run_act_valid_q  <= 1'b1;
@@ -609,6 +631,7 @@ module kvr_enum_run #(
         run_commit_q <= 1'b0;
         run_recommit_q <= 1'b0;
         run_shed_q <= 1'b0;
+        run_entry_q <= 1'b0;
         run_pend_config_q <= 1'b0;
         run_pend_active_q <= 1'b0;
         run_pend_go_q <= 1'b0;
@@ -686,6 +709,7 @@ module kvr_enum_run #(
         run_cfg_start_q <= 1'b1;
         run_acked_q <= ~keep_members | self_bit;
         run_shed_q <= 1'b0;
+        run_entry_q <= 1'b0;
         run_pend_active_q <= 1'b1;
         run_pend_config_q <= 1'b1;
         run_pend_go_q <= 1'b0;
@@ -708,6 +732,7 @@ module kvr_enum_run #(
         run_go_q <= 1'b0;
         run_commit_q <= 1'b0;
         run_shed_q <= 1'b0;
+        run_entry_q <= 1'b0;
         run_pend_config_q <= 1'b0;
         run_pend_active_q <= 1'b0;
         run_pend_go_q <= 1'b0;

@@ -16,6 +16,7 @@ rtl/kvr_enum_entropy.v
 rtl/kvr_enum_start.v
 rtl/kvr_enum_run.v
 rtl/kvr_enum_join.v
+rtl/kvr_enum_fault.v
 rtl/kvr_enum.v
 rtl/kvr_lock_follow.v
 rtl/kvr_lock_comp.v

@@ -477,6 +477,7 @@ module kvr_top #(
       .seq_next_phases_i  (seq_next_phases),
       .seq_table_sum_i    (seq_table_sum),
       .seq_table_sent_i   (seq_table_sent),
+      .seq_local_charge_i (seq_local_charge),
       .share_interval_i   (regs_bus[31:16]),
       .share_shed_req_i   (share_shed_req),
       .share_shed_count_i (share_shed_count),
@@ -569,6 +570,10 @@ module kvr_top #(
     end
   endgenerate
 
+  // A phase leaves the share count at its OC latch, ahead of the entry write
+  // that takes it out of the table.
+  wire [P-1:0] share_live = ch_present & ~prot_phase_fault;
+
   kvr_share #(
       .PHASES_PER_DIE(P),
       .MAX_DIES      (MAX_DIES)
@@ -589,7 +594,7 @@ module kvr_top #(
       .enum_index_i       (enum_index),
       .enum_epoch_i       (enum_epoch),
       .enum_active_mask_i (enum_active_mask),
-      .live_mask_i        (ch_present),
+      .live_mask_i        (share_live),
       .enum_leader_i      (enum_leader),
       .enum_members_i     (enum_members),
       .enum_commit_busy_i (enum_commit_busy),

@@ -674,6 +674,7 @@ module tb_enum #(
         .seq_next_phases_i  (seq_next_phases[d]),
         .seq_table_sum_i    (table_sum[d]),
         .seq_table_sent_i   (table_sent[d]),
+        .seq_local_charge_i ({P{18'h3ffff}}),
         .share_interval_i   (16'(SHARE_UNITS)),
         .share_shed_req_i   (shed_req[d]),
         .share_shed_count_i (shed_count[d]),
