@@ -426,17 +426,98 @@ endtask
 // OVERCURRENT ON ONE PHASE
 // The stage of one phase of a follower reports a code above the OC limit.
 // With +reslot the stack must then drop that phase as it drops an absent
-// one, and agree on one phase fewer.
+// one, and agree on one phase fewer. With +readd the fault is then cleared
+// and the phase must come back by a second commit.
+localparam int OC_ABSENT = 18'h3ffff;
+localparam int OC_F_SPAN = KVR_COMMIT_LEAD + 7;  // frames from a commit's start to its F
+localparam int OC_WRITE_CYCLES = 3 + 1152 + 64;  // request, TABLE frame, checksum wait
+
+// Global phase of a local phase, from the live phases of the lower indices
+// and the live phases below it on its own die.
+function automatic int oc_global_phase(input int d, input int p);
+  int g;
+  g = 0;
+  for (int k = 0; k < DIES; k++)
+  if (die_index[k] >= 0 && die_index[k] < die_index[d]) g += $countones(die_live[k]);
+  for (int q = 0; q < p; q++) if (die_live[d][q]) g++;
+  return g;
+endfunction
+
+// The TABLE frame that writes the entry of a phase, from a given cycle on.
+task automatic oc_entry_write(input int d, input int p, input int time_code, input longint since,
+                              input string name, output frame_t frame, output bit found);
+  int g;
+  g = oc_global_phase(d, p);
+  wait_frame(KVR_FT_TABLE, real'(since), 8 * FRAME_CYCLES, frame, found);
+  check(found && frame.crc_ok && frame.id[7:5] == 3'(die_index[d]) &&
+        frame.payload[23:19] == 5'(g) && frame.payload[18:1] == 18'(time_code) &&
+        frame.payload[0] == 1'b0, name, found ? $sformatf(
+        "id 0x%02h payload 0x%06h, expected index %0d phase %0d time 0x%05h",
+        frame.id,
+        frame.payload,
+        die_index[d],
+        g,
+        time_code
+        ) : $sformatf("no TABLE frame of die %0d phase %0d", d, p));
+endtask
+
+// Waits until every die runs with N phases, polling every frame, and the
+// phase of die d is active or not as asked. The last poll that did not see
+// it started at missed_at.
+task automatic oc_wait_config(input int n, input int d, input int p, input bit active,
+                              input longint timeout, output bit agreed, output longint at,
+                              output longint missed_at);
+  longint limit, poll_at;
+  agreed = 1'b0;
+  limit  = g_die[0].cycle + timeout;
+  missed_at = g_die[0].cycle;
+  while (!agreed && g_die[0].cycle < limit) begin
+    wait_cycles(FRAME_CYCLES);
+    poll_at = g_die[0].cycle;
+    poll_all();
+    agreed = 1'b1;
+    for (int k = 0; k < DIES; k++)
+    if (die_state[k] != KVR_ST_RUN || die_phases[k] != n) agreed = 1'b0;
+    if (die_active[d][p] != active) agreed = 1'b0;
+    if (!agreed) missed_at = poll_at;
+  end
+  at = g_die[0].cycle;
+  for (int k = 0; k < DIES; k++) $display("tb_stack: %s", die_line(k));
+endtask
+
+// Raises the stage code of a phase until its OC fault latches.
+task automatic oc_latch(input int d, input int n, output bit latched, output longint at);
+  logic [31:0] fault;
+  int frames;
+  fault_code[d][n] = FAULT_OC_LIMIT + 20;
+  $display("tb_stack: OC on die %0d phase %0d from %0.1f us", d, n, $realtime / 1000.0);
+  latched = 1'b0;
+  frames  = 0;
+  while (!latched && frames < 80) begin
+    wait_cycles(FRAME_CYCLES);
+    frames++;
+    read_reg(d, KVR_REG_FAULT, fault);
+    latched = fault[n];
+  end
+  at = g_die[0].cycle;
+  report("oc_frames_to_latch", frames);
+  check(latched && frames >= FAULT_OC_COUNT, $sformatf("oc_latched_die%0d_phase%0d", d, n),
+        $sformatf("FAULT 0x%02h after %0d frames, count %0d", fault, frames, FAULT_OC_COUNT));
+endtask
+
 task automatic run_fault_oc();
-  bit ready, latched, agreed;
-  int d, n, other, fewest, frames;
-  longint limit;
-  logic [31:0] fault[DIES], stack_before, status;
+  bit ready, latched, agreed, found;
+  int d, n, other, fewest, frames, charge;
+  longint latch_at, switch_at, missed_at;
+  logic [31:0] fault[DIES], stack_before, status, local_charge;
+  frame_t frame;
   fault_prepare(fault_amps, ready);
   if (!ready) return;
   d = fault_pick_follower();
   n = 0;
   read_reg(d, KVR_REG_STACK, stack_before);
+  read_reg(d, KVR_REG_LOCAL_CHARGE0 + 12'(4 * n), local_charge);
+  charge = int'(local_charge[17:0]);
   oc_phase_watched[d] = n;
   oc_watch[d] = 1'b1;
   fault_code[d][n] = FAULT_OC_LIMIT + 20;
@@ -452,6 +533,7 @@ task automatic run_fault_oc();
     read_reg(d, KVR_REG_FAULT, fault[d]);
     latched = fault[d][n];
   end
+  latch_at = g_die[0].cycle;
   oc_watch[d] = 1'b0;
   report("oc_frames_to_latch", frames);
   check(latched && frames >= FAULT_OC_COUNT, "oc_latched", $sformatf(
@@ -485,25 +567,94 @@ task automatic run_fault_oc();
 
   if ($test$plusargs("reslot")) begin
     stack_transient = 1'b1;
-    agreed = 1'b0;
-    limit = g_die[0].cycle + 800000;
-    while (!agreed && g_die[0].cycle < limit) begin
-      wait_cycles(8000);
-      poll_all();
-      agreed = 1'b1;
-      for (int k = 0; k < DIES; k++)
-      if (die_state[k] != KVR_ST_RUN || die_phases[k] != PHASES - 1) agreed = 1'b0;
-      if (die_active[d][n]) agreed = 1'b0;
-    end
-    for (int k = 0; k < DIES; k++) $display("tb_stack: %s", die_line(k));
+    oc_entry_write(d, n, OC_ABSENT, latch_at - 2 * FRAME_CYCLES, "oc_entry_absent", frame, found);
+    oc_wait_config(PHASES - 1, d, n, 1'b0, 800000, agreed, switch_at, missed_at);
     check(agreed, "oc_phase_reslot", $sformatf(
           "every die in RUN with N = %0d and the faulted phase inactive", PHASES - 1));
+    measure("oc_latch_to_switch_frames", real'(switch_at - latch_at) / FRAME_CYCLES,
+            OC_F_SPAN + (OC_WRITE_CYCLES + FRAME_CYCLES - 1) / FRAME_CYCLES + 2);
     stack_transient = 1'b0;
     check_agreement(1'b1);
     observe(40, 1'b1);
+
+    // The cleared phase writes its charge time back and is committed again.
+    if ($test$plusargs("readd")) begin
+      longint clear_at;
+      fault_code[d][n] = -1;
+      wait_cycles(4 * FRAME_CYCLES);
+      stack_transient = 1'b1;
+      clear_at = g_die[0].cycle;
+      clear_faults(die_mask(d));
+      read_reg(d, KVR_REG_FAULT, fault[d]);
+      check(fault[d][n] == 1'b0, "oc_fault_cleared", $sformatf("FAULT 0x%02h", fault[d]));
+      oc_entry_write(d, n, charge, clear_at, "oc_entry_readd", frame, found);
+      oc_wait_config(PHASES, d, n, 1'b1, 800000, agreed, switch_at, missed_at);
+      check(agreed, "oc_phase_readded", $sformatf(
+            "every die in RUN with N = %0d and the cleared phase active", PHASES));
+      measure("oc_clear_to_switch_frames", real'(switch_at - clear_at) / FRAME_CYCLES,
+              OC_F_SPAN + (OC_WRITE_CYCLES + FRAME_CYCLES - 1) / FRAME_CYCLES + 2);
+      stack_transient = 1'b0;
+      check_agreement(1'b1);
+      count_turn_ons(die_mask(d), 4 * FRAME_CYCLES, fewest);
+      check(fewest > 0, "oc_readded_switches", $sformatf(
+            "fewest turn-ons of a phase of die %0d in four frames: %0d,%s", d, fewest, counted));
+      observe(40, 1'b1);
+    end
   end
   fault_code[d][n] = -1;
   clear_faults(die_mask(d));
+endtask
+
+// OVERCURRENT DURING A RE-SLOT
+// A follower's phase latches, and the leader's own phase latches while the
+// commit that removes the first is pending. The leader must write its entry
+// only after that commit's switch and then commit again, so the stack ends
+// with two phases fewer.
+task automatic run_fault_oc_pending();
+  bit ready, latched, agreed, found, second_found;
+  int d, leader, n_leader;
+  longint first_at, second_at, switch_at, switch_seen, missed_at;
+  frame_t frame, second;
+  fault_prepare(fault_amps, ready);
+  if (!ready) return;
+  d = fault_pick_follower();
+  leader = leader_die;
+  n_leader = P - 1;
+  stack_transient = 1'b1;
+
+  oc_latch(d, 0, latched, first_at);
+  if (!latched) return;
+  oc_entry_write(d, 0, OC_ABSENT, first_at - 2 * FRAME_CYCLES, "oc_entry_first", frame, found);
+  wait_frame(KVR_FT_ACTIVE, real'(frame.end_cycle), 8 * FRAME_CYCLES, frame, found);
+  check(found && frame.id[7:5] == 3'(die_index[leader]), "oc_first_commit",
+        found ? $sformatf("ACTIVE id 0x%02h payload 0x%06h", frame.id, frame.payload) : "none");
+
+  // second latch while the first commit is pending
+  oc_latch(leader, n_leader, latched, second_at);
+  if (!latched) return;
+  oc_wait_config(PHASES - 1, d, 0, 1'b0, longint'(OC_F_SPAN + 8) * FRAME_CYCLES, agreed,
+                 switch_seen, switch_at);
+  check(agreed && die_active[leader][n_leader], "oc_first_switch", $sformatf(
+        "N = %0d with the first phase out and the leader's phase still in its slot", PHASES - 1));
+
+  // the leader's write follows the first switch
+  oc_entry_write(leader, n_leader, OC_ABSENT, second_at, "oc_entry_second", second,
+                 second_found);
+  check(second_found && second.start_cycle >= switch_at, "oc_second_after_switch", $sformatf(
+        "TABLE frame from cycle %0d, first switch between cycles %0d and %0d", second.start_cycle,
+        switch_at, switch_seen));
+  oc_wait_config(PHASES - 2, leader, n_leader, 1'b0, longint'(OC_F_SPAN + 16) * FRAME_CYCLES,
+                 agreed, switch_at, missed_at);
+  check(agreed && !die_active[d][0], "oc_second_reslot", $sformatf(
+        "every die in RUN with N = %0d and both faulted phases inactive", PHASES - 2));
+  measure("oc_pending_latch_to_switch_frames", real'(switch_at - second_at) / FRAME_CYCLES,
+          2 * OC_F_SPAN + (OC_WRITE_CYCLES + FRAME_CYCLES - 1) / FRAME_CYCLES + 2);
+  stack_transient = 1'b0;
+  check_agreement(1'b1);
+  observe(40, 1'b1);
+  fault_code[d][0] = -1;
+  fault_code[leader][n_leader] = -1;
+  clear_faults(all_dies());
 endtask
 
 // RESET OF ONE DIE IN MID-TRAFFIC
@@ -717,6 +868,7 @@ task automatic run_fault_scenario(output bit handled);
     "fault_ov": run_fault_ov();
     "fault_uv": run_fault_uv();
     "fault_oc": run_fault_oc();
+    "fault_oc_pending": run_fault_oc_pending();
     "reset_mid_traffic": run_reset_mid_traffic();
     "fault_ov_commit": run_fault_ov_commit();
     "status_fields": run_status_fields();

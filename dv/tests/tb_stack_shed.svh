@@ -172,12 +172,13 @@
   // SHED ORDER MODEL
   // Live phases of the members are shed highest local index first, and among
   // equal local indices the leader's phase first, then the highest die index.
-  // The local index is the position among the die's table entries, which are
-  // its live phases at enumeration or join.
+  // The local index is the position among the die's present table entries,
+  // which are its live phases at enumeration or join less those whose OC
+  // fault has written the absent code.
   function automatic int shed_local_index(input int d, input int p);
     int k;
     k = 0;
-    for (int q = 0; q < p; q++) if (die_live[d][q]) k++;
+    for (int q = 0; q < p; q++) if (die_live[d][q] && !shed_removed[d][q]) k++;
     return k;
   endfunction
 
