@@ -95,7 +95,8 @@ module kvr_enum_fault #(
   end
 
   wire pending = ft_armed_s1 && |want && !ft_tx_req_q && (ft_hold_q == {HOLD_W{1'b0}});
-  wire tx_load = pending && tx_free_i && !rx_valid_i;
+  // The registered arming is a cycle old, so the load checks the die again.
+  wire tx_load = pending && run_active_i && !commit_busy_i && tx_free_i && !rx_valid_i;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -43,7 +43,17 @@ module kvr_enum_checker #(
     input logic enum_acquire_o,
     input logic run_act_valid_q,
     input logic [4:0] run_act_epoch_q,
-    input logic enum_commit_busy_o
+    input logic enum_commit_busy_o,
+    input logic start_tx_req,
+    input logic run_tx_req,
+    input logic join_tx_req,
+    input logic fault_tx_req,
+    input logic [PAYLOAD_W-1:0] fault_tx_payload,
+    input logic [FID_W-1:0] fault_tx_id,
+    input logic fault_tx_done,
+    input logic run_leader_q,
+    input logic run_entry_q,
+    input logic entry_commit
 );
   localparam [STATE_W-1:0] ST_LISTEN = 3'd0;
   localparam [STATE_W-1:0] ST_CONTEND = 3'd1;
@@ -61,6 +71,12 @@ module kvr_enum_checker #(
   localparam [FTYPE_W-1:0] FT_ACTIVE = 4'd15;
   localparam GO_BIT = 23;
 
+  // The stack testbench runs the clocks before its first reset, so checks
+  // start only after a reset has been seen.
+  bit reset_seen = 1'b0;
+  always @(posedge clk or negedge rst_n) if (rst_n === 1'b0) reset_seen <= 1'b1;
+  wire checking = reset_seen && (rst_n === 1'b1);
+
   wire other_delivered = rx_valid_i && !rx_own_i;
   wire switching = dpwm_frame_start_i && enum_cfg_switch_o;
   wire index_state = (enum_state_o == ST_RING) || (enum_state_o == ST_CHARGE) ||
@@ -70,13 +86,13 @@ module kvr_enum_checker #(
   // A request may only leave at tx_done or in the cycle another die's frame
   // is delivered, the one time our own frame cannot be on the line.
   property p_tx_held;
-    @(posedge clk) disable iff (!rst_n) tx_req_o && !tx_done_i && !other_delivered |=> tx_req_o;
+    @(posedge clk) disable iff (!checking) tx_req_o && !tx_done_i && !other_delivered |=> tx_req_o;
   endproperty
   assert property (p_tx_held)
   else $error("kvr_enum_checker: tx_req_o dropped while its frame could be on the line");
 
   property p_tx_stable;
-    @(posedge clk) disable iff (!rst_n) tx_req_o && !tx_done_i |=> !tx_req_o || ($stable(
+    @(posedge clk) disable iff (!checking) tx_req_o && !tx_done_i |=> !tx_req_o || ($stable(
         tx_type_o
     ) && $stable(
         tx_id_o
@@ -88,7 +104,7 @@ module kvr_enum_checker #(
   else $error("kvr_enum_checker: frame changed while tx_req_o was held");
 
   property p_ring_held;
-    @(posedge clk) disable iff (!rst_n) ring_tx_req_o && !ring_tx_done_i |=> ring_tx_req_o && $stable(
+    @(posedge clk) disable iff (!checking) ring_tx_req_o && !ring_tx_done_i |=> ring_tx_req_o && $stable(
         ring_tx_id_o
     ) && $stable(
         ring_tx_payload_o
@@ -99,19 +115,19 @@ module kvr_enum_checker #(
 
   // STATE ENCODING
   property p_leader_state;
-    @(posedge clk) disable iff (!rst_n) enum_leader_q |-> index_state;
+    @(posedge clk) disable iff (!checking) enum_leader_q |-> index_state;
   endproperty
   assert property (p_leader_state)
   else $error("kvr_enum_checker: leader flag outside RING, CHARGE, START and RUN");
 
   property p_start_leader;
-    @(posedge clk) disable iff (!rst_n) enum_state_o == ST_START |-> enum_leader_q;
+    @(posedge clk) disable iff (!checking) enum_state_o == ST_START |-> enum_leader_q;
   endproperty
   assert property (p_start_leader)
   else $error("kvr_enum_checker: START state without the leader flag");
 
   property p_no_skip_to_run;
-    @(posedge clk) disable iff (!rst_n) enum_state_o == ST_RUN && $past(
+    @(posedge clk) disable iff (!checking) enum_state_o == ST_RUN && $past(
         enum_state_o
     ) != ST_RUN |-> $past(
         enum_state_o
@@ -125,7 +141,7 @@ module kvr_enum_checker #(
   else $error("kvr_enum_checker: RUN entered from a state other than CHARGE, START or JOIN");
 
   property p_run_stays;
-    @(posedge clk) disable iff (!rst_n) enum_state_o == ST_RUN |=> enum_state_o == ST_RUN ||
+    @(posedge clk) disable iff (!checking) enum_state_o == ST_RUN |=> enum_state_o == ST_RUN ||
         enum_state_o == ST_JOIN;
   endproperty
   assert property (p_run_stays)
@@ -134,7 +150,7 @@ module kvr_enum_checker #(
   // A joiner leaves JOIN only for RUN, right after the switch into its
   // first configuration.
   property p_join_stays;
-    @(posedge clk) disable iff (!rst_n) enum_state_o == ST_JOIN ##1 enum_state_o != ST_JOIN |->
+    @(posedge clk) disable iff (!checking) enum_state_o == ST_JOIN ##1 enum_state_o != ST_JOIN |->
         enum_state_o == ST_RUN && ($past(
         switching, 1
     ) || $past(
@@ -145,33 +161,33 @@ module kvr_enum_checker #(
   else $error("kvr_enum_checker: JOIN left other than at a switch");
 
   property p_joining_state;
-    @(posedge clk) disable iff (!rst_n) (enum_joining_o || enum_acquire_o) |-> enum_state_o == ST_JOIN;
+    @(posedge clk) disable iff (!checking) (enum_joining_o || enum_acquire_o) |-> enum_state_o == ST_JOIN;
   endproperty
   assert property (p_joining_state)
   else $error("kvr_enum_checker: joining or acquire outside JOIN");
 
   // INDEX
   property p_index_state;
-    @(posedge clk) disable iff (!rst_n) enum_index_valid_o |-> index_state;
+    @(posedge clk) disable iff (!checking) enum_index_valid_o |-> index_state;
   endproperty
   assert property (p_index_state)
   else $error("kvr_enum_checker: index valid before RING");
 
   property p_index_range;
-    @(posedge clk) disable iff (!rst_n) enum_index_valid_o |-> enum_index_o < MAX_DIES;
+    @(posedge clk) disable iff (!checking) enum_index_valid_o |-> enum_index_o < MAX_DIES;
   endproperty
   assert property (p_index_range)
   else $error("kvr_enum_checker: index at or above MAX_DIES");
 
   // RUN AND ALIGN
   property p_run_state;
-    @(posedge clk) disable iff (!rst_n) enum_run_o == (enum_state_o == ST_RUN);
+    @(posedge clk) disable iff (!checking) enum_run_o == (enum_state_o == ST_RUN);
   endproperty
   assert property (p_run_state)
   else $error("kvr_enum_checker: enum_run_o outside RUN");
 
   property p_align_on_start;
-    @(posedge clk) disable iff (!rst_n) enum_frame_align_o |-> $past(
+    @(posedge clk) disable iff (!checking) enum_frame_align_o |-> $past(
         rx_valid_i && rx_type_i == FT_START
     );
   endproperty
@@ -192,7 +208,7 @@ module kvr_enum_checker #(
   end
 
   property p_one_align;
-    @(posedge clk) disable iff (!rst_n) aligns_since_start <= 1;
+    @(posedge clk) disable iff (!checking) aligns_since_start <= 1;
   endproperty
   assert property (p_one_align)
   else $error("kvr_enum_checker: more than one frame align for one START");
@@ -218,13 +234,13 @@ module kvr_enum_checker #(
   end
 
   property p_switch_go;
-    @(posedge clk) disable iff (!rst_n) switching |-> go_seen;
+    @(posedge clk) disable iff (!checking) switching |-> go_seen;
   endproperty
   assert property (p_switch_go)
   else $error("kvr_enum_checker: switch without a GO on the bus");
 
   property p_switch_frame;
-    @(posedge clk) disable iff (!rst_n) switching |=> enum_epoch_o == $past(
+    @(posedge clk) disable iff (!checking) switching |=> enum_epoch_o == $past(
         go_epoch
     ) && enum_frame_num_o[9:0] == {$past(
         go_frame
@@ -234,7 +250,7 @@ module kvr_enum_checker #(
   else $error("kvr_enum_checker: switch into another epoch or frame than the GO named");
 
   property p_epoch_only_at_switch;
-    @(posedge clk) disable iff (!rst_n) !$stable(
+    @(posedge clk) disable iff (!checking) !$stable(
         enum_epoch_o
     ) |-> $past(
         switching || hold_load
@@ -252,28 +268,28 @@ module kvr_enum_checker #(
   wire tx_load = tx_req_o && !tx_req_prev;
 
   property p_ack_with_active;
-    @(posedge clk) disable iff (!rst_n) tx_load && tx_type_o == FT_ACK |->
+    @(posedge clk) disable iff (!checking) tx_load && tx_type_o == FT_ACK |->
         run_act_valid_q && run_act_epoch_q == tx_payload_o[23:19];
   endproperty
   assert property (p_ack_with_active)
   else $error("kvr_enum_checker: ACK without the ACTIVE of that epoch");
 
   property p_grant_by_leader;
-    @(posedge clk) disable iff (!rst_n) tx_load && tx_type_o == FT_GRANT |-> enum_leader_o;
+    @(posedge clk) disable iff (!checking) tx_load && tx_type_o == FT_GRANT |-> enum_leader_o;
   endproperty
   assert property (p_grant_by_leader)
   else $error("kvr_enum_checker: GRANT requested by a die that does not lead");
 
   property p_active_in_commit;
-    @(posedge clk) disable iff (!rst_n) tx_load && tx_type_o == FT_ACTIVE |-> enum_commit_busy_o;
+    @(posedge clk) disable iff (!checking) tx_load && tx_type_o == FT_ACTIVE |-> enum_commit_busy_o;
   endproperty
   assert property (p_active_in_commit)
   else $error("kvr_enum_checker: ACTIVE requested outside a commit");
 
-  cover property (@(posedge clk) disable iff (!rst_n) enum_state_o == ST_JOIN ##1 enum_state_o == ST_RUN);
+  cover property (@(posedge clk) disable iff (!checking) enum_state_o == ST_JOIN ##1 enum_state_o == ST_RUN);
 
   property p_epoch_step;
-    @(posedge clk) disable iff (!rst_n) enum_cfg_start_o && enum_leader_o |->
+    @(posedge clk) disable iff (!checking) enum_cfg_start_o && enum_leader_o |->
         run_held_epoch_q == $past(
         run_top_q
     ) + 5'd1;
@@ -297,7 +313,7 @@ module kvr_enum_checker #(
   end
 
   property p_lead_after_window;
-    @(posedge clk) disable iff (!rst_n) enum_run_o && $past(
+    @(posedge clk) disable iff (!checking) enum_run_o && $past(
         enum_run_o
     ) && enum_leader_o && !$past(
         enum_leader_o
@@ -310,23 +326,63 @@ module kvr_enum_checker #(
   assert property (p_lead_after_window)
   else $error("kvr_enum_checker: leadership taken outside a claim window");
 
-  cover property (@(posedge clk) disable iff (!rst_n) switching);
-  cover property (@(posedge clk) disable iff (!rst_n) enum_run_o && $fell(enum_leader_o));
+  cover property (@(posedge clk) disable iff (!checking) switching);
+  cover property (@(posedge clk) disable iff (!checking) enum_run_o && $fell(enum_leader_o));
+
+  // OC FAULT ENTRY WRITES
+  // The four frame registers of the unit never hold a frame at once, an
+  // entry write is never withdrawn, and it starts only with no pending
+  // configuration at the die.
+  a_one_register :
+  assert property (@(posedge clk) disable iff (!checking) $onehot0(
+      {start_tx_req, run_tx_req, join_tx_req, fault_tx_req}
+  ))
+  else $error("kvr_enum_checker: two frame registers hold a frame at once");
+
+  a_entry_held :
+  assert property (@(posedge clk) disable iff (!checking) fault_tx_req && !fault_tx_done |=>
+      fault_tx_req && $stable(
+      fault_tx_payload
+  ) && $stable(
+      fault_tx_id
+  ))
+  else $error("kvr_enum_checker: entry write changed or withdrawn before tx_done");
+
+  a_entry_not_pending :
+  assert property (@(posedge clk) disable iff (!checking) $rose(
+      fault_tx_req
+  ) |-> $past(
+      !enum_commit_busy_o && enum_run_o
+  ))
+  else $error("kvr_enum_checker: entry write started with a pending configuration or outside RUN");
+
+  a_entry_format :
+  assert property (@(posedge clk) disable iff (!checking) fault_tx_req |-> !fault_tx_payload[0] &&
+      (fault_tx_id[7:5] == enum_index_o))
+  else $error("kvr_enum_checker: entry write with the last bit set or another index");
+
+  a_entry_commit_leader :
+  assert property (@(posedge clk) disable iff (!checking) entry_commit |-> run_leader_q &&
+      run_entry_q ##1 enum_cfg_start_o)
+  else $error("kvr_enum_checker: entry commit outside a leader with an entry write waiting");
+
+  cover property (@(posedge clk) disable iff (!checking) fault_tx_done);
+  cover property (@(posedge clk) disable iff (!checking) entry_commit);
 
   // COVERAGE
-  cover property (@(posedge clk) disable iff (!rst_n) enum_state_o == ST_FOLLOW);
-  cover property (@(posedge clk) disable iff (!rst_n) enum_state_o == ST_JOIN);
-  cover property (@(posedge clk) disable iff (!rst_n) tx_req_o && other_delivered ##1 !tx_req_o);
+  cover property (@(posedge clk) disable iff (!checking) enum_state_o == ST_FOLLOW);
+  cover property (@(posedge clk) disable iff (!checking) enum_state_o == ST_JOIN);
+  cover property (@(posedge clk) disable iff (!checking) tx_req_o && other_delivered ##1 !tx_req_o);
 
   // KNOWN FRAMES
   a_tx_known :
-  assert property (@(posedge clk) disable iff (!rst_n) tx_req_o |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!checking) tx_req_o |-> !$isunknown(
       {tx_type_o, tx_id_o, tx_payload_o}
   ))
   else $error("enumeration requests a frame with unknown bits");
 
   a_ring_tx_known :
-  assert property (@(posedge clk) disable iff (!rst_n) ring_tx_req_o |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!checking) ring_tx_req_o |-> !$isunknown(
       {ring_tx_id_o, ring_tx_payload_o}
   ))
   else $error("enumeration requests a token with unknown bits");
@@ -372,5 +428,15 @@ bind kvr_enum kvr_enum_checker #(
     .enum_acquire_o    (enum_acquire_o),
     .run_act_valid_q   (u_run.run_act_valid_q),
     .run_act_epoch_q   (u_run.run_act_epoch_q),
-    .enum_commit_busy_o(enum_commit_busy_o)
+    .enum_commit_busy_o(enum_commit_busy_o),
+    .start_tx_req      (start_tx_req),
+    .run_tx_req        (run_tx_req),
+    .join_tx_req       (join_tx_req),
+    .fault_tx_req      (fault_tx_req),
+    .fault_tx_payload  (fault_tx_payload),
+    .fault_tx_id       (fault_tx_id),
+    .fault_tx_done     (fault_tx_done),
+    .run_leader_q      (u_run.run_leader_q),
+    .run_entry_q       (u_run.run_entry_q),
+    .entry_commit      (u_run.commit_begin && u_run.entry_due)
 );

@@ -10,4 +10,5 @@ dv/bfm/kvr_apb_bfm.sv
 dv/bfm/kvr_frame_decoder.sv
 dv/checkers/kvr_pwm_checker.sv
 dv/checkers/kvr_frame_checker.sv
+dv/checkers/kvr_enum_checker.sv
 dv/tests/tb_stack.sv
