@@ -4,13 +4,14 @@ Enumeration and die state
 The enumeration unit (``kvr_enum``) owns the die state. It takes a die from
 reset to RUN by the start-up rules of the bus protocol: contention on the
 bus, one token round on the ring, announcements, ENUM, charging and START.
-``kvr_enum`` is the unit's top and holds three modules along the protocol's
+``kvr_enum`` is the unit's top and holds four modules along the protocol's
 own boundaries. ``kvr_enum_start`` takes the die from reset to RUN or JOIN and
 holds the entropy pool (``kvr_enum_entropy``). ``kvr_enum_run`` holds the
 frame number and everything that happens in RUN, including the pending
 configuration of a joiner. ``kvr_enum_join`` holds both sides of join, the
 joiner's and the leader's, and the table layout that the leader grants
-from.
+from. ``kvr_enum_fault`` writes the table entries of phases whose OC fault
+latches or is cleared in RUN (see Faulted phases).
 
 Die states
 ----------
@@ -193,7 +194,8 @@ and ``prot_phase_fault_i`` is low. The mask is sampled when the die takes
 the token or becomes the starter, and is cleared when it follows another
 tag, joins or times out. Live phases take consecutive global numbers in
 local index order from ``enum_first_phase_o``. Before RING and in JOIN the
-live mask is 0, so every phase is tri-stated.
+live mask is 0, so every phase is tri-stated. An OC fault that latches later
+leaves the mask as it is (see Faulted phases).
 
 Run
 ---
@@ -239,8 +241,9 @@ Configuration commits
 ~~~~~~~~~~~~~~~~~~~~~
 
 The leader starts a commit when a member's count reaches 4, when a commit
-of its own still lacks an ACK 544 frames before F, and when it hears SHARE
-from a member with an older epoch (a member that missed a GO). It starts
+of its own still lacks an ACK 544 frames before F, when it hears SHARE
+from a member with an older epoch (a member that missed a GO), and after a
+table entry write (see Faulted phases). It starts
 none while it holds a CONFIG of another leader or its own GO.
 
 #. The leader takes the next epoch after every epoch it has used or heard,
@@ -316,8 +319,9 @@ enum_join_add_o       one-cycle pulse with ``enum_join_index_o`` and
 The commit inputs are ``seq_phases_i`` (M, with ``seq_done_i``),
 ``seq_next_phases_i`` (N of the pending configuration, read at the switch),
 ``seq_table_sum_i`` (8-bit checksum of the sequencer's table),
-``seq_table_sent_i`` (pulse after the last TABLE frame) and
-``share_interval_i``. Shedding takes ``share_shed_req_i``,
+``seq_table_sent_i`` (pulse after the last TABLE frame),
+``seq_local_charge_i`` (table entry of each live local phase, 18 bits a
+phase) and ``share_interval_i``. Shedding takes ``share_shed_req_i``,
 ``share_shed_count_i`` and ``vloop_ontime_i``, and join takes
 ``lock_locked_i``.
 
@@ -342,7 +346,8 @@ stops leading. A pulse while ``enum_commit_busy_o`` is high is ignored.
 =========================  ====================================================
 commit                     A
 =========================  ====================================================
-drop, join, joiner voided  0, every live phase of the members on
+drop, join, joiner voided,  0, every live phase of the members on
+table entry write
 shed                       ``share_shed_count_i``
 replacing our own commit   A of the commit replaced
 recommit on an old epoch   A in force
@@ -406,7 +411,97 @@ Every die keeps the first global phase of each index that owns entries, so
 a new leader grants from the same layout. It learns them from the ANNOUNCE
 frames of the tag it follows (FOLLOW to START, cleared when the tag changes)
 and from every TABLE pass it takes, where entry 0 starts a new pass and the
-last entry gives the table length.
+last entry gives the table length. Only a joiner holding a grant starts its
+layout again at entry 0, because a running die also takes the single entry
+writes of faulted phases, and no entry of a running stack changes owner.
+
+Faulted phases
+--------------
+
+A phase whose OC fault latches in RUN leaves the stack as a dropped die
+does, through the charge-time table and a commit. The die keeps its live
+mask, because the sequencer numbers the die's global phases from it. The
+table entry of the phase is written with the absent code instead, which
+gives it no slot in the next configuration, on every die alike.
+
+* For each live local phase, ``kvr_enum_fault`` compares
+  ``prot_phase_fault_i`` with the phase's table entry
+  (``seq_local_charge_i``). A faulted phase whose entry holds a charge time
+  is written absent. A phase whose fault is clear, whose entry holds the
+  absent code and which had a charge time in RUN before, is written back
+  with that time. The die keeps the last present entry of each live phase
+  for this.
+* The die writes the entry itself with a TABLE frame on its enumeration
+  port. The id is ``{index, epoch}``, and the payload holds g, the time or
+  the absent code, and a clear last bit. g is ``enum_first_phase_o`` plus
+  the live phases below the phase on its own die.
+* It writes one entry a frame, lowest local index first, only in RUN with
+  ``seq_done_i`` high and only while it holds no pending configuration
+  (``enum_commit_busy_o`` low). After each write it waits 4,095 cycles,
+  which covers the update of its own entry.
+* Every die in RUN or holding a grant writes the entry when the frame is
+  delivered, the sender included, so every table and checksum changes alike.
+  A pending computation starts again on the new table (see the sequencer
+  specification, Table transfer).
+* The leader takes every TABLE frame delivered from another die, and its own
+  entry write, as an entry write. 64 cycles later, once the checksum holds
+  the entry, and once no commit of its own is in progress, it starts a
+  commit with the members in force and A = 0. N of that commit is one lower
+  for a removed phase and one higher for a phase written back, and the
+  stack re-slots at its F.
+
+The share unit's live count drops the phase at the latch, because
+``kvr_top`` feeds it the present live phases without the faulted ones.
+Until the switch the phase keeps its slot in force and is tri-stated by
+the protection unit, so the slot stays empty for that time.
+
+We chose to put a phase back when software clears its OC bit (FAULT is
+write-one-to-clear). The other fault bits let the phases switch again as
+soon as they are cleared, so software that clears an OC bit expects the
+phase back too. A die reset would take the die's other phases out of the
+stack for a drop and an add commit, and its rejoin keeps the absent entry
+(see Rules not built yet). The cleared phase stays tri-stated, without a
+slot, until the switch of the commit that adds it.
+
+Special cases:
+
+* A latch while the die holds a pending configuration waits for the switch,
+  or for the end of that configuration without GO. The write follows, and
+  the leader commits again.
+* The leader may start a commit just as a member writes, before the member
+  holds its CONFIG. ACTIVE goes ahead of CONFIG, and CONFIG wins the bus
+  against TABLE (type 1 against 13). Either the write is delivered first,
+  and the CONFIG, loaded a frame later, carries the new checksum, or the
+  CONFIG is delivered first and the write restarts every pending
+  computation. Either way the dies switch into the same slots, and the
+  leader commits once more.
+* The leader's own phase is handled the same way. Its own write starts its
+  commit.
+* A latch on the last active phase of a die in a shed configuration brings
+  back every live phase, because the commit has A = 0, and the share unit
+  sheds again from there. A die whose every phase has faulted stays a
+  member with no present phase, sends heartbeats and can lead.
+* A phase absent at charging, or latched before RUN, has no saved time and
+  is never written back.
+
+The time from the latch to the commit's F, when no frame is lost and no
+other commit replaces the one started, is as follows. A commit's F lies 672
+to 679 frames after its start, the TABLE frame lasts 1,152 cycles at the
+reset bit time, and the request rises 2 cycles after the latch.
+
+=======================================  ====================================
+case                                     latch to F
+=======================================  ====================================
+no commit pending at the die or leader   679 frames + 1,218 cycles + bus wait
+commit pending at the die or leader      1,358 frames + 1,218 cycles + bus
+                                         wait
+second phase of a die within 4,095       as above + 4,095 cycles
+cycles of its first write
+=======================================  ====================================
+
+The bus wait is the time the TABLE frame loses arbitration, which it does to
+every other frame type. ``stack_fault_oc_reslot`` and
+``stack_fault_oc_pending`` measure the first two rows.
 
 Rules not built yet
 -------------------
@@ -415,12 +510,11 @@ Rules not built yet
   stays off until the leader commits again, and nothing makes the leader
   commit for it.
 * SYNC mode changes, which will start commits of their own.
-* A phase whose OC fault latches (``prot_phase_fault_i``) after the die took
-  its live mask stays in the live mask and the active set. It is not handled
-  like a dropout yet.
 * A die that rejoins at an index that owns entries is assumed to have the
   same live phases as the entries. A different die with another live count
-  at that index would be granted the old entries.
+  at that index would be granted the old entries. A die reset loses its
+  saved charge times, so a phase written absent stays out after the rejoin
+  until the next start-up.
 * Join needs a non-zero ``SHARE_INTERVAL``, because its waits are counted in
   it.
 * A follower whose leader is lost during charging waits up to the charge
@@ -452,7 +546,10 @@ expected results come from a reference
 in the testbench that follows the rules above: the starter is the sender of
 the first CLAIM, indices follow the ring from it, and the ring ends at the
 first die whose RIN is stuck. ``kvr_enum_checker`` is bound to every
-instance.
+instance. The sequencer stand-in reports every local entry as absent, so
+``kvr_enum_fault`` writes no entry in these tests. Faulted phases are tested
+at the top level (``tb_stack``), where ``kvr_enum_checker`` is bound to the
+unit of every die as well.
 
 ==================  =========================================================
 test                stimulus and expected result
@@ -524,7 +621,30 @@ the end of a claim window with no lower LEADER_CLAIM heard. It also asserts
 that every ACK is requested while the die holds the ACTIVE of the epoch
 acknowledged, that only a leader requests GRANT, that ACTIVE is requested
 only in a commit, that ``enum_acquire_o`` and ``enum_joining_o`` are high
-only in JOIN, and that JOIN is left only for RUN at a switch.
+only in JOIN, and that JOIN is left only for RUN at a switch. For
+faulted phases it asserts that the unit's four frame registers never hold a
+frame at once, that an entry write is held unchanged until ``tx_done_i``,
+that it starts only in RUN with no pending configuration, that it carries
+the die's index and a clear last bit, and that an entry commit starts only
+at a leader with a write waiting.
+
+==========================  =================================================
+top-level test              stimulus and expected result
+==========================  =================================================
+stack_fault_oc_reslot       a follower's phase latches OC, the TABLE frame
+                            writes the absent code at its global phase, and
+                            every die runs with N one lower and the phase
+                            out, within the first row of the table above
+stack_fault_oc_readd        as above, then the fault is cleared, the TABLE
+                            frame carries the phase's measured charge time,
+                            and N and the phase's turn-ons come back
+stack_fault_oc_pending      the leader's own phase latches while the commit
+                            that removes a follower's phase is pending, its
+                            write starts after that switch, and a second
+                            commit leaves N two lower
+stack_shed_oc,              a follower's phase latches OC in a stack that
+sweep_shed_oc_d4p2          sheds, and the commit that removes it has A = 0
+==========================  =================================================
 
 In P3 the testbench drops the first LEADER_CLAIM of index 1 at index 2. In
 P5 the LEADER_CLAIM and CONFIG frames of index 1 are lost at index 2 until

@@ -26,7 +26,10 @@ Overcurrent
 * When the count reaches ``oc_count_i`` (a count of 0 acts as 1), the phase
   fault is latched in the cycle after that frame start, on
   ``prot_phase_fault_o`` and in FAULT bit n, and the count restarts. The
-  enumeration unit then drops the phase as if its stage were absent.
+  phase is tri-stated from that cycle. In RUN the enumeration unit then
+  writes its table entry absent and the leader commits without it, and
+  clearing the bit brings it back by a commit (see the enumeration
+  specification, Faulted phases).
 * ``prot_cut_start_o`` is high for one cycle with every rise of a cut, on
   any phase. Cuts that rise on several phases in one cycle give one pulse.
   The register file counts these pulses (STACK_EVENTS.OC_CUTS).
@@ -94,7 +97,10 @@ from the first cycle after reset.
   configuration switch changes none of them. A phase that is shed at the
   switch stops switching, has no OC event in its next frame and restarts its
   count from 0. A phase whose fault latches in RUN stays in its slot,
-  tri-stated, until a later configuration leaves it out. UV stays armed
+  tri-stated, until the switch of the commit that the enumeration unit
+  starts for it, and a latch during a pending commit is removed by the
+  commit after it. A latched phase has no OC event, so its count stays at 0
+  until the bit is cleared and the phase switches again. UV stays armed
   through a switch as long as the loop regulates.
 
 Reset
