@@ -346,8 +346,8 @@ stops leading. A pulse while ``enum_commit_busy_o`` is high is ignored.
 =========================  ====================================================
 commit                     A
 =========================  ====================================================
-drop, join, joiner voided,  0, every live phase of the members on
-table entry write
+drop, join, joiner voided  0, every live phase of the members on
+table entry write          0, every live phase of the members on
 shed                       ``share_shed_count_i``
 replacing our own commit   A of the commit replaced
 recommit on an old epoch   A in force
