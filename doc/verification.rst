@@ -17,26 +17,35 @@ Models
 =====================  ========================================================
 model                  behaviour
 =====================  ========================================================
-``kvr_line_model``     wired-AND of N pull outputs, transport delay of 10 ns,
-                       glitch injection after the delay
+``kvr_line_model``     wired-AND of N pull outputs, transport delay of 10 ns
+                       (``DELAY_NS``), glitch injection after the delay
 ``kvr_stage_model``    PWM 00 both switches off, 01 low side, 10 high side,
                        11 counted as an error with both switches off; a
-                       current sample every 32 cycles, or code 1023 when
-                       absent
-``kvr_plant``          one inductor per phase with DCR, body diodes when both
-                       switches are off, shared capacitor with ESR, resistive
-                       load and a current sink with optional slew, integrated
-                       at every clock period (2.353 ns) by semi-implicit Euler
-``kvr_adc_model``      ``verr = sat9(round((VREF - vout) / LSB))``, one sample
-                       every 16 cycles at a random phase, with injection of a
-                       chosen value in place of the next sample
+                       current sample every 32 cycles at a random phase,
+                       clamped to 0 to 1022, code 1023 when absent, or a code
+                       forced by the testbench
+``kvr_plant``          one inductor per phase with DCR, each settable,
+                       body diodes when both switches are off, shared
+                       capacitor with ESR, resistive load and a current sink
+                       with optional slew, integrated at every clock period
+                       (2.353 ns) by semi-implicit Euler
+``kvr_adc_model``      ``verr = sat9(round((VREF - vout + offset) / LSB))``,
+                       one sample every 16 cycles at a random phase, with a
+                       settable offset and injection of a chosen value in
+                       place of the next sample
 ``kvr_apb_bfm``        APB3 write, read, read-check and a held request for
-                       checks in reset; an access can start in a chosen cycle
-``kvr_frame_encoder``  Manchester frames of the link format, with code
-                       violations and CRC errors on request
+                       checks in reset; an access can start in a chosen cycle,
+                       and one without PREADY in 256 cycles fails
+``kvr_frame_encoder``  Manchester frames of the link format, with a code
+                       violation at a chosen bit, a flipped CRC or an error
+                       flag of a chosen length on request
 ``kvr_frame_decoder``  bit-level receiver written from the link
-                       specification; it reports every frame with its fields,
-                       CRC result and error flag
+                       specification, for DATA or the ring (``RING``); it
+                       reports every frame with its fields, CRC result and
+                       error flag
+``kvr_frame_pkg``      frame record, CRC-8 (polynomial 0x07, preset 0xFF) and
+                       frame type names shared by the encoder, decoder and
+                       testbenches
 =====================  ========================================================
 
 The plant and ADC values are chosen for a 0.7 V rail.
@@ -461,36 +470,54 @@ phase loop carries the rest.
 Planned stack tests
 -------------------
 
-These cases come from the design review and from the protocol models. Each
-becomes a directed multi-die test with the stack work, and none has been run
-on the RTL yet.
+These cases come from the design review and from the protocol models. The
+table gives the tests that run each of them today. "CI" is a line in
+``dv/tests/*.list`` (``make test``), "sweep" a line in
+``dv/tests/sweep/*.list`` (``make sweep``, not in CI). A test listed in
+``dv/tests/known_failures.txt`` is marked (KF).
 
-=====================================  ==================================================
-case                                   expected outcome
-=====================================  ==================================================
-start-up of 2, 4 and 8 dies from one   one starter, unique indices, one leader
-reset, distinct clock offsets
-glitch in the error window during a    every die applies the commit, or none does
-commit
-phase absent during charging at        every die holds the same table and permutation
-+200 and -200 ppm
-load step at frame offsets F-4 to F+4  agreement on N and a bijective permutation, no
-around a shed commit                   two phases in one slot
-leader reset at the minimum active     output inside the UV limit, a new leader commits
-count under load
-lock at 50, 200, 314 and 400 ppm       every turn-on within 3 counts of its slot
-re-slots 16 to 32 and 32 to 16         no slot collision and no orphan phase
-ADC offsets of plus and minus 1 LSB    current difference between dies bounded
-simultaneous starts at the minimum     one frame delivered per round
-and default bit times, 2 to 8 dies
-ordering target on the RTL, 50 draws   within 1.1 of the best, never worse than natural
-load step from 2 of 32 active phases   the woken phases keep regulating through the
+=====================================  ==================================================  =================================================
+case                                   expected outcome                                    tests
+=====================================  ==================================================  =================================================
+start-up of 2, 4 and 8 dies from one   one starter, unique indices, one leader             CI: ``stack_startup_d2``, ``_d4``, ``_d8``;
+reset, distinct clock offsets                                                              sweep: ``sweep_startup_*`` (1 to 8 dies)
+glitch in the error window during a    every die applies the commit, or none does          CI: ``stack_commit_glitch``; sweep:
+commit                                                                                     ``sweep_commit_glitch_0`` to ``_4``
+phase absent during charging at        every die holds the same table and permutation      CI: ``stack_absent_phase`` with drawn offsets
++200 and -200 ppm                                                                          within +/-200 ppm; sweep:
+                                                                                           ``sweep_absent_phase_*``; the two corners are
+                                                                                           not set
+load step at frame offsets F-4 to F+4  agreement on N and a bijective permutation, no      CI: ``stack_shed_step_at_f`` (KF); sweep:
+around a shed commit                   two phases in one slot                              ``sweep_shed_step_before1`` to ``4``,
+                                                                                           ``_after1`` to ``4`` (KF, not run)
+leader reset at the minimum active     output inside the UV limit, a new leader commits    CI: ``stack_shed_leader_reset`` (KF); sweep:
+count under load                                                                           ``sweep_shed_leader_reset_d8`` (KF, not run)
+lock at 50, 200, 314 and 400 ppm       every turn-on within 3 counts of its slot           CI: ``stack_slots_400ppm``; sweep:
+                                                                                           ``sweep_slots_50ppm`` to ``_400ppm``
+re-slots 16 to 32 and 32 to 16         no slot collision and no orphan phase               not written; ``sweep_shed_ramp_d8p4`` changes A
+                                                                                           from 32 to 8 and back at a fixed N (KF, not run)
+ADC offsets of plus and minus 1 LSB    current difference between dies bounded             CI: ``stack_share_offsets_d2`` (KF),
+                                                                                           ``stack_share_accuracy`` (KF); sweep:
+                                                                                           ``sweep_share_offsets_*`` (KF)
+simultaneous starts at the minimum     one frame delivered per round                       CI: ``stack_simultaneous_d8``; sweep:
+and default bit times, 2 to 8 dies                                                         ``sweep_simultaneous_d2`` to ``_d8``, ``_5ns_b16``
+                                                                                           and ``_b24``
+ordering target on the RTL, 50 draws   within 1.1 of the best, never worse than natural    CI: ``seq_order_sweep`` (150 draws); sweep:
+                                                                                           ``seq_sweep_order_201`` to ``204``
+load step from 2 of 32 active phases   the woken phases keep regulating through the        not written; ``shed_step`` runs on 2 and 4 dies
                                        full-set activation
-SYNC line failed, DATA healthy         the stack stays complete and runs in fallback
-die rejoins with a stale table         no commit until its checksum matches
-die with DATA open, SYNC working       the die tri-states before the commit that drops it
-protocol counterexamples P1 to P10     as listed in the protocol section
-=====================================  ==================================================
+SYNC line failed, DATA healthy         the stack stays complete and runs in fallback       CI: ``stack_sync_stuck_low``, ``stack_sync_open``;
+                                                                                           sweep: ``sweep_sync_*`` (KF)
+die rejoins with a stale table         no commit until its checksum matches                CI: ``enum_checksum`` (unit); not written on the
+                                                                                           stack
+die with DATA open, SYNC working       the die tri-states before the commit that drops it  CI: ``stack_data_open``, ``enum_p9``; sweep:
+                                                                                           ``sweep_data_open_*``
+protocol cases P1 to P5, P8, P9        as listed in the protocol section                   CI: ``enum_p1`` to ``enum_p5``,
+                                                                                           ``enum_join_go_lost`` (P8), ``enum_p9``
+protocol case P10                      as listed in the protocol section                   CI: ``stack_sync_open`` (no LEADER_CLAIM, leader
+                                                                                           kept)
+protocol cases P6, P7, P11 to P15      as listed in the protocol section                   not written
+=====================================  ==================================================  =================================================
 
 Coverage
 --------
