@@ -52,7 +52,7 @@ elab:
 	@tail -n 3 $(BUILD)/elab/elab.log
 
 model:
-	$(MAKE) -C model
+	$(MAKE) -C model -j 2
 
 # COVERAGE, line and branch in Verilator with the checkers' cover points, from make test's runs
 coverage: $(TEST_RESULTS)

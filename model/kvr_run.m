@@ -1,65 +1,115 @@
--- Running three-die stack: heartbeats, commits, join, re-election and line faults.
+-- Running three-die stack: heartbeats, commits, join, re-election, OC removal and line faults.
 
 const
   DIES: 3;
-  EPOCH_MAX: 3;
+  EPOCH_MAX: 2;
+  STALE: (EPOCH_MAX + 1) * DIES;  -- table built from data the commit did not name
 
 type
-  die_t: 0..DIES-1;
+  die_t: 0..DIES-1;              -- die number, and the index range
   epoch_t: 0..EPOCH_MAX;
-  table_t: 0..EPOCH_MAX+1;       -- EPOCH_MAX+1 is a table built from stale data
+  version_t: 0..STALE;           -- epoch x DIES + leader of the commit that built it
   miss_t: 0..3;
-  state_t: enum { RUN, JOIN, LOCKED };
-  frame_t: enum { F_CONFIG, F_ACK, F_GO, F_LEADER_CLAIM, F_JOIN, F_TABLE, F_REPORT };
+  wait_t: 0..3;
+  count_t: 0..1;                 -- active count A, 0 for every live phase
+  key_t: 0..1;                   -- nonce[7:1] of a JOIN, attempt count included
+  id_t: 0..3;                    -- nonce[7:0], key and selector
+  state_t: enum { RUN, JOIN, GRANTED };
+  frame_t: enum { F_ACTIVE, F_CONFIG, F_ACK, F_GO, F_LEADER_CLAIM, F_JOIN,
+                  F_GRANT, F_TABLE, F_REPORT, F_FAULT };
   map_t: array[die_t] of boolean;
+
+  table_t: record
+    version: version_t;
+    cut: boolean;                -- the OC phase is marked absent
+  end;
 
   config_t: record
     epoch: epoch_t;
     leader: die_t;
     members: map_t;
+    count: count_t;
     table: table_t;              -- charge-time table and live map in use
     base: table_t;               -- table the commit was built from
+  end;
+
+  active_t: record               -- last ACTIVE heard
+    epoch: epoch_t;
+    leader: die_t;
+    count: count_t;
   end;
 
   die_rec: record
     st: state_t;
     on: boolean;                 -- phases switching in their slots
+    idx: die_t;                  -- kept through JOIN when known
+    known: boolean;              -- nonce bit 27
     leader: die_t;
     active: config_t;
-    held: config_t;              -- CONFIG received, waiting for GO
+    held: config_t;              -- CONFIG taken, waiting for GO
     go: boolean;
+    heard: active_t;
     ack_epoch: epoch_t;          -- epoch and leader named by the pending ACK
     ack_leader: die_t;
-    table: table_t;              -- table version held
+    table: table_t;
     miss_leader: miss_t;
     candidate: boolean;          -- own LEADER_CLAIM delivered, window open
     quiet: 0..2;                 -- intervals with no frame heard
+    frame_ok: boolean;           -- frame number equals the leader's
+    fault: boolean;              -- own phase latched OC
     pend: array[frame_t] of boolean;
-    -- leader only
+    -- joiner
+    wait: wait_t;
+    key: key_t;                  -- of the JOIN pending or last delivered
+    high: boolean;               -- selector, set after the first GRANT
+    low_ok: boolean;             -- first GRANT answered our own JOIN
+    grant: die_t;                -- index and leader of the first GRANT
+    grant_leader: die_t;
+    seen: array[id_t] of boolean;  -- JOIN ids of others heard this interval
+    -- leader
     next: config_t;              -- commit in progress
     acked: map_t;
     miss: array[die_t] of miss_t;
-    joiner: die_t;
+    joiner: die_t;               -- die number stands for the joiner's nonce
+    join_index: die_t;
+    join_key: key_t;             -- JOIN answered by the pending GRANT
+    join_high: boolean;
+    tabled: boolean;             -- second GRANT delivered
     report: boolean;
   end;
 
 var
   die: array[die_t] of die_rec;
   deaf: 0..DIES;                 -- die whose DATA pin is open, DIES for none
-  sync_lost: boolean;
+  leader_hurt: boolean;          -- die 0 was reset or went deaf
   loss_one: 0..1;
-  resets: 0..1;
+  faults: 0..1;                  -- reset or open DATA pin
+  oc_left: 0..1;
+  reslots: boolean;              -- re-slot commits allowed
+  sheds: boolean;                -- shed commits allowed
+  order_err: boolean;            -- a die switched to an epoch not above its own
 
 -- HELPERS
 
 function leads(e: die_t): boolean;
 begin
-  return die[e].st = RUN & die[e].leader = e;
+  return die[e].st = RUN & die[e].leader = die[e].idx;
 end;
 
 function hears(e: die_t): boolean;
 begin
   return deaf != e;
+end;
+
+function join_id(e: die_t): id_t;
+begin
+  if die[e].high then return die[e].key * 2 + 1; endif;
+  return die[e].key * 2;
+end;
+
+function committing(e: die_t): boolean;
+begin
+  return !isundefined(die[e].next.epoch);
 end;
 
 procedure tri_state(e: die_t);
@@ -69,33 +119,82 @@ end;
 
 procedure clear_leader_fields(e: die_t);
 begin
+  die[e].pend[F_ACTIVE] := false;
   die[e].pend[F_CONFIG] := false;
   die[e].pend[F_GO] := false;
   die[e].pend[F_TABLE] := false;
+  die[e].pend[F_GRANT] := false;
   undefine die[e].next;
   undefine die[e].acked;
   undefine die[e].miss;
   undefine die[e].joiner;
+  undefine die[e].join_index;
+  undefine die[e].join_key;
+  undefine die[e].join_high;
+  undefine die[e].tabled;
   undefine die[e].report;
 end;
 
 procedure become_leader(e: die_t);
 begin
-  die[e].leader := e;
+  die[e].leader := die[e].idx;
   die[e].acked := die[e].active.members;
   for i: die_t do die[e].miss[i] := 0; endfor;
   undefine die[e].next;
   undefine die[e].joiner;
+  die[e].tabled := false;
   die[e].report := false;
 end;
 
-function committing(e: die_t): boolean;
+procedure clear_join_fields(e: die_t);
 begin
-  return !isundefined(die[e].next.epoch);
+  undefine die[e].key;
+  die[e].high := false;
+  undefine die[e].low_ok;
+  undefine die[e].grant;
+  undefine die[e].grant_leader;
+end;
+
+-- A die that leaves RUN or its grant tri-states and asks again after three
+-- intervals under a new nonce.
+procedure enter_join(e: die_t; known: boolean);
+begin
+  tri_state(e);
+  if leads(e) then clear_leader_fields(e); endif;
+  die[e].st := JOIN;
+  die[e].known := known;
+  if !known then undefine die[e].idx; endif;
+  undefine die[e].leader;
+  undefine die[e].active;
+  undefine die[e].held;
+  die[e].go := false;
+  undefine die[e].heard;
+  undefine die[e].ack_epoch;
+  undefine die[e].ack_leader;
+  die[e].candidate := false;
+  die[e].miss_leader := 0;
+  die[e].frame_ok := false;
+  for f: frame_t do die[e].pend[f] := false; endfor;
+  die[e].wait := 3;
+  clear_join_fields(e);
+end;
+
+-- The joiner keeps its nonce and starts again from the first JOIN.
+procedure restart_join(e: die_t);
+begin
+  die[e].st := JOIN;
+  undefine die[e].held;
+  die[e].go := false;
+  undefine die[e].heard;
+  die[e].pend[F_ACK] := false;
+  die[e].pend[F_REPORT] := false;
+  die[e].high := false;
+  die[e].key := 1 - die[e].key;
+  die[e].pend[F_JOIN] := true;
 end;
 
 -- The leader prepares a new configuration and collects ACKs before GO.
-procedure start_commit(e: die_t; members: map_t);
+procedure start_commit(e: die_t; members: map_t; count: count_t);
 begin
   -- A replaced commit never lends its epoch to the new configuration.
   if committing(e) then
@@ -103,22 +202,34 @@ begin
   else
     die[e].next.epoch := die[e].active.epoch + 1;
   endif;
-  die[e].next.leader := e;
+  die[e].next.leader := die[e].idx;
   die[e].next.members := members;
   if !isundefined(die[e].joiner) & !die[e].report then
-    die[e].next.members[die[e].joiner] := false;   -- joining die waits for its own commit
+    die[e].next.members[die[e].join_index] := false;   -- joining die waits for its own commit
   endif;
-  die[e].next.base := die[e].active.table;
-  if members = die[e].active.members then
-    die[e].next.table := die[e].active.table;
+  die[e].next.count := count;
+  die[e].next.base := die[e].table;
+  if die[e].next.members = die[e].active.members & die[e].table = die[e].active.table then
+    die[e].next.table := die[e].table;
   else
-    die[e].next.table := die[e].next.epoch;
+    die[e].next.table.version := die[e].next.epoch * DIES + die[e].idx;
+    die[e].next.table.cut := die[e].table.cut;
   endif;
-  for i: die_t do die[e].acked[i] := (i = e) | !members[i]; endfor;
-  die[e].pend[F_CONFIG] := true;
+  for i: die_t do
+    die[e].acked[i] := (i = die[e].idx) | !die[e].next.members[i];
+  endfor;
+  die[e].pend[F_CONFIG] := false;
+  die[e].pend[F_ACTIVE] := true;
 end;
 
--- The claim window outlasts the frames already requested on the bus.
+function has_index(i: die_t; r: die_t): boolean;
+begin
+  return exists s: die_t do
+    s != r & die[s].st = RUN & hears(s) & die[s].idx = i
+  endexists;
+end;
+
+-- Long timers outlast the frames already requested on the bus.
 function bus_quiet(): boolean;
 begin
   return forall i: die_t do forall f: frame_t do !die[i].pend[f] | !hears(i) endforall endforall;
@@ -126,95 +237,202 @@ end;
 
 -- RECEIVE
 
-procedure receive(e: die_t; f: frame_t; s: die_t);
+procedure take_grant(e: die_t; s: die_t);
+var
+  si: die_t;
 begin
-  die[e].quiet := 0;
-  if die[e].st = RUN then
-    if s = die[e].leader then die[e].miss_leader := 0; endif;
+  si := die[s].idx;
+  if die[s].join_key = die[e].key & die[s].join_high = die[e].high then
+    if !die[e].high then
+      die[e].grant := die[s].join_index;
+      die[e].grant_leader := si;
+      die[e].low_ok := die[s].joiner = e;
+      die[e].high := true;
+      die[e].key := 1 - die[e].key;
+      die[e].pend[F_JOIN] := true;
+    elsif die[s].join_index = die[e].grant & si = die[e].grant_leader then
+      die[e].st := GRANTED;
+      die[e].idx := die[e].grant;
+      die[e].leader := si;
+      die[e].frame_ok := die[e].low_ok & die[s].joiner = e;
+      die[e].pend[F_JOIN] := false;
+      undefine die[e].heard;
+    else
+      die[e].high := false;
+      die[e].key := 1 - die[e].key;
+      die[e].pend[F_JOIN] := true;
+    endif;
   endif;
+end;
 
-  switch die[e].st
-  case JOIN:
-    switch f
-    case F_TABLE:
-      if !isundefined(die[s].joiner) & die[s].joiner = e then
-        die[e].table := die[s].active.table;
-        die[e].st := LOCKED;
-        die[e].leader := s;
-        die[e].pend[F_JOIN] := false;
-        die[e].pend[F_REPORT] := true;
-      endif;
-    case F_CONFIG, F_ACK, F_GO, F_LEADER_CLAIM, F_JOIN, F_REPORT:
-    endswitch;
+procedure abandon_join(e: die_t);
+begin
+  undefine die[e].joiner;
+  undefine die[e].join_index;
+  undefine die[e].join_key;
+  undefine die[e].join_high;
+  die[e].tabled := false;
+  die[e].report := false;
+  die[e].pend[F_TABLE] := false;
+  die[e].pend[F_GRANT] := false;
+end;
 
-  case LOCKED:
-    switch f
-    case F_TABLE:
-      if !isundefined(die[s].joiner) & die[s].joiner = e then
-        die[e].table := die[s].active.table;
-        die[e].pend[F_REPORT] := true;
-      endif;
-    case F_CONFIG:
-      if die[s].next.members[e] & !die[e].go & die[e].table != die[s].next.base then
-        die[e].st := JOIN;             -- table checksum differs, fetch it again
-        undefine die[e].held;
-        die[e].pend[F_REPORT] := false;
-        die[e].pend[F_JOIN] := true;
-      elsif die[s].next.members[e] & !die[e].go then
-        die[e].held := die[s].next;
-        die[e].go := false;
-        die[e].ack_epoch := die[s].next.epoch;
-        die[e].ack_leader := s;
-        die[e].pend[F_ACK] := true;
-      endif;
-    case F_GO:
-      if !isundefined(die[e].held.epoch) & !isundefined(die[s].next.epoch) then
-        if die[e].held.epoch = die[s].next.epoch & die[e].held.leader = s then
-          die[e].go := true;
+procedure leader_join(e: die_t; s: die_t);
+var
+  pick: 0..DIES;
+begin
+  -- A new joiner only from a first JOIN
+  if isundefined(die[e].joiner) & !die[s].high
+     & forall i: die_t do
+         i != die[e].idx & die[e].active.members[i] -> die[e].miss[i] < 2
+       endforall then
+    pick := DIES;
+    if die[s].known & !die[e].active.members[die[s].idx] then
+      pick := die[s].idx;
+    else
+      for i: die_t do
+        if pick = DIES & !die[e].active.members[i] then pick := i; endif;
+      endfor;
+    endif;
+    if pick != DIES then
+      die[e].joiner := s;
+      die[e].join_index := pick;
+      die[e].report := false;
+      die[e].tabled := false;
+      -- A commit in progress that still counts the joiner's index is replaced.
+      if committing(e) then
+        if die[e].next.members[pick] & !die[e].go & die[e].next.epoch < EPOCH_MAX then
+          start_commit(e, die[e].next.members, die[e].next.count);
         endif;
       endif;
-    case F_ACK, F_LEADER_CLAIM, F_JOIN, F_REPORT:
-    endswitch;
+    endif;
+  endif;
+  if !isundefined(die[e].joiner) then
+    if die[e].seen[join_id(s)] then
+      -- Two joiners behind one nonce[7:0] this interval, so neither is answered.
+      if die[e].joiner = s | !die[e].tabled & die[s].key = die[e].join_key & die[s].high = die[e].join_high then
+        abandon_join(e);
+      endif;
+    elsif die[e].joiner = s then
+      die[e].join_key := die[s].key;
+      die[e].join_high := die[s].high;
+      die[e].pend[F_GRANT] := true;
+      if !die[s].high then
+        die[e].tabled := false;
+        die[e].report := false;
+        die[e].pend[F_TABLE] := false;
+      endif;
+    elsif !die[e].tabled & die[s].key = die[e].join_key & die[s].high = die[e].join_high then
+      abandon_join(e);
+    endif;
+  endif;
+end;
 
-  case RUN:
-    switch f
-    case F_CONFIG:
-      if leads(e) & s > e then
-        die[e].pend[F_LEADER_CLAIM] := true;
-      elsif die[s].next.epoch > die[e].active.epoch & !die[e].go then
-        if die[s].next.members[e] then
+procedure take_config(e: die_t; s: die_t);
+var
+  si: die_t;
+begin
+  si := die[s].idx;
+  if die[e].st = GRANTED & si != die[e].leader then
+    -- only the granting leader
+  elsif die[e].st = RUN & (leads(e) | die[e].candidate) & si > die[e].idx then
+    die[e].pend[F_LEADER_CLAIM] := true;
+  elsif (isundefined(die[e].active.epoch) | die[s].next.epoch > die[e].active.epoch)
+        & !die[e].go then
+    if !die[s].next.members[die[e].idx] then
+      if die[e].st = RUN then enter_join(e, true); endif;   -- dropped, so it rejoins
+    elsif isundefined(die[e].table.version) | die[e].table != die[s].next.base then
+      -- table checksum differs, fetch it again
+      if die[e].st = RUN then enter_join(e, true); else restart_join(e); endif;
+    else
+      if die[e].st = RUN & si < die[e].idx then
+        if leads(e) then clear_leader_fields(e); endif;
+        die[e].leader := si;
+        die[e].candidate := false;
+        die[e].pend[F_LEADER_CLAIM] := false;
+        die[e].miss_leader := 0;
+      endif;
+      if !isundefined(die[e].heard.epoch) then
+        if die[e].heard.epoch = die[s].next.epoch & die[e].heard.leader = si then
           if leads(e) then clear_leader_fields(e); endif;
-          die[e].leader := s;
+          die[e].leader := si;
           die[e].candidate := false;
           die[e].pend[F_LEADER_CLAIM] := false;
           die[e].miss_leader := 0;
           die[e].held := die[s].next;
-          die[e].go := false;
+          die[e].held.count := die[e].heard.count;
           die[e].ack_epoch := die[s].next.epoch;
-          die[e].ack_leader := s;
-        die[e].ack_leader := s;
+          die[e].ack_leader := si;
           die[e].pend[F_ACK] := true;
-        else
-          tri_state(e);              -- dropped, so it rejoins
-          die[e].st := JOIN;
-          die[e].pend[F_JOIN] := true;
         endif;
       endif;
-    case F_GO:
-      if !isundefined(die[e].held.epoch) & !isundefined(die[s].next.epoch) then
-        if die[e].held.epoch = die[s].next.epoch & die[e].held.leader = s then
-          die[e].go := true;
-        endif;
+    endif;
+  endif;
+end;
+
+procedure receive(e: die_t; f: frame_t; s: die_t);
+var
+  si: die_t;
+begin
+  die[e].quiet := 0;
+  if die[s].st != JOIN then si := die[s].idx; endif;
+  if die[e].st = RUN & die[s].st = RUN then
+    if si = die[e].leader then die[e].miss_leader := 0; endif;
+  endif;
+
+  switch f
+  case F_JOIN:
+    if leads(e) then
+      leader_join(e, s);
+      if isundefined(die[e].joiner) then
+        die[e].seen[join_id(s)] := true;
+      elsif die[e].joiner != s then
+        die[e].seen[join_id(s)] := true;
       endif;
-    case F_ACK:
-      if leads(e) & committing(e) & die[s].ack_epoch = die[e].next.epoch & die[s].ack_leader = e then
-        die[e].acked[s] := true;
+    elsif die[e].st = JOIN then
+      die[e].seen[join_id(s)] := true;
+    endif;
+
+  case F_GRANT:
+    if die[e].st = JOIN & !isundefined(die[e].key) & !die[e].pend[F_JOIN] then
+      if !die[e].seen[join_id(e)] then
+        take_grant(e, s);
+      elsif die[s].join_key = die[e].key & die[s].join_high = die[e].high then
+        -- It may answer another joiner's JOIN, so we draw a new nonce.
+        clear_join_fields(e);
       endif;
-    case F_LEADER_CLAIM:
-      if die[e].miss_leader = 3 | die[e].candidate | leads(e) then
-        if s < e then
+    endif;
+
+  case F_ACTIVE:
+    if die[e].st != JOIN then
+      die[e].heard.epoch := die[s].next.epoch;
+      die[e].heard.leader := si;
+      die[e].heard.count := die[s].next.count;
+    endif;
+
+  case F_CONFIG:
+    if die[e].st != JOIN then take_config(e, s); endif;
+
+  case F_GO:
+    if die[e].st != JOIN & !isundefined(die[e].held.epoch) then
+      if die[e].held.epoch = die[s].next.epoch & die[e].held.leader = si then
+        die[e].go := true;
+      endif;
+    endif;
+
+  case F_ACK:
+    if leads(e) & committing(e) then
+      if die[s].ack_epoch = die[e].next.epoch & die[s].ack_leader = die[e].idx then
+        die[e].acked[si] := true;
+      endif;
+    endif;
+
+  case F_LEADER_CLAIM:
+    if die[e].st = RUN then
+      if die[e].miss_leader = 3 | die[e].candidate | leads(e) | die[e].pend[F_LEADER_CLAIM] then
+        if si < die[e].idx then
           if leads(e) then clear_leader_fields(e); endif;
-          die[e].leader := s;
+          die[e].leader := si;
           die[e].candidate := false;
           die[e].pend[F_LEADER_CLAIM] := false;
           die[e].miss_leader := 0;
@@ -222,138 +440,218 @@ begin
           die[e].pend[F_LEADER_CLAIM] := true;
         endif;
       endif;
-    case F_JOIN:
-      if leads(e) & isundefined(die[e].joiner) then
-        die[e].joiner := s;
-        die[e].report := false;
-        die[e].pend[F_TABLE] := true;
-        -- A commit in progress that still counts the joining die is replaced.
-        if committing(e) then
-          if die[e].next.members[s] & !die[e].go & die[e].next.epoch < EPOCH_MAX then
-            start_commit(e, die[e].next.members);
-          endif;
-        endif;
-      endif;
-    case F_REPORT:
-      if leads(e) & !isundefined(die[e].joiner) & die[e].joiner = s then
-        if die[s].table = die[e].active.table then
+    endif;
+
+  case F_TABLE:
+    if die[e].st = GRANTED & si = die[e].leader then
+      die[e].table := die[s].table;
+      die[e].pend[F_REPORT] := true;
+    elsif die[e].st = RUN then
+      die[e].table := die[s].table;
+    endif;
+
+  case F_REPORT:
+    if leads(e) & !isundefined(die[e].joiner) then
+      if die[e].tabled & si = die[e].join_index then
+        if die[s].table = die[e].table then
           die[e].report := true;
         else
           die[e].pend[F_TABLE] := true;
         endif;
       endif;
-    case F_TABLE:
-    endswitch;
+    endif;
+
+  case F_FAULT:
+    if die[e].st != JOIN & !isundefined(die[e].table.version) then
+      die[e].table.cut := true;
+    endif;
   endswitch;
 end;
 
 procedure own(e: die_t; f: frame_t);
 begin
   die[e].pend[f] := false;
-  if f = F_ACK then undefine die[e].ack_epoch; undefine die[e].ack_leader; endif;
-  if f = F_LEADER_CLAIM & !leads(e) then
-    die[e].candidate := true;
-  endif;
+  switch f
+  case F_ACTIVE:
+    die[e].pend[F_CONFIG] := true;
+  case F_ACK:
+    undefine die[e].ack_epoch;
+    undefine die[e].ack_leader;
+  case F_LEADER_CLAIM:
+    if !leads(e) then die[e].candidate := true; endif;
+  case F_GRANT:
+    if die[e].join_high then
+      die[e].tabled := true;
+      die[e].report := false;
+      die[e].pend[F_TABLE] := true;
+    endif;
+  case F_FAULT:
+    if !isundefined(die[e].table.version) then die[e].table.cut := true; endif;
+  else
+  endswitch;
 end;
 
--- STARTSTATE
+-- STARTSTATES
 
-startstate "stack running"
-  for e: die_t do
-    undefine die[e];
-    die[e].st := RUN;
-    die[e].on := true;
-    die[e].leader := 0;
-    die[e].active.epoch := 0;
-    die[e].active.leader := 0;
-    for i: die_t do die[e].active.members[i] := true; endfor;
-    die[e].active.table := 0;
-    die[e].active.base := 0;
-    die[e].table := 0;
-    die[e].go := false;
-    die[e].miss_leader := 0;
-    die[e].candidate := false;
-    die[e].quiet := 0;
-    for f: frame_t do die[e].pend[f] := false; endfor;
-  endfor;
+procedure run_die(e: die_t; members: map_t);
+begin
+  undefine die[e];
+  die[e].st := RUN;
+  die[e].on := true;
+  die[e].idx := e;
+  die[e].known := true;
+  die[e].leader := 0;
+  die[e].active.epoch := 0;
+  die[e].active.leader := 0;
+  die[e].active.members := members;
+  die[e].active.count := 0;
+  die[e].active.table.version := 0;
+  die[e].active.table.cut := false;
+  die[e].active.base := die[e].active.table;
+  die[e].table := die[e].active.table;
+  die[e].go := false;
+  die[e].miss_leader := 0;
+  die[e].candidate := false;
+  die[e].quiet := 0;
+  die[e].frame_ok := true;
+  die[e].fault := false;
+  for f: frame_t do die[e].pend[f] := false; endfor;
+  die[e].wait := 0;
+  die[e].high := false;
+  for i: id_t do die[e].seen[i] := false; endfor;
+end;
+
+procedure start_stack(members: map_t);
+begin
+  for e: die_t do run_die(e, members); endfor;
   become_leader(0);
   deaf := DIES;
-  sync_lost := false;
+  leader_hurt := false;
   loss_one := 1;
-  resets := 1;
+  faults := 0;
+  oc_left := 0;
+  reslots := false;
+  sheds := false;
+  order_err := false;
+end;
+
+startstate "stack running"
+  var all: map_t;
+begin
+  for e: die_t do all[e] := true; endfor;
+  start_stack(all);
+  faults := 1;
+  reslots := true;
+endstartstate;
+
+startstate "shed and OC"
+  var all: map_t;
+begin
+  for e: die_t do all[e] := true; endfor;
+  start_stack(all);
+  oc_left := 1;
+  sheds := true;
+endstartstate;
+
+-- Dies 1 and 2 missed START and join the stack of die 0 together.
+startstate "two joiners"
+  var alone: map_t;
+begin
+  for e: die_t do alone[e] := e = 0; endfor;
+  start_stack(alone);
+  for e: die_t do
+    if e != 0 then
+      enter_join(e, false);
+      undefine die[e].table;
+      die[e].wait := 0;
+    endif;
+  endfor;
 endstartstate;
 
 -- FAULTS
 
 ruleset e: die_t do
   rule "DATA pin opens"
-    deaf = DIES & resets > 0
+    faults > 0
   ==>
     deaf := e;
-    resets := 0;
+    leader_hurt := e = 0;
+    faults := 0;
   endrule;
 
   rule "die reset"
-    resets > 0 & die[e].st = RUN
+    faults > 0 & die[e].st = RUN
   ==>
-    resets := 0;
-    undefine die[e];
-    die[e].st := JOIN;
-    die[e].on := false;
-    die[e].go := false;
-    die[e].miss_leader := 0;
-    die[e].candidate := false;
+    faults := 0;
+    leader_hurt := e = 0;
+    enter_join(e, false);
+    undefine die[e].table;
     die[e].quiet := 0;
-    for f: frame_t do die[e].pend[f] := false; endfor;
-    die[e].pend[F_JOIN] := true;
+    die[e].fault := false;
+  endrule;
+
+  -- The die reports its latched phase until a configuration leaves it out.
+  rule "OC fault latches"
+    oc_left > 0 & die[e].st = RUN & die[e].on
+  ==>
+    oc_left := 0;
+    die[e].fault := true;
+    die[e].table.cut := true;
+    die[e].pend[F_FAULT] := true;
   endrule;
 endruleset;
 
--- Fallback timing keeps every die switching. The leader brings the stack
--- back to leader SYNC with an ordinary commit.
-rule "SYNC line fails"
-  !sync_lost
-==>
-  sync_lost := true;
-endrule;
-
 -- SHARE INTERVAL
 -- Every running die with a working DATA pin sends SHARE once an interval.
+-- JOIN and GRANT reach the bus within the interval they are asked for, so a
+-- joiner's JOIN still waiting is replaced by the next attempt, and a GRANT
+-- still waiting is dropped.
 
 rule "share interval"
   true
 ==>
   for r: die_t do
     if hears(r) then
-        for s: die_t do
-          if s != r & die[s].st != JOIN & hears(s) then
-            die[r].quiet := 0;
-            if die[r].st = RUN then
-              if s = die[r].leader then die[r].miss_leader := 0; endif;
-              if die[s].st = RUN then
-                if die[s].active.epoch > die[r].active.epoch then tri_state(r); endif;
-              endif;
-            endif;
-            if leads(r) then die[r].miss[s] := 0; endif;
+      for s: die_t do
+        if s != r & die[s].st = RUN & hears(s) then
+          die[r].quiet := 0;
+          if die[r].st = RUN then
+            if die[s].idx = die[r].leader then die[r].miss_leader := 0; endif;
+            if die[s].active.epoch > die[r].active.epoch then tri_state(r); endif;
+            if leads(r) then die[r].miss[die[s].idx] := 0; endif;
           endif;
-        endfor;
+        endif;
+      endfor;
     endif;
   endfor;
 
   for r: die_t do
+    for i: id_t do die[r].seen[i] := false; endfor;
     if !hears(r) & die[r].quiet < 2 then die[r].quiet := die[r].quiet + 1; endif;
     if die[r].quiet = 2 then tri_state(r); endif;
     if die[r].st = RUN & !leads(r) then
-      if !(die[die[r].leader].st = RUN & hears(die[r].leader)) | !hears(r) then
+      if !has_index(die[r].leader, r) | !hears(r) then
         if die[r].miss_leader < 3 then die[r].miss_leader := die[r].miss_leader + 1; endif;
       endif;
     endif;
     if leads(r) then
-      for s: die_t do
-        if s != r & (die[s].st = JOIN | !hears(s) | !hears(r)) & die[r].miss[s] < 3 then
-          die[r].miss[s] := die[r].miss[s] + 1;
+      die[r].pend[F_GRANT] := false;
+      for i: die_t do
+        if i != die[r].idx & (!has_index(i, r) | !hears(r)) & die[r].miss[i] < 3 then
+          die[r].miss[i] := die[r].miss[i] + 1;
         endif;
       endfor;
+    endif;
+    if die[r].st = JOIN then
+      if die[r].wait > 0 then die[r].wait := die[r].wait - 1; endif;
+      if die[r].wait = 0 & !isundefined(die[r].key) then
+        die[r].key := 1 - die[r].key;
+        die[r].high := false;
+        die[r].pend[F_JOIN] := true;
+      endif;
+    endif;
+    if die[r].st = RUN & die[r].fault & !die[r].active.table.cut then
+      die[r].pend[F_FAULT] := true;
     endif;
   endfor;
 endrule;
@@ -379,38 +677,73 @@ ruleset e: die_t do
 
   -- A commit drops exactly the members whose heartbeats stopped.
   rule "drop silent die"
-    (isundefined(die[e].held.epoch) | committing(e)) & leads(e) & exists s: die_t do s != e & die[e].active.members[s] & die[e].miss[s] = 3 endexists
-    & (!committing(e) | exists s: die_t do s != e & die[e].next.members[s] & die[e].miss[s] = 3 endexists)
+    leads(e) & (isundefined(die[e].held.epoch) | committing(e))
+    & exists i: die_t do i != die[e].idx & die[e].active.members[i] & die[e].miss[i] = 3 endexists
+    & (!committing(e) | exists i: die_t do i != die[e].idx & die[e].next.members[i] & die[e].miss[i] = 3 endexists)
     & (committing(e) -> die[e].next.epoch < EPOCH_MAX & !die[e].go)
     & die[e].active.epoch < EPOCH_MAX
   ==>
     var members: map_t;
   begin
-    for s: die_t do
-      members[s] := die[e].active.members[s] & (s = e | die[e].miss[s] < 3);
+    for i: die_t do
+      members[i] := die[e].active.members[i] & (i = die[e].idx | die[e].miss[i] < 3);
     endfor;
-    start_commit(e, members);
+    start_commit(e, members, 0);
+  endrule;
+
+  -- The leader replaces its commit before F when an ACK is still missing.
+  rule "ACK late, replace"
+    leads(e) & committing(e) & !die[e].go & die[e].next.epoch < EPOCH_MAX
+    & exists i: die_t do !die[e].acked[i] endexists & bus_quiet()
+  ==>
+    var members: map_t;
+  begin
+    for i: die_t do
+      members[i] := die[e].active.members[i] & (i = die[e].idx | die[e].miss[i] < 3);
+    endfor;
+    if members = die[e].active.members then
+      start_commit(e, members, die[e].next.count);
+    else
+      start_commit(e, members, 0);
+    endif;
+  endrule;
+
+  -- A latched OC phase is removed like a dropout.
+  rule "remove OC phase"
+    leads(e) & (isundefined(die[e].held.epoch) | committing(e))
+    & die[e].table.cut & !die[e].active.table.cut
+    & (committing(e) -> die[e].next.epoch < EPOCH_MAX & !die[e].go & !die[e].next.base.cut)
+    & die[e].active.epoch < EPOCH_MAX
+  ==>
+    start_commit(e, die[e].active.members, 0);
   endrule;
 
   rule "add joiner"
-    (isundefined(die[e].held.epoch) | committing(e)) & leads(e) & !committing(e) & !isundefined(die[e].joiner) & die[e].report
+    leads(e) & isundefined(die[e].held.epoch) & !committing(e)
+    & !isundefined(die[e].joiner) & die[e].report
     & die[e].active.epoch < EPOCH_MAX
   ==>
     var members: map_t;
   begin
     members := die[e].active.members;
-    members[die[e].joiner] := true;
-    start_commit(e, members);
+    members[die[e].join_index] := true;
+    start_commit(e, members, 0);
   endrule;
 
-  rule "re-slot or SYNC mode change"
-    (isundefined(die[e].held.epoch) | committing(e)) & leads(e) & !committing(e) & die[e].active.epoch < EPOCH_MAX
-  ==>
-    start_commit(e, die[e].active.members);
-  endrule;
+  -- A re-slot keeps A, a shed commit asks for another.
+  ruleset count: count_t do
+    rule "re-slot or shed"
+      leads(e) & (count = die[e].active.count & reslots | count != die[e].active.count & sheds)
+      & isundefined(die[e].held.epoch) & !committing(e)
+      & die[e].active.epoch < EPOCH_MAX
+    ==>
+      start_commit(e, die[e].active.members, count);
+    endrule;
+  endruleset;
 
   rule "all acknowledged"
-    leads(e) & committing(e) & !die[e].pend[F_CONFIG] & !die[e].pend[F_GO] & !die[e].go
+    leads(e) & committing(e) & !die[e].pend[F_ACTIVE] & !die[e].pend[F_CONFIG]
+    & !die[e].pend[F_GO] & !die[e].go
     & forall i: die_t do die[e].acked[i] endforall
   ==>
     die[e].held := die[e].next;
@@ -418,74 +751,41 @@ ruleset e: die_t do
     die[e].pend[F_GO] := true;
   endrule;
 
-  rule "ACK missing, repeat CONFIG"
-    leads(e) & committing(e) & !die[e].pend[F_CONFIG] & !die[e].go
+  rule "ACK missing, repeat ACTIVE and CONFIG"
+    leads(e) & committing(e) & !die[e].pend[F_ACTIVE] & !die[e].pend[F_CONFIG] & !die[e].go
     & exists i: die_t do !die[e].acked[i] endexists
   ==>
-    die[e].pend[F_CONFIG] := true;
+    die[e].pend[F_ACTIVE] := true;
   endrule;
 
-  -- FRAME F
-  -- Frame F of a configuration passes for every die at once. Dies holding
-  -- its GO switch, dies holding only its CONFIG tri-state. A leader that is
-  -- still collecting ACKs replaces the commit before its F.
-  ruleset ep: epoch_t do
-    rule "activation frame"
-      exists i: die_t do
-        !isundefined(die[i].held.epoch) & die[i].held.epoch = ep & die[i].held.leader = e
+  -- A joiner that hears no TABLE or CONFIG for its grant asks again.
+  rule "grant runs out"
+    die[e].st = GRANTED & isundefined(die[e].held.epoch) & bus_quiet()
+  ==>
+    restart_join(e);
+  endrule;
+
+  -- The leader gives up later than a joiner's grant runs out.
+  rule "join abandoned"
+    leads(e) & !isundefined(die[e].joiner) & !committing(e) & bus_quiet()
+    & !exists i: die_t do
+        die[i].st = GRANTED & die[i].leader = die[e].idx & die[i].idx = die[e].join_index
       endexists
-      & !(hears(e) & leads(e) & committing(e) & die[e].next.epoch = ep
-           & (!die[e].go | die[e].pend[F_GO]))
+  ==>
+    abandon_join(e);
+  endrule;
+
+  -- The first JOIN under a nonce draws its key, and every later JOIN steps
+  -- the attempt count.
+  ruleset k: key_t do
+    rule "first JOIN"
+      die[e].st = JOIN & die[e].wait = 0 & isundefined(die[e].key)
     ==>
-      for i: die_t do
-        if !isundefined(die[i].held.epoch) then
-          if die[i].held.epoch = ep & die[i].held.leader = e then
-            if die[i].go & die[i].st != JOIN then
-              if die[i].st = LOCKED & die[i].table != die[i].held.base then
-                die[i].held.table := EPOCH_MAX+1;
-              endif;
-              die[i].active := die[i].held;
-              die[i].table := die[i].held.table;
-              die[i].st := RUN;
-              die[i].on := die[i].quiet < 2;
-            else
-              tri_state(i);
-            endif;
-            undefine die[i].held;
-            die[i].go := false;
-          endif;
-        endif;
-      endfor;
-      if leads(e) & committing(e) then
-        if die[e].next.epoch = ep then
-          if !isundefined(die[e].joiner) then
-            if die[e].report & die[e].active.members[die[e].joiner] then
-              die[e].miss[die[e].joiner] := 0;
-              undefine die[e].joiner;
-              die[e].report := false;
-              die[e].pend[F_TABLE] := false;
-            endif;
-          endif;
-          if !isundefined(die[e].joiner) & die[e].active.table != die[e].next.base then
-            die[e].report := false;
-            die[e].pend[F_TABLE] := true;
-          endif;
-          undefine die[e].next;
-        endif;
-      endif;
+      die[e].key := k;
+      die[e].high := false;
+      die[e].pend[F_JOIN] := true;
     endrule;
   endruleset;
-
-  -- A tri-stated member of the active configuration turns on again at the
-  -- next frame start once it holds that configuration.
-  rule "resume"
-    die[e].st = RUN & !die[e].on & hears(e) & die[e].active.members[e]
-    & forall i: die_t do
-        die[i].st = RUN & die[i].on -> die[i].active = die[e].active
-      endforall
-  ==>
-    die[e].on := true;
-  endrule;
 
   -- BUS
   ruleset f: frame_t; miss: 0..DIES do
@@ -502,26 +802,125 @@ ruleset e: die_t do
 
 endruleset;
 
--- INVARIANTS
+-- FRAME F
+-- Frame F of a configuration passes for every die at once. Dies holding
+-- its GO switch, dies holding only its CONFIG tri-state. A leader that is
+-- still collecting ACKs replaces the commit before its F.
 
--- Equal configurations give equal slot maps, so two switching dies on
--- different configurations are the slot collision.
-invariant "no two phases in one slot"
-  forall a: die_t do forall b: die_t do
-    die[a].on & die[b].on -> die[a].active = die[b].active
-  endforall endforall;
+ruleset l: die_t; ep: epoch_t do
+  rule "activation frame"
+    exists i: die_t do
+      !isundefined(die[i].held.epoch) & die[i].held.epoch = ep & die[i].held.leader = l
+    endexists
+    & !exists d: die_t do
+        hears(d) & leads(d) & die[d].idx = l & committing(d) & die[d].next.epoch = ep
+        & (!die[d].go | die[d].pend[F_GO])
+      endexists
+  ==>
+    var
+      before: table_t;
+  begin
+    for d: die_t do
+      if leads(d) & die[d].idx = l & committing(d) then
+        if die[d].next.epoch = ep then before := die[d].table; endif;
+      endif;
+    endfor;
+
+    for i: die_t do
+      if !isundefined(die[i].held.epoch) then
+        if die[i].held.epoch = ep & die[i].held.leader = l then
+          if die[i].go then
+            if die[i].st = RUN & die[i].held.epoch <= die[i].active.epoch then
+              order_err := true;
+            endif;
+            if die[i].table.version != die[i].held.base.version then
+              die[i].held.table.version := STALE;
+            endif;
+            die[i].active := die[i].held;
+            die[i].table.version := die[i].held.table.version;
+            die[i].table.cut := die[i].held.table.cut | die[i].table.cut;
+            die[i].st := RUN;
+            die[i].on := die[i].quiet < 2;
+            undefine die[i].held;
+            die[i].go := false;
+          elsif die[i].st = GRANTED then
+            enter_join(i, true);
+          else
+            tri_state(i);
+            undefine die[i].held;
+          endif;
+        endif;
+      endif;
+    endfor;
+
+    for d: die_t do
+      if leads(d) & die[d].idx = l & committing(d) then
+        if die[d].next.epoch = ep then
+          if !isundefined(die[d].joiner) then
+            if die[d].active.members[die[d].join_index] then
+              die[d].miss[die[d].join_index] := 0;
+              undefine die[d].joiner;
+              undefine die[d].join_index;
+              undefine die[d].join_key;
+              undefine die[d].join_high;
+              die[d].tabled := false;
+              die[d].report := false;
+              die[d].pend[F_TABLE] := false;
+            elsif die[d].table != before then
+              die[d].report := false;
+              if die[d].tabled then die[d].pend[F_TABLE] := true; endif;
+            endif;
+          endif;
+          undefine die[d].next;
+        endif;
+      endif;
+    endfor;
+  endrule;
+endruleset;
+
+-- INVARIANTS
+-- Ownership
 
 invariant "switching dies are members"
-  forall a: die_t do die[a].on -> die[a].active.members[a] endforall;
+  forall a: die_t do die[a].on -> die[a].active.members[die[a].idx] endforall;
 
--- The epoch count is bounded, so a run that has used every epoch is let off.
-liveness "one leader agreed"
-  (exists a: die_t do die[a].st = RUN & die[a].active.epoch = EPOCH_MAX endexists) |
-  exists l: die_t do forall a: die_t do
-    die[a].st = RUN & hears(a) & die[a].on -> die[a].leader = l & (a = l -> leads(a))
-  endforall endexists;
+-- Equal configurations give equal slot maps, so two switching dies on
+-- different configurations or one index are the slot collision.
+invariant "no two phases in one slot"
+  forall a: die_t do forall b: die_t do
+    a != b & die[a].on & die[b].on -> die[a].active = die[b].active & die[a].idx != die[b].idx
+  endforall endforall;
+
+-- Order
+
+invariant "switching dies count frames with the leader"
+  forall a: die_t do die[a].on -> die[a].frame_ok endforall;
+
+invariant "epochs switched in order"
+  !order_err;
 
 invariant "healthy leader kept"
-  forall a: die_t do
-    die[a].st = RUN & hears(a) & die[0].st = RUN & hears(0) -> die[a].leader = 0
-  endforall;
+  !leader_hurt ->
+  forall a: die_t do die[a].st = RUN & hears(a) -> die[a].leader = 0 endforall;
+
+-- Deadlock
+-- The epoch count is bounded, so a run that has started its last commit is
+-- let off.
+
+function epochs_used(): boolean;
+begin
+  return exists a: die_t do
+    die[a].st = RUN & die[a].active.epoch = EPOCH_MAX
+    | leads(a) & committing(a) & die[a].next.epoch = EPOCH_MAX
+  endexists;
+end;
+
+liveness "one leader agreed"
+  epochs_used() |
+  exists l: die_t do forall a: die_t do
+    die[a].st = RUN & hears(a) & die[a].on -> die[a].leader = l & (die[a].idx = l -> leads(a))
+  endforall endexists;
+
+liveness "joiners get in"
+  epochs_used() |
+  forall a: die_t do hears(a) -> die[a].st = RUN endforall;

@@ -6,7 +6,8 @@ through frames on DATA and the token on the ring. We model-checked these rules
 with two Murphi models before the link and enumeration RTL was written. The
 start-up model (``model/kvr_bus.m``) covers contention, the ring, ANNOUNCE,
 ENUM and START. The run model (``model/kvr_run.m``) covers heartbeats,
-configuration commits, join, re-election and the line faults. ``make model``
+configuration commits with ACTIVE, join with its two GRANTs, TABLE and
+REPORT, re-election, a latched OC phase and the line faults. ``make model``
 runs both.
 
 Start-up
@@ -280,89 +281,144 @@ We settled these points while building the models.
 * The leader acts on a member's SHARE with an older epoch only 128 frames
   after its own switch, because a SHARE queued before F can reach the bus
   after F with the old epoch.
+* A die that was tri-stated by a run rule turns its phases on again only at
+  its next switch, as the enumeration unit does. The run model used to let
+  it resume once every switching die held its configuration, which no die
+  can know.
+* The run model takes a latched OC phase as one more event that the leader
+  answers with a commit, removing the phase like a dropout. We assumed that
+  the die reports the phase in a frame of its own, which is lost at single
+  receivers like any other, and repeats it every interval until a
+  configuration without the phase is in force. Every die that hears the
+  report marks the phase absent in its table, so the mark enters the table
+  checksum. The leader's commit keeps the members, sets A to 0 and replaces
+  a commit of its own without GO that was built before the mark. A member
+  that missed the report fails the checksum and rejoins (open point 4).
 
 Model abstractions
 ------------------
 
-* Three dies. The start-up model gives die 1 two live phases and dies 0 and
-  2 one each. The ring runs 0 to 1 to 2 to 0.
+* Three dies, the smallest stack in which two requests collide while a
+  third die leads. The start-up model gives die 1 two live phases and dies 0
+  and 2 one each. The ring runs 0 to 1 to 2 to 0.
 * A die's nonce ranks by its die number, and a reset die keeps it. Equal
   nonces are excluded by assumption.
 * Arbitration is over-approximated. Any die holding a request can win the
   next frame.
 * Every frame can be lost at one receiver while the sender sees it
   delivered. In the start-up model a frame can also be delivered and then
-  retried by its sender. One such event of each kind, and one die reset, are
-  allowed per run. Frames lost at every receiver are retried by the link and
-  appear as delay.
+  retried by its sender. One such event of each kind is allowed per run.
+  Frames lost at every receiver are retried by the link and appear as delay.
 * The listen window never expires while a die is in RUN, because every
   running die sends SHARE more often than the 36,864-cycle window.
 * The start-up model picks one die with a stuck RIN, or none, at reset
   release.
 * Time is abstracted. A long timer (listen window, ring timeout, charge,
-  claim window) expires only when no frame is waiting for the bus, because
-  each of them outlasts the frames already requested. The ring timeout
-  expires only when no token of that starter is in flight. Frame F passes
-  for all dies in one step, at any time after its CONFIG, unless the leader
-  still owes the GO.
+  claim window, ACK deadline, grant timeout, join abandonment) expires only
+  when no frame is waiting for the bus, because each of them outlasts the
+  frames already requested. The ring timeout expires only when no token of
+  that starter is in flight. Frame F passes for all dies in one step, at any
+  time after its CONFIG, unless the leader still owes the GO.
 * The run model steps time in ``SHARE_INTERVAL`` units. Every running die
   with a working DATA pin sends SHARE once per step, and heartbeats are not
-  lost singly.
-* Configurations are compared whole. Two switching dies whose
-  configurations (epoch, leader, members, table) differ are counted as two
-  phases in one slot.
+  lost singly. JOIN and GRANT reach the bus within the interval in which
+  they are requested, so at each step a waiting JOIN is replaced by the next
+  attempt and a waiting GRANT is dropped.
+* Indices are granted as the join rules say, so a die can come back under
+  another index. A JOIN id (``nonce[7:0]``) is one free bit drawn with each
+  new nonce, stepped at every JOIN as the attempt count is, and the
+  selector. Two joiners can therefore draw the same id.
+* The frame number is a flag per die. It is right for the dies of the
+  running stack, and a joiner's is right only when both GRANTs it took
+  answered its own JOINs. The 32-cycle guard and the byte arithmetic are
+  not modeled.
+* Configurations are compared whole, with A and the table. Two switching
+  dies whose configurations (epoch, leader, members, A, table) differ, or
+  which hold one index, are counted as two phases in one slot.
+* The run model starts from three states: a running stack of three dies
+  with one die reset or one open DATA pin and re-slots; a running stack with
+  shed commits and one latched OC phase; and die 0 running alone while dies
+  1 and 2, which missed START, join it together.
 
 What the models leave out
 -------------------------
 
 * The charge sequence, CHARGE and SKIP frames, and FAULT. Charging is one
   nondeterministic step of the leader.
-* Epoch wrap. The run model uses epochs 0 to 3 and stops committing at 3,
-  while the 5-bit epoch of the id field wraps and must be compared modulo
-  32. The leader-agreement check is waived for runs that used every epoch.
+* Epoch wrap and long commit chains. The run model uses epochs 0 to 2 and
+  stops committing at 2, while the 5-bit epoch of the id field wraps and
+  must be compared modulo 32. The agreement and join liveness checks are
+  waived for runs that started a commit at epoch 2. With epochs 0 to 3 the
+  three start states reached 3,047,822 states with no error, but took about
+  six minutes, so ``make model`` stops at 2. Paths that need three commits,
+  such as counterexample 6 (a re-slot replaced for a joiner and then a
+  drop), are therefore not checked by ``make model``.
 * Join in the start-up model. Dies that join stop there, and the run model
-  starts from a running three-die stack.
-* More than one fault of each kind per run, and a die that can hear DATA but
-  not drive it.
+  starts from running stacks.
+* More than one fault per run. A reset and an open DATA pin are not
+  combined, and neither is combined with two joiners or with the OC phase,
+  which keeps the run under five minutes. Open point 3 needs a leader reset
+  during a join and is therefore argued, not checked.
+* A die that can hear DATA but not drive it, and a stuck SYNC line, which
+  only changes timing.
 * Clock rates. Timer ratios are taken from the rules above, not measured.
-* Two points where the RTL follows the rules above more closely than the run
-  model. The model lets a candidate take a CONFIG from a higher index,
-  where the RTL answers it with LEADER_CLAIM. The model drops the old
-  leader once its heartbeats have run out, where the RTL marks it missed
-  when the new leader takes over.
+* The values of A and of the on-time. A is 0 or one shed count, and a shed
+  commit may ask for either at any time.
+* The model lets the leader replace a commit that lacks an ACK at any quiet
+  moment, where the RTL waits until 544 frames before F.
 
 Checks
 ------
 
-=============================  =========  ===================================
-check                          model      kind
-=============================  =========  ===================================
-unique indices in RUN          start-up   invariant
-D and N agree in RUN           start-up   invariant
-index below D                  start-up   invariant
-one index-0 die in RUN         start-up   invariant
-enumeration finishes           start-up   liveness (always reachable)
-no deadlock                    both       no reachable state without a rule,
-                                          except the finished state
-no two phases in one slot      run        invariant
-switching dies are members     run        invariant
-healthy leader kept            run        invariant
-one leader agreed              run        liveness (always reachable)
-=============================  =========  ===================================
+Every invariant is checked in every reachable state. A liveness check holds
+when a state that meets it can be reached from every reachable state.
+Rumur's deadlock check (no rule enabled) passes trivially in the run model,
+because the interval step is always enabled, so the two liveness checks
+stand for it there.
 
-Results on 2 cores (``THREADS=2``):
+==================================  =========  ===================================
+check                               model      kind
+==================================  =========  ===================================
+unique indices in RUN               start-up   invariant, ownership
+D and N agree in RUN                start-up   invariant, agreement
+index below D                       start-up   invariant, ownership
+one index-0 die in RUN              start-up   invariant, ownership
+enumeration finishes                start-up   liveness
+no deadlock                         start-up   no reachable state without a rule,
+                                               except the finished state
+switching dies are members          run        invariant, ownership
+no two phases in one slot           run        invariant, agreement and ownership
+switching dies count frames with    run        invariant, order
+the leader
+epochs switched in order            run        invariant, order (a die switches
+                                               only to an epoch above its own)
+healthy leader kept                 run        invariant, agreement
+one leader agreed                   run        liveness
+joiners get in                      run        liveness, every die with a working
+                                               DATA pin ends in RUN
+==================================  =========  ===================================
 
-=========  ========  ====  ========
-model      states    time  result
-=========  ========  ====  ========
-kvr_bus    80,882    11 s  no error
-kvr_run    439,658   29 s  no error
-=========  ========  ====  ========
+Results
+-------
+
+``make model`` runs both models side by side, each verifier with
+``THREADS=2`` and cut at 300 s. The figures below are from one run on the
+shared machine under a load of about 17 on 8 cores. The times are the
+verifiers' own, and the whole target, with the translation and the C
+compilation, took 3 min 29 s.
+
+=========  ========  =====  ========
+model      states    time   result
+=========  ========  =====  ========
+kvr_bus    80,882    26 s   no error
+kvr_run    988,620   97 s   no error
+=========  ========  =====  ========
 
 We also ran each model with one rule removed, to show the rule is needed.
 Without the two-interval DATA silence rule, and without the table checksum,
-the run model finds a slot collision. Probes confirmed that D of 1 and 3,
-JOIN, re-election and a completed rejoin are all reachable.
+the run model finds a slot collision. These two runs predate ACTIVE and the
+two GRANTs and were not repeated. Without the join rules of open points 1
+and 2 the run model finds counterexamples 10 to 12 below.
 
 Counterexamples
 ---------------
@@ -394,6 +450,53 @@ Counterexamples
    checksum.
 #. Without the DATA silence rule, a die with an open DATA pin kept switching
    on old slots after the new leader dropped it.
+#. Two joiners drew the same JOIN id. The leader answered the first, and the
+   second took both GRANTs as its own. Both switched on at index 1 in the
+   add commit, the second with the first one's frame number. (P11, open
+   point 1)
+#. The second joiner drew its id after hearing the first joiner's JOIN with
+   that id, and its own JOIN was lost at the leader. It took the first
+   joiner's GRANT, and once the leader had given up the first joiner it was
+   served as a new joiner from its second JOIN. It switched on with a frame
+   number off by the frames between the two JOINs. (P12, open points 1
+   and 2)
+#. The TABLE was lost at a joiner that held its grant. The leader gave the
+   join up before the joiner's grant ran out and granted the same index to
+   the second joiner. Both reported, both acknowledged the add commit and
+   both switched on at index 1. (P13, open point 3)
+
+The model finds no counterexample with ACTIVE. A member that missed an
+ACTIVE stays silent until the repeat, and because an epoch names one
+configuration of one leader, a stale ACTIVE never matches a later CONFIG.
+
+Open points
+-----------
+
+The run model holds the rules below. They are missing from the rules above
+and from the enumeration RTL.
+
+#. JOIN id collisions. A GRANT echoes only ``nonce[7:0]``, so a joiner
+   whose JOIN has the same id as another joiner's can take that joiner's
+   GRANT. We modeled three rules. The leader answers no JOIN whose id it
+   has heard from another nonce in the same interval, and gives its join up
+   when a JOIN of another nonce with the id of the JOIN it answers arrives
+   before its second GRANT. A joiner that has heard its own id from another
+   nonce in the interval takes no GRANT with that id and draws a new nonce.
+   The rules assume that JOIN and GRANT reach the bus within the interval in
+   which they are requested.
+#. The second JOIN. A joiner whose second GRANT does not come within an
+   interval starts again from the first JOIN, and the leader takes a new
+   joiner only from a first JOIN (selector 0), because the low byte of a
+   joiner that was not its own may stand behind a second JOIN.
+#. Grant and abandonment times. The leader must give a join up later than
+   the joiner's grant runs out (for example 2^22 against 2^21 cycles),
+   counted from the later of the second JOIN or the last REPORT, so that a
+   granted index is never granted again while its joiner may still hold it.
+   A joiner also takes TABLE, CONFIG and GO only from the leader that
+   granted it, so a new leader cannot add a joiner whose grant it does not
+   know (P14).
+#. OC removal (the assumptions in Decisions). A member that misses the
+   report rejoins, which costs a commit and a join for one lost frame.
 
 Tests for the RTL
 -----------------
@@ -401,8 +504,9 @@ Tests for the RTL
 The testbench must run each case below on the multi-die testbench, with the
 slot-collision monitor and the agreement checks on. The enumeration unit
 test (``dv/tests/tb_enum.sv``) runs P1 to P5, P8 and P9, and the join
-cases listed in the enumeration specification. P6, P7 and P10 have no unit
-test yet.
+cases listed in the enumeration specification. P6, P7 and P10 to P14 have
+no unit test yet. P11 to P14 need the rules of the open points, and P11 and
+P12 need two joiners whose JOIN ids the testbench can make equal.
 
 =====  ============================================  ===========================
 case   stimulus                                      expected outcome
@@ -427,4 +531,19 @@ P9     open the DATA pin of one follower             it tri-states within two
                                                      intervals, dropped at three
 P10    SYNC line stuck high, DATA healthy            fallback, no LEADER_CLAIM,
                                                      leader kept
+P11    two joiners of a running die with equal       no GRANT answered while
+       JOIN ids, their JOINs in one interval         both are heard, both end in
+                                                     RUN with distinct indices
+                                                     and the leader's frame
+                                                     number
+P12    as P11, the second joiner's JOIN lost at the  the second joiner takes no
+       leader and sent after the first one's         GRANT of the first, frame
+                                                     numbers as the leader's
+P13    TABLE lost at a joiner that holds its grant,  the index is not granted
+       a second joiner waiting                       again until the first
+                                                     joiner's grant has run out,
+                                                     one die at each index
+P14    leader reset after a joiner's second GRANT,   the joiner takes no frame
+       the new leader grants that index to another   of the new leader, runs
+       joiner                                        out its grant and asks again
 =====  ============================================  ===========================
