@@ -516,7 +516,7 @@ protocol cases P1 to P5, P8, P9        as listed in the protocol section        
                                                                                            ``enum_join_go_lost`` (P8), ``enum_p9``
 protocol case P10                      as listed in the protocol section                   CI: ``stack_sync_open`` (no LEADER_CLAIM, leader
                                                                                            kept)
-protocol cases P6, P7, P11 to P15      as listed in the protocol section                   not written
+protocol cases P6, P7, P11 to P14      as listed in the protocol section                   not written
 =====================================  ==================================================  =================================================
 
 Coverage

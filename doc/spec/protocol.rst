@@ -414,11 +414,14 @@ kvr_bus    80,882    26 s   no error
 kvr_run    988,620   97 s   no error
 =========  ========  =====  ========
 
-We also ran each model with one rule removed, to show the rule is needed.
-Without the two-interval DATA silence rule, and without the table checksum,
-the run model finds a slot collision. These two runs predate ACTIVE and the
-two GRANTs and were not repeated. Without the join rules of open points 1
-and 2 the run model finds counterexamples 10 to 12 below.
+We also ran the run model with one rule removed, to show that the rule is
+needed. Without the two-interval DATA silence rule, or without the table
+checksum check at members, it finds a slot collision from the running
+stack. Without the JOIN id rules of open point 1 it finds counterexample 10,
+and with a leader that gives a join up before the joiner's grant runs out it
+finds counterexample 12, both from the two joiners. Without the rules of
+open point 2, alone or together, it finds no error (471,919 and 777,189
+states from the two joiners).
 
 Counterexamples
 ---------------
@@ -486,8 +489,11 @@ and from the enumeration RTL.
    which they are requested.
 #. The second JOIN. A joiner whose second GRANT does not come within an
    interval starts again from the first JOIN, and the leader takes a new
-   joiner only from a first JOIN (selector 0), because the low byte of a
-   joiner that was not its own may stand behind a second JOIN.
+   joiner only from a first JOIN (selector 0), because a low byte that was
+   not the joiner's own may stand behind a second JOIN. We found this
+   before the rules of open point 1 were in place. With them, the model
+   finds no error without these two rules, so they are a second guard and
+   can be left out.
 #. Grant and abandonment times. The leader must give a join up later than
    the joiner's grant runs out (for example 2^22 against 2^21 cycles),
    counted from the later of the second JOIN or the last REPORT, so that a
