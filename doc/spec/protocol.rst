@@ -357,8 +357,9 @@ What the models leave out
   starts from running stacks.
 * More than one fault per run. A reset and an open DATA pin are not
   combined, and neither is combined with two joiners or with the OC phase,
-  which keeps the run under five minutes. Open point 3 needs a leader reset
-  during a join and is therefore argued, not checked.
+  which keeps the run under five minutes. The second rule of open point 3
+  (P14) needs a leader reset during a join and is therefore argued, not
+  checked.
 * A die that can hear DATA but not drive it, and a stuck SYNC line, which
   only changes timing.
 * Clock rates. Timer ratios are taken from the rules above, not measured.
@@ -453,9 +454,9 @@ Counterexamples
    checksum.
 #. Without the DATA silence rule, a die with an open DATA pin kept switching
    on old slots after the new leader dropped it.
-#. Two joiners drew the same JOIN id. The leader answered the first, and the
-   second took both GRANTs as its own. Both switched on at index 1 in the
-   add commit, the second with the first one's frame number. (P11, open
+#. Two joiners drew the same JOIN id. The leader answered the first, and
+   both took both GRANTs and held index 1. The second switched on in the add
+   commit with a frame number taken from the first one's JOINs. (P11, open
    point 1)
 #. The second joiner drew its id after hearing the first joiner's JOIN with
    that id, and its own JOIN was lost at the leader. It took the first
@@ -498,6 +499,8 @@ and from the enumeration RTL.
    the joiner's grant runs out (for example 2^22 against 2^21 cycles),
    counted from the later of the second JOIN or the last REPORT, so that a
    granted index is never granted again while its joiner may still hold it.
+   The model gives a join up only when no die holds its grant, which stands
+   for this order of the two timers.
    A joiner also takes TABLE, CONFIG and GO only from the leader that
    granted it, so a new leader cannot add a joiner whose grant it does not
    know (P14).
