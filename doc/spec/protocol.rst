@@ -307,8 +307,8 @@ Model abstractions
   next frame.
 * Every frame can be lost at one receiver while the sender sees it
   delivered. In the start-up model a frame can also be delivered and then
-  retried by its sender. One such event of each kind is allowed per run.
-  Frames lost at every receiver are retried by the link and appear as delay.
+  retried by its sender. One such event of each kind is allowed per run,
+  and one die reset in the start-up model. Frames lost at every receiver are retried by the link and appear as delay.
 * The listen window never expires while a die is in RUN, because every
   running die sends SHARE more often than the 36,864-cycle window.
 * The start-up model picks one die with a stuck RIN, or none, at reset
@@ -367,6 +367,8 @@ What the models leave out
   commit may ask for either at any time.
 * The model lets the leader replace a commit that lacks an ACK at any quiet
   moment, where the RTL waits until 544 frames before F.
+* A new leader drops the old one once its heartbeats have run out, where the
+  RTL sets the old leader's count to 4 when it takes over.
 
 Checks
 ------
