@@ -487,10 +487,10 @@ phase absent during charging at        every die holds the same table and permut
 +200 and -200 ppm                                                                          within +/-200 ppm; sweep:
                                                                                            ``sweep_absent_phase_*``; the two corners are
                                                                                            not set
-load step at frame offsets F-4 to F+4  agreement on N and a bijective permutation, no      CI: ``stack_shed_step_at_f`` (KF); sweep:
+load step at frame offsets F-4 to F+4  agreement on N and a bijective permutation, no      sweep: ``stack_shed_step_at_f`` (KF),
 around a shed commit                   two phases in one slot                              ``sweep_shed_step_before1`` to ``4``,
                                                                                            ``_after1`` to ``4`` (KF, not run)
-leader reset at the minimum active     output inside the UV limit, a new leader commits    CI: ``stack_shed_leader_reset`` (KF); sweep:
+leader reset at the minimum active     output inside the UV limit, a new leader commits    sweep: ``stack_shed_leader_reset`` (KF),
 count under load                                                                           ``sweep_shed_leader_reset_d8`` (KF, not run)
 lock at 50, 200, 314 and 400 ppm       every turn-on within 3 counts of its slot           CI: ``stack_slots_400ppm``; sweep:
                                                                                            ``sweep_slots_50ppm`` to ``_400ppm``
