@@ -408,7 +408,9 @@ Results
 ``THREADS=2`` and cut at 300 s. The figures below are from one run on the
 shared machine under a load of about 17 on 8 cores. The times are the
 verifiers' own, and the whole target, with the translation and the C
-compilation, took 3 min 29 s.
+compilation, took 3 min 29 s. A second run under a load of about 28 found
+the same counts and took 32 s and 150 s, and 4 min 39 s in all, so a much
+busier machine can reach the 300 s cut.
 
 =========  ========  =====  ========
 model      states    time   result
