@@ -2086,6 +2086,7 @@ module tb_stack #(
   // SCENARIO DISPATCH
   `include "tb_stack_shed.svh"
   `include "tb_stack_fault.svh"
+  `include "tb_stack_reslot.svh"
 
   task automatic dispatch(output bit handled);
     handled = 1'b1;
@@ -2103,6 +2104,7 @@ module tb_stack #(
       default: begin
         run_shed_scenario(handled);
         if (!handled) run_fault_scenario(handled);
+        if (!handled) run_reslot_scenario(handled);
       end
     endcase
   endtask

@@ -1,0 +1,591 @@
+  // RE-SLOT MONITOR
+  // Runs after every poll of the shedding monitor while reslot_watch is set.
+  // Each configuration's
+  // slots are checked against the ordering model on its active set, each
+  // epoch's first frame against F of its CONFIG, and every active phase must
+  // turn on exactly once in every leader frame outside all-on and release.
+  bit reslot_watch = 1'b0;
+  int reslot_perm_checked = 0;
+  int reslot_perm_errors = 0;
+  int reslot_configs = 0;
+  int reslot_switches = 0;
+  int reslot_switch_errors = 0;
+  int reslot_frames = 0;
+  int reslot_frames_skipped = 0;
+  int reslot_orphan_errors = 0;
+  int reslot_extra_errors = 0;
+  string reslot_counts_seen = "";
+
+  // TURN-ONS OF EVERY PHASE
+  real reslot_ons[PHASES][$];
+  logic [2*PHASES-1:0] reslot_pins_last = '0;
+
+  always @(die_pwm) begin
+    if (reslot_watch && shed_watch)
+      for (int g = 0; g < PHASES; g++)
+      if (die_pwm[2*g+:2] === KVR_PWM_HIGH && reslot_pins_last[2*g+:2] !== KVR_PWM_HIGH)
+        reslot_ons[g].push_back($realtime);
+    reslot_pins_last = die_pwm;
+  end
+
+  // STACK CURRENT FROM SHARE FRAMES
+  // The sum of the last die sum sent by each index, which is the S of the
+  // shedding rules as every die's table holds it. It is kept for every poll
+  // and logged once a share interval.
+  int reslot_share_read = 0;
+  int reslot_die_sum[MAX_DIES];
+  bit reslot_die_seen[MAX_DIES];
+  longint reslot_share_logged = -1;
+  longint reslot_sum_frame[$];
+  int reslot_sum_value[$];
+
+  function automatic void reslot_share_update();
+    int total;
+    string detail;
+    while (reslot_share_read < data_frames.size()) begin
+      if (data_frames[reslot_share_read].ftype == KVR_FT_SHARE && data_frames[reslot_share_read].crc_ok
+          && !data_frames[reslot_share_read].flagged) begin
+        reslot_die_sum[data_frames[reslot_share_read].id[7:5]] =
+            data_frames[reslot_share_read].payload[23:12];
+        reslot_die_seen[data_frames[reslot_share_read].id[7:5]] = 1'b1;
+      end
+      reslot_share_read++;
+    end
+    total  = 0;
+    detail = "";
+    for (int i = 0; i < MAX_DIES; i++)
+    if (reslot_die_seen[i]) begin
+      total += reslot_die_sum[i];
+      detail = {detail, $sformatf(" %0d", reslot_die_sum[i])};
+    end
+    reslot_sum_frame.push_back(leader_frames);
+    reslot_sum_value.push_back(total);
+    if (reslot_share_logged >= 0 && leader_frames < reslot_share_logged + SHED_INTERVAL_FRAMES)
+      return;
+    reslot_share_logged = leader_frames;
+    $display(
+        "reslot: leader frame %0d, count %0d, S %0d codes from the last SHARE of each index:%s",
+        leader_frames, shed_active_eff, total, detail);
+  endfunction
+
+  // SHED DECISIONS AGAINST S
+  // Each new ACTIVE of the leader is judged against S of the polls just
+  // before it, by the drop and add rules of the current share specification.
+  // A decision that stays due for 8 polls with no commit and no all-on is
+  // counted as missed. quiet_frame is the later of the last switch and the
+  // last ACTIVE, from which the dwell counts.
+  localparam int RESLOT_DUE_POLLS = 8;
+  int reslot_active_read = 0;
+  int reslot_last_active_epoch = -1;
+  longint reslot_quiet_frame = -1;
+  longint reslot_pending_until = -1;
+  int reslot_due_polls = 0;
+  int reslot_decisions = 0;
+  int reslot_decision_errors = 0;
+  int reslot_missed_errors = 0;
+
+  function automatic bit reslot_s_met(input longint from, input longint to, input bit drop,
+                                      input int count);
+    for (int i = reslot_sum_frame.size() - 1; i >= 0 && reslot_sum_frame[i] >= from; i--)
+    if (reslot_sum_frame[i] <= to)
+      if (drop ? reslot_sum_value[i] < shed_drop * (count - 1) : reslot_sum_value[i] > shed_add * count)
+        return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic reslot_check_decisions(input int leader);
+    int count, target, live_dies, minimum;
+    bit ok, due;
+    longint at;
+    count = shed_active_eff;
+    live_dies = 0;
+    for (int d = 0; d < DIES; d++) if (die_state[d] == KVR_ST_RUN && shed_live(d) != 0) live_dies++;
+    minimum = (live_dies >= 2) ? 2 : 1;
+
+    // new ACTIVE frames of the leader
+    while (reslot_active_read < shed_frames.size()) begin
+      shed_frame_t item;
+      item = shed_frames[reslot_active_read];
+      reslot_active_read++;
+      if (item.frame.ftype != KVR_FT_ACTIVE || item.frame.id[7:5] != die_index[leader] ||
+          int'(item.frame.id[4:0]) == reslot_last_active_epoch)
+        continue;
+      reslot_last_active_epoch = item.frame.id[4:0];
+      at = item.leader_frame;
+      target = item.frame.payload[23:18];
+      if (target == 0) target = shed_live_total;
+      reslot_quiet_frame = at;
+      reslot_pending_until = at + KVR_COMMIT_LEAD + 16;
+      reslot_due_polls = 0;
+      if (!shed_complete || under_all_on(item.at - 8 * PERIOD_COUNTS * CLK_NS, item.at, CLK_NS))
+        continue;
+      reslot_decisions++;
+      if (target == count - 1) ok = reslot_s_met(at - 4, at, 1'b1, count);
+      else if (target == count + 1 || (target == shed_live_total && target > count))
+        ok = reslot_s_met(at - 4, at, 1'b0, count) || target == shed_live_total;
+      else ok = 1'b0;
+      $display("reslot: ACTIVE epoch %0d count %0d at leader frame %0d, in force %0d, S %0d",
+               item.frame.id[4:0], target, at, count, reslot_sum_value[$]);
+      if (!ok) begin
+        reslot_decision_errors++;
+        if (reslot_decision_errors <= REPORT_LIMIT)
+          $display(
+              "reslot monitor: ACTIVE count %0d at leader frame %0d from %0d, S %0d, DROP %0d, ADD %0d",
+              target,
+              at,
+              count,
+              reslot_sum_value[$],
+              shed_drop,
+              shed_add
+          );
+      end
+    end
+
+    // a decision due and not taken
+    if (!shed_complete || leader_frames < reslot_pending_until ||
+        leader_frames < reslot_quiet_frame + shed_dwell + 2 ||
+        under_all_on(
+            $realtime - 8 * PERIOD_COUNTS * CLK_NS, $realtime, CLK_NS
+        )) begin
+      reslot_due_polls = 0;
+      return;
+    end
+    due = (count > minimum && reslot_sum_value[$] < shed_drop * (count - 1)) ||
+        (count < shed_live_total && reslot_sum_value[$] > shed_add * count);
+    reslot_due_polls = due ? reslot_due_polls + 1 : 0;
+    if (reslot_due_polls == RESLOT_DUE_POLLS) begin
+      reslot_missed_errors++;
+      if (reslot_missed_errors <= REPORT_LIMIT)
+        $display(
+            "reslot monitor: decision due for %0d polls at leader frame %0d, count %0d, S %0d",
+            RESLOT_DUE_POLLS,
+            leader_frames,
+            count,
+            reslot_sum_value[$]
+        );
+    end
+  endtask
+
+  // STATE OF THE LAST POLL
+  bit reslot_last_valid = 1'b0;
+  bit reslot_last_complete = 1'b0;
+  int reslot_last_leader = -1;
+  int reslot_last_epoch = -1;
+  int reslot_last_number = 0;
+  int reslot_last_phases = 0;
+  longint reslot_last_frame = -1;
+  real reslot_last_rise = 0.0;
+  bit [3:0] reslot_last_active[DIES];
+  bit reslot_last_run[DIES];
+  int reslot_last_slot[DIES][4];
+  int reslot_older_slot[DIES][4];  // at the poll before the last
+  int reslot_older_phases = 0;
+
+  // MODEL SLOTS OF THE CONFIGURATION IN FORCE
+  int reslot_model_key = -1;
+  int reslot_model_slot[TLM_PHASES];
+
+  // Shed phases and phases of dies outside the configuration are absent to
+  // the search, as the sequencer's pending computation sees them.
+  task automatic reslot_model(input int leader);
+    bit [3:0] mask[DIES];
+    int times[TLM_PHASES];
+    int g;
+    string detail;
+    shed_expected(shed_active_eff, leader, mask);
+    for (g = 0; g < TLM_PHASES; g++) times[g] = TLM_CHARGE_ABSENT;
+    for (int d = 0; d < DIES; d++)
+      for (int p = 0; p < P; p++) begin
+        g = expected.global_phase[d][p];
+        if (g >= 0 && die_state[d] == KVR_ST_RUN && mask[d][p]) times[g] = table_times[g];
+      end
+    search_slots(expected.phases_enum, times, DUTY_NOMINAL, 1'b0, reslot_model_slot);
+    reslot_configs++;
+    reslot_counts_seen = {reslot_counts_seen, $sformatf(" %0d", shed_active_eff)};
+    detail = "";
+    for (g = 0; g < expected.phases_enum; g++)
+      if (reslot_model_slot[g] >= 0)
+        detail = {detail, $sformatf(" g%0d:%0d", g, reslot_model_slot[g])};
+    $display("reslot: epoch %0d count %0d, model slots%s", shed_epoch[leader], shed_active_eff,
+             detail);
+  endtask
+
+  task automatic reslot_check_slots(input int leader);
+    int key, g, bad;
+    string detail;
+    key = die_index[leader] * 64 + shed_epoch[leader];
+    if (key != reslot_model_key) begin
+      reslot_model(leader);
+      reslot_model_key = key;
+    end
+    reslot_perm_checked++;
+    bad = 0;
+    detail = "";
+    for (int d = 0; d < DIES; d++)
+      for (int p = 0; p < P; p++)
+        if (die_state[d] == KVR_ST_RUN && die_active[d][p]) begin
+          g = expected.global_phase[d][p];
+          if (g < 0 || die_slot[d][p] != reslot_model_slot[g]) begin
+            bad++;
+            detail = {
+              detail,
+              $sformatf(
+                  " die %0d phase %0d g%0d slot %0d model %0d",
+                  d,
+                  p,
+                  g,
+                  die_slot[d][p],
+                  (g < 0) ? -1 : reslot_model_slot[g]
+              )
+            };
+          end
+        end
+    if (bad > 0) begin
+      reslot_perm_errors++;
+      if (reslot_perm_errors <= REPORT_LIMIT)
+        $display(
+            "reslot monitor: epoch %0d, %0d slots off the ordering model:%s at leader frame %0d",
+            shed_epoch[leader],
+            bad,
+            detail,
+            leader_frames
+        );
+    end
+  endtask
+
+  // The first poll of a new epoch must fall in frame F of its CONFIG, and the
+  // poll before it in an earlier frame.
+  task automatic reslot_check_switch(input int leader);
+    int f_bits, now, gap, distance;
+    f_bits = -1;
+    for (int i = shed_frames.size() - 1; i >= 0 && f_bits < 0; i--)
+      if (shed_frames[i].frame.ftype == KVR_FT_CONFIG && shed_frames[i].frame.id[7:5] == die_index[leader]
+        && shed_frames[i].frame.id[4:0] == shed_epoch[leader])
+        f_bits = int'(shed_frames[i].frame.payload[6:0]);
+    reslot_switches++;
+    now = shed_frame_number[leader] & 1023;
+    gap = (now - reslot_last_number) & 1023;
+    distance = (f_bits * 8 - reslot_last_number) & 1023;
+    $display("reslot: epoch %0d in force at frame %0d, F %0d, previous poll at frame %0d",
+             shed_epoch[leader], now, f_bits * 8, reslot_last_number);
+    if (f_bits < 0 || distance < 1 || distance > gap) begin
+      reslot_switch_errors++;
+      if (reslot_switch_errors <= REPORT_LIMIT)
+        $display(
+            "reslot monitor: epoch %0d seen at frame %0d, previous poll at %0d, F %0d",
+            shed_epoch[leader],
+            now,
+            reslot_last_number,
+            (f_bits < 0) ? -1 : f_bits * 8
+        );
+    end
+  endtask
+
+  // Turn-ons of the last frame, from half a slot before its start to half a
+  // slot before the next, each slot taken at the N of its own frame.
+  task automatic reslot_check_frame(input int leader);
+    real tick, from, to, rise;
+    int count, g;
+    tick = clock_ns[leader];
+    rise = leader_rises[$];
+    from = reslot_last_rise - PERIOD_COUNTS / (2.0 * reslot_last_phases) * tick;
+    to   = rise - PERIOD_COUNTS / (2.0 * die_phases[leader]) * tick;
+    if (under_all_on(from, to, tick) || near_release(from, to, tick)) begin
+      reslot_frames_skipped++;
+      return;
+    end
+    reslot_frames++;
+    for (int d = 0; d < DIES; d++)
+      for (int p = 0; p < P; p++)
+        if (reslot_last_run[d] && reslot_last_active[d][p]) begin
+          g = d * P + p;
+          count = 0;
+          for (int i = 0; i < reslot_ons[g].size(); i++)
+          if (reslot_ons[g][i] >= from && reslot_ons[g][i] < to) count++;
+          if (count == 0) begin
+            string times;
+            reslot_orphan_errors++;
+            times = "";
+            for (int i = 0; i < reslot_ons[g].size(); i++)
+            times = {times, $sformatf(" %0.1f", (reslot_ons[g][i] - reslot_last_rise) / tick)};
+            if (reslot_orphan_errors <= REPORT_LIMIT)
+              $display(
+                  {
+                    "reslot monitor: active phase %0d of die %0d (slot %0d, %0d before) did not turn on ",
+                    "in leader frame %0d (N %0d, %0d before), window %0.1f to %0.1f counts, turn-ons at%s"
+                  },
+                  p,
+                  d,
+                  reslot_last_slot[d][p],
+                  reslot_older_slot[d][p],
+                  leader_frames - 1,
+                  reslot_last_phases,
+                  reslot_older_phases,
+                  (from - reslot_last_rise) / tick,
+                  (to - reslot_last_rise) / tick,
+                  times
+              );
+          end else if (count > 1) begin
+            reslot_extra_errors++;
+            if (reslot_extra_errors <= REPORT_LIMIT)
+              $display(
+                  "reslot monitor: phase %0d of die %0d turned on %0d times in leader frame %0d",
+                  p,
+                  d,
+                  count,
+                  leader_frames - 1
+              );
+          end
+        end
+  endtask
+
+  task automatic reslot_check();
+    int leader;
+    bit same_leader;
+    leader = leader_die;
+    if (leader < 0 || leader_rises.size() == 0 || die_phases[leader] <= 0) begin
+      reslot_last_valid = 1'b0;
+      return;
+    end
+    same_leader = reslot_last_valid && reslot_last_leader == leader;
+    if (same_leader && reslot_last_complete && shed_complete &&
+        leader_frames == reslot_last_frame + 1)
+      reslot_check_frame(leader);
+    else if (reslot_last_valid) reslot_frames_skipped++;
+    if (same_leader && shed_epoch[leader] != reslot_last_epoch) begin
+      reslot_check_switch(leader);
+      if (leader_frames > reslot_quiet_frame) reslot_quiet_frame = leader_frames;
+      reslot_pending_until = -1;
+    end
+    if (shed_complete) reslot_check_slots(leader);
+    reslot_share_update();
+    if (same_leader) reslot_check_decisions(leader);
+
+    reslot_last_valid = 1'b1;
+    reslot_last_complete = shed_complete;
+    reslot_last_leader = leader;
+    reslot_last_epoch = shed_epoch[leader];
+    reslot_last_number = shed_frame_number[leader] & 1023;
+    reslot_older_phases = reslot_last_phases;
+    reslot_last_phases = die_phases[leader];
+    reslot_last_frame = leader_frames;
+    reslot_last_rise = leader_rises[$];
+    for (int d = 0; d < DIES; d++) begin
+      reslot_last_active[d] = die_active[d];
+      reslot_last_run[d] = die_state[d] == KVR_ST_RUN;
+      for (int p = 0; p < 4; p++) begin
+        reslot_older_slot[d][p] = reslot_last_slot[d][p];
+        reslot_last_slot[d][p]  = die_slot[d][p];
+      end
+    end
+    for (int g = 0; g < PHASES; g++)
+      while (reslot_ons[g].size() > 0 && reslot_ons[g][0] < reslot_last_rise - 2 * PERIOD_COUNTS * CLK_NS)
+        void'(reslot_ons[g].pop_front());
+  endtask
+
+  // The shedding monitor's check runs to its end in the time step of the
+  // count, so this process sees the finished poll.
+  initial begin
+    wait (setup_done);
+    forever begin
+      @(shed_polls);
+      if (reslot_watch && shed_watch) reslot_check();
+    end
+  end
+
+  task automatic reslot_finish();
+    check(reslot_perm_checked > 0 && reslot_frames > 0, "reslot_monitor_ran", $sformatf(
+          "%0d polls, %0d frames checked, %0d skipped",
+          reslot_perm_checked,
+          reslot_frames,
+          reslot_frames_skipped
+          ));
+    check(reslot_perm_errors == 0, "reslot_slots_match_ordering_model", $sformatf(
+          "%0d of %0d polls off the model over %0d configurations, counts%s",
+          reslot_perm_errors,
+          reslot_perm_checked,
+          reslot_configs,
+          reslot_counts_seen
+          ));
+    check(reslot_switches > 0 && reslot_switch_errors == 0, "reslot_switch_at_f", $sformatf(
+          "%0d of %0d epochs not first seen in frame F", reslot_switch_errors, reslot_switches));
+    check(reslot_orphan_errors == 0, "reslot_active_phase_switches", $sformatf(
+          "%0d active phases without a turn-on in %0d frames", reslot_orphan_errors, reslot_frames
+          ));
+    check(reslot_extra_errors == 0, "reslot_one_turn_on_a_frame", $sformatf(
+          "%0d phases with two or more turn-ons in a frame", reslot_extra_errors));
+    check(reslot_decision_errors == 0, "reslot_decisions_follow_s", $sformatf(
+          "%0d of %0d shed decisions not allowed by S from the SHARE frames",
+          reslot_decision_errors,
+          reslot_decisions
+          ));
+    check(reslot_missed_errors == 0, "reslot_no_missed_decision", $sformatf(
+          "%0d decisions due for %0d polls and not taken", reslot_missed_errors, RESLOT_DUE_POLLS));
+    report("reslot_configurations", reslot_configs);
+    report("reslot_frames_skipped", reslot_frames_skipped);
+  endtask
+
+  // RELEASE DURING A RE-SLOT
+  // The load falls below the drop level, and once a shed commit is pending
+  // it is released at F - release_offset. The commit must switch at its F,
+  // no other commit may start before F, and the next shed decision waits
+  // for the dwell after F and for S to fall below the drop level.
+  real reslot_release_from = 1.5;  // a phase, below DROP at every count above 3
+  int  reslot_release_offset = 8;  // frames before F
+
+  task automatic run_reslot_release();
+    bit found, early;
+    int epoch, count, skips, next_epoch, next_count;
+    longint switch_frame, next_frame, due_frame, limit;
+    real release_at;
+    void'($value$plusargs("release_from=%f", reslot_release_from));
+    void'($value$plusargs("release_offset=%d", reslot_release_offset));
+    reslot_watch = 1'b1;
+    near_check   = 1'b1;
+    shed_start(1'b1);
+    shed_set_load(reslot_release_from * PHASES, shed_ramp_frames / 4);
+    shed_wait_commit(found, epoch, count, switch_frame);
+    if (!found) begin
+      shed_finish();
+      reslot_finish();
+      return;
+    end
+    shed_wait_leader_frame(switch_frame - reslot_release_offset);
+    skips = skip_starts.size();
+    release_at = $realtime;
+    $display("tb_stack: release to %0.2f A a phase at leader frame %0d, F at %0d", shed_low_amps,
+             leader_frames, switch_frame);
+    shed_set_load(shed_low_amps * PHASES, 0);
+    shed_wait_leader_frame(switch_frame + 2);
+    check(skip_starts.size() > skips, "reslot_release_seen", $sformatf(
+          "%0d skip starts after the release", skip_starts.size() - skips));
+    check(shed_switched_at(epoch) == switch_frame, "reslot_release_switch_at_f", $sformatf(
+          "epoch %0d in force from leader frame %0d, F at %0d",
+          epoch,
+          shed_switched_at(
+              epoch
+          ),
+          switch_frame
+          ));
+    early = 1'b0;
+    foreach (shed_frames[i])
+      if (shed_frames[i].at > release_at && shed_frames[i].leader_frame < switch_frame &&
+        (shed_frames[i].frame.ftype == KVR_FT_ACTIVE || shed_frames[i].frame.ftype == KVR_FT_CONFIG)
+        && shed_frames[i].frame.id[4:0] != epoch)
+        early = 1'b1;
+    check(!early, "reslot_release_waits_for_commit", "no other commit before F of the pending one");
+
+    // The next decision is a drop at the first frame after F and the dwell
+    // at which S from the SHARE frames is below DROP x (C - 1). A few frames
+    // are allowed for the table, the request and the ACTIVE frame on DATA.
+    limit = g_die[0].cycle + longint'(shed_dwell + KVR_COMMIT_LEAD + 8 * SHED_INTERVAL_FRAMES) *
+        FRAME_CYCLES;
+    next_epoch = -1;
+    while (next_epoch < 0 && g_die[0].cycle < limit) begin
+      wait_cycles(FRAME_CYCLES);
+      foreach (shed_frames[i])
+      if (shed_frames[i].frame.ftype == KVR_FT_ACTIVE && shed_frames[i].at > release_at &&
+          shed_frames[i].frame.id[4:0] != epoch && next_epoch < 0) begin
+        next_epoch = shed_frames[i].frame.id[4:0];
+        next_count = shed_frames[i].frame.payload[23:18];
+        next_frame = shed_frames[i].leader_frame;
+      end
+    end
+    due_frame = -1;
+    foreach (reslot_sum_frame[i])
+      if (due_frame < 0 && reslot_sum_frame[i] >= switch_frame + shed_dwell &&
+        reslot_sum_value[i] < shed_drop * (count - 1))
+        due_frame = reslot_sum_frame[i];
+    check(next_epoch >= 0 && next_count == count - 1, "reslot_release_decides_again", $sformatf(
+          "next ACTIVE epoch %0d count %0d at leader frame %0d, pending count %0d",
+          next_epoch,
+          next_count,
+          next_frame,
+          count
+          ));
+    check(
+        next_frame >= switch_frame + shed_dwell - 1 && due_frame >= 0 &&
+          next_frame <= due_frame + 8,
+        "reslot_release_decision_frame", $sformatf(
+        "next ACTIVE at leader frame %0d, F %0d, dwell %0d, S below %0d from frame %0d",
+        next_frame,
+        switch_frame,
+        shed_dwell,
+        shed_drop * (count - 1),
+        due_frame
+        ));
+    shed_wait_count(shed_low_count, 1'b1, "reslot_release_shed_continues");
+    shed_wait_frames(SHED_INTERVAL_FRAMES);
+    shed_finish();
+    reslot_finish();
+  endtask
+
+  // RE-SLOT BY A JUMP IN N
+  // Thresholds far above any S drop one phase a commit down to jump_count,
+  // and shedding is then disabled, so the leader commits every live phase
+  // at once and N rises from jump_count or less to L at one F.
+  int reslot_jump_count = 16;
+
+  task automatic run_reslot_jump();
+    int from, start_count;
+    longint limit;
+    void'($value$plusargs("jump_count=%d", reslot_jump_count));
+    reslot_watch = 1'b1;
+    near_check   = 1'b1;
+    shed_start(1'b1);
+    from = shed_history.size() - 1;
+    shed_wait_count(reslot_jump_count, 1'b1, "reslot_jump_down");
+    check(shed_monotonic(from, 1'b1), "reslot_jump_down_monotonic", "one drop a commit, no add");
+    start_count = shed_active_eff;
+    shed_drop = 0;
+    shed_add = 0;
+    $display("tb_stack: shedding disabled at count %0d, leader frame %0d", start_count,
+             leader_frames);
+    shed_program(1'b1);
+    shed_wait_count(shed_live_total, 1'b0, "reslot_jump_full");
+    for (int i = shed_history.size() - 1; i > from; i--)
+      if (shed_count_eff(shed_history[i].count) == shed_live_total) begin
+        check(shed_count_eff(shed_history[i-1].count) <= reslot_jump_count, "reslot_jump_at_one_f",
+              $sformatf(
+              "count %0d to %0d at leader frame %0d",
+              shed_count_eff(
+                  shed_history[i-1].count
+              ),
+              shed_live_total,
+              shed_history[i].leader_frame
+              ));
+        break;
+      end
+    shed_wait_frames(2 * SHED_INTERVAL_FRAMES);
+    shed_finish();
+    reslot_finish();
+  endtask
+
+  // DISPATCH
+  // Shedding scenarios with the monitor on, and the release and jump above.
+  task automatic run_reslot_scenario(output bit handled);
+    void'($value$plusargs("step_amps=%f", shed_step_amps));
+    handled = 1'b1;
+    case (scenario)
+      "reslot_ramp": begin
+        reslot_watch = 1'b1;
+        near_check   = 1'b1;
+        run_shed_ramp();
+        reslot_finish();
+      end
+      "reslot_step": begin
+        reslot_watch = 1'b1;
+        near_check   = 1'b1;
+        run_shed_step();
+        reslot_finish();
+      end
+      "reslot_dropout": begin
+        reslot_watch = 1'b1;
+        run_shed_dropout();
+        reslot_finish();
+      end
+      "reslot_release": run_reslot_release();
+      "reslot_jump": run_reslot_jump();
+      default: handled = 1'b0;
+    endcase
+  endtask
