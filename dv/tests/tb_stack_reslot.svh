@@ -29,12 +29,14 @@
   end
 
   // STACK CURRENT FROM SHARE FRAMES
-  // The sum of the last die sum sent by each index, which is the S of the
-  // shedding rules as every die's table holds it. It is kept for every poll
+  // The sum of the last die sum sent by each index in RUN, which is the S
+  // of the shedding rules as every die's table holds it. It is kept for every poll
   // and logged once a share interval.
   int reslot_share_read = 0;
   int reslot_die_sum[MAX_DIES];
   bit reslot_die_seen[MAX_DIES];
+  longint reslot_share_at[MAX_DIES];  // leader frame of the poll that read it
+  longint reslot_switch_frame = -1;
   longint reslot_share_logged = -1;
   longint reslot_sum_frame[$];
   int reslot_sum_value[$];
@@ -48,33 +50,33 @@
         reslot_die_sum[data_frames[reslot_share_read].id[7:5]] =
             data_frames[reslot_share_read].payload[23:12];
         reslot_die_seen[data_frames[reslot_share_read].id[7:5]] = 1'b1;
+        reslot_share_at[data_frames[reslot_share_read].id[7:5]] = leader_frames;
       end
       reslot_share_read++;
     end
     total  = 0;
     detail = "";
-    for (int i = 0; i < MAX_DIES; i++)
-    if (reslot_die_seen[i]) begin
-      total += reslot_die_sum[i];
-      detail = {detail, $sformatf(" %0d", reslot_die_sum[i])};
+    for (int d = 0; d < DIES; d++)
+    if (die_state[d] == KVR_ST_RUN && die_index[d] >= 0 && reslot_die_seen[die_index[d]]) begin
+      total += reslot_die_sum[die_index[d]];
+      detail = {detail, $sformatf(" %0d:%0d", die_index[d], reslot_die_sum[die_index[d]])};
     end
     reslot_sum_frame.push_back(leader_frames);
     reslot_sum_value.push_back(total);
     if (reslot_share_logged >= 0 && leader_frames < reslot_share_logged + SHED_INTERVAL_FRAMES)
       return;
     reslot_share_logged = leader_frames;
-    $display(
-        "reslot: leader frame %0d, count %0d, S %0d codes from the last SHARE of each index:%s",
-        leader_frames, shed_active_eff, total, detail);
+    $display("reslot: leader frame %0d, count %0d, S %0d codes, last SHARE of each index in RUN:%s",
+             leader_frames, shed_active_eff, total, detail);
   endfunction
 
   // SHED DECISIONS AGAINST S
   // Each new ACTIVE of the leader is judged against S of the polls just
   // before it, by the drop and add rules of the current share specification.
-  // A decision that stays due for 8 polls with no commit and no all-on is
-  // counted as missed. quiet_frame is the later of the last switch and the
-  // last ACTIVE, from which the dwell counts.
-  localparam int RESLOT_DUE_POLLS = 8;
+  // A decision that stays due for a share interval and 8 polls, with no
+  // commit and no all-on, is counted as missed. quiet_frame is the later of
+  // the last switch and the last ACTIVE, from which the dwell counts.
+  localparam int RESLOT_DUE_POLLS = SHED_INTERVAL_FRAMES + 8;
   int reslot_active_read = 0;
   int reslot_last_active_epoch = -1;
   longint reslot_quiet_frame = -1;
@@ -117,7 +119,10 @@
       reslot_quiet_frame = at;
       reslot_pending_until = at + KVR_COMMIT_LEAD + 16;
       reslot_due_polls = 0;
-      if (!shed_complete || under_all_on(item.at - 8 * PERIOD_COUNTS * CLK_NS, item.at, CLK_NS))
+      if (!shed_complete || reslot_sum_frame.size() == 0 || reslot_sum_frame[0] > at - 4 ||
+          under_all_on(
+              item.at - 8 * PERIOD_COUNTS * CLK_NS, item.at, CLK_NS
+          ))
         continue;
       reslot_decisions++;
       if (target == count - 1) ok = reslot_s_met(at - 4, at, 1'b1, count);
@@ -152,6 +157,13 @@
     end
     due = (count > minimum && reslot_sum_value[$] < shed_drop * (count - 1)) ||
         (count < shed_live_total && reslot_sum_value[$] > shed_add * count);
+
+    // A member that joined decides nothing until it has sent SHARE, so every
+    // die must have sent one since the last switch.
+    for (int d = 0; d < DIES; d++)
+      if (die_state[d] == KVR_ST_RUN && die_index[d] >= 0)
+        if (!reslot_die_seen[die_index[d]] || reslot_share_at[die_index[d]] <= reslot_switch_frame)
+          due = 1'b0;
     reslot_due_polls = due ? reslot_due_polls + 1 : 0;
     if (reslot_due_polls == RESLOT_DUE_POLLS) begin
       reslot_missed_errors++;
@@ -355,6 +367,7 @@
     if (same_leader && shed_epoch[leader] != reslot_last_epoch) begin
       reslot_check_switch(leader);
       if (leader_frames > reslot_quiet_frame) reslot_quiet_frame = leader_frames;
+      reslot_switch_frame  = leader_frames;
       reslot_pending_until = -1;
     end
     if (shed_complete) reslot_check_slots(leader);
