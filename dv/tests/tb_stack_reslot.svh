@@ -294,7 +294,13 @@
   endtask
 
   // Turn-ons of the last frame, from half a slot before its start to half a
-  // slot before the next, each slot taken at the N of its own frame.
+  // slot before the next, each slot taken at the N of its own frame. A
+  // phase whose new slot at a switch comes while the pulse of its old slot
+  // may still be high loses that request, as the DPWM section specifies, so
+  // a missing turn-on within RESLOT_HIGH_COUNTS of the last one in the frame
+  // of a slot change is counted apart.
+  localparam real RESLOT_HIGH_COUNTS = 64.0;  // about twice the on-time at 0.7 V from 12 V
+  int reslot_dropped = 0;
   task automatic reslot_check_frame(input int leader);
     real tick, from, to, rise;
     int count, g;
@@ -316,27 +322,39 @@
           if (reslot_ons[g][i] >= from && reslot_ons[g][i] < to) count++;
           if (count == 0) begin
             string times;
-            reslot_orphan_errors++;
+            real expected, last;
             times = "";
-            for (int i = 0; i < reslot_ons[g].size(); i++)
-            times = {times, $sformatf(" %0.1f", (reslot_ons[g][i] - reslot_last_rise) / tick)};
-            if (reslot_orphan_errors <= REPORT_LIMIT)
+            last  = -1.0e15;
+            for (int i = 0; i < reslot_ons[g].size(); i++) begin
+              times = {times, $sformatf(" %0.1f", (reslot_ons[g][i] - reslot_last_rise) / tick)};
+              if (reslot_ons[g][i] < from) last = reslot_ons[g][i];
+            end
+            expected = reslot_last_rise +
+                slot_time(reslot_last_slot[d][p], PERIOD_FIXED, reslot_last_phases) * tick;
+            if (reslot_last_slot[d][p] != reslot_older_slot[d][p] &&
+                expected - last < RESLOT_HIGH_COUNTS * tick) begin
+              reslot_dropped++;
               $display(
-                  {
-                    "reslot monitor: active phase %0d of die %0d (slot %0d, %0d before) did not turn on ",
-                    "in leader frame %0d (N %0d, %0d before), window %0.1f to %0.1f counts, turn-ons at%s"
-                  },
-                  p,
-                  d,
-                  reslot_last_slot[d][p],
-                  reslot_older_slot[d][p],
-                  leader_frames - 1,
-                  reslot_last_phases,
-                  reslot_older_phases,
-                  (from - reslot_last_rise) / tick,
-                  (to - reslot_last_rise) / tick,
-                  times
-              );
+                  "reslot: phase %0d of die %0d moved from slot %0d of %0d to slot %0d of %0d at leader frame %0d, and its turn-on came %0.1f counts after the last, with the pin high",
+                  p, d, reslot_older_slot[d][p], reslot_older_phases, reslot_last_slot[d][p],
+                  reslot_last_phases, leader_frames - 1, (expected - last) / tick);
+            end else begin
+              reslot_orphan_errors++;
+              if (reslot_orphan_errors <= REPORT_LIMIT)
+                $display(
+                    "reslot monitor: active phase %0d of die %0d (slot %0d of %0d, slot %0d of %0d before) did not turn on in leader frame %0d, window %0.1f to %0.1f counts, turn-ons at%s",
+                    p,
+                    d,
+                    reslot_last_slot[d][p],
+                    reslot_last_phases,
+                    reslot_older_slot[d][p],
+                    reslot_older_phases,
+                    leader_frames - 1,
+                    (from - reslot_last_rise) / tick,
+                    (to - reslot_last_rise) / tick,
+                    times
+                );
+            end
           end else if (count > 1) begin
             reslot_extra_errors++;
             if (reslot_extra_errors <= REPORT_LIMIT)
@@ -435,6 +453,7 @@
     check(reslot_missed_errors == 0, "reslot_no_missed_decision", $sformatf(
           "%0d decisions due for %0d polls and not taken", reslot_missed_errors, RESLOT_DUE_POLLS));
     report("reslot_configurations", reslot_configs);
+    report("reslot_turn_ons_lost_at_a_slot_change", reslot_dropped);
     report("reslot_frames_skipped", reslot_frames_skipped);
   endtask
 
