@@ -71,8 +71,9 @@
   endfunction
 
   // SHED DECISIONS AGAINST S
-  // Each new ACTIVE of the leader is judged against S of the polls just
-  // before it, by the drop and add rules of the current share specification.
+  // Each new ACTIVE of the leader is judged against S of the polls before it,
+  // back to the time it can wait on DATA, by the drop and add rules of the
+  // current share specification.
   // A decision that stays due for a share interval and 8 polls, with no
   // commit and no all-on, is counted as missed. quiet_frame is the later of
   // the last switch and the last ACTIVE, from which the dwell counts.
@@ -85,6 +86,11 @@
   int reslot_decisions = 0;
   int reslot_decision_errors = 0;
   int reslot_missed_errors = 0;
+
+  // Frames an ACTIVE can wait on DATA behind the SHARE frames of every die.
+  function automatic int reslot_bus_slack();
+    return (DIES + 1) * TOTAL_BITS * bit_cycles / FRAME_CYCLES + 4;
+  endfunction
 
   function automatic bit reslot_s_met(input longint from, input longint to, input bit drop,
                                       input int count);
@@ -119,15 +125,15 @@
       reslot_quiet_frame = at;
       reslot_pending_until = at + KVR_COMMIT_LEAD + 16;
       reslot_due_polls = 0;
-      if (!shed_complete || reslot_sum_frame.size() == 0 || reslot_sum_frame[0] > at - 4 ||
+      if (!shed_complete || reslot_sum_frame.size() == 0 || reslot_sum_frame[0] > at - reslot_bus_slack() ||
           under_all_on(
               item.at - 8 * PERIOD_COUNTS * CLK_NS, item.at, CLK_NS
           ))
         continue;
       reslot_decisions++;
-      if (target == count - 1) ok = reslot_s_met(at - 4, at, 1'b1, count);
+      if (target == count - 1) ok = reslot_s_met(at - reslot_bus_slack(), at, 1'b1, count);
       else if (target == count + 1 || (target == shed_live_total && target > count))
-        ok = reslot_s_met(at - 4, at, 1'b0, count) || target == shed_live_total;
+        ok = reslot_s_met(at - reslot_bus_slack(), at, 1'b0, count) || target == shed_live_total;
       else ok = 1'b0;
       $display("reslot: ACTIVE epoch %0d count %0d at leader frame %0d, in force %0d, S %0d",
                item.frame.id[4:0], target, at, count, reslot_sum_value[$]);
@@ -508,8 +514,8 @@
     check(!early, "reslot_release_waits_for_commit", "no other commit before F of the pending one");
 
     // The next decision is a drop at the first frame after F and the dwell
-    // at which S from the SHARE frames is below DROP x (C - 1). A few frames
-    // are allowed for the table, the request and the ACTIVE frame on DATA.
+    // at which S from the SHARE frames is below DROP x (C - 1). The ACTIVE
+    // frame can wait on DATA behind a SHARE frame of every die.
     limit = g_die[0].cycle + longint'(shed_dwell + KVR_COMMIT_LEAD + 8 * SHED_INTERVAL_FRAMES) *
         FRAME_CYCLES;
     next_epoch = -1;
@@ -537,7 +543,7 @@
           ));
     check(
         next_frame >= switch_frame + shed_dwell - 1 && due_frame >= 0 &&
-          next_frame <= due_frame + 8,
+          next_frame <= due_frame + reslot_bus_slack(),
         "reslot_release_decision_frame", $sformatf(
         "next ACTIVE at leader frame %0d, F %0d, dwell %0d, S below %0d from frame %0d",
         next_frame,
