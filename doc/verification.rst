@@ -1181,6 +1181,176 @@ Design failures and weaknesses found:
   We moved the CI lines to 2 and 3 dies for run time and did not rerun that
   seed.
 
+Stack re-slot verification
+--------------------------
+
+The re-slot tests live in ``dv/tests/tb_stack_reslot.svh``, which
+``tb_stack`` includes after the shedding scenarios. They run those
+scenarios, and two of their own, with a second monitor on the frame poll
+that follows every configuration switch: its permutation, its frame and
+the turn-ons around it. Expected values come from the ordering model of
+``kvr_stack_tlm`` (the search of the ordering specification), the active
+set rule of the sequencer specification, F of the CONFIG frame, the DPWM
+channel rules and the shedding rules of the current share specification.
+
+Re-slot monitor
+~~~~~~~~~~~~~~~
+
+The monitor runs after every poll of the shedding monitor, once a leader
+frame. The shedding and stack monitors stay on, so agreement on the epoch,
+count, N and leader, the bijection, the shed order, tri-stated shed phases,
+slot timing and the leader's offsets at ``slot x floor(T / N)``, and
+``kvr_pwm_checker`` on every die are checked at the same time.
+
+========================  =====================================================
+check                     rule
+========================  =====================================================
+slots match the model     every active phase's slot equals the slot that the
+                          ordering model gives for the charge times of the
+                          start-up walk, with the shed phases and the phases
+                          of dies outside RUN taken as absent
+switch at F               the first poll with a new epoch falls in frame F of
+                          its CONFIG (``F[9:3]``, read against the leader's
+                          FRAME_NUM), and the poll before it in an earlier one
+one turn-on a frame       every phase active at the poll of a frame turns on
+                          exactly once between half a slot before that frame
+                          and half a slot before the next, outside all-on and
+                          load release
+decisions follow S        each new ACTIVE of the leader moves the count by one
+                          (or to every live phase), and a drop needs S below
+                          ``DROP x (C - 1)`` and an add S above ``ADD x C`` at
+                          one of the four polls before it
+no missed decision        a drop or add that the rules allow for a share
+                          interval and 8 polls, after the dwell, with every
+                          die's SHARE since the last switch and no commit
+                          pending, must have been taken
+========================  =====================================================
+
+S is the sum of the last die sum in the SHARE frames of the dies in RUN,
+as every die's table holds it, and the monitor logs it once a share
+interval. The DPWM section drops a turn-on request while the pin is still
+high, so a phase that a switch moves from a late slot to an early one can
+lose its pulse in frame F. The monitor counts such a frame apart
+(``reslot_turn_ons_lost_at_a_slot_change``) when the new turn-on would
+have come less than 64 counts after the last one.
+
+Scenarios
+~~~~~~~~~
+
+==================  ============================================================
+scenario            stimulus and expected result
+==================  ============================================================
+``reslot_ramp``     ``shed_ramp`` with the monitor and the shared-slot check
+``reslot_step``     ``shed_step`` with the monitor, the step set by
+                    ``+step_amps`` (A a phase)
+``reslot_dropout``  ``shed_dropout`` with the monitor
+``reslot_release``  the load falls to ``+release_from`` (1.5 A a phase), and
+                    ``+release_offset`` frames (8) before F of the first shed
+                    commit it drops to the light load; a die skips pulses, the
+                    commit switches at F, no other ACTIVE or CONFIG comes
+                    before F, the next ACTIVE drops one phase no earlier than
+                    F plus the dwell and within 8 frames of the first poll
+                    after that with S below the drop level, and the count
+                    goes on down to ``+shed_low_count``
+``reslot_jump``     thresholds above any S drop one phase a commit down to
+                    ``+jump_count`` (16); shedding is then disabled (SHED 0),
+                    so the leader commits every live phase and N rises to L at
+                    one F; the drops must be one a commit and the full set
+                    must follow a count at or below ``+jump_count``
+==================  ============================================================
+
+The lines are in ``dv/tests/sweep/stack_shed.list`` and run with
+``make sweep``. The release lines set SHED.DROP 60 and SHED.ADD 80, start
+from 4 A a phase and set the release window to 8 LSB, because a release from
+1.5 A a phase moved the error by at most 7 LSB in ``stack_shed_release``.
+The step lines use a step to 20 A a phase, because a step to 3 A or 10 A a
+phase was not detected at the 40 LSB window. The jump lines set SHED.DROP
+4094 and SHED.ADD 4095. The ``sweep_reslot_odd`` lines are the start-up
+of ``absent_phase`` at 3 and 31 phases, whose slots ``check_startup``
+compares with the same ordering model.
+
+Re-slot results
+~~~~~~~~~~~~~~~
+
+We ran every line below in the event simulator on the design as merged
+(``dv/run_tests.py --sim event --list dv/tests/sweep/stack_shed.list``,
+which ``make sweep`` runs in both simulators). The 8-die lines of 4 phases
+stop at start-up, because the testbench's start-up wait (80,000 + 12,000
+cycles a phase, 464,000 at 32 phases) ends during the 32-phase walk. We
+ran them on a copy of the testbench, outside the repository, with only
+that wait raised. Times are on a loaded machine.
+
+================================  =======  ===================================================
+line                              event    result
+================================  =======  ===================================================
+``sweep_reslot_ramp_d2p2``        73 s     fails, S far above the load (below)
+``sweep_reslot_ramp_d4p2``        169 s    fails, S far above the load (below)
+``sweep_reslot_ramp_d8p4``        copy     fails, no drop with S at 7,666 to 9,582 codes
+``sweep_reslot_step_before4``     44 s     passes
+``sweep_reslot_step_before3``     40 s     passes
+``sweep_reslot_step_before2``     28 s     passes
+``sweep_reslot_step_before1``     44 s     passes
+``sweep_reslot_step_at_f``        42 s     passes
+``sweep_reslot_step_after1``      36 s     fails, no shed commit in the wait (S above the load)
+``sweep_reslot_step_after2``      47 s     passes
+``sweep_reslot_step_after3``      28 s     fails, no shed commit in the wait (S above the load)
+``sweep_reslot_step_after4``      41 s     passes
+``sweep_reslot_release_d2p2``     45 s     passes
+``sweep_reslot_dropout_d2p2``     43 s     passes
+``sweep_reslot_odd_d2p2``         14 s     passes, N = 3
+``sweep_reslot_jump_d2p2``        45 s     passes, 4 to 2 and 2 to 4 at one F
+``sweep_reslot_jump_d8p4``        680 s    copy: 32 to 16 and 16 to 32 at one F, one turn-on
+                                           6.18 counts off (below)
+================================  =======  ===================================================
+
+Every line that reached a switch passed the re-slot checks: slots equal to
+the ordering model on the active set at every poll (18 configurations from
+32 down to 16 and back at 8 dies of 4, and N = 3 at 2 dies of 2), every
+epoch first seen in frame F, no active phase without its turn-on, and no
+decision outside the rules for the S of the SHARE frames.
+
+Findings:
+
+* S is not the load. With SHARE.GAIN 0, as the stack testbench sets it,
+  the dies' currents part, a die whose current goes negative sends a sum of
+  0, and the sum of the other dies rises above the load. At 2 and 4 dies S
+  was 100 to 700 codes at a load of 2 to 4 codes, and at 8 dies of 4 it was
+  7,666 to 9,582 codes at 220 to 1,600 codes. Shedding then follows S, not
+  the load, so the ramp lines do not reach their counts, and which step
+  lines find a commit depends on the seed. At SHARE.GAIN 4 on 8 dies S was
+  3,500 to 5,300 codes and one die sent 0. We take this to be the current
+  share behaviour recorded in the shedding results above.
+* A step before F of a drop. With the step 100 cycles into F - 2 of a 4 to
+  3 commit (seed 2112, 20 A a phase), the all-on ended before F while the
+  count was still full, so the add was not marked. The commit switched at
+  F, and at F + 20 the leader committed a count of 2 with the load at 80 A,
+  from an S whose SHARE frames predated the step. The rules of the current
+  share specification allow this, but its statement that the leader
+  commits the full set after an all-on does not hold here, and
+  ``shed_step`` expects the full set next.
+* A turn-on lost at a switch. A phase moved from the last slot to slot 0
+  at F loses its turn-on in frame F, because its pulse of frame F - 1 is
+  still high (19 to 29 counts before), as the DPWM section specifies. This
+  happened at 4 of 17 switches at 8 dies of 4, so at such a switch the
+  phase skips one period.
+* One slot error. At the first switch of ``sweep_reslot_jump_d8p4`` (32 to
+  31), a follower phase in slot 1 of 31 turned on 6.18 counts from its slot
+  time, against the 3-count limit. It was the only one of 286,124
+  turn-ons, and we did not trace it.
+* ``sweep_stuck_join_low_d8_p2`` gives the five dies that the ring left out
+  700,000 cycles to join, and one joined. Each join needs its own add
+  commit with a lead of 672 frames, so five need about 1.8 million cycles.
+
+The shedding sweep lines recorded in ``dv/tests/known_failures.txt`` gave:
+``sweep_shed_dropout_d2p2``, ``sweep_follower_reset_d3_p2``, ``d4_p4`` and
+``d8_p2`` and ``sweep_stuck_join_high_d4_p4`` pass; the eight
+``sweep_shed_step_*`` offset lines find the shed commit but do not detect
+the step to 3 A a phase at the 40 LSB window; ``sweep_shed_ramp_d8p4`` and
+``sweep_shed_dropout_d8p4`` stop at start-up as above.
+
+Not covered: the re-slot lines in Verilator, except the two proposed for
+CI, and re-slots while the leader changes.
+
 Register and reset verification
 -------------------------------
 
