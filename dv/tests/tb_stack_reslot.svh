@@ -1,9 +1,9 @@
   // RE-SLOT MONITOR
   // Runs after every poll of the shedding monitor while reslot_watch is set.
-  // Each configuration's
-  // slots are checked against the ordering model on its active set, each
-  // epoch's first frame against F of its CONFIG, and every active phase must
-  // turn on exactly once in every leader frame outside all-on and release.
+  // Each configuration's slots are checked against the ordering model on its
+  // active set, each epoch's first frame against F of its CONFIG, and every
+  // active phase must turn on once in every leader frame outside all-on and
+  // release.
   bit reslot_watch = 1'b0;
   int reslot_perm_checked = 0;
   int reslot_perm_errors = 0;
@@ -30,8 +30,8 @@
 
   // STACK CURRENT FROM SHARE FRAMES
   // The sum of the last die sum sent by each index in RUN, which is the S
-  // of the shedding rules as every die's table holds it. It is kept for every poll
-  // and logged once a share interval.
+  // of the shedding rules as every die's table holds it. It is kept for
+  // every poll and logged once a share interval.
   int reslot_share_read = 0;
   int reslot_die_sum[MAX_DIES];
   bit reslot_die_seen[MAX_DIES];
@@ -104,7 +104,7 @@
   task automatic reslot_check_decisions(input int leader);
     int count, target, live_dies, minimum;
     bit ok, due;
-    longint at;
+    longint at, earliest;
     count = shed_active_eff;
     live_dies = 0;
     for (int d = 0; d < DIES; d++) if (die_state[d] == KVR_ST_RUN && shed_live(d) != 0) live_dies++;
@@ -125,15 +125,16 @@
       reslot_quiet_frame = at;
       reslot_pending_until = at + KVR_COMMIT_LEAD + 16;
       reslot_due_polls = 0;
-      if (!shed_complete || reslot_sum_frame.size() == 0 || reslot_sum_frame[0] > at - reslot_bus_slack() ||
+      earliest = at - reslot_bus_slack();
+      if (!shed_complete || reslot_sum_frame.size() == 0 || reslot_sum_frame[0] > earliest ||
           under_all_on(
               item.at - 8 * PERIOD_COUNTS * CLK_NS, item.at, CLK_NS
           ))
         continue;
       reslot_decisions++;
-      if (target == count - 1) ok = reslot_s_met(at - reslot_bus_slack(), at, 1'b1, count);
+      if (target == count - 1) ok = reslot_s_met(earliest, at, 1'b1, count);
       else if (target == count + 1 || (target == shed_live_total && target > count))
-        ok = reslot_s_met(at - reslot_bus_slack(), at, 1'b0, count) || target == shed_live_total;
+        ok = reslot_s_met(earliest, at, 1'b0, count) || target == shed_live_total;
       else ok = 1'b0;
       $display("reslot: ACTIVE epoch %0d count %0d at leader frame %0d, in force %0d, S %0d",
                item.frame.id[4:0], target, at, count, reslot_sum_value[$]);
@@ -341,16 +342,16 @@
                 expected - last < RESLOT_HIGH_COUNTS * tick) begin
               reslot_dropped++;
               $display(
-                  "reslot: phase %0d of die %0d moved from slot %0d of %0d to slot %0d of %0d at leader frame %0d, and its turn-on came %0.1f counts after the last, with the pin high",
-                  p, d, reslot_older_slot[d][p], reslot_older_phases, reslot_last_slot[d][p],
+                  "reslot: die %0d phase %0d slot %0d of %0d to %0d of %0d at leader frame %0d, turn-on lost %0.1f counts after the last",
+                  d, p, reslot_older_slot[d][p], reslot_older_phases, reslot_last_slot[d][p],
                   reslot_last_phases, leader_frames - 1, (expected - last) / tick);
             end else begin
               reslot_orphan_errors++;
               if (reslot_orphan_errors <= REPORT_LIMIT)
                 $display(
-                    "reslot monitor: active phase %0d of die %0d (slot %0d of %0d, slot %0d of %0d before) did not turn on in leader frame %0d, window %0.1f to %0.1f counts, turn-ons at%s",
-                    p,
+                    "reslot monitor: die %0d phase %0d (slot %0d of %0d, was %0d of %0d) off in leader frame %0d, window %0.1f to %0.1f, turn-ons at%s",
                     d,
+                    p,
                     reslot_last_slot[d][p],
                     reslot_last_phases,
                     reslot_older_slot[d][p],
