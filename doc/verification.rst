@@ -1340,13 +1340,18 @@ Findings:
 * ``sweep_stuck_join_low_d8_p2`` gives the five dies that the ring left out
   700,000 cycles to join, and one joined. Each join needs its own add
   commit with a lead of 672 frames, so five need about 1.8 million cycles.
+* The start-up wait of the testbench is too short for 32 phases, which
+  stops every 8-die line of 4 phases (sweep start-up lines included) before
+  its scenario.
 
 The shedding sweep lines recorded in ``dv/tests/known_failures.txt`` gave:
 ``sweep_shed_dropout_d2p2``, ``sweep_follower_reset_d3_p2``, ``d4_p4`` and
 ``d8_p2`` and ``sweep_stuck_join_high_d4_p4`` pass; the eight
 ``sweep_shed_step_*`` offset lines find the shed commit but do not detect
 the step to 3 A a phase at the 40 LSB window; ``sweep_shed_ramp_d8p4`` and
-``sweep_shed_dropout_d8p4`` stop at start-up as above.
+``sweep_shed_dropout_d8p4`` stop at start-up as above, and on the copy the
+dropout passes (223 s) and the ramp drops no phase (S as above);
+``sweep_stuck_join_low_d8_p2`` fails as described above.
 
 Not covered: the re-slot lines in Verilator, except the two proposed for
 CI, and re-slots while the leader changes.
