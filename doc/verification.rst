@@ -1340,9 +1340,9 @@ Findings:
 * ``sweep_stuck_join_low_d8_p2`` gives the five dies that the ring left out
   700,000 cycles to join, and one joined. Each join needs its own add
   commit with a lead of 672 frames, so five need about 1.8 million cycles.
-* The start-up wait of the testbench is too short for 32 phases, which
-  stops every 8-die line of 4 phases (sweep start-up lines included) before
-  its scenario.
+* The start-up wait of the testbench is too short for 32 phases. It
+  stopped every 8-die line of 4 phases that we ran before its scenario. The
+  start-up lines of the sweep at 8 dies of 4 were not run.
 
 The shedding sweep lines recorded in ``dv/tests/known_failures.txt`` gave:
 ``sweep_shed_dropout_d2p2``, ``sweep_follower_reset_d3_p2``, ``d4_p4`` and
