@@ -206,12 +206,12 @@
 
   // Shed phases and phases of dies outside the configuration are absent to
   // the search, as the sequencer's pending computation sees them.
-  task automatic reslot_model(input int leader);
+  task automatic reslot_model(input int leader, input int count);
     bit [3:0] mask[DIES];
     int times[TLM_PHASES];
     int g;
     string detail;
-    shed_expected(shed_active_eff, leader, mask);
+    shed_expected(count, leader, mask);
     for (g = 0; g < TLM_PHASES; g++) times[g] = TLM_CHARGE_ABSENT;
     for (int d = 0; d < DIES; d++)
       for (int p = 0; p < P; p++) begin
@@ -220,21 +220,20 @@
       end
     search_slots(expected.phases_enum, times, DUTY_NOMINAL, 1'b0, reslot_model_slot);
     reslot_configs++;
-    reslot_counts_seen = {reslot_counts_seen, $sformatf(" %0d", shed_active_eff)};
+    reslot_counts_seen = {reslot_counts_seen, $sformatf(" %0d", count)};
     detail = "";
     for (g = 0; g < expected.phases_enum; g++)
       if (reslot_model_slot[g] >= 0)
         detail = {detail, $sformatf(" g%0d:%0d", g, reslot_model_slot[g])};
-    $display("reslot: epoch %0d count %0d, model slots%s", shed_epoch[leader], shed_active_eff,
-             detail);
+    $display("reslot: epoch %0d count %0d, model slots%s", shed_epoch[leader], count, detail);
   endtask
 
-  task automatic reslot_check_slots(input int leader);
+  task automatic reslot_check_slots(input int leader, input int count);
     int key, g, bad;
     string detail;
     key = die_index[leader] * 64 + shed_epoch[leader];
     if (key != reslot_model_key) begin
-      reslot_model(leader);
+      reslot_model(leader, count);
       reslot_model_key = key;
     end
     reslot_perm_checked++;
@@ -376,17 +375,38 @@
         end
   endtask
 
+  // The configuration in force is known when the stack is complete, or,
+  // while a die is out, when every die in RUN holds the leader's epoch and
+  // the active phases of the dies in RUN make up N.
+  function automatic bit reslot_config_known(input int leader, output int count);
+    int live_total, active_total;
+    live_total = 0;
+    active_total = 0;
+    count = shed_active_eff;
+    if (shed_complete) return 1'b1;
+    for (int d = 0; d < DIES; d++)
+    if (die_state[d] == KVR_ST_RUN) begin
+      if (shed_epoch[d] != shed_epoch[leader] || shed_count[d] != shed_count[leader]) return 1'b0;
+      live_total += $countones(shed_live(d));
+      active_total += $countones(die_active[d]);
+    end
+    count = (shed_count[leader] == 0 || shed_count[leader] >= live_total) ? live_total :
+        shed_count[leader];
+    return active_total == count && die_phases[leader] == count;
+  endfunction
+
   task automatic reslot_check();
-    int leader;
-    bit same_leader;
+    int leader, count;
+    bit same_leader, known;
+
     leader = leader_die;
     if (leader < 0 || leader_rises.size() == 0 || die_phases[leader] <= 0) begin
       reslot_last_valid = 1'b0;
       return;
     end
     same_leader = reslot_last_valid && reslot_last_leader == leader;
-    if (same_leader && reslot_last_complete && shed_complete &&
-        leader_frames == reslot_last_frame + 1)
+    known = reslot_config_known(leader, count);
+    if (same_leader && reslot_last_complete && known && leader_frames == reslot_last_frame + 1)
       reslot_check_frame(leader);
     else if (reslot_last_valid) reslot_frames_skipped++;
     if (same_leader && shed_epoch[leader] != reslot_last_epoch) begin
@@ -395,12 +415,12 @@
       reslot_switch_frame  = leader_frames;
       reslot_pending_until = -1;
     end
-    if (shed_complete) reslot_check_slots(leader);
+    if (known) reslot_check_slots(leader, count);
     reslot_share_update();
     if (same_leader) reslot_check_decisions(leader);
 
     reslot_last_valid = 1'b1;
-    reslot_last_complete = shed_complete;
+    reslot_last_complete = known;
     reslot_last_leader = leader;
     reslot_last_epoch = shed_epoch[leader];
     reslot_last_number = shed_frame_number[leader] & 1023;
