@@ -1197,7 +1197,8 @@ Re-slot monitor
 ~~~~~~~~~~~~~~~
 
 The monitor runs after every poll of the shedding monitor, once a leader
-frame. The shedding and stack monitors stay on, so agreement on the epoch,
+frame, while the stack is complete, and while a die is out once every die
+in RUN holds the leader's epoch and their active phases make up N. The shedding and stack monitors stay on, so agreement on the epoch,
 count, N and leader, the bijection, the shed order, tri-stated shed phases,
 slot timing and the leader's offsets at ``slot x floor(T / N)``, and
 ``kvr_pwm_checker`` on every die are checked at the same time.
@@ -1296,8 +1297,11 @@ line                              event    result
 ``sweep_reslot_step_after3``      28 s     fails, no shed commit in the wait (S above the load)
 ``sweep_reslot_step_after4``      41 s     passes
 ``sweep_reslot_release_d2p2``     45 s     passes
+``sweep_reslot_release_d8p4``     213 s    copy: passes, 31 to 30 with the release at F - 8
 ``sweep_reslot_dropout_d2p2``     43 s     passes
+``sweep_reslot_dropout_d8p4``     189 s    copy: passes
 ``sweep_reslot_odd_d2p2``         14 s     passes, N = 3
+``sweep_reslot_odd_d8p4``         107 s    copy: passes, N = 31
 ``sweep_reslot_jump_d2p2``        45 s     passes, 4 to 2 and 2 to 4 at one F
 ``sweep_reslot_jump_d8p4``        680 s    copy: 32 to 16 and 16 to 32 at one F, one turn-on
                                            6.18 counts off (below)
