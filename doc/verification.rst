@@ -1298,7 +1298,7 @@ line                              event    result
 ``sweep_reslot_step_after4``      41 s     passes
 ``sweep_reslot_release_d2p2``     45 s     passes
 ``sweep_reslot_release_d8p4``     213 s    copy: passes, 31 to 30 with the release at F - 8
-``sweep_reslot_dropout_d2p2``     43 s     passes
+``sweep_reslot_dropout_d2p2``     31 s     fails, the joiner's first turn-on is late (below)
 ``sweep_reslot_dropout_d8p4``     189 s    copy: passes
 ``sweep_reslot_odd_d2p2``         14 s     passes, N = 3
 ``sweep_reslot_odd_d8p4``         107 s    copy: passes, N = 31
@@ -1337,6 +1337,13 @@ Findings:
   still high (19 to 29 counts before), as the DPWM section specifies. This
   happened at 4 of 17 switches at 8 dies of 4, so at such a switch the
   phase skips one period.
+* A joiner's first turn-on. In ``sweep_reslot_dropout_d2p2`` the reset
+  follower rejoins by the add commit with its phase 0 in slot 0, and that
+  phase first turns on at the start of F + 1 (530.6 counts after the
+  leader's start of F), so frame F has no turn-on in slot 0. An enable that
+  changes in a frame start cycle is in force for that frame by the DPWM
+  section, and the joiner enters RUN at the switch. At 8 dies the rejoined
+  die held no slot 0 and the line passes.
 * One slot error. At the first switch of ``sweep_reslot_jump_d8p4`` (32 to
   31), a follower phase in slot 1 of 31 turned on 6.18 counts from its slot
   time, against the 3-count limit. It was the only one of 286,124
