@@ -1307,7 +1307,8 @@ line                              event    result
                                            6.18 counts off (below)
 ================================  =======  ===================================================
 
-Every line that reached a switch passed the re-slot checks: slots equal to
+Apart from the two cases below, every line that reached a switch passed
+the re-slot checks: slots equal to
 the ordering model on the active set at every poll (18 configurations from
 32 down to 16 and back at 8 dies of 4, and N = 3 at 2 dies of 2), every
 epoch first seen in frame F, no active phase without its turn-on, and no
