@@ -1287,22 +1287,22 @@ line                              event    result
 ``sweep_reslot_ramp_d2p2``        73 s     fails, S far above the load (below)
 ``sweep_reslot_ramp_d4p2``        169 s    fails, S far above the load (below)
 ``sweep_reslot_ramp_d8p4``        copy     fails, no drop with S at 7,666 to 9,582 codes
-``sweep_reslot_step_before4``     44 s     passes
-``sweep_reslot_step_before3``     40 s     passes
-``sweep_reslot_step_before2``     28 s     passes
-``sweep_reslot_step_before1``     44 s     passes
-``sweep_reslot_step_at_f``        42 s     passes
-``sweep_reslot_step_after1``      36 s     fails, no shed commit in the wait (S above the load)
-``sweep_reslot_step_after2``      47 s     passes
-``sweep_reslot_step_after3``      28 s     fails, no shed commit in the wait (S above the load)
-``sweep_reslot_step_after4``      41 s     passes
-``sweep_reslot_release_d2p2``     45 s     passes
+``sweep_reslot_step_before4``     19 s     passes
+``sweep_reslot_step_before3``     32 s     passes
+``sweep_reslot_step_before2``     21 s     passes
+``sweep_reslot_step_before1``     17 s     passes
+``sweep_reslot_step_at_f``        23 s     passes
+``sweep_reslot_step_after1``      20 s     fails, no shed commit in the wait (S above the load)
+``sweep_reslot_step_after2``      23 s     passes
+``sweep_reslot_step_after3``      13 s     fails, no shed commit in the wait (S above the load)
+``sweep_reslot_step_after4``      17 s     passes
+``sweep_reslot_release_d2p2``     22 s     passes
 ``sweep_reslot_release_d8p4``     213 s    copy: passes, 31 to 30 with the release at F - 8
 ``sweep_reslot_dropout_d2p2``     31 s     fails, the joiner's first turn-on is late (below)
-``sweep_reslot_dropout_d8p4``     189 s    copy: passes
-``sweep_reslot_odd_d2p2``         14 s     passes, N = 3
+``sweep_reslot_dropout_d8p4``     208 s    copy: passes
+``sweep_reslot_odd_d2p2``         8 s      passes, N = 3
 ``sweep_reslot_odd_d8p4``         107 s    copy: passes, N = 31
-``sweep_reslot_jump_d2p2``        45 s     passes, 4 to 2 and 2 to 4 at one F
+``sweep_reslot_jump_d2p2``        21 s     passes, 4 to 2 and 2 to 4 at one F
 ``sweep_reslot_jump_d8p4``        680 s    copy: 32 to 16 and 16 to 32 at one F, one turn-on
                                            6.18 counts off (below)
 ================================  =======  ===================================================
