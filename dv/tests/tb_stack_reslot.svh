@@ -307,6 +307,7 @@
   // of a slot change is counted apart.
   localparam real RESLOT_HIGH_COUNTS = 64.0;  // about twice the on-time at 0.7 V from 12 V
   int reslot_dropped = 0;
+
   task automatic reslot_check_frame(input int leader);
     real tick, from, to, rise;
     int count, g;
