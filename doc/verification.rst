@@ -1365,8 +1365,12 @@ the step to 3 A a phase at the 40 LSB window; ``sweep_shed_ramp_d8p4`` and
 dropout passes (223 s) and the ramp drops no phase (S as above);
 ``sweep_stuck_join_low_d8_p2`` fails as described above.
 
-Not covered: the re-slot lines in Verilator, except the two proposed for
-CI, and re-slots while the leader changes.
+In Verilator we ran ``sweep_reslot_release_d2p2`` (49 s) and
+``sweep_reslot_jump_d2p2`` (44 s), which both pass, after a build of about
+25 minutes on the loaded machine. These two are short enough for CI.
+
+Not covered: the other re-slot lines in Verilator, and re-slots while the
+leader changes.
 
 Register and reset verification
 -------------------------------
