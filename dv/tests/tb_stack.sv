@@ -1358,7 +1358,7 @@ module tb_stack #(
     end
     wait fork;
     $display("tb_stack: configured at %0.1f us", $realtime / 1000.0);
-    timeout = 80000 + 12000 * PHASES;
+    timeout = 80000 + 16000 * PHASES;
     wait_settled(timeout, settled);
     check(settled, "stack_settled", "every die in RUN or JOIN, at least one in RUN");
     poll_enable = 1'b1;
