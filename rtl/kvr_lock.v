@@ -232,6 +232,7 @@ module kvr_lock #(
       .comp_clear_i   (!lock_follower || lock_acquiring),
       .comp_run_i     (lock_tracking),
       .comp_restart_i (lock_period_moved),
+      .comp_hold_i    (lock_lost),
       .comp_period_i  (lock_period_force_q),
       .follow_accept_i(lock_accept),
       .follow_stamp_i (lock_stamp),

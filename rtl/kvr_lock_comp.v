@@ -7,6 +7,7 @@ module kvr_lock_comp (
     comp_clear_i,
     comp_run_i,
     comp_restart_i,
+    comp_hold_i,
     comp_period_i,
     follow_accept_i,
     follow_stamp_i,
@@ -24,6 +25,11 @@ module kvr_lock_comp (
   localparam signed [SUM_W-1:0] TRIM_MAX = 2047;
   localparam signed [SUM_W-1:0] STEP_MAX = 4095;
   localparam UPDATE_STAGES = 5;
+  localparam HOLD_PERIODS_W = 8;  // spans up to 256 periods
+  localparam HOLD_SPAN_W = 3;  // log2 of the span less 4
+  localparam HOLD_SCALED_W = STAMP_W + 4;
+  localparam HOLD_DIFF_W = HOLD_SCALED_W + 1;
+  localparam HOLD_STAGES = 3;
 
   input wire clk;
   input wire rst_n;
@@ -36,6 +42,7 @@ module kvr_lock_comp (
   input wire comp_clear_i;  // not a follower: trim 0, next window first
   input wire comp_run_i;  // follower out of fallback
   input wire comp_restart_i;  // period in force changed
+  input wire comp_hold_i;  // SYNC lost: take the held trim
   input wire [KVR_TIME_W-1:0] comp_period_i;  // P
 
   // ACCEPTED FALLS
@@ -176,6 +183,119 @@ module kvr_lock_comp (
     end
   end
 
+  // HOLD ESTIMATE
+  // The trim held through fallback is measured over the longest span of
+  // accepted falls, because the one-LSB steps leave the trim anywhere in a
+  // band several LSB wide. A span of 2^j periods gives 256 C / 2^j - P, which
+  // is C shifted left by 8 - j, so no divide is needed. Spans grow from 16 to
+  // 256 periods and then run back to back. A shorter span never replaces a
+  // longer estimate, so a run broken by a missed window keeps the old one.
+  reg comp_hold_open_q;
+  reg [STAMP_W-1:0] comp_hold_start_q;
+  reg [HOLD_PERIODS_W-1:0] comp_hold_periods_q;
+  reg comp_hold_valid_q;
+  reg [HOLD_SPAN_W-1:0] comp_hold_span_q;  // span of the held estimate
+  reg signed [TRIM_W-1:0] comp_hold_trim_q;
+
+  wire comp_hold_fall = follow_accept_i && !comp_discard && !comp_skip_q;
+  wire [HOLD_PERIODS_W-1:0] comp_hold_next = comp_hold_periods_q + 1'b1;
+
+  reg comp_hold_end;
+  reg [HOLD_SPAN_W-1:0] comp_hold_span;
+
+  always @(*) begin
+    comp_hold_end  = 1'b1;
+    comp_hold_span = 3'd0;
+    case (comp_hold_next)
+      8'd16:   comp_hold_span = 3'd0;
+      8'd32:   comp_hold_span = 3'd1;
+      8'd64:   comp_hold_span = 3'd2;
+      8'd128:  comp_hold_span = 3'd3;
+      8'd0:    comp_hold_span = 3'd4;
+      default: comp_hold_end = 1'b0;
+    endcase
+  end
+
+  wire comp_hold_take = comp_hold_fall && comp_hold_open_q && comp_hold_end &&
+      (!comp_hold_valid_q || comp_hold_span >= comp_hold_span_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      comp_hold_open_q <= 1'b0;
+      comp_hold_start_q <= {STAMP_W{1'b0}};
+      comp_hold_periods_q <= {HOLD_PERIODS_W{1'b0}};
+    end else if (comp_discard) begin
+      comp_hold_open_q <= 1'b0;
+    end else if (comp_hold_fall) begin
+      comp_hold_open_q <= 1'b1;
+      if (!comp_hold_open_q || comp_hold_next == {HOLD_PERIODS_W{1'b0}}) begin
+        comp_hold_start_q   <= follow_stamp_i;
+        comp_hold_periods_q <= {HOLD_PERIODS_W{1'b0}};
+      end else begin
+        comp_hold_periods_q <= comp_hold_next;
+      end
+    end
+  end
+
+  // count, scaled count, difference, clamp
+  reg [HOLD_STAGES-1:0] comp_hold_stage_q;
+  reg [STAMP_W-1:0] comp_hold_count_q;
+  reg [HOLD_SPAN_W-1:0] comp_hold_span_s1;
+  reg [HOLD_SPAN_W-1:0] comp_hold_span_s2;
+  reg [HOLD_SPAN_W-1:0] comp_hold_span_s3;
+  reg [HOLD_SCALED_W-1:0] comp_hold_scaled_q;
+  reg signed [HOLD_DIFF_W-1:0] comp_hold_diff_q;
+
+  wire [2:0] comp_hold_shift = 3'd4 - comp_hold_span_s1;
+  wire signed [HOLD_DIFF_W-1:0] comp_hold_scaled_wide = {1'b0, comp_hold_scaled_q};
+  wire signed [HOLD_DIFF_W-1:0] comp_hold_period_wide = {
+    {(HOLD_DIFF_W - KVR_TIME_W) {1'b0}}, comp_period_i
+  };
+  wire signed [HOLD_DIFF_W-1:0] comp_hold_max = {{(HOLD_DIFF_W - SUM_W) {1'b0}}, TRIM_MAX};
+  wire comp_hold_high = comp_hold_diff_q > comp_hold_max;
+  wire comp_hold_low = comp_hold_diff_q < -comp_hold_max;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      comp_hold_stage_q  <= {HOLD_STAGES{1'b0}};
+      comp_hold_count_q  <= {STAMP_W{1'b0}};
+      comp_hold_span_s1  <= {HOLD_SPAN_W{1'b0}};
+      comp_hold_span_s2  <= {HOLD_SPAN_W{1'b0}};
+      comp_hold_span_s3  <= {HOLD_SPAN_W{1'b0}};
+      comp_hold_scaled_q <= {HOLD_SCALED_W{1'b0}};
+      comp_hold_diff_q   <= {HOLD_DIFF_W{1'b0}};
+      comp_hold_valid_q  <= 1'b0;
+      comp_hold_span_q   <= {HOLD_SPAN_W{1'b0}};
+      comp_hold_trim_q   <= {TRIM_W{1'b0}};
+    end else begin
+      comp_hold_stage_q <= comp_kill ? {HOLD_STAGES{1'b0}} :
+          {comp_hold_stage_q[HOLD_STAGES-2:0], comp_hold_take};
+
+      if (comp_hold_take) begin
+        comp_hold_count_q <= follow_stamp_i - comp_hold_start_q;
+        comp_hold_span_s1 <= comp_hold_span;
+      end
+      comp_hold_scaled_q <= {4'd0, comp_hold_count_q} << comp_hold_shift;
+      comp_hold_span_s2  <= comp_hold_span_s1;
+      comp_hold_diff_q   <= comp_hold_scaled_wide - comp_hold_period_wide;
+      comp_hold_span_s3  <= comp_hold_span_s2;
+
+      if (comp_kill) begin
+        comp_hold_valid_q <= 1'b0;
+      end else if (comp_hold_stage_q[HOLD_STAGES-1]) begin
+        comp_hold_valid_q <= 1'b1;
+        comp_hold_span_q  <= comp_hold_span_s3;
+        if (comp_hold_high) begin
+          comp_hold_trim_q <= TRIM_MAX[TRIM_W-1:0];
+        end else if (comp_hold_low) begin
+          comp_hold_trim_q <= -TRIM_MAX[TRIM_W-1:0];
+        end else begin
+          comp_hold_trim_q <= comp_hold_diff_q[TRIM_W-1:0];
+        end
+      end
+    end
+  end
+
   // TRIM
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -188,6 +308,8 @@ module kvr_lock_comp (
       comp_trimmed_q <= 1'b0;
     end else if (comp_restart_i) begin
       comp_first_q <= 1'b1;
+    end else if (comp_hold_i && comp_hold_valid_q) begin
+      comp_trim_q <= comp_hold_trim_q;
     end else if (comp_stage_q[UPDATE_STAGES-1]) begin
       comp_first_q   <= 1'b0;
       comp_trimmed_q <= 1'b1;

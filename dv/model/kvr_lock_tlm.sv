@@ -5,12 +5,18 @@ package kvr_lock_tlm_pkg;
 
   // COMPENSATOR STATE
   typedef struct {
-    longint trim;   // t, 1/256 count
-    bit     first;  // the next window to close is a first window
-    bit     skip;   // the next accepted fall opens no window
+    longint trim;          // t, 1/256 count
+    bit     first;         // the next window to close is a first window
+    bit     skip;          // the next accepted fall opens no window
     bit     open;
-    longint start;  // cycle stamp of the fall that opened the window
-    int     falls;  // accepted falls since it opened
+    longint start;         // cycle stamp of the fall that opened the window
+    int     falls;         // accepted falls since it opened
+    bit     hold_open;
+    longint hold_start;
+    int     hold_periods;  // periods in the span so far
+    bit     hold_valid;
+    int     hold_log2;     // log2 of the span of the held estimate
+    longint hold_trim;
   } kvr_lock_comp_t;
 
   // RESULT OF ONE CLOSED WINDOW
@@ -32,12 +38,18 @@ package kvr_lock_tlm_pkg;
   // in off and leader, so it starts from 0 here. The first accepted fall
   // after reset opens no window.
   function automatic void comp_reset(inout kvr_lock_comp_t state, input bit after_reset = 1'b1);
-    state.trim  = 0;
+    state.trim = 0;
     state.first = 1'b1;
-    state.skip  = after_reset;
-    state.open  = 1'b0;
+    state.skip = after_reset;
+    state.open = 1'b0;
     state.start = 0;
     state.falls = 0;
+    state.hold_open = 1'b0;
+    state.hold_start = 0;
+    state.hold_periods = 0;
+    state.hold_valid = 1'b0;
+    state.hold_log2 = 0;
+    state.hold_trim = 0;
   endfunction
 
   // Missed capture window, fallback, leaving the follower mode or a change of
@@ -46,10 +58,48 @@ package kvr_lock_tlm_pkg;
   // new period a frame later.
   function automatic void comp_discard(inout kvr_lock_comp_t state, input bit period_change);
     state.open = 1'b0;
+    state.hold_open = 1'b0;
     if (period_change) begin
       state.first = 1'b1;
-      state.skip  = 1'b1;
+      state.skip = 1'b1;
+      state.hold_valid = 1'b0;
     end
+  endfunction
+
+  // HOLD ESTIMATE
+  // Every span of 16, 32, 64, 128 and 256 periods from the fall that opened
+  // the run gives 256 C / 2^j - P. The run restarts after 256 periods, and a
+  // shorter span never replaces a longer estimate.
+  function automatic void hold_fall(inout kvr_lock_comp_t state, input longint y,
+                                    input longint period);
+    int span_log2;
+    if (!state.hold_open) begin
+      state.hold_open = 1'b1;
+      state.hold_start = y;
+      state.hold_periods = 0;
+      return;
+    end
+    state.hold_periods++;
+    span_log2 = -1;
+    for (int j = 4; j <= 8; j++) if (state.hold_periods == (1 << j)) span_log2 = j;
+    if (span_log2 >= 0 && (!state.hold_valid || span_log2 >= state.hold_log2)) begin
+      state.hold_trim =
+          clamp_trim((((y - state.hold_start) & STAMP_MASK) <<< (8 - span_log2)) - period);
+      state.hold_valid = 1'b1;
+      state.hold_log2 = span_log2;
+    end
+    if (state.hold_periods == 256) begin
+      state.hold_start   = y;
+      state.hold_periods = 0;
+    end
+  endfunction
+
+  // SYNC loss: the held estimate becomes the trim, if there is one. Returns
+  // 1 when it does.
+  function automatic bit comp_loss(inout kvr_lock_comp_t state);
+    if (!state.hold_valid) return 1'b0;
+    state.trim = state.hold_trim;
+    return 1'b1;
   endfunction
 
   // One accepted fall at cycle stamp y. Returns 1 when it closes a window,
@@ -63,6 +113,7 @@ package kvr_lock_tlm_pkg;
       state.skip = 1'b0;
       return 1'b0;
     end
+    hold_fall(state, y, period);
     if (!state.open) begin
       state.open  = 1'b1;
       state.start = y;

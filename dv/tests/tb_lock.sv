@@ -888,17 +888,24 @@ module tb_lock;
   endtask
 
   task automatic loss();
-    logic signed [TIME_W-1:0] trim_kept;
+    logic signed [TIME_W-1:0] trim_before;
+    real expected_trim;
     start_follower(-3);
     wait_lead_periods(40);
     checks++;
     if (!lock_locked) fail("not locked before the loss");
-    trim_kept = lock_trim;
-    lead_on   = 1'b0;
+    if (!m0.hold_valid || m0.hold_log2 != 5) fail("no held estimate over 32 periods");
+    trim_before = lock_trim;
+    lead_on = 1'b0;
     wait_frames(loss_count_setting + 2);
+    expected_trim = real'(period) * real'(ppm) * 1.0e-6;
+    $display("trim %0d before the loss, %0d in fallback, held estimate over %0d periods, rate %.1f",
+             trim_before, lock_trim, 1 << m0.hold_log2, expected_trim);
     checks++;
     if (!lock_fallback || lock_locked) fail("no fallback after the loss");
-    if (lock_trim !== trim_kept) fail("trim not kept in fallback");
+    if (lock_trim !== 18'(m0.hold_trim)) fail("fallback trim is not the held estimate");
+    if (real'(lock_trim) > expected_trim + 16.0 || real'(lock_trim) < expected_trim - 16.0)
+      fail("held estimate far from the clock rate");
     wait_frames(20);
     // the leader returns and the die leaves fallback at a switch
     lead_on = 1'b1;

@@ -81,6 +81,14 @@ module tb_lock_model (
   int trim_pending;
   bit trim_change;
 
+  // HOLD ESTIMATE
+  bit hold_open;
+  longint hold_start;
+  int hold_periods;
+  bit hold_valid;
+  int hold_log2;
+  int hold_trim;
+
   // FALLBACK PAIRING
   bit fb_fall;
   int fb_error;
@@ -103,12 +111,38 @@ module tb_lock_model (
 
   task automatic clear_stats();
     max_error = 0;
-    accepts = 0;
+    accepts   = 0;
   endtask
 
   function automatic int clamp(input int value, input int low, input int high);
     return value < low ? low : (value > high ? high : value);
   endfunction
+
+  // Spans of 16 to 256 periods from the fall that opened the run give
+  // 256 C / 2^j - P. A shorter span never replaces a longer estimate.
+  task automatic hold(input longint y);
+    int span_log2;
+    if (!hold_open) begin
+      hold_open = 1;
+      hold_start = y;
+      hold_periods = 0;
+      return;
+    end
+    hold_periods++;
+    span_log2 = -1;
+    for (int j = 4; j <= 8; j++) if (hold_periods == (1 << j)) span_log2 = j;
+    if (span_log2 >= 0 && (!hold_valid || span_log2 >= hold_log2)) begin
+      longint estimate;
+      estimate   = (((y - hold_start) % STAMP_MOD) <<< (8 - span_log2)) - longint'(period_model);
+      hold_trim  = clamp(int'(estimate), -TRIM_MAX, TRIM_MAX);
+      hold_valid = 1;
+      hold_log2  = span_log2;
+    end
+    if (hold_periods == 256) begin
+      hold_start   = y;
+      hold_periods = 0;
+    end
+  endtask
 
   task automatic compensate(input longint y);
     int last;
@@ -117,7 +151,9 @@ module tb_lock_model (
       skip = 0;
       return;
     end
-    if (verbose) $display("%0t %m open %b periods %0d last %0d", $time, comp_open, comp_periods, last);
+    hold(y);
+    if (verbose)
+      $display("%0t %m open %b periods %0d last %0d", $time, comp_open, comp_periods, last);
     if (!comp_open) begin
       comp_open = 1;
       comp_start = y;
@@ -175,7 +211,8 @@ module tb_lock_model (
   task automatic accept(input longint y, input int e);
     bit tracking;
     tracking = sync_en && !leader && !fallback;
-    if (verbose) $display("%0t %m accept y %0d e %0d at %0d fallback %b", $time, y, e, cycle, fallback);
+    if (verbose)
+      $display("%0t %m accept y %0d e %0d at %0d fallback %b", $time, y, e, cycle, fallback);
     taken = 1;
     accepts++;
     if ((e < 0 ? -e : e) > max_error) max_error = e < 0 ? -e : e;
@@ -184,10 +221,10 @@ module tb_lock_model (
       adjust_queue.push_back('{cycle + 3, clamp(e, -int'(max_slew), int'(max_slew))});
       compensate(y);
     end else if (sync_en && !leader && fallback) begin
-      fb_fall = 1;
-      fb_error = e;
+      fb_fall   = 1;
+      fb_error  = e;
       fb_accept = cycle;
-      fb_rise = 0;
+      fb_rise   = 0;
     end
   endtask
 
@@ -206,6 +243,8 @@ module tb_lock_model (
       misses = 0;
       comp_open = 0;
       skip = 1;
+      hold_open = 0;
+      hold_valid = 0;
       period_model = period_force;
       period_target = period_force;
       period_at = 0;
@@ -242,6 +281,8 @@ module tb_lock_model (
         comp_open = 0;
         first = 1;
         skip = 1;
+        hold_open = 0;
+        hold_valid = 0;
       end
 
       // outputs of this cycle
@@ -264,8 +305,11 @@ module tb_lock_model (
         if (adjust_queue.size() > 0 && adjust_queue[0].cycle == cycle) begin
           if (!lock_adjust_valid || int'(lock_adjust) != adjust_queue[0].value)
             fail($sformatf(
-                 "adjust %b %0d, expected %0d at %0d", lock_adjust_valid, lock_adjust,
-                 adjust_queue[0].value, cycle
+                 "adjust %b %0d, expected %0d at %0d",
+                 lock_adjust_valid,
+                 lock_adjust,
+                 adjust_queue[0].value,
+                 cycle
                  ));
           void'(adjust_queue.pop_front());
         end else if (lock_adjust_valid) begin
@@ -275,7 +319,8 @@ module tb_lock_model (
             lock_locked !== (leader && sync_en || follower && !fallback && trimmed && misses == 0))
           fail($sformatf("locked %b", lock_locked));
       end
-      while (adjust_queue.size() > 0 && adjust_queue[0].cycle < cycle) void'(adjust_queue.pop_front());
+      while (adjust_queue.size() > 0 && adjust_queue[0].cycle < cycle)
+      void'(adjust_queue.pop_front());
 
       // fallback decision due in this cycle
       if (fb_decision && cycle == fb_decide_at) begin
@@ -309,6 +354,8 @@ module tb_lock_model (
         comp_open = 0;
         first = 1;
         trimmed = 0;
+        hold_open = 0;
+        hold_valid = 0;
         if (trim != 0 || trim_change) begin
           trim = 0;
           trim_pending = 0;
@@ -323,12 +370,19 @@ module tb_lock_model (
           if (verbose) $display("%0t %m miss at %0d", $time, cycle);
           misses_seen++;
           comp_open = 0;
+          hold_open = 0;
           if (!fallback) begin
             misses++;
             if (loss_count != 0 && misses >= loss_count && !cfg_switch) begin
               fallback = 1;
               misses = 0;
               fallback_visible_at = cycle + 2;
+              if (hold_valid) begin
+                trim = hold_trim;
+                trim_pending = hold_trim;
+                trim_at = cycle + 2;
+                trim_change = 1;
+              end
             end
           end
         end
@@ -336,6 +390,7 @@ module tb_lock_model (
           fallback = 0;
           misses = 0;
           comp_open = 0;
+          hold_open = 0;
           fallback_visible_at = cycle + 1;
         end
         window_valid = follower;

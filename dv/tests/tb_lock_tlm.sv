@@ -50,6 +50,7 @@ module tb_lock_tlm #(
   int leader_pull_left;
   logic leader_pull;
   longint leader_frames;
+  logic leader_stop = 1'b0;  // SYNC dead from the next frame start
   logic sync_line = 1'b1;
 
   always @(posedge leader_clk or negedge rst_n)
@@ -66,7 +67,7 @@ module tb_lock_tlm #(
         sum = leader_acc + PERIOD[7:0];
         leader_acc <= sum[7:0];
         leader_last <= PERIOD[17:8] + sum[8] - 1;
-        leader_pull <= 1'b1;
+        leader_pull <= !leader_stop;
         leader_pull_left <= SYNC_WIDTH - 1;
         leader_frames <= leader_frames + 1;
       end else if (leader_pull_left > 0) begin
@@ -239,6 +240,9 @@ module tb_lock_tlm #(
   bit sync_last;
   int windows, first_windows, missed, trim_errors, period_errors, adjust_errors, pull_errors;
   int accepted_falls, late_windows, worst_phase;
+  int misses_in_row;
+  bit lost;
+  longint trim_before_loss;
 
   task automatic accept(input longint y, input longint effect_at);
     kvr_lock_window_t window;
@@ -246,6 +250,7 @@ module tb_lock_tlm #(
     e = y - (frame_begin + E);
     accepted = 1'b1;
     accepted_falls++;
+    misses_in_row = 0;
     adjusts.push_back('{effect_at + 3, (e > MAX_SLEW) ? MAX_SLEW : (e < -MAX_SLEW) ? -MAX_SLEW : e
                       });
     if (windows >= 2) begin
@@ -281,6 +286,9 @@ module tb_lock_tlm #(
     accepted_falls = 0;
     late_windows = 0;
     worst_phase = 0;
+    misses_in_row = 0;
+    lost = 1'b0;
+    trim_before_loss = 0;
     forever begin
       bit fall;
       @(negedge clk);
@@ -297,8 +305,16 @@ module tb_lock_tlm #(
       if (frame_start) begin
         if (frame_seen && !accepted) begin
           missed++;
+          misses_in_row++;
           comp_discard(comp, 1'b0);
           $display("capture window of the frame from %0d missed", frame_begin);
+          // SYNC loss: the held estimate is the trim from fallback on
+          if (!lost && misses_in_row == LOSS_COUNT) begin
+            lost = 1'b1;
+            trim_before_loss = comp.trim;
+            if (comp_loss(comp)) trim_updates.push_back('{cycle + 2, comp.trim});
+            $display("SYNC lost at %0d, trim %0d held as %0d", cycle, trim_before_loss, comp.trim);
+          end
         end
         frame_seen  = 1'b1;
         frame_begin = cycle;
@@ -365,7 +381,7 @@ module tb_lock_tlm #(
               lock_adjust
           );
       end
-      if (sync_pull !== 1'b0) pull_errors++;
+      if (sync_pull !== 1'b0 && !leader_stop) pull_errors++;
     end
   end
 
@@ -407,6 +423,25 @@ module tb_lock_tlm #(
       $display("MEASURE phase_error_counts %0d %0d", worst_phase, PHASE_LIMIT);
       check(worst_phase <= PHASE_LIMIT, "target_phase_error_counts", $sformatf(
             "%0d <= %0d, from window 3 on", worst_phase, PHASE_LIMIT));
+
+      // SYNC dies, and the held estimate over 256 periods becomes the trim
+      leader_stop = 1'b1;
+      repeat (LOSS_COUNT + 3) @(posedge frame_start);
+      @(negedge clk);
+      check(lost && lock_fallback === 1'b1, "fallback_after_loss", $sformatf(
+            "loss seen by the model %b, lock_fallback_o %b", lost, lock_fallback));
+      check(comp.hold_valid && comp.hold_log2 == 8, "hold_span", $sformatf(
+            "held estimate valid %b over 2^%0d periods", comp.hold_valid, comp.hold_log2));
+      check(trim_errors == 0 && period_errors == 0, "held_trim", $sformatf(
+            "lock_trim_o %0d, model %0d, %0d trim and %0d period cycles off the model",
+            lock_trim,
+            trim_expected,
+            trim_errors,
+            period_errors
+            ));
+      $display("MEASURE trim_before_loss %0d -", trim_before_loss);
+      $display("MEASURE trim_held %0d -", trim_expected);
+      $display("MEASURE trim_held_error_lsb %0.1f -", real'(trim_expected) - ideal);
     end
     $display("RESULT checks %0d failed %0d at cycle %0d", checks, errors, cycle);
     if (errors == 0) $display("TEST PASSED");
