@@ -35,7 +35,7 @@ fallback           follower after SYNC loss, until it is left (below)
 output                   off         leader       follower      fallback
 =======================  ==========  ===========  ============  ==========
 ``sync_pull_o``          released    pulse        released      pulse
-``lock_trim_o``          0           0            trim          trim, held
+``lock_trim_o``          0           0            trim          held estimate
 ``lock_locked_o``        low         high         see below     low
 ``lock_fallback_o``      low         low          low           high
 ``lock_adjust_valid_o``  low         low          phase loop    interval
@@ -216,7 +216,8 @@ clock.
 The next window is a first window after reset, whenever the die enters the
 follower mode from off or leader, and after a change of the period in force.
 A first window that is discarded leaves the next one a first window. The trim
-is set to 0 in the off and leader modes and is kept through fallback.
+is set to 0 in the off and leader modes. At SYNC loss it takes the held
+estimate (below) and keeps it through fallback.
 
 ``lock_trim_o`` is ``t`` sign-extended to 18 bits. It changes in cycle
 ``Y + 8`` of the closing fall ``YM`` (``S_k + 8`` for a fall of the early
@@ -227,6 +228,64 @@ leaving the follower mode or a change of the period in force, but not when
 it is fallback or a missed window. ``L`` and ``z`` must not change while a
 follower is running. The clamp at 2047 (8 counts) lies far beyond
 400 ppm of the longest period.
+
+Held estimate
+~~~~~~~~~~~~~
+
+The one-LSB steps leave the trim anywhere in a band several LSB wide around
+the clock rate, and the phase loop makes up the rest in every frame. With
+SYNC dead nothing makes it up, and a trim 10 LSB off moves the frames by
+78 counts over 2,000 periods. The compensator therefore also measures the
+period over the longest span of accepted falls it has, up to 256 periods,
+and the die holds that estimate through fallback.
+
+A *run* opens at an accepted fall that may open a compensator window, and
+the causes that discard a compensator window end it. Let ``c`` be the
+number of periods since the run opened and ``C`` the cycle count from the
+opening fall, modulo ``2^26``. An accepted fall at ``c = 2^j``, with ``j``
+from 4 to 8, gives the estimate
+
+.. math::
+
+   h = \text{clamp}(C \cdot 2^{8-j} - P, -2047, 2047)
+
+which is exactly ``256 C / 2^j - P``, so it needs neither a divide nor
+rounding. At ``c = 256`` the run restarts from that fall, so from then on
+every estimate spans 256 periods. An estimate replaces the held one when
+none is held or when its span is at least as long, so a run broken by a
+missed window keeps the longer estimate until the new run has caught up.
+The held estimate is dropped after reset, in the off and leader modes,
+during acquisition and at a change of the period in force.
+
+The estimate is ready 4 cycles after its fall. When the die enters fallback
+the trim takes the held estimate in the cycle in which ``lock_fallback_o``
+rises, and ``lock_period_o`` follows one cycle later. With no estimate held
+the trim is kept. The estimate never changes the trim while SYNC runs, so
+the compensator follows the rules above exactly in the follower mode.
+
+Each end of a span is captured to within a cycle, so an estimate over
+``2^j`` periods lies within ``2^(8-j)`` LSB of the rate. Over 128 periods
+that is 2 LSB, or 15.6 counts over 2,000 periods, and with the 3-count
+phase error at the loss the turn-ons stay inside the 26.6 counts of 5% of
+the period. A die meets the fallback limit on a dead SYNC line for 2,000
+periods once it has followed SYNC for 130 periods.
+
+The figures below were measured under the event simulator at the register
+reset values (``M = 16``, ``z = 1``). The first two rows compare the held
+estimate and the compensator's trim with the clock rate at a SYNC loss that
+follows 2,000 periods of SYNC, at 50, -200, 314 and -400 ppm. The last two
+give the worst turn-on against the leader's over 2,000 periods of a SYNC
+line stuck low or open, on 2, 4 and 8 dies, with the loss 300 periods or
+about 27 periods after the followers began to follow SYNC.
+
+===========================  ====================  ===========================================
+measurement                  result                test (make target)
+===========================  ====================  ===========================================
+held estimate                -0.4 to -0.2 LSB      ``tb_lock_tlm_*`` (``make test``)
+compensator trim             -5.4 to +5.8 LSB      ``tb_lock_tlm_*`` (``make test``)
+loss after 300 periods       5.5 to 14.7 counts    ``sweep_sync_*_locked_*`` (``make sweep``)
+loss after about 27 periods  75.4 to 104.0 counts  the other ``sweep_sync_*`` (``make sweep``)
+===========================  ====================  ===========================================
 
 SYNC loss
 ---------
@@ -416,6 +475,18 @@ Limits of this version
   adjustment moves the frame start out of the window. Only a joiner acquires
   (``enum_acquire_i``), so any other follower more than ``W`` counts out of
   phase at the first frame of the follower mode ends in fallback.
+* With SYNC dead the die has only its held estimate, and nothing on the
+  die aligns it to the leader again until a configuration switch. A SYNC
+  line that dies less than 130 periods after the die began to follow it
+  leaves an estimate over 16 to 64 periods, within 16 to 4 LSB of the rate,
+  and the turn-ons can pass 5% of the period within 2,000 periods. The
+  stack sweep lines without ``locked`` in their names lose SYNC about 27
+  periods after the followers start and fail for this reason (75.4 to
+  104.0 counts). We fitted a least-squares line to the accepted falls of those
+  runs, outside the design, and it still left the period up to 9.6 LSB off
+  (75 counts), so no estimate from 27 falls captured to a cycle meets the
+  limit. Meeting it that early needs a second time reference in fallback,
+  such as the leader's frames on DATA, which this version does not use.
 
 Verification
 ------------
@@ -443,7 +514,9 @@ start no phase is enabled without its ``seq_slot_valid_i``.
   periods.
 * Compensator: the first-window trim and the one-LSB steps, checked against
   the model from the accepted falls.
-* SYNC loss after ``K`` missed windows, with the trim kept.
+* SYNC loss after ``K`` missed windows 40 periods into the run. The trim in
+  fallback must be the model's held estimate over 32 periods and lie within
+  16 LSB of the rate.
 * Fallback with two and three dies whose pulses merge, converging within 5%
   of the period.
 * Period writes 531.25, 283.33 and 708.33 at 4 phases, where every frame
@@ -463,6 +536,11 @@ start no phase is enabled without its ``seq_slot_valid_i``.
   every frame start and the last slot's turn-on within 3 counts of the
   leader's over the next 100 periods, counted from the first frame after
   the load.
+
+``tb_lock_tlm`` runs the unit against the package model for 2,000 periods
+at 50, -200, 314 and -400 ppm and compares the trim and ``lock_period_o``
+every cycle. It then stops the leader's pulses and checks that the die
+enters fallback with the model's estimate over 256 periods as its trim.
 
 Further seeds, clock offsets, window lengths and loss counts are in
 ``dv/tests/sweep/lock_sweep.list``, which is run by hand.
