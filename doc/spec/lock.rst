@@ -464,29 +464,33 @@ port                           dir   width  meaning
 Limits of this version
 ----------------------
 
-* The one-LSB steps follow the median of the window count rather than its
-  mean. With a short window the leader's fraction pattern (531, 531, 531 and
-  532 cycles at 531.25) then holds the trim away from the clock rate: with
-  ``M = 1`` at 200 ppm it settled at -63 LSB instead of +27 LSB
-  (``tb_lock_sweep_follow_200ppm_m1``), although the phase loop still held
-  every edge within 3 counts. With the reset value ``M = 16`` the trim stayed
-  within 20 LSB of the rate in every test.
+* The one-LSB steps follow the median of ``256 C / M`` rather than its mean,
+  and the two can lie up to ``256 / M`` LSB apart. With a short window the
+  leader's fraction pattern (531, 531, 531 and 532 cycles at 531.25) decides
+  the median. With ``M = 1`` the trim settles where the count is 531 cycles,
+  at -63 LSB at 200 ppm against a rate of +27 LSB, although the phase loop
+  still held every edge within 3 counts
+  (``tb_lock_sweep_follow_200ppm_m1``). After a 300 ppm move to a rate of
+  -95 LSB the median rule heads for -64 LSB, and ``tb_lock_sweep_comp_m1``
+  ended its 60 windows at +145 LSB. With the reset value ``M = 16`` the trim
+  stayed within 20 LSB of the rate in every test, and the held estimate
+  spans 256 periods for every ``M``.
 * A window is missed when the leader's frame is cut short by an align or an
   adjustment moves the frame start out of the window. Only a joiner acquires
   (``enum_acquire_i``), so any other follower more than ``W`` counts out of
   phase at the first frame of the follower mode ends in fallback.
-* With SYNC dead the die has only its held estimate, and nothing on the
-  die aligns it to the leader again until a configuration switch. A SYNC
-  line that dies less than 130 periods after the die began to follow it
-  leaves an estimate over 16 to 64 periods, within 16 to 4 LSB of the rate,
-  and the turn-ons can pass 5% of the period within 2,000 periods. The
-  stack sweep lines without ``locked`` in their names lose SYNC about 27
-  periods after the followers start and fail for this reason (75.4 to
-  104.0 counts). We fitted a least-squares line to the accepted falls of those
-  runs, outside the design, and it still left the period up to 9.6 LSB off
-  (75 counts), so no estimate from 27 falls captured to a cycle meets the
-  limit. Meeting it that early needs a second time reference in fallback,
-  such as the leader's frames on DATA, which this version does not use.
+* With SYNC dead the die has only its held estimate, and nothing on the die
+  aligns it to the leader again until a configuration switch. A SYNC line
+  that dies less than 130 periods after the die began to follow it leaves an
+  estimate over 16 to 64 periods, within 16 to 4 LSB of the rate, and the
+  turn-ons can pass 5% of the period within 2,000 periods. The stack sweep
+  lines without ``locked`` in their names lose SYNC about 27 periods after
+  the followers start and fail for this reason (75.4 to 104.0 counts). We
+  fitted a least-squares line to the accepted falls of those runs, outside
+  the design, and it still left the period up to 9.6 LSB off (75 counts), so
+  a better fit of the same falls would not meet the limit either. Meeting it
+  that early needs a second time reference in fallback, such as the leader's
+  frames on DATA, which this version does not use.
 
 Verification
 ------------
