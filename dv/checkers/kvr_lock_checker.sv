@@ -85,6 +85,16 @@ module kvr_lock_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) lock_adjust_valid_o |-> !leader)
   else $error("adjust on the leader");
 
+  // HELD TRIM
+  // The trim may change in the cycle fallback starts, and never after.
+  trim_held_in_fallback :
+  assert property (@(posedge clk) disable iff (!rst_n) lock_fallback_o && $past(
+      lock_fallback_o
+  ) |-> $stable(
+      lock_trim_o
+  ))
+  else $error("trim moved from %0d to %0d in fallback", $past(lock_trim_o), lock_trim_o);
+
   // ACQUISITION
   // One load for each rise of the acquire input, on a follower only.
   logic loaded_q;
