@@ -504,7 +504,7 @@ unknown scenario name fails the test. The bound checker ``kvr_lock_checker`` ass
 that a pulse starts only at a frame start and only in the leader and
 fallback modes, that every offset is below the period in force, that an
 adjustment stays within ``max_slew_i``, that a fallback adjustment is one
-count, that the count is loaded at most once for each rise of
+count, that the trim does not change after the first cycle of fallback, that the count is loaded at most once for each rise of
 ``enum_acquire_i`` and only on a follower, and that outside a switch frame
 start no phase is enabled without its ``seq_slot_valid_i``.
 
