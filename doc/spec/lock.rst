@@ -273,19 +273,22 @@ periods once it has followed SYNC for 130 periods.
 The figures below were measured under the event simulator at the register
 reset values (``M = 16``, ``z = 1``). The first two rows compare the held
 estimate and the compensator's trim with the clock rate at a SYNC loss that
-follows 2,000 periods of SYNC, at 50, -200, 314 and -400 ppm. The last two
+follows 2,000 periods of SYNC, at 50, -200, 314 and -400 ppm. The last three
 give the worst turn-on against the leader's over 2,000 periods of a SYNC
-line stuck low or open, on 2, 4 and 8 dies, with the loss 300 periods or
-about 27 periods after the followers began to follow SYNC.
+line stuck low or open, on 2, 4 and 8 dies, with the loss about 300, 115 or
+27 periods after the followers began to follow SYNC. The lines with the loss
+after about 115 periods hold estimates over 64 periods. They meet the 5%
+limit, but their stack monitors fail, as below.
 
-===========================  ====================  ===========================================
-measurement                  result                test (make target)
-===========================  ====================  ===========================================
-held estimate                -0.4 to -0.2 LSB      ``tb_lock_tlm_*`` (``make test``)
-compensator trim             -5.4 to +5.8 LSB      ``tb_lock_tlm_*`` (``make test``)
-loss after 300 periods       5.5 to 14.7 counts    ``sweep_sync_*_locked_*`` (``make sweep``)
-loss after about 27 periods  75.4 to 104.0 counts  the other ``sweep_sync_*`` (``make sweep``)
-===========================  ====================  ===========================================
+============================  ====================  =============================================
+measurement                   result                test (make target)
+============================  ====================  =============================================
+held estimate                 -0.4 to -0.2 LSB      ``tb_lock_tlm_*`` (``make test``)
+compensator trim              -5.4 to +5.8 LSB      ``tb_lock_tlm_*`` (``make test``)
+loss after about 300 periods  5.5 to 14.7 counts    ``sweep_sync_*_locked_*`` (``make sweep``)
+loss after about 115 periods  21.4 and 21.7 counts  ``sweep_sync_*_locked110_*`` (``make sweep``)
+loss after about 27 periods   75.4 to 104.0 counts  the other ``sweep_sync_*`` (``make sweep``)
+============================  ====================  =============================================
 
 SYNC loss
 ---------
@@ -491,6 +494,11 @@ Limits of this version
   a better fit of the same falls would not meet the limit either. Meeting it
   that early needs a second time reference in fallback, such as the leader's
   frames on DATA, which this version does not use.
+* At 16 phases a slot is 33.2 counts at 531.25, less than twice the 26.6
+  counts of the 5% limit, so a die in fallback can turn on nearer to the
+  next slot than to its own within the limit. The stack monitors then count
+  two turn-ons in one slot and an empty slot (``sweep_sync_*_locked110_*``,
+  21.4 and 21.7 counts on 4 and 8 dies).
 
 Verification
 ------------
