@@ -27,9 +27,9 @@ module kvr_lock_comp (
   localparam UPDATE_STAGES = 5;
   localparam HOLD_PERIODS_W = 8;  // spans up to 256 periods
   localparam HOLD_SPAN_W = 3;  // log2 of the span less 4
-  localparam HOLD_SCALED_W = STAMP_W + 4;
-  localparam HOLD_DIFF_W = HOLD_SCALED_W + 1;
-  localparam HOLD_STAGES = 3;
+  localparam HOLD_STAMP_W = 19;  // 256 periods of the longest frame
+  localparam HOLD_DIFF_W = HOLD_STAMP_W + 5;
+  localparam HOLD_STAGES = 2;
 
   input wire clk;
   input wire rst_n;
@@ -191,7 +191,7 @@ module kvr_lock_comp (
   // 256 periods and then run back to back. A shorter span never replaces a
   // longer estimate, so a run broken by a missed window keeps the old one.
   reg comp_hold_open_q;
-  reg [STAMP_W-1:0] comp_hold_start_q;
+  reg [HOLD_STAMP_W-1:0] comp_hold_start_q;
   reg [HOLD_PERIODS_W-1:0] comp_hold_periods_q;
   reg comp_hold_valid_q;
   reg [HOLD_SPAN_W-1:0] comp_hold_span_q;  // span of the held estimate
@@ -222,14 +222,14 @@ module kvr_lock_comp (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       comp_hold_open_q <= 1'b0;
-      comp_hold_start_q <= {STAMP_W{1'b0}};
+      comp_hold_start_q <= {HOLD_STAMP_W{1'b0}};
       comp_hold_periods_q <= {HOLD_PERIODS_W{1'b0}};
     end else if (comp_discard) begin
       comp_hold_open_q <= 1'b0;
     end else if (comp_hold_fall) begin
       comp_hold_open_q <= 1'b1;
       if (!comp_hold_open_q || comp_hold_next == {HOLD_PERIODS_W{1'b0}}) begin
-        comp_hold_start_q   <= follow_stamp_i;
+        comp_hold_start_q   <= follow_stamp_i[HOLD_STAMP_W-1:0];
         comp_hold_periods_q <= {HOLD_PERIODS_W{1'b0}};
       end else begin
         comp_hold_periods_q <= comp_hold_next;
@@ -237,54 +237,45 @@ module kvr_lock_comp (
     end
   end
 
-  // count, scaled count, difference, clamp
+  // count, difference, clamp
   reg [HOLD_STAGES-1:0] comp_hold_stage_q;
-  reg [STAMP_W-1:0] comp_hold_count_q;
+  reg [HOLD_STAMP_W-1:0] comp_hold_count_q;
   reg [HOLD_SPAN_W-1:0] comp_hold_span_s1;
   reg [HOLD_SPAN_W-1:0] comp_hold_span_s2;
-  reg [HOLD_SPAN_W-1:0] comp_hold_span_s3;
-  reg [HOLD_SCALED_W-1:0] comp_hold_scaled_q;
   reg signed [HOLD_DIFF_W-1:0] comp_hold_diff_q;
 
-  wire [2:0] comp_hold_shift = 3'd4 - comp_hold_span_s1;
-  wire signed [HOLD_DIFF_W-1:0] comp_hold_scaled_wide = {1'b0, comp_hold_scaled_q};
-  wire signed [HOLD_DIFF_W-1:0] comp_hold_period_wide = {
-    {(HOLD_DIFF_W - KVR_TIME_W) {1'b0}}, comp_period_i
-  };
+  wire [HOLD_DIFF_W-1:0] comp_hold_scaled = {1'b0, comp_hold_count_q, 4'd0} >> comp_hold_span_s1;
+  wire [HOLD_DIFF_W-1:0] comp_hold_period = {{(HOLD_DIFF_W - KVR_TIME_W) {1'b0}}, comp_period_i};
   wire signed [HOLD_DIFF_W-1:0] comp_hold_max = {{(HOLD_DIFF_W - SUM_W) {1'b0}}, TRIM_MAX};
   wire comp_hold_high = comp_hold_diff_q > comp_hold_max;
   wire comp_hold_low = comp_hold_diff_q < -comp_hold_max;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      comp_hold_stage_q  <= {HOLD_STAGES{1'b0}};
-      comp_hold_count_q  <= {STAMP_W{1'b0}};
-      comp_hold_span_s1  <= {HOLD_SPAN_W{1'b0}};
-      comp_hold_span_s2  <= {HOLD_SPAN_W{1'b0}};
-      comp_hold_span_s3  <= {HOLD_SPAN_W{1'b0}};
-      comp_hold_scaled_q <= {HOLD_SCALED_W{1'b0}};
-      comp_hold_diff_q   <= {HOLD_DIFF_W{1'b0}};
-      comp_hold_valid_q  <= 1'b0;
-      comp_hold_span_q   <= {HOLD_SPAN_W{1'b0}};
-      comp_hold_trim_q   <= {TRIM_W{1'b0}};
+      comp_hold_stage_q <= {HOLD_STAGES{1'b0}};
+      comp_hold_count_q <= {HOLD_STAMP_W{1'b0}};
+      comp_hold_span_s1 <= {HOLD_SPAN_W{1'b0}};
+      comp_hold_span_s2 <= {HOLD_SPAN_W{1'b0}};
+      comp_hold_diff_q  <= {HOLD_DIFF_W{1'b0}};
+      comp_hold_valid_q <= 1'b0;
+      comp_hold_span_q  <= {HOLD_SPAN_W{1'b0}};
+      comp_hold_trim_q  <= {TRIM_W{1'b0}};
     end else begin
       comp_hold_stage_q <= comp_kill ? {HOLD_STAGES{1'b0}} :
           {comp_hold_stage_q[HOLD_STAGES-2:0], comp_hold_take};
 
       if (comp_hold_take) begin
-        comp_hold_count_q <= follow_stamp_i - comp_hold_start_q;
+        comp_hold_count_q <= follow_stamp_i[HOLD_STAMP_W-1:0] - comp_hold_start_q;
         comp_hold_span_s1 <= comp_hold_span;
       end
-      comp_hold_scaled_q <= {4'd0, comp_hold_count_q} << comp_hold_shift;
-      comp_hold_span_s2  <= comp_hold_span_s1;
-      comp_hold_diff_q   <= comp_hold_scaled_wide - comp_hold_period_wide;
-      comp_hold_span_s3  <= comp_hold_span_s2;
+      comp_hold_diff_q  <= $signed(comp_hold_scaled - comp_hold_period);
+      comp_hold_span_s2 <= comp_hold_span_s1;
 
       if (comp_kill) begin
         comp_hold_valid_q <= 1'b0;
       end else if (comp_hold_stage_q[HOLD_STAGES-1]) begin
         comp_hold_valid_q <= 1'b1;
-        comp_hold_span_q  <= comp_hold_span_s3;
+        comp_hold_span_q  <= comp_hold_span_s2;
         if (comp_hold_high) begin
           comp_hold_trim_q <= TRIM_MAX[TRIM_W-1:0];
         end else if (comp_hold_low) begin

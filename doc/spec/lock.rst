@@ -242,7 +242,8 @@ and the die holds that estimate through fallback.
 A *run* opens at an accepted fall that may open a compensator window, and
 the causes that discard a compensator window end it. Let ``c`` be the
 number of periods since the run opened and ``C`` the cycle count from the
-opening fall, modulo ``2^26``. An accepted fall at ``c = 2^j``, with ``j``
+opening fall, modulo ``2^19`` (which holds 256 periods of the longest legal
+frame). An accepted fall at ``c = 2^j``, with ``j``
 from 4 to 8, gives the estimate
 
 .. math::
@@ -257,7 +258,7 @@ missed window keeps the longer estimate until the new run has caught up.
 The held estimate is dropped after reset, in the off and leader modes,
 during acquisition and at a change of the period in force.
 
-The estimate is ready 4 cycles after its fall. When the die enters fallback
+The estimate is ready 3 cycles after its fall. When the die enters fallback
 the trim takes the held estimate in the cycle in which ``lock_fallback_o``
 rises, and ``lock_period_o`` follows one cycle later. With no estimate held
 the trim is kept. The estimate never changes the trim while SYNC runs, so

@@ -2,6 +2,7 @@ package kvr_lock_tlm_pkg;
 
   localparam longint TRIM_MAX = 2047;
   localparam longint STAMP_MASK = (64'd1 << 26) - 1;
+  localparam longint HOLD_MASK = (64'd1 << 19) - 1;  // cycle stamps of the held estimate
 
   // COMPENSATOR STATE
   typedef struct {
@@ -84,7 +85,7 @@ package kvr_lock_tlm_pkg;
     for (int j = 4; j <= 8; j++) if (state.hold_periods == (1 << j)) span_log2 = j;
     if (span_log2 >= 0 && (!state.hold_valid || span_log2 >= state.hold_log2)) begin
       state.hold_trim =
-          clamp_trim((((y - state.hold_start) & STAMP_MASK) <<< (8 - span_log2)) - period);
+          clamp_trim((((y - state.hold_start) & HOLD_MASK) <<< (8 - span_log2)) - period);
       state.hold_valid = 1'b1;
       state.hold_log2 = span_log2;
     end

@@ -27,6 +27,7 @@ module tb_lock_model (
 );
   localparam int TRIM_MAX = 2047;
   localparam longint STAMP_MOD = 64'd1 << 26;
+  localparam longint HOLD_MOD = 64'd1 << 19;  // cycle stamps of the held estimate
 
   typedef struct {
     longint cycle;
@@ -133,7 +134,7 @@ module tb_lock_model (
     for (int j = 4; j <= 8; j++) if (hold_periods == (1 << j)) span_log2 = j;
     if (span_log2 >= 0 && (!hold_valid || span_log2 >= hold_log2)) begin
       longint estimate;
-      estimate   = (((y - hold_start) % STAMP_MOD) <<< (8 - span_log2)) - longint'(period_model);
+      estimate   = (((y - hold_start) % HOLD_MOD) <<< (8 - span_log2)) - longint'(period_model);
       hold_trim  = clamp(int'(estimate), -TRIM_MAX, TRIM_MAX);
       hold_valid = 1;
       hold_log2  = span_log2;
