@@ -184,12 +184,10 @@ module kvr_lock_comp (
   end
 
   // HOLD ESTIMATE
-  // The trim held through fallback is measured over the longest span of
-  // accepted falls, because the one-LSB steps leave the trim anywhere in a
-  // band several LSB wide. A span of 2^j periods gives 256 C / 2^j - P, which
-  // is C shifted left by 8 - j, so no divide is needed. Spans grow from 16 to
-  // 256 periods and then run back to back. A shorter span never replaces a
-  // longer estimate, so a run broken by a missed window keeps the old one.
+  // The trim taken into fallback is measured over the longest run of
+  // accepted falls, up to 256 periods, because the one-LSB steps leave the
+  // trim several LSB off. A span of 2^j periods gives 256 C / 2^j - P with a
+  // shift. A shorter span never replaces a longer estimate.
   reg comp_hold_open_q;
   reg [HOLD_STAMP_W-1:0] comp_hold_start_q;
   reg [HOLD_PERIODS_W-1:0] comp_hold_periods_q;
