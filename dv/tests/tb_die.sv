@@ -37,6 +37,7 @@ module tb_die #(
   localparam real SOFTSTART_OVERSHOOT_V = 0.03;
   localparam int LISTEN_CYCLES = 36864;
   localparam int BACKOFF_MAX = 255 * 8;
+  localparam int IDLE_BITS = 3;  // recessive bit times before the bus is idle
   localparam int STARTUP_SLACK = 32;
   localparam int LATENCY_LIMIT = 6;
   localparam int STEP_LIMIT = 24;
@@ -604,7 +605,7 @@ module tb_die #(
 
   // LISTEN AND CONTEND
   task automatic run_listen();
-    longint quiet, first_fall;
+    longint quiet, first_fall, idle_wait;
     int bad_toggles;
     first_fall = -1;
     while (first_fall < 0 && cycle < release_cycle + LISTEN_CYCLES + BACKOFF_MAX + 4000) begin
@@ -614,13 +615,17 @@ module tb_die #(
     check(first_fall >= 0, "listen_ends", "the die starts a frame after listening");
     quiet = first_fall - release_cycle;
     report("listen_quiet_cycles", quiet);
-    check(quiet >= LISTEN_CYCLES && quiet <= LISTEN_CYCLES + BACKOFF_MAX + STARTUP_SLACK,
-          "listen_window", $sformatf(
-          "first DATA fall %0d cycles after reset, expected %0d to %0d",
-          quiet,
-          LISTEN_CYCLES,
-          LISTEN_CYCLES + BACKOFF_MAX + STARTUP_SLACK
-          ));
+    // The listen window counts only once the bus is idle, 3 bit times after reset.
+    idle_wait = IDLE_BITS * bit_cycles;
+    check(
+        quiet >= idle_wait + LISTEN_CYCLES &&
+              quiet <= idle_wait + LISTEN_CYCLES + BACKOFF_MAX + STARTUP_SLACK,
+        "listen_window", $sformatf(
+        "first DATA fall %0d cycles after reset, expected %0d to %0d",
+        quiet,
+        idle_wait + LISTEN_CYCLES,
+        idle_wait + LISTEN_CYCLES + BACKOFF_MAX + STARTUP_SLACK
+        ));
 
     // ring toggles while listening
     bad_toggles = 0;
