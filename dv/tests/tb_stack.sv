@@ -585,6 +585,12 @@ module tb_stack #(
         for (int b = a + 1; b < DIES; b++) if (ppm[a] == ppm[b]) distinct = 1'b0;
       end while (!distinct);
     end
+    // A die's offset given as +ppmD=VALUE replaces its draw, which is kept
+    // so that the later draws do not move.
+    for (int d = 0; d < DIES; d++) begin
+      int given;
+      if ($value$plusargs($sformatf("ppm%0d=%%d", d), given)) ppm[d] = given;
+    end
     // Every die on one clock, released in turn so that the ring timing, and
     // with it the nonce, differs. The dies then enter RUN in the same cycle
     // and their SHARE requests meet at every interval.
