@@ -1341,6 +1341,12 @@ module tb_stack #(
     pins_off();
   endtask
 
+  function automatic bit phases_enabled();
+    for (int d = 0; d < DIES; d++)
+    if (die_state[d] == KVR_ST_RUN && die_live[d] != 0 && die_active[d] == 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
   task automatic startup(output bit settled);
     longint timeout;
     // The load is on from power-up. It damps the discharge after each
@@ -1367,6 +1373,15 @@ module tb_stack #(
     timeout = 80000 + 12000 * PHASES;
     wait_settled(timeout, settled);
     check(settled, "stack_settled", "every die in RUN or JOIN, at least one in RUN");
+
+    // A die enables its phases only once its offsets are applied, a cycle or
+    // more after it enters RUN, so a poll that caught a die in RUN with no
+    // phase on is repeated after the two frame starts the lock unit may take.
+    if (settled && !phases_enabled()) begin
+      wait_cycles(3 * FRAME_CYCLES);
+      poll_all();
+      for (int d = 0; d < DIES; d++) $display("tb_stack: %s", die_line(d));
+    end
     poll_enable = 1'b1;
   endtask
 
