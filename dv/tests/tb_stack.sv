@@ -585,6 +585,12 @@ module tb_stack #(
         for (int b = a + 1; b < DIES; b++) if (ppm[a] == ppm[b]) distinct = 1'b0;
       end while (!distinct);
     end
+    // A die's offset given as +ppmD=VALUE replaces its draw, which is kept
+    // so that the later draws do not move.
+    for (int d = 0; d < DIES; d++) begin
+      int given;
+      if ($value$plusargs($sformatf("ppm%0d=%%d", d), given)) ppm[d] = given;
+    end
     // Every die on one clock, released in turn so that the ring timing, and
     // with it the nonce, differs. The dies then enter RUN in the same cycle
     // and their SHARE requests meet at every interval.
@@ -1335,6 +1341,12 @@ module tb_stack #(
     pins_off();
   endtask
 
+  function automatic bit phases_enabled();
+    for (int d = 0; d < DIES; d++)
+    if (die_state[d] == KVR_ST_RUN && die_live[d] != 0 && die_active[d] == 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
   task automatic startup(output bit settled);
     longint timeout;
     // The load is on from power-up. It damps the discharge after each
@@ -1361,6 +1373,15 @@ module tb_stack #(
     timeout = 80000 + 16000 * PHASES;
     wait_settled(timeout, settled);
     check(settled, "stack_settled", "every die in RUN or JOIN, at least one in RUN");
+
+    // A die enables its phases only once its offsets are applied, a cycle or
+    // more after it enters RUN, so a poll that caught a die in RUN with no
+    // phase on is repeated after the two frame starts the lock unit may take.
+    if (settled && !phases_enabled()) begin
+      wait_cycles(3 * FRAME_CYCLES);
+      poll_all();
+      for (int d = 0; d < DIES; d++) $display("tb_stack: %s", die_line(d));
+    end
     poll_enable = 1'b1;
   endtask
 
