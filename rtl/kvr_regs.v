@@ -335,10 +335,12 @@ module kvr_regs (
   end
 
   // PERIOD CLAMP
-  wire regs_period_below = pwdata < KVR_PERIOD_MIN;
-  wire regs_period_above = pwdata > KVR_PERIOD_MAX;
+  // Reserved bits are dropped before the compare, so they never move the field to a limit.
+  wire [31:0] regs_period_field = pwdata & KVR_PERIOD_WMASK;
+  wire regs_period_below = regs_period_field < KVR_PERIOD_MIN;
+  wire regs_period_above = regs_period_field > KVR_PERIOD_MAX;
   wire [31:0] regs_period_wdata = regs_period_below ? KVR_PERIOD_MIN :
-                                  regs_period_above ? KVR_PERIOD_MAX : pwdata;
+                                  regs_period_above ? KVR_PERIOD_MAX : regs_period_field;
 
   // SETTING WRITES
   always @(posedge clk or negedge rst_n) begin
@@ -365,7 +367,7 @@ module kvr_regs (
     end else if (regs_write) begin
       case (paddr)
         KVR_REG_CTRL: regs_ctrl_q <= pwdata & KVR_CTRL_WMASK;
-        KVR_REG_PERIOD: regs_period_q <= regs_period_wdata & KVR_PERIOD_WMASK;
+        KVR_REG_PERIOD: regs_period_q <= regs_period_wdata;
         KVR_REG_MIN_TIME: regs_min_time_q <= pwdata & KVR_MIN_TIME_WMASK;
         KVR_REG_KP: regs_kp_q <= pwdata & KVR_KP_WMASK;
         KVR_REG_KI: regs_ki_q <= pwdata & KVR_KI_WMASK;

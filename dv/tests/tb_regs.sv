@@ -248,13 +248,14 @@ module tb_regs;
     endcase
   endfunction
 
+  // Reserved bits are dropped first, and the PERIOD clamp acts on the field.
   function automatic logic [31:0] written_value(input int s, input logic [31:0] data);
-    logic [31:0] value = data;
+    logic [31:0] value = data & write_mask[s];
     if (s == 2) begin
       if (value < PERIOD_MIN) value = PERIOD_MIN;
       else if (value > PERIOD_MAX) value = PERIOD_MAX;
     end
-    return value & write_mask[s];
+    return value;
   endfunction
 
   task automatic reset_model();
@@ -449,8 +450,12 @@ module tb_regs;
     if (settings[2] !== 32'd100000) fail("PERIOD in range not kept");
     write_reg(12'h008, 32'd72532);
     if (settings[2] !== PERIOD_MIN) fail("PERIOD below range not clamped");
-    write_reg(12'h008, 32'h0004_0000);
+    write_reg(12'h008, 32'h0003_ffff);
     if (settings[2] !== PERIOD_MAX) fail("PERIOD above range not clamped");
+    write_reg(12'h008, 32'hfffd_ecbf);
+    if (settings[2] !== 32'h0001_ecbf) fail("PERIOD reserved bits moved the field to a limit");
+    write_reg(12'h008, 32'hfffc_0000);
+    if (settings[2] !== PERIOD_MIN) fail("PERIOD zero field with reserved bits not clamped");
   endtask
 
   task automatic test_errors();
