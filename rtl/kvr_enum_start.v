@@ -339,7 +339,10 @@ module kvr_enum_start #(
 
   // TIMERS
   wire timer_hold = enum_tx_req_q || enum_ring_req_q || enum_token_q || !bus_quiet || rx_valid_i;
-  wire listen_done = st_listen && enable_i && !rx_valid_i && (enum_timer_q == LISTEN_CYCLES - 1'b1);
+  // The listen timer stops at the end of the window, so a die enabled after the
+  // window has passed leaves LISTEN at once.
+  wire listen_full = enum_timer_q >= LISTEN_CYCLES - 1'b1;
+  wire listen_done = st_listen && enable_i && !rx_valid_i && listen_full;
   wire backoff_done = st_contend && !enum_claim_drawn_q && !rx_valid_i && !token_turn &&
       (enum_timer_q[BACKOFF_W+BACKOFF_SHIFT-1:0] == {enum_backoff_q, {BACKOFF_SHIFT{1'b0}}});
   wire ring_timeout = st_starter && !timer_hold && (enum_timer_q == RING_QUIET_CYCLES);
@@ -424,6 +427,8 @@ module kvr_enum_start #(
       if (st_listen || st_starter || st_waiting) begin
         if (timer_hold) begin
           enum_timer_q <= {TIMER_W{1'b0}};
+        end else if (st_listen && listen_full) begin
+          enum_timer_q <= enum_timer_q;
         end else begin
           enum_timer_q <= enum_timer_q + 1'b1;
         end
