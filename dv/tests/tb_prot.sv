@@ -443,6 +443,20 @@ module tb_prot #(
     fault_clear = 7'h7f;
     cycle();
     if (fault != '0) fail("clear all");
+
+    // a clear of one bit beside a set of another
+    verr = -9'sd200;
+    verr_valid = 1'b1;
+    cycle();
+    rx_valid = 1'b1;
+    rx_type = TYPE_FAULT;
+    rx_id = {3'd6, 5'd1};
+    fault_clear = 7'h10;
+    cycle();
+    if (fault[4] || !fault[6]) fail("OV clear beside a remote set");
+    fault_clear = 7'h7f;
+    cycle();
+    if (fault != '0) fail("clear all after the remote set");
     while (tx_req) begin
       tx_done = 1'b1;
       cycle();
