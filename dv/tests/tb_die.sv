@@ -369,6 +369,27 @@ module tb_die #(
     end
   end
 
+  // APB AT THE RELEASE
+  // The reset synchronizer holds the die in reset up to the first edge after
+  // the release, so pready stays low until then (the pin checker covers
+  // rst_n low). pready is looked at just after the falling edge, because the
+  // testbench releases rst_n at a falling edge.
+  int reset_ready = 0;
+  int released_edges = 0;
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) released_edges <= 0;
+    else if (released_edges < 2) released_edges <= released_edges + 1;
+  end
+
+  always @(negedge clk) begin
+    #0.1;
+    if (reset_applied && rst_n === 1'b1 && released_edges == 0 && pready !== 1'b0) begin
+      reset_ready++;
+      $display("pready %b before the first edge after the release, cycle %0d", pready, cycle);
+    end
+  end
+
   // RESULTS
   int errors = 0;
   int checks = 0;
@@ -399,6 +420,8 @@ module tb_die #(
     check(u_dut.u_frame_checker.errors == 0, "frame_checker", $sformatf(
           "%0d errors", u_dut.u_frame_checker.errors));
     check(u_apb.errors == 0, "apb_bfm", $sformatf("%0d errors", u_apb.errors));
+    check(reset_ready == 0, "release_no_transfer", $sformatf(
+          "%0d cycles before the first edge after a release with pready not low", reset_ready));
     for (int p = 0; p < P; p++)
       check(stage_illegal[p] == 0, $sformatf("stage%0d_codes", p), "no PWM code 11");
     check(absent_high == 0, "absent_phases_idle", $sformatf(
@@ -574,6 +597,20 @@ module tb_die #(
       check(data === KVR_ID_VALUE && slverr === 1'b0, "first_cycle_read", $sformatf(
             "ID 0x%08h pslverr %b, %0d wait cycles", data, slverr, u_apb.last_wait_cycles));
     end
+
+    // every output known once the die is out of reset, from any start state
+    @(negedge clk);
+    check(!$isunknown({pwm, data_pull, sync_pull, alert_pull, ring, pready, pslverr, prdata}),
+          "reset_outputs_known", $sformatf(
+          "pwm %b pulls %b%b%b rout %b pready %b pslverr %b",
+          pwm,
+          data_pull,
+          sync_pull,
+          alert_pull,
+          ring,
+          pready,
+          pslverr
+          ));
   endtask
 
   task automatic check_reset_values();
@@ -2414,6 +2451,244 @@ module tb_die #(
     check_slot_timing(from, cycle, "phase_enables", 1'b1, 2 * 30);
   endtask
 
+  // FAULTS BEFORE AN INDEX
+  // ENABLE is held low, so the die stays in LISTEN and its only frames are
+  // its own FAULT frames, with index 0 and epoch 0 as they stand.
+  localparam logic signed [8:0] OV_SAMPLE = -9'sd200;
+  localparam logic [31:0] FAULT_OV = 32'h0000_0010;
+  localparam logic [31:0] FAULT_REMOTE = 32'h0000_0040;
+  localparam logic [23:0] FAULT_PAYLOAD = 24'h10_0000;
+  localparam logic [7:0] REMOTE_ID = 8'h20;  // index 1, epoch 0
+
+  task automatic send_remote_fault();
+    int quiet;
+    quiet = 0;
+    while (quiet < 4 * 24) begin
+      @(posedge clk);
+      quiet = (data_line === 1'b1) ? quiet + 1 : 0;
+    end
+    u_encoder.send(KVR_FT_FAULT, REMOTE_ID, FAULT_PAYLOAD, int'(bit_cycles));
+    wait_cycles(100);
+  endtask
+
+  function automatic int own_fault_frames(input longint from);
+    int count;
+    count = 0;
+    foreach (data_frames[i])
+    if (data_frames[i].ftype == KVR_FT_FAULT && data_frames[i].start_cycle >= from &&
+          data_frames[i].id == 8'h00 && data_frames[i].payload == FAULT_PAYLOAD &&
+          data_frames[i].crc_ok)
+      count++;
+    return count;
+  endfunction
+
+  // One OV sample against a W1C write of bit 4. The write completes lead
+  // edges before the edge that takes the OV strobe, so for a lead of 1 its
+  // clear acts in the cycle of the sample.
+  task automatic ov_against_clear(input int lead, output bit aligned, output logic [31:0] fault);
+    logic [31:0] data;
+    logic slverr;
+    do @(posedge clk); while (verr_valid !== 1'b1);
+    fork
+      u_adc.inject(OV_SAMPLE);
+    join_none
+    repeat (14 - lead) @(posedge clk);
+    u_apb.transfer(1'b1, KVR_REG_FAULT, FAULT_OV, data, slverr, 1'b1);
+    repeat (lead) @(posedge clk);
+    aligned = verr_valid === 1'b1 && u_adc.injected === 1'b1 && u_apb.last_wait_cycles == 1 &&
+        slverr === 1'b0;
+    wait_cycles(8);
+    read_fault(fault);
+  endtask
+
+  task automatic run_fault_listen();
+    logic [31:0] fault, again;
+    longint since, fall;
+    bit aligned, found, watching, ov_hold;
+    int high_cycles, cleared_bad;
+    frame_t frame;
+    logic [31:0] expected[3];
+    expected = '{32'h0, FAULT_OV, FAULT_OV};
+    monitor_enable = 1'b0;
+    write_reg(KVR_REG_CTRL, 32'h0000_00f0);
+    high_cycles = 0;
+    watching = 1'b1;
+    fork
+      while (watching) begin
+        @(negedge clk);
+        if (pwm[1:0] == KVR_PWM_HIGH) high_cycles++;
+      end
+    join_none
+
+    // one OV sample
+    since = cycle;
+    u_adc.inject(OV_SAMPLE);
+    find_frame(KVR_FT_FAULT, since, 4000, frame, found);
+    check(found && frame.crc_ok && frame.id == 8'h00 && frame.payload == FAULT_PAYLOAD,
+          "listen_ov_fault_frame", found ? $sformatf(
+          "id 0x%02h payload 0x%06h", frame.id, frame.payload) : "none");
+    read_fault(fault);
+    check(fault === FAULT_OV, "listen_ov_bit", $sformatf("FAULT 0x%08h", fault));
+
+    // writes of 0 and reads leave the bits
+    write_reg(KVR_REG_FAULT, 32'h0, 1'b0);
+    wait_cycles(4);
+    read_fault(fault);
+    read_fault(again);
+    check(fault === FAULT_OV && again === FAULT_OV, "fault_write_zero", $sformatf(
+          "FAULT 0x%08h then 0x%08h after a write of 0", fault, again));
+
+    // a remote frame beside a local OV, then bit by bit
+    send_remote_fault();
+    read_fault(fault);
+    check(fault === (FAULT_OV | FAULT_REMOTE), "listen_remote_bit", $sformatf("FAULT 0x%08h", fault
+          ));
+    write_reg(KVR_REG_FAULT, 32'hffff_ff80, 1'b0);
+    wait_cycles(4);
+    read_fault(fault);
+    check(fault === (FAULT_OV | FAULT_REMOTE), "fault_reserved_bits", $sformatf(
+          "FAULT 0x%08h after writing ones to reserved bits", fault));
+    write_reg(KVR_REG_FAULT, FAULT_OV, 1'b0);
+    wait_cycles(4);
+    read_fault(fault);
+    check(fault === FAULT_REMOTE, "fault_clear_one_bit", $sformatf(
+          "FAULT 0x%08h after clearing OV", fault));
+    write_reg(KVR_REG_FAULT, FAULT_REMOTE, 1'b0);
+    wait_cycles(4);
+    read_fault(fault);
+    check(fault === 32'h0, "fault_clear_remote", $sformatf("FAULT 0x%08h", fault));
+
+    // set against clear, with the write 2, 1 and 0 edges ahead of the sample
+    since = cycle;
+    cleared_bad = 0;
+    for (int lead = 2; lead >= 0; lead--) begin
+      ov_against_clear(lead, aligned, fault);
+      check(aligned && fault === expected[lead], $sformatf("fault_set_against_clear_lead%0d", lead),
+            $sformatf(
+            "FAULT 0x%08h, expected 0x%08h, timing %s",
+            fault,
+            expected[lead],
+            aligned ? "as planned" : "missed"
+            ));
+      wait_cycles(3000);
+      write_reg(KVR_REG_FAULT, FAULT_OV, 1'b0);
+      wait_cycles(4);
+      read_fault(fault);
+      if (fault !== 32'h0) cleared_bad++;
+    end
+    check(cleared_bad == 0, "fault_sweep_cleared", $sformatf(
+          "%0d trials left a bit after the clear", cleared_bad));
+    check(own_fault_frames(since) == 3, "fault_frame_per_set", $sformatf(
+          "%0d FAULT frames for three rises of OV", own_fault_frames(since)));
+
+    // a condition that persists sets its bit again and sends a new frame
+    ov_hold = 1'b1;
+    fork
+      while (ov_hold) u_adc.inject(OV_SAMPLE);
+    join_none
+    since = cycle;
+    find_frame(KVR_FT_FAULT, since, 4000, frame, found);
+    wait_cycles(200);
+    write_reg(KVR_REG_FAULT, FAULT_OV, 1'b0);
+    since = cycle;
+    wait_cycles(40);
+    read_fault(fault);
+    check(found && fault === FAULT_OV, "fault_condition_persists", $sformatf(
+          "FAULT 0x%08h 40 cycles after the clear", fault));
+    fall = -1;
+    while (fall < 0 && cycle < since + 4000) begin
+      @(negedge clk);
+      if (data_line === 1'b0) fall = cycle;
+    end
+    check(fall >= 0, "fault_new_frame", "a FAULT frame starts after the bit sets again");
+
+    // reset in that frame drops its request and every bit
+    wait_cycles(300 + $urandom_range(300));
+    ov_hold = 1'b0;
+    wait (u_adc.inject_served == u_adc.inject_requests);
+    #($urandom_range(2000) / 1000.0);
+    $display("reset in a FAULT frame at cycle %0d", cycle);
+    apply_reset(20, ACCESS_WRITE_FIRST);
+    read_fault(fault);
+    check(fault === 32'h0, "reset_clears_fault", $sformatf("FAULT 0x%08h", fault));
+    fall = -1;
+    while (cycle < release_cycle + 4000) begin
+      @(negedge clk);
+      if (fall < 0 && data_line === 1'b0) fall = cycle;
+    end
+    check(fall < 0, "reset_drops_fault_frame", fall < 0 ? "DATA idle for 4,000 cycles" : $sformatf(
+          "DATA pulled %0d cycles after the release", fall - release_cycle));
+    watching = 1'b0;
+    check(high_cycles == 0, "listen_faults_no_pulse", $sformatf(
+          "%0d cycles with the high side on", high_cycles));
+
+    configure();
+    reach_regulation();
+    monitor_enable = 1'b1;
+    run_regulation();
+  endtask
+
+  // OC IN SOFT-START
+  // The cut counter takes one count a pulse that the testbench sees cut.
+  task automatic run_oc_softstart();
+    logic [31:0] status, cuts_before, cuts_after, again;
+    int pulses;
+    bit watching;
+    monitor_enable = 1'b0;
+    run_listen();
+    run_contend();
+    run_ring();
+    run_charge();
+    run_start();
+    run_sync();
+    read_reg(KVR_REG_STATUS, status);
+    check(status[2:0] === KVR_ST_RUN && status[11] === 1'b0, "oc_softstart_state", $sformatf(
+          "STATUS 0x%08h before the OC code", status));
+    read_reg(KVR_REG_STACK_EVENTS, cuts_before);
+    pulses   = 0;
+    watching = 1'b1;
+    fork
+      begin
+        bit counted;
+        logic [1:0] last;
+        counted = 1'b0;
+        last = pwm[1:0];
+        while (watching) begin
+          @(negedge clk);
+          if (pwm[1:0] == KVR_PWM_HIGH && last != KVR_PWM_HIGH) counted = 1'b0;
+          if (isense_valid[0] && pwm[1:0] == KVR_PWM_HIGH && isense[9:0] > OC_LIMIT &&
+              isense[9:0] != 10'd1023 && !counted) begin
+            pulses++;
+            counted = 1'b1;
+          end
+          last = pwm[1:0];
+        end
+      end
+    join_none
+    run_overcurrent();
+    watching = 1'b0;
+    read_reg(KVR_REG_STATUS, status);
+    check(status[11] === 1'b0, "oc_softstart_latched", $sformatf(
+          "STATUS 0x%08h after the latch", status));
+    read_reg(KVR_REG_STACK_EVENTS, cuts_after);
+    read_reg(KVR_REG_STACK_EVENTS, again);
+    check(cuts_after[23:16] - cuts_before[23:16] == 8'(pulses), "oc_cuts_counter", $sformatf(
+          "OC_CUTS %0d then %0d, %0d pulses cut", cuts_before[23:16], cuts_after[23:16], pulses));
+    check(again === cuts_after, "counter_read_no_clear", $sformatf(
+          "STACK_EVENTS 0x%08h then 0x%08h", cuts_after, again));
+
+    // reset in soft-start or regulation, then start-up again
+    #($urandom_range(2000) / 1000.0);
+    apply_reset(20, ACCESS_READ_FIRST);
+    read_reg(KVR_REG_STACK_EVENTS, cuts_after);
+    check(cuts_after === 32'h0, "counters_reset", $sformatf("STACK_EVENTS 0x%08h", cuts_after));
+    discharge_output();
+    configure();
+    reach_regulation();
+    monitor_enable = 1'b1;
+    run_regulation();
+  endtask
+
   // REGISTER MAP FROM THE HEADER
   // The software header is read as text at run time, so that a register or
   // field added to it is checked without a change here. A name that the
@@ -2760,6 +3035,8 @@ module tb_die #(
       end
       "ctrl_enable": run_ctrl_enable();
       "phase_enables": run_phase_enables();
+      "fault_listen": run_fault_listen();
+      "oc_softstart": run_oc_softstart();
       default: check(1'b0, "scenario", $sformatf("no scenario named %s", scenario));
     endcase
   endtask
