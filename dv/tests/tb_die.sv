@@ -1290,7 +1290,9 @@ module tb_die #(
   endtask
 
   // OVERCURRENT
-  task automatic run_overcurrent();
+  // The latch comes in the frame whose start closes the count, so the phase
+  // is tri-stated before the next frame start.
+  task automatic run_overcurrent(input int count = OC_COUNT);
     int run_frames, events, frame_count, late_cuts, worst_late;
     bit frame_event;
     longint expected_latch, tristate_at, pending_low, frame_seen, rise;
@@ -1319,7 +1321,7 @@ module tb_die #(
         frame_count++;
         run_frames  = frame_event ? run_frames + 1 : 0;
         frame_event = 1'b0;
-        if (run_frames >= OC_COUNT && expected_latch < 0) expected_latch = sync_rises[$];
+        if (run_frames >= count && expected_latch < 0) expected_latch = sync_rises[$];
       end
       if (pwm[1:0] == KVR_PWM_HIGH && pin_before != KVR_PWM_HIGH) begin
         rise   = cycle;
@@ -1353,12 +1355,15 @@ module tb_die #(
     end
     check(tristate_at >= 0, "oc_phase_tristate", $sformatf(
           "%0d events over %0d frames", events, frame_count));
-    check(expected_latch >= 0 && tristate_at > expected_latch, "oc_latch_after_count", $sformatf(
-          "tri-state at %0d, %0d frames in a row with an event closed at %0d",
-          tristate_at,
-          OC_COUNT,
-          expected_latch
-          ));
+    check(
+        expected_latch >= 0 && tristate_at > expected_latch &&
+              tristate_at < expected_latch + FRAME_CYCLES,
+        "oc_latch_after_count", $sformatf(
+        "tri-state at %0d, %0d frames in a row with an event closed at %0d",
+        tristate_at,
+        count,
+        expected_latch
+        ));
     if (expected_latch >= 0 && tristate_at >= 0)
       report("oc_latch_to_tristate_cycles", tristate_at - expected_latch);
     check(late_cuts == 0, "oc_pulse_cut", $sformatf(
@@ -1458,7 +1463,7 @@ module tb_die #(
   // UNDERVOLTAGE
   // The UV limit is lowered so that the samples that count do not fire the
   // load-step detector and do not wind the loop far.
-  task automatic run_undervoltage();
+  task automatic run_undervoltage(input int count = UV_COUNT);
     longint edge_last, tri_at;
     int other;
     logic [31:0] fault;
@@ -1468,14 +1473,14 @@ module tb_die #(
     wait_cycles(64);
 
     // one short of the count, then a sample at the limit
-    for (int n = 0; n < UV_COUNT - 1; n++) u_adc.inject(9'(UV_LIMIT_TEST + 5));
+    for (int n = 0; n < count - 1; n++) u_adc.inject(9'(UV_LIMIT_TEST + 5));
     u_adc.inject(9'(UV_LIMIT_TEST));
     count_other(KVR_PWM_TRI, 64, other);
     check(other == 64, "uv_not_latched_short", "no tri-state after a run one short of the count");
     read_fault(fault);
     check(fault[5] == 1'b0, "uv_bit_clear_short", $sformatf("FAULT 0x%08h", fault));
 
-    for (int n = 0; n < UV_COUNT; n++) u_adc.inject(9'(UV_LIMIT_TEST + 5));
+    for (int n = 0; n < count; n++) u_adc.inject(9'(UV_LIMIT_TEST + 5));
     edge_last = -1;
     while (edge_last < 0) begin
       @(negedge clk);
@@ -2689,6 +2694,83 @@ module tb_die #(
     run_regulation();
   endtask
 
+  // PROTECTION SETTINGS
+  // PROT.OV is taken at the next sample. A sample at the new limit is not
+  // OV, and one below it is.
+  task automatic run_ov_limit(input int limit);
+    logic [31:0] fault;
+    bit found;
+    longint since;
+    frame_t frame;
+    monitor_enable = 1'b0;
+    write_reg(KVR_REG_PROT, (KVR_PROT_RESET & 32'hffe0_0fff) | ((32'(limit) & 32'h1ff) << 12));
+    wait_cycles(1);
+    u_adc.inject(9'(limit));
+    wait_cycles(8);
+    read_fault(fault);
+    check(fault[6:0] == 7'h00, "ov_limit_at_limit", $sformatf(
+          "FAULT 0x%08h after a sample of %0d with the limit at %0d", fault, limit, limit));
+    since = cycle;
+    u_adc.inject(9'(limit - 5));
+    wait_cycles(8);
+    read_fault(fault);
+    check(fault[6:0] == 7'h10, "ov_limit_below", $sformatf(
+          "FAULT 0x%08h after a sample of %0d with the limit at %0d", fault, limit - 5, limit));
+    find_frame(KVR_FT_FAULT, since, 4000, frame, found);
+    check(found && frame.payload == FAULT_PAYLOAD, "ov_limit_fault_frame", found ? $sformatf(
+          "id 0x%02h payload 0x%06h", frame.id, frame.payload) : "none");
+    write_reg(KVR_REG_PROT, KVR_PROT_RESET);
+    write_reg(KVR_REG_FAULT, FAULT_OV, 1'b0);
+    wait_cycles(4);
+    read_fault(fault);
+    check(fault[6:0] == 7'h00, "ov_limit_cleared", $sformatf("FAULT 0x%08h", fault));
+    wait_cycles(20000);
+    monitor_enable = 1'b1;
+  endtask
+
+  // SHARE frames of a running die, one every SHARE_INTERVAL x 256 cycles
+  // on an idle bus. The first gap after a write may be either length.
+  task automatic share_starts(input longint from, input int count, input longint timeout,
+                              output longint starts[$]);
+    longint limit;
+    limit = cycle + timeout;
+    do begin
+      starts.delete();
+      foreach (data_frames[i])
+      if (data_frames[i].ftype == KVR_FT_SHARE && data_frames[i].start_cycle >= from)
+        starts.push_back(data_frames[i].start_cycle);
+      if (starts.size() < count) wait_cycles(256);
+    end while (starts.size() < count && cycle < limit);
+  endtask
+
+  task automatic run_share_interval(input int interval);
+    longint starts[$];
+    longint from;
+    int wrong, reset_interval;
+    reset_interval = KVR_BUS_RESET[31:16];
+    from = cycle;
+    share_starts(from, 3, 4 * reset_interval * 256, starts);
+    wrong = 0;
+    for (int i = 1; i < starts.size(); i++)
+      if (starts[i] - starts[i-1] != reset_interval * 256) wrong++;
+    check(starts.size() >= 3 && wrong == 0, "share_interval_reset", $sformatf(
+          "%0d SHARE frames, %0d gaps not %0d cycles", starts.size(), wrong, reset_interval * 256));
+
+    write_reg(KVR_REG_BUS, (KVR_BUS_RESET & 32'h0000_ffff) | (32'(interval) << 16));
+    from = cycle;
+    share_starts(from, 6, (reset_interval + 6 * interval) * 256, starts);
+    wrong = 0;
+    for (int i = 2; i < starts.size(); i++) if (starts[i] - starts[i-1] != interval * 256) wrong++;
+    if (starts.size() > 0) report("share_write_to_first_frame", starts[0] - from);
+    check(starts.size() >= 6 && wrong == 0, "share_interval_written", $sformatf(
+          "%0d SHARE frames, %0d gaps from the second on not %0d cycles",
+          starts.size(),
+          wrong,
+          interval * 256
+          ));
+    write_reg(KVR_REG_BUS, KVR_BUS_RESET);
+  endtask
+
   // REGISTER MAP FROM THE HEADER
   // The software header is read as text at run time, so that a register or
   // field added to it is checked without a change here. A name that the
@@ -3037,6 +3119,15 @@ module tb_die #(
       "phase_enables": run_phase_enables();
       "fault_listen": run_fault_listen();
       "oc_softstart": run_oc_softstart();
+      "prot_settings": begin
+        reach_regulation();
+        run_ov_limit(-40);
+        write_reg(KVR_REG_PROT_COUNT, (KVR_PROT_COUNT_RESET & 32'h0000_000f) | (32'd4 << 8));
+        run_undervoltage(4);
+        run_share_interval(16);
+        write_reg(KVR_REG_PROT_COUNT, (KVR_PROT_COUNT_RESET & 32'h0000_ff00) | 32'd2);
+        run_overcurrent(2);
+      end
       default: check(1'b0, "scenario", $sformatf("no scenario named %s", scenario));
     endcase
   endtask
