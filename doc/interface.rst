@@ -166,6 +166,8 @@ the table is unmapped.
 * Bits outside the fields of an RW register are reserved. They read 0 and
   ignore writes. Every written field reads back the value written, except
   PERIOD, which is clamped.
+* Bits 31:7 of FAULT read 0, and writes to them have no effect.
+* A read never changes a register, a fault bit or a counter.
 
 The C header ``sw/kvr_regs.h`` gives every offset, field position, width,
 mask, write mask and reset value below.
@@ -262,8 +264,10 @@ PROT_COUNT        15:8     UV            16      UV samples in a row that latch
 
 Note 2: KP 0x800, KI 0x40, KD 0x400.
 
-A PERIOD write below 283.33 counts (0x11B55, 1.5 MHz) or above 708.33
-counts (0x2C455, 600 kHz) stores the nearer limit.
+A PERIOD write whose VALUE field is below 283.33 counts (0x11B55, 1.5 MHz)
+or above 708.33 counts (0x2C455, 600 kHz) stores the nearer limit. The
+limits are compared with the field alone, so reserved bits set in a write
+never move the value (a write of 0xFFFDECBF stores 0x1ECBF).
 
 Status, faults and counters
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -311,7 +315,8 @@ STACK_EVENTS  23:16    OC_CUTS        overcurrent cuts, counter
 
 FAULT reads the latched bits. Writing a 1 to a bit clears it in the second
 cycle after the access, and a 0 leaves it alone. The protection
-specification gives the conditions that set each bit. Force low follows
+specification gives the conditions that set each bit. An error sample sets
+OV in the cycle of its strobe, so the bit reads 1 from the next cycle. Force low follows
 bits 4 and 6 and the UV tri-state follows bit 5, so both end when software
 clears their bits.
 
@@ -398,12 +403,18 @@ A FAULT bit is cleared while its condition        The next sample or frame that 
 persists                                          condition sets it again, and a new OV sends a
                                                   new FAULT frame.
 A write of 0 to a FAULT bit                       No effect on that bit.
+Software clears one FAULT bit in the cycle that   Each bit takes its own request. The cleared
+protection sets another                           bit clears and the other sets.
 A read of a status, FAULT or counter register     The read returns the value before the clock
 in the cycle that the value changes               edge that completes the access. A count made in
                                                   that cycle shows in the next read.
 Two events of one counter in one cycle            Counted once. Only OC_CUTS has several sources
                                                   (one a phase).
 An event at a count of 255                        The count stays at 255.
+A counter event or a fault condition while the    Reset wins. Counters and fault bits are 0 from
+die is in reset                                   the assertion of reset, and count or latch
+                                                  only from the first cycle in which the die is
+                                                  out of reset.
 A write to a setting in a cycle in which a unit   The unit uses the old value in that cycle and
 reads it                                          the new one from the next.
 A transfer held across reset, or started in the   It completes in the first cycle out of reset
@@ -481,20 +492,46 @@ Verification
 
 ``tb_regs`` checks every register against a reference map typed from the
 tables above: reset values, read-back through the write masks, the PERIOD
-clamp, ``pslverr`` on unmapped addresses and on writes to RO registers, the
-FAULT clear pulse with the FAULT bits set in the same cycle, status reads,
-the counters against a model of their sources (counting, saturation and
-reset), transfers held across a reset, a transfer abandoned in reset, a
-transfer in the first cycle after reset and 3,000 random transfers with
-event pulses and resets among them. ``kvr_apb_checker`` is bound to the
-register file and checks the APB3 handshake, read data outside a read and
-wait states out of reset. ``check_regs_header.py`` checks the software
-header against the register map include, and the map for word-aligned
-distinct offsets, fields that do not overlap and write masks that equal the
-union of the fields.
+clamp on the field with and without reserved bits, ``pslverr`` on unmapped
+addresses and on writes to RO registers, the FAULT clear pulse with the
+FAULT bits set in the same cycle, status reads, the counters against a model
+of their sources (counting, saturation, events during reset and reset),
+transfers held across a reset, a transfer abandoned in reset, a transfer in
+the first cycle after reset and 3,000 random transfers with event pulses and
+resets among them. ``kvr_apb_checker`` is bound to the register file and
+checks the APB3 handshake, read data outside a read and wait states out of
+reset. ``check_regs_header.py`` checks the software header against the
+register map include, and the map for word-aligned distinct offsets, fields
+that do not overlap and write masks that equal the union of the fields.
 
-The set-against-clear cases of the FAULT bits are tested in ``tb_prot``. The
-rows above that belong to other units (frame arbitration, commits, the
-channel order, when a unit takes a setting) are tested, where they are, by
-those units' tests and not by these unit tests. The STACK leader and active
-count fields and the JOINS counter are not tested at die level.
+At the pins of one die, ``tb_die`` takes offsets, masks and reset values
+from the software header and checks:
+
+* every register's reset value and access type, every unmapped word and
+  every unaligned address (``tb_die_registers``);
+* no ``pready`` in reset (bound pin checker) nor up to the first edge after
+  the release, every output known after reset, and an access held across
+  the release or set up in the first cycle out of reset after every reset;
+* FAULT in LISTEN with ENABLE low (``tb_die_fault_listen``): an OV sample
+  sets bit 4 and sends a FAULT frame with id 0, a write of 0, a read or a
+  write of reserved bits changes nothing, a remote frame sets bit 6 beside
+  bit 4, each bit clears alone, a W1C write whose clear acts one cycle
+  before, in and after the cycle of an OV sample leaves the bit set, set and
+  clear, a persisting OV sets the bit again with a new frame, and a reset in
+  that frame clears the bits and drops the frame;
+* OC latched in soft-start after OC_COUNT frames, STACK_EVENTS.OC_CUTS
+  counting every pulse cut, a second read giving the same counts, and the
+  counters at 0 after a reset there (``tb_die_oc_softstart``);
+* PROT.OV at a written limit, PROT_COUNT.UV and PROT_COUNT.OC at written
+  counts, and the SHARE frame spacing at the reset and a written
+  BUS.SHARE_INTERVAL (``tb_die_prot_settings``).
+
+The set-against-clear cases of the OC, UV and remote bits, and a clear of
+one bit beside the set of another, are tested in ``tb_prot``. The rows above
+that belong to other units (frame arbitration, commits, the channel order,
+when a unit takes a setting) are tested, where they are, by those units'
+tests and not by these unit tests. The STACK leader and active count fields
+and the JOINS counter are not tested at die level, and neither are the
+settings that act only in a stack or on the lock and charge timing (SHARE,
+SHED, SHED_DWELL, BUS.BIT_CYCLES and LINE_DELAY, LOCK other than SYNC_WIDTH,
+LOCK_BIN and CHARGE_TIME).

@@ -48,7 +48,7 @@
 #define KVR_CTRL_WMASK                   0x000000f1u
 #define KVR_CTRL_RESET                   0x000000f1u
 
-/* PERIOD, 10.8 counts, writes clamped to MIN and MAX */
+/* PERIOD, 10.8 counts, the written field clamped to MIN and MAX */
 #define KVR_PERIOD_VALUE_LSB             0u
 #define KVR_PERIOD_VALUE_W               18u
 #define KVR_PERIOD_VALUE_MASK            0x0003ffffu

@@ -45,7 +45,7 @@ localparam KVR_CTRL_PHASE_EN_W = 4;
 localparam [31:0] KVR_CTRL_WMASK = 32'h0000_00f1;
 localparam [31:0] KVR_CTRL_RESET = 32'h0000_00f1;
 
-// PERIOD, 10.8 counts, writes clamped to MIN and MAX
+// PERIOD, 10.8 counts, the written field clamped to MIN and MAX
 localparam KVR_PERIOD_VALUE_LSB = 0;
 localparam KVR_PERIOD_VALUE_W = 18;
 localparam [31:0] KVR_PERIOD_WMASK = 32'h0003_ffff;
