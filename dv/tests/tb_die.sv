@@ -2420,6 +2420,15 @@ module tb_die #(
           "CLAIM %0d cycles after ENABLE was set", frame.start_cycle - enable_at) : $sformatf(
           "none in %0d cycles after ENABLE was set", cycle - enable_at));
     if (!found) return;
+
+    // the bus has been quiet for longer than the listen window, so only the
+    // backoff stands between ENABLE and the CLAIM
+    check(frame.start_cycle - enable_at <= BACKOFF_MAX + STARTUP_SLACK, "ctrl_enable_at_once",
+          $sformatf(
+          "CLAIM %0d cycles after ENABLE, the longest backoff is %0d",
+          frame.start_cycle - enable_at,
+          BACKOFF_MAX
+          ));
     release_cycle = enable_at;
     run_contend();
     run_ring();
