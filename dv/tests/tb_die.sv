@@ -2474,6 +2474,13 @@ module tb_die #(
   localparam logic [23:0] FAULT_PAYLOAD = 24'h10_0000;
   localparam logic [7:0] REMOTE_ID = 8'h20;  // index 1, epoch 0
 
+  // Flags shared with forked loops are kept at module level, because
+  // Verilator may hand a forked process its own copy of a task's locals.
+  bit ov_hold = 1'b0;
+  bit ov_holding = 1'b0;
+  bit pin_watch = 1'b0;
+  int pin_count;
+
   task automatic send_remote_fault();
     int quiet;
     quiet = 0;
@@ -2518,19 +2525,19 @@ module tb_die #(
   task automatic run_fault_listen();
     logic [31:0] fault, again;
     longint since, fall;
-    bit aligned, found, watching, ov_hold;
-    int high_cycles, cleared_bad;
+    bit aligned, found;
+    int cleared_bad;
     frame_t frame;
     logic [31:0] expected[3];
     expected = '{32'h0, FAULT_OV, FAULT_OV};
     monitor_enable = 1'b0;
     write_reg(KVR_REG_CTRL, 32'h0000_00f0);
-    high_cycles = 0;
-    watching = 1'b1;
+    pin_count = 0;
+    pin_watch = 1'b1;
     fork
-      while (watching) begin
+      while (pin_watch) begin
         @(negedge clk);
-        if (pwm[1:0] == KVR_PWM_HIGH) high_cycles++;
+        if (pwm[1:0] == KVR_PWM_HIGH) pin_count++;
       end
     join_none
 
@@ -2597,8 +2604,12 @@ module tb_die #(
 
     // a condition that persists sets its bit again and sends a new frame
     ov_hold = 1'b1;
+    ov_holding = 1'b1;
     fork
-      while (ov_hold) u_adc.inject(OV_SAMPLE);
+      begin
+        while (ov_hold) u_adc.inject(OV_SAMPLE);
+        ov_holding = 1'b0;
+      end
     join_none
     since = cycle;
     find_frame(KVR_FT_FAULT, since, 4000, frame, found);
@@ -2619,7 +2630,7 @@ module tb_die #(
     // reset in that frame drops its request and every bit
     wait_cycles(300 + $urandom_range(300));
     ov_hold = 1'b0;
-    wait (u_adc.inject_served == u_adc.inject_requests);
+    wait (!ov_holding);
     #($urandom_range(2000) / 1000.0);
     $display("reset in a FAULT frame at cycle %0d", cycle);
     apply_reset(20, ACCESS_WRITE_FIRST);
@@ -2632,9 +2643,9 @@ module tb_die #(
     end
     check(fall < 0, "reset_drops_fault_frame", fall < 0 ? "DATA idle for 4,000 cycles" : $sformatf(
           "DATA pulled %0d cycles after the release", fall - release_cycle));
-    watching = 1'b0;
-    check(high_cycles == 0, "listen_faults_no_pulse", $sformatf(
-          "%0d cycles with the high side on", high_cycles));
+    pin_watch = 1'b0;
+    check(pin_count == 0, "listen_faults_no_pulse", $sformatf(
+          "%0d cycles with the high side on", pin_count));
 
     configure();
     reach_regulation();
@@ -2646,8 +2657,6 @@ module tb_die #(
   // The cut counter takes one count a pulse that the testbench sees cut.
   task automatic run_oc_softstart();
     logic [31:0] status, cuts_before, cuts_after, again;
-    int pulses;
-    bit watching;
     monitor_enable = 1'b0;
     run_listen();
     run_contend();
@@ -2659,20 +2668,20 @@ module tb_die #(
     check(status[2:0] === KVR_ST_RUN && status[11] === 1'b0, "oc_softstart_state", $sformatf(
           "STATUS 0x%08h before the OC code", status));
     read_reg(KVR_REG_STACK_EVENTS, cuts_before);
-    pulses   = 0;
-    watching = 1'b1;
+    pin_count = 0;
+    pin_watch = 1'b1;
     fork
       begin
         bit counted;
         logic [1:0] last;
         counted = 1'b0;
         last = pwm[1:0];
-        while (watching) begin
+        while (pin_watch) begin
           @(negedge clk);
           if (pwm[1:0] == KVR_PWM_HIGH && last != KVR_PWM_HIGH) counted = 1'b0;
           if (isense_valid[0] && pwm[1:0] == KVR_PWM_HIGH && isense[9:0] > OC_LIMIT &&
               isense[9:0] != 10'd1023 && !counted) begin
-            pulses++;
+            pin_count++;
             counted = 1'b1;
           end
           last = pwm[1:0];
@@ -2680,14 +2689,15 @@ module tb_die #(
       end
     join_none
     run_overcurrent();
-    watching = 1'b0;
+    pin_watch = 1'b0;
     read_reg(KVR_REG_STATUS, status);
     check(status[11] === 1'b0, "oc_softstart_latched", $sformatf(
           "STATUS 0x%08h after the latch", status));
     read_reg(KVR_REG_STACK_EVENTS, cuts_after);
     read_reg(KVR_REG_STACK_EVENTS, again);
-    check(cuts_after[23:16] - cuts_before[23:16] == 8'(pulses), "oc_cuts_counter", $sformatf(
-          "OC_CUTS %0d then %0d, %0d pulses cut", cuts_before[23:16], cuts_after[23:16], pulses));
+    check(cuts_after[23:16] - cuts_before[23:16] == 8'(pin_count), "oc_cuts_counter", $sformatf(
+          "OC_CUTS %0d then %0d, %0d pulses cut", cuts_before[23:16], cuts_after[23:16], pin_count
+          ));
     check(again === cuts_after, "counter_read_no_clear", $sformatf(
           "STACK_EVENTS 0x%08h then 0x%08h", cuts_after, again));
 
