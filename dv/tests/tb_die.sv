@@ -2474,8 +2474,8 @@ module tb_die #(
   localparam logic [23:0] FAULT_PAYLOAD = 24'h10_0000;
   localparam logic [7:0] REMOTE_ID = 8'h20;  // index 1, epoch 0
 
-  // Flags shared with forked loops are kept at module level, because
-  // Verilator may hand a forked process its own copy of a task's locals.
+  // Flags shared with forked loops are kept at module level, because a
+  // forked process may get its own copy of a task's locals in Verilator.
   bit ov_hold = 1'b0;
   bit ov_holding = 1'b0;
   bit pin_watch = 1'b0;
