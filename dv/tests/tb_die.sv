@@ -370,6 +370,27 @@ module tb_die #(
     end
   end
 
+  // APB AT THE RELEASE
+  // The reset synchronizer holds the die in reset up to the first edge after
+  // the release, so pready stays low until then (the pin checker covers
+  // rst_n low). pready is looked at just after the falling edge, because the
+  // testbench releases rst_n at a falling edge.
+  int reset_ready = 0;
+  int released_edges = 0;
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) released_edges <= 0;
+    else if (released_edges < 2) released_edges <= released_edges + 1;
+  end
+
+  always @(negedge clk) begin
+    #0.1;
+    if (reset_applied && rst_n === 1'b1 && released_edges == 0 && pready !== 1'b0) begin
+      reset_ready++;
+      $display("pready %b before the first edge after the release, cycle %0d", pready, cycle);
+    end
+  end
+
   // RESULTS
   int errors = 0;
   int checks = 0;
@@ -400,6 +421,8 @@ module tb_die #(
     check(u_dut.u_frame_checker.errors == 0, "frame_checker", $sformatf(
           "%0d errors", u_dut.u_frame_checker.errors));
     check(u_apb.errors == 0, "apb_bfm", $sformatf("%0d errors", u_apb.errors));
+    check(reset_ready == 0, "release_no_transfer", $sformatf(
+          "%0d cycles before the first edge after a release with pready not low", reset_ready));
     for (int p = 0; p < P; p++)
       check(stage_illegal[p] == 0, $sformatf("stage%0d_codes", p), "no PWM code 11");
     check(absent_high == 0, "absent_phases_idle", $sformatf(
@@ -575,6 +598,20 @@ module tb_die #(
       check(data === KVR_ID_VALUE && slverr === 1'b0, "first_cycle_read", $sformatf(
             "ID 0x%08h pslverr %b, %0d wait cycles", data, slverr, u_apb.last_wait_cycles));
     end
+
+    // every output known once the die is out of reset, from any start state
+    @(negedge clk);
+    check(!$isunknown({pwm, data_pull, sync_pull, alert_pull, ring, pready, pslverr, prdata}),
+          "reset_outputs_known", $sformatf(
+          "pwm %b pulls %b%b%b rout %b pready %b pslverr %b",
+          pwm,
+          data_pull,
+          sync_pull,
+          alert_pull,
+          ring,
+          pready,
+          pslverr
+          ));
   endtask
 
   task automatic check_reset_values();
@@ -1258,7 +1295,9 @@ module tb_die #(
   endtask
 
   // OVERCURRENT
-  task automatic run_overcurrent();
+  // The latch comes in the frame whose start closes the count, so the phase
+  // is tri-stated before the next frame start.
+  task automatic run_overcurrent(input int count = OC_COUNT);
     int run_frames, events, frame_count, late_cuts, worst_late;
     bit frame_event;
     longint expected_latch, tristate_at, pending_low, frame_seen, rise;
@@ -1287,7 +1326,7 @@ module tb_die #(
         frame_count++;
         run_frames  = frame_event ? run_frames + 1 : 0;
         frame_event = 1'b0;
-        if (run_frames >= OC_COUNT && expected_latch < 0) expected_latch = sync_rises[$];
+        if (run_frames >= count && expected_latch < 0) expected_latch = sync_rises[$];
       end
       if (pwm[1:0] == KVR_PWM_HIGH && pin_before != KVR_PWM_HIGH) begin
         rise   = cycle;
@@ -1321,12 +1360,15 @@ module tb_die #(
     end
     check(tristate_at >= 0, "oc_phase_tristate", $sformatf(
           "%0d events over %0d frames", events, frame_count));
-    check(expected_latch >= 0 && tristate_at > expected_latch, "oc_latch_after_count", $sformatf(
-          "tri-state at %0d, %0d frames in a row with an event closed at %0d",
-          tristate_at,
-          OC_COUNT,
-          expected_latch
-          ));
+    check(
+        expected_latch >= 0 && tristate_at > expected_latch &&
+              tristate_at < expected_latch + FRAME_CYCLES,
+        "oc_latch_after_count", $sformatf(
+        "tri-state at %0d, %0d frames in a row with an event closed at %0d",
+        tristate_at,
+        count,
+        expected_latch
+        ));
     if (expected_latch >= 0 && tristate_at >= 0)
       report("oc_latch_to_tristate_cycles", tristate_at - expected_latch);
     check(late_cuts == 0, "oc_pulse_cut", $sformatf(
@@ -1426,7 +1468,7 @@ module tb_die #(
   // UNDERVOLTAGE
   // The UV limit is lowered so that the samples that count do not fire the
   // load-step detector and do not wind the loop far.
-  task automatic run_undervoltage();
+  task automatic run_undervoltage(input int count = UV_COUNT);
     longint edge_last, tri_at;
     int other;
     logic [31:0] fault;
@@ -1436,14 +1478,14 @@ module tb_die #(
     wait_cycles(64);
 
     // one short of the count, then a sample at the limit
-    for (int n = 0; n < UV_COUNT - 1; n++) u_adc.inject(9'(UV_LIMIT_TEST + 5));
+    for (int n = 0; n < count - 1; n++) u_adc.inject(9'(UV_LIMIT_TEST + 5));
     u_adc.inject(9'(UV_LIMIT_TEST));
     count_other(KVR_PWM_TRI, 64, other);
     check(other == 64, "uv_not_latched_short", "no tri-state after a run one short of the count");
     read_fault(fault);
     check(fault[5] == 1'b0, "uv_bit_clear_short", $sformatf("FAULT 0x%08h", fault));
 
-    for (int n = 0; n < UV_COUNT; n++) u_adc.inject(9'(UV_LIMIT_TEST + 5));
+    for (int n = 0; n < count; n++) u_adc.inject(9'(UV_LIMIT_TEST + 5));
     edge_last = -1;
     while (edge_last < 0) begin
       @(negedge clk);
@@ -2383,6 +2425,15 @@ module tb_die #(
           "CLAIM %0d cycles after ENABLE was set", frame.start_cycle - enable_at) : $sformatf(
           "none in %0d cycles after ENABLE was set", cycle - enable_at));
     if (!found) return;
+
+    // the bus has been quiet for longer than the listen window, so only the
+    // backoff stands between ENABLE and the CLAIM
+    check(frame.start_cycle - enable_at <= BACKOFF_MAX + STARTUP_SLACK, "ctrl_enable_at_once",
+          $sformatf(
+          "CLAIM %0d cycles after ENABLE, the longest backoff is %0d",
+          frame.start_cycle - enable_at,
+          BACKOFF_MAX
+          ));
     release_cycle = enable_at;
     run_contend();
     run_ring();
@@ -2417,6 +2468,331 @@ module tb_die #(
     from = cycle;
     wait_cycles(40 * FRAME_CYCLES);
     check_slot_timing(from, cycle, "phase_enables", 1'b1, 2 * 30);
+  endtask
+
+  // FAULTS BEFORE AN INDEX
+  // ENABLE is held low, so the die stays in LISTEN and its only frames are
+  // its own FAULT frames, with index 0 and epoch 0 as they stand.
+  localparam logic signed [8:0] OV_SAMPLE = -9'sd200;
+  localparam logic [31:0] FAULT_OV = 32'h0000_0010;
+  localparam logic [31:0] FAULT_REMOTE = 32'h0000_0040;
+  localparam logic [23:0] FAULT_PAYLOAD = 24'h10_0000;
+  localparam logic [7:0] REMOTE_ID = 8'h20;  // index 1, epoch 0
+
+  // Flags shared with forked loops are kept at module level, because a
+  // forked process may get its own copy of a task's locals in Verilator.
+  bit ov_hold = 1'b0;
+  bit ov_holding = 1'b0;
+  bit pin_watch = 1'b0;
+  int pin_count;
+
+  task automatic send_remote_fault();
+    int quiet;
+    quiet = 0;
+    while (quiet < 4 * 24) begin
+      @(posedge clk);
+      quiet = (data_line === 1'b1) ? quiet + 1 : 0;
+    end
+    u_encoder.send(KVR_FT_FAULT, REMOTE_ID, FAULT_PAYLOAD, int'(bit_cycles));
+    wait_cycles(100);
+  endtask
+
+  function automatic int own_fault_frames(input longint from);
+    int count;
+    count = 0;
+    foreach (data_frames[i])
+    if (data_frames[i].ftype == KVR_FT_FAULT && data_frames[i].start_cycle >= from &&
+          data_frames[i].id == 8'h00 && data_frames[i].payload == FAULT_PAYLOAD &&
+          data_frames[i].crc_ok)
+      count++;
+    return count;
+  endfunction
+
+  // One OV sample against a W1C write of bit 4. The write completes lead
+  // edges before the edge that takes the OV strobe, so for a lead of 1 its
+  // clear acts in the cycle of the sample.
+  task automatic ov_against_clear(input int lead, output bit aligned, output logic [31:0] fault);
+    logic [31:0] data;
+    logic slverr;
+    do @(posedge clk); while (verr_valid !== 1'b1);
+    fork
+      u_adc.inject(OV_SAMPLE);
+    join_none
+    repeat (14 - lead) @(posedge clk);
+    u_apb.transfer(1'b1, KVR_REG_FAULT, FAULT_OV, data, slverr, 1'b1);
+    repeat (lead) @(posedge clk);
+    aligned = verr_valid === 1'b1 && u_adc.injected === 1'b1 && u_apb.last_wait_cycles == 1 &&
+        slverr === 1'b0;
+    wait_cycles(8);
+    read_fault(fault);
+  endtask
+
+  task automatic run_fault_listen();
+    logic [31:0] fault, again;
+    longint since, fall;
+    bit aligned, found;
+    int cleared_bad;
+    frame_t frame;
+    logic [31:0] expected[3];
+    expected = '{32'h0, FAULT_OV, FAULT_OV};
+    monitor_enable = 1'b0;
+    write_reg(KVR_REG_CTRL, 32'h0000_00f0);
+    pin_count = 0;
+    pin_watch = 1'b1;
+    fork
+      while (pin_watch) begin
+        @(negedge clk);
+        if (pwm[1:0] == KVR_PWM_HIGH) pin_count++;
+      end
+    join_none
+
+    // one OV sample
+    since = cycle;
+    u_adc.inject(OV_SAMPLE);
+    find_frame(KVR_FT_FAULT, since, 4000, frame, found);
+    check(found && frame.crc_ok && frame.id == 8'h00 && frame.payload == FAULT_PAYLOAD,
+          "listen_ov_fault_frame", found ? $sformatf(
+          "id 0x%02h payload 0x%06h", frame.id, frame.payload) : "none");
+    read_fault(fault);
+    check(fault === FAULT_OV, "listen_ov_bit", $sformatf("FAULT 0x%08h", fault));
+
+    // writes of 0 and reads leave the bits
+    write_reg(KVR_REG_FAULT, 32'h0, 1'b0);
+    wait_cycles(4);
+    read_fault(fault);
+    read_fault(again);
+    check(fault === FAULT_OV && again === FAULT_OV, "fault_write_zero", $sformatf(
+          "FAULT 0x%08h then 0x%08h after a write of 0", fault, again));
+
+    // a remote frame beside a local OV, then bit by bit
+    send_remote_fault();
+    read_fault(fault);
+    check(fault === (FAULT_OV | FAULT_REMOTE), "listen_remote_bit", $sformatf("FAULT 0x%08h", fault
+          ));
+    write_reg(KVR_REG_FAULT, 32'hffff_ff80, 1'b0);
+    wait_cycles(4);
+    read_fault(fault);
+    check(fault === (FAULT_OV | FAULT_REMOTE), "fault_reserved_bits", $sformatf(
+          "FAULT 0x%08h after writing ones to reserved bits", fault));
+    write_reg(KVR_REG_FAULT, FAULT_OV, 1'b0);
+    wait_cycles(4);
+    read_fault(fault);
+    check(fault === FAULT_REMOTE, "fault_clear_one_bit", $sformatf(
+          "FAULT 0x%08h after clearing OV", fault));
+    write_reg(KVR_REG_FAULT, FAULT_REMOTE, 1'b0);
+    wait_cycles(4);
+    read_fault(fault);
+    check(fault === 32'h0, "fault_clear_remote", $sformatf("FAULT 0x%08h", fault));
+
+    // set against clear, with the write 2, 1 and 0 edges ahead of the sample
+    since = cycle;
+    cleared_bad = 0;
+    for (int lead = 2; lead >= 0; lead--) begin
+      ov_against_clear(lead, aligned, fault);
+      check(aligned && fault === expected[lead], $sformatf("fault_set_against_clear_lead%0d", lead),
+            $sformatf(
+            "FAULT 0x%08h, expected 0x%08h, timing %s",
+            fault,
+            expected[lead],
+            aligned ? "as planned" : "missed"
+            ));
+      wait_cycles(3000);
+      write_reg(KVR_REG_FAULT, FAULT_OV, 1'b0);
+      wait_cycles(4);
+      read_fault(fault);
+      if (fault !== 32'h0) cleared_bad++;
+    end
+    check(cleared_bad == 0, "fault_sweep_cleared", $sformatf(
+          "%0d trials left a bit after the clear", cleared_bad));
+    check(own_fault_frames(since) == 3, "fault_frame_per_set", $sformatf(
+          "%0d FAULT frames for three rises of OV", own_fault_frames(since)));
+
+    // a condition that persists sets its bit again and sends a new frame
+    ov_hold = 1'b1;
+    ov_holding = 1'b1;
+    fork
+      begin
+        while (ov_hold) u_adc.inject(OV_SAMPLE);
+        ov_holding = 1'b0;
+      end
+    join_none
+    since = cycle;
+    find_frame(KVR_FT_FAULT, since, 4000, frame, found);
+    wait_cycles(200);
+    write_reg(KVR_REG_FAULT, FAULT_OV, 1'b0);
+    since = cycle;
+    wait_cycles(40);
+    read_fault(fault);
+    check(found && fault === FAULT_OV, "fault_condition_persists", $sformatf(
+          "FAULT 0x%08h 40 cycles after the clear", fault));
+    fall = -1;
+    while (fall < 0 && cycle < since + 4000) begin
+      @(negedge clk);
+      if (data_line === 1'b0) fall = cycle;
+    end
+    check(fall >= 0, "fault_new_frame", "a FAULT frame starts after the bit sets again");
+
+    // reset in that frame drops its request and every bit
+    wait_cycles(300 + $urandom_range(300));
+    ov_hold = 1'b0;
+    wait (!ov_holding);
+    #($urandom_range(2000) / 1000.0);
+    $display("reset in a FAULT frame at cycle %0d", cycle);
+    apply_reset(20, ACCESS_WRITE_FIRST);
+    read_fault(fault);
+    check(fault === 32'h0, "reset_clears_fault", $sformatf("FAULT 0x%08h", fault));
+    fall = -1;
+    while (cycle < release_cycle + 4000) begin
+      @(negedge clk);
+      if (fall < 0 && data_line === 1'b0) fall = cycle;
+    end
+    check(fall < 0, "reset_drops_fault_frame", fall < 0 ? "DATA idle for 4,000 cycles" : $sformatf(
+          "DATA pulled %0d cycles after the release", fall - release_cycle));
+    pin_watch = 1'b0;
+    check(pin_count == 0, "listen_faults_no_pulse", $sformatf(
+          "%0d cycles with the high side on", pin_count));
+
+    configure();
+    reach_regulation();
+    monitor_enable = 1'b1;
+    run_regulation();
+  endtask
+
+  // OC IN SOFT-START
+  // The cut counter takes one count a pulse that the testbench sees cut.
+  task automatic run_oc_softstart();
+    logic [31:0] status, cuts_before, cuts_after, again;
+    monitor_enable = 1'b0;
+    run_listen();
+    run_contend();
+    run_ring();
+    run_charge();
+    run_start();
+    run_sync();
+    read_reg(KVR_REG_STATUS, status);
+    check(status[2:0] === KVR_ST_RUN && status[11] === 1'b0, "oc_softstart_state", $sformatf(
+          "STATUS 0x%08h before the OC code", status));
+    read_reg(KVR_REG_STACK_EVENTS, cuts_before);
+    pin_count = 0;
+    pin_watch = 1'b1;
+    fork
+      begin
+        bit counted;
+        logic [1:0] last;
+        counted = 1'b0;
+        last = pwm[1:0];
+        while (pin_watch) begin
+          @(negedge clk);
+          if (pwm[1:0] == KVR_PWM_HIGH && last != KVR_PWM_HIGH) counted = 1'b0;
+          if (isense_valid[0] && pwm[1:0] == KVR_PWM_HIGH && isense[9:0] > OC_LIMIT &&
+              isense[9:0] != 10'd1023 && !counted) begin
+            pin_count++;
+            counted = 1'b1;
+          end
+          last = pwm[1:0];
+        end
+      end
+    join_none
+    run_overcurrent();
+    pin_watch = 1'b0;
+    read_reg(KVR_REG_STATUS, status);
+    check(status[11] === 1'b0, "oc_softstart_latched", $sformatf(
+          "STATUS 0x%08h after the latch", status));
+    read_reg(KVR_REG_STACK_EVENTS, cuts_after);
+    read_reg(KVR_REG_STACK_EVENTS, again);
+    check(cuts_after[23:16] - cuts_before[23:16] == 8'(pin_count), "oc_cuts_counter", $sformatf(
+          "OC_CUTS %0d then %0d, %0d pulses cut", cuts_before[23:16], cuts_after[23:16], pin_count
+          ));
+    check(again === cuts_after, "counter_read_no_clear", $sformatf(
+          "STACK_EVENTS 0x%08h then 0x%08h", cuts_after, again));
+
+    // reset in soft-start or regulation, then start-up again
+    #($urandom_range(2000) / 1000.0);
+    apply_reset(20, ACCESS_READ_FIRST);
+    read_reg(KVR_REG_STACK_EVENTS, cuts_after);
+    check(cuts_after === 32'h0, "counters_reset", $sformatf("STACK_EVENTS 0x%08h", cuts_after));
+    discharge_output();
+    configure();
+    reach_regulation();
+    monitor_enable = 1'b1;
+    run_regulation();
+  endtask
+
+  // PROTECTION SETTINGS
+  // PROT.OV is taken at the next sample. A sample at the new limit is not
+  // OV, and one below it is.
+  task automatic run_ov_limit(input int limit);
+    logic [31:0] fault;
+    bit found;
+    longint since;
+    frame_t frame;
+    monitor_enable = 1'b0;
+    write_reg(KVR_REG_PROT, (KVR_PROT_RESET & 32'hffe0_0fff) | ((32'(limit) & 32'h1ff) << 12));
+    wait_cycles(1);
+    u_adc.inject(9'(limit));
+    wait_cycles(8);
+    read_fault(fault);
+    check(fault[6:0] == 7'h00, "ov_limit_at_limit", $sformatf(
+          "FAULT 0x%08h after a sample of %0d with the limit at %0d", fault, limit, limit));
+    since = cycle;
+    u_adc.inject(9'(limit - 5));
+    wait_cycles(8);
+    read_fault(fault);
+    check(fault[6:0] == 7'h10, "ov_limit_below", $sformatf(
+          "FAULT 0x%08h after a sample of %0d with the limit at %0d", fault, limit - 5, limit));
+    find_frame(KVR_FT_FAULT, since, 4000, frame, found);
+    check(found && frame.payload == FAULT_PAYLOAD, "ov_limit_fault_frame", found ? $sformatf(
+          "id 0x%02h payload 0x%06h", frame.id, frame.payload) : "none");
+    write_reg(KVR_REG_PROT, KVR_PROT_RESET);
+    write_reg(KVR_REG_FAULT, FAULT_OV, 1'b0);
+    wait_cycles(4);
+    read_fault(fault);
+    check(fault[6:0] == 7'h00, "ov_limit_cleared", $sformatf("FAULT 0x%08h", fault));
+    wait_cycles(20000);
+    monitor_enable = 1'b1;
+  endtask
+
+  // SHARE frames of a running die, one every SHARE_INTERVAL x 256 cycles
+  // on an idle bus. The first gap after a write may be either length.
+  task automatic share_starts(input longint from, input int count, input longint timeout,
+                              output longint starts[$]);
+    longint limit;
+    limit = cycle + timeout;
+    do begin
+      starts.delete();
+      foreach (data_frames[i])
+      if (data_frames[i].ftype == KVR_FT_SHARE && data_frames[i].start_cycle >= from)
+        starts.push_back(data_frames[i].start_cycle);
+      if (starts.size() < count) wait_cycles(256);
+    end while (starts.size() < count && cycle < limit);
+  endtask
+
+  task automatic run_share_interval(input int interval);
+    longint starts[$];
+    longint from;
+    int wrong, reset_interval;
+    reset_interval = KVR_BUS_RESET[31:16];
+    from = cycle;
+    share_starts(from, 3, 4 * reset_interval * 256, starts);
+    wrong = 0;
+    for (int i = 1; i < starts.size(); i++)
+      if (starts[i] - starts[i-1] != reset_interval * 256) wrong++;
+    check(starts.size() >= 3 && wrong == 0, "share_interval_reset", $sformatf(
+          "%0d SHARE frames, %0d gaps not %0d cycles", starts.size(), wrong, reset_interval * 256));
+
+    write_reg(KVR_REG_BUS, (KVR_BUS_RESET & 32'h0000_ffff) | (32'(interval) << 16));
+    from = cycle;
+    share_starts(from, 6, (reset_interval + 6 * interval) * 256, starts);
+    wrong = 0;
+    for (int i = 2; i < starts.size(); i++) if (starts[i] - starts[i-1] != interval * 256) wrong++;
+    if (starts.size() > 0) report("share_write_to_first_frame", starts[0] - from);
+    check(starts.size() >= 6 && wrong == 0, "share_interval_written", $sformatf(
+          "%0d SHARE frames, %0d gaps from the second on not %0d cycles",
+          starts.size(),
+          wrong,
+          interval * 256
+          ));
+    write_reg(KVR_REG_BUS, KVR_BUS_RESET);
   endtask
 
   // REGISTER MAP FROM THE HEADER
@@ -2765,6 +3141,17 @@ module tb_die #(
       end
       "ctrl_enable": run_ctrl_enable();
       "phase_enables": run_phase_enables();
+      "fault_listen": run_fault_listen();
+      "oc_softstart": run_oc_softstart();
+      "prot_settings": begin
+        reach_regulation();
+        run_ov_limit(-40);
+        write_reg(KVR_REG_PROT_COUNT, (KVR_PROT_COUNT_RESET & 32'h0000_000f) | (32'd4 << 8));
+        run_undervoltage(4);
+        run_share_interval(16);
+        write_reg(KVR_REG_PROT_COUNT, (KVR_PROT_COUNT_RESET & 32'h0000_ff00) | 32'd2);
+        run_overcurrent(2);
+      end
       default: check(1'b0, "scenario", $sformatf("no scenario named %s", scenario));
     endcase
   endtask
