@@ -35,7 +35,7 @@ def test_data(tests, results):
 
     # Only a passing run counts, because a failing one may reach logic wrongly
     data, errors, known = [], [], []
-    for test in tests:
+    for test in (test for test in tests if "verilator" in test["sims"]):
         name = test["name"]
         dat = os.path.join(os.path.dirname(results), name + ".dat")
         if name not in status:

@@ -1,21 +1,28 @@
 #!/usr/bin/env python3
 import argparse
-import concurrent.futures
 import glob
+import itertools
 import os
+import queue
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 LISTS = "dv/tests/*.list"
 KNOWN = "dv/tests/known_failures.txt"
 RESULTS = "results.tsv"
+SIMS = ("event", "verilator")
 VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-             "-CFLAGS", "-O1", "--x-assign", "unique", "--x-initial", "unique", "--build-jobs", "1",
-             "--coverage-line", "--coverage-user"]
+             "-MAKEFLAGS", "-f " + os.path.join(ROOT, "dv/verilator.mk"), "--x-assign", "unique",
+             "--x-initial", "unique", "--build-jobs", "1", "--coverage-line", "--coverage-user"]
+
+# Builds of these testbenches take longest, so they start first
+LONG_BUILDS = ("tb_stack", "tb_seq")
 
 
 # TEST LISTS
@@ -26,15 +33,18 @@ def read_list(path, select):
         words = line.split("#", 1)[0].split()
         if not words:
             continue
+        sims = [word[1:] for word in words if word.startswith("@")]
+        words = [word for word in words if not word.startswith("@")]
         extra = words[4:]
         params = [word for word in extra if not word.startswith("+")]
-        if len(words) < 4 or any("=" not in word for word in params):
-            raise SystemExit("%s:%d: expected 'name top seed filelist [PARAM=VALUE ...] [+plusarg ...]'"
-                             % (os.path.relpath(path, ROOT), number))
+        if len(words) < 4 or any("=" not in word for word in params) or len(sims) > 1 or \
+                any(sim not in SIMS for sim in sims):
+            raise SystemExit("%s:%d: expected 'name top seed filelist [PARAM=VALUE ...] [+plusarg ...] "
+                             "[@event | @verilator]'" % (os.path.relpath(path, ROOT), number))
         if select and not any(word in words[0] for word in select):
             continue
         tests.append(dict(name=words[0], top=words[1], seed=words[2], filelist=words[3], params=params,
-                          plusargs=[word for word in extra if word.startswith("+")]))
+                          plusargs=[word for word in extra if word.startswith("+")], sims=sims or SIMS))
     return tests
 
 
@@ -61,17 +71,21 @@ def read_known():
 # RUNS
 
 def run(cmd, log, timeout, cwd=ROOT):
+    """Return the exit code, None on a time-out, and (wall, CPU) seconds of the run and its children"""
     start = time.time()
     with open(log, "w") as out:
         out.write(" ".join(cmd) + "\n")
         out.flush()
-        try:
-            code = subprocess.run(cmd, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
-                                  timeout=timeout).returncode
-        except subprocess.TimeoutExpired:
+        proc = subprocess.Popen(cmd, cwd=cwd, stdout=out, stderr=subprocess.STDOUT, start_new_session=True)
+        expired = threading.Event()
+        timer = threading.Timer(timeout, lambda: expired.set() or os.killpg(proc.pid, signal.SIGKILL))
+        timer.start()
+        _, status, usage = os.wait4(proc.pid, 0)
+        timer.cancel()
+        proc.returncode = code = None if expired.is_set() else os.waitstatus_to_exitcode(status)
+        if code is None:
             out.write("\nTIMEOUT after %d s\n" % timeout)
-            code = None
-    return code, time.time() - start
+    return code, (time.time() - start, usage.ru_utime + usage.ru_stime)
 
 
 def verdict(code, log):
@@ -97,29 +111,66 @@ def build_key(test):
                     [param.replace("=", "") for param in test["params"]])
 
 
-def verilator_sims(tests, build, timeout, root=ROOT):
-    mdir = os.path.join(build, "vl_" + build_key(tests[0]))
-    cmd = VERILATOR + ["-Mdir", mdir, "--top-module", tests[0]["top"], "-f", "rtl/kvr_top.f",
-                       "-f", tests[0]["filelist"]] + ["-G" + param for param in tests[0]["params"]]
-    code, secs = run(cmd, mdir + ".log", timeout, root)
-    if code != 0:
-        return [(test, "verilator", "BUILD", secs, mdir + ".log") for test in tests]
+def verilator_build(test, build, timeout, root=ROOT):
+    mdir = os.path.join(build, "vl_" + build_key(test))
+    cmd = VERILATOR + ["-Mdir", mdir, "--top-module", test["top"], "-f", "rtl/kvr_top.f",
+                       "-f", test["filelist"]] + ["-G" + param for param in test["params"]]
+    code, cost = run(cmd, mdir + ".log", timeout, root)
+    return mdir, "PASS" if code == 0 else "FAIL", cost
 
-    # One coverage file per passing run
-    results = []
-    for test in tests:
-        dat = os.path.join(build, test["name"] + ".dat")
-        log = os.path.join(build, test["name"] + ".vl.log")
-        if os.path.exists(dat):
-            os.remove(dat)
-        code, secs = run([os.path.join(mdir, "V" + test["top"]), "+verilator+seed+" + test["seed"],
-                          "+verilator+rand+reset+2", "+seed=" + test["seed"],
-                          "+verilator+coverage+file+" + dat] + test["plusargs"], log, timeout, root)
-        status = verdict(code, log)
-        if status != "PASS" and os.path.exists(dat):
-            os.remove(dat)
-        results.append((test, "verilator", status, secs, log))
-    return results
+
+# One coverage file per passing run
+def verilator_sim(test, mdir, build, timeout, root=ROOT):
+    dat = os.path.join(build, test["name"] + ".dat")
+    log = os.path.join(build, test["name"] + ".vl.log")
+    if os.path.exists(dat):
+        os.remove(dat)
+    code, cost = run([os.path.join(mdir, "V" + test["top"]), "+verilator+seed+" + test["seed"],
+                      "+verilator+rand+reset+2", "+seed=" + test["seed"],
+                      "+verilator+coverage+file+" + dat] + test["plusargs"], log, timeout, root)
+    status = verdict(code, log)
+    if status != "PASS" and os.path.exists(dat):
+        os.remove(dat)
+    return [(test, "verilator", status, cost, log)]
+
+
+def verilator_sims(tests, build, timeout, root=ROOT):
+    mdir, status, cost = verilator_build(tests[0], build, timeout, root)
+    if status != "PASS":
+        return [(test, "verilator", "BUILD", cost, mdir + ".log") for test in tests]
+    return [row for test in tests for row in verilator_sim(test, mdir, build, timeout, root)]
+
+
+class Pool:
+    """Worker threads that take the lowest rank first, and may be given work as results come in"""
+
+    def __init__(self, jobs):
+        self.todo = queue.PriorityQueue()
+        self.done = queue.Queue()
+        self.order = itertools.count()
+        self.pending = 0
+        for _ in range(jobs):
+            threading.Thread(target=self.work, daemon=True).start()
+
+    def submit(self, rank, function, *args):
+        self.pending += 1
+        self.todo.put((rank, next(self.order), function, args))
+
+    def work(self):
+        while True:
+            _, _, function, args = self.todo.get()
+            try:
+                self.done.put((function, args, function(*args)))
+            except Exception as error:  # noqa: BLE001, raised again in the main thread
+                self.done.put((function, args, error))
+
+    def results(self):
+        while self.pending:
+            self.pending -= 1
+            function, args, result = self.done.get()
+            if isinstance(result, Exception):
+                raise result
+            yield function, args, result
 
 
 def main():
@@ -131,6 +182,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("select", nargs="*")
     args = parser.parse_args()
+    start = time.time()
     build = os.path.join(ROOT, args.build)
     os.makedirs(build, exist_ok=True)
     results = os.path.join(build, RESULTS)
@@ -149,33 +201,51 @@ def main():
         return 1
     known = read_known()
 
-    # Verilator builds first, because they take longest
+    # Builds first, longest first, and each build's runs as soon as it is done
     builds = {}
     for test in tests:
-        builds.setdefault(build_key(test), []).append(test)
+        if "verilator" in test["sims"] and args.sim != "event":
+            builds.setdefault(build_key(test), []).append(test)
+    pool = Pool(args.jobs)
+    for group in builds.values():
+        pool.submit((1, group[0]["top"] not in LONG_BUILDS), verilator_build, group[0], build, args.timeout)
+    for test in tests:
+        if "event" in test["sims"] and args.sim != "verilator":
+            pool.submit((2,), event_sim, test, build, args.timeout)
+
     rows = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = []
-        if args.sim != "event":
-            futures += [pool.submit(verilator_sims, group, build, args.timeout) for group in builds.values()]
-        if args.sim != "verilator":
-            futures += [pool.submit(event_sim, test, build, args.timeout) for test in tests]
-        for future in concurrent.futures.as_completed(futures):
-            for test, sim, status, secs, log in future.result():
-                if status in ("FAIL", "TIMEOUT") and test["name"] in known:
-                    status = "KNOWN"
-                rows.append((test["name"], sim, status, "%.1f" % secs, os.path.relpath(log, ROOT)))
-                print("%-7s %-9s %-40s %6.1f s  %s" % (status, sim, test["name"], secs,
-                                                      "" if status == "PASS" else rows[-1][4]), flush=True)
+    for function, work, result in pool.results():
+        if function == verilator_build:
+            mdir, status, cost = result
+            group = builds[build_key(work[0])]
+            result = [(dict(name=build_key(work[0])), "build", status, cost, mdir + ".log")]
+            for test in group:
+                if status == "PASS":
+                    pool.submit((0,), verilator_sim, test, mdir, build, args.timeout)
+                else:
+                    result.append((test, "verilator", "BUILD", (0.0, 0.0), mdir + ".log"))
+        for test, sim, status, (secs, cpu), log in result:
+            if status in ("FAIL", "TIMEOUT") and test["name"] in known:
+                status = "KNOWN"
+            rows.append((test["name"], sim, status, "%.1f" % secs, "%.1f" % cpu, os.path.relpath(log, ROOT)))
+            print("%-7s %-9s %-40s %6.1f s %6.1f cpu  %s" % (status, sim, test["name"], secs, cpu,
+                                                           "" if status == "PASS" else rows[-1][5]), flush=True)
 
     with open(results, "w") as out:
-        out.write("test\tsimulator\tstatus\tseconds\tlog\n")
+        out.write("test\tsimulator\tstatus\tseconds\tcpu\tlog\n")
         out.writelines("\t".join(row) + "\n" for row in sorted(rows))
-    count = {status: sum(1 for row in rows if row[2] == status) for status in ("PASS", "KNOWN")}
+
+    # CPU seconds of every build and run, with their children
+    cpu = {sim: sum(float(row[4]) for row in rows if row[1] == sim) for sim in ("build",) + SIMS}
+    print("cpu: builds %.0f s, verilator %.0f s, event %.0f s, total %.1f min over %.1f min of wall time" % (
+        cpu["build"], cpu["verilator"], cpu["event"], sum(cpu.values()) / 60, (time.time() - start) / 60))
+    runs = [row for row in rows if row[1] != "build"]
+    count = {status: sum(1 for row in runs if row[2] == status) for status in ("PASS", "KNOWN")}
     if count["KNOWN"]:
         print("known failures, listed in %s: %d" % (KNOWN, count["KNOWN"]))
-    print("tests: %d passed, %d failed" % (count["PASS"], len(rows) - count["PASS"] - count["KNOWN"]))
-    return 0 if len(rows) == count["PASS"] + count["KNOWN"] else 1
+    failed = len(runs) - count["PASS"] - count["KNOWN"]
+    print("tests: %d passed, %d failed" % (count["PASS"], failed))
+    return 0 if failed == 0 else 1
 
 
 if __name__ == "__main__":
