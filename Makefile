@@ -28,10 +28,10 @@ lint:
 	done
 	@echo "lint: all builds clean"
 
-# TESTS, every list in both simulators, with Verilator's coverage kept for make coverage
+# TESTS, every list in both simulators unless a line names one, with coverage from the Verilator runs
 TEST_RESULTS := $(BUILD)/test/results.tsv
 TEST_SOURCES := $(wildcard rtl/*.v rtl/*.f rtl/include/*.vh dv/bfm/*.sv dv/checkers/*.sv formal/*.sv \
-  dv/tests/*.sv dv/tests/*.svh dv/tests/*.f dv/tests/*.list dv/tests/cases/* sw/*.h) dv/tests/known_failures.txt dv/run_tests.py
+  dv/tests/*.sv dv/tests/*.svh dv/tests/*.f dv/tests/*.list dv/tests/cases/* sw/*.h) dv/tests/known_failures.txt dv/run_tests.py dv/verilator.mk
 
 test:
 	$(PY) -m pytest -q -p no:cacheprovider dv/model
