@@ -98,26 +98,43 @@ It runs, in order:
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on four builds |
 | `make elab` | the synthesis tool's elaboration check |
-| `make test` | the Python model tests, the register header check, and every list in `dv/tests/` in the event simulator and in Verilator; the Verilator builds are instrumented for coverage, so this one pass gives both the verdicts and the coverage data |
+| `make test` | the Python model tests, the register header check, and every list in `dv/tests/`, each line in the event simulator and in Verilator unless it ends in `@event` or `@verilator`, which names its one simulator; the Verilator builds are instrumented for coverage, so this one pass gives both the verdicts and the coverage data |
 | `make coverage` | merges the coverage data of `make test` and checks 90% of lines and branches and every cover point; it runs `make test` first when a source is newer than the results |
 | `make formal` | bounded proofs of enumeration at three dies |
 | `make mutants` | the 30 one-line faults of `dv/mutants/table.tsv`, each on a copy of the RTL against its named test, in one simulator |
 
-The last complete clean-clone run of `bash .ci/run` was made before this
-landing, at 126 tests: 21 minutes 53 seconds of wall time and 132
-CPU-minutes on 8 cores. This landing has 164 tests in CI. Its clean-clone
-run had not finished when the landing was made (at 36 minutes it had
-passed 315 of about 328 test runs, with no failure), so its time, the
-coverage figures and the mutant results of this landing are not measured.
-The budget is 30 minutes on 8 cores and 180 CPU-minutes, to fit CI's 120
-minutes on 2 cores, and this landing may exceed it. Nearly all of the time
-is `make test`.
+Verilator runs the lines of one or two parameter sets of each testbench
+(18 builds, 97 of the 164 lines in CI), and the other lines, which end in
+`@event`, run in the event simulator only. A Verilator build takes about
+1 CPU-minute for a unit testbench and 3 for the stack, die and sequencer
+testbenches, whose largest file (one initial block with its tasks inlined)
+is compiled unoptimized by `dv/verilator.mk`. The runner prints the CPU
+seconds of every build and run and their total.
+
+A clean-folder run of `make ci` with `JOBS=8` in this landing took 19
+minutes 34 seconds of wall time and 61 CPU-minutes (user and system time of
+make and its children) up to the end of `make formal`, on a machine shared
+with other jobs at a one-minute load average of 12 to 49 (23 on average,
+this run's own jobs included) on 8 cores, so the wall time is inflated. Of it, `make test` took 11.1 minutes and 49.8 CPU-minutes
+(builds 24, Verilator runs 11 and event runs 14 CPU-minutes), with 254
+runs passed, 7 known failures and none failed, and `make coverage` gave
+98.3% of lines, 97.1% of branches and 33 of 33 cover points. In `make
+formal` the two proofs passed, but the cover task reached its 480-second
+time-out, because its clock starts with the proofs' while it waits for one
+of the two job slots, so `make ci` stopped there. `make mutants` was then
+run on its own with `JOBS=8`: 2 minutes 42 seconds and 9.6 CPU-minutes,
+27 killed, 1 proved equivalent and 2 waived. The budget is 30 minutes on 8
+cores and 180 CPU-minutes, to fit CI's 120 minutes on 2 cores. `bash
+.ci/run` with its package installation, a run on an idle machine and a run
+on 2 cores were not measured.
 
 Outside CI, `make sweep` runs the longer lists in `dv/tests/sweep/`
 (the stack matrix of dies 1 to 8, phases 1 to 4 and dither 0 to 4, the
 2,000-period slot and fallback runs, the shedding ramps and the load step
 at each frame from F-4 to F+4, the longest stack fault and rejoin runs, and
-longer lock, link, share and sequencer runs). It has not been run in full.
+longer lock, link, share and sequencer runs). Its lines run in both
+simulators unless marked, so the stack matrix alone needs 160 Verilator
+builds. It has not been run in full.
 This landing ran the new glitch, open-DATA, simultaneous-start, SYNC-line
 and share lines of the stack sweep in the event simulator; the shedding and
 fault lines moved there were run only as CI lines before the move. The
@@ -141,7 +158,7 @@ figures come from the multi-die testbench (`tb_stack`).
 | error sample to updated PWM edge, at the pin | 6 cycles at most | 6 cycles | `make test` (`tb_die_flow*`) |
 | load-step detection to high side on, detecting die | 24 cycles at most | 2 cycles | `make test` (`tb_die_flow*`) |
 | ALERT pulled to high side on, min off 10 and 12 | 24 cycles at most | 11 and 13 cycles | `make test` (`tb_die_alert_min_times`) |
-| first load-step detection to high side on for every phase of the stack, 10 ns ALERT | 24 cycles at most | 8.3 cycles (event simulator), 9.0 (Verilator), measured in the previous landing; the test passes its 24-cycle check in this one | `make test` (`stack_load_step`) |
+| first load-step detection to high side on for every phase of the stack, 10 ns ALERT | 24 cycles at most | 8.3 cycles (event simulator), 9.0 (Verilator), measured in the previous landing; the test passes its 24-cycle check in this one, in the event simulator only | `make test` (`stack_load_step`) |
 | turn-on within its slot, stacks of 1 to 8 dies, clocks within ±200 ppm and at 400 ppm, 200 frames | 3 counts | 2.71 counts worst over 12 tests in the previous landing; the stack tests pass their 3-count check in this one | `make test` (`stack_*`) |
 | turn-on within its slot over 2,000 periods, 2 dies at 50, 200, 314 and 400 ppm, event simulator | 3 counts | 2.41, 2.38, 2.20 and 2.49 counts | `make sweep` (`sweep_slots_*ppm`) |
 | overcurrent sample to high side off, switching or all-on | stated 2 cycles | 2 cycles | `make test` (`tb_dpwm*`, `tb_die_overcurrent*`) |
@@ -161,7 +178,7 @@ figures come from the multi-die testbench (`tb_stack`).
 | cells, full-size die | none | 38,062 (8,023 registers) | `make synth` |
 | protocol models at three dies | no error in 5 minutes | 80,882 and 439,658 states, 11 s and 29 s | `make model` |
 | enumeration proofs at three dies | proved | bounded to depth 60, finish bound 48 harness cycles | `make formal` |
-| RTL line and branch coverage, all tests | 90% each | 98.0% lines, 98.1% branches, 24 of 24 cover points | `make coverage` |
+| RTL line and branch coverage, the Verilator runs of `make test` | 90% each | 98.3% lines, 97.1% branches, 33 of 33 cover points | `make coverage` |
 | one-line mutants killed | 30, at most two waived | 27 killed, 1 proved equivalent (M18), 2 waived as equivalent (M20, M27) | `make mutants` |
 
 The model rows and the lock rows other than the compensator model were not
