@@ -24,6 +24,9 @@ VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wn
 # Builds of these testbenches take longest, so they start first
 LONG_BUILDS = ("tb_stack", "tb_seq")
 
+# Each run has its own process group, so a time-out or an interrupt ends its children too
+RUNNING = set()
+
 
 # TEST LISTS
 
@@ -77,11 +80,13 @@ def run(cmd, log, timeout, cwd=ROOT):
         out.write(" ".join(cmd) + "\n")
         out.flush()
         proc = subprocess.Popen(cmd, cwd=cwd, stdout=out, stderr=subprocess.STDOUT, start_new_session=True)
+        RUNNING.add(proc.pid)
         expired = threading.Event()
         timer = threading.Timer(timeout, lambda: expired.set() or os.killpg(proc.pid, signal.SIGKILL))
         timer.start()
         _, status, usage = os.wait4(proc.pid, 0)
         timer.cancel()
+        RUNNING.discard(proc.pid)
         proc.returncode = code = None if expired.is_set() else os.waitstatus_to_exitcode(status)
         if code is None:
             out.write("\nTIMEOUT after %d s\n" % timeout)
@@ -249,4 +254,9 @@ def main():
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    try:
+        sys.exit(main())
+    except KeyboardInterrupt:
+        for pid in list(RUNNING):
+            os.killpg(pid, signal.SIGKILL)
+        raise
