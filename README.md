@@ -112,40 +112,42 @@ is compiled unoptimized by `dv/verilator.mk`. The runner prints the CPU
 seconds of every build and run and their total.
 
 A clean-folder run of `make ci` with `JOBS=8` in this landing took 19
-minutes 34 seconds of wall time and 61 CPU-minutes (user and system time of
-make and its children) up to the end of `make formal`, on a machine shared
-with other jobs at a one-minute load average of 12 to 49 (23 on average,
-this run's own jobs included) on 8 cores, so the wall time is inflated. Of it, `make test` took 11.1 minutes and 49.8 CPU-minutes
+minutes 34 seconds of wall time and 61 CPU-minutes (user and system time
+of make and its children) up to the end of `make formal`, on a machine
+shared with other jobs at a one-minute load average of 12 to 49 (23 on
+average, this run's own jobs included) on 8 cores, so the wall time is
+inflated. Of it, `make test` took 11.1 minutes and 49.8 CPU-minutes
 (builds 24, Verilator runs 11 and event runs 14 CPU-minutes), with 254
 runs passed, 7 known failures and none failed, and `make coverage` gave
 98.3% of lines, 97.1% of branches and 33 of 33 cover points. In `make
 formal` the two proofs passed, but the cover task reached its 480-second
 time-out, because its clock starts with the proofs' while it waits for one
-of the two job slots, so `make ci` stopped there. `make mutants` was then
-run on its own with `JOBS=8`: 2 minutes 42 seconds and 9.6 CPU-minutes,
-27 killed, 1 proved equivalent and 2 waived. The budget is 30 minutes on 8
-cores and 180 CPU-minutes, to fit CI's 120 minutes on 2 cores. `bash
-.ci/run` with its package installation, a run on an idle machine and a run
-on 2 cores were not measured.
+of the two job slots, so `make ci` stopped there. Run on its own
+afterwards, `make formal` ended the same way (8 minutes, 12 CPU-minutes),
+while its cover task alone passed in 2 minutes 34 seconds. `make mutants`
+was then run on its own with `JOBS=8`: 2 minutes 42 seconds and 9.6
+CPU-minutes, 27 killed, 1 proved equivalent and 2 waived. The budget is 30
+minutes on 8 cores and 180 CPU-minutes, to fit CI's 120 minutes on 2
+cores. `bash .ci/run` with its package installation, a run on an idle
+machine and a run on 2 cores were not measured.
 
-Outside CI, `make sweep` runs the longer lists in `dv/tests/sweep/`
-(the stack matrix of dies 1 to 8, phases 1 to 4 and dither 0 to 4, the
+Outside CI, `make sweep` runs the longer lists in `dv/tests/sweep/` (the
+stack matrix of dies 1 to 8, phases 1 to 4 and dither 0 to 4, the
 2,000-period slot and fallback runs, the shedding ramps and the load step
-at each frame from F-4 to F+4, the longest stack fault and rejoin runs, and
-longer lock, link, share and sequencer runs). Its lines run in both
+at each frame from F-4 to F+4, the longest stack fault and rejoin runs,
+and longer lock, link, share and sequencer runs). Its lines run in both
 simulators unless marked, so the stack matrix alone needs 160 Verilator
-builds. It has not been run in full.
-This landing ran the new glitch, open-DATA, simultaneous-start, SYNC-line
-and share lines of the stack sweep in the event simulator; the shedding and
-fault lines moved there were run only as CI lines before the move. The
-2,000-period slot runs were made in the previous landing, before the stack
-tests' loop settings changed, and were not run again. The lock and
-sequencer sweep lines were run by their lists (the two M = 1 compensator
-lines fail and are listed). `make model` runs the protocol models (run in
-this landing, both pass) and `make synth` the synthesis of the full-size
-die (run in this landing before the last change to the share unit). `JOBS`
-sets the number of parallel runs. The tools each step uses are listed in
-`tools/README.rst`.
+builds. It has not been run in full. This landing ran the new glitch,
+open-DATA, simultaneous-start, SYNC-line and share lines of the stack
+sweep in the event simulator; the shedding and fault lines moved there
+were run only as CI lines before the move. The 2,000-period slot runs were
+made in the previous landing, before the stack tests' loop settings
+changed, and were not run again. The lock and sequencer sweep lines were
+run by their lists (the two M = 1 compensator lines fail and are listed).
+`make model` runs the protocol models (run in this landing, both pass) and
+`make synth` the synthesis of the full-size die (run in this landing
+before the last change to the share unit). `JOBS` sets the number of
+parallel runs. The tools each step uses are listed in `tools/README.rst`.
 
 ## Measured results
 
