@@ -66,7 +66,7 @@ mutants:
 # FORMAL, bounded proofs of enumeration at three dies
 formal:
 	@mkdir -p $(BUILD)/formal
-	cd formal && TMPDIR=/tmp sby -f -j 2 --prefix $(abspath $(BUILD))/formal/kvr_enum kvr_enum.sby
+	cd formal && TMPDIR=/tmp sby -f -j 3 --prefix $(abspath $(BUILD))/formal/kvr_enum kvr_enum.sby
 
 clean:
 	rm -rf $(BUILD)

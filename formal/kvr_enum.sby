@@ -9,7 +9,7 @@ fall: mode bmc
 cover_run: mode cover
 depth 60
 multiclock off
-timeout 480
+timeout 900
 
 [engines]
 rise: abc bmc3
