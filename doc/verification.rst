@@ -539,9 +539,12 @@ exclusion that is reached, or that matches no coverage point, fails the run.
 Mutants
 -------
 
-``make mutants`` applies each of the 30 one-line faults of
-``dv/mutants/table.tsv`` to a copy of ``rtl/`` and runs the test named in
-its row in both simulators. A fault is killed when a test fails or a bound
+``make mutants`` applies each one-line fault of ``dv/mutants/table.tsv``
+to a copy of ``rtl/`` and runs the test named in its row. The first draw
+gave the 30 rows M01 to M31 (one row left the table when its line was
+removed), and none fell in ``kvr_regs``, so a second draw
+(``mutants.py draw --count 2 --seed 20261220 regs``) added M32 and M33 for
+the register block. A fault is killed when a test fails or a bound
 assertion fires, including the testbench's cycle watchdog. A build error or
 a wall-clock time-out is no kill. A survivor with an equivalence job in
 ``dv/mutants/equiv/`` is proved equivalent with eqy, and at most two
