@@ -110,12 +110,23 @@ module kvr_share #(
   localparam DIFF_W = KVR_ISENSE_W + 1;
   localparam STEP_W = DIFF_W + 9 - 4;
   localparam TRIM_SUM_W = STEP_W + 1;
-  localparam ERR_DIFF_W = TOTAL_SUM_W + 1;
-  localparam ERR_PROD_W = ERR_DIFF_W + 9;
+  localparam FRACTION_W = 4;  // share difference in 2^-4 current code
+  localparam MEAN_FX_W = KVR_ISENSE_W + FRACTION_W;
+  localparam AVG_FX_W = TOTAL_SUM_W + FRACTION_W;
+  localparam ERR_DIFF_W = AVG_FX_W + 1;
+  localparam LIMIT_W = 13;  // difference limit, just under 256 codes
+  localparam STEP_DIFF_W = LIMIT_W + 1;
+  localparam INTEGRAL_PROD_W = LIMIT_W + 9;
+  localparam PROP_PROD_W = STEP_DIFF_W + 9;
+  localparam ERR_SUM_W = PROP_PROD_W + 3;
+  localparam INTEGRAL_SHIFT = FRACTION_W + 3;  // GAIN / 8 per code and sample
+  localparam PROP_SHIFT = 6 - FRACTION_W;  // GAIN x 64 per code
+  localparam DITHER_W = INTEGRAL_SHIFT;
+  localparam SAMPLE_LOG2 = 4;  // error samples come every 16 cycles
+  localparam DITHER_COUNT_W = DITHER_W + SAMPLE_LOG2;
   localparam TIMER_W = 24;
-  localparam WINDOW_W = 7;
+  localparam WINDOW_W = 5;
   localparam [WINDOW_W-1:0] WINDOW_CYCLES = 16;  // one error sample period
-  localparam [WINDOW_W-1:0] WINDOW_START = 64;  // settle time plus the window
   localparam TABLE_DEPTH = 1 << KVR_DIE_W;
   localparam [KVR_DIE_W:0] DIE_LIMIT = MAX_DIES[KVR_DIE_W:0];
   localparam [KVR_TRIM_W-1:0] TRIM_MAX = {1'b0, {(KVR_TRIM_W - 1) {1'b1}}};
@@ -127,6 +138,7 @@ module kvr_share #(
 
   reg share_report_fresh_q;
   reg [KVR_ISENSE_W-1:0] share_report_mean_q;
+  reg [MEAN_FX_W-1:0] share_report_mean_fx_q;
   reg share_diff_fresh_q;
   reg share_trim_apply_q;
   reg [KVR_TRIM_W-1:0] share_limit_q;
@@ -273,17 +285,18 @@ module kvr_share #(
   wire share_mean_done;
   // a mean never exceeds the largest sample, so the top bits stay zero
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [KVR_CURRENT_SUM_W-1:0] share_mean_quotient;
+  wire [KVR_CURRENT_SUM_W+FRACTION_W-1:0] share_mean_quotient;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // the quotient carries four fraction bits, and its integer part is the floor
   kvr_div #(
-      .DIVIDEND_W(KVR_CURRENT_SUM_W),
+      .DIVIDEND_W(KVR_CURRENT_SUM_W + FRACTION_W),
       .DIVISOR_W (COUNT_W)
   ) u_mean_div (
       .clk           (clk),
       .rst_n         (rst_n),
       .div_start_i   (share_mean_start),
-      .div_dividend_i(share_die_sum_q),
+      .div_dividend_i({share_die_sum_q, {FRACTION_W{1'b0}}}),
       .div_divisor_i (share_die_count_q),
       .div_busy_o    (share_mean_busy),
       .div_done_o    (share_mean_done),
@@ -302,6 +315,7 @@ module kvr_share #(
       share_report_sum_q <= {KVR_CURRENT_SUM_W{1'b0}};
       share_report_count_q <= {COUNT_W{1'b0}};
       share_report_mean_q <= {KVR_ISENSE_W{1'b0}};
+      share_report_mean_fx_q <= {MEAN_FX_W{1'b0}};
       share_report_fresh_q <= 1'b0;
       share_diff_fresh_q <= 1'b0;
     end else begin
@@ -320,14 +334,16 @@ module kvr_share #(
       end
 
       if (share_die_fresh_q && (share_die_count_q == {COUNT_W{1'b0}})) begin
-        share_report_sum_q   <= {KVR_CURRENT_SUM_W{1'b0}};
+        share_report_sum_q <= {KVR_CURRENT_SUM_W{1'b0}};
         share_report_count_q <= {COUNT_W{1'b0}};
-        share_report_mean_q  <= {KVR_ISENSE_W{1'b0}};
+        share_report_mean_q <= {KVR_ISENSE_W{1'b0}};
+        share_report_mean_fx_q <= {MEAN_FX_W{1'b0}};
         share_report_fresh_q <= 1'b1;
       end else if (share_mean_done && !share_mean_busy) begin
-        share_report_sum_q   <= share_die_sum_q;
+        share_report_sum_q <= share_die_sum_q;
         share_report_count_q <= share_die_count_q;
-        share_report_mean_q  <= share_mean_quotient[KVR_ISENSE_W-1:0];
+        share_report_mean_q <= share_mean_quotient[FRACTION_W+:KVR_ISENSE_W];
+        share_report_mean_fx_q <= share_mean_quotient[MEAN_FX_W-1:0];
         share_report_fresh_q <= 1'b1;
       end
     end
@@ -349,8 +365,7 @@ module kvr_share #(
   reg share_tx_req_q;
   reg [KVR_FID_W-1:0] share_tx_id_q;
   reg [KVR_PAYLOAD_W-1:0] share_tx_payload_q;
-  reg [KVR_ISENSE_W-1:0] share_tx_mean_q;
-  reg [KVR_ISENSE_W-1:0] share_sent_mean_q;
+  reg [COUNT_W-1:0] share_sent_count_q;
   reg share_sent_valid_q;
   reg share_heartbeat_q;
   reg [COUNT_W-1:0] share_live_count_q;
@@ -366,8 +381,7 @@ module kvr_share #(
       share_tx_req_q <= 1'b0;
       share_tx_id_q <= {KVR_FID_W{1'b0}};
       share_tx_payload_q <= {KVR_PAYLOAD_W{1'b0}};
-      share_tx_mean_q <= {KVR_ISENSE_W{1'b0}};
-      share_sent_mean_q <= {KVR_ISENSE_W{1'b0}};
+      share_sent_count_q <= {COUNT_W{1'b0}};
       share_sent_valid_q <= 1'b0;
       share_heartbeat_q <= 1'b0;
       share_live_count_q <= {COUNT_W{1'b0}};
@@ -384,15 +398,14 @@ module kvr_share #(
       // a request still waiting for the bus swallows the next interval
       if (share_tx_done) begin
         share_tx_req_q <= 1'b0;
-        share_sent_mean_q <= share_tx_mean_q;
-        share_sent_valid_q <= |share_tx_payload_q[11:9];
+        share_sent_count_q <= share_tx_payload_q[LIVE_LSB+COUNT_W+:COUNT_W];
+        share_sent_valid_q <= |share_tx_payload_q[LIVE_LSB+COUNT_W+:COUNT_W];
       end else if (share_timer_fire && !share_tx_req_q) begin
         share_tx_req_q <= 1'b1;
         share_tx_id_q <= {enum_index_i, enum_epoch_i};
         share_tx_payload_q <= {
           share_report_sum_q, share_report_count_q, share_live_count_q, {LIVE_LSB{1'b0}}
         };
-        share_tx_mean_q <= share_report_mean_q;
       end
     end
   end
@@ -533,22 +546,22 @@ module kvr_share #(
 
   // STACK AVERAGE
   reg share_stack_valid_q;
-  reg [TOTAL_SUM_W-1:0] share_stack_avg_q;
+  reg [AVG_FX_W-1:0] share_stack_avg_q;
 
   wire share_stack_busy;
   wire share_stack_done;
-  wire [TOTAL_SUM_W-1:0] share_stack_quotient;
+  wire [AVG_FX_W-1:0] share_stack_quotient;
   wire share_stack_due = share_total_dirty_q && !share_stack_busy;
   wire share_stack_start = share_stack_due && (share_total_count_q != {TOTAL_COUNT_W{1'b0}});
 
   kvr_div #(
-      .DIVIDEND_W(TOTAL_SUM_W),
+      .DIVIDEND_W(AVG_FX_W),
       .DIVISOR_W (TOTAL_COUNT_W)
   ) u_stack_div (
       .clk           (clk),
       .rst_n         (rst_n),
       .div_start_i   (share_stack_start),
-      .div_dividend_i(share_total_sum_q),
+      .div_dividend_i({share_total_sum_q, {FRACTION_W{1'b0}}}),
       .div_divisor_i (share_total_count_q),
       .div_busy_o    (share_stack_busy),
       .div_done_o    (share_stack_done),
@@ -559,7 +572,7 @@ module kvr_share #(
     if (!rst_n) begin
       share_total_dirty_q <= 1'b0;
       share_stack_valid_q <= 1'b0;
-      share_stack_avg_q   <= {TOTAL_SUM_W{1'b0}};
+      share_stack_avg_q   <= {AVG_FX_W{1'b0}};
     end else begin
       if (share_delta_valid_q) begin
         share_total_dirty_q <= 1'b1;
@@ -577,62 +590,159 @@ module kvr_share #(
     end
   end
 
-  // SHARE WINDOW
-  // The error reaches the integrator once per sent frame, so the loop gain
-  // per interval does not grow with the interval. The window opens after
-  // the settle time of the own frame's table write and lasts one error
-  // sample period.
-  reg [WINDOW_W-1:0] share_window_q;
+  // SHARE DIFFERENCE
+  // The die's own mean of the latest frame is set against the stack average
+  // of the table at every error sample. Only the stack average is as old as
+  // the SHARE frames, and it moves with the load alone when the dies differ.
+  reg signed [ERR_DIFF_W-1:0] share_diff_s1;
+  reg signed [LIMIT_W-1:0] share_diff_s2;
+  reg share_on_s1;
+  reg share_on_s2;
 
-  wire share_window = (share_window_q != {WINDOW_W{1'b0}}) && (share_window_q <= WINDOW_CYCLES);
+  wire share_others_active = share_total_count_q > {{(TOTAL_COUNT_W - COUNT_W) {1'b0}},
+                                                    share_sent_count_q};
+  wire share_diff_high = !share_diff_s1[ERR_DIFF_W-1] && (|share_diff_s1[ERR_DIFF_W-2:LIMIT_W-1]);
+  wire share_diff_low = share_diff_s1[ERR_DIFF_W-1] && !(&share_diff_s1[ERR_DIFF_W-2:LIMIT_W-1]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      share_window_q <= {WINDOW_W{1'b0}};
-    end else if (share_tx_done) begin
-      share_window_q <= WINDOW_START;
-    end else if (share_window_q != {WINDOW_W{1'b0}}) begin
-      share_window_q <= share_window_q - 1'b1;
+      share_diff_s1 <= {ERR_DIFF_W{1'b0}};
+      share_diff_s2 <= {LIMIT_W{1'b0}};
+      share_on_s1   <= 1'b0;
+      share_on_s2   <= 1'b0;
+    end else begin
+      share_diff_s1 <= $signed(
+          {1'b0, share_stack_avg_q}
+      ) - $signed(
+          {{(ERR_DIFF_W - MEAN_FX_W) {1'b0}}, share_report_mean_fx_q}
+      );
+      share_on_s1 <= enum_run_i && (|enum_active_mask_i) && !vloop_all_on_i &&
+          share_sent_valid_q && share_stack_valid_q && share_others_active &&
+          (share_report_count_q != {COUNT_W{1'b0}});
+
+      if (share_diff_high) begin
+        share_diff_s2 <= {1'b0, {(LIMIT_W - 1) {1'b1}}};
+      end else if (share_diff_low) begin
+        share_diff_s2 <= {1'b1, {(LIMIT_W - 2) {1'b0}}, 1'b1};
+      end else begin
+        share_diff_s2 <= share_diff_s1[LIMIT_W-1:0];
+      end
+      share_on_s2 <= share_on_s1 && enum_run_i;
     end
   end
 
-  // SHARE ERROR
-  reg signed [ERR_DIFF_W-1:0] share_err_diff_q;
-  reg signed [ERR_PROD_W-1:0] share_err_prod_q;
-  reg share_err_on_s1;
-  reg share_err_on_s2;
-  reg signed [KVR_SHARE_ERR_W-1:0] share_err_q;
+  // PROPORTIONAL STEP
+  // The voltage loop only integrates the share error, so the proportional
+  // term reaches the integrator as the change of the difference, once for
+  // one error sample. A change that comes while a step is applied waits
+  // for the next window.
+  reg signed [LIMIT_W-1:0] share_applied_q;
+  reg signed [STEP_DIFF_W-1:0] share_step_q;
+  reg [WINDOW_W-1:0] share_window_q;
+  reg signed [INTEGRAL_PROD_W-1:0] share_integral_s3;
+  reg share_on_s3;
 
-  wire share_err_high = !share_err_prod_q[ERR_PROD_W-1] &&
-      (|share_err_prod_q[ERR_PROD_W-2:KVR_SHARE_ERR_W-1]);
-  wire share_err_low = share_err_prod_q[ERR_PROD_W-1] &&
-      !(&share_err_prod_q[ERR_PROD_W-2:KVR_SHARE_ERR_W-1]);
+  wire share_window_open = share_window_q != {WINDOW_W{1'b0}};
+  wire share_step_due = share_on_s2 && !share_window_open && (share_diff_s2 != share_applied_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      share_err_diff_q <= {ERR_DIFF_W{1'b0}};
-      share_err_prod_q <= {ERR_PROD_W{1'b0}};
-      share_err_on_s1 <= 1'b0;
-      share_err_on_s2 <= 1'b0;
+      share_applied_q <= {LIMIT_W{1'b0}};
+      share_step_q <= {STEP_DIFF_W{1'b0}};
+      share_window_q <= {WINDOW_W{1'b0}};
+      share_integral_s3 <= {INTEGRAL_PROD_W{1'b0}};
+      share_on_s3 <= 1'b0;
+    end else begin
+      share_integral_s3 <= share_diff_s2 * $signed({1'b0, share_gain_i});
+      share_on_s3 <= share_on_s2 && enum_run_i;
+
+      if (!share_on_s2) begin
+        share_applied_q <= {LIMIT_W{1'b0}};
+        share_window_q  <= {WINDOW_W{1'b0}};
+      end else if (share_step_due) begin
+        share_step_q <= {share_diff_s2[LIMIT_W-1], share_diff_s2} -
+            {share_applied_q[LIMIT_W-1], share_applied_q};
+        share_applied_q <= share_diff_s2;
+        share_window_q <= WINDOW_CYCLES;
+      end else if (share_window_open) begin
+        share_window_q <= share_window_q - 1'b1;
+      end
+    end
+  end
+
+  // INTEGRAL TERM AND SUM
+  // The integral gain is a fraction of an integrator LSB. A dither that
+  // steps once an error sample and visits every value in 128 samples makes
+  // the applied mean exact, where a plain shift would leave a dead band.
+  reg [DITHER_COUNT_W-1:0] share_dither_count_q;
+  reg signed [INTEGRAL_PROD_W-INTEGRAL_SHIFT:0] share_integral_s4;
+  reg signed [PROP_PROD_W-1:0] share_prop_s4;
+  reg share_on_s4;
+  reg signed [ERR_SUM_W-1:0] share_sum_s5;
+  reg share_on_s5;
+  reg signed [KVR_SHARE_ERR_W-1:0] share_err_q;
+
+  reg [DITHER_W-1:0] share_dither;
+  integer bit_index;
+
+  always @(*) begin
+    for (bit_index = 0; bit_index < DITHER_W; bit_index = bit_index + 1) begin
+      share_dither[bit_index] = share_dither_count_q[DITHER_COUNT_W-1-bit_index];
+    end
+  end
+
+  // the low bits fall to the shift after the dither is added
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [INTEGRAL_PROD_W:0] share_integral_dithered = {
+    share_integral_s3[INTEGRAL_PROD_W-1], share_integral_s3
+  } + $signed(
+      {{(INTEGRAL_PROD_W - DITHER_W + 1) {1'b0}}, share_dither}
+  );
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [ERR_SUM_W-1:0] share_prop_wide = {
+    {(ERR_SUM_W - PROP_PROD_W - PROP_SHIFT) {share_prop_s4[PROP_PROD_W-1]}},
+    share_prop_s4,
+    {PROP_SHIFT{1'b0}}
+  };
+  wire signed [ERR_SUM_W-1:0] share_integral_wide = {
+    {(ERR_SUM_W - INTEGRAL_PROD_W + INTEGRAL_SHIFT - 1) {share_integral_s4[INTEGRAL_PROD_W-INTEGRAL_SHIFT]}},
+    share_integral_s4
+  };
+  wire share_err_high = !share_sum_s5[ERR_SUM_W-1] &&
+      (|share_sum_s5[ERR_SUM_W-2:KVR_SHARE_ERR_W-1]);
+  wire share_err_low = share_sum_s5[ERR_SUM_W-1] && !(&share_sum_s5[ERR_SUM_W-2:KVR_SHARE_ERR_W-1]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      share_dither_count_q <= {DITHER_COUNT_W{1'b0}};
+      share_integral_s4 <= {(INTEGRAL_PROD_W - INTEGRAL_SHIFT + 1) {1'b0}};
+      share_prop_s4 <= {PROP_PROD_W{1'b0}};
+      share_on_s4 <= 1'b0;
+      share_sum_s5 <= {ERR_SUM_W{1'b0}};
+      share_on_s5 <= 1'b0;
       share_err_q <= {KVR_SHARE_ERR_W{1'b0}};
     end else begin
-      share_err_diff_q <= $signed(
-          {1'b0, share_stack_avg_q}
-      ) - $signed(
-          {{(ERR_DIFF_W - KVR_ISENSE_W) {1'b0}}, share_sent_mean_q}
-      );
-      share_err_on_s1 <= enum_run_i && (|enum_active_mask_i) && share_sent_valid_q &&
-          share_stack_valid_q;
-      share_err_prod_q <= share_err_diff_q * $signed({1'b0, share_gain_i});
-      share_err_on_s2 <= share_err_on_s1 && enum_run_i;
-      if (!(share_err_on_s2 && enum_run_i && share_window)) begin
+      share_dither_count_q <= share_dither_count_q + 1'b1;
+
+      share_integral_s4 <= share_integral_dithered[INTEGRAL_PROD_W:INTEGRAL_SHIFT];
+      if (share_window_open) begin
+        share_prop_s4 <= share_step_q * $signed({1'b0, share_gain_i});
+      end else begin
+        share_prop_s4 <= {PROP_PROD_W{1'b0}};
+      end
+      share_on_s4  <= share_on_s3 && enum_run_i;
+
+      share_sum_s5 <= share_integral_wide + share_prop_wide;
+      share_on_s5  <= share_on_s4 && enum_run_i;
+
+      if (!(share_on_s5 && enum_run_i)) begin
         share_err_q <= {KVR_SHARE_ERR_W{1'b0}};
       end else if (share_err_high) begin
         share_err_q <= {1'b0, {(KVR_SHARE_ERR_W - 1) {1'b1}}};
       end else if (share_err_low) begin
         share_err_q <= {1'b1, {(KVR_SHARE_ERR_W - 1) {1'b0}}};
       end else begin
-        share_err_q <= share_err_prod_q[KVR_SHARE_ERR_W-1:0];
+        share_err_q <= share_sum_s5[KVR_SHARE_ERR_W-1:0];
       end
     end
   end

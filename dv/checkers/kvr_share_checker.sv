@@ -83,28 +83,10 @@ module kvr_share_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) !enum_run_i |=> (share_err_o == '0))
   else $error("share error while not running");
 
-  // The share error may be non-zero only in cycles 50 to 65 after a sent frame.
-  localparam int WINDOW_FIRST = 49;  // counted from 0 in the cycle after done
-  localparam int WINDOW_LAST = 64;
-  int unsigned since_done;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) since_done <= WINDOW_LAST + 1;
-    else if (tx_req_o && tx_done_i) since_done <= 0;
-    else if (since_done <= WINDOW_LAST) since_done <= since_done + 1;
-  end
-
-  err_in_window :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (share_err_o != '0) |-> (since_done >= WINDOW_FIRST && since_done <= WINDOW_LAST))
-  else
-    $error(
-        "share error %0d outside its window, %0d cycles after done",
-        $signed(
-            share_err_o
-        ),
-        since_done
-    );
+  // The error pipeline is five registers deep after the all-on input.
+  err_zero_in_all_on :
+  assert property (@(posedge clk) disable iff (!rst_n) vloop_all_on_i [* 6] |-> (share_err_o == '0))
+  else $error("share error %0d during all-on", $signed(share_err_o));
 
   cover_err_applied :
   cover property (@(posedge clk) share_err_o != '0);

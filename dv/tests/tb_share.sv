@@ -8,9 +8,10 @@ module tb_share;
   localparam TRIM_W = 12;
   localparam FT_SHARE = 4'd12;
   localparam INTERVAL = 4;  // x 256 cycles
-  localparam SETTLE = 48;  // cycles for a table change to reach the share error
-  localparam WINDOW_FIRST = 50;  // share error window, cycles after done
-  localparam WINDOW_LAST = 65;
+  localparam QUIET = 96;  // cycles for a change to pass the share error and its step
+  localparam FRACTION = 16;  // share difference in 2^-4 code
+  localparam DIFF_LIMIT = 4095;
+  localparam INTEGRAL_DIVISOR = 128;  // GAIN / 8 per code
   localparam REPORT_LAG = 24;  // cycles from a frame start to its die report
 
   logic clk;
@@ -139,7 +140,7 @@ module tb_share;
   longint last_done_edge;
   logic [23:0] sent_payload;
   bit sent_valid;
-  int sent_mean;
+  int sent_count;
   bit force_rx;
   logic [7:0] force_id;
   logic [3:0] force_type;
@@ -200,6 +201,10 @@ module tb_share;
     return int'(value);
   endfunction
 
+  function automatic longint floor_div(input longint value);
+    return (value >= 0) ? value / INTEGRAL_DIVISOR : -((-value + INTEGRAL_DIVISOR - 1) / INTEGRAL_DIVISOR);
+  endfunction
+
   function automatic int clamp_trim(input int value);
     int limit;
     limit = trim_limit > 2047 ? 2047 : int'(trim_limit);
@@ -226,7 +231,7 @@ module tb_share;
     last_report_sum = 0;
     last_report_count = 0;
     sent_valid = 1'b0;
-    sent_mean = 0;
+    sent_count = 0;
     trim_due = 1'b0;
   endtask
 
@@ -254,6 +259,7 @@ module tb_share;
         for (int phase = 0; phase < P; phase++)
         step[phase] = ((mean - published[phase]) * int'(trim_gain)) >>> 4;
         frame_edge = edge_count;
+        quiet_edge = edge_count;
         trim_due   = 1'b1;
         for (int phase = 0; phase < P; phase++) begin
           acc_sum[phase]   = 0;
@@ -284,7 +290,7 @@ module tb_share;
       end
       if (tx_done) begin
         sent_valid = tx_payload[11:9] != 0;
-        sent_mean  = sent_valid ? int'(tx_payload[23:12]) / int'(tx_payload[11:9]) : 0;
+        sent_count = tx_payload[11:9];
         quiet_edge = edge_count;
       end
     end
@@ -304,8 +310,8 @@ module tb_share;
   longint run_edge;
   bit req_seen;
   bit req_first;
-  bit in_window;
-  int window_checks;
+  int integral_checks;
+  int step_cycles;
 
   always @(negedge clk) begin
     if (rst_n && stimulus_on) begin
@@ -333,36 +339,47 @@ module tb_share;
                ));
       end
 
-      // share error in its window once the inputs have been quiet, 0 outside
-      in_window = edge_count - last_done_edge >= WINDOW_FIRST &&
-          edge_count - last_done_edge <= WINDOW_LAST;
-      if (!in_window) begin
-        checks++;
-        if (share_err !== 16'd0) fail($sformatf("share error %0d outside its window", share_err));
-      end else if (edge_count - quiet_edge > SETTLE) begin
+      // Once the inputs have been quiet, the share error is the integral term,
+      // floor((d * gain + dither) / 128) for a dither from 0 to 127, or 0 when
+      // off. Before that, the proportional step may add to it.
+      begin
         int total_sum;
         int total_count;
-        int want;
+        int diff;
+        int low;
+        int high;
+        bit on;
         total_sum   = 0;
         total_count = 0;
         for (int die = 0; die < 8; die++) begin
           total_sum += table_sum[die];
           total_count += table_count[die];
         end
-        want = 0;
-        if (run && active != 0 && sent_valid && total_count != 0)
-          want = sat16(longint'(total_sum / total_count - sent_mean) * share_gain);
-        checks++;
-        if (want != 0) window_checks++;
-        if (share_err !== 16'(want))
-          fail($sformatf(
-               "share error %0d, expected %0d (stack %0d/%0d, mean %0d)",
-               share_err,
-               want,
-               total_sum,
-               total_count,
-               sent_mean
-               ));
+        on   = run && active != 0 && sent_valid && total_count > sent_count && report_count != 0;
+        diff = 0;
+        if (on)
+          diff = (total_sum * FRACTION) / total_count - (report_sum * FRACTION) / report_count;
+        if (diff > DIFF_LIMIT) diff = DIFF_LIMIT;
+        if (diff < -DIFF_LIMIT - 1) diff = -DIFF_LIMIT;
+        low  = sat16(floor_div(longint'(diff) * share_gain));
+        high = sat16(floor_div(longint'(diff) * share_gain + INTEGRAL_DIVISOR - 1));
+        if (edge_count - quiet_edge > QUIET) begin
+          checks++;
+          if (on && low != 0) integral_checks++;
+          if ($signed(share_err) < low || $signed(share_err) > high)
+            fail($sformatf(
+                 "share error %0d, expected %0d to %0d (stack %0d/%0d, report %0d/%0d)",
+                 share_err,
+                 low,
+                 high,
+                 total_sum,
+                 total_count,
+                 report_sum,
+                 report_count
+                 ));
+        end else if ($signed(share_err) < low || $signed(share_err) > high) begin
+          step_cycles++;
+        end
       end
 
       // frame cadence and fields
@@ -533,8 +550,10 @@ module tb_share;
       repeat (3000) @(negedge clk);
     end
 
-    if (window_checks == 0) fail("no non-zero share error was checked in a window");
-    $display("%0d checks, %0d errors, %0d share errors applied", checks, errors, window_checks);
+    if (integral_checks == 0) fail("no non-zero integral term was checked");
+    if (step_cycles == 0) fail("no proportional step was seen");
+    $display("%0d checks, %0d errors, %0d integral terms checked, %0d step cycles", checks, errors,
+             integral_checks, step_cycles);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
