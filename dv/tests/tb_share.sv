@@ -112,6 +112,7 @@ module tb_share;
   bit absent_mode[P];
   int frame_left;
   bit stimulus_on;
+  bit noise_on = 1'b1;
 
   always @(negedge clk) begin
     isense_valid = '0;
@@ -121,7 +122,7 @@ module tb_share;
         if ((edge_count + phase * 8) % 32 == 0) begin
           isense_valid[phase] = 1'b1;
           isense[phase*ISENSE_W+:ISENSE_W] = absent_mode[phase] && $urandom_range(0, 3) != 0 ?
-              10'd1023 : ISENSE_W'(current[phase] + $urandom_range(0, 40) - 20);
+              10'd1023 : ISENSE_W'(current[phase] + (noise_on ? $urandom_range(0, 40) - 20 : 0));
         end
       end
       if (frame_left == 0) begin
@@ -204,6 +205,23 @@ module tb_share;
   function automatic longint floor_div(input longint value);
     return (value >= 0) ? value / INTEGRAL_DIVISOR : -((-value + INTEGRAL_DIVISOR - 1) / INTEGRAL_DIVISOR);
   endfunction
+
+  // share difference in 2^-4 code after the limit, and whether the error is on
+  task automatic model_difference(output bit on, output int diff);
+    int total_sum;
+    int total_count;
+    total_sum   = 0;
+    total_count = 0;
+    for (int die = 0; die < 8; die++) begin
+      total_sum += table_sum[die];
+      total_count += table_count[die];
+    end
+    on   = run && active != 0 && sent_valid && total_count > sent_count && report_count != 0;
+    diff = 0;
+    if (on) diff = (total_sum * FRACTION) / total_count - (report_sum * FRACTION) / report_count;
+    if (diff > DIFF_LIMIT) diff = DIFF_LIMIT;
+    if (diff < -DIFF_LIMIT - 1) diff = -DIFF_LIMIT;
+  endtask
 
   function automatic int clamp_trim(input int value);
     int limit;
@@ -343,24 +361,11 @@ module tb_share;
       // floor((d * gain + dither) / 128) for a dither from 0 to 127, or 0 when
       // off. Before that, the proportional step may add to it.
       begin
-        int total_sum;
-        int total_count;
         int diff;
         int low;
         int high;
         bit on;
-        total_sum   = 0;
-        total_count = 0;
-        for (int die = 0; die < 8; die++) begin
-          total_sum += table_sum[die];
-          total_count += table_count[die];
-        end
-        on   = run && active != 0 && sent_valid && total_count > sent_count && report_count != 0;
-        diff = 0;
-        if (on)
-          diff = (total_sum * FRACTION) / total_count - (report_sum * FRACTION) / report_count;
-        if (diff > DIFF_LIMIT) diff = DIFF_LIMIT;
-        if (diff < -DIFF_LIMIT - 1) diff = -DIFF_LIMIT;
+        model_difference(on, diff);
         low  = sat16(floor_div(longint'(diff) * share_gain));
         high = sat16(floor_div(longint'(diff) * share_gain + INTEGRAL_DIVISOR - 1));
         if (edge_count - quiet_edge > QUIET) begin
@@ -368,12 +373,11 @@ module tb_share;
           if (on && low != 0) integral_checks++;
           if ($signed(share_err) < low || $signed(share_err) > high)
             fail($sformatf(
-                 "share error %0d, expected %0d to %0d (stack %0d/%0d, report %0d/%0d)",
+                 "share error %0d, expected %0d to %0d (difference %0d, report %0d/%0d)",
                  share_err,
                  low,
                  high,
-                 total_sum,
-                 total_count,
+                 diff,
                  report_sum,
                  report_count
                  ));
@@ -444,6 +448,52 @@ module tb_share;
     quiet_edge = edge_count;
   endtask
 
+  // One SHARE frame of another die moves the difference by a few codes with
+  // steady currents of 400 codes, small enough that the step does not
+  // saturate. The error must carry the proportional step, 64 x GAIN per
+  // code, on top of the new integral term for exactly 16 cycles.
+  task automatic check_step(input int sum, input int count);
+    bit on;
+    int diff_before;
+    int diff_after;
+    int step;
+    int low;
+    int high;
+    int hits;
+    int late;
+    noise_on = 1'b0;
+    for (int phase = 0; phase < P; phase++) current[phase] = 400;
+    repeat (INTERVAL * 256 * 3) @(negedge clk);
+    model_difference(on, diff_before);
+    inject(index ^ 3'd1, sum, count, FT_SHARE);
+    @(negedge clk);
+    model_difference(on, diff_after);
+    step = 4 * int'(share_gain) * (diff_after - diff_before);
+    low  = sat16(floor_div(longint'(diff_after) * share_gain) + step);
+    high = sat16(floor_div(longint'(diff_after) * share_gain + INTEGRAL_DIVISOR - 1) + step);
+    hits = 0;
+    late = 0;
+    for (int cycle = 0; cycle < 200; cycle++) begin
+      @(negedge clk);
+      if ($signed(share_err) >= low && $signed(share_err) <= high) begin
+        hits++;
+        if (cycle > 60) late++;
+      end
+    end
+    checks++;
+    if (!on || step == 0 || hits != 16 || late != 0)
+      fail($sformatf(
+           "step of the share difference %0d to %0d: %0d cycles in %0d to %0d, %0d late",
+           diff_before,
+           diff_after,
+           hits,
+           low,
+           high,
+           late
+           ));
+    noise_on = 1'b1;
+  endtask
+
   int seed;
 
   initial begin
@@ -481,6 +531,10 @@ module tb_share;
     repeat (3000) @(negedge clk);
     start_run();
     repeat (6000) @(negedge clk);
+
+    // proportional steps both ways
+    check_step(P * 410, P);
+    check_step(P * 396, P);
 
     // other dies, other frame types, table entries overwritten
     for (int round = 0; round < 40; round++) begin
