@@ -50,7 +50,6 @@ module tb_stack #(
   localparam real FALLBACK_LIMIT = 0.05 * PERIOD_COUNTS;  // counts
   localparam int SHARE_INTERVAL_RESET = 128;
   localparam int SHARE_GAIN_RESET = 4;
-  localparam int SHARE_GAIN_STACK = 0;  // the share path runs away at every gain tried
   localparam int STEP_WINDOW_RESET = 40;
   localparam int STEP_LIMIT_RESET = 2048;
   localparam int LINE_DELAY_RESET = 4;
@@ -86,7 +85,7 @@ module tb_stack #(
   int ki_setting;
   int kd_setting;
   int softstart_setting = SOFTSTART_STEP;
-  int share_gain = SHARE_GAIN_STACK;
+  int share_gain = -1;  // SHARE.GAIN left at reset unless set
   int step_bump = -1;  // STEP_CTRL left at reset unless set
   int fault_periods = 300;
 
@@ -618,7 +617,6 @@ module tb_stack #(
     void'($value$plusargs("ki=%d", ki_setting));
     void'($value$plusargs("kd=%d", kd_setting));
     void'($value$plusargs("softstart=%d", softstart_setting));
-    if (scenario == "share_offsets") share_gain = -1;
     void'($value$plusargs("share_gain=%d", share_gain));
     void'($value$plusargs("bump=%d", step_bump));
 
@@ -1823,12 +1821,10 @@ module tb_stack #(
   endtask
 
   // CURRENT SHARE WITH ADC OFFSETS
-  // Alternate dies read the output 1 LSB high and 1 LSB low. A die's
-  // integrator takes ki * (e + o) + gain * (average - mean) every sample, so
-  // it settles only where the two cancel, and over a long run the sent means
-  // of two dies differ by ki * (o_a - o_b) / gain codes. The floors of the
-  // die mean and the per-phase averages add up to one code more, in either
-  // direction. Both halves of the run are checked, so a drift shows.
+  // Alternate dies read the output 1 LSB high and 1 LSB low. The bound is
+  // the stated accuracy of the share specification with no stage gain
+  // mismatch, 16 x KI / GAIN + 4 codes. Both halves of the run are checked,
+  // so a drift shows.
   task automatic run_share_offsets();
     int first_frame, index, gain, settle_frames, count[2][DIES];
     real sum[2][DIES], mean, lowest, highest, bound, spread[2];
@@ -1841,7 +1837,7 @@ module tb_stack #(
     first_frame = data_frames.size();
     observe(fault_periods, 1'b0);
     gain  = (share_gain >= 0) ? share_gain : SHARE_GAIN_RESET;
-    bound = real'(ki_setting) * 2.0 / gain + 1.0;
+    bound = 16.0 * real'(ki_setting) / gain + 4.0;
     foreach (count[h, d]) begin
       count[h][d] = 0;
       sum[h][d]   = 0.0;

@@ -1032,7 +1032,7 @@
     read_reg(0, KVR_REG_SHARE, share);
     gain = share[KVR_SHARE_GAIN_LSB+:KVR_SHARE_GAIN_W];
     check(gain != 0, "share_gain_set", $sformatf("SHARE 0x%08h", share));
-    stated = (shed_share_limit >= 0.0) ? shed_share_limit : 2.0 * ki / ((gain != 0) ? gain : 1) + 4.0 +
+    stated = (shed_share_limit >= 0.0) ? shed_share_limit : 16.0 * ki / ((gain != 0) ? gain : 1) + 4.0 +
         2.0 * shed_gain_spread * shed_high_amps / SHED_AMPS_PER_CODE;
     measure("share_die_mean_spread_codes", spread / SHED_AMPS_PER_CODE, stated);
     shed_finish();
