@@ -97,10 +97,13 @@ module kvr_share #(
   output wire share_shed_req_o;
   output wire [KVR_NPHASE_W-1:0] share_shed_count_o;
 
-  localparam SAMPLES_LOG2 = 3;
-  localparam SAMPLES = 1 << SAMPLES_LOG2;
+  localparam SAMPLES_LOG2 = 5;  // room for 31 samples, 23 fit in the longest period
   localparam ACC_W = KVR_ISENSE_W + SAMPLES_LOG2;
-  localparam ACC_COUNT_W = SAMPLES_LOG2 + 1;
+  localparam ACC_COUNT_W = SAMPLES_LOG2;
+  localparam [ACC_COUNT_W-1:0] SAMPLES_MIN = 8;
+  localparam [ACC_COUNT_W-1:0] SAMPLES_MAX = {ACC_COUNT_W{1'b1}};
+  localparam AVG_WAIT_W = 5;
+  localparam [AVG_WAIT_W-1:0] AVG_WAIT = ACC_W + 1;  // divide, then publish
   localparam COUNT_W = 3;  // active phases of one die
   localparam ENTRY_W = KVR_CURRENT_SUM_W + COUNT_W;
   localparam WORD_W = ENTRY_W + COUNT_W;  // entry and live count
@@ -173,22 +176,49 @@ module kvr_share #(
         end
       end
 
-      // first eight present samples of the frame
+      // Every present sample of the frame is averaged, because the first
+      // samples alone would see only part of the inductor ripple and bias
+      // each phase by its slot.
+      wire avg_start = dpwm_frame_start_i && (acc_count_q >= SAMPLES_MIN);
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire avg_busy;
+      wire [ACC_W-1:0] avg_quotient;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire avg_done;
+
+      kvr_div #(
+          .DIVIDEND_W(ACC_W),
+          .DIVISOR_W (ACC_COUNT_W)
+      ) u_avg_div (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .div_start_i   (avg_start),
+          .div_dividend_i(acc_sum_q),
+          .div_divisor_i (acc_count_q),
+          .div_busy_o    (avg_busy),
+          .div_done_o    (avg_done),
+          .div_quotient_o(avg_quotient)
+      );
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          acc_sum_q <= {ACC_W{1'b0}};
+          acc_sum_q   <= {ACC_W{1'b0}};
           acc_count_q <= {ACC_COUNT_W{1'b0}};
-          avg_q <= {KVR_ISENSE_W{1'b0}};
         end else if (dpwm_frame_start_i) begin
           acc_sum_q   <= sample_take ? {{SAMPLES_LOG2{1'b0}}, sample} : {ACC_W{1'b0}};
           acc_count_q <= sample_take ? {{(ACC_COUNT_W - 1) {1'b0}}, 1'b1} : {ACC_COUNT_W{1'b0}};
-          // a frame with fewer than eight present samples keeps the old average
-          if (acc_count_q == SAMPLES) begin
-            avg_q <= acc_sum_q[ACC_W-1:SAMPLES_LOG2];
-          end
-        end else if (sample_take && (acc_count_q != SAMPLES)) begin
+        end else if (sample_take && (acc_count_q != SAMPLES_MAX)) begin
           acc_sum_q   <= acc_sum_q + {{SAMPLES_LOG2{1'b0}}, sample};
           acc_count_q <= acc_count_q + 1'b1;
+        end
+      end
+
+      // a frame with fewer than eight present samples keeps the old average
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          avg_q <= {KVR_ISENSE_W{1'b0}};
+        end else if (avg_done) begin
+          avg_q <= avg_quotient[KVR_ISENSE_W-1:0];
         end
       end
 
@@ -273,6 +303,7 @@ module kvr_share #(
     end
   end
 
+  reg [AVG_WAIT_W-1:0] share_avg_wait_q;
   reg share_sum_due_q;
   reg share_die_fresh_q;
   reg [KVR_CURRENT_SUM_W-1:0] share_die_sum_q;
@@ -308,6 +339,7 @@ module kvr_share #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       share_frame_mask_q <= {PHASES_PER_DIE{1'b0}};
+      share_avg_wait_q <= {AVG_WAIT_W{1'b0}};
       share_sum_due_q <= 1'b0;
       share_die_fresh_q <= 1'b0;
       share_die_sum_q <= {KVR_CURRENT_SUM_W{1'b0}};
@@ -319,15 +351,18 @@ module kvr_share #(
       share_report_fresh_q <= 1'b0;
       share_diff_fresh_q <= 1'b0;
     end else begin
-      share_sum_due_q <= dpwm_frame_start_i;
+      share_sum_due_q <= (share_avg_wait_q == {{(AVG_WAIT_W - 1) {1'b0}}, 1'b1});
       if (dpwm_frame_start_i) begin
         share_frame_mask_q <= enum_active_mask_i;
+        share_avg_wait_q   <= AVG_WAIT;
+      end else if (share_avg_wait_q != {AVG_WAIT_W{1'b0}}) begin
+        share_avg_wait_q <= share_avg_wait_q - 1'b1;
       end
       share_die_fresh_q <= share_sum_due_q;
       share_report_fresh_q <= 1'b0;
       share_diff_fresh_q <= share_report_fresh_q;
 
-      // the averages published at the frame start are summed a cycle later
+      // the averages are summed a cycle after they are published
       if (share_sum_due_q) begin
         share_die_sum_q   <= share_die_sum;
         share_die_count_q <= share_die_count;

@@ -12,7 +12,10 @@ module tb_share;
   localparam FRACTION = 16;  // share difference in 2^-4 code
   localparam DIFF_LIMIT = 4095;
   localparam INTEGRAL_DIVISOR = 128;  // GAIN / 8 per code
-  localparam REPORT_LAG = 24;  // cycles from a frame start to its die report
+  localparam REPORT_LAG = 40;  // cycles from a frame start to its die report
+  localparam AVG_LAG = 17;  // cycles from a frame start to its averages
+  localparam SAMPLES_MIN = 8;
+  localparam SAMPLES_MAX = 31;
 
   logic clk;
   logic rst_n;
@@ -263,7 +266,7 @@ module tb_share;
         trims[phase] = (run && active[phase]) ? clamp_trim(trims[phase] + step[phase]) : 0;
         // publish, then the die report and the next step
         for (int phase = 0; phase < P; phase++)
-        if (acc_count[phase] == 8) published[phase] = acc_sum[phase] >> 3;
+        if (acc_count[phase] >= SAMPLES_MIN) published[phase] = acc_sum[phase] / acc_count[phase];
         last_report_sum = report_sum;
         last_report_count = report_count;
         report_sum = 0;
@@ -289,7 +292,7 @@ module tb_share;
           int value;
           value = isense[phase*ISENSE_W+:ISENSE_W];
           latest_absent[phase] = (value == 1023);
-          if (value != 1023 && acc_count[phase] < 8) begin
+          if (value != 1023 && acc_count[phase] < SAMPLES_MAX) begin
             acc_sum[phase] += value;
             acc_count[phase]++;
           end
@@ -337,7 +340,8 @@ module tb_share;
         checks++;
         if (absent[phase] !== latest_absent[phase][0])
           fail($sformatf("phase %0d absent flag %b", phase, absent[phase]));
-        if (edge_count - frame_edge == 1 && phase_avg[phase*ISENSE_W+:ISENSE_W] !== published[phase])
+        if (edge_count - frame_edge == AVG_LAG &&
+            phase_avg[phase*ISENSE_W+:ISENSE_W] !== published[phase])
           fail($sformatf(
                "phase %0d average %0d, expected %0d",
                phase,
