@@ -14,22 +14,29 @@ A sample of code 1023 marks the stage absent, and ``share_absent_o`` shows
 whether the latest sample of each phase had that code. Absent samples are
 skipped by the average.
 
-Each phase sums the first eight present samples after a frame start. A
-sample in the frame start cycle counts toward the new frame. At the next
-frame start the sum, shifted right by 3, is published on
-``share_phase_avg_o`` in the cycle after the frame start. A frame with fewer
-than eight present samples keeps the previous average. Eight samples 32
-cycles apart always fit in the shortest period of 283 counts.
+Each phase sums every present sample of a frame, up to 31. A sample in the
+frame start cycle counts toward the new frame. At the next frame start the
+phase's ``kvr_div`` divides the sum by the number of samples, and the
+average, ``floor(sum / samples)``, is published on ``share_phase_avg_o`` 17
+cycles after the frame start. A frame with fewer than eight present samples
+keeps the previous average. With samples 32 cycles apart, the shortest period
+of 283 counts holds 8 and the longest of 708 counts at most 23.
+
+The whole frame is averaged because the inductor ripple (about 6 A peak to
+peak at 150 nH and 800 kHz) is a sawtooth locked to the phase's slot. An
+average over the first half of the frame only would read a phase up to a
+quarter of the ripple high or low depending on its slot, and the trims and
+the share loop would then hold the true currents that far apart.
 
 The die report is formed from the published averages and the active mask
 taken at the frame start:
 
 * die sum, the sum of the active phases' averages (12 bits);
 * active count (3 bits);
-* die mean, ``floor(die sum / active count)`` from ``kvr_div``, or 0 with
-  no active phase.
+* die mean, ``die sum / active count`` from ``kvr_div`` with four fraction
+  bits (the integer part is the floor), or 0 with no active phase.
 
-All three change together, within 24 cycles of the frame start.
+All three change together, within 40 cycles of the frame start.
 
 The live count is the number of phases set in ``live_mask_i``, which marks
 the local phases that own an entry in the charge-time table (live, and
@@ -55,8 +62,8 @@ payload    [23:12] die sum, [11:9] active count, [8:6] live count,
 =========  ========================================
 
 The live count is taken from ``live_mask_i`` two cycles before the request
-rises. When the frame is done, its die mean becomes the sent mean, and it is
-valid when the active count sent was not 0.
+rises. When the frame is done, its active count becomes the sent count, and
+the die counts as sent when that count was not 0.
 
 Stack table and share error
 ---------------------------
@@ -75,58 +82,93 @@ counts only from its first SHARE frame.
 
 Running totals of the table follow every write: the total sum and active
 count, the total live count L and the number of dies with a live count above
-0. ``kvr_div`` gives the stack average ``floor(total sum / total count)``
-when the total count is not 0.
+0.
 
-The share error, in integrator units (2^-12 count), is
+The share difference d is the stack average less the die mean of the
+latest frame, both with four fraction bits, limited to just under 256 codes
+either way. The stack average is ``(total sum << 4) / total count`` from
+``kvr_div``, formed when the total count is not 0. Every error sample takes two terms from d, in integrator units
+(2^-12 count):
 
-``share_err_o = sat16((stack average - sent mean) * share_gain_i)``
+* an integral term of ``GAIN / 8`` per code, that is
+  ``floor((d x GAIN + dither) / 128)`` with d in 2^-4 code, where the dither
+  is a 7-bit free-running count that steps once every 16 cycles, bit
+  reversed, so that the mean over 128 samples is exact;
+* a proportional step of ``GAIN x 64`` per code of change in d. Because the
+  voltage loop integrates the share error, the proportional term is sent as
+  the change of d since the last step, held for 16 cycles so that exactly
+  one error sample takes it. A change that arrives while a step is held
+  waits for the next window.
 
-during a window of 16 cycles, from 50 to 65 cycles after ``tx_done_i`` of
-the die's own SHARE frame, and 0 at every other time. With the error
-samples 16 cycles apart, the voltage loop adds it to the integrator at
-exactly one sample per sent frame. The own frame is written to the table in
-the cycle of ``tx_done_i``, and the value settles within 48 cycles of a table
-write, so the window sees the frame just sent.
+``share_err_o = sat16(integral + step)``. The error is 0, and the applied
+difference returns to 0, unless all of these hold:
 
-The error is also 0 unless ``enum_run_i`` is high, a local phase is active,
-the sent mean is valid and the stack average exists. We use the sent mean
-rather than the mean of the latest frame so that every die works from the
-values the others hold, and a die alone on the stack always has a share
-error of 0.
+* ``enum_run_i`` is high, a local phase is active and ``vloop_all_on_i`` is
+  low;
+* the die has sent a frame with active phases, and its latest report has an
+  active phase;
+* the stack average exists, and the table holds active phases of another die
+  (total count above the sent count).
+
+A die alone on the stack therefore always has a share error of 0. The error
+lags a change of its inputs by 6 cycles, and the stack average settles
+within 32 cycles of a table write.
+
+The die's own mean is fresh every frame, while the stack average is as old
+as the SHARE frames (up to one interval). When the dies differ and the load
+does not change, the stack average does not move, so its age does not enter
+the loop. Its age matters only after a load change (below).
 
 Share loop gain
 ~~~~~~~~~~~~~~~
 
-The share information changes once a SHARE interval, so the error is applied
-once an interval. Applying it at every error sample, hundreds of times
-between two frames, multiplies the loop gain by the samples in an interval
-(512 at SHARE_INTERVAL 32), and the dies' on-times run to their clamps.
-
 The plant of the share loop is the current difference between dies for a
 difference in on-time. One count of on-time difference shifts the phase's
 average switch voltage by Vin / T, and only the stage resistance R limits
-the current it drives, so
+the current it drives, through the inductor's time constant ``tau = L / R``:
 
-``K = Vin / (T x R x A)``
+``K / (1 + s x tau)`` with ``K = Vin / (T x R x A)``
 
 codes per count, where T is the period in counts and A the current code
 scale. With the figures of the stack testbench (Vin 12 V, T 531.25 counts,
-R 0.5 mOhm of inductor DCR, A 0.1 A per code) K is 452 codes per count. A
-die whose mean is n codes above the stack average moves its on-time by
-``GAIN x n / 4096`` counts, so the loop gain per interval is
+R 0.5 mOhm of inductor DCR, L 150 nH, A 0.1 A per code) K is 452 codes per
+count and tau is 300 us.
 
-``lambda = GAIN x K / 4096``
+With error samples Ts = 16 cycles (37.6 ns) apart, the two terms form a PI
+controller of the die's on-time, with a proportional gain of ``GAIN / 64``
+counts per code and an integral gain of ``GAIN / (8 x 4096 x Ts)`` counts per
+code and second. The closed loop of the difference between dies then has
 
-which is 0.11 for every step of GAIN and 0.44 at the reset value of 4. Each
-die's deviation from the stack average sees this same gain, whatever the
-number of dies from 2 to 8. The measurement lags the correction by up to one
-interval, and a loop of gain lambda with one interval of delay is stable for
-lambda below 1, that is for GAIN up to 8 with this plant. The reset value
-therefore leaves a margin of 2 in gain. The circulating current between dies
-settles with L / R (300 us with 150 nH), which is longer than the interval,
-so the current moves less than the full K in one interval and the real
-limit lies above GAIN 8, but we state only the bound of lambda below 1.
+``tau x s^2 + (1 + 7.06 x GAIN) x s + 3.66e5 x GAIN = 0``
+
+so ``omega_n = 34,900 x sqrt(GAIN)`` rad/s and
+``zeta = (1 + 7.06 x GAIN) / (20.9 x sqrt(GAIN))``. At the reset value of 4
+the loop has omega_n 69,900 rad/s (11 kHz) and zeta 0.70, and zeta stays
+above 0.38 for every GAIN from 1 up. The integral term alone would give a
+zeta of 0.02, which is why the proportional step is needed.
+
+The upper limit comes from the age of the die mean, which is formed over a
+frame and published early in the next one. The proportional path crosses
+over near ``7.06 x GAIN / tau`` (94,000 rad/s at GAIN 4), and the phase lag
+of the frame delay grows with it. The share model (``dv/model/share_loop.py``)
+finds GAIN 32 stable and GAIN 128 in a steady oscillation on the stack
+testbench's plant, so the reset value leaves a margin of at least 8 in gain.
+The limit falls as K grows, with a higher Vin or a lower R.
+
+Each die's deviation from the stack average sees the same loop whatever the
+number of dies, from 2 to 8, and the share differences of all dies, weighted
+by their active counts, sum to zero. In steady state the share error
+therefore adds nothing to the common on-time and does not move the output.
+
+After a load change the die means move at once, while the stack average
+follows one SHARE frame at a time, up to one interval later. Until then every
+die sees the same difference, which acts like a droop of ``GAIN / (8 x KI)``
+error LSB per code of change a phase, plus the proportional step, and the
+voltage loop takes it back out afterwards. In the share model with two dies
+of four phases, KI 2 and SHARE_INTERVAL 128, the output stays within 15 mV
+of a run without the share loop from 75 us after a step of 5 A a phase. The
+share error is held at 0 during all-on, so the first response to a step is
+not affected.
 
 Trims
 -----
@@ -186,17 +228,17 @@ The decision is taken once a frame. Its inputs are sampled at the end of
 the frame start cycle c, and the request is asserted in cycle c + 3. The
 first rule that holds sets the target T:
 
-=====  ==========================================  ===================
-rule   condition                                   T
-=====  ==========================================  ===================
-1      an all-on has ended since the count was     L (sent as 0)
+=====  ===========================================  ===================
+rule   condition                                    T
+=====  ===========================================  ===================
+1      an all-on has ended since the count was      L (sent as 0)
        last full, or shedding is disabled, and
        ``C < L``
-2      ``C < M``                                   M
+2      ``C < M``                                    M
 3      dwell passed, ``C < L`` and ``S > ADD x C``  C + 1
-4      dwell passed, ``C > M`` and                 C - 1
+4      dwell passed, ``C > M`` and                  C - 1
        ``S < DROP x (C - 1)``
-=====  ==========================================  ===================
+=====  ===========================================  ===================
 
 A target equal to L is sent as 0. No rule applies unless every member has
 sent a SHARE frame since it became a member, L is not 0, and at least one
@@ -258,22 +300,21 @@ a die, so inductance spread and stage gain mismatch inside a die are taken
 out until a trim reaches its limit. The share error equalizes the die means
 through each die's own integrator.
 
-In steady state each die's integrator must return to the same value every
-interval. Die d samples the common error e with its own ADC offset o(d),
-and takes ``16 x SHARE_INTERVAL`` error samples of ``KI x (e + o(d))`` in an
-interval and one share error. Its share difference therefore settles at
-``-16 x SHARE_INTERVAL x KI x (e + o(d)) / GAIN`` codes, and the
-count-weighted differences of all dies sum to zero. Two dies' measured means
-differ by ``16 x SHARE_INTERVAL x KI x |o(a) - o(b)| / GAIN``. The terms
-below add to that for the current each stage actually carries:
+In steady state each die's integrator must hold, so at every die the
+integral term cancels the voltage loop's ``KI x (e + o(d))``, where e is the
+common error and o(d) the die's own ADC offset. Die d's share difference
+therefore settles at ``-8 x KI x (e + o(d)) / GAIN`` codes, and the
+count-weighted differences of all dies sum to zero. Two dies' means differ
+by ``8 x KI x |o(a) - o(b)| / GAIN``, whatever the SHARE interval. The
+terms below add to that for the current each stage actually carries:
 
 =========================================  ===================================
 source                                     difference between two dies
 =========================================  ===================================
-error ADC offsets of +1 and -1 LSB         ``32 x SHARE_INTERVAL x KI / GAIN``
-                                           codes
+error ADC offsets of +1 and -1 LSB         ``16 x KI / GAIN`` codes
 current ADC offsets of +1 and -1 LSB       2 codes
-floors of the phase average and die mean   below 2 codes
+floors of the phase averages and the       below 2 codes
+fraction of the means
 stage gain mismatch of m                   ``2 x m x I`` (I per phase)
 =========================================  ===================================
 
@@ -281,43 +322,63 @@ We state the accuracy as the largest difference between any two dies' mean
 phase currents in steady state, in current codes, averaged over at least
 eight SHARE intervals:
 
-``32 x SHARE_INTERVAL x KI / GAIN + 4 + 2 x m x I``
+``16 x KI / GAIN + 4 + 2 x m x I``
 
-The first term is the integrator drift that the offsets cause over one
-interval, divided by GAIN, and the stability bound above keeps GAIN at 8 or
-below. A useful figure therefore needs a short SHARE_INTERVAL or a small KI.
-At the settings of ``stack_share_offsets_d2`` (SHARE_INTERVAL 32, KI 2,
-GAIN 4) the first term is 512 codes, five times the 100 codes a phase
-carries. At those of ``stack_share_accuracy`` (SHARE_INTERVAL 128, KI 4) it
-is 4,096 codes. The share loop cannot hold offsets of 1 LSB at these
-settings, and both tests fail (see the results below).
+At the reset GAIN of 4 the first term is ``4 x KI`` codes. The stack
+testbench sets KI to 16 divided by the stack's phase count (at least 1), so
+the figure is 12 codes with two dies of four phases (KI 2, as in
+``stack_share_offsets_d2``) and 25 codes with two dies of two phases at 5 A a
+phase and m of 0.05 (KI 4, as in ``stack_share_accuracy``). At the KI reset
+value of 64 the first term is 256 codes, more than a phase carries, so a
+stack must lower KI (or raise GAIN, within the margin above) for the share
+to be useful. The difference limit of just under 256 codes must stay above
+``8 x KI / GAIN``, or the share loop cannot hold the offsets.
 
-Inductance spread adds no term while the trims are inside their limit. The
-figure assumes every die has the same active count.
+Inductance spread adds no term while the trims are inside their limit,
+because each phase average covers a whole period of the ripple. The figure
+assumes every die has the same active count.
 
 Results
 ~~~~~~~
 
-``make test`` runs the stack share tests. We ran them under the event
-simulator alone (``dv/run_tests.py --sim event stack_share``), with the
-window above:
+The share model's cases run in ``make test`` (pytest of ``dv/model``). With
+two dies of four phases, KI 2 and ADC offsets of +1 and -1 LSB at the reset
+GAIN, the dies' mean currents settle 8 codes apart (figure 8) at
+SHARE_INTERVAL 32, 128 and 512, and at SHARE_INTERVAL 64 with eight dies of
+one phase. One error sample a sent frame, the law before this one, leaves
+them more than 100 codes apart. GAIN 32 is stable and GAIN 128 oscillates.
+After a load step of 5 A a phase the output stays within 15 mV of a run
+without the share loop from 75 us after the step on.
 
-* ``stack_share_offsets_d2``: no fault, the dies' on-times steady at 32.7
-  and 30.5 counts, sent means of 659 and 0 codes in the second half. The
-  check against the bound of the stack testbench (``2 x KI / GAIN + 1``, 2
-  codes) fails.
-* ``stack_share_accuracy`` runs with SHARE.GAIN 0, which its
-  ``share_gain_set`` check rejects. Run by hand with ``+share_gain=4``, die 0
-  latched overcurrent and carried 0 A, and the spread was 99 codes against
-  the 11 codes the testbench computes.
+We ran the stack tests in the event simulator
+(``dv/run_tests.py --sim event``) at the reset GAIN of 4, after the whole
+frame average above:
 
-The three ``sweep_share_offsets`` lines of ``make sweep``, run the same way,
-gave a steady spread of 518 codes with the other die at 0 (figure 516) at
-GAIN 4, and an overcurrent latch at GAIN 1 (figure 2,052) and on 8 dies at
-SHARE_INTERVAL 64 (figure 1,028).
+===================================  ========================  ======  ========
+test                                 stack and settings        figure  measured
+===================================  ========================  ======  ========
+``stack_share_offsets_d2``           2 x 4, KI 2, interval 32  12      8.0
+``stack_share_accuracy``             2 x 2, KI 4, m 0.05, 5 A  25      13.4
+``sweep_share_accuracy_d4p2``        4 x 2, KI 2, m 0.05, 5 A  17      10.7
+``sweep_share_offsets_d2_p4``        2 x 4, KI 2, interval 32  12      8.1
+``sweep_share_offsets_gain1_d2_p4``  as above, GAIN 1          36      32.0
+``sweep_share_offsets_d8_p1``        8 x 1, KI 2, interval 64  12      8.4
+===================================  ========================  ======  ========
 
-The bounds both testbenches compute follow the figure this page gave before
-the window, ``2 x KI / GAIN``, and no longer match it.
+The offset tests measure the dies' sent means over the second half of the
+run, the accuracy tests the true mean phase currents, in codes. Before the
+whole frame average, ``sweep_share_accuracy_d4p2`` measured 22.4 codes and
+phases of one die differed by up to 2.5 A, from the ripple bias.
+``sweep_share_accuracy_d8p4`` does not reach RUN in 1,096 us, in the same
+way with the share unit before this change, and is listed as a known
+failure.
+
+With share on by default, the stack, stack_shed and stack_fault lists
+(``--sim event stack_``) pass apart from ``stack_twins`` and
+``stack_shed_oc``, which fail for reasons of enumeration. Of the longer
+runs, ``stack_clean_regulation`` and ``stack_fault_ov_commit`` now pass,
+where dies latched overcurrent before, and ``stack_shed_leader_reset``
+reaches its count of 2 but fails on slot timing after the leader's reset.
 
 Not covered
 -----------
@@ -356,15 +417,24 @@ back as a receive.
 * Request spacing, fields and payload of every SHARE frame, the live count
   included, and the heartbeat.
 * The share error after frames injected for random dies, other frame types
-  ignored, saturation at gain 255 and trims at their clamp. The share error
-  is checked in its window once the inputs have been quiet for 48 cycles,
-  and must be 0 at every other cycle. The test fails if no non-zero share
-  error was checked.
+  ignored, the difference limit at gain 255 and trims at their clamp. Once
+  the inputs have been quiet for 96 cycles, the share error must lie
+  between the integral term's floor with dither 0 and with dither 127 (0
+  when the error is off). Before that, a larger error is counted as a
+  proportional step. The test fails if no non-zero integral term was
+  checked or no step was seen. The exact step size and the dither sequence
+  are not checked there; the stack tests and the share model cover the
+  loop they form.
 * Random member maps with random live masks, where frames of non-members
   are dropped and their entries leave the stack average.
 * One active phase alone on the stack, with no trim and no share error.
 * Stopping the run, and reset three times with a request pending.
 * No shed request with the thresholds at 0.
+
+The share model (``dv/model/share_loop.py``) runs each die's voltage loop in
+the fixed-point arithmetic of the voltage loop, its own ADC offset, averaged
+stages and inductors, the trims, the frame means and the SHARE frame timing,
+at one step an error sample. It has no ripple.
 
 ``tb_share_shed`` checks the decision against a reference model of the
 rules above, every cycle, under both simulators. Frames last 30 to 70
@@ -393,7 +463,8 @@ and random at 2 phases with 4 dies, and gating and random at 1 phase.
 
 The bound checker ``kvr_share_checker`` asserts that a request is held with
 stable fields until done, that the heartbeat follows a done, that the share
-error is 0 while stopped and outside its window after a done, that trims stay within a stable limit, that a shed
-request is a single cycle made only by a running leader outside a commit and
-an all-on, that its count is below L and not 1 while two dies are live, and
-that the live totals stay within the stack's size.
+error is 0 while stopped and after seven cycles of all-on, that trims stay
+within a stable limit, that a shed request is a single cycle made only by a
+running leader outside a commit and an all-on, that its count is below L and
+not 1 while two dies are live, and that the live totals stay within the
+stack's size.

@@ -83,9 +83,9 @@ module kvr_share_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) !enum_run_i |=> (share_err_o == '0))
   else $error("share error while not running");
 
-  // The error pipeline is five registers deep after the all-on input.
+  // The error register is six stages behind the all-on input.
   err_zero_in_all_on :
-  assert property (@(posedge clk) disable iff (!rst_n) vloop_all_on_i [* 6] |-> (share_err_o == '0))
+  assert property (@(posedge clk) disable iff (!rst_n) vloop_all_on_i [* 7] |-> (share_err_o == '0))
   else $error("share error %0d during all-on", $signed(share_err_o));
 
   cover_err_applied :

@@ -1,0 +1,76 @@
+import os
+import sys
+
+import pytest
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import share_loop as model  # noqa: E402
+
+SAMPLES = 16000  # 600 us, about twice the inductor's L / R
+SETTLED = SAMPLES // 2
+
+
+def spread_and_swing(**settings):
+    stack = model.Stack(**settings)
+    trace = model.run(stack, SAMPLES)
+    return (model.spread_codes(trace, stack.dies, SETTLED),
+            model.settled_swing_codes(trace, stack.dies, SETTLED), stack)
+
+
+def stated_codes(stack):
+    # error ADC offsets of +1 and -1 LSB, no current sense error
+    return 16.0 * stack.ki / stack.gain
+
+
+# ACCURACY AT THE RESET GAIN
+@pytest.mark.parametrize("dies,phases,interval", [(2, 4, 128), (2, 4, 32), (8, 1, 64)])
+def test_offsets_hold_the_stated_spread(dies, phases, interval):
+    spread, swing, stack = spread_and_swing(dies=dies, phases=phases, gain=4, interval=interval,
+                                            offsets=[1, -1] * (dies // 2))
+    assert abs(spread - stated_codes(stack)) < 2.0
+    assert swing < 4.0
+
+
+def test_spread_does_not_grow_with_the_interval():
+    short, _, _ = spread_and_swing(dies=2, phases=4, gain=4, interval=32, offsets=[1, -1])
+    long, _, _ = spread_and_swing(dies=2, phases=4, gain=4, interval=512, offsets=[1, -1])
+    assert abs(short - long) < 1.0
+
+
+def test_one_error_sample_a_frame_leaves_the_dies_apart():
+    spread, _, _ = spread_and_swing(dies=2, phases=4, gain=4, interval=32, offsets=[1, -1],
+                                    law="frame")
+    assert spread > 100.0
+
+
+# STABILITY MARGIN
+def test_gain_32_is_stable():
+    _, swing, _ = spread_and_swing(dies=2, phases=4, gain=32, interval=32, offsets=[1, -1])
+    assert swing < 4.0
+
+
+def test_gain_128_oscillates():
+    _, swing, _ = spread_and_swing(dies=2, phases=4, gain=128, interval=32, offsets=[1, -1])
+    assert swing > 20.0
+
+
+def test_gain_mismatch_and_inductance_spread():
+    sense = [1.05, 0.95, 1.03, 0.97]
+    henry = [1.2 * model.L_H, 0.8 * model.L_H, model.L_H, 1.1 * model.L_H]
+    spread, swing, stack = spread_and_swing(dies=2, phases=2, gain=4, interval=128,
+                                            offsets=[1, -1], sense_gain=sense, inductance=henry)
+    load_codes = 10.0 / model.AMPS_PER_CODE
+    assert spread < stated_codes(stack) + 4.0 + 2 * 0.05 * load_codes
+    assert swing < 4.0
+
+
+# LOAD STEP WITH A STALE STACK AVERAGE
+def test_load_step_droop_stays_small():
+    lows = {}
+    for law in ("none", "sample"):
+        stack = model.Stack(dies=2, phases=4, gain=4, interval=128, law=law)
+        trace = model.run(stack, SAMPLES, record_every=16, load_step=(4000, 5.0 * 8))
+        late = trace[trace[:, 0] >= 4000 + 2000]
+        lows[law] = late[:, 1].min()
+    # a step of 5 A a phase, from 75 us after the step on
+    assert lows["none"] - lows["sample"] < 0.015
