@@ -145,6 +145,8 @@ module kvr_share #(
   reg share_diff_fresh_q;
   reg share_trim_apply_q;
   reg [KVR_TRIM_W-1:0] share_limit_q;
+  reg [7:0] share_gain_q;  // gains enter the multipliers from a local flop
+  reg [7:0] share_trim_gain_q;
 
   genvar phase;
   generate
@@ -165,7 +167,7 @@ module kvr_share #(
 
       // the low four bits fall to the arithmetic shift
       /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [STEP_W+3:0] product = diff_q * $signed({1'b0, trim_gain_i});
+      wire signed [STEP_W+3:0] product = diff_q * $signed({1'b0, share_trim_gain_q});
       /* verilator lint_on UNUSEDSIGNAL */
 
       always @(posedge clk or negedge rst_n) begin
@@ -280,8 +282,12 @@ module kvr_share #(
     if (!rst_n) begin
       share_trim_apply_q <= 1'b0;
       share_limit_q <= {KVR_TRIM_W{1'b0}};
+      share_gain_q <= 8'd0;
+      share_trim_gain_q <= 8'd0;
     end else begin
       share_trim_apply_q <= dpwm_frame_start_i;
+      share_gain_q <= share_gain_i;
+      share_trim_gain_q <= trim_gain_i;
       share_limit_q <= trim_limit_i[KVR_TRIM_W-1] ? TRIM_MAX : trim_limit_i;
     end
   end
@@ -688,7 +694,7 @@ module kvr_share #(
       share_integral_s3 <= {INTEGRAL_PROD_W{1'b0}};
       share_on_s3 <= 1'b0;
     end else begin
-      share_integral_s3 <= share_diff_s2 * $signed({1'b0, share_gain_i});
+      share_integral_s3 <= share_diff_s2 * $signed({1'b0, share_gain_q});
       share_on_s3 <= share_on_s2 && enum_run_i;
 
       if (!share_on_s2) begin
@@ -761,7 +767,7 @@ module kvr_share #(
 
       share_integral_s4 <= share_integral_dithered[INTEGRAL_PROD_W:INTEGRAL_SHIFT];
       if (share_window_open) begin
-        share_prop_s4 <= share_step_q * $signed({1'b0, share_gain_i});
+        share_prop_s4 <= share_step_q * $signed({1'b0, share_gain_q});
       end else begin
         share_prop_s4 <= {PROP_PROD_W{1'b0}};
       end
