@@ -578,9 +578,7 @@ KP, KI, KD          single-die gains    the crossover stays where it was for one
                     stack's phases
 STEP_WINDOW         40 and 40 LSB, the  above the regulation band, below the
                     reset values        drop of the design's load step (below)
-SHARE.GAIN          0, the reset value  every nonzero gain drove the dies apart
-                    4 in                (below)
-                    ``share_offsets``
+SHARE.GAIN          4, the reset value  the share loop holds the dies (below)
 CHARGE              on-time 64,         the charge takes 3 to 4 periods, so
                     threshold 150       charge times resolve the inductances
                     (255 for equal
@@ -608,16 +606,12 @@ and the loop rules, and left every other register at its reset value.
   state, and the 20 A step of a phase drops the output by its ESR share
   (160 A x 4 mOhm for 8 phases, 160 LSB), so the reset window of 40 LSB
   keeps a wide margin on both sides.
-* Share gain. The share error of a die is held from one SHARE frame to the
-  next (32,768 cycles at the reset interval) and enters the integrator at
-  every sample, so one code of mean difference moves the die's on-time by
-  about gain x 0.5 count an interval. One count of duty difference between
-  dies moves a phase current by about 11 A (110 codes) in that interval
-  through 150 nH, so the share path has a gain near 50 x gain an interval
-  and no damping. At gain 4 and at gain 1 the dies' on-times drifted apart
-  until one die sat at its clamp, and the output swung by up to 150 mV. We
-  therefore leave the share error off in every scenario but
-  ``share_offsets``, which checks it.
+* Share gain. The testbench had left the share error off, because every
+  gain tried with the share error held from one SHARE frame to the next
+  drove the dies apart. The share loop of the current share specification
+  takes the die's own mean at every error sample, with a proportional and
+  an integral term, and holds the dies at the reset gain, so every scenario
+  now runs with it.
 
 With these settings the four-die load step had one ALERT pull (the step
 itself) and no overcurrent latch, where the settings before gave 34 pulls
@@ -782,14 +776,10 @@ another's pulse. We measure it against the leader's own frame start (its
 SYNC pull at its pin), as in normal operation, since the leader keeps its
 frames.
 
-The share bound comes from the voltage loop and share sections. A die's
-integrator takes ``ki * (e + o) + gain * (average - mean)`` at every sample,
-where ``o`` is its ADC offset, so over a long run it stays bounded only
-where the two terms cancel on average. Two dies then send means that differ
-by ``ki * (o_a - o_b) / gain`` codes, 1 code at ki 2 and gain 4 for offsets
-of +1 and -1 LSB. The floors of the phase averages and of the die mean add
-up to one code more. Without the share term the difference grows without
-limit, which is the design review's finding 8.
+The share bound is the stated accuracy of the current share specification
+with no stage gain mismatch, ``16 x KI / GAIN + 4`` codes, 12 codes at KI 2
+and the reset GAIN of 4 for offsets of +1 and -1 LSB. Without the share term
+the difference grows without limit, which is the design review's finding 8.
 
 Frame starts in one cycle need every die on one clock, since the testbench
 cannot reach a die's frame start without its RTL. The 10 ns line makes the
@@ -917,8 +907,10 @@ Design failures
   0 in both simulators, with FAULT 0x21 (overcurrent and undervoltage) in
   the event simulator, so the stack had shut down. The check passed there
   only because every mean was 0, so the scenario now also requires the
-  means to carry the load and FAULT to read 0. The share path behaves as the stack settings above
-  describe, and no nonzero gain that we tried held the dies together.
+  means to carry the load and FAULT to read 0. The share path behaved as the stack settings above
+  describe, and no nonzero gain that we tried held the dies together. The
+  per-sample share loop now holds them, and the share specification gives
+  its results.
 * Fallback with a dead SYNC line. With the line stuck low or open no die
   sees an edge, the fallback counter gives no adjustment, and each follower
   runs on the trim it held. At 400 ppm between two dies the follower's
@@ -1111,7 +1103,7 @@ scenario               stimulus and expected result
 F comes from the CONFIG of the commit and is turned into a leader frame
 count through the leader's FRAME_NUM read at the same poll. The share
 figure is the largest difference between two dies' mean phase currents in
-current codes. It is checked against ``2 x KI / GAIN + 4 + 2 x m x I``
+current codes. It is checked against ``16 x KI / GAIN + 4 + 2 x m x I``
 codes, with KI and SHARE.GAIN read from the first die, m the stage gain
 spread and I the high load in codes, which is the accuracy the current
 share specification gives for the design. ``+share_limit`` (codes) replaces
