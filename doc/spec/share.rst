@@ -306,7 +306,8 @@ common error and o(d) the die's own ADC offset. Die d's share difference
 therefore settles at ``-8 x KI x (e + o(d)) / GAIN`` codes, and the
 count-weighted differences of all dies sum to zero. Two dies' means differ
 by ``8 x KI x |o(a) - o(b)| / GAIN``, whatever the SHARE interval. The
-terms below add to that for the current each stage actually carries:
+table gives that term with the others that add to it for the current each
+stage actually carries:
 
 =========================================  ===================================
 source                                     difference between two dies
