@@ -381,6 +381,12 @@ runs, ``stack_clean_regulation`` and ``stack_fault_ov_commit`` now pass,
 where dies latched overcurrent before, and ``stack_shed_leader_reset``
 reaches its count of 2 but fails on slot timing after the leader's reset.
 
+In Verilator (``--sim verilator``) ``stack_share_offsets_d2`` measured 7.8
+codes and ``stack_share_accuracy`` 14.4 codes, and ``tb_share`` and
+``tb_share_shed`` pass. ``stack_fault_oc``, ``stack_fault_ov``,
+``stack_reset_mid_traffic`` and ``stack_shed_ramp_d2``, which failed there
+with the share error off, now pass.
+
 Not covered
 -----------
 
