@@ -8,10 +8,14 @@ module tb_share;
   localparam TRIM_W = 12;
   localparam FT_SHARE = 4'd12;
   localparam INTERVAL = 4;  // x 256 cycles
-  localparam SETTLE = 48;  // cycles for a table change to reach the share error
-  localparam WINDOW_FIRST = 50;  // share error window, cycles after done
-  localparam WINDOW_LAST = 65;
-  localparam REPORT_LAG = 24;  // cycles from a frame start to its die report
+  localparam QUIET = 96;  // cycles for a change to pass the share error and its step
+  localparam FRACTION = 16;  // share difference in 2^-4 code
+  localparam DIFF_LIMIT = 4095;
+  localparam INTEGRAL_DIVISOR = 128;  // GAIN / 8 per code
+  localparam REPORT_LAG = 40;  // cycles from a frame start to its die report
+  localparam AVG_LAG = 17;  // cycles from a frame start to its averages
+  localparam SAMPLES_MIN = 8;
+  localparam SAMPLES_MAX = 31;
 
   logic clk;
   logic rst_n;
@@ -111,6 +115,7 @@ module tb_share;
   bit absent_mode[P];
   int frame_left;
   bit stimulus_on;
+  bit noise_on = 1'b1;
 
   always @(negedge clk) begin
     isense_valid = '0;
@@ -120,7 +125,7 @@ module tb_share;
         if ((edge_count + phase * 8) % 32 == 0) begin
           isense_valid[phase] = 1'b1;
           isense[phase*ISENSE_W+:ISENSE_W] = absent_mode[phase] && $urandom_range(0, 3) != 0 ?
-              10'd1023 : ISENSE_W'(current[phase] + $urandom_range(0, 40) - 20);
+              10'd1023 : ISENSE_W'(current[phase] + (noise_on ? $urandom_range(0, 40) - 20 : 0));
         end
       end
       if (frame_left == 0) begin
@@ -139,7 +144,7 @@ module tb_share;
   longint last_done_edge;
   logic [23:0] sent_payload;
   bit sent_valid;
-  int sent_mean;
+  int sent_count;
   bit force_rx;
   logic [7:0] force_id;
   logic [3:0] force_type;
@@ -200,6 +205,27 @@ module tb_share;
     return int'(value);
   endfunction
 
+  function automatic longint floor_div(input longint value);
+    return (value >= 0) ? value / INTEGRAL_DIVISOR : -((-value + INTEGRAL_DIVISOR - 1) / INTEGRAL_DIVISOR);
+  endfunction
+
+  // share difference in 2^-4 code after the limit, and whether the error is on
+  task automatic model_difference(output bit on, output int diff);
+    int total_sum;
+    int total_count;
+    total_sum   = 0;
+    total_count = 0;
+    for (int die = 0; die < 8; die++) begin
+      total_sum += table_sum[die];
+      total_count += table_count[die];
+    end
+    on   = run && active != 0 && sent_valid && total_count > sent_count && report_count != 0;
+    diff = 0;
+    if (on) diff = (total_sum * FRACTION) / total_count - (report_sum * FRACTION) / report_count;
+    if (diff > DIFF_LIMIT) diff = DIFF_LIMIT;
+    if (diff < -DIFF_LIMIT - 1) diff = -DIFF_LIMIT;
+  endtask
+
   function automatic int clamp_trim(input int value);
     int limit;
     limit = trim_limit > 2047 ? 2047 : int'(trim_limit);
@@ -226,7 +252,7 @@ module tb_share;
     last_report_sum = 0;
     last_report_count = 0;
     sent_valid = 1'b0;
-    sent_mean = 0;
+    sent_count = 0;
     trim_due = 1'b0;
   endtask
 
@@ -240,7 +266,7 @@ module tb_share;
         trims[phase] = (run && active[phase]) ? clamp_trim(trims[phase] + step[phase]) : 0;
         // publish, then the die report and the next step
         for (int phase = 0; phase < P; phase++)
-        if (acc_count[phase] == 8) published[phase] = acc_sum[phase] >> 3;
+        if (acc_count[phase] >= SAMPLES_MIN) published[phase] = acc_sum[phase] / acc_count[phase];
         last_report_sum = report_sum;
         last_report_count = report_count;
         report_sum = 0;
@@ -254,6 +280,7 @@ module tb_share;
         for (int phase = 0; phase < P; phase++)
         step[phase] = ((mean - published[phase]) * int'(trim_gain)) >>> 4;
         frame_edge = edge_count;
+        quiet_edge = edge_count;
         trim_due   = 1'b1;
         for (int phase = 0; phase < P; phase++) begin
           acc_sum[phase]   = 0;
@@ -265,7 +292,7 @@ module tb_share;
           int value;
           value = isense[phase*ISENSE_W+:ISENSE_W];
           latest_absent[phase] = (value == 1023);
-          if (value != 1023 && acc_count[phase] < 8) begin
+          if (value != 1023 && acc_count[phase] < SAMPLES_MAX) begin
             acc_sum[phase] += value;
             acc_count[phase]++;
           end
@@ -284,7 +311,7 @@ module tb_share;
       end
       if (tx_done) begin
         sent_valid = tx_payload[11:9] != 0;
-        sent_mean  = sent_valid ? int'(tx_payload[23:12]) / int'(tx_payload[11:9]) : 0;
+        sent_count = tx_payload[11:9];
         quiet_edge = edge_count;
       end
     end
@@ -304,8 +331,8 @@ module tb_share;
   longint run_edge;
   bit req_seen;
   bit req_first;
-  bit in_window;
-  int window_checks;
+  int integral_checks;
+  int step_cycles;
 
   always @(negedge clk) begin
     if (rst_n && stimulus_on) begin
@@ -313,7 +340,8 @@ module tb_share;
         checks++;
         if (absent[phase] !== latest_absent[phase][0])
           fail($sformatf("phase %0d absent flag %b", phase, absent[phase]));
-        if (edge_count - frame_edge == 1 && phase_avg[phase*ISENSE_W+:ISENSE_W] !== published[phase])
+        if (edge_count - frame_edge == AVG_LAG &&
+            phase_avg[phase*ISENSE_W+:ISENSE_W] !== published[phase])
           fail($sformatf(
                "phase %0d average %0d, expected %0d",
                phase,
@@ -333,36 +361,33 @@ module tb_share;
                ));
       end
 
-      // share error in its window once the inputs have been quiet, 0 outside
-      in_window = edge_count - last_done_edge >= WINDOW_FIRST &&
-          edge_count - last_done_edge <= WINDOW_LAST;
-      if (!in_window) begin
-        checks++;
-        if (share_err !== 16'd0) fail($sformatf("share error %0d outside its window", share_err));
-      end else if (edge_count - quiet_edge > SETTLE) begin
-        int total_sum;
-        int total_count;
-        int want;
-        total_sum   = 0;
-        total_count = 0;
-        for (int die = 0; die < 8; die++) begin
-          total_sum += table_sum[die];
-          total_count += table_count[die];
+      // Once the inputs have been quiet, the share error is the integral term,
+      // floor((d * gain + dither) / 128) for a dither from 0 to 127, or 0 when
+      // off. Before that, the proportional step may add to it.
+      begin
+        int diff;
+        int low;
+        int high;
+        bit on;
+        model_difference(on, diff);
+        low  = sat16(floor_div(longint'(diff) * share_gain));
+        high = sat16(floor_div(longint'(diff) * share_gain + INTEGRAL_DIVISOR - 1));
+        if (edge_count - quiet_edge > QUIET) begin
+          checks++;
+          if (on && low != 0) integral_checks++;
+          if ($signed(share_err) < low || $signed(share_err) > high)
+            fail($sformatf(
+                 "share error %0d, expected %0d to %0d (difference %0d, report %0d/%0d)",
+                 share_err,
+                 low,
+                 high,
+                 diff,
+                 report_sum,
+                 report_count
+                 ));
+        end else if ($signed(share_err) < low || $signed(share_err) > high) begin
+          step_cycles++;
         end
-        want = 0;
-        if (run && active != 0 && sent_valid && total_count != 0)
-          want = sat16(longint'(total_sum / total_count - sent_mean) * share_gain);
-        checks++;
-        if (want != 0) window_checks++;
-        if (share_err !== 16'(want))
-          fail($sformatf(
-               "share error %0d, expected %0d (stack %0d/%0d, mean %0d)",
-               share_err,
-               want,
-               total_sum,
-               total_count,
-               sent_mean
-               ));
       end
 
       // frame cadence and fields
@@ -427,6 +452,52 @@ module tb_share;
     quiet_edge = edge_count;
   endtask
 
+  // One SHARE frame of another die moves the difference by a few codes with
+  // steady currents of 400 codes, small enough that the step does not
+  // saturate. The error must carry the proportional step, 64 x GAIN per
+  // code, on top of the new integral term for exactly 16 cycles.
+  task automatic check_step(input int sum, input int count);
+    bit on;
+    int diff_before;
+    int diff_after;
+    int step;
+    int low;
+    int high;
+    int hits;
+    int late;
+    noise_on = 1'b0;
+    for (int phase = 0; phase < P; phase++) current[phase] = 400;
+    repeat (INTERVAL * 256 * 3) @(negedge clk);
+    model_difference(on, diff_before);
+    inject(index ^ 3'd1, sum, count, FT_SHARE);
+    @(negedge clk);
+    model_difference(on, diff_after);
+    step = 4 * int'(share_gain) * (diff_after - diff_before);
+    low  = sat16(floor_div(longint'(diff_after) * share_gain) + step);
+    high = sat16(floor_div(longint'(diff_after) * share_gain + INTEGRAL_DIVISOR - 1) + step);
+    hits = 0;
+    late = 0;
+    for (int cycle = 0; cycle < 200; cycle++) begin
+      @(negedge clk);
+      if ($signed(share_err) >= low && $signed(share_err) <= high) begin
+        hits++;
+        if (cycle > 60) late++;
+      end
+    end
+    checks++;
+    if (!on || step == 0 || hits != 16 || late != 0)
+      fail($sformatf(
+           "step of the share difference %0d to %0d: %0d cycles in %0d to %0d, %0d late",
+           diff_before,
+           diff_after,
+           hits,
+           low,
+           high,
+           late
+           ));
+    noise_on = 1'b1;
+  endtask
+
   int seed;
 
   initial begin
@@ -464,6 +535,10 @@ module tb_share;
     repeat (3000) @(negedge clk);
     start_run();
     repeat (6000) @(negedge clk);
+
+    // proportional steps both ways
+    check_step(P * 410, P);
+    check_step(P * 396, P);
 
     // other dies, other frame types, table entries overwritten
     for (int round = 0; round < 40; round++) begin
@@ -533,8 +608,10 @@ module tb_share;
       repeat (3000) @(negedge clk);
     end
 
-    if (window_checks == 0) fail("no non-zero share error was checked in a window");
-    $display("%0d checks, %0d errors, %0d share errors applied", checks, errors, window_checks);
+    if (integral_checks == 0) fail("no non-zero integral term was checked");
+    if (step_cycles == 0) fail("no proportional step was seen");
+    $display("%0d checks, %0d errors, %0d integral terms checked, %0d step cycles", checks, errors,
+             integral_checks, step_cycles);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
