@@ -370,7 +370,8 @@ SHED, SHED_DWELL           at the leader's next shed decision (current share
 BUS.BIT_CYCLES,            at once; write them only while CTRL.ENABLE is 0,
 LINE_DELAY                 because a change in a frame corrupts it and every
                            die must use the same values
-BUS.SHARE_INTERVAL         at once
+BUS.SHARE_INTERVAL         when the interval already running ends, so the
+                           first gap after a write has the old length
 LOCK.SYNC_WIDTH            at the next frame start
 other LOCK, LOCK_BIN       at once
 CHARGE, CHARGE_TIME        at once; write them before the die leaves LISTEN
