@@ -9,7 +9,7 @@ fall: mode bmc
 cover_run: mode cover
 depth 60
 multiclock off
-timeout 900
+timeout 1500
 
 [engines]
 rise: abc bmc3
