@@ -907,7 +907,7 @@
 
   // A phase whose OC fault latches leaves the set like a dropout.
   task automatic run_shed_oc();
-    int victim, phase, old_epoch, full;
+    int victim, phase, first, old_epoch, full;
     bit latched, removed;
     longint limit;
     logic [31:0] fault;
@@ -919,14 +919,18 @@
     shed_start(1'b1);
     full   = shed_live_total;
     victim = -1;
+    phase  = -1;
+    // A shed phase does not switch, so it cannot latch OC
     for (int d = DIES - 1; d >= 0 && victim < 0; d--)
-      if (die_state[d] == KVR_ST_RUN && !die_leader[d]) victim = d;
+      if (die_state[d] == KVR_ST_RUN && !die_leader[d] && |die_active[d]) victim = d;
     if (victim < 0) begin
-      check(1'b0, "oc_follower", "no follower in RUN");
+      check(1'b0, "oc_follower", "no follower in RUN with an active phase");
       shed_finish();
       return;
     end
-    phase = $urandom_range(P - 1);
+    first = $urandom_range(P - 1);
+    for (int k = 0; k < P && phase < 0; k++)
+      if (die_active[victim][(first+k)%P]) phase = (first + k) % P;
     old_epoch = shed_epoch[victim];
     $display("tb_stack: phase %0d of die %0d senses code %0d from %0.1f us", phase, victim,
              SHED_OC_CODE, $realtime / 1000.0);
