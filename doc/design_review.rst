@@ -32,7 +32,9 @@ Findings
        the RTL stack (indices, D and N agree with the model);
        ``stack_twins`` shows the outcome outside the assumption. One
        earlier 4-die run with clocks 8, 7, 4 and 77 ppm gave two dies
-       index 0 (doc/verification.rst, stack section); it was not rerun.
+       index 0. With those offsets set by plusarg, 36 start-ups of 4 dies
+       in the event simulator (1, 2 and 4 phases a die, seeds 1 to 20)
+       each gave one index-0 die, so the case was not reproduced.
    * - 2
      - A 3-cycle glitch in the error window was a flag to one die and not
        to another, so a commit split the stack.
@@ -102,14 +104,16 @@ Findings
    * - 8
      - A 1 LSB ADC offset between two dies drove their integrators apart.
      - serious
-     - The die share error is added into its own integrator, once per SHARE
-       frame the die sends, so the share loop is stable (share
-       specification).
-     - ``tb_share`` and ``tb_vloop`` at unit level; ``stack_share_offsets_d2``
-       and ``stack_share_accuracy`` on the RTL stack are known failures. The
-       loop no longer runs away, but one interval of integrator drift from
-       a 1 LSB offset holds the dies far apart (512 codes stated at the
-       test's settings).
+     - The die share error (its own mean from the latest frame against the
+       stack average) is added into its own integrator at every error
+       sample, with a proportional term for damping (share specification).
+     - ``tb_share`` and ``tb_vloop`` at unit level, and the share loop
+       model in ``dv/model``; on the RTL stack with ADC offsets of +1 and
+       -1 LSB, ``stack_share_offsets_d2`` (8.0 codes apart against the
+       stated 12) and ``stack_share_accuracy`` (13.4 against 25) in
+       ``make test``, and two and eight dies in ``make sweep``
+       (``sweep_share_offsets_*``, 8.1, 8.4 and 32.0 codes against 12, 12
+       and 36).
    * - 9
      - At 16 cycles a bit with a 10 ns line the loser of arbitration had
        already driven its second half.
@@ -140,7 +144,10 @@ Findings
      - With N odd, pair partners cannot sit half a period apart.
      - minor
      - Partners sit floor(N/2) slots apart when N is odd.
-     - ``tb_seq`` permutations at N of 3 and 31.
+     - ``tb_seq`` permutations at N of 3 and 31; on the RTL stack,
+       ``sweep_reslot_odd_d2p2`` (N = 3) and ``sweep_reslot_odd_d8p4``
+       (N = 31) in ``make sweep``, with every die's slots equal to the
+       ordering model.
 
 Second review
 -------------
