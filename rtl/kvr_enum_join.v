@@ -137,7 +137,8 @@ module kvr_enum_join #(
   localparam SPAN_W = 10;  // cycles within a frame
   localparam [SPAN_W-1:0] GUARD = 10'd32;  // cycles kept clear of a frame start
   localparam SETTLE_W = 5;
-  localparam LIMIT_W = 21;  // join given up after this many cycles without progress
+  localparam LIMIT_W = 21;  // grant run out after this many cycles without TABLE or CONFIG
+  localparam ABANDON_W = 22;  // twice the grant limit, so a held index is never granted again
 
   // NONCE BITS
   localparam SEL_BIT = 0;  // 0 asks for frame number [7:0], 1 for [15:8]
@@ -197,12 +198,18 @@ module kvr_enum_join #(
   reg ld_new_q;  // index owns no entries yet
   reg [KVR_FRAME_NUM_W-1:0] ld_ref_q;  // frame number at the JOIN delivery
   reg [KVR_TABLE_SUM_W-1:0] ld_sum_q;
-  reg [LIMIT_W-1:0] ld_limit_q;
+  reg [ABANDON_W-1:0] ld_limit_q;
   reg ld_add_q;
   reg ld_send_q;
   reg ld_send_next_q;
   reg [SPAN_W-1:0] ld_since_q;  // cycles since the last frame start
   reg [SPAN_W-1:0] ld_period_q;  // length of the last frame
+
+  // LAST JOIN HEARD FROM ANOTHER DIE, for id collisions
+  reg heard_valid_q;  // heard within the last interval
+  reg [7:0] heard_id_q;
+  reg [19:0] heard_upper_q;  // nonce[27:8]
+  reg [WAIT_W-1:0] heard_age_q;
 
   // TRANSMIT
   reg pend_join_q;
@@ -260,13 +267,21 @@ module kvr_enum_join #(
       (jn_waited_q || jn_timer_q >= three_intervals);
   wire join_queued = pend_join_q || (tx_req_q && (tx_type_q == KVR_FT_JOIN));
   wire jn_retry = jn_asking && share_on && !join_queued && (jn_timer_q >= one_interval);
+
+  // Another die's JOIN carries our id, from this interval or the last frame,
+  // so any GRANT with that id may be the other joiner's. We draw a new nonce.
+  wire [7:0] jn_id = jn_nonce_q[7:0];
+  wire jn_clash = jn_asking &&
+      ((rx_other && rx_join && (rx_id_i == jn_id)) || (heard_valid_q && (heard_id_q == jn_id)));
   wire jn_lock_lost = jn_asking && !lock_locked_i;
   wire grant_mine = rx_other && rx_grant && jn_sent_q && (rx_grant_nonce == jn_nonce_q[7:0]);
   wire grant_low = grant_mine && (jn_step_q == JN_LOW);
   wire grant_high_same = (rx_grant_index == jn_index_q) && (rx_index == jn_leader_q);
   wire grant_high = grant_mine && (jn_step_q == JN_HIGH) && grant_high_same;
   wire grant_other = grant_mine && (jn_step_q == JN_HIGH) && !grant_high_same;
-  wire jn_restart = (jn_hold && (run_retry_i || (jn_limit_q == {LIMIT_W{1'b1}}))) || grant_other;
+  wire jn_high_late = jn_retry && (jn_step_q == JN_HIGH);  // second GRANT missing, ask from the first
+  wire jn_restart = (jn_hold && (run_retry_i || (jn_limit_q == {LIMIT_W{1'b1}}))) ||
+      grant_other || jn_high_late;
   wire jn_switched = jn_hold && run_switch_i;
 
   // The leader's frame number at the second JOIN delivery is the GRANT byte
@@ -308,8 +323,16 @@ module kvr_enum_join #(
   wire [MAX_DIES-1:0] ld_bit = {{(MAX_DIES - 1) {1'b0}}, 1'b1} << ld_index_q;
   wire ld_same = (ld_step_q != LD_IDLE) &&
       (rx_nonce[NONCE_W-1:NONCE_ID_LSB] == ld_nonce_q[NONCE_W-1:NONCE_ID_LSB]);
-  wire join_heard = rx_other && rx_join && run_leading_i && guard_ok;
-  wire ld_accept = join_heard && !ld_same && (ld_step_q == LD_IDLE) && |free && !run_missed_i;
+  // JOIN id collisions. A JOIN whose id was heard from another nonce in
+  // this interval is not answered, and a join not yet granted twice is
+  // given up when another nonce sends its id.
+  wire rx_upper_other = rx_payload_i[19:0] != heard_upper_q;
+  wire id_clash = rx_other && rx_join && heard_valid_q && (rx_id_i == heard_id_q) && rx_upper_other;
+  wire ld_collide = rx_other && rx_join && (ld_step_q == LD_GRANT) &&
+      (rx_id_i == ld_nonce_q[7:0]) && (rx_payload_i[19:0] != ld_nonce_q[NONCE_W-1:8]);
+  wire join_heard = rx_other && rx_join && run_leading_i && guard_ok && !id_clash;
+  wire ld_accept = join_heard && !ld_same && !rx_nonce[SEL_BIT] && (ld_step_q == LD_IDLE) &&
+      |free && !run_missed_i;
   wire ld_again = join_heard && ld_same;
   wire own_grant = rx_mine && rx_grant && (ld_step_q != LD_IDLE) &&
       (rx_grant_nonce == ld_nonce_q[7:0]) && rx_grant_nonce[SEL_BIT];
@@ -317,7 +340,13 @@ module kvr_enum_join #(
       ((ld_step_q == LD_REPORT) || (ld_step_q == LD_READY));
   wire ld_void = (ld_step_q == LD_READY) && (seq_table_sum_i != ld_sum_q);
   wire ld_finish = (ld_step_q != LD_IDLE) && run_switch_i && |(run_switch_members_i & ld_bit);
-  wire ld_abandon = (ld_step_q != LD_IDLE) && (!run_leading_i || (ld_limit_q == {LIMIT_W{1'b1}}));
+  wire ld_abandon = (ld_step_q != LD_IDLE) &&
+      (!run_leading_i || (ld_limit_q == {ABANDON_W{1'b1}}) || ld_collide);
+
+  // The leader restarts its limit on every frame that restarts the joiner's,
+  // and on the joiner's own JOIN and REPORT, so its limit ends later.
+  wire ld_progress = rx_valid_i && ((rx_join && ld_same) || rx_table ||
+      (rx_type_i == KVR_FT_CONFIG) || (rx_report && (rx_index == ld_index_q))) || own_grant;
 
   // TRANSMIT CONTENTS
   wire [KVR_FRAME_NUM_W-1:0] ref_frame = ld_ref_q;
@@ -459,7 +488,7 @@ module kvr_enum_join #(
       end
 
       // own JOIN delivered, the reference for the frame number
-      if (rx_mine && rx_join && jn_asking) begin
+      if (rx_mine && rx_join && jn_asking && (rx_id_i == jn_id)) begin
         jn_sent_q <= 1'b1;
         jn_ref_q  <= jn_count_q;
       end
@@ -513,6 +542,14 @@ module kvr_enum_join #(
         pend_join_q <= 1'b1;
         pend_report_q <= 1'b0;
       end
+      if (jn_clash) begin
+        jn_step_q <= JN_LOW;
+        jn_nonce_q[NONCE_ID_LSB+:21] <= entropy_i;
+        jn_nonce_q[NONCE_ID_LSB-1:0] <= {(NONCE_ID_LSB) {1'b0}};
+        jn_sent_q <= 1'b0;
+        jn_timer_q <= {WAIT_W{1'b0}};
+        pend_join_q <= 1'b1;
+      end
       // Our index became a member without us, so we wait for its drop and
       // ask for it again under a new nonce.
       if (jn_hold && run_no_go_i) begin
@@ -552,7 +589,7 @@ module kvr_enum_join #(
       ld_new_q <= 1'b0;
       ld_ref_q <= {KVR_FRAME_NUM_W{1'b0}};
       ld_sum_q <= {KVR_TABLE_SUM_W{1'b0}};
-      ld_limit_q <= {LIMIT_W{1'b0}};
+      ld_limit_q <= {ABANDON_W{1'b0}};
       ld_add_q <= 1'b0;
       ld_send_q <= 1'b0;
       ld_send_next_q <= 1'b0;
@@ -572,9 +609,9 @@ module kvr_enum_join #(
         ld_since_q <= ld_since_q + 1'b1;
       end
 
-      if (ld_step_q == LD_IDLE || rx_valid_i && (rx_join || rx_report) && ld_same) begin
-        ld_limit_q <= {LIMIT_W{1'b0}};
-      end else if (ld_limit_q != {LIMIT_W{1'b1}}) begin
+      if (ld_step_q == LD_IDLE || ld_progress) begin
+        ld_limit_q <= {ABANDON_W{1'b0}};
+      end else if (ld_limit_q != {ABANDON_W{1'b1}}) begin
         ld_limit_q <= ld_limit_q + 1'b1;
       end
 
@@ -629,6 +666,26 @@ module kvr_enum_join #(
         ld_step_q <= LD_IDLE;
         pend_grant_q <= 1'b0;
         ld_send_next_q <= 1'b0;
+      end
+    end
+  end
+
+  // LAST JOIN HEARD
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      heard_valid_q <= 1'b0;
+      heard_id_q <= 8'h00;
+      heard_upper_q <= 20'h00000;
+      heard_age_q <= {WAIT_W{1'b0}};
+    end else if (rx_other && rx_join) begin
+      heard_valid_q <= 1'b1;
+      heard_id_q <= rx_id_i;
+      heard_upper_q <= rx_payload_i[19:0];
+      heard_age_q <= {WAIT_W{1'b0}};
+    end else if (heard_valid_q) begin
+      heard_age_q <= heard_age_q + 1'b1;
+      if (heard_age_q >= one_interval) begin
+        heard_valid_q <= 1'b0;
       end
     end
   end

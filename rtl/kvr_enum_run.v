@@ -285,9 +285,12 @@ module kvr_enum_run #(
   // RECEIVE RULES
   wire lead_or_claim = run_leader_q || run_candidate_q;
   wire hold_same = run_held_q && (run_held_epoch_q == rx_epoch) && (run_held_leader_q == rx_index);
+  // A joiner holding a grant takes CONFIG only from the leader that granted
+  // it, because another leader does not know the grant.
+  wire cfg_granted = !hold_i || rx_from_leader;
   wire config_new = rx_cfg && rx_config && !rx_go && !(lead_or_claim && !rx_lower) && newer(
       rx_epoch, run_epoch_q
-  ) && !run_go_q;
+  ) && !run_go_q && cfg_granted;
   wire act_answer = rx_other && lead_or_claim && !rx_lower && ((rx_config && !rx_go) || rx_claim);
 
   // A CONFIG is taken only with the ACTIVE of its epoch and leader. A
