@@ -340,8 +340,12 @@ module kvr_enum_join #(
       ((ld_step_q == LD_REPORT) || (ld_step_q == LD_READY));
   wire ld_void = (ld_step_q == LD_READY) && (seq_table_sum_i != ld_sum_q);
   wire ld_finish = (ld_step_q != LD_IDLE) && run_switch_i && |(run_switch_members_i & ld_bit);
+  // Before the second GRANT no die holds the grant, so a joiner that went
+  // quiet for two intervals is given up early. It may have drawn a new nonce.
+  wire ld_grant_late = (ld_step_q == LD_GRANT) &&
+      ({3'b000, ld_limit_q[ABANDON_W-1:9]} >= share_interval_i);
   wire ld_abandon = (ld_step_q != LD_IDLE) &&
-      (!run_leading_i || (ld_limit_q == {ABANDON_W{1'b1}}) || ld_collide);
+      (!run_leading_i || (ld_limit_q == {ABANDON_W{1'b1}}) || ld_collide || ld_grant_late);
 
   // The leader restarts its limit on every frame that restarts the joiner's,
   // and on the joiner's own JOIN and REPORT, so its limit ends later.

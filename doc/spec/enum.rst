@@ -370,7 +370,8 @@ Joiner
    again every ``SHARE_INTERVAL`` with the attempt count stepped until a
    GRANT echoes its nonce.
 #. The first GRANT gives the index, the first phase and the low byte of the
-   frame number. The die sends the second JOIN at once.
+   frame number. The die sends the second JOIN at once. If the second GRANT
+   has not come one interval later, it asks again from the first JOIN.
 #. The second GRANT, from the same leader with the same index, completes
    the frame number. The die loads it, with the grant's epoch and leader,
    and raises ``enum_joining_o``. ``enum_index_o``, ``enum_first_phase_o``
@@ -379,14 +380,24 @@ Joiner
 #. After every TABLE entry with the last bit set, and 32 cycles for its
    sequencer to update the checksum, the die sends REPORT with
    ``seq_table_sum_i``, once ``lock_locked_i`` is high.
-#. It takes the add commit like a member. At the switch it enters RUN with
-   the granted index, first phase and live mask, and D one above the highest
-   member of the configuration. A CONFIG that leaves the joiner out is
-   ignored.
+#. It takes the add commit like a member, but only from the leader that
+   granted it (the index in the id of the second GRANT). At the switch it
+   enters RUN with the granted index, first phase and live mask, and D one
+   above the highest member of the configuration. A CONFIG that leaves the
+   joiner out is ignored.
+
+An interval here is ``SHARE_INTERVAL`` x 256 cycles. A GRANT is taken only
+after the die's own JOIN with the current id (``nonce[7:0]``) has been
+delivered. Every die keeps the id and ``nonce[27:8]`` of the last JOIN it
+heard from another die, for one interval. A joiner whose current id equals
+that id, or that hears a JOIN of another die with its current id, draws bits
+[23:3] of its nonce again, clears the attempt count and the selector, and
+sends a first JOIN at once. It therefore takes no GRANT that may answer the
+other joiner.
 
 A joiner that hears a CONFIG naming it with another checksum, or holds its
-grant for 2^21 cycles without a TABLE or CONFIG, asks again from the first
-JOIN. One that reaches the F of its pending configuration without GO waits
+grant for 2^21 cycles (2,097,152) without a TABLE or CONFIG, asks again from
+the first JOIN. One that reaches the F of its pending configuration without GO waits
 three ``SHARE_INTERVAL`` again and asks for its granted index with bit 27 of
 the nonce. Lock lost before the grant makes it wait for lock again.
 
@@ -395,7 +406,12 @@ Leader
 
 #. A JOIN delivered to the leader at least 32 cycles from either frame start
    is answered with a GRANT for the index picked by the protocol's rules.
-   Its frame number byte is the frame number at the JOIN delivery.
+   Its frame number byte is the frame number at the JOIN delivery. A new
+   joiner is taken only from a first JOIN (selector 0), and a JOIN whose id
+   the leader heard from another nonce in the last interval is not
+   answered.
+#. A JOIN of another nonce with the id of the JOIN answered, delivered
+   before the second GRANT, makes the leader give the join up at once.
 #. At the delivery of its second GRANT the leader pulses
    ``enum_join_add_o`` (for an index that owns no entries) and one cycle
    later ``enum_table_send_o``.
@@ -406,6 +422,16 @@ Leader
 #. The join ends at the switch of a configuration that holds the joiner. At
    that switch every die clears the missed-heartbeat count of the members it
    adds.
+
+The leader gives the join up when it stops leading, or after 2^22 cycles
+(4,194,304) without a frame that restarts its limit. These are a JOIN of the
+joiner, the second GRANT, a REPORT of the granted index, and every TABLE or
+CONFIG delivered, which include every frame that restarts the joiner's grant
+limit. The leader's limit therefore ends at least 2^21 cycles after the
+joiner's grant has run out, even with one of those frames lost at the
+leader, and a granted index is never granted again while its joiner may
+still hold it. A joiner that runs out its grant asks with the same nonce, so
+the leader, which still serves it, grants it the same index again.
 
 Every die keeps the first global phase of each index that owns entries, so
 a new leader grants from the same layout. It learns them from the ANNOUNCE
@@ -517,6 +543,14 @@ Rules not built yet
   until the next start-up.
 * Join needs a non-zero ``SHARE_INTERVAL``, because its waits are counted in
   it.
+* A joiner takes TABLE from any die, because a TABLE frame carries the
+  owner of the entry and not the sender. A new leader's TABLE pass can
+  therefore make a joiner of the old leader report. The joiner still takes
+  no CONFIG of the new leader, so it is never switched on by it.
+* Every die keeps only the last JOIN it heard. With three or more joiners in
+  one interval, a JOIN between two with the same id hides the first from the
+  leader's no-answer rule, and only the give-up rule of the leader and the
+  joiners' own rule remain.
 * A follower whose leader is lost during charging waits up to the charge
   timeout. Its sequencer may stay in its walk.
 
@@ -595,13 +629,28 @@ enum_checksum       the table of index 1 is changed, it answers the shed
 enum_join_go_lost   protocol case P8, the GO of the add commit is lost at
                     the joiner, which stays off at F, waits for its drop and
                     joins again at the same index with a second TABLE
+enum_p11            protocol case P11, the last two dies are reset together
+                    with equal nonce bits [7:3], the bus is held until
+                    both have JOIN requested with one id, and both join
+                    with distinct indices and the leader's frame number
+enum_p12            protocol case P12, as enum_p11 with the second die
+                    reset half an interval later and its first JOIN lost
+                    at the leader
+enum_p13            protocol case P13, the last TABLE entry is lost at the
+                    first die to take a grant while the second waits. The
+                    first holds its grant for at least 2^21 cycles less two
+                    intervals, gets the same index again, and both join
 enum_shed           a shed commit with A = L - 3, a second request during
                     it is ignored
 enum_active_lost    as enum_shed with the first ACTIVE lost at index 1,
                     which sends no ACK until the repeat
 ==================  =========================================================
 
-The join tests end with every die in RUN on one epoch, the full member map,
+In the P11 to P13 tests the testbench fails whenever two dies hold a
+grant of one index at once. In P11 and P12 it forces the entropy input of
+the join block of both dies until both are in JOIN, so that their first
+nonces share bits [7:3] and differ above. The join tests end with every die
+in RUN on one epoch, the full member map,
 N of every member's live phases, phases on, one leader, distinct indices, the
 same table checksum and the same frame number, sampled mid-frame. The shed
 tests check A, the leader and the on-time of the pending configuration at

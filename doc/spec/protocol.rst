@@ -210,7 +210,14 @@ The leader's rules are these.
 
 * Only the leader answers JOIN, and it serves one joiner at a time. It
   identifies the joiner by nonce bits [27:3] and ignores other joiners
-  until the add is committed or abandoned.
+  until the add is committed or abandoned. It takes a new joiner only from
+  a first JOIN (selector 0), because a low byte that was not the joiner's
+  own may stand behind a second JOIN.
+* A GRANT echoes only ``nonce[7:0]``, the JOIN id, so two joiners with one
+  id could take each other's GRANT. The leader answers no JOIN whose id it
+  has heard from another nonce within the last interval
+  (``SHARE_INTERVAL``), and gives its join up when a JOIN of another nonce
+  with the id of the JOIN it answers arrives before its second GRANT.
 * It grants no new joiner while the missed-heartbeat count of a member is 2
   or more (a whole interval without its heartbeat), so a member that was
   reset is dropped before it can rejoin under a new index.
@@ -236,17 +243,26 @@ byte above that low byte, and adds the frames counted since then. This is
 exact whatever the queue delay of either frame, as long as the two dies'
 frame starts stay within the 32-cycle guard of each other, which lock
 assures. A joiner takes only a GRANT that echoes the nonce, attempt count
-and selector of its last JOIN delivered. It repeats JOIN every
+and selector of its last JOIN delivered. A joiner that has heard its own id
+from another nonce within the last interval takes no GRANT with that id and
+draws a new nonce. These rules assume that JOIN and GRANT reach the bus
+within the interval in which they are requested. It repeats JOIN every
 ``SHARE_INTERVAL`` while no matching GRANT arrives. It starts again from the
-first JOIN when a second GRANT names another index or leader, when lock is
+first JOIN when its second GRANT does not come within an interval, when a
+second GRANT names another index or leader, when lock is
 lost before its grant, when a CONFIG that names it carries another checksum,
-and when it has held its grant for 2^21 cycles without a TABLE or CONFIG. A
+and when it has held its grant for 2^21 cycles without a TABLE or CONFIG. It
+takes TABLE, CONFIG and GO only from the leader that granted it, so a new
+leader cannot add a joiner whose grant it does not know (P14). A
 joiner that reaches the F of its pending configuration without GO may now be
 counted as a member by the others, so it waits three ``SHARE_INTERVAL``
 again, until that index is dropped, and asks for it under a new nonce with
 bit 27 set.
-The leader gives a join up when it stops leading or after 2^21 cycles with
-no JOIN or REPORT of the joiner.
+The leader gives a join up when it stops leading, or after 2^22 cycles
+without a JOIN of the joiner, the second GRANT, a REPORT of the granted
+index, or any TABLE or CONFIG. Every frame that restarts the joiner's grant
+limit restarts the leader's, so a granted index is never granted again
+while its joiner may still hold it.
 
 Decisions
 ---------
@@ -293,7 +309,7 @@ We settled these points while building the models.
   report marks the phase absent in its table, so the mark enters the table
   checksum. The leader's commit keeps the members, sets A to 0 and replaces
   a commit of its own without GO that was built before the mark. A member
-  that missed the report fails the checksum and rejoins (open point 4).
+  that missed the report fails the checksum and rejoins (see Open points).
 
 Model abstractions
 ------------------
@@ -357,8 +373,8 @@ What the models leave out
   starts from running stacks.
 * More than one fault per run. A reset and an open DATA pin are not
   combined, and neither is combined with two joiners or with the OC phase,
-  which keeps the run under five minutes. The second rule of open point 3
-  (P14) needs a leader reset during a join and is therefore argued, not
+  which keeps the run under five minutes. The rule that a joiner takes
+  frames only from the leader that granted it (P14) needs a leader reset during a join and is therefore argued, not
   checked.
 * A die that can hear DATA but not drive it, and a stuck SYNC line, which
   only changes timing.
@@ -422,10 +438,11 @@ kvr_run    988,620   97 s   no error
 We also ran the run model with one rule removed, to show that the rule is
 needed. Without the two-interval DATA silence rule, or without the table
 checksum check at members, it finds a slot collision from the running
-stack. Without the JOIN id rules of open point 1 it finds counterexample 10,
+stack. Without the JOIN id rules of Join it finds counterexample 10,
 and with a leader that gives a join up before the joiner's grant runs out it
-finds counterexample 12, both from the two joiners. Without the rules of
-open point 2, alone or together, it finds no error (471,919 and 777,189
+finds counterexample 12, both from the two joiners. Without the two second-JOIN
+rules (a joiner asks again from the first JOIN, and a new joiner is taken
+only from a first JOIN), alone or together, it finds no error (471,919 and 777,189
 states from the two joiners).
 
 Counterexamples
@@ -460,18 +477,19 @@ Counterexamples
    on old slots after the new leader dropped it.
 #. Two joiners drew the same JOIN id. The leader answered the first, and
    both took both GRANTs and held index 1. The second switched on in the add
-   commit with a frame number taken from the first one's JOINs. (P11, open
-   point 1)
+   commit with a frame number taken from the first one's JOINs. (P11, JOIN
+   id rules)
 #. The second joiner drew its id after hearing the first joiner's JOIN with
    that id, and its own JOIN was lost at the leader. It took the first
    joiner's GRANT, and once the leader had given up the first joiner it was
    served as a new joiner from its second JOIN. It switched on with a frame
-   number off by the frames between the two JOINs. (P12, open points 1
-   and 2)
+   number off by the frames between the two JOINs. (P12, JOIN id and
+   second-JOIN rules)
 #. The TABLE was lost at a joiner that held its grant. The leader gave the
    join up before the joiner's grant ran out and granted the same index to
    the second joiner. Both reported, both acknowledged the add commit and
-   both switched on at index 1. (P13, open point 3)
+   both switched on at index 1. (P13, order of the grant and abandonment
+   limits)
 
 The model finds no counterexample with ACTIVE. A member that missed an
 ACTIVE stays silent until the repeat, and because an epoch names one
@@ -480,34 +498,17 @@ configuration of one leader, a stale ACTIVE never matches a later CONFIG.
 Open points
 -----------
 
-The run model holds the rules below. They are missing from the rules above
-and from the enumeration RTL.
+The JOIN id, second-JOIN and grant-limit rules, which the run model found
+with counterexamples 10 to 12, are now in the join rules above and in the
+enumeration RTL (see the enumeration specification, Join). The model gives
+a join up only when no die holds its grant, which stands for the order of
+the two limits. The RTL takes CONFIG and GO only from the granting leader,
+but TABLE from any die, because TABLE names the owner of an entry and not
+its sender.
 
-#. JOIN id collisions. A GRANT echoes only ``nonce[7:0]``, so a joiner
-   whose JOIN has the same id as another joiner's can take that joiner's
-   GRANT. We modeled three rules. The leader answers no JOIN whose id it
-   has heard from another nonce in the same interval, and gives its join up
-   when a JOIN of another nonce with the id of the JOIN it answers arrives
-   before its second GRANT. A joiner that has heard its own id from another
-   nonce in the interval takes no GRANT with that id and draws a new nonce.
-   The rules assume that JOIN and GRANT reach the bus within the interval in
-   which they are requested.
-#. The second JOIN. A joiner whose second GRANT does not come within an
-   interval starts again from the first JOIN, and the leader takes a new
-   joiner only from a first JOIN (selector 0), because a low byte that was
-   not the joiner's own may stand behind a second JOIN. We found this
-   before the rules of open point 1 were in place. With them, the model
-   finds no error without these two rules, so they are a second guard and
-   can be left out.
-#. Grant and abandonment times. The leader must give a join up later than
-   the joiner's grant runs out (for example 2^22 against 2^21 cycles),
-   counted from the later of the second JOIN or the last REPORT, so that a
-   granted index is never granted again while its joiner may still hold it.
-   The model gives a join up only when no die holds its grant, which stands
-   for this order of the two timers.
-   A joiner also takes TABLE, CONFIG and GO only from the leader that
-   granted it, so a new leader cannot add a joiner whose grant it does not
-   know (P14).
+The run model also holds the rule below, which is missing from the rules
+above and from the enumeration RTL.
+
 #. OC removal (the assumptions in Decisions). A member that misses the
    report rejoins, which costs a commit and a join for one lost frame.
 
@@ -516,10 +517,9 @@ Tests for the RTL
 
 The testbench must run each case below on the multi-die testbench, with the
 slot-collision monitor and the agreement checks on. The enumeration unit
-test (``dv/tests/tb_enum.sv``) runs P1 to P5, P8 and P9, and the join
-cases listed in the enumeration specification. P6, P7 and P10 to P14 have
-no unit test yet. P11 to P14 need the rules of the open points, and P11 and
-P12 need two joiners whose JOIN ids the testbench can make equal.
+test (``dv/tests/tb_enum.sv``) runs P1 to P5, P8, P9 and P11 to P13, and the
+join cases listed in the enumeration specification. P6, P7, P10 and P14 have
+no unit test yet.
 
 =====  ============================================  ===========================
 case   stimulus                                      expected outcome

@@ -42,6 +42,9 @@ module tb_enum #(
   localparam TEST_SHED = 19;
   localparam TEST_ACTIVE_LOST = 20;
   localparam TEST_JOIN_GO_LOST = 21;
+  localparam TEST_P11 = 22;
+  localparam TEST_P12 = 23;
+  localparam TEST_P13 = 24;
   localparam TEST_UNKNOWN = -1;
 
   string scenario;
@@ -73,6 +76,9 @@ module tb_enum #(
       "shed": return TEST_SHED;
       "active_lost": return TEST_ACTIVE_LOST;
       "join_go_lost": return TEST_JOIN_GO_LOST;
+      "join_same_id": return TEST_P11;
+      "join_same_id_lost": return TEST_P12;
+      "table_lost": return TEST_P13;
       default: return TEST_UNKNOWN;
     endcase
   endfunction
@@ -111,6 +117,13 @@ module tb_enum #(
   logic [DUTS-1:0] corrupt;  // change one table entry of the die once
   logic [DUTS-1:0] shed_req;
   logic [DUTS-1:0][5:0] shed_count;
+  logic [DUTS-1:0] same_id;  // entropy forced so that the JOIN ids are equal
+  logic grant_check;  // two joiners never hold one granted index
+  logic [DUTS-1:0] lock_hold;  // lock stand-in held off
+  logic [DUTS-1:0] mute;  // requests of the die kept out of arbitration
+  logic watch_on;  // fail on a second JOIN that answers a GRANT of another
+  int watch_die;
+  logic [7:0] watch_id;  // id of the JOIN lost at the leader
 
   // DUT SIGNALS
   logic [DUTS-1:0] tx_req;
@@ -235,7 +248,7 @@ module tb_enum #(
       .FRAME_CYCLES(FRAME_CYCLES)
   ) u_bus (
       .clk               (bus_clk),
-      .tx_req            ({table_req & rst_n, share_req & rst_n, tx_req & rst_n}),
+      .tx_req            ({table_req & rst_n, share_req & rst_n, tx_req & rst_n & ~mute}),
       .tx_type           ({table_type, share_type, tx_type}),
       .tx_id             ({table_id, share_id, tx_id}),
       .tx_payload        ({table_payload, share_payload, tx_payload}),
@@ -527,7 +540,7 @@ module tb_enum #(
       if (!rst_n[d]) begin
         lock_frames <= 0;
         locked[d]   <= 1'b0;
-      end else if (lock_on && acquire[d] && frame_start[d]) begin
+      end else if (lock_on && acquire[d] && frame_start[d] && !lock_hold[d]) begin
         lock_frames <= lock_frames + 1;
         if (lock_frames >= 7) locked[d] <= 1'b1;
       end
@@ -603,6 +616,15 @@ module tb_enum #(
         isense_valid[d] <= (sample_count == 0) ? '1 : '0;
         if (sample_count == 0 && isense_noise) isense[d] <= {P{10'($urandom_range(0, 7))}};
       end
+    end
+
+    // Equal low bits of the nonce drawn on entering JOIN give equal JOIN
+    // ids, with different upper bits.
+    initial begin
+      wait (same_id[d]);
+      force u_enum.u_join.entropy_i = 21'h0aa55 ^ (21'(d + 1) << 12);
+      wait (!same_id[d]);
+      release u_enum.u_join.entropy_i;
     end
 
     always @(posedge clk[d]) begin
@@ -1028,7 +1050,14 @@ module tb_enum #(
     // run-time tests use the shortest frame period, so the commit lead is short
     if ((test >= TEST_P3 && test <= TEST_DROP) || test >= TEST_P4) dpwm_period = 284;
     else dpwm_period = 531;
-    lock_on = (test >= TEST_JOIN_FOLLOWER && test <= TEST_MISMATCH) || test == TEST_JOIN_GO_LOST;
+    lock_on = (test >= TEST_JOIN_FOLLOWER && test <= TEST_MISMATCH) || test >= TEST_JOIN_GO_LOST;
+    same_id = '0;
+    grant_check = test >= TEST_P11;
+    lock_hold = '0;
+    mute = '0;
+    watch_on = 1'b0;
+    watch_die = 0;
+    watch_id = '0;
     corrupt = '0;
     shed_req = '0;
     shed_count = '0;
@@ -1421,6 +1450,103 @@ module tb_enum #(
         wait_cycles(2 * SHARE_INTERVAL);
         if (commit_count[head] != 1) fail("the shed request during the commit was not ignored");
       end
+      TEST_P11, TEST_P12: begin
+        // protocol cases P11 and P12: two joiners draw one JOIN id, and
+        // both JOINs are delivered before the leader's GRANT. In P12 the
+        // second of them is lost at the leader.
+        start_stack();
+        head = die_of_index(0);
+        one  = die_of_index(DUTS - 2);
+        two  = die_of_index(DUTS - 1);
+        same_id = (DUTS'(1) << one) | (DUTS'(1) << two);
+        lock_hold = same_id;
+        pulse_reset(one, 1000);
+        pulse_reset(two, 10);
+        t0 = now;
+        while (!(acquire[one] && acquire[two]) && now - t0 < 4 * SHARE_INTERVAL) @(posedge bus_clk);
+        wait_cycles(16);
+        same_id = '0;
+
+        // first JOINs only once the leader grants again
+        t0 = now;
+        while (!(members[head] == index_bit(head) && !commit_busy[head]) &&
+               now - t0 < commit_cycles + 8 * SHARE_INTERVAL)
+        @(posedge bus_clk);
+        if (members[head] != index_bit(head)) fail("scenario not reached: the joiners were not dropped");
+        lock_hold = '0;
+        t0 = now;
+        while (!(tx_req[one] && tx_type[one] == KVR_FT_JOIN) && now - t0 < 4 * SHARE_INTERVAL)
+        @(posedge bus_clk);
+        bus_hold = 1'b1;
+        t0 = now;
+        while (!(tx_req[two] && tx_type[two] == KVR_FT_JOIN) && now - t0 < 2 * SHARE_INTERVAL)
+        @(posedge bus_clk);
+        if (!(tx_req[one] && tx_req[two] && tx_type[one] == KVR_FT_JOIN &&
+              tx_type[two] == KVR_FT_JOIN && tx_id[one] == tx_id[two]))
+          fail("scenario not reached: the two JOIN frames with one id were not requested together");
+        victim = (tx_payload[one] < tx_payload[two]) ? two : one;
+        sent_before = sent_by[victim][KVR_FT_JOIN];
+        if (test == TEST_P12) begin
+          drop_type = KVR_FT_JOIN;
+          drop_sender = victim;
+          drop_receiver = head;
+          drop_arm = 1'b1;
+          watch_die = victim;
+          watch_id = tx_id[victim];
+          watch_on = 1'b1;
+        end
+        $display("%0t: bus released with JOIN id %02h queued at dies %0d and %0d", $time, tx_id[one],
+                 one, two);
+        // The first JOIN is delivered mid-frame, clear of the leader's guard.
+        while (frame_count != (dpwm_period / 2 - FRAME_CYCLES % dpwm_period + dpwm_period) % dpwm_period)
+        @(posedge bus_clk);
+        mute[head] = 1'b1;
+        bus_hold   = 1'b0;
+        t0 = now;
+        while (sent_by[victim][KVR_FT_JOIN] == sent_before && now - t0 < 4 * FRAME_CYCLES)
+        @(posedge bus_clk);
+        mute[head] = 1'b0;
+        if (test == TEST_P12 && !drop_done) fail("scenario not reached: no JOIN was lost at the leader");
+        drop_arm = 1'b0;
+        wait_running((DUTS'(1) << one) | (DUTS'(1) << two), 80 * SHARE_INTERVAL);
+        check_stack(head);
+      end
+      TEST_P13: begin
+        // protocol case P13: the last TABLE entry is lost at the first die to
+        // hold a grant while a second joiner waits. Its index must not be
+        // granted again before its grant has run out.
+        start_stack();
+        head = die_of_index(0);
+        one  = die_of_index(DUTS - 2);
+        two  = die_of_index(DUTS - 1);
+        pulse_reset(one, 1000);
+        pulse_reset(two, 10);
+        t0 = now;
+        while (!(joining[one] || joining[two]) && now - t0 < 30 * SHARE_INTERVAL) @(posedge bus_clk);
+        if (!(joining[one] || joining[two])) fail("scenario not reached: no joiner took a grant");
+        victim = joining[one] ? one : two;
+        drop_type = KVR_FT_TABLE;
+        drop_sender = head;
+        drop_receiver = victim;
+        drop_mask = 24'h000001;
+        drop_value = 24'h000001;
+        drop_arm = 1'b1;
+        t0 = now;
+        while (!drop_done && now - t0 < 4 * SHARE_INTERVAL) @(posedge bus_clk);
+        if (!drop_done) fail("scenario not reached: the last TABLE entry was not lost");
+
+        // A shed commit a million cycles later restarts the joiner's grant
+        // limit with its CONFIG frames, and must restart the leader's too.
+        wait_cycles(1000000);
+        shed(head, 2);
+        while (joining[victim] && now - t0 < 4 * 1048576) @(posedge bus_clk);
+        $display("%0t: die %0d held its grant for %0d cycles", $time, victim, now - t0);
+        if (now - t0 < 2097152 - 2 * SHARE_INTERVAL)
+          fail("the joiner left its grant before the grant limit");
+        drop_arm = 1'b0;
+        wait_running((DUTS'(1) << one) | (DUTS'(1) << two), 120 * SHARE_INTERVAL);
+        check_stack(head);
+      end
       default:
       if (scenario == "") fail("no +scenario=NAME plusarg");
       else fail($sformatf("no scenario named %s", scenario));
@@ -1437,6 +1563,30 @@ module tb_enum #(
     for (int d = 0; d < DUTS; d++) begin
       if (rst_n[d] && index_valid[d] && index[d] >= MAX_DIES)
         fail($sformatf("die %0d took index %0d", d, index[d]));
+    end
+  end
+
+  // The leader never heard the lost JOIN, so a second JOIN of the same
+  // nonce and attempt can only answer the other joiner's GRANT.
+  always @(posedge bus_clk) begin
+    if (watch_on && tx_req[watch_die] && tx_type[watch_die] == KVR_FT_JOIN &&
+        tx_id[watch_die] == (watch_id | 8'h01)) begin
+      fail($sformatf("die %0d took the GRANT of the other joiner's JOIN %02h", watch_die, watch_id));
+      watch_on <= 1'b0;
+    end
+  end
+
+  // A granted index is held by one joiner at a time.
+  always @(posedge bus_clk) begin
+    if (grant_check) begin
+      for (int a = 0; a < DUTS; a++) begin
+        for (int b = 0; b < a; b++) begin
+          if (rst_n[a] && rst_n[b] && joining[a] && joining[b] && index[a] == index[b]) begin
+            fail($sformatf("dies %0d and %0d both hold a grant of index %0d", a, b, index[a]));
+            grant_check <= 1'b0;
+          end
+        end
+      end
     end
   end
 
