@@ -53,7 +53,8 @@ module kvr_enum_checker #(
     input logic fault_tx_done,
     input logic run_leader_q,
     input logic run_entry_q,
-    input logic entry_commit
+    input logic entry_commit,
+    input logic [DIE_W-1:0] join_hold_leader
 );
   localparam [STATE_W-1:0] ST_LISTEN = 3'd0;
   localparam [STATE_W-1:0] ST_CONTEND = 3'd1;
@@ -165,6 +166,23 @@ module kvr_enum_checker #(
   endproperty
   assert property (p_joining_state)
   else $error("kvr_enum_checker: joining or acquire outside JOIN");
+
+  // A joiner holding a grant starts a configuration only from a CONFIG of
+  // the leader that granted it.
+  logic [DIE_W-1:0] cfg_index_q;
+  wire rx_config_other = rx_valid_i && !rx_own_i && rx_type_i == FT_CONFIG;
+  wire [DIE_W-1:0] cfg_index = rx_config_other ? rx_id_i[FID_W-1-:DIE_W] : cfg_index_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cfg_index_q <= '0;
+    else if (rx_config_other) cfg_index_q <= rx_id_i[FID_W-1-:DIE_W];
+  end
+
+  property p_joiner_config_leader;
+    @(posedge clk) disable iff (!checking) enum_cfg_start_o && enum_joining_o |->
+        cfg_index == join_hold_leader;
+  endproperty
+  assert property (p_joiner_config_leader)
+  else $error("kvr_enum_checker: a joiner took a CONFIG of a leader that did not grant it");
 
   // INDEX
   property p_index_state;
@@ -438,5 +456,6 @@ bind kvr_enum kvr_enum_checker #(
     .fault_tx_done     (fault_tx_done),
     .run_leader_q      (u_run.run_leader_q),
     .run_entry_q       (u_run.run_entry_q),
-    .entry_commit      (u_run.commit_begin && u_run.entry_due)
+    .entry_commit      (u_run.commit_begin && u_run.entry_due),
+    .join_hold_leader  (join_hold_leader)
 );
