@@ -411,7 +411,10 @@ Leader
    the leader heard from another nonce in the last interval is not
    answered.
 #. A JOIN of another nonce with the id of the JOIN answered, delivered
-   before the second GRANT, makes the leader give the join up at once.
+   before the second GRANT, makes the leader give the join up at once. So
+   do two intervals before the second GRANT without a frame that restarts
+   its limit (below), because no die holds the grant yet and the joiner may
+   have drawn a new nonce.
 #. At the delivery of its second GRANT the leader pulses
    ``enum_join_add_o`` (for an index that owns no entries) and one cycle
    later ``enum_table_send_o``.
@@ -670,7 +673,9 @@ the end of a claim window with no lower LEADER_CLAIM heard. It also asserts
 that every ACK is requested while the die holds the ACTIVE of the epoch
 acknowledged, that only a leader requests GRANT, that ACTIVE is requested
 only in a commit, that ``enum_acquire_o`` and ``enum_joining_o`` are high
-only in JOIN, and that JOIN is left only for RUN at a switch. For
+only in JOIN, that JOIN is left only for RUN at a switch, and that a joiner
+holding a grant starts a configuration only from a CONFIG of its granting
+leader. For
 faulted phases it asserts that the unit's four frame registers never hold a
 frame at once, that an entry write is held unchanged until ``tx_done_i``,
 that it starts only in RUN with no pending configuration, that it carries

@@ -260,7 +260,8 @@ again, until that index is dropped, and asks for it under a new nonce with
 bit 27 set.
 The leader gives a join up when it stops leading, or after 2^22 cycles
 without a JOIN of the joiner, the second GRANT, a REPORT of the granted
-index, or any TABLE or CONFIG. Every frame that restarts the joiner's grant
+index, or any TABLE or CONFIG. Before its second GRANT, when no die holds
+the grant, it gives the join up after two intervals without such a frame. Every frame that restarts the joiner's grant
 limit restarts the leader's, so a granted index is never granted again
 while its joiner may still hold it.
 
