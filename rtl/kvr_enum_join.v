@@ -283,6 +283,7 @@ module kvr_enum_join #(
   wire jn_restart = (jn_hold && (run_retry_i || (jn_limit_q == {LIMIT_W{1'b1}}))) ||
       grant_other || jn_high_late;
   wire jn_switched = jn_hold && run_switch_i;
+  wire jn_leader_config = (rx_type_i == KVR_FT_CONFIG) && (rx_index == jn_leader_q);
 
   // The leader's frame number at the second JOIN delivery is the GRANT byte
   // above the low byte known from the first, and the count since then is
@@ -451,7 +452,7 @@ module kvr_enum_join #(
       if (dpwm_frame_start_i) begin
         jn_count_q <= jn_count_q + 1'b1;
       end
-      if (!jn_hold || rx_valid_i && (rx_table || rx_type_i == KVR_FT_CONFIG)) begin
+      if (!jn_hold || rx_valid_i && (rx_table || jn_leader_config)) begin
         jn_limit_q <= {LIMIT_W{1'b0}};
       end else if (jn_limit_q != {LIMIT_W{1'b1}}) begin
         jn_limit_q <= jn_limit_q + 1'b1;

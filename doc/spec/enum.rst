@@ -396,8 +396,8 @@ sends a first JOIN at once. It therefore takes no GRANT that may answer the
 other joiner.
 
 A joiner that hears a CONFIG naming it with another checksum, or holds its
-grant for 2^21 cycles (2,097,152) without a TABLE or CONFIG, asks again from
-the first JOIN. One that reaches the F of its pending configuration without GO waits
+grant for 2^21 cycles (2,097,152) without a TABLE or a CONFIG of its
+granting leader, asks again from the first JOIN. One that reaches the F of its pending configuration without GO waits
 three ``SHARE_INTERVAL`` again and asks for its granted index with bit 27 of
 the nonce. Lock lost before the grant makes it wait for lock again.
 
@@ -643,6 +643,11 @@ enum_p13            protocol case P13, the last TABLE entry is lost at the
                     first die to take a grant while the second waits. The
                     first holds its grant for at least 2^21 cycles less two
                     intervals, gets the same index again, and both join
+enum_p14            protocol case P14 at four dies, indices 2 and 3 are
+                    reset, and the leader is reset once one of them holds a
+                    grant. Index 1 leads and grants that index to another
+                    die, the holder takes no CONFIG of it, runs out its
+                    grant, and all four end in RUN with distinct indices
 enum_shed           a shed commit with A = L - 3, a second request during
                     it is ignored
 enum_active_lost    as enum_shed with the first ACTIVE lost at index 1,

@@ -251,7 +251,8 @@ within the interval in which they are requested. It repeats JOIN every
 first JOIN when its second GRANT does not come within an interval, when a
 second GRANT names another index or leader, when lock is
 lost before its grant, when a CONFIG that names it carries another checksum,
-and when it has held its grant for 2^21 cycles without a TABLE or CONFIG. It
+and when it has held its grant for 2^21 cycles without a TABLE or a CONFIG
+of its leader. It
 takes TABLE, CONFIG and GO only from the leader that granted it, so a new
 leader cannot add a joiner whose grant it does not know (P14). A
 joiner that reaches the F of its pending configuration without GO may now be
@@ -518,9 +519,9 @@ Tests for the RTL
 
 The testbench must run each case below on the multi-die testbench, with the
 slot-collision monitor and the agreement checks on. The enumeration unit
-test (``dv/tests/tb_enum.sv``) runs P1 to P5, P8, P9 and P11 to P13, and the
-join cases listed in the enumeration specification. P6, P7, P10 and P14 have
-no unit test yet.
+test (``dv/tests/tb_enum.sv``) runs P1 to P5, P8, P9 and P11 to P14, and the
+join cases listed in the enumeration specification. P6, P7 and P10 have no
+unit test yet.
 
 =====  ============================================  ===========================
 case   stimulus                                      expected outcome

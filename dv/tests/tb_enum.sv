@@ -45,6 +45,7 @@ module tb_enum #(
   localparam TEST_P11 = 22;
   localparam TEST_P12 = 23;
   localparam TEST_P13 = 24;
+  localparam TEST_P14 = 25;
   localparam TEST_UNKNOWN = -1;
 
   string scenario;
@@ -79,6 +80,7 @@ module tb_enum #(
       "join_same_id": return TEST_P11;
       "join_same_id_lost": return TEST_P12;
       "table_lost": return TEST_P13;
+      "grant_leader_reset": return TEST_P14;
       default: return TEST_UNKNOWN;
     endcase
   endfunction
@@ -1052,7 +1054,7 @@ module tb_enum #(
     else dpwm_period = 531;
     lock_on = (test >= TEST_JOIN_FOLLOWER && test <= TEST_MISMATCH) || test >= TEST_JOIN_GO_LOST;
     same_id = '0;
-    grant_check = test >= TEST_P11;
+    grant_check = test >= TEST_P11 && test <= TEST_P13;
     lock_hold = '0;
     mute = '0;
     watch_on = 1'b0;
@@ -1456,8 +1458,8 @@ module tb_enum #(
         // second of them is lost at the leader.
         start_stack();
         head = die_of_index(0);
-        one  = die_of_index(DUTS - 2);
-        two  = die_of_index(DUTS - 1);
+        one = die_of_index(DUTS - 2);
+        two = die_of_index(DUTS - 1);
         same_id = (DUTS'(1) << one) | (DUTS'(1) << two);
         lock_hold = same_id;
         pulse_reset(one, 1000);
@@ -1469,10 +1471,12 @@ module tb_enum #(
 
         // first JOINs only once the leader grants again
         t0 = now;
-        while (!(members[head] == index_bit(head) && !commit_busy[head]) &&
-               now - t0 < commit_cycles + 8 * SHARE_INTERVAL)
+        while (!(members[head] == index_bit(
+            head
+        ) && !commit_busy[head]) && now - t0 < commit_cycles + 8 * SHARE_INTERVAL)
         @(posedge bus_clk);
-        if (members[head] != index_bit(head)) fail("scenario not reached: the joiners were not dropped");
+        if (members[head] != index_bit(head))
+          fail("scenario not reached: the joiners were not dropped");
         lock_hold = '0;
         t0 = now;
         while (!(tx_req[one] && tx_type[one] == KVR_FT_JOIN) && now - t0 < 4 * SHARE_INTERVAL)
@@ -1495,18 +1499,19 @@ module tb_enum #(
           watch_id = tx_id[victim];
           watch_on = 1'b1;
         end
-        $display("%0t: bus released with JOIN id %02h queued at dies %0d and %0d", $time, tx_id[one],
-                 one, two);
+        $display("%0t: bus released with JOIN id %02h queued at dies %0d and %0d", $time,
+                 tx_id[one], one, two);
         // The first JOIN is delivered mid-frame, clear of the leader's guard.
         while (frame_count != (dpwm_period / 2 - FRAME_CYCLES % dpwm_period + dpwm_period) % dpwm_period)
         @(posedge bus_clk);
         mute[head] = 1'b1;
-        bus_hold   = 1'b0;
+        bus_hold = 1'b0;
         t0 = now;
         while (sent_by[victim][KVR_FT_JOIN] == sent_before && now - t0 < 4 * FRAME_CYCLES)
         @(posedge bus_clk);
         mute[head] = 1'b0;
-        if (test == TEST_P12 && !drop_done) fail("scenario not reached: no JOIN was lost at the leader");
+        if (test == TEST_P12 && !drop_done)
+          fail("scenario not reached: no JOIN was lost at the leader");
         drop_arm = 1'b0;
         wait_running((DUTS'(1) << one) | (DUTS'(1) << two), 80 * SHARE_INTERVAL);
         check_stack(head);
@@ -1522,7 +1527,8 @@ module tb_enum #(
         pulse_reset(one, 1000);
         pulse_reset(two, 10);
         t0 = now;
-        while (!(joining[one] || joining[two]) && now - t0 < 30 * SHARE_INTERVAL) @(posedge bus_clk);
+        while (!(joining[one] || joining[two]) && now - t0 < 30 * SHARE_INTERVAL)
+        @(posedge bus_clk);
         if (!(joining[one] || joining[two])) fail("scenario not reached: no joiner took a grant");
         victim = joining[one] ? one : two;
         drop_type = KVR_FT_TABLE;
@@ -1546,6 +1552,31 @@ module tb_enum #(
         drop_arm = 1'b0;
         wait_running((DUTS'(1) << one) | (DUTS'(1) << two), 120 * SHARE_INTERVAL);
         check_stack(head);
+      end
+      TEST_P14: begin
+        // protocol case P14: the leader is reset right after a joiner's
+        // second GRANT. The new leader later grants that index to the old
+        // leader, and the first joiner must take no CONFIG of it.
+        start_stack();
+        head = die_of_index(0);
+        one = die_of_index(1);
+        two = die_of_index(DUTS - 2);
+        victim = die_of_index(DUTS - 1);
+        pulse_reset(victim, 1000);
+        pulse_reset(two, 10);
+        t0 = now;
+        while (!(joining[victim] || joining[two]) && now - t0 < 30 * SHARE_INTERVAL)
+        @(posedge bus_clk);
+        if (!(joining[victim] || joining[two]))
+          fail("scenario not reached: no joiner took a grant");
+        for (int d = 0; d < DUTS; d++) if (joining[d]) victim = d;
+        sent_before = int'(index[victim]);
+        $display("%0t: die %0d holds a grant of index %0d, leader reset", $time, victim,
+                 sent_before);
+        pulse_reset(head, 1000);
+        wait_running(all_dies(), 220 * SHARE_INTERVAL);
+        if (!leader[one]) fail("index 1 does not lead");
+        check_stack(one);
       end
       default:
       if (scenario == "") fail("no +scenario=NAME plusarg");
@@ -1571,7 +1602,8 @@ module tb_enum #(
   always @(posedge bus_clk) begin
     if (watch_on && tx_req[watch_die] && tx_type[watch_die] == KVR_FT_JOIN &&
         tx_id[watch_die] == (watch_id | 8'h01)) begin
-      fail($sformatf("die %0d took the GRANT of the other joiner's JOIN %02h", watch_die, watch_id));
+      fail($sformatf("die %0d took the GRANT of the other joiner's JOIN %02h", watch_die, watch_id
+           ));
       watch_on <= 1'b0;
     end
   end
