@@ -137,7 +137,7 @@ module kvr_enum_join #(
   localparam SPAN_W = 10;  // cycles within a frame
   localparam [SPAN_W-1:0] GUARD = 10'd32;  // cycles kept clear of a frame start
   localparam SETTLE_W = 5;
-  localparam LIMIT_W = 21;  // grant run out after this many cycles without TABLE or CONFIG
+  localparam LIMIT_W = 21;  // grant run out without TABLE or the granting leader's CONFIG
   localparam ABANDON_W = 22;  // twice the grant limit, so a held index is never granted again
 
   // NONCE BITS
@@ -268,8 +268,9 @@ module kvr_enum_join #(
   wire join_queued = pend_join_q || (tx_req_q && (tx_type_q == KVR_FT_JOIN));
   wire jn_retry = jn_asking && share_on && !join_queued && (jn_timer_q >= one_interval);
 
-  // Another die's JOIN carries our id, from this interval or the last frame,
-  // so any GRANT with that id may be the other joiner's. We draw a new nonce.
+  // A JOIN of another die with our id, heard now or within the last
+  // interval, means a GRANT with that id may answer the other joiner, so we
+  // draw a new nonce.
   wire [7:0] jn_id = jn_nonce_q[7:0];
   wire jn_clash = jn_asking &&
       ((rx_other && rx_join && (rx_id_i == jn_id)) || (heard_valid_q && (heard_id_q == jn_id)));
