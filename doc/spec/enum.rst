@@ -397,7 +397,8 @@ other joiner.
 
 A joiner that hears a CONFIG naming it with another checksum, or holds its
 grant for 2^21 cycles (2,097,152) without a TABLE or a CONFIG of its
-granting leader, asks again from the first JOIN. One that reaches the F of its pending configuration without GO waits
+granting leader, asks again from the first JOIN. One that reaches the F of
+its pending configuration without GO waits
 three ``SHARE_INTERVAL`` again and asks for its granted index with bit 27 of
 the nonce. Lock lost before the grant makes it wait for lock again.
 
@@ -633,12 +634,15 @@ enum_join_go_lost   protocol case P8, the GO of the add commit is lost at
                     the joiner, which stays off at F, waits for its drop and
                     joins again at the same index with a second TABLE
 enum_p11            protocol case P11, the last two dies are reset together
-                    with equal nonce bits [7:3], the bus is held until
-                    both have JOIN requested with one id, and both join
-                    with distinct indices and the leader's frame number
-enum_p12            protocol case P12, as enum_p11 with the second die
-                    reset half an interval later and its first JOIN lost
-                    at the leader
+                    with equal nonce bits [7:3] and lock held until the
+                    drop commit is in force. The bus is held until both
+                    have JOIN requested with one id, and the leader's
+                    requests are held back until both are delivered. Both
+                    join with distinct indices and the leader's frame
+                    number
+enum_p12            protocol case P12, as enum_p11 with the second JOIN
+                    lost at the leader. A second JOIN of that die with the
+                    lost JOIN's nonce and attempt fails the test
 enum_p13            protocol case P13, the last TABLE entry is lost at the
                     first die to take a grant while the second waits. The
                     first holds its grant for at least 2^21 cycles less two

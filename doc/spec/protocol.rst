@@ -252,19 +252,19 @@ first JOIN when its second GRANT does not come within an interval, when a
 second GRANT names another index or leader, when lock is
 lost before its grant, when a CONFIG that names it carries another checksum,
 and when it has held its grant for 2^21 cycles without a TABLE or a CONFIG
-of its leader. It
-takes TABLE, CONFIG and GO only from the leader that granted it, so a new
-leader cannot add a joiner whose grant it does not know (P14). A
-joiner that reaches the F of its pending configuration without GO may now be
-counted as a member by the others, so it waits three ``SHARE_INTERVAL``
-again, until that index is dropped, and asks for it under a new nonce with
+of its leader. It takes TABLE, CONFIG and GO only from the leader that
+granted it, so a new leader cannot add a joiner whose grant it does not know
+(P14). A joiner that reaches the F of its pending configuration without GO
+may now be counted as a member by the others, so it waits three
+``SHARE_INTERVAL`` again, until that index is dropped, and asks for it under a new nonce with
 bit 27 set.
 The leader gives a join up when it stops leading, or after 2^22 cycles
 without a JOIN of the joiner, the second GRANT, a REPORT of the granted
 index, or any TABLE or CONFIG. Before its second GRANT, when no die holds
-the grant, it gives the join up after two intervals without such a frame. Every frame that restarts the joiner's grant
-limit restarts the leader's, so a granted index is never granted again
-while its joiner may still hold it.
+the grant, it gives the join up after two intervals without such a frame.
+Every frame that restarts the joiner's grant limit restarts the leader's,
+so a granted index is never granted again while its joiner may still hold
+it.
 
 Decisions
 ---------
@@ -376,7 +376,8 @@ What the models leave out
 * More than one fault per run. A reset and an open DATA pin are not
   combined, and neither is combined with two joiners or with the OC phase,
   which keeps the run under five minutes. The rule that a joiner takes
-  frames only from the leader that granted it (P14) needs a leader reset during a join and is therefore argued, not
+  frames only from the leader that granted it (P14) needs a leader reset
+  during a join and is therefore argued, not
   checked.
 * A die that can hear DATA but not drive it, and a stuck SYNC line, which
   only changes timing.
@@ -440,11 +441,12 @@ kvr_run    988,620   97 s   no error
 We also ran the run model with one rule removed, to show that the rule is
 needed. Without the two-interval DATA silence rule, or without the table
 checksum check at members, it finds a slot collision from the running
-stack. Without the JOIN id rules of Join it finds counterexample 10,
+stack. Without the JOIN id rules (see Join) it finds counterexample 10,
 and with a leader that gives a join up before the joiner's grant runs out it
-finds counterexample 12, both from the two joiners. Without the two second-JOIN
-rules (a joiner asks again from the first JOIN, and a new joiner is taken
-only from a first JOIN), alone or together, it finds no error (471,919 and 777,189
+finds counterexample 12, both from the two joiners. Without the two
+second-JOIN rules (a joiner asks again from the first JOIN, and a new joiner
+is taken only from a first JOIN), alone or together, it finds no error
+(471,919 and 777,189
 states from the two joiners).
 
 Counterexamples
