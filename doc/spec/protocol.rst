@@ -256,8 +256,8 @@ of its leader. It takes TABLE, CONFIG and GO only from the leader that
 granted it, so a new leader cannot add a joiner whose grant it does not know
 (P14). A joiner that reaches the F of its pending configuration without GO
 may now be counted as a member by the others, so it waits three
-``SHARE_INTERVAL`` again, until that index is dropped, and asks for it under a new nonce with
-bit 27 set.
+``SHARE_INTERVAL`` again, until that index is dropped, and asks for it under
+a new nonce with bit 27 set.
 The leader gives a join up when it stops leading, or after 2^22 cycles
 without a JOIN of the joiner, the second GRANT, a REPORT of the granted
 index, or any TABLE or CONFIG. Before its second GRANT, when no die holds
