@@ -659,8 +659,8 @@ enum_active_lost    as enum_shed with the first ACTIVE lost at index 1,
 ==================  =========================================================
 
 In the P11 to P13 tests the testbench fails whenever two dies hold a
-grant of one index at once. In P11 and P12 it forces the entropy input of
-the join block of both dies until both are in JOIN, so that their first
+grant of one index at once. In P11 and P12 it forces the entropy pool
+register of both dies until both are in JOIN, so that their first
 nonces share bits [7:3] and differ above. The join tests end with every die
 in RUN on one epoch, the full member map,
 N of every member's live phases, phases on, one leader, distinct indices, the

@@ -621,12 +621,13 @@ module tb_enum #(
     end
 
     // Equal low bits of the nonce drawn on entering JOIN give equal JOIN
-    // ids, with different upper bits.
+    // ids, with different upper bits. The pool register is forced, because
+    // a force on the join block's input port did not take in Verilator.
     initial begin
       wait (same_id[d]);
-      force u_enum.u_join.entropy_i = 21'h0aa55 ^ (21'(d + 1) << 12);
+      force u_enum.u_start.u_entropy.entropy_lfsr_q = 32'h000a_aa55 ^ (32'(d + 1) << 12);
       wait (!same_id[d]);
-      release u_enum.u_join.entropy_i;
+      release u_enum.u_start.u_entropy.entropy_lfsr_q;
     end
 
     always @(posedge clk[d]) begin
