@@ -51,16 +51,21 @@ from an error sample to the updated PWM edge at 425 MHz.
 - Join: a die that leaves reset into a running stack aligns its frames on
   the leader's SYNC, asks for an index with JOIN, learns the frame number
   from two GRANT frames, takes the charge-time table from TABLE frames and
-  reports its checksum, and the leader adds its phases by commit.
+  reports its checksum, and the leader adds its phases by commit. Joiners
+  whose JOIN ids collide draw again, and the leader's give-up time is
+  ordered after the joiner's grant limit, so an index is never granted
+  twice.
 - Charge-time estimation of every phase and a ripple-aware slot order
   (ranking, pairing and a bounded swap descent, against the natural order)
   computed alike on every die, over the active phases of each configuration.
 - Leader SYNC, follower phase lock with a digital frequency compensator,
   acquisition for a joining die, and fallback to interval alignment when
-  SYNC is lost. A new period and its slot offsets, and a commit's new
-  offsets, take effect at one frame start.
-- Per-phase current averaging, the die share error into the integrator once
-  a SHARE interval, and per-phase trims.
+  SYNC is lost, on a period measured over the longest unbroken span of
+  SYNC falls (up to 256 periods). A new period and its slot offsets, and a
+  commit's new offsets, take effect at one frame start.
+- Per-phase current averaging over every sample of a frame, the die share
+  error (its own mean against the stack average) into the integrator at
+  every error sample with a proportional term, and per-phase trims.
 - Phase shedding: the leader adds or drops one phase at a time against
   per-phase thresholds with hysteresis and a dwell, keeps active phases on
   two dies, and commits each count. Every die derives the same active set
@@ -69,7 +74,9 @@ from an error sample to the updated PWM edge at 425 MHz.
   on-time.
 - APB3 registers with status, lock status and event counters,
   cycle-by-cycle overcurrent, overvoltage with a stack-wide FAULT frame, and
-  undervoltage.
+  undervoltage. A phase whose overcurrent fault latches leaves the stack by
+  a table entry write and a commit, and returns the same way when software
+  clears the fault.
 
 ## Layout
 
@@ -194,45 +201,66 @@ Failing tests are listed with their reasons in `dv/tests/known_failures.txt`.
 
 Features not built yet:
 
-- A phase whose overcurrent fault latches in RUN is tri-stated, but no
-  commit removes it from the configuration, so its slot stays empty
-  (`stack_shed_oc`, `stack_fault_oc_reslot`).
 - The fast full-set activation after a load step (a marked SYNC pulse).
   After all-on the leader commits the full set, which takes a commit lead.
 
 Targets and checks that are missed:
 
-- Current share. The share error is applied once per SHARE frame, so the
-  loop is stable, but the integrator drift of one SHARE interval from a
-  1 LSB ADC offset is what the loop can correct. The share specification
-  states 32 x SHARE_INTERVAL x KI / GAIN + 4 + 2mI codes, 512 codes at the
-  settings of `stack_share_offsets_d2`, far above what a phase carries.
-  The stack tests run with SHARE.GAIN 0 and current trims only, and their
-  dies still part at light load (`stack_shed_leader_reset`).
-- Fallback with the SYNC line stuck or open: with no edge to align on, the
-  followers run on their held trims and pass 5% of the period after about
-  700 periods (75 to 104 counts after 2,000, `sweep_sync_*`). Fallback
-  with a working line is measured at unit level only.
-- Stack tests latch overcurrent without an injected fault in some seeds,
-  most after a follower reset (`stack_clean_regulation`,
-  `stack_fault_ov_commit`, `stack_reset_mid_traffic_rejoin`).
-- The shed step and release tests use plant steps that move the error less
-  than the 40 LSB windows, so no die detects them (`stack_shed_step_at_f`,
-  `stack_shed_release`).
-- Several stack tests pass in the event simulator and fail in Verilator,
-  whose random start and draw order differ (`stack_follower_reset`,
-  `stack_shed_ramp_d2`, `stack_fault_ov`, `stack_fault_oc`,
-  `stack_reset_mid_traffic`, `tb_die_flow`). They are not diagnosed.
-- A PERIOD write with reserved bits set is clamped on the whole word, and a
-  CTRL.ENABLE set after the listen window leaves the die in LISTEN
-  (`tb_die_registers`, `tb_die_ctrl_enable`).
+- Fallback when SYNC dies soon after the followers lock: the held period
+  is measured over the longest unbroken span of SYNC falls, so it meets 5%
+  of the period over 2,000 periods once SYNC has run about 130 periods
+  (5.5 to 14.7 counts with SYNC lost 300 periods in,
+  `sweep_sync_*_locked_*`), but with SYNC lost about 27 periods in the
+  turn-ons pass 5% after about 700 periods (75 to 104 counts after 2,000,
+  `sweep_sync_stuck_low_*`, `sweep_sync_open_*`). Two attempts were made
+  at this figure; meeting it that early needs a second timing reference in
+  fallback, such as the leader's frames on DATA. At 16 phases 5% of the
+  period is wider than half a slot, so a follower within the limit can
+  still trip the one-turn-on and empty-slot monitors
+  (`sweep_sync_*_locked110_*`).
+- Shedding ramps: a die whose first phase returns by an add commit does not
+  switch it, its loop winds up and two dies latch overcurrent
+  (`sweep_shed_ramp_*`, `sweep_reslot_ramp_d4p2`, `sweep_reslot_ramp_d8p4`).
+  The 32 to 8 shedding itself passes every check.
+- Turn-ons beyond 3 counts around configuration switches and a leader
+  change: once in 286,126 at the first switch of the 8-die jump (7.2
+  counts), 19 and 203 turn-ons after the leader's reset at 3 and 8 dies
+  (3.6 and 5.7 counts, with 14 polls of disagreement on the epoch at 8
+  dies), 20 of 367,988 in the 8-die release (3.1 counts), and a rejoined
+  die's first turn-on one frame late (`sweep_reslot_*`,
+  `stack_shed_leader_reset`, `sweep_shed_*_d8*`).
+- A forced overcurrent code on one phase no longer latches its fault with
+  the share loop on (`stack_shed_oc`, `sweep_shed_oc_d4p2`); the die's
+  on-time sits near the 32-cycle sample interval, and an event needs a
+  sample while the high side is on. It is not traced.
+- A load step ending its all-on before the F of a pending drop lets the
+  drop switch, and the leader's next commit is not the full set; the share
+  specification does not cover this order (`sweep_reslot_step_before1`).
+- The shed step and release tests with 3 A and 1.5 A steps move the error
+  less than the 40 LSB windows, so no die detects them
+  (`stack_shed_step_at_f`, `stack_shed_release`, `sweep_shed_step_*`).
+  The 20 A steps at F-4 to F+4 of `sweep_reslot_step_*` are detected.
+- The lost-JOIN join test fails in Verilator only, where the testbench's
+  force of the equal JOIN ids does not take (`enum_p12`).
 
 Weaknesses found and left open:
 
 - A 4-die start-up with clocks 8, 7, 4 and 77 ppm gave two dies index 0
-  once. The seed was not rerun. Dies with identical clocks and reset timing
-  draw identical nonces and both lead (`stack_twins`), outside the stated
-  distinct-nonce assumption.
+  once; 36 start-ups with those offsets did not repeat it. Dies with
+  identical clocks and reset timing draw identical nonces and both lead
+  (`stack_twins`), outside the stated distinct-nonce assumption. The
+  testbench clocks have no jitter, and dies within a few ppm feed nearly
+  the same ring timing into their entropy.
+- The share loop's figure is 4 x KI codes at SHARE.GAIN 4, 256 codes at
+  the KI reset value, so a stack must lower KI; the integral share gain
+  does not scale with KI. For up to one SHARE interval after a load change
+  the stale stack average acts as a small droop (seen in the model only).
+- A lost entry-write TABLE frame of an OC removal sends the die that missed
+  it back to JOIN at the next commit. A phase absent or latched at charging
+  is never re-added, and a die reset loses its saved charge times.
+- A joiner takes TABLE from any die, the leader keeps only the last JOIN
+  heard, and a TABLE lost at a joiner is not resent (recovery takes the
+  2^21-cycle grant limit and a rejoin).
 - A die tri-stated by the DATA-silence rule without a missed commit stays
   off until some later commit, and nothing triggers one. In a two-die stack
   the survivor of a follower reset is tri-stated by the silence rule for
@@ -261,9 +289,10 @@ Weaknesses found and left open:
   on-time, so such a pulse cannot be cut by overcurrent.
 - The stack current the leader sheds on can be one SHARE interval old, and
   a SHARE frame with a live count above the phase count is accepted.
-- Formal proofs cover start-up enumeration only. The Murphi run model does
-  not include the ACTIVE frame or the two-step grant. The run-time protocol
-  is covered by the protocol model and by simulation.
+- Formal proofs cover start-up enumeration only. The run-time protocol is
+  covered by the protocol model and by simulation. The run model checks
+  epochs 0 to 2 only, and the leader's early give-up before the second
+  GRANT is not in it.
 - The nominal duty that the ordering cost uses is a constant, not a
   register field.
 - The event simulator starts from X. Random initial state is exercised in
