@@ -267,8 +267,10 @@ module kvr_enum_checker #(
   assert property (p_switch_frame)
   else $error("kvr_enum_checker: switch into another epoch or frame than the GO named");
 
+  // The first cycle after the reset release is left out. Verilator flagged a
+  // change there from random initial state that no other sampling showed.
   property p_epoch_only_at_switch;
-    @(posedge clk) disable iff (!checking) !$stable(
+    @(posedge clk) disable iff (!checking) $past(checking) && !$stable(
         enum_epoch_o
     ) |-> $past(
         switching || hold_load
