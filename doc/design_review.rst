@@ -63,11 +63,15 @@ Findings
      - A load step changes no configuration. It acts only through force-on,
        and the leader commits the add after all-on ends.
      - ``enum_shed`` and ``tb_share_shed_gating`` (no decision during
-       all-on, the add after it) at unit level; ``stack_shed_step_at_f``
-       and the F-4 to F+4 lines of ``make sweep``. The stack line is a known
-       failure: the plant step of the test moves the error by 19 LSB, short
-       of the 40 LSB window, so no die detects it. The sweep lines were not
-       run.
+       all-on, the add after it) at unit level; on the RTL stack,
+       ``sweep_reslot_step_*`` in ``make sweep`` (a 20 A step at each frame
+       from F-4 to F+4 around a 4 to 3 shed commit on two dies, with the
+       agreement, slot and re-slot checks): eight of the nine pass. At F-1
+       the all-on ends before F, the drop switches, and the next commit is
+       not the full set, an order the share specification does not cover
+       (known failure). ``stack_shed_step_at_f`` and ``sweep_shed_step_*``
+       use a 3 A step that moves the error less than the 40 LSB window and
+       stay known failures.
    * - 5
      - Shedding left the last active phases on the leader, and a leader
        reset left no active phase while re-election waited.
@@ -75,9 +79,13 @@ Findings
      - The leader's phases are shed first and the active set spans at least
        two dies.
      - ``tb_share_shed_members`` (two-die minimum) and ``seq_order_active``
-       (shed order, leader's phase first); ``stack_shed_leader_reset`` is a
-       known failure, because with the share error off the stack sum swings
-       and the leader adds phases back before the count reaches 2.
+       (shed order, leader's phase first); ``stack_shed_leader_reset`` in
+       ``make sweep`` reaches the count of 2, keeps the output within 5 LSB
+       against the UV limit of 127 and sees the new leader commit, but
+       fails on 19 turn-ons beyond 3 counts (worst 3.56) while the followers
+       take the new leader's SYNC. At 8 dies (``sweep_shed_leader_reset_d8``)
+       203 turn-ons pass 3 counts and 14 polls see dies on different
+       epochs; both are known failures.
    * - 6
      - The lock correction was applied one frame late at full gain, so the
        phase loop rang up to MAX_SLEW.
@@ -99,8 +107,13 @@ Findings
        offset 0, the new offsets in force from the frame-start cycle of F)
        and ``seq_order_commit``; re-slots on the RTL stack in
        ``stack_shed_ramp_d2`` (4 to 2 and back), ``stack_leader_reset`` and
-       ``stack_commit_glitch`` (drop and add commits). The 32 to 8 and back
-       run at 8 dies of 4 phases is in ``make sweep`` and was not run.
+       ``stack_commit_glitch`` (drop and add commits). In ``make sweep``,
+       ``sweep_reslot_jump_d8p4`` takes 8 dies of 4 phases from 32 to 16
+       one commit at a time and back to 32 at one F with every re-slot check
+       passing, but one turn-on of 286,126 lay 7.2 counts off at the first
+       switch. The 32 to 8 and back ramps shed correctly and fail on the way
+       up, where a die whose first phase returns does not switch it (known
+       failures).
    * - 8
      - A 1 LSB ADC offset between two dies drove their integrators apart.
      - serious
