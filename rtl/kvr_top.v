@@ -316,12 +316,31 @@ module kvr_top #(
   // A phase that was absent at charging has no slot, so it neither switches
   // nor takes the load-step force-on. A phase switches only on an offset
   // the lock has in force, so a configuration switch moves it at once.
+  // A joiner reaches RUN, and its active mask, two cycles after its switch
+  // frame start, and its live mask is empty in the cycle between. Its phases
+  // are enabled from the switch frame start instead, so a phase whose new
+  // slot is at offset 0 still turns on in that frame.
+  wire join_switch = enum_joining && enum_cfg_switch && dpwm_frame_start;
+  reg [P-1:0] join_enable_q;
+  wire [P-1:0] join_enable = join_switch ? (enum_live_mask & lock_slot_valid) : join_enable_q;
+
+  always @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      join_enable_q <= {P{1'b0}};
+    end else if (join_switch) begin
+      join_enable_q <= enum_live_mask & lock_slot_valid;
+    end else begin
+      join_enable_q <= {P{1'b0}};
+    end
+  end
+
   wire [P-1:0] ch_present;
-  wire [P-1:0] ch_enable = enum_active_mask & lock_slot_valid;
+  wire [P-1:0] run_enable = enum_active_mask & lock_slot_valid;
+  wire [P-1:0] ch_enable = run_enable | join_enable;
   wire [P-1:0] ch_force_on = {P{vloop_force_on && enum_run}} & ch_present & ~prot_phase_fault;
   wire [P-1:0] ch_force_low = ({P{vloop_skip}} & ch_enable) | seq_discharge |
                               ({P{prot_force_low}} & enum_live_mask);
-  wire [P-1:0] ch_force_tri = {P{prot_uv}} | prot_phase_fault | ~enum_live_mask;
+  wire [P-1:0] ch_force_tri = {P{prot_uv}} | prot_phase_fault | ~(enum_live_mask | join_enable);
 
   kvr_dpwm #(
       .PHASES_PER_DIE(P),
@@ -359,7 +378,7 @@ module kvr_top #(
   // the leader's on-time. A joiner enters RUN two cycles after its switch,
   // and the loop ignores a preload outside RUN, so the request waits for
   // RUN. The on-time of the configuration is held until the next CONFIG.
-  wire preload_at_switch = enum_cfg_switch && dpwm_frame_start && !(|ch_enable) &&
+  wire preload_at_switch = enum_cfg_switch && dpwm_frame_start && !(|run_enable) &&
       (|(seq_next_slot_valid & ch_present));
   reg preload_due_q;
   wire vloop_preload = preload_due_q && enum_run;
