@@ -500,6 +500,19 @@ Limits of this version
   next slot than to its own within the limit. The stack monitors then count
   two turn-ons in one slot and an empty slot (``sweep_sync_*_locked110_*``,
   21.4 and 21.7 counts on 4 and 8 dies).
+* When the leader is reset the followers lose SYNC and enter fallback. The
+  die that is elected next pulls SYNC as leader, but the others stay in
+  fallback until its first configuration switch, one commit lead later
+  (about 680 frames in ``stack_shed_leader_reset``). Until then they align
+  on the merged pulse with one-count steps inside the bin ``f = 2``, and
+  their frame length patterns (531 or 532 counts) differ from the leader's
+  by a count in some frames. In that run phase 0 of die 1 turned on up to
+  3.56 counts off its slot, 19 of 14,757 turn-ons were beyond the 3-count
+  limit, and all of them fell in fallback, before the new leader's first
+  switch (event simulator). Every turn-on stays well inside the 5% limit of
+  fallback. Meeting 3 counts there needs the die to leave fallback when a
+  new leader is elected, which needs a signal from enumeration that the
+  unit does not have in this version.
 
 Verification
 ------------
