@@ -316,6 +316,7 @@ module kvr_top #(
   // A phase that was absent at charging has no slot, so it neither switches
   // nor takes the load-step force-on. A phase switches only on an offset
   // the lock has in force, so a configuration switch moves it at once.
+
   // A joiner reaches RUN, and its active mask, two cycles after its switch
   // frame start, and its live mask is empty in the cycle between. Its phases
   // are enabled from the switch frame start instead, so a phase whose new
@@ -334,11 +335,46 @@ module kvr_top #(
     end
   end
 
+  // A phase whose old pulse, or the minimum off time after it, runs into a
+  // switch frame could turn on only late at an early new slot, by up to the
+  // minimum off time. It is held low while that time lasts, which drops the
+  // turn-on of that frame instead. Force on is left alone, so a cut still
+  // holds it off until the next frame start.
+  wire [P-1:0] switch_hold;
+
+  genvar off_phase;
+  generate
+    for (off_phase = 0; off_phase < P; off_phase = off_phase + 1) begin : g_switch_hold
+      reg [KVR_MIN_TIME_W-1:0] off_run_q;  // cycles the pin has not been high
+      reg hold_q;
+      wire off_short = !dpwm_high[off_phase] && (off_run_q < regs_min_time[15:8]);
+
+      always @(posedge clk or negedge core_rst_n) begin
+        if (!core_rst_n) begin
+          off_run_q <= {KVR_MIN_TIME_W{1'b0}};
+          hold_q <= 1'b0;
+        end else begin
+          if (dpwm_high[off_phase]) begin
+            off_run_q <= {{(KVR_MIN_TIME_W - 1) {1'b0}}, 1'b1};
+          end else if (off_run_q != {KVR_MIN_TIME_W{1'b1}}) begin
+            off_run_q <= off_run_q + 1'b1;
+          end
+          if (dpwm_frame_start) begin
+            hold_q <= enum_commit && (dpwm_high[off_phase] || off_short);
+          end
+        end
+      end
+
+      assign switch_hold[off_phase] = hold_q && off_short;
+    end
+  endgenerate
+
   wire [P-1:0] ch_present;
   wire [P-1:0] run_enable = enum_active_mask & lock_slot_valid;
   wire [P-1:0] ch_enable = run_enable | join_enable;
   wire [P-1:0] ch_force_on = {P{vloop_force_on && enum_run}} & ch_present & ~prot_phase_fault;
-  wire [P-1:0] ch_force_low = ({P{vloop_skip}} & ch_enable) | seq_discharge |
+  wire [P-1:0] ch_force_low = ({P{vloop_skip}} & ch_enable) |
+                              (switch_hold & ch_enable & ~ch_force_on) | seq_discharge |
                               ({P{prot_force_low}} & enum_live_mask);
   wire [P-1:0] ch_force_tri = {P{prot_uv}} | prot_phase_fault | ~(enum_live_mask | join_enable);
 

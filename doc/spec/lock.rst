@@ -422,6 +422,18 @@ In the first frame of a configuration every phase therefore turns on at its
 new offset, and a phase with no slot in the new configuration does not turn
 on. A phase whose offset is not ready at the switch skips that frame.
 
+The top level adds two rules at a switch:
+
+* A joiner reaches RUN two cycles after its switch frame start, so its
+  phases are enabled from that frame start, and a new slot at offset 0
+  turns on in the switch frame.
+* A phase whose last pulse, or the minimum off time after it, runs into the
+  switch frame is held low until the minimum off time has passed. A new
+  slot that falls in that time skips the frame, where the DPWM would
+  otherwise turn it on late by up to the minimum off time (7.17 counts in
+  ``sweep_reslot_jump_d8p4``, a phase moving from slot 31 of 32 to slot 1
+  of 31).
+
 Ports
 -----
 

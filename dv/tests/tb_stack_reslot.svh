@@ -302,9 +302,10 @@
   // Turn-ons of the last frame, from half a slot before its start to half a
   // slot before the next, each slot taken at the N of its own frame. A
   // phase whose new slot at a switch comes while the pulse of its old slot
-  // may still be high loses that request, as the DPWM section specifies, so
-  // a missing turn-on within RESLOT_HIGH_COUNTS of the last one in the frame
-  // of a slot change is counted apart.
+  // may still be high, or inside the minimum off time after it, loses that
+  // request, as the lock section specifies, so a missing turn-on within
+  // RESLOT_HIGH_COUNTS of the last one in the frame of a slot change is
+  // counted apart.
   localparam real RESLOT_HIGH_COUNTS = 64.0;  // about twice the on-time at 0.7 V from 12 V
   int reslot_dropped = 0;
 
