@@ -173,19 +173,21 @@ figures come from the multi-die testbench (`tb_stack`).
 | overcurrent sample to high side off, switching or all-on | stated 2 cycles | 2 cycles | `make test` (`tb_dpwm*`, `tb_die_overcurrent*`) |
 | turn-on within its slot, follower at 50, 200, 314 and 400 ppm, 2,000 periods, unit-level | 3 counts | 2.03, 1.87, 2.29 and 1.75 counts | `make test` (`tb_lock_follow_*`) |
 | turn-on within its slot, fallback with 2 and 3 dies, unit-level | 5% of the period (26.6 counts) | 1.08 and 2.21 counts | `make test` (`tb_lock_merge_*`) |
-| turn-on within its slot, fallback on the stack with the SYNC line stuck low or open, 300 periods | 5% of the period (26.6 counts) | 13.9 and 17.3 counts (event simulator), 14.3 and 10.3 (Verilator) | `make test` (`stack_sync_stuck_low`, `stack_sync_open`) |
-| the same over 2,000 periods, 2 to 8 dies, event simulator | 5% of the period | missed: 75.4 to 104.0 counts, past the limit after about 700 periods | `make sweep` (`sweep_sync_*`) |
+| turn-on within its slot, fallback on the stack with the SYNC line stuck low or open, 300 periods | 5% of the period (26.6 counts) | 13.9 and 17.3 counts (event simulator), 6.2 and 7.0 (Verilator) | `make test` (`stack_sync_stuck_low`, `stack_sync_open`) |
+| the same over 2,000 periods, SYNC lost about 300 periods after lock, 2 to 8 dies, event simulator | 5% of the period | 5.5, 6.0, 6.6 and 14.7 counts | `make sweep` (`sweep_sync_*_locked_*`) |
+| the same, SYNC lost about 27 periods after lock | 5% of the period | missed: 75.4 to 104.0 counts, past the limit after about 700 periods | `make sweep` (`sweep_sync_stuck_low_*`, `sweep_sync_open_*`) |
 | joiner acquisition to follower lock, M = 16 and M = 4, unit-level | stated M + 3 periods | 18.1 to 19.0 and 6.4 to 6.7 periods | `make test` (`tb_lock_acquire_*`) |
 | die with an open DATA pin tri-stated before the drop CONFIG | two SHARE intervals | 1.75 (event simulator) and 1.61 (Verilator) intervals | `make test` (`stack_data_open`) |
-| current share, 2 dies with ADC offsets of +1 and -1 LSB | the share specification's figure | missed: stable, 659 codes apart against the 2-code bound the test checks (512 codes stated) | `make test` (`stack_share_offsets_d2`) |
+| current share, 2 dies with ADC offsets of +1 and -1 LSB | the share specification's figure, 12 codes | 8.0 codes (event simulator), 7.8 (Verilator) | `make test` (`stack_share_offsets_d2`) |
+| current share, 4 dies with stage gain mismatch, inductance spread and ADC offsets | the share specification's figure, 25 codes | 13.4 codes (event simulator), 14.4 (Verilator) | `make test` (`stack_share_accuracy`) |
 | frequency compensator against the reference model | bit exact | bit exact at 50, 200, 314 and 400 ppm | `make test` (`tb_lock_tlm_*`) |
 | PID compensator against the reference model | bit exact | bit exact, three seeds, about 34,000 samples each | `make test` (`tb_vloop_tlm_*`) |
 | fixed-point loop against the floating-point model | within 1 LSB | within 0.9375 of 1/256 count | `make test` (`dv/model`) |
 | RTL order against the exhaustive best, 50 draws at 8 phases, three seeds | 1.1 at most, never worse than natural | 1.009, 1.015 and 1.062; equal to the Python model on all 150 | `make test` (`seq_order_vectors`) |
 | ordering search, worst case at N = 32 | stated | 149,284 cycles | `make test` (`seq_order_vectors`) |
-| worst setup slack at 425 MHz, ASAP7 slow corner, before layout | 0 ps or more | +83.0 ps (netlist), +141 ps (estimate), worst path in the sequencer's search | `make synth` |
-| cells, full-size die | none | 38,062 (8,023 registers) | `make synth` |
-| protocol models at three dies | no error in 5 minutes | 80,882 and 439,658 states, 11 s and 29 s | `make model` |
+| worst setup slack at 425 MHz, ASAP7 slow corner, before layout | 0 ps or more | +16.7 ps (netlist), +110 ps (estimate), worst path in the sequencer's search | `make synth` |
+| cells, full-size die | none | 39,956 (8,530 registers) | `make synth` |
+| protocol models at three dies | no error in 5 minutes | 80,882 and 988,620 states, 26 s and 97 s on a loaded machine | `make model` |
 | enumeration proofs at three dies | proved | bounded to depth 60, finish bound 48 harness cycles | `make formal` |
 | RTL line and branch coverage, the Verilator runs of `make test` | 90% each | 98.3% lines, 97.1% branches, 33 of 33 cover points | `make coverage` |
 | one-line mutants killed | 30, at most two waived | 27 killed, 1 proved equivalent (M18), 2 waived as equivalent (M20, M27) | `make mutants` |
