@@ -359,7 +359,11 @@ module kvr_top #(
   // the leader's on-time. A joiner enters RUN two cycles after its switch,
   // and the loop ignores a preload outside RUN, so the request waits for
   // RUN. The on-time of the configuration is held until the next CONFIG.
-  wire preload_at_switch = enum_cfg_switch && dpwm_frame_start && !(|ch_enable) &&
+  // The lock already enables the new slots in the switch cycle, so the old
+  // active set is taken from the sequencer's slots, which move at its end.
+  // The same set holds the integrator of a die whose phases are all shed.
+  wire [P-1:0] ch_active = enum_active_mask & seq_slot_valid;
+  wire preload_at_switch = enum_cfg_switch && dpwm_frame_start && !(|ch_active) &&
       (|(seq_next_slot_valid & ch_present));
   reg preload_due_q;
   wire vloop_preload = preload_due_q && enum_run;
@@ -391,7 +395,7 @@ module kvr_top #(
       .enum_run_i           (enum_run),
       .enum_softstart_i     (enum_softstart),
       .share_err_i          (share_err),
-      .integ_hold_i         (~|enum_active_mask),
+      .integ_hold_i         (~|ch_active),
       .vloop_preload_i      (vloop_preload),
       .vloop_preload_value_i(enum_cfg_ontime),
       .alert_sync_i         (alert_sync),
