@@ -403,10 +403,14 @@ Shedding rules of the stack
   which every live phase takes, shed or not, and needs no slot. The leader
   commits the full set after the all-on ends, and later commits shed phases
   again.
-* The integrator of a die with no active phase holds (``integ_hold_i`` is
-  wired to the empty active mask). When the die's first phase is added, or
-  the die joins, its voltage loop is preloaded with the leader's on-time
-  from the ACTIVE frame, so the new phase starts near the stack's duty.
+* The integrator of a die with no active phase holds. ``integ_hold_i`` is
+  high while ``enum_active_mask_o & seq_slot_valid_o`` is empty, because the
+  live mask alone stays set while every phase of the die is shed.
+* When the die's first phase is added, or the die joins, its voltage loop is
+  preloaded with the leader's on-time from the ACTIVE frame, so the new phase
+  starts near the stack's duty. The old active set is read from the same
+  mask in the switch cycle, because the lock already enables the new slots
+  in that cycle and the sequencer's slots move at its end.
 * The leader's phases are shed first, and the active set spans at least two
   dies while two are live.
 
