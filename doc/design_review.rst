@@ -109,11 +109,10 @@ Findings
        ``stack_shed_ramp_d2`` (4 to 2 and back), ``stack_leader_reset`` and
        ``stack_commit_glitch`` (drop and add commits). In ``make sweep``,
        ``sweep_reslot_jump_d8p4`` takes 8 dies of 4 phases from 32 to 16
-       one commit at a time and back to 32 at one F with every re-slot check
-       passing, but one turn-on of 286,126 lay 7.2 counts off at the first
-       switch. The 32 to 8 and back ramps shed correctly and fail on the way
-       up, where a die whose first phase returns does not switch it (known
-       failures).
+       one commit at a time and back to 32 at one F with every re-slot and
+       slot check passing, and ``sweep_reslot_ramp_d8p4`` goes from 32 to 7
+       and back to 32 over 51 configurations with every shed and re-slot
+       check passing but one leader turn-on off its slot (known failure).
    * - 8
      - A 1 LSB ADC offset between two dies drove their integrators apart.
      - serious

@@ -220,17 +220,22 @@ Targets and checks that are missed:
   period is wider than half a slot, so a follower within the limit can
   still trip the one-turn-on and empty-slot monitors
   (`sweep_sync_*_locked110_*`).
-- Shedding ramps: a die whose first phase returns by an add commit does not
-  switch it, its loop winds up and two dies latch overcurrent
-  (`sweep_shed_ramp_*`, `sweep_reslot_ramp_d4p2`, `sweep_reslot_ramp_d8p4`).
-  The 32 to 8 shedding itself passes every check.
-- Turn-ons beyond 3 counts around configuration switches and a leader
-  change: once in 286,126 at the first switch of the 8-die jump (7.2
-  counts), 19 and 203 turn-ons after the leader's reset at 3 and 8 dies
-  (3.6 and 5.7 counts, with 14 polls of disagreement on the epoch at 8
-  dies), 20 of 367,988 in the 8-die release (3.1 counts), and a rejoined
-  die's first turn-on one frame late (`sweep_reslot_*`,
-  `stack_shed_leader_reset`, `sweep_shed_*_d8*`).
+- Shedding ramps at 8 dies of 4 phases: `sweep_reslot_ramp_d8p4` goes
+  from 32 phases down to 7 and back to 32 over 51 configurations with
+  every shed and re-slot check passing, but one of 72,147 leader turn-ons
+  is not at its slot times floor(T/N) (not traced).
+  `sweep_shed_ramp_d8p4` was not run after the last shedding fix. The 2-
+  and 4-die ramps pass.
+- Turn-ons beyond 3 counts after a leader change: the followers stay in
+  fallback until the new leader's first switch (about 680 frames), and 19
+  and 203 turn-ons at 3 and 8 dies lie beyond 3 counts (3.6 and 5.7
+  counts), within the 5% the requirements give for fallback; the testbench
+  checks 3 counts throughout. Leaving fallback at the election needs a
+  signal from enumeration to the lock unit, which is not built. The 8-die
+  run also saw 14 polls of dies on different epochs
+  (`stack_shed_leader_reset`, `sweep_shed_leader_reset_d8`). The 8-die
+  release saw 20 of 367,988 turn-ons at up to 3.1 counts before the switch
+  fixes of this landing and was not run again (`sweep_shed_release_d8p4`).
 - A forced overcurrent code on one phase no longer latches its fault with
   the share loop on (`stack_shed_oc`, `sweep_shed_oc_d4p2`); the die's
   on-time sits near the 32-cycle sample interval, and an event needs a
@@ -287,6 +292,12 @@ Weaknesses found and left open:
   commit does not rely on all-or-none delivery.
 - A die that starts a frame after another die's start bit has reached its
   pin withdraws and loses that frame, even if its own frame would have won.
+- A phase whose last pulse or minimum off time runs into the frame start
+  of a switch is held low for that frame, so it loses one pulse rather than
+  turning on late.
+- The share unit builds the die's active count and mean from the
+  enumeration's active mask, which may count shed phases (seen in a trace,
+  not investigated).
 - The 32-cycle current sample interval can be longer than a low-duty
   on-time, so such a pulse cannot be cut by overcurrent.
 - The stack current the leader sheds on can be one SHARE interval old, and
