@@ -167,8 +167,8 @@ figures come from the multi-die testbench (`tb_stack`).
 | error sample to updated PWM edge, at the pin | 6 cycles at most | 6 cycles | `make test` (`tb_die_flow*`) |
 | load-step detection to high side on, detecting die | 24 cycles at most | 2 cycles | `make test` (`tb_die_flow*`) |
 | ALERT pulled to high side on, min off 10 and 12 | 24 cycles at most | 11 and 13 cycles | `make test` (`tb_die_alert_min_times`) |
-| first load-step detection to high side on for every phase of the stack, 10 ns ALERT | 24 cycles at most | 8.3 cycles (event simulator), 9.0 (Verilator), measured in the previous landing; the test passes its 24-cycle check in this one, in the event simulator only | `make test` (`stack_load_step`) |
-| turn-on within its slot, stacks of 1 to 8 dies, clocks within ±200 ppm and at 400 ppm, 200 frames | 3 counts | 2.71 counts worst over 12 tests in the previous landing; the stack tests pass their 3-count check in this one | `make test` (`stack_*`) |
+| first load-step detection to high side on for every phase of the stack, 10 ns ALERT | 24 cycles at most | 8.3 cycles (event simulator) | `make test` (`stack_load_step`) |
+| turn-on within its slot, 2 dies at 400 ppm, 300 frames | 3 counts | 2.33 counts (event simulator); the other stack tests of `make test` pass their 3-count check | `make test` (`stack_slots_400ppm`) |
 | turn-on within its slot over 2,000 periods, 2 dies at 50, 200, 314 and 400 ppm, event simulator | 3 counts | 2.41, 2.38, 2.20 and 2.49 counts | `make sweep` (`sweep_slots_*ppm`) |
 | overcurrent sample to high side off, switching or all-on | stated 2 cycles | 2 cycles | `make test` (`tb_dpwm*`, `tb_die_overcurrent*`) |
 | turn-on within its slot, follower at 50, 200, 314 and 400 ppm, 2,000 periods, unit-level | 3 counts | 2.03, 1.87, 2.29 and 1.75 counts | `make test` (`tb_lock_follow_*`) |
