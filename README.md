@@ -108,52 +108,45 @@ It runs, in order:
 | `make test` | the Python model tests, the register header check, and every list in `dv/tests/`, each line in the event simulator and in Verilator unless it ends in `@event` or `@verilator`, which names its one simulator; the Verilator builds are instrumented for coverage, so this one pass gives both the verdicts and the coverage data |
 | `make coverage` | merges the coverage data of `make test` and checks 90% of lines and branches and every cover point; it runs `make test` first when a source is newer than the results |
 | `make formal` | bounded proofs of enumeration at three dies |
-| `make mutants` | the 30 one-line faults of `dv/mutants/table.tsv`, each on a copy of the RTL against its named test, in one simulator |
+| `make mutants` | the one-line faults of `dv/mutants/table.tsv`, each on a copy of the RTL against its named test, in one simulator |
 
 Verilator runs the lines of one or two parameter sets of each testbench
-(18 builds, 97 of the 164 lines in CI), and the other lines, which end in
+(21 builds, 107 of the 171 lines in CI), and the other lines, which end in
 `@event`, run in the event simulator only. A Verilator build takes about
 1 CPU-minute for a unit testbench and 3 for the stack, die and sequencer
 testbenches, whose largest file (one initial block with its tasks inlined)
 is compiled unoptimized by `dv/verilator.mk`. The runner prints the CPU
 seconds of every build and run and their total.
 
-A clean-folder run of `make ci` with `JOBS=8` in this landing took 19
-minutes 34 seconds of wall time and 61 CPU-minutes (user and system time
-of make and its children) up to the end of `make formal`, on a machine
-shared with other jobs at a one-minute load average of 12 to 49 (23 on
-average, this run's own jobs included) on 8 cores, so the wall time is
-inflated. Of it, `make test` took 11.1 minutes and 49.8 CPU-minutes
-(builds 24, Verilator runs 11 and event runs 14 CPU-minutes), with 254
-runs passed, 7 known failures and none failed, and `make coverage` gave
-98.3% of lines, 97.1% of branches and 33 of 33 cover points. In `make
-formal` the two proofs passed, but the cover task reached its 480-second
-time-out, because its clock starts with the proofs' while it waits for one
-of the two job slots, so `make ci` stopped there. Run on its own
-afterwards, `make formal` ended the same way (8 minutes, 12 CPU-minutes),
-while its cover task alone passed in 2 minutes 34 seconds. `make mutants`
-was then run on its own with `JOBS=8`: 2 minutes 42 seconds and 9.6
-CPU-minutes, 27 killed, 1 proved equivalent and 2 waived. The budget is 30
-minutes on 8 cores and 180 CPU-minutes, to fit CI's 120 minutes on 2
-cores. `bash .ci/run` with its package installation, a run on an idle
-machine and a run on 2 cores were not measured.
+A clean-clone run of `bash .ci/run` on the landed code, on an otherwise
+idle machine with 8 cores, took 22 minutes 49 seconds of wall time and 111
+CPU-minutes (user and system time), with package installation. Of it,
+`make test` took 10.9 minutes and 83.3 CPU-minutes (builds 39, Verilator
+runs 24 and event runs 20 CPU-minutes), with 275 runs passed, 3 known
+failures and none failed; `make coverage` gave 98.4% of lines, 97.5% of
+branches and 35 of 35 cover points; the three formal tasks ran side by side
+and passed in 2 minutes 56 seconds, 4 minutes 24 seconds and 7 minutes 57
+seconds; and `make mutants` killed 29 of 32 rows, with one proved
+equivalent and two waived. The budget is 30 minutes on 8 cores and 180
+CPU-minutes, to fit CI's 120 minutes on 2 cores. A run on 2 cores was not
+measured.
 
 Outside CI, `make sweep` runs the longer lists in `dv/tests/sweep/` (the
 stack matrix of dies 1 to 8, phases 1 to 4 and dither 0 to 4, the
-2,000-period slot and fallback runs, the shedding ramps and the load step
-at each frame from F-4 to F+4, the longest stack fault and rejoin runs,
-and longer lock, link, share and sequencer runs). Its lines run in both
-simulators unless marked, so the stack matrix alone needs 160 Verilator
-builds. It has not been run in full. This landing ran the new glitch,
-open-DATA, simultaneous-start, SYNC-line and share lines of the stack
-sweep in the event simulator; the shedding and fault lines moved there
-were run only as CI lines before the move. The 2,000-period slot runs were
-made in the previous landing, before the stack tests' loop settings
-changed, and were not run again. The lock and sequencer sweep lines were
-run by their lists (the two M = 1 compensator lines fail and are listed).
-`make model` runs the protocol models (run in this landing, both pass) and
-`make synth` the synthesis of the full-size die (run in this landing
-before the last change to the share unit). `JOBS` sets the number of
+2,000-period slot and fallback runs, the shedding ramps and re-slots at 8
+dies of 4 phases, the load step at each frame from F-4 to F+4, the longest
+stack fault and rejoin runs, and longer lock, link, share and sequencer
+runs). Its lines run in both simulators unless marked, so the stack matrix
+alone needs 160 Verilator builds. It has not been run in full. This
+landing ran the shedding, re-slot and stack fault lists of the sweep in the
+event simulator before the last switch and shedding fixes, and the lines
+those fixes touch again after them (the known-failure list says what was
+not run again), and the fallback, share and lock lines in the event
+simulator. The 2,000-period slot runs were made in an earlier landing,
+before the stack tests' loop settings changed, and were not run again.
+`make model` runs the protocol models (run in this landing, both pass,
+before the join rules were built in the RTL) and `make synth` the
+synthesis of the full-size die (run on the landed code). `JOBS` sets the number of
 parallel runs. The tools each step uses are listed in `tools/README.rst`.
 
 ## Measured results
@@ -185,17 +178,16 @@ figures come from the multi-die testbench (`tb_stack`).
 | fixed-point loop against the floating-point model | within 1 LSB | within 0.9375 of 1/256 count | `make test` (`dv/model`) |
 | RTL order against the exhaustive best, 50 draws at 8 phases, three seeds | 1.1 at most, never worse than natural | 1.009, 1.015 and 1.062; equal to the Python model on all 150 | `make test` (`seq_order_vectors`) |
 | ordering search, worst case at N = 32 | stated | 149,284 cycles | `make test` (`seq_order_vectors`) |
-| worst setup slack at 425 MHz, ASAP7 slow corner, before layout | 0 ps or more | +16.7 ps (netlist), +110 ps (estimate), worst path in the sequencer's search | `make synth` |
-| cells, full-size die | none | 39,956 (8,530 registers) | `make synth` |
+| worst setup slack at 425 MHz, ASAP7 slow corner, before layout | 0 ps or more | +26.3 ps (netlist), +115 ps (estimate), worst path the voltage loop's integrator | `make synth` |
+| cells, full-size die | none | 40,498 (8,626 registers) | `make synth` |
 | protocol models at three dies | no error in 5 minutes | 80,882 and 988,620 states, 26 s and 97 s on a loaded machine | `make model` |
 | enumeration proofs at three dies | proved | bounded to depth 60, finish bound 48 harness cycles | `make formal` |
-| RTL line and branch coverage, the Verilator runs of `make test` | 90% each | 98.3% lines, 97.1% branches, 33 of 33 cover points | `make coverage` |
-| one-line mutants killed | 30, at most two waived | 27 killed, 1 proved equivalent (M18), 2 waived as equivalent (M20, M27) | `make mutants` |
+| RTL line and branch coverage, the Verilator runs of `make test` | 90% each | 98.4% lines, 97.5% branches, 35 of 35 cover points | `make coverage` |
+| one-line mutants killed | 30, at most two waived | 29 killed of 32 (30 of the first draw, 2 of a later draw for the registers), 1 proved equivalent (M18), 2 waived as equivalent (M20, M27) | `make mutants` |
 
-The model rows and the lock rows other than the compensator model were not
-run again in this landing's CI run; `make model` was last run when the
-models were written, and the lock figures are those the tests printed in
-their own runs.
+The lock rows other than the compensator model give the figures the tests
+printed in their own runs, and the share, stack load-step and slot rows
+were read from runs of the same test lines outside the CI run.
 
 ## Known issues
 
