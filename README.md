@@ -110,7 +110,7 @@ It runs, in order:
 | `make formal` | bounded proofs of enumeration at three dies |
 | `make mutants` | the one-line faults of `dv/mutants/table.tsv`, each on a copy of the RTL against its named test, in one simulator |
 
-Verilator runs the lines of one or two parameter sets of each testbench
+Verilator runs the lines of one to three parameter sets of each testbench
 (21 builds, 107 of the 171 lines in CI), and the other lines, which end in
 `@event`, run in the event simulator only. A Verilator build takes about
 1 CPU-minute for a unit testbench and 3 for the stack, die and sequencer
