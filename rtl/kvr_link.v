@@ -17,6 +17,9 @@ module kvr_link (
     rx_own_o,
     link_bus_idle_o,
     link_bus_active_o,
+    link_bus_clear_o,
+    link_rx_sync_o,
+    link_rx_quiet_o,
     link_retry_event_o,
     link_flag_event_o,
     rin_sync_i,
@@ -58,6 +61,9 @@ module kvr_link (
   // BUS STATE
   output wire link_bus_idle_o;
   output wire link_bus_active_o;  // a frame start was seen
+  output wire link_bus_clear_o;  // recessive for seven bit times
+  output wire link_rx_sync_o;  // start fall stamp, one cycle after the fall
+  output wire link_rx_quiet_o;  // that fall came after six recessive bit times
   output wire link_retry_event_o;
   output wire link_flag_event_o;
 
@@ -80,12 +86,17 @@ module kvr_link (
   reg [KVR_QUIET_W-1:0] link_arm_cycles_q;  // two bit times
   reg [KVR_QUIET_W-1:0] link_idle_cycles_q;  // three bit times
   reg [KVR_QUIET_W-1:0] link_late_cycles_q;  // four bit times
+  reg [KVR_CLEAR_W-1:0] link_quiet_cycles_q;
+  reg [KVR_CLEAR_W-1:0] link_clear_cycles_q;
 
   localparam [KVR_QUIET_W-1:0] BIT_DEFAULT_WIDE = {
     {(KVR_QUIET_W - KVR_BIT_CYCLES_W) {1'b0}}, KVR_BIT_CYCLES_DEFAULT
   };
 
   wire [KVR_QUIET_W-1:0] link_bit_wide = {{(KVR_QUIET_W - KVR_BIT_CYCLES_W) {1'b0}}, bit_cycles_i};
+  wire [KVR_CLEAR_W-1:0] link_bit_clear = {{(KVR_CLEAR_W - KVR_BIT_CYCLES_W) {1'b0}}, bit_cycles_i};
+  localparam [KVR_CLEAR_W-1:0] QUIET_BITS = KVR_TIMED_QUIET_BITS;
+  localparam [KVR_CLEAR_W-1:0] CLEAR_BITS = KVR_TIMED_CLEAR_BITS;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -95,6 +106,8 @@ module kvr_link (
       link_arm_cycles_q   <= BIT_DEFAULT_WIDE << 1;
       link_idle_cycles_q  <= (BIT_DEFAULT_WIDE << 1) + BIT_DEFAULT_WIDE;
       link_late_cycles_q  <= BIT_DEFAULT_WIDE << 2;
+      link_quiet_cycles_q <= QUIET_BITS * KVR_BIT_CYCLES_DEFAULT;
+      link_clear_cycles_q <= CLEAR_BITS * KVR_BIT_CYCLES_DEFAULT;
     end else begin
       link_bit_cycles_q   <= bit_cycles_i;
       link_half_cycles_q  <= bit_cycles_i >> 1;
@@ -102,6 +115,8 @@ module kvr_link (
       link_arm_cycles_q   <= link_bit_wide << 1;
       link_idle_cycles_q  <= (link_bit_wide << 1) + link_bit_wide;
       link_late_cycles_q  <= link_bit_wide << 2;
+      link_quiet_cycles_q <= (link_bit_clear << 2) + (link_bit_clear << 1);
+      link_clear_cycles_q <= (link_bit_clear << 3) - link_bit_clear;
     end
   end
 
@@ -110,6 +125,9 @@ module kvr_link (
   wire link_rx_idle;
   wire link_rx_idle_late;
   wire link_rx_start;
+  wire link_rx_sync;
+  wire link_rx_sync_quiet;
+  wire link_rx_clear;
   wire link_rx_valid;
   wire link_rx_discard;
   wire [KVR_FRAME_DATA_W-1:0] link_rx_frame;
@@ -126,11 +144,16 @@ module kvr_link (
       .arm_cycles_i  (link_arm_cycles_q),
       .idle_cycles_i (link_idle_cycles_q),
       .late_cycles_i (link_late_cycles_q),
+      .quiet_cycles_i(link_quiet_cycles_q),
+      .clear_cycles_i(link_clear_cycles_q),
       .line_i        (data_sync_i),
       .rx_busy_o     (link_rx_busy),
       .rx_idle_o     (link_rx_idle),
       .rx_idle_late_o(link_rx_idle_late),
       .rx_start_o    (link_rx_start),
+      .rx_sync_o     (link_rx_sync),
+      .rx_quiet_o    (link_rx_sync_quiet),
+      .rx_clear_o    (link_rx_clear),
       .rx_valid_o    (link_rx_valid),
       .rx_discard_o  (link_rx_discard),
       .rx_frame_o    (link_rx_frame),
@@ -255,6 +278,9 @@ module kvr_link (
   assign rx_own_o = link_own_valid;
   assign link_bus_idle_o = link_rx_idle;
   assign link_bus_active_o = link_rx_start;
+  assign link_bus_clear_o = link_rx_clear;
+  assign link_rx_sync_o = link_rx_sync;
+  assign link_rx_quiet_o = link_rx_sync_quiet;
   assign link_retry_event_o = link_retry;
   assign link_flag_event_o = link_rx_discard;
 

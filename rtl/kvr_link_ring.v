@@ -60,6 +60,9 @@ module kvr_link_ring (
   wire ring_rx_idle;
   wire ring_rx_idle_late;
   wire ring_rx_start;
+  wire ring_rx_sync;
+  wire ring_rx_quiet;
+  wire ring_rx_clear;
   wire ring_rx_discard;
   wire ring_rx_flag_pull;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -142,11 +145,16 @@ module kvr_link_ring (
       .arm_cycles_i  (arm_cycles_i),
       .idle_cycles_i (idle_cycles_i),
       .late_cycles_i (idle_cycles_i),
+      .quiet_cycles_i({KVR_CLEAR_W{1'b0}}),
+      .clear_cycles_i({KVR_CLEAR_W{1'b0}}),
       .line_i        (rin_sync_i),
       .rx_busy_o     (ring_rx_busy),
       .rx_idle_o     (ring_rx_idle),
       .rx_idle_late_o(ring_rx_idle_late),
       .rx_start_o    (ring_rx_start),
+      .rx_sync_o     (ring_rx_sync),
+      .rx_quiet_o    (ring_rx_quiet),
+      .rx_clear_o    (ring_rx_clear),
       .rx_valid_o    (ring_rx_valid),
       .rx_discard_o  (ring_rx_discard),
       .rx_frame_o    (ring_rx_frame),

@@ -10,11 +10,16 @@ module kvr_link_rx #(
     arm_cycles_i,
     idle_cycles_i,
     late_cycles_i,
+    quiet_cycles_i,
+    clear_cycles_i,
     line_i,
     rx_busy_o,
     rx_idle_o,
     rx_idle_late_o,
     rx_start_o,
+    rx_sync_o,
+    rx_quiet_o,
+    rx_clear_o,
     rx_valid_o,
     rx_discard_o,
     rx_frame_o,
@@ -30,11 +35,16 @@ module kvr_link_rx #(
   input wire [KVR_QUIET_W-1:0] arm_cycles_i;
   input wire [KVR_QUIET_W-1:0] idle_cycles_i;
   input wire [KVR_QUIET_W-1:0] late_cycles_i;  // one bit time past idle
+  input wire [KVR_CLEAR_W-1:0] quiet_cycles_i;  // recessive line ahead of a timed start
+  input wire [KVR_CLEAR_W-1:0] clear_cycles_i;  // recessive line for a timed request
   input wire line_i;  // synchronized, high is recessive
   output wire rx_busy_o;
   output wire rx_idle_o;
   output wire rx_idle_late_o;
   output wire rx_start_o;  // start bit confirmed
+  output wire rx_sync_o;  // hard sync on a start fall, one cycle after the fall
+  output wire rx_quiet_o;  // that fall followed quiet_cycles_i of recessive line
+  output wire rx_clear_o;  // recessive line for clear_cycles_i
   output wire rx_valid_o;
   output wire rx_discard_o;  // frame flagged or dropped at its end
   output wire [KVR_FRAME_DATA_W-1:0] rx_frame_o;  // {type, id, payload}
@@ -118,6 +128,29 @@ module kvr_link_rx #(
       end else if (!rx_quiet_full) begin
         rx_quiet_q <= rx_quiet_q + 1'b1;
       end
+    end
+  end
+
+  // START STAMP
+  // A separate count of recessive cycles, not restarted at the window, tells
+  // a start bit after a long quiet line from one that waited for a frame.
+  reg [KVR_CLEAR_W-1:0] rx_high_q;
+  reg rx_sync_q;
+  reg rx_sync_quiet_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_high_q <= {KVR_CLEAR_W{1'b0}};
+      rx_sync_q <= 1'b0;
+      rx_sync_quiet_q <= 1'b0;
+    end else begin
+      if (!line_i) begin
+        rx_high_q <= {KVR_CLEAR_W{1'b0}};
+      end else if (rx_high_q < clear_cycles_i) begin
+        rx_high_q <= rx_high_q + 1'b1;
+      end
+      rx_sync_q <= (rx_state_q == RX_HUNT) && rx_fall && rx_armed;
+      rx_sync_quiet_q <= rx_high_q >= quiet_cycles_i;
     end
   end
 
@@ -254,6 +287,9 @@ module kvr_link_rx #(
   assign rx_idle_o = (rx_state_q == RX_HUNT) && rx_quiet_idle;
   assign rx_idle_late_o = (rx_state_q == RX_HUNT) && rx_quiet_full;
   assign rx_start_o = rx_start_q;
+  assign rx_sync_o = rx_sync_q;
+  assign rx_quiet_o = rx_sync_quiet_q;
+  assign rx_clear_o = rx_high_q >= clear_cycles_i;
   assign rx_valid_o = rx_valid_q;
   assign rx_discard_o = rx_discard_q;
   assign rx_frame_o = rx_frame_q;

@@ -23,6 +23,9 @@ localparam KVR_BIT_CRC_LAST = KVR_FRAME_BITS - 1;
 localparam KVR_BIT_WINDOW_LAST = KVR_FRAME_BITS + KVR_ERR_WINDOW_BITS - 1;
 localparam KVR_SAMPLE_LEAD = 2;  // sample point, cycles ahead of mid-bit
 localparam KVR_QUIET_W = 10;  // recessive cycle count, holds three bit times
+localparam KVR_CLEAR_W = 11;  // recessive cycle count, holds seven bit times
+localparam KVR_TIMED_QUIET_BITS = 6;  // recessive line ahead of a timed start bit
+localparam KVR_TIMED_CLEAR_BITS = 7;  // recessive line before a timed request
 
 // BUS FRAME TYPES, lowest wins arbitration
 localparam [KVR_FTYPE_W-1:0] KVR_FT_FAULT = 4'd0;
@@ -76,7 +79,8 @@ localparam KVR_TX_SHARE = 3;
 // TABLE    id {owner index, epoch}; [23:19] global phase, [18:1] charge time or
 //          absent code, [0] last entry of the table
 // REPORT   id {own index, epoch}; [23:16] table checksum, [15:12] live mask
-// SHARE    [23:12] die current sum, [11:9] active count, [8:6] live count
+// SHARE    [23:12] die current sum, [11:9] active count, [8:6] live count,
+//          [5] timed start
 // FAULT    [23:20] fault code
 // TOKEN    [23:20] die count, [19:14] phase count, [13:0] nonce[21:8]
 localparam KVR_NONCE_TAG_W = 12;  // starter nonce[11:0] in ANNOUNCE, ENUM, START
@@ -100,6 +104,12 @@ localparam KVR_PL_TABLE_LAST = 0;
 localparam KVR_PL_REPORT_SUM_LSB = 16;
 localparam KVR_PL_REPORT_LIVE_LSB = 12;
 localparam KVR_PL_SHARE_LIVE_LSB = 6;
+localparam KVR_PL_SHARE_TIMED = 5;
+
+// TIMED SHARE
+localparam KVR_TIMED_COUNT = 128;  // leader frame count of a timed request
+localparam KVR_TIMED_TRIES = 8;  // frames a heartbeat waits for a clear bus
+localparam KVR_TIMED_LATENCY = 6;  // timed count to the receiver's start stamp, less the line delay
 
 // COMMIT LEAD, in frames at the shortest period of 283.33 cycles
 localparam KVR_COMMIT_SEARCH = 528;  // permutation search, 147,510 cycles at N = 32
