@@ -29,6 +29,12 @@ module kvr_lock #(
     dpwm_frame_count_i,
     sync_sync_i,
     sync_pull_o,
+    link_rx_sync_i,
+    link_rx_quiet_i,
+    rx_valid_i,
+    rx_type_i,
+    rx_timed_i,
+    rx_own_i,
     lock_period_o,
     lock_adjust_o,
     lock_adjust_valid_o,
@@ -38,9 +44,11 @@ module kvr_lock #(
     lock_load_count_o,
     lock_locked_o,
     lock_fallback_o,
-    lock_trim_o
+    lock_trim_o,
+    lock_timed_o
 );
   `include "kvr_widths.vh"
+  `include "kvr_frames.vh"
 
   input wire clk;
   input wire rst_n;
@@ -78,6 +86,14 @@ module kvr_lock #(
   input wire sync_sync_i;
   output wire sync_pull_o;
 
+  // DATA LINE
+  input wire link_rx_sync_i;  // start fall stamp
+  input wire link_rx_quiet_i;
+  input wire rx_valid_i;
+  input wire [KVR_FTYPE_W-1:0] rx_type_i;
+  input wire rx_timed_i;  // SHARE timed start bit
+  input wire rx_own_i;
+
   // OUTPUTS
   output wire [KVR_TIME_W-1:0] lock_period_o;
   output signed [KVR_COUNT_W-1:0] lock_adjust_o;
@@ -89,6 +105,7 @@ module kvr_lock #(
   output wire lock_locked_o;
   output wire lock_fallback_o;
   output signed [KVR_TIME_W-1:0] lock_trim_o;
+  output wire lock_timed_o;  // leader's timed SHARE point
 
   localparam SLOT_STEPS = KVR_PHASE_W;
   localparam STEP_W = 3;
@@ -242,6 +259,8 @@ module kvr_lock #(
   );
 
   // FALLBACK
+  // The interval counter runs while the line shows falls.
+  wire lock_data_dead;
   wire lock_step_valid;
   wire lock_step_late;
 
@@ -250,7 +269,7 @@ module kvr_lock #(
       .rst_n                (rst_n),
       .sync_width_i         (sync_width_i),
       .fallback_bin_i       (fallback_bin_i),
-      .fallback_run_i       (lock_follower && lock_fallback_q),
+      .fallback_run_i       (lock_follower && lock_fallback_q && !lock_data_dead),
       .dpwm_frame_start_i   (dpwm_frame_start_i),
       .follow_accept_i      (lock_accept),
       .follow_error_i       (lock_error),
@@ -260,9 +279,39 @@ module kvr_lock #(
       .fallback_step_late_o (lock_step_late)
   );
 
+  // DATA TIMING
+  wire lock_data_step_valid;
+  wire signed [KVR_COUNT_W-1:0] lock_data_step;
+  wire signed [TRIM_W-1:0] lock_data_trim;
+
+  kvr_lock_data u_data (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .line_delay_i      (line_delay_i),
+      .max_slew_i        (max_slew_i),
+      .loss_count_i      (loss_count_i),
+      .data_leader_i     (lock_leader),
+      .data_run_i        (lock_follower && lock_fallback_q),
+      .dpwm_frame_start_i(dpwm_frame_start_i),
+      .dpwm_frame_count_i(dpwm_frame_count_i),
+      .follow_fall_i     (lock_fall),
+      .link_rx_sync_i    (link_rx_sync_i),
+      .link_rx_quiet_i   (link_rx_quiet_i),
+      .rx_valid_i        (rx_valid_i),
+      .rx_type_i         (rx_type_i),
+      .rx_timed_i        (rx_timed_i),
+      .rx_own_i          (rx_own_i),
+      .data_timed_o      (lock_timed_o),
+      .data_dead_o       (lock_data_dead),
+      .data_step_valid_o (lock_data_step_valid),
+      .data_step_o       (lock_data_step),
+      .data_trim_o       (lock_data_trim)
+  );
+
   // ADJUSTMENT
   // The phase error is clamped to the slew limit. In fallback the interval
-  // counter moves the frame by one count instead.
+  // counter moves the frame by one count instead, or with a dead SYNC line
+  // the leader's timed heartbeat moves it.
   wire signed [ERROR_W-1:0] lock_slew = $signed({{(ERROR_W - 8) {1'b0}}, max_slew_i});
 
   reg signed [KVR_COUNT_W-1:0] lock_adjust_q;
@@ -281,6 +330,9 @@ module kvr_lock #(
       end else begin
         lock_adjust_q <= lock_error[KVR_COUNT_W-1:0];
       end
+    end else if (lock_follower && lock_fallback_q && lock_data_step_valid) begin
+      lock_adjust_valid_q <= 1'b1;
+      lock_adjust_q <= lock_data_step;
     end else if (lock_follower && lock_fallback_q && lock_step_valid) begin
       lock_adjust_valid_q <= 1'b1;
       lock_adjust_q <= lock_step_late ? -10'sd1 : 10'sd1;
@@ -478,9 +530,10 @@ module kvr_lock #(
   // The trim is 0 outside the follower mode, so the leader sends the period
   // in force untrimmed. Until the first set is armed the setting passes
   // straight through, so the first frame after reset has its full length.
+  // The heartbeat trim is 0 outside fallback.
   wire signed [KVR_TIME_W-1:0] lock_trim_long = {
     {(KVR_TIME_W - TRIM_W) {lock_trim[TRIM_W-1]}}, lock_trim
-  };
+  } + {{(KVR_TIME_W - TRIM_W) {lock_data_trim[TRIM_W-1]}}, lock_data_trim};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -25,6 +25,8 @@ module kvr_share #(
     enum_commit_busy_i,
     enum_active_count_i,
     vloop_all_on_i,
+    lock_timed_i,
+    link_bus_clear_i,
     rx_valid_i,
     rx_type_i,
     rx_id_i,
@@ -73,6 +75,8 @@ module kvr_share #(
   input wire enum_commit_busy_i;
   input wire [KVR_NPHASE_W-1:0] enum_active_count_i;
   input wire vloop_all_on_i;
+  input wire lock_timed_i;  // leader's timed request point
+  input wire link_bus_clear_i;
 
   // BUS
   input wire rx_valid_i;
@@ -416,6 +420,23 @@ module kvr_share #(
   wire share_timer_fire = share_timer_on && (share_timer_q == {TIMER_W{1'b0}});
   wire share_tx_done = share_tx_req_q && tx_done_i;
 
+  // TIMED START
+  // The leader holds its heartbeat for its next timed point, where a clear
+  // bus lets the frame start at a known count. After KVR_TIMED_TRIES busy
+  // points, or once the die no longer leads, it goes out untimed at once.
+  localparam TRIES_W = 4;
+  localparam [TRIES_W-1:0] TRIES_LAST = KVR_TIMED_TRIES - 1;
+
+  reg share_wait_q;
+  reg [TRIES_W-1:0] share_tries_q;
+
+  wire share_timed_now = share_wait_q && lock_timed_i && link_bus_clear_i;
+  wire share_give_up = share_wait_q && (!enum_leader_i ||
+      (lock_timed_i && share_tries_q == TRIES_LAST));
+  wire share_plain = share_timer_fire && !share_tx_req_q && !share_wait_q && !enum_leader_i;
+  wire share_send = !share_tx_req_q && (share_timed_now || share_give_up || share_plain);
+  wire share_send_timed = share_timed_now;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       share_timer_q <= {TIMER_W{1'b0}};
@@ -426,6 +447,8 @@ module kvr_share #(
       share_sent_valid_q <= 1'b0;
       share_heartbeat_q <= 1'b0;
       share_live_count_q <= {COUNT_W{1'b0}};
+      share_wait_q <= 1'b0;
+      share_tries_q <= {TRIES_W{1'b0}};
     end else begin
       share_heartbeat_q  <= share_tx_done;
       share_live_count_q <= share_live_count;
@@ -441,12 +464,26 @@ module kvr_share #(
         share_tx_req_q <= 1'b0;
         share_sent_count_q <= share_tx_payload_q[LIVE_LSB+COUNT_W+:COUNT_W];
         share_sent_valid_q <= |share_tx_payload_q[LIVE_LSB+COUNT_W+:COUNT_W];
-      end else if (share_timer_fire && !share_tx_req_q) begin
+      end else if (share_send) begin
         share_tx_req_q <= 1'b1;
         share_tx_id_q <= {enum_index_i, enum_epoch_i};
         share_tx_payload_q <= {
-          share_report_sum_q, share_report_count_q, share_live_count_q, {LIVE_LSB{1'b0}}
+          share_report_sum_q,
+          share_report_count_q,
+          share_live_count_q,
+          share_send_timed,
+          {(LIVE_LSB - 1) {1'b0}}
         };
+      end
+
+      if (share_send || !enum_run_i) begin
+        share_wait_q  <= 1'b0;
+        share_tries_q <= {TRIES_W{1'b0}};
+      end else if (share_timer_fire && !share_tx_req_q && !share_wait_q) begin
+        share_wait_q  <= 1'b1;
+        share_tries_q <= {TRIES_W{1'b0}};
+      end else if (share_wait_q && lock_timed_i) begin
+        share_tries_q <= share_tries_q + 1'b1;
       end
     end
   end

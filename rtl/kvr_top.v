@@ -168,6 +168,9 @@ module kvr_top #(
   wire link_rx_own;
   wire link_bus_idle;
   wire link_bus_active;
+  wire link_bus_clear;
+  wire link_rx_sync;
+  wire link_rx_quiet;
   wire link_retry_event;
   wire link_flag_event;
   wire link_ring_tx_done;
@@ -211,6 +214,7 @@ module kvr_top #(
   wire lock_locked;
   wire lock_fallback;
   wire signed [KVR_TIME_W-1:0] lock_trim;
+  wire lock_timed;
 
   wire [P-1:0] share_absent;
   wire [P*KVR_ISENSE_W-1:0] share_phase_avg;
@@ -481,6 +485,9 @@ module kvr_top #(
       .rx_own_o          (link_rx_own),
       .link_bus_idle_o   (link_bus_idle),
       .link_bus_active_o (link_bus_active),
+      .link_bus_clear_o  (link_bus_clear),
+      .link_rx_sync_o    (link_rx_sync),
+      .link_rx_quiet_o   (link_rx_quiet),
       .link_retry_event_o(link_retry_event),
       .link_flag_event_o (link_flag_event),
       .rin_sync_i        (rin_sync),
@@ -606,6 +613,12 @@ module kvr_top #(
       .dpwm_frame_count_i   (dpwm_frame_count),
       .sync_sync_i          (sync_sync),
       .sync_pull_o          (sync_pull_o),
+      .link_rx_sync_i       (link_rx_sync),
+      .link_rx_quiet_i      (link_rx_quiet),
+      .rx_valid_i           (link_rx_valid),
+      .rx_type_i            (link_rx_type),
+      .rx_timed_i           (link_rx_payload[KVR_PL_SHARE_TIMED]),
+      .rx_own_i             (link_rx_own),
       .lock_period_o        (lock_period),
       .lock_adjust_o        (lock_adjust),
       .lock_adjust_valid_o  (lock_adjust_valid),
@@ -615,7 +628,8 @@ module kvr_top #(
       .lock_load_count_o    (lock_load_count),
       .lock_locked_o        (lock_locked),
       .lock_fallback_o      (lock_fallback),
-      .lock_trim_o          (lock_trim)
+      .lock_trim_o          (lock_trim),
+      .lock_timed_o         (lock_timed)
   );
 
   // PRESENT PHASES
@@ -659,6 +673,8 @@ module kvr_top #(
       .enum_commit_busy_i (enum_commit_busy),
       .enum_active_count_i(enum_active_count),
       .vloop_all_on_i     (vloop_force_on),
+      .lock_timed_i       (lock_timed),
+      .link_bus_clear_i   (link_bus_clear),
       .rx_valid_i         (link_rx_valid),
       .rx_type_i          (link_rx_type),
       .rx_id_i            (link_rx_id),

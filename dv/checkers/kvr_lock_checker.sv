@@ -20,7 +20,10 @@ module kvr_lock_checker #(
     input logic [PHASES_PER_DIE-1:0] lock_slot_valid_o,
     input logic lock_load_o,
     input logic lock_fallback_o,
-    input logic signed [17:0] lock_trim_o
+    input logic signed [17:0] lock_trim_o,
+    input logic lock_timed_o,
+    input logic [9:0] dpwm_frame_count_i,
+    input logic data_dead  // SYNC line counted dead in fallback
 );
   localparam TIME_W = 18;
 
@@ -76,24 +79,45 @@ module kvr_lock_checker #(
       lock_adjust_valid_o && !lock_fallback_o |-> adjust_size <= {2'b00, max_slew_i})
   else $error("adjust %0d beyond the slew limit %0d", lock_adjust_o, max_slew_i);
 
+  // The interval counter steps one count. A heartbeat step needs a dead
+  // line, which also stops the counter, and stays within the slew limit.
   adjust_one_in_fallback :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lock_adjust_valid_o && lock_fallback_o |-> adjust_size == 10'd1)
+      lock_adjust_valid_o && lock_fallback_o && !$past(
+      data_dead, 3
+  ) |-> adjust_size == 10'd1)
   else $error("fallback adjust %0d is not one count", lock_adjust_o);
+
+  heartbeat_step_within_slew :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lock_adjust_valid_o && lock_fallback_o && $past(
+      data_dead, 3
+  ) |-> adjust_size <= {2'b00, max_slew_i})
+  else $error("heartbeat step %0d beyond the slew limit %0d", lock_adjust_o, max_slew_i);
 
   adjust_only_follower :
   assert property (@(posedge clk) disable iff (!rst_n) lock_adjust_valid_o |-> !leader)
   else $error("adjust on the leader");
 
   // HELD TRIM
-  // The trim may change in the cycle fallback starts, and never after.
+  // The trim may change in the cycle fallback starts, and after that only
+  // with a heartbeat step on a dead line, one cycle ahead of the step.
   trim_held_in_fallback :
   assert property (@(posedge clk) disable iff (!rst_n) lock_fallback_o && $past(
       lock_fallback_o
-  ) |-> $stable(
+  ) && !$stable(
       lock_trim_o
-  ))
+  ) |-> $past(
+      data_dead, 2
+  ) ##1 lock_adjust_valid_o)
   else $error("trim moved from %0d to %0d in fallback", $past(lock_trim_o), lock_trim_o);
+
+  // TIMED POINT
+  timed_point_on_leader :
+  assert property (@(posedge clk) disable iff (!rst_n) lock_timed_o |-> $past(
+      leader && dpwm_frame_count_i == 10'd128
+  ))
+  else $error("timed point away from count 128 of a leader");
 
   // ACQUISITION
   // One load for each rise of the acquire input, on a follower only.
@@ -178,5 +202,8 @@ bind kvr_lock kvr_lock_checker #(
     .lock_slot_valid_o  (lock_slot_valid_o),
     .lock_load_o        (lock_load_o),
     .lock_fallback_o    (lock_fallback_o),
-    .lock_trim_o        (lock_trim_o)
+    .lock_trim_o        (lock_trim_o),
+    .lock_timed_o       (lock_timed_o),
+    .dpwm_frame_count_i (dpwm_frame_count_i),
+    .data_dead          (lock_data_dead)
 );

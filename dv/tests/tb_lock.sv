@@ -26,6 +26,7 @@ module tb_lock;
     PERIOD_WRITES,
     COMMIT,
     ACQUIRE,
+    HEARTBEAT,
     UNKNOWN
   } scenario_e;
 
@@ -48,6 +49,7 @@ module tb_lock;
       "period_writes": scenario = PERIOD_WRITES;
       "commit": scenario = COMMIT;
       "acquire": scenario = ACQUIRE;
+      "heartbeat": scenario = HEARTBEAT;
       default: scenario = UNKNOWN;
     endcase
     if (!$value$plusargs("ppm=%d", ppm)) ppm = 200;
@@ -112,7 +114,12 @@ module tb_lock;
   wire lock_locked;
   wire lock_fallback;
   wire signed [TIME_W-1:0] lock_trim;
+  wire lock_timed;
   wire [2*PHASES_PER_DIE-1:0] pwm;
+  logic data_stamp;
+  logic data_quiet;
+  logic rx_valid;
+  logic rx_timed;
 
   int errors;
   int checks;
@@ -148,6 +155,12 @@ module tb_lock;
       .dpwm_frame_count_i   (frame_count),
       .sync_sync_i          (sync_sync),
       .sync_pull_o          (sync_pull),
+      .link_rx_sync_i       (data_stamp),
+      .link_rx_quiet_i      (data_quiet),
+      .rx_valid_i           (rx_valid),
+      .rx_type_i            (4'd12),
+      .rx_timed_i           (rx_timed),
+      .rx_own_i             (1'b0),
       .lock_period_o        (lock_period),
       .lock_adjust_o        (lock_adjust),
       .lock_adjust_valid_o  (lock_adjust_valid),
@@ -157,7 +170,8 @@ module tb_lock;
       .lock_load_count_o    (lock_load_count),
       .lock_locked_o        (lock_locked),
       .lock_fallback_o      (lock_fallback),
-      .lock_trim_o          (lock_trim)
+      .lock_trim_o          (lock_trim),
+      .lock_timed_o         (lock_timed)
   );
 
   // The real timebase reads the period and the adjustments as it will on the die.
@@ -223,7 +237,14 @@ module tb_lock;
       .lock_trim        (lock_trim),
       .lock_period      (lock_period),
       .lock_fallback    (lock_fallback),
-      .lock_locked      (lock_locked)
+      .lock_locked      (lock_locked),
+      .data_sync        (data_stamp),
+      .data_quiet       (data_quiet),
+      .rx_valid         (rx_valid),
+      .rx_type          (4'd12),
+      .rx_timed         (rx_timed),
+      .rx_own           (1'b0),
+      .lock_timed       (lock_timed)
   );
 
   // STAND-IN LEADER
@@ -281,7 +302,103 @@ module tb_lock;
   always @(lead_pull) lead_pull_line <= #(2 * HALF * LINE_DELAY) lead_pull;
   always @(sync_pull) dut_pull_line <= #(2 * HALF * LINE_DELAY) sync_pull;
 
-  assign sync_line = !(lead_pull_line || dut_pull_line || |die_pull_line);
+  bit sync_stuck_low;
+  bit sync_stuck_high;
+
+  assign sync_line = sync_stuck_high || !(sync_stuck_low || lead_pull_line || dut_pull_line ||
+      |die_pull_line);
+
+  // STAND-IN HEARTBEATS
+  // The leader's SHARE request rises in the cycle after count TIMED_COUNT
+  // and its start bit pull one cycle later, as on the die. Every fourth
+  // heartbeat starts right after another frame, as a delayed one does, and
+  // every fifth goes out without the timed bit.
+  localparam int TIMED_COUNT = 128;
+  localparam int BEAT_CYCLES = 32768;
+  localparam int BIT_CYCLES = 24;
+  localparam int FRAME_BITS = 48;
+
+  bit beat_on;
+  int beat_timer;
+  bit beat_due;
+  int beats_sent;
+  longint lead_edges;
+  longint beat_pull_edge;
+  longint beat_tail_edge;
+  bit beat_timed[$];
+  logic lead_data_pull;
+  logic data_pull_line;
+  wire data_line;
+  wire data_sync;
+
+  always @(posedge lead_clk) begin
+    lead_edges <= lead_edges + 1;
+    if (!beat_on) begin
+      beat_timer <= 0;
+      beat_due <= 1'b0;
+      beat_pull_edge <= -100;
+      beat_tail_edge <= -100;
+      lead_data_pull <= 1'b0;
+    end else begin
+      beat_timer <= (beat_timer + 1 >= BEAT_CYCLES) ? 0 : beat_timer + 1;
+      if (beat_timer + 1 >= BEAT_CYCLES) beat_due <= 1'b1;
+      if (beat_due && lead_count == TIMED_COUNT) begin
+        beat_due <= 1'b0;
+        beats_sent <= beats_sent + 1;
+        if (beats_sent % 4 == 3) begin
+          beat_tail_edge <= lead_edges + 2;
+          beat_pull_edge <= lead_edges + 2 + 4 * BIT_CYCLES;
+        end else begin
+          beat_pull_edge <= lead_edges + 2;
+        end
+        beat_timed.push_back(beats_sent % 5 != 4);
+      end
+      lead_data_pull <= (lead_edges >= beat_pull_edge &&
+                         lead_edges < beat_pull_edge + BIT_CYCLES / 2) ||
+          (lead_edges >= beat_tail_edge && lead_edges < beat_tail_edge + BIT_CYCLES);
+    end
+  end
+
+  initial data_pull_line = 1'b0;
+  always @(lead_data_pull) data_pull_line <= #(2 * HALF * LINE_DELAY) lead_data_pull;
+  assign data_line = !data_pull_line;
+
+  kvr_sync u_data_sync (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .sync_d_i(data_line),
+      .sync_q_o(data_sync)
+  );
+
+  // STAND-IN RECEIVER
+  // A start fall after two bit times of recessive line is stamped one cycle
+  // later with the six-bit-time quiet flag, and the frame is delivered a
+  // frame length after its start.
+  int data_high;
+  logic data_before;
+  longint deliver_edge;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_high <= 0;
+      data_before <= 1'b1;
+      data_stamp <= 1'b0;
+      data_quiet <= 1'b0;
+      rx_valid <= 1'b0;
+      rx_timed <= 1'b0;
+      deliver_edge <= -1;
+    end else begin
+      data_before <= data_sync;
+      if (!data_sync) data_high <= 0;
+      else if (data_high < 7 * BIT_CYCLES) data_high <= data_high + 1;
+      data_stamp <= data_before && !data_sync && data_high >= 2 * BIT_CYCLES;
+      data_quiet <= data_high >= 6 * BIT_CYCLES;
+      if (data_stamp) deliver_edge <= edge_count + FRAME_BITS * BIT_CYCLES;
+      rx_valid <= edge_count == deliver_edge;
+      if (edge_count == deliver_edge)
+        rx_timed <= beat_timed.size() > 0 ? beat_timed.pop_front() : 1'b0;
+    end
+  end
 
   // OTHER DIES
   // Further followers with their own clocks for the merged fallback pulse.
@@ -353,6 +470,12 @@ module tb_lock;
           .dpwm_frame_count_i   (die_frame_count),
           .sync_sync_i          (die_sync_sync),
           .sync_pull_o          (die_pull[die]),
+          .link_rx_sync_i       (1'b0),
+          .link_rx_quiet_i      (1'b0),
+          .rx_valid_i           (1'b0),
+          .rx_type_i            (4'd0),
+          .rx_timed_i           (1'b0),
+          .rx_own_i             (1'b0),
           .lock_period_o        (die_period),
           .lock_adjust_o        (die_adjust),
           .lock_adjust_valid_o  (die_adjust_valid),
@@ -362,7 +485,8 @@ module tb_lock;
           .lock_load_count_o    (die_load_count),
           .lock_locked_o        (die_locked),
           .lock_fallback_o      (die_fallback),
-          .lock_trim_o          (die_trim)
+          .lock_trim_o          (die_trim),
+          .lock_timed_o         ()
       );
 
       kvr_dpwm #(
@@ -427,7 +551,14 @@ module tb_lock;
           .lock_trim        (die_trim),
           .lock_period      (die_period),
           .lock_fallback    (die_fallback),
-          .lock_locked      (die_locked)
+          .lock_locked      (die_locked),
+          .data_sync        (1'b0),
+          .data_quiet       (1'b0),
+          .rx_valid         (1'b0),
+          .rx_type          (4'd0),
+          .rx_timed         (1'b0),
+          .rx_own           (1'b0),
+          .lock_timed       (1'b0)
       );
     end
   endgenerate
@@ -969,6 +1100,61 @@ module tb_lock;
     if (m0.fallback_steps < 5) fail("interval counter made too few steps");
   endtask
 
+  // SYNC dead early in the run, with the leader's heartbeats on DATA.
+  task automatic heartbeat();
+    string stuck;
+    real limit;
+    int steps_before;
+    int ignored_before;
+    if (!$value$plusargs("stuck=%s", stuck)) stuck = "low";
+    limit = real'(period) / 256.0 * 0.05;
+    beat_on = 1'b1;
+    start_follower(-3);
+    wait_lead_periods(27);
+    checks++;
+    if (!lock_locked) fail("not locked before the loss");
+    if (stuck == "low") sync_stuck_low = 1'b1;
+    else sync_stuck_high = 1'b1;
+    wait_frames(2 * loss_count_setting + 4);
+    checks++;
+    if (!lock_fallback || lock_locked) fail("no fallback with the SYNC line stuck");
+    if (!dut.u_data.data_dead_o) fail("line not counted dead");
+    $display("SYNC stuck %s: held trim %0d over %0d periods, rate %.1f", stuck, lock_trim,
+             1 << m0.hold_log2, real'(period) * real'(ppm) * 1.0e-6);
+
+    worst_frame = 0;
+    worst_turn_on = 0;
+    periods_measured = 0;
+    measure = 1'b1;
+    wait_lead_periods(CHECK_PERIODS);
+    measure = 1'b0;
+    $display(
+        "PPM %0d: worst frame start %.2f counts, last slot turn-on %.2f counts over %0d periods",
+        ppm, worst_frame, worst_turn_on, periods_measured);
+    $display("%0d heartbeats, %0d steps, %0d delayed or untimed, largest step error %0d",
+             beats_sent, m0.data_steps, m0.data_rejected, m0.data_worst);
+    $display("trim %0d, rate %.1f", lock_trim, real'(period) * real'(ppm) * 1.0e-6);
+    checks++;
+    if (worst_frame > limit || worst_turn_on > limit) fail("phase error beyond 5% of the period");
+    if (periods_measured < CHECK_PERIODS - 5) fail("too few periods measured");
+    if (m0.data_steps < 15) fail("too few heartbeat steps");
+    if (m0.data_rejected < 10) fail("too few delayed and untimed heartbeats");
+
+    // the line works again: the counter takes over and the heartbeats stop steering
+    sync_stuck_low  = 1'b0;
+    sync_stuck_high = 1'b0;
+    wait_frames(4);
+    checks++;
+    if (dut.u_data.data_dead_o) fail("line still counted dead with SYNC back");
+    steps_before = m0.data_steps;
+    ignored_before = m0.data_ignored;
+    wait_lead_periods(200);
+    checks++;
+    if (m0.data_steps != steps_before) fail("heartbeat step with the line working");
+    if (m0.data_ignored == ignored_before) fail("no heartbeat heard with the line working");
+    if (!lock_fallback) fail("left fallback without a switch");
+  endtask
+
   task automatic period_writes();
     logic [TIME_W-1:0] order[3] = '{PERIOD_DEFAULT, PERIOD_MIN, PERIOD_MAX};
     configure(PERIOD_DEFAULT, 4, spread_slots(4, 0), '1);
@@ -1197,6 +1383,9 @@ module tb_lock;
     edge_count = 0;
     lead_run = 1'b0;
     lead_on = 1'b0;
+    beat_on = 1'b0;
+    sync_stuck_low = 1'b0;
+    sync_stuck_high = 1'b0;
     if (scenario == LEADER) loss_count = 4'd0;
     measure = 1'b0;
     own_period_check = 1'b0;
@@ -1220,6 +1409,7 @@ module tb_lock;
       PERIOD_WRITES: period_writes();
       COMMIT: commits();
       ACQUIRE: acquisition();
+      HEARTBEAT: heartbeat();
       default:
       if (scenario_name == "") fail("no +scenario=NAME plusarg");
       else fail($sformatf("no scenario named %s", scenario_name));

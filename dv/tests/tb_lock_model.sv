@@ -23,11 +23,23 @@ module tb_lock_model (
     input logic signed [17:0] lock_trim,
     input logic [17:0] lock_period,
     input logic lock_fallback,
-    input logic lock_locked
+    input logic lock_locked,
+    input logic data_sync,
+    input logic data_quiet,
+    input logic rx_valid,
+    input logic [3:0] rx_type,
+    input logic rx_timed,
+    input logic rx_own,
+    input logic lock_timed
 );
   localparam int TRIM_MAX = 2047;
   localparam longint STAMP_MOD = 64'd1 << 26;
   localparam longint HOLD_MOD = 64'd1 << 19;  // cycle stamps of the held estimate
+  localparam int TIMED_COUNT = 128;
+  localparam int TIMED_LATENCY = 6;
+  localparam int SHARE_TYPE = 12;
+  localparam int SPAN_MAX = 1023;
+  localparam int DATA_TRIM_MAX = 511;
 
   typedef struct {
     longint cycle;
@@ -102,6 +114,28 @@ module tb_lock_model (
   bit fb_decision;
   longint fb_decide_at;
   int fb_value;
+
+  // HEARTBEAT STEERING
+  bit timed_expected;
+  bit dead;
+  bit fall_seen;
+  int quiet_frames;
+  bit counted_before;
+  int stamp;
+  bit stamp_quiet;
+  longint take_at;
+  int take_error;
+  int span;
+  bit span_ok;
+  int data_trim;
+  int data_trim_shown;
+  longint data_trim_at;
+  int data_trim_pending;
+  bit data_trim_change;
+  int data_steps;  // heartbeat steps sent
+  int data_ignored;  // timed heartbeats heard in fallback with the line working
+  int data_rejected;  // delayed or untimed SHARE frames on a dead line
+  int data_worst;  // largest |e| of the heartbeat steps
 
   event_t adjust_queue[$];
 
@@ -207,6 +241,10 @@ module tb_lock_model (
     trim_steps = 0;
     max_error = 0;
     check_enable = 0;
+    data_steps = 0;
+    data_ignored = 0;
+    data_rejected = 0;
+    data_worst = 0;
   end
 
   task automatic accept(input longint y, input int e);
@@ -259,6 +297,19 @@ module tb_lock_model (
       fb_done = 0;
       fb_decision = 0;
       adjust_queue.delete();
+      timed_expected = 0;
+      dead = 0;
+      fall_seen = 0;
+      quiet_frames = 0;
+      counted_before = 0;
+      stamp = 0;
+      stamp_quiet = 0;
+      take_at = -1;
+      span = SPAN_MAX;
+      span_ok = 0;
+      data_trim = 0;
+      data_trim_shown = 0;
+      data_trim_change = 0;
     end else begin
       bit follower;
       bit fall;
@@ -288,19 +339,29 @@ module tb_lock_model (
 
       // outputs of this cycle
       if (check_enable && period_model == period_target && cycle > period_at + 2 &&
-          lock_period !== 18'(period_model + trim_shown))
-        fail($sformatf("period out %h, expected %h", lock_period, 18'(period_model + trim_shown)));
+          lock_period !== 18'(period_model + trim_shown + data_trim_shown))
+        fail($sformatf(
+             "period out %h, expected %h",
+             lock_period,
+             18'(period_model + trim_shown + data_trim_shown)
+             ));
       if (trim_change && cycle >= trim_at) begin
         trim_shown  = trim_pending;
         trim_change = 0;
+      end
+      if (data_trim_change && cycle >= data_trim_at) begin
+        data_trim_shown  = data_trim_pending;
+        data_trim_change = 0;
       end
       if (fallback_visible_at >= 0 && cycle >= fallback_visible_at) begin
         fallback_shown = fallback;
         fallback_visible_at = -1;
       end
       if (check_enable) begin
-        if (lock_trim !== 18'(trim_shown))
-          fail($sformatf("trim %0d, expected %0d", lock_trim, trim_shown));
+        if (lock_trim !== 18'(trim_shown + data_trim_shown))
+          fail($sformatf("trim %0d, expected %0d", lock_trim, trim_shown + data_trim_shown));
+        if (lock_timed !== timed_expected)
+          fail($sformatf("timed point %b, expected %b", lock_timed, timed_expected));
         if (lock_fallback !== fallback_shown)
           fail($sformatf("fallback %b, expected %b", lock_fallback, fallback_shown));
         if (adjust_queue.size() > 0 && adjust_queue[0].cycle == cycle) begin
@@ -326,7 +387,7 @@ module tb_lock_model (
       // fallback decision due in this cycle
       if (fb_decision && cycle == fb_decide_at) begin
         fb_decision = 0;
-        if (!frame_start && fallback && follower) begin
+        if (!frame_start && fallback && follower && !dead) begin
           if (fb_value > int'(fallback_bin)) begin
             adjust_queue.push_back('{cycle + 3, -1});
             fallback_steps++;
@@ -335,6 +396,80 @@ module tb_lock_model (
             fallback_steps++;
           end
         end
+      end
+
+      // heartbeat steering, registered state of this cycle first
+      begin
+        bit run;
+        bit heard;
+        run = follower && fallback_shown;
+        heard = rx_valid && rx_type == 4'(SHARE_TYPE) && rx_timed && !rx_own && stamp_quiet;
+        if (heard && run && !dead) data_ignored++;
+        if (rx_valid && rx_type == 4'(SHARE_TYPE) && !heard && run && dead) data_rejected++;
+        if (heard && run && dead) begin
+          take_at = cycle + 1;
+          take_error = stamp - (TIMED_COUNT + TIMED_LATENCY + int'(line_delay));
+        end
+        if (data_sync) begin
+          stamp = count;
+          stamp_quiet = data_quiet;
+        end
+
+        if (!run || !dead) begin
+          span = SPAN_MAX;
+          span_ok = 0;
+          if (!run && (data_trim != 0 || data_trim_change)) begin
+            data_trim = 0;
+            data_trim_pending = 0;
+            data_trim_at = cycle + 1;
+            data_trim_change = 1;
+          end
+        end else if (take_at == cycle) begin
+          int step;
+          int delta;
+          bit whole;
+          step = clamp(take_error, -int'(max_slew), int'(max_slew));
+          whole = step == take_error;
+          adjust_queue.push_back('{cycle + 2, step});
+          data_steps++;
+          if ((take_error < 0 ? -take_error : take_error) > data_worst)
+            data_worst = take_error < 0 ? -take_error : take_error;
+          if (span_ok && span >= 16 && span < SPAN_MAX) begin
+            int j;
+            j = 4;
+            while ((2 << j) <= span) j++;
+            delta = j <= 6 ? take_error * (1 << (6 - j)) : take_error >>> (j - 6);
+            data_trim = clamp(data_trim + delta, -DATA_TRIM_MAX, DATA_TRIM_MAX);
+            data_trim_pending = data_trim;
+            data_trim_at = cycle + 1;
+            data_trim_change = 1;
+          end
+          if (verbose)
+            $display("%0t %m heartbeat error %0d span %0d trim %0d", $time, take_error, span,
+                     data_trim);
+          span = 0;
+          span_ok = whole;
+        end else if (frame_start && span != SPAN_MAX) begin
+          span++;
+        end
+
+        // dead line: frames of fallback without a counted fall
+        if (!run) begin
+          fall_seen = 0;
+          quiet_frames = 0;
+          dead = 0;
+        end else if (counted_before) begin
+          fall_seen = 1;
+          quiet_frames = 0;
+          dead = 0;
+        end else if (frame_start) begin
+          if (!fall_seen) begin
+            if (quiet_frames != 15) quiet_frames++;
+            if (loss_count != 0 && quiet_frames >= loss_count) dead = 1;
+          end
+          fall_seen = 0;
+        end
+        timed_expected = leader && sync_en && count == TIMED_COUNT;
       end
 
       // edges
@@ -440,6 +575,7 @@ module tb_lock_model (
       end else if (since < 1023) begin
         since++;
       end
+      counted_before = counted;
       line_prev = sync_sync;
       cycle++;
     end

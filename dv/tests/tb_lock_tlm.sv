@@ -179,6 +179,12 @@ module tb_lock_tlm #(
       .dpwm_frame_count_i(10'(frame_count)),
       .sync_sync_i(sync_sync),
       .sync_pull_o(sync_pull),
+      .link_rx_sync_i(1'b0),
+      .link_rx_quiet_i(1'b0),
+      .rx_valid_i(1'b0),
+      .rx_type_i(4'd0),
+      .rx_timed_i(1'b0),
+      .rx_own_i(1'b0),
       .lock_period_o(lock_period),
       .lock_adjust_o(lock_adjust),
       .lock_adjust_valid_o(lock_adjust_valid),
@@ -188,7 +194,8 @@ module tb_lock_tlm #(
       .lock_load_count_o(),
       .lock_locked_o(lock_locked),
       .lock_fallback_o(lock_fallback),
-      .lock_trim_o(lock_trim)
+      .lock_trim_o(lock_trim),
+      .lock_timed_o()
   );
 
   // RESULTS

@@ -79,6 +79,8 @@ module tb_share;
       .enum_commit_busy_i (1'b0),
       .enum_active_count_i(6'd0),
       .vloop_all_on_i     (1'b0),
+      .lock_timed_i       (1'b1),
+      .link_bus_clear_i   (1'b1),
       .rx_valid_i         (rx_valid),
       .rx_type_i          (rx_type),
       .rx_id_i            (rx_id),
@@ -393,11 +395,13 @@ module tb_share;
       // frame cadence and fields
       if (tx_req && !req_seen) begin
         longint spacing;
-        spacing = edge_count - (req_first ? run_edge : req_rise_edge);
+        // The die leads, and its timed point and a clear bus are held high, so
+        // each request comes one cycle after its interval ends, timed.
+        spacing = edge_count - (req_first ? run_edge + 1 : req_rise_edge);
         checks++;
         if (spacing != longint'(share_interval) * 256)
           fail($sformatf("SHARE request after %0d cycles", spacing));
-        if (tx_type !== FT_SHARE || tx_id !== {index, epoch} || tx_payload[5:0] !== '0)
+        if (tx_type !== FT_SHARE || tx_id !== {index, epoch} || tx_payload[5:0] !== 6'b100000)
           fail("SHARE type or id wrong");
         if (tx_payload[8:6] !== 3'($countones(live_before)))
           fail($sformatf("SHARE live count %0d, live mask %b", tx_payload[8:6], live_before));

@@ -64,6 +64,8 @@ module tb_share_shed;
       .enum_commit_busy_i (busy),
       .enum_active_count_i(active_count),
       .vloop_all_on_i     (all_on),
+      .lock_timed_i       (1'b1),
+      .link_bus_clear_i   (1'b1),
       .rx_valid_i         (rx_valid),
       .rx_type_i          (rx_type),
       .rx_id_i            (rx_id),
