@@ -422,17 +422,14 @@ module kvr_share #(
 
   // TIMED START
   // The leader holds its heartbeat for its next timed point, where a clear
-  // bus lets the frame start at a known count. After KVR_TIMED_TRIES busy
-  // points, or once the die no longer leads, it goes out untimed at once.
-  localparam TRIES_W = 4;
-  localparam [TRIES_W-1:0] TRIES_LAST = KVR_TIMED_TRIES - 1;
-
+  // bus lets the frame start at a known count. The heartbeats of all dies
+  // leave at about the same time in every interval, so the wait can span
+  // many frames. When the next interval ends first, or once the die no
+  // longer leads, the frame goes out untimed at once.
   reg share_wait_q;
-  reg [TRIES_W-1:0] share_tries_q;
 
   wire share_timed_now = share_wait_q && lock_timed_i && link_bus_clear_i;
-  wire share_give_up = share_wait_q && (!enum_leader_i ||
-      (lock_timed_i && share_tries_q == TRIES_LAST));
+  wire share_give_up = share_wait_q && (!enum_leader_i || share_timer_fire);
   wire share_plain = share_timer_fire && !share_tx_req_q && !share_wait_q && !enum_leader_i;
   wire share_send = !share_tx_req_q && (share_timed_now || share_give_up || share_plain);
   wire share_send_timed = share_timed_now;
@@ -448,7 +445,6 @@ module kvr_share #(
       share_heartbeat_q <= 1'b0;
       share_live_count_q <= {COUNT_W{1'b0}};
       share_wait_q <= 1'b0;
-      share_tries_q <= {TRIES_W{1'b0}};
     end else begin
       share_heartbeat_q  <= share_tx_done;
       share_live_count_q <= share_live_count;
@@ -477,13 +473,9 @@ module kvr_share #(
       end
 
       if (share_send || !enum_run_i) begin
-        share_wait_q  <= 1'b0;
-        share_tries_q <= {TRIES_W{1'b0}};
-      end else if (share_timer_fire && !share_tx_req_q && !share_wait_q) begin
-        share_wait_q  <= 1'b1;
-        share_tries_q <= {TRIES_W{1'b0}};
-      end else if (share_wait_q && lock_timed_i) begin
-        share_tries_q <= share_tries_q + 1'b1;
+        share_wait_q <= 1'b0;
+      end else if (share_timer_fire && !share_tx_req_q) begin
+        share_wait_q <= 1'b1;
       end
     end
   end

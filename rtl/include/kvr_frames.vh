@@ -108,7 +108,6 @@ localparam KVR_PL_SHARE_TIMED = 5;
 
 // TIMED SHARE
 localparam KVR_TIMED_COUNT = 128;  // leader frame count of a timed request
-localparam KVR_TIMED_TRIES = 8;  // frames a heartbeat waits for a clear bus
 localparam KVR_TIMED_LATENCY = 6;  // timed count to the receiver's start stamp, less the line delay
 
 // COMMIT LEAD, in frames at the shortest period of 283.33 cycles
