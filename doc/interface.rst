@@ -134,7 +134,8 @@ type   frame         id                           payload                       
                                                                                               stack
 11     CLAIM         ``nonce[7:0]``               [23:0] ``nonce[31:8]``                      a contender at start-up
 12     SHARE         own index, epoch in force    [23:12] die current sum, [11:9] active      every running die, once a
-                                                  local phase count                           SHARE_INTERVAL
+                                                  local phase count, [8:6] live count, [5]    SHARE_INTERVAL, the leader
+                                                  timed start                                 at its timed point
 13     TABLE         owner index, epoch in force  [23:19] global phase, [18:1] charge time    the leader's sequencer, one
                                                   or the absent code, [0] last entry          frame an entry, in global
                                                                                               order
@@ -241,7 +242,7 @@ SHED              11:0     DROP          0       drop threshold, die current sum
 SHED              27:16    ADD           0       add threshold, die current sum LSB
 SHED_DWELL        15:0     DWELL         256     frames between shed decisions
 BUS               7:0      BIT_CYCLES    24      bus bit time
-BUS               15:8     LINE_DELAY    4       SYNC line delay, cycles (10 ns)
+BUS               15:8     LINE_DELAY    4       SYNC and DATA line delay, cycles (10 ns)
 BUS               31:16    SHARE_INT.    128     share interval in 256 cycles (32,768)
 LOCK              3:0      LOG2_M        4       M = 16 reference periods
 LOCK              7:4      LOSS_COUNT    2       K, missed SYNC edges for loss

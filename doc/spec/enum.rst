@@ -215,6 +215,14 @@ index. A count of 4 takes at least three whole intervals without a
 heartbeat and stands for three missed heartbeats. With ``share_interval_i``
 at 0 no timer ticks and every run-time rule that counts time stays off.
 
+The heartbeat is the SHARE frame of the current share unit. The leader
+holds its own for the next timed point of its frame at which the bus is
+clear, and starts it there with payload bit 5 set, so the followers can take
+frame timing from it while the SYNC line is dead (lock specification, "Timed
+heartbeats"). The wait ends at the latest when the next interval ends, so
+two leader heartbeats are never more than two intervals apart and a count
+of 4 still means three missed heartbeats.
+
 A die whose member map holds another die tri-states when it has heard no
 frame of another die for two ``SHARE_INTERVAL``. Its own frames do not
 count. The leader can drop a die only after three whole intervals without

@@ -160,6 +160,31 @@ A frame in which the line stays high for 2 bit times has lost its sender,
 for example to a reset. Every die abandons it at once, with no flag, and
 counts it as discarded.
 
+Start stamp
+~~~~~~~~~~~
+
+The lock unit times the leader's timed SHARE by its start bit (lock
+specification, "Timed heartbeats"). For this the receiver keeps a second
+count of recessive cycles, which restarts only at a low line and stops at 7
+bit times, and reports two things with every hard synchronization on a start
+fall:
+
+* ``link_rx_sync_o`` is high for one cycle in the cycle after the receiver
+  saw the fall, that is 3 to 4 cycles after the fall reached the pin, plus
+  the line delay. It comes for every fall that the receiver synchronizes on,
+  including a glitch that it drops later, so the last stamp before a
+  delivery always belongs to the delivered frame.
+* ``link_rx_quiet_o``, valid in the same cycle, is high when the line had
+  been recessive for at least 6 bit times before the fall.
+
+A frame that waited for the bus starts at most 4 bit times after the error
+window of the frame before it began, plus the line delay and a few cycles,
+so it never carries the quiet flag. ``link_bus_clear_o`` is high while the
+line has been recessive for at least 7 bit times. The leader uses it to
+decide that its SHARE will start in the cycle after its request, because the
+bus is idle and no own frame is pending on it. The 1 bit time between the two
+thresholds covers the line delay and the request latency.
+
 Idle
 ----
 
@@ -197,6 +222,11 @@ port                      meaning
                           will be sent again
 ``link_flag_event_o``     pulse when a frame is discarded (flag counted
                           or frame abandoned)
+``link_bus_clear_o``      the line has been high for 7 bit times
+``link_rx_sync_o``        pulse one cycle after a start fall the
+                          receiver synchronized on
+``link_rx_quiet_o``       with ``link_rx_sync_o``, the line had been
+                          high for 6 bit times before the fall
 ========================  ============================================
 
 Ring
@@ -237,7 +267,8 @@ type  name          payload
 9     GRANT         join grant, defined with the stack
 10    JOIN          nonce, as CLAIM
 11    CLAIM         nonce[31:8]
-12    SHARE         [23:12] die current sum, [11:9] active count
+12    SHARE         [23:12] die current sum, [11:9] active count,
+                    [8:6] live count, [5] timed start
 13    TABLE         charge-time table transfer, defined with the stack
 14    REPORT        die report, defined with the stack
 ====  ============  ==============================================

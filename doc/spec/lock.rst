@@ -7,12 +7,14 @@ leader pulls SYNC at each of its frame starts. A follower measures where the
 leader's SYNC fall lands against its own frame start, moves the end of the
 frame in progress by that error and trims its period so that it runs at the
 leader's frequency in its own clock. When the leader's SYNC is lost, every
-die pulls SYNC itself and the dies align on the merged pulse.
+die pulls SYNC itself and the dies align on the merged pulse. When the SYNC
+line itself is dead, the followers take their timing from the leader's timed
+heartbeats on DATA instead.
 
 The unit is split into ``kvr_lock`` (modes, SYNC pull, offsets and the
 period in force), ``kvr_lock_follow`` (edges, capture window and phase
-error), ``kvr_lock_comp`` (frequency compensator) and ``kvr_lock_fallback``
-(interval counter).
+error), ``kvr_lock_comp`` (frequency compensator), ``kvr_lock_fallback``
+(interval counter) and ``kvr_lock_data`` (dead line and timed heartbeats).
 
 Times are in cycles of the die's own clock. Periods, offsets and the trim
 are 10.8 counts. Cycle ``Y`` of an event is the cycle in which the unit sees
@@ -36,10 +38,14 @@ output                   off         leader       follower      fallback
 =======================  ==========  ===========  ============  ==========
 ``sync_pull_o``          released    pulse        released      pulse
 ``lock_trim_o``          0           0            trim          held estimate
+                                                                and heartbeat
+                                                                trim
 ``lock_locked_o``        low         high         see below     low
 ``lock_fallback_o``      low         low          low           high
 ``lock_adjust_valid_o``  low         low          phase loop    interval
-                                                                counter
+                                                                counter or
+                                                                heartbeat
+``lock_timed_o``         low         timed point  low           low
 =======================  ==========  ===========  ============  ==========
 
 A follower reports ``lock_locked_o`` high once a compensator window has
@@ -234,10 +240,11 @@ Held estimate
 
 The one-LSB steps leave the trim anywhere in a band several LSB wide around
 the clock rate, and the phase loop makes up the rest in every frame. With
-SYNC dead nothing makes it up, and a trim 10 LSB off moves the frames by
-78 counts over 2,000 periods. The compensator therefore also measures the
-period over the longest span of accepted falls it has, up to 256 periods,
-and the die holds that estimate through fallback.
+SYNC dead only a timed heartbeat makes it up, once an interval, and a trim
+10 LSB off moves the frames by 2.4 counts in the 62 periods between two of
+them. The compensator therefore also measures the period over the longest
+span of accepted falls it has, up to 256 periods, and the die holds that
+estimate through fallback.
 
 A *run* opens at an accepted fall that may open a compensator window, and
 the causes that discard a compensator window end it. Let ``c`` be the
@@ -265,31 +272,10 @@ the trim is kept. The estimate never changes the trim while SYNC runs, so
 the compensator follows the rules above exactly in the follower mode.
 
 Each end of a span is captured to within a cycle, so an estimate over
-``2^j`` periods lies within ``2^(8-j)`` LSB of the rate. Over 128 periods
-that is 2 LSB, or 15.6 counts over 2,000 periods, and with the 3-count
-phase error at the loss the turn-ons stay inside the 26.6 counts of 5% of
-the period. A die meets the fallback limit on a dead SYNC line for 2,000
-periods once it has followed SYNC for 130 periods.
-
-The figures below were measured under the event simulator at the register
-reset values (``M = 16``, ``z = 1``). The first two rows compare the held
-estimate and the compensator's trim with the clock rate at a SYNC loss that
-follows 2,000 periods of SYNC, at 50, -200, 314 and -400 ppm. The last three
-give the worst turn-on against the leader's over 2,000 periods of a SYNC
-line stuck low or open, on 2, 4 and 8 dies, with the loss about 300, 115 or
-27 periods after the followers began to follow SYNC. The lines with the loss
-after about 115 periods hold estimates over 64 periods. They meet the 5%
-limit, but their stack monitors fail, as below.
-
-============================  ====================  =============================================
-measurement                   result                test (make target)
-============================  ====================  =============================================
-held estimate                 -0.4 to -0.2 LSB      ``tb_lock_tlm_*`` (``make test``)
-compensator trim              -5.4 to +5.8 LSB      ``tb_lock_tlm_*`` (``make test``)
-loss after about 300 periods  5.5 to 14.7 counts    ``sweep_sync_*_locked_*`` (``make sweep``)
-loss after about 115 periods  21.4 and 21.7 counts  ``sweep_sync_*_locked110_*`` (``make sweep``)
-loss after about 27 periods   75.4 to 104.0 counts  the other ``sweep_sync_*`` (``make sweep``)
-============================  ====================  =============================================
+``2^j`` periods lies within ``2^(8-j)`` LSB of the rate. Over 16 periods
+that is 16 LSB, which moves the frames by 4 counts in the 62 periods of a
+heartbeat interval, so the held estimate carries a die on a dead SYNC line
+to the first timed heartbeat (below) even when SYNC dies soon after lock.
 
 SYNC loss
 ---------
@@ -299,6 +285,24 @@ every accepted fall. When the count reaches ``K = loss_count_i`` the die
 enters fallback 2 cycles after that frame start, so its first fallback
 pulse comes at the next frame start. The window of the frame that begins
 there already belongs to fallback. ``K = 0`` turns loss detection off.
+
+The loss has two causes that call for different references. Either the
+leader is lost and the line works, or the line itself is dead (stuck low, or
+open so that no pull reaches it) while the leader runs on. A die in fallback
+pulls SYNC at every frame start, so on a working line it sees at least its
+own fall in every frame. It tells the cases apart by that fall:
+
+* At each frame start in fallback, a frame that held no counted fall (at
+  any count, not only in the capture window) adds one to a count of quiet
+  frames. A counted fall clears the count.
+* The line is *dead* from the cycle after the frame start at which the
+  count reaches ``K``. It is alive again 2 cycles after the next counted
+  fall (``Y + 2``), and whenever the die leaves fallback.
+
+On a live line the interval counter steers the die (Fallback, below). On a
+dead line the counter is stopped and the leader's timed heartbeats steer it
+(Timed heartbeats, below). The rule needs no input from enumeration, so it
+holds through an election.
 
 Fallback
 --------
@@ -336,6 +340,150 @@ compensator are idle in fallback.
 Leaving fallback only at a configuration switch keeps every die on the
 merged pulse until the leader's first frame of a new configuration, at
 which all dies start a frame together.
+
+The interval counter runs only while the line is alive. On a dead line no
+fall is accepted, so it would make no step anyway.
+
+Timed heartbeats
+----------------
+
+Every running die sends SHARE once a ``SHARE_INTERVAL``. The leader starts
+its own SHARE at a fixed point of its frame whenever the bus lets it, and
+marks it as timed, so its start bit carries the leader's frame timing to
+every die. The leader side works as follows:
+
+* ``lock_timed_o`` is high in leader mode in the cycle after the frame count
+  was ``KVR_TIMED_COUNT`` (128), the *timed point*.
+* Once its interval has ended, the leader's share unit holds the SHARE for
+  the next timed point. If the DATA line has then been recessive for at
+  least 7 bit times (``link_bus_clear_o``), it raises the request in the
+  next cycle with payload bit 5 (timed) set. The link starts the frame in
+  that cycle and its pull flop pulls DATA from the cycle after, 3 cycles
+  after the cycle with count 128.
+* At a timed point with a busy bus the leader waits for the next frame.
+  When its next interval ends first, or when the die stops leading, the
+  SHARE is requested at once with bit 5 clear.
+
+Every die's share timer starts when the die enters RUN, and the dies enter
+RUN together, so their heartbeats leave at about the same time in every
+interval and follow one another on the bus. At 8 dies the other seven
+frames hold the bus for about 8,600 cycles (16 frames of 531.25 counts),
+and the leader's timed SHARE goes out at the first clear timed point after
+them.
+
+A frame with bit 5 set can still start late, because another die's frame
+can take the bus in the cycles between the request and the start bit, the
+leader's link can serve a higher port first, or the frame can lose
+arbitration or be flagged and sent again. Each of these puts the start bit
+right after another frame, at most 4 bit times plus the line delay after
+the previous error window began. The receiver therefore reports, with each
+start bit it synchronizes on, whether the line had been recessive for at
+least 6 bit times before the fall (link specification, "Start stamp"). A
+SHARE is a *timed heartbeat* when it is delivered from another die with bit
+5 set and its start fall had that quiet flag. Only a leader sets bit 5, and
+the follower takes the timed heartbeat of any sender, because a second
+leader exists only for the short time of an election.
+
+A timed heartbeat can still start early. Another die whose start bit left
+its pin less than the line delay before the leader's does not withdraw, and
+when the leader wins the arbitration the receivers stamp the other die's
+fall. Such a stamp is early by at most the line delay plus 2 cycles.
+
+At every start stamp (``link_rx_sync_i``, one cycle after the receiver saw
+the fall) the unit keeps the frame count ``a`` and the quiet flag. The
+expected count of a timed start bit is
+
+.. math::
+
+   E_D = 128 + 6 + \text{line\_delay\_i}
+
+(1 cycle for the timed point, 1 for the request, 1 for the pull flop, 2 for
+the synchronizer, 1 for the stamp, and the line delay). This is the SYNC rule with the same latency
+correction, so ``BUS.LINE_DELAY`` serves both lines, which are taken to have
+the same delay. For a timed heartbeat delivered in cycle ``R`` on a dead
+line in fallback, the phase error is
+
+.. math::
+
+   e = a - E_D
+
+in counts, positive when the leader is late. It is taken with no wrap, so
+it reads right from ``-E_D`` to the frame length less ``E_D`` (-138 to
++145 counts at the shortest frame and the reset line delay). The die then:
+
+* sends ``clamp(e, -max_slew_i, max_slew_i)`` on ``lock_adjust_o`` in cycle
+  ``R + 3``, to the frame in progress like the phase loop, and
+* steps its heartbeat trim when the previous timed heartbeat of this dead
+  spell was ``s`` frames earlier (16 <= ``s`` < 1023) and its step was not
+  clamped. With ``2^j <= s < 2^(j+1)`` the heartbeat trim moves by
+  ``e x 2^(6-j)`` LSB (an arithmetic shift right by ``j - 6`` for ``j`` above
+  6), clamped to +-511 LSB. It changes in cycle ``R + 2``.
+
+After a whole step, the next error is the drift over ``s`` frames, which
+shows a rate error of ``256 e / s`` LSB. The trim step is a quarter to a
+half of that, so the trim converges over a few heartbeats and the 1-count
+error of each stamp moves it by at most 4 LSB. ``lock_trim_o`` is the held
+trim plus the heartbeat trim. The heartbeat trim is kept while the line
+comes back alive and is cleared in the cycle after the die leaves fallback.
+The frame count ``s`` restarts at every step and is lost when the line comes
+back alive, so the first heartbeat after that only steps the phase.
+
+At the default ``SHARE_INTERVAL`` of 32,768 cycles a timed heartbeat comes
+about every 62 periods of 531.25 counts, and a held trim 16 LSB off the
+rate moves the frames by 4 counts between two of them. The leader does not
+send more heartbeats while SYNC is dead.
+
+Turn-ons in fallback
+--------------------
+
+In fallback every turn-on of a switching phase must lie within 5% of the
+period of its own slot time, which is the leader's frame start plus ``slot x
+floor(T / N)`` in the leader's clock, over any 2,000 periods. No phase turns
+on twice in one of its own frames.
+
+Where 5% of the period is more than half a slot (N of 10 or more), a turn-on
+within that limit can lie nearer a neighbouring slot than its own. A monitor
+that bins each turn-on to the nearest slot can then count two turn-ons in
+one slot and none in the next with no fault. In fallback a turn-on must
+therefore be binned to its own slot in the nearest leader frame. With that
+binning every slot of every leader frame holds exactly one turn-on, that of
+the phase that owns the slot, and a double or an empty slot is a fault.
+
+Fallback results
+----------------
+
+The figures below were measured under the event simulator at the register
+reset values (``M = 16``, ``z = 1``, ``SHARE_INTERVAL`` 128). The first two
+rows compare the held estimate and the compensator's trim with the clock
+rate at a SYNC loss that follows 2,000 periods of SYNC, at 50, -200, 314
+and -400 ppm. The others give the worst turn-on against the leader's slot
+time over 2,000 periods of a SYNC line stuck low or open, with the timed
+heartbeats steering the followers. The unit lines lose SYNC 27 periods
+after the follower starts. The stack lines run 2, 4 and 8 dies and lose SYNC
+about 27, 115 or 300 periods after the followers began to follow it.
+
+=================================  ===================  ===============================================
+measurement                        result               test (make target)
+=================================  ===================  ===============================================
+held estimate                      -0.4 to -0.2 LSB     ``tb_lock_tlm_*`` (``make test``)
+compensator trim                   -5.4 to +5.8 LSB     ``tb_lock_tlm_*`` (``make test``)
+unit, 200 and 400 ppm              3.1 to 8.2 counts    ``tb_lock_heartbeat_*`` (``make test``)
+stack, loss after about 27         3.3 to 4.3 counts    ``sweep_sync_stuck_low_d2_p4``, ``_d4_p4``,
+periods                                                 ``sweep_sync_open_d2_p4``, ``_d8_p2``
+                                                        (``make sweep``)
+stack, loss after about 115        3.4 and 3.3 counts   ``sweep_sync_*_locked110_*`` (``make sweep``)
+periods, 16 phases
+stack, loss after about 300        3.1 to 10.2 counts   ``sweep_sync_*_locked_*`` (``make sweep``)
+periods
+stack, 300 periods                 4.3 and 4.4 counts   ``stack_sync_stuck_low``, ``stack_sync_open``
+                                                        (``make test``)
+=================================  ===================  ===============================================
+
+The largest stack figure (10.2 counts, 4 dies, stuck low) was not traced.
+In the unit runs the worst turn-on comes before the first timed heartbeat,
+where a fall made by the line sticking low was accepted with an error of -6
+counts. In every stack line above the one-turn-on and empty-slot monitors
+passed with nearest-slot binning.
 
 Slot offsets and the period in force
 ------------------------------------
@@ -465,6 +613,13 @@ port                           dir   width  meaning
 ``dpwm_frame_count_i``         in    10     count in the frame
 ``sync_sync_i``                in    1      synchronized SYNC line
 ``sync_pull_o``                out   1      pull SYNC low
+``link_rx_sync_i``             in    1      start fall stamp of the receiver
+``link_rx_quiet_i``            in    1      that fall followed 6 quiet bit times
+``rx_valid_i``                 in    1      frame delivered
+``rx_type_i``                  in    4      frame type
+``rx_timed_i``                 in    1      payload bit 5 (timed SHARE)
+``rx_own_i``                   in    1      the frame is the die's own
+``lock_timed_o``               out   1      leader's timed point
 ``lock_period_o``              out   18     period for the next frame, ``P + t``
 ``lock_adjust_o``              out   10     signed counts for the frame in progress
 ``lock_adjust_valid_o``        out   1      adjustment strobe
@@ -495,23 +650,27 @@ Limits of this version
   adjustment moves the frame start out of the window. Only a joiner acquires
   (``enum_acquire_i``), so any other follower more than ``W`` counts out of
   phase at the first frame of the follower mode ends in fallback.
-* With SYNC dead the die has only its held estimate, and nothing on the die
-  aligns it to the leader again until a configuration switch. A SYNC line
-  that dies less than 130 periods after the die began to follow it leaves an
-  estimate over 16 to 64 periods, within 16 to 4 LSB of the rate, and the
-  turn-ons can pass 5% of the period within 2,000 periods. The stack sweep
-  lines without ``locked`` in their names lose SYNC about 27 periods after
-  the followers start and fail for this reason (75.4 to 104.0 counts). We
-  fitted a least-squares line to the accepted falls of those runs, outside
-  the design, and it still left the period up to 9.6 LSB off (75 counts), so
-  a better fit of the same falls would not meet the limit either. Meeting it
-  that early needs a second time reference in fallback, such as the leader's
-  frames on DATA, which this version does not use.
-* At 16 phases a slot is 33.2 counts at 531.25, less than twice the 26.6
-  counts of the 5% limit, so a die in fallback can turn on nearer to the
-  next slot than to its own within the limit. The stack monitors then count
-  two turn-ons in one slot and an empty slot (``sweep_sync_*_locked110_*``,
-  21.4 and 21.7 counts on 4 and 8 dies).
+* With SYNC dead the die is steered only once a ``SHARE_INTERVAL``, and
+  only while the leader's heartbeats reach it. Between two timed heartbeats
+  it runs on its trim, so the 5% limit needs the interval to stay short
+  against the trim error. A held estimate over 16 periods (16 LSB) moves the
+  frames by 20 counts in about 320 periods, so the limit is expected to hold
+  for ``SHARE_INTERVAL`` up to about 512 (2^17 cycles). Only the reset value
+  (128) was run. With ``SHARE_INTERVAL`` at 0 there are no heartbeats, and
+  a die on a dead line runs on its held estimate as before.
+* One ``BUS.LINE_DELAY`` corrects both lines, so a DATA line whose delay
+  differs from the SYNC line's by ``d`` cycles offsets every die on a dead
+  line by ``d`` counts.
+* A timed heartbeat is early by up to the line delay plus 2 cycles when
+  another die started its frame within that time of the leader and lost the
+  arbitration. The die takes it as it comes, and the next heartbeat corrects
+  it.
+* The timed bit is taken from any sender. During an election two dies can
+  lead for a short time, and a follower on a dead line then steers to
+  whichever heartbeat it hears last.
+* When SYNC and the leader are both lost, a die on a dead line has no
+  reference at all until a new leader sends heartbeats, and its drift in
+  that time is bounded only by its held trim.
 * When the leader is reset the followers lose SYNC and enter fallback. The
   die that is elected next pulls SYNC as leader, but the others stay in
   fallback until its first configuration switch, one commit lead later
@@ -538,7 +697,10 @@ unknown scenario name fails the test. The bound checker ``kvr_lock_checker`` ass
 that a pulse starts only at a frame start and only in the leader and
 fallback modes, that every offset is below the period in force, that an
 adjustment stays within ``max_slew_i``, that a fallback adjustment is one
-count, that the trim does not change after the first cycle of fallback, that the count is loaded at most once for each rise of
+count on a live line and within ``max_slew_i`` on a dead one, that the trim
+changes after the first cycle of fallback only on a dead line and one cycle
+ahead of an adjustment, that ``lock_timed_o`` follows count 128 of a leader,
+that the count is loaded at most once for each rise of
 ``enum_acquire_i`` and only on a follower, and that outside a switch frame
 start no phase is enabled without its ``seq_slot_valid_i``.
 
@@ -555,6 +717,15 @@ start no phase is enabled without its ``seq_slot_valid_i``.
 * SYNC loss after ``K`` missed windows 40 periods into the run. The trim in
   fallback must be the model's held estimate over 32 periods and lie within
   16 LSB of the rate.
+* Timed heartbeats (``+scenario=heartbeat``): the SYNC line sticks low or
+  high 27 periods after the follower starts, with a stand-in leader that
+  sends a timed heartbeat on DATA once every 32,768 of its cycles, and a
+  stand-in receiver that stamps it. Every fourth heartbeat starts right after
+  another frame, so it lacks the quiet flag, and every fifth has bit 5
+  clear. The line must be counted dead, the steps and the trim must follow
+  the model every cycle, and every frame start and last-slot turn-on must lie
+  within 5% of the period of the leader's over 2,000 periods. When the line
+  works again it must be counted alive, with no further heartbeat step.
 * Fallback with two and three dies whose pulses merge, converging within 5%
   of the period.
 * Period writes 531.25, 283.33 and 708.33 at 4 phases, where every frame

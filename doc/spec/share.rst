@@ -52,13 +52,22 @@ held unchanged until ``tx_done_i``, and an interval that ends while a
 request is still waiting is skipped. ``share_heartbeat_o`` pulses in the
 cycle after ``tx_done_i``.
 
+A die with ``enum_leader_i`` high does not request at the end of its
+interval but waits for its timed point (``lock_timed_i``, lock
+specification, "Timed heartbeats"). If ``link_bus_clear_i`` is high there it
+raises the request in the next cycle with payload bit 5 set. At each timed
+point with the bus not clear it waits for the next one. When the next
+interval ends during the wait, or in any cycle in which ``enum_leader_i`` is
+low, it raises the request in the next cycle with bit 5 clear, so that
+interval sends no frame of its own.
+
 =========  ========================================
 field      value
 =========  ========================================
 type       ``KVR_FT_SHARE``
 id         ``{enum_index_i, enum_epoch_i}`` at the request
 payload    [23:12] die sum, [11:9] active count, [8:6] live count,
-           [5:0] zero
+           [5] timed start, [4:0] zero
 =========  ========================================
 
 The live count is taken from ``live_mask_i`` two cycles before the request
