@@ -343,7 +343,8 @@ SYNC_LOSSES     rise of LOCK_STATUS.FALLBACK, which the lock unit enters only
 ==============  =============================================================
 
 TRIM is 0 in the off and leader modes of the lock unit and is kept through
-fallback. LEADER reads the leader in force on every member, and ACTIVE_COUNT
+fallback, except that on a dead SYNC line each timed heartbeat of the leader
+can move it (lock specification, "Timed heartbeats"). LEADER reads the leader in force on every member, and ACTIVE_COUNT
 reads A of the configuration in force. Both come from the enumeration unit.
 
 When settings are taken

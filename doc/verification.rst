@@ -507,7 +507,7 @@ ordering target on the RTL, 50 draws   within 1.1 of the best, never worse than 
 load step from 2 of 32 active phases   the woken phases keep regulating through the        not written; ``shed_step`` runs on 2 and 4 dies
                                        full-set activation
 SYNC line failed, DATA healthy         the stack stays complete and runs in fallback       CI: ``stack_sync_stuck_low``, ``stack_sync_open``;
-                                                                                           sweep: ``sweep_sync_*`` (KF)
+                                                                                           sweep: ``sweep_sync_*``
 die rejoins with a stale table         no commit until its checksum matches                CI: ``enum_checksum`` (unit); not written on the
                                                                                            stack
 die with DATA open, SYNC working       the die tri-states before the commit that drops it  CI: ``stack_data_open``, ``enum_p9``; sweep:
@@ -798,9 +798,9 @@ scenario            stimulus and expected result
                     the full checks run
 ==================  ===========================================================
 
-A stuck SYNC line leaves no edge to align on, so the fallback counter of
-every follower gives no adjustment and the follower runs on the trim it
-held. The specification gives the fallback limit as 5% of the period but
+A stuck SYNC line leaves no edge to align on, so every follower counts the
+line dead and takes its timing from the leader's timed heartbeats on DATA
+(lock specification, "Timed heartbeats"). The specification gives the fallback limit as 5% of the period but
 does not say what the turn-on is measured against when no die can see
 another's pulse. We measure it against the leader's own frame start (its
 SYNC pull at its pin), as in normal operation, since the leader keeps its
@@ -941,20 +941,18 @@ Design failures
   describe, and no nonzero gain that we tried held the dies together. The
   per-sample share loop now holds them, and the share specification gives
   its results.
-* Fallback with a dead SYNC line. With the line stuck low or open no die
-  sees an edge, the fallback counter gives no adjustment, and each follower
-  runs on the trim it held. At 400 ppm between two dies the follower's
-  turn-ons passed 5% of the period about 700 periods after the fault and
-  reached 75.4 counts (stuck low) and 75.5 counts (open) after 2,000
-  periods, where the target is 26.56 counts (``sweep_sync_*_d2_p4``, event
-  simulator). With drawn clocks the worst was 84.2 counts at 4x4 (stuck
-  low) and 104.0 counts at 8x2 (open), first beyond the limit about 600
-  and 500 periods after the fault. The turn-ons then fall in the
-  neighbouring slots, which the slot checks count as doubled and empty
-  slots. Over the 300 frames of the CI
-  lines the worst was 17.3 counts. The election rules held: no LEADER_CLAIM
-  or CONFIG, the leader kept, every follower in FALLBACK and every phase
-  switching.
+* Fallback with a dead SYNC line. Before the timed heartbeats, with the
+  line stuck low or open no die saw an edge and each follower ran on the
+  trim it held. At 400 ppm between two dies the turn-ons passed 5% of the
+  period about 700 periods after the fault and reached 75.4 counts (stuck
+  low) and 75.5 counts (open) after 2,000 periods, and with drawn clocks
+  84.2 counts at 4x4 and 104.0 counts at 8x2 (``sweep_sync_*``, event
+  simulator). The followers now count the line dead and steer on the
+  leader's timed SHARE. All ten ``sweep_sync_*`` lines pass in the event
+  simulator with 3.1 to 10.2 counts over 2,000 periods, the 16-phase lines
+  included (the lock specification, "Fallback results", gives each). The
+  election rules held: no LEADER_CLAIM or CONFIG, the leader kept, every
+  follower in FALLBACK and every phase switching.
 
 Sweep
 ~~~~~
