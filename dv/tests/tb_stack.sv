@@ -1611,12 +1611,13 @@ module tb_stack #(
   // SYNC LINE STUCK
   // The line is stuck low, or open so that it reads high and no pull reaches
   // it. The leader keeps its own frames and the followers enter fallback.
-  // With no edge on the line the fallback counter has nothing to align on,
-  // so each follower runs on its held trim. Turn-ons are measured against
-  // the leader's own frame start, as before the fault.
+  // With no edge on the line the followers count it dead and steer on the
+  // leader's timed heartbeats on DATA. Turn-ons are measured against the
+  // leader's own frame start, as before the fault.
   task automatic run_sync_stuck();
     string stuck;
     int leader_before, first_frame, claims, configs, followers, in_fallback;
+    int timed_beats, follower_timed, intervals;
     longint end_frame;
     bit checked_mode;
     stuck = "high";
@@ -1663,6 +1664,24 @@ module tb_stack #(
     claims  = count_frames(first_frame, KVR_FT_LEADER_CLAIM);
     configs = count_frames(first_frame, KVR_FT_CONFIG);
     check(checked_mode, "fallback_polled", "the modes were read 16 frames into the fault");
+
+    // only the leader marks its SHARE as timed
+    timed_beats = 0;
+    follower_timed = 0;
+    for (int i = first_frame; i < data_frames.size(); i++)
+      if (data_frames[i].ftype == KVR_FT_SHARE && data_frames[i].crc_ok && !data_frames[i].flagged &&
+        data_frames[i].payload[KVR_PL_SHARE_TIMED]) begin
+        if (int'(data_frames[i].id[7:5]) == die_index[leader_before]) timed_beats++;
+        else follower_timed++;
+      end
+    intervals = int'(longint'(fault_periods) * FRAME_CYCLES / (share_interval * 256));
+    report("timed_heartbeats", timed_beats);
+    check(timed_beats >= intervals / 2 && follower_timed == 0, "timed_heartbeats", $sformatf(
+          "%0d timed SHARE frames of the leader in about %0d intervals, %0d of other dies",
+          timed_beats,
+          intervals,
+          follower_timed
+          ));
     check(claims == 0 && configs == 0 && leader_die == leader_before, "no_election", $sformatf(
           "%0d LEADER_CLAIM and %0d CONFIG frames, leader die %0d before and %0d after",
           claims,
