@@ -2753,7 +2753,10 @@ module tb_die #(
   endtask
 
   // SHARE frames of a running die, one every SHARE_INTERVAL x 256 cycles
-  // on an idle bus. The first gap after a write may be either length.
+  // on an idle bus. The die leads, so each frame waits for the timed point
+  // of the next frame and starts a fixed time after a SYNC pull: a gap may
+  // differ from the interval by up to a frame. The first gap after a write
+  // may be either length.
   task automatic share_starts(input longint from, input int count, input longint timeout,
                               output longint starts[$]);
     longint limit;
@@ -2767,30 +2770,58 @@ module tb_die #(
     end while (starts.size() < count && cycle < limit);
   endtask
 
+  // cycles from the last SYNC pull rise to a frame start, -1 for none
+  function automatic longint after_sync(input longint at);
+    longint last;
+    last = -1;
+    foreach (sync_rises[i]) if (sync_rises[i] <= at) last = sync_rises[i];
+    return last < 0 ? -1 : at - last;
+  endfunction
+
+  function automatic bit gap_fits(input longint gap, input int interval);
+    return gap >= longint'(interval) * 256 - 720 && gap <= longint'(interval) * 256 + 720;
+  endfunction
+
   task automatic run_share_interval(input int interval);
     longint starts[$];
     longint from;
-    int wrong, reset_interval;
+    longint timed_offset;
+    int wrong, untimed, reset_interval;
     reset_interval = KVR_BUS_RESET[31:16];
     from = cycle;
     share_starts(from, 3, 4 * reset_interval * 256, starts);
     wrong = 0;
-    for (int i = 1; i < starts.size(); i++)
-      if (starts[i] - starts[i-1] != reset_interval * 256) wrong++;
-    check(starts.size() >= 3 && wrong == 0, "share_interval_reset", $sformatf(
-          "%0d SHARE frames, %0d gaps not %0d cycles", starts.size(), wrong, reset_interval * 256));
+    untimed = 0;
+    timed_offset = starts.size() > 0 ? after_sync(starts[0]) : -1;
+    for (int i = 1; i < starts.size(); i++) begin
+      if (!gap_fits(starts[i] - starts[i-1], reset_interval)) wrong++;
+      if (after_sync(starts[i]) != timed_offset) untimed++;
+    end
+    report("share_after_sync_cycles", timed_offset);
+    check(starts.size() >= 3 && wrong == 0 && untimed == 0, "share_interval_reset", $sformatf(
+          "%0d SHARE frames, %0d gaps not within a frame of %0d cycles, %0d off the timed point",
+          starts.size(),
+          wrong,
+          reset_interval * 256,
+          untimed
+          ));
 
     write_reg(KVR_REG_BUS, (KVR_BUS_RESET & 32'h0000_ffff) | (32'(interval) << 16));
     from = cycle;
     share_starts(from, 6, (reset_interval + 6 * interval) * 256, starts);
-    wrong = 0;
-    for (int i = 2; i < starts.size(); i++) if (starts[i] - starts[i-1] != interval * 256) wrong++;
+    wrong   = 0;
+    untimed = 0;
+    for (int i = 2; i < starts.size(); i++) begin
+      if (!gap_fits(starts[i] - starts[i-1], interval)) wrong++;
+      if (after_sync(starts[i]) != timed_offset) untimed++;
+    end
     if (starts.size() > 0) report("share_write_to_first_frame", starts[0] - from);
-    check(starts.size() >= 6 && wrong == 0, "share_interval_written", $sformatf(
-          "%0d SHARE frames, %0d gaps from the second on not %0d cycles",
+    check(starts.size() >= 6 && wrong == 0 && untimed == 0, "share_interval_written", $sformatf(
+          "%0d SHARE frames, %0d gaps from the second on not within a frame of %0d cycles, %0d off the timed point",
           starts.size(),
           wrong,
-          interval * 256
+          interval * 256,
+          untimed
           ));
     write_reg(KVR_REG_BUS, KVR_BUS_RESET);
   endtask
