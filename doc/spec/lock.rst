@@ -476,13 +476,15 @@ periods, 16 phases
 stack, loss after about 300        3.1 to 10.2 counts   ``sweep_sync_*_locked_*`` (``make sweep``)
 periods
 stack, 300 periods                 4.3 and 4.4 counts   ``stack_sync_stuck_low``, ``stack_sync_open``
-                                                        (``make test``)
+                                   (3.2 and 2.9 in      (``make test``)
+                                   Verilator)
 =================================  ===================  ===============================================
 
-The largest stack figure (10.2 counts, 4 dies, stuck low) was not traced.
-In the unit runs the worst turn-on comes before the first timed heartbeat,
-where a fall made by the line sticking low was accepted with an error of -6
-counts. In every stack line above the one-turn-on and empty-slot monitors
+The two ``tb_lock_heartbeat_*`` lines that run in Verilator gave the same
+figures there. The largest stack figure (10.2 counts, 4 dies, stuck low) was
+not traced. In the unit runs with the line stuck low the worst turn-on
+comes before the first timed heartbeat, because the fall that the sticking
+line makes was accepted with an error of -6 counts. In every stack line above the one-turn-on and empty-slot monitors
 passed with nearest-slot binning.
 
 Slot offsets and the period in force
