@@ -481,10 +481,14 @@ stack, 300 periods                 4.3 and 4.4 counts   ``stack_sync_stuck_low``
 =================================  ===================  ===============================================
 
 The two ``tb_lock_heartbeat_*`` lines that run in Verilator gave the same
-figures there. The largest stack figure (10.2 counts, 4 dies, stuck low) was
-not traced. In the unit runs with the line stuck low the worst turn-on
-comes before the first timed heartbeat, because the fall that the sticking
-line makes was accepted with an error of -6 counts. In every stack line above the one-turn-on and empty-slot monitors
+figures there. A line that sticks low makes one last fall, which a follower
+accepts like a SYNC fall when it lands in the capture window, and the phase
+loop moves the frame by up to ``max_slew_i`` (8 counts). The worst turn-ons
+of the stuck-low runs come from that step, before the first timed heartbeat
+takes it back. In ``sweep_sync_stuck_low_locked_d4_p4`` (10.2 counts) all
+three followers read the same +9-count error at the first heartbeat, about
+10 frames after the fault, and 1 count or less at the ones after it
+(traced in the event simulator). In every stack line above the one-turn-on and empty-slot monitors
 passed with nearest-slot binning.
 
 Slot offsets and the period in force
