@@ -19,6 +19,7 @@ module kvr_lock #(
     enum_phases_i,
     enum_cfg_switch_i,
     enum_acquire_i,
+    enum_leader_index_i,
     seq_slot_i,
     seq_slot_valid_i,
     seq_next_phases_i,
@@ -63,6 +64,7 @@ module kvr_lock #(
   input wire [KVR_NPHASE_W-1:0] enum_phases_i;  // N
   input wire enum_cfg_switch_i;  // read at frame starts only
   input wire enum_acquire_i;  // align the frame timer on the next SYNC fall
+  input wire [KVR_DIE_W-1:0] enum_leader_index_i;  // leader in force
   input wire [PHASES_PER_DIE*KVR_PHASE_W-1:0] seq_slot_i;
   input wire [PHASES_PER_DIE-1:0] seq_slot_valid_i;
   input wire [KVR_NPHASE_W-1:0] seq_next_phases_i;
@@ -121,12 +123,37 @@ module kvr_lock #(
       (lock_misses_q + 4'd1 >= loss_count_i);
   wire lock_switch = dpwm_frame_start_i && enum_cfg_switch_i;
 
+  // NEW LEADER
+  // A change of the leader in force means another die now pulls SYNC as
+  // leader. A die in fallback stops its own pulses at its next frame start
+  // and follows that pulse through its capture window.
+  reg [KVR_DIE_W-1:0] lock_leader_index_q;
+  reg lock_relock_q;  // leader changed since the last frame start
+
+  wire lock_relock = dpwm_frame_start_i && lock_relock_q && lock_follower && lock_fallback_q &&
+      !enum_cfg_switch_i;
+  wire lock_leave = lock_switch || lock_relock;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_leader_index_q <= {KVR_DIE_W{1'b0}};
+      lock_relock_q <= 1'b0;
+    end else begin
+      lock_leader_index_q <= enum_leader_index_i;
+      if (lock_leader_index_q != enum_leader_index_i) begin
+        lock_relock_q <= 1'b1;
+      end else if (dpwm_frame_start_i) begin
+        lock_relock_q <= 1'b0;
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lock_fallback_q <= 1'b0;
       lock_misses_q   <= 4'd0;
     end else begin
-      if (!lock_follower || lock_switch) begin
+      if (!lock_follower || lock_leave) begin
         lock_fallback_q <= 1'b0;
       end else if (lock_lost) begin
         lock_fallback_q <= 1'b1;
@@ -142,7 +169,7 @@ module kvr_lock #(
 
   // SYNC PULSE
   // The leader pulses every frame, and in fallback every die does. A die that
-  // leaves fallback at a switch sends no pulse at that frame start.
+  // leaves fallback sends no pulse at that frame start.
   wire lock_drive_sync = lock_leader || lock_fallback_q;
 
   reg [7:0] lock_sync_left_q;
@@ -152,7 +179,7 @@ module kvr_lock #(
     if (!rst_n) begin
       lock_sync_left_q <= 8'd0;
       lock_sync_pull_q <= 1'b0;
-    end else if (!lock_drive_sync || (lock_switch && !lock_leader)) begin
+    end else if (!lock_drive_sync || (lock_leave && !lock_leader)) begin
       lock_sync_left_q <= 8'd0;
       lock_sync_pull_q <= 1'b0;
     end else if (dpwm_frame_start_i) begin
@@ -233,6 +260,7 @@ module kvr_lock #(
       .comp_run_i     (lock_tracking),
       .comp_restart_i (lock_period_moved),
       .comp_hold_i    (lock_lost),
+      .comp_relock_i  (lock_relock),
       .comp_period_i  (lock_period_force_q),
       .follow_accept_i(lock_accept),
       .follow_stamp_i (lock_stamp),

@@ -8,6 +8,7 @@ module kvr_lock_comp (
     comp_run_i,
     comp_restart_i,
     comp_hold_i,
+    comp_relock_i,
     comp_period_i,
     follow_accept_i,
     follow_stamp_i,
@@ -43,6 +44,7 @@ module kvr_lock_comp (
   input wire comp_run_i;  // follower out of fallback
   input wire comp_restart_i;  // period in force changed
   input wire comp_hold_i;  // SYNC lost: take the held trim
+  input wire comp_relock_i;  // fallback left for a new leader
   input wire [KVR_TIME_W-1:0] comp_period_i;  // P
 
   // ACCEPTED FALLS
@@ -269,7 +271,7 @@ module kvr_lock_comp (
       comp_hold_diff_q  <= $signed(comp_hold_scaled - comp_hold_period);
       comp_hold_span_s2 <= comp_hold_span_s1;
 
-      if (comp_kill) begin
+      if (comp_kill || comp_relock_i) begin
         comp_hold_valid_q <= 1'b0;
       end else if (comp_hold_stage_q[HOLD_STAGES-1]) begin
         comp_hold_valid_q <= 1'b1;
@@ -294,6 +296,9 @@ module kvr_lock_comp (
     end else if (comp_clear_i) begin
       comp_trim_q <= {TRIM_W{1'b0}};
       comp_first_q <= 1'b1;
+      comp_trimmed_q <= 1'b0;
+    end else if (comp_relock_i) begin
+      comp_first_q   <= 1'b1;
       comp_trimmed_q <= 1'b0;
     end else if (comp_restart_i) begin
       comp_first_q <= 1'b1;

@@ -596,6 +596,7 @@ module kvr_top #(
       .enum_phases_i        (enum_phases),
       .enum_cfg_switch_i    (enum_cfg_switch),
       .enum_acquire_i       (enum_acquire),
+      .enum_leader_index_i  (enum_leader_index),
       .seq_slot_i           (seq_slot),
       .seq_slot_valid_i     (seq_slot_valid),
       .seq_next_phases_i    (seq_next_phases),

@@ -10,6 +10,7 @@ module kvr_lock_checker #(
     input logic enum_sync_en_i,
     input logic enum_cfg_switch_i,
     input logic enum_acquire_i,
+    input logic [2:0] enum_leader_index_i,
     input logic [PHASES_PER_DIE-1:0] seq_slot_valid_i,
     input logic dpwm_frame_start_i,
     input logic sync_pull_o,
@@ -19,6 +20,7 @@ module kvr_lock_checker #(
     input logic [PHASES_PER_DIE*18-1:0] lock_offset_o,
     input logic [PHASES_PER_DIE-1:0] lock_slot_valid_o,
     input logic lock_load_o,
+    input logic lock_locked_o,
     input logic lock_fallback_o,
     input logic signed [17:0] lock_trim_o
 );
@@ -95,6 +97,47 @@ module kvr_lock_checker #(
   ))
   else $error("trim moved from %0d to %0d in fallback", $past(lock_trim_o), lock_trim_o);
 
+  // LEAVING FALLBACK
+  // Fallback ends at a switch, at the first frame start after the leader in
+  // force changed, or when the die stops being a follower. After a new
+  // leader the lock is reported low until a compensator window completes.
+  wire follower = !enum_leader_i && (enum_sync_en_i || enum_acquire_i);
+  logic [2:0] leader_index_q;
+  logic leader_moved_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      leader_index_q <= '0;
+      leader_moved_q <= 1'b0;
+    end else begin
+      leader_index_q <= enum_leader_index_i;
+      if (leader_index_q != enum_leader_index_i) leader_moved_q <= 1'b1;
+      else if (dpwm_frame_start_i) leader_moved_q <= 1'b0;
+    end
+  end
+
+  fallback_left_at_frame_start :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      lock_fallback_o
+  ) |-> $past(
+      !follower || (dpwm_frame_start_i && (enum_cfg_switch_i || leader_moved_q))
+  ))
+  else $error("fallback left with no switch, new leader or mode change");
+
+  unlocked_after_new_leader :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      lock_fallback_o
+  ) && $past(
+      follower && !enum_cfg_switch_i
+  ) |-> !lock_locked_o)
+  else $error("lock reported in the first cycle after fallback was left for a new leader");
+
+  cover property (@(posedge clk) disable iff (!rst_n) $fell(
+      lock_fallback_o
+  ) && $past(
+      follower && !enum_cfg_switch_i
+  ));
+
   // ACQUISITION
   // One load for each rise of the acquire input, on a follower only.
   logic loaded_q;
@@ -168,6 +211,7 @@ bind kvr_lock kvr_lock_checker #(
     .enum_sync_en_i     (enum_sync_en_i),
     .enum_cfg_switch_i  (enum_cfg_switch_i),
     .enum_acquire_i     (enum_acquire_i),
+    .enum_leader_index_i(enum_leader_index_i),
     .seq_slot_valid_i   (seq_slot_valid_i),
     .dpwm_frame_start_i (dpwm_frame_start_i),
     .sync_pull_o        (sync_pull_o),
@@ -177,6 +221,7 @@ bind kvr_lock kvr_lock_checker #(
     .lock_offset_o      (lock_offset_o),
     .lock_slot_valid_o  (lock_slot_valid_o),
     .lock_load_o        (lock_load_o),
+    .lock_locked_o      (lock_locked_o),
     .lock_fallback_o    (lock_fallback_o),
     .lock_trim_o        (lock_trim_o)
 );

@@ -26,6 +26,7 @@ module tb_lock;
     PERIOD_WRITES,
     COMMIT,
     ACQUIRE,
+    RELOCK,
     UNKNOWN
   } scenario_e;
 
@@ -48,6 +49,7 @@ module tb_lock;
       "period_writes": scenario = PERIOD_WRITES;
       "commit": scenario = COMMIT;
       "acquire": scenario = ACQUIRE;
+      "relock": scenario = RELOCK;
       default: scenario = UNKNOWN;
     endcase
     if (!$value$plusargs("ppm=%d", ppm)) ppm = 200;
@@ -94,6 +96,7 @@ module tb_lock;
   logic [PHASES_PER_DIE-1:0] next_valid;
   logic next_ready;
   logic acquire;
+  logic [2:0] leader_index;
   bit channels_on;  // the timebase's channels switch on the lock's slots
 
   wire frame_start;
@@ -138,6 +141,7 @@ module tb_lock;
       .enum_phases_i        (phases),
       .enum_cfg_switch_i    (cfg_switch),
       .enum_acquire_i       (acquire),
+      .enum_leader_index_i  (leader_index),
       .seq_slot_i           (slots),
       .seq_slot_valid_i     (slot_valid),
       .seq_next_phases_i    (next_phases),
@@ -215,6 +219,7 @@ module tb_lock;
       .leader           (leader),
       .sync_en          (sync_en),
       .cfg_switch       (cfg_switch),
+      .leader_index     (leader_index),
       .frame_start      (frame_start),
       .frame_count      (frame_count),
       .sync_sync        (sync_sync),
@@ -343,6 +348,7 @@ module tb_lock;
           .enum_phases_i        (phases),
           .enum_cfg_switch_i    (1'b0),
           .enum_acquire_i       (1'b0),
+          .enum_leader_index_i  (3'd0),
           .seq_slot_i           (slots),
           .seq_slot_valid_i     (slot_valid),
           .seq_next_phases_i    (phases),
@@ -419,6 +425,7 @@ module tb_lock;
           .leader           (1'b0),
           .sync_en          (sync_en),
           .cfg_switch       (1'b0),
+          .leader_index     (3'd0),
           .frame_start      (die_frame_start),
           .frame_count      (die_frame_count),
           .sync_sync        (die_sync_sync),
@@ -1160,6 +1167,89 @@ module tb_lock;
     end
   endtask
 
+  // The leader is lost and, while the die is in fallback, a new leader on
+  // another clock and 12 counts later starts to pull SYNC. The leader index
+  // changes only after the die has aligned on the merged pulse.
+  task automatic relock();
+    longint moved_cycle;
+    longint left_cycle;
+    longint locked_cycle;
+    longint limit;
+    int lead_cycles;
+    bit pulled;
+    real new_rate;
+    start_follower(-3);
+    wait_lead_periods(40);
+    checks++;
+    if (!lock_locked) fail("not locked before the loss");
+    lead_on = 1'b0;
+    wait_frames(loss_count_setting + 2);
+    checks++;
+    if (!lock_fallback) fail("no fallback after the loss");
+
+    // new leader
+    wait_frames(10);
+    lead_run = 1'b0;
+    repeat (12) @(posedge lead_clk);
+    lead_half = HALF + ppm - 300;
+    lead_run = 1'b1;
+    lead_on = 1'b1;
+    wait_frames(60);
+    checks++;
+    if (!lock_fallback) fail("left fallback before the leader changed");
+
+    // leader index moves
+    lead_cycles = int'(period[TIME_W-1:8]) + 1;
+    @(negedge clk);
+    leader_index = 3'd1;
+    moved_cycle = edge_count;
+    while (lock_fallback && edge_count - moved_cycle < 2 * lead_cycles) @(negedge clk);
+    left_cycle = edge_count;
+    $display("fallback left %0d cycles after the leader index moved", left_cycle - moved_cycle);
+    checks++;
+    if (lock_fallback) fail("still in fallback a frame after the leader index moved");
+    if (lock_locked) fail("lock reported as fallback was left");
+    worst_frame = 0;
+    worst_turn_on = 0;
+    periods_measured = 0;
+    measure = 1'b1;
+    pulled = 1'b0;
+    limit = longint'((1 << log2_m_setting) + 3) * longint'(lead_cycles) + 64;
+    while (!lock_locked && edge_count - left_cycle < 2 * limit) begin
+      @(negedge clk);
+      pulled |= sync_pull;
+    end
+    locked_cycle = edge_count;
+    new_rate = real'(period) * real'(ppm - 300) * 1.0e-6;
+    $display("locked %.2f periods after fallback was left, first window trim %0d, rate %.1f",
+             real'(locked_cycle - left_cycle) / real'(lead_cycles), m0.first_trim, new_rate);
+    checks++;
+    if (!lock_locked) fail("not locked within twice the bound");
+    else if (locked_cycle - left_cycle > limit) fail("locked later than M + 3 periods");
+    if (real'(m0.first_trim) > new_rate + 256.0 / (1 << log2_m_setting) + 4.0 ||
+        real'(m0.first_trim) < new_rate - 256.0 / (1 << log2_m_setting) - 4.0)
+      fail("first window after the new leader is off the rate");
+    wait_lead_periods(100);
+    measure = 1'b0;
+    repeat (100) @(negedge clk);
+    pulled |= sync_pull;
+    $display("worst frame start %.2f counts, last slot turn-on %.2f counts over %0d periods",
+             worst_frame, worst_turn_on, periods_measured);
+    checks++;
+    if (pulled || lock_fallback) fail("SYNC pulled or fallback after the new leader");
+    if (!lock_locked) fail("lock lost after the new leader");
+    if (worst_frame > TARGET_COUNTS || worst_turn_on > TARGET_COUNTS)
+      fail("frame starts beyond 3 counts of the new leader");
+    if (periods_measured < 95) fail("too few periods measured");
+
+    // a leader change while following leaves the die as it is
+    @(negedge clk);
+    leader_index = 3'd2;
+    wait_frames(3);
+    checks++;
+    if (lock_fallback || !lock_locked) fail("leader change moved a locked follower");
+  endtask
+
   initial begin
     errors = 0;
     checks = 0;
@@ -1190,6 +1280,7 @@ module tb_lock;
     next_valid = slot_valid;
     next_ready = 1'b0;
     acquire = 1'b0;
+    leader_index = 3'd0;
     channels_on = 1'b0;
     fire_frames = 0;
     fire_twice = 0;
@@ -1220,6 +1311,7 @@ module tb_lock;
       PERIOD_WRITES: period_writes();
       COMMIT: commits();
       ACQUIRE: acquisition();
+      RELOCK: relock();
       default:
       if (scenario_name == "") fail("no +scenario=NAME plusarg");
       else fail($sformatf("no scenario named %s", scenario_name));

@@ -15,6 +15,7 @@ module tb_lock_model (
     input logic leader,
     input logic sync_en,
     input logic cfg_switch,
+    input logic [2:0] leader_index,  // leader in force
     input logic frame_start,
     input logic [9:0] frame_count,
     input logic sync_sync,
@@ -60,6 +61,8 @@ module tb_lock_model (
 
   // MODES
   bit fallback;
+  bit leader_moved;  // leader in force changed since the last frame start
+  logic [2:0] leader_index_prev;
   longint fallback_visible_at;
   bit fallback_shown;
   int misses;
@@ -241,6 +244,8 @@ module tb_lock_model (
       fallback = 0;
       fallback_shown = 0;
       fallback_visible_at = -1;
+      leader_moved = 0;
+      leader_index_prev = leader_index;
       misses = 0;
       comp_open = 0;
       skip = 1;
@@ -261,6 +266,7 @@ module tb_lock_model (
       adjust_queue.delete();
     end else begin
       bit follower;
+      bit relock;
       bit fall;
       bit counted;
       bit rise;
@@ -268,6 +274,10 @@ module tb_lock_model (
       int window;
       int count;
       follower = sync_en && !leader;
+      relock = frame_start && leader_moved && fallback && follower && !cfg_switch;
+      if (leader_index != leader_index_prev) leader_moved = 1;
+      else if (frame_start) leader_moved = 0;
+      leader_index_prev = leader_index;
       latency = 3 + line_delay;
       window = capture_window;
       count = frame_count;
@@ -392,6 +402,18 @@ module tb_lock_model (
           misses = 0;
           comp_open = 0;
           hold_open = 0;
+          fallback_visible_at = cycle + 1;
+        end
+
+        // a new leader: follow its pulse, the next window a first window
+        if (relock) begin
+          fallback = 0;
+          misses = 0;
+          comp_open = 0;
+          hold_open = 0;
+          hold_valid = 0;
+          first = 1;
+          trimmed = 0;
           fallback_visible_at = cycle + 1;
         end
         window_valid = follower;

@@ -169,6 +169,7 @@ module tb_lock_tlm #(
       .enum_phases_i(6'(P)),
       .enum_cfg_switch_i(1'b0),
       .enum_acquire_i(1'b0),
+      .enum_leader_index_i(3'd0),
       .seq_slot_i(slots),
       .seq_slot_valid_i({P{1'b1}}),
       .seq_next_phases_i(6'd0),
