@@ -342,7 +342,11 @@ SYNC_LOSSES     rise of LOCK_STATUS.FALLBACK, which the lock unit enters only
 ==============  =============================================================
 
 TRIM is 0 in the off and leader modes of the lock unit and is kept through
-fallback. LEADER reads the leader in force on every member, and ACTIVE_COUNT
+fallback. FALLBACK falls at a configuration switch or, after a leader reset,
+at the first frame start after the die learns of the new leader. In the
+second case LOCKED stays 0 until the die's first compensator window against
+the new leader has closed (the lock specification, Fallback, gives the
+steps and the turn-on limit of each). LEADER reads the leader in force on every member, and ACTIVE_COUNT
 reads A of the configuration in force. Both come from the enumeration unit.
 
 When settings are taken

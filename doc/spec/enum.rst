@@ -236,6 +236,10 @@ Re-election
   leader from its first CONFIG.
 * The new leader sets the count of the old leader to 4, so its first commit
   drops the old leader.
+* ``enum_leader_index_o`` moves at the win, at a lower LEADER_CLAIM that a
+  die follows and at the first CONFIG of a new leader. The lock unit takes
+  a change as the sign that a new leader pulls SYNC, and a die in fallback
+  leaves it at its next frame start (see the lock specification, Fallback).
 
 Configuration commits
 ~~~~~~~~~~~~~~~~~~~~~
@@ -301,8 +305,9 @@ enum_cfg_leader_o     leader index of the pending configuration
 enum_cfg_ontime_o     on-time from the pending configuration's ACTIVE
 enum_active_count_o   A in force, 0 from START
 enum_members_o        member map in force
-enum_leader_index_o   index of the leader in force, from START, a grant or a
-                      LEADER_CLAIM that wins
+enum_leader_index_o   index of the leader in force, from START, a grant, a
+                      LEADER_CLAIM that wins or is followed, or the first
+                      CONFIG of a new leader
 enum_commit_busy_o    from a commit's start (leader) or a pending
                       configuration (member) until its F has passed or it
                       was abandoned

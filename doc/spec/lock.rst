@@ -46,10 +46,16 @@ A follower reports ``lock_locked_o`` high once a compensator window has
 completed since it became a follower or since its acquisition (below), as
 long as its last capture window held an accepted fall.
 
-Fallback is left at a frame start with ``enum_cfg_switch_i`` high, which is
-the first frame of a new configuration from the leader, and whenever the die
-leaves the follower mode (off or leader). After a switch the die is a
-follower again, with its loss count cleared and its trim kept.
+Fallback is left whenever the die leaves the follower mode (off or leader)
+and at a frame start in two cases:
+
+* with ``enum_cfg_switch_i`` high, which is the first frame of a new
+  configuration from the leader;
+* at the first frame start after ``enum_leader_index_i`` changed, when a new
+  leader has been elected (see Fallback, New leader).
+
+The die is then a follower again, with its loss count cleared and its trim
+kept.
 
 SYNC pulse
 ----------
@@ -333,9 +339,55 @@ loop, the step goes to the frame in progress, which moves the die's next
 frame start by one count. The paper's one LSB a cycle is one count here. The phase loop and the
 compensator are idle in fallback.
 
-Leaving fallback only at a configuration switch keeps every die on the
-merged pulse until the leader's first frame of a new configuration, at
-which all dies start a frame together.
+Leaving fallback at a configuration switch keeps every die on the merged
+pulse until the leader's first frame of a new configuration, at which all
+dies start a frame together. With SYNC dead and the leader still in force,
+this is the only way out.
+
+New leader
+~~~~~~~~~~
+
+``enum_leader_index_i`` is the leader in force as enumeration knows it. On a
+running die it changes when the die wins a re-election, follows a lower
+LEADER_CLAIM or takes the first CONFIG of a new leader, so it moves with the
+election and never waits for a commit. When the leader is reset, its
+followers miss ``K`` windows and enter fallback some intervals before the
+election, and they stay aligned on the merged pulse until it ends.
+
+* The elected die enters the leader mode when ``enum_leader_i`` rises. It
+  has pulled SYNC at every frame start in fallback and goes on doing so,
+  now with a trim of 0 and no adjustment.
+* A die in fallback whose ``enum_leader_index_i`` changes leaves fallback at
+  its next frame start (at least one cycle after the change) and sends no
+  pulse there. Once every follower has done so the line carries the
+  leader's pulse alone.
+* From that frame start the die is a follower whose windows count. The new
+  leader's fall lies within a few counts of the merged pulse on which the
+  die was aligned, so its first window accepts it and the phase loop takes
+  up the error at up to ``max_slew_i`` counts a frame.
+* The count is not loaded as a joiner's is. The die's channels are
+  switching, and a jump of the count would repeat or skip turn-ons.
+* The compensator's next window is a first window, taken from the trim held
+  in fallback. The held estimate was measured against the old leader's
+  clock and is dropped.
+* ``lock_locked_o`` is low from that frame start until the first window has
+  closed, which takes ``M + 1`` periods and 9 cycles when no window is
+  missed (16.0 periods in ``tb_lock_relock_*``).
+* A change of ``enum_leader_index_i`` while the die follows, or in a frame
+  that ends with a switch, leaves the die as it is.
+
+The lock status of the dies through a leader reset, and the turn-on limit
+that applies in each step, are:
+
+==================================  ======  ========  ==========  =================
+step                                LOCKED  FALLBACK  SYNC pull   turn-on limit
+==================================  ======  ========  ==========  =================
+following the old leader            1       0         released    3 counts
+old leader lost (``K`` misses)      0       1         each frame  5% of the period
+elected (``enum_leader_i`` high)    1       0         each frame  none (reference)
+leader changed, first window open   0       0         released    5% of the period
+first window closed                 1       0         released    3 counts
+==================================  ======  ========  ==========  =================
 
 Slot offsets and the period in force
 ------------------------------------
@@ -455,6 +507,7 @@ port                           dir   width  meaning
 ``enum_phases_i``              in    6      N in force
 ``enum_cfg_switch_i``          in    1      frame start begins a new configuration
 ``enum_acquire_i``             in    1      align on the next SYNC fall (joiner)
+``enum_leader_index_i``        in    3      index of the leader in force
 ``seq_slot_i``                 in    5/ph   slots in force
 ``seq_slot_valid_i``           in    1/ph   slot valid
 ``seq_next_phases_i``          in    6      pending N
@@ -512,19 +565,16 @@ Limits of this version
   next slot than to its own within the limit. The stack monitors then count
   two turn-ons in one slot and an empty slot (``sweep_sync_*_locked110_*``,
   21.4 and 21.7 counts on 4 and 8 dies).
-* When the leader is reset the followers lose SYNC and enter fallback. The
-  die that is elected next pulls SYNC as leader, but the others stay in
-  fallback until its first configuration switch, one commit lead later
-  (about 680 frames in ``stack_shed_leader_reset``). Until then they align
-  on the merged pulse with one-count steps inside the bin ``f = 2``, and
-  their frame length patterns (531 or 532 counts) differ from the leader's
-  by a count in some frames. In that run phase 0 of die 1 turned on up to
-  3.56 counts off its slot, 19 of 14,757 turn-ons were beyond the 3-count
-  limit, and all of them fell in fallback, before the new leader's first
-  switch (event simulator). Every turn-on stays well inside the 5% limit of
-  fallback. Meeting 3 counts there needs the die to leave fallback when a
-  new leader is elected, which needs a signal from enumeration that the
-  unit does not have in this version.
+* A die that leaves fallback for a new leader needs the leader's fall
+  within ``W`` counts of where its own frames expect it. In fallback the
+  dies close on the middle of the merged pulse, well inside ``W = 32``, but a
+  die that misses ``K`` windows after leaving enters fallback again (counted
+  in SYNC_LOSSES) and stays there until the next switch.
+* The followers learn of the new leader at different times. A die that
+  follows a lower LEADER_CLAIM leaves fallback while the elected die is
+  still a candidate, and the others leave at its first CONFIG. Until the
+  last one has left, the line carries the merged pulse of the dies still in
+  fallback, and the followers that have left track its earliest fall.
 
 Verification
 ------------
@@ -538,7 +588,9 @@ unknown scenario name fails the test. The bound checker ``kvr_lock_checker`` ass
 that a pulse starts only at a frame start and only in the leader and
 fallback modes, that every offset is below the period in force, that an
 adjustment stays within ``max_slew_i``, that a fallback adjustment is one
-count, that the trim does not change after the first cycle of fallback, that the count is loaded at most once for each rise of
+count, that the trim does not change after the first cycle of fallback, that fallback ends only at a switch, after a change of the leader in force
+or on leaving the follower mode, that the lock is reported low as fallback
+is left for a new leader, that the count is loaded at most once for each rise of
 ``enum_acquire_i`` and only on a follower, and that outside a switch frame
 start no phase is enabled without its ``seq_slot_valid_i``.
 
@@ -574,6 +626,16 @@ start no phase is enabled without its ``seq_slot_valid_i``.
   every frame start and the last slot's turn-on within 3 counts of the
   leader's over the next 100 periods, counted from the first frame after
   the load.
+
+* New leader at 200 and -400 ppm (``tb_lock_relock_*``). The stand-in
+  leader stops, the die enters fallback, and the leader comes back 12
+  counts later on a clock 300 ppm from the old one. Once the die has
+  aligned on the merged pulse the leader index changes. The die must leave
+  fallback within a frame with its lock low, pull SYNC no more, lock within
+  ``M + 3`` periods with a first-window trim within ``256 / M + 4`` LSB of
+  the new rate, and keep every frame start and the last slot's turn-on
+  within 3 counts of the new leader's over the next 100 periods. A second
+  change while it follows must leave it locked.
 
 ``tb_lock_tlm`` runs the unit against the package model for 2,000 periods
 at 50, -200, 314 and -400 ppm and compares the trim and ``lock_period_o``
