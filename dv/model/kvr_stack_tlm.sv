@@ -194,4 +194,49 @@ package kvr_stack_tlm;
     for (int s = 0; s < count; s++) slot[present[order[s]]] = s;
   endfunction
 
+  // CONFIGURATION IN FORCE
+  // The slots of a configuration from the charge-time table. A phase is
+  // present when its time is not the absent code and its owner is a member.
+  // With A from 1 to L - 1 the L - A present phases first in the shed order
+  // (highest local index, then the leader, then the highest die index) are
+  // shed. The search then runs on the phases left. Returns their count.
+  function automatic int predict_config(input int table_size, input int times[TLM_PHASES],
+                                        input int owners[TLM_PHASES], input bit [7:0] members,
+                                        input int active, input int leader,
+                                        output int slot[TLM_PHASES]);
+    int local_index[TLM_PHASES];
+    int rank[TLM_PHASES];
+    int used[TLM_PHASES];
+    int seen[TLM_DIES];
+    int live, ahead, count;
+    for (int d = 0; d < TLM_DIES; d++) seen[d] = 0;
+    live = 0;
+    for (int g = 0; g < TLM_PHASES; g++) begin
+      used[g] = TLM_CHARGE_ABSENT;
+      local_index[g] = -1;
+      if (g < table_size && times[g] != TLM_CHARGE_ABSENT && owners[g] >= 0 &&
+          owners[g] < TLM_DIES && members[owners[g]]) begin
+        local_index[g] = seen[owners[g]];
+        seen[owners[g]]++;
+        rank[g] = local_index[g] * 16 + ((owners[g] == leader) ? 15 : owners[g]);
+        used[g] = times[g];
+        live++;
+      end
+    end
+
+    // shed phases
+    if (active > 0 && active < live)
+      for (int g = 0; g < TLM_PHASES; g++)
+        if (local_index[g] >= 0) begin
+          ahead = 0;
+          for (int h = 0; h < TLM_PHASES; h++) if (local_index[h] >= 0 && rank[h] > rank[g]) ahead++;
+          if (ahead < live - active) used[g] = TLM_CHARGE_ABSENT;
+        end
+
+    search_slots(table_size, used, DUTY_NOMINAL, 1'b0, slot);
+    count = 0;
+    for (int g = 0; g < TLM_PHASES; g++) if (slot[g] >= 0) count++;
+    return count;
+  endfunction
+
 endpackage

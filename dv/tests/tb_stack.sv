@@ -181,6 +181,46 @@ module tb_stack #(
   int step_first_die = -1;
   logic [2*PHASES-1:0] step_pins;  // pins at the first detection
 
+  // FRAME MONITOR STATE
+  localparam int MODE_POLLS = 8;  // lock status reads kept a die
+  bit frame_watch = 1'b0;
+  real frame_poll_ns = -1.0;  // time of the last frame poll
+  int mode_count[DIES];
+  real mode_at[DIES][MODE_POLLS];
+  bit mode_locked[DIES][MODE_POLLS];
+  bit mode_fallback[DIES][MODE_POLLS];
+  bit mode_relock[DIES][MODE_POLLS];  // left fallback, first window still open
+  bit relocking[DIES];
+  int mon_state[DIES];
+  int mon_index[DIES];
+  bit [3:0] mon_live[DIES];
+  bit [3:0] mon_active[DIES];
+  int mon_phases[DIES];
+  int mon_epoch[DIES];
+  int mon_leader_index[DIES];
+  int mon_slot[DIES][4];
+  bit mon_read[DIES];
+  real worst_locked_error = 0.0;
+  real worst_fallback_error = 0.0;
+  real worst_relock_error = 0.0;
+  real worst_unlocked_error = 0.0;
+  int fallback_checked = 0;
+  int relock_checked = 0;
+  int unlocked_checked = 0;
+
+  // RAIL WATCH STATE
+  localparam int UV_LIMIT = 128;  // PROT.UV at reset, error LSB
+  localparam real RAIL_GAP_LIMIT = 3.0;  // periods between turn-ons of a phase
+  bit rail_watch = 1'b0;
+  bit [7:0] rail_dies = '0;
+  real rail_last[DIES][4];
+  real rail_worst_gap = 0.0;  // periods
+  int rail_worst_die = -1;
+  int rail_worst_phase = -1;
+  int rail_worst_error = -256;  // error LSB, every die out of reset
+  int rail_off_polls = 0;  // frame polls with a watched die not switching every live phase
+  int rail_alert_pulls = 0;
+
   // DIES
   for (genvar d = 0; d < DIES; d++) begin : g_die
     logic                  clk = 1'b0;
@@ -367,6 +407,10 @@ module tb_stack #(
       };
       apb_bfm_errors[d] = u_apb.errors;
     end
+
+    always @(posedge clk)
+      if (rail_watch && verr_valid === 1'b1 && die_rst_n[d] === 1'b1 && verr > rail_worst_error)
+        rail_worst_error = verr;
 
     // LOAD-STEP AND RELEASE DETECTION, two samples beyond a window as the die sees them
     int beyond = 0;
@@ -879,6 +923,10 @@ module tb_stack #(
     turn_on_t item;
     if (trace_pins) $display("trace turn-on die %0d phase %0d at %0.3f", d, p, at);
     last_turn_on[d] = at;
+    if (rail_watch && rail_dies[d] && rail_last[d][p] >= 0.0) begin
+      rail_gap(d, p, at);
+      rail_last[d][p] = at;
+    end
     if (near_check) begin
       item.die = d;
       item.phase = p;
@@ -903,8 +951,9 @@ module tb_stack #(
   endfunction
 
   function automatic void check_turn_ons();
-    real tick, now, slot_len, error, best, expected, rel;
+    real tick, now, slot_len, error, best, expected, rel, limit;
     int n, slot, best_frame, bin, count;
+    bit fallback, relock, locked, known;
     longint frame_number, key;
     turn_on_t item;
     count = leader_rises.size();
@@ -952,18 +1001,38 @@ module tb_stack #(
       end
       if ((best < 0 ? -best : best) > worst_slot_error)
         worst_slot_error = (best < 0 ? -best : best);
-      if (best > slot_limit || best < -slot_limit) begin
+      limit = slot_limit;
+      die_mode(item.die, item.at, fallback, relock, locked, known);
+      if (fallback || relock) limit = (limit < FALLBACK_LIMIT) ? FALLBACK_LIMIT : limit;
+      if (fallback) begin
+        fallback_checked++;
+        if ((best < 0 ? -best : best) > worst_fallback_error)
+          worst_fallback_error = (best < 0 ? -best : best);
+      end else if (relock) begin
+        relock_checked++;
+        if ((best < 0 ? -best : best) > worst_relock_error)
+          worst_relock_error = (best < 0 ? -best : best);
+      end else if (known && !locked) begin
+        unlocked_checked++;
+        if ((best < 0 ? -best : best) > worst_unlocked_error)
+          worst_unlocked_error = (best < 0 ? -best : best);
+      end else if (known && (best < 0 ? -best : best) > worst_locked_error) begin
+        worst_locked_error = (best < 0 ? -best : best);
+      end
+      if (best > limit || best < -limit) begin
         slot_errors++;
         if (first_slot_error_frame < 0) first_slot_error_frame = leader_frames;
         if (slot_errors <= REPORT_LIMIT)
           $display(
-              "pin monitor: die %0d phase %0d slot %0d of %0d turned on %0.2f counts off, leader frame %0d",
+              "pin monitor: die %0d phase %0d slot %0d of %0d turned on %0.2f counts off, leader frame %0d, %s",
               item.die,
               item.phase,
               slot,
               n,
               best,
-              leader_frames
+              leader_frames,
+              fallback ? "fallback" : relock ? "leaving fallback" : !known ? "no lock status" :
+                  locked ? "locked" : "not locked"
           );
       end
 
@@ -1136,6 +1205,388 @@ module tb_stack #(
   task automatic pins_off();
     pin_check  = 1'b0;
     fill_check = 1'b0;
+  endtask
+
+  // LOCK STATUS OF A TURN-ON
+  // The STATUS read of each frame gives the limit. LOCKED gives 3 counts.
+  // FALLBACK, and the frames after fallback is left for a new leader until
+  // LOCKED rises, give 5% of the period, as the lock specification's table
+  // of a leader reset has it. A turn-on takes the wider limit when the read
+  // before it, or the one after it where that read has been made, allows it,
+  // since the mode can change anywhere between two reads. A turn-on is
+  // checked at the leader's next SYNC pull, against the slots polled in its
+  // own frame, so the read after it exists only for a turn-on in the first
+  // half of the frame. Other unlocked turn-ons, such as a follower's first
+  // frames after START, keep the 3-count limit.
+  function automatic void die_mode(input int d, input real at, output bit fallback,
+                                   output bit relock, output bit locked, output bit known);
+    int earlier, later;
+    earlier = -1;
+    later = -1;
+    fallback = 1'b0;
+    relock = 1'b0;
+    locked = 1'b0;
+    known = 1'b0;
+    for (int k = 0; k < mode_count[d] && k < MODE_POLLS; k++) begin
+      int slot;
+      slot = (mode_count[d] - 1 - k) % MODE_POLLS;
+      if (mode_at[d][slot] <= at) begin
+        earlier = slot;
+        break;
+      end
+      later = slot;
+    end
+    if (earlier < 0) return;
+    known = 1'b1;
+    fallback = mode_fallback[d][earlier] || (later >= 0 && mode_fallback[d][later]);
+    relock = !fallback && (mode_relock[d][earlier] || (later >= 0 && mode_relock[d][later]));
+    locked = mode_locked[d][earlier] && (later < 0 || mode_locked[d][later]) && !fallback && !relock;
+  endfunction
+
+  // RAIL WATCH
+  // At every frame poll each watched die must be in RUN with every live phase
+  // active, and at the pins every live phase must turn on at least every
+  // RAIL_GAP_LIMIT periods, which allows the slot move and the skipped frame
+  // of a switch. A gap that overlaps all-on is not judged by the pins, since
+  // the phase is held on there, so the poll is what sees a die whose phases
+  // only all-on turns on.
+  function automatic void rail_gap(input int d, input int p, input real at);
+    real gap;
+    gap = (at - rail_last[d][p]) / (PERIOD_COUNTS * CLK_NS);
+    if (under_all_on(rail_last[d][p], at, CLK_NS)) return;
+    if (gap > rail_worst_gap) begin
+      rail_worst_gap = gap;
+      rail_worst_die = d;
+      rail_worst_phase = p;
+    end
+  endfunction
+
+  task automatic rail_start(input bit [7:0] dies);
+    rail_dies = dies;
+    rail_worst_gap = 0.0;
+    rail_worst_error = -256;
+    rail_off_polls = 0;
+    rail_alert_pulls = alert_pulls;
+    for (int d = 0; d < DIES; d++)
+      for (int p = 0; p < 4; p++)
+        rail_last[d][p] = (dies[d] && p < P && die_live[d][p]) ? $realtime : -1.0;
+    rail_watch = 1'b1;
+  endtask
+
+  task automatic rail_stop(input string name);
+    logic [31:0] fault;
+    int latched;
+    for (int d = 0; d < DIES; d++)
+      for (int p = 0; p < P; p++) if (rail_dies[d] && rail_last[d][p] >= 0.0) rail_gap(d, p, $realtime);
+    rail_watch = 1'b0;
+    report({name, "_alert_pulls"}, alert_pulls - rail_alert_pulls);
+    check(frame_watch && rail_off_polls == 0, {name, "_phases_active"}, $sformatf(
+          "%0d frame polls with a watched die out of RUN or with a live phase off", rail_off_polls));
+    report({name, "_worst_gap_die"}, rail_worst_die);
+    measure({name, "_worst_turn_on_gap_periods"}, rail_worst_gap, RAIL_GAP_LIMIT);
+    measure({name, "_worst_error_lsb"}, rail_worst_error, UV_LIMIT);
+    latched = 0;
+    for (int d = 0; d < DIES; d++)
+      if (die_rst_n[d] === 1'b1) begin
+        read_reg(d, KVR_REG_FAULT, fault);
+        if (fault[KVR_FAULT_UV_BIT]) latched++;
+      end
+    check(latched == 0, {name, "_no_uv"}, $sformatf("%0d dies with FAULT.UV", latched));
+  endtask
+
+  // CONFIGURATION IN FORCE, FROM THE FRAMES ON DATA
+  // The charge-time table comes from CHARGE, SKIP and TABLE frames, the first
+  // global phase of each index from ANNOUNCE and GRANT, and the members,
+  // leader and active count of each epoch from its CONFIG and ACTIVE frames.
+  // A frame is taken once its leader frame has started, so a configuration
+  // is modelled on the table it was switched on.
+  int model_time[TLM_PHASES];
+  int model_owner[TLM_PHASES];
+  int model_size = 0;
+  int model_first[TLM_DIES];
+  bit model_known[32];
+  bit [7:0] model_members[32];
+  int model_leader[32];
+  int model_active[32];
+  bit model_ready[32];
+  int model_slot[32][TLM_PHASES];
+  int model_count[32];
+  int model_frames_read = 0;
+
+  initial begin
+    for (int g = 0; g < TLM_PHASES; g++) begin
+      model_time[g]  = TLM_CHARGE_ABSENT;
+      model_owner[g] = -1;
+    end
+    for (int i = 0; i < TLM_DIES; i++) model_first[i] = (i == 0) ? 0 : -1;
+    for (int e = 0; e < 32; e++) begin
+      model_known[e] = 1'b0;
+      model_ready[e] = 1'b0;
+      model_active[e] = 0;
+    end
+  end
+
+  function automatic void model_take(input frame_t frame);
+    int g, e;
+    e = frame.id[4:0];
+    case (frame.ftype)
+      KVR_FT_CHARGE, KVR_FT_SKIP, KVR_FT_TABLE: begin
+        g = frame.payload[23:19];
+        model_time[g] = (frame.ftype == KVR_FT_SKIP) ? TLM_CHARGE_ABSENT : int'(frame.payload[18:1]);
+        model_owner[g] = (frame.ftype == KVR_FT_SKIP) ? 0 : int'(frame.id[7:5]);
+        if (g + 1 > model_size) model_size = g + 1;
+      end
+      KVR_FT_ANNOUNCE: model_first[frame.id[7:5]] = frame.payload[23:19];
+      KVR_FT_GRANT: model_first[frame.payload[15:13]] = frame.payload[12:8];
+      KVR_FT_START: begin
+        model_known[0] = 1'b1;
+        model_members[0] = 8'((1 << frame.payload[23:20]) - 1);
+        model_leader[0] = 0;
+        model_active[0] = 0;
+        model_ready[0] = 1'b0;
+      end
+      KVR_FT_CONFIG: begin
+        model_known[e] = 1'b1;
+        model_members[e] = frame.payload[22:15];
+        model_leader[e] = frame.id[7:5];
+        model_ready[e] = 1'b0;
+      end
+      KVR_FT_ACTIVE: begin
+        model_active[e] = frame.payload[23:18];
+        model_ready[e]  = 1'b0;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic void model_update(input real taken_before);
+    while (model_frames_read < data_frames.size() && data_frame_ns[model_frames_read] < taken_before) begin
+      if (data_frames[model_frames_read].crc_ok && !data_frames[model_frames_read].flagged)
+        model_take(data_frames[model_frames_read]);
+      model_frames_read++;
+    end
+  endfunction
+
+  // Slots of an epoch, computed once after the switch into it.
+  function automatic bit model_config(input int e);
+    int slot[TLM_PHASES];
+    if (!model_known[e]) return 1'b0;
+    if (!model_ready[e]) begin
+      model_count[e] = predict_config(model_size, model_time, model_owner, model_members[e],
+                                      model_active[e], model_leader[e], slot);
+      for (int g = 0; g < TLM_PHASES; g++) model_slot[e][g] = slot[g];
+      model_ready[e] = 1'b1;
+    end
+    return 1'b1;
+  endfunction
+
+  // FRAME MONITOR
+  // Once a leader frame, half a frame after the leader's SYNC pull, every die
+  // out of reset is read. A die is switching when it is in RUN with active
+  // phases and has turned a phase on since the last poll. Every switching
+  // die must hold the same epoch and N, their active slots must be distinct
+  // and below N, and each must hold the N, active phases and slots that the
+  // stack model gives for its epoch. Without a leader the poll runs every
+  // frame time.
+  int frame_polls = 0;
+  int config_errors = 0;  // polls with switching dies that differ
+  int model_errors = 0;  // polls with a switching die off the model
+  int model_unknown = 0;  // polls with an epoch the frames did not give
+  int run_differ = 0;  // polls with dies in RUN on different epochs or N
+  int switching_total = 0;
+
+  task automatic frame_poll_die(input int d);
+    logic [31:0] status, stack, slots;
+    int slot;
+    mon_read[d] = 1'b0;
+    if (die_rst_n[d] !== 1'b1) begin
+      relocking[d] = 1'b0;
+      return;
+    end
+    read_reg(d, KVR_REG_STATUS, status);
+    read_reg(d, KVR_REG_STACK, stack);
+    read_reg(d, KVR_REG_SLOTS, slots);
+    if (die_rst_n[d] !== 1'b1) return;
+    mon_read[d] = 1'b1;
+    mon_state[d] = status[2:0];
+    mon_index[d] = status[7] ? int'(status[6:4]) : -1;
+    mon_live[d] = status[19:16];
+    mon_active[d] = status[23:20];
+    mon_phases[d] = stack[9:4];
+    mon_epoch[d] = stack[14:10];
+    mon_leader_index[d] = stack[KVR_STACK_LEADER_LSB+:KVR_STACK_LEADER_W];
+    for (int p = 0; p < 4; p++) mon_slot[d][p] = (p < P) ? int'(slots[8*p+:5]) : -1;
+    slot = mode_count[d] % MODE_POLLS;
+    mode_at[d][slot] = $realtime;
+    mode_locked[d][slot] = status[KVR_STATUS_LOCKED];
+    mode_fallback[d][slot] = status[KVR_STATUS_FALLBACK];
+    if (status[KVR_STATUS_FALLBACK]) relocking[d] = 1'b1;
+    else if (status[KVR_STATUS_LOCKED] || status[2:0] != KVR_ST_RUN) relocking[d] = 1'b0;
+    mode_relock[d][slot] = relocking[d] && !status[KVR_STATUS_FALLBACK];
+    mode_count[d]++;
+  endtask
+
+  function automatic string mon_line(input int d);
+    return $sformatf(
+        "die %0d state %0d index %0d epoch %0d N %0d leader %0d live %b active %b slots %0d %0d %0d %0d",
+        d,
+        mon_state[d],
+        mon_index[d],
+        mon_epoch[d],
+        mon_phases[d],
+        mon_leader_index[d],
+        mon_live[d],
+        mon_active[d],
+        mon_slot[d][0],
+        mon_slot[d][1],
+        mon_slot[d][2],
+        mon_slot[d][3]
+    );
+  endfunction
+
+  task automatic frame_check(input real since);
+    bit switching[DIES];
+    int used[32], first, count, epoch, n, g, below;
+    bit differ, off_model, unknown, run_split;
+    string detail;
+    first = -1;
+    count = 0;
+    differ = 1'b0;
+    run_split = 1'b0;
+    foreach (used[s]) used[s] = 0;
+    for (int d = 0; d < DIES; d++) begin
+      switching[d] = mon_read[d] && mon_state[d] == KVR_ST_RUN && mon_active[d] != 0 &&
+          last_turn_on[d] >= since;
+      if (mon_read[d] && mon_state[d] == KVR_ST_RUN)
+        for (int e = 0; e < d; e++)
+          if (mon_read[e] && mon_state[e] == KVR_ST_RUN &&
+            (mon_epoch[e] != mon_epoch[d] || mon_phases[e] != mon_phases[d]))
+            run_split = 1'b1;
+      if (!switching[d]) continue;
+      count++;
+      if (first < 0) begin
+        first = d;
+        epoch = mon_epoch[d];
+        n = mon_phases[d];
+      end else if (mon_epoch[d] != epoch || mon_phases[d] != n) differ = 1'b1;
+      for (int p = 0; p < P; p++)
+        if (mon_active[d][p]) begin
+          if (mon_slot[d][p] >= mon_phases[d]) differ = 1'b1;
+          else used[mon_slot[d][p]]++;
+        end
+    end
+    foreach (used[s]) if (used[s] > 1) differ = 1'b1;
+    if (run_split) run_differ++;
+    if (rail_watch)
+      for (int d = 0; d < DIES; d++)
+        if (rail_dies[d] && mon_read[d] &&
+            (mon_state[d] != KVR_ST_RUN || mon_active[d] != mon_live[d] || mon_live[d] == 0)) begin
+          rail_off_polls++;
+          if (rail_off_polls <= REPORT_LIMIT)
+            $display("rail watch: %s, leader frame %0d", mon_line(d), leader_frames);
+          break;
+        end
+    switching_total += count;
+    if (count == 0) return;
+
+    // against the stack model
+    off_model = 1'b0;
+    unknown = 1'b0;
+    detail = "";
+    for (int d = 0; d < DIES; d++) begin
+      if (!switching[d]) continue;
+      if (!model_config(mon_epoch[d]) || mon_index[d] < 0 || model_first[mon_index[d]] < 0) begin
+        unknown = 1'b1;
+        continue;
+      end
+      if (mon_phases[d] != model_count[mon_epoch[d]]) off_model = 1'b1;
+      below = 0;
+      for (int p = 0; p < P; p++)
+        if (mon_live[d][p]) begin
+          g = model_first[mon_index[d]] + below;
+          below++;
+          if (g >= TLM_PHASES) begin
+            off_model = 1'b1;
+            continue;
+          end
+          if (mon_active[d][p] != (model_slot[mon_epoch[d]][g] >= 0)) off_model = 1'b1;
+          else if (mon_active[d][p] && mon_slot[d][p] != model_slot[mon_epoch[d]][g])
+            off_model = 1'b1;
+          detail = {detail, $sformatf(" g%0d:%0d/%0d", g, mon_active[d][p] ? mon_slot[d][p] : -1,
+                                      model_slot[mon_epoch[d]][g])};
+        end
+    end
+    if (unknown) model_unknown++;
+
+    if (differ) begin
+      config_errors++;
+      if (config_errors <= REPORT_LIMIT) begin
+        $display("frame monitor: switching dies differ in epoch, N or slots, leader frame %0d",
+                 leader_frames);
+        for (int d = 0; d < DIES; d++)
+          $display("  %s%s", mon_line(d), switching[d] ? " switching" : "");
+      end
+    end
+    if (off_model) begin
+      model_errors++;
+      if (model_errors <= REPORT_LIMIT) begin
+        $display("frame monitor: a switching die is off the stack model, leader frame %0d, die/model%s",
+                 leader_frames, detail);
+        for (int d = 0; d < DIES; d++)
+          $display("  %s%s model N %0d", mon_line(d), switching[d] ? " switching" : "",
+                   (mon_read[d] && model_ready[mon_epoch[d]]) ? model_count[mon_epoch[d]] : -1);
+      end
+    end
+  endtask
+
+  initial begin
+    longint seen, limit;
+    real since;
+    wait (setup_done);
+    forever begin
+      wait (frame_watch);
+      since = $realtime;
+      while (frame_watch) begin
+        seen  = leader_frames;
+        limit = g_die[0].cycle + 2 * FRAME_CYCLES;
+        wait (leader_frames != seen || g_die[0].cycle >= limit || !frame_watch);
+        if (!frame_watch) break;
+        wait_cycles((leader_frames != seen) ? FRAME_CYCLES / 2 : 0);
+        model_update((leader_rises.size() > 0) ? leader_rises[$] : $realtime - FRAME_CYCLES * CLK_NS);
+        for (int d = 0; d < DIES; d++) begin
+          fork
+            automatic int dd = d;
+            frame_poll_die(dd);
+          join_none
+        end
+        wait fork;
+        frame_polls++;
+        frame_check(since);
+        since = $realtime;
+        frame_poll_ns = since;
+      end
+    end
+  end
+
+  task automatic frame_report();
+    if (frame_polls == 0) return;
+    report("frame_polls", frame_polls);
+    report("frame_polls_run_dies_differ", run_differ);
+    report("frame_polls_without_model", model_unknown);
+    report("switching_die_frames", switching_total);
+    check(config_errors == 0, "monitor_switching_configuration", $sformatf(
+          "%0d of %0d frames with switching dies on different epochs or N, or sharing a slot",
+          config_errors, frame_polls));
+    check(model_errors == 0, "monitor_configuration_model", $sformatf(
+          "%0d of %0d frames with a switching die whose N, active phases or slots differ from the stack model",
+          model_errors, frame_polls));
+    report("slot_error_worst_locked_counts", worst_locked_error);
+    report("slot_error_worst_unlocked_counts", worst_unlocked_error);
+    report("slot_error_worst_fallback_counts", worst_fallback_error);
+    report("slot_error_worst_leaving_fallback_counts", worst_relock_error);
+    report("turn_ons_unlocked", unlocked_checked);
+    report("turn_ons_fallback", fallback_checked);
+    report("turn_ons_leaving_fallback", relock_checked);
   endtask
 
   // START-UP
@@ -1380,7 +1831,8 @@ module tb_stack #(
       poll_all();
       for (int d = 0; d < DIES; d++) $display("tb_stack: %s", die_line(d));
     end
-    poll_enable = 1'b1;
+    // Twins share index 0 until the run-time rule parts them.
+    poll_enable = scenario != "twins";
   endtask
 
   // REGULATION
@@ -1454,74 +1906,6 @@ module tb_stack #(
       read_reg(d, KVR_REG_STATUS, status);
       $display("tb_stack: die %0d after the load step, FAULT 0x%08h STATUS 0x%08h ALERT pull %b",
                d, fault, status, die_alert_pull[d]);
-    end
-  endtask
-
-  // LEADER RESET UNDER LOAD
-  // The survivors must elect a new leader, and the reset die must rejoin,
-  // after which the stack agrees on every phase again.
-  task automatic run_leader_reset();
-    int old_leader, leaders, running;
-    logic [31:0] unused, stack;
-    bit reached, back, epoch_ok;
-    longint limit;
-    u_plant.connect_load(VREF / (AMPS_PER_PHASE * PHASES));
-    wait_regulating(400000, reached);
-    wait_cycles(20000);
-    poll_all();
-    old_leader = leader_die;
-    check(old_leader >= 0, "leader_before_reset", $sformatf("die %0d leads", old_leader));
-    if (old_leader < 0) return;
-    pins_off();
-    poll_enable = 1'b0;
-    while (apb_busy[old_leader]) #(1);
-    apb_busy[old_leader] = 1'b1;
-    $display("tb_stack: leader die %0d reset at %0.1f us", old_leader, $realtime / 1000.0);
-    stack_transient = 1'b1;
-    die_rst_n[old_leader] = 1'b0;
-    wait_cycles(100);
-    die_rst_n[old_leader] = 1'b1;
-    apb_busy[old_leader]  = 1'b0;
-    configure(old_leader);
-    poll_enable = 1'b1;
-
-    // new leader and rejoin
-    // The rejoin takes two commits, the drop and then the add, each with a
-    // lead of 672 frames, after three missed heartbeats.
-    back = 1'b0;
-    limit = g_die[0].cycle + 1500000;
-    while (!back && g_die[0].cycle < limit) begin
-      wait_cycles(8000);
-      poll_all();
-      leaders = 0;
-      running = 0;
-      for (int d = 0; d < DIES; d++) begin
-        if (die_state[d] == KVR_ST_RUN) running++;
-        if (die_state[d] == KVR_ST_RUN && die_leader[d]) leaders++;
-      end
-      back = running == DIES && leaders == 1;
-    end
-    for (int d = 0; d < DIES; d++) $display("tb_stack: %s", die_line(d));
-    check(leader_die >= 0 && (leader_die != old_leader || DIES == 1), "new_leader", $sformatf(
-          "leader die %0d, reset die %0d", leader_die, old_leader));
-
-    // survivors after the drop commit, checked whether or not the reset die is back
-    running  = 0;
-    epoch_ok = 1'b1;
-    for (int d = 0; d < DIES; d++)
-      if (d != old_leader && die_state[d] == KVR_ST_RUN) begin
-        running++;
-        read_reg(d, KVR_REG_STACK, stack);
-        if (stack[14:10] == 5'd0) epoch_ok = 1'b0;
-      end
-    check(running == DIES - 1 && epoch_ok, "survivors_committed", $sformatf(
-          "%0d of %0d survivors in RUN, epoch above 0 at every one %0d", running, DIES - 1, epoch_ok
-          ));
-    check(back, "leader_reset_rejoined", "the reset die back in RUN, one leader");
-    stack_transient = 1'b0;
-    if (leader_die >= 0) begin
-      check_agreement(1'b1);
-      observe(40, 1'b0);
     end
   endtask
 
@@ -1789,58 +2173,6 @@ module tb_stack #(
     observe(40, 1'b1);
   endtask
 
-  // FOLLOWER RESET UNDER LOAD
-  // The survivors drop the reset follower by a commit, and it must come back
-  // in a later configuration with its phases slotted.
-  task automatic run_follower_reset();
-    int victim, old_epoch, old_n, drop_epoch, running;
-    bit reached, done, back;
-    longint limit;
-    u_plant.connect_load(VREF / (AMPS_PER_PHASE * PHASES));
-    wait_regulating(400000, reached);
-    wait_cycles(20000);
-    poll_all();
-    victim = pick_follower();
-    check(victim >= 0, "reset_victim", "a follower in RUN");
-    if (victim < 0) return;
-    old_epoch = die_epoch[victim];
-    old_n = die_phases[victim];
-    pins_off();
-    stack_transient = 1'b1;
-    near_check = 1'b1;
-    die_isolated[victim] = 1'b1;
-    reset_die(victim, 1'b0);
-    wait_commit(old_epoch, 1200000, done);
-    check(done, "drop_commit", "every other die switched to a new epoch");
-    check_survivors("survivors_committed", old_n - P);
-    drop_epoch = die_epoch[pick_running()];
-
-    // rejoin
-    die_isolated[victim] = 1'b0;
-    back = 1'b0;
-    limit = g_die[0].cycle + 700000;
-    while (!back && g_die[0].cycle < limit) begin
-      wait_cycles(8000);
-      poll_all();
-      running = 0;
-      for (int d = 0; d < DIES; d++) if (die_state[d] == KVR_ST_RUN) running++;
-      back = running == DIES && die_epoch[victim] != drop_epoch && die_epoch[victim] != old_epoch &&
-          die_active[victim] != 0;
-    end
-    for (int d = 0; d < DIES; d++) $display("tb_stack: %s epoch %0d", die_line(d), die_epoch[d]);
-    check(back, "follower_rejoined", $sformatf(
-          "die %0d back in RUN with its phases on, in a configuration after epoch %0d",
-          victim,
-          drop_epoch
-          ));
-    stack_transient = 1'b0;
-    if (back) begin
-      check_survivors("rejoined_configuration", old_n);
-      check_agreement(1'b1);
-      observe(40, 1'b0);
-    end
-  endtask
-
   // CURRENT SHARE WITH ADC OFFSETS
   // Alternate dies read the output 1 LSB high and 1 LSB low. The bound is
   // the stated accuracy of the share specification with no stage gain
@@ -1987,20 +2319,55 @@ module tb_stack #(
   endtask
 
   // TWINS
-  // Identical clocks and reset timing break the distinct-nonce assumption.
-  // The outcome is reported, and the monitors stay on.
-  task automatic report_twins();
-    int leaders, index0;
+  // Identical clocks and reset timing break the distinct-nonce assumption,
+  // so both dies can take index 0 and lead. Their SHARE payloads differ, and
+  // a die that receives a frame with its own index that it did not send
+  // leaves RUN and joins. The stack must end with unique indices, one
+  // leader and every phase slotted. The monitors start once the indices are
+  // unique.
+  task automatic run_twins();
+    int leaders, index0, running, indices;
+    bit parted;
+    longint start, limit;
+    poll_all();
     leaders = 0;
     index0  = 0;
     for (int d = 0; d < DIES; d++) begin
-      if (die_leader[d]) leaders++;
+      if (die_state[d] == KVR_ST_RUN && die_leader[d]) leaders++;
       if (die_index[d] == 0) index0++;
     end
-    report("twins_leaders", leaders);
-    report("twins_index0_dies", index0);
-    check(leaders == 1 && index0 == 1, "twins_one_starter", $sformatf(
-          "%0d leaders, %0d dies with index 0", leaders, index0));
+    report("twins_leaders_at_start", leaders);
+    report("twins_index0_dies_at_start", index0);
+
+    start = g_die[0].cycle;
+    limit = start + 2 * longint'(KVR_COMMIT_LEAD) * FRAME_CYCLES + 16 * 256 * longint'(share_interval);
+    parted = 1'b0;
+    while (!parted && g_die[0].cycle < limit) begin
+      wait_cycles(8000);
+      poll_all();
+      leaders = 0;
+      running = 0;
+      indices = 0;
+      for (int d = 0; d < DIES; d++)
+        if (die_state[d] == KVR_ST_RUN) begin
+          running++;
+          if (die_leader[d]) leaders++;
+          if (die_index[d] >= 0) indices |= 1 << die_index[d];
+        end
+      parted = running == DIES && leaders == 1 && $countones(indices) == DIES && phases_enabled();
+    end
+    for (int d = 0; d < DIES; d++) $display("tb_stack: %s epoch %0d", die_line(d), die_epoch[d]);
+    report("twins_parted_frames", real'(g_die[0].cycle - start) / FRAME_CYCLES);
+    check(parted, "twins_unique_indices", $sformatf(
+          "%0d of %0d dies in RUN with distinct indices, %0d leaders", $countones(indices), DIES,
+          leaders));
+    if (!parted) return;
+
+    poll_enable = 1'b1;
+    frame_watch = 1'b1;
+    check_survivors("twins_one_configuration", PHASES);
+    check_agreement(1'b1);
+    observe(40, 1'b1);
   endtask
 
   // FINISH
@@ -2012,6 +2379,8 @@ module tb_stack #(
     stage_errors = 0;
     pins_off();
     poll_enable = 1'b0;
+    frame_watch = 1'b0;
+    frame_report();
     check(agree_errors == 0, "monitor_agreement", $sformatf(
           "%0d polls of %0d with dies in RUN disagreeing on D, N or the leader", agree_errors, polls
           ));
@@ -2111,8 +2480,6 @@ module tb_stack #(
       "startup", "slot_accuracy", "absent_phase", "equal_charge", "twins": ;
       "stuck_rin": if ($test$plusargs("expect_join")) run_stuck_join();
       "load_step": run_load_step();
-      "leader_reset": run_leader_reset();
-      "follower_reset": run_follower_reset();
       "sync_stuck": run_sync_stuck();
       "data_open": run_data_open();
       "commit_glitch": run_commit_glitch();
@@ -2154,6 +2521,8 @@ module tb_stack #(
     if (scenario == "leader_reset") watchdog_cycles += 2200000;
     if (scenario == "follower_reset") watchdog_cycles += 3200000;
     if (scenario == "data_open" || scenario == "commit_glitch") watchdog_cycles += 1400000;
+    if (scenario == "data_outage") watchdog_cycles += 2400000;
+    if (scenario == "twins") watchdog_cycles += 1600000;
     if (scenario == "stuck_rin" && $test$plusargs("expect_join")) watchdog_cycles += 1600000;
     if (scenario == "sync_stuck") watchdog_cycles += 700 * longint'(fault_periods);
     if (scenario == "share_offsets") watchdog_cycles += 500000 + 700 * longint'(fault_periods);
@@ -2163,13 +2532,17 @@ module tb_stack #(
 
     startup(settled);
     if (settled) begin
-      if (scenario == "twins") report_twins();
-      else check_startup();
-      check_agreement(1'b1);
-      wait_cycles(4 * FRAME_CYCLES);
-      observe(
-          periods,
-          scenario == "slot_accuracy" || scenario == "absent_phase" || scenario == "equal_charge");
+      if (scenario == "twins") begin
+        run_twins();
+      end else begin
+        check_startup();
+        check_agreement(1'b1);
+        frame_watch = 1'b1;
+        wait_cycles(4 * FRAME_CYCLES);
+        observe(
+            periods,
+            scenario == "slot_accuracy" || scenario == "absent_phase" || scenario == "equal_charge");
+      end
       dispatch(handled);
       check(handled, "scenario_known", scenario);
     end

@@ -862,6 +862,232 @@ task automatic run_status_fields();
   end
 endtask
 
+// LEADER RESET UNDER LOAD
+// The survivors must elect a new leader, keep every phase switching with the
+// output inside the UV limit, and the reset die must rejoin, after which the
+// stack agrees on every phase again.
+task automatic run_leader_reset();
+  int old_leader, leaders, running;
+  logic [31:0] stack;
+  bit reached, back, epoch_ok;
+  longint limit;
+  u_plant.connect_load(VREF / (AMPS_PER_PHASE * PHASES));
+  wait_regulating(400000, reached);
+  wait_cycles(20000);
+  poll_all();
+  old_leader = leader_die;
+  check(old_leader >= 0, "leader_before_reset", $sformatf("die %0d leads", old_leader));
+  if (old_leader < 0) return;
+  pins_off();
+  rail_start(all_dies() & ~die_mask(old_leader));
+  poll_enable = 1'b0;
+  while (apb_busy[old_leader]) #(1);
+  apb_busy[old_leader] = 1'b1;
+  $display("tb_stack: leader die %0d reset at %0.1f us", old_leader, $realtime / 1000.0);
+  stack_transient = 1'b1;
+  die_rst_n[old_leader] = 1'b0;
+  wait_cycles(FAULT_RESET_CYCLES);
+  die_rst_n[old_leader] = 1'b1;
+  apb_busy[old_leader]  = 1'b0;
+  configure(old_leader);
+  poll_enable = 1'b1;
+
+  // new leader and rejoin, two commits with a lead of 672 frames each after
+  // three missed heartbeats
+  back = 1'b0;
+  limit = g_die[0].cycle + 1500000;
+  while (!back && g_die[0].cycle < limit) begin
+    wait_cycles(8000);
+    poll_all();
+    leaders = 0;
+    running = 0;
+    for (int d = 0; d < DIES; d++) begin
+      if (die_state[d] == KVR_ST_RUN) running++;
+      if (die_state[d] == KVR_ST_RUN && die_leader[d]) leaders++;
+    end
+    back = running == DIES && leaders == 1;
+  end
+  for (int d = 0; d < DIES; d++) $display("tb_stack: %s", die_line(d));
+  check(leader_die >= 0 && (leader_die != old_leader || DIES == 1), "new_leader", $sformatf(
+        "leader die %0d, reset die %0d", leader_die, old_leader));
+
+  // survivors after the drop commit, checked whether or not the reset die is back
+  running  = 0;
+  epoch_ok = 1'b1;
+  for (int d = 0; d < DIES; d++)
+    if (d != old_leader && die_state[d] == KVR_ST_RUN) begin
+      running++;
+      read_reg(d, KVR_REG_STACK, stack);
+      if (stack[14:10] == 5'd0) epoch_ok = 1'b0;
+    end
+  check(running == DIES - 1 && epoch_ok, "survivors_committed", $sformatf(
+        "%0d of %0d survivors in RUN, epoch above 0 at every one %0d", running, DIES - 1, epoch_ok));
+  check(back, "leader_reset_rejoined", "the reset die back in RUN, one leader");
+  stack_transient = 1'b0;
+  if (leader_die >= 0) begin
+    check_agreement(1'b1);
+    observe(40, 1'b0);
+  end
+  rail_stop("leader_reset");
+endtask
+
+// FOLLOWER RESET UNDER LOAD
+// The survivors drop the reset follower by a commit, and it must come back
+// in a later configuration with its phases slotted. Every phase of the
+// survivors keeps switching and the output stays inside the UV limit from
+// the reset to the end of the rejoin.
+task automatic run_follower_reset();
+  int victim, old_epoch, old_n, drop_epoch, running;
+  bit reached, done, back;
+  longint limit;
+  real reset_ns;
+  u_plant.connect_load(VREF / (AMPS_PER_PHASE * PHASES));
+  wait_regulating(400000, reached);
+  wait_cycles(20000);
+  poll_all();
+  victim = pick_follower();
+  check(victim >= 0, "reset_victim", "a follower in RUN");
+  if (victim < 0) return;
+  old_epoch = die_epoch[victim];
+  old_n = die_phases[victim];
+  pins_off();
+  stack_transient = 1'b1;
+  near_check = 1'b1;
+  die_isolated[victim] = 1'b1;
+  rail_start(all_dies() & ~die_mask(victim));
+  reset_ns = $realtime;
+  reset_die(victim, 1'b0);
+  wait_commit(old_epoch, 1200000, done);
+  check(done, "drop_commit", "every other die switched to a new epoch");
+  check_survivors("survivors_committed", old_n - P);
+  drop_epoch = die_epoch[pick_running()];
+  report("drop_commit_frames", ($realtime - reset_ns) / (PERIOD_COUNTS * CLK_NS));
+
+  // rejoin
+  die_isolated[victim] = 1'b0;
+  back = 1'b0;
+  limit = g_die[0].cycle + 700000;
+  while (!back && g_die[0].cycle < limit) begin
+    wait_cycles(8000);
+    poll_all();
+    running = 0;
+    for (int d = 0; d < DIES; d++) if (die_state[d] == KVR_ST_RUN) running++;
+    back = running == DIES && die_epoch[victim] != drop_epoch && die_epoch[victim] != old_epoch &&
+        die_active[victim] != 0;
+  end
+  for (int d = 0; d < DIES; d++) $display("tb_stack: %s epoch %0d", die_line(d), die_epoch[d]);
+  check(back, "follower_rejoined", $sformatf(
+        "die %0d back in RUN with its phases on, in a configuration after epoch %0d",
+        victim,
+        drop_epoch
+        ));
+  report("rejoin_frames", ($realtime - reset_ns) / (PERIOD_COUNTS * CLK_NS));
+  stack_transient = 1'b0;
+  if (back) begin
+    check_survivors("rejoined_configuration", old_n);
+    check_agreement(1'b1);
+    observe(40, 1'b0);
+  end
+  rail_stop("dropout");
+endtask
+
+// SHORT DATA OUTAGE
+// A follower's DATA pin opens just after its own SHARE is delivered, for
+// +outage_intervals SHARE_INTERVAL (2.5). Its frames no longer read back, so
+// it is deaf after two intervals and must be off the rail before the pin
+// closes, while the leader, which counts three whole intervals for a drop,
+// has not dropped it. Its next SHARE reads back within an interval of the
+// close, its re-add ACK makes the leader commit again, and it must switch
+// on at that F, 672 to 680 frames after the commit start, allowing 8
+// frames for the bus.
+task automatic run_data_outage();
+  int victim, old_epoch, old_n, first, index, configs;
+  real outage, interval_ns, open_ns, close_ns, back_ns;
+  bit reached, seen, back, settled;
+  longint limit, interval_cycles;
+  logic [31:0] status;
+  outage = 2.5;
+  void'($value$plusargs("outage_intervals=%f", outage));
+  interval_cycles = 256 * longint'(share_interval);
+  interval_ns = interval_cycles * CLK_NS;
+  u_plant.connect_load(VREF / (AMPS_PER_PHASE * PHASES));
+  wait_regulating(400000, reached);
+  wait_cycles(20000);
+  poll_all();
+  victim = pick_follower();
+  check(victim >= 0, "outage_victim", "a follower in RUN");
+  if (victim < 0) return;
+  old_epoch = die_epoch[victim];
+  old_n = die_phases[victim];
+  index = die_index[victim];
+
+  // open right after the die's own heartbeat
+  first = data_frames.size();
+  seen  = 1'b0;
+  limit = g_die[0].cycle + 2 * interval_cycles;
+  while (!seen && g_die[0].cycle < limit) begin
+    @(posedge g_die[0].clk);
+    for (int i = first; i < data_frames.size(); i++)
+      if (data_frames[i].ftype == KVR_FT_SHARE && data_frames[i].crc_ok &&
+        !data_frames[i].flagged && data_frames[i].id[7:5] == index)
+        seen = 1'b1;
+    first = data_frames.size();
+  end
+  check(seen, "outage_after_heartbeat", $sformatf("SHARE of index %0d delivered", index));
+  stack_transient = 1'b1;
+  near_check = 1'b1;
+  rail_start(all_dies() & ~die_mask(victim));
+  first = data_frames.size();
+  open_ns = $realtime;
+  data_open[victim] = 1'b1;
+  $display("tb_stack: DATA pin of die %0d open at %0.1f us for %0.2f intervals", victim,
+           open_ns / 1000.0, outage);
+  wait_cycles(longint'(outage * interval_cycles));
+  data_open[victim] = 1'b0;
+  close_ns = $realtime;
+  configs = count_frames(first, KVR_FT_CONFIG);
+  $display("tb_stack: DATA pin of die %0d closed at %0.1f us, %0d CONFIG frames meanwhile", victim,
+           close_ns / 1000.0, configs);
+  report("outage_last_turn_on_intervals", (last_turn_on[victim] - open_ns) / interval_ns);
+  check(last_turn_on[victim] < close_ns - PERIOD_COUNTS * CLK_NS, "outage_die_off_rail", $sformatf(
+        "last turn-on %0.2f intervals after the open, pin closed after %0.2f",
+        (last_turn_on[victim] - open_ns) / interval_ns,
+        outage
+        ));
+
+  // back onto the rail
+  limit = g_die[0].cycle + 2 * longint'(KVR_COMMIT_LEAD) * FRAME_CYCLES + 24 * interval_cycles;
+  while (last_turn_on[victim] <= close_ns && g_die[0].cycle < limit) wait_cycles(256);
+  back_ns = last_turn_on[victim];
+  back = back_ns > close_ns;
+  if (back)
+    measure("outage_back_frames", (back_ns - close_ns) / (PERIOD_COUNTS * CLK_NS),
+            real'(interval_cycles) / FRAME_CYCLES + KVR_COMMIT_LEAD + 8 + 8);
+  settled = 1'b0;
+  limit = g_die[0].cycle + 16 * FRAME_CYCLES;
+  while (back && !settled && g_die[0].cycle < limit) begin
+    wait_cycles(FRAME_CYCLES);
+    poll_all();
+    settled = die_state[victim] == KVR_ST_RUN && die_active[victim] == die_live[victim] &&
+        die_live[victim] != 0;
+    for (int d = 0; d < DIES; d++)
+      if (die_state[d] != KVR_ST_RUN || die_epoch[d] != die_epoch[victim]) settled = 1'b0;
+  end
+  back = back && settled;
+  for (int d = 0; d < DIES; d++) $display("tb_stack: %s epoch %0d", die_line(d), die_epoch[d]);
+  report("outage_configs_during", configs);
+  check(back, "outage_die_back", $sformatf(
+        "die %0d in RUN with every live phase active and turning on, on the epoch of the others",
+        victim));
+  stack_transient = 1'b0;
+  if (back) begin
+    check_survivors("outage_one_configuration", old_n);
+    check_agreement(1'b1);
+    observe(40, 1'b1);
+  end
+  rail_stop("outage");
+endtask
+
 task automatic run_fault_scenario(output bit handled);
   handled = 1'b1;
   case (scenario)
@@ -873,6 +1099,9 @@ task automatic run_fault_scenario(output bit handled);
     "fault_ov_commit": run_fault_ov_commit();
     "status_fields": run_status_fields();
     "clean_regulation": run_clean_regulation();
+    "leader_reset": run_leader_reset();
+    "follower_reset": run_follower_reset();
+    "data_outage": run_data_outage();
     default: handled = 1'b0;
   endcase
 endtask

@@ -775,11 +775,30 @@
     shed_finish();
   endtask
 
-  // Leader reset at the fewest active phases.
+  // Leader reset at the fewest active phases. The survivors lose SYNC and
+  // enter fallback, and must follow again once the new leader pulls SYNC,
+  // before its first commit switches. Each die's lock status is read every
+  // frame by the frame monitor, which also sets the limit of each turn-on.
+  function automatic bit shed_any_fallback(input int skip);
+    for (int d = 0; d < DIES; d++)
+      if (d != skip && die_rst_n[d] === 1'b1 && mode_count[d] > 0 &&
+          mode_fallback[d][(mode_count[d]-1)%MODE_POLLS])
+        return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit shed_all_locked(input int skip);
+    for (int d = 0; d < DIES; d++)
+      if (d != skip && die_rst_n[d] === 1'b1 && die_state[d] == KVR_ST_RUN &&
+          (mode_count[d] == 0 || !mode_locked[d][(mode_count[d]-1)%MODE_POLLS]))
+        return 1'b0;
+    return 1'b1;
+  endfunction
+
   task automatic run_shed_leader_reset();
     int old_leader, old_epoch, new_leader;
-    bit committed;
-    longint limit;
+    bit committed, fell_back;
+    longint limit, reset_cycle, leader_cycle, follow_cycle, locked_cycle, commit_cycle;
     logic [31:0] fault;
     shed_start(1'b1);
     shed_set_load(shed_low_amps * PHASES, shed_ramp_frames);
@@ -799,6 +818,7 @@
     apb_busy[old_leader] = 1'b1;
     $display("tb_stack: leader die %0d reset at count %0d, %0.1f us", old_leader, shed_active_eff,
              $realtime / 1000.0);
+    reset_cycle = g_die[0].cycle;
     stack_transient = 1'b1;
     die_rst_n[old_leader] = 1'b0;
     wait_cycles(100);
@@ -807,12 +827,26 @@
     configure(old_leader);
     shed_program(1'b1);
 
-    // a new leader commits
+    // a new leader, the survivors following it, and its first commit
     committed = 1'b0;
+    fell_back = 1'b0;
     new_leader = -1;
+    leader_cycle = -1;
+    follow_cycle = -1;
+    locked_cycle = -1;
+    commit_cycle = -1;
     limit = g_die[0].cycle + longint'(KVR_COMMIT_LEAD + 8 * SHED_INTERVAL_FRAMES) * FRAME_CYCLES;
     while (!committed && g_die[0].cycle < limit) begin
       wait_cycles(FRAME_CYCLES);
+      if (shed_any_fallback(old_leader)) fell_back = 1'b1;
+      if (leader_die >= 0 && leader_die != old_leader && leader_cycle < 0) begin
+        leader_cycle = g_die[0].cycle;
+        $display("tb_stack: die %0d leads from leader frame %0d", leader_die, leader_frames);
+      end
+      if (leader_cycle >= 0 && follow_cycle < 0 && !shed_any_fallback(old_leader))
+        follow_cycle = g_die[0].cycle;
+      if (follow_cycle >= 0 && locked_cycle < 0 && shed_all_locked(old_leader))
+        locked_cycle = g_die[0].cycle;
       if (leader_die >= 0 && leader_die != old_leader && shed_epoch[leader_die] != old_epoch) begin
         committed  = 1'b1;
         new_leader = leader_die;
@@ -820,10 +854,29 @@
         if (d != old_leader && die_state[d] == KVR_ST_RUN &&
             (shed_epoch[d] != shed_epoch[new_leader] || shed_leader_index[d] != die_index[new_leader]))
           committed = 1'b0;
+        if (committed) commit_cycle = g_die[0].cycle;
       end
     end
     check(committed, "new_leader_commits", $sformatf(
           "leader die %0d, reset die %0d", leader_die, old_leader));
+    report("shed_leader_reset_fallback_seen", fell_back);
+    report("shed_leader_reset_new_leader_frames", real'(leader_cycle - reset_cycle) / FRAME_CYCLES);
+    report("shed_leader_reset_following_frames", real'(follow_cycle - reset_cycle) / FRAME_CYCLES);
+    report("shed_leader_reset_locked_frames", real'(locked_cycle - reset_cycle) / FRAME_CYCLES);
+    report("shed_leader_reset_commit_frames", real'(commit_cycle - reset_cycle) / FRAME_CYCLES);
+    // The new leader's first CONFIG follows its win, and every follower
+    // leaves fallback at the frame start after it.
+    check(leader_cycle >= 0 && follow_cycle >= 0 &&
+          follow_cycle - leader_cycle <= SHED_INTERVAL_FRAMES * FRAME_CYCLES,
+          "followers_leave_fallback", $sformatf(
+          "no survivor in fallback %0.0f frames after the new leader is seen",
+          real'(follow_cycle - leader_cycle) / FRAME_CYCLES));
+    check(locked_cycle >= 0, "followers_lock_new_leader",
+          "every survivor reads LOCKED before the new leader's first switch");
+    check(follow_cycle >= 0 && (commit_cycle < 0 || follow_cycle < commit_cycle),
+          "followers_follow_new_leader", $sformatf(
+          "no survivor in fallback from %0.0f frames after the reset, the new leader's first switch seen at %0.0f",
+          real'(follow_cycle - reset_cycle) / FRAME_CYCLES, real'(commit_cycle - reset_cycle) / FRAME_CYCLES));
     wait_cycles(4 * FRAME_CYCLES);
     shed_uv_watch = 1'b0;
     measure("shed_leader_reset_worst_error_lsb", shed_worst_error, SHED_UV_LIMIT - 1);
