@@ -371,7 +371,7 @@ election, and they stay aligned on the merged pulse until it ends.
   in fallback. The held estimate was measured against the old leader's
   clock and is dropped.
 * ``lock_locked_o`` is low from that frame start until the first window has
-  closed, which takes ``M + 1`` periods and 9 cycles when no window is
+  closed, which takes ``M`` periods and ``E + 9`` cycles when no window is
   missed (16.0 periods in ``tb_lock_relock_*``).
 * A change of ``enum_leader_index_i`` while the die follows, or in a frame
   that ends with a switch, leaves the die as it is.
