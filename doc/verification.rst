@@ -490,8 +490,9 @@ phase absent during charging at        every die holds the same table and permut
 load step at frame offsets F-4 to F+4  agreement on N and a bijective permutation, no      sweep: ``stack_shed_step_at_f`` (KF),
 around a shed commit                   two phases in one slot                              ``sweep_shed_step_before1`` to ``4``,
                                                                                            ``_after1`` to ``4`` (KF, not run)
-leader reset at the minimum active     output inside the UV limit, a new leader commits    sweep: ``stack_shed_leader_reset`` (KF),
-count under load                                                                           ``sweep_shed_leader_reset_d8`` (KF, not run)
+leader reset at the minimum active     output inside the UV limit, a new leader commits,   CI: ``stack_leader_reset``,
+count under load                       and the followers leave fallback when it is         ``stack_shed_leader_reset``; sweep:
+                                       known, long before its first switch                 ``sweep_shed_leader_reset_d8`` (KF)
 lock at 50, 200, 314 and 400 ppm       every turn-on within 3 counts of its slot           CI: ``stack_slots_400ppm``; sweep:
                                                                                            ``sweep_slots_50ppm`` to ``_400ppm``
 re-slots 16 to 32 and 32 to 16         no slot collision and no orphan phase               not written; ``sweep_shed_ramp_d8p4`` changes A
@@ -888,8 +889,8 @@ For ``stack_sync_*`` the slot error is the fallback error over 300 frames
 against a limit of 26.56 counts. Before the fault the same runs had 2.41
 and 1.92 counts (event simulator) and 1.42 and 1.59 (Verilator).
 
-``stack_leader_reset``, ``stack_twins`` and ``stack_share_offsets_d2`` stay
-in ``dv/tests/known_failures.txt`` with their reasons. In every start-up the
+``stack_twins`` and ``stack_share_offsets_d2`` stay in
+``dv/tests/known_failures.txt`` with their reasons. In every start-up the
 dies agree with the stack model on indices, D, N at ENUM and START, first
 phases, the charge table and the slots of the ordering search.
 
@@ -918,7 +919,7 @@ Design failures
 
 * Rejoin. These results predate the merge of join, when the reset leader
   stayed in JOIN. With join merged and the rejoin given the time of two
-  commit leads, ``stack_leader_reset`` passes in the event simulator.
+  commit leads, ``stack_leader_reset`` passes (see Leader loss results).
 * Twins. Dies with identical clocks and reset timing draw identical
   nonces, which the enumeration specification excludes by assumption, and
   both lead.
