@@ -124,9 +124,9 @@ module kvr_lock #(
   wire lock_switch = dpwm_frame_start_i && enum_cfg_switch_i;
 
   // NEW LEADER
-  // A change of the leader in force means another die now pulls SYNC as
-  // leader. A die in fallback stops its own pulses at its next frame start
-  // and follows that pulse through its capture window.
+  // A change of the leader in force means that one other die pulls SYNC
+  // from now on. A die in fallback stops its own pulses at its next frame
+  // start and follows that pulse through its capture window.
   reg [KVR_DIE_W-1:0] lock_leader_index_q;
   reg lock_relock_q;  // leader changed since the last frame start
 

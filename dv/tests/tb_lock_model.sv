@@ -274,7 +274,7 @@ module tb_lock_model (
       int window;
       int count;
       follower = sync_en && !leader;
-      relock = frame_start && leader_moved && fallback && follower && !cfg_switch;
+      relock   = frame_start && leader_moved && fallback && follower && !cfg_switch;
       if (leader_index != leader_index_prev) leader_moved = 1;
       else if (frame_start) leader_moved = 0;
       leader_index_prev = leader_index;
