@@ -862,9 +862,9 @@ test                           build    slot error   time (s)    result
 ``stack_load_step``            4x2, 4   1.62, 2.13   7, 11       passes in both
 ``stack_absent_phase``         3x3, 4   2.44, 2.18   7, 14       N = 8 of 9; passes in both
 ``stack_absent_single``        1x3, 0   0.63, 0.63   2, 2        N = 2 of 3; passes in both
-``stack_leader_reset``         3x2, 4   2.14, 1.51   13, 33      new leader and drop commit to
-                                                                 N = 4 pass; the reset die
-                                                                 stays in JOIN
+``stack_leader_reset``         3x2, 4   2.25, 1.89   82, 296     new leader, drop commit and
+                                                                 the reset die's rejoin; passes
+                                                                 in both (Leader loss results)
 ``stack_equal_charge``         2x3, 0   2.13, 2.48   4, 4        natural order kept; passes in
                                                                  both
 ``stack_twins``                2x2, 4   -            4, 4        both dies take index 0 and
@@ -1203,6 +1203,51 @@ Design failures and weaknesses found:
   distinct-nonce assumption only if clocks a few ppm apart count as equal.
   We moved the CI lines to 2 and 3 dies for run time and did not rerun that
   seed.
+
+Leader loss results
+~~~~~~~~~~~~~~~~~~~
+
+When the leader is reset, its followers miss ``K`` windows and enter
+fallback. A die in fallback now leaves it at the first frame start after its
+leader index changes, which happens at the claim it follows or at the new
+leader's first CONFIG, and the new leader's first switch is no longer
+needed (lock specification, Fallback). We ran the leader reset lines on the
+design as it stands, after the status-based limits and the frame monitor
+were added to ``tb_stack``, with ``dv/run_tests.py stack_leader_reset
+stack_shed_leader_reset`` in each simulator. These runs are separate from
+the stack list run above, on a loaded machine. The slot error is the worst
+turn-on of a die that reads LOCKED, event simulator first.
+
+=============================  ======  ===========  ========  ==========================================
+test                           build   slot error   time (s)  result
+=============================  ======  ===========  ========  ==========================================
+``stack_leader_reset``         3x2, 4  2.25, 1.89   82, 296   passes in both
+``stack_shed_leader_reset``    3x2, 4  2.63, 2.56   110, 395  passes in both, the survivor out of
+                                                              fallback 307 and 308 frames after the
+                                                              reset, the new leader's first switch at
+                                                              983 and 982 frames
+=============================  ======  ===========  ========  ==========================================
+
+In ``stack_shed_leader_reset`` the surviving follower left fallback when it
+followed the lower LEADER_CLAIM, before the new leader read LEADER, and
+read LOCKED at the next frame poll. No turn-on was therefore checked under
+the fallback limit after the new leader was seen. Before this change the
+follower stayed in fallback until the new leader's first switch, 983
+frames after the reset, and 19 of its turn-ons passed 3 counts (worst 3.56
+counts).
+
+``sweep_shed_leader_reset_d8`` (8x4, ``make sweep``) ran in the event
+simulator only, with the testbench before the status-based limits. None
+of its 373,827 turn-ons passed 3 counts (worst 2.56 counts), where 203 had
+before (worst 5.68 counts). It still fails on 14 agreement polls, leader
+frames 21192 to 21205, between the new leader (die 3, index 1) reading
+LEADER and its first CONFIG. In all of them every die in RUN held epoch
+30, count 2, N = 2 and the same slots, so at these polls (one a frame)
+the two switching dies never differed in N or permutation. Only the leader
+index differed, because the dies that followed the LEADER_CLAIM of index 2
+or 3 take index 1 from its first CONFIG, as the re-election rules of the
+enumeration specification give. The line stays in
+``dv/tests/known_failures.txt``.
 
 Stack re-slot verification
 --------------------------
