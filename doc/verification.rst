@@ -1237,17 +1237,20 @@ frames after the reset, and 19 of its turn-ons passed 3 counts (worst 3.56
 counts).
 
 ``sweep_shed_leader_reset_d8`` (8x4, ``make sweep``) ran in the event
-simulator only, with the testbench before the status-based limits. None
-of its 373,827 turn-ons passed 3 counts (worst 2.56 counts), where 203 had
-before (worst 5.68 counts). It still fails on 14 agreement polls, leader
-frames 21192 to 21205, between the new leader (die 3, index 1) reading
-LEADER and its first CONFIG. In all of them every die in RUN held epoch
-30, count 2, N = 2 and the same slots, so at these polls (one a frame)
-the two switching dies never differed in N or permutation. Only the leader
-index differed, because the dies that followed the LEADER_CLAIM of index 2
-or 3 take index 1 from its first CONFIG, as the re-election rules of the
-enumeration specification give. The line stays in
-``dv/tests/known_failures.txt``.
+simulator only. None of its 373,827 turn-ons passed its limit (worst 2.56
+counts, all on locked dies), where 203 had passed 3 counts before (worst
+5.68 counts). The new leader read LEADER 281 frames after the reset, and
+at the next poll no survivor read FALLBACK and every one read LOCKED. The
+frame monitor found no frame, of 22,034, with switching dies on different
+N or permutations or off the stack model. The line still fails on 14
+agreement polls of the shedding monitor, leader frames 21192 to 21205,
+between the new leader (die 3, index 1) reading LEADER and its first
+CONFIG. In all of them every die in RUN held epoch 30 and count 2, and only
+the leader index differed: the shed dies that followed the LEADER_CLAIM of
+index 2 or 3 take index 1 from its first CONFIG, as the re-election rules
+of the enumeration specification give. The line stays in
+``dv/tests/known_failures.txt`` until that check leaves the leader index
+out during an election.
 
 Stack re-slot verification
 --------------------------
