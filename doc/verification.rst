@@ -1357,7 +1357,7 @@ line                              event    result
 ================================  =======  ===================================================
 ``sweep_reslot_ramp_d2p2``        73 s     fails, S far above the load (below)
 ``sweep_reslot_ramp_d4p2``        169 s    fails, S far above the load (below)
-``sweep_reslot_ramp_d8p4``        copy     fails, no drop with S at 7,666 to 9,582 codes
+``sweep_reslot_ramp_d8p4``        1894 s   passes on this landing's design (below)
 ``sweep_reslot_step_before4``     19 s     passes
 ``sweep_reslot_step_before3``     32 s     passes
 ``sweep_reslot_step_before2``     21 s     passes
@@ -1416,6 +1416,17 @@ Findings:
   changes in a frame start cycle is in force for that frame by the DPWM
   section, and the joiner enters RUN at the switch. At 8 dies the rejoined
   die held no slot 0 and the line passes.
+* A late leader turn-on. ``sweep_reslot_ramp_d8p4`` had one leader
+  turn-on of 72,147 off its offset before the hold of a phase whose off
+  time runs into a switch was merged. Run again on that design with the
+  frame and pin times logged, it was the leader's phase 0 at the switch
+  from 27 to 26 phases. The phase moved from slot 26 of 27 to slot 1 of 26,
+  its last pulse began 19 counts before the switch frame and ended at count
+  12, and the minimum off time of 10 counts held the new turn-on to count
+  22, 2 counts after its offset of 20. The hold now drops that turn-on, and
+  on this landing's design the line passes in the event simulator with
+  every leader turn-on of 72,146 at its offset, 51 configurations from 32
+  down to 7 and back, and 5 turn-ons dropped at slot changes.
 * One slot error. At the first switch of ``sweep_reslot_jump_d8p4`` (32 to
   31), a follower phase in slot 1 of 31 turned on 6.18 counts from its slot
   time, against the 3-count limit. It was the only one of 286,124
