@@ -1418,9 +1418,9 @@ Findings:
   die held no slot 0 and the line passes.
 * A late leader turn-on. ``sweep_reslot_ramp_d8p4`` had one leader
   turn-on of 72,147 off its offset before the hold of a phase whose off
-  time runs into a switch was merged. Run again on that design with the
-  frame and pin times logged, it was the leader's phase 0 at the switch
-  from 27 to 26 phases. The phase moved from slot 26 of 27 to slot 1 of 26,
+  time runs into a switch was merged. We ran that design again, with a
+  copy of the testbench that logs the frame and pin times of the miss, and
+  it was the leader's phase 0 at the switch from 27 to 26 phases. The phase moved from slot 26 of 27 to slot 1 of 26,
   its last pulse began 19 counts before the switch frame and ended at count
   12, and the minimum off time of 10 counts held the new turn-on to count
   22, 2 counts after its offset of 20. The hold now drops that turn-on, and
