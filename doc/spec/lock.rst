@@ -373,8 +373,9 @@ election, and they stay aligned on the merged pulse until it ends.
 * ``lock_locked_o`` is low from that frame start until the first window has
   closed, which takes ``M`` periods and ``E + 9`` cycles when no window is
   missed (16.0 periods in ``tb_lock_relock_*``).
-* A change of ``enum_leader_index_i`` while the die follows, or in a frame
-  that ends with a switch, leaves the die as it is.
+* A change of ``enum_leader_index_i`` while the die follows leaves it as
+  it is. At a switch frame start the switch rule applies instead, and the
+  compensator and the held estimate are kept.
 
 The lock status of the dies through a leader reset, and the turn-on limit
 that applies in each step, are:
