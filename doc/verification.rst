@@ -490,8 +490,9 @@ phase absent during charging at        every die holds the same table and permut
 load step at frame offsets F-4 to F+4  agreement on N and a bijective permutation, no      sweep: ``stack_shed_step_at_f`` (KF),
 around a shed commit                   two phases in one slot                              ``sweep_shed_step_before1`` to ``4``,
                                                                                            ``_after1`` to ``4`` (KF, not run)
-leader reset at the minimum active     output inside the UV limit, a new leader commits    sweep: ``stack_shed_leader_reset`` (KF),
-count under load                                                                           ``sweep_shed_leader_reset_d8`` (KF, not run)
+leader reset at the minimum active     output inside the UV limit, a new leader commits,   CI: ``stack_leader_reset``,
+count under load                       and the followers leave fallback when it is         ``stack_shed_leader_reset``; sweep:
+                                       known, long before its first switch                 ``sweep_shed_leader_reset_d8`` (KF)
 lock at 50, 200, 314 and 400 ppm       every turn-on within 3 counts of its slot           CI: ``stack_slots_400ppm``; sweep:
                                                                                            ``sweep_slots_50ppm`` to ``_400ppm``
 re-slots 16 to 32 and 32 to 16         no slot collision and no orphan phase               not written; ``sweep_shed_ramp_d8p4`` changes A
@@ -861,9 +862,9 @@ test                           build    slot error   time (s)    result
 ``stack_load_step``            4x2, 4   1.62, 2.13   7, 11       passes in both
 ``stack_absent_phase``         3x3, 4   2.44, 2.18   7, 14       N = 8 of 9; passes in both
 ``stack_absent_single``        1x3, 0   0.63, 0.63   2, 2        N = 2 of 3; passes in both
-``stack_leader_reset``         3x2, 4   2.14, 1.51   13, 33      new leader and drop commit to
-                                                                 N = 4 pass; the reset die
-                                                                 stays in JOIN
+``stack_leader_reset``         3x2, 4   2.25, 1.89   82, 296     new leader, drop commit and
+                                                                 the reset die's rejoin; passes
+                                                                 in both (Leader loss results)
 ``stack_equal_charge``         2x3, 0   2.13, 2.48   4, 4        natural order kept; passes in
                                                                  both
 ``stack_twins``                2x2, 4   -            4, 4        both dies take index 0 and
@@ -888,8 +889,8 @@ For ``stack_sync_*`` the slot error is the fallback error over 300 frames
 against a limit of 26.56 counts. Before the fault the same runs had 2.41
 and 1.92 counts (event simulator) and 1.42 and 1.59 (Verilator).
 
-``stack_leader_reset``, ``stack_twins`` and ``stack_share_offsets_d2`` stay
-in ``dv/tests/known_failures.txt`` with their reasons. In every start-up the
+``stack_twins`` and ``stack_share_offsets_d2`` stay in
+``dv/tests/known_failures.txt`` with their reasons. In every start-up the
 dies agree with the stack model on indices, D, N at ENUM and START, first
 phases, the charge table and the slots of the ordering search.
 
@@ -918,7 +919,7 @@ Design failures
 
 * Rejoin. These results predate the merge of join, when the reset leader
   stayed in JOIN. With join merged and the rejoin given the time of two
-  commit leads, ``stack_leader_reset`` passes in the event simulator.
+  commit leads, ``stack_leader_reset`` passes (see Leader loss results).
 * Twins. Dies with identical clocks and reset timing draw identical
   nonces, which the enumeration specification excludes by assumption, and
   both lead.
@@ -1201,6 +1202,54 @@ Design failures and weaknesses found:
   We moved the CI lines to 2 and 3 dies for run time and did not rerun that
   seed.
 
+Leader loss results
+~~~~~~~~~~~~~~~~~~~
+
+When the leader is reset, its followers miss ``K`` windows and enter
+fallback. A die in fallback now leaves it at the first frame start after its
+leader index changes, which happens at the claim it follows or at the new
+leader's first CONFIG, and the new leader's first switch is no longer
+needed (lock specification, Fallback). We ran the leader reset lines on the
+design as it stands, after the status-based limits and the frame monitor
+were added to ``tb_stack``, with ``dv/run_tests.py stack_leader_reset
+stack_shed_leader_reset`` in each simulator. These runs are separate from
+the stack list run above, on a loaded machine. The slot error is the worst
+turn-on of a die that reads LOCKED, event simulator first.
+
+=============================  ======  ===========  ========  ==========================================
+test                           build   slot error   time (s)  result
+=============================  ======  ===========  ========  ==========================================
+``stack_leader_reset``         3x2, 4  2.25, 1.89   82, 296   passes in both
+``stack_shed_leader_reset``    3x2, 4  2.63, 2.56   110, 395  passes in both, the survivor out of
+                                                              fallback 307 and 308 frames after the
+                                                              reset, the new leader's first switch at
+                                                              983 and 982 frames
+=============================  ======  ===========  ========  ==========================================
+
+In ``stack_shed_leader_reset`` the surviving follower left fallback when it
+followed the lower LEADER_CLAIM, before the new leader read LEADER, and
+read LOCKED at the next frame poll. No turn-on was therefore checked under
+the fallback limit after the new leader was seen. Before this change the
+follower stayed in fallback until the new leader's first switch, 983
+frames after the reset, and 19 of its turn-ons passed 3 counts (worst 3.56
+counts).
+
+``sweep_shed_leader_reset_d8`` (8x4, ``make sweep``) ran in the event
+simulator only. None of its 373,827 turn-ons passed its limit (worst 2.56
+counts, all on locked dies), where 203 had passed 3 counts before (worst
+5.68 counts). The new leader read LEADER 281 frames after the reset, and
+at the next poll no survivor read FALLBACK and every one read LOCKED. The
+frame monitor found no frame, of 22,034, with switching dies on different
+N or permutations or off the stack model. The line still fails on 14
+agreement polls of the shedding monitor, leader frames 21192 to 21205,
+between the new leader (die 3, index 1) reading LEADER and its first
+CONFIG. In all of them every die in RUN held epoch 30 and count 2, and only
+the leader index differed: the shed dies that followed the LEADER_CLAIM of
+index 2 or 3 take index 1 from its first CONFIG, as the re-election rules
+of the enumeration specification give. The line stays in
+``dv/tests/known_failures.txt`` until that check leaves the leader index
+out during an election.
+
 Stack re-slot verification
 --------------------------
 
@@ -1306,7 +1355,7 @@ line                              event    result
 ================================  =======  ===================================================
 ``sweep_reslot_ramp_d2p2``        73 s     fails, S far above the load (below)
 ``sweep_reslot_ramp_d4p2``        169 s    fails, S far above the load (below)
-``sweep_reslot_ramp_d8p4``        copy     fails, no drop with S at 7,666 to 9,582 codes
+``sweep_reslot_ramp_d8p4``        1894 s   passes on this landing's design (below)
 ``sweep_reslot_step_before4``     19 s     passes
 ``sweep_reslot_step_before3``     32 s     passes
 ``sweep_reslot_step_before2``     21 s     passes
@@ -1365,6 +1414,17 @@ Findings:
   changes in a frame start cycle is in force for that frame by the DPWM
   section, and the joiner enters RUN at the switch. At 8 dies the rejoined
   die held no slot 0 and the line passes.
+* A late leader turn-on. ``sweep_reslot_ramp_d8p4`` had one leader
+  turn-on of 72,147 off its offset before the hold of a phase whose off
+  time runs into a switch was merged. We ran that design again, with a
+  copy of the testbench that logs the frame and pin times of the miss, and
+  it was the leader's phase 0 at the switch from 27 to 26 phases. The phase moved from slot 26 of 27 to slot 1 of 26,
+  its last pulse began 19 counts before the switch frame and ended at count
+  12, and the minimum off time of 10 counts held the new turn-on to count
+  22, 2 counts after its offset of 20. The hold now drops that turn-on, and
+  on this landing's design the line passes in the event simulator with
+  every leader turn-on of 72,146 at its offset, 51 configurations from 32
+  down to 7 and back, and 5 turn-ons dropped at slot changes.
 * One slot error. At the first switch of ``sweep_reslot_jump_d8p4`` (32 to
   31), a follower phase in slot 1 of 31 turned on 6.18 counts from its slot
   time, against the 3-count limit. It was the only one of 286,124
