@@ -95,6 +95,7 @@ module kvr_prot #(
   // OVERCURRENT PER PHASE
   wire [P-1:0] prot_oc_event;
   reg [P-1:0] prot_cut_q;
+  reg [P-1:0] prot_cut_on_q;  // the cut has seen its on-time
   reg [P-1:0] prot_oc_seen_q;  // event in the frame in progress
   reg [P-1:0] prot_phase_fault_q;
   reg [P*OC_COUNT_W-1:0] prot_oc_frames_q;
@@ -110,17 +111,25 @@ module kvr_prot #(
       wire latch = frame_end && (frames_next >= {1'b0, oc_count_i});
 
       // Code 1023 is an absent or faulted stage, never a current.
-      assign prot_oc_event[ph] = isense_valid_i[ph] && dpwm_high_i[ph] &&
-                                 (sample != KVR_ISENSE_ABSENT) && (sample > oc_limit_i);
+      assign prot_oc_event[ph] = isense_valid_i[ph] && (sample != KVR_ISENSE_ABSENT) &&
+                                 (sample > oc_limit_i);
+
+      // An off-time event waits for the next on-time, unless a sample below
+      // the limit comes first.
+      wire sample_clear = isense_valid_i[ph] && !prot_oc_event[ph];
+      wire cut_waiting = prot_cut_q[ph] && !prot_cut_on_q[ph] && !sample_clear;
+      wire cut_next = prot_oc_event[ph] || (prot_cut_q[ph] && dpwm_high_i[ph]) || cut_waiting;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           prot_cut_q[ph] <= 1'b0;
+          prot_cut_on_q[ph] <= 1'b0;
           prot_oc_seen_q[ph] <= 1'b0;
           prot_oc_frames_q[ph*OC_COUNT_W+:OC_COUNT_W] <= {OC_COUNT_W{1'b0}};
           prot_phase_fault_q[ph] <= 1'b0;
         end else begin
-          prot_cut_q[ph] <= prot_oc_event[ph] || (prot_cut_q[ph] && dpwm_high_i[ph]);
+          prot_cut_q[ph] <= cut_next;
+          prot_cut_on_q[ph] <= cut_next && dpwm_high_i[ph];
 
           if (dpwm_frame_start_i) begin
             prot_oc_seen_q[ph] <= prot_oc_event[ph];

@@ -11,14 +11,27 @@ sample or frame start that causes them.
 Overcurrent
 -----------
 
-* A phase sample is an OC event when it is valid, its high side is on
-  (``dpwm_high_i``), it is above ``oc_limit_i`` and it is not the absent
-  code 1023.
-* An event raises ``prot_cut_o`` for that phase in the next cycle. The cut
-  stays high while the high side is on and falls one cycle after the high
-  side turns off. The DPWM ends the on-time once the minimum on time has
-  passed, in a switching pulse and in the all-on of a load step alike, and
-  keeps a phase cut in all-on off until the next frame start.
+The stage reports each phase's current every 32 cycles, and at 0.7 V from
+12 V the on-time (about 31 counts) is shorter than that interval. An event
+rule that needed the high side on at the sample would then miss a fault in
+many frames at the rail's own duty, so every sample counts, and a sample in
+the off-time acts on the next on-time.
+
+* A phase sample is an OC event when it is valid, above ``oc_limit_i`` and
+  not the absent code 1023, whether the high side (``dpwm_high_i``) is on or
+  off.
+* An event raises ``prot_cut_o`` for that phase in the next cycle. An event
+  while the high side is on cuts that on-time. The cut stays high while the
+  high side is on and falls one cycle after it turns off.
+* An event while the high side is off cuts the next on-time. The cut is held
+  until the high side turns on, stays high through that on-time and falls one
+  cycle after it ends, as above. A valid sample that is not an event (at or
+  below the limit, or absent) drops a cut that is still waiting for the high
+  side, in the next cycle.
+* The DPWM ends a cut on-time once the minimum on time has passed, in a
+  switching pulse and in the all-on of a load step alike, and keeps a phase
+  cut in all-on off until the next frame start. A cut that waits through the
+  off-time therefore limits the next on-time to ``min_on_i`` cycles.
 * A frame runs from one ``dpwm_frame_start_i`` cycle to the cycle before the
   next, so an event in the frame start cycle counts toward the new frame.
   At each frame start a phase whose closing frame had an event adds one to
@@ -32,17 +45,23 @@ Overcurrent
   specification, Faulted phases).
 * ``prot_cut_start_o`` is high for one cycle with every rise of a cut, on
   any phase. Cuts that rise on several phases in one cycle give one pulse.
-  The register file counts these pulses (STACK_EVENTS.OC_CUTS).
-* A cut in all-on is an OC event like any other. Every frame in which a phase
-  is cut counts, so a phase cut in every frame of a long all-on latches its
-  fault at the frame start that closes its ``oc_count_i``-th such frame.
+  The register file counts these pulses (STACK_EVENTS.OC_CUTS), so a cut
+  that waits for the next on-time counts once, when it rises.
+* Events in all-on count like any other. Every frame in which a phase
+  has an event counts, so a phase over the limit in every frame of a long
+  all-on latches its fault at the frame start that closes its
+  ``oc_count_i``-th such frame.
+
+A frame holds at least 8 samples of each phase, so a phase whose current
+stays above the limit has an event in every frame whatever its duty, and
+latches at the ``oc_count_i``-th frame start after the first event.
 
 The OC path from a valid sample at the die's ``isense_i`` to the PWM pin takes
-2 cycles. A sample above the limit in cycle ``t`` raises the cut in cycle
-``t + 1``, and the pin is low from cycle ``t + 2``, provided the pin has been
-high for ``min_on_i`` cycles by cycle ``t + 1``. Otherwise the pin goes low
-in the cycle after the minimum on time has passed. The samples enter the
-unit with no register in front of it.
+2 cycles when the sample is taken in an on-time. A sample above the limit in
+cycle ``t`` raises the cut in cycle ``t + 1``, and the pin is low from cycle
+``t + 2``, provided the pin has been high for ``min_on_i`` cycles by cycle
+``t + 1``. Otherwise the pin goes low in the cycle after the minimum on time
+has passed. The samples enter the unit with no register in front of it.
 
 Overvoltage and the FAULT frame
 -------------------------------
@@ -95,12 +114,14 @@ from the first cycle after reset.
   loop does not regulate before RUN.
 * Re-slots. The counts and latches belong to local phases, not slots, so a
   configuration switch changes none of them. A phase that is shed at the
-  switch stops switching, has no OC event in its next frame and restarts its
-  count from 0. A phase whose fault latches in RUN stays in its slot,
+  switch stops switching, and its count restarts from 0 at the first frame
+  without an event. A phase whose fault latches in RUN stays in its slot,
   tri-stated, until the switch of the commit that the enumeration unit
   starts for it, and a latch during a pending commit is removed by the
-  commit after it. A latched phase has no OC event, so its count stays at 0
-  until the bit is cleared and the phase switches again. UV stays armed
+  commit after it. A latched phase is tri-stated, so its current decays and
+  its count returns to 0 at the first frame without an event. A stage that
+  still reports a current above the limit keeps the count going, and the
+  fault latches again after it is cleared. UV stays armed
   through a switch as long as the loop regulates.
 
 Reset
@@ -114,7 +135,9 @@ Verification
 
 ``tb_prot`` compares every output in every cycle with a reference model
 written from the rules above, over directed cases (cut and latch after the
-set count, count reset, absent code, cuts in an all-on held across frames up
+set count, count reset, absent code, off-time samples that count and cut the
+next on-time, a waiting cut dropped by a sample below the limit, latch at the
+rail's duty with one sample in five frames inside the on-time, cuts in an all-on held across frames up
 to the latch, set beating clear for the OC, OV, UV and remote bits, OV and a
 remote frame in one cycle, the FAULT frame with its own delivery, a remote
 frame that carries the pending id, the UV count, reset with a pending frame)
@@ -122,5 +145,6 @@ and 60,000 random cycles for 1, 2 and 4 phases. The cut start pulse is
 compared in every cycle too.
 ``kvr_prot_checker`` is bound to the unit and checks the frame handshake,
 the sticky fault bits, the cut start pulse and the timing of cuts and
-latches, including a cut in the cycle after every OC sample. ``kvr_pwm_checker`` checks the whole 2-cycle
+latches, including a cut in the cycle after every OC sample and a waiting
+cut held until the high side turns on. ``kvr_pwm_checker`` checks the whole 2-cycle
 path at the die's pins in ``tb_die``.

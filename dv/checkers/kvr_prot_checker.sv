@@ -108,7 +108,7 @@ module kvr_prot_checker #(
 
   always_comb begin
     for (int index = 0; index < P; index++) begin
-      oc_sample[index] = isense_valid_i[index] && dpwm_high_i[index] &&
+      oc_sample[index] = isense_valid_i[index] &&
           (isense_i[index*ISENSE_W+:ISENSE_W] != ABSENT) &&
           (isense_i[index*ISENSE_W+:ISENSE_W] > oc_limit_i);
     end
@@ -127,17 +127,27 @@ module kvr_prot_checker #(
 
       property p_cut_after_sample;
         @(posedge clk) disable iff (!rst_n) (!prot_cut_o[ph] ##1 prot_cut_o[ph]) |-> $past(
-            isense_valid_i[ph] && dpwm_high_i[ph]
+            oc_sample[ph]
         );
       endproperty
       assert property (p_cut_after_sample)
-      else $error("PROT: cut %0d without a sample in an on-time", ph);
+      else $error("PROT: cut %0d without an OC sample", ph);
 
       property p_cut_ends;
-        @(posedge clk) disable iff (!rst_n) (prot_cut_o[ph] && !dpwm_high_i[ph]) |=> !prot_cut_o[ph];
+        @(posedge clk) disable iff (!rst_n)
+        (prot_cut_o[ph] && dpwm_high_i[ph]) ##1 (!dpwm_high_i[ph] && !oc_sample[ph]) |=>
+            !prot_cut_o[ph];
       endproperty
       assert property (p_cut_ends)
-      else $error("PROT: cut %0d held after the high side turned off", ph);
+      else $error("PROT: cut %0d held after its on-time ended", ph);
+
+      property p_cut_waits;
+        @(posedge clk) disable iff (!rst_n)
+        (oc_sample[ph] && !dpwm_high_i[ph]) ##1 (!dpwm_high_i[ph] && !isense_valid_i[ph]) |=>
+            prot_cut_o[ph];
+      endproperty
+      assert property (p_cut_waits)
+      else $error("PROT: off-time cut %0d dropped before the next on-time", ph);
 
       property p_latch_at_frame_start;
         @(posedge clk) disable iff (!rst_n)

@@ -119,6 +119,7 @@ module tb_prot #(
 
   // REFERENCE MODEL, one update a rising edge from the inputs of the cycle before
   logic [P-1:0] m_cut;
+  logic [P-1:0] m_cut_on;  // the cut has seen the high side
   logic m_cut_start;
   int cut_starts;
   logic [P-1:0] m_seen;
@@ -138,6 +139,7 @@ module tb_prot #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       m_cut <= '0;
+      m_cut_on <= '0;
       m_cut_start <= 1'b0;
       m_seen <= '0;
       m_phase_fault <= '0;
@@ -156,9 +158,17 @@ module tb_prot #(
       new_cut = 1'b0;
       for (int ph = 0; ph < P; ph++) begin
         logic oc_hit;
+        logic cut;
         int   limit;
-        oc_hit = isense_valid[ph] && high[ph] && isense[ph] != 10'd1023 && isense[ph] > oc_limit;
-        m_cut[ph] <= oc_hit || (m_cut[ph] && high[ph]);
+        oc_hit = isense_valid[ph] && isense[ph] != 10'd1023 && isense[ph] > oc_limit;
+        // held by the on-time it cuts, or waiting for the next one
+        if (oc_hit) cut = 1'b1;
+        else if (!m_cut[ph]) cut = 1'b0;
+        else if (high[ph]) cut = 1'b1;
+        else if (m_cut_on[ph]) cut = 1'b0;
+        else cut = !isense_valid[ph];
+        m_cut[ph] <= cut;
+        m_cut_on[ph] <= cut && high[ph];
         if (oc_hit && !m_cut[ph]) new_cut = 1'b1;
         limit = (oc_count == 0) ? 1 : int'(oc_count);
         if (frame_start) begin
@@ -349,7 +359,7 @@ module tb_prot #(
     frame_start = 1'b1;
     cycle();
     if (!phase_fault[0]) fail("no latch after 3 consecutive frames");
-    // absent code and samples in the off-time never count
+    // the absent code never counts
     fault_clear = 7'h01;
     cycle();
     for (int f = 0; f < 5; f++) begin
@@ -359,11 +369,67 @@ module tb_prot #(
       isense_valid[0] = 1'b1;
       cycle();
       high[0] = 1'b0;
-      isense[0] = 10'd1010;
-      isense_valid[0] = 1'b1;
       repeat (10) cycle();
     end
-    if (phase_fault[0] || cut[0]) fail("absent code or off-time sample counted");
+    if (phase_fault[0] || cut[0]) fail("absent code counted");
+  endtask
+
+  // An off-time sample over the limit counts, and its cut waits for the next
+  // on-time and ends with it. A sample at the limit drops a waiting cut.
+  task automatic test_oc_off_time();
+    oc_count = 4'd3;
+    high[0] = 1'b0;
+    isense[0] = 10'd1000;
+    isense_valid[0] = 1'b1;
+    cycle();
+    if (!cut[0]) fail("no cut after an off-time OC sample");
+    repeat (12) cycle();
+    if (!cut[0]) fail("off-time cut dropped before the next on-time");
+    high[0] = 1'b1;
+    repeat (3) begin
+      cycle();
+      if (!cut[0]) fail("waiting cut fell in the on-time");
+    end
+    high[0] = 1'b0;
+    cycle();
+    cycle();
+    if (cut[0]) fail("waiting cut held after its on-time");
+    isense[0] = 10'd1000;
+    isense_valid[0] = 1'b1;
+    cycle();
+    repeat (4) cycle();
+    isense[0] = 10'd960;
+    isense_valid[0] = 1'b1;
+    cycle();
+    cycle();
+    if (cut[0]) fail("waiting cut not dropped by a sample at the limit");
+
+    // rail duty: 31-cycle on-times, samples every 32 cycles, 531-cycle frames,
+    // so most samples fall in the off-time and the phase still latches
+    frame_start = 1'b1;
+    cycle();
+    frame_start = 1'b1;
+    cycle();
+    for (int f = 0; f < 3; f++) begin
+      for (int t = 0; t < 531; t++) begin
+        frame_start = (t == 0);
+        high[0] = (t >= 100) && (t < 131);
+        if (t % 32 == 7) begin
+          isense[0] = 10'd1000;
+          isense_valid[0] = 1'b1;
+        end
+        cycle();
+      end
+      if (phase_fault[0]) fail("latch before the third frame ended");
+    end
+    frame_start = 1'b1;
+    cycle();
+    if (!phase_fault[0]) fail("no latch at the rail's duty after 3 frames");
+    fault_clear = 7'h01;
+    isense[0] = 10'd100;
+    isense_valid[0] = 1'b1;
+    cycle();
+    oc_count = 4'd4;
   endtask
 
   // All-on: every high side is held on across frames, and the DPWM takes the
@@ -644,6 +710,7 @@ module tb_prot #(
     do_reset();
     test_oc_cut_and_latch();
     test_oc_count_reset();
+    test_oc_off_time();
     test_oc_all_on();
     test_set_wins();
     test_ov_frame();
