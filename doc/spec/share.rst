@@ -29,10 +29,15 @@ quarter of the ripple high or low depending on its slot, and the trims and
 the share loop would then hold the true currents that far apart.
 
 The die report is formed from the published averages and the active mask
-taken at the frame start:
+``active_mask_i`` taken at the frame start. The mask holds the local phases
+that switch in the configuration in force, which in the die is the
+enumeration unit's active mask (the live mask in RUN) with the sequencer's
+slot valid bits, so a shed phase is not active. At a switch the frame start
+still sees the sequencer's old slots, which are the slots of the closing
+frame whose averages the report takes.
 
 * die sum, the sum of the active phases' averages (12 bits);
-* active count (3 bits);
+* active count (3 bits), the number of active phases;
 * die mean, ``die sum / active count`` from ``kvr_div`` with four fraction
   bits (the integer part is the floor), or 0 with no active phase.
 
@@ -88,13 +93,14 @@ The share difference d is the stack average less the die mean of the
 latest frame, both with four fraction bits, limited to just under 256 codes
 either way. The stack average is ``(total sum << 4) / total count`` from
 ``kvr_div``, formed when the total count is not 0. Every error sample takes two terms from d, in integrator units
-(2^-12 count):
+(2^-12 count), where KI is the voltage loop's integral gain (``ki_i``, the KI
+register):
 
-* an integral term of ``GAIN / 8`` per code, that is
-  ``floor((d x GAIN + dither) / 128)`` with d in 2^-4 code, where the dither
-  is a 7-bit free-running count that steps once every 16 cycles, bit
-  reversed, so that the mean over 128 samples is exact;
-* a proportional step of ``GAIN x 64`` per code of change in d. Because the
+* an integral term of ``GAIN x KI / 32`` per code, that is
+  ``floor((d x GAIN x KI + dither) / 512)`` with d in 2^-4 code, where the
+  dither is a 9-bit free-running count that steps once every 16 cycles, bit
+  reversed, so that the mean over 512 samples is exact;
+* a proportional step of ``GAIN x 128`` per code of change in d. Because the
   voltage loop integrates the share error, the proportional term is sent as
   the change of d since the last step, held for 16 cycles so that exactly
   one error sample takes it. A change that arrives while a step is held
@@ -111,7 +117,7 @@ difference returns to 0, unless all of these hold:
   (total count above the sent count).
 
 A die alone on the stack therefore always has a share error of 0. The error
-lags a change of its inputs by 6 cycles, and the stack average settles
+lags a change of its inputs by 6 cycles, and a change of GAIN or KI by 8, and the stack average settles
 within 32 cycles of a table write.
 
 The die's own mean is fresh every frame, while the stack average is as old
@@ -135,25 +141,35 @@ R 0.5 mOhm of inductor DCR, L 150 nH, A 0.1 A per code) K is 452 codes per
 count and tau is 300 us.
 
 With error samples Ts = 16 cycles (37.6 ns) apart, the two terms form a PI
-controller of the die's on-time, with a proportional gain of ``GAIN / 64``
-counts per code and an integral gain of ``GAIN / (8 x 4096 x Ts)`` counts per
-code and second. The closed loop of the difference between dies then has
+controller of the die's on-time, with a proportional gain of ``GAIN / 32``
+counts per code and an integral gain of ``GAIN x KI / (32 x 4096 x Ts)``
+counts per code and second. The closed loop of the difference between dies
+then has
 
-``tau x s^2 + (1 + 7.06 x GAIN) x s + 3.66e5 x GAIN = 0``
+``tau x s^2 + (1 + 14.1 x GAIN) x s + 9.17e4 x GAIN x KI = 0``
 
-so ``omega_n = 34,900 x sqrt(GAIN)`` rad/s and
-``zeta = (1 + 7.06 x GAIN) / (20.9 x sqrt(GAIN))``. At the reset value of 4
-the loop has omega_n 69,900 rad/s (11 kHz) and zeta 0.70, and zeta stays
-above 0.38 for every GAIN from 1 up. The integral term alone would give a
-zeta of 0.02, which is why the proportional step is needed.
+At the reset values (GAIN 4, KI 64) the loop has omega_n 280,000 rad/s
+(45 kHz) and zeta 0.34.
+
+The integral gain follows KI because the share term must cancel the voltage
+loop's own integral term ``KI x (e + o)`` at every die (see the accuracy
+below). With an integral gain fixed in integrator units, the share figure
+would grow in proportion to KI, and at KI's reset value the dies would sit
+256 codes apart. Scaling the integral term by KI makes the figure depend on
+GAIN alone. The price is that the share loop's bandwidth now moves with KI
+too. The proportional step does not depend on KI, so a lower KI gives a
+slower, more damped share loop.
 
 The upper limit comes from the age of the die mean, which is formed over a
 frame and published early in the next one. The proportional path crosses
-over near ``7.06 x GAIN / tau`` (94,000 rad/s at GAIN 4), and the phase lag
-of the frame delay grows with it. The share model (``dv/model/share_loop.py``)
-finds GAIN 32 stable and GAIN 128 in a steady oscillation on the stack
-testbench's plant, so the reset value leaves a margin of at least 8 in gain.
-The limit falls as K grows, with a higher Vin or a lower R.
+over near ``14.1 x GAIN / tau`` (188,000 rad/s at GAIN 4), and the phase
+lag of the frame delay grows with it. The share model
+(``dv/model/share_loop.py``) finds GAIN 16 stable and GAIN 32 in a steady
+oscillation at KI 64 on the stack testbench's plant, so the reset value
+leaves a margin of 4 in gain. A stack that raises KI far above its reset
+value must lower GAIN in proportion to keep the integral gain, because the
+limit is on ``GAIN x KI`` as well as on GAIN. The limit falls as K grows,
+with a higher Vin or a lower R.
 
 Each die's deviation from the stack average sees the same loop whatever the
 number of dies, from 2 to 8, and the share differences of all dies, weighted
@@ -162,11 +178,12 @@ therefore adds nothing to the common on-time and does not move the output.
 
 After a load change the die means move at once, while the stack average
 follows one SHARE frame at a time, up to one interval later. Until then every
-die sees the same difference, which acts like a droop of ``GAIN / (8 x KI)``
+die sees the same difference, which acts like a droop of ``GAIN / 32``
 error LSB per code of change a phase, plus the proportional step, and the
 voltage loop takes it back out afterwards. In the share model with two dies
-of four phases, KI 2 and SHARE_INTERVAL 128, the output stays within 15 mV
-of a run without the share loop from 75 us after a step of 5 A a phase. The
+of four phases and SHARE_INTERVAL 128, the output stays within 15 mV of a
+run without the share loop from 75 us after a step of 5 A a phase, at KI 2
+and at KI 64. The
 share error is held at 0 during all-on, so the first response to a step is
 not affected.
 
@@ -174,7 +191,9 @@ Trims
 -----
 
 Each frame's die mean and averages give a step for every phase,
-``((die mean - average) * trim_gain_i) >>> 4``. At the next frame start
+``((die mean - average) * trim_gain_i) >>> 4``. A phase that was not active
+in that frame takes a step of 0, so a phase that returns from being shed
+starts from a trim of 0 and not from its average of the shed frame. At the next frame start
 every active phase takes
 
 ``trim = clamp(trim + step, -limit, +limit)``
@@ -302,17 +321,18 @@ through each die's own integrator.
 
 In steady state each die's integrator must hold, so at every die the
 integral term cancels the voltage loop's ``KI x (e + o(d))``, where e is the
-common error and o(d) the die's own ADC offset. Die d's share difference
-therefore settles at ``-8 x KI x (e + o(d)) / GAIN`` codes, and the
-count-weighted differences of all dies sum to zero. Two dies' means differ
-by ``8 x KI x |o(a) - o(b)| / GAIN``, whatever the SHARE interval. The
+common error and o(d) the die's own ADC offset. With the integral term of
+``GAIN x KI / 32`` per code, KI drops out, and die d's share difference
+settles at ``-32 x (e + o(d)) / GAIN`` codes. The count-weighted differences
+of all dies sum to zero, so two dies' means differ by
+``32 x |o(a) - o(b)| / GAIN``, whatever KI and the SHARE interval. The
 table gives that term with the others that add to it for the current each
 stage actually carries:
 
 =========================================  ===================================
 source                                     difference between two dies
 =========================================  ===================================
-error ADC offsets of +1 and -1 LSB         ``16 x KI / GAIN`` codes
+error ADC offsets of +1 and -1 LSB         ``64 / GAIN`` codes
 current ADC offsets of +1 and -1 LSB       2 codes
 floors of the phase averages and the       below 2 codes
 fraction of the means
@@ -323,17 +343,14 @@ We state the accuracy as the largest difference between any two dies' mean
 phase currents in steady state, in current codes, averaged over at least
 eight SHARE intervals:
 
-``16 x KI / GAIN + 4 + 2 x m x I``
+``64 / GAIN + 4 + 2 x m x I``
 
-At the reset GAIN of 4 the first term is ``4 x KI`` codes. The stack
-testbench sets KI to 16 divided by the stack's phase count (at least 1), so
-the figure is 12 codes with two dies of four phases (KI 2, as in
-``stack_share_offsets_d2``) and 25 codes with two dies of two phases at 5 A a
-phase and m of 0.05 (KI 4, as in ``stack_share_accuracy``). At the KI reset
-value of 64 the first term is 256 codes, more than a phase carries, so a
-stack must lower KI (or raise GAIN, within the margin above) for the share
-to be useful. The difference limit of just under 256 codes must stay above
-``8 x KI / GAIN``, or the share loop cannot hold the offsets.
+At the register reset values (GAIN 4, KI 64) the figure is 20 codes with no
+stage gain mismatch, and 25 codes with two dies of two phases at 5 A a phase
+and m of 0.05 (as in ``stack_share_accuracy``). The difference limit of just
+under 256 codes must stay above ``32 x |e + o| / GAIN``, which it does for
+offsets below 8 LSB at every GAIN. The sum is saturated to 16 bits, so the
+integral term can hold ``KI x |e + o|`` up to 32,767 integrator LSB.
 
 Inductance spread adds no term while the trims are inside their limit,
 because each phase average covers a whole period of the ripple. The figure
