@@ -6,6 +6,7 @@ module kvr_share #(
     clk,
     rst_n,
     share_gain_i,
+    ki_i,
     trim_gain_i,
     trim_limit_i,
     share_interval_i,
@@ -18,7 +19,7 @@ module kvr_share #(
     enum_run_i,
     enum_index_i,
     enum_epoch_i,
-    enum_active_mask_i,
+    active_mask_i,
     live_mask_i,
     enum_leader_i,
     enum_members_i,
@@ -50,6 +51,7 @@ module kvr_share #(
 
   // SETTINGS
   input wire [7:0] share_gain_i;
+  input wire [15:0] ki_i;  // voltage loop integral gain
   input wire [7:0] trim_gain_i;
   input wire [KVR_TRIM_W-1:0] trim_limit_i;
   input wire [15:0] share_interval_i;  // units of 256 cycles
@@ -66,7 +68,7 @@ module kvr_share #(
   input wire enum_run_i;
   input wire [KVR_DIE_W-1:0] enum_index_i;
   input wire [KVR_EPOCH_W-1:0] enum_epoch_i;
-  input wire [PHASES_PER_DIE-1:0] enum_active_mask_i;
+  input wire [PHASES_PER_DIE-1:0] active_mask_i;  // phases of the configuration in force
   input wire [PHASES_PER_DIE-1:0] live_mask_i;  // phases that own a table entry
   input wire enum_leader_i;
   input wire [MAX_DIES-1:0] enum_members_i;
@@ -119,11 +121,15 @@ module kvr_share #(
   localparam ERR_DIFF_W = AVG_FX_W + 1;
   localparam LIMIT_W = 13;  // difference limit, just under 256 codes
   localparam STEP_DIFF_W = LIMIT_W + 1;
-  localparam INTEGRAL_PROD_W = LIMIT_W + 9;
+  localparam GAIN_KI_W = 24;  // GAIN x KI
+  localparam GAIN_KI_HALF = GAIN_KI_W / 2;
+  localparam PARTIAL_W = LIMIT_W + GAIN_KI_HALF + 1;
+  localparam INTEGRAL_PROD_W = LIMIT_W + GAIN_KI_W + 1;
   localparam PROP_PROD_W = STEP_DIFF_W + 9;
-  localparam ERR_SUM_W = PROP_PROD_W + 3;
-  localparam INTEGRAL_SHIFT = FRACTION_W + 3;  // GAIN / 8 per code and sample
-  localparam PROP_SHIFT = 6 - FRACTION_W;  // GAIN x 64 per code
+  localparam INTEGRAL_SHIFT = 9;  // GAIN x KI / 32 per code and sample
+  localparam PROP_SHIFT = 7 - FRACTION_W;  // GAIN x 128 per code
+  localparam INTEGRAL_W = INTEGRAL_PROD_W - INTEGRAL_SHIFT + 1;
+  localparam ERR_SUM_W = INTEGRAL_W + 1;
   localparam DITHER_W = INTEGRAL_SHIFT;
   localparam SAMPLE_LOG2 = 4;  // error samples come every 16 cycles
   localparam DITHER_COUNT_W = DITHER_W + SAMPLE_LOG2;
@@ -140,12 +146,15 @@ module kvr_share #(
   wire [PHASES_PER_DIE-1:0] share_absent;
 
   reg share_report_fresh_q;
+  reg [PHASES_PER_DIE-1:0] share_frame_mask_q;  // active in the frame of the report
   reg [KVR_ISENSE_W-1:0] share_report_mean_q;
   reg [MEAN_FX_W-1:0] share_report_mean_fx_q;
   reg share_diff_fresh_q;
   reg share_trim_apply_q;
   reg [KVR_TRIM_W-1:0] share_limit_q;
   reg [7:0] share_gain_q;  // gains enter the multipliers from a local flop
+  reg [15:0] share_ki_q;
+  reg [GAIN_KI_W-1:0] share_gain_ki_q;
   reg [7:0] share_trim_gain_q;
 
   genvar phase;
@@ -154,7 +163,7 @@ module kvr_share #(
       wire [KVR_ISENSE_W-1:0] sample = isense_i[phase*KVR_ISENSE_W+:KVR_ISENSE_W];
       wire sample_absent = (sample == KVR_ISENSE_ABSENT);
       wire sample_take = isense_valid_i[phase] && !sample_absent;
-      wire active = enum_run_i && enum_active_mask_i[phase];
+      wire active = enum_run_i && active_mask_i[phase];
 
       reg absent_q;
       reg [ACC_W-1:0] acc_sum_q;
@@ -231,7 +240,8 @@ module kvr_share #(
           step_q <= {STEP_W{1'b0}};
         end else begin
           if (share_report_fresh_q) begin
-            diff_q <= $signed({1'b0, share_report_mean_q}) - $signed({1'b0, avg_q});
+            diff_q <= share_frame_mask_q[phase] ?
+                $signed({1'b0, share_report_mean_q}) - $signed({1'b0, avg_q}) : {DIFF_W{1'b0}};
           end
           if (share_diff_fresh_q) begin
             step_q <= product[STEP_W+3:4];
@@ -283,17 +293,20 @@ module kvr_share #(
       share_trim_apply_q <= 1'b0;
       share_limit_q <= {KVR_TRIM_W{1'b0}};
       share_gain_q <= 8'd0;
+      share_ki_q <= 16'd0;
+      share_gain_ki_q <= {GAIN_KI_W{1'b0}};
       share_trim_gain_q <= 8'd0;
     end else begin
       share_trim_apply_q <= dpwm_frame_start_i;
       share_gain_q <= share_gain_i;
+      share_ki_q <= ki_i;
+      share_gain_ki_q <= share_gain_q * share_ki_q;
       share_trim_gain_q <= trim_gain_i;
       share_limit_q <= trim_limit_i[KVR_TRIM_W-1] ? TRIM_MAX : trim_limit_i;
     end
   end
 
   // DIE SUM AND MEAN
-  reg [PHASES_PER_DIE-1:0] share_frame_mask_q;
   reg [KVR_CURRENT_SUM_W-1:0] share_die_sum;
   reg [COUNT_W-1:0] share_die_count;
   integer index;
@@ -359,7 +372,7 @@ module kvr_share #(
     end else begin
       share_sum_due_q <= (share_avg_wait_q == {{(AVG_WAIT_W - 1) {1'b0}}, 1'b1});
       if (dpwm_frame_start_i) begin
-        share_frame_mask_q <= enum_active_mask_i;
+        share_frame_mask_q <= active_mask_i;
         share_avg_wait_q   <= AVG_WAIT;
       end else if (share_avg_wait_q != {AVG_WAIT_W{1'b0}}) begin
         share_avg_wait_q <= share_avg_wait_q - 1'b1;
@@ -657,7 +670,7 @@ module kvr_share #(
       ) - $signed(
           {{(ERR_DIFF_W - MEAN_FX_W) {1'b0}}, share_report_mean_fx_q}
       );
-      share_on_s1 <= enum_run_i && (|enum_active_mask_i) && !vloop_all_on_i &&
+      share_on_s1 <= enum_run_i && (|active_mask_i) && !vloop_all_on_i &&
           share_sent_valid_q && share_stack_valid_q && share_others_active &&
           (share_report_count_q != {COUNT_W{1'b0}});
 
@@ -680,7 +693,8 @@ module kvr_share #(
   reg signed [LIMIT_W-1:0] share_applied_q;
   reg signed [STEP_DIFF_W-1:0] share_step_q;
   reg [WINDOW_W-1:0] share_window_q;
-  reg signed [INTEGRAL_PROD_W-1:0] share_integral_s3;
+  reg signed [PARTIAL_W-1:0] share_integral_low_s3;
+  reg signed [PARTIAL_W-1:0] share_integral_high_s3;
   reg share_on_s3;
 
   wire share_window_open = share_window_q != {WINDOW_W{1'b0}};
@@ -691,10 +705,14 @@ module kvr_share #(
       share_applied_q <= {LIMIT_W{1'b0}};
       share_step_q <= {STEP_DIFF_W{1'b0}};
       share_window_q <= {WINDOW_W{1'b0}};
-      share_integral_s3 <= {INTEGRAL_PROD_W{1'b0}};
+      share_integral_low_s3 <= {PARTIAL_W{1'b0}};
+      share_integral_high_s3 <= {PARTIAL_W{1'b0}};
       share_on_s3 <= 1'b0;
     end else begin
-      share_integral_s3 <= share_diff_s2 * $signed({1'b0, share_gain_q});
+      // GAIN x KI is 24 bits wide, so the product is taken as two halves
+      share_integral_low_s3 <= share_diff_s2 * $signed({1'b0, share_gain_ki_q[GAIN_KI_HALF-1:0]});
+      share_integral_high_s3 <= share_diff_s2 *
+          $signed({1'b0, share_gain_ki_q[GAIN_KI_W-1:GAIN_KI_HALF]});
       share_on_s3 <= share_on_s2 && enum_run_i;
 
       if (!share_on_s2) begin
@@ -716,7 +734,7 @@ module kvr_share #(
   // steps once an error sample and visits every value in 128 samples makes
   // the applied mean exact, where a plain shift would leave a dead band.
   reg [DITHER_COUNT_W-1:0] share_dither_count_q;
-  reg signed [INTEGRAL_PROD_W-INTEGRAL_SHIFT:0] share_integral_s4;
+  reg signed [INTEGRAL_W-1:0] share_integral_s4;
   reg signed [PROP_PROD_W-1:0] share_prop_s4;
   reg share_on_s4;
   reg signed [ERR_SUM_W-1:0] share_sum_s5;
@@ -733,10 +751,18 @@ module kvr_share #(
   end
 
   // the low bits fall to the shift after the dither is added
+  wire signed [INTEGRAL_PROD_W:0] share_integral_low_wide = {
+    {(INTEGRAL_PROD_W - PARTIAL_W + 1) {share_integral_low_s3[PARTIAL_W-1]}},
+    share_integral_low_s3
+  };
+  wire signed [INTEGRAL_PROD_W:0] share_integral_high_wide = {
+    {(INTEGRAL_PROD_W - PARTIAL_W - GAIN_KI_HALF + 1) {share_integral_high_s3[PARTIAL_W-1]}},
+    share_integral_high_s3,
+    {GAIN_KI_HALF{1'b0}}
+  };
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [INTEGRAL_PROD_W:0] share_integral_dithered = {
-    share_integral_s3[INTEGRAL_PROD_W-1], share_integral_s3
-  } + $signed(
+  wire signed [INTEGRAL_PROD_W:0] share_integral_dithered = share_integral_high_wide +
+      share_integral_low_wide + $signed(
       {{(INTEGRAL_PROD_W - DITHER_W + 1) {1'b0}}, share_dither}
   );
   /* verilator lint_on UNUSEDSIGNAL */
@@ -746,8 +772,7 @@ module kvr_share #(
     {PROP_SHIFT{1'b0}}
   };
   wire signed [ERR_SUM_W-1:0] share_integral_wide = {
-    {(ERR_SUM_W - INTEGRAL_PROD_W + INTEGRAL_SHIFT - 1) {share_integral_s4[INTEGRAL_PROD_W-INTEGRAL_SHIFT]}},
-    share_integral_s4
+    share_integral_s4[INTEGRAL_W-1], share_integral_s4
   };
   wire share_err_high = !share_sum_s5[ERR_SUM_W-1] &&
       (|share_sum_s5[ERR_SUM_W-2:KVR_SHARE_ERR_W-1]);
@@ -756,7 +781,7 @@ module kvr_share #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       share_dither_count_q <= {DITHER_COUNT_W{1'b0}};
-      share_integral_s4 <= {(INTEGRAL_PROD_W - INTEGRAL_SHIFT + 1) {1'b0}};
+      share_integral_s4 <= {INTEGRAL_W{1'b0}};
       share_prop_s4 <= {PROP_PROD_W{1'b0}};
       share_on_s4 <= 1'b0;
       share_sum_s5 <= {ERR_SUM_W{1'b0}};

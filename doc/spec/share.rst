@@ -117,7 +117,7 @@ difference returns to 0, unless all of these hold:
   (total count above the sent count).
 
 A die alone on the stack therefore always has a share error of 0. The error
-lags a change of its inputs by 6 cycles, and a change of GAIN or KI by 8, and the stack average settles
+lags a change of its inputs, GAIN and KI included, by 6 cycles, and the stack average settles
 within 32 cycles of a table write.
 
 The die's own mean is fresh every frame, while the stack average is as old

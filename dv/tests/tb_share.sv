@@ -11,7 +11,7 @@ module tb_share;
   localparam QUIET = 96;  // cycles for a change to pass the share error and its step
   localparam FRACTION = 16;  // share difference in 2^-4 code
   localparam DIFF_LIMIT = 4095;
-  localparam INTEGRAL_DIVISOR = 128;  // GAIN / 8 per code
+  localparam INTEGRAL_DIVISOR = 512;  // GAIN x KI / 32 per code
   localparam REPORT_LAG = 40;  // cycles from a frame start to its die report
   localparam AVG_LAG = 17;  // cycles from a frame start to its averages
   localparam SAMPLES_MIN = 8;
@@ -20,6 +20,7 @@ module tb_share;
   logic clk;
   logic rst_n;
   logic [7:0] share_gain;
+  logic [15:0] ki;
   logic [7:0] trim_gain;
   logic [TRIM_W-1:0] trim_limit;
   logic [15:0] share_interval;
@@ -60,6 +61,7 @@ module tb_share;
       .clk                (clk),
       .rst_n              (rst_n),
       .share_gain_i       (share_gain),
+      .ki_i               (ki),
       .trim_gain_i        (trim_gain),
       .trim_limit_i       (trim_limit),
       .share_interval_i   (share_interval),
@@ -72,7 +74,7 @@ module tb_share;
       .enum_run_i         (run),
       .enum_index_i       (index),
       .enum_epoch_i       (epoch),
-      .enum_active_mask_i (active),
+      .active_mask_i      (active),
       .live_mask_i        (live),
       .enum_leader_i      (1'b1),
       .enum_members_i     (members),
@@ -278,7 +280,7 @@ module tb_share;
         end
         mean = report_count == 0 ? 0 : report_sum / report_count;
         for (int phase = 0; phase < P; phase++)
-        step[phase] = ((mean - published[phase]) * int'(trim_gain)) >>> 4;
+        step[phase] = active[phase] ? ((mean - published[phase]) * int'(trim_gain)) >>> 4 : 0;
         frame_edge = edge_count;
         quiet_edge = edge_count;
         trim_due   = 1'b1;
@@ -362,16 +364,16 @@ module tb_share;
       end
 
       // Once the inputs have been quiet, the share error is the integral term,
-      // floor((d * gain + dither) / 128) for a dither from 0 to 127, or 0 when
-      // off. Before that, the proportional step may add to it.
+      // floor((d * gain * ki + dither) / 512) for a dither from 0 to 511, or 0
+      // when off. Before that, the proportional step may add to it.
       begin
         int diff;
         int low;
         int high;
         bit on;
         model_difference(on, diff);
-        low  = sat16(floor_div(longint'(diff) * share_gain));
-        high = sat16(floor_div(longint'(diff) * share_gain + INTEGRAL_DIVISOR - 1));
+        low  = sat16(floor_div(longint'(diff) * share_gain * ki));
+        high = sat16(floor_div(longint'(diff) * share_gain * ki + INTEGRAL_DIVISOR - 1));
         if (edge_count - quiet_edge > QUIET) begin
           checks++;
           if (on && low != 0) integral_checks++;
@@ -454,7 +456,7 @@ module tb_share;
 
   // One SHARE frame of another die moves the difference by a few codes with
   // steady currents of 400 codes, small enough that the step does not
-  // saturate. The error must carry the proportional step, 64 x GAIN per
+  // saturate. The error must carry the proportional step, 128 x GAIN per
   // code, on top of the new integral term for exactly 16 cycles.
   task automatic check_step(input int sum, input int count);
     bit on;
@@ -472,9 +474,9 @@ module tb_share;
     inject(index ^ 3'd1, sum, count, FT_SHARE);
     @(negedge clk);
     model_difference(on, diff_after);
-    step = 4 * int'(share_gain) * (diff_after - diff_before);
-    low  = sat16(floor_div(longint'(diff_after) * share_gain) + step);
-    high = sat16(floor_div(longint'(diff_after) * share_gain + INTEGRAL_DIVISOR - 1) + step);
+    step = 8 * int'(share_gain) * (diff_after - diff_before);
+    low  = sat16(floor_div(longint'(diff_after) * share_gain * ki) + step);
+    high = sat16(floor_div(longint'(diff_after) * share_gain * ki + INTEGRAL_DIVISOR - 1) + step);
     hits = 0;
     late = 0;
     for (int cycle = 0; cycle < 200; cycle++) begin
@@ -506,6 +508,7 @@ module tb_share;
     rst_n = 1'b0;
     stimulus_on = 1'b0;
     share_gain = 8'($urandom_range(1, 64));
+    ki = 16'($urandom_range(1, 128));
     trim_gain = 8'($urandom_range(1, 32));
     trim_limit = 12'($urandom_range(64, 1500));
     share_interval = 16'(INTERVAL);
@@ -573,8 +576,22 @@ module tb_share;
     change_members('1);
     live = '1;
 
+    // KI takes part in the integral term
+    for (int round = 0; round < 4; round++) begin
+      @(negedge clk);
+      ki = 16'($urandom_range(1, 4096));
+      quiet_edge = edge_count;
+      inject($urandom_range(0, MAX_DIES - 1), $urandom_range(0, 3600), $urandom_range(1, 4),
+             FT_SHARE);
+      repeat ($urandom_range(300, 900)) @(negedge clk);
+    end
+    ki = 16'($urandom_range(1, 128));
+    quiet_edge = edge_count;
+
     // large currents saturate the share error and clamp the trims
+    @(negedge clk);
     share_gain = 8'd255;
+    quiet_edge = edge_count;
     inject(index ^ 3'd1, 4000, 1, FT_SHARE);
     for (int phase = 0; phase < P; phase++) current[phase] = (phase == 0) ? 950 : 40;
     repeat (5000) @(negedge clk);
