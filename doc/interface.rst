@@ -60,8 +60,9 @@ Timing
   code 11 is never driven. The pins come from flops, and every pin obeys the
   minimum on and off times of MIN_TIME.
 * An error sample reaches the PWM edge it changes in 6 cycles, and an
-  overcurrent sample takes the high side off in 2 cycles once the minimum
-  on time has passed. The voltage loop and protection specifications give
+  overcurrent sample taken in an on-time takes the high side off in 2 cycles
+  once the minimum on time has passed. One taken in the off-time limits the
+  next on-time to the minimum on time. The voltage loop and protection specifications give
   the cycle-level rules.
 * A SYNC pulse is ``SYNC_WIDTH`` cycles long and starts in the cycle after
   the sender's frame start. An ALERT pull starts with a load step and ends

@@ -6,6 +6,9 @@ module kvr_share_checker #(
     input logic clk,
     input logic rst_n,
     input logic enum_run_i,
+    input logic [PHASES_PER_DIE-1:0] active_mask_i,
+    input logic [PHASES_PER_DIE-1:0] share_frame_mask_q,
+    input logic [2:0] share_report_count_q,
     input logic [11:0] trim_limit_i,
     input logic tx_req_o,
     input logic [3:0] tx_type_o,
@@ -88,6 +91,19 @@ module kvr_share_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) vloop_all_on_i [* 7] |-> (share_err_o == '0))
   else $error("share error %0d during all-on", $signed(share_err_o));
 
+  err_zero_without_active_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) (active_mask_i == '0) [* 7] |->
+      (share_err_o == '0))
+  else $error("share error %0d with no active phase", $signed(share_err_o));
+
+  // DIE REPORT
+  // The report counts the phases active in the frame it averages, never a
+  // shed one.
+  report_count_within_mask :
+  assert property (@(posedge clk) disable iff (!rst_n) $stable(share_frame_mask_q) [* 48] |->
+      (share_report_count_q == 3'($countones(share_frame_mask_q))))
+  else $error("die report counts %0d phases, mask %b", share_report_count_q, share_frame_mask_q);
+
   cover_err_applied :
   cover property (@(posedge clk) share_err_o != '0);
 
@@ -113,6 +129,9 @@ bind kvr_share kvr_share_checker #(
     .clk               (clk),
     .rst_n             (rst_n),
     .enum_run_i        (enum_run_i),
+    .active_mask_i     (active_mask_i),
+    .share_frame_mask_q(share_frame_mask_q),
+    .share_report_count_q(share_report_count_q),
     .trim_limit_i      (trim_limit_i),
     .tx_req_o          (tx_req_o),
     .tx_type_o         (tx_type_o),

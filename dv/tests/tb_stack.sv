@@ -1844,7 +1844,7 @@ module tb_stack #(
   // CURRENT SHARE WITH ADC OFFSETS
   // Alternate dies read the output 1 LSB high and 1 LSB low. The bound is
   // the stated accuracy of the share specification with no stage gain
-  // mismatch, 16 x KI / GAIN + 4 codes. Both halves of the run are checked,
+  // mismatch, 64 / GAIN + 4 codes. Both halves of the run are checked,
   // so a drift shows.
   task automatic run_share_offsets();
     int first_frame, index, gain, settle_frames, count[2][DIES];
@@ -1858,7 +1858,7 @@ module tb_stack #(
     first_frame = data_frames.size();
     observe(fault_periods, 1'b0);
     gain  = (share_gain >= 0) ? share_gain : SHARE_GAIN_RESET;
-    bound = 16.0 * real'(ki_setting) / gain + 4.0;
+    bound = 64.0 / gain + 4.0;
     foreach (count[h, d]) begin
       count[h][d] = 0;
       sum[h][d]   = 0.0;

@@ -1031,13 +1031,13 @@
     report("share_die_mean_spread_amps", spread);
     report("share_phase_spread_in_die_amps", phase_spread);
 
-    // stated figure, from the programmed KI and SHARE.GAIN and the mean
-    // phase current in codes
+    // stated figure, from the programmed SHARE.GAIN and the mean phase
+    // current in codes, whatever KI is
     read_reg(0, KVR_REG_KI, ki);
     read_reg(0, KVR_REG_SHARE, share);
     gain = share[KVR_SHARE_GAIN_LSB+:KVR_SHARE_GAIN_W];
-    check(gain != 0, "share_gain_set", $sformatf("SHARE 0x%08h", share));
-    stated = (shed_share_limit >= 0.0) ? shed_share_limit : 16.0 * ki / ((gain != 0) ? gain : 1) + 4.0 +
+    check(gain != 0, "share_gain_set", $sformatf("SHARE 0x%08h, KI %0d", share, ki));
+    stated = (shed_share_limit >= 0.0) ? shed_share_limit : 64.0 / ((gain != 0) ? gain : 1) + 4.0 +
         2.0 * shed_gain_spread * shed_high_amps / SHED_AMPS_PER_CODE;
     measure("share_die_mean_spread_codes", spread / SHED_AMPS_PER_CODE, stated);
     shed_finish();
