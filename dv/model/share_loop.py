@@ -31,10 +31,10 @@ SHARE_ERR_MAX = (1 << 15) - 1
 
 # SHARE LAW
 FRACTION_BITS = 4  # share difference in 2^-4 current code
-INTEGRAL_SHIFT = 3  # integral gain GAIN / 8 integrator LSB per code and sample
-PROPORTIONAL_SHIFT = 6  # proportional gain GAIN x 64 integrator LSB per code
+INTEGRAL_SHIFT = 9  # GAIN x KI / 512 per 2^-4 code, GAIN x KI / 32 per code and sample
+PROPORTIONAL_SHIFT = 7  # proportional gain GAIN x 128 integrator LSB per code
 DIFF_LIMIT = 255  # codes, just under 256 as in the unit
-DITHER_BITS = 7
+DITHER_BITS = 9
 TRIM_LIMIT = 512
 
 
@@ -56,9 +56,10 @@ def sat(value, low, high):
 class Stack:
     """Dies x phases with their own voltage loops and one share law.
 
-    law is "none", "frame" (one error sample per sent frame, the design
-    before this model) or "sample" (the per-sample proportional and integral
-    law).
+    law is "none", "frame" (one error sample per sent frame, an early
+    design), "fixed" (the per-sample law with an integral gain of GAIN / 8
+    per code that does not follow KI, the design before this one) or
+    "sample" (the per-sample law with the integral term scaled by KI).
     """
 
     def __init__(self, dies=2, phases=4, kp=None, ki=None, kd=None, gain=4,
@@ -129,11 +130,20 @@ class Stack:
                     err[d] = sat((avg - self.sent_mean[d]) * self.gain, -SHARE_ERR_MAX - 1,
                                  SHARE_ERR_MAX)
                     self.frame_error_at[d] = -1
+        elif self.law == "fixed":
+            limit = self.diff_limit << FRACTION_BITS
+            dither = DITHER[sample_index % len(DITHER)] >> (DITHER_BITS - 7)
+            diff = np.clip(self.avg_fx - self.report_mean_fx, -limit, limit)
+            integral = (diff * self.gain + dither) >> (FRACTION_BITS + 3)
+            step = diff - self.applied_fx
+            self.applied_fx = diff
+            proportional = (step * self.gain) << (6 - FRACTION_BITS)
+            err = np.clip(integral + proportional, -SHARE_ERR_MAX - 1, SHARE_ERR_MAX)
         elif self.law == "sample":
             limit = self.diff_limit << FRACTION_BITS
             dither = DITHER[sample_index % len(DITHER)]
             diff = np.clip(self.avg_fx - self.report_mean_fx, -limit, limit)
-            integral = (diff * self.gain + dither) >> (FRACTION_BITS + INTEGRAL_SHIFT)
+            integral = (diff * (self.gain * self.ki) + dither) >> INTEGRAL_SHIFT
             step = diff - self.applied_fx
             self.applied_fx = diff
             proportional = (step * self.gain) << (PROPORTIONAL_SHIFT - FRACTION_BITS)

@@ -17,24 +17,36 @@ def spread_and_swing(**settings):
             model.settled_swing_codes(trace, stack.dies, SETTLED), stack)
 
 
+KI_RESET = 0x40
+
+
 def stated_codes(stack):
     # error ADC offsets of +1 and -1 LSB, no current sense error
-    return 16.0 * stack.ki / stack.gain
+    return 64.0 / stack.gain
 
 
-# ACCURACY AT THE RESET GAIN
-@pytest.mark.parametrize("dies,phases,interval", [(2, 4, 128), (2, 4, 32), (8, 1, 64)])
-def test_offsets_hold_the_stated_spread(dies, phases, interval):
+# ACCURACY AT THE RESET GAIN, AT KI'S RESET VALUE AND THE STACK TESTBENCH'S
+@pytest.mark.parametrize("dies,phases,interval,ki", [(2, 4, 128, KI_RESET), (2, 4, 32, KI_RESET),
+                                                     (8, 1, 64, KI_RESET), (2, 4, 32, None)])
+def test_offsets_hold_the_stated_spread(dies, phases, interval, ki):
     spread, swing, stack = spread_and_swing(dies=dies, phases=phases, gain=4, interval=interval,
-                                            offsets=[1, -1] * (dies // 2))
+                                            offsets=[1, -1] * (dies // 2), ki=ki)
     assert abs(spread - stated_codes(stack)) < 2.0
     assert swing < 4.0
 
 
 def test_spread_does_not_grow_with_the_interval():
-    short, _, _ = spread_and_swing(dies=2, phases=4, gain=4, interval=32, offsets=[1, -1])
-    long, _, _ = spread_and_swing(dies=2, phases=4, gain=4, interval=512, offsets=[1, -1])
+    short, _, _ = spread_and_swing(dies=2, phases=4, gain=4, interval=32, offsets=[1, -1],
+                                   ki=KI_RESET)
+    long, _, _ = spread_and_swing(dies=2, phases=4, gain=4, interval=512, offsets=[1, -1],
+                                  ki=KI_RESET)
     assert abs(short - long) < 1.0
+
+
+def test_fixed_integral_gain_grows_with_ki():
+    spread, _, _ = spread_and_swing(dies=2, phases=4, gain=4, interval=32, offsets=[1, -1],
+                                    ki=KI_RESET, law="fixed")
+    assert spread > 200.0
 
 
 def test_one_error_sample_a_frame_leaves_the_dies_apart():
@@ -43,32 +55,36 @@ def test_one_error_sample_a_frame_leaves_the_dies_apart():
     assert spread > 100.0
 
 
-# STABILITY MARGIN
-def test_gain_32_is_stable():
-    _, swing, _ = spread_and_swing(dies=2, phases=4, gain=32, interval=32, offsets=[1, -1])
-    assert swing < 4.0
+# STABILITY MARGIN AT KI'S RESET VALUE
+def test_gain_16_is_stable():
+    _, swing, _ = spread_and_swing(dies=2, phases=4, gain=16, interval=32, offsets=[1, -1],
+                                   ki=KI_RESET)
+    assert swing < 8.0
 
 
-def test_gain_128_oscillates():
-    _, swing, _ = spread_and_swing(dies=2, phases=4, gain=128, interval=32, offsets=[1, -1])
-    assert swing > 20.0
+def test_gain_32_oscillates():
+    _, swing, _ = spread_and_swing(dies=2, phases=4, gain=32, interval=32, offsets=[1, -1],
+                                   ki=KI_RESET)
+    assert swing > 100.0
 
 
 def test_gain_mismatch_and_inductance_spread():
     sense = [1.05, 0.95, 1.03, 0.97]
     henry = [1.2 * model.L_H, 0.8 * model.L_H, model.L_H, 1.1 * model.L_H]
     spread, swing, stack = spread_and_swing(dies=2, phases=2, gain=4, interval=128,
-                                            offsets=[1, -1], sense_gain=sense, inductance=henry)
+                                            offsets=[1, -1], sense_gain=sense, inductance=henry,
+                                            ki=KI_RESET)
     load_codes = 10.0 / model.AMPS_PER_CODE
     assert spread < stated_codes(stack) + 4.0 + 2 * 0.05 * load_codes
     assert swing < 4.0
 
 
 # LOAD STEP WITH A STALE STACK AVERAGE
-def test_load_step_droop_stays_small():
+@pytest.mark.parametrize("ki", [None, KI_RESET])
+def test_load_step_droop_stays_small(ki):
     lows = {}
     for law in ("none", "sample"):
-        stack = model.Stack(dies=2, phases=4, gain=4, interval=128, law=law)
+        stack = model.Stack(dies=2, phases=4, gain=4, interval=128, law=law, ki=ki)
         trace = model.run(stack, SAMPLES, record_every=16, load_step=(4000, 5.0 * 8))
         late = trace[trace[:, 0] >= 4000 + 2000]
         lows[law] = late[:, 1].min()
