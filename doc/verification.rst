@@ -807,8 +807,8 @@ SYNC pull at its pin), as in normal operation, since the leader keeps its
 frames.
 
 The share bound is the stated accuracy of the current share specification
-with no stage gain mismatch, ``16 x KI / GAIN + 4`` codes, 12 codes at KI 2
-and the reset GAIN of 4 for offsets of +1 and -1 LSB. Without the share term
+with no stage gain mismatch, ``64 / GAIN + 4`` codes, 20 codes at the reset
+GAIN of 4 for offsets of +1 and -1 LSB, whatever KI is. Without the share term
 the difference grows without limit, which is the design review's finding 8.
 
 Frame starts in one cycle need every die on one clock, since the testbench
@@ -1133,8 +1133,8 @@ scenario               stimulus and expected result
 F comes from the CONFIG of the commit and is turned into a leader frame
 count through the leader's FRAME_NUM read at the same poll. The share
 figure is the largest difference between two dies' mean phase currents in
-current codes. It is checked against ``16 x KI / GAIN + 4 + 2 x m x I``
-codes, with KI and SHARE.GAIN read from the first die, m the stage gain
+current codes. It is checked against ``64 / GAIN + 4 + 2 x m x I``
+codes, with SHARE.GAIN read from the first die, m the stage gain
 spread and I the high load in codes, which is the accuracy the current
 share specification gives for the design. ``+share_limit`` (codes) replaces
 it.

@@ -77,7 +77,10 @@ cycle at count ``k`` is high from count ``k + 1``.
   while the pin is already high is dropped, and so is a waiting request when
   the channel leaves switching.
 * ``ch_cut_i`` in any cycle of a switching pulse ends that pulse, once the
-  minimum on time has passed. Force on obeys it too (see below).
+  minimum on time has passed. Force on obeys it too (see below). A cut that
+  is already high when the pin turns on acts from the first cycle, so that
+  pulse lasts the minimum on time. The protection unit holds the cut of an
+  off-time sample in this way.
 * Every pulse is at least ``max(min_on, 1)`` cycles long, so an on-time of 0
   gives a pulse of ``min_on`` cycles.
 * An offset whose integer part is not below the frame length gives no

@@ -137,7 +137,7 @@ Verification
 written from the rules above, over directed cases (cut and latch after the
 set count, count reset, absent code, off-time samples that count and cut the
 next on-time, a waiting cut dropped by a sample below the limit, latch at the
-rail's duty with one sample in five frames inside the on-time, cuts in an all-on held across frames up
+rail's duty with every sample outside the 31-cycle on-times, cuts in an all-on held across frames up
 to the latch, set beating clear for the OC, OV, UV and remote bits, OV and a
 remote frame in one cycle, the FAULT frame with its own delivery, a remote
 frame that carries the pending id, the UV count, reset with a pending frame)

@@ -156,8 +156,8 @@ loop's own integral term ``KI x (e + o)`` at every die (see the accuracy
 below). With an integral gain fixed in integrator units, the share figure
 would grow in proportion to KI, and at KI's reset value the dies would sit
 256 codes apart. Scaling the integral term by KI makes the figure depend on
-GAIN alone. The price is that the share loop's bandwidth now moves with KI
-too. The proportional step does not depend on KI, so a lower KI gives a
+GAIN alone, while the share loop's bandwidth now moves with KI. The
+proportional step does not depend on KI, so a lower KI gives a
 slower, more damped share loop.
 
 The upper limit comes from the age of the die mean, which is formed over a
@@ -166,10 +166,10 @@ over near ``14.1 x GAIN / tau`` (188,000 rad/s at GAIN 4), and the phase
 lag of the frame delay grows with it. The share model
 (``dv/model/share_loop.py``) finds GAIN 16 stable and GAIN 32 in a steady
 oscillation at KI 64 on the stack testbench's plant, so the reset value
-leaves a margin of 4 in gain. A stack that raises KI far above its reset
-value must lower GAIN in proportion to keep the integral gain, because the
-limit is on ``GAIN x KI`` as well as on GAIN. The limit falls as K grows,
-with a higher Vin or a lower R.
+leaves a margin of 4 in gain. The limit is on ``GAIN x KI`` as well as on
+GAIN, so a stack that raises KI well above its reset value must lower GAIN
+with it, at the cost of a larger figure. The limit falls as K grows, with a
+higher Vin or a lower R.
 
 Each die's deviation from the stack average sees the same loop whatever the
 number of dies, from 2 to 8, and the share differences of all dies, weighted
@@ -183,9 +183,8 @@ error LSB per code of change a phase, plus the proportional step, and the
 voltage loop takes it back out afterwards. In the share model with two dies
 of four phases and SHARE_INTERVAL 128, the output stays within 15 mV of a
 run without the share loop from 75 us after a step of 5 A a phase, at KI 2
-and at KI 64. The
-share error is held at 0 during all-on, so the first response to a step is
-not affected.
+and at KI 64. The share error is held at 0 during all-on, so the first
+response to a step is not affected.
 
 Trims
 -----
@@ -360,49 +359,45 @@ Results
 ~~~~~~~
 
 The share model's cases run in ``make test`` (pytest of ``dv/model``). With
-two dies of four phases, KI 2 and ADC offsets of +1 and -1 LSB at the reset
-GAIN, the dies' mean currents settle 8 codes apart (figure 8) at
-SHARE_INTERVAL 32, 128 and 512, and at SHARE_INTERVAL 64 with eight dies of
-one phase. One error sample a sent frame, the law before this one, leaves
-them more than 100 codes apart. GAIN 32 is stable and GAIN 128 oscillates.
-After a load step of 5 A a phase the output stays within 15 mV of a run
-without the share loop from 75 us after the step on.
+two dies of four phases, ADC offsets of +1 and -1 LSB and the reset GAIN,
+the dies' mean currents settle within 2 codes of the figure of 16 codes at
+KI 64 with SHARE_INTERVAL 32, 128 and 512, at SHARE_INTERVAL 64 with eight
+dies of one phase, and at the stack testbench's KI of 2. The former law, an
+integral term of ``GAIN / 8`` per code, leaves them more than 200 codes
+apart at KI 64, and one error sample a sent frame more than 100 codes.
+GAIN 16 is stable and GAIN 32 oscillates at KI 64. After a load step of 5 A
+a phase the output stays within 15 mV of a run without the share loop from
+75 us after the step on, at KI 2 and at KI 64.
 
-We ran the stack tests in the event simulator
-(``dv/run_tests.py --sim event``) at the reset GAIN of 4, after the whole
-frame average above:
+We ran the stack tests in the event simulator (``dv/run_tests.py --sim
+event``) at the reset GAIN of 4. The CI and sweep lines set KI to its reset
+value of 64, and the two CI lines were also run with the testbench's own KI
+(16 divided by the phase count) from a list outside the project:
 
-===================================  ========================  ======  ========
-test                                 stack and settings        figure  measured
-===================================  ========================  ======  ========
-``stack_share_offsets_d2``           2 x 4, KI 2, interval 32  12      8.0
-``stack_share_accuracy``             2 x 2, KI 4, m 0.05, 5 A  25      13.4
-``sweep_share_accuracy_d4p2``        4 x 2, KI 2, m 0.05, 5 A  17      10.7
-``sweep_share_offsets_d2_p4``        2 x 4, KI 2, interval 32  12      8.1
-``sweep_share_offsets_gain1_d2_p4``  as above, GAIN 1          36      32.0
-``sweep_share_offsets_d8_p1``        8 x 1, KI 2, interval 64  12      8.4
-===================================  ========================  ======  ========
+===================================  =========================  ======  ========
+test                                 stack and settings         figure  measured
+===================================  =========================  ======  ========
+``stack_share_offsets_d2``           2 x 4, KI 64, interval 32  20      16.4
+``stack_share_accuracy``             2 x 2, KI 64, m 0.05, 5 A  25      13.6
+``sweep_share_accuracy_d4p2``        4 x 2, KI 64, m 0.05, 5 A  25      18.8
+``sweep_share_offsets_d2_p4``        2 x 4, KI 64, interval 32  20      16.0
+``sweep_share_offsets_gain1_d2_p4``  as above, GAIN 1           68      64.0
+``sweep_share_offsets_d8_p1``        8 x 1, KI 64, interval 64  20      16.8
+``stack_share_offsets_d2``           as above, KI 2             20      16.2
+``stack_share_accuracy``             as above, KI 4             25      13.6
+===================================  =========================  ======  ========
 
 The offset tests measure the dies' sent means over the second half of the
-run, the accuracy tests the true mean phase currents, in codes. Before the
-whole frame average, ``sweep_share_accuracy_d4p2`` measured 22.4 codes and
-phases of one die differed by up to 2.5 A, from the ripple bias.
-``sweep_share_accuracy_d8p4`` does not reach RUN in 1,096 us, in the same
-way with the share unit before this change, and is listed as a known
-failure.
+run, the accuracy tests the true mean phase currents, in codes.
+``sweep_share_accuracy_d8p4`` was not run. It did not reach RUN in 1,096 us
+with the law before this one and is listed as a known failure.
 
-With share on by default, the stack, stack_shed and stack_fault lists
-(``--sim event stack_``) pass apart from ``stack_twins`` and
-``stack_shed_oc``, which fail for reasons of enumeration. Of the longer
-runs, ``stack_clean_regulation`` and ``stack_fault_ov_commit`` now pass,
-where dies latched overcurrent before, and ``stack_shed_leader_reset``
-reaches its count of 2 but fails on slot timing after the leader's reset.
+``stack_shed_oc``, ``sweep_shed_oc_d4p2``, ``stack_fault_oc`` and
+``stack_load_step`` pass in the event simulator with this law and the
+overcurrent rule of the protection specification. The rest of the stack,
+stack_shed and stack_fault lists was not run again.
 
-In Verilator (``--sim verilator``) ``stack_share_offsets_d2`` measured 7.8
-codes and ``stack_share_accuracy`` 14.4 codes, and ``tb_share`` and
-``tb_share_shed`` pass. ``stack_fault_oc``, ``stack_fault_ov``,
-``stack_reset_mid_traffic`` and ``stack_shed_ramp_d2``, which failed there
-with the share error off, now pass.
+VERILATOR_PLACEHOLDER
 
 Not covered
 -----------
@@ -445,14 +440,16 @@ back as a receive.
 * Request spacing, fields and payload of every SHARE frame, the live count
   included, and the heartbeat.
 * The share error after frames injected for random dies, other frame types
-  ignored, the difference limit at gain 255 and trims at their clamp. Once
-  the inputs have been quiet for 96 cycles, the share error must lie
-  between the integral term's floor with dither 0 and with dither 127 (0
-  when the error is off). Before that, a larger error is counted as a
+  ignored, KI from 1 to 4,096, the difference limit at gain 255 and trims at
+  their clamp. Once the inputs have been quiet for 96 cycles, the share
+  error must lie between the integral term's floor with dither 0 and with
+  dither 511 (0 when the error is off). Before that, a larger error is counted as a
   proportional step. The test fails if no non-zero integral term was
   checked or no step was seen. The exact step size and the dither sequence
   are not checked there; the stack tests and the share model cover the
   loop they form.
+* Random active masks, where the die report counts only the active phases
+  and a phase outside the report's mask takes no trim step.
 * Random member maps with random live masks, where frames of non-members
   are dropped and their entries leave the stack average.
 * One active phase alone on the stack, with no trim and no share error.
@@ -491,7 +488,9 @@ and random at 2 phases with 4 dies, and gating and random at 1 phase.
 
 The bound checker ``kvr_share_checker`` asserts that a request is held with
 stable fields until done, that the heartbeat follows a done, that the share
-error is 0 while stopped and after seven cycles of all-on, that trims stay
+error is 0 while stopped, after seven cycles of all-on and after seven
+cycles with no active phase, that the die report's active count equals the
+mask of its frame once that mask has been stable for 48 cycles, that trims stay
 within a stable limit, that a shed request is a single cycle made only by a
 running leader outside a commit and an all-on, that its count is below L and
 not 1 while two dies are live, and that the live totals stay within the

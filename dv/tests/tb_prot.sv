@@ -404,8 +404,8 @@ module tb_prot #(
     cycle();
     if (cut[0]) fail("waiting cut not dropped by a sample at the limit");
 
-    // rail duty: 31-cycle on-times, samples every 32 cycles, 531-cycle frames,
-    // so most samples fall in the off-time and the phase still latches
+    // rail duty: 31-cycle on-times between two samples 32 cycles apart, so
+    // no sample falls in an on-time and the phase still latches
     frame_start = 1'b1;
     cycle();
     frame_start = 1'b1;
@@ -414,7 +414,7 @@ module tb_prot #(
       for (int t = 0; t < 531; t++) begin
         frame_start = (t == 0);
         high[0] = (t >= 100) && (t < 131);
-        if (t % 32 == 7) begin
+        if (t % 32 == 3) begin
           isense[0] = 10'd1000;
           isense_valid[0] = 1'b1;
         end
