@@ -372,7 +372,7 @@ a phase the output stays within 15 mV of a run without the share loop from
 We ran the stack tests in the event simulator (``dv/run_tests.py --sim
 event``) at the reset GAIN of 4. The CI and sweep lines set KI to its reset
 value of 64, and the two CI lines were also run with the testbench's own KI
-(16 divided by the phase count) from a list outside the project:
+(16 divided by the phase count) from a list made in the build folder:
 
 ===================================  =========================  ======  ========
 test                                 stack and settings         figure  measured
@@ -383,8 +383,8 @@ test                                 stack and settings         figure  measured
 ``sweep_share_offsets_d2_p4``        2 x 4, KI 64, interval 32  20      16.0
 ``sweep_share_offsets_gain1_d2_p4``  as above, GAIN 1           68      64.0
 ``sweep_share_offsets_d8_p1``        8 x 1, KI 64, interval 64  20      16.8
-``stack_share_offsets_d2``           as above, KI 2             20      16.2
-``stack_share_accuracy``             as above, KI 4             25      13.6
+``stack_share_offsets_d2``           2 x 4, KI 2, interval 32   20      16.2
+``stack_share_accuracy``             2 x 2, KI 4, m 0.05, 5 A   25      13.6
 ===================================  =========================  ======  ========
 
 The offset tests measure the dies' sent means over the second half of the
@@ -395,9 +395,17 @@ with the law before this one and is listed as a known failure.
 ``stack_shed_oc``, ``sweep_shed_oc_d4p2``, ``stack_fault_oc`` and
 ``stack_load_step`` pass in the event simulator with this law and the
 overcurrent rule of the protection specification. The rest of the stack,
-stack_shed and stack_fault lists was not run again.
+stack_shed and stack_fault lists was not run again. Only the share tests
+were moved to KI 64. The same lines of ``stack_load_step``,
+``stack_fault_oc`` and ``stack_shed_oc`` were also run at KI 64 from a list
+in the build folder. The last two pass there, while ``stack_load_step``
+fails at KI 64 with this share law and with the one before it alike. Both
+phases of one die latch overcurrent before the step, and that die's on-time
+sits at the full period. This was not traced, so the other stack tests keep
+the testbench's lower KI for now.
 
-VERILATOR_PLACEHOLDER
+In Verilator (``--sim verilator``) ``stack_share_offsets_d2`` measured 16.0
+codes, and ``tb_share`` and ``tb_share_shed`` pass.
 
 Not covered
 -----------
