@@ -100,8 +100,9 @@ from the first cycle after reset.
   the PERIOD setting before the die has an index, and the OC counts advance
   on them. A phase that does not switch carries no current, so its samples
   stay below the limit and its count stays at 0. OV is judged on every
-  error sample. A FAULT frame sent before the die has an index carries ``{enum_index_i, enum_epoch_i}`` as they stand, which
-  need not name the die. Every other die takes it as remote all the same.
+  error sample. A FAULT frame sent before the die has an index carries
+  ``{enum_index_i, enum_epoch_i}`` as they stand, which need not name the
+  die. Every other die takes it as remote all the same.
 * Charging. The charge pulses of the phase being measured are switching
   pulses, so the cut ends them and they count toward the OC latch. A phase
   that latches is tri-stated and never reaches the charge threshold, so its
