@@ -632,6 +632,7 @@ module kvr_top #(
   // A phase leaves the share count at its OC latch, ahead of the entry write
   // that takes it out of the table.
   wire [P-1:0] share_live = ch_present & ~prot_phase_fault;
+  wire [P-1:0] share_active = ch_active & ~prot_phase_fault;
 
   kvr_share #(
       .PHASES_PER_DIE(P),
@@ -653,7 +654,7 @@ module kvr_top #(
       .enum_run_i         (enum_run),
       .enum_index_i       (enum_index),
       .enum_epoch_i       (enum_epoch),
-      .active_mask_i      (ch_active),
+      .active_mask_i      (share_active),
       .live_mask_i        (share_live),
       .enum_leader_i      (enum_leader),
       .enum_members_i     (enum_members),

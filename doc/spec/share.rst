@@ -32,7 +32,9 @@ The die report is formed from the published averages and the active mask
 ``active_mask_i`` taken at the frame start. The mask holds the local phases
 that switch in the configuration in force, which in the die is the
 enumeration unit's active mask (the live mask in RUN) with the sequencer's
-slot valid bits, so a shed phase is not active. At a switch the frame start
+slot valid bits, less the phases with a latched OC fault. A shed phase is
+not active, and neither is a faulted phase that waits for the commit that
+removes it, so its zero average does not pull the die mean down. At a switch the frame start
 still sees the sequencer's old slots, which are the slots of the closing
 frame whose averages the report takes.
 
