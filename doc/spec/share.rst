@@ -407,7 +407,9 @@ sits at the full period. This was not traced, so the other stack tests keep
 the testbench's lower KI for now.
 
 In Verilator (``--sim verilator``) ``stack_share_offsets_d2`` measured 16.0
-codes, and ``tb_share`` and ``tb_share_shed`` pass.
+codes, ``sweep_share_offsets_d2_p4`` 16.7 codes and
+``sweep_share_offsets_gain1_d2_p4`` 63.9 codes, and ``tb_share``,
+``tb_share_shed``, ``stack_fault_oc`` and ``sweep_shed_oc_d4p2`` pass.
 
 Not covered
 -----------
