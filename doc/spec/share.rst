@@ -410,6 +410,10 @@ In Verilator (``--sim verilator``) ``stack_share_offsets_d2`` measured 16.0
 codes, ``sweep_share_offsets_d2_p4`` 16.7 codes and
 ``sweep_share_offsets_gain1_d2_p4`` 63.9 codes, and ``tb_share``,
 ``tb_share_shed``, ``stack_fault_oc`` and ``sweep_shed_oc_d4p2`` pass.
+``sweep_share_accuracy_d4p2`` fails there at KI 64. Both phases of one die
+latch overcurrent after the load rises, as in ``stack_load_step`` at KI 64
+above, and the line is listed as a known failure. ``stack_share_accuracy``
+and ``sweep_share_offsets_d8_p1`` were not run in Verilator.
 
 Not covered
 -----------
