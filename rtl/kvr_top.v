@@ -647,6 +647,7 @@ module kvr_top #(
   // A phase leaves the share count at its OC latch, ahead of the entry write
   // that takes it out of the table.
   wire [P-1:0] share_live = ch_present & ~prot_phase_fault;
+  wire [P-1:0] share_active = ch_active & ~prot_phase_fault;
 
   kvr_share #(
       .PHASES_PER_DIE(P),
@@ -655,6 +656,7 @@ module kvr_top #(
       .clk                (clk),
       .rst_n              (core_rst_n),
       .share_gain_i       (regs_share[7:0]),
+      .ki_i               (regs_ki[15:0]),
       .trim_gain_i        (regs_share[15:8]),
       .trim_limit_i       (regs_share[16+:KVR_TRIM_W]),
       .share_interval_i   (regs_bus[31:16]),
@@ -667,7 +669,7 @@ module kvr_top #(
       .enum_run_i         (enum_run),
       .enum_index_i       (enum_index),
       .enum_epoch_i       (enum_epoch),
-      .enum_active_mask_i (enum_active_mask),
+      .active_mask_i      (share_active),
       .live_mask_i        (share_live),
       .enum_leader_i      (enum_leader),
       .enum_members_i     (enum_members),

@@ -29,10 +29,17 @@ quarter of the ripple high or low depending on its slot, and the trims and
 the share loop would then hold the true currents that far apart.
 
 The die report is formed from the published averages and the active mask
-taken at the frame start:
+``active_mask_i`` taken at the frame start. The mask holds the local phases
+that switch in the configuration in force, which in the die is the
+enumeration unit's active mask (the live mask in RUN) with the sequencer's
+slot valid bits, less the phases with a latched OC fault. A shed phase is
+not active, and neither is a faulted phase that waits for the commit that
+removes it, so its zero average does not pull the die mean down. At a switch the frame start
+still sees the sequencer's old slots, which are the slots of the closing
+frame whose averages the report takes.
 
 * die sum, the sum of the active phases' averages (12 bits);
-* active count (3 bits);
+* active count (3 bits), the number of active phases;
 * die mean, ``die sum / active count`` from ``kvr_div`` with four fraction
   bits (the integer part is the floor), or 0 with no active phase.
 
@@ -97,13 +104,14 @@ The share difference d is the stack average less the die mean of the
 latest frame, both with four fraction bits, limited to just under 256 codes
 either way. The stack average is ``(total sum << 4) / total count`` from
 ``kvr_div``, formed when the total count is not 0. Every error sample takes two terms from d, in integrator units
-(2^-12 count):
+(2^-12 count), where KI is the voltage loop's integral gain (``ki_i``, the KI
+register):
 
-* an integral term of ``GAIN / 8`` per code, that is
-  ``floor((d x GAIN + dither) / 128)`` with d in 2^-4 code, where the dither
-  is a 7-bit free-running count that steps once every 16 cycles, bit
-  reversed, so that the mean over 128 samples is exact;
-* a proportional step of ``GAIN x 64`` per code of change in d. Because the
+* an integral term of ``GAIN x KI / 32`` per code, that is
+  ``floor((d x GAIN x KI + dither) / 512)`` with d in 2^-4 code, where the
+  dither is a 9-bit free-running count that steps once every 16 cycles, bit
+  reversed, so that the mean over 512 samples is exact;
+* a proportional step of ``GAIN x 128`` per code of change in d. Because the
   voltage loop integrates the share error, the proportional term is sent as
   the change of d since the last step, held for 16 cycles so that exactly
   one error sample takes it. A change that arrives while a step is held
@@ -120,7 +128,7 @@ difference returns to 0, unless all of these hold:
   (total count above the sent count).
 
 A die alone on the stack therefore always has a share error of 0. The error
-lags a change of its inputs by 6 cycles, and the stack average settles
+lags a change of its inputs, GAIN and KI included, by 6 cycles, and the stack average settles
 within 32 cycles of a table write.
 
 The die's own mean is fresh every frame, while the stack average is as old
@@ -144,25 +152,35 @@ R 0.5 mOhm of inductor DCR, L 150 nH, A 0.1 A per code) K is 452 codes per
 count and tau is 300 us.
 
 With error samples Ts = 16 cycles (37.6 ns) apart, the two terms form a PI
-controller of the die's on-time, with a proportional gain of ``GAIN / 64``
-counts per code and an integral gain of ``GAIN / (8 x 4096 x Ts)`` counts per
-code and second. The closed loop of the difference between dies then has
+controller of the die's on-time, with a proportional gain of ``GAIN / 32``
+counts per code and an integral gain of ``GAIN x KI / (32 x 4096 x Ts)``
+counts per code and second. The closed loop of the difference between dies
+then has
 
-``tau x s^2 + (1 + 7.06 x GAIN) x s + 3.66e5 x GAIN = 0``
+``tau x s^2 + (1 + 14.1 x GAIN) x s + 9.17e4 x GAIN x KI = 0``
 
-so ``omega_n = 34,900 x sqrt(GAIN)`` rad/s and
-``zeta = (1 + 7.06 x GAIN) / (20.9 x sqrt(GAIN))``. At the reset value of 4
-the loop has omega_n 69,900 rad/s (11 kHz) and zeta 0.70, and zeta stays
-above 0.38 for every GAIN from 1 up. The integral term alone would give a
-zeta of 0.02, which is why the proportional step is needed.
+At the reset values (GAIN 4, KI 64) the loop has omega_n 280,000 rad/s
+(45 kHz) and zeta 0.34.
+
+The integral gain follows KI because the share term must cancel the voltage
+loop's own integral term ``KI x (e + o)`` at every die (see the accuracy
+below). With an integral gain fixed in integrator units, the share figure
+would grow in proportion to KI, and at KI's reset value the dies would sit
+256 codes apart. Scaling the integral term by KI makes the figure depend on
+GAIN alone, while the share loop's bandwidth now moves with KI. The
+proportional step does not depend on KI, so a lower KI gives a
+slower, more damped share loop.
 
 The upper limit comes from the age of the die mean, which is formed over a
 frame and published early in the next one. The proportional path crosses
-over near ``7.06 x GAIN / tau`` (94,000 rad/s at GAIN 4), and the phase lag
-of the frame delay grows with it. The share model (``dv/model/share_loop.py``)
-finds GAIN 32 stable and GAIN 128 in a steady oscillation on the stack
-testbench's plant, so the reset value leaves a margin of at least 8 in gain.
-The limit falls as K grows, with a higher Vin or a lower R.
+over near ``14.1 x GAIN / tau`` (188,000 rad/s at GAIN 4), and the phase
+lag of the frame delay grows with it. The share model
+(``dv/model/share_loop.py``) finds GAIN 16 stable and GAIN 32 in a steady
+oscillation at KI 64 on the stack testbench's plant, so the reset value
+leaves a margin of 4 in gain. The limit is on ``GAIN x KI`` as well as on
+GAIN, so a stack that raises KI well above its reset value must lower GAIN
+with it, at the cost of a larger figure. The limit falls as K grows, with a
+higher Vin or a lower R.
 
 Each die's deviation from the stack average sees the same loop whatever the
 number of dies, from 2 to 8, and the share differences of all dies, weighted
@@ -171,19 +189,21 @@ therefore adds nothing to the common on-time and does not move the output.
 
 After a load change the die means move at once, while the stack average
 follows one SHARE frame at a time, up to one interval later. Until then every
-die sees the same difference, which acts like a droop of ``GAIN / (8 x KI)``
+die sees the same difference, which acts like a droop of ``GAIN / 32``
 error LSB per code of change a phase, plus the proportional step, and the
 voltage loop takes it back out afterwards. In the share model with two dies
-of four phases, KI 2 and SHARE_INTERVAL 128, the output stays within 15 mV
-of a run without the share loop from 75 us after a step of 5 A a phase. The
-share error is held at 0 during all-on, so the first response to a step is
-not affected.
+of four phases and SHARE_INTERVAL 128, the output stays within 15 mV of a
+run without the share loop from 75 us after a step of 5 A a phase, at KI 2
+and at KI 64. The share error is held at 0 during all-on, so the first
+response to a step is not affected.
 
 Trims
 -----
 
 Each frame's die mean and averages give a step for every phase,
-``((die mean - average) * trim_gain_i) >>> 4``. At the next frame start
+``((die mean - average) * trim_gain_i) >>> 4``. A phase that was not active
+in that frame takes a step of 0, so a phase that returns from being shed
+starts from a trim of 0 and not from its average of the shed frame. At the next frame start
 every active phase takes
 
 ``trim = clamp(trim + step, -limit, +limit)``
@@ -311,17 +331,18 @@ through each die's own integrator.
 
 In steady state each die's integrator must hold, so at every die the
 integral term cancels the voltage loop's ``KI x (e + o(d))``, where e is the
-common error and o(d) the die's own ADC offset. Die d's share difference
-therefore settles at ``-8 x KI x (e + o(d)) / GAIN`` codes, and the
-count-weighted differences of all dies sum to zero. Two dies' means differ
-by ``8 x KI x |o(a) - o(b)| / GAIN``, whatever the SHARE interval. The
+common error and o(d) the die's own ADC offset. With the integral term of
+``GAIN x KI / 32`` per code, KI drops out, and die d's share difference
+settles at ``-32 x (e + o(d)) / GAIN`` codes. The count-weighted differences
+of all dies sum to zero, so two dies' means differ by
+``32 x |o(a) - o(b)| / GAIN``, whatever KI and the SHARE interval. The
 table gives that term with the others that add to it for the current each
 stage actually carries:
 
 =========================================  ===================================
 source                                     difference between two dies
 =========================================  ===================================
-error ADC offsets of +1 and -1 LSB         ``16 x KI / GAIN`` codes
+error ADC offsets of +1 and -1 LSB         ``64 / GAIN`` codes
 current ADC offsets of +1 and -1 LSB       2 codes
 floors of the phase averages and the       below 2 codes
 fraction of the means
@@ -332,17 +353,14 @@ We state the accuracy as the largest difference between any two dies' mean
 phase currents in steady state, in current codes, averaged over at least
 eight SHARE intervals:
 
-``16 x KI / GAIN + 4 + 2 x m x I``
+``64 / GAIN + 4 + 2 x m x I``
 
-At the reset GAIN of 4 the first term is ``4 x KI`` codes. The stack
-testbench sets KI to 16 divided by the stack's phase count (at least 1), so
-the figure is 12 codes with two dies of four phases (KI 2, as in
-``stack_share_offsets_d2``) and 25 codes with two dies of two phases at 5 A a
-phase and m of 0.05 (KI 4, as in ``stack_share_accuracy``). At the KI reset
-value of 64 the first term is 256 codes, more than a phase carries, so a
-stack must lower KI (or raise GAIN, within the margin above) for the share
-to be useful. The difference limit of just under 256 codes must stay above
-``8 x KI / GAIN``, or the share loop cannot hold the offsets.
+At the register reset values (GAIN 4, KI 64) the figure is 20 codes with no
+stage gain mismatch, and 25 codes with two dies of two phases at 5 A a phase
+and m of 0.05 (as in ``stack_share_accuracy``). The difference limit of just
+under 256 codes must stay above ``32 x |e + o| / GAIN``, which it does for
+offsets below 8 LSB at every GAIN. The sum is saturated to 16 bits, so the
+integral term can hold ``KI x |e + o|`` up to 32,767 integrator LSB.
 
 Inductance spread adds no term while the trims are inside their limit,
 because each phase average covers a whole period of the ripple. The figure
@@ -352,49 +370,59 @@ Results
 ~~~~~~~
 
 The share model's cases run in ``make test`` (pytest of ``dv/model``). With
-two dies of four phases, KI 2 and ADC offsets of +1 and -1 LSB at the reset
-GAIN, the dies' mean currents settle 8 codes apart (figure 8) at
-SHARE_INTERVAL 32, 128 and 512, and at SHARE_INTERVAL 64 with eight dies of
-one phase. One error sample a sent frame, the law before this one, leaves
-them more than 100 codes apart. GAIN 32 is stable and GAIN 128 oscillates.
-After a load step of 5 A a phase the output stays within 15 mV of a run
-without the share loop from 75 us after the step on.
+two dies of four phases, ADC offsets of +1 and -1 LSB and the reset GAIN,
+the dies' mean currents settle within 2 codes of the figure of 16 codes at
+KI 64 with SHARE_INTERVAL 32, 128 and 512, at SHARE_INTERVAL 64 with eight
+dies of one phase, and at the stack testbench's KI of 2. The former law, an
+integral term of ``GAIN / 8`` per code, leaves them more than 200 codes
+apart at KI 64, and one error sample a sent frame more than 100 codes.
+GAIN 16 is stable and GAIN 32 oscillates at KI 64. After a load step of 5 A
+a phase the output stays within 15 mV of a run without the share loop from
+75 us after the step on, at KI 2 and at KI 64.
 
-We ran the stack tests in the event simulator
-(``dv/run_tests.py --sim event``) at the reset GAIN of 4, after the whole
-frame average above:
+We ran the stack tests in the event simulator (``dv/run_tests.py --sim
+event``) at the reset GAIN of 4. The CI and sweep lines set KI to its reset
+value of 64, and the two CI lines were also run with the testbench's own KI
+(16 divided by the phase count) from a list made in the build folder:
 
-===================================  ========================  ======  ========
-test                                 stack and settings        figure  measured
-===================================  ========================  ======  ========
-``stack_share_offsets_d2``           2 x 4, KI 2, interval 32  12      8.0
-``stack_share_accuracy``             2 x 2, KI 4, m 0.05, 5 A  25      13.4
-``sweep_share_accuracy_d4p2``        4 x 2, KI 2, m 0.05, 5 A  17      10.7
-``sweep_share_offsets_d2_p4``        2 x 4, KI 2, interval 32  12      8.1
-``sweep_share_offsets_gain1_d2_p4``  as above, GAIN 1          36      32.0
-``sweep_share_offsets_d8_p1``        8 x 1, KI 2, interval 64  12      8.4
-===================================  ========================  ======  ========
+===================================  =========================  ======  ========
+test                                 stack and settings         figure  measured
+===================================  =========================  ======  ========
+``stack_share_offsets_d2``           2 x 4, KI 64, interval 32  20      16.4
+``stack_share_accuracy``             2 x 2, KI 64, m 0.05, 5 A  25      13.6
+``sweep_share_accuracy_d4p2``        4 x 2, KI 64, m 0.05, 5 A  25      18.8
+``sweep_share_offsets_d2_p4``        2 x 4, KI 64, interval 32  20      16.0
+``sweep_share_offsets_gain1_d2_p4``  as above, GAIN 1           68      64.0
+``sweep_share_offsets_d8_p1``        8 x 1, KI 64, interval 64  20      16.8
+``stack_share_offsets_d2``           2 x 4, KI 2, interval 32   20      16.2
+``stack_share_accuracy``             2 x 2, KI 4, m 0.05, 5 A   25      13.6
+===================================  =========================  ======  ========
 
 The offset tests measure the dies' sent means over the second half of the
-run, the accuracy tests the true mean phase currents, in codes. Before the
-whole frame average, ``sweep_share_accuracy_d4p2`` measured 22.4 codes and
-phases of one die differed by up to 2.5 A, from the ripple bias.
-``sweep_share_accuracy_d8p4`` does not reach RUN in 1,096 us, in the same
-way with the share unit before this change, and is listed as a known
-failure.
+run, the accuracy tests the true mean phase currents, in codes.
+``sweep_share_accuracy_d8p4`` was not run. It did not reach RUN in 1,096 us
+with the law before this one and is listed as a known failure.
 
-With share on by default, the stack, stack_shed and stack_fault lists
-(``--sim event stack_``) pass apart from ``stack_twins`` and
-``stack_shed_oc``, which fail for reasons of enumeration. Of the longer
-runs, ``stack_clean_regulation`` and ``stack_fault_ov_commit`` now pass,
-where dies latched overcurrent before, and ``stack_shed_leader_reset``
-reaches its count of 2 but fails on slot timing after the leader's reset.
+``stack_shed_oc``, ``sweep_shed_oc_d4p2``, ``stack_fault_oc`` and
+``stack_load_step`` pass in the event simulator with this law and the
+overcurrent rule of the protection specification. The rest of the stack,
+stack_shed and stack_fault lists was not run again. Only the share tests
+were moved to KI 64. The same lines of ``stack_load_step``,
+``stack_fault_oc`` and ``stack_shed_oc`` were also run at KI 64 from a list
+in the build folder. The last two pass there, while ``stack_load_step``
+fails at KI 64 with this share law and with the one before it alike. Both
+phases of one die latch overcurrent before the step, and that die's on-time
+sits at the full period. This was not traced, so the other stack tests keep
+the testbench's lower KI for now.
 
-In Verilator (``--sim verilator``) ``stack_share_offsets_d2`` measured 7.8
-codes and ``stack_share_accuracy`` 14.4 codes, and ``tb_share`` and
-``tb_share_shed`` pass. ``stack_fault_oc``, ``stack_fault_ov``,
-``stack_reset_mid_traffic`` and ``stack_shed_ramp_d2``, which failed there
-with the share error off, now pass.
+In Verilator (``--sim verilator``) ``stack_share_offsets_d2`` measured 16.0
+codes, ``sweep_share_offsets_d2_p4`` 16.7 codes and
+``sweep_share_offsets_gain1_d2_p4`` 63.9 codes, and ``tb_share``,
+``tb_share_shed``, ``stack_fault_oc`` and ``sweep_shed_oc_d4p2`` pass.
+``sweep_share_accuracy_d4p2`` fails there at KI 64. Both phases of one die
+latch overcurrent after the load rises, as in ``stack_load_step`` at KI 64
+above, and the line is listed as a known failure. ``stack_share_accuracy``
+and ``sweep_share_offsets_d8_p1`` were not run in Verilator.
 
 Not covered
 -----------
@@ -437,14 +465,16 @@ back as a receive.
 * Request spacing, fields and payload of every SHARE frame, the live count
   included, and the heartbeat.
 * The share error after frames injected for random dies, other frame types
-  ignored, the difference limit at gain 255 and trims at their clamp. Once
-  the inputs have been quiet for 96 cycles, the share error must lie
-  between the integral term's floor with dither 0 and with dither 127 (0
-  when the error is off). Before that, a larger error is counted as a
+  ignored, KI from 1 to 4,096, the difference limit at gain 255 and trims at
+  their clamp. Once the inputs have been quiet for 96 cycles, the share
+  error must lie between the integral term's floor with dither 0 and with
+  dither 511 (0 when the error is off). Before that, a larger error is counted as a
   proportional step. The test fails if no non-zero integral term was
   checked or no step was seen. The exact step size and the dither sequence
   are not checked there; the stack tests and the share model cover the
   loop they form.
+* Random active masks, where the die report counts only the active phases
+  and a phase outside the report's mask takes no trim step.
 * Random member maps with random live masks, where frames of non-members
   are dropped and their entries leave the stack average.
 * One active phase alone on the stack, with no trim and no share error.
@@ -483,7 +513,9 @@ and random at 2 phases with 4 dies, and gating and random at 1 phase.
 
 The bound checker ``kvr_share_checker`` asserts that a request is held with
 stable fields until done, that the heartbeat follows a done, that the share
-error is 0 while stopped and after seven cycles of all-on, that trims stay
+error is 0 while stopped, after seven cycles of all-on and after seven
+cycles with no active phase, that the die report's active count equals the
+mask of its frame once that mask has been stable for 48 cycles, that trims stay
 within a stable limit, that a shed request is a single cycle made only by a
 running leader outside a commit and an all-on, that its count is below L and
 not 1 while two dies are live, and that the live totals stay within the
