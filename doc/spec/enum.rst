@@ -215,10 +215,83 @@ index. A count of 4 takes at least three whole intervals without a
 heartbeat and stands for three missed heartbeats. With ``share_interval_i``
 at 0 no timer ticks and every run-time rule that counts time stays off.
 
-A die whose member map holds another die tri-states when it has heard no
-frame of another die for two ``SHARE_INTERVAL``. Its own frames do not
-count. The leader can drop a die only after three whole intervals without
-its heartbeat, so the die is off first.
+A running die hears the line while its own frames are read back (see the
+link specification, Own frames read back). Every running die sends SHARE
+once an interval, tri-stated or not, so a die whose line works reads back a
+frame of its own at least once an interval. We assume, as the heartbeats
+do, that the bus carries every die's SHARE within its interval.
+
+* A die whose member map holds another die is deaf after two
+  ``SHARE_INTERVAL`` without an own frame read back. A deaf die tri-states.
+  Frames of other dies do not count.
+* A die that reads back its own frames keeps switching, whatever it hears of
+  the others. A member that has gone silent is dropped by the leader's
+  commit after three missed heartbeats, as usual. In a two-die stack whose
+  follower resets, the leader therefore keeps every phase switching through
+  the drop and the rejoin.
+* The die with the fault is off before the leader can drop it, because its
+  last read-back came at most one interval before the fault.
+* A deaf die requests no LEADER_CLAIM, and a deaf leader starts no commit.
+  Neither could reach the others, and both would go out once the line
+  returns.
+* A deaf die that has also had an own frame fail to read back
+  (``link_own_fail_i``) and has received a frame of another die, both since
+  its last read-back, hears the line but cannot send on it. It leaves RUN
+  and joins. Two dies whose frames destroy each other end here, and so does
+  a die whose pull no longer reaches the line.
+
+Back on the rail
+~~~~~~~~~~~~~~~~
+
+A die that tri-stated because it was deaf hears the line again at its next
+own frame read back. It then clears its missed-heartbeat counts, which gives
+the other dies three intervals to be heard again, and asks for a commit.
+
+* A follower requests ACK with the re-add bit set, naming its epoch and
+  leader in force. It requests it again at every tick while it is still off
+  from deafness and holds no pending configuration.
+* A leader that hears a re-add ACK from any die, and has no commit of its own
+  in progress, commits again with the members in force and the A in force,
+  as for a member on an older epoch (not within 128 frames of its own
+  switch). A re-add ACK never counts as an acknowledgement.
+* A leader that was deaf commits again in the same way once it hears the
+  line.
+* The die takes that CONFIG like any member, answers ACK and turns its phases
+  on at the switch. A die that was dropped while deaf is left out of that
+  CONFIG and joins. A commit of the leader that was already in progress and
+  counts the die reaches it through the CONFIG repeats, because its ACK is
+  missing.
+
+From the first read-back the die is off for about one commit lead (672 to
+680 frames) plus the bus wait of the ACK and CONFIG, or for a join when it
+was dropped while deaf.
+
+Own index
+~~~~~~~~~
+
+SHARE, ACK, LEADER_CLAIM, ACTIVE and CONFIG carry their sender's index in
+the id. A running die that receives one of them with its own index and
+``rx_own_i`` low has met another die at its index. It tri-states, withdraws
+its frames, leaves RUN and joins with its old index in the nonce. The leader
+grants that index only when it is not a member, so the die normally comes
+back at another index. Other frame types are not checked, because TABLE
+names the owner of an entry rather than its sender.
+
+Two dies at one index send the same type and id, so arbitration goes on into
+the payload. The one with the higher payload withdraws at the first bit that
+differs, receives the other's frame and leaves. The other keeps the index.
+SHARE carries each die's own current sum, so twins' SHARE frames differ
+within a few intervals. Frames that are identical end to end are one frame
+on the line, delivered to both dies as their own, and neither leaves until
+the payloads differ. Twins whose starts are skewed beyond what arbitration
+allows destroy each other's frames instead. Both then fail to read back while
+other dies' frames arrive, and both leave by the deaf rule above.
+
+The rule acts in the cycle that delivers the other die's frame, and the share
+unit drops its SHARE request when ``enum_run_o`` falls a cycle later. The bus
+is idle only a bit time after a delivery, so the die that leaves sends no
+frame with the old index after that, and the die that keeps it does not
+leave as well.
 
 Re-election
 ~~~~~~~~~~~
@@ -272,7 +345,8 @@ frames for CONFIG, the ACKs and repeats, 528 frames for the permutation
 search (147,510 cycles at N = 32) and 16 frames for the GO.
 
 A die that tri-stated under the silence, newer-epoch or missing-GO rule
-turns its phases on again only at its next switch.
+turns its phases on again only at its next switch. A deaf die asks for
+that switch itself when it hears the line again (see Back on the rail).
 
 Outputs
 -------
@@ -358,7 +432,8 @@ Join
 
 ``kvr_enum_join`` runs the join of the bus protocol. A die is in JOIN when
 the start-up rules made it join or when the run rules dropped it (a CONFIG
-that leaves it out or whose checksum differs).
+that leaves it out or whose checksum differs, another die's frame with its
+index, or a deaf die that receives but cannot send).
 
 Joiner
 ~~~~~~
@@ -536,9 +611,6 @@ every other frame type. ``stack_fault_oc_reslot`` and
 Rules not built yet
 -------------------
 
-* A die that tri-stated without missing a commit (DATA silence that ends)
-  stays off until the leader commits again, and nothing makes the leader
-  commit for it.
 * SYNC mode changes, which will start commits of their own.
 * A die that rejoins at an index that owns entries is assumed to have the
   same live phases as the entries. A different die with another live count

@@ -160,6 +160,40 @@ A frame in which the line stays high for 2 bit times has lost its sender,
 for example to a reset. Every die abandons it at once, with no flag, and
 counts it as discarded.
 
+Own frames read back
+~~~~~~~~~~~~~~~~~~~~
+
+The transmitter keeps a copy of the type, id and payload of the frame it
+starts. The frame is read back when the die's own receiver delivers it, the
+transmitter drove it to the end without losing arbitration or withdrawing a
+late start, and the delivered type, id and payload equal the copy. Only a
+frame read back is delivered with ``rx_own_o`` high, and only such a frame
+pulses ``tx_done_o``. A die hears the line while its own frames are read
+back.
+
+Every other end of an own frame falls in one of two groups.
+
+* Lost arbitration or a withdrawn late start says nothing about the die's
+  own line, because the die has just read another die's frame. The frame is
+  retried as before.
+* A failed read-back is an own frame that was discarded (a flag counted, or
+  the frame abandoned), whose start bit its own receiver never confirmed, or
+  that was delivered with other contents than the copy. The delivered frame
+  is passed on with ``rx_own_o`` low, as another die's frame, and
+  ``link_own_fail_o`` pulses. The frame is retried like any other.
+
+A die whose pull does not reach the line reads only recessive bits where it
+sent a 0, so its frames fail to read back whether or not its receiver works.
+A die whose receiver is cut off never confirms its own start bit. A frame
+destroyed by a flag or a collision counts as a failed read-back at the
+sender even when the cause lies elsewhere, so a single failure means little.
+The enumeration unit acts only on two ``SHARE_INTERVAL`` without a read-back.
+
+Two dies that send the same type and id arbitrate on the payload, so the
+one with the higher payload withdraws at the first payload bit that differs
+and receives the other's frame. Identical frames started within the start
+skew are one frame on the line, delivered to both as their own.
+
 Idle
 ----
 
@@ -197,6 +231,7 @@ port                      meaning
                           will be sent again
 ``link_flag_event_o``     pulse when a frame is discarded (flag counted
                           or frame abandoned)
+``link_own_fail_o``       pulse when an own frame fails to read back
 ========================  ============================================
 
 Ring

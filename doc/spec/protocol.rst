@@ -122,7 +122,9 @@ CONFIG        leader index, new epoch           [23] GO, [22:15] member map
                                                 table checksum, [6:0]
                                                 ``F[9:3]``
 ACK           own index, epoch in force         [23:19] epoch acknowledged,
-                                                [18:16] leader index
+                                                [18:16] leader index, [15]
+                                                re-add (a deaf die that
+                                                hears the line again)
 LEADER_CLAIM  own index, epoch in force         [23:19] newest epoch used or
                                                 heard
 ============  ================================  ==============================
@@ -143,9 +145,19 @@ Heartbeats and line faults
 * SYNC loss starts fallback timing only. It never starts an election.
 * A follower sends LEADER_CLAIM after three missed leader heartbeats.
 * A commit drops a die only after three missed heartbeats of that die.
-* A die that hears no frame on DATA for two ``SHARE_INTERVAL`` tri-states its
-  phases. This is always before the leader can drop it, so a die with an open
-  DATA pin never keeps old slots next to a new configuration.
+* A die that reads back none of its own frames for two ``SHARE_INTERVAL``
+  is deaf and tri-states its phases. This is always before the leader can
+  drop it, so a die with an open DATA pin never keeps old slots next to a
+  new configuration. A die that reads back its own frames keeps switching
+  however silent the others are, so any die can drop out without taking the
+  rail down.
+* A deaf die that hears the line again sends ACK with the re-add bit, and
+  the leader commits again with the members in force. The die switches on
+  at that F, or joins if the CONFIG leaves it out. A deaf die that receives
+  other dies' frames while its own fail to read back joins at once.
+* A running die that receives SHARE, ACK, LEADER_CLAIM, ACTIVE or CONFIG with
+  its own index from another die leaves RUN and joins, so a duplicate index
+  does not persist once the two dies' payloads differ.
 * A die that receives a CONFIG without itself in the member map tri-states
   and joins.
 
