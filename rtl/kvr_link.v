@@ -19,6 +19,7 @@ module kvr_link (
     link_bus_active_o,
     link_retry_event_o,
     link_flag_event_o,
+    link_own_fail_o,
     rin_sync_i,
     rout_o,
     ring_toggle_i,
@@ -60,6 +61,7 @@ module kvr_link (
   output wire link_bus_active_o;  // a frame start was seen
   output wire link_retry_event_o;
   output wire link_flag_event_o;
+  output wire link_own_fail_o;  // own frame not read back
 
   // RING
   input wire rin_sync_i;
@@ -174,6 +176,7 @@ module kvr_link (
   reg link_withdrawn_q;
   reg link_sent_last_q;  // the last frame delivered was our own
   reg [KVR_TX_PORTS-1:0] link_port_q;
+  reg [KVR_FRAME_DATA_W-1:0] link_copy_q;  // frame as sent
 
   wire link_tx_busy;
   wire link_tx_lost;
@@ -209,18 +212,25 @@ module kvr_link (
   // OWN FRAME OUTCOME
   // A frame whose request drops while it is on the line is finished and can
   // be delivered, but it gets no done pulse and is never retried.
+  // A pull that no longer reaches the line lets another die's frame through
+  // where we sent a 0, so a delivery counts as ours only if it equals the copy.
   wire link_port_held = |(link_port_q & tx_req_i);
   wire link_frame_end = link_rx_valid || link_rx_discard;
-  wire link_own_valid = link_pending_q && link_rx_valid;
+  wire link_copy_match = link_rx_frame == link_copy_q;
+  wire link_own_valid = link_pending_q && link_rx_valid && link_copy_match;
+  wire link_own_other = link_pending_q && link_rx_valid && !link_copy_match;
   wire link_lost_sync = link_pending_q && !link_tx_busy && !link_rx_busy && !link_frame_end;
   wire link_retry = link_pending_q && !link_withdrawn_q && link_port_held &&
-      (link_tx_lost || link_lost_sync || (link_rx_discard && !link_tx_busy));
+      (link_tx_lost || link_lost_sync || (link_rx_discard && !link_tx_busy) || link_own_other);
+  wire link_own_fail = link_pending_q && !link_tx_lost &&
+      (link_lost_sync || link_rx_discard || link_own_other);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       link_pending_q <= 1'b0;
       link_withdrawn_q <= 1'b0;
       link_port_q <= {KVR_TX_PORTS{1'b0}};
+      link_copy_q <= {KVR_FRAME_DATA_W{1'b0}};
       link_sent_last_q <= 1'b0;
     end else begin
       if (link_rx_valid) begin
@@ -233,6 +243,7 @@ module kvr_link (
         link_pending_q <= 1'b1;
         link_withdrawn_q <= 1'b0;
         link_port_q <= link_select;
+        link_copy_q <= {link_select_type, link_select_id, link_select_payload};
       end else begin
         if (link_tx_lost || link_frame_end || link_lost_sync) begin
           link_pending_q <= 1'b0;
@@ -257,6 +268,7 @@ module kvr_link (
   assign link_bus_active_o = link_rx_start;
   assign link_retry_event_o = link_retry;
   assign link_flag_event_o = link_rx_discard;
+  assign link_own_fail_o = link_own_fail;
 
   // RING
   kvr_link_ring u_ring (

@@ -16,6 +16,8 @@ module kvr_link_checker (
     input logic link_bus_idle_o,
     input logic link_bus_active_o,
     input logic link_retry_event_o,
+    input logic link_own_fail_o,
+    input logic own_pending,
     input logic tx_busy,
     input logic rx_window,
     input logic ring_tx_req_i,
@@ -152,6 +154,18 @@ module kvr_link_checker (
   assert property (@(posedge clk) disable iff (!rst_n) rx_own_o |-> rx_frame == sent_frame_q)
   else $error("link delivered %h as its own frame, sent %h", rx_frame, sent_frame_q);
 
+  a_other_frame_fails :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_valid_o && own_pending && rx_frame != sent_frame_q |-> !rx_own_o && link_own_fail_o)
+  else $error("link delivered %h while %h was on the line without a failed read-back", rx_frame,
+              sent_frame_q);
+
+  a_fail_needs_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) link_own_fail_o |-> own_pending && !rx_own_o)
+  else $error("link reported a failed read-back with no own frame outstanding");
+
+  cover property (@(posedge clk) disable iff (!rst_n) link_own_fail_o);
+
   // FLAG ECHO
   // A whole bit time of low samples in the window is a flag. The die pulls
   // from the next cycle to the end of its window and does not deliver.
@@ -244,6 +258,8 @@ bind kvr_link kvr_link_checker u_link_checker (
     .link_bus_idle_o   (link_bus_idle_o),
     .link_bus_active_o (link_bus_active_o),
     .link_retry_event_o(link_retry_event_o),
+    .link_own_fail_o   (link_own_fail_o),
+    .own_pending       (link_pending_q),
     .tx_busy           (link_tx_busy),
     .rx_window         (u_rx.rx_state_q == 2'd3),
     .ring_tx_req_i     (ring_tx_req_i),

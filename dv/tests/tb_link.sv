@@ -36,6 +36,8 @@ module tb_link;
   bit clocks_ready;
 
   wire [DIES-1:0] pull;
+  wire [DIES-1:0] die_pull;
+  logic [DIES-1:0] cut;  // the die's pull no longer reaches the line
   wire [DIES-1:0] line;
   wire [DIES-1:0] rout;
   wire [DIES-1:0] rin;
@@ -51,6 +53,7 @@ module tb_link;
   wire [DIES-1:0] bus_active;
   wire [DIES-1:0] retry_event;
   wire [DIES-1:0] flag_event;
+  wire [DIES-1:0] own_fail;
   wire [DIES-1:0] sending;
 
   logic [DIES-1:0] ring_toggle;
@@ -70,6 +73,7 @@ module tb_link;
   int sender[logic [DATA_W-1:0]];
   int retry_count[DIES];
   int flag_count[DIES];
+  int fail_count[DIES];
   int ring_count[DIES];
   logic [31:0] ring_last[DIES];
   bit ring_forward;
@@ -123,6 +127,7 @@ module tb_link;
       forever #(half_ns[d]) clk_d = ~clk_d;
     end
     assign clk[d] = clk_d;
+    assign pull[d] = die_pull[d] && !cut[d];
 
     kvr_sync #(
         .RESET_VALUE(1'b1)
@@ -147,7 +152,7 @@ module tb_link;
         .rst_n(rst_n[d]),
         .bit_cycles_i(8'(BIT_CYCLES)),
         .data_sync_i(data_sync),
-        .data_pull_o(pull[d]),
+        .data_pull_o(die_pull[d]),
         .tx_req_i(req[d]),
         .tx_type_i({
           frame[d][3][35:32], frame[d][2][35:32], frame[d][1][35:32], frame[d][0][35:32]
@@ -164,6 +169,7 @@ module tb_link;
         .link_bus_active_o(bus_active[d]),
         .link_retry_event_o(retry_event[d]),
         .link_flag_event_o(flag_event[d]),
+        .link_own_fail_o(own_fail[d]),
         .rin_sync_i(rin_sync),
         .rout_o(rout[d]),
         .ring_toggle_i(ring_toggle[d]),
@@ -239,6 +245,7 @@ module tb_link;
           if (rx_valid[d]) rx_log[d].push_back({rx_own[d], rx_frame[d]});
           if (retry_event[d]) retry_count[d]++;
           if (flag_event[d]) flag_count[d]++;
+          if (own_fail[d]) fail_count[d]++;
           if (end_armed && end_state[d] == 0) begin
             if (rx_valid[d]) end_state[d] = 1;
             else if (flag_event[d]) end_state[d] = 2;
@@ -443,6 +450,7 @@ module tb_link;
     logic [DATA_W-1:0] expected[$];
     int flags_before[DIES] = flag_count;
     int retries_before = retry_count[1];
+    int fails_before = fail_count[1];
     int victim = (DIES > 2) ? 2 : 0;
     real t_bit = bit_ns(victim);
     $display("CRC error at die %0d", victim);
@@ -462,6 +470,37 @@ module tb_link;
     end
     checks++;
     if (retry_count[1] != retries_before + 1) fail("CRC error: sender did not retry once");
+    checks++;
+    if (fail_count[1] != fails_before + 1) fail("CRC error: sender did not fail a read-back once");
+  endtask
+
+  // Die 1's pull is cut. Its frame never reads back, and it receives die
+  // 0's frames as another die's, never as its own, until the pull works.
+  task automatic test_pull_cut();
+    logic [DATA_W-1:0] mine = new_frame(1, 4'd12, 8'h20, 12'h000);
+    logic [DATA_W-1:0] other[$];
+    logic [DATA_W-1:0] expected[$];
+    int fails_before[DIES] = fail_count;
+    $display("pull of die 1 cut");
+    cut[1] = 1'b1;
+    send(1, 2, mine);
+    for (int i = 0; i < 3; i++) begin
+      logic [DATA_W-1:0] f = new_frame(0, 4'd12, 8'h40, 12'($urandom));
+      other.push_back(f);
+      #(($urandom_range(20, 60) * BIT_CYCLES) * PERIOD_NS);
+      send(0, 2, f);
+    end
+    // die 1 retries once the line is idle and finds no start bit of its own
+    while (req[0] != 0 || pend[0][2].size() != 0) @(posedge clk[0]);
+    #(60 * bit_ns(0));
+    checks += 2;
+    if (fail_count[1] == fails_before[1]) fail("pull cut: no failed read-back at die 1");
+    if (fail_count[0] != fails_before[0]) fail("pull cut: die 0 failed a read-back");
+    cut[1] = 1'b0;
+    wait_quiet('1);
+    expected = other;
+    expected.push_back(mine);
+    check_logs("pull cut", expected, '1);
   endtask
 
   task automatic test_code_violation();
@@ -1005,6 +1044,8 @@ module tb_link;
       fall_ns[d] = 0.0;
       retry_count[d] = 0;
       flag_count[d] = 0;
+      fail_count[d] = 0;
+      cut[d] = 1'b0;
       ring_count[d] = 0;
       ring_last[d] = '0;
       for (int p = 0; p < PORTS; p++) begin
@@ -1034,6 +1075,7 @@ module tb_link;
       test_code_violation();
       test_window_glitch();
       test_withdraw();
+      test_pull_cut();
       test_ring();
       test_reset();
       test_random(RANDOM_FRAMES);
