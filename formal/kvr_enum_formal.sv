@@ -235,6 +235,7 @@ module kvr_enum_formal #(
         .rx_id_i            (rx_id),
         .rx_payload_i       (rx_payload),
         .rx_own_i           (rx_own_q[k]),
+        .link_own_fail_i    (1'b0),
         .link_bus_idle_i    (bus_idle),
         .link_bus_active_i  (bus_active),
         .tx_req_o           (tx_req[k]),

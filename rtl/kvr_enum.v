@@ -16,6 +16,7 @@ module kvr_enum #(
     rx_id_i,
     rx_payload_i,
     rx_own_i,
+    link_own_fail_i,
     link_bus_idle_i,
     link_bus_active_i,
     tx_req_o,
@@ -97,6 +98,7 @@ module kvr_enum #(
   input wire [KVR_FID_W-1:0] rx_id_i;
   input wire [KVR_PAYLOAD_W-1:0] rx_payload_i;
   input wire rx_own_i;
+  input wire link_own_fail_i;
   input wire link_bus_idle_i;
   input wire link_bus_active_i;
   output wire tx_req_o;
@@ -322,6 +324,7 @@ module kvr_enum #(
       .rx_id_i            (rx_id_i),
       .rx_payload_i       (rx_payload_i),
       .rx_own_i           (rx_own_i),
+      .own_fail_i         (link_own_fail_i),
       .link_bus_idle_i    (link_bus_idle_i),
       .link_bus_active_i  (link_bus_active_i),
       .tx_req_o           (run_tx_req),

@@ -25,6 +25,7 @@ module kvr_enum_run #(
     rx_id_i,
     rx_payload_i,
     rx_own_i,
+    own_fail_i,
     link_bus_idle_i,
     link_bus_active_i,
     tx_req_o,
@@ -97,6 +98,7 @@ module kvr_enum_run #(
   input wire [KVR_FID_W-1:0] rx_id_i;
   input wire [KVR_PAYLOAD_W-1:0] rx_payload_i;
   input wire rx_own_i;
+  input wire own_fail_i;  // own frame not read back
   input wire link_bus_idle_i;
   input wire link_bus_active_i;
   output wire tx_req_o;
@@ -151,7 +153,6 @@ module kvr_enum_run #(
   localparam MISS_W = 3;
   localparam [MISS_W-1:0] MISS_LIMIT = 3'd4;  // four ticks, three whole intervals silent
   localparam TICK_W = 24;
-  localparam QUIET_W = 25;
   localparam REPEAT_W = 11;
   localparam [KVR_FRAME_NUM_W-1:0] LEAD_FRAMES = KVR_COMMIT_LEAD;
   localparam [KVR_FRAME_NUM_W-1:0] LATE_FRAMES = KVR_COMMIT_SEARCH + KVR_COMMIT_GO;
@@ -208,7 +209,6 @@ module kvr_enum_run #(
 
   // TIMERS
   reg [TICK_W-1:0] run_tick_q;
-  reg [QUIET_W-1:0] run_quiet_q;
 
   // TRANSMIT
   reg run_pend_config_q;
@@ -216,6 +216,7 @@ module kvr_enum_run #(
   reg run_pend_active_q;
   reg run_pend_ack_q;
   reg run_pend_claim_q;
+  reg run_pend_readd_q;
   reg [KVR_EPOCH_W-1:0] run_ack_epoch_q;
   reg [KVR_DIE_W-1:0] run_ack_leader_q;
   reg run_tx_req_q;
@@ -242,11 +243,15 @@ module kvr_enum_run #(
     end
   endfunction
 
+  // OWN FRAMES READ BACK
+  wire deaf;
+  wire deaf_failed;
+  wire hear_back;
+  wire hear_readd;
+
   // INTERVAL TICK
   wire share_on = share_interval_i != 16'd0;
   wire tick = running && share_on && (run_tick_q >= {share_interval_i - 16'd1, 8'hff});
-  wire [QUIET_W-1:0] silence_limit = {share_interval_i, 9'd0};
-  wire silent = share_on && others_present && (run_quiet_q >= silence_limit);
 
   // RECEIVED FRAME
   wire rx_other = running && rx_valid_i && !rx_own_i;
@@ -262,6 +267,7 @@ module kvr_enum_run #(
   wire rx_indexed = rx_config || rx_ack || rx_claim || rx_share || rx_active;
   wire rx_stamped = rx_ack || rx_claim || rx_share;  // id holds the sender's epoch in force
   wire rx_go = rx_payload_i[KVR_PL_CONFIG_GO];
+  wire rx_readd = rx_payload_i[KVR_PL_ACK_READD];
   wire [MAX_DIES-1:0] rx_members = rx_payload_i[KVR_PL_CONFIG_MEMBERS_LSB+:MAX_DIES];
   wire [KVR_TABLE_SUM_W-1:0] rx_sum = rx_payload_i[KVR_PL_CONFIG_SUM_LSB+:KVR_TABLE_SUM_W];
   wire [KVR_EPOCH_W-1:0] rx_pl_epoch = rx_payload_i[KVR_PL_EPOCH_LSB+:KVR_EPOCH_W];
@@ -301,7 +307,7 @@ module kvr_enum_run #(
   wire act_drop = config_new && running && !(rx_member_self && rx_sum_ok);
   wire act_mismatch = config_new && hold_i && rx_member_self && !rx_sum_ok;
   wire act_go = rx_cfg && rx_config && rx_go && hold_same;
-  wire act_ack = rx_other && rx_ack && run_leader_q && run_commit_q && !run_go_q &&
+  wire act_ack = rx_other && rx_ack && !rx_readd && run_leader_q && run_commit_q && !run_go_q &&
       (rx_pl_epoch == run_held_epoch_q) && (rx_pl_leader == start_index_i);
   wire claim_queued = run_pend_claim_q || (run_tx_req_q && (run_tx_type_q == KVR_FT_LEADER_CLAIM));
   wire claim_heard = rx_other && rx_claim &&
@@ -311,6 +317,14 @@ module kvr_enum_run #(
   wire older_member = rx_other && rx_share && run_leader_q && newer(
       run_epoch_q, rx_epoch
   ) && |(run_members_q & ({{(MAX_DIES - 1) {1'b0}}, 1'b1} << rx_index));
+  wire readd_heard = rx_other && rx_ack && rx_readd && run_leader_q;
+
+  // Another die's frame that names our index, or a deaf die that receives
+  // but whose own frames fail, takes the die out of RUN into join.
+  wire rx_named = rx_share || rx_ack || rx_claim || rx_active || rx_config;
+  wire own_index = rx_other && rx_named && (rx_index == start_index_i);
+  wire deaf_leave = rx_other && deaf && deaf_failed;
+  wire leave = act_drop || own_index || deaf_leave;
 
   // LEADER DECISIONS
   // The frames ahead of F are measured from the current frame number. A
@@ -340,7 +354,7 @@ module kvr_enum_run #(
   // A table entry write is committed once the checksum holds it, and after
   // our own commit in progress, which may have been formed without it.
   wire entry_due = run_entry_q && (run_entry_wait_q == {ENTRY_WAIT_W{1'b1}}) && !run_commit_q;
-  wire free_to_commit = running && run_leader_q && !run_go_q && !rx_valid_i &&
+  wire free_to_commit = running && run_leader_q && !run_go_q && !rx_valid_i && !deaf &&
       (!run_held_q || (run_held_leader_q == start_index_i));
   wire commit_begin = free_to_commit && (drop_due || commit_late ||
       (run_recommit_q && !run_commit_q) || join_due || join_stale || shed_due || entry_due);
@@ -359,7 +373,7 @@ module kvr_enum_run #(
   wire repeat_due = running && run_commit_q && !run_go_q && !config_queued && !all_acked &&
       (run_repeat_q == {REPEAT_W{1'b1}});
   wire claim_due = running && !run_leader_q && !run_candidate_q && !claim_queued &&
-      (run_miss_leader_q == MISS_LIMIT) && !rx_valid_i;
+      (run_miss_leader_q == MISS_LIMIT) && !rx_valid_i && !deaf;
   wire window_done = running && run_candidate_q && (run_window_q == 2'd2) && !rx_valid_i;
 
   // New commits use the next epoch after every epoch used or heard, so an
@@ -373,9 +387,27 @@ module kvr_enum_run #(
   wire switch_now = frame_step && frame_f && run_go_q;
   wire fall_off = frame_step && frame_f && !run_go_q;
 
+  kvr_enum_hear u_hear (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .running_i       (running),
+      .others_present_i(others_present),
+      .share_interval_i(share_interval_i),
+      .tick_i          (tick),
+      .rx_valid_i      (rx_valid_i),
+      .rx_own_i        (rx_own_i),
+      .own_fail_i      (own_fail_i),
+      .switch_i        (switch_now),
+      .held_i          (run_held_q),
+      .hear_deaf_o     (deaf),
+      .hear_failed_o   (deaf_failed),
+      .hear_back_o     (hear_back),
+      .hear_readd_o    (hear_readd)
+  );
+
   // TRANSMIT
   wire run_pending = run_pend_config_q || run_pend_go_q || run_pend_active_q ||
-      run_pend_ack_q || run_pend_claim_q;
+      run_pend_ack_q || run_pend_readd_q || run_pend_claim_q;
   wire tx_load = cfg_live && !run_tx_req_q && !rx_valid_i && !start_tx_busy_i &&
       !join_tx_busy_i && run_pending;
   wire [7:0] members_byte = {{(8 - MAX_DIES) {1'b0}}, run_held_members_q};
@@ -429,11 +461,11 @@ module kvr_enum_run #(
       run_miss_leader_q <= {MISS_W{1'b0}};
       run_repeat_q <= {REPEAT_W{1'b0}};
       run_tick_q <= {TICK_W{1'b0}};
-      run_quiet_q <= {QUIET_W{1'b0}};
       run_pend_config_q <= 1'b0;
       run_pend_go_q <= 1'b0;
       run_pend_ack_q <= 1'b0;
       run_pend_claim_q <= 1'b0;
+      run_pend_readd_q <= 1'b0;
       run_ack_epoch_q <= {KVR_EPOCH_W{1'b0}};
       run_ack_leader_q <= {KVR_DIE_W{1'b0}};
     end else begin
@@ -473,27 +505,21 @@ module kvr_enum_run #(
         run_pend_active_q <= 1'b0;
         run_pend_ack_q <= 1'b0;
         run_pend_claim_q <= 1'b0;
+        run_pend_readd_q <= 1'b0;
       end
 
-      // interval tick, bus silence and CONFIG repeat timers
+      // interval tick and CONFIG repeat timers
       if (!running || tick) begin
         run_tick_q <= {TICK_W{1'b0}};
       end else begin
         run_tick_q <= run_tick_q + 1'b1;
-      end
-      // A die without other members has nobody to hear, so its silence
-      // starts only when a switch gives it company.
-      if (!running || rx_other || !others_present) begin
-        run_quiet_q <= {QUIET_W{1'b0}};
-      end else if (!silent) begin
-        run_quiet_q <= run_quiet_q + 1'b1;
       end
       if (!link_bus_idle_i || link_bus_active_i || run_tx_req_q || config_queued) begin
         run_repeat_q <= {REPEAT_W{1'b0}};
       end else if (run_repeat_q != {REPEAT_W{1'b1}}) begin
         run_repeat_q <= run_repeat_q + 1'b1;
       end
-      if (silent) begin
+      if (deaf) begin
         run_off_q <= 1'b1;
       end
 
@@ -536,11 +562,12 @@ module kvr_enum_run #(
         run_settled_q <= run_settled_q + 1'b1;
       end
       if (switch_now) begin
+        run_pend_readd_q <= 1'b0;
         run_epoch_q <= run_held_epoch_q;
         run_members_q <= run_held_members_q;
         run_phases_q <= seq_next_phases_i;
         run_active_q <= run_held_active_q;
-        run_off_q <= silent;
+        run_off_q <= deaf;
         run_join_q <= 1'b0;
         for (entry = 0; entry < MAX_DIES; entry = entry + 1) begin
           if (run_held_members_q[entry] && !run_members_q[entry]) begin
@@ -578,6 +605,22 @@ module kvr_enum_run #(
         run_recommit_q <= 1'b1;
       end
 
+      // Back from deafness, the counts start again so the other dies have
+      // three intervals to be heard. The leader recommits at once, a
+      // follower asks for it with a re-add ACK.
+      if (hear_back) begin
+        run_miss_leader_q <= {MISS_W{1'b0}};
+        run_miss_q <= {MAX_DIES * MISS_W{1'b0}};
+      end
+      if (hear_readd && !run_leader_q) begin
+        run_pend_readd_q <= 1'b1;
+      end
+      if ((hear_readd && run_leader_q) || (readd_heard && run_settled_q[7])) begin
+        if (!run_commit_q) begin
+          run_recommit_q <= 1'b1;
+        end
+      end
+
       // shed request of the leader's share unit
       if (share_shed_req_i && running && run_leader_q && !commit_busy) begin
         run_shed_q <= 1'b1;
@@ -611,6 +654,8 @@ module kvr_enum_run #(
           run_pend_config_q <= 1'b0;
         end else if (run_pend_ack_q) begin
           run_pend_ack_q <= 1'b0;
+        end else if (run_pend_readd_q) begin
+          run_pend_readd_q <= 1'b0;
         end else begin
           run_pend_claim_q <= 1'b0;
         end
@@ -726,8 +771,8 @@ module kvr_enum_run #(
         run_pend_go_q <= 1'b1;
       end
 
-      // dropped from the configuration or a table that differs
-      if (act_drop) begin
+      // dropped, a table that differs, our index in use, or unable to send
+      if (leave) begin
         run_join_q <= 1'b1;
         run_leader_q <= 1'b0;
         run_candidate_q <= 1'b0;
@@ -741,6 +786,7 @@ module kvr_enum_run #(
         run_pend_go_q <= 1'b0;
         run_pend_ack_q <= 1'b0;
         run_pend_claim_q <= 1'b0;
+        run_pend_readd_q <= 1'b0;
       end
     end
   end
@@ -756,7 +802,7 @@ module kvr_enum_run #(
   // TRANSMIT REGISTER
   // A request leaves before tx_done only in a cycle that delivers another
   // die's frame, because our own frame cannot be on the line then.
-  wire tx_withdraw = run_tx_req_q && (act_drop ||
+  wire tx_withdraw = run_tx_req_q && (leave ||
       (act_yield && ((run_tx_type_q == KVR_FT_CONFIG) || (run_tx_type_q == KVR_FT_ACTIVE))) ||
       (act_follow && (run_tx_type_q == KVR_FT_LEADER_CLAIM)));
 
@@ -784,6 +830,10 @@ module kvr_enum_run #(
         run_tx_type_q <= KVR_FT_ACK;
         run_tx_id_q <= own_id;
         run_tx_payload_q <= {run_ack_epoch_q, run_ack_leader_q, {(KVR_PAYLOAD_W - 8) {1'b0}}};
+      end else if (run_pend_readd_q) begin
+        run_tx_type_q <= KVR_FT_ACK;
+        run_tx_id_q <= own_id;
+        run_tx_payload_q <= {run_epoch_q, run_leader_index_q, 1'b1, {(KVR_PAYLOAD_W - 9) {1'b0}}};
       end else begin
         run_tx_type_q <= KVR_FT_LEADER_CLAIM;
         run_tx_id_q <= own_id;
@@ -793,9 +843,9 @@ module kvr_enum_run #(
   end
 
   // OUTPUTS
-  // Phases are tri-stated after DATA silence, after an activation frame
-  // without GO, and while a newer epoch than ours has been heard.
-  wire phases_on = running && !run_off_q && !silent && !newer(run_seen_q, run_epoch_q);
+  // Phases are tri-stated once deaf, after an activation frame without GO,
+  // and while a newer epoch than ours has been heard.
+  wire phases_on = running && !run_off_q && !deaf && !newer(run_seen_q, run_epoch_q);
 
   assign tx_req_o = run_tx_req_q;
   assign tx_type_o = run_tx_type_q;

@@ -441,6 +441,8 @@ module kvr_share #(
         share_tx_req_q <= 1'b0;
         share_sent_count_q <= share_tx_payload_q[LIVE_LSB+COUNT_W+:COUNT_W];
         share_sent_valid_q <= |share_tx_payload_q[LIVE_LSB+COUNT_W+:COUNT_W];
+      end else if (!enum_run_i) begin
+        share_tx_req_q <= 1'b0;
       end else if (share_timer_fire && !share_tx_req_q) begin
         share_tx_req_q <= 1'b1;
         share_tx_id_q <= {enum_index_i, enum_epoch_i};

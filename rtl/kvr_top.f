@@ -14,6 +14,7 @@ rtl/kvr_link_ring.v
 rtl/kvr_link.v
 rtl/kvr_enum_entropy.v
 rtl/kvr_enum_start.v
+rtl/kvr_enum_hear.v
 rtl/kvr_enum_run.v
 rtl/kvr_enum_join.v
 rtl/kvr_enum_fault.v

@@ -170,6 +170,7 @@ module kvr_top #(
   wire link_bus_active;
   wire link_retry_event;
   wire link_flag_event;
+  wire link_own_fail;
   wire link_ring_tx_done;
   wire link_ring_rx_valid;
   wire [KVR_FID_W-1:0] link_ring_rx_id;
@@ -483,6 +484,7 @@ module kvr_top #(
       .link_bus_active_o (link_bus_active),
       .link_retry_event_o(link_retry_event),
       .link_flag_event_o (link_flag_event),
+      .link_own_fail_o   (link_own_fail),
       .rin_sync_i        (rin_sync),
       .rout_o            (rout_o),
       .ring_toggle_i     (enum_ring_toggle),
@@ -512,6 +514,7 @@ module kvr_top #(
       .rx_id_i            (link_rx_id),
       .rx_payload_i       (link_rx_payload),
       .rx_own_i           (link_rx_own),
+      .link_own_fail_i    (link_own_fail),
       .link_bus_idle_i    (link_bus_idle),
       .link_bus_active_i  (link_bus_active),
       .tx_req_o           (link_tx_req[KVR_TX_ENUM]),

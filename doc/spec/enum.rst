@@ -693,7 +693,20 @@ enum_go_lost        the GO of a drop commit is lost at index 1, which
                     older-epoch SHARE, and both switch at the new F
 enum_join_follower  index 2 is reset, is dropped, and joins again at
                     index 2 with its old first phase and no entries
-                    appended
+                    appended, and no other die tri-states meanwhile
+enum_survivor2      as enum_join_follower with two dies, so the leader hears
+                    only its own frames and keeps its phases on throughout
+enum_outage         the DATA pin of index 2 opens just after its SHARE and
+                    closes 2.25 intervals later. It tri-states within two
+                    intervals, sends a re-add ACK, and the leader's one
+                    commit (epoch 1, every member) turns it on again
+enum_own_index      the SHARE stand-in of index 2 sends once with index 1.
+                    The die at index 1 leaves RUN, is dropped, and joins
+                    again at index 1
+enum_pull_cut       nothing index 2 sends reaches the bus while it still
+                    receives, and its frames fail to read back. It
+                    tri-states within two intervals, joins, and gets back
+                    in once its frames reach the bus again
 enum_join_leader    the leader is reset, index 1 leads and drops it, and
                     the old leader joins again at index 0
 enum_join_collide   indices 2 and 3 of four dies are reset together, the

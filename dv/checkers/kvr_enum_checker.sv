@@ -54,7 +54,10 @@ module kvr_enum_checker #(
     input logic run_leader_q,
     input logic run_entry_q,
     input logic entry_commit,
-    input logic [DIE_W-1:0] join_hold_leader
+    input logic [DIE_W-1:0] join_hold_leader,
+    input logic [MAX_DIES-1:0] enum_members_o,
+    input logic [15:0] share_interval_i,
+    input logic phases_off
 );
   localparam [STATE_W-1:0] ST_LISTEN = 3'd0;
   localparam [STATE_W-1:0] ST_CONTEND = 3'd1;
@@ -71,6 +74,8 @@ module kvr_enum_checker #(
   localparam [FTYPE_W-1:0] FT_GRANT = 4'd9;
   localparam [FTYPE_W-1:0] FT_ACTIVE = 4'd15;
   localparam GO_BIT = 23;
+  localparam READD_BIT = 15;
+  localparam [FTYPE_W-1:0] FT_SHARE = 4'd12;
 
   // The stack testbench runs the clocks before its first reset, so checks
   // start only after a reset has been seen.
@@ -288,8 +293,8 @@ module kvr_enum_checker #(
   wire tx_load = tx_req_o && !tx_req_prev;
 
   property p_ack_with_active;
-    @(posedge clk) disable iff (!checking) tx_load && tx_type_o == FT_ACK |->
-        run_act_valid_q && run_act_epoch_q == tx_payload_o[23:19];
+    @(posedge clk) disable iff (!checking) tx_load && tx_type_o == FT_ACK && !tx_payload_o[READD_BIT]
+        |-> run_act_valid_q && run_act_epoch_q == tx_payload_o[23:19];
   endproperty
   assert property (p_ack_with_active)
   else $error("kvr_enum_checker: ACK without the ACTIVE of that epoch");
@@ -394,6 +399,41 @@ module kvr_enum_checker #(
   cover property (@(posedge clk) disable iff (!checking) enum_state_o == ST_JOIN);
   cover property (@(posedge clk) disable iff (!checking) tx_req_o && other_delivered ##1 !tx_req_o);
 
+  // READ-BACK AND OWN INDEX
+  // Counted here from the deliveries, so the two-interval limit is checked
+  // against the die's own frames and not against the unit's timer.
+  logic [25:0] since_own_q;
+  wire [MAX_DIES-1:0] self_bit = MAX_DIES'(1) << enum_index_o;
+  wire company = |(enum_members_o & ~self_bit);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) since_own_q <= '0;
+    else if (!enum_run_o || !company || (rx_valid_i && rx_own_i)) since_own_q <= '0;
+    else if (!since_own_q[25]) since_own_q <= since_own_q + 1'b1;
+  end
+
+  a_on_only_hearing :
+  assert property (@(posedge clk) disable iff (!checking)
+      enum_run_o && share_interval_i != 16'd0 && !phases_off |->
+      since_own_q <= {1'b0, share_interval_i, 9'd0} + 26'd2)
+  else $error("kvr_enum_checker: phases on after two intervals without an own frame read back");
+
+  wire rx_named = rx_type_i == FT_SHARE || rx_type_i == FT_ACK || rx_type_i == FT_LEADER_CLAIM ||
+      rx_type_i == FT_ACTIVE || rx_type_i == FT_CONFIG;
+
+  a_own_index_leaves :
+  assert property (@(posedge clk) disable iff (!checking)
+      enum_run_o && other_delivered && rx_named && rx_id_i[7:5] == enum_index_o |=> !enum_run_o)
+  else $error("kvr_enum_checker: stayed in RUN after another die's frame with our index");
+
+  a_readd_follower :
+  assert property (@(posedge clk) disable iff (!checking)
+      tx_load && tx_type_o == FT_ACK && tx_payload_o[READD_BIT] |-> enum_run_o && !enum_leader_o)
+  else $error("kvr_enum_checker: re-add ACK outside a running follower");
+
+  cover property (@(posedge clk) disable iff (!checking)
+      tx_load && tx_type_o == FT_ACK && tx_payload_o[READD_BIT]);
+
   // KNOWN FRAMES
   a_tx_known :
   assert property (@(posedge clk) disable iff (!checking) tx_req_o |-> !$isunknown(
@@ -459,5 +499,8 @@ bind kvr_enum kvr_enum_checker #(
     .run_leader_q      (u_run.run_leader_q),
     .run_entry_q       (u_run.run_entry_q),
     .entry_commit      (u_run.commit_begin && u_run.entry_due),
-    .join_hold_leader  (join_hold_leader)
+    .join_hold_leader  (join_hold_leader),
+    .enum_members_o    (enum_members_o),
+    .share_interval_i  (share_interval_i),
+    .phases_off        (~|enum_active_mask_o)
 );

@@ -46,6 +46,9 @@ module tb_enum #(
   localparam TEST_P12 = 23;
   localparam TEST_P13 = 24;
   localparam TEST_P14 = 25;
+  localparam TEST_OUTAGE = 26;
+  localparam TEST_OWN_INDEX = 27;
+  localparam TEST_PULL_CUT = 28;
   localparam TEST_UNKNOWN = -1;
 
   string scenario;
@@ -81,6 +84,9 @@ module tb_enum #(
       "join_same_id_lost": return TEST_P12;
       "table_lost": return TEST_P13;
       "grant_leader_reset": return TEST_P14;
+      "outage": return TEST_OUTAGE;
+      "own_index": return TEST_OWN_INDEX;
+      "pull_cut": return TEST_PULL_CUT;
       default: return TEST_UNKNOWN;
     endcase
   endfunction
@@ -123,6 +129,10 @@ module tb_enum #(
   logic grant_check;  // two joiners never hold one granted index
   logic [DUTS-1:0] lock_hold;  // lock stand-in held off
   logic [DUTS-1:0] mute;  // requests of the die kept out of arbitration
+  logic [DUTS-1:0] cut;  // pull cut: nothing the die sends reaches the line, it still receives
+  logic [DUTS-1:0] own_fail;
+  logic [DUTS-1:0] spoof;  // the SHARE stand-in sends with spoof_index
+  int spoof_index;
   logic watch_on;  // fail on a second JOIN that answers a GRANT of another
   int watch_die;
   logic [7:0] watch_id;  // id of the JOIN lost at the leader
@@ -250,7 +260,8 @@ module tb_enum #(
       .FRAME_CYCLES(FRAME_CYCLES)
   ) u_bus (
       .clk               (bus_clk),
-      .tx_req            ({table_req & rst_n, share_req & rst_n, tx_req & rst_n & ~mute}),
+      .tx_req            ({table_req & rst_n & ~cut, share_req & rst_n & ~cut,
+                           tx_req & rst_n & ~mute & ~cut}),
       .tx_type           ({table_type, share_type, tx_type}),
       .tx_id             ({table_id, share_id, tx_id}),
       .tx_payload        ({table_payload, share_payload, tx_payload}),
@@ -405,13 +416,30 @@ module tb_enum #(
         if (share_done_seen != done_count[DUTS+d]) begin
           share_done_seen <= done_count[DUTS+d];
           share_req[d] <= 1'b0;
+        end else if (!run[d]) begin
+          share_req[d] <= 1'b0;
         end
         if (run[d]) begin
           share_count <= (share_count == SHARE_INTERVAL - 1) ? 0 : share_count + 1;
           if (share_count == SHARE_INTERVAL - 1 && !share_req[d] && !share_stop[d]) begin
             share_req[d] <= 1'b1;
-            share_id[d]  <= {index[d], epoch[d]};
+            share_id[d]  <= {spoof[d] ? 3'(spoof_index) : index[d], epoch[d]};
           end
+        end
+      end
+    end
+
+    // A frame of a die whose pull is cut fails to read back once a frame time.
+    int fail_count;
+    always @(posedge clk[d] or negedge rst_n[d]) begin
+      if (!rst_n[d]) begin
+        fail_count  <= 0;
+        own_fail[d] <= 1'b0;
+      end else begin
+        own_fail[d] <= 1'b0;
+        if (cut[d] && (tx_req[d] || share_req[d] || table_req[d])) begin
+          fail_count <= (fail_count == FRAME_CYCLES - 1) ? 0 : fail_count + 1;
+          own_fail[d] <= fail_count == FRAME_CYCLES - 1;
         end
       end
     end
@@ -675,6 +703,7 @@ module tb_enum #(
         .rx_id_i            (rx_id[d]),
         .rx_payload_i       (rx_payload[d]),
         .rx_own_i           (rx_own[d]),
+        .link_own_fail_i    (own_fail[d]),
         .link_bus_idle_i    (bus_idle || !active_seen[d]),
         .link_bus_active_i  (active_seen[d]),
         .tx_req_o           (tx_req[d]),
@@ -1058,6 +1087,9 @@ module tb_enum #(
     grant_check = test >= TEST_P11 && test <= TEST_P13;
     lock_hold = '0;
     mute = '0;
+    cut = '0;
+    spoof = '0;
+    spoof_index = 0;
     watch_on = 1'b0;
     watch_die = 0;
     watch_id = '0;
@@ -1327,12 +1359,17 @@ module tb_enum #(
         // drop commit, with its old index and entries
         start_stack();
         head = die_of_index(0);
-        one = die_of_index(1);
-        victim = (test == TEST_JOIN_LEADER) ? head : die_of_index(2);
+        victim = (test == TEST_JOIN_LEADER) ? head : die_of_index(DUTS - 1);
         two = int'(index[victim]);
         one = int'(first_phase[victim]);
+        t0 = now;
         pulse_reset(victim, 1000);
         wait_running(DUTS'(1) << victim, 60 * SHARE_INTERVAL);
+        // the dies that hear themselves keep every phase on, even alone
+        if (test == TEST_JOIN_FOLLOWER)
+          for (int d = 0; d < DUTS; d++)
+          if (d != victim && off_time[d] >= t0)
+            fail($sformatf("die %0d tri-stated while the follower was away", d));
         if (index[victim] != two)
           fail($sformatf("the joiner took index %0d, not %0d", index[victim], two));
         if (first_phase[victim] != one) fail("the joiner took another first phase");
@@ -1578,6 +1615,67 @@ module tb_enum #(
         wait_running(all_dies(), 220 * SHARE_INTERVAL);
         if (!leader[one]) fail("index 1 does not lead");
         check_stack(one);
+      end
+      TEST_OUTAGE: begin
+        // The DATA pin of a follower opens just after its SHARE and closes
+        // 2.25 intervals later, so the die is deaf but not yet dropped. It
+        // asks to be re-added, and the leader's commit turns it on.
+        start_stack();
+        head = die_of_index(0);
+        victim = die_of_index(DUTS - 1);
+        sent_before = sent_by[victim][KVR_FT_SHARE];
+        while (sent_by[victim][KVR_FT_SHARE] == sent_before) @(posedge bus_clk);
+        t0 = now;
+        open_pin[victim] = 1'b1;
+        $display("%0t: DATA pin of die %0d opens", $time, victim);
+        while (active_mask[victim] != '0 && now - t0 < 2 * SHARE_INTERVAL + 64) @(posedge bus_clk);
+        if (active_mask[victim] != '0) fail("the deaf die was not tri-stated within two intervals");
+        wait_cycles(t0 + 2 * SHARE_INTERVAL + SHARE_INTERVAL / 4 - now);
+        open_pin[victim] = 1'b0;
+        $display("%0t: DATA pin of die %0d closes", $time, victim);
+        wait_switched(all_dies(), 1, commit_cycles + 4 * SHARE_INTERVAL);
+        if (commit_count[head] != 1) fail($sformatf("%0d commits, not one", commit_count[head]));
+        if (sent_by[victim][KVR_FT_ACK] < 2) fail("no re-add ACK and commit ACK from the die");
+        check_commit(head, all_dies(), 1, all_indices());
+        for (int d = 0; d < DUTS; d++)
+        if (d != victim && off_time[d] >= 0) fail($sformatf("die %0d tri-stated", d));
+        check_stack(head);
+      end
+      TEST_OWN_INDEX: begin
+        // The SHARE stand-in of index 2 sends with index 1. The die at
+        // index 1 leaves RUN, is dropped and joins again at index 1.
+        start_stack();
+        head = die_of_index(0);
+        victim = die_of_index(1);
+        one = die_of_index(2);
+        spoof_index = 1;
+        spoof[one] = 1'b1;
+        t0 = now;
+        while (state[victim] != KVR_ST_JOIN && now - t0 < 2 * SHARE_INTERVAL) @(posedge bus_clk);
+        spoof[one] = 1'b0;
+        if (state[victim] != KVR_ST_JOIN) fail("the die at the named index stayed in RUN");
+        if (active_mask[victim] != '0) fail("the die that left RUN is not tri-stated");
+        if (state[one] != KVR_ST_RUN || state[head] != KVR_ST_RUN) fail("another die left RUN");
+        wait_running(DUTS'(1) << victim, 60 * SHARE_INTERVAL);
+        check_stack(head);
+      end
+      TEST_PULL_CUT: begin
+        // Nothing a follower sends reaches the line, but it still receives.
+        // It is deaf after two intervals, leaves RUN at the next frame of
+        // another die, and joins once its pull works again.
+        start_stack();
+        head = die_of_index(0);
+        victim = die_of_index(DUTS - 1);
+        t0 = now;
+        cut[victim] = 1'b1;
+        while (state[victim] != KVR_ST_JOIN && now - t0 < 3 * SHARE_INTERVAL) @(posedge bus_clk);
+        if (state[victim] != KVR_ST_JOIN) fail("the die that cannot send stayed in RUN");
+        if (off_time[victim] < t0 || off_time[victim] - t0 > 2 * SHARE_INTERVAL + 64)
+          fail("the die that cannot send was not tri-stated within two intervals");
+        wait_cycles(2 * SHARE_INTERVAL);
+        cut[victim] = 1'b0;
+        wait_running(DUTS'(1) << victim, 60 * SHARE_INTERVAL);
+        check_stack(head);
       end
       default:
       if (scenario == "") fail("no +scenario=NAME plusarg");

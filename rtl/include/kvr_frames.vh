@@ -83,6 +83,7 @@ localparam KVR_NONCE_TAG_W = 12;  // starter nonce[11:0] in ANNOUNCE, ENUM, STAR
 localparam KVR_FAULT_OV = 4'd1;
 localparam KVR_PL_EPOCH_LSB = 19;  // ACK and LEADER_CLAIM epoch
 localparam KVR_PL_ACK_LEADER_LSB = 16;
+localparam KVR_PL_ACK_READD = 15;  // a deaf die hears the line again
 localparam KVR_PL_CONFIG_GO = 23;
 localparam KVR_PL_CONFIG_MEMBERS_LSB = 15;
 localparam KVR_PL_CONFIG_SUM_LSB = 7;
