@@ -54,7 +54,7 @@ type
     table: table_t;
     miss_leader: miss_t;
     candidate: boolean;          -- own LEADER_CLAIM delivered, window open
-    quiet: 0..2;                 -- intervals with no frame heard
+    quiet: 0..2;                 -- intervals without an own frame read back
     frame_ok: boolean;           -- frame number equals the leader's
     fault: boolean;              -- own phase latched OC
     pend: array[frame_t] of boolean;
@@ -614,7 +614,6 @@ rule "share interval"
     if hears(r) then
       for s: die_t do
         if s != r & die[s].st = RUN & hears(s) then
-          die[r].quiet := 0;
           if die[r].st = RUN then
             if die[s].idx = die[r].leader then die[r].miss_leader := 0; endif;
             if die[s].active.epoch > die[r].active.epoch then tri_state(r); endif;
@@ -625,8 +624,11 @@ rule "share interval"
     endif;
   endfor;
 
+  -- A running die reads back its own SHARE unless its pin is open, and only
+  -- that keeps it from going deaf.
   for r: die_t do
     for i: id_t do die[r].seen[i] := false; endfor;
+    if hears(r) & die[r].st = RUN then die[r].quiet := 0; endif;
     if !hears(r) & die[r].quiet < 2 then die[r].quiet := die[r].quiet + 1; endif;
     if die[r].quiet = 2 then tri_state(r); endif;
     if die[r].st = RUN & !leads(r) then

@@ -314,7 +314,14 @@ We settled these points while building the models.
 * A die that was tri-stated by a run rule turns its phases on again only at
   its next switch, as the enumeration unit does. The run model used to let
   it resume once every switching die held its configuration, which no die
-  can know.
+  can know. A deaf die that hears the line again asks for that switch with
+  a re-add ACK, so it does not wait for an unrelated commit.
+* A die judges whether it can hear the line by its own frames, not by the
+  frames of the others. A die that hears no other die may simply be the last
+  one left, as in a two-die stack whose follower resets, and tri-stating it
+  would leave the rail without switching phases until its drop commit. A
+  die with an open DATA pin cannot read back its own frames either, so it is
+  still off before the leader can drop it.
 * The run model takes a latched OC phase as one more event that the leader
   answers with a commit, removing the phase like a dropout. We assumed that
   the die reports the phase in a frame of its own, which is lost at single
@@ -350,8 +357,8 @@ Model abstractions
   that starter is in flight. Frame F passes for all dies in one step, at any
   time after its CONFIG, unless the leader still owes the GO.
 * The run model steps time in ``SHARE_INTERVAL`` units. Every running die
-  with a working DATA pin sends SHARE once per step, and heartbeats are not
-  lost singly. JOIN and GRANT reach the bus within the interval in which
+  with a working DATA pin sends SHARE once per step and reads it back, which
+  is what keeps it from going deaf, and heartbeats are not lost singly. JOIN and GRANT reach the bus within the interval in which
   they are requested, so at each step a waiting JOIN is replaced by the next
   attempt and a waiting GRANT is dropped.
 * Indices are granted as the join rules say, so a die can come back under
@@ -393,6 +400,10 @@ What the models leave out
   checked.
 * A die that can hear DATA but not drive it, and a stuck SYNC line, which
   only changes timing.
+* An open DATA pin that closes again, with the re-add ACK and the commit it
+  starts, and the own-index rule. In the model a pin stays open once it
+  opens, and indices are unique by the join rules. These rules are tested
+  in simulation only (the enumeration specification lists the tests).
 * Clock rates. Timer ratios are taken from the rules above, not measured.
 * The values of A and of the on-time. A is 0 or one shed count, and a shed
   commit may ask for either at any time.
@@ -449,6 +460,13 @@ model      states    time   result
 kvr_bus    80,882    26 s   no error
 kvr_run    988,620   97 s   no error
 =========  ========  =====  ========
+
+After the silence rule was changed to count only the die's own frames read
+back, we ran the run model again alone (``make -C model kvr_run``, with
+``THREADS=2``) under a load of about 45 on 8 cores. It found no error in
+988,620 states in 217 s, the same state count as before, because in every
+start state of the model a die that hears the line also hears another running
+die. The start-up model does not contain the rule and was not run again.
 
 We also ran the run model with one rule removed, to show that the rule is
 needed. Without the two-interval DATA silence rule, or without the table
