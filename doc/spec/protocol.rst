@@ -464,9 +464,10 @@ kvr_run    988,620   97 s   no error
 After the silence rule was changed to count only the die's own frames read
 back, we ran the run model again alone (``make -C model kvr_run``, with
 ``THREADS=2``) under a load of about 45 on 8 cores. It found no error in
-988,620 states in 217 s, the same state count as before, because in every
-start state of the model a die that hears the line also hears another running
-die. The start-up model does not contain the rule and was not run again.
+988,620 states in 217 s. The count is the same as before, because the model
+already let only a die with an open pin count silent intervals. The model
+therefore does not show the two-die case that the new rule fixes. The
+start-up model does not contain the rule and was not run again.
 
 We also ran the run model with one rule removed, to show that the rule is
 needed. Without the two-interval DATA silence rule, or without the table
