@@ -28,13 +28,14 @@ module kvr_enum_hear (
   input wire switch_i;
   input wire held_i;  // pending configuration
   output wire hear_deaf_o;
-  output wire hear_failed_o;  // an own frame failed since the last read-back
+  output wire hear_failed_o;  // an own frame failed on a working line since the last read-back
   output wire hear_back_o;  // first read-back after deafness
   output wire hear_readd_o;
 
   localparam QUIET_W = 25;
 
   reg [QUIET_W-1:0] hear_quiet_q;  // cycles since the last own read-back
+  reg hear_other_q;  // another die's frame while deaf
   reg hear_failed_q;
   reg hear_off_q;  // tri-stated for deafness, until the next switch
 
@@ -42,12 +43,14 @@ module kvr_enum_hear (
   wire [QUIET_W-1:0] deaf_limit = {share_interval_i, 9'd0};  // two intervals
   wire deaf = share_on && others_present_i && (hear_quiet_q >= deaf_limit);
   wire read_back = running_i && rx_valid_i && rx_own_i;
+  wire other = running_i && rx_valid_i && !rx_own_i;
 
   // A die without other members has nobody to lose, so its count starts only
   // when a switch gives it company.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hear_quiet_q <= {QUIET_W{1'b0}};
+      hear_other_q <= 1'b0;
       hear_failed_q <= 1'b0;
       hear_off_q <= 1'b0;
     end else begin
@@ -57,10 +60,19 @@ module kvr_enum_hear (
         hear_quiet_q <= hear_quiet_q + 1'b1;
       end
 
+      // A failure counts only after another die's frame was received while
+      // deaf, so the frames that fail during a DATA outage, before or as it
+      // ends, do not turn its end into a join.
       if (!running_i || read_back) begin
+        hear_other_q  <= 1'b0;
         hear_failed_q <= 1'b0;
-      end else if (own_fail_i) begin
-        hear_failed_q <= 1'b1;
+      end else begin
+        if (other && deaf) begin
+          hear_other_q <= 1'b1;
+        end
+        if (own_fail_i && hear_other_q) begin
+          hear_failed_q <= 1'b1;
+        end
       end
 
       if (!running_i || switch_i) begin
@@ -75,9 +87,9 @@ module kvr_enum_hear (
   wire back = read_back && deaf;
   wire still_off = running_i && hear_off_q && !deaf && !held_i && !switch_i;
 
-  assign hear_deaf_o = deaf;
+  assign hear_deaf_o   = deaf;
   assign hear_failed_o = hear_failed_q;
-  assign hear_back_o = back;
-  assign hear_readd_o = back || (tick_i && still_off);
+  assign hear_back_o   = back;
+  assign hear_readd_o  = back || (tick_i && still_off);
 
 endmodule

@@ -234,11 +234,13 @@ do, that the bus carries every die's SHARE within its interval.
 * A deaf die requests no LEADER_CLAIM, and a deaf leader starts no commit.
   Neither could reach the others, and both would go out once the line
   returns.
-* A deaf die that has also had an own frame fail to read back
-  (``link_own_fail_i``) and has received a frame of another die, both since
-  its last read-back, hears the line but cannot send on it. It leaves RUN
-  and joins. Two dies whose frames destroy each other end here, and so does
-  a die whose pull no longer reaches the line.
+* A deaf die that receives a frame of another die, then has an own frame
+  fail to read back (``link_own_fail_i``), and then receives another frame
+  of another die, hears the line but cannot send on it. It leaves RUN and
+  joins. Two dies whose frames destroy each other end here, and so does a
+  die whose pull no longer reaches the line. The frames that fail during a
+  DATA outage come before the die hears anything again, so the end of an
+  outage leads to a re-add, not a join.
 
 Back on the rail
 ~~~~~~~~~~~~~~~~
