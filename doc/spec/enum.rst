@@ -796,6 +796,12 @@ stack_shed_oc,              a follower's phase latches OC in a stack that
 sweep_shed_oc_d4p2          sheds, and the commit that removes it has A = 0
 ==========================  =================================================
 
+In ``enum_pull_cut`` the bus model keeps every request of the die out of
+arbitration while the die still receives, and the testbench pulses
+``link_own_fail_i`` once a frame time while a request waits. The bus model
+never delivers the frames of a die with an open pin, to itself either, so
+such a die reads back nothing.
+
 In P3 the testbench drops the first LEADER_CLAIM of index 1 at index 2. In
 P5 the LEADER_CLAIM and CONFIG frames of index 1 are lost at index 2 until
 both lead, and the bus is then held until both have ACTIVE or CONFIG
