@@ -257,8 +257,9 @@ module tb_link;
     always @(posedge clk_d) pos_ns[d] = $realtime;
     always @(negedge line[d]) if (fall_ns[d] < 0.0) fall_ns[d] = $realtime;
 
-    // At most one die is still sending once the arbitration field is over
-    assign sending[d] = u_link.u_tx.tx_busy_q && (u_link.u_tx.tx_bit_q > ARB_LAST_BIT);
+    // At most one die is still sending once the arbitration field is over.
+    // A die whose pull is cut reaches nobody, so it is left out.
+    assign sending[d] = u_link.u_tx.tx_busy_q && (u_link.u_tx.tx_bit_q > ARB_LAST_BIT) && !cut[d];
 
     initial begin
       req[d] = '0;
