@@ -218,8 +218,16 @@ at 0 no timer ticks and every run-time rule that counts time stays off.
 A running die hears the line while its own frames are read back (see the
 link specification, Own frames read back). Every running die sends SHARE
 once an interval, tri-stated or not, so a die whose line works reads back a
-frame of its own at least once an interval. We assume, as the heartbeats
-do, that the bus carries every die's SHARE within its interval.
+frame of its own at least once an interval.
+
+The rule assumes that every SHARE reaches the bus within one interval of its
+request, because a SHARE that waits longer can leave two intervals without a
+read-back. At the reset bit time a frame and its idle gap take 1,224 cycles.
+In one interval the bus must carry D SHARE frames and up to D + 1 frames of a
+commit (ACTIVE, CONFIG and the ACKs), so ``SHARE_INTERVAL`` x 256 should be
+at least (2D + 1) x 1,224 cycles, which is 82 at eight dies. The three-die
+stack tests at ``SHARE_INTERVAL`` 32 lie slightly below this bound and pass,
+because a commit's frames rarely fall in one interval with every SHARE.
 
 * A die whose member map holds another die is deaf after two
   ``SHARE_INTERVAL`` without an own frame read back. A deaf die tri-states.
