@@ -49,7 +49,9 @@ While ``enum_run_i`` is high and ``share_interval_i`` is not 0, a timer
 raises ``tx_req_o`` every ``share_interval_i`` x 256 cycles, the first time
 that many cycles after ``enum_run_i`` rises. The request and its fields are
 held unchanged until ``tx_done_i``, and an interval that ends while a
-request is still waiting is skipped. ``share_heartbeat_o`` pulses in the
+request is still waiting is skipped. A request still waiting when
+``enum_run_i`` falls is dropped, so a die that leaves RUN sends no SHARE
+with its old index. ``share_heartbeat_o`` pulses in the
 cycle after ``tx_done_i``.
 
 =========  ========================================
