@@ -27,6 +27,7 @@ module kvr_share_checker #(
   localparam TRIM_W = 12;
 
   // LINK REQUEST
+  // Only a die that leaves RUN drops its request.
   tx_held_until_done :
   assert property (@(posedge clk) disable iff (!rst_n)
       (tx_req_o && !tx_done_i) |=> (tx_req_o && $stable(
@@ -35,7 +36,7 @@ module kvr_share_checker #(
       tx_id_o
   ) && $stable(
       tx_payload_o
-  )))
+  )) || (!tx_req_o && !$past(enum_run_i)))
   else $error("SHARE request dropped or changed before done");
 
   heartbeat_after_done :

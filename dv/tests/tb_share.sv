@@ -159,8 +159,9 @@ module tb_share;
       link_busy = 1'b1;
       link_wait = $urandom_range(1, 900);
     end else if (link_busy) begin
+      // a request dropped while its frame is on the line gets no done
       if (link_wait == 0) begin
-        tx_done = 1'b1;
+        tx_done = tx_req;
         link_busy = 1'b0;
         rx_valid = 1'b1;
         rx_type = tx_type;
