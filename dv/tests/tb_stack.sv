@@ -1056,8 +1056,12 @@ module tb_stack #(
       end
 
       // occupancy of the nearest slot
+      // Under the fallback limit a turn-on is binned to its own slot in its
+      // nearest frame, because at 10 phases or more 5% of the period is
+      // wider than half a slot and a turn-on within its limit can lie nearer
+      // the next slot.
       rel = (item.at - leader_rises[best_frame]) / slot_len;
-      bin = $rtoi(rel + 0.5 + 1000.0) - 1000;
+      bin = (limit > SLOT_LIMIT) ? slot : $rtoi(rel + 0.5 + 1000.0) - 1000;
       frame_number = leader_frames - count + best_frame;
       while (bin >= n) begin
         bin -= n;
@@ -2320,11 +2324,11 @@ module tb_stack #(
 
   // TWINS
   // Identical clocks and reset timing break the distinct-nonce assumption,
-  // so both dies can take index 0 and lead. Their SHARE payloads differ, and
-  // a die that receives a frame with its own index that it did not send
-  // leaves RUN and joins. The stack must end with unique indices, one
-  // leader and every phase slotted. The monitors start once the indices are
-  // unique.
+  // so both dies take index 0 and lead. A die that receives a frame with its
+  // own index that it did not send leaves RUN and joins, which needs the
+  // twins' SHARE payloads to differ (ADC offsets with +adc_offsets). The
+  // stack must end with unique indices, one leader and every phase slotted.
+  // The monitors start once the indices are unique.
   task automatic run_twins();
     int leaders, index0, running, indices;
     bit parted;
@@ -2337,7 +2341,8 @@ module tb_stack #(
       if (die_index[d] == 0) index0++;
     end
     report("twins_leaders_at_start", leaders);
-    report("twins_index0_dies_at_start", index0);
+    check(index0 == DIES, "twins_share_index0", $sformatf(
+          "%0d of %0d dies took index 0 at start-up", index0, DIES));
 
     start = g_die[0].cycle;
     limit = start + 2 * longint'(KVR_COMMIT_LEAD) * FRAME_CYCLES + 16 * 256 * longint'(share_interval);
