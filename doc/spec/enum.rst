@@ -290,10 +290,12 @@ names the owner of an entry rather than its sender.
 Two dies at one index send the same type and id, so arbitration goes on into
 the payload. The one with the higher payload withdraws at the first bit that
 differs, receives the other's frame and leaves. The other keeps the index.
-SHARE carries each die's own current sum, so twins' SHARE frames differ
-within a few intervals. Frames that are identical end to end are one frame
-on the line, delivered to both dies as their own, and neither leaves until
-the payloads differ. Twins whose starts are skewed beyond what arbitration
+SHARE carries each die's own current sum, which differs between real dies
+through their sense and ADC errors, so twins' SHARE frames differ sooner or
+later (``stack_twins_adc``). Frames that are identical end to end are one
+frame on the line, delivered to both dies as their own, and neither leaves
+until the payloads differ. Dies that are identical in every input, as in
+``stack_twins``, are never parted. Twins whose starts are skewed beyond what arbitration
 allows destroy each other's frames instead. Both then fail to read back while
 other dies' frames arrive, and both leave by the deaf rule above.
 
