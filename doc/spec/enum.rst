@@ -712,6 +712,9 @@ enum_outage         the DATA pin of index 2 opens just after its SHARE and
                     closes 2.25 intervals later. It tri-states within two
                     intervals, sends a re-add ACK, and the leader's one
                     commit (epoch 1, every member) turns it on again
+enum_leader_outage  as enum_outage with the leader's pin. The leader
+                    tri-states, keeps leading, and commits once by itself
+                    when it reads back its own frame again
 enum_own_index      the SHARE stand-in of index 2 sends once with index 1.
                     The die at index 1 leaves RUN, is dropped, and joins
                     again at index 1

@@ -49,6 +49,7 @@ module tb_enum #(
   localparam TEST_OUTAGE = 26;
   localparam TEST_OWN_INDEX = 27;
   localparam TEST_PULL_CUT = 28;
+  localparam TEST_LEADER_OUTAGE = 29;
   localparam TEST_UNKNOWN = -1;
 
   string scenario;
@@ -87,6 +88,7 @@ module tb_enum #(
       "outage": return TEST_OUTAGE;
       "own_index": return TEST_OWN_INDEX;
       "pull_cut": return TEST_PULL_CUT;
+      "leader_outage": return TEST_LEADER_OUTAGE;
       default: return TEST_UNKNOWN;
     endcase
   endfunction
@@ -1616,13 +1618,14 @@ module tb_enum #(
         if (!leader[one]) fail("index 1 does not lead");
         check_stack(one);
       end
-      TEST_OUTAGE: begin
-        // The DATA pin of a follower opens just after its SHARE and closes
-        // 2.25 intervals later, so the die is deaf but not yet dropped. It
-        // asks to be re-added, and the leader's commit turns it on.
+      TEST_OUTAGE, TEST_LEADER_OUTAGE: begin
+        // The DATA pin of a follower, or of the leader, opens just after its
+        // SHARE and closes 2.25 intervals later, so the die is deaf but not
+        // yet dropped or replaced. A follower asks to be re-added, the
+        // leader commits again by itself, and the commit turns the die on.
         start_stack();
         head = die_of_index(0);
-        victim = die_of_index(DUTS - 1);
+        victim = (test == TEST_LEADER_OUTAGE) ? head : die_of_index(DUTS - 1);
         sent_before = sent_by[victim][KVR_FT_SHARE];
         while (sent_by[victim][KVR_FT_SHARE] == sent_before) @(posedge bus_clk);
         t0 = now;
@@ -1635,7 +1638,9 @@ module tb_enum #(
         $display("%0t: DATA pin of die %0d closes", $time, victim);
         wait_switched(all_dies(), 1, commit_cycles + 4 * SHARE_INTERVAL);
         if (commit_count[head] != 1) fail($sformatf("%0d commits, not one", commit_count[head]));
-        if (sent_by[victim][KVR_FT_ACK] < 2) fail("no re-add ACK and commit ACK from the die");
+        if (victim != head && sent_by[victim][KVR_FT_ACK] < 2)
+          fail("no re-add ACK and commit ACK from the die");
+        if (leaders_running() != 1 || !leader[head]) fail("the leader changed");
         check_commit(head, all_dies(), 1, all_indices());
         for (int d = 0; d < DUTS; d++)
         if (d != victim && off_time[d] >= 0) fail($sformatf("die %0d tri-stated", d));
