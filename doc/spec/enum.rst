@@ -623,6 +623,15 @@ every other frame type. ``stack_fault_oc_reslot`` and
 Rules not built yet
 -------------------
 
+* A leader that was deaf while the others elected a new leader commits again
+  as soon as it hears the line, possibly before it has heard the epoch the
+  new leader used, so its CONFIG can reuse that epoch for another
+  configuration. Members that hold that epoch in force ignore it. A member
+  that holds the new leader's commit without GO takes it instead and, with
+  the new leader's GO no longer matching, tri-states at F. The old leader's
+  later replacement commit then brings the stack together under the lower
+  index. This path is argued, not tested, and the run model never closes an
+  open pin.
 * SYNC mode changes, which will start commits of their own.
 * A die that rejoins at an index that owns entries is assumed to have the
   same live phases as the entries. A different die with another live count
