@@ -787,6 +787,10 @@
     return 1'b0;
   endfunction
 
+  function automatic real shed_frames_since(input longint from, input longint to);
+    return (from < 0 || to < 0) ? -1.0 : real'(to - from) / FRAME_CYCLES;
+  endfunction
+
   function automatic bit shed_all_locked(input int skip);
     for (int d = 0; d < DIES; d++)
       if (d != skip && die_rst_n[d] === 1'b1 && die_state[d] == KVR_ST_RUN &&
@@ -860,23 +864,24 @@
     check(committed, "new_leader_commits", $sformatf(
           "leader die %0d, reset die %0d", leader_die, old_leader));
     report("shed_leader_reset_fallback_seen", fell_back);
-    report("shed_leader_reset_new_leader_frames", real'(leader_cycle - reset_cycle) / FRAME_CYCLES);
-    report("shed_leader_reset_following_frames", real'(follow_cycle - reset_cycle) / FRAME_CYCLES);
-    report("shed_leader_reset_locked_frames", real'(locked_cycle - reset_cycle) / FRAME_CYCLES);
-    report("shed_leader_reset_commit_frames", real'(commit_cycle - reset_cycle) / FRAME_CYCLES);
+    // frames from the reset to each step, -1 for a step not seen
+    report("shed_leader_reset_new_leader_frames", shed_frames_since(reset_cycle, leader_cycle));
+    report("shed_leader_reset_following_frames", shed_frames_since(reset_cycle, follow_cycle));
+    report("shed_leader_reset_locked_frames", shed_frames_since(reset_cycle, locked_cycle));
+    report("shed_leader_reset_commit_frames", shed_frames_since(reset_cycle, commit_cycle));
     // The new leader's first CONFIG follows its win, and every follower
     // leaves fallback at the frame start after it.
     check(leader_cycle >= 0 && follow_cycle >= 0 &&
           follow_cycle - leader_cycle <= SHED_INTERVAL_FRAMES * FRAME_CYCLES,
           "followers_leave_fallback", $sformatf(
           "no survivor in fallback %0.0f frames after the new leader is seen",
-          real'(follow_cycle - leader_cycle) / FRAME_CYCLES));
+          shed_frames_since(leader_cycle, follow_cycle)));
     check(locked_cycle >= 0, "followers_lock_new_leader",
           "every survivor reads LOCKED before the new leader's first switch");
     check(follow_cycle >= 0 && (commit_cycle < 0 || follow_cycle < commit_cycle),
           "followers_follow_new_leader", $sformatf(
           "no survivor in fallback from %0.0f frames after the reset, the new leader's first switch seen at %0.0f",
-          real'(follow_cycle - reset_cycle) / FRAME_CYCLES, real'(commit_cycle - reset_cycle) / FRAME_CYCLES));
+          shed_frames_since(reset_cycle, follow_cycle), shed_frames_since(reset_cycle, commit_cycle)));
     wait_cycles(4 * FRAME_CYCLES);
     shed_uv_watch = 1'b0;
     measure("shed_leader_reset_worst_error_lsb", shed_worst_error, SHED_UV_LIMIT - 1);
