@@ -1534,8 +1534,9 @@ payloads, differ.
 In ``data_outage`` the open pin reads recessive and its pull is cut, as in
 ``data_open``. Opening it just after the die's own SHARE keeps the
 leader's missed-heartbeat count below 4 for three intervals, so the
-outage of 2.5 intervals ends before a drop. ``+outage_intervals`` above 3
-gives a drop and a rejoin instead, which the scenario also accepts.
+outage of 2.5 intervals ends before a drop. An outage of three intervals
+or more can end in a drop and a join, for which the scenario's time limit
+is too short.
 
 ========================================  =====  ==========================================
 line                                      build  list
