@@ -175,7 +175,7 @@ Every other end of an own frame falls in one of two groups.
 
 * Lost arbitration or a withdrawn late start says nothing about the die's
   own line, because the die has just read another die's frame. The frame is
-  retried as before.
+  retried.
 * A failed read-back is an own frame that was discarded (a flag counted, or
   the frame abandoned), whose start bit its own receiver never confirmed, or
   that was delivered with other contents than the copy. The delivered frame
