@@ -173,6 +173,7 @@ module kvr_top #(
   wire link_rx_quiet;
   wire link_retry_event;
   wire link_flag_event;
+  wire link_own_fail;
   wire link_ring_tx_done;
   wire link_ring_rx_valid;
   wire [KVR_FID_W-1:0] link_ring_rx_id;
@@ -490,6 +491,7 @@ module kvr_top #(
       .link_rx_quiet_o   (link_rx_quiet),
       .link_retry_event_o(link_retry_event),
       .link_flag_event_o (link_flag_event),
+      .link_own_fail_o   (link_own_fail),
       .rin_sync_i        (rin_sync),
       .rout_o            (rout_o),
       .ring_toggle_i     (enum_ring_toggle),
@@ -519,6 +521,7 @@ module kvr_top #(
       .rx_id_i            (link_rx_id),
       .rx_payload_i       (link_rx_payload),
       .rx_own_i           (link_rx_own),
+      .link_own_fail_i    (link_own_fail),
       .link_bus_idle_i    (link_bus_idle),
       .link_bus_active_i  (link_bus_active),
       .tx_req_o           (link_tx_req[KVR_TX_ENUM]),

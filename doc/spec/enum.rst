@@ -223,10 +223,95 @@ heartbeats"). The wait ends at the latest when the next interval ends, so
 two leader heartbeats are never more than two intervals apart and a count
 of 4 still means three missed heartbeats.
 
-A die whose member map holds another die tri-states when it has heard no
-frame of another die for two ``SHARE_INTERVAL``. Its own frames do not
-count. The leader can drop a die only after three whole intervals without
-its heartbeat, so the die is off first.
+A running die hears the line while its own frames are read back (see the
+link specification, Own frames read back). Every running die sends SHARE
+once an interval, tri-stated or not, so a die whose line works reads back a
+frame of its own at least once an interval.
+
+The rule assumes that every SHARE reaches the bus within one interval of its
+request, because a SHARE that waits longer can leave two intervals without a
+read-back. At the reset bit time a frame and its idle gap take 1,224 cycles.
+In one interval the bus must carry D SHARE frames and up to D + 1 frames of a
+commit (ACTIVE, CONFIG and the ACKs), so ``SHARE_INTERVAL`` x 256 should be
+at least (2D + 1) x 1,224 cycles, which is 82 at eight dies. The three-die
+stack tests at ``SHARE_INTERVAL`` 32 lie slightly below this bound and pass,
+because a commit's frames rarely fall in one interval with every SHARE.
+
+* A die whose member map holds another die is deaf after two
+  ``SHARE_INTERVAL`` without an own frame read back. A deaf die tri-states.
+  Frames of other dies do not count.
+* A die that reads back its own frames keeps switching, whatever it hears of
+  the others. A member that has gone silent is dropped by the leader's
+  commit after three missed heartbeats, as usual. In a two-die stack whose
+  follower resets, the leader therefore keeps every phase switching through
+  the drop and the rejoin.
+* The die with the fault is off before the leader can drop it, because its
+  last read-back came at most one interval before the fault.
+* A deaf die requests no LEADER_CLAIM, and a deaf leader starts no commit.
+  Neither could reach the others, and both would go out once the line
+  returns.
+* A deaf die that receives a frame of another die, then has an own frame
+  fail to read back (``link_own_fail_i``), and then receives another frame
+  of another die, hears the line but cannot send on it. It leaves RUN and
+  joins. Two dies whose frames destroy each other end here, and so does a
+  die whose pull no longer reaches the line. The frames that fail during a
+  DATA outage come before the die hears anything again, so the end of an
+  outage leads to a re-add, not a join.
+
+Back on the rail
+~~~~~~~~~~~~~~~~
+
+A die that tri-stated because it was deaf hears the line again at its next
+own frame read back. It then clears its missed-heartbeat counts, which gives
+the other dies three intervals to be heard again, and asks for a commit.
+
+* A follower requests ACK with the re-add bit set, naming its epoch and
+  leader in force. It requests it again at every tick while it is still off
+  from deafness and holds no pending configuration.
+* A leader that hears a re-add ACK from any die, and has no commit of its own
+  in progress, commits again with the members in force and the A in force,
+  as for a member on an older epoch (not within 128 frames of its own
+  switch). A re-add ACK never counts as an acknowledgement.
+* A leader that was deaf commits again in the same way once it hears the
+  line.
+* The die takes that CONFIG like any member, answers ACK and turns its phases
+  on at the switch. A die that was dropped while deaf is left out of that
+  CONFIG and joins. A commit of the leader that was already in progress and
+  counts the die reaches it through the CONFIG repeats, because its ACK is
+  missing.
+
+From the first read-back the die is off for about one commit lead (672 to
+680 frames) plus the bus wait of the ACK and CONFIG, or for a join when it
+was dropped while deaf.
+
+Own index
+~~~~~~~~~
+
+SHARE, ACK, LEADER_CLAIM, ACTIVE and CONFIG carry their sender's index in
+the id. A running die that receives one of them with its own index and
+``rx_own_i`` low has met another die at its index. It tri-states, withdraws
+its frames, leaves RUN and joins with its old index in the nonce. The leader
+grants that index only when it is not a member, so the die normally comes
+back at another index. Other frame types are not checked, because TABLE
+names the owner of an entry rather than its sender.
+
+Two dies at one index send the same type and id, so arbitration goes on into
+the payload. The one with the higher payload withdraws at the first bit that
+differs, receives the other's frame and leaves. The other keeps the index.
+SHARE carries each die's own current sum, which differs between real dies
+through their sense and ADC errors, so twins' SHARE frames differ sooner or
+later (``stack_twins_adc``). Frames that are identical end to end are one
+frame on the line, delivered to both dies as their own, and neither leaves
+until the payloads differ. Dies that are identical in every input, as in
+``stack_twins``, are never parted. Twins whose starts are skewed beyond what arbitration
+allows destroy each other's frames instead. Both then fail to read back while
+other dies' frames arrive, and both leave by the deaf rule above.
+
+The rule acts in the cycle that delivers the other die's frame, and the share
+unit drops its SHARE request when ``enum_run_o`` falls a cycle later. The bus
+is idle only a bit time after a delivery, so the die that leaves sends no
+frame with the old index after that, and the die that keeps it does not
+leave as well.
 
 Re-election
 ~~~~~~~~~~~
@@ -284,7 +369,8 @@ frames for CONFIG, the ACKs and repeats, 528 frames for the permutation
 search (147,510 cycles at N = 32) and 16 frames for the GO.
 
 A die that tri-stated under the silence, newer-epoch or missing-GO rule
-turns its phases on again only at its next switch.
+turns its phases on again only at its next switch. A deaf die asks for
+that switch itself when it hears the line again (see Back on the rail).
 
 Outputs
 -------
@@ -371,7 +457,8 @@ Join
 
 ``kvr_enum_join`` runs the join of the bus protocol. A die is in JOIN when
 the start-up rules made it join or when the run rules dropped it (a CONFIG
-that leaves it out or whose checksum differs).
+that leaves it out or whose checksum differs, another die's frame with its
+index, or a deaf die that receives but cannot send).
 
 Joiner
 ~~~~~~
@@ -549,9 +636,15 @@ every other frame type. ``stack_fault_oc_reslot`` and
 Rules not built yet
 -------------------
 
-* A die that tri-stated without missing a commit (DATA silence that ends)
-  stays off until the leader commits again, and nothing makes the leader
-  commit for it.
+* A leader that was deaf while the others elected a new leader commits again
+  as soon as it hears the line, possibly before it has heard the epoch the
+  new leader used, so its CONFIG can reuse that epoch for another
+  configuration. Members that hold that epoch in force ignore it. A member
+  that holds the new leader's commit without GO takes it instead and, with
+  the new leader's GO no longer matching, tri-states at F. The old leader's
+  later replacement commit then brings the stack together under the lower
+  index. This path is argued, not tested, and the run model never closes an
+  open pin.
 * SYNC mode changes, which will start commits of their own.
 * A die that rejoins at an index that owns entries is assumed to have the
   same live phases as the entries. A different die with another live count
@@ -634,7 +727,23 @@ enum_go_lost        the GO of a drop commit is lost at index 1, which
                     older-epoch SHARE, and both switch at the new F
 enum_join_follower  index 2 is reset, is dropped, and joins again at
                     index 2 with its old first phase and no entries
-                    appended
+                    appended, and no other die tri-states meanwhile
+enum_survivor2      as enum_join_follower with two dies, so the leader hears
+                    only its own frames and keeps its phases on throughout
+enum_outage         the DATA pin of index 2 opens just after its SHARE and
+                    closes 2.25 intervals later. It tri-states within two
+                    intervals, sends a re-add ACK, and the leader's one
+                    commit (epoch 1, every member) turns it on again
+enum_leader_outage  as enum_outage with the leader's pin. The leader
+                    tri-states, keeps leading, and commits once by itself
+                    when it reads back its own frame again
+enum_own_index      the SHARE stand-in of index 2 sends once with index 1.
+                    The die at index 1 leaves RUN, is dropped, and joins
+                    again at index 1
+enum_pull_cut       nothing index 2 sends reaches the bus while it still
+                    receives, and its frames fail to read back. It
+                    tri-states within two intervals, joins, and gets back
+                    in once its frames reach the bus again
 enum_join_leader    the leader is reset, index 1 leads and drops it, and
                     the old leader joins again at index 0
 enum_join_collide   indices 2 and 3 of four dies are reset together, the
@@ -721,6 +830,12 @@ stack_fault_oc_pending      the leader's own phase latches while the commit
 stack_shed_oc,              a follower's phase latches OC in a stack that
 sweep_shed_oc_d4p2          sheds, and the commit that removes it has A = 0
 ==========================  =================================================
+
+In ``enum_pull_cut`` the bus model keeps every request of the die out of
+arbitration while the die still receives, and the testbench pulses
+``link_own_fail_i`` once a frame time while a request waits. The bus model
+never delivers the frames of a die with an open pin, to itself either, so
+such a die reads back nothing.
 
 In P3 the testbench drops the first LEADER_CLAIM of index 1 at index 2. In
 P5 the LEADER_CLAIM and CONFIG frames of index 1 are lost at index 2 until
