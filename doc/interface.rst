@@ -64,7 +64,13 @@ Timing
   on time has passed. The voltage loop and protection specifications give
   the cycle-level rules.
 * A SYNC pulse is ``SYNC_WIDTH`` cycles long and starts in the cycle after
-  the sender's frame start. An ALERT pull starts with a load step and ends
+  the sender's frame start. The leader marks a pulse by sending it
+  ``2 x SYNC_WIDTH`` cycles long, and a follower takes a pulse as marked
+  when the line stays low for at least ``SYNC_WIDTH + floor(SYNC_WIDTH / 2)``
+  cycles from the fall it accepted. Every die that sends or takes the mark
+  switches to the full set of its phases at its next frame start (see the
+  current share and lock specifications). A mark needs ``SYNC_WIDTH`` of 4
+  to 127. An ALERT pull starts with a load step and ends
   at the first error sample inside the step window or after STEP_CTRL.LIMIT
   cycles, whichever is first.
 
@@ -479,6 +485,10 @@ A CONFIG arrives without the ACTIVE of its        It is not taken as pending unt
 leader and epoch                                  is held. The leader repeats both.
 A shed request while a commit is busy             Enumeration ignores it, and the current share
                                                   unit asks again later.
+An all-on ends while a drop commit is pending     The leader marks SYNC, and every die switches
+                                                  to the full set at its next frame start and
+                                                  cancels the drop. The leader then commits the
+                                                  full set again.
 A JOIN arrives during a commit that still         The leader replaces the commit with a new
 counts the joiner                                 epoch.
 A configuration switch while the die is in        The lock unit leaves fallback at the switch

@@ -56,10 +56,58 @@ SYNC pulse
 
 In the leader and fallback modes every frame start pulls SYNC.
 ``sync_pull_o`` is a flop. It goes high in the cycle after the frame start
-and stays high for exactly ``sync_width_i`` cycles, the value taken at the
-frame start. A width of 0 sends no pulse. When the die leaves both modes the
+and stays high for ``sync_width_i`` cycles, the value taken at the frame
+start, or twice that for a marked pulse (below). A width of 0 sends no
+pulse. When the die leaves both modes the
 pull is released in the next cycle. A die in fallback sends no pulse at the
 frame start of a configuration switch, because it leaves fallback there.
+
+Marked pulse
+~~~~~~~~~~~~
+
+The leader can mark a pulse by doubling its width, to ``2 x sync_width_i``
+cycles. It marks the pulse of a frame start when all of these hold in that
+cycle:
+
+* the die is in the leader mode and ``share_full_i`` is high (the full set
+  is due after an all-on, see the share specification);
+* the full-set offsets below are ready;
+* ``enum_exchange_i`` is low, so no commit of the leader waits for its GO
+  to be delivered;
+* ``sync_width_i`` is 4 to 127;
+* the frame start is not itself a full switch.
+
+``lock_mark_ready_o`` is high while the first, second and fourth conditions
+would allow a mark apart from ``share_full_i``, that is, in the leader mode
+with the full-set offsets ready and a width of 4 to 127.
+
+A follower measures every pulse whose fall it accepted in a capture window.
+The low time is the number of cycles from the accepted fall to the next rise
+of ``sync_sync_i`` (``follow_rise_time_o``). A plain pulse measures
+``sync_width_i`` cycles and a marked one ``2 x sync_width_i``, each within
+one cycle, so the follower takes the pulse as marked when the low time is
+at least ``sync_width_i + floor(sync_width_i / 2)`` cycles (24 at the reset
+width of 16). A follower takes a mark only while it tracks, that is, in the
+follower mode outside fallback and acquisition. The rise of a marked pulse
+must come after the accept of an early-part fall, which holds while
+``capture_window_i - E`` is below ``2 x sync_width_i - 3`` (25 against 29
+at the reset values).
+
+Full switch
+~~~~~~~~~~~
+
+A leader that sent a mark, and a follower that took one, make the next frame
+start a *full switch*. ``lock_full_switch_o`` is high in that frame start
+cycle, and the die applies the full-set offsets there like a commit set:
+``lock_offset_o`` shows them from that cycle on and ``lock_slot_valid_o``
+carries their used bits. A die whose full-set offsets are not ready at the
+switch enables no phase until the next set is applied. A die that has not
+held a full set (``seq_full_held_i`` low) makes no full switch. When
+``enum_cfg_switch_i`` is high in the same frame start, the commit set is
+applied instead, and enumeration and the sequencer apply the commit too.
+The marked pulse itself is seen at the leader's frame start, so on a locked
+stack every die's full switch falls at the same frame start within the
+3-count limit.
 
 Edges and capture window
 ------------------------
@@ -399,6 +447,18 @@ ready, because it matches the current inputs by then, and otherwise the
 next current set follows. Either way the new offsets are in force at most
 two frame starts after the switch.
 
+Full-set offsets
+~~~~~~~~~~~~~~~~
+
+A second set engine (``kvr_lock_mark``, its own ``kvr_div`` and shift-add
+multipliers) computes the offsets of the full set held by the sequencer
+from ``P``, ``seq_full_phases_i``, ``seq_full_slot_i`` and
+``seq_full_slot_valid_i``. It starts whenever any of them differs from its
+snapshot and it is idle, and the set is ready 25 cycles after the start
+when the snapshot still matches. It never waits for a frame start, so the
+set is ready long before any full switch, which comes at least a frame
+after a period change has been taken into ``P``.
+
 Phases with an offset
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -464,6 +524,12 @@ port                           dir   width  meaning
 ``dpwm_frame_start_i``         in    1      frame start of the timebase
 ``dpwm_frame_count_i``         in    10     count in the frame
 ``sync_sync_i``                in    1      synchronized SYNC line
+``seq_full_phases_i``          in    6      N of the held full set
+``seq_full_slot_i``            in    5/ph   full-set slots
+``seq_full_slot_valid_i``      in    1/ph   full-set slot valid
+``seq_full_held_i``            in    1      a full set is held
+``share_full_i``               in    1      the full set is due (leader)
+``enum_exchange_i``            in    1      a commit of the leader waits for its GO
 ``sync_pull_o``                out   1      pull SYNC low
 ``lock_period_o``              out   18     period for the next frame, ``P + t``
 ``lock_adjust_o``              out   10     signed counts for the frame in progress
@@ -475,6 +541,8 @@ port                           dir   width  meaning
 ``lock_locked_o``              out   1      lock holds
 ``lock_fallback_o``            out   1      die is in fallback
 ``lock_trim_o``                out   18     signed trim ``t``, 1/256 count
+``lock_mark_ready_o``          out   1      the die can send a mark
+``lock_full_switch_o``         out   1      frame start of a full switch
 =============================  ====  =====  ==========================================
 
 Limits of this version

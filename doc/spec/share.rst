@@ -231,12 +231,14 @@ first rule that holds sets the target T:
 =====  ===========================================  ===================
 rule   condition                                    T
 =====  ===========================================  ===================
-1      an all-on has ended since the count was      L (sent as 0)
-       last full, or shedding is disabled, and
-       ``C < L``
-2      ``C < M``                                    M
-3      dwell passed, ``C < L`` and ``S > ADD x C``  C + 1
-4      dwell passed, ``C > M`` and                  C - 1
+1      a full switch has taken place since the      L (sent as 0)
+       last request
+2      ``C < L``, and an all-on has ended since     L (sent as 0)
+       the count was last full while the lock
+       cannot mark, or shedding is disabled
+3      ``C < M``                                    M
+4      dwell passed, ``C < L`` and ``S > ADD x C``  C + 1
+5      dwell passed, ``C > M`` and                  C - 1
        ``S < DROP x (C - 1)``
 =====  ===========================================  ===================
 
@@ -245,27 +247,43 @@ sent a SHARE frame since it became a member, L is not 0, and at least one
 frame start has passed since the last request and the end of the last busy
 period. The dwell has passed when the frame starts counted since then
 (saturating at 65,535) reach ``shed_dwell_i``. The counter restarts while
-``enum_run_i`` is low, while ``enum_commit_busy_i`` is high and at every
-request.
+``enum_run_i`` is low, while ``enum_commit_busy_i`` is high, at every
+request and at a full switch.
 
 ``share_shed_req_o`` is a one-cycle pulse with ``share_shed_count_o``. It is
 asserted only if ``enum_run_i`` and ``enum_leader_i`` are high and
 ``enum_commit_busy_i`` and ``vloop_all_on_i`` are low, in both cycle c + 2
 and cycle c + 3. A request that is gated off is not remembered, and the next
 frame decides again. A request that enumeration ignores is asked again at a
-later frame, after the dwell for rules 3 and 4. Enumeration must therefore
+later frame, after the dwell for rules 4 and 5. Enumeration must therefore
 raise ``enum_commit_busy_i`` before the second frame start after a request
 it takes, or the unit can ask again.
 
 All-on and load release
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-A load step changes no configuration. While ``vloop_all_on_i`` is high no
-request is made. When it falls while the die runs, the die marks the add as
-due, and the leader's next request is the full set (rule 1), which waits
-only for the busy flag and one frame start. The mark is cleared at a frame
-start where the count in force is full and the table is complete, or when
-the die stops.
+A load step changes no configuration by itself. While ``vloop_all_on_i`` is
+high no request is made, and every live phase, shed or not, is forced on
+without a slot. When the all-on ends while the die runs, the die marks the
+full set as due. The mark is cleared at a frame start where the count in
+force is full and the table is complete, or when the die stops.
+
+While the full set is due and ``C < L``, the leader raises
+``share_shed_full_o``, and the lock unit brings the full set in with a
+marked SYNC pulse (see the lock specification, full switch). Every die then
+switches to the full set at the next frame start without a commit, and
+``lock_full_switch_i`` pulses in that frame start cycle. The count in force
+becomes L there, because enumeration sets A to 0.
+
+A full switch makes the leader commit the full set once more (rule 1). The
+commit changes nothing on a die that took the mark, and it brings a die that
+missed the mark to the full set one commit lead later. The dwell restarts
+at the full switch and again when that commit ends, so later commits shed
+phases again after the dwell.
+
+When the lock unit cannot mark (``lock_mark_ready_i`` low), the full set
+comes by commit as before: the leader's next request is the full set
+(rule 2), which waits only for the busy flag and one frame start.
 
 A load release while a commit is pending acts through pulse skipping only.
 The unit makes no request while ``enum_commit_busy_i`` is high, so a drop
@@ -286,8 +304,11 @@ port                        bits   meaning
 ``enum_commit_busy_i``      1      a commit is in progress
 ``enum_active_count_i``     6      A in force, 0 for every live phase
 ``vloop_all_on_i``          1      all-on in progress
+``lock_mark_ready_i``       1      the lock unit can send the mark
+``lock_full_switch_i``      1      frame start of a full switch
 ``share_shed_req_o``        1      one-cycle commit request
 ``share_shed_count_o``      6      requested A, 0 for every live phase
+``share_shed_full_o``       1      the full set is due and ``C < L``
 ==========================  =====  ========================================
 
 P is ``PHASES_PER_DIE`` and D is ``MAX_DIES``.
@@ -399,10 +420,13 @@ Not covered
 Shedding rules of the stack
 ---------------------------
 
-* A load step changes no configuration. It acts only through the force-on,
-  which every live phase takes, shed or not, and needs no slot. The leader
-  commits the full set after the all-on ends, and later commits shed phases
-  again.
+* A load step acts first through the force-on, which every live phase
+  takes, shed or not, and which needs no slot. The force-on path is the
+  same whether phases are shed or not.
+* When the all-on ends with phases shed, the stack returns to the full set
+  at a frame start, without a commit, by the full switch below. The leader
+  then commits the full set once more, and later commits shed phases again
+  after the dwell.
 * The integrator of a die with no active phase holds. ``integ_hold_i`` is
   high while ``enum_active_mask_o & seq_slot_valid_o`` is empty, because the
   live mask alone stays set while every phase of the die is shed.
@@ -413,6 +437,59 @@ Shedding rules of the stack
   in that cycle and the sequencer's slots move at its end.
 * The leader's phases are shed first, and the active set spans at least two
   dies while two are live.
+
+Full switch
+~~~~~~~~~~~
+
+Every die holds the full set of the membership in force: the slot of each
+local phase in the permutation with no phase shed, and its N. The sequencer
+keeps it from every configuration that sheds nothing, which is the first
+configuration after start-up and every commit with A of 0 (or A at or
+above L). Enumeration commits A of 0 at every change of the member map, so
+the held set always belongs to the members in force. The lock unit keeps
+the slot length and the offsets of that set, computed again whenever the
+period in force or the held set changes, so no divide waits at the switch.
+
+The leader marks its SYNC pulse at the first frame start at which the full
+set is due and the lock unit can mark. Every die that sends or takes the
+mark switches at the next frame start:
+
+* N, the slot length and the offsets of the full set take effect together
+  in that frame start cycle, and the sequencer's slots at its end;
+* enumeration's A becomes 0, so the count in force is L, and the epoch does
+  not change;
+* a phase whose last pulse or minimum off time runs into that frame is held
+  low as at a commit switch;
+* the leader drops a shed request it has latched but not yet committed, and
+  the dwell restarts.
+
+A commit that is pending at the full switch is cancelled on every die alike
+when its member map is the one in force, because it can only change the
+active count. The die drops the held CONFIG, its GO, the pending
+permutation and, on the leader, the commit itself, so the full set wins over
+a pending drop. A pending commit with another member map is kept and
+switches at its F, and it carries A of 0. A commit that switches at the same
+frame start as a full switch is applied instead of the full switch.
+
+The leader sends the mark only while no commit of its own waits for its GO
+to be delivered, so every die that holds the commit at the switch holds the
+same commit. While the GO is outstanding the mark waits, for a few frames.
+
+From the end of the all-on the full set is in force at most two frame starts
+later: the mark goes out at the first frame start, and the switch is at the
+next.
+
+Limits:
+
+* A follower in fallback, or one whose capture window misses the marked
+  pulse or measures it short, takes no mark. It keeps its shed set until the
+  leader's confirming commit switches, one commit lead later (672 frames),
+  and during that time its active phases can meet phases of the full set in
+  a slot. The dies do not detect this case in this version.
+* A die that has not held a full set since its last walk or join does not
+  switch, with the same effect.
+* When the lock unit cannot mark (no SYNC width for a mark, or no full set
+  held on the leader), the full set comes by commit as before.
 
 Verification
 ------------
