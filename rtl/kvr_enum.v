@@ -70,6 +70,10 @@ module kvr_enum #(
     enum_members_o,
     enum_leader_index_o,
     enum_commit_busy_o,
+    lock_full_switch_i,
+    seq_full_phases_i,
+    enum_cfg_cancel_o,
+    enum_exchange_o,
     enum_table_send_o,
     enum_joining_o,
     enum_join_add_o,
@@ -161,6 +165,12 @@ module kvr_enum #(
   output wire [MAX_DIES-1:0] enum_members_o;
   output wire [KVR_DIE_W-1:0] enum_leader_index_o;  // leader in force
   output wire enum_commit_busy_o;
+
+  // FULL SWITCH
+  input wire lock_full_switch_i;
+  input wire [KVR_NPHASE_W-1:0] seq_full_phases_i;
+  output wire enum_cfg_cancel_o;
+  output wire enum_exchange_o;
 
   // JOIN
   output wire enum_table_send_o;
@@ -337,6 +347,8 @@ module kvr_enum #(
       .share_shed_req_i   (share_shed_req_i),
       .share_shed_count_i (share_shed_count_i),
       .entry_written_i    (entry_written),
+      .lock_full_switch_i (lock_full_switch_i),
+      .seq_full_phases_i  (seq_full_phases_i),
       .run_join_o         (run_join),
       .run_leader_o       (run_leader),
       .run_phases_o       (run_phases),
@@ -360,7 +372,9 @@ module kvr_enum #(
       .enum_active_count_o(enum_active_count_o),
       .enum_members_o     (run_members),
       .enum_commit_busy_o (enum_commit_busy_o),
-      .enum_leader_index_o(enum_leader_index_o)
+      .enum_leader_index_o(enum_leader_index_o),
+      .enum_cfg_cancel_o  (enum_cfg_cancel_o),
+      .enum_exchange_o    (enum_exchange_o)
   );
 
   // Each register loads only while the others are idle and have nothing

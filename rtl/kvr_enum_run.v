@@ -40,6 +40,8 @@ module kvr_enum_run #(
     share_shed_req_i,
     share_shed_count_i,
     entry_written_i,
+    lock_full_switch_i,
+    seq_full_phases_i,
     run_join_o,
     run_leader_o,
     run_phases_o,
@@ -63,7 +65,9 @@ module kvr_enum_run #(
     enum_active_count_o,
     enum_members_o,
     enum_commit_busy_o,
-    enum_leader_index_o
+    enum_leader_index_o,
+    enum_cfg_cancel_o,
+    enum_exchange_o
 );
   `include "kvr_widths.vh"
   `include "kvr_frames.vh"
@@ -119,6 +123,10 @@ module kvr_enum_run #(
   // OC FAULT ENTRIES
   input wire entry_written_i;  // a table entry write of ours or another die is delivered
 
+  // FULL SWITCH
+  input wire lock_full_switch_i;
+  input wire [KVR_NPHASE_W-1:0] seq_full_phases_i;
+
   // DIE STATE
   output wire run_join_o;
   output wire run_leader_o;
@@ -146,6 +154,8 @@ module kvr_enum_run #(
   output wire [MAX_DIES-1:0] enum_members_o;
   output wire [KVR_DIE_W-1:0] enum_leader_index_o;  // leader in force
   output wire enum_commit_busy_o;
+  output wire enum_cfg_cancel_o;  // pending configuration dropped at a full switch
+  output wire enum_exchange_o;  // a commit of ours waits for its GO to go out
 
   localparam P = PHASES_PER_DIE;
   localparam MISS_W = 3;
@@ -370,8 +380,12 @@ module kvr_enum_run #(
   // FRAME START
   wire frame_step = (st_run || hold_i) && dpwm_frame_start_i && !run_align_prev_q;
   wire frame_f = cfg_live && run_held_q && (run_frame_num_q + 1'b1 == run_held_frame_q);
-  wire switch_now = frame_step && frame_f && run_go_q;
-  wire fall_off = frame_step && frame_f && !run_go_q;
+  // A full switch cancels a pending commit of the members in force, which
+  // can only change the active count.
+  wire full_now = running && lock_full_switch_i;
+  wire cancel_now = full_now && run_held_q && (run_held_members_q == run_members_q);
+  wire switch_now = frame_step && frame_f && run_go_q && !cancel_now;
+  wire fall_off = frame_step && frame_f && !run_go_q && !cancel_now;
 
   // TRANSMIT
   wire run_pending = run_pend_config_q || run_pend_go_q || run_pend_active_q ||
@@ -530,6 +544,22 @@ module kvr_enum_run #(
       end else if (frame_step) begin
         run_frame_num_q <= run_frame_num_q + 1'b1;
       end
+      if (full_now) begin
+        run_active_q <= {KVR_NPHASE_W{1'b0}};
+        run_phases_q <= seq_full_phases_i;
+        run_shed_q   <= 1'b0;
+      end
+      if (cancel_now) begin
+        run_held_q <= 1'b0;
+        run_go_q <= 1'b0;
+        run_pend_active_q <= 1'b0;
+        run_pend_config_q <= 1'b0;
+        run_pend_go_q <= 1'b0;
+        if (run_held_leader_q == start_index_i) begin
+          run_commit_q <= 1'b0;
+        end
+      end
+
       if (switch_now) begin
         run_settled_q <= 8'd0;
       end else if (frame_step && run_settled_q != 8'hff) begin
@@ -811,7 +841,7 @@ module kvr_enum_run #(
   assign enum_run_o = st_run && !run_join_q;
   assign enum_cfg_start_o = run_cfg_start_q;
   assign enum_cfg_members_o = run_held_members_q;
-  assign enum_cfg_switch_o = frame_f && run_go_q;
+  assign enum_cfg_switch_o = frame_f && run_go_q && !cancel_now;
   assign enum_cfg_active_o = run_held_active_q;
   assign enum_cfg_leader_o = run_held_leader_q;
   assign enum_cfg_ontime_o = run_held_ontime_q;
@@ -825,5 +855,8 @@ module kvr_enum_run #(
   assign run_switch_o = switch_now;
   assign run_retry_o = act_mismatch;
   assign run_no_go_o = fall_off && hold_i;
+  assign enum_cfg_cancel_o = cancel_now;
+  assign enum_exchange_o = run_leader_q && run_commit_q &&
+      (!run_go_q || run_pend_go_q || config_queued);
 
 endmodule

@@ -25,6 +25,12 @@ module kvr_lock #(
     seq_next_slot_i,
     seq_next_slot_valid_i,
     seq_next_ready_i,
+    seq_full_phases_i,
+    seq_full_slot_i,
+    seq_full_slot_valid_i,
+    seq_full_held_i,
+    share_full_i,
+    enum_exchange_i,
     dpwm_frame_start_i,
     dpwm_frame_count_i,
     sync_sync_i,
@@ -38,7 +44,9 @@ module kvr_lock #(
     lock_load_count_o,
     lock_locked_o,
     lock_fallback_o,
-    lock_trim_o
+    lock_trim_o,
+    lock_mark_ready_o,
+    lock_full_switch_o
 );
   `include "kvr_widths.vh"
 
@@ -69,6 +77,12 @@ module kvr_lock #(
   input wire [PHASES_PER_DIE*KVR_PHASE_W-1:0] seq_next_slot_i;
   input wire [PHASES_PER_DIE-1:0] seq_next_slot_valid_i;
   input wire seq_next_ready_i;
+  input wire [KVR_NPHASE_W-1:0] seq_full_phases_i;
+  input wire [PHASES_PER_DIE*KVR_PHASE_W-1:0] seq_full_slot_i;
+  input wire [PHASES_PER_DIE-1:0] seq_full_slot_valid_i;
+  input wire seq_full_held_i;
+  input wire share_full_i;  // the full set is due on the leader
+  input wire enum_exchange_i;  // a commit of ours waits for its GO
 
   // TIMEBASE
   input wire dpwm_frame_start_i;
@@ -89,6 +103,8 @@ module kvr_lock #(
   output wire lock_locked_o;
   output wire lock_fallback_o;
   output signed [KVR_TIME_W-1:0] lock_trim_o;
+  output wire lock_mark_ready_o;
+  output wire lock_full_switch_o;  // frame start of a full switch
 
   localparam SLOT_STEPS = KVR_PHASE_W;
   localparam STEP_W = 3;
@@ -120,6 +136,12 @@ module kvr_lock #(
   wire lock_lost = lock_tracking && lock_miss && (loss_count_i != 4'd0) &&
       (lock_misses_q + 4'd1 >= loss_count_i);
   wire lock_switch = dpwm_frame_start_i && enum_cfg_switch_i;
+
+  wire [7:0] lock_mark_width;
+  wire lock_mark_switch;
+  wire [PHASES_PER_DIE*KVR_TIME_W-1:0] lock_full_offset;
+  wire [PHASES_PER_DIE-1:0] lock_full_used;
+  wire lock_full_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -156,8 +178,8 @@ module kvr_lock #(
       lock_sync_left_q <= 8'd0;
       lock_sync_pull_q <= 1'b0;
     end else if (dpwm_frame_start_i) begin
-      lock_sync_left_q <= sync_width_i;
-      lock_sync_pull_q <= |sync_width_i;
+      lock_sync_left_q <= lock_mark_width;
+      lock_sync_pull_q <= |lock_mark_width;
     end else if (|lock_sync_left_q) begin
       lock_sync_left_q <= lock_sync_left_q - 8'd1;
       lock_sync_pull_q <= lock_sync_left_q != 8'd1;
@@ -239,6 +261,35 @@ module kvr_lock #(
       .follow_miss_i  (lock_miss),
       .comp_trim_o    (lock_trim),
       .comp_trimmed_o (lock_trimmed)
+  );
+
+  // MARK AND FULL SET
+  kvr_lock_mark #(
+      .PHASES_PER_DIE(PHASES_PER_DIE)
+  ) u_mark (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .sync_width_i         (sync_width_i),
+      .mark_leader_i        (lock_leader),
+      .mark_tracking_i      (lock_tracking),
+      .share_full_i         (share_full_i),
+      .enum_exchange_i      (enum_exchange_i),
+      .dpwm_frame_start_i   (dpwm_frame_start_i),
+      .follow_fall_i        (lock_fall),
+      .follow_accept_i      (lock_accept),
+      .follow_rise_i        (lock_rise),
+      .follow_rise_time_i   (lock_rise_time),
+      .period_force_i       (lock_period_force_q),
+      .seq_full_phases_i    (seq_full_phases_i),
+      .seq_full_slot_i      (seq_full_slot_i),
+      .seq_full_slot_valid_i(seq_full_slot_valid_i),
+      .seq_full_held_i      (seq_full_held_i),
+      .mark_width_o         (lock_mark_width),
+      .mark_ready_o         (lock_mark_ready_o),
+      .mark_switch_o        (lock_mark_switch),
+      .mark_offset_o        (lock_full_offset),
+      .mark_used_o          (lock_full_used),
+      .mark_offsets_ready_o (lock_full_ready)
   );
 
   // FALLBACK
@@ -445,19 +496,28 @@ module kvr_lock #(
     end
   endgenerate
 
+  // A commit switch in the same frame start wins over a full switch.
+  wire lock_full_switch = lock_mark_switch && !lock_switch;
+  wire lock_apply_full = lock_full_switch && lock_full_ready;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lock_offset_q <= {PHASES_PER_DIE * KVR_TIME_W{1'b0}};
       lock_used_q   <= {PHASES_PER_DIE{1'b0}};
       lock_stale_q  <= 1'b0;
     end else begin
-      if (lock_apply) begin
+      if (lock_apply_full) begin
+        lock_offset_q <= lock_full_offset;
+        lock_used_q   <= lock_full_used;
+      end else if (lock_apply) begin
         lock_offset_q <= lock_product;
         lock_used_q   <= lock_product_used;
       end
 
       if (lock_switch) begin
         lock_stale_q <= !lock_apply_commit && seq_next_ready_i;
+      end else if (lock_full_switch) begin
+        lock_stale_q <= !lock_full_ready;
       end else if (lock_apply) begin
         lock_stale_q <= 1'b0;
       end
@@ -468,10 +528,13 @@ module kvr_lock #(
   // being applied is shown from that cycle. A switch that applies no commit
   // set fires no phase in its frame start cycle, and none until the next set
   // when the sequencer's slots moved there.
-  wire [PHASES_PER_DIE*KVR_TIME_W-1:0] lock_offset_shown = lock_apply ? lock_product : lock_offset_q;
-  wire [PHASES_PER_DIE-1:0] lock_used_shown = lock_apply ? lock_product_used : lock_used_q;
+  wire [PHASES_PER_DIE*KVR_TIME_W-1:0] lock_offset_shown = lock_apply_full ? lock_full_offset :
+      lock_apply ? lock_product : lock_offset_q;
+  wire [PHASES_PER_DIE-1:0] lock_used_shown = lock_apply_full ? lock_full_used :
+      lock_apply ? lock_product_used : lock_used_q;
   wire [PHASES_PER_DIE-1:0] lock_slot_valid = lock_switch ?
       (lock_used_shown & {PHASES_PER_DIE{lock_apply_commit}}) :
+      lock_full_switch ? (lock_used_shown & {PHASES_PER_DIE{lock_full_ready}}) :
       (lock_used_shown & seq_slot_valid_i & {PHASES_PER_DIE{lock_apply || !lock_stale_q}});
 
   // PERIOD OUT
@@ -504,5 +567,6 @@ module kvr_lock #(
   assign lock_locked_o = lock_leader || (lock_tracking && lock_trimmed && lock_misses_q == 4'd0);
   assign lock_fallback_o = lock_fallback_q;
   assign lock_trim_o = lock_trim_long;
+  assign lock_full_switch_o = lock_mark_switch;
 
 endmodule

@@ -51,7 +51,13 @@ module kvr_seq #(
     seq_next_phases_o,
     seq_next_slot_o,
     seq_next_slot_valid_o,
-    seq_next_ready_o
+    seq_next_ready_o,
+    lock_full_switch_i,
+    enum_cfg_cancel_i,
+    seq_full_phases_o,
+    seq_full_slot_o,
+    seq_full_slot_valid_o,
+    seq_full_held_o
 );
   `include "kvr_widths.vh"
   `include "kvr_frames.vh"
@@ -160,6 +166,14 @@ module kvr_seq #(
   output wire [PHASES_PER_DIE-1:0] seq_next_slot_valid_o;
   output wire seq_next_ready_o;
 
+  // FULL SET OF THE MEMBERS IN FORCE
+  input wire lock_full_switch_i;  // frame start of a full switch
+  input wire enum_cfg_cancel_i;  // pending configuration dropped at a full switch
+  output wire [KVR_NPHASE_W-1:0] seq_full_phases_o;
+  output wire [PHASES_PER_DIE*KVR_PHASE_W-1:0] seq_full_slot_o;
+  output wire [PHASES_PER_DIE-1:0] seq_full_slot_valid_o;
+  output wire seq_full_held_o;
+
   reg [SEQ_STATE_W-1:0] seq_state_q;
   reg seq_start_prev_q;
   reg [KVR_NPHASE_W-1:0] seq_phases_q;  // N, entries in the table
@@ -218,6 +232,12 @@ module kvr_seq #(
   reg seq_next_ready_q;
   reg seq_cfg_pending_q;
   reg seq_late_q;  // switch came before the pending configuration was ready
+  reg seq_full_q;  // the configuration in force sheds no phase
+  reg seq_next_full_q;  // the pending configuration sheds no phase
+  reg seq_full_held_q;
+  reg [KVR_NPHASE_W-1:0] seq_full_phases_q;
+  reg [PHASES_PER_DIE*KVR_PHASE_W-1:0] seq_full_slot_q;
+  reg [PHASES_PER_DIE-1:0] seq_full_slot_valid_q;
 
   wire seq_meas_busy;
   wire seq_meas_charge;
@@ -241,6 +261,7 @@ module kvr_seq #(
   wire [TABLE_ADDR_W-1:0] seq_shed_wr_addr;
   wire seq_shed_wr;
   wire seq_shed_done;
+  wire seq_shed_none;
   wire seq_shed_rd;
   wire [TABLE_ADDR_W-1:0] seq_median_rd_addr;
   wire seq_median_done;
@@ -317,7 +338,9 @@ module kvr_seq #(
       seq_cfg_due_q;
   wire seq_cfg_start = (seq_cfg_take && !seq_cfg_defer) || seq_serve_cfg;
   // SWITCH
-  wire seq_move = dpwm_frame_start_i && seq_next_ready_q && (enum_cfg_switch_i || seq_late_q);
+  wire seq_move = dpwm_frame_start_i && seq_next_ready_q && (enum_cfg_switch_i || seq_late_q) &&
+      !enum_cfg_cancel_i;
+  wire seq_full_move = lock_full_switch_i && !seq_move;
   wire seq_switch_early = dpwm_frame_start_i && enum_cfg_switch_i && seq_cfg_pending_q &&
       !seq_next_ready_q;
 
@@ -458,6 +481,9 @@ module kvr_seq #(
         seq_next_q <= 1'b0;
         seq_sum_only_q <= 1'b0;
         seq_state_q <= seq_done_q ? SEQ_DONE : SEQ_IDLE;
+      end else if (enum_cfg_cancel_i && seq_next_q && !seq_cfg_start) begin
+        seq_next_q  <= 1'b0;
+        seq_state_q <= SEQ_DONE;
       end else if (seq_cfg_start || seq_renew) begin
         seq_next_q <= 1'b1;
         seq_sum_only_q <= 1'b0;
@@ -765,6 +791,47 @@ module kvr_seq #(
         seq_slot_valid_q <= seq_next_slot_valid_q;
       end else if (seq_switch_early) begin
         seq_slot_valid_q <= {PHASES_PER_DIE{1'b0}};
+      end else if (seq_full_move) begin
+        seq_slot_q <= seq_full_slot_q;
+        seq_slot_valid_q <= seq_full_slot_valid_q;
+      end
+    end
+  end
+
+  // FULL SET
+  // The slots of a configuration that sheds nothing are kept as the full
+  // set. Every member change commits such a configuration, so the copy
+  // always belongs to the members in force.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_full_q <= 1'b0;
+      seq_next_full_q <= 1'b0;
+      seq_full_held_q <= 1'b0;
+      seq_full_phases_q <= {KVR_NPHASE_W{1'b0}};
+      seq_full_slot_q <= {(PHASES_PER_DIE * KVR_PHASE_W) {1'b0}};
+      seq_full_slot_valid_q <= {PHASES_PER_DIE{1'b0}};
+    end else begin
+      if (seq_start || seq_join_rise) begin
+        seq_full_q <= 1'b0;
+      end else if (seq_publish_end && !seq_next_q) begin
+        seq_full_q <= 1'b1;
+      end else if (seq_move) begin
+        seq_full_q <= seq_next_full_q;
+      end else if (seq_full_move) begin
+        seq_full_q <= 1'b1;
+      end
+
+      if ((seq_state_q == SEQ_SHED) && seq_shed_done && !seq_shed_start_q) begin
+        seq_next_full_q <= seq_shed_none;
+      end
+
+      if (seq_start || seq_join_rise) begin
+        seq_full_held_q <= 1'b0;
+      end else if (seq_full_q) begin
+        seq_full_held_q <= 1'b1;
+        seq_full_phases_q <= seq_phases_out_q;
+        seq_full_slot_q <= seq_slot_q;
+        seq_full_slot_valid_q <= seq_slot_valid_q;
       end
     end
   end
@@ -816,6 +883,13 @@ module kvr_seq #(
         seq_late_q <= 1'b0;
       end else if (seq_switch_early) begin
         seq_late_q <= 1'b1;
+      end else if (seq_full_move) begin
+        seq_phases_out_q <= seq_full_phases_q;
+      end
+      if (enum_cfg_cancel_i) begin
+        seq_next_ready_q <= 1'b0;
+        seq_cfg_pending_q <= 1'b0;
+        seq_late_q <= 1'b0;
       end
     end
   end
@@ -870,6 +944,7 @@ module kvr_seq #(
       .shed_wr_en_o   (seq_shed_wr_en),
       .shed_wr_addr_o (seq_shed_wr_addr),
       .shed_wr_shed_o (seq_shed_wr),
+      .shed_none_o    (seq_shed_none),
       .shed_done_o    (seq_shed_done)
   );
 
@@ -982,6 +1057,10 @@ module kvr_seq #(
   assign seq_next_slot_o = seq_next_slot_q;
   assign seq_next_slot_valid_o = seq_next_slot_valid_q;
   assign seq_next_ready_o = seq_next_ready_q;
+  assign seq_full_phases_o = seq_full_phases_q;
+  assign seq_full_slot_o = seq_full_slot_q;
+  assign seq_full_slot_valid_o = seq_full_slot_valid_q;
+  assign seq_full_held_o = seq_full_held_q;
   assign seq_table_sent_o = seq_sent_q;
 
 endmodule

@@ -16,6 +16,7 @@ module kvr_seq_shed #(
     shed_wr_en_o,
     shed_wr_addr_o,
     shed_wr_shed_o,
+    shed_none_o,
     shed_done_o
 );
   `include "kvr_widths.vh"
@@ -42,6 +43,7 @@ module kvr_seq_shed #(
   input wire [KVR_DIE_W-1:0] shed_leader_i;
   input wire [KVR_NPHASE_W-1:0] shed_active_i;  // A, 0 for every live phase
   output wire shed_done_o;  // one-cycle pulse
+  output wire shed_none_o;  // the last pass shed no phase
 
   // CHARGE-TIME TABLE
   output wire [ADDR_W-1:0] shed_rd_addr_o;
@@ -67,6 +69,7 @@ module kvr_seq_shed #(
   reg [KVR_PHASE_W-1:0] shed_boundary_q;  // local index that is shed in part
   reg shed_found_q;
   reg [DIES-1:0] shed_cut_q;  // dies whose boundary phase is shed
+  reg shed_none_q;
 
   // CURRENT ENTRY
   wire [KVR_NPHASE_W-1:0] shed_owner_count = shed_count_q[shed_rd_owner_i*KVR_NPHASE_W+:KVR_NPHASE_W];
@@ -127,6 +130,7 @@ module kvr_seq_shed #(
       shed_boundary_q <= {KVR_PHASE_W{1'b0}};
       shed_found_q <= 1'b0;
       shed_cut_q <= {DIES{1'b0}};
+      shed_none_q <= 1'b0;
     end else begin
       shed_done_q <= 1'b0;
 
@@ -138,6 +142,7 @@ module kvr_seq_shed #(
         shed_active_q <= shed_active_i;
         shed_count_q <= {(DIES * KVR_NPHASE_W) {1'b0}};
         shed_live_q <= {KVR_NPHASE_W{1'b0}};
+        shed_none_q <= 1'b1;
         if (shed_phases_i == {KVR_NPHASE_W{1'b0}}) begin
           shed_done_q  <= 1'b1;
           shed_state_q <= SHED_IDLE;
@@ -159,6 +164,7 @@ module kvr_seq_shed #(
           end
 
           SHED_LIMIT: begin
+            shed_none_q <= (shed_active_q == {KVR_NPHASE_W{1'b0}}) || (shed_active_q >= shed_live_q);
             shed_remain_q <= ((shed_active_q == {KVR_NPHASE_W{1'b0}}) ||
                               (shed_active_q >= shed_live_q)) ? {KVR_NPHASE_W{1'b0}} :
                 shed_live_q - shed_active_q;
@@ -217,5 +223,6 @@ module kvr_seq_shed #(
   assign shed_wr_addr_o = shed_phase_q[ADDR_W-1:0];
   assign shed_wr_shed_o = shed_mark;
   assign shed_done_o = shed_done_q;
+  assign shed_none_o = shed_none_q;
 
 endmodule

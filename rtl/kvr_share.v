@@ -40,7 +40,10 @@ module kvr_share #(
     share_trim_o,
     share_heartbeat_o,
     share_shed_req_o,
-    share_shed_count_o
+    share_shed_count_o,
+    lock_mark_ready_i,
+    lock_full_switch_i,
+    share_shed_full_o
 );
   `include "kvr_widths.vh"
   `include "kvr_frames.vh"
@@ -96,6 +99,9 @@ module kvr_share #(
   output wire share_heartbeat_o;
   output wire share_shed_req_o;
   output wire [KVR_NPHASE_W-1:0] share_shed_count_o;
+  input wire lock_mark_ready_i;
+  input wire lock_full_switch_i;
+  output wire share_shed_full_o;
 
   localparam SAMPLES_LOG2 = 5;  // room for 31 samples, 23 fit in the longest period
   localparam ACC_W = KVR_ISENSE_W + SAMPLES_LOG2;
@@ -581,8 +587,11 @@ module kvr_share #(
       .share_live_total_i (share_total_live_q),
       .share_live_dies_i  (share_total_dies_q),
       .share_table_ready_i(share_table_ready),
+      .lock_mark_ready_i  (lock_mark_ready_i),
+      .lock_full_switch_i (lock_full_switch_i),
       .share_shed_req_o   (share_shed_req_o),
-      .share_shed_count_o (share_shed_count_o)
+      .share_shed_count_o (share_shed_count_o),
+      .share_shed_full_o  (share_shed_full_o)
   );
 
   // STACK AVERAGE

@@ -15,8 +15,11 @@ module kvr_share_shed (
     share_live_total_i,
     share_live_dies_i,
     share_table_ready_i,
+    lock_mark_ready_i,
+    lock_full_switch_i,
     share_shed_req_o,
-    share_shed_count_o
+    share_shed_count_o,
+    share_shed_full_o
 );
   `include "kvr_widths.vh"
 
@@ -47,9 +50,14 @@ module kvr_share_shed (
   input wire [KVR_NDIE_W-1:0] share_live_dies_i;
   input wire share_table_ready_i;  // every member has reported
 
+  // FULL SWITCH
+  input wire lock_mark_ready_i;  // the lock unit can send the mark
+  input wire lock_full_switch_i;
+
   // REQUEST
   output wire share_shed_req_o;
   output wire [KVR_NPHASE_W-1:0] share_shed_count_o;  // 0 for the full set
+  output wire share_shed_full_o;  // the full set is due, for the mark
 
   localparam [KVR_NPHASE_W-1:0] COUNT_ONE = {{(KVR_NPHASE_W - 1) {1'b0}}, 1'b1};
   localparam [KVR_NPHASE_W-1:0] COUNT_TWO = {{(KVR_NPHASE_W - 2) {1'b0}}, 2'b10};
@@ -67,7 +75,7 @@ module kvr_share_shed (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       share_shed_frames_q <= {DWELL_W{1'b0}};
-    end else if (!enum_run_i || enum_commit_busy_i || share_shed_req) begin
+    end else if (!enum_run_i || enum_commit_busy_i || share_shed_req || lock_full_switch_i) begin
       share_shed_frames_q <= {DWELL_W{1'b0}};
     end else if (dpwm_frame_start_i && !(&share_shed_frames_q)) begin
       share_shed_frames_q <= share_shed_frames_q + 1'b1;
@@ -81,20 +89,30 @@ module kvr_share_shed (
                                                                enum_active_count_i;
 
   // ADD AFTER ALL-ON
+  // A full switch is confirmed by a commit of the full set, which brings a
+  // die that missed the mark to the full set one commit lead later.
   reg share_shed_all_on_q;
   reg share_shed_add_due_q;
+  reg share_shed_confirm_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       share_shed_all_on_q  <= 1'b0;
       share_shed_add_due_q <= 1'b0;
+      share_shed_confirm_q <= 1'b0;
     end else begin
       share_shed_all_on_q <= vloop_all_on_i;
+      if (!enum_run_i || share_shed_req) begin
+        share_shed_confirm_q <= 1'b0;
+      end else if (lock_full_switch_i) begin
+        share_shed_confirm_q <= 1'b1;
+      end
+
       if (!enum_run_i) begin
         share_shed_add_due_q <= 1'b0;
       end else if (share_shed_all_on_q && !vloop_all_on_i) begin
         share_shed_add_due_q <= 1'b1;
-      end else if (dpwm_frame_start_i && share_table_ready_i && share_shed_full) begin
+      end else if (dpwm_frame_start_i && share_table_ready_i && share_shed_full && !enum_commit_busy_i) begin
         share_shed_add_due_q <= 1'b0;
       end
     end
@@ -108,6 +126,8 @@ module kvr_share_shed (
   reg share_shed_ready_s1;
   reg share_shed_enabled_s1;
   reg share_shed_add_due_s1;
+  reg share_shed_confirm_s1;
+  reg share_shed_mark_ready_s1;
   reg share_shed_dwell_s1;
   reg share_shed_settled_s1;
   reg [SUM_W-1:0] share_shed_sum_s1;
@@ -122,6 +142,8 @@ module kvr_share_shed (
       share_shed_ready_s1 <= 1'b0;
       share_shed_enabled_s1 <= 1'b0;
       share_shed_add_due_s1 <= 1'b0;
+      share_shed_confirm_s1 <= 1'b0;
+      share_shed_mark_ready_s1 <= 1'b0;
       share_shed_dwell_s1 <= 1'b0;
       share_shed_settled_s1 <= 1'b0;
       share_shed_sum_s1 <= {SUM_W{1'b0}};
@@ -135,6 +157,8 @@ module kvr_share_shed (
         share_shed_ready_s1 <= share_table_ready_i && (share_live_total_i != {KVR_NPHASE_W{1'b0}});
         share_shed_enabled_s1 <= (shed_drop_i != {THRESHOLD_W{1'b0}}) && (shed_add_i > shed_drop_i);
         share_shed_add_due_s1 <= share_shed_add_due_q;
+        share_shed_confirm_s1 <= share_shed_confirm_q;
+        share_shed_mark_ready_s1 <= lock_mark_ready_i;
         share_shed_settled_s1 <= (share_shed_frames_q != {DWELL_W{1'b0}});
         share_shed_dwell_s1 <= (share_shed_frames_q != {DWELL_W{1'b0}}) &&
             (share_shed_frames_q >= shed_dwell_i);
@@ -167,7 +191,8 @@ module kvr_share_shed (
   // DECISION
   wire [LIMIT_W-1:0] share_shed_sum_wide = {{(LIMIT_W - SUM_W) {1'b0}}, share_shed_sum_s1};
   wire share_shed_short = share_shed_count_s1 < share_shed_live_s1;
-  wire share_shed_want_full = (share_shed_add_due_s1 || !share_shed_enabled_s1) && share_shed_short;
+  wire share_shed_want_full = share_shed_confirm_s1 || (share_shed_short &&
+      ((share_shed_add_due_s1 && !share_shed_mark_ready_s1) || !share_shed_enabled_s1));
   wire share_shed_want_min = share_shed_enabled_s1 && (share_shed_count_s1 < share_shed_min_s1);
   wire share_shed_want_add = share_shed_enabled_s1 && share_shed_dwell_s1 && share_shed_short &&
       (share_shed_sum_wide > share_shed_add_limit_s2);
@@ -210,5 +235,9 @@ module kvr_share_shed (
   // OUTPUTS
   assign share_shed_req_o   = share_shed_req;
   assign share_shed_count_o = share_shed_count_q;
+  // A commit pending at the end of an all-on can be a drop, so the full set
+  // stays due until the count in force is full with no commit pending.
+  assign share_shed_full_o = enum_run_i && enum_leader_i && !vloop_all_on_i && share_shed_add_due_q &&
+      ((share_shed_count < share_live_total_i) || enum_commit_busy_i);
 
 endmodule

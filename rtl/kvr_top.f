@@ -21,6 +21,7 @@ rtl/kvr_enum.v
 rtl/kvr_lock_follow.v
 rtl/kvr_lock_comp.v
 rtl/kvr_lock_fallback.v
+rtl/kvr_lock_mark.v
 rtl/kvr_lock.v
 rtl/kvr_share_shed.v
 rtl/kvr_share.v

@@ -256,6 +256,17 @@ module kvr_top #(
   wire [KVR_DIE_W-1:0] enum_join_index;
   wire [KVR_NPHASE_W-1:0] enum_join_live;
 
+  // FULL SWITCH
+  wire lock_full_switch;
+  wire lock_mark_ready;
+  wire share_shed_full;
+  wire enum_cfg_cancel;
+  wire enum_exchange;
+  wire [KVR_NPHASE_W-1:0] seq_full_phases;
+  wire [P*KVR_PHASE_W-1:0] seq_full_slot;
+  wire [P-1:0] seq_full_slot_valid;
+  wire seq_full_held;
+
   // STATUS SOURCES
   wire enum_commit = enum_cfg_switch && dpwm_frame_start;
   wire link_grant = link_rx_valid && (link_rx_type == KVR_FT_GRANT);
@@ -360,7 +371,7 @@ module kvr_top #(
             off_run_q <= off_run_q + 1'b1;
           end
           if (dpwm_frame_start) begin
-            hold_q <= enum_commit && (dpwm_high[off_phase] || off_short);
+            hold_q <= (enum_commit || lock_full_switch) && (dpwm_high[off_phase] || off_short);
           end
         end
       end
@@ -566,6 +577,10 @@ module kvr_top #(
       .enum_members_o     (enum_members),
       .enum_commit_busy_o (enum_commit_busy),
       .enum_leader_index_o(enum_leader_index),
+      .lock_full_switch_i (lock_full_switch),
+      .seq_full_phases_i  (seq_full_phases),
+      .enum_cfg_cancel_o  (enum_cfg_cancel),
+      .enum_exchange_o    (enum_exchange),
       .enum_table_send_o  (enum_table_send),
       .enum_joining_o     (enum_joining),
       .enum_join_add_o    (enum_join_add),
@@ -602,6 +617,12 @@ module kvr_top #(
       .seq_next_slot_i      (seq_next_slot),
       .seq_next_slot_valid_i(seq_next_slot_valid),
       .seq_next_ready_i     (seq_next_ready),
+      .seq_full_phases_i    (seq_full_phases),
+      .seq_full_slot_i      (seq_full_slot),
+      .seq_full_slot_valid_i(seq_full_slot_valid),
+      .seq_full_held_i      (seq_full_held),
+      .share_full_i         (share_shed_full),
+      .enum_exchange_i      (enum_exchange),
       .dpwm_frame_start_i   (dpwm_frame_start),
       .dpwm_frame_count_i   (dpwm_frame_count),
       .sync_sync_i          (sync_sync),
@@ -615,7 +636,9 @@ module kvr_top #(
       .lock_load_count_o    (lock_load_count),
       .lock_locked_o        (lock_locked),
       .lock_fallback_o      (lock_fallback),
-      .lock_trim_o          (lock_trim)
+      .lock_trim_o          (lock_trim),
+      .lock_mark_ready_o    (lock_mark_ready),
+      .lock_full_switch_o   (lock_full_switch)
   );
 
   // PRESENT PHASES
@@ -674,7 +697,10 @@ module kvr_top #(
       .share_trim_o       (share_trim),
       .share_heartbeat_o  (share_heartbeat),
       .share_shed_req_o   (share_shed_req),
-      .share_shed_count_o (share_shed_count)
+      .share_shed_count_o (share_shed_count),
+      .lock_mark_ready_i  (lock_mark_ready),
+      .lock_full_switch_i (lock_full_switch),
+      .share_shed_full_o  (share_shed_full)
   );
 
   kvr_seq #(
@@ -729,7 +755,13 @@ module kvr_top #(
       .seq_next_phases_o    (seq_next_phases),
       .seq_next_slot_o      (seq_next_slot),
       .seq_next_slot_valid_o(seq_next_slot_valid),
-      .seq_next_ready_o     (seq_next_ready)
+      .seq_next_ready_o     (seq_next_ready),
+      .lock_full_switch_i   (lock_full_switch),
+      .enum_cfg_cancel_i    (enum_cfg_cancel),
+      .seq_full_phases_o    (seq_full_phases),
+      .seq_full_slot_o      (seq_full_slot),
+      .seq_full_slot_valid_o(seq_full_slot_valid),
+      .seq_full_held_o      (seq_full_held)
   );
 
   kvr_prot #(

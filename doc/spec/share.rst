@@ -266,10 +266,12 @@ A load step changes no configuration by itself. While ``vloop_all_on_i`` is
 high no request is made, and every live phase, shed or not, is forced on
 without a slot. When the all-on ends while the die runs, the die marks the
 full set as due. The mark is cleared at a frame start where the count in
-force is full and the table is complete, or when the die stops.
+force is full, no commit is pending (``enum_commit_busy_i`` low) and the
+table is complete, or when the die stops. A commit pending at the end of
+the all-on can be a drop, which is why the mark waits for it.
 
-While the full set is due and ``C < L``, the leader raises
-``share_shed_full_o``, and the lock unit brings the full set in with a
+While the full set is due and ``C < L`` or a commit is pending, the leader
+raises ``share_shed_full_o`` (outside an all-on), and the lock unit brings the full set in with a
 marked SYNC pulse (see the lock specification, full switch). Every die then
 switches to the full set at the next frame start without a commit, and
 ``lock_full_switch_i`` pulses in that frame start cycle. The count in force
@@ -308,7 +310,7 @@ port                        bits   meaning
 ``lock_full_switch_i``      1      frame start of a full switch
 ``share_shed_req_o``        1      one-cycle commit request
 ``share_shed_count_o``      6      requested A, 0 for every live phase
-``share_shed_full_o``       1      the full set is due and ``C < L``
+``share_shed_full_o``       1      the full set is due, for the mark
 ==========================  =====  ========================================
 
 P is ``PHASES_PER_DIE`` and D is ``MAX_DIES``.

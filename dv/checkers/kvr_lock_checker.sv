@@ -11,6 +11,11 @@ module kvr_lock_checker #(
     input logic enum_cfg_switch_i,
     input logic enum_acquire_i,
     input logic [PHASES_PER_DIE-1:0] seq_slot_valid_i,
+    input logic seq_full_held_i,
+    input logic share_full_i,
+    input logic enum_exchange_i,
+    input logic [7:0] lock_mark_width,
+    input logic lock_full_switch_o,
     input logic dpwm_frame_start_i,
     input logic sync_pull_o,
     input logic [17:0] lock_period_o,
@@ -39,7 +44,7 @@ module kvr_lock_checker #(
       pull_width_q <= '0;
     end else begin
       pull_last_q <= sync_pull_o;
-      if (dpwm_frame_start_i) pull_width_q <= sync_width_i;
+      if (dpwm_frame_start_i) pull_width_q <= lock_mark_width;
       if (sync_pull_o) begin
         pull_run_q <= pull_last_q ? pull_run_q + 9'd1 : 9'd1;
       end
@@ -53,6 +58,38 @@ module kvr_lock_checker #(
       drive
   )) |-> (pull_run_q == {1'b0, pull_width_q}))
   else $error("SYNC pulled for %0d cycles, width %0d", pull_run_q, pull_width_q);
+
+  // MARKED PULSE AND FULL SWITCH
+  wire marked = lock_mark_width != sync_width_i;
+  logic mark_sent_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mark_sent_q <= 1'b0;
+    else if (dpwm_frame_start_i) mark_sent_q <= marked && leader;
+  end
+
+  mark_width_doubled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      marked |-> lock_mark_width == {sync_width_i[6:0], 1'b0} && sync_width_i >= 8'd4 &&
+      sync_width_i <= 8'd127)
+  else $error("marked width %0d for a width of %0d", lock_mark_width, sync_width_i);
+
+  mark_only_when_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dpwm_frame_start_i && marked |-> leader && share_full_i && !enum_exchange_i && seq_full_held_i &&
+      !lock_full_switch_o)
+  else $error("mark sent without the full set due, or with a GO outstanding");
+
+  full_switch_at_frame_start :
+  assert property (@(posedge clk) disable iff (!rst_n) lock_full_switch_o |-> dpwm_frame_start_i &&
+      seq_full_held_i)
+  else $error("full switch away from a frame start or without a held full set");
+
+  leader_switch_after_mark :
+  assert property (@(posedge clk) disable iff (!rst_n) lock_full_switch_o && leader |-> mark_sent_q)
+  else $error("full switch on the leader without a mark at the last frame start");
+
+  cover property (@(posedge clk) disable iff (!rst_n) lock_full_switch_o && !leader);
 
   sync_released_by_follower :
   assert property (@(posedge clk) disable iff (!rst_n) !drive |=> !sync_pull_o)
@@ -119,7 +156,8 @@ module kvr_lock_checker #(
   // Outside a switch frame start a phase is enabled only with its slot.
   slot_valid_within_slots :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(dpwm_frame_start_i && enum_cfg_switch_i) |-> (lock_slot_valid_o & ~seq_slot_valid_i) == '0)
+      !(dpwm_frame_start_i && (enum_cfg_switch_i || lock_full_switch_o)) |->
+      (lock_slot_valid_o & ~seq_slot_valid_i) == '0)
   else $error("phase enabled without a slot, %b against %b", lock_slot_valid_o, seq_slot_valid_i);
 
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -169,6 +207,11 @@ bind kvr_lock kvr_lock_checker #(
     .enum_cfg_switch_i  (enum_cfg_switch_i),
     .enum_acquire_i     (enum_acquire_i),
     .seq_slot_valid_i   (seq_slot_valid_i),
+    .seq_full_held_i    (seq_full_held_i),
+    .share_full_i       (share_full_i),
+    .enum_exchange_i    (enum_exchange_i),
+    .lock_mark_width    (lock_mark_width),
+    .lock_full_switch_o (lock_full_switch_o),
     .dpwm_frame_start_i (dpwm_frame_start_i),
     .sync_pull_o        (sync_pull_o),
     .lock_period_o      (lock_period_o),

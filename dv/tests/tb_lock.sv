@@ -26,6 +26,8 @@ module tb_lock;
     PERIOD_WRITES,
     COMMIT,
     ACQUIRE,
+    MARK,
+    MARK_FOLLOW,
     UNKNOWN
   } scenario_e;
 
@@ -48,6 +50,8 @@ module tb_lock;
       "period_writes": scenario = PERIOD_WRITES;
       "commit": scenario = COMMIT;
       "acquire": scenario = ACQUIRE;
+      "mark": scenario = MARK;
+      "mark_follow": scenario = MARK_FOLLOW;
       default: scenario = UNKNOWN;
     endcase
     if (!$value$plusargs("ppm=%d", ppm)) ppm = 200;
@@ -95,6 +99,14 @@ module tb_lock;
   logic next_ready;
   logic acquire;
   bit channels_on;  // the timebase's channels switch on the lock's slots
+  logic [NPHASE_W-1:0] full_phases;
+  logic [PHASES_PER_DIE*SLOT_W-1:0] full_slots;
+  logic [PHASES_PER_DIE-1:0] full_valid;
+  logic full_held;
+  logic share_full;
+  logic exchange;
+  wire mark_ready;
+  wire full_switch;
 
   wire frame_start;
   wire [9:0] frame_count;
@@ -144,6 +156,12 @@ module tb_lock;
       .seq_next_slot_i      (next_slots),
       .seq_next_slot_valid_i(next_valid),
       .seq_next_ready_i     (next_ready),
+      .seq_full_phases_i    (full_phases),
+      .seq_full_slot_i      (full_slots),
+      .seq_full_slot_valid_i(full_valid),
+      .seq_full_held_i      (full_held),
+      .share_full_i         (share_full),
+      .enum_exchange_i      (exchange),
       .dpwm_frame_start_i   (frame_start),
       .dpwm_frame_count_i   (frame_count),
       .sync_sync_i          (sync_sync),
@@ -157,7 +175,9 @@ module tb_lock;
       .lock_load_count_o    (lock_load_count),
       .lock_locked_o        (lock_locked),
       .lock_fallback_o      (lock_fallback),
-      .lock_trim_o          (lock_trim)
+      .lock_trim_o          (lock_trim),
+      .lock_mark_ready_o    (mark_ready),
+      .lock_full_switch_o   (full_switch)
   );
 
   // The real timebase reads the period and the adjustments as it will on the die.
@@ -237,6 +257,8 @@ module tb_lock;
   int lead_left;
   logic lead_pull;
   longint lead_starts[$];
+  int lead_mark_width;  // width of the next pulse when not 0
+  longint lead_mark_at;  // time of the frame start of the last marked pulse
 
   always @(posedge lead_clk) begin
     if (!lead_run) begin
@@ -252,8 +274,10 @@ module tb_lock;
         lead_fraction <= sum & 255;
         lead_starts.push_back($time - 2 * lead_half);
         if (lead_starts.size() > 4) void'(lead_starts.pop_front());
-        lead_left <= sync_width;
+        lead_left <= (lead_mark_width != 0) ? lead_mark_width : int'(sync_width);
         lead_pull <= lead_on && (sync_width != 0);
+        if (lead_mark_width != 0) lead_mark_at = $time - 2 * lead_half;
+        lead_mark_width = 0;
       end else if (lead_left != 0) begin
         lead_left <= lead_left - 1;
         lead_pull <= lead_pull && (lead_left != 1);
@@ -349,6 +373,12 @@ module tb_lock;
           .seq_next_slot_i      (slots),
           .seq_next_slot_valid_i(slot_valid),
           .seq_next_ready_i     (1'b0),
+          .seq_full_phases_i    ('0),
+          .seq_full_slot_i      ('0),
+          .seq_full_slot_valid_i('0),
+          .seq_full_held_i      (1'b0),
+          .share_full_i         (1'b0),
+          .enum_exchange_i      (1'b0),
           .dpwm_frame_start_i   (die_frame_start),
           .dpwm_frame_count_i   (die_frame_count),
           .sync_sync_i          (die_sync_sync),
@@ -362,7 +392,9 @@ module tb_lock;
           .lock_load_count_o    (die_load_count),
           .lock_locked_o        (die_locked),
           .lock_fallback_o      (die_fallback),
-          .lock_trim_o          (die_trim)
+          .lock_trim_o          (die_trim),
+          .lock_mark_ready_o    (),
+          .lock_full_switch_o   ()
       );
 
       kvr_dpwm #(
@@ -475,8 +507,66 @@ module tb_lock;
     end else if (frame_start) begin
       pulse_valid <= 1'b1;
       pulse_edge  <= edge_count;
-      pulse_width <= sync_width;
+      pulse_width <= mark_expected() ? 2 * int'(sync_width) : int'(sync_width);
     end
+  end
+
+  // MARK MODEL
+  // The full-set inputs and the period change only just after a frame
+  // start, so the full-set offsets are always ready at the next one.
+  bit mark_last;  // a mark went out at the last frame start
+  int marks_seen;
+  int full_switches;
+
+  function automatic bit mark_expected();
+    return scenario == MARK && leader && sync_en && share_full && full_held && !exchange &&
+        sync_width >= 8'd4 && sync_width <= 8'd127 && !(mark_last && full_held);
+  endfunction
+
+  function automatic logic [PHASES_PER_DIE-1:0] used_bits(
+      input int n, input logic [PHASES_PER_DIE*SLOT_W-1:0] s, input logic [PHASES_PER_DIE-1:0] v);
+    logic [PHASES_PER_DIE-1:0] used;
+    for (int phase = 0; phase < PHASES_PER_DIE; phase++)
+    used[phase] = v[phase] && (int'(s[phase*SLOT_W+:SLOT_W]) < n);
+    return used;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_last <= 1'b0;
+    end else if (scenario == MARK && frame_start) begin
+      bit switch_expected;
+      switch_expected = mark_last && full_held && leader && sync_en;
+      checks++;
+      if (full_switch !== switch_expected)
+        fail($sformatf("full switch %b at a frame start, expected %b", full_switch, switch_expected));
+      if (mark_expected()) marks_seen++;
+      if (full_switch) full_switches++;
+      mark_last <= mark_expected();
+    end
+  end
+
+  longint full_changed;
+  logic [TIME_W+NPHASE_W+PHASES_PER_DIE*(SLOT_W+1):0] full_inputs_seen;
+
+  always @(posedge clk) begin
+    if (full_inputs_seen !== {period, full_phases, full_slots, full_valid, full_held}) begin
+      full_inputs_seen = {period, full_phases, full_slots, full_valid, full_held};
+      full_changed = edge_count;
+    end
+  end
+
+  // The full-set offsets are computed again after every change, so ready is
+  // checked only once they have settled.
+  always @(posedge clk) begin
+    if (rst_n && scenario == MARK && !frame_start && leader && sync_en &&
+        edge_count > full_changed + 2 * SETTLE) begin
+      checks++;
+      if (mark_ready !== (full_held && sync_width >= 8'd4 && sync_width <= 8'd127))
+        fail($sformatf("mark ready %b with held %b and width %0d", mark_ready, full_held, sync_width));
+    end
+    if (rst_n && scenario == MARK && !frame_start && full_switch !== 1'b0)
+      fail("full switch away from a frame start");
   end
 
   // LEADER CYCLE CHECKS
@@ -497,7 +587,7 @@ module tb_lock;
     if (!rst_n) begin
       if (reset_seen && (lock_offset !== '0 || sync_pull !== 1'b0))
         fail("outputs not cleared in reset");
-    end else if (scenario == LEADER) begin
+    end else if (scenario inside {LEADER, MARK}) begin
       bit pull_expected;
       pull_expected = pulse_valid && (edge_count - 1 - pulse_edge) < pulse_width;
       checks++;
@@ -1080,6 +1170,229 @@ module tb_lock;
     if (fire_twice != 0) fail($sformatf("%0d second turn-ons in one frame", fire_twice));
   endtask
 
+  // MARK ON THE LEADER
+  // The stand-in enumeration and sequencer move N and the slots to the full
+  // set at a full switch, as the die does.
+  task automatic full_inputs(input int n, input int first, input logic [PHASES_PER_DIE-1:0] v);
+    wait_frames(1);
+    @(negedge clk);
+    full_phases = NPHASE_W'(n);
+    full_slots  = spread_slots(n, first);
+    full_valid  = v;
+    full_held   = 1'b1;
+  endtask
+
+  task automatic mark_round(input string what, input int due_frames, input bit switch_wanted);
+    logic [PHASES_PER_DIE*TIME_W-1:0] full_set;
+    logic [PHASES_PER_DIE-1:0] full_used;
+    int switches_before;
+    int turn_on[PHASES_PER_DIE];
+    bit switched;
+    full_set = expected_set(period, full_phases, full_slots, full_valid);
+    full_used = used_bits(full_phases, full_slots, full_valid);
+    switches_before = full_switches;
+    wait_frames(1);
+    @(negedge clk);
+    share_full = 1'b1;
+    switched = 1'b0;
+    for (int frame = 0; frame < due_frames + 1 && !switched; frame++) begin
+      @(posedge clk);
+      while (!frame_start) @(posedge clk);
+      if (full_switch) begin
+        switched = 1'b1;
+        checks++;
+        if (lock_offset !== full_set || lock_slot_valid !== full_used)
+          fail($sformatf(
+               "%s: offsets %h valid %b at the full switch, expected %h %b",
+               what,
+               lock_offset,
+               lock_slot_valid,
+               full_set,
+               full_used
+               ));
+        @(negedge clk);
+        share_full = 1'b0;
+        note_config(int'(full_phases), full_slots, full_valid);
+        phases = full_phases;
+        slots = full_slots;
+        slot_valid = full_valid;
+        frame_turn_ons(turn_on);
+        check_turn_ons({what, ", full switch frame"}, turn_on, int'(full_phases), full_slots,
+                       full_valid, 1'b0);
+      end
+    end
+    @(negedge clk);
+    share_full = 1'b0;
+    checks++;
+    if (switched != switch_wanted)
+      fail($sformatf("%s: full switch %b, expected %b", what, switched, switch_wanted));
+    $display("mark: %s, %0d full switches so far", what, full_switches);
+  endtask
+
+  task automatic mark_leader();
+    configure(PERIOD_DEFAULT, 6, spread_slots(6, 0), 4'b0011);
+    @(negedge clk);
+    sync_en = 1'b1;
+    channels_on = 1'b1;
+    check_applied();
+    own_period_check = 1'b1;
+    full_inputs(16, 1, '1);
+    mark_round("plain", 2, 1'b1);
+
+    // back to a shed set, then a GO outstanding for three frames
+    configure(PERIOD_DEFAULT, 8, spread_slots(8, 2), 4'b0101);
+    check_applied();
+    @(negedge clk);
+    exchange = 1'b1;
+    fork
+      mark_round("GO outstanding", 5, 1'b1);
+      begin
+        wait_frames(3);
+        @(negedge clk);
+        exchange = 1'b0;
+      end
+    join
+
+    // widths outside 4 to 127 and no full set held
+    configure(PERIOD_DEFAULT, 8, spread_slots(8, 1), 4'b0110);
+    check_applied();
+    sync_width = 8'd3;
+    mark_round("width 3", 3, 1'b0);
+    sync_width = 8'd128;
+    mark_round("width 128", 3, 1'b0);
+    sync_width = 8'd4;
+    mark_round("width 4", 2, 1'b1);
+    configure(PERIOD_DEFAULT, 8, spread_slots(8, 1), 4'b0110);
+    check_applied();
+    sync_width = 8'd127;
+    mark_round("width 127", 2, 1'b1);
+    sync_width = 8'd16;
+    configure(PERIOD_DEFAULT, 8, spread_slots(8, 3), 4'b1001);
+    check_applied();
+    @(negedge clk);
+    full_held = 1'b0;
+    mark_round("no full set", 3, 1'b0);
+
+    // a new period and a new full set, taken after a frame start
+    full_inputs(32, 3, 4'b1110);
+    wait_frames(1);
+    @(negedge clk);
+    period = PERIOD_MAX;
+    configure(PERIOD_MAX, 8, spread_slots(8, 3), 4'b1001);
+    check_applied();
+    mark_round("new period", 2, 1'b1);
+    configure(PERIOD_MIN, 4, spread_slots(4, 0), 4'b0001);
+    check_applied();
+    full_inputs(31, 2, '1);
+    mark_round("short period", 2, 1'b1);
+
+    // a commit switch at the frame start of a full switch wins
+    configure(PERIOD_DEFAULT, 8, spread_slots(8, 0), 4'b0011);
+    check_applied();
+    full_inputs(16, 0, '1);
+    begin
+      logic [PHASES_PER_DIE*TIME_W-1:0] commit_set;
+      next_phases = 6'd12;
+      next_slots  = spread_slots(12, 1);
+      next_valid  = '1;
+      next_ready  = 1'b1;
+      commit_set  = expected_set(period, 12, next_slots, next_valid);
+      wait_frames(2);
+      @(negedge clk);
+      share_full = 1'b1;
+      wait_frames(1);
+      @(negedge clk);
+      share_full   = 1'b0;
+      switch_armed = 1'b1;
+      @(posedge clk);
+      while (!frame_start) @(posedge clk);
+      checks++;
+      if (!full_switch || lock_offset !== commit_set ||
+          lock_slot_valid !== used_bits(12, next_slots, next_valid))
+        fail($sformatf("commit at a full switch: switch %b offsets %h, expected the commit set %h",
+                       full_switch, lock_offset, commit_set));
+      @(negedge clk);
+      switch_armed = 1'b0;
+      next_ready = 1'b0;
+      note_config(12, next_slots, next_valid);
+      phases = 6'd12;
+      slots = next_slots;
+      slot_valid = next_valid;
+    end
+    wait_frames(3);
+    checks++;
+    if (marks_seen < 7) fail($sformatf("only %0d marked pulses", marks_seen));
+    if (fire_twice != 0) fail($sformatf("%0d second turn-ons in one frame", fire_twice));
+  endtask
+
+  int follow_round;
+  int full_switches_follow;
+  int follow_switch_count[6];
+  longint follow_switch_time[6];
+  logic [PHASES_PER_DIE*TIME_W-1:0] follow_switch_offset[6];
+
+  always @(posedge clk) begin
+    if (rst_n && scenario == MARK_FOLLOW && full_switch && follow_round < 6) begin
+      follow_switch_count[follow_round]++;
+      follow_switch_time[follow_round] = $time - 2 * HALF;
+      follow_switch_offset[follow_round] = lock_offset;
+      full_switches_follow++;
+    end
+  end
+
+  // MARK ON A FOLLOWER
+  // Pulses of the stand-in leader at several widths. With the reset width of
+  // 16 the threshold is 24 cycles, and the low time seen is the width within
+  // one cycle.
+  task automatic mark_follower();
+    int widths[6] = '{32, 22, 27, 16, 25, 32};
+    bit wanted[6] = '{1'b1, 1'b0, 1'b1, 1'b0, 1'b1, 1'b1};
+    start_follower(int'($urandom_range(0, 24)) - 12);
+    wait_lead_periods(200);
+    @(negedge clk);
+    full_phases = 6'd16;
+    full_slots  = spread_slots(16, 1);
+    full_valid  = '1;
+    full_held   = 1'b1;
+    wait_lead_periods(2);
+    foreach (widths[round]) begin
+      real error;
+      logic [PHASES_PER_DIE*TIME_W-1:0] full_set;
+      full_set = expected_set(period, 16, full_slots, full_valid);
+      if (round == 5) begin
+        @(negedge clk);
+        full_held = 1'b0;
+      end
+      @(posedge lead_clk iff lead_count == 10);
+      lead_mark_width = widths[round];
+      repeat (3) begin
+        @(posedge lead_clk);
+        while (lead_count != 0) @(posedge lead_clk);
+      end
+      wait_frames(1);
+      error = 0.0;
+      checks++;
+      if (follow_switch_count[round] != ((wanted[round] && full_held) ? 1 : 0))
+        fail($sformatf("width %0d: %0d full switches", widths[round], follow_switch_count[round]));
+      if (follow_switch_count[round] == 1) begin
+        error = real'(follow_switch_time[round] - lead_mark_at - 2 * lead_half * longint'(
+                      period[TIME_W-1:8])) / real'(2 * lead_half);
+        if (error < 0) error = -error;
+        if (error > TARGET_COUNTS + 1.0)
+          fail($sformatf("width %0d: full switch %.2f counts from the next leader frame start",
+                         widths[round], error));
+        if (follow_switch_offset[round] !== full_set)
+          fail($sformatf("width %0d: offsets %h at the full switch, expected %h", widths[round],
+                         follow_switch_offset[round], full_set));
+      end
+      $display("mark_follow: width %0d, %0d full switches, %.2f counts from the leader", widths[round],
+               follow_switch_count[round], error);
+      follow_round = round + 1;
+    end
+    checks++;
+    if (!lock_locked || lock_fallback) fail("follower not locked after the marks");
+  endtask
+
   // ACQUISITION
   // The die runs its own frames at a random phase against the leader until
   // the acquire input rises. The first SYNC fall then moves its count, and
@@ -1191,6 +1504,14 @@ module tb_lock;
     next_ready = 1'b0;
     acquire = 1'b0;
     channels_on = 1'b0;
+    full_phases = '0;
+    full_slots = '0;
+    full_valid = '0;
+    full_held = 1'b0;
+    share_full = 1'b0;
+    exchange = 1'b0;
+    lead_mark_width = 0;
+    follow_round = 0;
     fire_frames = 0;
     fire_twice = 0;
     loads_seen = 0;
@@ -1207,7 +1528,7 @@ module tb_lock;
       slot_valid = '0;
     end
     repeat (5) @(negedge clk);
-    if (scenario inside {LEADER, PERIOD_WRITES, COMMIT}) rst_n = 1'b1;
+    if (scenario inside {LEADER, PERIOD_WRITES, COMMIT, MARK}) rst_n = 1'b1;
     repeat (3) @(negedge clk);
     if (scenario == LEADER && lock_offset !== '0) fail("offsets not zero before the first set");
 
@@ -1220,6 +1541,8 @@ module tb_lock;
       PERIOD_WRITES: period_writes();
       COMMIT: commits();
       ACQUIRE: acquisition();
+      MARK: mark_leader();
+      MARK_FOLLOW: mark_follower();
       default:
       if (scenario_name == "") fail("no +scenario=NAME plusarg");
       else fail($sformatf("no scenario named %s", scenario_name));

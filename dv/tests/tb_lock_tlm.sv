@@ -175,6 +175,12 @@ module tb_lock_tlm #(
       .seq_next_slot_i({5 * P{1'b0}}),
       .seq_next_slot_valid_i({P{1'b0}}),
       .seq_next_ready_i(1'b0),
+      .seq_full_phases_i('0),
+      .seq_full_slot_i('0),
+      .seq_full_slot_valid_i('0),
+      .seq_full_held_i(1'b0),
+      .share_full_i(1'b0),
+      .enum_exchange_i(1'b0),
       .dpwm_frame_start_i(frame_start),
       .dpwm_frame_count_i(10'(frame_count)),
       .sync_sync_i(sync_sync),
@@ -188,7 +194,9 @@ module tb_lock_tlm #(
       .lock_load_count_o(),
       .lock_locked_o(lock_locked),
       .lock_fallback_o(lock_fallback),
-      .lock_trim_o(lock_trim)
+      .lock_trim_o(lock_trim),
+      .lock_mark_ready_o(),
+      .lock_full_switch_o()
   );
 
   // RESULTS

@@ -94,7 +94,10 @@ module tb_share;
       .share_trim_o       (trim),
       .share_heartbeat_o  (heartbeat),
       .share_shed_req_o   (shed_req),
-      .share_shed_count_o (shed_count)
+      .share_shed_count_o (shed_count),
+      .lock_mark_ready_i  (1'b0),
+      .lock_full_switch_i (1'b0),
+      .share_shed_full_o  ()
   );
 
   always begin

@@ -37,6 +37,9 @@ module tb_share_shed;
   wire heartbeat;
   wire shed_req;
   wire [5:0] shed_count;
+  logic mark_ready;
+  logic full_switch;
+  wire share_full;
 
   kvr_share #(
       .PHASES_PER_DIE(P),
@@ -79,7 +82,10 @@ module tb_share_shed;
       .share_trim_o       (trim),
       .share_heartbeat_o  (heartbeat),
       .share_shed_req_o   (shed_req),
-      .share_shed_count_o (shed_count)
+      .share_shed_count_o (shed_count),
+      .lock_mark_ready_i  (mark_ready),
+      .lock_full_switch_i (full_switch),
+      .share_shed_full_o  (share_full)
   );
 
   always begin
@@ -105,17 +111,43 @@ module tb_share_shed;
   int frame_max;
   longint frames_seen;
 
+  // LOCK STAND-IN
+  // It marks SYNC at a frame start while the unit reports the full set due
+  // and mark_ready is high, and makes the next frame start a full switch.
+  // Enumeration's stand-in then takes A to 0 and cancels a pending commit.
+  bit mark_sent;
+  bit switch_last;
+  bit commit_pending;  // the commit stand-in below holds a request
+  bit commit_cancel;  // a full switch dropped the pending commit
+  int full_switches;
+  int cancels;
+
   always @(negedge clk) begin
     frame_start = 1'b0;
+    full_switch = 1'b0;
+    if (switch_last && run) active_count = '0;
+    switch_last = 1'b0;
     if (rst_n) begin
       frame_age++;
       if (frame_left == 0) begin
         frame_start = 1'b1;
         frame_age   = 0;
         frame_left  = $urandom_range(frame_min, frame_max) - 1;
+        full_switch = mark_sent && run;
+        mark_sent   = share_full && mark_ready && !full_switch;
+        if (full_switch) begin
+          full_switches++;
+          switch_last = 1'b1;
+          if (commit_pending && busy) begin
+            commit_cancel = 1'b1;
+            cancels++;
+          end
+        end
       end else begin
         frame_left--;
       end
+    end else begin
+      mark_sent = 1'b0;
     end
   end
 
@@ -198,7 +230,6 @@ module tb_share_shed;
   bit commit_auto;
   bit commit_ignore;
   int commit_pending_count;
-  bit commit_pending;
   int commits;
   int ignored;
 
@@ -220,11 +251,13 @@ module tb_share_shed;
       if (commit_pending) begin
         repeat ($urandom_range(0, 3)) @(negedge clk);
         busy = 1'b1;
+        commit_cancel = 1'b0;
         wait_frames($urandom_range(1, 4));
-        active_count = 6'(commit_pending_count);
-        repeat ($urandom_range(1, 20)) @(negedge clk);
+        if (!commit_cancel) active_count = 6'(commit_pending_count);
+        if (!commit_cancel) repeat ($urandom_range(1, 20)) @(negedge clk);
         busy = 1'b0;
-        commits++;
+        if (!commit_cancel) commits++;
+        commit_cancel  = 1'b0;
         commit_pending = 1'b0;
       end
     end
@@ -236,6 +269,7 @@ module tb_share_shed;
   bit m_reported[8];
   int m_frames;
   bit m_add_due;
+  bit m_confirm;
   bit m_all_on_last;
   bit m_pending;
   longint m_pending_cycle;
@@ -255,6 +289,8 @@ module tb_share_shed;
   int n_full;
   int n_min;
   int n_full_after_all_on;
+  int n_confirm;
+  int n_full_due;
   int n_at_min;
   int n_band_hold;
 
@@ -266,6 +302,7 @@ module tb_share_shed;
     end
     m_frames = 0;
     m_add_due = 1'b0;
+    m_confirm = 1'b0;
     m_all_on_last = 1'b0;
     m_pending = 1'b0;
   endtask
@@ -313,6 +350,7 @@ module tb_share_shed;
       if (expect_req) begin
         if (m_target == 0) n_full++;
         if (m_target == 0 && m_add_due) n_full_after_all_on++;
+        if (m_target == 0 && m_confirm) n_confirm++;
       end
 
       // members and table
@@ -326,6 +364,17 @@ module tb_share_shed;
       model_totals();
       full  = (active_count == 0) || (active_count >= m_live_total);
       count = full ? m_live_total : int'(active_count);
+
+      // The full set is due for the mark. Checked at frame starts, where the
+      // table has been quiet for some cycles.
+      if (frame_start) begin
+        bit full_due;
+        full_due = run && leader && !all_on && m_add_due && (count < m_live_total || busy);
+        checks++;
+        if (share_full !== full_due)
+          fail($sformatf("full set due %b, expected %b", share_full, full_due));
+        if (full_due) n_full_due++;
+      end
 
       // frame snapshot and decision
       if (frame_start) begin
@@ -345,7 +394,7 @@ module tb_share_shed;
         dwell_ok = settled && (m_frames >= shed_dwell);
         min_count = (m_live_dies >= 2) ? 2 : 1;
         short = count < m_live_total;
-        want_full = (m_add_due || !enabled) && short;
+        want_full = m_confirm || (short && ((m_add_due && !mark_ready) || !enabled));
         want_min = enabled && (count < min_count);
         want_add = enabled && dwell_ok && short && (m_stack_sum > int'(shed_add) * count);
         want_drop = enabled && dwell_ok && (count > min_count) &&
@@ -373,12 +422,14 @@ module tb_share_shed;
       end
 
       // dwell counter and add after all-on
-      if (!run || busy || expect_req) m_frames = 0;
+      if (!run || busy || expect_req || full_switch) m_frames = 0;
       else if (frame_start && m_frames != 65535) m_frames++;
       if (!run) m_add_due = 1'b0;
       else if (m_all_on_last && !all_on) m_add_due = 1'b1;
-      else if (frame_start && m_table_ready && full) m_add_due = 1'b0;
+      else if (frame_start && m_table_ready && full && !busy) m_add_due = 1'b0;
       m_all_on_last = all_on;
+      if (!run || expect_req) m_confirm = 1'b0;
+      else if (full_switch) m_confirm = 1'b1;
 
       // SHARE frames of members
       if (rx_valid && rx_type == FT_SHARE && rx_id[7:5] < MAX_DIES && members[rx_id[7:5]]) begin
@@ -441,6 +492,7 @@ module tb_share_shed;
     members = '0;
     commit_auto = 1'b1;
     commit_ignore = 1'b0;
+    mark_ready = 1'b0;
     rx_valid = 1'b0;
     shed_drop = '0;
     shed_add = '0;
@@ -571,6 +623,66 @@ module tb_share_shed;
     if (ignored < 2) fail($sformatf("%0d ignored requests, expected a repeat", ignored));
   endtask
 
+  // All-on with the lock able to mark: the full set comes by a full switch,
+  // which also cancels a pending drop, and the leader confirms it by commit.
+  task automatic scenario_mark();
+    int drop;
+    int band;
+    int switches;
+    build_stack($urandom_range(2, MAX_DIES), 1'b0);
+    start_run();
+    drop = $urandom_range(100, 300);
+    band = $urandom_range(40, 150);
+    settings(drop, band, $urandom_range(3, 10));
+    @(negedge clk);
+    mark_ready = 1'b1;
+    for (int round = 0; round < 8; round++) begin
+      set_current(drop);
+      while (count_in_force() > ((dies >= 2) ? 2 : 1)) settle(1);
+      switches = full_switches;
+
+      // on odd rounds a drop is pending when the all-on ends
+      if (round % 2 == 1) begin
+        settings(drop, band, 0);
+        set_current((drop + band) * live_total() + 10);
+        settle(2);
+        while (count_in_force() < live_total()) settle(1);
+        settings(drop, band, $urandom_range(3, 10));
+        set_current(0);
+        while (!busy) @(negedge clk);
+      end else begin
+        set_current((drop + band) * live_total() + 10);
+      end
+      @(negedge clk);
+      all_on = 1'b1;
+      wait_frames($urandom_range(1, 6));
+      repeat ($urandom_range(0, 30)) @(negedge clk);
+      all_on = 1'b0;
+      wait_frames(3);
+      if (!mark_ready) settle(3);
+      checks++;
+      if (full_switches != switches + int'(mark_ready) || count_in_force() != live_total())
+        fail($sformatf("round %0d: %0d full switches, count %0d of %0d after the all-on", round,
+                       full_switches - switches, count_in_force(), live_total()));
+
+      // the confirming commit, then shedding again after the dwell
+      set_current(0);
+      settle(4);
+      if (round == 3) begin
+        @(negedge clk);
+        mark_ready = 1'b0;
+      end
+      if (round == 4) begin
+        @(negedge clk);
+        mark_ready = 1'b1;
+      end
+    end
+    settle(4);
+    if (n_confirm < 6 || cancels == 0 || n_full_due == 0 || n_full_after_all_on == 0)
+      fail($sformatf("%0d confirming commits, %0d cancelled drops, %0d frames with the full set due",
+                     n_confirm, cancels, n_full_due));
+  endtask
+
   // Members leave and join, non-members' frames are dropped, thresholds at 0.
   task automatic scenario_members();
     int drop;
@@ -670,6 +782,10 @@ module tb_share_shed;
         5: set_members(members ^ (MAX_DIES'(1) << $urandom_range(0, MAX_DIES - 1)));
         6, 7: send_share($urandom_range(0, MAX_DIES - 1));
         8: send_other($urandom_range(0, 7));
+        10: begin
+          @(negedge clk);
+          mark_ready = $urandom_range(0, 1);
+        end
         9: begin
           @(negedge clk);
           run = 1'b0;
@@ -717,6 +833,7 @@ module tb_share_shed;
         if (n_full_after_all_on == 0) fail("no full-set request after an all-on");
       end
       "members": scenario_members();
+      "mark": scenario_mark();
       "single":  scenario_single();
       "random": begin
         scenario_random();
@@ -728,6 +845,8 @@ module tb_share_shed;
     repeat (10) @(negedge clk);
     $display("%0d checks, %0d frames, %0d commits; %0d add, %0d drop, %0d full, %0d minimum",
              checks, frames_seen, commits, n_add, n_drop, n_full, n_min);
+    $display("%0d full switches, %0d cancelled commits, %0d confirming commits", full_switches,
+             cancels, n_confirm);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
