@@ -622,6 +622,272 @@
     reslot_finish();
   endtask
 
+  // FULL SET AFTER A LOAD STEP
+  // Thresholds above any S shed one phase a commit down to +full_count, and
+  // are then set so that no rule applies (DROP 1, ADD 4095). The load then
+  // rises to +full_amps a phase at +full_slew A/ns. Every live phase must
+  // have its high side on within STEP_LIMIT cycles of the first detection,
+  // and from the frame start +full_delay frames after the first one that
+  // follows the ALERT release, every live phase turns on once a frame at
+  // its slot of the full set. Shedding is then enabled again and must drop
+  // a phase.
+  int reslot_full_count = 2;
+  real reslot_full_amps = 10.0;  // a phase, after the step
+  real reslot_full_slew = 0.5;  // A/ns
+  int reslot_full_delay = 0;  // frames from the first frame start after all-on
+  int reslot_full_frames = 64;  // frames checked against the full-set slots
+  int reslot_full_settle = 300;  // frames of slot checks before shedding
+  int reslot_full_slot[PHASES];
+  bit reslot_full_record = 1'b0;
+  turn_on_t reslot_full_ons[$];
+  logic [2*PHASES-1:0] reslot_full_pins_last = '0;
+
+  always @(die_pwm) begin
+    if (reslot_full_record)
+      for (int g = 0; g < PHASES; g++)
+      if (die_pwm[2*g+:2] === KVR_PWM_HIGH && reslot_full_pins_last[2*g+:2] !== KVR_PWM_HIGH) begin
+        turn_on_t item;
+        item.die = g / P;
+        item.phase = g % P;
+        item.at = $realtime;
+        reslot_full_ons.push_back(item);
+      end
+    reslot_full_pins_last = die_pwm;
+  end
+
+  // Slots of every live phase from the ordering model, with the charge
+  // times of the start-up walk.
+  task automatic reslot_full_model(output int live);
+    int times[TLM_PHASES];
+    int slots[TLM_PHASES];
+    int g;
+    string detail;
+    for (g = 0; g < TLM_PHASES; g++) times[g] = TLM_CHARGE_ABSENT;
+    live = 0;
+    for (int d = 0; d < DIES; d++)
+      for (int p = 0; p < P; p++) begin
+        g = expected.global_phase[d][p];
+        if (g >= 0 && die_state[d] == KVR_ST_RUN && shed_is_live(d, p)) begin
+          times[g] = table_times[g];
+          live++;
+        end
+      end
+    search_slots(expected.phases_enum, times, DUTY_NOMINAL, 1'b0, slots);
+    detail = "";
+    for (int d = 0; d < DIES; d++)
+      for (int p = 0; p < P; p++) begin
+        g = expected.global_phase[d][p];
+        reslot_full_slot[d*P+p] = (g >= 0) ? slots[g] : -1;
+        detail = {detail, $sformatf(" %0d.%0d:%0d", d, p, reslot_full_slot[d*P+p])};
+      end
+    $display("reslot: full set of %0d phases, model slots die.phase:slot%s", live, detail);
+  endtask
+
+  // One leader frame, from half a slot before its start to half a slot
+  // before the next, against the full-set slots.
+  int reslot_full_missing = 0;
+  int reslot_full_extra = 0;
+  int reslot_full_wrong = 0;
+  int reslot_full_checked = 0;
+  real reslot_full_worst = 0.0;
+
+  task automatic reslot_full_frame(input real rise, input real next_rise, input int live,
+                                   input longint frame);
+    real tick, slot_len, error;
+    int seen[PHASES], bin, g;
+    tick = clock_ns[leader_die];
+    slot_len = PERIOD_COUNTS / live * tick;
+    foreach (seen[i]) seen[i] = 0;
+    foreach (reslot_full_ons[i]) begin
+      if (reslot_full_ons[i].at < rise - slot_len / 2.0 || reslot_full_ons[i].at >= next_rise - slot_len / 2.0)
+        continue;
+      g = reslot_full_ons[i].die * P + reslot_full_ons[i].phase;
+      seen[g]++;
+      reslot_full_checked++;
+      bin = $rtoi((reslot_full_ons[i].at - rise) / slot_len + 0.5 + 1000.0) - 1000;
+      error = (reslot_full_ons[i].at - rise) / tick - slot_time(reslot_full_slot[g], PERIOD_FIXED, live);
+      if ((error < 0 ? -error : error) > reslot_full_worst) reslot_full_worst = (error < 0 ? -error : error);
+      if (bin != reslot_full_slot[g] || error > slot_limit || error < -slot_limit) begin
+        reslot_full_wrong++;
+        if (reslot_full_wrong <= REPORT_LIMIT)
+          $display(
+              "reslot monitor: die %0d phase %0d of slot %0d turned on %0.2f counts off, in slot %0d of leader frame %0d",
+              g / P, g % P, reslot_full_slot[g], error, bin, frame);
+      end
+    end
+    for (g = 0; g < PHASES; g++)
+      if (reslot_full_slot[g] >= 0 && seen[g] != 1) begin
+        if (seen[g] == 0) reslot_full_missing++;
+        else reslot_full_extra++;
+        if (reslot_full_missing + reslot_full_extra <= REPORT_LIMIT)
+          $display("reslot monitor: die %0d phase %0d of slot %0d turned on %0d times in leader frame %0d",
+                   g / P, g % P, reslot_full_slot[g], seen[g], frame);
+      end
+  endtask
+
+  task automatic run_reslot_full_step();
+    int live, late, first_die, hold_epoch;
+    bit found;
+    longint limit, first_frame;
+    real first_ns, tick, worst, alert_end, rises[$];
+    logic [31:0] fault;
+    void'($value$plusargs("full_count=%d", reslot_full_count));
+    void'($value$plusargs("full_amps=%f", reslot_full_amps));
+    void'($value$plusargs("full_slew=%f", reslot_full_slew));
+    void'($value$plusargs("full_delay=%d", reslot_full_delay));
+    void'($value$plusargs("full_frames=%d", reslot_full_frames));
+    void'($value$plusargs("full_settle=%d", reslot_full_settle));
+    reslot_watch = 1'b1;
+    near_check   = 1'b1;
+    shed_start(1'b0);
+
+    // slots at the light load with every slot filled
+    if (reslot_full_settle > 0) begin
+      observe(reslot_full_settle, 1'b1);
+      pins_on(1'b0);
+    end
+
+    // shed down to the count, then hold it
+    shed_program(1'b1);
+    found = 1'b0;
+    limit = g_die[0].cycle + longint'(PHASES + 2) * (shed_dwell + KVR_COMMIT_LEAD + 4 * SHED_INTERVAL_FRAMES) *
+        FRAME_CYCLES;
+    while (!found && g_die[0].cycle < limit) begin
+      wait_cycles(FRAME_CYCLES);
+      foreach (shed_frames[i])
+      if (shed_frames[i].frame.ftype == KVR_FT_ACTIVE && shed_frames[i].frame.payload[23:18] != 0 &&
+          shed_frames[i].frame.payload[23:18] <= reslot_full_count)
+        found = 1'b1;
+    end
+    shed_drop = 1;
+    shed_add  = 4095;
+    shed_program(1'b1);
+    check(found, "full_shed_commit", $sformatf("an ACTIVE frame with count %0d", reslot_full_count));
+    shed_wait_count(reslot_full_count, 1'b1, "full_shed_down");
+    if (!found || shed_active_eff > reslot_full_count) begin
+      shed_finish();
+      reslot_finish();
+      return;
+    end
+    hold_epoch = shed_epoch[leader_die];
+    shed_wait_frames(8);
+    reslot_full_model(live);
+    check(live == shed_live_total, "full_model_live", $sformatf(
+          "%0d live phases in the model, %0d in the stack", live, shed_live_total));
+
+    // load step
+    for (int d = 0; d < DIES; d++) detect_ns[d] = -1.0;
+    for (int g = 0; g < PHASES; g++) first_high_ns[g] = -1.0;
+    step_first_ns = -1.0;
+    step_armed = 1'b1;
+    shed_worst_error = -256;
+    shed_uv_watch = 1'b1;
+    reslot_full_ons.delete();
+    reslot_full_record = 1'b1;
+    $display("tb_stack: load step to %0.1f A a phase at %0.2f A/ns, count %0d, leader frame %0d",
+             reslot_full_amps, reslot_full_slew, shed_active_eff, leader_frames);
+    u_plant.set_load_current(reslot_full_amps * PHASES - shed_load_amps, reslot_full_slew);
+    repeat (4000) begin
+      @(posedge g_die[0].clk);
+      if (step_first_ns >= 0.0) break;
+    end
+    check(step_first_ns >= 0.0, "full_step_detected", "a die saw two samples beyond the step window");
+    if (step_first_ns < 0.0) begin
+      step_armed = 1'b0;
+      shed_uv_watch = 1'b0;
+      shed_finish();
+      reslot_finish();
+      return;
+    end
+    first_ns  = step_first_ns;
+    first_die = step_first_die;
+    for (int g = 0; g < PHASES; g++)
+      if (step_pins[2*g+:2] == KVR_PWM_HIGH) first_high_ns[g] = first_ns;
+    wait_cycles(200);
+    step_armed = 1'b0;
+    tick = clock_ns[first_die];
+    worst = 0.0;
+    late = 0;
+    for (int d = 0; d < DIES; d++)
+      for (int p = 0; p < P; p++)
+        if (die_state[d] == KVR_ST_RUN && shed_is_live(d, p)) begin
+          real delay;
+          delay = (first_high_ns[d*P+p] < 0.0) ? 1.0e6 : (first_high_ns[d*P+p] - first_ns) / tick;
+          if (delay > worst) worst = delay;
+          if (delay > STEP_LIMIT) begin
+            late++;
+            $display("load step: die %0d phase %0d high side %0.1f cycles after detection at die %0d",
+                     d, p, delay, first_die);
+          end
+        end
+    measure("full_step_to_high_side_cycles", worst, STEP_LIMIT);
+    check(late == 0, "full_step_every_live_phase", $sformatf(
+          "%0d of %0d live phases later than %0d cycles", late, live, STEP_LIMIT));
+
+    // the full set from the frame start after all-on
+    limit = g_die[0].cycle + 200 * FRAME_CYCLES;
+    while (alert_low && g_die[0].cycle < limit) wait_cycles(16);
+    check(!alert_low, "full_alert_released", "ALERT high again within 200 frames");
+    alert_end = alert_ends.size() > 0 ? alert_ends[$] : $realtime;
+    first_frame = -1;
+    while (rises.size() < reslot_full_delay + reslot_full_frames + 1 && leader_die >= 0 &&
+           g_die[0].cycle < limit + longint'(reslot_full_frames + reslot_full_delay + 4) * FRAME_CYCLES) begin
+      longint seen;
+      seen = leader_frames;
+      wait (leader_frames != seen);
+      if (leader_rises[$] > alert_end) begin
+        rises.push_back(leader_rises[$]);
+        if (first_frame < 0) first_frame = leader_frames;
+      end
+    end
+    wait_cycles(FRAME_CYCLES / 2);
+    reslot_full_record = 1'b0;
+    shed_uv_watch = 1'b0;
+    report("full_first_frame_after_all_on", first_frame);
+    for (int k = reslot_full_delay; k + 1 < rises.size(); k++)
+      reslot_full_frame(rises[k], rises[k+1], live, first_frame + k);
+    check(rises.size() == reslot_full_delay + reslot_full_frames + 1, "full_frames_seen", $sformatf(
+          "%0d leader frames after all-on", rises.size()));
+    check(reslot_full_checked > 0 && reslot_full_missing == 0 && reslot_full_extra == 0,
+          "full_every_phase_a_frame", $sformatf(
+          "%0d turn-ons in %0d frames from frame %0d after all-on, %0d missing, %0d extra",
+          reslot_full_checked, reslot_full_frames, reslot_full_delay, reslot_full_missing,
+          reslot_full_extra));
+    check(reslot_full_wrong == 0, "full_set_slots", $sformatf(
+          "%0d turn-ons off their full-set slot", reslot_full_wrong));
+    report("full_slot_error_worst_counts", reslot_full_worst);
+    measure("full_step_worst_error_lsb", shed_worst_error, SHED_UV_LIMIT - 1);
+    for (int d = 0; d < DIES; d++)
+      if (die_rst_n[d] === 1'b1) begin
+        read_reg(d, KVR_REG_FAULT, fault);
+        check(fault == 0, $sformatf("die%0d_no_fault", d), $sformatf("FAULT 0x%08h", fault));
+      end
+    check(shed_complete && shed_active_eff == live, "full_set_in_force", $sformatf(
+          "count %0d of %0d live", shed_active_eff, live));
+
+    // shedding again
+    shed_drop = 4094;
+    shed_add  = 4095;
+    void'($value$plusargs("shed_drop=%d", shed_drop));
+    void'($value$plusargs("shed_add=%d", shed_add));
+    shed_program(1'b1);
+    begin
+      int epoch, count;
+      longint switch_frame;
+      shed_wait_commit(found, epoch, count, switch_frame);
+      check(found && count == live - 1, "full_shed_resumes", $sformatf(
+            "ACTIVE count %0d after the full set of %0d", count, live));
+      if (found && $test$plusargs("full_resume_switch")) begin
+        shed_wait_leader_frame(switch_frame + 2);
+        check(shed_switched_at(epoch) == switch_frame, "full_resume_switch_at_f", $sformatf(
+              "epoch %0d in force from leader frame %0d, F at %0d",
+              epoch, shed_switched_at(epoch), switch_frame));
+      end
+    end
+    shed_finish();
+    reslot_finish();
+  endtask
+
   // DISPATCH
   // Shedding scenarios with the monitor on, and the release and jump above.
   task automatic run_reslot_scenario(output bit handled);
@@ -647,6 +913,7 @@
       end
       "reslot_release": run_reslot_release();
       "reslot_jump": run_reslot_jump();
+      "reslot_full_step": run_reslot_full_step();
       default: handled = 1'b0;
     endcase
   endtask

@@ -1068,6 +1068,8 @@
     void'($value$plusargs("share_limit=%f", shed_share_limit));
     void'($value$plusargs("share_frames=%d", shed_share_frames));
     void'($value$plusargs("share_gain=%d", shed_share_gain));
+    void'($value$plusargs("step_amps=%f", shed_step_amps));
+    void'($value$plusargs("release_amps=%f", shed_release_amps));
     // The watchdog allows one commit with its dwell for every live phase in
     // each direction, unless the list sets it.
     if (!$test$plusargs("watchdog="))
