@@ -231,7 +231,7 @@
   task automatic reslot_check_slots(input int leader, input int count);
     int key, g, bad;
     string detail;
-    key = die_index[leader] * 64 + shed_epoch[leader];
+    key = (die_index[leader] * 64 + shed_epoch[leader]) * 64 + count;
     if (key != reslot_model_key) begin
       reslot_model(leader, count);
       reslot_model_key = key;
@@ -628,13 +628,14 @@
   // rises to +full_amps a phase at +full_slew A/ns. Every live phase must
   // have its high side on within STEP_LIMIT cycles of the first detection,
   // and from the frame start +full_delay frames after the first one that
-  // follows the ALERT release, every live phase turns on once a frame at
-  // its slot of the full set. Shedding is then enabled again and must drop
+  // follows the all-on, every live phase turns on once a frame at its slot
+  // of the full set. A die's all-on ends a few cycles after the ALERT line
+  // rises, so the first frame start taken is 8 cycles or more after it. Shedding is then enabled again and must drop
   // a phase.
   int reslot_full_count = 2;
   real reslot_full_amps = 10.0;  // a phase, after the step
   real reslot_full_slew = 0.5;  // A/ns
-  int reslot_full_delay = 0;  // frames from the first frame start after all-on
+  int reslot_full_delay = 1;  // frames from the first frame start after all-on
   int reslot_full_frames = 64;  // frames checked against the full-set slots
   int reslot_full_settle = 300;  // frames of slot checks before shedding
   int reslot_full_slot[PHASES];
@@ -691,8 +692,24 @@
   int reslot_full_checked = 0;
   real reslot_full_worst = 0.0;
 
+  // A phase whose last pulse or minimum off time runs into the switch frame
+  // is held low there, so a turn-on missing within RESLOT_HIGH_COUNTS of the
+  // last one is counted apart in that frame.
+  int reslot_full_lost = 0;
+
+  function automatic bit reslot_full_recent(input int g, input real rise, input int live,
+                                            input real tick);
+    real expected, last;
+    expected = rise + slot_time(reslot_full_slot[g], PERIOD_FIXED, live) * tick;
+    last = -1.0e15;
+    foreach (reslot_full_ons[i])
+    if (reslot_full_ons[i].die * P + reslot_full_ons[i].phase == g && reslot_full_ons[i].at < expected)
+      last = reslot_full_ons[i].at;
+    return expected - last < RESLOT_HIGH_COUNTS * tick;
+  endfunction
+
   task automatic reslot_full_frame(input real rise, input real next_rise, input int live,
-                                   input longint frame);
+                                   input longint frame, input bit switch_frame);
     real tick, slot_len, error;
     int seen[PHASES], bin, g;
     tick = clock_ns[leader_die];
@@ -717,6 +734,12 @@
     end
     for (g = 0; g < PHASES; g++)
       if (reslot_full_slot[g] >= 0 && seen[g] != 1) begin
+        if (seen[g] == 0 && switch_frame && reslot_full_recent(g, rise, live, tick)) begin
+          reslot_full_lost++;
+          $display("reslot: die %0d phase %0d of slot %0d held low in the switch frame %0d",
+                   g / P, g % P, reslot_full_slot[g], frame);
+          continue;
+        end
         if (seen[g] == 0) reslot_full_missing++;
         else reslot_full_extra++;
         if (reslot_full_missing + reslot_full_extra <= REPORT_LIMIT)
@@ -829,23 +852,22 @@
     while (alert_low && g_die[0].cycle < limit) wait_cycles(16);
     check(!alert_low, "full_alert_released", "ALERT high again within 200 frames");
     alert_end = alert_ends.size() > 0 ? alert_ends[$] : $realtime;
-    first_frame = -1;
+    shed_first_rise_after(alert_end + 8 * clock_ns[leader_die >= 0 ? leader_die : 0], first_frame);
+    for (int i = 0; i < leader_rises.size(); i++)
+      if (leader_frames - (leader_rises.size() - 1 - i) >= first_frame) rises.push_back(leader_rises[i]);
     while (rises.size() < reslot_full_delay + reslot_full_frames + 1 && leader_die >= 0 &&
            g_die[0].cycle < limit + longint'(reslot_full_frames + reslot_full_delay + 4) * FRAME_CYCLES) begin
       longint seen;
       seen = leader_frames;
-      wait (leader_frames != seen);
-      if (leader_rises[$] > alert_end) begin
-        rises.push_back(leader_rises[$]);
-        if (first_frame < 0) first_frame = leader_frames;
-      end
+      wait (leader_frames != seen || leader_die < 0);
+      if (leader_die >= 0) rises.push_back(leader_rises[$]);
     end
     wait_cycles(FRAME_CYCLES / 2);
     reslot_full_record = 1'b0;
     shed_uv_watch = 1'b0;
     report("full_first_frame_after_all_on", first_frame);
     for (int k = reslot_full_delay; k + 1 < rises.size(); k++)
-      reslot_full_frame(rises[k], rises[k+1], live, first_frame + k);
+      reslot_full_frame(rises[k], rises[k+1], live, first_frame + k, k == reslot_full_delay);
     check(rises.size() == reslot_full_delay + reslot_full_frames + 1, "full_frames_seen", $sformatf(
           "%0d leader frames after all-on", rises.size()));
     check(reslot_full_checked > 0 && reslot_full_missing == 0 && reslot_full_extra == 0,
@@ -856,6 +878,7 @@
     check(reslot_full_wrong == 0, "full_set_slots", $sformatf(
           "%0d turn-ons off their full-set slot", reslot_full_wrong));
     report("full_slot_error_worst_counts", reslot_full_worst);
+    report("full_turn_ons_held_at_the_switch", reslot_full_lost);
     measure("full_step_worst_error_lsb", shed_worst_error, SHED_UV_LIMIT - 1);
     for (int d = 0; d < DIES; d++)
       if (die_rst_n[d] === 1'b1) begin

@@ -45,6 +45,7 @@
   int shed_pin_errors = 0;
   int shed_frame_errors = 0;
   int shed_fewest = 99;  // smallest active count seen
+  int shed_full_polls = 0;  // polls in a full set of a shed epoch
   int shed_live_total = 0;  // live phases of the members at the last complete poll
   int shed_active_eff = 0;  // active count in force at the last complete poll
   bit shed_complete = 1'b0;
@@ -341,7 +342,8 @@
     shed_ref_leader = leader_frames;
     shed_ref_number = shed_frame_number[leader];
     if (shed_history.size() == 0 || shed_history[$].epoch != shed_epoch[leader] ||
-        shed_history[$].leader_index != die_index[leader]) begin
+        shed_history[$].leader_index != die_index[leader] ||
+        shed_history[$].count != shed_count[leader]) begin
       shed_config_t item;
       item.epoch = shed_epoch[leader];
       item.count = shed_count[leader];
@@ -394,9 +396,11 @@
       end
       if (live_dies >= 2 && active_dies < 2)
         shed_report(shed_span_errors, $sformatf("active phases on %0d die", active_dies));
+      // A full switch sets the count to 0 in the epoch of the last commit.
       if (shed_epoch[leader] != 0) begin
         frame_count = shed_active_frame_count(die_index[leader], shed_epoch[leader]);
-        if (frame_count < 0 || ((frame_count == 0) ? live_total : frame_count) != count)
+        if (shed_count[leader] == 0 && frame_count > 0 && frame_count < live_total) shed_full_polls++;
+        else if (frame_count < 0 || ((frame_count == 0) ? live_total : frame_count) != count)
           shed_report(
               shed_frame_errors, $sformatf(
               "ACTIVE frame of the epoch in force gives count %0d, %0d in force", frame_count, count
@@ -577,11 +581,32 @@
     while (leader_frames < frame && g_die[0].cycle < limit) wait_cycles(4);
   endtask
 
+  // First frame of the latest run of history entries with the epoch, since
+  // a full switch adds an entry in the same epoch.
   function automatic longint shed_switched_at(input int epoch);
     for (int i = shed_history.size() - 1; i >= 0; i--)
-    if (shed_history[i].epoch == epoch) return shed_history[i].leader_frame;
+    if (shed_history[i].epoch == epoch) begin
+      while (i > 0 && shed_history[i-1].epoch == epoch &&
+             shed_history[i-1].leader_index == shed_history[i].leader_index)
+        i--;
+      return shed_history[i].leader_frame;
+    end
     return -1;
   endfunction
+
+  // Leader frame count at the first leader frame start after the time given.
+  task automatic shed_first_rise_after(input real at, output longint frame);
+    longint seen;
+    frame = -1;
+    while (frame < 0 && leader_die >= 0) begin
+      for (int i = 0; i < leader_rises.size() && frame < 0; i++)
+      if (leader_rises[i] > at) frame = leader_frames - (leader_rises.size() - 1 - i);
+      if (frame < 0) begin
+        seen = leader_frames;
+        wait (leader_frames != seen || leader_die < 0);
+      end
+    end
+  endtask
 
   function automatic int shed_count_eff(input int count);
     return (count == 0) ? shed_live_total : count;
@@ -606,6 +631,7 @@
           "%0d polls whose count differs from the ACTIVE frame of the epoch", shed_frame_errors));
     report("shed_fewest_active", shed_fewest);
     report("shed_configurations", shed_history.size());
+    report("shed_polls_after_a_full_switch", shed_full_polls);
   endtask
 
   // SCENARIOS
@@ -678,8 +704,8 @@
   // A load step at frame F + shed_step_offset of a shed commit.
   task automatic run_shed_step();
     bit found;
-    int epoch, count, late, first_die, configs;
-    longint switch_frame;
+    int epoch, count, late, first_die, configs, step_epoch;
+    longint switch_frame, mark_frame, full_frame, full_expected, limit;
     real first_ns, tick, worst, alert_end;
     shed_start(1'b1);
     shed_set_load(shed_low_amps * PHASES, shed_ramp_frames / 4);
@@ -697,6 +723,7 @@
     step_first_ns = -1.0;
     step_armed = 1'b1;
     configs = shed_history.size();
+    step_epoch = (leader_die >= 0) ? shed_epoch[leader_die] : -1;
     shed_set_load(shed_step_amps * PHASES, 0);
     repeat (3000) begin
       @(posedge g_die[0].clk);
@@ -733,43 +760,81 @@
     check(late == 0, "shed_step_every_live_phase", $sformatf(
           "%0d live phases, shed ones included, later than %0d cycles", late, STEP_LIMIT));
 
-    // the pending commit switches at F, and the next configuration is the
-    // full set, committed after all-on ends
-    shed_wait_leader_frame(switch_frame + 2);
-    check(shed_switched_at(epoch) == switch_frame, "shed_step_switch_at_f", $sformatf(
-          "epoch %0d in force from leader frame %0d, F at %0d",
-          epoch,
-          shed_switched_at(
-              epoch
-          ),
-          switch_frame
-          ));
-    while (alert_low) wait_cycles(FRAME_CYCLES);
+    // The leader marks the first frame start after the all-on and every die
+    // switches to the full set at the next one, in the epoch in force. A
+    // drop pending there is cancelled. A drop whose F is that frame start
+    // is applied instead, and the full switch follows two frame starts
+    // later. The leader then commits the full set once more.
+    limit = g_die[0].cycle + 200 * FRAME_CYCLES;
+    while (alert_low && g_die[0].cycle < limit) wait_cycles(16);
     alert_end = alert_ends.size() > 0 ? alert_ends[$] : $realtime;
+    shed_first_rise_after(alert_end + 8 * clock_ns[leader_die >= 0 ? leader_die : 0], mark_frame);
+    full_expected = (switch_frame == mark_frame + 1) ? switch_frame + 2 : mark_frame + 1;
+    shed_wait_leader_frame((full_expected > switch_frame ? full_expected : switch_frame) + 2);
+    begin
+      int in_force;
+      bit stays;
+      in_force = -1;
+      stays = 1'b1;
+      full_frame = -1;
+      for (int i = (configs > 0 ? configs - 1 : 0); i < shed_history.size(); i++)
+        if (shed_history[i].leader_frame <= full_expected) begin
+          in_force = shed_history[i].count;
+          if (i >= configs && in_force == 0 && full_frame < 0) full_frame = shed_history[i].leader_frame;
+        end else if (shed_history[i].count != 0) stays = 1'b0;
+      report("shed_step_mark_frame_from_f", mark_frame - switch_frame);
+      report("shed_step_full_frame_from_f", full_frame < 0 ? -999 : full_frame - switch_frame);
+      check(in_force == 0 && stays, "shed_step_full_switch", $sformatf(
+            "count %0d in force at leader frame %0d (mark at %0d, F of the drop at %0d), %s after",
+            in_force, full_expected, mark_frame, switch_frame, stays ? "full" : "shed again"));
+    end
+    if (switch_frame > mark_frame + 1)
+      check(shed_switched_at(epoch) < 0, "shed_step_drop_cancelled", $sformatf(
+            "epoch %0d of the drop in force from leader frame %0d, full switch before its F %0d",
+            epoch, shed_switched_at(epoch), switch_frame));
+    else
+      check(shed_switched_at(epoch) == switch_frame, "shed_step_switch_at_f", $sformatf(
+            "epoch %0d in force from leader frame %0d, F at %0d",
+            epoch, shed_switched_at(epoch), switch_frame));
     begin
       bit step_config;
       step_config = 1'b0;
       for (int i = configs; i < shed_history.size(); i++)
-      if (shed_history[i].epoch != epoch) step_config = 1'b1;
+      if (shed_history[i].at <= alert_end && shed_history[i].epoch != epoch &&
+          shed_history[i].epoch != step_epoch)
+        step_config = 1'b1;
       check(!step_config, "shed_step_no_config", "no configuration from the step during all-on");
     end
-    shed_wait_count(shed_live_total, 1'b0, "shed_step_add");
+
+    // the confirming commit
     begin
-      int  add_epoch;
+      int  add_epoch, add_count;
       real add_at;
-      add_epoch = shed_history[$].epoch;
+      bit  other;
+      add_epoch = -1;
+      other = 1'b0;
+      limit = g_die[0].cycle + longint'(shed_dwell + KVR_COMMIT_LEAD + 6 * SHED_INTERVAL_FRAMES) *
+          FRAME_CYCLES;
+      while (add_epoch < 0 && g_die[0].cycle < limit) begin
+        wait_cycles(FRAME_CYCLES);
+        for (int i = configs; i < shed_history.size() && add_epoch < 0; i++)
+        if (shed_history[i].epoch != epoch && shed_history[i].epoch != step_epoch) begin
+          add_epoch = shed_history[i].epoch;
+          add_count = shed_history[i].count;
+        end
+      end
       add_at = -1.0;
       foreach (shed_frames[i])
       if (shed_frames[i].frame.ftype == KVR_FT_ACTIVE && shed_frames[i].frame.id[4:0] == add_epoch &&
           add_at < 0.0)
         add_at = shed_frames[i].at;
+      check(add_epoch >= 0 && add_count == 0, "shed_step_confirm", $sformatf(
+            "next epoch %0d with count %0d after the step", add_epoch, add_count));
       check(add_at > alert_end, "shed_step_add_after_all_on", $sformatf(
-            "ACTIVE of the add at %0.1f us, all-on ended at %0.1f us",
+            "ACTIVE of the confirming commit at %0.1f us, all-on ended at %0.1f us",
             add_at / 1000.0,
             alert_end / 1000.0
             ));
-      check(shed_history.size() >= 2 && shed_history[shed_history.size()-2].epoch == epoch,
-            "shed_step_add_is_next", "the full set straight after the shed commit");
     end
     shed_wait_frames(SHED_INTERVAL_FRAMES);
     shed_finish();
