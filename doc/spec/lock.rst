@@ -608,7 +608,11 @@ fallback modes, that every offset is below the period in force, that an
 adjustment stays within ``max_slew_i``, that a fallback adjustment is one
 count, that the trim does not change after the first cycle of fallback, that the count is loaded at most once for each rise of
 ``enum_acquire_i`` and only on a follower, and that outside a switch frame
-start no phase is enabled without its ``seq_slot_valid_i``.
+start no phase is enabled without its ``seq_slot_valid_i``. For the mark it
+asserts that a marked pulse is twice a width of 4 to 127 and goes out only
+on a leader with the full set due, held and no GO outstanding, and that a
+full switch falls on a frame start with a full set held, on the leader only
+after its own mark.
 
 * Leader path and offsets: SYNC pulse timing and width every cycle,
   offsets for N of 1, 3, 4, 31 and 32 at periods of 531.25, 283.33 and
@@ -642,6 +646,19 @@ start no phase is enabled without its ``seq_slot_valid_i``.
   every frame start and the last slot's turn-on within 3 counts of the
   leader's over the next 100 periods, counted from the first frame after
   the load.
+
+* Mark on the leader (``tb_lock_mark``): the pulse width every cycle
+  against a model of the mark rule, the full switch at the frame start after
+  every mark and at no other, the full-set offsets and used bits at the
+  switch and the turn-ons of the switch frame. Rounds cover a GO outstanding
+  for three frames, widths 3, 4, 127 and 128, no full set held, a period
+  change of the full set and a commit switch at the frame start of a full
+  switch, which applies the commit set.
+* Mark on a follower (``tb_lock_mark_follow``, 200 ppm): stand-in leader
+  pulses of 32, 22, 27, 16 and 25 cycles at the width of 16. Exactly the
+  pulses of 25 cycles and more give one full switch, within 4 counts of the
+  leader's next frame start and with the full-set offsets, and a marked
+  pulse with no full set held gives none.
 
 ``tb_lock_tlm`` runs the unit against the package model for 2,000 periods
 at 50, -200, 314 and -400 ppm and compares the trim and ``lock_period_o``

@@ -217,6 +217,19 @@ given above, and the worst pending configuration at N = 32 takes 149,384
 cycles by the formula. The commit tests check the formula exactly on every
 commit, but none of them runs that worst case.
 
+Full set
+~~~~~~~~
+
+The sequencer keeps the local results of the last configuration in force
+that shed no phase (the walk result, or a commit with A of 0 or at or above
+L) on ``seq_full_slot_o``, ``seq_full_slot_valid_o`` and
+``seq_full_phases_o``, with ``seq_full_held_o`` high from then until the
+next walk or join. At a frame start with ``lock_full_switch_i`` high and no
+pending slots moving, the slots and M in force take the full set. With
+``enum_cfg_cancel_i`` high the pending configuration is dropped:
+``seq_next_ready_o`` falls and a computation in progress for it is
+abandoned.
+
 Table transfer
 --------------
 

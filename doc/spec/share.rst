@@ -544,9 +544,17 @@ gating     all-on with the add after it, a load release during the add
 members    members that leave (their frames then ignored) and join (no
            decision until they report), other frame types, thresholds at 0
            and ADD not above DROP
+mark       eight all-ons at the minimum count with a lock stand-in that marks
+           SYNC and makes the next frame start a full switch, on odd rounds
+           with a drop pending (which the switch cancels), and two rounds in
+           which the lock cannot mark and the full set comes by commit
 single     one die, down to one phase and back
 random     600 random actions on a random stack, twice
 =========  ==============================================================
+
+The model also checks ``share_shed_full_o`` at every frame start and the
+confirming commit after each full switch, and the mark scenario fails unless
+it saw at least six confirming commits and one cancelled drop.
 
 CI runs every scenario at 4 phases and 8 dies. ``make sweep`` adds steps
 and random at 2 phases with 4 dies, and gating and random at 1 phase.

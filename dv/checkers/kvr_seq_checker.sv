@@ -46,7 +46,14 @@ module kvr_seq_checker #(
     input logic seq_computing,
     input logic seq_cfg_defer,
     input logic seq_preempt,
-    input logic seq_move
+    input logic seq_move,
+    // full set of the members in force
+    input logic lock_full_switch_i,
+    input logic enum_cfg_cancel_i,
+    input logic [NPHASE_W-1:0] seq_full_phases_o,
+    input logic [PHASES_PER_DIE*PHASE_W-1:0] seq_full_slot_o,
+    input logic [PHASES_PER_DIE-1:0] seq_full_slot_valid_o,
+    input logic seq_full_held_o
 );
 
   localparam MAX_PHASES = PHASES_PER_DIE * MAX_DIES;
@@ -125,6 +132,53 @@ module kvr_seq_checker #(
       end
     end
   endgenerate
+
+  // FULL SET
+  generate
+    for (first = 0; first < PHASES_PER_DIE; first = first + 1) begin : g_full_first
+      property p_full_below_count;
+        @(posedge clk) disable iff (!rst_n)
+        seq_full_held_o && seq_full_slot_valid_o[first] |->
+          seq_full_slot_o[first*PHASE_W+:PHASE_W] < seq_full_phases_o;
+      endproperty
+      assert property (p_full_below_count)
+      else $error("kvr_seq_checker: full-set slot of local phase %0d at or above N", first);
+
+      for (second = first + 1; second < PHASES_PER_DIE; second = second + 1) begin : g_full_second
+        property p_full_distinct;
+          @(posedge clk) disable iff (!rst_n)
+          seq_full_held_o && seq_full_slot_valid_o[first] && seq_full_slot_valid_o[second] |->
+            seq_full_slot_o[first*PHASE_W+:PHASE_W] != seq_full_slot_o[second*PHASE_W+:PHASE_W];
+        endproperty
+        assert property (p_full_distinct)
+        else $error("kvr_seq_checker: full-set slots of %0d and %0d are equal", first, second);
+      end
+    end
+  endgenerate
+
+  property p_full_move;
+    @(posedge clk) disable iff (!rst_n)
+    lock_full_switch_i && !seq_move && !enum_charge_start_i |=> seq_slot_o == $past(
+        seq_full_slot_o
+    ) && seq_slot_valid_o == $past(
+        seq_full_slot_valid_o
+    ) && seq_phases_o == $past(
+        seq_full_phases_o
+    );
+  endproperty
+  assert property (p_full_move)
+  else $error("kvr_seq_checker: full switch did not move the full set into force");
+
+  property p_cancel_drops_pending;
+    @(posedge clk) disable iff (!rst_n) enum_cfg_cancel_i && !enum_cfg_start_i |=> !seq_next_ready_o;
+  endproperty
+  assert property (p_cancel_drops_pending)
+  else $error("kvr_seq_checker: pending configuration kept after a cancel");
+
+  cover_full_move :
+  cover property (@(posedge clk) disable iff (!rst_n) lock_full_switch_i && !seq_move);
+  cover_cancel :
+  cover property (@(posedge clk) disable iff (!rst_n) enum_cfg_cancel_i);
 
   // STACK PERMUTATION
   // A copy of the permutation table, kept from its write port, must be a
@@ -315,5 +369,11 @@ bind kvr_seq kvr_seq_checker #(
     .seq_computing        (seq_computing),
     .seq_cfg_defer        (seq_cfg_defer),
     .seq_preempt          (seq_preempt),
-    .seq_move             (seq_move)
+    .seq_move             (seq_move),
+    .lock_full_switch_i   (lock_full_switch_i),
+    .enum_cfg_cancel_i    (enum_cfg_cancel_i),
+    .seq_full_phases_o    (seq_full_phases_o),
+    .seq_full_slot_o      (seq_full_slot_o),
+    .seq_full_slot_valid_o(seq_full_slot_valid_o),
+    .seq_full_held_o      (seq_full_held_o)
 );
