@@ -380,10 +380,12 @@ module kvr_enum_run #(
   // FRAME START
   wire frame_step = (st_run || hold_i) && dpwm_frame_start_i && !run_align_prev_q;
   wire frame_f = cfg_live && run_held_q && (run_frame_num_q + 1'b1 == run_held_frame_q);
-  // A full switch cancels a pending commit of the members in force, which
-  // can only change the active count.
+  // A full switch cancels a pending shed commit, one with the members in
+  // force and A not 0. A commit of the full set, a table entry commit
+  // included, is kept.
   wire full_now = running && lock_full_switch_i;
-  wire cancel_now = full_now && run_held_q && (run_held_members_q == run_members_q);
+  wire cancel_now = full_now && run_held_q && (run_held_members_q == run_members_q) &&
+      (run_held_active_q != {KVR_NPHASE_W{1'b0}});
   wire switch_now = frame_step && frame_f && run_go_q && !cancel_now;
   wire fall_off = frame_step && frame_f && !run_go_q && !cancel_now;
 

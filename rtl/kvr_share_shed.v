@@ -112,6 +112,8 @@ module kvr_share_shed (
         share_shed_add_due_q <= 1'b0;
       end else if (share_shed_all_on_q && !vloop_all_on_i) begin
         share_shed_add_due_q <= 1'b1;
+      end else if (lock_full_switch_i) begin
+        share_shed_add_due_q <= 1'b0;
       end else if (dpwm_frame_start_i && share_table_ready_i && share_shed_full && !enum_commit_busy_i) begin
         share_shed_add_due_q <= 1'b0;
       end

@@ -347,10 +347,10 @@ At a full switch of the lock unit (``lock_full_switch_i`` high at a frame
 start while the die runs, see the current share specification) A in force
 becomes 0 and N becomes ``seq_full_phases_i``, with no change of epoch, and
 a latched shed request is dropped. A pending commit whose member map is the
-one in force is cancelled there: the held CONFIG, its GO and, on the
+one in force and whose A is not 0 is cancelled there, also at its own F: the held CONFIG, its GO and, on the
 leader, the commit itself are dropped, ``enum_cfg_switch_o`` stays low at
-its F, and ``enum_cfg_cancel_o`` pulses in that cycle. A commit with
-another member map is kept and, if its F is that same frame start, applied
+its F, and ``enum_cfg_cancel_o`` pulses in that cycle. Any other
+pending commit is kept and, if its F is that same frame start, applied
 instead of the full switch. ``enum_exchange_o`` is high on the leader while
 its own commit waits for its GO to go out (before GO, or while the CONFIG
 with GO is queued or on the bus), and the lock unit sends no mark then.

@@ -105,6 +105,8 @@ switch enables no phase until the next set is applied. A die that has not
 held a full set (``seq_full_held_i`` low) makes no full switch. When
 ``enum_cfg_switch_i`` is high in the same frame start, the commit set is
 applied instead, and enumeration and the sequencer apply the commit too.
+Enumeration holds ``enum_cfg_switch_i`` low at the F of a shed commit that
+the full switch cancels, so the full set wins there.
 The marked pulse itself is seen at the leader's frame start, so on a locked
 stack every die's full switch falls at the same frame start within the
 3-count limit.

@@ -265,8 +265,8 @@ All-on and load release
 A load step changes no configuration by itself. While ``vloop_all_on_i`` is
 high no request is made, and every live phase, shed or not, is forced on
 without a slot. When the all-on ends while the die runs, the die marks the
-full set as due. The mark is cleared at a frame start where the count in
-force is full, no commit is pending (``enum_commit_busy_i`` low) and the
+full set as due. The mark is cleared at a full switch, and at a frame start
+where the count in force is full, no commit is pending (``enum_commit_busy_i`` low) and the
 table is complete, or when the die stops. A commit pending at the end of
 the all-on can be a drop, which is why the mark waits for it.
 
@@ -465,13 +465,15 @@ mark switches at the next frame start:
 * the leader drops a shed request it has latched but not yet committed, and
   the dwell restarts.
 
-A commit that is pending at the full switch is cancelled on every die alike
-when its member map is the one in force, because it can only change the
-active count. The die drops the held CONFIG, its GO, the pending
-permutation and, on the leader, the commit itself, so the full set wins over
-a pending drop. A pending commit with another member map is kept and
-switches at its F, and it carries A of 0. A commit that switches at the same
-frame start as a full switch is applied instead of the full switch.
+A shed commit that is pending at the full switch, one whose member map is
+the one in force and whose A is not 0, is cancelled on every die alike, also
+when its F is the frame start of the full switch. The die drops the held
+CONFIG, its GO, the pending permutation and, on the leader, the commit
+itself, so the full set wins over a pending drop and the drop's epoch is
+never in force. Every other pending commit (another member map, or A of 0
+such as a table entry commit) is kept and switches at its F. When that F is
+the frame start of the full switch, the commit is applied there instead of
+the full switch.
 
 The leader sends the mark only while no commit of its own waits for its GO
 to be delivered, so every die that holds the commit at the switch holds the

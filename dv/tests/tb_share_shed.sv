@@ -138,7 +138,7 @@ module tb_share_shed;
         if (full_switch) begin
           full_switches++;
           switch_last = 1'b1;
-          if (commit_pending && busy) begin
+          if (commit_pending && busy && commit_pending_count != 0) begin
             commit_cancel = 1'b1;
             cancels++;
           end
@@ -426,6 +426,7 @@ module tb_share_shed;
       else if (frame_start && m_frames != 65535) m_frames++;
       if (!run) m_add_due = 1'b0;
       else if (m_all_on_last && !all_on) m_add_due = 1'b1;
+      else if (full_switch) m_add_due = 1'b0;
       else if (frame_start && m_table_ready && full && !busy) m_add_due = 1'b0;
       m_all_on_last = all_on;
       if (!run || expect_req) m_confirm = 1'b0;
