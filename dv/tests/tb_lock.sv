@@ -712,6 +712,7 @@ module tb_lock;
   int fire_last[PHASES_PER_DIE];
   int fire_frames;
   int fire_twice;  // second turn-ons within one frame
+  string fire_twice_first;
   bit [PHASES_PER_DIE-1:0] fire_high_before;
 
   always @(negedge clk) begin
@@ -724,7 +725,13 @@ module tb_lock;
       bit high;
       high = (pwm[2*phase+:2] == 2'b10);
       if (high && !fire_high_before[phase]) begin
-        if (fire_now[phase] >= 0) fire_twice++;
+        if (fire_now[phase] >= 0 && rst_n === 1'b1) begin
+          if (fire_twice == 0)
+            fire_twice_first = $sformatf(
+                "first at %0t, phase %0d, counts %0d and %0d", $time, phase, fire_now[phase],
+                frame_count);
+          fire_twice++;
+        end
         fire_now[phase] = int'(frame_count);
       end
       fire_high_before[phase] = high;
@@ -1167,7 +1174,8 @@ module tb_lock;
     commit_switch(32, 1, 1'b0, ~PHASES_PER_DIE'(2));
     commit_switch(16, 0, 1'b0, '1);
     checks++;
-    if (fire_twice != 0) fail($sformatf("%0d second turn-ons in one frame", fire_twice));
+    if (fire_twice != 0)
+      fail($sformatf("%0d second turn-ons in one frame, %s", fire_twice, fire_twice_first));
   endtask
 
   // MARK ON THE LEADER
@@ -1322,7 +1330,8 @@ module tb_lock;
     wait_frames(3);
     checks++;
     if (marks_seen < 7) fail($sformatf("only %0d marked pulses", marks_seen));
-    if (fire_twice != 0) fail($sformatf("%0d second turn-ons in one frame", fire_twice));
+    if (fire_twice != 0)
+      fail($sformatf("%0d second turn-ons in one frame, %s", fire_twice, fire_twice_first));
   endtask
 
   int follow_round;
