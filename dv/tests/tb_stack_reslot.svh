@@ -760,8 +760,7 @@
     void'($value$plusargs("full_delay=%d", reslot_full_delay));
     void'($value$plusargs("full_frames=%d", reslot_full_frames));
     void'($value$plusargs("full_settle=%d", reslot_full_settle));
-    reslot_watch = 1'b1;
-    near_check   = 1'b1;
+    near_check = 1'b1;
     shed_start(1'b0);
 
     // slots at the light load with every slot filled
@@ -772,6 +771,7 @@
 
     // shed down to the count, then hold it
     shed_program(1'b1);
+    reslot_watch = 1'b1;
     found = 1'b0;
     limit = g_die[0].cycle + longint'(PHASES + 2) * (shed_dwell + KVR_COMMIT_LEAD + 4 * SHED_INTERVAL_FRAMES) *
         FRAME_CYCLES;
