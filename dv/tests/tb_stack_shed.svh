@@ -972,10 +972,10 @@
 
   // A phase whose OC fault latches leaves the set like a dropout.
   task automatic run_shed_oc();
-    int victim, phase, first, old_epoch, full;
+    int victim, phase, first, old_epoch, full, frames, oc_count;
     bit latched, removed;
     longint limit;
-    logic [31:0] fault;
+    logic [31:0] fault, counts;
     for (int g = 0; g < PHASES; g++) begin
       shed_stage_gain[g]   = 1.0;
       shed_forced_sense[g] = -1;
@@ -985,7 +985,7 @@
     full   = shed_live_total;
     victim = -1;
     phase  = -1;
-    // A shed phase does not switch, so it cannot latch OC
+    // an active phase, so that the commit that removes it changes the set
     for (int d = DIES - 1; d >= 0 && victim < 0; d--)
       if (die_state[d] == KVR_ST_RUN && !die_leader[d] && |die_active[d]) victim = d;
     if (victim < 0) begin
@@ -999,16 +999,28 @@
     old_epoch = shed_epoch[victim];
     $display("tb_stack: phase %0d of die %0d senses code %0d from %0.1f us", phase, victim,
              SHED_OC_CODE, $realtime / 1000.0);
+    // Every sample over the limit is an event, on or off time, and a frame
+    // holds at least 8 samples, so the fault latches at the OC count's
+    // frame start after the first event. One more frame covers the frame
+    // in progress when the code is forced, and one the poll.
+    read_reg(victim, KVR_REG_PROT_COUNT, counts);
+    oc_count = counts[KVR_PROT_COUNT_OC_LSB+:KVR_PROT_COUNT_OC_W];
+    if (oc_count == 0) oc_count = 1;
     stack_transient = 1'b1;
     shed_forced_sense[victim*P+phase] = SHED_OC_CODE;
     latched = 1'b0;
+    frames = 0;
     limit = g_die[0].cycle + 32 * FRAME_CYCLES;
     while (!latched && g_die[0].cycle < limit) begin
       wait_cycles(FRAME_CYCLES);
+      frames++;
       read_reg(victim, KVR_REG_FAULT, fault);
       latched = fault[KVR_FAULT_OC_LSB+phase];
     end
     check(latched, "oc_latched", $sformatf("FAULT 0x%08h", fault));
+    report("oc_frames_to_latch", frames);
+    check(latched && frames <= oc_count + 2, "oc_latched_in_count", $sformatf(
+          "latched after %0d frames with the OC count at %0d", frames, oc_count));
     shed_removed[victim][phase] = 1'b1;
     shed_forced_sense[victim*P+phase] = -1;
 
