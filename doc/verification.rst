@@ -487,9 +487,11 @@ phase absent during charging at        every die holds the same table and permut
 +200 and -200 ppm                                                                          within +/-200 ppm; sweep:
                                                                                            ``sweep_absent_phase_*``; the two corners are
                                                                                            not set
-load step at frame offsets F-4 to F+4  agreement on N and a bijective permutation, no      sweep: ``stack_shed_step_at_f`` (KF),
-around a shed commit                   two phases in one slot                              ``sweep_shed_step_before1`` to ``4``,
-                                                                                           ``_after1`` to ``4`` (KF, not run)
+load step at frame offsets F-4 to F+4  agreement on N and a bijective permutation, no      CI: ``stack_shed_step_at_f``; sweep:
+around a shed commit                   two phases in one slot, the full set after all-on   ``sweep_shed_step_before1`` to ``4``,
+                                                                                           ``_after1`` to ``4``, ``sweep_reslot_step_*``
+load release in the middle of          the pending drop switches at F, no commit before    CI: ``stack_shed_release``; sweep:
+shedding                               it, shedding goes on                                ``sweep_reslot_release_*``
 leader reset at the minimum active     output inside the UV limit, a new leader commits    sweep: ``stack_shed_leader_reset`` (KF),
 count under load                                                                           ``sweep_shed_leader_reset_d8`` (KF, not run)
 lock at 50, 200, 314 and 400 ppm       every turn-on within 3 counts of its slot           CI: ``stack_slots_400ppm``; sweep:
@@ -504,8 +506,8 @@ and default bit times, 2 to 8 dies                                              
                                                                                            and ``_b24``
 ordering target on the RTL, 50 draws   within 1.1 of the best, never worse than natural    CI: ``seq_order_sweep`` (150 draws); sweep:
                                                                                            ``seq_sweep_order_201`` to ``204``
-load step from 2 of 32 active phases   the woken phases keep regulating through the        not written; ``shed_step`` runs on 2 and 4 dies
-                                       full-set activation
+load step from 2 of 32 active phases   every phase high within 24 cycles, full-set slots   CI: ``stack_full_step_d8p4`` (from 30 of 32);
+                                       from the full switch, output inside the UV limit    sweep: ``sweep_reslot_full_step_d8p4``
 SYNC line failed, DATA healthy         the stack stays complete and runs in fallback       CI: ``stack_sync_stuck_low``, ``stack_sync_open``;
                                                                                            sweep: ``sweep_sync_*`` (KF)
 die rejoins with a stale table         no commit until its checksum matches                CI: ``enum_checksum`` (unit); not written on the
@@ -1100,18 +1102,17 @@ scenario               stimulus and expected result
                        frames (400) and rises again; the count reaches
                        ``+shed_low_count`` (2) or fewer and then every live
                        phase, and never moves against the ramp
-``shed_release``       a fall to 1.5 A a phase; 8 frames before F of the first
-                       shed commit the load drops to the light load; a die
-                       skips pulses, the commit switches at F, and no ACTIVE
-                       or CONFIG of another epoch is sent before F
-``shed_step``          a fall to the light load; a step to 3 A a phase 100
-                       cycles into frame F + ``+step_offset`` of the first
-                       shed commit; every live phase, shed ones included, has
-                       its high side on within 24 cycles of the first
-                       detection, the commit switches at F, no other
-                       configuration comes before all-on ends, and the next
-                       one is the full set with its ACTIVE frame after the
-                       ALERT release
+``shed_release``       a fall to ``+release_amps`` (1.5 A) a phase; 8 frames
+                       before F of the first shed commit the load drops to
+                       the light load; a die skips pulses, the commit
+                       switches at F, and no ACTIVE or CONFIG of another
+                       epoch is sent before F
+``shed_step``          a fall to the light load; a step to ``+step_amps`` (3 A)
+                       a phase 100 cycles into frame F + ``+step_offset`` of
+                       the first shed commit; every live phase, shed ones
+                       included, has its high side on within 24 cycles of the
+                       first detection, and no configuration comes during
+                       all-on; then the full switch (below)
 ``shed_leader_reset``  the leader is reset at the fewest active phases; a new
                        leader's commit reaches every survivor, the largest
                        error sample of any die stays below the UV limit (128
@@ -1120,8 +1121,10 @@ scenario               stimulus and expected result
                        switch to a configuration without it, and after its
                        REPORT the add brings every live phase back
 ``shed_oc``            a follower's phase senses code 1000 until its OC fault
-                       latches; a commit then removes the phase, the rest stay
-                       active and the phase stays tri-stated
+                       latches, which must come within the OC count of
+                       PROT_COUNT plus two frames; a commit then removes the
+                       phase, the rest stay active and the phase stays
+                       tri-stated
 ``share_accuracy``     stage gains drawn within ``+gain_spread`` of 1, the
                        stack's inductance spread, and ADC offsets of +1 and
                        -1 LSB on alternate dies (``+adc_pm1``); after 372
@@ -1131,7 +1134,18 @@ scenario               stimulus and expected result
 =====================  =======================================================
 
 F comes from the CONFIG of the commit and is turned into a leader frame
-count through the leader's FRAME_NUM read at the same poll. The share
+count through the leader's FRAME_NUM read at the same poll.
+
+After the step, ``shed_step`` takes the first leader frame start at least 8
+cycles after the ALERT line rises as the marked one, because each die's
+all-on ends a few cycles after it sees the line high. The full set must be
+in force (STACK.ACTIVE_COUNT 0 at the leader) at the poll of the next frame
+and stay so. When F of the drop is that next frame, the drop is applied and
+the full set must follow by F + 2. A drop whose F comes later must never be
+in force, and one whose F came earlier must have switched at F. The next
+new epoch must be the confirming commit with count 0, its ACTIVE sent after
+the ALERT release. The frame poll accepts STACK.ACTIVE_COUNT 0 in the epoch
+of a shed commit as a full switch (``shed_polls_after_a_full_switch``). The share
 figure is the largest difference between two dies' mean phase currents in
 current codes. It is checked against ``16 x KI / GAIN + 4 + 2 x m x I``
 codes, with KI and SHARE.GAIN read from the first die, m the stage gain
@@ -1139,14 +1153,20 @@ spread and I the high load in codes, which is the accuracy the current
 share specification gives for the design. ``+share_limit`` (codes) replaces
 it.
 
-``dv/tests/stack_shed.list`` holds the CI lines, on 2 dies of 2 phases (4
-to 2 and back) and, for the leader reset, 3 dies of 2 phases. Each commit
-costs about 672 frames, so a larger stack does not fit the run time of a CI
-line. ``dv/tests/sweep/stack_shed.list`` has the ramp on 4 dies of 2 phases
+``dv/tests/stack_shed.list`` holds the CI lines. The ramp, OC, share,
+release and step lines run on 2 dies of 2 phases (4 to 2 and back), and
+``stack_full_step_d8p4`` on 8 dies of 4 (see the full switch below). Each
+commit costs about 672 frames, so a larger stack needs more than a CI line
+can take for every commit it waits for. The release line starts from 20 A
+a phase with SHED.DROP 4094 and SHED.ADD 4095, so that a drop is pending at
+that load, and the step line steps to 20 A a phase. Smaller steps (3 A a
+phase) and a release from 1.5 A a phase move the error by less than the
+40 LSB windows at 2 dies of 2 phases, so the detectors never fire.
+``dv/tests/sweep/stack_shed.list`` has the ramp on 4 dies of 2 phases
 (8 to 2 and back) and on 8 dies of 4 phases (32 to 8 or fewer and back, at
-0.69 A a phase), the step at every offset from F-4 to F+4, and the release,
-leader reset, dropout, OC and share scenarios on 4 and 8 dies, and the
-dropout on 2 dies, which takes longer than a CI line should.
+0.69 A a phase), the step at every offset from F-4 to F+4, the leader
+reset on 3 dies of 2, and the release, leader reset, dropout, OC and share
+scenarios on 4 and 8 dies, and the dropout on 2 dies.
 
 Shedding results
 ~~~~~~~~~~~~~~~~
@@ -1260,27 +1280,28 @@ have come less than 64 counts after the last one.
 Scenarios
 ~~~~~~~~~
 
-==================  ============================================================
-scenario            stimulus and expected result
-==================  ============================================================
-``reslot_ramp``     ``shed_ramp`` with the monitor and the shared-slot check
-``reslot_step``     ``shed_step`` with the monitor, the step set by
-                    ``+step_amps`` (A a phase)
-``reslot_dropout``  ``shed_dropout`` with the monitor
-``reslot_release``  the load falls to ``+release_from`` (1.5 A a phase), and
-                    ``+release_offset`` frames (8) before F of the first shed
-                    commit it drops to the light load; a die skips pulses, the
-                    commit switches at F, no other ACTIVE or CONFIG comes
-                    before F, the next ACTIVE drops one phase no earlier than
-                    F plus the dwell and within 8 frames of the first poll
-                    after that with S below the drop level, and the count
-                    goes on down to ``+shed_low_count``
-``reslot_jump``     thresholds above any S drop one phase a commit down to
-                    ``+jump_count`` (16); shedding is then disabled (SHED 0),
-                    so the leader commits every live phase and N rises to L at
-                    one F; the drops must be one a commit and the full set
-                    must follow a count at or below ``+jump_count``
-==================  ============================================================
+====================  ============================================================
+scenario              stimulus and expected result
+====================  ============================================================
+``reslot_ramp``       ``shed_ramp`` with the monitor and the shared-slot check
+``reslot_step``       ``shed_step`` with the monitor, the step set by
+                      ``+step_amps`` (A a phase)
+``reslot_dropout``    ``shed_dropout`` with the monitor
+``reslot_release``    the load falls to ``+release_from`` (1.5 A a phase), and
+                      ``+release_offset`` frames (8) before F of the first shed
+                      commit it drops to the light load; a die skips pulses, the
+                      commit switches at F, no other ACTIVE or CONFIG comes
+                      before F, the next ACTIVE drops one phase no earlier than
+                      F plus the dwell and within 8 frames of the first poll
+                      after that with S below the drop level, and the count
+                      goes on down to ``+shed_low_count``
+``reslot_jump``       thresholds above any S drop one phase a commit down to
+                      ``+jump_count`` (16); shedding is then disabled (SHED 0),
+                      so the leader commits every live phase and N rises to L at
+                      one F; the drops must be one a commit and the full set
+                      must follow a count at or below ``+jump_count``
+``reslot_full_step``  the full switch after a load step (below)
+====================  ============================================================
 
 The lines are in ``dv/tests/sweep/stack_shed.list`` and run with
 ``make sweep``. The release lines set SHED.DROP 60 and SHED.ADD 80, start
@@ -1393,6 +1414,84 @@ In Verilator we ran ``sweep_reslot_release_d2p2`` (49 s) and
 
 Not covered: the other re-slot lines in Verilator, and re-slots while the
 leader changes.
+
+Full switch after a load step
+-----------------------------
+
+A load step from a shed count turns every live phase on through all-on.
+When the all-on ends, the stack returns to the full set at a frame start,
+without a commit, through the leader's marked SYNC pulse (the current share
+and lock specifications, full switch). The ``reslot_full_step`` scenario in
+``dv/tests/tb_stack_reslot.svh`` tests this with the shedding and re-slot
+monitors and the stack pin monitor on.
+
+Stimulus
+~~~~~~~~
+
+* The stack regulates at ``+high_amps`` a phase (0.69 A, 22 A at 32
+  phases), and ``+full_settle`` frames (300) run with the fill check, so
+  every slot of every frame must hold one turn-on.
+* SHED.DROP 4094 and SHED.ADD 4095 drop one phase a commit. Once the leader
+  sends the ACTIVE frame of ``+full_count``, DROP 1 and ADD 4095 are
+  written, so that no rule applies and the count holds.
+* Eight frames after that count is in force, a current sink ramps the load
+  to ``+full_amps`` a phase (10 A) at ``+full_slew`` (0.5 A/ns). We use a
+  ramp because an ideal step of 320 A drops the output by 1.28 V across the
+  plant's 4 mOhm ESR, far beyond the UV limit whatever the dies do.
+* After the checks, SHED.DROP 4094 and SHED.ADD 4095 are written again.
+
+Checks
+~~~~~~
+
+=================================  ==============================================
+check                              rule
+=================================  ==============================================
+``full_step_to_high_side_cycles``  every live phase, shed or not, has its high
+                                   side on within 24 cycles of the first
+                                   detection
+``full_every_phase_a_frame``       for ``+full_frames`` (64) leader frames from
+                                   the second frame start after all-on, every
+                                   live phase turns on exactly once a frame
+``full_set_slots``                 each of those turn-ons lies in the phase's
+                                   slot of the full set and within 3 counts of
+                                   its slot time after the leader's SYNC pull
+``full_step_worst_error_lsb``      the largest error sample of any die, from
+                                   the step to the end of those frames, stays
+                                   below the UV limit (128 LSB), and no die has
+                                   a FAULT bit set
+``full_set_in_force``              the frame poll reads the full count
+``full_shed_resumes``              a CONFIG with ACTIVE count L - 1 follows the
+                                   full set, and with ``+full_resume_switch``
+                                   it switches at its F
+=================================  ==============================================
+
+The full-set slots come from the ordering model on the charge times of the
+start-up walk, with every live phase present. The first frame start after
+all-on is the first leader frame start at least 8 cycles after the ALERT
+line rises, as in ``shed_step``. The leader marks it, and the full switch is
+the next one. In that switch frame a phase that switched before may be held
+low when its last turn-on lies less than 64 counts before its new slot time,
+as the lock specification allows at a switch. Such a frame is counted in
+``full_turn_ons_held_at_the_switch`` instead of failing.
+
+Lines
+~~~~~
+
+==================================  =====================================================
+line                                setting
+==================================  =====================================================
+``stack_full_step_d8p4``            8 dies of 4, down to 30 of 32 before the step,
+                                    ``make test`` in both simulators
+``sweep_reslot_full_step_d8p4``     8 dies of 4, down to 2 of 32 before the step, no
+                                    settle frames, waits for the resumed drop's switch
+==================================  =====================================================
+
+``stack_full_step_d8p4`` is the line of the default build (8 dies of 4
+phases) in ``make test``. It covers start-up against the model, 300 frames
+of slot checks with every slot filled, two drops, the load step with the
+24-cycle figure over all 32 phases, the full switch and the first drop
+after it. Each drop costs a commit lead of 672 frames (about 357,000
+cycles), so the 30 drops down to 2 of 32 stay in the sweep line.
 
 Register and reset verification
 -------------------------------
