@@ -769,6 +769,14 @@
     while (alert_low && g_die[0].cycle < limit) wait_cycles(16);
     alert_end = alert_ends.size() > 0 ? alert_ends[$] : $realtime;
     shed_first_rise_after(alert_end + 8 * clock_ns[leader_die >= 0 ? leader_die : 0], mark_frame);
+    begin
+      string starts;
+      starts = "";
+      foreach (leader_rises[i])
+        starts = {starts, $sformatf(" %0.1f", (leader_rises[i] - alert_end) / CLK_NS)};
+      $display("shed: ALERT high at %0.3f us, leader frame %0d, last SYNC pulls at%s cycles from it",
+               alert_end / 1000.0, leader_frames, starts);
+    end
     full_expected = (switch_frame == mark_frame + 1) ? switch_frame + 2 : mark_frame + 1;
     shed_wait_leader_frame((full_expected > switch_frame ? full_expected : switch_frame) + 2);
     begin
