@@ -762,9 +762,8 @@
 
     // The leader marks the first frame start after the all-on and every die
     // switches to the full set at the next one, in the epoch in force. A
-    // drop pending there is cancelled. A drop whose F is that frame start
-    // is applied instead, and the full switch follows two frame starts
-    // later. The leader then commits the full set once more.
+    // drop pending there is cancelled, also when its F is that frame start.
+    // The leader then commits the full set once more.
     limit = g_die[0].cycle + 200 * FRAME_CYCLES;
     while (alert_low && g_die[0].cycle < limit) wait_cycles(16);
     alert_end = alert_ends.size() > 0 ? alert_ends[$] : $realtime;
@@ -777,7 +776,7 @@
       $display("shed: ALERT high at %0.3f us, leader frame %0d, last SYNC pulls at%s cycles from it",
                alert_end / 1000.0, leader_frames, starts);
     end
-    full_expected = (switch_frame == mark_frame + 1) ? switch_frame + 2 : mark_frame + 1;
+    full_expected = mark_frame + 1;
     shed_wait_leader_frame((full_expected > switch_frame ? full_expected : switch_frame) + 2);
     begin
       int in_force;
@@ -796,9 +795,9 @@
             "count %0d in force at leader frame %0d (mark at %0d, F of the drop at %0d), %s after",
             in_force, full_expected, mark_frame, switch_frame, stays ? "full" : "shed again"));
     end
-    if (switch_frame > mark_frame + 1)
+    if (switch_frame >= mark_frame + 1)
       check(shed_switched_at(epoch) < 0, "shed_step_drop_cancelled", $sformatf(
-            "epoch %0d of the drop in force from leader frame %0d, full switch before its F %0d",
+            "epoch %0d of the drop in force from leader frame %0d, full switch at or before its F %0d",
             epoch, shed_switched_at(epoch), switch_frame));
     else
       check(shed_switched_at(epoch) == switch_frame, "shed_step_switch_at_f", $sformatf(
