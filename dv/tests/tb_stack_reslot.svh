@@ -629,9 +629,9 @@
   // have its high side on within STEP_LIMIT cycles of the first detection,
   // and from the frame start +full_delay frames after the first one that
   // follows the all-on, every live phase turns on once a frame at its slot
-  // of the full set. A die's all-on ends a few cycles after the ALERT line
-  // rises, so the first frame start taken is 8 cycles or more after it. Shedding is then enabled again and must drop
-  // a phase.
+  // of the full set. Shedding is then enabled again and must drop a phase.
+  // A die's all-on ends a few cycles after the ALERT line rises, so the
+  // first frame start taken is 8 cycles or more after it.
   int reslot_full_count = 2;
   real reslot_full_amps = 10.0;  // a phase, after the step
   real reslot_full_slew = 0.5;  // A/ns
@@ -684,8 +684,7 @@
     $display("reslot: full set of %0d phases, model slots die.phase:slot%s", live, detail);
   endtask
 
-  // One leader frame, from half a slot before its start to half a slot
-  // before the next, against the full-set slots.
+  // FRAME CHECK
   int reslot_full_missing = 0;
   int reslot_full_extra = 0;
   int reslot_full_wrong = 0;
@@ -708,6 +707,8 @@
     return expected - last < RESLOT_HIGH_COUNTS * tick;
   endfunction
 
+  // One leader frame, from half a slot before its start to half a slot
+  // before the next, against the full-set slots.
   task automatic reslot_full_frame(input real rise, input real next_rise, input int live,
                                    input longint frame, input bit switch_frame);
     real tick, slot_len, error;
@@ -749,7 +750,7 @@
   endtask
 
   task automatic run_reslot_full_step();
-    int live, late, first_die, hold_epoch;
+    int live, late, first_die;
     bit found;
     longint limit, first_frame;
     real first_ns, tick, worst, alert_end, rises[$];
@@ -792,7 +793,6 @@
       reslot_finish();
       return;
     end
-    hold_epoch = shed_epoch[leader_die];
     shed_wait_frames(8);
     reslot_full_model(live);
     check(live == shed_live_total, "full_model_live", $sformatf(
