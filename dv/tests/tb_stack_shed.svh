@@ -762,14 +762,21 @@
 
     // The leader marks the first frame start after the all-on and every die
     // switches to the full set at the next one, in the epoch in force. A
-    // drop pending there is cancelled. A drop whose F is that frame start
-    // is applied instead, and the full switch follows two frame starts
-    // later. The leader then commits the full set once more.
+    // drop pending there is cancelled, also when its F is that frame start.
+    // The leader then commits the full set once more.
     limit = g_die[0].cycle + 200 * FRAME_CYCLES;
     while (alert_low && g_die[0].cycle < limit) wait_cycles(16);
     alert_end = alert_ends.size() > 0 ? alert_ends[$] : $realtime;
     shed_first_rise_after(alert_end + 8 * clock_ns[leader_die >= 0 ? leader_die : 0], mark_frame);
-    full_expected = (switch_frame == mark_frame + 1) ? switch_frame + 2 : mark_frame + 1;
+    begin
+      string starts;
+      starts = "";
+      foreach (leader_rises[i])
+        starts = {starts, $sformatf(" %0.1f", (leader_rises[i] - alert_end) / CLK_NS)};
+      $display("shed: ALERT high at %0.3f us, leader frame %0d, last SYNC pulls at%s cycles from it",
+               alert_end / 1000.0, leader_frames, starts);
+    end
+    full_expected = mark_frame + 1;
     shed_wait_leader_frame((full_expected > switch_frame ? full_expected : switch_frame) + 2);
     begin
       int in_force;
@@ -788,9 +795,9 @@
             "count %0d in force at leader frame %0d (mark at %0d, F of the drop at %0d), %s after",
             in_force, full_expected, mark_frame, switch_frame, stays ? "full" : "shed again"));
     end
-    if (switch_frame > mark_frame + 1)
+    if (switch_frame >= mark_frame + 1)
       check(shed_switched_at(epoch) < 0, "shed_step_drop_cancelled", $sformatf(
-            "epoch %0d of the drop in force from leader frame %0d, full switch before its F %0d",
+            "epoch %0d of the drop in force from leader frame %0d, full switch at or before its F %0d",
             epoch, shed_switched_at(epoch), switch_frame));
     else
       check(shed_switched_at(epoch) == switch_frame, "shed_step_switch_at_f", $sformatf(
@@ -972,10 +979,10 @@
 
   // A phase whose OC fault latches leaves the set like a dropout.
   task automatic run_shed_oc();
-    int victim, phase, first, old_epoch, full;
+    int victim, phase, first, old_epoch, full, frames, oc_count;
     bit latched, removed;
     longint limit;
-    logic [31:0] fault;
+    logic [31:0] fault, counts;
     for (int g = 0; g < PHASES; g++) begin
       shed_stage_gain[g]   = 1.0;
       shed_forced_sense[g] = -1;
@@ -985,7 +992,7 @@
     full   = shed_live_total;
     victim = -1;
     phase  = -1;
-    // A shed phase does not switch, so it cannot latch OC
+    // an active phase, so that the commit that removes it changes the set
     for (int d = DIES - 1; d >= 0 && victim < 0; d--)
       if (die_state[d] == KVR_ST_RUN && !die_leader[d] && |die_active[d]) victim = d;
     if (victim < 0) begin
@@ -999,16 +1006,28 @@
     old_epoch = shed_epoch[victim];
     $display("tb_stack: phase %0d of die %0d senses code %0d from %0.1f us", phase, victim,
              SHED_OC_CODE, $realtime / 1000.0);
+    // Every sample over the limit is an event, on or off time, and a frame
+    // holds at least 8 samples, so the fault latches at the OC count's
+    // frame start after the first event. One more frame covers the frame
+    // in progress when the code is forced, and one the poll.
+    read_reg(victim, KVR_REG_PROT_COUNT, counts);
+    oc_count = counts[KVR_PROT_COUNT_OC_LSB+:KVR_PROT_COUNT_OC_W];
+    if (oc_count == 0) oc_count = 1;
     stack_transient = 1'b1;
     shed_forced_sense[victim*P+phase] = SHED_OC_CODE;
     latched = 1'b0;
+    frames = 0;
     limit = g_die[0].cycle + 32 * FRAME_CYCLES;
     while (!latched && g_die[0].cycle < limit) begin
       wait_cycles(FRAME_CYCLES);
+      frames++;
       read_reg(victim, KVR_REG_FAULT, fault);
       latched = fault[KVR_FAULT_OC_LSB+phase];
     end
     check(latched, "oc_latched", $sformatf("FAULT 0x%08h", fault));
+    report("oc_frames_to_latch", frames);
+    check(latched && frames <= oc_count + 2, "oc_latched_in_count", $sformatf(
+          "latched after %0d frames with the OC count at %0d", frames, oc_count));
     shed_removed[victim][phase] = 1'b1;
     shed_forced_sense[victim*P+phase] = -1;
 
