@@ -494,6 +494,49 @@ Limits:
   switch, with the same effect.
 * When the lock unit cannot mark (no SYNC width for a mark, or no full set
   held on the leader), the full set comes by commit as before.
+* A commit start that the sequencer defers behind a table transfer is not
+  dropped by a cancel. It then computes a pending configuration that never
+  switches, and until the next commit the lock unit starts no set from a
+  period write. This needs a table transfer during a shed commit, and no
+  test covers it.
+
+Results of the full switch
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We ran these stack tests in the event simulator on this design. The step
+figures are for all live phases of the stack.
+
+=================================  ==================================  =============================
+test (make target)                 stimulus                            result
+=================================  ==================================  =============================
+``stack_full_step_d8p4``           8 x 4, 30 of 32 active, 10 A a      pass: high sides in 9.1
+(``make test``)                    phase step                          cycles, full switch one frame
+                                                                       start after the mark, 2,048
+                                                                       turn-ons in their full-set
+                                                                       slots (worst 2.63 counts),
+                                                                       worst error 63 LSB, shedding
+                                                                       resumes
+``sweep_reslot_full_step_d8p4``    8 x 4, 2 of 32 active, 10 A a       fails one check: high sides
+(``make sweep``)                   phase step                          in 9.1 cycles, full switch at
+                                                                       the first frame start after
+                                                                       the mark, no turn-on off its
+                                                                       slot (worst 2.43 counts),
+                                                                       worst error 77 LSB, shedding
+                                                                       resumes, but 9 turn-ons at
+                                                                       slots 0 to 11 of the switch
+                                                                       frame are missing
+``sweep_reslot_step_*``            2 x 2, 20 A step at F - 4 to F + 4  all nine pass
+(``make sweep``)                   around a 4 to 3 drop
+=================================  ==================================  =============================
+
+From the end of the all-on the mark went out at the next leader frame start
+and the full set was in force one frame start later, so the full set was in
+force one to two frames after the all-on in every run, against a commit lead
+of 672 frames before. Of the nine missing turn-ons in the 2 of 32 run, three
+were held by the minimum off time at the switch and six lie in the first 200
+counts of the switch frame, which points at load-release pulse skipping. This
+was not traced. ``sweep_reslot_full_step_d8p4`` needs the runner's time-out
+raised, because its 30 drop commits take about 1,200 s.
 
 Verification
 ------------
