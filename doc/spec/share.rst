@@ -525,14 +525,18 @@ test (make target)                 stimulus                            result
                                                                        resumes, but 9 turn-ons at
                                                                        slots 0 to 11 of the switch
                                                                        frame are missing
-``sweep_reslot_step_*``            2 x 2, 20 A step at F - 4 to F + 4  all nine pass
-(``make sweep``)                   around a 4 to 3 drop
+``sweep_reslot_step_*``            2 x 2, 20 A step at F - 4 to F + 4  all nine pass, high sides in
+(``make sweep``)                   around a 4 to 3 drop                2.4 to 8.8 cycles, the drop
+                                                                       cancelled when the full
+                                                                       switch came at or before F
 =================================  ==================================  =============================
 
 From the end of the all-on the mark went out at the next leader frame start
 and the full set was in force one frame start later, so the full set was in
 force one to two frames after the all-on in every run, against a commit lead
-of 672 frames before. Of the nine missing turn-ons in the 2 of 32 run, three
+of 672 frames before. The unit tests ``tb_lock_mark``,
+``tb_lock_mark_follow`` and ``tb_share_shed_mark`` pass in both simulators.
+The stack tests above were not run in Verilator. Of the nine missing turn-ons in the 2 of 32 run, three
 were held by the minimum off time at the switch and six lie in the first 200
 counts of the switch frame, which points at load-release pulse skipping. This
 was not traced. ``sweep_reslot_full_step_d8p4`` needs the runner's time-out
