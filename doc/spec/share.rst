@@ -534,7 +534,8 @@ test (make target)                 stimulus                            result
 From the end of the all-on the mark went out at the next leader frame start
 and the full set was in force one frame start later, so the full set was in
 force one to two frames after the all-on in every run, against a commit lead
-of 672 frames before. The unit tests ``tb_lock_mark``,
+of 672 frames before. The nine ``sweep_shed_step_*`` lines (the same offsets with shedding by
+the thresholds, ``make sweep``) pass as well. The unit tests ``tb_lock_mark``,
 ``tb_lock_mark_follow`` and ``tb_share_shed_mark`` pass in both simulators.
 The stack tests above were not run in Verilator. Of the nine missing turn-ons in the 2 of 32 run, three
 were held by the minimum off time at the switch and six lie in the first 200
