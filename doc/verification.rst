@@ -487,9 +487,11 @@ phase absent during charging at        every die holds the same table and permut
 +200 and -200 ppm                                                                          within +/-200 ppm; sweep:
                                                                                            ``sweep_absent_phase_*``; the two corners are
                                                                                            not set
-load step at frame offsets F-4 to F+4  agreement on N and a bijective permutation, no      sweep: ``stack_shed_step_at_f`` (KF),
-around a shed commit                   two phases in one slot                              ``sweep_shed_step_before1`` to ``4``,
-                                                                                           ``_after1`` to ``4`` (KF, not run)
+load step at frame offsets F-4 to F+4  agreement on N and a bijective permutation, no      CI: ``stack_shed_step_at_f``; sweep:
+around a shed commit                   two phases in one slot, the full set after all-on   ``sweep_shed_step_before1`` to ``4``,
+                                                                                           ``_after1`` to ``4``, ``sweep_reslot_step_*``
+load release in the middle of          the pending drop switches at F, no commit before    CI: ``stack_shed_release``; sweep:
+shedding                               it, shedding goes on                                ``sweep_reslot_release_*``
 leader reset at the minimum active     output inside the UV limit, a new leader commits,   CI: ``stack_leader_reset``,
 count under load                       and the followers leave fallback when it is         ``stack_shed_leader_reset``; sweep:
                                        known, long before its first switch                 ``sweep_shed_leader_reset_d8`` (KF)
@@ -505,8 +507,8 @@ and default bit times, 2 to 8 dies                                              
                                                                                            and ``_b24``
 ordering target on the RTL, 50 draws   within 1.1 of the best, never worse than natural    CI: ``seq_order_sweep`` (150 draws); sweep:
                                                                                            ``seq_sweep_order_201`` to ``204``
-load step from 2 of 32 active phases   the woken phases keep regulating through the        not written; ``shed_step`` runs on 2 and 4 dies
-                                       full-set activation
+load step from 2 of 32 active phases   every phase high within 24 cycles, full-set slots   CI: ``stack_full_step_d8p4`` (from 30 of 32);
+                                       from the full switch, output inside the UV limit    sweep: ``sweep_reslot_full_step_d8p4``
 SYNC line failed, DATA healthy         the stack stays complete and runs in fallback       CI: ``stack_sync_stuck_low``, ``stack_sync_open``;
                                                                                            sweep: ``sweep_sync_*``
 die rejoins with a stale table         no commit until its checksum matches                CI: ``enum_checksum`` (unit); not written on the
@@ -1105,18 +1107,17 @@ scenario               stimulus and expected result
                        frames (400) and rises again; the count reaches
                        ``+shed_low_count`` (2) or fewer and then every live
                        phase, and never moves against the ramp
-``shed_release``       a fall to 1.5 A a phase; 8 frames before F of the first
-                       shed commit the load drops to the light load; a die
-                       skips pulses, the commit switches at F, and no ACTIVE
-                       or CONFIG of another epoch is sent before F
-``shed_step``          a fall to the light load; a step to 3 A a phase 100
-                       cycles into frame F + ``+step_offset`` of the first
-                       shed commit; every live phase, shed ones included, has
-                       its high side on within 24 cycles of the first
-                       detection, the commit switches at F, no other
-                       configuration comes before all-on ends, and the next
-                       one is the full set with its ACTIVE frame after the
-                       ALERT release
+``shed_release``       a fall to ``+release_amps`` (1.5 A) a phase; 8 frames
+                       before F of the first shed commit the load drops to
+                       the light load; a die skips pulses, the commit
+                       switches at F, and no ACTIVE or CONFIG of another
+                       epoch is sent before F
+``shed_step``          a fall to the light load; a step to ``+step_amps`` (3 A)
+                       a phase 100 cycles into frame F + ``+step_offset`` of
+                       the first shed commit; every live phase, shed ones
+                       included, has its high side on within 24 cycles of the
+                       first detection, and no configuration comes during
+                       all-on; then the full switch (below)
 ``shed_leader_reset``  the leader is reset at the fewest active phases; a new
                        leader's commit reaches every survivor, the largest
                        error sample of any die stays below the UV limit (128
@@ -1126,8 +1127,10 @@ scenario               stimulus and expected result
                        switch to a configuration without it, and after its
                        REPORT the add brings every live phase back
 ``shed_oc``            a follower's phase senses code 1000 until its OC fault
-                       latches; a commit then removes the phase, the rest stay
-                       active and the phase stays tri-stated
+                       latches, which must come within the OC count of
+                       PROT_COUNT plus two frames; a commit then removes the
+                       phase, the rest stay active and the phase stays
+                       tri-stated
 ``share_accuracy``     stage gains drawn within ``+gain_spread`` of 1, the
                        stack's inductance spread, and ADC offsets of +1 and
                        -1 LSB on alternate dies (``+adc_pm1``); after 372
@@ -1137,7 +1140,17 @@ scenario               stimulus and expected result
 =====================  =======================================================
 
 F comes from the CONFIG of the commit and is turned into a leader frame
-count through the leader's FRAME_NUM read at the same poll. The share
+count through the leader's FRAME_NUM read at the same poll.
+
+After the step, ``shed_step`` takes the first leader frame start at least 8
+cycles after the ALERT line rises as the marked one, because each die's
+all-on ends a few cycles after it sees the line high. The full set must be
+in force (STACK.ACTIVE_COUNT 0 at the leader) at the poll of the next frame
+and stay so. A drop whose F is that frame or later must never be in force,
+and one whose F came earlier must have switched at F. The next
+new epoch must be the confirming commit with count 0, its ACTIVE sent after
+the ALERT release. The frame poll accepts STACK.ACTIVE_COUNT 0 in the epoch
+of a shed commit as a full switch (``shed_polls_after_a_full_switch``). The share
 figure is the largest difference between two dies' mean phase currents in
 current codes. It is checked against ``64 / GAIN + 4 + 2 x m x I``
 codes, with SHARE.GAIN read from the first die, m the stage gain
@@ -1145,15 +1158,21 @@ spread and I the high load in codes, which is the accuracy the current
 share specification gives for the design. ``+share_limit`` (codes) replaces
 it.
 
-``dv/tests/stack_shed.list`` holds the CI lines, on 2 dies of 2 phases (4
-to 2 and back), and ``dv/tests/stack_fault.list`` the leader reset on 3 dies
-of 2 phases. Each commit
-costs about 672 frames, so a larger stack does not fit the run time of a CI
-line. ``dv/tests/sweep/stack_shed.list`` has the ramp on 4 dies of 2 phases
+``dv/tests/stack_shed.list`` holds the CI lines, and ``dv/tests/stack_fault.list``
+the leader reset on 3 dies of 2 phases. The ramp, OC, share, release and
+step lines run on 2 dies of 2 phases (4 to 2 and back), and
+``stack_full_step_d8p4`` on 8 dies of 4 (see the full switch below). Each
+commit costs about 672 frames, so a larger stack needs more than a CI line
+can take for every commit it waits for. The release line starts from 20 A
+a phase with SHED.DROP 4094 and SHED.ADD 4095, so that a drop is pending at
+that load, and the step line steps to 20 A a phase. Smaller steps (3 A a
+phase) and a release from 1.5 A a phase move the error by less than the
+40 LSB windows at 2 dies of 2 phases, so the detectors never fire.
+``dv/tests/sweep/stack_shed.list`` has the ramp on 4 dies of 2 phases
 (8 to 2 and back) and on 8 dies of 4 phases (32 to 8 or fewer and back, at
-0.69 A a phase), the step at every offset from F-4 to F+4, and the release,
-leader reset, dropout, OC and share scenarios on 4 and 8 dies, and the
-dropout on 2 dies, which takes longer than a CI line should.
+0.69 A a phase), the step at every offset from F-4 to F+4, the leader
+reset on 3 dies of 2, and the release, leader reset, dropout, OC and share
+scenarios on 4 and 8 dies, and the dropout on 2 dies.
 
 Shedding results
 ~~~~~~~~~~~~~~~~
@@ -1315,27 +1334,28 @@ have come less than 64 counts after the last one.
 Scenarios
 ~~~~~~~~~
 
-==================  ============================================================
-scenario            stimulus and expected result
-==================  ============================================================
-``reslot_ramp``     ``shed_ramp`` with the monitor and the shared-slot check
-``reslot_step``     ``shed_step`` with the monitor, the step set by
-                    ``+step_amps`` (A a phase)
-``reslot_dropout``  ``shed_dropout`` with the monitor
-``reslot_release``  the load falls to ``+release_from`` (1.5 A a phase), and
-                    ``+release_offset`` frames (8) before F of the first shed
-                    commit it drops to the light load; a die skips pulses, the
-                    commit switches at F, no other ACTIVE or CONFIG comes
-                    before F, the next ACTIVE drops one phase no earlier than
-                    F plus the dwell and within 8 frames of the first poll
-                    after that with S below the drop level, and the count
-                    goes on down to ``+shed_low_count``
-``reslot_jump``     thresholds above any S drop one phase a commit down to
-                    ``+jump_count`` (16); shedding is then disabled (SHED 0),
-                    so the leader commits every live phase and N rises to L at
-                    one F; the drops must be one a commit and the full set
-                    must follow a count at or below ``+jump_count``
-==================  ============================================================
+====================  ============================================================
+scenario              stimulus and expected result
+====================  ============================================================
+``reslot_ramp``       ``shed_ramp`` with the monitor and the shared-slot check
+``reslot_step``       ``shed_step`` with the monitor, the step set by
+                      ``+step_amps`` (A a phase)
+``reslot_dropout``    ``shed_dropout`` with the monitor
+``reslot_release``    the load falls to ``+release_from`` (1.5 A a phase), and
+                      ``+release_offset`` frames (8) before F of the first shed
+                      commit it drops to the light load; a die skips pulses, the
+                      commit switches at F, no other ACTIVE or CONFIG comes
+                      before F, the next ACTIVE drops one phase no earlier than
+                      F plus the dwell and within 8 frames of the first poll
+                      after that with S below the drop level, and the count
+                      goes on down to ``+shed_low_count``
+``reslot_jump``       thresholds above any S drop one phase a commit down to
+                      ``+jump_count`` (16); shedding is then disabled (SHED 0),
+                      so the leader commits every live phase and N rises to L at
+                      one F; the drops must be one a commit and the full set
+                      must follow a count at or below ``+jump_count``
+``reslot_full_step``  the full switch after a load step (below)
+====================  ============================================================
 
 The lines are in ``dv/tests/sweep/stack_shed.list`` and run with
 ``make sweep``. The release lines set SHED.DROP 60 and SHED.ADD 80, start
@@ -1480,16 +1500,13 @@ the start-up checks, and in ``twins`` once the indices are unique. A die is
 *switching* when it reads RUN with a non-zero STATUS.ACTIVE and has turned
 a phase on since the previous read.
 
-=====================================  ===========================================
 check                                  rule
-=====================================  ===========================================
 ``monitor_switching_configuration``    every switching die holds the same epoch
                                        and N, and their active phases hold
                                        distinct slots below N
 ``monitor_configuration_model``        every switching die reads the N, the
                                        active phases and the slots that the stack
                                        model gives for its epoch
-=====================================  ===========================================
 
 The model keeps the charge-time table from the CHARGE, SKIP and TABLE frames
 on DATA, the first global phase of each index from ANNOUNCE and GRANT, and
@@ -1511,14 +1528,11 @@ software reads from the register map, and the pin monitor takes the limit
 of every turn-on from them, as the lock specification's table of a leader
 reset gives it:
 
-==================  ===============================================
 limit               status read around the turn-on
-==================  ===============================================
 5% of the period    FALLBACK
 5% of the period    LOCKED 0, with FALLBACK read since the die last
                     read LOCKED 1 (fallback left for a new leader)
 3 counts            any other
-==================  ===============================================
 
 A turn-on takes the wider limit when the read before it allows it, or the
 read after it where that read has been made. A turn-on is checked at the
@@ -1552,9 +1566,7 @@ The first check is the one that sees a die that only all-on turns on.
 Scenarios
 ~~~~~~~~~
 
-=====================  =======================================================
 scenario               stimulus and expected result
-=====================  =======================================================
 ``follower_reset``     a follower is reset at 10 A a phase; the rail watch on
                        the other dies through the drop commit and the rejoin
 ``leader_reset``       the leader is reset at 10 A a phase; the rail watch on
@@ -1579,7 +1591,6 @@ scenario               stimulus and expected result
                        they must read RUN with distinct indices, one leader
                        and every phase active, then one epoch with N of
                        every phase and 40 frames of the full checks
-=====================  =======================================================
 
 Twins that are identical in every input send identical frames, which are
 one frame on the line delivered to both as their own, so no rule that
@@ -1596,9 +1607,7 @@ outage of 2.5 intervals ends before a drop. An outage of three intervals
 or more can end in a drop and a join, for which the scenario's time limit
 is too short.
 
-========================================  =====  ==========================================
 line                                      build  list
-========================================  =====  ==========================================
 ``stack_follower_reset_d2``               2x2    ``stack_fault.list``, SHARE_INTERVAL 32
 ``stack_leader_reset``                    3x2    ``stack.list``
 ``stack_data_outage``                     3x2    ``stack_fault.list``, SHARE_INTERVAL 32
@@ -1609,7 +1618,77 @@ line                                      build  list
 ``sweep_shed_leader_reset_d8``            8x4    ``sweep/stack_shed.list``
 ``sweep_data_outage_d8p2``                8x2    ``sweep/stack_fault.list``
 ``sweep_follower_reset_d2p4``             2x4    ``sweep/stack_fault.list``
-========================================  =====  ==========================================
+Full switch after a load step
+-----------------------------
+
+A load step from a shed count turns every live phase on through all-on.
+When the all-on ends, the stack returns to the full set at a frame start,
+without a commit, through the leader's marked SYNC pulse (the current share
+and lock specifications, full switch). The ``reslot_full_step`` scenario in
+``dv/tests/tb_stack_reslot.svh`` tests this with the shedding and re-slot
+monitors and the stack pin monitor on.
+
+Stimulus
+~~~~~~~~
+
+* The stack regulates at ``+high_amps`` a phase (0.69 A, 22 A at 32
+  phases), and ``+full_settle`` frames (300) run with the fill check, so
+  every slot of every frame must hold one turn-on.
+* SHED.DROP 4094 and SHED.ADD 4095 drop one phase a commit. Once the leader
+  sends the ACTIVE frame of ``+full_count``, DROP 1 and ADD 4095 are
+  written, so that no rule applies and the count holds.
+* Eight frames after that count is in force, a current sink ramps the load
+  to ``+full_amps`` a phase (10 A) at ``+full_slew`` (0.5 A/ns). We use a
+  ramp because an ideal step of 320 A drops the output by 1.28 V across the
+  plant's 4 mOhm ESR, far beyond the UV limit whatever the dies do.
+* After the checks, SHED.DROP 4094 and SHED.ADD 4095 are written again.
+
+Checks
+~~~~~~
+
+check                              rule
+``full_step_to_high_side_cycles``  every live phase, shed or not, has its high
+                                   side on within 24 cycles of the first
+                                   detection
+``full_every_phase_a_frame``       for ``+full_frames`` (64) leader frames from
+                                   the second frame start after all-on, every
+                                   live phase turns on exactly once a frame
+``full_set_slots``                 each of those turn-ons lies in the phase's
+                                   slot of the full set and within 3 counts of
+                                   its slot time after the leader's SYNC pull
+``full_step_worst_error_lsb``      the largest error sample of any die, from
+                                   the step to the end of those frames, stays
+                                   below the UV limit (128 LSB), and no die has
+                                   a FAULT bit set
+``full_set_in_force``              the frame poll reads the full count
+``full_shed_resumes``              a CONFIG with ACTIVE count L - 1 follows the
+                                   full set, and with ``+full_resume_switch``
+                                   it switches at its F
+
+The full-set slots come from the ordering model on the charge times of the
+start-up walk, with every live phase present. The first frame start after
+all-on is the first leader frame start at least 8 cycles after the ALERT
+line rises, as in ``shed_step``. The leader marks it, and the full switch is
+the next one. In that switch frame a phase that switched before may be held
+low when its last turn-on lies less than 64 counts before its new slot time,
+as the lock specification allows at a switch. Such a frame is counted in
+``full_turn_ons_held_at_the_switch`` instead of failing.
+
+Lines
+~~~~~
+
+line                                setting
+``stack_full_step_d8p4``            8 dies of 4, down to 30 of 32 before the step,
+                                    ``make test`` in both simulators
+``sweep_reslot_full_step_d8p4``     8 dies of 4, down to 2 of 32 before the step, no
+                                    settle frames, waits for the resumed drop's switch
+
+``stack_full_step_d8p4`` is the line of the default build (8 dies of 4
+phases) in ``make test``. It covers start-up against the model, 300 frames
+of slot checks with every slot filled, two drops, the load step with the
+24-cycle figure over all 32 phases, the full switch and the first drop
+after it. Each drop costs a commit lead of 672 frames (about 357,000
+cycles), so the 30 drops down to 2 of 32 stay in the sweep line.
 
 Results
 ~~~~~~~
@@ -1621,9 +1700,7 @@ new-leader rule of the lock specification (``relock``), each built from a
 merge outside the repository and run with ``dv/run_tests.py``. Times are
 CPU seconds of the run, on a machine loaded by other work.
 
-==============================  ======  ====================  =============
 line                            design  event simulator       Verilator
-==============================  ======  ====================  =============
 ``stack_follower_reset_d2``     landed  fails, 30 s (below)   not run
 ``stack_follower_reset_d2``     deaf    passes, 26 s          passes, 45 s
 ``stack_data_outage``           landed  fails, 34 s (below)   fails, 93 s
@@ -1638,7 +1715,6 @@ line                            design  event simulator       Verilator
 ``stack_twins_adc``             deaf    passes, 19 s          event only
 ``stack_data_open``             landed  passes, 27 s          passes, 46 s
 ``sweep_shed_leader_reset_d8``  relock  fails, 601 s (below)  not run
-==============================  ======  ====================  =============
 
 Figures of the passing runs:
 
@@ -1694,6 +1770,57 @@ because its Verilator run took 199 CPU seconds, more than a CI line
 should. ``stack_leader_reset`` runs the same lock and election path in
 both. The other lines of ``make test`` that the frame monitor now covers
 were run on the landed design in the event simulator as listed under the next heading.
+We ran the lines below in the event simulator (``dv/run_tests.py --sim
+event``) on this branch, whose design has neither the full switch nor the
+OC rule that counts every sample over the limit, and on throwaway merges of
+this branch with each of those two changes of the same landing. The table
+gives the CPU seconds the runner reported. The machine was loaded (load
+average 30 to 60 on 8 cores), so wall times were about twice as long. The
+step lines on this branch fail at ``shed_step_full_switch``, since the full
+set comes only by the commit 672 frames after the step, and the OC lines
+fail because the forced phase never latches, as listed in
+``dv/tests/known_failures.txt``.
+
+line                           this branch       with the full switch  with the OC rule
+``stack_full_step_d8p4``       fails, 210 s      passes, 238 s         not run
+``stack_shed_step_at_f``       fails, 24 s       passes, 27 s          not run
+``stack_shed_release``         passes, 25 s      passes, 22 s          passes, 22 s
+``stack_shed_oc``              fails, 23 s       not run               passes, 20 s
+``sweep_shed_oc_d4p2``         fails, 38 s       not run               passes, 40 s
+``stack_shed_ramp_d2``         not run           not run               passes, 37 s
+``sweep_shed_ramp_d8p4``       passes, 1087 s    not run               not run
+``sweep_shed_step_*`` (8)      fail, 21 to 29 s  7 pass, 16 to 29 s    not run
+``sweep_shed_step_d4p2``       not run           fails, 48 s           not run
+``sweep_reslot_step_before1``  not run           passes, 25 s          not run
+``sweep_reslot_step_at_f``     not run           passes, 23 s          not run
+
+Figures of ``stack_full_step_d8p4`` with the full switch (event simulator,
+seed 38): every one of the 32 high sides was on within 9.1 cycles of the
+first detection, against the limit of 24. The all-on ended in leader frame
+1798 and the full switch came at 1799 with the epoch kept. In the 64 frames
+from there, 2,048 turn-ons were checked, none missing, none off its
+full-set slot and none held at the switch, and the worst was 2.63 counts
+from its slot time. The largest error sample was 63 LSB against the UV
+limit of 128. The confirming commit (count 0) came into force at frame
+2477, and the leader then sent an ACTIVE of 31. Without the full switch the
+full set came by that commit only, so in the 64 frames 128 turn-ons were
+missing and 1,914 lay off their full-set slot.
+
+``sweep_shed_ramp_d8p4`` went from 32 down to 7 and back to 32 over 51
+configurations, with every shedding monitor and 700,427 turn-ons checked
+without an error (worst 2.92 counts).
+
+Findings:
+
+* A full switch in the drop's F frame. In ``sweep_shed_step_before2`` and
+  ``sweep_shed_step_d4p2`` the step at F - 2 ends its all-on so that the
+  leader marks F - 1 and the full switch falls at F of the drop. The share
+  specification then applied a commit switching at a full switch instead
+  of it, and the design cancelled the drop. The specification now cancels a
+  shed commit at its own F too, the test expects that, and the two lines
+  were not run again since. They are the ``fails`` of the table.
+* The 2 of 32 line (``sweep_reslot_full_step_d8p4``) needs 30 drops, about
+  20,000 frames before the step.
 
 Register and reset verification
 -------------------------------

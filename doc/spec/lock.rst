@@ -68,10 +68,60 @@ SYNC pulse
 
 In the leader and fallback modes every frame start pulls SYNC.
 ``sync_pull_o`` is a flop. It goes high in the cycle after the frame start
-and stays high for exactly ``sync_width_i`` cycles, the value taken at the
-frame start. A width of 0 sends no pulse. When the die leaves both modes the
+and stays high for ``sync_width_i`` cycles, the value taken at the frame
+start, or twice that for a marked pulse (below). A width of 0 sends no
+pulse. When the die leaves both modes the
 pull is released in the next cycle. A die in fallback sends no pulse at the
 frame start of a configuration switch, because it leaves fallback there.
+
+Marked pulse
+~~~~~~~~~~~~
+
+The leader can mark a pulse by doubling its width, to ``2 x sync_width_i``
+cycles. It marks the pulse of a frame start when all of these hold in that
+cycle:
+
+* the die is in the leader mode and ``share_full_i`` is high (the full set
+  is due after an all-on, see the share specification);
+* the full-set offsets below are ready;
+* ``enum_exchange_i`` is low, so no commit of the leader waits for its GO
+  to be delivered;
+* ``sync_width_i`` is 4 to 127;
+* the frame start is not itself a full switch.
+
+``lock_mark_ready_o`` is high while the first, second and fourth conditions
+would allow a mark apart from ``share_full_i``, that is, in the leader mode
+with the full-set offsets ready and a width of 4 to 127.
+
+A follower measures every pulse whose fall it accepted in a capture window.
+The low time is the number of cycles from the accepted fall to the next rise
+of ``sync_sync_i`` (``follow_rise_time_o``). A plain pulse measures
+``sync_width_i`` cycles and a marked one ``2 x sync_width_i``, each within
+one cycle, so the follower takes the pulse as marked when the low time is
+at least ``sync_width_i + floor(sync_width_i / 2)`` cycles (24 at the reset
+width of 16). A follower takes a mark only while it tracks, that is, in the
+follower mode outside fallback and acquisition. The rise of a marked pulse
+must come after the accept of an early-part fall, which holds while
+``capture_window_i - E`` is below ``2 x sync_width_i - 3`` (25 against 29
+at the reset values).
+
+Full switch
+~~~~~~~~~~~
+
+A leader that sent a mark, and a follower that took one, make the next frame
+start a *full switch*. ``lock_full_switch_o`` is high in that frame start
+cycle, and the die applies the full-set offsets there like a commit set:
+``lock_offset_o`` shows them from that cycle on and ``lock_slot_valid_o``
+carries their used bits. A die whose full-set offsets are not ready at the
+switch enables no phase until the next set is applied. A die that has not
+held a full set (``seq_full_held_i`` low) makes no full switch. When
+``enum_cfg_switch_i`` is high in the same frame start, the commit set is
+applied instead, and enumeration and the sequencer apply the commit too.
+Enumeration holds ``enum_cfg_switch_i`` low at the F of a shed commit that
+the full switch cancels, so the full set wins there.
+The marked pulse itself is seen at the leader's frame start, so on a locked
+stack every die's full switch falls at the same frame start within the
+3-count limit.
 
 Edges and capture window
 ------------------------
@@ -606,6 +656,18 @@ ready, because it matches the current inputs by then, and otherwise the
 next current set follows. Either way the new offsets are in force at most
 two frame starts after the switch.
 
+Full-set offsets
+~~~~~~~~~~~~~~~~
+
+A second set engine (``kvr_lock_mark``, its own ``kvr_div`` and shift-add
+multipliers) computes the offsets of the full set held by the sequencer
+from ``P``, ``seq_full_phases_i``, ``seq_full_slot_i`` and
+``seq_full_slot_valid_i``. It starts whenever any of them differs from its
+snapshot and it is idle, and the set is ready 25 cycles after the start
+when the snapshot still matches. It never waits for a frame start, so the
+set is ready long before any full switch, which comes at least a frame
+after a period change has been taken into ``P``.
+
 Phases with an offset
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -672,6 +734,12 @@ port                           dir   width  meaning
 ``dpwm_frame_start_i``         in    1      frame start of the timebase
 ``dpwm_frame_count_i``         in    10     count in the frame
 ``sync_sync_i``                in    1      synchronized SYNC line
+``seq_full_phases_i``          in    6      N of the held full set
+``seq_full_slot_i``            in    5/ph   full-set slots
+``seq_full_slot_valid_i``      in    1/ph   full-set slot valid
+``seq_full_held_i``            in    1      a full set is held
+``share_full_i``               in    1      the full set is due (leader)
+``enum_exchange_i``            in    1      a commit of the leader waits for its GO
 ``sync_pull_o``                out   1      pull SYNC low
 ``link_rx_sync_i``             in    1      start fall stamp of the receiver
 ``link_rx_quiet_i``            in    1      that fall followed 6 quiet bit times
@@ -690,6 +758,8 @@ port                           dir   width  meaning
 ``lock_locked_o``              out   1      lock holds
 ``lock_fallback_o``            out   1      die is in fallback
 ``lock_trim_o``                out   18     signed trim ``t``, 1/256 count
+``lock_mark_ready_o``          out   1      the die can send a mark
+``lock_full_switch_o``         out   1      frame start of a full switch
 =============================  ====  =====  ==========================================
 
 Limits of this version
@@ -761,7 +831,11 @@ that fallback ends only at a switch, after a change of the leader in force
 or on leaving the follower mode, that the lock is reported low as fallback
 is left for a new leader, that the count is loaded at most once for each rise of
 ``enum_acquire_i`` and only on a follower, and that outside a switch frame
-start no phase is enabled without its ``seq_slot_valid_i``.
+start no phase is enabled without its ``seq_slot_valid_i``. For the mark it
+asserts that a marked pulse is twice a width of 4 to 127 and goes out only
+on a leader with the full set due, held and no GO outstanding, and that a
+full switch falls on a frame start with a full set held, on the leader only
+after its own mark.
 
 * Leader path and offsets: SYNC pulse timing and width every cycle,
   offsets for N of 1, 3, 4, 31 and 32 at periods of 531.25, 283.33 and
@@ -814,6 +888,18 @@ start no phase is enabled without its ``seq_slot_valid_i``.
   the new rate, and keep every frame start and the last slot's turn-on
   within 3 counts of the new leader's over the next 100 periods. A second
   change while it follows must leave it locked.
+* Mark on the leader (``tb_lock_mark``): the pulse width every cycle
+  against a model of the mark rule, the full switch at the frame start after
+  every mark and at no other, the full-set offsets and used bits at the
+  switch and the turn-ons of the switch frame. Rounds cover a GO outstanding
+  for three frames, widths 3, 4, 127 and 128, no full set held, a period
+  change of the full set and a commit switch at the frame start of a full
+  switch, which applies the commit set.
+* Mark on a follower (``tb_lock_mark_follow``, 200 ppm): stand-in leader
+  pulses of 32, 22, 27, 16 and 25 cycles at the width of 16. Exactly the
+  pulses of 25 cycles and more give one full switch, within 4 counts of the
+  leader's next frame start and with the full-set offsets, and a marked
+  pulse with no full set held gives none.
 
 ``tb_lock_tlm`` runs the unit against the package model for 2,000 periods
 at 50, -200, 314 and -400 ppm and compares the trim and ``lock_period_o``
