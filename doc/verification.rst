@@ -1500,13 +1500,16 @@ the start-up checks, and in ``twins`` once the indices are unique. A die is
 *switching* when it reads RUN with a non-zero STATUS.ACTIVE and has turned
 a phase on since the previous read.
 
+=====================================  ===========================================
 check                                  rule
+=====================================  ===========================================
 ``monitor_switching_configuration``    every switching die holds the same epoch
                                        and N, and their active phases hold
                                        distinct slots below N
 ``monitor_configuration_model``        every switching die reads the N, the
                                        active phases and the slots that the stack
                                        model gives for its epoch
+=====================================  ===========================================
 
 The model keeps the charge-time table from the CHARGE, SKIP and TABLE frames
 on DATA, the first global phase of each index from ANNOUNCE and GRANT, and
@@ -1528,11 +1531,14 @@ software reads from the register map, and the pin monitor takes the limit
 of every turn-on from them, as the lock specification's table of a leader
 reset gives it:
 
+==================  ===============================================
 limit               status read around the turn-on
+==================  ===============================================
 5% of the period    FALLBACK
 5% of the period    LOCKED 0, with FALLBACK read since the die last
                     read LOCKED 1 (fallback left for a new leader)
 3 counts            any other
+==================  ===============================================
 
 A turn-on takes the wider limit when the read before it allows it, or the
 read after it where that read has been made. A turn-on is checked at the
@@ -1566,7 +1572,9 @@ The first check is the one that sees a die that only all-on turns on.
 Scenarios
 ~~~~~~~~~
 
+=====================  =======================================================
 scenario               stimulus and expected result
+=====================  =======================================================
 ``follower_reset``     a follower is reset at 10 A a phase; the rail watch on
                        the other dies through the drop commit and the rejoin
 ``leader_reset``       the leader is reset at 10 A a phase; the rail watch on
@@ -1591,6 +1599,7 @@ scenario               stimulus and expected result
                        they must read RUN with distinct indices, one leader
                        and every phase active, then one epoch with N of
                        every phase and 40 frames of the full checks
+=====================  =======================================================
 
 Twins that are identical in every input send identical frames, which are
 one frame on the line delivered to both as their own, so no rule that
@@ -1607,7 +1616,9 @@ outage of 2.5 intervals ends before a drop. An outage of three intervals
 or more can end in a drop and a join, for which the scenario's time limit
 is too short.
 
+========================================  =====  ==========================================
 line                                      build  list
+========================================  =====  ==========================================
 ``stack_follower_reset_d2``               2x2    ``stack_fault.list``, SHARE_INTERVAL 32
 ``stack_leader_reset``                    3x2    ``stack.list``
 ``stack_data_outage``                     3x2    ``stack_fault.list``, SHARE_INTERVAL 32
@@ -1618,6 +1629,8 @@ line                                      build  list
 ``sweep_shed_leader_reset_d8``            8x4    ``sweep/stack_shed.list``
 ``sweep_data_outage_d8p2``                8x2    ``sweep/stack_fault.list``
 ``sweep_follower_reset_d2p4``             2x4    ``sweep/stack_fault.list``
+========================================  =====  ==========================================
+
 Full switch after a load step
 -----------------------------
 
@@ -1646,7 +1659,9 @@ Stimulus
 Checks
 ~~~~~~
 
+=================================  ==============================================
 check                              rule
+=================================  ==============================================
 ``full_step_to_high_side_cycles``  every live phase, shed or not, has its high
                                    side on within 24 cycles of the first
                                    detection
@@ -1664,6 +1679,7 @@ check                              rule
 ``full_shed_resumes``              a CONFIG with ACTIVE count L - 1 follows the
                                    full set, and with ``+full_resume_switch``
                                    it switches at its F
+=================================  ==============================================
 
 The full-set slots come from the ordering model on the charge times of the
 start-up walk, with every live phase present. The first frame start after
@@ -1677,11 +1693,14 @@ as the lock specification allows at a switch. Such a frame is counted in
 Lines
 ~~~~~
 
+==================================  =====================================================
 line                                setting
+==================================  =====================================================
 ``stack_full_step_d8p4``            8 dies of 4, down to 30 of 32 before the step,
                                     ``make test`` in both simulators
 ``sweep_reslot_full_step_d8p4``     8 dies of 4, down to 2 of 32 before the step, no
                                     settle frames, waits for the resumed drop's switch
+==================================  =====================================================
 
 ``stack_full_step_d8p4`` is the line of the default build (8 dies of 4
 phases) in ``make test``. It covers start-up against the model, 300 frames
@@ -1700,7 +1719,9 @@ new-leader rule of the lock specification (``relock``), each built from a
 merge outside the repository and run with ``dv/run_tests.py``. Times are
 CPU seconds of the run, on a machine loaded by other work.
 
+==============================  ======  ====================  =============
 line                            design  event simulator       Verilator
+==============================  ======  ====================  =============
 ``stack_follower_reset_d2``     landed  fails, 30 s (below)   not run
 ``stack_follower_reset_d2``     deaf    passes, 26 s          passes, 45 s
 ``stack_data_outage``           landed  fails, 34 s (below)   fails, 93 s
@@ -1715,6 +1736,7 @@ line                            design  event simulator       Verilator
 ``stack_twins_adc``             deaf    passes, 19 s          event only
 ``stack_data_open``             landed  passes, 27 s          passes, 46 s
 ``sweep_shed_leader_reset_d8``  relock  fails, 601 s (below)  not run
+==============================  ======  ====================  =============
 
 Figures of the passing runs:
 
@@ -1781,7 +1803,9 @@ set comes only by the commit 672 frames after the step, and the OC lines
 fail because the forced phase never latches, as listed in
 ``dv/tests/known_failures.txt``.
 
+=============================  ================  ====================  ================
 line                           this branch       with the full switch  with the OC rule
+=============================  ================  ====================  ================
 ``stack_full_step_d8p4``       fails, 210 s      passes, 238 s         not run
 ``stack_shed_step_at_f``       fails, 24 s       passes, 27 s          not run
 ``stack_shed_release``         passes, 25 s      passes, 22 s          passes, 22 s
@@ -1793,6 +1817,7 @@ line                           this branch       with the full switch  with the 
 ``sweep_shed_step_d4p2``       not run           fails, 48 s           not run
 ``sweep_reslot_step_before1``  not run           passes, 25 s          not run
 ``sweep_reslot_step_at_f``     not run           passes, 23 s          not run
+=============================  ================  ====================  ================
 
 Figures of ``stack_full_step_d8p4`` with the full switch (event simulator,
 seed 38): every one of the 32 high sides was on within 9.1 cycles of the
