@@ -1579,6 +1579,10 @@ line                            design  event simulator       Verilator
 ``stack_twins_adc``             landed  fails, 28 s           event only
 ``stack_twins_adc``             deaf    passes, 19 s          event only
 ``stack_data_open``             landed  passes, 27 s          passes, 46 s
+``sweep_follower_reset_d2p4``   landed  fails, 37 s           not run
+``sweep_follower_reset_d2p4``   deaf    passes, 31 s          not run
+``sweep_data_outage_d8p2``      landed  fails, 127 s          not run
+``sweep_data_outage_d8p2``      deaf    passes, 99 s          not run
 ``sweep_shed_leader_reset_d8``  relock  fails, 601 s (below)  not run
 ==============================  ======  ====================  =============
 
@@ -1634,8 +1638,17 @@ Failures:
 ``stack_shed_leader_reset`` runs in the event simulator only in CI,
 because its Verilator run took 199 CPU seconds, more than a CI line
 should. ``stack_leader_reset`` runs the same lock and election path in
-both. The other lines of ``make test`` that the frame monitor now covers
-were run on the landed design in the event simulator as listed under the next heading.
+both.
+
+The frame monitor and the lock-status limits run in every stack test, so
+we also ran the other lines of ``dv/tests/stack.list``,
+``stack_fault.list`` and ``stack_shed.list``, and
+``stack_fault_oc_reslot`` of the sweep, whose TABLE write changes the
+model's table, on the landed design in the event simulator. All of them
+pass except ``stack_shed_oc``, which fails its own checks as listed before,
+and none had a frame with switching dies on different configurations or
+off the model. Their Verilator runs, and the other sweep lines, were not
+run with this testbench.
 
 Register and reset verification
 -------------------------------
