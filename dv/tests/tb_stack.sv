@@ -184,7 +184,6 @@ module tb_stack #(
   // FRAME MONITOR STATE
   localparam int MODE_POLLS = 8;  // lock status reads kept a die
   bit frame_watch = 1'b0;
-  real frame_poll_ns = -1.0;  // time of the last frame poll
   int mode_count[DIES];
   real mode_at[DIES][MODE_POLLS];
   bit mode_locked[DIES][MODE_POLLS];
@@ -1212,16 +1211,10 @@ module tb_stack #(
   endtask
 
   // LOCK STATUS OF A TURN-ON
-  // The STATUS read of each frame gives the limit. LOCKED gives 3 counts.
-  // FALLBACK, and the frames after fallback is left for a new leader until
-  // LOCKED rises, give 5% of the period, as the lock specification's table
-  // of a leader reset has it. A turn-on takes the wider limit when the read
-  // before it, or the one after it where that read has been made, allows it,
-  // since the mode can change anywhere between two reads. A turn-on is
-  // checked at the leader's next SYNC pull, against the slots polled in its
-  // own frame, so the read after it exists only for a turn-on in the first
-  // half of the frame. Other unlocked turn-ons, such as a follower's first
-  // frames after START, keep the 3-count limit.
+  // The mode can change anywhere between two STATUS reads, so a turn-on
+  // takes the fallback limit when the read before it or the read after it
+  // allows it. The read after exists only for a turn-on in the first half of
+  // its frame, because turn-ons are checked at the leader's next SYNC pull.
   function automatic void die_mode(input int d, input real at, output bit fallback,
                                    output bit relock, output bit locked, output bit known);
     int earlier, later;
@@ -1248,12 +1241,9 @@ module tb_stack #(
   endfunction
 
   // RAIL WATCH
-  // At every frame poll each watched die must be in RUN with every live phase
-  // active, and at the pins every live phase must turn on at least every
-  // RAIL_GAP_LIMIT periods, which allows the slot move and the skipped frame
-  // of a switch. A gap that overlaps all-on is not judged by the pins, since
-  // the phase is held on there, so the poll is what sees a die whose phases
-  // only all-on turns on.
+  // A gap that overlaps all-on is not judged at the pins, since the phase is
+  // held on there, so a die whose phases only all-on turns on is seen by the
+  // frame poll instead.
   function automatic void rail_gap(input int d, input int p, input real at);
     real gap;
     gap = (at - rail_last[d][p]) / (PERIOD_COUNTS * CLK_NS);
@@ -1287,6 +1277,7 @@ module tb_stack #(
     check(frame_watch && rail_off_polls == 0, {name, "_phases_active"}, $sformatf(
           "%0d frame polls with a watched die out of RUN or with a live phase off", rail_off_polls));
     report({name, "_worst_gap_die"}, rail_worst_die);
+    report({name, "_worst_gap_phase"}, rail_worst_phase);
     measure({name, "_worst_turn_on_gap_periods"}, rail_worst_gap, RAIL_GAP_LIMIT);
     measure({name, "_worst_error_lsb"}, rail_worst_error, UV_LIMIT);
     latched = 0;
@@ -1299,9 +1290,6 @@ module tb_stack #(
   endtask
 
   // CONFIGURATION IN FORCE, FROM THE FRAMES ON DATA
-  // The charge-time table comes from CHARGE, SKIP and TABLE frames, the first
-  // global phase of each index from ANNOUNCE and GRANT, and the members,
-  // leader and active count of each epoch from its CONFIG and ACTIVE frames.
   // A frame is taken once its leader frame has started, so a configuration
   // is modelled on the table it was switched on.
   int model_time[TLM_PHASES];
@@ -1385,13 +1373,10 @@ module tb_stack #(
   endfunction
 
   // FRAME MONITOR
-  // Once a leader frame, half a frame after the leader's SYNC pull, every die
-  // out of reset is read. A die is switching when it is in RUN with active
-  // phases and has turned a phase on since the last poll. Every switching
-  // die must hold the same epoch and N, their active slots must be distinct
-  // and below N, and each must hold the N, active phases and slots that the
-  // stack model gives for its epoch. Without a leader the poll runs every
-  // frame time.
+  // Every die is read half a frame after the leader's SYNC pull, where no
+  // die is near its frame start even in fallback. A die is switching when
+  // it is in RUN with active phases and has turned a phase on since the
+  // last poll.
   int frame_polls = 0;
   int config_errors = 0;  // polls with switching dies that differ
   int model_errors = 0;  // polls with a switching die off the model
@@ -1567,7 +1552,6 @@ module tb_stack #(
         frame_polls++;
         frame_check(since);
         since = $realtime;
-        frame_poll_ns = since;
       end
     end
   end
