@@ -1647,8 +1647,10 @@ we also ran the other lines of ``dv/tests/stack.list``,
 model's table, on the landed design in the event simulator. All of them
 pass except ``stack_shed_oc``, which fails its own checks as listed before,
 and none had a frame with switching dies on different configurations or
-off the model. Their Verilator runs, and the other sweep lines, were not
-run with this testbench.
+off the model. The generated sweep lines ``sweep_follower_reset_d3_p2``
+and ``sweep_leader_reset_5_d4_p4``, which now run the rail watch, pass
+there too (34 and 74 s). The Verilator runs of these lines, and the other
+sweep lines, were not run with this testbench.
 
 Register and reset verification
 -------------------------------
