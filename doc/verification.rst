@@ -1569,7 +1569,7 @@ line                            design  event simulator       Verilator
 ``stack_follower_reset_d2``     landed  fails, 30 s (below)   not run
 ``stack_follower_reset_d2``     deaf    passes, 26 s          passes, 45 s
 ``stack_data_outage``           landed  fails, 34 s (below)   fails, 93 s
-``stack_data_outage``           deaf    passes, 26 s          not run
+``stack_data_outage``           deaf    passes, 26 s          passes, 50 s
 ``stack_leader_reset``          landed  passes, 56 s          passes, 140 s
 ``stack_leader_reset``          relock  passes, 54 s          not run
 ``stack_shed_leader_reset``     landed  fails, 69 s (below)   fails, 199 s
