@@ -490,9 +490,9 @@ phase absent during charging at        every die holds the same table and permut
 load step at frame offsets F-4 to F+4  agreement on N and a bijective permutation, no      sweep: ``stack_shed_step_at_f`` (KF),
 around a shed commit                   two phases in one slot                              ``sweep_shed_step_before1`` to ``4``,
                                                                                            ``_after1`` to ``4`` (KF, not run)
-leader reset at the minimum active     output inside the UV limit, a new leader commits    CI: ``stack_shed_leader_reset`` (KF),
-count under load                                                                           ``stack_leader_reset``; sweep:
-                                                                                           ``sweep_shed_leader_reset_d8`` (KF)
+leader reset at the minimum active     output inside the UV limit, a new leader commits,   CI: ``stack_leader_reset``,
+count under load                       and the followers leave fallback when it is         ``stack_shed_leader_reset``; sweep:
+                                       known, long before its first switch                 ``sweep_shed_leader_reset_d8`` (KF)
 lock at 50, 200, 314 and 400 ppm       every turn-on within 3 counts of its slot           CI: ``stack_slots_400ppm``; sweep:
                                                                                            ``sweep_slots_50ppm`` to ``_400ppm``
 re-slots 16 to 32 and 32 to 16         no slot collision and no orphan phase               not written; ``sweep_shed_ramp_d8p4`` changes A
@@ -866,8 +866,9 @@ test                           build    slot error   time (s)    result
 ``stack_load_step``            4x2, 4   1.62, 2.13   7, 11       passes in both
 ``stack_absent_phase``         3x3, 4   2.44, 2.18   7, 14       N = 8 of 9; passes in both
 ``stack_absent_single``        1x3, 0   0.63, 0.63   2, 2        N = 2 of 3; passes in both
-``stack_leader_reset``         3x2, 4   2.32, 1.89   62, 284     run again with join merged:
-                                                                 passes in both
+``stack_leader_reset``         3x2, 4   2.25, 1.89   82, 296     new leader, drop commit and
+                                                                 the reset die's rejoin; passes
+                                                                 in both (Leader loss results)
 ``stack_equal_charge``         2x3, 0   2.13, 2.48   4, 4        natural order kept; passes in
                                                                  both
 ``stack_twins``                2x2, 4   -            4, 4        both dies take index 0 and
@@ -921,13 +922,12 @@ says how the register is programmed, and its reset value is 4.
 Design failures
 ~~~~~~~~~~~~~~~
 
-* Rejoin. Before join was merged the reset leader stayed in JOIN. With
-  join merged and the rejoin given the time of two commit leads,
-  ``stack_leader_reset`` passes in both simulators.
+* Rejoin. These results predate the merge of join, when the reset leader
+  stayed in JOIN. With join merged and the rejoin given the time of two
+  commit leads, ``stack_leader_reset`` passes (see Leader loss results).
 * Twins. Dies with identical clocks and reset timing draw identical
   nonces, which the enumeration specification excludes by assumption, and
-  both lead. The section on resets and outages below gives the rule that
-  parts them and its tests.
+  both lead.
 * Follower rejoin and the join after a stuck ring. Before join was merged
   the reset follower and the dies left out stayed in JOIN. After the merge
   ``stack_follower_reset`` and ``stack_stuck_low_join`` pass in the event
