@@ -1017,6 +1017,256 @@ Other observations, not judged by a check:
   Nothing balances the dies in that case, and we did not measure the
   current it circulates.
 
+Resets, outages and the frame monitor
+-------------------------------------
+
+A die can leave the rail in four ways that the stack must ride through
+under load: the leader or a follower is reset, a die's DATA pin is cut for
+a while, or two dies end up at one index. The scenarios below cover them on
+the stack testbench, with two monitors that run in every stack test.
+Expected values come from the enumeration, lock and sequencer
+specifications and from ``kvr_stack_tlm``, never from the design.
+
+Frame monitor
+~~~~~~~~~~~~~
+
+Once a leader frame, half a frame after the leader's SYNC pull, the
+testbench reads STATUS, STACK and SLOTS of every die that is out of reset.
+Without a leader the read comes every frame time. The monitor starts after
+the start-up checks, and in ``twins`` once the indices are unique. A die is
+*switching* when it reads RUN with a non-zero STATUS.ACTIVE and has turned
+a phase on since the previous read.
+
+=====================================  ===========================================
+check                                  rule
+=====================================  ===========================================
+``monitor_switching_configuration``    every switching die holds the same epoch
+                                       and N, and their active phases hold
+                                       distinct slots below N
+``monitor_configuration_model``        every switching die reads the N, the
+                                       active phases and the slots that the stack
+                                       model gives for its epoch
+=====================================  ===========================================
+
+The model keeps the charge-time table from the CHARGE, SKIP and TABLE frames
+on DATA, the first global phase of each index from ANNOUNCE and GRANT, and
+the members, leader and A of each epoch from its CONFIG and ACTIVE frames
+(epoch 0 from START). For an epoch it takes the present phases of the
+members, sheds the ``L - A`` first in the shed order of the sequencer
+specification and runs the ordering search on the rest. A frame counts
+once its leader frame has started, and an epoch's slots are computed at the
+first read that shows a die switching in it. The monitor also reports the
+reads at which dies in RUN differ in epoch or N whether they switch or not
+(``frame_polls_run_dies_differ``), and the reads with an epoch that no
+frame on DATA has described (``frame_polls_without_model``).
+
+Lock status and the slot limit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The same read keeps each die's STATUS.LOCKED and STATUS.FALLBACK, which
+software reads from the register map, and the pin monitor takes the limit
+of every turn-on from them, as the lock specification's table of a leader
+reset gives it:
+
+==================  ===============================================
+limit               status read around the turn-on
+==================  ===============================================
+5% of the period    FALLBACK
+5% of the period    LOCKED 0, with FALLBACK read since the die last
+                    read LOCKED 1 (fallback left for a new leader)
+3 counts            any other
+==================  ===============================================
+
+A turn-on takes the wider limit when the read before it allows it, or the
+read after it where that read has been made. A turn-on is checked at the
+leader's next SYNC pull, against the slots of its own frame, so the read
+after it is available only in the first half of the frame. A follower's
+first frames after START read LOCKED 0 and keep 3 counts, as before.
+``sync_stuck`` keeps its fallback limit for every die. The worst error of
+each group and the number of turn-ons in it are reported
+(``slot_error_worst_locked_counts``, ``_leaving_fallback_counts``,
+``_fallback_counts``, ``_unlocked_counts``). Turn-ons are measured against
+the leader's SYNC pull, so while no die leads nothing is checked at the
+pins.
+
+Rail watch
+~~~~~~~~~~
+
+The reset and outage scenarios watch the dies that stay on the rail:
+
+* at every frame read each watched die is in RUN with STATUS.ACTIVE equal
+  to STATUS.LIVE (``NAME_phases_active``);
+* at the pins every live phase of a watched die turns on at least every 3
+  periods, which allows the slot move and a skipped frame at a switch
+  (``NAME_worst_turn_on_gap_periods``); a gap that overlaps all-on is not
+  judged, since the phase is held on there;
+* the largest error sample of any die out of reset stays at or below the
+  UV setting, PROT.UV of 128 LSB (``NAME_worst_error_lsb``), and no die
+  latches FAULT.UV.
+
+The first check is the one that sees a die that only all-on turns on.
+
+Scenarios
+~~~~~~~~~
+
+=====================  =======================================================
+scenario               stimulus and expected result
+=====================  =======================================================
+``follower_reset``     a follower is reset at 10 A a phase; the rail watch on
+                       the other dies through the drop commit and the rejoin
+``leader_reset``       the leader is reset at 10 A a phase; the rail watch on
+                       the other dies through the election, the drop commit
+                       and the rejoin
+``data_outage``        a follower's DATA pin opens just after its own SHARE
+                       is delivered, for ``+outage_intervals`` (2.5)
+                       SHARE_INTERVAL; its frames no longer read back, so it
+                       must be off the rail before the pin closes, and the
+                       leader has not dropped it; its first turn-on after the
+                       close must come within one interval, a commit lead of
+                       680 frames and 16 frames of bus time, after which it
+                       reads RUN with every live phase active on the others'
+                       epoch; the rail watch on the other dies
+``shed_leader_reset``  as in the shedding section, and the survivors must
+                       read no FALLBACK within one SHARE_INTERVAL (62 frames)
+                       of the new leader reading STATUS.LEADER, read LOCKED
+                       before its first switch, and leave fallback before that
+                       switch
+``twins``              both dies on one clock with identical sense timing;
+                       within two commit leads and 16 intervals of start-up
+                       they must read RUN with distinct indices, one leader
+                       and every phase active, then one epoch with N of
+                       every phase and 40 frames of the full checks
+=====================  =======================================================
+
+Twins that are identical in every input send identical frames, which are
+one frame on the line delivered to both as their own, so no rule that
+watches the bus can part them. ``stack_twins`` keeps that case and expects
+unique indices all the same. ``stack_twins_adc`` gives each die an ADC
+offset of up to 1 LSB, which the nonce does not see, so the twins still
+take index 0 together while their on-times, and with them their SHARE
+payloads, differ.
+
+In ``data_outage`` the open pin reads recessive and its pull is cut, as in
+``data_open``. Opening it just after the die's own SHARE keeps the
+leader's missed-heartbeat count below 4 for three intervals, so the
+outage of 2.5 intervals ends before a drop. An outage of three intervals
+or more can end in a drop and a join, for which the scenario's time limit
+is too short.
+
+========================================  =====  ==========================================
+line                                      build  list
+========================================  =====  ==========================================
+``stack_follower_reset_d2``               2x2    ``stack_fault.list``, SHARE_INTERVAL 32
+``stack_leader_reset``                    3x2    ``stack.list``
+``stack_data_outage``                     3x2    ``stack_fault.list``, SHARE_INTERVAL 32
+``stack_shed_leader_reset``               3x2    ``stack_fault.list``, event simulator only
+``stack_twins``                           2x2    ``stack.list``, event simulator only
+``stack_twins_adc``                       2x2    ``stack.list``, ``+adc_offsets``, event
+                                                 simulator only
+``sweep_shed_leader_reset_d8``            8x4    ``sweep/stack_shed.list``
+``sweep_data_outage_d8p2``                8x2    ``sweep/stack_fault.list``
+``sweep_follower_reset_d2p4``             2x4    ``sweep/stack_fault.list``
+========================================  =====  ==========================================
+
+Results
+~~~~~~~
+
+We ran the lines below with this testbench on three designs: the design as
+it stands (``landed``), the design with the deaf, re-add and own-index
+rules of the enumeration specification (``deaf``), and the design with the
+new-leader rule of the lock specification (``relock``), each built from a
+merge outside the repository and run with ``dv/run_tests.py``. Times are
+CPU seconds of the run, on a machine loaded by other work.
+
+==============================  ======  ====================  =============
+line                            design  event simulator       Verilator
+==============================  ======  ====================  =============
+``stack_follower_reset_d2``     landed  fails, 30 s (below)   not run
+``stack_follower_reset_d2``     deaf    passes, 26 s          passes, 45 s
+``stack_data_outage``           landed  fails, 34 s (below)   fails, 93 s
+``stack_data_outage``           deaf    passes, 26 s          passes, 50 s
+``stack_leader_reset``          landed  passes, 56 s          passes, 140 s
+``stack_leader_reset``          relock  passes, 54 s          not run
+``stack_shed_leader_reset``     landed  fails, 69 s (below)   fails, 199 s
+``stack_shed_leader_reset``     relock  passes, 72 s          not run
+``stack_twins``                 landed  fails, 23 s           event only
+``stack_twins``                 deaf    fails, 24 s (above)   event only
+``stack_twins_adc``             landed  fails, 28 s           event only
+``stack_twins_adc``             deaf    passes, 19 s          event only
+``stack_data_open``             landed  passes, 27 s          passes, 46 s
+``sweep_follower_reset_d2p4``   landed  fails, 37 s           not run
+``sweep_follower_reset_d2p4``   deaf    passes, 31 s          not run
+``sweep_data_outage_d8p2``      landed  fails, 127 s          not run
+``sweep_data_outage_d8p2``      deaf    passes, 99 s          not run
+``sweep_shed_leader_reset_d8``  relock  fails, 601 s (below)  not run
+==============================  ======  ====================  =============
+
+Figures of the passing runs:
+
+* ``stack_follower_reset_d2`` (``deaf``): the drop commit switched 726
+  frames after the reset and the rejoin 1,420 frames after it. The
+  survivor read every live phase active at all 1,537 polls, no ALERT was
+  pulled, the longest gap between turn-ons of a phase was 1.75 periods and
+  the worst error 23 LSB against the UV limit of 128.
+* ``stack_data_outage`` (``deaf``): the die's last turn-on came 1.96
+  intervals after the open, no CONFIG came during the outage, and its
+  first turn-on after the close came 686.5 frames later, against 703.4
+  (one interval, 680 and 8 frames).
+* ``stack_shed_leader_reset`` (``relock``): the new leader read
+  STATUS.LEADER 306 frames after the reset, and at the next poll no survivor read
+  FALLBACK and every one read LOCKED. The new leader's first switch came at
+  983 frames. The worst turn-on was 2.63 counts, 1 turn-on fell in
+  fallback, and the frame monitor found no frame with switching dies on
+  different configurations or off the model in 3,875 polls.
+* ``stack_twins_adc`` (``deaf``): both dies took index 0 and led, parted
+  after 1,010 frames, and ended in one epoch with N of every phase.
+
+Failures:
+
+* On the landed design the two-die follower reset leaves the survivor
+  tri-stated by the DATA-silence rule from two intervals after the reset
+  until the drop commit's switch (726 frames). Its phases turned on only
+  under the ALERT all-on that the falling output started, 1,489 pulls, so
+  the gap check at the pins, which excuses all-on, passed at 1.75 periods
+  with the worst error at 42 LSB, and the register check failed on 703
+  polls.
+* On the landed design a die that tri-stated for DATA silence stays off
+  after the outage, since nothing commits for it, and ``outage_die_back``
+  fails in both simulators.
+* On the landed design the survivors of a leader reset stay in fallback
+  until the new leader's first switch, 983 frames after the reset, so
+  ``followers_leave_fallback`` and ``followers_follow_new_leader`` fail.
+  The 19 turn-ons beyond 3 counts that this line had before all fell in
+  fallback and now take the 5% limit (worst 3.56 counts).
+* ``sweep_shed_leader_reset_d8`` on ``relock`` fails only
+  ``shed_agreement``, on 14 polls right after the reset. In all of them
+  every die in RUN reads epoch 30 and count 2, and only STACK.LEADER
+  differs: the two dies with active phases read the winner, the shed dies
+  the lower LEADER_CLAIM they had followed. The enumeration specification
+  lets followers take the new leader from its first CONFIG, so the check
+  is stricter than the specification here. Over 22,034 frame polls
+  the N and permutation in force never differed between switching dies,
+  no switching die was off the model and no two dies in RUN differed in
+  epoch or N. Of 373,827 turn-ons none was beyond its limit (worst 2.56
+  counts), and the worst error was 7 LSB.
+
+``stack_shed_leader_reset`` runs in the event simulator only in CI,
+because its Verilator run took 199 CPU seconds, more than a CI line
+should. ``stack_leader_reset`` runs the same lock and election path in
+both.
+
+The frame monitor and the lock-status limits run in every stack test, so
+we also ran the other lines of ``dv/tests/stack.list``,
+``stack_fault.list`` and ``stack_shed.list``, and
+``stack_fault_oc_reslot`` of the sweep, whose TABLE write changes the
+model's table, on the landed design in the event simulator. All of them
+pass except ``stack_shed_oc``, which fails its own checks as listed before,
+and none had a frame with switching dies on different configurations or
+off the model. The generated sweep lines ``sweep_follower_reset_d3_p2``
+and ``sweep_leader_reset_5_d4_p4``, which now run the rail watch, pass
+there too (34 and 74 s). The Verilator runs of these lines, and the other
+sweep lines, were not run with this testbench.
+
 Shedding verification
 ---------------------
 
@@ -1401,256 +1651,6 @@ In Verilator we ran ``sweep_reslot_release_d2p2`` (49 s) and
 
 Not covered: the other re-slot lines in Verilator, and re-slots while the
 leader changes.
-
-Resets, outages and the frame monitor
--------------------------------------
-
-A die can leave the rail in four ways that the stack must ride through
-under load: the leader or a follower is reset, a die's DATA pin is cut for
-a while, or two dies end up at one index. The scenarios below cover them on
-the stack testbench, with two monitors that run in every stack test.
-Expected values come from the enumeration, lock and sequencer
-specifications and from ``kvr_stack_tlm``, never from the design.
-
-Frame monitor
-~~~~~~~~~~~~~
-
-Once a leader frame, half a frame after the leader's SYNC pull, the
-testbench reads STATUS, STACK and SLOTS of every die that is out of reset.
-Without a leader the read comes every frame time. The monitor starts after
-the start-up checks, and in ``twins`` once the indices are unique. A die is
-*switching* when it reads RUN with a non-zero STATUS.ACTIVE and has turned
-a phase on since the previous read.
-
-=====================================  ===========================================
-check                                  rule
-=====================================  ===========================================
-``monitor_switching_configuration``    every switching die holds the same epoch
-                                       and N, and their active phases hold
-                                       distinct slots below N
-``monitor_configuration_model``        every switching die reads the N, the
-                                       active phases and the slots that the stack
-                                       model gives for its epoch
-=====================================  ===========================================
-
-The model keeps the charge-time table from the CHARGE, SKIP and TABLE frames
-on DATA, the first global phase of each index from ANNOUNCE and GRANT, and
-the members, leader and A of each epoch from its CONFIG and ACTIVE frames
-(epoch 0 from START). For an epoch it takes the present phases of the
-members, sheds the ``L - A`` first in the shed order of the sequencer
-specification and runs the ordering search on the rest. A frame counts
-once its leader frame has started, and an epoch's slots are computed at the
-first read that shows a die switching in it. The monitor also reports the
-reads at which dies in RUN differ in epoch or N whether they switch or not
-(``frame_polls_run_dies_differ``), and the reads with an epoch that no
-frame on DATA has described (``frame_polls_without_model``).
-
-Lock status and the slot limit
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The same read keeps each die's STATUS.LOCKED and STATUS.FALLBACK, which
-software reads from the register map, and the pin monitor takes the limit
-of every turn-on from them, as the lock specification's table of a leader
-reset gives it:
-
-==================  ===============================================
-limit               status read around the turn-on
-==================  ===============================================
-5% of the period    FALLBACK
-5% of the period    LOCKED 0, with FALLBACK read since the die last
-                    read LOCKED 1 (fallback left for a new leader)
-3 counts            any other
-==================  ===============================================
-
-A turn-on takes the wider limit when the read before it allows it, or the
-read after it where that read has been made. A turn-on is checked at the
-leader's next SYNC pull, against the slots of its own frame, so the read
-after it is available only in the first half of the frame. A follower's
-first frames after START read LOCKED 0 and keep 3 counts, as before.
-``sync_stuck`` keeps its fallback limit for every die. The worst error of
-each group and the number of turn-ons in it are reported
-(``slot_error_worst_locked_counts``, ``_leaving_fallback_counts``,
-``_fallback_counts``, ``_unlocked_counts``). Turn-ons are measured against
-the leader's SYNC pull, so while no die leads nothing is checked at the
-pins.
-
-Rail watch
-~~~~~~~~~~
-
-The reset and outage scenarios watch the dies that stay on the rail:
-
-* at every frame read each watched die is in RUN with STATUS.ACTIVE equal
-  to STATUS.LIVE (``NAME_phases_active``);
-* at the pins every live phase of a watched die turns on at least every 3
-  periods, which allows the slot move and a skipped frame at a switch
-  (``NAME_worst_turn_on_gap_periods``); a gap that overlaps all-on is not
-  judged, since the phase is held on there;
-* the largest error sample of any die out of reset stays at or below the
-  UV setting, PROT.UV of 128 LSB (``NAME_worst_error_lsb``), and no die
-  latches FAULT.UV.
-
-The first check is the one that sees a die that only all-on turns on.
-
-Scenarios
-~~~~~~~~~
-
-=====================  =======================================================
-scenario               stimulus and expected result
-=====================  =======================================================
-``follower_reset``     a follower is reset at 10 A a phase; the rail watch on
-                       the other dies through the drop commit and the rejoin
-``leader_reset``       the leader is reset at 10 A a phase; the rail watch on
-                       the other dies through the election, the drop commit
-                       and the rejoin
-``data_outage``        a follower's DATA pin opens just after its own SHARE
-                       is delivered, for ``+outage_intervals`` (2.5)
-                       SHARE_INTERVAL; its frames no longer read back, so it
-                       must be off the rail before the pin closes, and the
-                       leader has not dropped it; its first turn-on after the
-                       close must come within one interval, a commit lead of
-                       680 frames and 16 frames of bus time, after which it
-                       reads RUN with every live phase active on the others'
-                       epoch; the rail watch on the other dies
-``shed_leader_reset``  as in the shedding section, and the survivors must
-                       read no FALLBACK within one SHARE_INTERVAL (62 frames)
-                       of the new leader reading STATUS.LEADER, read LOCKED
-                       before its first switch, and leave fallback before that
-                       switch
-``twins``              both dies on one clock with identical sense timing;
-                       within two commit leads and 16 intervals of start-up
-                       they must read RUN with distinct indices, one leader
-                       and every phase active, then one epoch with N of
-                       every phase and 40 frames of the full checks
-=====================  =======================================================
-
-Twins that are identical in every input send identical frames, which are
-one frame on the line delivered to both as their own, so no rule that
-watches the bus can part them. ``stack_twins`` keeps that case and expects
-unique indices all the same. ``stack_twins_adc`` gives each die an ADC
-offset of up to 1 LSB, which the nonce does not see, so the twins still
-take index 0 together while their on-times, and with them their SHARE
-payloads, differ.
-
-In ``data_outage`` the open pin reads recessive and its pull is cut, as in
-``data_open``. Opening it just after the die's own SHARE keeps the
-leader's missed-heartbeat count below 4 for three intervals, so the
-outage of 2.5 intervals ends before a drop. An outage of three intervals
-or more can end in a drop and a join, for which the scenario's time limit
-is too short.
-
-========================================  =====  ==========================================
-line                                      build  list
-========================================  =====  ==========================================
-``stack_follower_reset_d2``               2x2    ``stack_fault.list``, SHARE_INTERVAL 32
-``stack_leader_reset``                    3x2    ``stack.list``
-``stack_data_outage``                     3x2    ``stack_fault.list``, SHARE_INTERVAL 32
-``stack_shed_leader_reset``               3x2    ``stack_fault.list``, event simulator only
-``stack_twins``                           2x2    ``stack.list``, event simulator only
-``stack_twins_adc``                       2x2    ``stack.list``, ``+adc_offsets``, event
-                                                 simulator only
-``sweep_shed_leader_reset_d8``            8x4    ``sweep/stack_shed.list``
-``sweep_data_outage_d8p2``                8x2    ``sweep/stack_fault.list``
-``sweep_follower_reset_d2p4``             2x4    ``sweep/stack_fault.list``
-========================================  =====  ==========================================
-
-Results
-~~~~~~~
-
-We ran the lines below with this testbench on three designs: the design as
-it stands (``landed``), the design with the deaf, re-add and own-index
-rules of the enumeration specification (``deaf``), and the design with the
-new-leader rule of the lock specification (``relock``), each built from a
-merge outside the repository and run with ``dv/run_tests.py``. Times are
-CPU seconds of the run, on a machine loaded by other work.
-
-==============================  ======  ====================  =============
-line                            design  event simulator       Verilator
-==============================  ======  ====================  =============
-``stack_follower_reset_d2``     landed  fails, 30 s (below)   not run
-``stack_follower_reset_d2``     deaf    passes, 26 s          passes, 45 s
-``stack_data_outage``           landed  fails, 34 s (below)   fails, 93 s
-``stack_data_outage``           deaf    passes, 26 s          passes, 50 s
-``stack_leader_reset``          landed  passes, 56 s          passes, 140 s
-``stack_leader_reset``          relock  passes, 54 s          not run
-``stack_shed_leader_reset``     landed  fails, 69 s (below)   fails, 199 s
-``stack_shed_leader_reset``     relock  passes, 72 s          not run
-``stack_twins``                 landed  fails, 23 s           event only
-``stack_twins``                 deaf    fails, 24 s (above)   event only
-``stack_twins_adc``             landed  fails, 28 s           event only
-``stack_twins_adc``             deaf    passes, 19 s          event only
-``stack_data_open``             landed  passes, 27 s          passes, 46 s
-``sweep_follower_reset_d2p4``   landed  fails, 37 s           not run
-``sweep_follower_reset_d2p4``   deaf    passes, 31 s          not run
-``sweep_data_outage_d8p2``      landed  fails, 127 s          not run
-``sweep_data_outage_d8p2``      deaf    passes, 99 s          not run
-``sweep_shed_leader_reset_d8``  relock  fails, 601 s (below)  not run
-==============================  ======  ====================  =============
-
-Figures of the passing runs:
-
-* ``stack_follower_reset_d2`` (``deaf``): the drop commit switched 726
-  frames after the reset and the rejoin 1,420 frames after it. The
-  survivor read every live phase active at all 1,537 polls, no ALERT was
-  pulled, the longest gap between turn-ons of a phase was 1.75 periods and
-  the worst error 23 LSB against the UV limit of 128.
-* ``stack_data_outage`` (``deaf``): the die's last turn-on came 1.96
-  intervals after the open, no CONFIG came during the outage, and its
-  first turn-on after the close came 686.5 frames later, against 703.4
-  (one interval, 680 and 8 frames).
-* ``stack_shed_leader_reset`` (``relock``): the new leader read
-  STATUS.LEADER 306 frames after the reset, and at the next poll no survivor read
-  FALLBACK and every one read LOCKED. The new leader's first switch came at
-  983 frames. The worst turn-on was 2.63 counts, 1 turn-on fell in
-  fallback, and the frame monitor found no frame with switching dies on
-  different configurations or off the model in 3,875 polls.
-* ``stack_twins_adc`` (``deaf``): both dies took index 0 and led, parted
-  after 1,010 frames, and ended in one epoch with N of every phase.
-
-Failures:
-
-* On the landed design the two-die follower reset leaves the survivor
-  tri-stated by the DATA-silence rule from two intervals after the reset
-  until the drop commit's switch (726 frames). Its phases turned on only
-  under the ALERT all-on that the falling output started, 1,489 pulls, so
-  the gap check at the pins, which excuses all-on, passed at 1.75 periods
-  with the worst error at 42 LSB, and the register check failed on 703
-  polls.
-* On the landed design a die that tri-stated for DATA silence stays off
-  after the outage, since nothing commits for it, and ``outage_die_back``
-  fails in both simulators.
-* On the landed design the survivors of a leader reset stay in fallback
-  until the new leader's first switch, 983 frames after the reset, so
-  ``followers_leave_fallback`` and ``followers_follow_new_leader`` fail.
-  The 19 turn-ons beyond 3 counts that this line had before all fell in
-  fallback and now take the 5% limit (worst 3.56 counts).
-* ``sweep_shed_leader_reset_d8`` on ``relock`` fails only
-  ``shed_agreement``, on 14 polls right after the reset. In all of them
-  every die in RUN reads epoch 30 and count 2, and only STACK.LEADER
-  differs: the two dies with active phases read the winner, the shed dies
-  the lower LEADER_CLAIM they had followed. The enumeration specification
-  lets followers take the new leader from its first CONFIG, so the check
-  is stricter than the specification here. Over 22,034 frame polls
-  the N and permutation in force never differed between switching dies,
-  no switching die was off the model and no two dies in RUN differed in
-  epoch or N. Of 373,827 turn-ons none was beyond its limit (worst 2.56
-  counts), and the worst error was 7 LSB.
-
-``stack_shed_leader_reset`` runs in the event simulator only in CI,
-because its Verilator run took 199 CPU seconds, more than a CI line
-should. ``stack_leader_reset`` runs the same lock and election path in
-both.
-
-The frame monitor and the lock-status limits run in every stack test, so
-we also ran the other lines of ``dv/tests/stack.list``,
-``stack_fault.list`` and ``stack_shed.list``, and
-``stack_fault_oc_reslot`` of the sweep, whose TABLE write changes the
-model's table, on the landed design in the event simulator. All of them
-pass except ``stack_shed_oc``, which fails its own checks as listed before,
-and none had a frame with switching dies on different configurations or
-off the model. The generated sweep lines ``sweep_follower_reset_d3_p2``
-and ``sweep_leader_reset_5_d4_p4``, which now run the rail watch, pass
-there too (34 and 74 s). The Verilator runs of these lines, and the other
-sweep lines, were not run with this testbench.
 
 Register and reset verification
 -------------------------------
