@@ -1397,8 +1397,7 @@ share specification gives for the design. ``+share_limit`` (codes) replaces
 it.
 
 ``dv/tests/stack_shed.list`` holds the CI lines, on 2 dies of 2 phases (4
-to 2 and back), and ``dv/tests/stack_fault.list`` the leader reset on 3 dies
-of 2 phases. Each commit
+to 2 and back) and, for the leader reset, 3 dies of 2 phases. Each commit
 costs about 672 frames, so a larger stack does not fit the run time of a CI
 line. ``dv/tests/sweep/stack_shed.list`` has the ramp on 4 dies of 2 phases
 (8 to 2 and back) and on 8 dies of 4 phases (32 to 8 or fewer and back, at
