@@ -1188,7 +1188,7 @@ line                            design  event simulator       Verilator
 ``stack_leader_reset``          landed  passes, 56 s          passes, 140 s
 ``stack_leader_reset``          relock  passes, 54 s          not run
 ``stack_shed_leader_reset``     landed  fails, 69 s (below)   fails, 199 s
-``stack_shed_leader_reset``     relock  passes, 72 s          not run
+``stack_shed_leader_reset``     relock  passes, 72 s          passes, 169 s
 ``stack_twins``                 landed  fails, 23 s           event only
 ``stack_twins``                 deaf    fails, 24 s (above)   event only
 ``stack_twins_adc``             landed  fails, 28 s           event only
@@ -1251,8 +1251,8 @@ Failures:
   counts), and the worst error was 7 LSB.
 
 ``stack_shed_leader_reset`` runs in the event simulator only in CI,
-because its Verilator run took 199 CPU seconds, more than a CI line
-should. ``stack_leader_reset`` runs the same lock and election path in
+because its Verilator runs took 169 and 199 CPU seconds, more than a CI
+line should. ``stack_leader_reset`` runs the same lock and election path in
 both.
 
 The frame monitor and the lock-status limits run in every stack test, so
