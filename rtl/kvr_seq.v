@@ -177,10 +177,6 @@ module kvr_seq #(
   reg [SKIP_W-1:0] seq_skip_limit_q;
   reg [SKIP_W-1:0] seq_timer_q;
   reg seq_skip_sent_q;
-  reg seq_tx_req_q;
-  reg [KVR_FTYPE_W-1:0] seq_tx_type_q;
-  reg [KVR_FID_W-1:0] seq_tx_id_q;
-  reg [KVR_PAYLOAD_W-1:0] seq_tx_payload_q;
   reg [PHASES_PER_DIE*KVR_CHARGE_W-1:0] seq_local_charge_q;
   reg [LOCAL_W:0] seq_publish_q;
   reg [PHASES_PER_DIE*KVR_PHASE_W-1:0] seq_slot_q;
@@ -196,18 +192,6 @@ module kvr_seq #(
   reg [KVR_CHARGE_W-1:0] seq_shortest_q;
   reg [SUM_W-1:0] seq_sum_q;
   reg [SUM_W-1:0] seq_table_sum_q;
-
-  // TABLE TRANSFER AND JOIN
-  reg [MAX_PHASES-1:0] seq_entry_valid_q;
-  reg seq_joining_prev_q;
-  reg seq_sum_due_q;
-  reg seq_add_due_q;
-  reg seq_send_due_q;
-  reg seq_cfg_due_q;
-  reg [KVR_DIE_W-1:0] seq_add_index_q;
-  reg [KVR_NPHASE_W-1:0] seq_add_live_q;  // entries still to append
-  reg seq_send_last_q;  // last entry is in the frame holder
-  reg seq_sent_q;
 
   // RESULTS IN FORCE AND PENDING
   reg seq_done_q;
@@ -245,13 +229,28 @@ module kvr_seq #(
   wire [TABLE_ADDR_W-1:0] seq_median_rd_addr;
   wire seq_median_done;
   wire [KVR_CHARGE_W-1:0] seq_median_value;
-  wire [ENTRY_W-1:0] seq_table_raw;
   wire [KVR_PHASE_W:0] seq_perm_rd_data;
+
+  // TABLE TRANSFER AND JOIN
+  wire seq_tx_req;
+  wire seq_join_rise;
+  wire seq_rx_table;
+  wire [KVR_PHASE_W-1:0] seq_rx_table_phase;
+  wire [KVR_CHARGE_W-1:0] seq_rx_table_time;
+  wire seq_rx_table_last;
+  wire seq_serve_add;
+  wire seq_serve_sum;
+  wire seq_serve_send;
+  wire seq_serve_cfg;
+  wire seq_append_end;
+  wire seq_append_write;
+  wire seq_load_table;
+  wire seq_send_finish;
+  wire [ENTRY_W-1:0] seq_table_rd;
 
   // START
   wire seq_idle = (seq_state_q == SEQ_IDLE) || (seq_state_q == SEQ_DONE);
   wire seq_start = enum_charge_start_i && !seq_start_prev_q && (seq_idle || seq_next_q);
-  wire seq_join_rise = enum_joining_i && !seq_joining_prev_q && !seq_start;
 
   // CONFIGURATION START
   // A start that arrives while the table is being extended or sent waits
@@ -302,19 +301,9 @@ module kvr_seq #(
   // count for the checksum.
   wire seq_computing = (seq_state_q == SEQ_SHED) || (seq_state_q == SEQ_COUNT) ||
       (seq_state_q == SEQ_RANK) || (seq_state_q == SEQ_SEARCH) || (seq_state_q == SEQ_PUBLISH);
-  wire seq_rx_table = rx_valid_i && (rx_type_i == KVR_FT_TABLE) &&
-      (seq_done_q || enum_joining_i) && (seq_state_q != SEQ_WALK) && !seq_start && !seq_join_rise;
-  wire [KVR_PHASE_W-1:0] seq_rx_table_phase = rx_payload_i[KVR_PL_TABLE_PHASE_LSB+:KVR_PHASE_W];
   wire [KVR_NPHASE_W-1:0] seq_rx_table_count = {1'b0, seq_rx_table_phase} + 1'b1;
-  wire [KVR_CHARGE_W-1:0] seq_rx_table_time = rx_payload_i[KVR_PL_TABLE_TIME_LSB+:KVR_CHARGE_W];
-  wire seq_rx_table_last = rx_payload_i[KVR_PL_TABLE_LAST];
   wire seq_recompute = seq_rx_table && (seq_computing || seq_idle) && !seq_cfg_take;
   wire seq_serve = seq_idle && !seq_start && !seq_join_rise && !seq_cfg_take && !seq_recompute;
-  wire seq_serve_add = seq_serve && seq_add_due_q;
-  wire seq_serve_sum = seq_serve && !seq_add_due_q && seq_sum_due_q;
-  wire seq_serve_send = seq_serve && !seq_add_due_q && !seq_sum_due_q && seq_send_due_q;
-  wire seq_serve_cfg = seq_serve && !seq_add_due_q && !seq_sum_due_q && !seq_send_due_q &&
-      seq_cfg_due_q;
   wire seq_cfg_start = (seq_cfg_take && !seq_cfg_defer) || seq_serve_cfg;
   // SWITCH
   wire seq_move = dpwm_frame_start_i && seq_next_ready_q && (enum_cfg_switch_i || seq_late_q);
@@ -324,18 +313,7 @@ module kvr_seq #(
   wire seq_preempt = seq_start || seq_join_rise || seq_cfg_start || seq_recompute;
   wire seq_renew = seq_recompute && (seq_next_q || (seq_cfg_pending_q && !seq_move));
 
-  // JOIN ADD
-  wire seq_append_room = seq_phases_q != MAX_PHASES[KVR_NPHASE_W-1:0];
-  wire seq_append_end = (seq_state_q == SEQ_APPEND) &&
-      ((seq_add_live_q == {KVR_NPHASE_W{1'b0}}) || !seq_append_room);
-  wire seq_append_write = (seq_state_q == SEQ_APPEND) && !seq_append_end && !seq_rx_table;
-
-  // TABLE SENDING
   wire seq_send = seq_state_q == SEQ_SEND;
-  wire seq_load_table = seq_send && !seq_tx_req_q && !seq_send_last_q &&
-      (seq_phases_q != {KVR_NPHASE_W{1'b0}});
-  wire seq_send_finish = seq_send && ((seq_phases_q == {KVR_NPHASE_W{1'b0}}) ||
-                                      (seq_send_last_q && seq_tx_req_q && tx_done_i));
 
   // TABLE ENTRY OF THE CONFIGURATION
   // A phase of a die outside the member map, or one that the active count
@@ -345,22 +323,12 @@ module kvr_seq #(
       (seq_state_q == SEQ_SEARCH) ? seq_search_time_addr :
       (seq_state_q == SEQ_SHED) ? seq_shed_rd_addr :
       (seq_state_q == SEQ_MEDIAN) ? seq_median_rd_addr : seq_rank_rd_addr;
-  wire [ENTRY_W-1:0] seq_table_rd = seq_entry_valid_q[seq_table_rd_addr] ? seq_table_raw :
-      {{KVR_DIE_W{1'b0}}, KVR_CHARGE_ABSENT};
   wire [KVR_DIE_W-1:0] seq_table_owner = seq_table_rd[KVR_CHARGE_W+:KVR_DIE_W];
   wire [KVR_CHARGE_W-1:0] seq_table_time = seq_table_rd[KVR_CHARGE_W-1:0];
   wire seq_member = seq_members_q[seq_table_owner] && !(seq_next_q && seq_shed_rd);
   wire [KVR_CHARGE_W-1:0] seq_member_time = seq_member ? seq_table_time : KVR_CHARGE_ABSENT;
   wire seq_member_present = seq_member_time != KVR_CHARGE_ABSENT;
   wire seq_count_end = !seq_preempt && (seq_state_q == SEQ_COUNT) && (seq_phase_q == seq_phases_q);
-
-  // TABLE WRITE
-  wire seq_table_wr_en = seq_advance || seq_rx_table || seq_append_write;
-  wire [TABLE_ADDR_W-1:0] seq_table_wr_addr = seq_advance ? seq_phase_q[TABLE_ADDR_W-1:0] :
-      seq_rx_table ? seq_rx_table_phase[TABLE_ADDR_W-1:0] : seq_phases_q[TABLE_ADDR_W-1:0];
-  wire [ENTRY_W-1:0] seq_table_wr_data = seq_advance ? {seq_rx_owner, seq_rx_time} :
-      seq_rx_table ? {rx_id_i[KVR_FID_INDEX_LSB+:KVR_DIE_W], seq_rx_table_time} :
-      {seq_add_index_q, seq_median_value};
 
   // LOCAL MEASUREMENT
   wire seq_meas_start = (seq_state_q == SEQ_WALK) && (|seq_local_match) && !seq_started_q &&
@@ -370,7 +338,7 @@ module kvr_seq #(
   // TRANSMIT REQUESTS
   // A frame for the phase that is being delivered this cycle would be stale,
   // so neither request is loaded in that cycle.
-  wire seq_tx_free = !seq_tx_req_q && (seq_state_q == SEQ_WALK) && !seq_advance;
+  wire seq_tx_free = !seq_tx_req && (seq_state_q == SEQ_WALK) && !seq_advance;
   wire seq_load_charge = seq_tx_free && seq_meas_ready;
   wire seq_skip_due = enum_leader_i && (seq_timer_q == seq_skip_limit_q) && !seq_skip_sent_q;
   wire seq_load_skip = seq_tx_free && !seq_meas_ready && seq_skip_due;
@@ -581,33 +549,15 @@ module kvr_seq #(
     end
   end
 
-  // TABLE TRANSFER AND JOIN REQUESTS
+  // CONFIGURATION OF THE COMPUTATION
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seq_entry_valid_q <= {MAX_PHASES{1'b0}};
-      seq_joining_prev_q <= 1'b0;
-      seq_sum_due_q <= 1'b0;
-      seq_add_due_q <= 1'b0;
-      seq_send_due_q <= 1'b0;
-      seq_cfg_due_q <= 1'b0;
-      seq_add_index_q <= {KVR_DIE_W{1'b0}};
-      seq_add_live_q <= {KVR_NPHASE_W{1'b0}};
-      seq_send_last_q <= 1'b0;
-      seq_sent_q <= 1'b0;
       seq_members_q <= 8'h00;
       seq_active_q <= {KVR_NPHASE_W{1'b0}};
       seq_leader_q <= {KVR_DIE_W{1'b0}};
       seq_live_q <= {PHASES_PER_DIE{1'b0}};
       seq_global_q <= {(PHASES_PER_DIE * KVR_NPHASE_W) {1'b0}};
     end else begin
-      seq_joining_prev_q <= enum_joining_i;
-      seq_sent_q <= seq_send_finish;
-
-      if (seq_table_wr_en) begin
-        seq_entry_valid_q[seq_table_wr_addr] <= 1'b1;
-      end
-
-      // configuration of the computation
       if (seq_start || seq_join_rise || seq_cfg_take) begin
         seq_live_q   <= enum_live_mask_i;
         seq_global_q <= seq_global_start;
@@ -618,50 +568,6 @@ module kvr_seq #(
         seq_members_q <= seq_members_in;
         seq_active_q  <= enum_cfg_active_i;
         seq_leader_q  <= enum_cfg_leader_i;
-      end
-
-      // requests wait until the sequencer is done
-      if (enum_join_add_i && seq_done_q) begin
-        seq_add_due_q   <= 1'b1;
-        seq_add_index_q <= enum_join_index_i;
-        seq_add_live_q  <= enum_join_live_i;
-      end else if (seq_serve_add) begin
-        seq_add_due_q <= 1'b0;
-      end
-      if (seq_append_write) begin
-        seq_add_live_q <= seq_add_live_q - 1'b1;
-      end
-      if (enum_table_send_i && seq_done_q) begin
-        seq_send_due_q <= 1'b1;
-      end else if (seq_serve_send) begin
-        seq_send_due_q <= 1'b0;
-      end
-      if (seq_rx_table && !seq_recompute) begin
-        seq_sum_due_q <= 1'b1;
-      end else if (seq_serve_sum || seq_cfg_start) begin
-        seq_sum_due_q <= 1'b0;
-      end
-      if (seq_cfg_defer) begin
-        seq_cfg_due_q <= 1'b1;
-      end else if (seq_cfg_start) begin
-        seq_cfg_due_q <= 1'b0;
-      end
-      if (seq_load_table && (seq_phase_q == seq_phases_q - 1'b1)) begin
-        seq_send_last_q <= 1'b1;
-      end else if (seq_send_finish) begin
-        seq_send_last_q <= 1'b0;
-      end
-
-      // a die that takes a grant starts from an empty table
-      if (seq_join_rise) begin
-        seq_entry_valid_q <= {MAX_PHASES{1'b0}};
-        seq_sum_due_q <= 1'b1;
-      end
-      if (seq_start || seq_join_rise) begin
-        seq_add_due_q   <= 1'b0;
-        seq_send_due_q  <= 1'b0;
-        seq_cfg_due_q   <= 1'b0;
-        seq_send_last_q <= 1'b0;
       end
     end
   end
@@ -689,34 +595,6 @@ module kvr_seq #(
           seq_skip_sent_q <= 1'b1;
         end
       end
-    end
-  end
-
-  // FRAME HOLDER
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_tx_req_q <= 1'b0;
-      seq_tx_type_q <= {KVR_FTYPE_W{1'b0}};
-      seq_tx_id_q <= {KVR_FID_W{1'b0}};
-      seq_tx_payload_q <= {KVR_PAYLOAD_W{1'b0}};
-    end else if (seq_tx_req_q) begin
-      if (tx_done_i) begin
-        seq_tx_req_q <= 1'b0;
-      end
-    end else if (seq_load_table) begin
-      seq_tx_req_q <= 1'b1;
-      seq_tx_type_q <= KVR_FT_TABLE;
-      seq_tx_id_q <= {seq_table_owner, enum_epoch_i};
-      seq_tx_payload_q <= {
-        seq_phase_q[KVR_PHASE_W-1:0], seq_table_time, seq_phase_q == seq_phases_q - 1'b1
-      };
-    end else if (seq_load_charge || seq_load_skip) begin
-      seq_tx_req_q <= 1'b1;
-      seq_tx_type_q <= seq_load_charge ? KVR_FT_CHARGE : KVR_FT_SKIP;
-      seq_tx_id_q <= {enum_index_i, enum_epoch_i};
-      seq_tx_payload_q <= {
-        seq_phase_q[KVR_PHASE_W-1:0], seq_load_charge ? seq_meas_time : {KVR_CHARGE_W{1'b0}}, 1'b0
-      };
     end
   end
 
@@ -838,19 +716,61 @@ module kvr_seq #(
       .meas_time_o       (seq_meas_time)
   );
 
-  // CHARGE-TIME TABLE, owner die and time of each global phase
-  kvr_regfile #(
-      .WIDTH (ENTRY_W),
-      .DEPTH (MAX_PHASES),
-      .ADDR_W(TABLE_ADDR_W)
-  ) u_charge_table (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .rf_wr_en_i  (seq_table_wr_en),
-      .rf_wr_addr_i(seq_table_wr_addr),
-      .rf_wr_data_i(seq_table_wr_data),
-      .rf_rd_addr_i(seq_table_rd_addr),
-      .rf_rd_data_o(seq_table_raw)
+  kvr_seq_table #(
+      .MAX_PHASES(MAX_PHASES),
+      .ADDR_W    (TABLE_ADDR_W)
+  ) u_table (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .table_start_i       (seq_start),
+      .table_done_i        (seq_done_q),
+      .table_walk_i        (seq_state_q == SEQ_WALK),
+      .table_append_i      (seq_state_q == SEQ_APPEND),
+      .table_send_i        (seq_send),
+      .table_serve_i       (seq_serve),
+      .table_cfg_start_i   (seq_cfg_start),
+      .table_cfg_defer_i   (seq_cfg_defer),
+      .table_recompute_i   (seq_recompute),
+      .table_phase_i       (seq_phase_q),
+      .table_phases_i      (seq_phases_q),
+      .table_join_rise_o   (seq_join_rise),
+      .table_rx_o          (seq_rx_table),
+      .table_rx_phase_o    (seq_rx_table_phase),
+      .table_rx_time_o     (seq_rx_table_time),
+      .table_rx_last_o     (seq_rx_table_last),
+      .table_serve_add_o   (seq_serve_add),
+      .table_serve_sum_o   (seq_serve_sum),
+      .table_serve_send_o  (seq_serve_send),
+      .table_serve_cfg_o   (seq_serve_cfg),
+      .table_append_end_o  (seq_append_end),
+      .table_append_write_o(seq_append_write),
+      .table_load_o        (seq_load_table),
+      .table_send_finish_o (seq_send_finish),
+      .table_sent_o        (seq_table_sent_o),
+      .table_walk_wr_i     (seq_advance),
+      .table_walk_entry_i  ({seq_rx_owner, seq_rx_time}),
+      .table_add_time_i    (seq_median_value),
+      .table_rd_addr_i     (seq_table_rd_addr),
+      .table_rd_o          (seq_table_rd),
+      .table_load_charge_i (seq_load_charge),
+      .table_load_skip_i   (seq_load_skip),
+      .table_charge_time_i (seq_meas_time),
+      .enum_joining_i      (enum_joining_i),
+      .enum_join_add_i     (enum_join_add_i),
+      .enum_join_index_i   (enum_join_index_i),
+      .enum_join_live_i    (enum_join_live_i),
+      .enum_table_send_i   (enum_table_send_i),
+      .enum_index_i        (enum_index_i),
+      .enum_epoch_i        (enum_epoch_i),
+      .rx_valid_i          (rx_valid_i),
+      .rx_type_i           (rx_type_i),
+      .rx_id_i             (rx_id_i),
+      .rx_payload_i        (rx_payload_i),
+      .tx_req_o            (seq_tx_req),
+      .tx_type_o           (tx_type_o),
+      .tx_id_o             (tx_id_o),
+      .tx_payload_o        (tx_payload_o),
+      .tx_done_i           (tx_done_i)
   );
 
   kvr_seq_shed #(
@@ -966,10 +886,7 @@ module kvr_seq #(
   );
 
   // OUTPUTS
-  assign tx_req_o = seq_tx_req_q;
-  assign tx_type_o = seq_tx_type_q;
-  assign tx_id_o = seq_tx_id_q;
-  assign tx_payload_o = seq_tx_payload_q;
+  assign tx_req_o = seq_tx_req;
   assign seq_charge_o = {PHASES_PER_DIE{seq_meas_charge}} & seq_meas_sel_q;
   assign seq_discharge_o = {PHASES_PER_DIE{seq_meas_discharge}} & seq_meas_sel_q;
   assign seq_done_o = seq_done_q;
@@ -982,6 +899,5 @@ module kvr_seq #(
   assign seq_next_slot_o = seq_next_slot_q;
   assign seq_next_slot_valid_o = seq_next_slot_valid_q;
   assign seq_next_ready_o = seq_next_ready_q;
-  assign seq_table_sent_o = seq_sent_q;
 
 endmodule

@@ -114,7 +114,7 @@ For each phase it reads its own key, counts the phases that order before it
 over N reads, and writes the slot and a valid bit into the permutation table.
 
 The paired order is the start of the ordering search (``kvr_seq_search``),
-which is specified in :doc:`ordering`. The search rewrites the slots of the
+which is specified in the ordering specification. The search rewrites the slots of the
 present phases in the permutation table. The slots used are always 0 to
 M - 1, so the slot length that goes with the permutation is T / M. Last, the
 slots of the local phases are copied out, one a cycle.
@@ -292,6 +292,63 @@ holds the new table from the (N + 1)-th edge after the edge that writes the
 entry, as long as no other entry is written meanwhile. Two dies
 with the same checksum hold, with high probability, the same charge-time table
 and live-phase map, which is what a CONFIG frame checks.
+
+Table unit
+----------
+
+``kvr_seq_table`` holds the charge-time table and everything that moves it
+over the bus, so that ``kvr_seq`` keeps the walk, the state machine and the
+permutation. The table unit decodes received TABLE frames, writes the table
+from the walk, from TABLE frames and from a join add, and masks an entry
+that has not been written since the last grant to the absent code. It also
+keeps the requests that wait for the sequencer (join add, checksum count,
+send and held configuration start) and serves them in the order above, and
+it holds the one frame register that carries CHARGE, SKIP and TABLE frames
+to the link. The state machine stays in ``kvr_seq``, which tells the table
+unit when it walks, appends or sends. The split changes no behaviour.
+
+========================  =========  ==========================================
+port                      direction  meaning
+========================  =========  ==========================================
+``table_start_i``         in         the walk starts (rising charge start)
+``table_done_i``          in         ``seq_done_o``
+``table_walk_i``          in         the sequencer walks
+``table_append_i``        in         the sequencer appends a joiner's entries
+``table_send_i``          in         the sequencer sends the table
+``table_serve_i``         in         the sequencer is free to take a request
+``table_cfg_start_i``     in         a configuration computation starts
+``table_cfg_defer_i``     in         a configuration start waits for a send
+``table_recompute_i``     in         a TABLE entry restarts the computation
+``table_phase_i``         in         global phase of the walk, count or send
+``table_phases_i``        in         N, entries in the table
+``table_walk_wr_i``       in         the walk stores entry g
+``table_walk_entry_i``    in         owner and time of that entry
+``table_add_time_i``      in         median time for a joiner's entries
+``table_rd_addr_i``       in         read address
+``table_rd_o``            out        owner and time read, absent if unwritten
+``table_load_charge_i``   in         load a CHARGE frame
+``table_load_skip_i``     in         load a SKIP frame
+``table_charge_time_i``   in         measured charge time for CHARGE
+``table_join_rise_o``     out        rising edge of ``enum_joining_i``
+``table_rx_o``            out        a TABLE entry is written
+``table_rx_phase_o``      out        its global phase g
+``table_rx_time_o``       out        its charge time
+``table_rx_last_o``       out        its last bit
+``table_serve_*_o``       out        the request served this cycle (add,
+                                     sum, send or cfg)
+``table_append_end_o``    out        the join add ends
+``table_append_write_o``  out        a joiner's entry is written
+``table_load_o``          out        a TABLE frame is loaded
+``table_send_finish_o``   out        the send ends
+``table_sent_o``          out        ``seq_table_sent_o``
+========================  =========  ==========================================
+
+The unit also takes the join and send requests of enumeration
+(``enum_joining_i``, ``enum_join_add_i``, ``enum_join_index_i``,
+``enum_join_live_i`` and ``enum_table_send_i``), the die's index and epoch
+for the frame id, the received frame and ``tx_done_i``, and drives
+``tx_req_o``, ``tx_type_o``, ``tx_id_o`` and ``tx_payload_o`` of the
+sequencer.
 
 Results
 -------
