@@ -10,7 +10,7 @@ integer cost and its choice bit for bit.
 
 A pending configuration is searched over its active phases only, and its
 shed phases are treated as absent. The active set follows the shed order of
-:doc:`seq` (section Active set). In the model it is ``active_set``, which
+the sequencer specification (section Active set). In the model it is ``active_set``, which
 ``search_table`` takes as the set of phases to keep.
 
 Charge time and weights
@@ -141,7 +141,7 @@ At 32 phases the worst case is 347 us, about 278 periods at 800 kHz, and a
 re-slot's lead must cover it. Around the candidates the sequencer spends
 ``3N + 15M + R + 7`` cycles on the weights (16 cycles a present phase), the
 two order builds and the result, and ``N (N + 4) + 1`` on the count and the
-ranking, which :doc:`seq` gives in full. The whole worst case at 32 phases,
+ranking, which the sequencer specification gives in full. The whole worst case at 32 phases,
 from the last CHARGE frame to ``seq_done_o``, is 149,284 cycles (351 us),
 measured by ``seq_order_vectors``.
 
