@@ -70,6 +70,7 @@ module tb_stack #(
   bit rin_stuck_high[DIES];
   bit rin_stuck_low[DIES];
   bit [3:0] phase_open[DIES];
+  int sense_phase[DIES][4];  // cycle of the current sample within 32
   bit twins = 1'b0;
   bit setup_done = 1'b0;
   bit stages_armed = 1'b0;  // the pins are known a few cycles into reset
@@ -285,7 +286,7 @@ module tb_stack #(
 
       initial begin
         wait (setup_done);
-        if (twins) u_stage.sense_phase = 8 * p + 3;
+        u_stage.sense_phase = twins ? 8 * p + 3 : sense_phase[d][p];
       end
     end
 
@@ -551,7 +552,8 @@ module tb_stack #(
   endfunction
 
   task automatic setup();
-    int ppm_step, stuck_at, open_die, open_phase;
+    int ppm_step, ppm_spread, stuck_at, open_die, open_phase;
+    real ppm_base;
     string stuck;
     bit distinct;
     for (int d = 0; d < DIES; d++) begin
@@ -576,6 +578,16 @@ module tb_stack #(
     if ($value$plusargs("ppm_step=%d", ppm_step)) begin
       for (int d = 0; d < DIES; d++)
       ppm[d] = (DIES == 1) ? 0.0 : -ppm_step / 2.0 + ppm_step * d / real'(DIES - 1);
+    end else if ($value$plusargs("ppm_spread=%d", ppm_spread)) begin
+      // every die within ppm_spread of the others, in steps of 0.1 ppm
+      ppm_base = real'($urandom_range(2 * PPM_LIMIT - ppm_spread)) - PPM_LIMIT;
+      do begin
+        distinct = 1'b1;
+        for (int d = 0; d < DIES; d++)
+          ppm[d] = ppm_base + real'($urandom_range(10 * ppm_spread)) / 10.0;
+        for (int a = 0; a < DIES; a++)
+        for (int b = a + 1; b < DIES; b++) if (ppm[a] == ppm[b]) distinct = 1'b0;
+      end while (!distinct);
     end else begin
       do begin
         distinct = 1'b1;
@@ -652,7 +664,7 @@ module tb_stack #(
     for (int d = 0; d < DIES; d++) begin
       clock_ns[d] = CLK_NS / (1.0 + ppm[d] * 1.0e-6);
       $display(
-          "tb_stack: die %0d clock %0.0f ppm, phase %0.3f ns, release +%0.0f ns, ADC %0.2f LSB", d,
+          "tb_stack: die %0d clock %0.1f ppm, phase %0.3f ns, release +%0.0f ns, ADC %0.2f LSB", d,
           ppm[d], clock_phase_ns[d], release_delay_ns[d], adc_offset_v[d] / ADC_LSB);
     end
 
@@ -661,6 +673,11 @@ module tb_stack #(
       if (scenario != "equal_charge" && scenario != "twins")
         u_plant.set_inductance(g, 150.0e-9 * (1.0 + L_SPREAD * (real'($urandom_range(2000
                                )) / 1000.0 - 1.0)));
+
+    // Every stage samples on its own count. The draws come last so that the
+    // earlier draws of a seed are kept.
+    for (int d = 0; d < DIES; d++)
+      for (int p = 0; p < 4; p++) sense_phase[d][p] = $urandom_range(31);
   endtask
 
   // CONFIGURATION OF ONE DIE
@@ -1190,6 +1207,15 @@ module tb_stack #(
     end
     check(starter >= 0 && leaders == 1 && die_leader[starter], "one_starter", $sformatf(
           "die %0d has index 0, %0d leaders", starter, leaders));
+    ok = 1'b1;
+    detail = "";
+    for (int a = 0; a < DIES; a++) begin
+      if (die_state[a] == KVR_ST_RUN) detail = {detail, $sformatf(" %0d:%0d", a, die_index[a])};
+      for (int b = a + 1; b < DIES; b++)
+        if (die_state[a] == KVR_ST_RUN && die_state[b] == KVR_ST_RUN && die_index[a] == die_index[b])
+          ok = 1'b0;
+    end
+    check(ok, "unique_indices", {"die:index in RUN", detail});
     if (forced_starter >= 0)
       check(starter == forced_starter, "starter_is_first_released", $sformatf(
             "starter %0d, released first %0d", starter, forced_starter));
