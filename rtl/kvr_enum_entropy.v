@@ -54,7 +54,13 @@ module kvr_enum_entropy #(
   wire [ENTROPY_W-1:0] entropy_sample_in = {
     entropy_sample_bits, {(ENTROPY_W - P * SAMPLE_BITS) {1'b0}}
   };
-  wire [ENTROPY_W-1:0] entropy_mixed = entropy_shift ^ entropy_span_in ^ entropy_sample_in;
+
+  // The arrival of every current sample is folded in, not only its value.
+  // Each stage samples on its own count, so the arrival cycles differ between
+  // dies whose clocks are too close for the RIN counts to differ in time.
+  wire [ENTROPY_W-1:0] entropy_arrival_in = {{(ENTROPY_W - P) {1'b0}}, isense_valid_i};
+  wire [ENTROPY_W-1:0] entropy_mixed = entropy_shift ^ entropy_span_in ^ entropy_sample_in ^
+      entropy_arrival_in;
 
   // The mixed inputs can cancel the state, and an all-zero LFSR would stay
   // there, so the seed is loaded again in that case.

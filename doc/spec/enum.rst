@@ -177,14 +177,30 @@ Entropy
 -------
 
 Dies that share a reset and sample the same output see equal inputs, so the
-seed must come from each die's own oscillator. ROUT toggles every 64 cycles
-in LISTEN and CONTEND. The die counts its own cycles over every 16 RIN
-toggles and XORs each count into a 32-bit LFSR (x^32 + x^22 + x^2 + x + 1)
-that steps every cycle. The two low bits of every valid current sample are
-folded in as well. The backoff is drawn on entering CONTEND and the nonce at
-the end of the backoff, so both are new on every try. Two starters whose
-tags are equal cannot be told apart by followers, and we assume distinct
-tags, as the protocol assumes distinct nonces.
+seed must come from each die's own timing. ROUT toggles every 64 cycles in
+LISTEN and CONTEND. The die counts its own cycles over every 16 RIN toggles
+and XORs each count into a 32-bit LFSR (x^32 + x^22 + x^2 + x + 1) that steps
+every cycle. The two low bits of every valid current sample are folded in as
+well, and so is the arrival of every sample: the valid strobe of local phase
+p is XORed into bit p in the cycle it arrives. The backoff is drawn on
+entering CONTEND and the nonce at the end of the backoff, so both are new on
+every try. Two starters whose tags are equal cannot be told apart by
+followers, and we assume distinct tags, as the protocol assumes distinct
+nonces.
+
+The RIN counts alone do not give distinct pools when the clocks are close.
+A count changes only when the neighbour's clock has drifted a whole cycle
+against the die's own, which takes 1/d cycles at a frequency difference d
+(100,000 cycles at 10 ppm, against the listen window of 36,864). Dies that
+leave reset in the same cycle with clocks a few ppm apart then hold equal
+pools, send the same CLAIM in the same cycle, see their own frame delivered
+and both take index 0. The sample arrivals break that tie, because every
+power stage samples on its own count, so the arrival cycles differ between
+dies even where clocks and reset release match. Two dies still draw equal
+pools when their RIN counts and the arrival cycles of every phase are equal.
+For a pair with equal RIN counts that is one chance in 32 for each live
+phase (1 in 32 with one phase, 1 in 1,048,576 with four), and it remains
+outside the distinct-nonce assumption.
 
 Live phases
 -----------
@@ -708,6 +724,26 @@ stack_fault_oc_pending      the leader's own phase latches while the commit
 stack_shed_oc,              a follower's phase latches OC in a stack that
 sweep_shed_oc_d4p2          sheds, and the commit that removes it has A = 0
 ==========================  =================================================
+
+Start-up with close clocks is swept in ``dv/tests/sweep/startup_sweep.list``,
+which ``startup_sweep.py`` writes. It holds 200 start-ups of 4 and 8 dies
+with one or two phases and every clock within 10 ppm of the others
+(``+ppm_spread=10``), and 60 start-ups of 4 dies at 8, 7, 4 and 77 ppm, each
+on its own seed. Every line runs the start-up checks of ``tb_stack``,
+including unique indices among the dies in RUN, and 4 frames of regulation.
+
+=====================================  ==========  =====================
+lines (``make sweep``, event sim.)     run         unique indices
+=====================================  ==========  =====================
+10 ppm, 4 dies, one phase              80          79
+10 ppm, 4 dies, two phases             80          80
+10 ppm, 8 dies, one phase              20          18
+10 ppm, 8 dies, two phases             20          20
+=====================================  ==========  =====================
+
+The three failures are pairs of one-phase dies whose current samples arrive
+in the same cycle of 32 (see Entropy), and they are
+listed as known failures.
 
 In P3 the testbench drops the first LEADER_CLAIM of index 1 at index 2. In
 P5 the LEADER_CLAIM and CONFIG frames of index 1 are lost at index 2 until

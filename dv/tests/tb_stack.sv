@@ -676,8 +676,12 @@ module tb_stack #(
 
     // Every stage samples on its own count. The draws come last so that the
     // earlier draws of a seed are kept.
-    for (int d = 0; d < DIES; d++)
+    for (int d = 0; d < DIES; d++) begin
       for (int p = 0; p < 4; p++) sense_phase[d][p] = $urandom_range(31);
+      if (!twins)
+        $display("tb_stack: die %0d current samples at cycles %0d %0d %0d %0d of 32", d,
+                 sense_phase[d][0], sense_phase[d][1], sense_phase[d][2], sense_phase[d][3]);
+    end
   endtask
 
   // CONFIGURATION OF ONE DIE
