@@ -730,20 +730,23 @@ which ``startup_sweep.py`` writes. It holds 200 start-ups of 4 and 8 dies
 with one or two phases and every clock within 10 ppm of the others
 (``+ppm_spread=10``), and 60 start-ups of 4 dies at 8, 7, 4 and 77 ppm, each
 on its own seed. Every line runs the start-up checks of ``tb_stack``,
-including unique indices among the dies in RUN, and 4 frames of regulation.
+including unique indices among the dies in RUN, and then observes 4 leader
+frames. The results below were measured with ``make sweep`` in the event
+simulator.
 
-=====================================  ==========  =====================
-lines (``make sweep``, event sim.)     run         unique indices
-=====================================  ==========  =====================
-10 ppm, 4 dies, one phase              80          79
-10 ppm, 4 dies, two phases             80          80
-10 ppm, 8 dies, one phase              20          18
-10 ppm, 8 dies, two phases             20          20
-=====================================  ==========  =====================
+=========================================  =========  ==============
+start-ups                                  run        unique indices
+=========================================  =========  ==============
+10 ppm, 4 dies, one phase                  80         79
+10 ppm, 4 dies, two phases                 80         80
+10 ppm, 8 dies, one phase                  20         18
+10 ppm, 8 dies, two phases                 20         20
+8, 7, 4 and 77 ppm, 4 dies, two phases     60         60
+=========================================  =========  ==============
 
 The three failures are pairs of one-phase dies whose current samples arrive
-in the same cycle of 32 (see Entropy), and they are
-listed as known failures.
+in the same cycle of 32 (see Entropy), and they are listed as known
+failures.
 
 In P3 the testbench drops the first LEADER_CLAIM of index 1 at index 2. In
 P5 the LEADER_CLAIM and CONFIG frames of index 1 are lost at index 2 until
