@@ -151,8 +151,7 @@ module kvr_seq_table #(
   // REQUESTS SERVED IN ORDER
   wire table_serve_add = table_serve_i && table_add_due_q;
   wire table_serve_sum = table_serve_i && !table_add_due_q && table_sum_due_q;
-  wire table_serve_send = table_serve_i && !table_add_due_q && !table_sum_due_q &&
-      table_send_due_q;
+  wire table_serve_send = table_serve_i && !table_add_due_q && !table_sum_due_q && table_send_due_q;
   wire table_serve_cfg = table_serve_i && !table_add_due_q && !table_sum_due_q &&
       !table_send_due_q && table_cfg_due_q;
 
