@@ -1294,16 +1294,47 @@ module tb_die #(
           "%0d pulses cut, %0d not exactly %0d cycles", done, bad, min_on));
   endtask
 
+  // OC CUT MODEL
+  // One phase's cut, stepped once a cycle at the falling edge. A cut that
+  // rises in the off-time waits for the next on-time and falls after it.
+  typedef struct {
+    bit active;
+    bit on_time;  // the high side has been on since the cut rose
+  } oc_cut_t;
+
+  function automatic bit oc_event(input logic valid, input logic [9:0] code, input int limit);
+    return valid === 1'b1 && code > limit && code != 10'd1023;
+  endfunction
+
+  // Returns 1 in the cycle whose event raises the cut
+  function automatic bit oc_cut_step(inout oc_cut_t cut, input bit high, input bit valid,
+                                     input bit oc);
+    if (cut.active && cut.on_time && !high) cut.active = 1'b0;
+    if (cut.active && high) cut.on_time = 1'b1;
+    if (valid && !oc && cut.active && !cut.on_time) cut.active = 1'b0;
+    if (oc && !cut.active) begin
+      cut.active  = 1'b1;
+      cut.on_time = high;
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // OVERCURRENT
-  // The latch comes in the frame whose start closes the count, so the phase
-  // is tri-stated before the next frame start.
+  // Every sample above the limit is an event. An event in an on-time ends
+  // it two cycles later, or at the minimum on time if that is later, and an
+  // event in the off-time ends the next on-time at the minimum on time,
+  // under all-on as under switching. The latch comes in the cycle after the
+  // frame start that closes the count of frames in a row with an event.
   task automatic run_overcurrent(input int count = OC_COUNT);
-    int run_frames, events, frame_count, late_cuts, worst_late;
-    bit frame_event;
-    longint expected_latch, tristate_at, pending_low, frame_seen, rise;
+    int run_frames, events, frame_count, late_cuts, worst_late, waiting_pulses, waiting_bad;
+    int hold_bad, all_on_cuts, all_on_run;
+    bit high, oc, held, forced, waited, all_on;
+    longint expected_latch, tristate_at, tristate_by, pending_low, frame_seen, rise, first_event;
+    longint event_cycles[$];
     logic [1:0] pin_before;
-    bit forced = 1'b0;
     logic [31:0] fault;
+    oc_cut_t cut;
     rise = -1;
     pin_before = pwm[1:0];
     monitor_enable = 1'b0;
@@ -1312,68 +1343,139 @@ module tb_die #(
     run_frames = 0;
     events = 0;
     frame_count = 0;
-    frame_event = 1'b0;
     expected_latch = -1;
     tristate_at = -1;
+    tristate_by = -1;
+    all_on_run = 0;
     pending_low = -1;
+    first_event = -1;
     late_cuts = 0;
     worst_late = 0;
+    waiting_pulses = 0;
+    waiting_bad = 0;
+    hold_bad = 0;
+    all_on_cuts = 0;
+    held = 1'b0;
+    forced = 1'b0;
+    waited = 1'b0;
+    cut = '{default: 1'b0};
     frame_seen = sync_rises.size();
     while (tristate_at < 0 && cycle < release_cycle + 2000000) begin
       @(negedge clk);
+      high = (pwm[1:0] == KVR_PWM_HIGH);
+      oc = oc_event(isense_valid[0], isense[9:0], OC_LIMIT);
+      all_on = (alert_pull === 1'b1 || alert_line === 1'b0);
+      all_on_run = all_on ? all_on_run + 1 : 0;
+      if (all_on_run == 0) held = 1'b0;
+
+      // frame count, an event in the frame start cycle is the new frame's
       if (sync_rises.size() != frame_seen) begin
+        longint start, closing;
+        bit had_event;
         frame_seen = sync_rises.size();
         frame_count++;
-        run_frames  = frame_event ? run_frames + 1 : 0;
-        frame_event = 1'b0;
-        if (run_frames >= count && expected_latch < 0) expected_latch = sync_rises[$];
-      end
-      if (pwm[1:0] == KVR_PWM_HIGH && pin_before != KVR_PWM_HIGH) begin
-        rise   = cycle;
-        forced = 1'b0;
-      end
-      if (alert_line === 1'b0) forced = 1'b1;
-      pin_before = pwm[1:0];
-
-      // a pulse that the latched fault tri-states is not a cut, and a cut
-      // does not end all-on
-      if (forced) pending_low = -1;
-      if (pending_low >= 0 && pwm[1:0] == KVR_PWM_LOW) begin
-        if (cycle - pending_low > worst_late) worst_late = int'(cycle - pending_low);
-        if (cycle != pending_low) begin
-          late_cuts++;
-          $display("OC pulse from %0d ended at %0d, expected %0d", rise, cycle, pending_low);
+        start = sync_rises[$] - 1;
+        closing = (sync_rises.size() > 1) ? sync_rises[$-1] - 1 : start;
+        had_event = 1'b0;
+        foreach (event_cycles[i])
+          if (event_cycles[i] >= closing && event_cycles[i] < start) had_event = 1'b1;
+        run_frames = had_event ? run_frames + 1 : 0;
+        if (run_frames >= ((count == 0) ? 1 : count) && expected_latch < 0) begin
+          expected_latch = start;
+          $display("OC count reaches %0d at the frame start in cycle %0d", count, start);
         end
+        held = 1'b0;
+      end
+
+      // pulse start, cut at the minimum on time if a cut waits
+      if (high && pin_before != KVR_PWM_HIGH) begin
+        rise = cycle;
+        forced = all_on;
+        if (held && forced) begin
+          hold_bad++;
+          $display("OC phase high again at %0d under all-on, before the frame start after a cut",
+                   cycle);
+        end
+        held = 1'b0;
+        waited = cut.active && !cut.on_time;
+        if (waited) begin
+          waiting_pulses++;
+          pending_low = rise + min_time_value[7:0];
+          if (forced) all_on_cuts++;
+          $display("OC cut waiting at the pulse from %0d%s", rise, forced ? ", all-on" : "");
+        end
+      end
+
+      // pulse end, a pulse that the latched fault tri-states is not a cut
+      if (!high && pin_before == KVR_PWM_HIGH) begin
+        if (pending_low >= 0 && pwm[1:0] == KVR_PWM_LOW) begin
+          if (cycle - pending_low > worst_late) worst_late = int'(cycle - pending_low);
+          if (cycle != pending_low) begin
+            late_cuts++;
+            $display("OC pulse from %0d ended at %0d, expected %0d", rise, cycle, pending_low);
+          end
+          // Force on follows ALERT through the synchronizer, so a hold is due
+          // only after a few cycles of all-on at the fall.
+          held = (all_on_run > 3);
+        end
+        if (waited && pwm[1:0] == KVR_PWM_LOW && cycle - rise != min_time_value[7:0]) waiting_bad++;
         pending_low = -1;
       end
-      if (pwm[1:0] == KVR_PWM_TRI) pending_low = -1;
-      if (isense_valid[0] && pwm[1:0] == KVR_PWM_HIGH) begin
+      if (high && pending_low >= 0 && cycle > pending_low + 200) begin
+        late_cuts++;
+        worst_late = 200;
+        $display("OC pulse from %0d not ended 200 cycles after %0d", rise, pending_low);
+        pending_low = -1;
+      end
+
+      // events, in the on-time and in the off-time
+      if (oc) begin
         events++;
-        frame_event = 1'b1;
-        $display("OC event in cycle %0d, pulse from %0d%s", cycle, rise, forced ? ", all-on" : "");
-        if (pending_low < 0)
+        event_cycles.push_back(cycle);
+        if (first_event < 0) first_event = cycle;
+        $display("OC event in cycle %0d, %s%s", cycle, high ? $sformatf("pulse from %0d", rise) :
+                                                                   "off-time",
+                 all_on ? ", all-on" : "");
+        if (high && pending_low < 0) begin
           pending_low = (cycle + 2 > rise + min_time_value[7:0]) ? cycle + 2 :
               rise + min_time_value[7:0];
+          if (forced) all_on_cuts++;
+        end
       end
-      if (pwm[1:0] == KVR_PWM_TRI) tristate_at = cycle;
+      void'(oc_cut_step(cut, high, isense_valid[0] === 1'b1, oc));
+      if (pwm[1:0] == KVR_PWM_TRI) begin
+        tristate_at = cycle;
+        if (pin_before == KVR_PWM_HIGH) tristate_by = rise + min_time_value[7:0];
+      end
+      pin_before = pwm[1:0];
       if (frame_count > 60) break;
     end
     check(tristate_at >= 0, "oc_phase_tristate", $sformatf(
           "%0d events over %0d frames", events, frame_count));
+    if (tristate_by < expected_latch + 8) tristate_by = expected_latch + 8;
     check(
-        expected_latch >= 0 && tristate_at > expected_latch &&
-              tristate_at < expected_latch + FRAME_CYCLES,
+        expected_latch >= 0 && tristate_at > expected_latch && tristate_at <= tristate_by,
         "oc_latch_after_count", $sformatf(
-        "tri-state at %0d, %0d frames in a row with an event closed at %0d",
+        "tri-state at %0d, due by %0d, %0d frames in a row with an event closed by the frame start at %0d",
         tristate_at,
+        tristate_by,
         count,
         expected_latch
         ));
     if (expected_latch >= 0 && tristate_at >= 0)
       report("oc_latch_to_tristate_cycles", tristate_at - expected_latch);
+    if (first_event >= 0) report("oc_first_event_cycle", first_event);
     check(late_cuts == 0, "oc_pulse_cut", $sformatf(
           "%0d pulses not ended at the expected edge, worst by %0d", late_cuts, worst_late));
     measure("oc_cut_late_cycles", worst_late, 0);
+    check(waiting_pulses > 0 && waiting_bad == 0, "oc_off_time_cut", $sformatf(
+          "%0d pulses with a cut from the off-time, %0d not exactly the minimum on time",
+          waiting_pulses,
+          waiting_bad
+          ));
+    report("oc_all_on_cuts", all_on_cuts);
+    check(hold_bad == 0, "oc_held_to_frame_start", $sformatf(
+          "%0d turn-ons under all-on before the frame start that follows a cut", hold_bad));
     read_fault(fault);
     check(fault[3:0] == 4'b0001, "oc_fault_bit", $sformatf("FAULT 0x%08h", fault));
     forced_code[0] = -1;
@@ -1896,15 +1998,17 @@ module tb_die #(
   // OVERCURRENT UNDER ALL-ON
   // In each load step the stage of one phase reports a code above the OC
   // limit until all-on ends, while the others report their real current.
-  // Steps are repeated, at most ten, until three OC samples have fallen
-  // under all-on, because all-on can be shorter than the sense interval. Every OC sample taken with the high side on must end that high
+  // Steps are repeated, at most ten, until three all-on high runs of that
+  // phase have carried a cut, because all-on can be shorter than the sense
+  // interval. An OC sample taken with the high side on must end that high
   // run at the edge two cycles after the sample, or at the minimum on time
-  // if later, under all-on as under switching, and the phase must then stay
-  // off for the minimum off time. Under all-on it must also stay off until
-  // the next frame start, while a phase whose all-on has ended can take its
-  // switching pulse of that frame. After the last step the code stays above
-  // the limit. The testbench counts frames with an event and expects the
-  // latch at the frame start at which the count reaches OC_COUNT.
+  // if later, and one taken in the off-time must end the next high run at
+  // the minimum on time, under all-on as under switching. The phase must
+  // then stay off for the minimum off time. Under all-on it must also stay
+  // off until the next frame start, while a phase whose all-on has ended can
+  // take its switching pulse of that frame. After the last step the code
+  // stays above the limit. The testbench counts frames with an event and
+  // expects the latch at the frame start at which the count reaches OC_COUNT.
   localparam int OC_ROUNDS = 3;
   localparam int OC_ROUNDS_MAX = 10;
 
@@ -1914,9 +2018,10 @@ module tb_die #(
     longint high_at[P];
     int worst_high[P];
     longint events[$];
-    int beyond, count, frames_seen, all_on_events, switching_events, late, worst_late;
+    int beyond, count, frames_seen, all_on_cuts, waiting_pulses, waiting_bad, late, worst_late;
     int min_off_bad, other_after, rounds, rounds_detected, all_on_cycles;
-    bit polling, stepping, step_armed, held, sync_before;
+    bit polling, stepping, step_armed, held, sync_before, waited, run_cut, high, oc;
+    oc_cut_t cut;
     int hold_bad;
     logic [31:0] fault;
     logic [1:0] pin, pin_before;
@@ -1931,8 +2036,12 @@ module tb_die #(
     last_clear = -1;
     count = 0;
     frames_seen = sync_rises.size();
-    all_on_events = 0;
-    switching_events = 0;
+    all_on_cuts = 0;
+    waiting_pulses = 0;
+    waiting_bad = 0;
+    waited = 1'b0;
+    run_cut = 1'b0;
+    cut = '{default: 1'b0};
     late = 0;
     worst_late = 0;
     min_off_bad = 0;
@@ -1976,7 +2085,7 @@ module tb_die #(
           end
           wait_cycles(64);
           rounds++;
-          if (rounds >= OC_ROUNDS_MAX || (rounds >= OC_ROUNDS && all_on_events >= OC_ROUNDS)) break;
+          if (rounds >= OC_ROUNDS_MAX || (rounds >= OC_ROUNDS && all_on_cuts >= OC_ROUNDS)) break;
           forced_code[OC_PHASE] = -1;
           u_plant.set_load_current(0.0);
           wait_cycles(30 * FRAME_CYCLES);
@@ -1988,6 +2097,8 @@ module tb_die #(
         while (cycle < limit_all && (stepping || latch_frame < 0 || cycle < latch_frame + 2 * FRAME_CYCLES)) begin
           @(negedge clk);
           pin = pwm[2*OC_PHASE+:2];
+          high = (pin == KVR_PWM_HIGH);
+          oc = oc_event(isense_valid[OC_PHASE], isense[10*OC_PHASE+:10], OC_LIMIT);
 
           // testbench detection of each step, and all-on of the other phases
           if (step_armed) begin
@@ -2038,6 +2149,10 @@ module tb_die #(
               $display("OC high run from %0d ended at %0d, expected by %0d", rise, cycle,
                        expected_off);
             end
+            if (waited && pin == KVR_PWM_LOW && cycle - rise != min_time_value[7:0]) begin
+              waiting_bad++;
+              $display("OC high run from %0d with a waiting cut ended at %0d", rise, cycle);
+            end
             expected_off = -1;
             fall = cycle;
           end
@@ -2054,6 +2169,15 @@ module tb_die #(
             end
             held = 1'b0;
             rise = cycle;
+            waited = cut.active && !cut.on_time;
+            run_cut = waited;
+            if (waited) begin
+              waiting_pulses++;
+              expected_off = rise + min_time_value[7:0];
+              if (alert_pull === 1'b1) all_on_cuts++;
+              $display("OC cut waiting at the high run from %0d%s", rise,
+                       (alert_pull === 1'b1) ? ", all-on" : "");
+            end
           end
           if (expected_off >= 0 && cycle > expected_off + 200) begin
             late++;
@@ -2063,18 +2187,19 @@ module tb_die #(
           end
           pin_before = pin;
 
-          // OC sample with the high side on
-          if (isense_valid[OC_PHASE] && pin == KVR_PWM_HIGH &&
-              isense[10*OC_PHASE+:10] > OC_LIMIT && isense[10*OC_PHASE+:10] != 10'd1023) begin
+          // OC events, in the on-time and in the off-time
+          if (oc) begin
             events.push_back(cycle);
-            if (alert_pull === 1'b1) all_on_events++;
-            else switching_events++;
-            $display("OC event in cycle %0d, high from %0d%s", cycle, rise,
+            $display("OC event in cycle %0d, %s%s", cycle, high ? $sformatf("high from %0d", rise) :
+                                                                 "off-time",
                      (alert_pull === 1'b1) ? ", all-on" : "");
-            if (expected_off < 0)
+            if (high && expected_off < 0)
               expected_off = (cycle + 2 > rise + min_time_value[7:0]) ? cycle + 2 :
                   rise + min_time_value[7:0];
+            if (high && !run_cut && alert_pull === 1'b1) all_on_cuts++;
+            if (high) run_cut = 1'b1;
           end
+          void'(oc_cut_step(cut, high, isense_valid[OC_PHASE] === 1'b1, oc));
           if (latch_frame >= 0 && tristate_at < 0 && cycle > latch_frame && pin == KVR_PWM_TRI)
             tristate_at = cycle;
         end
@@ -2091,17 +2216,22 @@ module tb_die #(
         measure($sformatf("loadstep_to_high_side_cycles_phase%0d", n), worst_high[n], STEP_LIMIT);
       end
     report("oc_all_on_cycles", all_on_cycles);
-    report("oc_all_on_events", all_on_events);
-    report("oc_switching_events", switching_events);
-    check(all_on_events >= OC_ROUNDS, "oc_events_under_all_on", $sformatf(
-          "%0d OC samples while the die pulled ALERT in %0d steps, at least %0d needed",
-          all_on_events,
+    report("oc_all_on_cuts", all_on_cuts);
+    report("oc_events", events.size());
+    check(all_on_cuts >= OC_ROUNDS, "oc_cuts_under_all_on", $sformatf(
+          "%0d all-on high runs with a cut in %0d steps, at least %0d needed",
+          all_on_cuts,
           rounds,
           OC_ROUNDS
           ));
     check(late == 0, "oc_cut_all_on", $sformatf(
           "%0d high runs not ended by the expected edge, worst by %0d", late, worst_late));
     measure("oc_all_on_cut_late_cycles", worst_late, 0);
+    check(waiting_pulses > 0 && waiting_bad == 0, "oc_off_time_cut", $sformatf(
+          "%0d high runs with a cut from the off-time, %0d not exactly the minimum on time",
+          waiting_pulses,
+          waiting_bad
+          ));
     check(min_off_bad == 0, "oc_min_off_after_cut", $sformatf(
           "%0d turn-ons inside the minimum off time after a cut", min_off_bad));
     check(hold_bad == 0, "oc_held_to_frame_start", $sformatf(
@@ -2659,7 +2789,8 @@ module tb_die #(
   endtask
 
   // OC IN SOFT-START
-  // The cut counter takes one count a pulse that the testbench sees cut.
+  // The cut counter takes one count each time the cut model rises, and a
+  // cut that waits through the off-time counts once.
   task automatic run_oc_softstart();
     logic [31:0] status, cuts_before, cuts_after, again;
     monitor_enable = 1'b0;
@@ -2677,19 +2808,13 @@ module tb_die #(
     pin_watch = 1'b1;
     fork
       begin
-        bit counted;
-        logic [1:0] last;
-        counted = 1'b0;
-        last = pwm[1:0];
+        oc_cut_t cut;
+        cut = '{default: 1'b0};
         while (pin_watch) begin
           @(negedge clk);
-          if (pwm[1:0] == KVR_PWM_HIGH && last != KVR_PWM_HIGH) counted = 1'b0;
-          if (isense_valid[0] && pwm[1:0] == KVR_PWM_HIGH && isense[9:0] > OC_LIMIT &&
-              isense[9:0] != 10'd1023 && !counted) begin
+          if (oc_cut_step(cut, pwm[1:0] == KVR_PWM_HIGH, isense_valid[0] === 1'b1, oc_event(
+                  isense_valid[0], isense[9:0], OC_LIMIT)))
             pin_count++;
-            counted = 1'b1;
-          end
-          last = pwm[1:0];
         end
       end
     join_none
@@ -2701,7 +2826,7 @@ module tb_die #(
     read_reg(KVR_REG_STACK_EVENTS, cuts_after);
     read_reg(KVR_REG_STACK_EVENTS, again);
     check(cuts_after[23:16] - cuts_before[23:16] == 8'(pin_count), "oc_cuts_counter", $sformatf(
-          "OC_CUTS %0d then %0d, %0d pulses cut", cuts_before[23:16], cuts_after[23:16], pin_count
+          "OC_CUTS %0d then %0d, %0d cut rises", cuts_before[23:16], cuts_after[23:16], pin_count
           ));
     check(again === cuts_after, "counter_read_no_clear", $sformatf(
           "STACK_EVENTS 0x%08h then 0x%08h", cuts_after, again));
