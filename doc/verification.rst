@@ -182,13 +182,18 @@ tb_die_alert_min_times   101   The testbench pulls ALERT 0 to 14 cycles after a 
                                cycles of a pulse, and the pulse must last exactly the minimum
                                on time (3 pulses). Both runs are repeated with MIN_TIME set to
                                16 on and 12 off.
-tb_die_overcurrent       201   The stage reports code 980, above the OC limit of 960. Every
-                               switching pulse sampled high must end at the edge two cycles after
-                               the sample, or at the minimum on time if later. Pulses under
-                               all-on are not expected to end, because a cut does not act on
-                               force on. The phase must tri-state only after OC_COUNT (4) frames
-                               in a row with an event, FAULT must read 0x1, and a W1C write
-                               must clear it.
+tb_die_overcurrent       201   The stage reports code 980, above the OC limit of 960, so every
+                               sample is an OC event, in the on-time or the off-time. A pulse
+                               sampled high must end at the edge two cycles after the sample,
+                               or at the minimum on time if later. A pulse that starts while a
+                               cut from an off-time sample waits must last exactly the minimum
+                               on time, under all-on as under switching, and at least one such
+                               pulse is required. A phase cut under all-on must not turn on
+                               again in that all-on before the next frame start. The phase must
+                               tri-state after the frame start that closes OC_COUNT (4) frames
+                               in a row with an event, within 8 cycles or at the end of the
+                               minimum on time of a pulse in progress. FAULT must read 0x1,
+                               and a W1C write must clear it.
 tb_die_overvoltage       301   A sample of -200 LSB in a pulse must bring the pin to low side
                                on by the edge two cycles after it (later only for the minimum on
                                time) and hold it low for three frames. A FAULT frame with the
@@ -235,14 +240,17 @@ test                       seed  checks
 tb_die_overcurrent_all_on  11    Load steps of 20 A, each 16 to 44 cycles after a phase 0
                                  turn-off. From each step until all-on has ended, the stage
                                  of phase 1 reports code 961, one above the OC limit, and the
-                                 other stages report their real current. Every sample of
-                                 phase 1 taken with its high side on must end that high run at
-                                 the edge two cycles after the sample, or at the minimum on
-                                 time if later, under all-on as under switching. The phase must
-                                 then stay off for the minimum off time, and under all-on also
-                                 until the next frame start. All-on can be shorter than the
-                                 sense interval, so the steps are repeated, at most ten, until
-                                 3 samples have fallen under all-on, and fewer fail the test.
+                                 other stages report their real current. Every such sample is
+                                 an OC event. A sample of phase 1 taken with its high side on
+                                 must end that high run at the edge two cycles after the
+                                 sample, or at the minimum on time if later, and a high run
+                                 that starts while a cut from an off-time sample waits must
+                                 last exactly the minimum on time, under all-on as under
+                                 switching. The phase must then stay off for the minimum off
+                                 time, and under all-on also until the next frame start.
+                                 All-on can be shorter than the sense interval, so the steps
+                                 are repeated, at most ten, until 3 all-on high runs of
+                                 phase 1 have carried a cut, and fewer fail the test.
                                  Every other phase must be high within 24 cycles of the
                                  testbench's detection in every step.
                                  Between steps the load returns to 10 A for 30 frames, so the
@@ -350,19 +358,24 @@ remote_alert_to_high_side_cycles        11 (MIN_OFF 10), 13 (MIN_OFF 12)
 shortest off time before remote all-on  10 and 12 cycles
 pulse with a cut inside min on          8 (MIN_ON 8), 16 (MIN_ON 16)
 oc_cut_late_cycles                      0
-OC latch to phase tri-state             8 cycles
+OC frame start to phase tri-state       9 cycles
 ov_sample_to_low_cycles                 1, limit 2
 UV count reached to tri-state           1 cycle
 loadstep_to_high_side_cycles_phaseN     2 (phases 0, 2 and 3, four stages)
-OC latch to phase tri-state, 4 stages   2 cycles
+OC frame start to tri-state, 4 stages   2 cycles
 ======================================  ============
+
+With one phase, slot 0 turns on in the cycle after the frame start that
+latches the OC fault, and the pin keeps that pulse for the minimum on time
+of 8 cycles before it is tri-stated, which gives the 9 cycles above.
 
 The four-stage scenarios gave these results in both simulators:
 
-* ``tb_die_overcurrent_all_on``: under all-on the OC phase stayed high until
-  all-on ended, 30 and 31 cycles past the edge that the rules give (event
-  simulator and Verilator). Cuts of switching pulses were on time, and the
-  latch came at the predicted frame start.
+* ``tb_die_overcurrent_all_on``: in each of the three steps a cut from an
+  off-time sample was waiting when all-on turned phase 1 on, and the high
+  run lasted exactly the minimum on time. The phase then stayed off until
+  the next frame start. The latch came at the predicted frame start, and the
+  phase was tri-stated 2 cycles after it.
 * ``tb_die_period_change``: the first frame after a write that completed 5
   to 19 cycles before a frame start already had the new period, and its
   phases turned on at the offsets of the old period (for example slot 1 at
@@ -1465,8 +1478,9 @@ Faults
 ~~~~~~
 
 Protection acts in every die state. An OC sample with the high side on ends
-the pulse two cycles later, or at the minimum on time, and an OV sample
-forces the live phases low and sends FAULT. UV counts only in regulation.
+the pulse two cycles later, or at the minimum on time, and one in the
+off-time ends the next pulse at the minimum on time. An OV sample forces the
+live phases low and sends FAULT. UV counts only in regulation.
 
 ===========================  ===============================================
 test                         checks
@@ -1474,6 +1488,11 @@ test                         checks
 ``tb_die_oc_charge``         An OC code over the first three charge pulses:
                              every pulse cut on time, no latch in fewer than
                              OC_COUNT frames, start-up and regulation after.
+``tb_die_oc_softstart``      The ``tb_die_overcurrent`` checks in soft-start,
+                             then STACK_EVENTS.OC_CUTS must have grown by the
+                             cut rises of the testbench's cut model, where a
+                             cut that waits through the off-time counts once,
+                             and a reset must clear it.
 ``tb_die_ov_charge``         OV in a charge pulse: low side on within the
                              protection path, held three frames, FAULT frame
                              with id {0, 0} and code 1, FAULT 0x10, clear,
