@@ -34,7 +34,9 @@ Findings
        earlier 4-die run with clocks 8, 7, 4 and 77 ppm gave two dies
        index 0. With those offsets set by plusarg, 36 start-ups of 4 dies
        in the event simulator (1, 2 and 4 phases a die, seeds 1 to 20)
-       each gave one index-0 die, so the case was not reproduced.
+       each gave one index-0 die, so the case was not reproduced. A later
+       sweep of start-ups with clocks within 10 ppm found the cause and a
+       fix (row S4 below).
    * - 2
      - A 3-cycle glitch in the error window was a flag to one die and not
        to another, so a commit split the stack.
@@ -60,18 +62,17 @@ Findings
      - A load step that cancelled shedding locally reached dies on both
        sides of a commit's frame start.
      - serious
-     - A load step changes no configuration. It acts only through force-on,
-       and the leader commits the add after all-on ends.
-     - ``enum_shed`` and ``tb_share_shed_gating`` (no decision during
-       all-on, the add after it) at unit level; on the RTL stack,
-       ``sweep_reslot_step_*`` in ``make sweep`` (a 20 A step at each frame
-       from F-4 to F+4 around a 4 to 3 shed commit on two dies, with the
-       agreement, slot and re-slot checks): eight of the nine pass. At F-1
-       the all-on ends before F, the drop switches, and the next commit is
-       not the full set, an order the share specification does not cover
-       (known failure). ``stack_shed_step_at_f`` and ``sweep_shed_step_*``
-       use a 3 A step that moves the error less than the 40 LSB window and
-       stay known failures.
+     - A load step changes no configuration by itself. It acts through
+       force-on, and after all-on every die switches to the full set at one
+       frame start on the leader's marked SYNC pulse (row R1). A pending
+       shed commit is cancelled on every die, so the full set wins.
+     - ``enum_shed`` and ``tb_share_shed_gating`` at unit level;
+       ``stack_shed_step_at_f`` (a 20 A step at F) in ``make test``;
+       ``sweep_reslot_step_*`` and ``sweep_shed_step_*`` in ``make sweep``
+       (a 20 A step at each frame from F-4 to F+4 around a 4 to 3 shed
+       commit, with the agreement, slot and re-slot checks): all nine
+       offsets of each pass in the event simulator. The earlier 3 A steps
+       moved the error less than the 40 LSB window and tested nothing.
    * - 5
      - Shedding left the last active phases on the leader, and a leader
        reset left no active phase while re-election waited.
@@ -79,13 +80,13 @@ Findings
      - The leader's phases are shed first and the active set spans at least
        two dies.
      - ``tb_share_shed_members`` (two-die minimum) and ``seq_order_active``
-       (shed order, leader's phase first); ``stack_shed_leader_reset`` in
-       ``make sweep`` reaches the count of 2, keeps the output within 5 LSB
-       against the UV limit of 127 and sees the new leader commit, but
-       fails on 19 turn-ons beyond 3 counts (worst 3.56) while the followers
-       take the new leader's SYNC. At 8 dies (``sweep_shed_leader_reset_d8``)
-       203 turn-ons pass 3 counts and 14 polls see dies on different
-       epochs; both are known failures.
+       (shed order, leader's phase first); ``stack_shed_leader_reset``
+       (3 dies, ``make test``) reaches the count of 2, keeps the output
+       inside the UV limit, sees the new leader commit and passes (row S2).
+       ``sweep_shed_leader_reset_d8`` in ``make sweep`` keeps every
+       turn-on within its limit (worst 2.56 counts) and never shows
+       switching dies on different configurations, and stays a known
+       failure on the shedding monitor's leader-index check (row S2).
    * - 6
      - The lock correction was applied one frame late at full gain, so the
        phase loop rang up to MAX_SLEW.
@@ -121,11 +122,12 @@ Findings
        sample, with a proportional term for damping (share specification).
      - ``tb_share`` and ``tb_vloop`` at unit level, and the share loop
        model in ``dv/model``; on the RTL stack with ADC offsets of +1 and
-       -1 LSB, ``stack_share_offsets_d2`` (8.0 codes apart against the
-       stated 12) and ``stack_share_accuracy`` (13.4 against 25) in
-       ``make test``, and two and eight dies in ``make sweep``
-       (``sweep_share_offsets_*``, 8.1, 8.4 and 32.0 codes against 12, 12
-       and 36).
+       -1 LSB at the registers' reset values (KI 64, SHARE.GAIN 4),
+       ``stack_share_offsets_d2`` (16.4 codes apart against the stated 20)
+       and ``stack_share_accuracy`` (13.6 against 25) in ``make test``, and
+       ``sweep_share_offsets_*`` in ``make sweep`` (16.0, 64.0 and 16.8
+       codes against 20, 68 and 20, event simulator). The share gain now
+       scales with KI, so its figure holds at any KI.
    * - 9
      - At 16 cycles a bit with a 10 ns line the loser of arbitration had
        already driven its second half.
@@ -175,10 +177,20 @@ Second review
    * - R1
      - After a load step the shed phases have no slot and stop, leaving a
        few phases with the full load until a commit completes.
-     - Not built. Shed phases take the force-on, and after all-on the
-       leader commits the full set, which takes a commit lead. The fast path
-       (a SYNC pulse marked by its width) is not built.
-     - ``stack_shed_step_at_f`` (known failure, see finding 4).
+     - Built. Every die holds the full-set slots of the members in force
+       and the lock unit their offsets. The leader sends its SYNC pulse at
+       twice SYNC_WIDTH at the first frame start after all-on, and every
+       die switches to the full set at the next frame start without a
+       commit. A pending shed commit is cancelled on every die, and the
+       leader confirms the full set by a commit. In fallback, or on a die
+       that misses the mark, the full set comes by that commit, one commit
+       lead later (a stated limit).
+     - ``tb_lock_mark``, ``tb_lock_mark_follow`` and ``tb_share_shed_mark``;
+       ``stack_full_step_d8p4`` (8 dies of 4, 30 of 32 active, all 32 high
+       sides on within 9.1 cycles, every phase in its full-set slot from the
+       switch) and ``stack_shed_step_at_f`` in ``make test``;
+       ``sweep_reslot_full_step_d8p4`` (2 of 32 active) in ``make sweep``
+       is a known failure on 9 turn-ons missing in the switch frame.
    * - R2
      - The integrator of a die with no active phase winds up on its share
        error.
@@ -197,8 +209,10 @@ Second review
      - ``make model`` (SYNC line failure); ``tb_lock_loss_k2`` and ``_k3``;
        ``enum_p3``, ``enum_drop3`` and ``enum_drop8``; ``stack_sync_stuck_low``
        and ``stack_sync_open`` (no election, every die in fallback). With the
-       line dead the 5% fallback limit is passed after about 700 periods
-       (sweep lines, known failures).
+       line dead the followers take frame timing from the leader's timed
+       SHARE heartbeats on DATA, and ``sweep_sync_*`` in ``make sweep`` keep
+       every turn-on within 5% of the period over 2,000 periods at 2, 4 and
+       8 dies (worst 10.2 counts, event simulator).
    * - R4
      - A rejoining die ranked a different charge-time table.
      - Settled in the protocol: TABLE transfer before the join re-slot and a
@@ -209,7 +223,91 @@ Second review
        stack.
    * - R5
      - A die deaf to DATA kept its old slots after a commit dropped it.
-     - GO after every ACK, and a die that hears no frame for two
-       SHARE_INTERVAL tri-states. Built in the enumeration RTL.
+     - GO after every ACK, and a die that reads back none of its own frames
+       for two SHARE_INTERVAL tri-states (row S1). Built in the enumeration
+       RTL.
      - ``make model`` (open DATA pin); ``enum_p9`` and ``enum_go_lost``. ``stack_data_open`` on the RTL stack (tri-stated
        before the drop CONFIG).
+
+Review of the stack landing
+---------------------------
+
+A review of the first stack landing added the cases below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - S1
+     - In a two-die stack whose follower resets, the leader heard no other
+       die for two SHARE intervals and tri-stated every phase for about 800
+       frames until its drop commit. A die tri-stated for DATA silence
+       stayed off until some unrelated commit.
+     - serious
+     - Silence is judged by the die's own frames read back as sent. A die
+       that reads back its own frames keeps switching and drops silent
+       members by commit. A deaf die that reads back again asks for a
+       commit with a re-add ACK (a deaf leader recommits by itself), and is
+       back on at its F, or joins if it was dropped. A deaf die that hears
+       others while its own frames fail leaves RUN and joins.
+     - ``stack_follower_reset_d2`` (every phase of the survivor active at
+       every frame poll, worst error 23 LSB against the UV limit of 128),
+       ``stack_data_outage`` and ``stack_data_open`` in ``make test``;
+       ``enum_survivor2``, ``enum_outage``, ``enum_leader_outage``,
+       ``enum_pull_cut`` and ``tb_link_d4``; ``sweep_follower_reset_d2p4``
+       and ``sweep_data_outage_d8p2`` in ``make sweep``. The run model
+       covers the open pin only.
+   * - S2
+     - After the leader's reset the followers stayed in fallback until the
+       new leader's first switch, about 680 frames, and turned on up to
+       3.56 counts (3 dies) and 5.68 counts (8 dies) off their slots.
+     - serious
+     - The lock unit takes the leader in force from enumeration. A die in
+       fallback leaves at its next frame start after the leader changes,
+       stops its own pulses and follows the new leader's pulse through its
+       capture window, with LOCKED low until its first compensator window
+       closes.
+     - ``tb_lock_relock_*``; ``stack_leader_reset`` and
+       ``stack_shed_leader_reset`` in ``make test``, with the 3-count limit
+       while a die reads LOCKED and 5% while it reads FALLBACK, and a
+       frame monitor that checks at every leader frame that switching dies
+       hold one N and permutation, the one the stack model gives.
+       ``sweep_shed_leader_reset_d8``: 0 of 22,034 frame polls with
+       switching dies on different configurations, worst turn-on 2.56
+       counts. Its 14 polls with different STACK.LEADER values fall between
+       the election and the new leader's first CONFIG, which the
+       enumeration specification allows, and the shedding monitor still
+       fails them (known failure).
+   * - S3
+     - Two dies holding one index both stayed in RUN, led and switched on
+       the same slots.
+     - serious
+     - A running die that receives SHARE, ACK, LEADER_CLAIM, ACTIVE or
+       CONFIG with its own index that it did not send leaves RUN and joins.
+       Twins arbitrate on the payload, so the one with the higher payload
+       leaves. Frames identical bit for bit and sent in the same cycle are
+       one frame on the line and cannot be told apart.
+     - ``enum_own_index``; ``stack_twins_adc`` (twins with their own ADC
+       offsets part after 1,010 frames). ``stack_twins``, whose dies are
+       identical in every input, is a known failure for that reason.
+   * - S4
+     - A 4-die start-up with clocks within 10 ppm gave two dies index 0 in
+       10 of the first 11 runs. Their entropy pools were equal because the
+       RIN counts move only after a whole cycle of drift and every stage
+       sampled in the same cycle, so both sent one CLAIM and both saw it
+       delivered as their own.
+     - serious
+     - The entropy pool also takes the arrival cycle of every current
+       sample, and the testbench draws each stage's sample cycle from the
+       seed. One-phase dies that sample in the same cycle of 32 can still
+       draw equal nonces, outside the distinct-nonce assumption.
+     - ``dv/tests/sweep/startup_sweep.list`` in ``make sweep`` (event
+       simulator): 197 of 200 start-ups within 10 ppm and 60 of 60 at 8,
+       7, 4 and 77 ppm give unique indices. The 3 failures, one-phase dies
+       only, are known failures. S3 ends a duplicate at run time where the
+       dies' frames differ.
