@@ -34,7 +34,9 @@ from an error sample to the updated PWM edge at 425 MHz.
 - Four DPWM channels with 10.8 fractional periods, offsets and on-times,
   0 to 4 bits of dither, minimum on and off times held against every
   request, and force-on, force-low and tri-state overrides. A cycle-by-cycle
-  overcurrent cut ends a switching pulse or a forced all-on alike.
+  overcurrent cut ends a switching pulse or a forced all-on alike, and a
+  sample over the limit taken in the off time cuts the next on-time at the
+  minimum on time.
 - Fixed-point PID with clamping anti-windup, soft-start, a two-sample
   load-step detector that pulls the shared ALERT line, and load-release
   pulse skipping.
@@ -45,9 +47,13 @@ from an error sample to the updated PWM edge at 425 MHz.
   dies and live phases, and START aligning every die's frame timer with N
   equal to the phases present after charging.
 - Run-time membership: SHARE heartbeats, re-election by LEADER_CLAIM, the
-  DATA-silence and newer-epoch rules, and two-phase configuration commits
-  (ACTIVE and CONFIG, ACKs, GO) that switch N, the permutation and the slot
-  length at one frame.
+  newer-epoch rule, and two-phase configuration commits (ACTIVE and CONFIG,
+  ACKs, GO) that switch N, the permutation and the slot length at one
+  frame. A die checks that its own frames read back as sent. Only a die
+  that cannot read back its own frames tri-states, so a die that drops out
+  never takes the others off the rail, and a die that hears the line again
+  asks for a commit that puts it back. A die that receives a frame with its
+  own index that it did not send leaves RUN and joins.
 - Join: a die that leaves reset into a running stack aligns its frames on
   the leader's SYNC, asks for an index with JOIN, learns the frame number
   from two GRANT frames, takes the charge-time table from TABLE frames and
@@ -61,17 +67,23 @@ from an error sample to the updated PWM edge at 425 MHz.
 - Leader SYNC, follower phase lock with a digital frequency compensator,
   acquisition for a joining die, and fallback to interval alignment when
   SYNC is lost, on a period measured over the longest unbroken span of
-  SYNC falls (up to 256 periods). A new period and its slot offsets, and a
-  commit's new offsets, take effect at one frame start.
+  SYNC falls (up to 256 periods). With the SYNC line itself dead, the dies
+  take frame timing from the leader's timed SHARE heartbeats on DATA. After
+  a leader change a die in fallback follows the new leader's SYNC at once.
+  A new period and its slot offsets, and a commit's new offsets, take
+  effect at one frame start.
 - Per-phase current averaging over every sample of a frame, the die share
-  error (its own mean against the stack average) into the integrator at
-  every error sample with a proportional term, and per-phase trims.
+  error (its own mean against the stack average, over the phases active in
+  the configuration in force) into the integrator at every error sample,
+  with an integral gain that scales with the voltage loop's KI and a
+  proportional term, and per-phase trims.
 - Phase shedding: the leader adds or drops one phase at a time against
   per-phase thresholds with hysteresis and a dwell, keeps active phases on
   two dies, and commits each count. Every die derives the same active set
   from a fixed shed order. Shed phases are tri-stated but take the load-step
-  force-on, and a die whose first phase returns starts from the leader's
-  on-time.
+  force-on, and after the all-on the leader marks its SYNC pulse and every
+  die switches to the full set at the next frame start, with no commit. A
+  die whose first phase returns starts from the leader's on-time.
 - APB3 registers with status, lock status and event counters,
   cycle-by-cycle overcurrent, overvoltage with a stack-wide FAULT frame, and
   undervoltage. A phase whose overcurrent fault latches leaves the stack by
