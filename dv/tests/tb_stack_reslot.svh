@@ -743,9 +743,18 @@
         end
         if (seen[g] == 0) reslot_full_missing++;
         else reslot_full_extra++;
-        if (reslot_full_missing + reslot_full_extra <= REPORT_LIMIT)
-          $display("reslot monitor: die %0d phase %0d of slot %0d turned on %0d times in leader frame %0d",
-                   g / P, g % P, reslot_full_slot[g], seen[g], frame);
+        if (reslot_full_missing + reslot_full_extra <= 2 * REPORT_LIMIT) begin
+          string times;
+          times = "";
+          foreach (reslot_full_ons[i])
+          if (reslot_full_ons[i].die * P + reslot_full_ons[i].phase == g &&
+              reslot_full_ons[i].at > rise - PERIOD_COUNTS * tick &&
+              reslot_full_ons[i].at < next_rise + PERIOD_COUNTS * tick)
+            times = {times, $sformatf(" %0.1f", (reslot_full_ons[i].at - rise) / tick)};
+          $display(
+              "reslot monitor: die %0d phase %0d of slot %0d turned on %0d times in leader frame %0d, turn-ons at%s counts from its start",
+              g / P, g % P, reslot_full_slot[g], seen[g], frame, times);
+        end
       end
   endtask
 
@@ -853,6 +862,14 @@
     check(!alert_low, "full_alert_released", "ALERT high again within 200 frames");
     alert_end = alert_ends.size() > 0 ? alert_ends[$] : $realtime;
     shed_first_rise_after(alert_end + 8 * clock_ns[leader_die >= 0 ? leader_die : 0], first_frame);
+    begin
+      string starts;
+      starts = "";
+      foreach (leader_rises[i])
+        starts = {starts, $sformatf(" %0.1f", (leader_rises[i] - alert_end) / CLK_NS)};
+      $display("reslot: ALERT high at %0.3f us, leader frame %0d, last SYNC pulls at%s cycles from it",
+               alert_end / 1000.0, leader_frames, starts);
+    end
     for (int i = 0; i < leader_rises.size(); i++)
       if (leader_frames - (leader_rises.size() - 1 - i) >= first_frame) rises.push_back(leader_rises[i]);
     while (rises.size() < reslot_full_delay + reslot_full_frames + 1 && leader_die >= 0 &&
