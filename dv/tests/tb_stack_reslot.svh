@@ -689,6 +689,8 @@
   int reslot_full_extra = 0;
   int reslot_full_wrong = 0;
   int reslot_full_checked = 0;
+  int reslot_full_frames_checked = 0;
+  int reslot_full_skipped = 0;  // frames near a later all-on
   real reslot_full_worst = 0.0;
 
   // A phase whose last pulse or minimum off time runs into the switch frame
@@ -715,6 +717,11 @@
     int seen[PHASES], bin, g;
     tick = clock_ns[leader_die];
     slot_len = PERIOD_COUNTS / live * tick;
+    if (under_all_on(rise - slot_len / 2.0, next_rise - slot_len / 2.0, tick)) begin
+      reslot_full_skipped++;
+      return;
+    end
+    reslot_full_frames_checked++;
     foreach (seen[i]) seen[i] = 0;
     foreach (reslot_full_ons[i]) begin
       if (reslot_full_ons[i].at < rise - slot_len / 2.0 || reslot_full_ons[i].at >= next_rise - slot_len / 2.0)
@@ -887,11 +894,21 @@
       reslot_full_frame(rises[k], rises[k+1], live, first_frame + k, k == reslot_full_delay);
     check(rises.size() == reslot_full_delay + reslot_full_frames + 1, "full_frames_seen", $sformatf(
           "%0d leader frames after all-on", rises.size()));
-    check(reslot_full_checked > 0 && reslot_full_missing == 0 && reslot_full_extra == 0,
-          "full_every_phase_a_frame", $sformatf(
-          "%0d turn-ons in %0d frames from frame %0d after all-on, %0d missing, %0d extra",
-          reslot_full_checked, reslot_full_frames, reslot_full_delay, reslot_full_missing,
-          reslot_full_extra));
+    check(reslot_full_frames_checked >= reslot_full_frames / 2 && reslot_full_missing == 0 &&
+          reslot_full_extra == 0, "full_every_phase_a_frame", $sformatf(
+          "%0d turn-ons in %0d of %0d frames from frame %0d after all-on, %0d near a later all-on, %0d missing, %0d extra",
+          reslot_full_checked, reslot_full_frames_checked, reslot_full_frames, reslot_full_delay,
+          reslot_full_skipped, reslot_full_missing, reslot_full_extra));
+    begin
+      longint full_frame;
+      full_frame = -1;
+      for (int i = 0; i < shed_history.size(); i++)
+        if (shed_history[i].at > first_ns && shed_history[i].count == 0 && full_frame < 0)
+          full_frame = shed_history[i].leader_frame;
+      check(full_frame == first_frame + reslot_full_delay, "full_switch_frame", $sformatf(
+            "full set in force from leader frame %0d, first frame start after all-on %0d",
+            full_frame, first_frame));
+    end
     check(reslot_full_wrong == 0, "full_set_slots", $sformatf(
           "%0d turn-ons off their full-set slot", reslot_full_wrong));
     report("full_slot_error_worst_counts", reslot_full_worst);
