@@ -1480,7 +1480,7 @@ Lines
 line                                setting
 ==================================  =====================================================
 ``stack_full_step_d8p4``            8 dies of 4, down to 30 of 32 before the step,
-                                    ``make test`` in both simulators
+                                    ``make test`` in the event simulator
 ``sweep_reslot_full_step_d8p4``     8 dies of 4, down to 2 of 32 before the step, no
                                     settle frames, waits for the resumed drop's switch
 ==================================  =====================================================
@@ -1491,6 +1491,14 @@ of slot checks with every slot filled, two drops, the load step with the
 24-cycle figure over all 32 phases, the full switch and the first drop
 after it. Each drop costs a commit lead of 672 frames (about 357,000
 cycles), so the 30 drops down to 2 of 32 stay in the sweep line.
+
+The line runs in the event simulator only. Its Verilator build (8 dies of
+4, the settings of ``dv/verilator.mk``) was stopped by the runner's limit
+after 60 minutes of wall time, with its one compile of the model at 32 CPU
+minutes and not finished. That alone is longer than CI's wall budget of 30
+minutes, because the compile is a single job. The run in the event
+simulator took 238 CPU seconds, which fits the budget of 180 CPU minutes
+beside the 83 of the rest of ``make test``.
 
 Results
 ~~~~~~~
