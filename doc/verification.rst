@@ -1514,21 +1514,22 @@ set comes only by the commit 672 frames after the step, and the OC lines
 fail because the forced phase never latches, as listed in
 ``dv/tests/known_failures.txt``.
 
-=============================  ================  ====================  ================
-line                           this branch       with the full switch  with the OC rule
-=============================  ================  ====================  ================
-``stack_full_step_d8p4``       fails, 210 s      passes, 238 s         not run
-``stack_shed_step_at_f``       fails, 24 s       passes, 27 s          not run
-``stack_shed_release``         passes, 25 s      passes, 22 s          passes, 22 s
-``stack_shed_oc``              fails, 23 s       not run               passes, 20 s
-``sweep_shed_oc_d4p2``         fails, 38 s       not run               passes, 40 s
-``stack_shed_ramp_d2``         not run           not run               passes, 37 s
-``sweep_shed_ramp_d8p4``       passes, 1087 s    not run               not run
-``sweep_shed_step_*`` (8)      fail, 21 to 29 s  7 pass, 16 to 29 s    not run
-``sweep_shed_step_d4p2``       not run           fails, 48 s           not run
-``sweep_reslot_step_before1``  not run           passes, 25 s          not run
-``sweep_reslot_step_at_f``     not run           passes, 23 s          not run
-=============================  ================  ====================  ================
+===============================  ================  ====================  ================
+line                             this branch       with the full switch  with the OC rule
+===============================  ================  ====================  ================
+``stack_full_step_d8p4``         fails, 210 s      passes, 238 s         not run
+``stack_shed_step_at_f``         fails, 24 s       passes, 27 s          not run
+``stack_shed_release``           passes, 25 s      passes, 22 s          passes, 22 s
+``stack_shed_oc``                fails, 23 s       not run               passes, 20 s
+``sweep_shed_oc_d4p2``           fails, 38 s       not run               passes, 40 s
+``stack_shed_ramp_d2``           not run           not run               passes, 37 s
+``sweep_shed_ramp_d8p4``         passes, 1087 s    not run               not run
+``sweep_shed_step_*`` (8)        fail, 21 to 29 s  7 pass, 16 to 29 s    not run
+``sweep_shed_step_d4p2``         not run           fails, 48 s           not run
+``sweep_reslot_step_before1``    not run           passes, 25 s          not run
+``sweep_reslot_step_at_f``       not run           passes, 23 s          not run
+``sweep_reslot_full_step_d8p4``  not run           passes, 611 s         not run
+===============================  ================  ====================  ================
 
 Figures of ``stack_full_step_d8p4`` with the full switch (event simulator,
 seed 38): every one of the 32 high sides was on within 9.1 cycles of the
@@ -1555,8 +1556,25 @@ Findings:
   of it, and the design cancelled the drop. The specification now cancels a
   shed commit at its own F too, the test expects that, and the two lines
   were not run again since. They are the ``fails`` of the table.
-* The 2 of 32 line (``sweep_reslot_full_step_d8p4``) needs 30 drops, about
-  20,000 frames before the step.
+* Repeated all-on. From 2 of 32 phases the step raised ALERT again in the
+  frame the leader marked, and the phases forced on there did not turn on
+  in their early slots of the switch frame. The frame check leaves out
+  frames near a later all-on, as the stack pin monitor does (3 of the 64
+  frames in ``sweep_reslot_full_step_d8p4``).
+
+``sweep_reslot_full_step_d8p4`` with the full switch (seed 2160): the count
+went from 32 down to 2 over 30 commits, every high side was on within 9.1
+cycles of the first detection, and the full switch came at the frame start
+after the mark (leader frame 20987). In 61 checked frames 1,952 turn-ons
+lay in their full-set slots, none missing, worst 2.43 counts. The largest
+error sample was 63 to 77 LSB in the two 8-die lines. After the confirming
+commit the leader dropped to 31 and that commit switched at its F. The
+slots matched the ordering model at all 34 configurations, and 409,174
+turn-ons met the 3-count limit.
+
+In Verilator, on the merge with the full switch, ``stack_shed_release``
+(43 CPU seconds) and ``stack_shed_step_at_f`` (46) pass after a build of
+182 CPU seconds at 2 dies of 2 phases.
 
 Register and reset verification
 -------------------------------
