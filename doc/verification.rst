@@ -1144,7 +1144,9 @@ and stay so. A drop whose F is that frame or later must never be in force,
 and one whose F came earlier must have switched at F. The next
 new epoch must be the confirming commit with count 0, its ACTIVE sent after
 the ALERT release. The frame poll accepts STACK.ACTIVE_COUNT 0 in the epoch
-of a shed commit as a full switch (``shed_polls_after_a_full_switch``). The share
+of a shed commit as a full switch (``shed_polls_after_a_full_switch``).
+
+The share
 figure is the largest difference between two dies' mean phase currents in
 current codes. It is checked against ``16 x KI / GAIN + 4 + 2 x m x I``
 codes, with KI and SHARE.GAIN read from the first die, m the stage gain
@@ -1450,7 +1452,9 @@ check                              rule
                                    detection
 ``full_every_phase_a_frame``       for ``+full_frames`` (64) leader frames from
                                    the second frame start after all-on, every
-                                   live phase turns on exactly once a frame
+                                   live phase turns on exactly once a frame;
+                                   frames near a later all-on are left out, and
+                                   at least half must be checked
 ``full_set_slots``                 each of those turn-ons lies in the phase's
                                    slot of the full set and within 3 counts of
                                    its slot time after the leader's SYNC pull
@@ -1458,6 +1462,8 @@ check                              rule
                                    the step to the end of those frames, stays
                                    below the UV limit (128 LSB), and no die has
                                    a FAULT bit set
+``full_switch_frame``              the poll reads the full count from the
+                                   second frame start after all-on on
 ``full_set_in_force``              the frame poll reads the full count
 ``full_shed_resumes``              a CONFIG with ACTIVE count L - 1 follows the
                                    full set, and with ``+full_resume_switch``
