@@ -1146,9 +1146,8 @@ new epoch must be the confirming commit with count 0, its ACTIVE sent after
 the ALERT release. The frame poll accepts STACK.ACTIVE_COUNT 0 in the epoch
 of a shed commit as a full switch (``shed_polls_after_a_full_switch``).
 
-The share
-figure is the largest difference between two dies' mean phase currents in
-current codes. It is checked against ``16 x KI / GAIN + 4 + 2 x m x I``
+The share figure is the largest difference between two dies' mean phase
+currents in current codes. It is checked against ``16 x KI / GAIN + 4 + 2 x m x I``
 codes, with KI and SHARE.GAIN read from the first die, m the stage gain
 spread and I the high load in codes, which is the accuracy the current
 share specification gives for the design. ``+share_limit`` (codes) replaces
