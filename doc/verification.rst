@@ -1522,15 +1522,15 @@ fail because the forced phase never latches, as listed in
 ===============================  ================  ====================  ================
 line                             this branch       with the full switch  with the OC rule
 ===============================  ================  ====================  ================
-``stack_full_step_d8p4``         fails, 210 s      passes, 238 s         not run
+``stack_full_step_d8p4``         fails, 210 s      passes, 243 s         not run
 ``stack_shed_step_at_f``         fails, 24 s       passes, 27 s          not run
 ``stack_shed_release``           passes, 25 s      passes, 22 s          passes, 22 s
 ``stack_shed_oc``                fails, 23 s       not run               passes, 20 s
 ``sweep_shed_oc_d4p2``           fails, 38 s       not run               passes, 40 s
 ``stack_shed_ramp_d2``           not run           not run               passes, 37 s
 ``sweep_shed_ramp_d8p4``         passes, 1087 s    not run               not run
-``sweep_shed_step_*`` (8)        fail, 21 to 29 s  7 pass, 16 to 29 s    not run
-``sweep_shed_step_d4p2``         not run           fails, 48 s           not run
+``sweep_shed_step_*`` (8)        fail, 21 to 29 s  pass, 16 to 29 s      not run
+``sweep_shed_step_d4p2``         not run           passes, 47 s          not run
 ``sweep_reslot_step_before1``    not run           passes, 25 s          not run
 ``sweep_reslot_step_at_f``       not run           passes, 23 s          not run
 ``sweep_reslot_full_step_d8p4``  not run           passes, 611 s         not run
@@ -1559,8 +1559,8 @@ Findings:
   leader marks F - 1 and the full switch falls at F of the drop. The share
   specification then applied a commit switching at a full switch instead
   of it, and the design cancelled the drop. The specification now cancels a
-  shed commit at its own F too, the test expects that, and the two lines
-  were not run again since. They are the ``fails`` of the table.
+  shed commit at its own F too, and with the test following it both lines
+  pass.
 * Repeated all-on. From 2 of 32 phases the step raised ALERT again in the
   frame the leader marked, and the phases forced on there did not turn on
   in their early slots of the switch frame. The frame check leaves out
