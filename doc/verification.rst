@@ -1578,8 +1578,10 @@ slots matched the ordering model at all 34 configurations, and 409,174
 turn-ons met the 3-count limit.
 
 In Verilator, on the merge with the full switch, ``stack_shed_release``
-(43 CPU seconds) and ``stack_shed_step_at_f`` (46) pass after a build of
-182 CPU seconds at 2 dies of 2 phases.
+(43 CPU seconds), ``stack_shed_step_at_f`` (46) and the eight
+``sweep_shed_step_*`` offsets (44 to 46 each) pass, after builds of 182
+and 245 CPU seconds at 2 dies of 2 phases. The 8-die lines, the OC lines
+and the merge with the OC rule were not run in Verilator.
 
 Register and reset verification
 -------------------------------
