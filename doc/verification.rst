@@ -1073,6 +1073,17 @@ reads at which dies in RUN differ in epoch or N whether they switch or not
 (``frame_polls_run_dies_differ``), and the reads with an epoch that no
 frame on DATA has described (``frame_polls_without_model``).
 
+The testbench takes a SYNC pulse as marked when the leader alone holds the
+line low for at least ``SYNC_WIDTH + floor(SYNC_WIDTH / 2)`` cycles. From the
+next leader frame start the model gives the epoch in force the full set of
+its members (A of 0), as the full switch of the current share specification
+does. A pending shed commit (the members in force, A not 0) is cancelled
+there, and a switching die that reads its epoch is off the model. The model
+does not follow F, so the epoch in force is the one of the last read that
+matched the model. The marks, full switches and cancels are reported as
+``sync_marks_seen``, ``model_full_switches`` and
+``model_cancelled_commits``.
+
 Lock status and the slot limit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

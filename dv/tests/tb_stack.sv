@@ -1325,6 +1325,12 @@ module tb_stack #(
   int model_slot[32][TLM_PHASES];
   int model_count[32];
   int model_frames_read = 0;
+  bit model_full[32];  // full set since a full switch
+  bit model_cancelled[32];  // shed commit that a full switch cancelled
+  int model_latest = -1;  // epoch of the last START or CONFIG
+  int model_force = -1;  // epoch of the last read that matched the model
+  int model_full_switches = 0;
+  int model_cancels = 0;
 
   initial begin
     for (int g = 0; g < TLM_PHASES; g++) begin
@@ -1336,6 +1342,8 @@ module tb_stack #(
       model_known[e] = 1'b0;
       model_ready[e] = 1'b0;
       model_active[e] = 0;
+      model_full[e] = 1'b0;
+      model_cancelled[e] = 1'b0;
     end
   end
 
@@ -1357,12 +1365,18 @@ module tb_stack #(
         model_leader[0] = 0;
         model_active[0] = 0;
         model_ready[0] = 1'b0;
+        model_full[0] = 1'b0;
+        model_cancelled[0] = 1'b0;
+        model_latest = 0;
       end
       KVR_FT_CONFIG: begin
         model_known[e] = 1'b1;
         model_members[e] = frame.payload[22:15];
         model_leader[e] = frame.id[7:5];
         model_ready[e] = 1'b0;
+        model_full[e] = 1'b0;
+        model_cancelled[e] = 1'b0;
+        model_latest = e;
       end
       KVR_FT_ACTIVE: begin
         model_active[e] = frame.payload[23:18];
@@ -1386,12 +1400,59 @@ module tb_stack #(
     if (!model_known[e]) return 1'b0;
     if (!model_ready[e]) begin
       model_count[e] = predict_config(model_size, model_time, model_owner, model_members[e],
-                                      model_active[e], model_leader[e], slot);
+                                      model_full[e] ? 0 : model_active[e], model_leader[e], slot);
       for (int g = 0; g < TLM_PHASES; g++) model_slot[e][g] = slot[g];
       model_ready[e] = 1'b1;
     end
     return 1'b1;
   endfunction
+
+  // FULL SWITCH
+  // The epoch in force is taken from the last read that matched the model,
+  // because F of a commit is not followed here. A pending shed commit, one
+  // with the members in force and A not 0, can only be the last CONFIG.
+  function automatic void model_full_switch();
+    model_full_switches++;
+    if (model_force < 0) return;
+    model_full[model_force] = 1'b1;
+    model_ready[model_force] = 1'b0;
+    if (model_latest >= 0 && model_latest != model_force && model_known[model_latest] &&
+        model_members[model_latest] == model_members[model_force] && model_active[model_latest] != 0) begin
+      model_cancelled[model_latest] = 1'b1;
+      model_cancels++;
+    end
+  endfunction
+
+  // MARKED SYNC PULSES
+  // Only a pulse that the leader pulls alone is measured, because merged
+  // fallback pulses can hold the line low past the mark threshold.
+  localparam int SYNC_WIDTH = KVR_LOCK_RESET[31:24];
+  localparam real MARK_LOW_NS = (SYNC_WIDTH + SYNC_WIDTH / 2) * CLK_NS;
+  real sync_fall_ns = -1.0;
+  longint sync_fall_frame = 0;
+  bit [DIES-1:0] sync_pullers;
+  longint full_switch_frame = -1;
+  int sync_marks = 0;
+
+  always @(sync_line or die_sync_pull) begin
+    bit [DIES-1:0] leader_only;
+    if (sync_line === 1'b0) begin
+      if (sync_fall_ns < 0.0) begin
+        sync_fall_ns = $realtime;
+        sync_fall_frame = leader_frames;
+        sync_pullers = '0;
+      end
+      for (int d = 0; d < DIES; d++) if (die_sync_pull[d] === 1'b1) sync_pullers[d] = 1'b1;
+    end else if (sync_fall_ns >= 0.0) begin
+      leader_only = '0;
+      if (leader_die >= 0) leader_only[leader_die] = 1'b1;
+      if (leader_die >= 0 && sync_pullers == leader_only && $realtime - sync_fall_ns >= MARK_LOW_NS) begin
+        sync_marks++;
+        full_switch_frame = sync_fall_frame + 1;
+      end
+      sync_fall_ns = -1.0;
+    end
+  end
 
   // FRAME MONITOR
   // Every die is read half a frame after the leader's SYNC pull, where no
@@ -1464,6 +1525,11 @@ module tb_stack #(
     differ = 1'b0;
     run_split = 1'b0;
     foreach (used[s]) used[s] = 0;
+    if (full_switch_frame >= 0 && leader_frames >= full_switch_frame) begin
+      full_switch_frame = -1;
+      model_full_switch();
+    end
+
     for (int d = 0; d < DIES; d++) begin
       switching[d] = mon_read[d] && mon_state[d] == KVR_ST_RUN && mon_active[d] != 0 &&
           last_turn_on[d] >= since;
@@ -1505,6 +1571,11 @@ module tb_stack #(
     detail = "";
     for (int d = 0; d < DIES; d++) begin
       if (!switching[d]) continue;
+      if (model_cancelled[mon_epoch[d]]) begin
+        off_model = 1'b1;
+        detail = {detail, $sformatf(" die %0d on cancelled epoch %0d", d, mon_epoch[d])};
+        continue;
+      end
       if (!model_config(mon_epoch[d]) || mon_index[d] < 0 || model_first[mon_index[d]] < 0) begin
         unknown = 1'b1;
         continue;
@@ -1527,6 +1598,7 @@ module tb_stack #(
         end
     end
     if (unknown) model_unknown++;
+    if (!differ && !off_model && !unknown) model_force = epoch;
 
     if (differ) begin
       config_errors++;
@@ -1583,6 +1655,9 @@ module tb_stack #(
     report("frame_polls_run_dies_differ", run_differ);
     report("frame_polls_without_model", model_unknown);
     report("switching_die_frames", switching_total);
+    report("sync_marks_seen", sync_marks);
+    report("model_full_switches", model_full_switches);
+    report("model_cancelled_commits", model_cancels);
     check(config_errors == 0, "monitor_switching_configuration", $sformatf(
           "%0d of %0d frames with switching dies on different epochs or N, or sharing a slot",
           config_errors, frame_polls));
