@@ -1084,6 +1084,14 @@ matched the model. The marks, full switches and cancels are reported as
 ``sync_marks_seen``, ``model_full_switches`` and
 ``model_cancelled_commits``.
 
+With this model both monitor checks pass in ``stack_shed_step_at_f``,
+``stack_full_step_d8p4``, ``stack_shed_release``, ``stack_shed_ramp_d2``,
+``stack_leader_reset``, ``stack_load_step`` and
+``sweep_reslot_step_before1``, ``_before2`` and ``_before4`` in the event
+simulator, and in ``stack_shed_step_at_f`` in Verilator. The cancel was
+seen in ``sweep_reslot_step_before2`` and ``_before4``. The other stack
+tests were not run again with it.
+
 Lock status and the slot limit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
