@@ -180,8 +180,11 @@ class Stack:
         self.cycle += SAMPLE_CYCLES
 
     def vout(self):
-        load = self.vcap / self.load_ohm + self.load_amps_extra
-        return self.vcap + ESR_OHM * (self.current.sum() - load)
+        # The resistive load draws on the output, not on the capacitor, as in
+        # the testbench plant. Loading it from the capacitor voltage is
+        # unstable once ESR exceeds the load resistance (32 phases at 10 A).
+        return ((self.vcap + ESR_OHM * (self.current.sum() - self.load_amps_extra)) /
+                (1.0 + ESR_OHM / self.load_ohm))
 
     def _sense_and_share(self, sample_index):
         p = self.phases
