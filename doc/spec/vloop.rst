@@ -146,6 +146,53 @@ its own P, D, I and share terms.
   integrator step are lost.
 * A pulse while ``enum_run_i`` is low does nothing.
 
+Integral gain in a stack
+------------------------
+
+Every die integrates its own error sample, and nothing in the voltage loop
+ties the integrators of different dies together. The output holds the mean
+on-time, but a difference between two dies' errors moves their integrators
+apart by ``KI`` times that difference at every sample. An ADC offset gives
+such a difference, and so does a soft-start offset loaded from a sample
+taken while the output still moves after charging. The die with the longer
+on-time then drives current into the others through the inductors, limited
+only by their DCR. The share loop is the only restoring force, and it acts
+from the first SHARE frames, which come about one SHARE interval
+(``share_interval x 256`` cycles) after the dies start to run.
+
+In a stack of two or more dies, KI must therefore not exceed the figure
+below for the SHARE interval in use. The figure keeps every phase within
+255 codes (the range of the share difference) of the mean phase current
+through that first interval, with error ADC offsets of +1 and -1 LSB on
+alternate dies, 10 A a phase and the plant of the stack testbench. The last
+column is the highest KI that keeps every phase below the reset OC limit of
+960 codes.
+
+================  ==========  ====================
+SHARE_INTERVAL    KI          KI at the OC limit
+================  ==========  ====================
+32                137         above 1024
+64                34          119
+128 (reset)       8           31
+================  ==========  ====================
+
+The figure falls with the square of the interval (``KI x interval^2`` stays
+near 140,000) and does not depend on the number of dies or phases, because
+each phase's share of the difference sees the same inductor and the same
+on-time step. It was computed by ``python3 dv/model/stack_ki.py`` from the
+stack model in ``dv/model/share_loop.py`` for stacks of 2 x 4 and 8 x 4
+phases, and the table gives the lower of the two. ``make test`` checks the
+row of the reset interval. Note that KI's reset value of 64 is above it at
+the reset SHARE interval. In the stack testbench at KI 64 the output stayed
+within 3 LSB of the reference while the dies drifted apart, so the common
+output loop is not what limits KI here. Its own limit was not computed.
+
+The stack testbench programs KI as 16 divided by the number of phases in the
+stack (at least 1), which stays within the rule at every interval above.
+Its lines that set KI 64 with SHARE_INTERVAL 32 are within the rule. The
+line with SHARE_INTERVAL 64 (eight dies of one phase) and the share accuracy
+lines, which keep the reset interval of 128, are outside it.
+
 Reset
 -----
 

@@ -1,0 +1,100 @@
+#!/usr/bin/env python3
+"""Highest voltage-loop KI of a stack before its first SHARE frames.
+
+Every die integrates its own error sample, so the dies' on-times drift apart
+by KI x (difference of their errors) per sample until the share loop takes
+over. The share error stays 0 until the die has sent a SHARE frame and holds
+another die's entry, which is one SHARE interval after the dies start to run.
+The stack model runs that gap without the share loop and the share loop
+after it, and reports the largest phase current's distance from the mean.
+"""
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import share_loop as model  # noqa: E402
+
+LOAD_AMPS = 10.0  # a phase, as in the stack testbench
+OC_CODES = 960  # PROT reset value
+SHARE_RANGE_CODES = model.DIFF_LIMIT
+AFTER_SAMPLES = 3000  # share loop on, about 110 us
+KI_MAX = 1024
+
+
+def gap_samples(interval):
+    return interval * 256 // model.SAMPLE_CYCLES
+
+
+def start_gap_peak(dies, phases, ki, interval, offset_lsb=1.0):
+    """Largest phase current and largest distance from the mean, both in codes.
+
+    Alternate dies read the output offset_lsb above and below it.
+    """
+    offsets = [offset_lsb if d % 2 == 0 else -offset_lsb for d in range(dies)]
+    stack = model.Stack(dies=dies, phases=phases, ki=ki, interval=interval, offsets=offsets,
+                        load_amps=LOAD_AMPS, law="none")
+    gap = gap_samples(interval)
+    peak = 0.0
+    distance = 0.0
+    for k in range(gap + AFTER_SAMPLES):
+        if k == gap:
+            stack.law = "sample"
+        stack.step(k)
+        peak = max(peak, np.abs(stack.current).max())
+        distance = max(distance, np.abs(stack.current - stack.current.mean()).max())
+    return peak / model.AMPS_PER_CODE, distance / model.AMPS_PER_CODE
+
+
+def highest_ki(dies, phases, interval, limit_codes, distance=True, offset_lsb=1.0):
+    """Largest KI whose peak stays within limit_codes, by bisection."""
+    def within(ki):
+        peak, spread = start_gap_peak(dies, phases, ki, interval, offset_lsb)
+        return (spread if distance else peak) <= limit_codes
+
+    if not within(1):
+        return 0
+    low, high = 1, KI_MAX
+    if within(high):
+        return high
+    while high - low > 1:
+        middle = (low + high) // 2
+        if within(middle):
+            low = middle
+        else:
+            high = middle
+    return low
+
+
+STACKS = [(2, 4), (4, 2), (8, 1), (4, 4), (8, 4)]
+INTERVALS = [32, 64, 128]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--stacks", default=",".join("%dx%d" % s for s in STACKS),
+                        help="dies x phases, comma separated")
+    parser.add_argument("--intervals", default=",".join(str(i) for i in INTERVALS))
+    parser.add_argument("--ki", type=int, help="print the peaks at this KI instead")
+    args = parser.parse_args()
+    stacks = [tuple(int(v) for v in s.split("x")) for s in args.stacks.split(",")]
+    intervals = [int(v) for v in args.intervals.split(",")]
+    if args.ki is not None:
+        print("dies phases interval ki peak_codes distance_codes")
+        for dies, phases in stacks:
+            for interval in intervals:
+                peak, spread = start_gap_peak(dies, phases, args.ki, interval)
+                print("%d %d %d %d %.0f %.0f" % (dies, phases, interval, args.ki, peak, spread))
+        return
+    print("dies phases interval ki_share_range ki_oc")
+    for dies, phases in stacks:
+        for interval in intervals:
+            share = highest_ki(dies, phases, interval, SHARE_RANGE_CODES)
+            oc = highest_ki(dies, phases, interval, OC_CODES, distance=False)
+            print("%d %d %d %d %d" % (dies, phases, interval, share, oc), flush=True)
+
+
+if __name__ == "__main__":
+    main()
