@@ -110,6 +110,12 @@ module tb_stack #(
   wire alert_line;
   real phase_current[PHASES];
   real vout;
+  wire signed [8:0] trace_verr[DIES];
+  wire signed [31:0] trace_integ[DIES];
+  wire [19:0] trace_ontime[DIES];
+  wire signed [15:0] trace_share[DIES];
+  wire signed [16:0] trace_softstart[DIES];
+  wire [2:0] trace_flags[DIES];
 
   kvr_line_model #(
       .PULLERS (DIES),
@@ -261,6 +267,15 @@ module tb_stack #(
         .rin_i(rin),
         .rout_o(rout)
     );
+
+    assign trace_verr[d] = verr;
+    assign trace_integ[d] = u_dut.u_vloop.vloop_integ_q;
+    assign trace_ontime[d] = 20'(u_dut.u_vloop.vloop_ontime_s4_o);
+    assign trace_share[d] = 16'(u_dut.u_vloop.share_err_i);
+    assign trace_softstart[d] = 17'(u_dut.u_vloop.vloop_ss_q);
+    assign trace_flags[d] = {
+      u_dut.u_vloop.enum_run_i, u_dut.u_vloop.vloop_pending_q, u_dut.u_vloop.vloop_regulating_o
+    };
 
     // STAGES
     // An open phase has its stage cut from the inductor but still reports
@@ -2097,6 +2112,26 @@ module tb_stack #(
         #(500);
         $display("trace %0.1f us vout %0.4f pwm %b verr0 %0d", $realtime / 1000.0, vout, die_pwm,
                  g_die[0].verr);
+      end
+  end
+
+  // LOOP TRACE
+  // +trace_loop=NS prints every die's loop state and phase currents every NS
+  // nanoseconds. The flags are run, soft-start pending and regulating.
+  initial begin
+    int trace_ns;
+    if ($value$plusargs("trace_loop=%d", trace_ns))
+      forever begin
+        #(trace_ns);
+        for (int d = 0; d < DIES; d++) begin
+          string amps;
+          amps = "";
+          for (int p = 0; p < P; p++) amps = {amps, $sformatf(" %0.1f", phase_current[d*P+p])};
+          $display({"trace loop %0.2f us die %0d vout %0.4f verr %0d integ %0d ontime %0d",
+                    " share %0d soft %0d flags %b amps%s"}, $realtime / 1000.0, d, vout,
+                   trace_verr[d], trace_integ[d], trace_ontime[d], trace_share[d],
+                   trace_softstart[d], trace_flags[d], amps);
+        end
       end
   end
 
