@@ -180,8 +180,8 @@ The figure falls with the square of the interval (``KI x interval^2`` stays
 near 140,000) and does not depend on the number of dies or phases, because
 each phase's share of the difference sees the same inductor and the same
 on-time step. It was computed by ``python3 dv/model/stack_ki.py`` from the
-stack model in ``dv/model/share_loop.py`` for stacks of 2 x 4 and 8 x 4
-phases, and the table gives the lower of the two. ``make test`` checks the
+stack model in ``dv/model/share_loop.py`` for stacks of 2 x 4, 4 x 2,
+8 x 1 and 8 x 4 phases, and the table gives the lowest of them. ``make test`` checks the
 row of the reset interval. Note that KI's reset value of 64 is above it at
 the reset SHARE interval. In the stack testbench at KI 64 the output stayed
 within 3 LSB of the reference while the dies drifted apart, so the common
