@@ -2127,10 +2127,10 @@ module tb_stack #(
           string amps;
           amps = "";
           for (int p = 0; p < P; p++) amps = {amps, $sformatf(" %0.1f", phase_current[d*P+p])};
-          $display({"trace loop %0.2f us die %0d vout %0.4f verr %0d integ %0d ontime %0d",
-                    " share %0d soft %0d flags %b amps%s"}, $realtime / 1000.0, d, vout,
-                   trace_verr[d], trace_integ[d], trace_ontime[d], trace_share[d],
-                   trace_softstart[d], trace_flags[d], amps);
+          $write("trace loop %0.2f us die %0d vout %0.4f verr %0d integ %0d", $realtime / 1000.0,
+                 d, vout, trace_verr[d], trace_integ[d]);
+          $display(" ontime %0d share %0d soft %0d flags %b amps%s", trace_ontime[d],
+                   trace_share[d], trace_softstart[d], trace_flags[d], amps);
         end
       end
   end
