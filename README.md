@@ -172,19 +172,28 @@ figures come from the multi-die testbench (`tb_stack`).
 | error sample to updated PWM edge, at the pin | 6 cycles at most | 6 cycles | `make test` (`tb_die_flow*`) |
 | load-step detection to high side on, detecting die | 24 cycles at most | 2 cycles | `make test` (`tb_die_flow*`) |
 | ALERT pulled to high side on, min off 10 and 12 | 24 cycles at most | 11 and 13 cycles | `make test` (`tb_die_alert_min_times`) |
-| first load-step detection to high side on for every phase of the stack, 10 ns ALERT | 24 cycles at most | 8.3 cycles (event simulator) | `make test` (`stack_load_step`) |
+| first load-step detection to high side on for every phase of the stack, 10 ns ALERT | 24 cycles at most | 8.3 cycles, 4 dies of 2 (event simulator) | `make test` (`stack_load_step`) |
+| the same over all 32 phases of 8 dies of 4, 30 of 32 active before the step | 24 cycles at most | 9.1 cycles (event simulator) | `make test` (`stack_full_step_d8p4`) |
+| the same with 2 of 32 phases active before the step | 24 cycles at most | 9.1 cycles (event simulator) | `make sweep` (`sweep_reslot_full_step_d8p4`) |
+| full set in force after all-on, 8 dies of 4 | at the frame start after the marked SYNC pulse | at the second frame start after all-on, every turn-on in its full-set slot (worst 2.63 counts) | `make test` (`stack_full_step_d8p4`) |
 | turn-on within its slot, 2 dies at 400 ppm, 300 frames | 3 counts | 2.33 counts (event simulator); the other stack tests of `make test` pass their 3-count check | `make test` (`stack_slots_400ppm`) |
 | turn-on within its slot over 2,000 periods, 2 dies at 50, 200, 314 and 400 ppm, event simulator | 3 counts | 2.41, 2.38, 2.20 and 2.49 counts | `make sweep` (`sweep_slots_*ppm`) |
 | overcurrent sample to high side off, switching or all-on | stated 2 cycles | 2 cycles | `make test` (`tb_dpwm*`, `tb_die_overcurrent*`) |
 | turn-on within its slot, follower at 50, 200, 314 and 400 ppm, 2,000 periods, unit-level | 3 counts | 2.03, 1.87, 2.29 and 1.75 counts | `make test` (`tb_lock_follow_*`) |
 | turn-on within its slot, fallback with 2 and 3 dies, unit-level | 5% of the period (26.6 counts) | 1.08 and 2.21 counts | `make test` (`tb_lock_merge_*`) |
-| turn-on within its slot, fallback on the stack with the SYNC line stuck low or open, 300 periods | 5% of the period (26.6 counts) | 13.9 and 17.3 counts (event simulator), 6.2 and 7.0 (Verilator) | `make test` (`stack_sync_stuck_low`, `stack_sync_open`) |
-| the same over 2,000 periods, SYNC lost about 300 periods after lock, 2 to 8 dies, event simulator | 5% of the period | 5.5, 6.0, 6.6 and 14.7 counts | `make sweep` (`sweep_sync_*_locked_*`) |
-| the same, SYNC lost about 27 periods after lock | 5% of the period | missed: 75.4 to 104.0 counts, past the limit after about 700 periods | `make sweep` (`sweep_sync_stuck_low_*`, `sweep_sync_open_*`) |
+| turn-on within its slot, fallback on the stack with the SYNC line stuck low or open, 300 periods | 5% of the period (26.6 counts) | 4.27 and 4.37 counts (event simulator), 3.21 and 2.93 (Verilator) | `make test` (`stack_sync_stuck_low`, `stack_sync_open`) |
+| the same over 2,000 periods, SYNC lost about 27 periods after lock, 2, 4 and 8 dies, event simulator | 5% of the period | 3.34 to 4.27 counts | `make sweep` (`sweep_sync_stuck_low_*`, `sweep_sync_open_*`) |
+| the same, SYNC lost about 300 and 115 periods after lock, event simulator | 5% of the period | 3.10 to 10.17 counts | `make sweep` (`sweep_sync_*_locked_*`, `sweep_sync_*_locked110_*`) |
+| turn-on within its slot after a leader reset, 3 dies | 3 counts while LOCKED, 5% of the period while in fallback | 2.63 counts (event simulator), 2.56 (Verilator); the survivors follow the new leader 16 periods after it is known | `make test` (`stack_shed_leader_reset`) |
+| the same at 8 dies of 4 | as above | 2.56 counts over 373,827 turn-ons, no frame with switching dies on different N or permutations in 22,034 polls (event simulator) | `make sweep` (`sweep_shed_leader_reset_d8`) |
+| survivor of a follower reset in a two-die stack | every phase switching, error inside the UV limit (128 LSB) | every phase active at every frame poll, worst error 23 LSB (event simulator) | `make test` (`stack_follower_reset_d2`) |
+| die cut off by a DATA outage of 2.5 SHARE intervals, back on the rail | stated one interval plus a commit lead and 16 frames (703 frames) | 686.5 frames (event simulator) | `make test` (`stack_data_outage`) |
+| start-ups of 4 and 8 dies with clocks within 10 ppm giving unique indices | every start-up | 197 of 200 (the 3 misses are one-phase dies), and 60 of 60 at 8, 7, 4 and 77 ppm (event simulator) | `make sweep` (`sweep_startup_close_*`, `sweep_startup_8_7_4_77_*`) |
 | joiner acquisition to follower lock, M = 16 and M = 4, unit-level | stated M + 3 periods | 18.1 to 19.0 and 6.4 to 6.7 periods | `make test` (`tb_lock_acquire_*`) |
-| die with an open DATA pin tri-stated before the drop CONFIG | two SHARE intervals | 1.75 (event simulator) and 1.61 (Verilator) intervals | `make test` (`stack_data_open`) |
-| current share, 2 dies with ADC offsets of +1 and -1 LSB | the share specification's figure, 12 codes | 8.0 codes (event simulator), 7.8 (Verilator) | `make test` (`stack_share_offsets_d2`) |
-| current share, 4 dies with stage gain mismatch, inductance spread and ADC offsets | the share specification's figure, 25 codes | 13.4 codes (event simulator), 14.4 (Verilator) | `make test` (`stack_share_accuracy`) |
+| die with an open DATA pin tri-stated before the drop CONFIG | two SHARE intervals | 1.62 intervals (event simulator) | `make test` (`stack_data_open`) |
+| current share at KI's reset value, 2 dies with ADC offsets of +1 and -1 LSB | the share specification's figure, 20 codes | 16.4 codes (event simulator), 16.0 (Verilator) | `make test` (`stack_share_offsets_d2`) |
+| current share at KI's reset value, 2 dies with stage gain mismatch, inductance spread and ADC offsets | the share specification's figure, 25 codes | 13.6 codes (event simulator) | `make test` (`stack_share_accuracy`) |
+| overcurrent latch at the rail's own duty (on-time shorter than the sample interval) | OC_COUNT frame starts after the first event | latched within the OC count plus two frames | `make test` (`stack_shed_oc`, `tb_prot`) |
 | frequency compensator against the reference model | bit exact | bit exact at 50, 200, 314 and 400 ppm | `make test` (`tb_lock_tlm_*`) |
 | PID compensator against the reference model | bit exact | bit exact, three seeds, about 34,000 samples each | `make test` (`tb_vloop_tlm_*`) |
 | fixed-point loop against the floating-point model | within 1 LSB | within 0.9375 of 1/256 count | `make test` (`dv/model`) |
@@ -205,91 +214,79 @@ were read from runs of the same test lines outside the CI run.
 
 Failing tests are listed with their reasons in `dv/tests/known_failures.txt`.
 
-Features not built yet:
-
-- The fast full-set activation after a load step (a marked SYNC pulse).
-  After all-on the leader commits the full set, which takes a commit lead.
-
 Targets and checks that are missed:
 
-- Fallback when SYNC dies soon after the followers lock: the held period
-  is measured over the longest unbroken span of SYNC falls, so it meets 5%
-  of the period over 2,000 periods once SYNC has run about 130 periods
-  (5.5 to 14.7 counts with SYNC lost 300 periods in,
-  `sweep_sync_*_locked_*`), but with SYNC lost about 27 periods in the
-  turn-ons pass 5% after about 700 periods (75 to 104 counts after 2,000,
-  `sweep_sync_stuck_low_*`, `sweep_sync_open_*`). Two attempts were made
-  at this figure; meeting it that early needs a second timing reference in
-  fallback, such as the leader's frames on DATA. At 16 phases 5% of the
-  period is wider than half a slot, so a follower within the limit can
-  still trip the one-turn-on and empty-slot monitors
-  (`sweep_sync_*_locked110_*`).
-- Shedding ramps at 8 dies of 4 phases: `sweep_reslot_ramp_d8p4` goes
-  from 32 phases down to 7 and back to 32 over 51 configurations with
-  every shed and re-slot check passing, but one of 72,147 leader turn-ons
-  is not at its slot times floor(T/N) (not traced).
-  `sweep_shed_ramp_d8p4` was not run after the last shedding fix. The 2-
-  and 4-die ramps pass.
-- Turn-ons beyond 3 counts after a leader change: the followers stay in
-  fallback until the new leader's first switch (about 680 frames), and 19
-  and 203 turn-ons at 3 and 8 dies lie beyond 3 counts (3.6 and 5.7
-  counts), within the 5% the requirements give for fallback; the testbench
-  checks 3 counts throughout. Leaving fallback at the election needs a
-  signal from enumeration to the lock unit, which is not built. The 8-die
-  run also saw 14 polls of dies on different epochs
-  (`stack_shed_leader_reset`, `sweep_shed_leader_reset_d8`). The 8-die
-  release saw 20 of 367,988 turn-ons at up to 3.1 counts before the switch
-  fixes of this landing and was not run again (`sweep_shed_release_d8p4`).
-- A forced overcurrent code on one phase no longer latches its fault with
-  the share loop on (`stack_shed_oc`, `sweep_shed_oc_d4p2`); the die's
-  on-time sits near the 32-cycle sample interval, and an event needs a
-  sample while the high side is on. It is not traced.
-- A load step ending its all-on before the F of a pending drop lets the
-  drop switch, and the leader's next commit is not the full set; the share
-  specification does not cover this order (`sweep_reslot_step_before1`).
-- The shed step and release tests with 3 A and 1.5 A steps move the error
-  less than the 40 LSB windows, so no die detects them
-  (`stack_shed_step_at_f`, `stack_shed_release`, `sweep_shed_step_*`).
-  The 20 A steps at F-4 to F+4 of `sweep_reslot_step_*` are detected.
-- The lost-JOIN join test fails in Verilator only, where the testbench's
-  force of the equal JOIN ids does not take (`enum_p12`).
+- The 2 of 32 full-set step at 8 dies of 4 (`sweep_reslot_full_step_d8p4`)
+  passes every check of the full switch, but 9 of 2,048 turn-ons are
+  missing in the switch frame itself, three held by the minimum off time
+  at the switch and six not traced.
+- After a leader reset at 8 dies, 14 frame polls between the election and
+  the new leader's first CONFIG find shed dies still naming the lower
+  LEADER_CLAIM they followed. The enumeration specification allows it, and
+  the shedding monitor's leader check, which is stricter, still fails
+  (`sweep_shed_leader_reset_d8`). N and the permutation in force never
+  differed between switching dies.
+- Identical twins (`stack_twins`), equal in clocks, reset timing, sense
+  timing and ADCs, send identical frames, which are one frame on the line,
+  so no rule that watches the bus can part them. Twins whose SHARE payloads
+  differ part by the own-index rule (`stack_twins_adc`).
+- One-phase dies whose current samples arrive in the same cycle of 32 can
+  still draw equal nonces at start-up when their clocks are within a few
+  ppm (3 of 200 close-clock start-ups, `sweep_startup_close_*`).
+- At KI's reset value (64) and the reset SHARE interval (128) the dies of a
+  stack with ADC offsets drift apart before the first SHARE frames arrive,
+  and a phase can latch overcurrent (`sweep_share_accuracy_d4p2` in
+  Verilator). The voltage loop specification states the rule KI x
+  interval^2 below about 140,000 (KI 8 at the reset interval), computed by
+  `dv/model/stack_ki.py`, and the stack tests keep to it except the share
+  accuracy lines. Sending the first SHARE soon after a die starts to run
+  would relax the rule and is not built.
+- With M = 1 the compensator's one-LSB steps follow the median of the
+  window count (two lock sweep tests).
+- `sweep_stuck_join_low_d8_p2` waits 700,000 cycles, while five joins need
+  about 1.8 million; `sweep_shed_release_d8p4` saw 20 of 367,988 turn-ons
+  at up to 3.12 counts before this landing's switch fixes. `enum_p12`
+  failed in Verilator only (a testbench force).
 
 Weaknesses found and left open:
 
-- A 4-die start-up with clocks 8, 7, 4 and 77 ppm gave two dies index 0
-  once; 36 start-ups with those offsets did not repeat it. Dies with
-  identical clocks and reset timing draw identical nonces and both lead
-  (`stack_twins`), outside the stated distinct-nonce assumption. The
-  testbench clocks have no jitter, and dies within a few ppm feed nearly
-  the same ring timing into their entropy.
-- The share loop's figure is 4 x KI codes at SHARE.GAIN 4, 256 codes at
-  the KI reset value, so a stack must lower KI; the integral share gain
-  does not scale with KI. For up to one SHARE interval after a load change
-  the stale stack average acts as a small droop (seen in the model only).
+- A follower or die in fallback that misses the marked SYNC pulse keeps
+  its shed set until the leader's confirming commit, one commit lead
+  later, and its phases can share slots with the full set meanwhile. In
+  fallback there is no mark, and the full set comes by commit.
+- The deaf rule assumes every SHARE reaches the bus within one interval,
+  which needs SHARE_INTERVAL x 256 of at least (2D + 1) x 1,224 cycles, 82
+  at 8 dies. The 3-die stack tests run at 32. A leader that stays deaf
+  while the others elect a new one may, on its return, recommit under an
+  epoch the new leader already used (not tested). The leader's timed
+  heartbeat can wait up to the end of the next interval for a clear bus,
+  and how that wait meets the two-interval deaf count at 8 dies and the
+  reset interval was not analysed.
+- On a dead SYNC line only the reset SHARE interval was run; the limit is
+  expected to hold up to about 512. A timed heartbeat is taken from any
+  sender, which matters only during an election. With SYNC and the leader
+  both lost, a die on a dead line runs on its held trim until a new leader
+  sends heartbeats.
+- A die that leaves fallback for a new leader and misses its capture
+  window enters fallback again until the next switch.
 - A lost entry-write TABLE frame of an OC removal sends the die that missed
   it back to JOIN at the next commit. A phase absent or latched at charging
   is never re-added, and a die reset loses its saved charge times.
 - A joiner takes TABLE from any die, the leader keeps only the last JOIN
   heard, and a TABLE lost at a joiner is not resent (recovery takes the
   2^21-cycle grant limit and a rejoin).
-- A die tri-stated by the DATA-silence rule without a missed commit stays
-  off until some later commit, and nothing triggers one. In a two-die stack
-  the survivor of a follower reset is tri-stated by the silence rule for
-  about 800 frames before its drop commit.
 - A lasting two-way split of the stack, which the protocol model does not
   cover, can give two single-member configurations that both switch.
 - With SHARE_INTERVAL at 0 there are no heartbeats, no re-election, no
-  join and no silence rule. The BUS register accepts bit times below the
+  join and no deaf rule. The BUS register accepts bit times below the
   stated minimum.
 - The joiner's frame number is exact only while its frame starts stay
   within 32 cycles of the leader's. A die rejoining at an index that owns
   table entries is taken to have the same live phases.
 - `enum_cfg_switch` is an increment and compare of the frame number on the
   path into the channels.
-- Fallback converges only while the dies' pulses overlap. Period changes
-  are not coordinated across the stack. With M = 1 the compensator's
-  one-LSB steps follow the median of the window count (two lock sweep
-  tests, listed), and at M = 16 the trim stops short of the rate.
+- Fallback on a working line converges only while the dies' pulses
+  overlap. Period changes are not coordinated across the stack.
 - A glitch of about one bit time in the error window, or one that crosses
   its start or end, can be counted as a flag by some dies and not by
   others. The link specification lists the exact cases. The two-phase
@@ -299,17 +296,18 @@ Weaknesses found and left open:
 - A phase whose last pulse or minimum off time runs into the frame start
   of a switch is held low for that frame, so it loses one pulse rather than
   turning on late.
-- The share unit builds the die's active count and mean from the
-  enumeration's active mask, which may count shed phases (seen in a trace,
-  not investigated).
-- The 32-cycle current sample interval can be longer than a low-duty
-  on-time, so such a pulse cannot be cut by overcurrent.
-- The stack current the leader sheds on can be one SHARE interval old, and
-  a SHARE frame with a live count above the phase count is accepted.
+- The share loop's integral term is GAIN x KI / 32 per code, so its speed
+  follows KI. Its stated figure is 64 / GAIN + 4 codes (20 at the reset
+  values), up from 12 codes under the former law, whose figure scaled with
+  KI. The stack current the leader sheds on can be one SHARE interval old,
+  and a SHARE frame with a live count above the phase count is accepted.
+- The 8-die line of `make test` (`stack_full_step_d8p4`) runs in the event
+  simulator only, because its Verilator build did not finish within an
+  hour (one generated file past 32 CPU-minutes at -O1).
 - Formal proofs cover start-up enumeration only. The run-time protocol is
   covered by the protocol model and by simulation. The run model checks
-  epochs 0 to 2 only, and the leader's early give-up before the second
-  GRANT is not in it.
+  epochs 0 to 2 and the open DATA pin, and the re-add, own-index and
+  pull-cut rules are checked in simulation only.
 - The nominal duty that the ordering cost uses is a constant, not a
   register field.
 - The event simulator starts from X. Random initial state is exercised in
