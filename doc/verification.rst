@@ -333,10 +333,8 @@ figure                                    limit  how it is measured
 Results
 -------
 
-The eleven entries of the flow and the one-phase scenarios passed in both
-simulators. The three four-stage scenarios fail on the design as it stands
-and are listed in ``dv/tests/known_failures.txt`` with their reasons, as the
-cases below show. The figures are from ``tb_die_flow`` (4 phases, 4 dither
+The eleven entries of the flow, the one-phase scenarios and the three
+four-stage scenarios passed in both simulators. The figures are from ``tb_die_flow`` (4 phases, 4 dither
 bits, seed 1) in the event simulator, and from the one-phase scenarios,
 which gave the same figures in both.
 
@@ -457,11 +455,7 @@ tb_lock_tlm_fast314ppm     314 ppm faster
 tb_lock_tlm_slow400ppm     400 ppm slower
 =========================  ===================================
 
-The lock RTL on this branch does not yet have the ports of the rewritten
-lock specification (``enum_cfg_switch_i`` and the ``seq_next_*`` inputs),
-so the four tests do not build here and are listed as known failures.
-Against the lock RTL under development that has those ports, all four
-passed in both simulators with no trim, period or adjustment error, 124
+All four passed in both simulators with no trim, period or adjustment error, 124
 windows each and a worst phase error of 2 counts. The trims below are the
 same in both simulators.
 
