@@ -26,6 +26,7 @@ bit oc_watch[DIES];
 int oc_phase_watched[DIES];
 int oc_events[DIES];
 int oc_late[DIES];
+int oc_cut_runs[DIES];
 int oc_worst_late[DIES];
 logic [15:0] oc_min_time[DIES];
 
@@ -46,6 +47,7 @@ initial begin
     oc_phase_watched[d] = 0;
     oc_events[d] = 0;
     oc_late[d] = 0;
+    oc_cut_runs[d] = 0;
     oc_worst_late[d] = 0;
     oc_min_time[d] = KVR_MIN_TIME_RESET[15:0];
     for (int p = 0; p < 4; p++) fault_code[d][p] = -1;
@@ -119,22 +121,40 @@ for (genvar d = 0; d < DIES; d++) begin : g_fault
   end
 
   // OC CUT MONITOR
-  // Every OC sample taken with the high side on must end that high run two
-  // cycles later, or at the minimum on time if that is later.
+  // Every sample above the limit is an event. An event with the high side on
+  // must end that high run two cycles later, or at the minimum on time if
+  // that is later. An event with the high side off holds a cut that ends the
+  // next high run at the minimum on time, unless a valid sample at or below
+  // the limit drops it first.
   initial begin
     longint rise, expected_off;
     logic [1:0] pin, pin_before;
-    int n;
+    logic [9:0] code;
+    bit waiting, valid, high, event_seen;
+    int n, min_on;
     rise = -1;
     expected_off = -1;
+    waiting = 1'b0;
     pin_before = KVR_PWM_TRI;
     forever begin
       @(negedge g_die[d].clk);
-      n   = oc_phase_watched[d];
-      pin = g_die[d].pwm[2*n+:2];
+      n      = oc_phase_watched[d];
+      pin    = g_die[d].pwm[2*n+:2];
+      high   = pin == KVR_PWM_HIGH;
+      valid  = g_die[d].isense_valid[n] === 1'b1;
+      code   = g_die[d].isense[10*n+:10];
+      min_on = (oc_min_time[d][7:0] == 8'd0) ? 1 : int'(oc_min_time[d][7:0]);
+      event_seen = valid && code > FAULT_OC_LIMIT && code != 10'd1023;
       if (oc_watch[d] && die_rst_n[d] === 1'b1) begin
-        if (pin == KVR_PWM_HIGH && pin_before != KVR_PWM_HIGH) rise = g_die[d].cycle;
-        if (pin != KVR_PWM_HIGH && expected_off >= 0) begin
+        if (high && pin_before != KVR_PWM_HIGH) begin
+          rise = g_die[d].cycle;
+          if (waiting) begin
+            expected_off = rise + min_on;
+            oc_cut_runs[d]++;
+          end
+          waiting = 1'b0;
+        end
+        if (!high && expected_off >= 0) begin
           if (g_die[d].cycle > expected_off) begin
             oc_late[d]++;
             if (g_die[d].cycle - expected_off > oc_worst_late[d])
@@ -147,15 +167,21 @@ for (genvar d = 0; d < DIES; d++) begin : g_fault
           oc_worst_late[d] = 200;
           expected_off = -1;
         end
-        if (g_die[d].isense_valid[n] === 1'b1 && pin == KVR_PWM_HIGH &&
-            g_die[d].isense[10*n+:10] > FAULT_OC_LIMIT && g_die[d].isense[10*n+:10] != 10'd1023) begin
+
+        // sample
+        if (event_seen) begin
           oc_events[d]++;
-          if (expected_off < 0)
-            expected_off = (g_die[d].cycle + 2 > rise + oc_min_time[d][7:0]) ?
-                g_die[d].cycle + 2 : rise + oc_min_time[d][7:0];
+          if (!high) waiting = 1'b1;
+          else if (expected_off < 0) begin
+            expected_off = (g_die[d].cycle + 2 > rise + min_on) ? g_die[d].cycle + 2 : rise + min_on;
+            oc_cut_runs[d]++;
+          end
+        end else if (valid && !high) begin
+          waiting = 1'b0;
         end
       end else begin
         expected_off = -1;
+        waiting = 1'b0;
       end
       pin_before = pin;
     end
@@ -538,9 +564,10 @@ task automatic run_fault_oc();
   report("oc_frames_to_latch", frames);
   check(latched && frames >= FAULT_OC_COUNT, "oc_latched", $sformatf(
         "die %0d FAULT 0x%02h after %0d frames, count %0d", d, fault[d], frames, FAULT_OC_COUNT));
-  check(oc_events[d] > 0 && oc_late[d] == 0, "oc_cut", $sformatf(
-        "%0d OC samples with the high side on, %0d high runs not ended by the expected edge, worst by %0d",
+  check(oc_events[d] > 0 && oc_cut_runs[d] > 0 && oc_late[d] == 0, "oc_cut", $sformatf(
+        "%0d OC samples, %0d cut high runs, %0d not ended by the expected edge, worst by %0d",
         oc_events[d],
+        oc_cut_runs[d],
         oc_late[d],
         oc_worst_late[d]
         ));
