@@ -1309,7 +1309,15 @@ module tb_die #(
   // Returns 1 in the cycle whose event raises the cut
   function automatic bit oc_cut_step(inout oc_cut_t cut, input bit high, input bit valid,
                                      input bit oc);
-    if (cut.active && cut.on_time && !high) cut.active = 1'b0;
+    // An event in the cycle after the on-time keeps the cut high for the
+    // next on-time, so the cut does not fall and rise again.
+    if (cut.active && cut.on_time && !high) begin
+      if (oc) begin
+        cut.on_time = 1'b0;
+        return 1'b0;
+      end
+      cut.active = 1'b0;
+    end
     if (cut.active && high) cut.on_time = 1'b1;
     if (valid && !oc && cut.active && !cut.on_time) cut.active = 1'b0;
     if (oc && !cut.active) begin
