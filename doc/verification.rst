@@ -2009,7 +2009,10 @@ test                         checks
                              then STACK_EVENTS.OC_CUTS must have grown by the
                              cut rises of the testbench's cut model, where a
                              cut that waits through the off-time counts once,
-                             and a reset must clear it.
+                             and a reset must clear it. An event in the cycle
+                             the high side turns off keeps the cut high for
+                             the next on-time, so the model counts no new rise
+                             there.
 ``tb_die_ov_charge``         OV in a charge pulse: low side on within the
                              protection path, held three frames, FAULT frame
                              with id {0, 0} and code 1, FAULT 0x10, clear,
@@ -2028,10 +2031,15 @@ test                         checks
                              a follower: that die tri-stated, the others
                              switching, UV at that die alone, clear, the die
                              switches again.
-``stack_fault_oc``           OC code on one phase of a follower: every cut on
-                             time, latch after OC_COUNT frames, that phase
-                             tri-stated, the others switching, OC bit at that
-                             die alone.
+``stack_fault_oc``           OC code on one phase of a follower: every sample
+                             over the limit counts as an event whether the
+                             high side is on or off, at least one high run is
+                             cut, a sample in an on-time ends it two cycles
+                             later or at the minimum on time, a high run
+                             that starts while an off-time cut waits lasts
+                             the minimum on time, latch after OC_COUNT
+                             frames, that phase tri-stated, the others
+                             switching, OC bit at that die alone.
 ``stack_fault_oc_reslot``    as above, then every die agrees on N - 1 with the
                              faulted phase inactive.
 ``stack_fault_ov_commit``    a follower reset, then OV at the leader while the
@@ -2043,6 +2051,13 @@ test                         checks
 
 Every stack fault scenario first requires a regulating stack with every
 FAULT register clear, and runs at 2 A a phase.
+
+With the cut models as described above, we ran ``tb_die_oc_softstart``,
+``tb_die_overcurrent``, ``tb_die_overcurrent_all_on`` and
+``tb_die_prot_settings`` in both simulators, and ``stack_fault_oc`` and the
+sweep lines ``stack_fault_oc_reslot``, ``stack_fault_oc_readd`` and
+``stack_fault_oc_pending`` in the event simulator. All of them pass. The
+stack lines were not run in Verilator with this monitor.
 
 Resets
 ~~~~~~
