@@ -216,6 +216,14 @@ Failing tests are listed with their reasons in `dv/tests/known_failures.txt`.
 
 Targets and checks that are missed:
 
+- At 8 dies of 4, a follower's dropout and rejoin now sees followers take
+  a LEADER_CLAIM of another die while the leader is alive, about 190
+  frames after the drop commit, for 29 frame polls
+  (`sweep_shed_dropout_d8p4`, `sweep_reslot_dropout_d8p4`). N and the
+  permutation in force agree throughout. Both lines passed before the
+  leader's timed heartbeats were added, and they pass on every other change
+  of this landing alone, so the hold of the leader's SHARE for its timed
+  point is the likely cause. It is not traced.
 - The 2 of 32 full-set step at 8 dies of 4 (`sweep_reslot_full_step_d8p4`)
   passes every check of the full switch, but 9 of 2,048 turn-ons are
   missing in the switch frame itself, three held by the minimum off time
@@ -244,9 +252,7 @@ Targets and checks that are missed:
 - With M = 1 the compensator's one-LSB steps follow the median of the
   window count (two lock sweep tests).
 - `sweep_stuck_join_low_d8_p2` waits 700,000 cycles, while five joins need
-  about 1.8 million; `sweep_shed_release_d8p4` saw 20 of 367,988 turn-ons
-  at up to 3.12 counts before this landing's switch fixes. `enum_p12`
-  failed in Verilator only (a testbench force).
+  about 1.8 million.
 
 Weaknesses found and left open:
 
