@@ -144,22 +144,36 @@ CPU-minutes, to fit CI's 120 minutes on 2 cores. A run on 2 cores was not
 measured.
 
 Outside CI, `make sweep` runs the longer lists in `dv/tests/sweep/` (the
-stack matrix of dies 1 to 8, phases 1 to 4 and dither 0 to 4, the
-2,000-period slot and fallback runs, the shedding ramps and re-slots at 8
-dies of 4 phases, the load step at each frame from F-4 to F+4, the longest
-stack fault and rejoin runs, and longer lock, link, share and sequencer
-runs). Its lines run in both simulators unless marked, so the stack matrix
-alone needs 160 Verilator builds. It has not been run in full. This
-landing ran the shedding, re-slot and stack fault lists of the sweep in the
-event simulator before the last switch and shedding fixes, and the lines
-those fixes touch again after them (the known-failure list says what was
-not run again), and the fallback, share and lock lines in the event
-simulator. The 2,000-period slot runs were made in an earlier landing,
-before the stack tests' loop settings changed, and were not run again.
-`make model` runs the protocol models (run in this landing, both pass,
-before the join rules were built in the RTL) and `make synth` the
-synthesis of the full-size die (run on the landed code). `JOBS` sets the number of
-parallel runs. The tools each step uses are listed in `tools/README.rst`.
+stack matrix of dies 1 to 8, phases 1 to 4 and dither 0 to 4, 260
+start-ups with clocks within 10 ppm, the 2,000-period slot and fallback
+runs, the shedding ramps and re-slots at 8 dies of 4 phases, the load step
+at each frame from F-4 to F+4, the longest stack fault and rejoin runs,
+and longer lock, link, share and sequencer runs). Its lines run in both
+simulators unless marked, so the stack matrix alone needs 160 Verilator
+builds. It has not been run in full. On the merged code of this landing,
+before its last testbench fixes, the event-simulator half was run as far
+as time allowed:
+
+| list | lines | event simulator |
+|---|---|---|
+| `link_sweep.list` | 20 | 20 passed |
+| `lock_sweep.list` | 16 | 14 passed, 2 known failures |
+| `seq_sweep.list` | 17 | 17 passed |
+| `share_sweep.list` | 4 | 4 passed |
+| `stack_fault.list` | 9 | 8 passed, `stack_fault_oc_readd` failed on a testbench check since corrected (passes after it) |
+| `stack_shed.list` | 40 | 34 passed, 1 known failure, 2 failed (the 8-die dropout lines, known issues), 3 not run |
+| `stack_sweep.list` | 221 | 41 passed, 180 not run (most of the stack matrix and the 2,000-period slot runs) |
+| `startup_sweep.list` | 260 | not run in this pass; run on its own branch before the merge, 257 of 260 passed |
+
+The sweep lines were not run in Verilator, except single lines named in
+`doc/verification.rst`. The fallback lines of `stack_sweep.list` were run
+on their own branch (all ten passed), and the 8-die ramps and the 2 of 32
+full-set step on theirs. The 2,000-period slot runs were made in an
+earlier landing and were not run again. `make model` runs the protocol
+models (the run model was run in this landing after the deaf rule, and
+passes) and `make synth` the synthesis of the full-size die. `JOBS` sets
+the number of parallel runs. The tools each step uses are listed in
+`tools/README.rst`.
 
 ## Measured results
 
