@@ -191,10 +191,7 @@ module kvr_seq #(
   reg [SKIP_W-1:0] seq_skip_limit_q;
   reg [SKIP_W-1:0] seq_timer_q;
   reg seq_skip_sent_q;
-  reg [PHASES_PER_DIE*KVR_CHARGE_W-1:0] seq_local_charge_q;
   reg [LOCAL_W:0] seq_publish_q;
-  reg [PHASES_PER_DIE*KVR_PHASE_W-1:0] seq_slot_q;
-  reg [PHASES_PER_DIE-1:0] seq_slot_valid_q;
 
   // COUNT WALK
   reg [7:0] seq_members_q;
@@ -205,23 +202,11 @@ module kvr_seq #(
   reg [KVR_NPHASE_W-1:0] seq_present_q;
   reg [KVR_CHARGE_W-1:0] seq_shortest_q;
   reg [SUM_W-1:0] seq_sum_q;
-  reg [SUM_W-1:0] seq_table_sum_q;
 
-  // RESULTS IN FORCE AND PENDING
-  reg seq_done_q;
-  reg [KVR_NPHASE_W-1:0] seq_phases_out_q;
-  reg [KVR_NPHASE_W-1:0] seq_next_phases_q;
-  reg [PHASES_PER_DIE*KVR_PHASE_W-1:0] seq_next_slot_q;
-  reg [PHASES_PER_DIE-1:0] seq_next_slot_valid_q;
-  reg seq_next_ready_q;
-  reg seq_cfg_pending_q;
-  reg seq_late_q;  // switch came before the pending configuration was ready
-  reg seq_full_q;  // the configuration in force sheds no phase
-  reg seq_next_full_q;  // the pending configuration sheds no phase
-  reg seq_full_held_q;
-  reg [KVR_NPHASE_W-1:0] seq_full_phases_q;
-  reg [PHASES_PER_DIE*KVR_PHASE_W-1:0] seq_full_slot_q;
-  reg [PHASES_PER_DIE-1:0] seq_full_slot_valid_q;
+  // RESULTS
+  wire seq_done;
+  wire seq_move;
+  wire seq_cfg_pending;
 
   wire seq_meas_busy;
   wire seq_meas_charge;
@@ -278,7 +263,7 @@ module kvr_seq #(
   // for the end of it, so the frames already promised are all sent.
   wire seq_table_busy = (seq_state_q == SEQ_MEDIAN) || (seq_state_q == SEQ_APPEND) ||
       (seq_state_q == SEQ_SEND);
-  wire seq_cfg_take = enum_cfg_start_i && (seq_done_q || enum_joining_i) && !seq_start &&
+  wire seq_cfg_take = enum_cfg_start_i && (seq_done || enum_joining_i) && !seq_start &&
       !seq_join_rise;
   wire seq_cfg_defer = seq_cfg_take && seq_table_busy;
 
@@ -326,15 +311,8 @@ module kvr_seq #(
   wire seq_recompute = seq_rx_table && (seq_computing || seq_idle) && !seq_cfg_take;
   wire seq_serve = seq_idle && !seq_start && !seq_join_rise && !seq_cfg_take && !seq_recompute;
   wire seq_cfg_start = (seq_cfg_take && !seq_cfg_defer) || seq_serve_cfg;
-  // SWITCH
-  wire seq_move = dpwm_frame_start_i && seq_next_ready_q && (enum_cfg_switch_i || seq_late_q) &&
-      !enum_cfg_cancel_i;
-  wire seq_full_move = lock_full_switch_i && !seq_move;
-  wire seq_switch_early = dpwm_frame_start_i && enum_cfg_switch_i && seq_cfg_pending_q &&
-      !seq_next_ready_q;
-
   wire seq_preempt = seq_start || seq_join_rise || seq_cfg_start || seq_recompute;
-  wire seq_renew = seq_recompute && (seq_next_q || (seq_cfg_pending_q && !seq_move));
+  wire seq_renew = seq_recompute && (seq_next_q || (seq_cfg_pending && !seq_move));
 
   wire seq_send = seq_state_q == SEQ_SEND;
 
@@ -448,7 +426,7 @@ module kvr_seq #(
         seq_phases_q <= {KVR_NPHASE_W{1'b0}};
         seq_next_q <= 1'b0;
         seq_sum_only_q <= 1'b0;
-        seq_state_q <= seq_done_q ? SEQ_DONE : SEQ_IDLE;
+        seq_state_q <= seq_done ? SEQ_DONE : SEQ_IDLE;
       end else if (enum_cfg_cancel_i && seq_next_q && !seq_cfg_start) begin
         seq_next_q  <= 1'b0;
         seq_state_q <= SEQ_DONE;
@@ -499,7 +477,7 @@ module kvr_seq #(
             if (seq_count_end) begin
               if (seq_sum_only_q) begin
                 seq_sum_only_q <= 1'b0;
-                seq_state_q <= seq_done_q ? SEQ_DONE : SEQ_IDLE;
+                seq_state_q <= seq_done ? SEQ_DONE : SEQ_IDLE;
               end else begin
                 seq_rank_start_q <= 1'b1;
                 seq_state_q <= SEQ_RANK;
@@ -624,153 +602,64 @@ module kvr_seq #(
     end
   end
 
-  // LOCAL CHARGE TIMES AND SLOTS
+  // PUBLISH
   wire seq_publish = seq_state_q == SEQ_PUBLISH;
   wire seq_publish_end = seq_publish && (seq_publish_q == PUBLISH_LAST) && !seq_preempt;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_local_charge_q <= {(PHASES_PER_DIE * KVR_CHARGE_W) {1'b0}};
-      seq_slot_q <= {(PHASES_PER_DIE * KVR_PHASE_W) {1'b0}};
-      seq_slot_valid_q <= {PHASES_PER_DIE{1'b0}};
-      seq_next_slot_q <= {(PHASES_PER_DIE * KVR_PHASE_W) {1'b0}};
-      seq_next_slot_valid_q <= {PHASES_PER_DIE{1'b0}};
-    end else begin
-      if (seq_start) begin
-        seq_local_charge_q <= {(PHASES_PER_DIE * KVR_CHARGE_W) {1'b0}};
-        seq_slot_valid_q   <= {PHASES_PER_DIE{1'b0}};
-      end
-
-      for (ph = 0; ph < PHASES_PER_DIE; ph = ph + 1) begin
-        if (seq_advance && seq_local_match[ph]) begin
-          seq_local_charge_q[ph*KVR_CHARGE_W+:KVR_CHARGE_W] <= seq_rx_time;
-        end
-        if (seq_rx_table && seq_live_q[ph] &&
-            (seq_global_q[ph*KVR_NPHASE_W+:KVR_NPHASE_W] == {1'b0, seq_rx_table_phase})) begin
-          seq_local_charge_q[ph*KVR_CHARGE_W+:KVR_CHARGE_W] <= seq_rx_table_time;
-        end
-        if (seq_publish && !seq_preempt && (seq_publish_phase == ph[LOCAL_W-1:0])) begin
-          if (seq_next_q) begin
-            seq_next_slot_q[ph*KVR_PHASE_W+:KVR_PHASE_W] <= seq_perm_rd_data[KVR_PHASE_W-1:0];
-            seq_next_slot_valid_q[ph] <= seq_perm_rd_data[KVR_PHASE_W] && seq_live_q[ph] &&
-                (seq_global_q[ph*KVR_NPHASE_W+:KVR_NPHASE_W] < seq_phases_q);
-          end else begin
-            seq_slot_q[ph*KVR_PHASE_W+:KVR_PHASE_W] <= seq_perm_rd_data[KVR_PHASE_W-1:0];
-            seq_slot_valid_q[ph] <= seq_perm_rd_data[KVR_PHASE_W] && seq_live_q[ph] &&
-                (seq_global_q[ph*KVR_NPHASE_W+:KVR_NPHASE_W] < seq_phases_q);
-          end
-        end
-      end
-
-      // A switch before the pending slots are ready leaves the local phases
-      // without a slot, so no two phases can meet in one slot.
-      if (seq_move) begin
-        seq_slot_q <= seq_next_slot_q;
-        seq_slot_valid_q <= seq_next_slot_valid_q;
-      end else if (seq_switch_early) begin
-        seq_slot_valid_q <= {PHASES_PER_DIE{1'b0}};
-      end else if (seq_full_move) begin
-        seq_slot_q <= seq_full_slot_q;
-        seq_slot_valid_q <= seq_full_slot_valid_q;
-      end
-    end
-  end
-
-  // FULL SET
-  // The slots of a configuration that sheds nothing are kept as the full
-  // set. Every member change commits such a configuration, so the copy
-  // always belongs to the members in force.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_full_q <= 1'b0;
-      seq_next_full_q <= 1'b0;
-      seq_full_held_q <= 1'b0;
-      seq_full_phases_q <= {KVR_NPHASE_W{1'b0}};
-      seq_full_slot_q <= {(PHASES_PER_DIE * KVR_PHASE_W) {1'b0}};
-      seq_full_slot_valid_q <= {PHASES_PER_DIE{1'b0}};
-    end else begin
-      if (seq_start || seq_join_rise) begin
-        seq_full_q <= 1'b0;
-      end else if (seq_publish_end && !seq_next_q) begin
-        seq_full_q <= 1'b1;
-      end else if (seq_move) begin
-        seq_full_q <= seq_next_full_q;
-      end else if (seq_full_move) begin
-        seq_full_q <= 1'b1;
-      end
-
-      if ((seq_state_q == SEQ_SHED) && seq_shed_done && !seq_shed_start_q) begin
-        seq_next_full_q <= seq_shed_none;
-      end
-
-      if (seq_start || seq_join_rise) begin
-        seq_full_held_q <= 1'b0;
-      end else if (seq_full_q) begin
-        seq_full_held_q <= 1'b1;
-        seq_full_phases_q <= seq_phases_out_q;
-        seq_full_slot_q <= seq_slot_q;
-        seq_full_slot_valid_q <= seq_slot_valid_q;
-      end
-    end
-  end
 
   always @(*) begin
     seq_publish_phase = seq_publish_q[LOCAL_W-1:0];
   end
 
-  // RESULT STATUS
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_done_q <= 1'b0;
-      seq_phases_out_q <= {KVR_NPHASE_W{1'b0}};
-      seq_next_phases_q <= {KVR_NPHASE_W{1'b0}};
-      seq_next_ready_q <= 1'b0;
-      seq_cfg_pending_q <= 1'b0;
-      seq_late_q <= 1'b0;
-      seq_table_sum_q <= SUM_INIT;
-    end else if (seq_start) begin
-      seq_done_q <= 1'b0;
-      seq_next_ready_q <= 1'b0;
-      seq_cfg_pending_q <= 1'b0;
-      seq_late_q <= 1'b0;
-    end else if (seq_join_rise || seq_cfg_take) begin
-      seq_next_ready_q <= 1'b0;
-      seq_cfg_pending_q <= seq_cfg_take;
-      seq_late_q <= 1'b0;
-    end else begin
-      if (seq_renew) begin
-        seq_next_ready_q <= 1'b0;
-      end
-      if (seq_count_end) begin
-        seq_table_sum_q <= seq_sum_q;
-      end
-      if (seq_publish_end) begin
-        if (seq_next_q) begin
-          seq_next_phases_q <= seq_present_q;
-          seq_next_ready_q  <= 1'b1;
-        end else begin
-          seq_phases_out_q <= seq_present_q;
-          seq_done_q <= 1'b1;
-        end
-      end
-      if (seq_move) begin
-        seq_done_q <= 1'b1;
-        seq_phases_out_q <= seq_next_phases_q;
-        seq_next_ready_q <= 1'b0;
-        seq_cfg_pending_q <= 1'b0;
-        seq_late_q <= 1'b0;
-      end else if (seq_switch_early) begin
-        seq_late_q <= 1'b1;
-      end else if (seq_full_move) begin
-        seq_phases_out_q <= seq_full_phases_q;
-      end
-      if (enum_cfg_cancel_i) begin
-        seq_next_ready_q <= 1'b0;
-        seq_cfg_pending_q <= 1'b0;
-        seq_late_q <= 1'b0;
-      end
-    end
-  end
+  kvr_seq_result #(
+      .PHASES_PER_DIE(PHASES_PER_DIE),
+      .SUM_W         (SUM_W)
+  ) u_result (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .result_start_i          (seq_start),
+      .result_join_i           (seq_join_rise),
+      .result_cfg_take_i       (seq_cfg_take),
+      .result_renew_i          (seq_renew),
+      .result_next_i           (seq_next_q),
+      .result_count_end_i      (seq_count_end),
+      .result_sum_i            (seq_sum_q),
+      .result_publish_i        (seq_publish && !seq_preempt),
+      .result_publish_end_i    (seq_publish_end),
+      .result_publish_phase_i  (seq_publish_phase),
+      .result_perm_i           (seq_perm_rd_data),
+      .result_live_i           (seq_live_q),
+      .result_global_i         (seq_global_q),
+      .result_phases_i         (seq_phases_q),
+      .result_present_i        (seq_present_q),
+      .result_walk_wr_i        (seq_advance),
+      .result_walk_match_i     (seq_local_match),
+      .result_walk_time_i      (seq_rx_time),
+      .result_rx_table_i       (seq_rx_table),
+      .result_rx_phase_i       (seq_rx_table_phase),
+      .result_rx_time_i        (seq_rx_table_time),
+      .result_shed_end_i       ((seq_state_q == SEQ_SHED) && seq_shed_done && !seq_shed_start_q),
+      .result_shed_none_i      (seq_shed_none),
+      .dpwm_frame_start_i      (dpwm_frame_start_i),
+      .enum_cfg_switch_i       (enum_cfg_switch_i),
+      .enum_cfg_cancel_i       (enum_cfg_cancel_i),
+      .lock_full_switch_i      (lock_full_switch_i),
+      .result_move_o           (seq_move),
+      .result_cfg_pending_o    (seq_cfg_pending),
+      .result_done_o           (seq_done),
+      .result_slot_o           (seq_slot_o),
+      .result_slot_valid_o     (seq_slot_valid_o),
+      .result_local_charge_o   (seq_local_charge_o),
+      .result_phases_o         (seq_phases_o),
+      .result_table_sum_o      (seq_table_sum_o),
+      .result_next_phases_o    (seq_next_phases_o),
+      .result_next_slot_o      (seq_next_slot_o),
+      .result_next_slot_valid_o(seq_next_slot_valid_o),
+      .result_next_ready_o     (seq_next_ready_o),
+      .result_full_phases_o    (seq_full_phases_o),
+      .result_full_slot_o      (seq_full_slot_o),
+      .result_full_slot_valid_o(seq_full_slot_valid_o),
+      .result_full_held_o      (seq_full_held_o)
+  );
 
   kvr_seq_meas u_meas (
       .clk               (clk),
@@ -797,7 +686,7 @@ module kvr_seq #(
       .clk                 (clk),
       .rst_n               (rst_n),
       .table_start_i       (seq_start),
-      .table_done_i        (seq_done_q),
+      .table_done_i        (seq_done),
       .table_walk_i        (seq_state_q == SEQ_WALK),
       .table_append_i      (seq_state_q == SEQ_APPEND),
       .table_send_i        (seq_send),
@@ -964,19 +853,6 @@ module kvr_seq #(
   assign tx_req_o = seq_tx_req;
   assign seq_charge_o = {PHASES_PER_DIE{seq_meas_charge}} & seq_meas_sel_q;
   assign seq_discharge_o = {PHASES_PER_DIE{seq_meas_discharge}} & seq_meas_sel_q;
-  assign seq_done_o = seq_done_q;
-  assign seq_slot_o = seq_slot_q;
-  assign seq_slot_valid_o = seq_slot_valid_q;
-  assign seq_local_charge_o = seq_local_charge_q;
-  assign seq_phases_o = seq_phases_out_q;
-  assign seq_table_sum_o = seq_table_sum_q;
-  assign seq_next_phases_o = seq_next_phases_q;
-  assign seq_next_slot_o = seq_next_slot_q;
-  assign seq_next_slot_valid_o = seq_next_slot_valid_q;
-  assign seq_next_ready_o = seq_next_ready_q;
-  assign seq_full_phases_o = seq_full_phases_q;
-  assign seq_full_slot_o = seq_full_slot_q;
-  assign seq_full_slot_valid_o = seq_full_slot_valid_q;
-  assign seq_full_held_o = seq_full_held_q;
+  assign seq_done_o = seq_done;
 
 endmodule
