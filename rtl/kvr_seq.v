@@ -70,13 +70,7 @@ module kvr_seq #(
   localparam SUM_W = 8;
   localparam [SUM_W-1:0] SUM_POLY = 8'h07;
   localparam [SUM_W-1:0] SUM_INIT = 8'hff;
-  localparam SKIP_W = 22;  // 2 * 16 * timeout + settle + 4096 fits
-  localparam [SKIP_W-1:0] SKIP_MARGIN = 22'd4096;
   localparam [LOCAL_W:0] PUBLISH_LAST = PHASES_PER_DIE[LOCAL_W:0] - 1'b1;
-
-  // PAYLOAD FIELDS OF CHARGE AND SKIP
-  localparam PAYLOAD_PHASE_LSB = 19;
-  localparam PAYLOAD_TIME_LSB = 1;
 
   // SEQUENCER STATES
   localparam SEQ_STATE_W = 4;
@@ -182,15 +176,10 @@ module kvr_seq #(
   reg [PHASES_PER_DIE-1:0] seq_live_q;
   reg [PHASES_PER_DIE*KVR_NPHASE_W-1:0] seq_global_q;
   reg seq_started_q;
-  reg [PHASES_PER_DIE-1:0] seq_meas_sel_q;
   reg seq_rank_start_q;
   reg seq_search_start_q;
   reg seq_shed_start_q;
   reg seq_median_start_q;
-  reg [SKIP_W-1:0] seq_skip_base_q;
-  reg [SKIP_W-1:0] seq_skip_limit_q;
-  reg [SKIP_W-1:0] seq_timer_q;
-  reg seq_skip_sent_q;
   reg [LOCAL_W:0] seq_publish_q;
 
   // COUNT WALK
@@ -208,10 +197,13 @@ module kvr_seq #(
   wire seq_move;
   wire seq_cfg_pending;
 
-  wire seq_meas_busy;
-  wire seq_meas_charge;
-  wire seq_meas_discharge;
-  wire seq_meas_ready;
+  wire [PHASES_PER_DIE-1:0] seq_local_match;
+  wire seq_meas_start;
+  wire seq_advance;
+  wire [KVR_DIE_W-1:0] seq_rx_owner;
+  wire [KVR_CHARGE_W-1:0] seq_rx_time;
+  wire seq_load_charge;
+  wire seq_load_skip;
   wire [KVR_CHARGE_W-1:0] seq_meas_time;
   wire [TABLE_ADDR_W-1:0] seq_rank_rd_addr;
   wire seq_rank_wr_en;
@@ -279,26 +271,7 @@ module kvr_seq #(
     end
   end
 
-  // LOCAL PHASE OF THE CURRENT GLOBAL PHASE
-  reg [PHASES_PER_DIE-1:0] seq_local_match;
   reg [LOCAL_W-1:0] seq_publish_phase;
-  always @(*) begin
-    for (ph = 0; ph < PHASES_PER_DIE; ph = ph + 1) begin
-      seq_local_match[ph] = seq_live_q[ph] &&
-          (seq_global_q[ph*KVR_NPHASE_W+:KVR_NPHASE_W] == seq_phase_q);
-    end
-  end
-
-  // RECEIVED FRAMES
-  wire seq_rx_frame = rx_valid_i && ((rx_type_i == KVR_FT_CHARGE) || (rx_type_i == KVR_FT_SKIP));
-  wire seq_rx_hit = seq_rx_frame &&
-      (rx_payload_i[PAYLOAD_PHASE_LSB+:KVR_PHASE_W] == seq_phase_q[KVR_PHASE_W-1:0]);
-  wire seq_advance = (seq_state_q == SEQ_WALK) && seq_rx_hit;
-  wire seq_rx_skip = rx_type_i == KVR_FT_SKIP;
-  wire [KVR_CHARGE_W-1:0] seq_rx_time = seq_rx_skip ? KVR_CHARGE_ABSENT :
-      rx_payload_i[PAYLOAD_TIME_LSB+:KVR_CHARGE_W];
-  wire [KVR_DIE_W-1:0] seq_rx_owner = seq_rx_skip ? {KVR_DIE_W{1'b0}} :
-      rx_id_i[KVR_FID_INDEX_LSB+:KVR_DIE_W];
 
   // RECEIVED TABLE ENTRIES
   // An entry restarts a count, ranking or search in progress, and the
@@ -330,19 +303,6 @@ module kvr_seq #(
   wire [KVR_CHARGE_W-1:0] seq_member_time = seq_member ? seq_table_time : KVR_CHARGE_ABSENT;
   wire seq_member_present = seq_member_time != KVR_CHARGE_ABSENT;
   wire seq_count_end = !seq_preempt && (seq_state_q == SEQ_COUNT) && (seq_phase_q == seq_phases_q);
-
-  // LOCAL MEASUREMENT
-  wire seq_meas_start = (seq_state_q == SEQ_WALK) && (|seq_local_match) && !seq_started_q &&
-      !seq_advance && !seq_meas_busy;
-  wire seq_meas_abort = seq_advance || seq_start;
-
-  // TRANSMIT REQUESTS
-  // A frame for the phase that is being delivered this cycle would be stale,
-  // so neither request is loaded in that cycle.
-  wire seq_tx_free = !seq_tx_req && (seq_state_q == SEQ_WALK) && !seq_advance;
-  wire seq_load_charge = seq_tx_free && seq_meas_ready;
-  wire seq_skip_due = enum_leader_i && (seq_timer_q == seq_skip_limit_q) && !seq_skip_sent_q;
-  wire seq_load_skip = seq_tx_free && !seq_meas_ready && seq_skip_due;
 
   // TABLE CHECKSUM, CRC-8 of the owner and time of each phase
   function [SUM_W-1:0] seq_sum_entry;
@@ -379,7 +339,6 @@ module kvr_seq #(
       seq_last_q <= {KVR_NPHASE_W{1'b0}};
       seq_phase_q <= {KVR_NPHASE_W{1'b0}};
       seq_started_q <= 1'b0;
-      seq_meas_sel_q <= {PHASES_PER_DIE{1'b0}};
       seq_rank_start_q <= 1'b0;
       seq_search_start_q <= 1'b0;
       seq_shed_start_q <= 1'b0;
@@ -398,8 +357,7 @@ module kvr_seq #(
       seq_median_start_q <= 1'b0;
 
       if (seq_meas_start) begin
-        seq_started_q  <= 1'b1;
-        seq_meas_sel_q <= seq_local_match;
+        seq_started_q <= 1'b1;
       end
 
       if (seq_rx_table) begin
@@ -576,32 +534,6 @@ module kvr_seq #(
     end
   end
 
-  // SKIP TIMER
-  // The limit is formed over two registered adds. Its reset value is the
-  // largest count, so no SKIP is due before the sum has settled.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_skip_base_q <= {SKIP_W{1'b1}};
-      seq_skip_limit_q <= {SKIP_W{1'b1}};
-      seq_timer_q <= {SKIP_W{1'b0}};
-      seq_skip_sent_q <= 1'b0;
-    end else begin
-      seq_skip_base_q  <= {1'b0, charge_timeout_i, 5'b00000} + SKIP_MARGIN;
-      seq_skip_limit_q <= seq_skip_base_q + {{(SKIP_W - 16) {1'b0}}, settle_cycles_i};
-      if (seq_start || seq_advance) begin
-        seq_timer_q <= {SKIP_W{1'b0}};
-        seq_skip_sent_q <= 1'b0;
-      end else begin
-        if ((seq_state_q == SEQ_WALK) && (seq_timer_q != seq_skip_limit_q)) begin
-          seq_timer_q <= seq_timer_q + 1'b1;
-        end
-        if (seq_load_skip) begin
-          seq_skip_sent_q <= 1'b1;
-        end
-      end
-    end
-  end
-
   // PUBLISH
   wire seq_publish = seq_state_q == SEQ_PUBLISH;
   wire seq_publish_end = seq_publish && (seq_publish_q == PUBLISH_LAST) && !seq_preempt;
@@ -661,7 +593,9 @@ module kvr_seq #(
       .result_full_held_o      (seq_full_held_o)
   );
 
-  kvr_seq_meas u_meas (
+  kvr_seq_walk #(
+      .PHASES_PER_DIE(PHASES_PER_DIE)
+  ) u_walk (
       .clk               (clk),
       .rst_n             (rst_n),
       .charge_threshold_i(charge_threshold_i),
@@ -669,14 +603,28 @@ module kvr_seq #(
       .charge_timeout_i  (charge_timeout_i),
       .verr_i            (verr_i),
       .verr_valid_i      (verr_valid_i),
-      .meas_start_i      (seq_meas_start),
-      .meas_abort_i      (seq_meas_abort),
-      .meas_ack_i        (seq_load_charge),
-      .meas_busy_o       (seq_meas_busy),
-      .meas_charge_o     (seq_meas_charge),
-      .meas_discharge_o  (seq_meas_discharge),
-      .meas_ready_o      (seq_meas_ready),
-      .meas_time_o       (seq_meas_time)
+      .enum_leader_i     (enum_leader_i),
+      .rx_valid_i        (rx_valid_i),
+      .rx_type_i         (rx_type_i),
+      .rx_id_i           (rx_id_i),
+      .rx_payload_i      (rx_payload_i),
+      .walk_start_i      (seq_start),
+      .walk_active_i     (seq_state_q == SEQ_WALK),
+      .walk_phase_i      (seq_phase_q),
+      .walk_live_i       (seq_live_q),
+      .walk_global_i     (seq_global_q),
+      .walk_started_i    (seq_started_q),
+      .walk_tx_busy_i    (seq_tx_req),
+      .walk_match_o      (seq_local_match),
+      .walk_meas_start_o (seq_meas_start),
+      .walk_advance_o    (seq_advance),
+      .walk_owner_o      (seq_rx_owner),
+      .walk_time_o       (seq_rx_time),
+      .walk_load_charge_o(seq_load_charge),
+      .walk_load_skip_o  (seq_load_skip),
+      .walk_charge_time_o(seq_meas_time),
+      .walk_charge_o     (seq_charge_o),
+      .walk_discharge_o  (seq_discharge_o)
   );
 
   kvr_seq_table #(
@@ -850,9 +798,7 @@ module kvr_seq #(
   );
 
   // OUTPUTS
-  assign tx_req_o = seq_tx_req;
-  assign seq_charge_o = {PHASES_PER_DIE{seq_meas_charge}} & seq_meas_sel_q;
-  assign seq_discharge_o = {PHASES_PER_DIE{seq_meas_discharge}} & seq_meas_sel_q;
+  assign tx_req_o   = seq_tx_req;
   assign seq_done_o = seq_done;
 
 endmodule

@@ -34,6 +34,7 @@ rtl/kvr_seq_search.v
 rtl/kvr_seq_shed.v
 rtl/kvr_seq_median.v
 rtl/kvr_seq_table.v
+rtl/kvr_seq_walk.v
 rtl/kvr_seq_result.v
 rtl/kvr_seq.v
 rtl/kvr_regs.v
