@@ -310,8 +310,8 @@ Table unit
 ----------
 
 ``kvr_seq_table`` holds the charge-time table and everything that moves it
-over the bus, so that ``kvr_seq`` keeps the walk, the state machine and the
-permutation. The table unit decodes received TABLE frames, writes the table
+over the bus, so that ``kvr_seq`` keeps the state machine, the count and
+the permutation. The table unit decodes received TABLE frames, writes the table
 from the walk, from TABLE frames and from a join add, and masks an entry
 that has not been written since the last grant to the absent code. It also
 keeps the requests that wait for the sequencer (join add, checksum count,
@@ -362,6 +362,93 @@ The unit also takes the join and send requests of enumeration
 for the frame id, the received frame and ``tx_done_i``, and drives
 ``tx_req_o``, ``tx_type_o``, ``tx_id_o`` and ``tx_payload_o`` of the
 sequencer.
+
+Walk and result units
+---------------------
+
+Two more units were taken out of ``kvr_seq`` to keep it below the size at
+which the house rule splits a module. Neither split changes behaviour. The
+state machine and its phase counter stay in ``kvr_seq``, and so does the flag
+that marks the current phase as started, because the state machine clears it.
+
+``kvr_seq_walk`` holds the start-up charge walk outside the state machine.
+It decodes received CHARGE and SKIP frames for the current phase, starts the
+local measurement (``kvr_seq_meas``, placed inside it) and drives the charge
+and discharge requests of the measured phase. It also runs the SKIP timer and
+decides when a CHARGE or SKIP frame is loaded.
+
+=========================  =========  =========================================
+port                       direction  meaning
+=========================  =========  =========================================
+``walk_start_i``           in         the walk starts (rising charge start)
+``walk_active_i``          in         the sequencer walks
+``walk_phase_i``           in         global phase g of the walk
+``walk_live_i``            in         live mask taken at the start
+``walk_global_i``          in         global number of each local phase
+``walk_started_i``         in         the measurement of g has started
+``walk_tx_busy_i``         in         the frame register is full
+``walk_match_o``           out        local phases whose global number is g
+``walk_meas_start_o``      out        the local measurement starts
+``walk_advance_o``         out        the frame for g arrived, g moves on
+``walk_owner_o``           out        owner die of that frame, 0 for SKIP
+``walk_time_o``            out        its charge time, absent for SKIP
+``walk_load_charge_o``     out        load a CHARGE frame
+``walk_load_skip_o``       out        load a SKIP frame
+``walk_charge_time_o``     out        measured charge time for CHARGE
+``walk_charge_o``          out        ``seq_charge_o``
+``walk_discharge_o``       out        ``seq_discharge_o``
+=========================  =========  =========================================
+
+The walk unit also takes the charge settings, the error samples,
+``enum_leader_i`` and the received frame.
+
+``kvr_seq_result`` holds every result register: the local charge times, the
+slots and phase count in force, the pending slots and phase count, the table
+checksum and the held full set. It contains the switch logic, that is the
+move of the pending configuration at a frame start, the early switch that
+clears the slots in force, the full switch and the cancel. The state
+machine tells it when a computation publishes or ends.
+
+===============================  =========  ===================================
+port                             direction  meaning
+===============================  =========  ===================================
+``result_start_i``               in         the walk starts
+``result_join_i``                in         rising edge of ``enum_joining_i``
+``result_cfg_take_i``            in         a configuration start is taken
+``result_renew_i``               in         a TABLE entry restarts the pending
+                                            computation
+``result_next_i``                in         the computation is for a pending
+                                            configuration
+``result_count_end_i``           in         the count ends
+``result_sum_i``                 in         checksum of that count
+``result_publish_i``             in         one local slot is published
+``result_publish_end_i``         in         the last local slot is published
+``result_publish_phase_i``       in         local phase being published
+``result_perm_i``                in         valid bit and slot read from the
+                                            permutation table
+``result_live_i``                in         live mask
+``result_global_i``              in         global number of each local phase
+``result_phases_i``              in         N, entries in the table
+``result_present_i``             in         M, present phases counted
+``result_walk_wr_i``             in         the walk stores entry g
+``result_walk_match_i``          in         local phases whose global number
+                                            is g
+``result_walk_time_i``           in         charge time of entry g
+``result_rx_table_i``            in         a TABLE entry is written
+``result_rx_phase_i``            in         its global phase
+``result_rx_time_i``             in         its charge time
+``result_shed_end_i``            in         the shed bits are formed
+``result_shed_none_i``           in         no phase is shed
+``result_move_o``                out        the pending configuration moves
+                                            into force
+``result_cfg_pending_o``         out        a configuration start is pending
+``result_done_o``                out        ``seq_done_o``
+``result_*_o`` (others)          out        the result outputs of ``kvr_seq``
+                                            of the same name
+===============================  =========  ===================================
+
+The result unit also takes ``dpwm_frame_start_i``, ``enum_cfg_switch_i``,
+``enum_cfg_cancel_i`` and ``lock_full_switch_i`` as they reach the sequencer.
 
 Results
 -------
