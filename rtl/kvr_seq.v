@@ -197,6 +197,7 @@ module kvr_seq #(
   wire seq_move;
   wire seq_cfg_pending;
 
+  // CHARGE WALK
   wire [PHASES_PER_DIE-1:0] seq_local_match;
   wire seq_meas_start;
   wire seq_advance;
@@ -205,6 +206,8 @@ module kvr_seq #(
   wire seq_load_charge;
   wire seq_load_skip;
   wire [KVR_CHARGE_W-1:0] seq_meas_time;
+
+  // ORDERING
   wire [TABLE_ADDR_W-1:0] seq_rank_rd_addr;
   wire seq_rank_wr_en;
   wire [TABLE_ADDR_W-1:0] seq_rank_wr_addr;
@@ -270,8 +273,6 @@ module kvr_seq #(
       seq_global_next = seq_global_next + {{(KVR_NPHASE_W - 1) {1'b0}}, enum_live_mask_i[ph]};
     end
   end
-
-  reg [LOCAL_W-1:0] seq_publish_phase;
 
   // RECEIVED TABLE ENTRIES
   // An entry restarts a count, ranking or search in progress, and the
@@ -538,6 +539,7 @@ module kvr_seq #(
   wire seq_publish = seq_state_q == SEQ_PUBLISH;
   wire seq_publish_end = seq_publish && (seq_publish_q == PUBLISH_LAST) && !seq_preempt;
 
+  reg [LOCAL_W-1:0] seq_publish_phase;
   always @(*) begin
     seq_publish_phase = seq_publish_q[LOCAL_W-1:0];
   end
