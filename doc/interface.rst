@@ -473,9 +473,9 @@ Two dies start frames together                    Bitwise arbitration on DATA, l
                                                   other frame.
 A die starts a frame after another die's start    It withdraws in the first 2 cycles and
 bit has reached its pin                           retries, even if its own frame would have won.
-Two units of one die request a frame in one       The link serves the lowest port first:
-cycle                                             protection, enumeration, sequencer, current
-                                                  share. The others wait for the next idle bus.
+Two units of one die request a frame in one       The link serves them in the order
+cycle                                             protection, enumeration, current share,
+                                                  sequencer. The others wait for the next idle bus.
 A unit withdraws its request as another frame     The link specification, "Transmit ports",
 is delivered                                      gives the outcome by the time of the drop.
 A frame is received in the cycle a timer of the   The timer does not fire in that cycle.

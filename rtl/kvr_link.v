@@ -162,17 +162,20 @@ module kvr_link (
       .rx_flag_pull_o(link_flag_pull)
   );
 
-  // REQUEST SELECTION, lowest port first
+  // REQUEST SELECTION
+  // The share port is served ahead of the sequencer, because a leader that
+  // streams TABLE frames would otherwise hold back its own heartbeat for
+  // intervals and the followers would claim the lead.
   reg [KVR_TX_PORTS-1:0] link_select;
   always @(*) begin
     if (tx_req_i[0]) begin
       link_select = 4'b0001;
     end else if (tx_req_i[1]) begin
       link_select = 4'b0010;
-    end else if (tx_req_i[2]) begin
-      link_select = 4'b0100;
     end else if (tx_req_i[3]) begin
       link_select = 4'b1000;
+    end else if (tx_req_i[2]) begin
+      link_select = 4'b0100;
     end else begin
       link_select = 4'b0000;
     end

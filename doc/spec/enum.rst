@@ -236,8 +236,12 @@ holds its own for the next timed point of its frame at which the bus is
 clear, and starts it there with payload bit 5 set, so the followers can take
 frame timing from it while the SYNC line is dead (lock specification, "Timed
 heartbeats"). The wait ends at the latest when the next interval ends, so
-two leader heartbeats are never more than two intervals apart and a count
-of 4 still means three missed heartbeats.
+two leader heartbeat requests are never more than two intervals apart and a
+count of 4 still means three missed heartbeats. The held SHARE gives up
+the interval that the leader would otherwise have used for a plain one, so
+the link serves the share port ahead of the sequencer (link specification,
+Transmit ports). A leader that streams TABLE frames to a joining die then
+still reaches the bus at the next frame boundary.
 
 A running die hears the line while its own frames are read back (see the
 link specification, Own frames read back). Every running die sends SHARE

@@ -233,8 +233,11 @@ Transmit ports
 --------------
 
 The link has four request ports (protection, enumeration, sequencer,
-current share), served lowest first. The frame of the lowest requesting port
-is taken when the frame starts, and the request is held until
+current share). They are served in the order protection, enumeration,
+current share, sequencer, and the frame of the first requesting port in
+that order is taken when the frame starts. The share port goes ahead of the
+sequencer because a leader that streams TABLE frames to a joining die must
+still send its heartbeat once an interval. The request is held until
 ``tx_done_o`` pulses for its port. The frame must not change while it is
 held. Losing arbitration and error flags cause retries inside the link.
 

@@ -476,8 +476,8 @@ them.
 
 A frame with bit 5 set can still start late, because another die's frame
 can take the bus in the cycles between the request and the start bit, the
-leader's link can serve a higher port first, or the frame can lose
-arbitration or be flagged and sent again. Each of these puts the start bit
+leader's link can serve its protection or enumeration port first, or the
+frame can lose arbitration or be flagged and sent again. Each of these puts the start bit
 right after another frame, at most 4 bit times plus the line delay after
 the previous error window began. The receiver therefore reports, with each
 start bit it synchronizes on, whether the line had been recessive for at

@@ -131,9 +131,11 @@ module kvr_link_checker (
   logic [35:0] sent_frame_q;
   logic [35:0] select_frame;
 
+  // port order 0, 1, 3, 2, so the last match below is the one served
   always_comb begin
     select_frame = '0;
-    for (int p = PORTS - 1; p >= 0; p--) begin
+    for (int rank = PORTS - 1; rank >= 0; rank--) begin
+      automatic int p = (rank == 2) ? 3 : (rank == 3) ? 2 : rank;
       if (tx_req_i[p]) select_frame = {tx_type_i[p*4+:4], tx_id_i[p*8+:8], tx_payload_i[p*24+:24]};
     end
   end
