@@ -213,8 +213,8 @@ figures come from the multi-die testbench (`tb_stack`).
 | fixed-point loop against the floating-point model | within 1 LSB | within 0.9375 of 1/256 count | `make test` (`dv/model`) |
 | RTL order against the exhaustive best, 50 draws at 8 phases, three seeds | 1.1 at most, never worse than natural | 1.009, 1.015 and 1.062; equal to the Python model on all 150 | `make test` (`seq_order_vectors`) |
 | ordering search, worst case at N = 32 | stated | 149,284 cycles | `make test` (`seq_order_vectors`) |
-| worst setup slack at 425 MHz, ASAP7 slow corner, before layout | 0 ps or more | +26.3 ps (netlist), +115 ps (estimate), worst path the voltage loop's integrator | `make synth` |
-| cells, full-size die | none | 40,498 (8,626 registers) | `make synth` |
+| worst setup slack at 425 MHz, ASAP7 slow corner, before layout | 0 ps or more | +19.8 ps (netlist), +120 ps (estimate), worst path the sequencer's ripple cost | `make synth` |
+| cells, full-size die | none | 42,922 (9,066 registers) | `make synth` |
 | protocol models at three dies | no error in 5 minutes | 80,882 and 988,620 states, 26 s and 97 s on a loaded machine | `make model` |
 | enumeration proofs at three dies | proved | bounded to depth 60, finish bound 48 harness cycles | `make formal` |
 | RTL line and branch coverage, the Verilator runs of `make test` | 90% each | 98.4% lines, 97.5% branches, 35 of 35 cover points | `make coverage` |
