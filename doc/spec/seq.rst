@@ -528,10 +528,10 @@ The bound checker ``kvr_seq_checker`` asserts the transmit handshake, one
 local phase active at a time, distinct local slots below M in force and
 pending, a bijection of the permutation table onto 0 to M - 1 whenever it is
 published, ``seq_next_ready_o`` rising only after a start and held until a
-frame start or a restart, the switch moving the pending slots, slots in force
-that change only at a frame start, ``seq_table_sent_o`` as a one-cycle pulse
-after the last frame is done, and no more pending phases than a nonzero
-active count. Its cover points include a TABLE entry that restarts a
+frame start, a restart or a cancel, the switch moving the pending slots, the
+full switch moving the full set, slots in force that change only at a frame
+start, ``seq_table_sent_o`` as a one-cycle pulse after the last frame is
+done, and no more pending phases than a nonzero active count. Its cover points include a TABLE entry that restarts a
 computation and a configuration start held during a send. Every test of the
 list passes in the event simulator and in Verilator.
 
@@ -567,6 +567,10 @@ test                    content
                         on three), six commits each with A = L, 1, 0, L + 1
                         and random, random leaders and member maps, each
                         switched into force
+``seq_order_full``      a shed commit switched in and the full switch back
+                        to the walk's slots and M, then two shed commits
+                        cancelled, one when ready and one during its search,
+                        that never reach the slots in force
 ``seq_join``            a die joins after a walk of three, with an even and
                         an odd present count: the join add, the TABLE frames
                         against the reference table, every die's checksum at

@@ -241,10 +241,10 @@ module kvr_seq_checker #(
   property p_ready_held;
     @(posedge clk) disable iff (!rst_n)
     seq_next_ready_o && !dpwm_frame_start_i && !enum_cfg_start_i && !enum_charge_start_i &&
-      !seq_preempt |=> seq_next_ready_o;
+      !enum_cfg_cancel_i && !seq_preempt |=> seq_next_ready_o;
   endproperty
   assert property (p_ready_held)
-  else $error("kvr_seq_checker: seq_next_ready_o fell outside a frame start or restart");
+  else $error("kvr_seq_checker: seq_next_ready_o fell outside a frame start, restart or cancel");
 
   property p_switch_takes_next;
     @(posedge clk) disable iff (!rst_n)

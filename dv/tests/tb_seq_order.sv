@@ -40,6 +40,8 @@ module tb_seq_order #(
   logic cfg_switch;
   logic [KVR_NPHASE_W-1:0] cfg_active;
   logic [KVR_DIE_W-1:0] cfg_leader;
+  logic full_switch;
+  logic cfg_cancel;
   logic rx_valid;
   logic [KVR_FTYPE_W-1:0] rx_type;
   logic [KVR_FID_W-1:0] rx_id;
@@ -117,8 +119,8 @@ module tb_seq_order #(
           .seq_next_slot_o      (seq_next_slot[die]),
           .seq_next_slot_valid_o(seq_next_slot_valid[die]),
           .seq_next_ready_o     (seq_next_ready[die]),
-          .lock_full_switch_i   (1'b0),
-          .enum_cfg_cancel_i    (1'b0),
+          .lock_full_switch_i   (full_switch),
+          .enum_cfg_cancel_i    (cfg_cancel),
           .seq_full_phases_o    (),
           .seq_full_slot_o      (),
           .seq_full_slot_valid_o(),
@@ -620,6 +622,127 @@ module tb_seq_order #(
     end
   endtask
 
+  // FULL SWITCH AND CANCEL
+  task automatic full_frame();
+    frame_start = 1'b1;
+    full_switch = 1'b1;
+    @(negedge clk);
+    frame_start = 1'b0;
+    full_switch = 1'b0;
+  endtask
+
+  task automatic cancel();
+    cfg_cancel = 1'b1;
+    @(negedge clk);
+    cfg_cancel = 1'b0;
+  endtask
+
+  // Cycles from a commit start to ready, as commit_ready expects them.
+  function automatic int pending_cycles(input logic [MAX_DIES-1:0] members, input int active,
+                                        input int leader);
+    bit member[32];
+    bit die_member[8];
+    phase_array_t owners;
+    phase_array_t kept;
+    search_result_t result;
+    int present;
+    for (int d = 0; d < 8; d++) die_member[d] = (d < MAX_DIES) ? members[d] : 1'b0;
+    for (int g = 0; g < 32; g++) owners[g] = (table_times[g] == ABSENT) ? 0 : owner_of(g);
+    kept = active_set(table_times, owners, die_member, leader, active, table_count);
+    for (int g = 0; g < 32; g++) member[g] = kept[g];
+    void'(expected_slots(member, table_count, result, present));
+    return result_latency(table_count, result, present, duty) +
+        shed_cycles(table_count, MAX_PHASES);
+  endfunction
+
+  task automatic check_full(input phase_array_t expected, input int present, input string what);
+    check_slots(read_slots(0), expected, present, what);
+    for (int d = 0; d < DUTS; d++) begin
+      if (seq_phases[d] != present)
+        fail($sformatf("%s: die %0d seq_phases_o %0d, expected %0d", what, d, seq_phases[d], present
+             ));
+    end
+    if (seq_next_ready != '0) fail($sformatf("%s: ready high", what));
+  endtask
+
+  // A shed commit is switched in and the full switch restores the walk's
+  // result. Two later shed commits are cancelled, one when ready and one
+  // during its search, and neither may reach the slots in force.
+  task automatic run_full();
+    phase_array_t full_slots;
+    phase_array_t expected;
+    search_result_t result;
+    bit member[32];
+    int full_present;
+    int present;
+    int live;
+    int active;
+    int leader;
+    int count;
+    int limit;
+    logic [MAX_DIES-1:0] members;
+    members = {MAX_DIES{1'b1}};
+    for (int g = 0; g < 32; g++) member[g] = 1;
+    for (int walk = 0; walk < 2; walk++) begin
+      count = (walk == 0) ? MAX_PHASES : 4 + $urandom_range(MAX_PHASES - 4);
+      duty  = 8'(DUTY_NOMINAL);
+      do begin
+        draw_table(count, (walk == 1) ? 5 : 0);
+        live = 0;
+        for (int g = 0; g < count; g++) live += (table_times[g] != ABSENT);
+      end while (live < 3);
+      initial_walk(count);
+      full_slots = expected_slots(member, count, result, full_present);
+
+      // shed commit switched into force
+      active = 1 + $urandom_range(live - 2);
+      leader = $urandom_range(MAX_DIES - 1);
+      commit_ready(members, expected, present, active, leader);
+      if (present != active)
+        fail($sformatf("model kept %0d of %0d live phases for A=%0d", present, live, active));
+      frame(1);
+      check_in_force(expected, present);
+
+      // full switch
+      repeat ($urandom_range(20)) @(negedge clk);
+      full_frame();
+      check_full(full_slots, full_present, "slots after the full switch");
+      frame(0);
+      check_full(full_slots, full_present, "slots a frame after the full switch");
+
+      // cancel when ready
+      active = 1 + $urandom_range(live - 2);
+      leader = $urandom_range(MAX_DIES - 1);
+      commit_ready(members, expected, present, active, leader);
+      repeat ($urandom_range(20)) @(negedge clk);
+      cancel();
+      if (seq_next_ready != '0) fail("ready still high after a cancel");
+      frame(0);
+      repeat (50) @(negedge clk);
+      frame(0);
+      check_full(full_slots, full_present, "slots after a cancel when ready");
+
+      // cancel during the search
+      active = 1 + $urandom_range(live - 2);
+      leader = $urandom_range(MAX_DIES - 1);
+      limit  = pending_cycles(members, active, leader);
+      commit_start(members, active, leader);
+      repeat (1 + $urandom_range(limit / 2)) @(negedge clk);
+      cancel();
+      for (int waited = 0; waited < limit + 100; waited++) begin
+        if (seq_next_ready != '0) fail("ready after a cancel during the search");
+        @(negedge clk);
+      end
+      frame(0);
+      check_full(full_slots, full_present, "slots after a cancel during the search");
+
+      // a later commit still moves into force
+      commit_ready(members, expected, present, 0, 0);
+      frame(1);
+      check_in_force(full_slots, full_present);
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -634,6 +757,8 @@ module tb_seq_order #(
     cfg_switch = 1'b0;
     cfg_active = '0;
     cfg_leader = '0;
+    full_switch = 1'b0;
+    cfg_cancel = 1'b0;
     rx_valid = 1'b0;
     rx_type = '0;
     rx_id = '0;
@@ -648,6 +773,7 @@ module tb_seq_order #(
       "commit": run_commits();
       "sweep": run_sweep();
       "active": run_active();
+      "full": run_full();
       "": fail("no +scenario=NAME plusarg");
       default: fail($sformatf("no scenario named %s", scenario));
     endcase
