@@ -161,7 +161,7 @@ as time allowed:
 | `seq_sweep.list` | 17 | 17 passed |
 | `share_sweep.list` | 4 | 4 passed |
 | `stack_fault.list` | 9 | 8 passed, `stack_fault_oc_readd` failed on a testbench check since corrected (passes after it) |
-| `stack_shed.list` | 40 | 34 passed, 1 known failure, 2 failed (the 8-die dropout lines, known issues), 3 not run |
+| `stack_shed.list` | 40 | 34 passed, 1 known failure, 2 failed (the 8-die dropout lines, which pass after the link's port order fix), 3 not run |
 | `stack_sweep.list` | 221 | 41 passed, 180 not run (most of the stack matrix and the 2,000-period slot runs) |
 | `startup_sweep.list` | 260 | not run in this pass; run on its own branch before the merge, 257 of 260 passed |
 
@@ -230,14 +230,6 @@ Failing tests are listed with their reasons in `dv/tests/known_failures.txt`.
 
 Targets and checks that are missed:
 
-- At 8 dies of 4, a follower's dropout and rejoin now sees followers take
-  a LEADER_CLAIM of another die while the leader is alive, about 190
-  frames after the drop commit, for 29 frame polls
-  (`sweep_shed_dropout_d8p4`, `sweep_reslot_dropout_d8p4`). N and the
-  permutation in force agree throughout. Both lines passed before the
-  leader's timed heartbeats were added, and they pass on every other change
-  of this landing alone, so the hold of the leader's SHARE for its timed
-  point is the likely cause. It is not traced.
 - The 2 of 32 full-set step at 8 dies of 4 (`sweep_reslot_full_step_d8p4`)
   passes every check of the full switch, but 9 of 2,048 turn-ons are
   missing in the switch frame itself, three held by the minimum off time
@@ -274,6 +266,11 @@ Weaknesses found and left open:
   its shed set until the leader's confirming commit, one commit lead
   later, and its phases can share slots with the full set meanwhile. In
   fallback there is no mark, and the full set comes by commit.
+- The leader's held heartbeat was once starved by its own TABLE stream to
+  a rejoining die, and followers then claimed the lead while the leader
+  was alive (`sweep_shed_dropout_d8p4`). The link now serves its share port
+  ahead of the sequencer, and both 8-die dropout lines pass. Only the
+  protection and enumeration ports can still hold a SHARE back.
 - The deaf rule assumes every SHARE reaches the bus within one interval,
   which needs SHARE_INTERVAL x 256 of at least (2D + 1) x 1,224 cycles, 82
   at 8 dies. The 3-die stack tests run at 32. A leader that stays deaf
