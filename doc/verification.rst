@@ -238,29 +238,33 @@ check runs over soft-start as well.
 test                       seed  checks
 =========================  ====  ==============================================================
 tb_die_overcurrent_all_on  11    Load steps of 20 A, each 16 to 44 cycles after a phase 0
-                                 turn-off. From each step until all-on has ended, the stage
-                                 of phase 1 reports code 961, one above the OC limit, and the
-                                 other stages report their real current. Every such sample is
-                                 an OC event. A sample of phase 1 taken with its high side on
-                                 must end that high run at the edge two cycles after the
-                                 sample, or at the minimum on time if later, and a high run
-                                 that starts while a cut from an off-time sample waits must
-                                 last exactly the minimum on time, under all-on as under
-                                 switching. The phase must then stay off for the minimum off
-                                 time, and under all-on also until the next frame start.
-                                 All-on can be shorter than the sense interval, so the steps
-                                 are repeated, at most ten, until 3 all-on high runs of
-                                 phase 1 have carried a cut, and fewer fail the test.
-                                 Every other phase must be high within 24 cycles of the
-                                 testbench's detection in every step.
-                                 Between steps the load returns to 10 A for 30 frames, so the
-                                 OC count restarts. After the last step the code stays above
-                                 the limit, and the testbench counts frames with an event to
-                                 predict the frame start at which the count reaches 4. A FAULT
-                                 read running all along must show bit 1 set no earlier than
-                                 the cycle after that frame start, and no more than 8 cycles
-                                 later. Phase 1 must then be tri-stated, FAULT must read 0x2,
-                                 phase 0 must keep switching, and a W1C write must clear it.
+                                 turn-off. Until all-on has ended, the stage of phase 1 reports
+                                 code 961, one above the OC limit, and the other stages report
+                                 their real current. In the first step and every other one
+                                 after it, the code starts only when all-on turns phase 1 on,
+                                 so the samples before that are below the limit and the first
+                                 event can fall inside the forced high run. In the other steps
+                                 it starts at the step. Every such sample is an OC event. A
+                                 sample of phase 1 taken with its high side on must end that
+                                 high run at the edge two cycles after the sample, or at the
+                                 minimum on time if later, and a high run that starts while a
+                                 cut from an off-time sample waits must last exactly the
+                                 minimum on time, under all-on as under switching. The phase
+                                 must then stay off for the minimum off time, and under all-on
+                                 also until the next frame start. All-on can be shorter than
+                                 the sense interval, so the steps are repeated, at most ten,
+                                 until 3 all-on high runs of phase 1 have carried a cut and at
+                                 least one of them had its first event while high, and fewer
+                                 fail the test. Every other phase must be high within 24 cycles
+                                 of the testbench's detection in every step. Between steps the
+                                 load returns to 10 A for 30 frames, so the OC count restarts.
+                                 After the last step the code stays above the limit, and the
+                                 testbench counts frames with an event to predict the frame
+                                 start at which the count reaches 4. A FAULT read running all
+                                 along must show bit 1 set no earlier than the cycle after that
+                                 frame start, and no more than 8 cycles later. Phase 1 must
+                                 then be tri-stated, FAULT must read 0x2, phase 0 must keep
+                                 switching, and a W1C write must clear it.
 tb_die_period_change       12    PERIOD is written to 283.33, 708.33 and 531.25 counts, 50
                                  frames apart. Each write completes 2 to 28 cycles before a
                                  frame start, where the new period could meet the old offsets.
@@ -369,10 +373,12 @@ of 8 cycles before it is tri-stated, which gives the 9 cycles above.
 
 The four-stage scenarios gave these results in both simulators:
 
-* ``tb_die_overcurrent_all_on``: in each of the three steps a cut from an
-  off-time sample was waiting when all-on turned phase 1 on, and the high
-  run lasted exactly the minimum on time. The phase then stayed off until
-  the next frame start. The latch came at the predicted frame start, and the
+* ``tb_die_overcurrent_all_on``: in the first and third steps the first
+  event came 23 cycles into the all-on high run of phase 1, and the run
+  ended by the edge two cycles after it. In the second step a cut from an
+  off-time sample was waiting when all-on turned the phase on, and that run
+  lasted exactly the minimum on time. The phase then stayed off until the
+  next frame start. The latch came at the predicted frame start, and the
   phase was tri-stated 2 cycles after it.
 * ``tb_die_period_change``: the first frame after a write that completed 5
   to 19 cycles before a frame start already had the new period, and its

@@ -2028,6 +2028,7 @@ module tb_die #(
     longint events[$];
     int beyond, count, frames_seen, all_on_cuts, waiting_pulses, waiting_bad, late, worst_late;
     int min_off_bad, other_after, rounds, rounds_detected, all_on_cycles;
+    int high_cuts;  // all-on high runs whose first event came with the high side on
     bit polling, stepping, step_armed, held, sync_before, waited, run_cut, high, oc;
     oc_cut_t cut;
     int hold_bad;
@@ -2045,6 +2046,7 @@ module tb_die #(
     count = 0;
     frames_seen = sync_rises.size();
     all_on_cuts = 0;
+    high_cuts = 0;
     waiting_pulses = 0;
     waiting_bad = 0;
     waited = 1'b0;
@@ -2081,11 +2083,18 @@ module tb_die #(
           offs = turn_offs.size();
           while (turn_offs.size() == offs) @(posedge clk);
           wait_cycles(16 + (7 * rounds) % 29);
-          forced_code[OC_PHASE] = OC_LIMIT + 1;
           u_plant.set_load_current(STEP_AMPS);
           step_armed = 1'b1;
           $display("OC round %0d: step at cycle %0d", rounds, cycle);
           limit = cycle + 4000;
+
+          // Even rounds raise the code only once all-on has turned the phase
+          // on, so the first event falls inside the forced high run instead
+          // of leaving a cut waiting from the off-time.
+          if (rounds % 2 == 0)
+            while (!(alert_pull === 1'b1 && pwm[2*OC_PHASE+:2] == KVR_PWM_HIGH) && cycle < limit)
+              @(negedge clk);
+          forced_code[OC_PHASE] = OC_LIMIT + 1;
           while (alert_pull !== 1'b1 && cycle < limit) @(negedge clk);
           while (alert_pull === 1'b1 && cycle < limit) begin
             @(negedge clk);
@@ -2093,7 +2102,9 @@ module tb_die #(
           end
           wait_cycles(64);
           rounds++;
-          if (rounds >= OC_ROUNDS_MAX || (rounds >= OC_ROUNDS && all_on_cuts >= OC_ROUNDS)) break;
+          if (rounds >= OC_ROUNDS_MAX ||
+              (rounds >= OC_ROUNDS && all_on_cuts >= OC_ROUNDS && high_cuts > 0))
+            break;
           forced_code[OC_PHASE] = -1;
           u_plant.set_load_current(0.0);
           wait_cycles(30 * FRAME_CYCLES);
@@ -2204,7 +2215,10 @@ module tb_die #(
             if (high && expected_off < 0)
               expected_off = (cycle + 2 > rise + min_time_value[7:0]) ? cycle + 2 :
                   rise + min_time_value[7:0];
-            if (high && !run_cut && alert_pull === 1'b1) all_on_cuts++;
+            if (high && !run_cut && alert_pull === 1'b1) begin
+              all_on_cuts++;
+              high_cuts++;
+            end
             if (high) run_cut = 1'b1;
           end
           void'(oc_cut_step(cut, high, isense_valid[OC_PHASE] === 1'b1, oc));
@@ -2231,6 +2245,12 @@ module tb_die #(
           all_on_cuts,
           rounds,
           OC_ROUNDS
+          ));
+    report("oc_all_on_high_cuts", high_cuts);
+    check(high_cuts > 0, "oc_all_on_high_event", $sformatf(
+          "%0d all-on high runs with their first event while high, in %0d steps",
+          high_cuts,
+          rounds
           ));
     check(late == 0, "oc_cut_all_on", $sformatf(
           "%0d high runs not ended by the expected edge, worst by %0d", late, worst_late));
