@@ -241,9 +241,10 @@ tb_die_overcurrent_all_on  11    Load steps of 20 A, each 16 to 44 cycles after 
                                  turn-off. Until all-on has ended, the stage of phase 1 reports
                                  code 961, one above the OC limit, and the other stages report
                                  their real current. In the first step and every other one
-                                 after it, the code starts only when all-on turns phase 1 on,
-                                 so the samples before that are below the limit and the first
-                                 event can fall inside the forced high run. In the other steps
+                                 after it, the code starts only when all-on has kept phase 1 on
+                                 for 4 cycles, so the samples before that are below the limit
+                                 and the first event can fall late enough in the forced high
+                                 run to end it two cycles after the sample. In the other steps
                                  it starts at the step. Every such sample is an OC event. A
                                  sample of phase 1 taken with its high side on must end that
                                  high run at the edge two cycles after the sample, or at the
@@ -253,8 +254,8 @@ tb_die_overcurrent_all_on  11    Load steps of 20 A, each 16 to 44 cycles after 
                                  must then stay off for the minimum off time, and under all-on
                                  also until the next frame start. All-on can be shorter than
                                  the sense interval, so the steps are repeated, at most ten,
-                                 until 3 all-on high runs of phase 1 have carried a cut and at
-                                 least one of them had its first event while high, and fewer
+                                 until 3 all-on high runs of phase 1 have carried a cut and one
+                                 of them has ended two cycles after its first event, and fewer
                                  fail the test. Every other phase must be high within 24 cycles
                                  of the testbench's detection in every step. Between steps the
                                  load returns to 10 A for 30 frames, so the OC count restarts.

@@ -2028,7 +2028,7 @@ module tb_die #(
     longint events[$];
     int beyond, count, frames_seen, all_on_cuts, waiting_pulses, waiting_bad, late, worst_late;
     int min_off_bad, other_after, rounds, rounds_detected, all_on_cycles;
-    int high_cuts;  // all-on high runs whose first event came with the high side on
+    int high_cuts;  // all-on high runs cut two cycles after their first event
     bit polling, stepping, step_armed, held, sync_before, waited, run_cut, high, oc;
     oc_cut_t cut;
     int hold_bad;
@@ -2088,12 +2088,15 @@ module tb_die #(
           $display("OC round %0d: step at cycle %0d", rounds, cycle);
           limit = cycle + 4000;
 
-          // Even rounds raise the code only once all-on has turned the phase
-          // on, so the first event falls inside the forced high run instead
-          // of leaving a cut waiting from the off-time.
-          if (rounds % 2 == 0)
+          // Even rounds raise the code only once all-on has kept the phase on
+          // for 4 cycles short of the minimum on time, so the first event
+          // falls late enough in the forced high run to be cut two cycles
+          // after its sample, instead of at the minimum on time.
+          if (rounds % 2 == 0) begin
             while (!(alert_pull === 1'b1 && pwm[2*OC_PHASE+:2] == KVR_PWM_HIGH) && cycle < limit)
               @(negedge clk);
+            wait_cycles(int'(min_time_value[7:0]) - 4);
+          end
           forced_code[OC_PHASE] = OC_LIMIT + 1;
           while (alert_pull !== 1'b1 && cycle < limit) @(negedge clk);
           while (alert_pull === 1'b1 && cycle < limit) begin
@@ -2217,7 +2220,7 @@ module tb_die #(
                   rise + min_time_value[7:0];
             if (high && !run_cut && alert_pull === 1'b1) begin
               all_on_cuts++;
-              high_cuts++;
+              if (cycle + 2 >= rise + min_time_value[7:0]) high_cuts++;
             end
             if (high) run_cut = 1'b1;
           end
@@ -2248,7 +2251,7 @@ module tb_die #(
           ));
     report("oc_all_on_high_cuts", high_cuts);
     check(high_cuts > 0, "oc_all_on_high_event", $sformatf(
-          "%0d all-on high runs with their first event while high, in %0d steps",
+          "%0d all-on high runs cut two cycles after their first event, in %0d steps",
           high_cuts,
           rounds
           ));
