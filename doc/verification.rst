@@ -374,13 +374,15 @@ of 8 cycles before it is tri-stated, which gives the 9 cycles above.
 
 The four-stage scenarios gave these results in both simulators:
 
-* ``tb_die_overcurrent_all_on``: in the first and third steps the first
-  event came 23 cycles into the all-on high run of phase 1, and the run
-  ended by the edge two cycles after it. In the second step a cut from an
-  off-time sample was waiting when all-on turned the phase on, and that run
-  lasted exactly the minimum on time. The phase then stayed off until the
-  next frame start. The latch came at the predicted frame start, and the
-  phase was tri-stated 2 cycles after it.
+* ``tb_die_overcurrent_all_on``: the first event of phase 1 fell inside
+  an all-on high run in the first and third of three steps in the event
+  simulator (23 cycles after the turn-on) and in the fifth of five steps in
+  Verilator (18 cycles after it). Each such run ended by the edge two
+  cycles after the sample. In the other all-on runs with a cut, a cut from
+  an off-time sample was waiting when all-on turned the phase on, and the
+  run lasted exactly the minimum on time. The phase then stayed off until
+  the next frame start. The latch came at the predicted frame start, and
+  the phase was tri-stated 2 cycles after it.
 * ``tb_die_period_change``: the first frame after a write that completed 5
   to 19 cycles before a frame start already had the new period, and its
   phases turned on at the offsets of the old period (for example slot 1 at
