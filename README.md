@@ -123,25 +123,24 @@ It runs, in order:
 | `make mutants` | the one-line faults of `dv/mutants/table.tsv`, each on a copy of the RTL against its named test, in one simulator |
 
 Verilator runs the lines of one to three parameter sets of each testbench
-(21 builds, 107 of the 171 lines in CI), and the other lines, which end in
+(21 builds, 123 of the 193 lines in CI), and the other lines, which end in
 `@event`, run in the event simulator only. A Verilator build takes about
-1 CPU-minute for a unit testbench and 3 for the stack, die and sequencer
-testbenches, whose largest file (one initial block with its tasks inlined)
-is compiled unoptimized by `dv/verilator.mk`. The runner prints the CPU
-seconds of every build and run and their total.
+1 CPU-minute for a unit testbench and 2 to 4 for the stack, die and
+sequencer testbenches, whose largest file (one initial block with its tasks
+inlined) is compiled unoptimized by `dv/verilator.mk`. The runner prints
+the CPU seconds of every build and run and their total.
 
-A clean-clone run of `bash .ci/run` on the landed code, on an otherwise
-idle machine with 8 cores, took 22 minutes 49 seconds of wall time and 111
-CPU-minutes (user and system time), with package installation. Of it,
-`make test` took 10.9 minutes and 83.3 CPU-minutes (builds 39, Verilator
-runs 24 and event runs 20 CPU-minutes), with 275 runs passed, 3 known
-failures and none failed; `make coverage` gave 98.4% of lines, 97.5% of
-branches and 35 of 35 cover points; the three formal tasks ran side by side
-and passed in 2 minutes 56 seconds, 4 minutes 24 seconds and 7 minutes 57
-seconds; and `make mutants` killed 29 of 32 rows, with one proved
-equivalent and two waived. The budget is 30 minutes on 8 cores and 180
-CPU-minutes, to fit CI's 120 minutes on 2 cores. A run on 2 cores was not
-measured.
+A clean-clone run of `bash .ci/run` on the submitted code, on a machine
+with 8 cores, took 25 minutes 28 seconds of wall time and 134 CPU-minutes
+(user and system time), with package installation. Of it, `make test` took
+14.3 minutes and 103.8 CPU-minutes (builds 37, Verilator runs 32 and event
+runs 35 CPU-minutes), with 314 runs passed, 2 known failures and none
+failed; `make coverage` gave 98.6% of lines, 97.4% of branches and 41 of 41
+cover points; the three formal tasks ran side by side and passed in 2
+minutes 39 seconds, 5 minutes 23 seconds and 6 minutes 45 seconds; and
+`make mutants` killed 29 of 32 rows, with one proved equivalent and two
+waived. The budget is 30 minutes on 8 cores and 180 CPU-minutes, to fit
+CI's 120 minutes on 2 cores. A run on 2 cores was not measured.
 
 Outside CI, `make sweep` runs the longer lists in `dv/tests/sweep/` (the
 stack matrix of dies 1 to 8, phases 1 to 4 and dither 0 to 4, 260
@@ -217,7 +216,7 @@ figures come from the multi-die testbench (`tb_stack`).
 | cells, full-size die | none | 42,922 (9,066 registers) | `make synth` |
 | protocol models at three dies | no error in 5 minutes | 80,882 and 988,620 states, 26 s and 97 s on a loaded machine | `make model` |
 | enumeration proofs at three dies | proved | bounded to depth 60, finish bound 48 harness cycles | `make formal` |
-| RTL line and branch coverage, the Verilator runs of `make test` | 90% each | 98.4% lines, 97.5% branches, 35 of 35 cover points | `make coverage` |
+| RTL line and branch coverage, the Verilator runs of `make test` | 90% each | 98.6% lines, 97.4% branches, 41 of 41 cover points | `make coverage` |
 | one-line mutants killed | 30, at most two waived | 29 killed of 32 (30 of the first draw, 2 of a later draw for the registers), 1 proved equivalent (M18), 2 waived as equivalent (M20, M27) | `make mutants` |
 
 The lock rows other than the compensator model give the figures the tests
@@ -259,6 +258,8 @@ Targets and checks that are missed:
   window count (two lock sweep tests).
 - `sweep_stuck_join_low_d8_p2` waits 700,000 cycles, while five joins need
   about 1.8 million.
+- The lost-JOIN join test fails in Verilator only, where the testbench's
+  force of the equal JOIN ids does not take (`enum_p12`).
 
 Weaknesses found and left open:
 
