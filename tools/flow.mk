@@ -36,3 +36,24 @@ export SYNTH_THREADS ?= $(shell nproc)
 # SYNTHESIS RUN AND CHECK
 SYNTH_RUN = $(SYNTH_CMD) tools/synth.tcl
 SYNTH_CHECK = $(PY) tools/synth_check.py
+
+# PLACE AND ROUTE
+# The stock flow runs on laypnr, with gatesyn's netlist in place of its own synthesis.
+PNR_CORES ?= 4
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES)
+PNR_SYNTH_RUN = SYNTH_THREADS=$(PNR_CORES) $(SYNTH_RUN)
+
+# EQUIVALENCE
+# gatesyn writes the word-level reference, and equiv_job.sh the job for eqcheck,
+# which takes inputs only from a folder below the one it runs in.
+EQUIV_REF = $(SYNTH_CMD) ref
+EQUIV_JOB = sh tools/equiv_job.sh
+EQUIV_RUN = $(EQUIV_CMD) --config job.yaml
+EQUIV_THREADS ?= 4
+
+# GATE-LEVEL SIMULATION
+# Poppy runs the netlist from x on the kit's functional cell models, without
+# their timing checks. empty.v holds the tap and fill cells.
+GATE_CELL_DIR := $(SYNTH_PLATFORM)/verilog/stdcell
+GATE_CELLS := $(wildcard $(GATE_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v) $(GATE_CELL_DIR)/empty.v
+GATE_SIM_CMD = $(SIM_CMD) -nospecify $(GATE_CELLS)

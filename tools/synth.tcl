@@ -4,6 +4,7 @@ set file_list ""
 set sdc_file ""
 set reset_port ""
 set out_dir ""
+set stages_dir ""
 set params {}
 foreach {flag value} $argv {
   switch -- $flag {
@@ -12,6 +13,7 @@ foreach {flag value} $argv {
     -sdc { set sdc_file $value }
     -reset { set reset_port $value }
     -out { set out_dir $value }
+    -stages { set stages_dir $value }
     -param { lappend params $value }
     default { error "synth.tcl: unknown argument $flag" }
   }
@@ -100,7 +102,11 @@ read_sdc [require_file $sdc_file]
 # Aim 5% inside the clock. The netlist is timed before layout buffers its wide
 # nets, and the check holds both that timing and the estimate to the full period.
 set_layout_estimate -figures {aim 0.95}
-synthesize
+if {$stages_dir ne ""} {
+  synthesize -stages $stages_dir
+} else {
+  synthesize
+}
 
 # NETLIST AND REPORTS
 file mkdir $out_dir
