@@ -85,3 +85,71 @@ synth:
 	@$(SYNTH_RUN) -top kvr_top -f $(TOP_F) -sdc syn/kvr_top.sdc -reset rst_n -out $(SYNTH_DIR) $(SYNTH_PARAMS) \
 	  > $(SYNTH_DIR)/synth.log 2>&1 || (tail -n 20 $(SYNTH_DIR)/synth.log; exit 1)
 	@$(SYNTH_CHECK) $(SYNTH_DIR)
+
+# LAYOUT, full-size die through the stock flow at the slow and fast corners
+# Synthesis runs again here with its stages kept for the equivalence check.
+PNR_DIR := $(abspath $(BUILD))/pnr
+PNR_RESULTS := $(PNR_DIR)/results/asap7/kvr_top/base
+PNR_VARS = DESIGN_CONFIG=$(abspath pnr/config.mk) WORK_HOME=$(PNR_DIR) \
+  SYNTH_NETLIST_FILES=$(PNR_DIR)/synth/kvr_top.v
+PNR_NETLIST := $(PNR_RESULTS)/6_final.v
+SYNTH_NETLIST := $(PNR_DIR)/synth/kvr_top.v
+
+.PHONY: pnr equiv gates
+
+pnr:
+	@rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)/synth
+	@echo "pnr: synthesis"
+	@$(PNR_SYNTH_RUN) -top kvr_top -f $(TOP_F) -sdc syn/kvr_top.sdc -reset rst_n -out $(PNR_DIR)/synth \
+	  -stages $(PNR_DIR)/synth/stages $(SYNTH_PARAMS) > $(PNR_DIR)/synth/synth.log 2>&1 \
+	  || (tail -n 20 $(PNR_DIR)/synth/synth.log; exit 1)
+	@echo "pnr: floorplan, placement, clock tree, routing"
+	@$(PNR_FLOW) $(PNR_VARS) > $(PNR_DIR)/flow.log 2>&1 || (tail -n 30 $(PNR_DIR)/flow.log; exit 1)
+	@echo "pnr: timing per corner and routing check"
+	@$(PNR_FLOW) $(PNR_VARS) run RUN_SCRIPT=$(abspath pnr/signoff.tcl) SIGNOFF_REPORT=$(PNR_DIR)/signoff.rpt \
+	  > $(PNR_DIR)/signoff.log 2>&1 || (tail -n 30 $(PNR_DIR)/signoff.log; exit 1)
+	@$(PY) pnr/pnr_report.py $(PNR_DIR)
+
+# EQUIVALENCE, routed netlist against the RTL
+EQUIV_DIR := $(PNR_DIR)/equiv
+EQUIV_PARAMS := -G PHASES_PER_DIE=4 -G MAX_DIES=8 -G DITHER_BITS=4
+
+equiv:
+	@test -f $(PNR_NETLIST) || (echo "equiv: no routed netlist, run make pnr"; exit 1)
+	@test -d $(PNR_DIR)/synth/stages || (echo "equiv: no synthesis stages, run make pnr"; exit 1)
+	@rm -rf $(EQUIV_DIR) && mkdir -p $(EQUIV_DIR)/in
+	@cp $(PNR_NETLIST) $(EQUIV_DIR)/in/netlist.v
+	@cp -r $(PNR_DIR)/synth/stages $(EQUIV_DIR)/in/stages
+	@$(EQUIV_REF) --top kvr_top -f $(TOP_F) $(EQUIV_PARAMS) -o $(EQUIV_DIR)/in/ref.v \
+	  --findings $(EQUIV_DIR)/findings.txt > $(EQUIV_DIR)/ref.log 2>&1 || (tail -n 20 $(EQUIV_DIR)/ref.log; exit 1)
+	@$(EQUIV_JOB) $(EQUIV_DIR) kvr_top clk $(EQUIV_THREADS) $(SYNTH_LIBS)
+	@echo "equiv: routed netlist against the RTL"
+	@cd $(EQUIV_DIR) && $(EQUIV_RUN) > run.log 2>&1; code=$$?; tail -n 3 run.log; \
+	  if [ $$code -eq 0 ]; then echo "equiv: PASS"; else echo "equiv: FAIL (exit $$code)"; exit 1; fi
+
+# GATE LEVEL, the synthesized and routed netlists in the event simulator
+# Each netlist's top is renamed so that dv/gates/kvr_top.sv can stand in for
+# the RTL top with the testbenches' parameters.
+GATES_DIR := $(PNR_DIR)/gates
+GATES_TESTS := tb_die_flow tb_gates_reset
+
+gates:
+	@test -f $(SYNTH_NETLIST) || (echo "gates: no synthesized netlist, run make pnr"; exit 1)
+	@test -f $(PNR_NETLIST) || (echo "gates: no routed netlist, run make pnr"; exit 1)
+	@rm -rf $(GATES_DIR) && mkdir -p $(GATES_DIR)
+	@set -e; fail=0; for net in synth:$(SYNTH_NETLIST) routed:$(PNR_NETLIST); do \
+	  name=$${net%%:*}; file=$${net#*:}; \
+	  sed 's/^module kvr_top *(/module kvr_top_netlist (/' $$file > $(GATES_DIR)/$$name.v; \
+	  grep -q '^module kvr_top_netlist (' $(GATES_DIR)/$$name.v || { echo "gates: no kvr_top in $$file"; exit 1; }; \
+	  for test in $(GATES_TESTS); do \
+	    case $$test in \
+	      tb_die_flow) args="-f dv/tests/tb_die.f --top tb_die --seed 1 +seed=1 +scenario=flow";; \
+	      tb_gates_reset) args="dv/gates/tb_gates_reset.sv --top tb_gates_reset --seed 1";; \
+	    esac; \
+	    log=$(GATES_DIR)/$$name.$$test.log; \
+	    if $(GATE_SIM_CMD) +incdir+rtl/include $(GATES_DIR)/$$name.v dv/gates/kvr_top.sv $$args > $$log 2>&1 \
+	        && grep -q "TEST PASSED" $$log && ! grep -q "TEST FAILED" $$log; then \
+	      echo "gates: $$name $$test PASS ($$(grep '^RESULT' $$log))"; \
+	    else echo "gates: $$name $$test FAIL, see $$log"; fail=1; fi; \
+	  done; \
+	done; exit $$fail
