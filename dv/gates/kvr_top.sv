@@ -6,29 +6,29 @@ module kvr_top #(
     parameter int MAX_DIES       = 8,
     parameter int DITHER_BITS    = 4
 ) (
-    input  wire                      clk,
-    input  wire                      rst_n,
-    input  wire [              11:0] paddr,
-    input  wire                      psel,
-    input  wire                      penable,
-    input  wire                      pwrite,
-    input  wire [              31:0] pwdata,
-    output wire [              31:0] prdata,
-    output wire                      pready,
-    output wire                      pslverr,
-    output wire [2*PHASES_PER_DIE-1:0] pwm_o,
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire [                 11:0] paddr,
+    input  wire                         psel,
+    input  wire                         penable,
+    input  wire                         pwrite,
+    input  wire [                 31:0] pwdata,
+    output wire [                 31:0] prdata,
+    output wire                         pready,
+    output wire                         pslverr,
+    output wire [ 2*PHASES_PER_DIE-1:0] pwm_o,
     input  wire [PHASES_PER_DIE*10-1:0] isense_i,
-    input  wire [  PHASES_PER_DIE-1:0] isense_valid_i,
-    input  wire [               8:0] verr_i,
-    input  wire                      verr_valid_i,
-    input  wire                      data_i,
-    output wire                      data_pull_o,
-    input  wire                      sync_i,
-    output wire                      sync_pull_o,
-    input  wire                      alert_i,
-    output wire                      alert_pull_o,
-    input  wire                      rin_i,
-    output wire                      rout_o
+    input  wire [   PHASES_PER_DIE-1:0] isense_valid_i,
+    input  wire [                  8:0] verr_i,
+    input  wire                         verr_valid_i,
+    input  wire                         data_i,
+    output wire                         data_pull_o,
+    input  wire                         sync_i,
+    output wire                         sync_pull_o,
+    input  wire                         alert_i,
+    output wire                         alert_pull_o,
+    input  wire                         rin_i,
+    output wire                         rout_o
 );
 
   `include "kvr_regmap.vh"
@@ -55,8 +55,13 @@ module kvr_top #(
   // The netlist is synthesized at the default build only.
   initial begin
     if (PHASES_PER_DIE != 4 || MAX_DIES != 8 || DITHER_BITS != 4)
-      $fatal(1, "gate-level kvr_top holds the 4, 8, 4 build, not %0d, %0d, %0d", PHASES_PER_DIE,
-             MAX_DIES, DITHER_BITS);
+      $fatal(
+          1,
+          "gate-level kvr_top holds the 4, 8, 4 build, not %0d, %0d, %0d",
+          PHASES_PER_DIE,
+          MAX_DIES,
+          DITHER_BITS
+      );
   end
 
   kvr_top_netlist u_netlist (

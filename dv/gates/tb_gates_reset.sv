@@ -13,20 +13,20 @@ module tb_gates_reset;
   always #1.1765 clk = ~clk;
 
   // DIE PORTS
-  logic          rst_n;
-  logic [  11:0] paddr = '0;
-  logic          psel = 1'b0;
-  logic          penable = 1'b0;
-  logic          pwrite = 1'b0;
-  logic [  31:0] pwdata = '0;
-  wire  [  31:0] prdata;
-  wire           pready;
-  wire           pslverr;
-  wire  [ 2*P-1:0] pwm;
-  wire           data_pull;
-  wire           sync_pull;
-  wire           alert_pull;
-  wire           ring;
+  logic           rst_n;
+  logic [   11:0] paddr = '0;
+  logic           psel = 1'b0;
+  logic           penable = 1'b0;
+  logic           pwrite = 1'b0;
+  logic [   31:0] pwdata = '0;
+  wire  [   31:0] prdata;
+  wire            pready;
+  wire            pslverr;
+  wire  [2*P-1:0] pwm;
+  wire            data_pull;
+  wire            sync_pull;
+  wire            alert_pull;
+  wire            ring;
 
   kvr_top u_dut (
       .clk(clk),
@@ -68,8 +68,18 @@ module tb_gates_reset;
       if ($isunknown(outputs)) begin
         errors <= errors + 1;
         if (errors < 10)
-          $error("cycle %0d: unknown output pwm %b data %b sync %b alert %b rout %b prdata %h pready %b pslverr %b",
-                 cycle, pwm, data_pull, sync_pull, alert_pull, ring, prdata, pready, pslverr);
+          $error(
+              "cycle %0d: unknown output pwm %b data %b sync %b alert %b rout %b prdata %h pready %b pslverr %b",
+              cycle,
+              pwm,
+              data_pull,
+              sync_pull,
+              alert_pull,
+              ring,
+              prdata,
+              pready,
+              pslverr
+          );
       end
     end
   end
