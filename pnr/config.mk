@@ -8,8 +8,8 @@ export SYNTH_NETLIST_FILES ?= $(PROJECT_ROOT)/build/synth/kvr_top.v
 export SDC_FILE = $(PROJECT_ROOT)/syn/kvr_top.sdc
 
 # CORNERS
-# Setup is signed off at the slow corner and hold at both. The flow's own
-# default corner is the fast one, so the slow one is named first here.
+# Setup and hold are checked at both corners. The flow's own default corner
+# for single-corner steps is the fast one, so CORNER names the slow one.
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
@@ -22,5 +22,7 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
 # TIMING REPAIR
+# Hold is repaired to 10 ps over zero, to cover the step from the repair's
+# wire estimate to the extraction after routing.
 export HOLD_SLACK_MARGIN = 10
 export SETUP_SLACK_MARGIN = 0
