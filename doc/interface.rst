@@ -173,7 +173,8 @@ the table is unmapped.
   effect.
 * Bits outside the fields of an RW register are reserved. They read 0 and
   ignore writes. Every written field reads back the value written, except
-  PERIOD, which is clamped.
+  PERIOD, which is clamped, and the BUS and LOCK fields that a write can
+  refuse (below).
 * Bits 31:7 of FAULT read 0, and writes to them have no effect.
 * A read never changes a register, a fault bit or a counter.
 
@@ -248,10 +249,10 @@ SHARE             27:16    TRIM_LIMIT    0x200   trim limit, 1/256 count
 SHED              11:0     DROP          0       drop threshold, die current sum LSB
 SHED              27:16    ADD           0       add threshold, die current sum LSB
 SHED_DWELL        15:0     DWELL         256     frames between shed decisions
-BUS               7:0      BIT_CYCLES    24      bus bit time
+BUS               7:0      BIT_CYCLES    24      bus bit time, 4 x LINE_DELAY + 8 or more
 BUS               15:8     LINE_DELAY    4       SYNC and DATA line delay, cycles (10 ns)
-BUS               31:16    SHARE_INT.    128     share interval in 256 cycles (32,768)
-LOCK              3:0      LOG2_M        4       M = 16 reference periods
+BUS               31:16    SHARE_INT.    128     share interval in 256 cycles (32,768), not 0
+LOCK              3:0      LOG2_M        4       M = 16 reference periods, 2 or more
 LOCK              7:4      LOSS_COUNT    2       K, missed SYNC edges for loss
 LOCK              15:8     CAPTURE       32      SYNC capture half window
 LOCK              23:16    SLEW          8       largest period step a frame
@@ -276,6 +277,27 @@ A PERIOD write whose VALUE field is below 283.33 counts (0x11B55, 1.5 MHz)
 or above 708.33 counts (0x2C455, 600 kHz) stores the nearer limit. The
 limits are compared with the field alone, so reserved bits set in a write
 never move the value (a write of 0xFFFDECBF stores 0x1ECBF).
+
+A BUS or LOCK write can be refused field by field. A refused field keeps
+the value it had, the other fields of the same write are stored, and the
+access completes without ``pslverr``. The rules are compared with the
+written fields alone:
+
+* BIT_CYCLES and LINE_DELAY are refused together when BIT_CYCLES is below
+  4 x LINE_DELAY + 8. The link specification asks for a first half bit of at
+  least twice the line delay plus 3 cycles, and LINE_DELAY is the line delay
+  rounded to a whole cycle, so the line can be up to half a cycle longer
+  (24 cycles for a 10 ns line at LINE_DELAY 4, 16 for a 5 ns line at 2).
+  Both fields are kept, so the pair in the register always meets the rule,
+  and a LINE_DELAY above 61 is never stored.
+* SHARE_INTERVAL is refused when it is 0. An interval of 0 would send no
+  SHARE frames, so there would be no heartbeats, re-election, join or deaf
+  rule.
+* LOG2_M is refused when it is 0 or 1 (M = 1 or 2). With windows that short
+  the compensator's one-LSB steps follow the median of the window count,
+  which at 531.25 counts lies up to 64 LSB from the clock rate (lock
+  specification, "Limits of this version"). From M = 4 the window holds a
+  whole number of the leader's 531, 531, 531 and 532-cycle frames.
 
 Status, faults and counters
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -342,6 +342,39 @@ module kvr_regs (
   wire [31:0] regs_period_wdata = regs_period_below ? KVR_PERIOD_MIN :
                                   regs_period_above ? KVR_PERIOD_MAX : regs_period_field;
 
+  // BUS AND LOCK RULES
+  // A field whose written value breaks its rule keeps its old value, and the
+  // other fields of the same write are taken. BIT_CYCLES and LINE_DELAY are
+  // refused together, so the pair in the register always meets the rule.
+  localparam [31:0] BUS_BIT_MASK = ((32'd1 << KVR_BUS_BIT_CYCLES_W) - 1) << KVR_BUS_BIT_CYCLES_LSB;
+  localparam [31:0] BUS_DELAY_MASK = ((32'd1 << KVR_BUS_LINE_DELAY_W) - 1) << KVR_BUS_LINE_DELAY_LSB;
+  localparam [31:0] BUS_INTERVAL_MASK =
+      ((32'd1 << KVR_BUS_SHARE_INTERVAL_W) - 1) << KVR_BUS_SHARE_INTERVAL_LSB;
+  localparam [31:0] LOCK_LOG2_M_MASK = ((32'd1 << KVR_LOCK_LOG2_M_W) - 1) << KVR_LOCK_LOG2_M_LSB;
+  localparam BIT_MIN_W = KVR_BUS_LINE_DELAY_W + 3;
+  localparam [BIT_MIN_W-1:0] BIT_MARGIN = KVR_BUS_BIT_CYCLES_MARGIN;
+  localparam [KVR_LOCK_LOG2_M_W-1:0] LOG2_M_MIN = KVR_LOCK_LOG2_M_MIN;
+
+  wire [31:0] regs_bus_field = pwdata & KVR_BUS_WMASK;
+  wire [KVR_BUS_BIT_CYCLES_W-1:0] regs_bit_cycles_field =
+      regs_bus_field[KVR_BUS_BIT_CYCLES_LSB+:KVR_BUS_BIT_CYCLES_W];
+  wire [KVR_BUS_LINE_DELAY_W-1:0] regs_line_delay_field =
+      regs_bus_field[KVR_BUS_LINE_DELAY_LSB+:KVR_BUS_LINE_DELAY_W];
+  wire [BIT_MIN_W-1:0] regs_bit_cycles_min = {1'b0, regs_line_delay_field, 2'b00} + BIT_MARGIN;
+  wire regs_bit_cycles_short =
+      {{(BIT_MIN_W - KVR_BUS_BIT_CYCLES_W) {1'b0}}, regs_bit_cycles_field} < regs_bit_cycles_min;
+  wire regs_share_interval_zero =
+      regs_bus_field[KVR_BUS_SHARE_INTERVAL_LSB+:KVR_BUS_SHARE_INTERVAL_W] ==
+      {KVR_BUS_SHARE_INTERVAL_W{1'b0}};
+  wire [31:0] regs_bus_keep = (regs_bit_cycles_short ? (BUS_BIT_MASK | BUS_DELAY_MASK) : 32'd0) |
+      (regs_share_interval_zero ? BUS_INTERVAL_MASK : 32'd0);
+  wire [31:0] regs_bus_wdata = (regs_bus_field & ~regs_bus_keep) | (regs_bus_q & regs_bus_keep);
+
+  wire [31:0] regs_lock_field = pwdata & KVR_LOCK_WMASK;
+  wire regs_log2_m_short = regs_lock_field[KVR_LOCK_LOG2_M_LSB+:KVR_LOCK_LOG2_M_W] < LOG2_M_MIN;
+  wire [31:0] regs_lock_keep = regs_log2_m_short ? LOCK_LOG2_M_MASK : 32'd0;
+  wire [31:0] regs_lock_wdata = (regs_lock_field & ~regs_lock_keep) | (regs_lock_q & regs_lock_keep);
+
   // SETTING WRITES
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -377,8 +410,8 @@ module kvr_regs (
         KVR_REG_SOFTSTART: regs_softstart_q <= pwdata & KVR_SOFTSTART_WMASK;
         KVR_REG_SHARE: regs_share_q <= pwdata & KVR_SHARE_WMASK;
         KVR_REG_SHED: regs_shed_q <= pwdata & KVR_SHED_WMASK;
-        KVR_REG_BUS: regs_bus_q <= pwdata & KVR_BUS_WMASK;
-        KVR_REG_LOCK: regs_lock_q <= pwdata & KVR_LOCK_WMASK;
+        KVR_REG_BUS: regs_bus_q <= regs_bus_wdata;
+        KVR_REG_LOCK: regs_lock_q <= regs_lock_wdata;
         KVR_REG_LOCK_BIN: regs_lock_bin_q <= pwdata & KVR_LOCK_BIN_WMASK;
         KVR_REG_CHARGE: regs_charge_q <= pwdata & KVR_CHARGE_WMASK;
         KVR_REG_CHARGE_TIME: regs_charge_time_q <= pwdata & KVR_CHARGE_TIME_WMASK;

@@ -128,7 +128,7 @@
 #define KVR_SHED_WMASK                   0x0fff0fffu
 #define KVR_SHED_RESET                   0x00000000u
 
-/* BUS, share interval in units of 256 cycles */
+/* BUS, share interval in units of 256 cycles, writes that break a rule refused */
 #define KVR_BUS_BIT_CYCLES_LSB           0u
 #define KVR_BUS_BIT_CYCLES_W             8u
 #define KVR_BUS_BIT_CYCLES_MASK          0x000000ffu
@@ -140,11 +140,13 @@
 #define KVR_BUS_SHARE_INTERVAL_MASK      0xffff0000u
 #define KVR_BUS_WMASK                    0xffffffffu
 #define KVR_BUS_RESET                    0x00800418u
+#define KVR_BUS_BIT_CYCLES_MARGIN        8u /* BIT_CYCLES at least 4 x LINE_DELAY + 8 */
 
 /* LOCK, M = 2^LOG2_M reference cycles, K missed SYNC edges for loss */
 #define KVR_LOCK_LOG2_M_LSB              0u
 #define KVR_LOCK_LOG2_M_W                4u
 #define KVR_LOCK_LOG2_M_MASK             0x0000000fu
+#define KVR_LOCK_LOG2_M_MIN              2u /* smaller writes refused */
 #define KVR_LOCK_LOSS_COUNT_LSB          4u
 #define KVR_LOCK_LOSS_COUNT_W            4u
 #define KVR_LOCK_LOSS_COUNT_MASK         0x000000f0u

@@ -768,14 +768,15 @@ Limits of this version
 * The one-LSB steps follow the median of ``256 C / M`` rather than its mean,
   and the two can lie up to ``256 / M`` LSB apart. With a short window the
   leader's fraction pattern (531, 531, 531 and 532 cycles at 531.25) decides
-  the median. With ``M = 1`` the trim settles where the count is 531 cycles,
+  the median. With ``M = 1`` the trim settled where the count is 531 cycles,
   at -63 LSB at 200 ppm against a rate of +27 LSB, although the phase loop
-  still held every edge within 3 counts
-  (``tb_lock_sweep_follow_200ppm_m1``). After a 300 ppm move to a rate of
-  -95 LSB the median rule heads for -64 LSB, and ``tb_lock_sweep_comp_m1``
-  ended its 60 windows at +145 LSB. With the reset value ``M = 16`` the trim
-  stayed within 20 LSB of the rate in every test, and the held estimate
-  spans 256 periods for every ``M``.
+  still held every edge within 3 counts. After a 300 ppm move to a rate of
+  -95 LSB the median rule headed for -64 LSB. The LOCK register therefore
+  refuses ``M`` of 1 and 2 (interface, "Settings"), and the two lock sweep
+  lines at ``M = 1`` now check that refusal. This unit still takes any
+  ``L`` at its port. With the reset value ``M = 16`` the trim stayed within
+  20 LSB of the rate in every test, and the held estimate spans 256 periods
+  for every ``M``.
 * A window is missed when the leader's frame is cut short by an align or an
   adjustment moves the frame start out of the window. Only a joiner acquires
   (``enum_acquire_i``), so any other follower more than ``W`` counts out of

@@ -3054,12 +3054,28 @@ module tb_die #(
           "%0d registers in the header", registers.size()));
   endtask
 
-  function automatic logic [31:0] stored_value(input register_t item, input logic [31:0] written);
+  // A BUS or LOCK field that breaks its rule keeps its previous value. A
+  // missing rule constant refuses every write, so the check fails.
+  function automatic logic [31:0] stored_value(input register_t item, input logic [31:0] written,
+                                               input logic [31:0] previous);
     logic [31:0] kept;
+    logic [31:0] refused;
     kept = written & item.wmask;
     if (item.clamped && kept < item.low) kept = item.low;
     if (item.clamped && kept > item.high) kept = item.high;
-    return kept;
+    refused = '0;
+    if (item.name == "BUS") begin
+      if (header_field("KVR_BUS_BIT_CYCLES", kept) < 4 * header_field("KVR_BUS_LINE_DELAY", kept) +
+          header_value("KVR_BUS_BIT_CYCLES_MARGIN", 32'd255))
+        refused = header_value("KVR_BUS_BIT_CYCLES_MASK", '1) |
+            header_value("KVR_BUS_LINE_DELAY_MASK", '1);
+      if (header_field("KVR_BUS_SHARE_INTERVAL", kept) == 0)
+        refused |= header_value("KVR_BUS_SHARE_INTERVAL_MASK", '1);
+    end
+    if (item.name == "LOCK" &&
+        header_field("KVR_LOCK_LOG2_M", kept) < header_value("KVR_LOCK_LOG2_M_MIN", 32'd16))
+      refused = header_value("KVR_LOCK_LOG2_M_MASK", '1);
+    return (kept & ~refused) | (previous & refused);
   endfunction
 
   function automatic string access_name(input int access);
@@ -3133,19 +3149,21 @@ module tb_die #(
       logic [31:0] patterns[4];
       if (registers[i].access != ACCESS_RW) continue;
       patterns = '{32'hffff_ffff, 32'h0000_0000, $urandom(), ~registers[i].reset};
+      previous = registers[i].reset;
       foreach (patterns[k]) begin
         apb_access(1'b1, registers[i].offset, patterns[k], data, slverr);
         if (slverr !== 1'b0) bad_rw++;
         apb_access(1'b0, registers[i].offset, '0, data, slverr);
-        if (slverr !== 1'b0 || data !== stored_value(registers[i], patterns[k])) begin
+        if (slverr !== 1'b0 || data !== stored_value(registers[i], patterns[k], previous)) begin
           bad_rw++;
           $display("%s: wrote 0x%08h, read 0x%08h pslverr %b, expected 0x%08h", registers[i].name,
-                   patterns[k], data, slverr, stored_value(registers[i], patterns[k]));
+                   patterns[k], data, slverr, stored_value(registers[i], patterns[k], previous));
         end
+        previous = stored_value(registers[i], patterns[k], previous);
       end
       written = registers[i].reset;
       apb_access(1'b1, registers[i].offset, written, data, slverr);
-      expected[registers[i].offset] = stored_value(registers[i], written);
+      expected[registers[i].offset] = stored_value(registers[i], written, previous);
     end
     check(bad_rw == 0, "register_rw_fields", $sformatf(
           "%0d wrong transfers over four patterns a register", bad_rw));

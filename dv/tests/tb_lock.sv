@@ -37,6 +37,7 @@ module tb_lock;
   scenario_e scenario;
   int ppm;  // leader clock slower than the follower's by this much
   int log2_m_setting;
+  int log2_m_write;  // LOG2_M written through the register file
   int loss_count_setting;
 
   // Called by every initial block that needs the settings at time 0, because
@@ -630,6 +631,106 @@ module tb_lock;
   task automatic fail(input string what);
     errors++;
     if (errors < 30) $display("ERROR %0t: %s", $time, what);
+  endtask
+
+  // LOCK REGISTER
+  // With +log2_m_write=L the setting goes through the register file as
+  // software writes it, and the unit takes LOG2_M from the register's pins.
+  // The interface refuses LOG2_M below 2, and a refused field keeps its value.
+  localparam logic [11:0] LOCK_ADDR = 12'h034;
+  localparam logic [31:0] LOCK_RESET = 32'h1008_2024;
+  localparam int LOG2_M_MIN = 2;
+
+  logic regs_rst_n;
+  logic regs_sel;
+  logic regs_enable;
+  logic regs_write;
+  logic [31:0] regs_wdata;
+  wire [31:0] regs_rdata;
+  wire regs_ready;
+  wire regs_error;
+  wire [31:0] regs_lock;
+
+  kvr_regs u_regs (
+      .clk               (clk),
+      .rst_n             (regs_rst_n),
+      .paddr             (LOCK_ADDR),
+      .psel              (regs_sel),
+      .penable           (regs_enable),
+      .pwrite            (regs_write),
+      .pwdata            (regs_wdata),
+      .prdata            (regs_rdata),
+      .pready            (regs_ready),
+      .pslverr           (regs_error),
+      .regs_ctrl_o       (),
+      .regs_period_o     (),
+      .regs_min_time_o   (),
+      .regs_kp_o         (),
+      .regs_ki_o         (),
+      .regs_kd_o         (),
+      .regs_step_window_o(),
+      .regs_step_ctrl_o  (),
+      .regs_softstart_o  (),
+      .regs_share_o      (),
+      .regs_shed_o       (),
+      .regs_bus_o        (),
+      .regs_lock_o       (regs_lock),
+      .regs_lock_bin_o   (),
+      .regs_charge_o     (),
+      .regs_charge_time_o(),
+      .regs_prot_o       (),
+      .regs_prot_count_o (),
+      .regs_shed_dwell_o (),
+      .regs_fault_clear_o(),
+      .status_i          (32'd0),
+      .stack_i           (32'd0),
+      .frame_num_i       (32'd0),
+      .slots_i           (32'd0),
+      .fault_i           (7'd0),
+      .ontime_i          (32'd0),
+      .local_charge_i    (128'd0),
+      .lock_trim_i       (18'd0),
+      .lock_locked_i     (1'b0),
+      .lock_fallback_i   (1'b0),
+      .vloop_step_i      (1'b0),
+      .vloop_release_i   (1'b0),
+      .link_retry_i      (1'b0),
+      .link_flag_i       (1'b0),
+      .enum_commit_i     (1'b0),
+      .link_grant_i      (1'b0),
+      .prot_cut_start_i  (1'b0)
+  );
+
+  task automatic lock_transfer(input bit write, input logic [31:0] data, output logic [31:0] read);
+    @(negedge clk);
+    regs_sel = 1'b1;
+    regs_enable = 1'b0;
+    regs_write = write;
+    regs_wdata = data;
+    @(negedge clk);
+    regs_enable = 1'b1;
+    while (regs_ready !== 1'b1) @(negedge clk);
+    read = regs_rdata;
+    if (regs_error !== 1'b0) fail("LOCK transfer completed with pslverr");
+    @(posedge clk);
+    #1;
+    regs_sel = 1'b0;
+    regs_enable = 1'b0;
+  endtask
+
+  task automatic write_lock_register(input int written);
+    logic [31:0] data;
+    int expected;
+    expected = (written < LOG2_M_MIN) ? int'(LOCK_RESET[3:0]) : written;
+    lock_transfer(1'b1, {LOCK_RESET[31:4], 4'(written)}, data);
+    lock_transfer(1'b0, 32'd0, data);
+    $display("LOG2_M write %0d, read %0d, pins %0d, expected %0d", written, data[3:0],
+             regs_lock[3:0], expected);
+    checks++;
+    if (data !== {LOCK_RESET[31:4], 4'(expected)}) fail("LOCK read back other than the rule gives");
+    if (regs_lock !== {LOCK_RESET[31:4], 4'(expected)}) fail("LOCK pins other than the rule gives");
+    log2_m_setting = expected;
+    log2_m = regs_lock[3:0];
   endtask
 
   // LEADER SYNC PULSE MODEL
@@ -1816,6 +1917,14 @@ module tb_lock;
       slots = '0;
       slot_valid = '0;
     end
+    regs_rst_n = 1'b0;
+    regs_sel = 1'b0;
+    regs_enable = 1'b0;
+    regs_write = 1'b0;
+    regs_wdata = '0;
+    @(negedge clk);
+    regs_rst_n = 1'b1;
+    if ($value$plusargs("log2_m_write=%d", log2_m_write)) write_lock_register(log2_m_write);
     repeat (5) @(negedge clk);
     if (scenario inside {LEADER, PERIOD_WRITES, COMMIT, MARK}) rst_n = 1'b1;
     repeat (3) @(negedge clk);

@@ -16,6 +16,8 @@ module tb_regs;
   localparam logic [31:0] ID_VALUE = 32'h4b56_5201;
   localparam logic [31:0] PERIOD_MIN = 32'd72533;  // 283.33 counts, 1.5 MHz
   localparam logic [31:0] PERIOD_MAX = 32'd181333;  // 708.33 counts, 600 kHz
+  localparam int BIT_MARGIN = 8;  // BIT_CYCLES at least 4 x LINE_DELAY + 8
+  localparam int LOG2_M_MIN = 2;
   localparam logic [31:0] PROT_DEFAULT = (32'd128 << 23) | ((32'h200 - 32'd128) << 12) | 32'd960;
 
   kind_t kind[SLOTS];
@@ -249,12 +251,18 @@ module tb_regs;
   endfunction
 
   // Reserved bits are dropped first, and the PERIOD clamp acts on the field.
+  // A BUS or LOCK field that breaks its rule keeps the value in the model.
   function automatic logic [31:0] written_value(input int s, input logic [31:0] data);
     logic [31:0] value = data & write_mask[s];
     if (s == 2) begin
       if (value < PERIOD_MIN) value = PERIOD_MIN;
       else if (value > PERIOD_MAX) value = PERIOD_MAX;
     end
+    if (s == 12) begin
+      if (int'(value[7:0]) < 4 * int'(value[15:8]) + BIT_MARGIN) value[15:0] = model[s][15:0];
+      if (value[31:16] == 16'd0) value[31:16] = model[s][31:16];
+    end
+    if (s == 13 && value[3:0] < LOG2_M_MIN) value[3:0] = model[s][3:0];
     return value;
   endfunction
 
@@ -458,6 +466,32 @@ module tb_regs;
     if (settings[2] !== PERIOD_MIN) fail("PERIOD zero field with reserved bits not clamped");
   endtask
 
+  // BUS and LOCK writes that break a rule, checked at the setting pins
+  task automatic test_refused_fields();
+    write_reg(12'h030, 32'h0080_0418);
+    write_reg(12'h030, 32'h0000_0518);
+    if (settings[12] !== 32'h0080_0418) fail("BUS interval 0 and 24 cycles on a 5-cycle line taken");
+    write_reg(12'h030, 32'h0040_0517);
+    if (settings[12] !== 32'h0040_0418) fail("BUS bit time 23 below 4 x 5 + 8 taken");
+    write_reg(12'h030, 32'h0040_051c);
+    if (settings[12] !== 32'h0040_051c) fail("BUS bit time 28 at 4 x 5 + 8 not kept");
+    write_reg(12'h030, 32'h0001_0210);
+    if (settings[12] !== 32'h0001_0210) fail("BUS 16 cycles on a 2-cycle line and interval 1 not kept");
+    write_reg(12'h030, 32'h0000_ffff);
+    if (settings[12] !== 32'h0001_0210) fail("BUS line delay of 255 cycles taken");
+    write_reg(12'h030, 32'h0080_0418);
+    write_reg(12'h034, 32'h1008_2024);
+    write_reg(12'h034, 32'h1008_2020);
+    if (settings[13] !== 32'h1008_2024) fail("LOCK M = 1 taken");
+    write_reg(12'h034, 32'h0000_0031);
+    if (settings[13] !== 32'h0000_0034) fail("LOCK M = 2 taken or the other fields refused");
+    write_reg(12'h034, 32'h1008_2022);
+    if (settings[13] !== 32'h1008_2022) fail("LOCK M = 4 not kept");
+    write_reg(12'h034, 32'h1008_202f);
+    if (settings[13] !== 32'h1008_202f) fail("LOCK M = 32768 not kept");
+    write_reg(12'h034, 32'h1008_2024);
+  endtask
+
   task automatic test_errors();
     logic [11:0] unmapped[] = '{
         12'h050,
@@ -658,6 +692,7 @@ module tb_regs;
     test_abandon_in_reset();
     test_reset_values();
     test_read_write();
+    test_refused_fields();
     test_errors();
     test_fault_clear();
     test_status();

@@ -111,7 +111,7 @@ localparam KVR_SHED_ADD_W = 12;
 localparam [31:0] KVR_SHED_WMASK = 32'h0fff_0fff;
 localparam [31:0] KVR_SHED_RESET = 32'h0000_0000;
 
-// BUS, share interval in units of 256 cycles
+// BUS, share interval in units of 256 cycles, writes that break a rule refused
 localparam KVR_BUS_BIT_CYCLES_LSB = 0;
 localparam KVR_BUS_BIT_CYCLES_W = 8;
 localparam KVR_BUS_LINE_DELAY_LSB = 8;
@@ -120,10 +120,12 @@ localparam KVR_BUS_SHARE_INTERVAL_LSB = 16;
 localparam KVR_BUS_SHARE_INTERVAL_W = 16;
 localparam [31:0] KVR_BUS_WMASK = 32'hffff_ffff;
 localparam [31:0] KVR_BUS_RESET = 32'h0080_0418;
+localparam KVR_BUS_BIT_CYCLES_MARGIN = 8;  // BIT_CYCLES at least 4 x LINE_DELAY + 8
 
 // LOCK, M = 2^LOG2_M reference cycles, K missed SYNC edges for loss
 localparam KVR_LOCK_LOG2_M_LSB = 0;
 localparam KVR_LOCK_LOG2_M_W = 4;
+localparam KVR_LOCK_LOG2_M_MIN = 2;  // smaller writes refused
 localparam KVR_LOCK_LOSS_COUNT_LSB = 4;
 localparam KVR_LOCK_LOSS_COUNT_W = 4;
 localparam KVR_LOCK_CAPTURE_LSB = 8;
