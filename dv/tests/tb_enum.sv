@@ -651,13 +651,12 @@ module tb_enum #(
     end
 
     // Equal low bits of the nonce drawn on entering JOIN give equal JOIN
-    // ids, with different upper bits. The pool register is forced, because
-    // a force on the join block's input port did not take in Verilator.
-    initial begin
-      wait (same_id[d]);
-      force u_enum.u_start.u_entropy.entropy_lfsr_q = 32'h000a_aa55 ^ (32'(d + 1) << 12);
-      wait (!same_id[d]);
-      release u_enum.u_start.u_entropy.entropy_lfsr_q;
+    // ids, with different upper bits. The pool register is written again at
+    // every falling edge, so every rising edge samples the chosen value. A
+    // force of the register or of the join block's input port did not take
+    // in Verilator.
+    always @(negedge clk[d]) begin
+      if (same_id[d]) u_enum.u_start.u_entropy.entropy_lfsr_q = 32'h000a_aa55 ^ (32'(d + 1) << 12);
     end
 
     always @(posedge clk[d]) begin
