@@ -59,7 +59,7 @@ coverage: $(TEST_RESULTS)
 	$(PY) dv/coverage.py --tests $(BUILD)/test --build $(BUILD)/coverage $(TEST_SELECT)
 
 # MUTANTS, deliberate one-line faults run on copies of the RTL
-MUTANT_UNITS := dpwm vloop link enum lock share seq regs prot
+MUTANT_UNITS := dpwm vloop link enum lock share seq regs prot top
 mutants:
 	$(PY) dv/mutants/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS) $(MUTANT_UNITS)
 

@@ -559,15 +559,67 @@ Mutants
 -------
 
 ``make mutants`` applies each one-line fault of ``dv/mutants/table.tsv``
-to a copy of ``rtl/`` and runs the test named in its row. The first draw
-gave the 30 rows M01 to M31 (one row left the table when its line was
-removed), and none fell in ``kvr_regs``, so a second draw
-(``mutants.py draw --count 2 --seed 20261220 regs``) added M32 and M33 for
-the register block. A fault is killed when a test fails or a bound
-assertion fires, including the testbench's cycle watchdog. A build error or
-a wall-clock time-out is no kill. A survivor with an equivalence job in
+to a copy of ``rtl/`` and runs the test named in its row, in the event
+simulator. A fault is killed when a test fails or a bound assertion fires,
+including the testbench's cycle watchdog. A build error or a wall-clock
+time-out is no kill. A survivor with an equivalence job in
 ``dv/mutants/equiv/`` is proved equivalent with eqy, and at most two
 survivors are waived in ``dv/mutants/waivers.txt``, each with its reason.
+
+``dv/mutants/mutants.py draw`` picks lines with ``shuf`` and changes each
+with the first operator of its fixed list that matches. It numbers new rows
+from the highest id and only appends to the table.
+
+* The candidate lines are those of every ``rtl/kvr_*.v`` file of the units
+  named. A file belongs to the unit its name starts with
+  (``kvr_enum_join.v`` is enum). ``kvr_event_count.v`` belongs to regs, and
+  ``kvr_top.v`` with the shared wrappers ``kvr_sync.v``, ``kvr_rst_sync.v``,
+  ``kvr_div.v`` and ``kvr_regfile.v`` forms the unit top.
+* Reset branches, constant loads, declarations and loop headers are not
+  drawn, and a line already in the table (by its number or its text) is not
+  drawn again.
+* With ``--min-rows N`` each unit of the requirements is first brought to N
+  rows (regs and prot count as one unit, and top has no floor), half of
+  them in control logic. The rest of ``--count`` is drawn across all the
+  units named, so that half of the new rows are in control logic.
+* ``--dry-run`` prints the rows it would add and leaves the table alone.
+* A row's test is its unit's test, or for a file whose job that test does
+  not reach, a line of ``make test`` that runs it (``FILE_TESTS`` in the
+  script, for example ``tb_lock_comp_m16`` for ``kvr_lock_comp.v``).
+
+The draws so far:
+
+==========  ===========================================================
+rows        draw
+==========  ===========================================================
+M01 to M30  first draw of 30 rows across the units (command not
+            recorded); M24 left the table when its line was removed
+M31         one lock row in place of M24
+M32, M33    ``draw --count 2 --seed 20261220 regs``, because no row had
+            fallen in ``kvr_regs``
+==========  ===========================================================
+
+These draws took lines only from the files the script listed when it
+was first written, and read a repeated seed string as the random source.
+The script now reads a SHA-256 stream of the seed, so their commands no
+longer give the same lines. Their rows stay as drawn.
+
+The next draw is made once, on the merged RTL, with::
+
+   python3 dv/mutants/mutants.py draw --count 25 --min-rows 3 --seed 20261221 \
+       dpwm vloop link enum lock share seq regs prot top
+
+It brings vloop, enumeration, lock and the sequencer (which had no row) to
+three rows and draws the rest across every file. Its rows are committed
+before they are run. Run one at a time in the event simulator by
+``dv/run_tests.py``, each of the 24 test lines the script can name passed
+within 14 s (``stack_fault_oc`` 14 s, ``seq_random`` 13 s, the
+``tb_lock_*`` lines within 5 s). About 25 rows of that length add some
+6 CPU-minutes to ``make mutants``, under a minute of wall time on 8 jobs,
+so every row runs in ``make mutants`` in CI and no other target is
+needed. A mutant that hangs its test until the wall-clock time-out
+(900 s) is no kill, and its row fails ``make mutants`` until a test ends
+it.
 
 Stack verification
 ------------------

@@ -2,6 +2,8 @@
 import argparse
 import concurrent.futures
 import csv
+import glob
+import hashlib
 import os
 import re
 import shlex
@@ -17,19 +19,69 @@ ROOT = run_tests.ROOT
 TABLE = os.path.join(ROOT, "dv/mutants/table.tsv")
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 
-# unit, its files and the test that should catch a fault in them
-UNITS = {
-    "dpwm": (["rtl/kvr_dpwm.v", "rtl/kvr_dpwm_channel.v"], "tb_dpwm_p4_d4"),
-    "vloop": (["rtl/kvr_vloop.v"], "tb_vloop_tlm_1"),
-    "link": (["rtl/kvr_link.v", "rtl/kvr_link_crc.v", "rtl/kvr_link_tx.v", "rtl/kvr_link_rx.v",
-              "rtl/kvr_link_ring.v"], "tb_link_d4"),
-    "enum": (["rtl/kvr_enum.v", "rtl/kvr_enum_entropy.v"], "enum_common4"),
-    "lock": (["rtl/kvr_lock.v"], "tb_lock_seed1"),
-    "share": (["rtl/kvr_share.v", "rtl/kvr_share_shed.v"], "tb_share_seed1"),
-    "seq": (["rtl/kvr_seq.v", "rtl/kvr_seq_meas.v", "rtl/kvr_seq_rank.v"], "seq_random"),
-    "regs": (["rtl/kvr_regs.v"], "tb_regs_s1"),
-    "prot": (["rtl/kvr_prot.v"], "tb_prot_p4_s1"),
+# A file belongs to the unit its name starts with (kvr_enum_join.v is enum).
+# The top level and the wrappers shared by several units form the unit top.
+UNIT_TESTS = {
+    "dpwm": "tb_dpwm_p4_d4",
+    "vloop": "tb_vloop_tlm_1",
+    "link": "tb_link_d4",
+    "enum": "enum_common4",
+    "lock": "tb_lock_seed1",
+    "share": "tb_share_seed1",
+    "seq": "seq_random",
+    "regs": "tb_regs_s1",
+    "prot": "tb_prot_p4_s1",
+    "top": "tb_die_flow",
 }
+SHARED_FILES = {
+    "kvr_top": "top",
+    "kvr_sync": "top",
+    "kvr_rst_sync": "top",
+    "kvr_div": "top",
+    "kvr_regfile": "top",
+    "kvr_event_count": "regs",
+}
+
+# A file whose job the unit's test does not reach names its own test
+FILE_TESTS = {
+    "rtl/kvr_enum_join.v": "enum_join_follower",
+    "rtl/kvr_enum_run.v": "enum_drop3",
+    "rtl/kvr_enum_hear.v": "enum_pull_cut",
+    "rtl/kvr_enum_fault.v": "stack_fault_oc",
+    "rtl/kvr_lock_comp.v": "tb_lock_comp_m16",
+    "rtl/kvr_lock_follow.v": "tb_lock_follow_200ppm",
+    "rtl/kvr_lock_fallback.v": "tb_lock_merge_2dies",
+    "rtl/kvr_lock_data.v": "tb_lock_heartbeat_low_400ppm",
+    "rtl/kvr_lock_mark.v": "tb_lock_mark",
+    "rtl/kvr_seq_search.v": "seq_order_vectors",
+    "rtl/kvr_seq_cost.v": "seq_order_vectors",
+    "rtl/kvr_seq_result.v": "seq_order_commit",
+    "rtl/kvr_seq_shed.v": "seq_order_active",
+    "rtl/kvr_seq_table.v": "seq_join",
+    "rtl/kvr_seq_median.v": "seq_join",
+    "rtl/kvr_share_shed.v": "tb_share_shed_random",
+}
+
+# Units of the requirements, each of which keeps at least --min-rows rows
+GROUPS = {"regs": "regs and prot", "prot": "regs and prot"}
+
+
+def unit_of(path):
+    name = os.path.splitext(os.path.basename(path))[0]
+    if name in SHARED_FILES:
+        return SHARED_FILES[name]
+    word = name.split("_")[1] if name.startswith("kvr_") and "_" in name else ""
+    return word if word in UNIT_TESTS else None
+
+
+def unit_files(unit):
+    paths = sorted(glob.glob(os.path.join(ROOT, "rtl", "kvr_*.v")))
+    return [os.path.relpath(path, ROOT) for path in paths if unit_of(path) == unit]
+
+
+def test_of(unit, path):
+    return FILE_TESTS.get(path, UNIT_TESTS[unit])
+
 
 # fixed operator list, tried in order on the drawn line
 OPERATORS = [
@@ -52,18 +104,17 @@ OPERATORS = [
 # reset branches and constant loads say little about the tests, so they are not drawn
 CONSTANT_LOAD = re.compile(r"<=\s*(\{+[^;]*\{1'b[01]\}\}+|[0-9]*'[bdh][0-9a-fA-F_]+|[A-Z_0-9]+)\s*;")
 CONTROL = re.compile(r"\bif\b|\bcase\b|==|!=|&&|\|\||_valid|_req|_done|state|1'b[01];")
+# Loop headers are not drawn either, because a bound moved by one reads past a
+# vector, which the event simulator leaves as X and a build can refuse
 SKIP = re.compile(r"^\s*(//|`|input|output|wire\s|reg\s|localparam|parameter|module|endmodule|"
-                  r"end\b|begin\b|else\s*begin|\.|\)|\(|assign\s+\w+\s*=\s*\w+;)")
+                  r"end\b|begin\b|else\s*begin|\.|\)|\(|assign\s+\w+\s*=\s*\w+;|for\s*\()")
 
 
 def candidates(units):
     lines = []
     for unit in units:
-        files, _ = UNITS[unit]
-        for path in files:
+        for path in unit_files(unit):
             full = os.path.join(ROOT, path)
-            if not os.path.exists(full):
-                continue
             for number, text in enumerate(open(full), 1):
                 body = text.split("//", 1)[0].rstrip()
                 if not body.strip() or SKIP.match(body) or "<=" not in body and "=" not in body \
@@ -89,34 +140,90 @@ def mutate(body):
 
 
 def shuf(items, count, seed):
+    # shuf reads its random bytes from a SHA-256 stream of the seed, because a
+    # repeated seed string gave orders that kept neighbouring lines together
     text = "\n".join("%d" % i for i in range(len(items)))
     source = "/tmp/kvr_mutant_seed_%s" % seed
     with open(source, "wb") as handle:
-        handle.write((str(seed) * 4096).encode())
+        for block in range(1 << 14):
+            handle.write(hashlib.sha256(("%s:%d" % (seed, block)).encode()).digest())
     out = subprocess.run(["shuf", "-n", str(count), "--random-source=" + source],
                          input=text, capture_output=True, text=True, check=True).stdout
     return [items[int(i)] for i in out.split()]
 
 
+def pick(pool, count, seed, taken):
+    """Up to count lines of the pool by shuf, skipping lines no operator changes."""
+    picked = []
+    for item in shuf(pool, len(pool), seed):
+        if len(picked) == count:
+            break
+        if (item[2], item[3]) not in taken and mutate(item[4]) is not None:
+            picked.append(item)
+            taken.add((item[2], item[3]))
+    return picked
+
+
 def draw(args):
     rows = read_table()
-    taken = {(r["file"], r["line"]) for r in rows}
-    pool = [c for c in candidates(args.units) if (c[2], str(c[3])) not in taken]
-    control = [c for c in pool if c[1] == "control"]
-    data = [c for c in pool if c[1] == "data"]
-    half = args.count // 2
-    picked = shuf(control, min(half, len(control)), args.seed)
-    picked += shuf(data, min(args.count - len(picked), len(data)), args.seed)
-    next_id = max([int(r["id"][1:]) for r in rows] + [0]) + 1
-    for unit, kind, path, number, body in picked:
-        new = mutate(body)
-        if new is None:
+    unknown = [unit for unit in args.units if unit not in UNIT_TESTS]
+    if unknown:
+        raise SystemExit("no unit named %s" % " ".join(unknown))
+    loose = [path for path in glob.glob(os.path.join(ROOT, "rtl", "kvr_*.v")) if unit_of(path) is None]
+    if loose:
+        raise SystemExit("no unit for %s" % " ".join(sorted(os.path.relpath(p, ROOT) for p in loose)))
+    # a row's line number can be stale, so its text marks the line as taken too
+    taken = {(r["file"], int(r["line"])) for r in rows}
+    texts = {(r["file"], fold(r["old"])) for r in rows}
+    pool = [c for c in candidates(args.units)
+            if (c[2], c[3]) not in taken and (c[2], fold(c[4])) not in texts]
+    control_target = (args.count + 1) // 2
+    picked = []
+
+    # units below the floor first, control lines before data lines
+    have = {}
+    for row in rows:
+        group = GROUPS.get(row["unit"], row["unit"])
+        have[group] = have.get(group, 0) + 1
+    for unit in args.units:
+        group = GROUPS.get(unit, unit)
+        members = [u for u in args.units if GROUPS.get(u, u) == group]
+        if unit != members[0] or group == "top":
             continue
-        rows.append(dict(id="M%02d" % next_id, unit=unit, kind=kind, file=path, line=number,
-                         old=body.strip(), new=new.strip(), test=UNITS[unit][1]))
+        short = max(0, args.min_rows - have.get(group, 0))
+        control = [c for c in pool if GROUPS.get(c[0], c[0]) == group and c[1] == "control"]
+        data = [c for c in pool if GROUPS.get(c[0], c[0]) == group and c[1] == "data"]
+        for lines, want in ((control, (short + 1) // 2), (data, short), (control, short)):
+            got = pick(lines, min(want, short), args.seed, taken)
+            picked += got
+            short -= len(got)
+
+    # the rest of the count across every unit, half of all new rows in control logic
+    control_left = max(0, control_target - sum(1 for p in picked if p[1] == "control"))
+    left = max(0, args.count - len(picked))
+    picked += pick([c for c in pool if c[1] == "control"], min(control_left, left), args.seed, taken)
+    left = max(0, args.count - len(picked))
+    picked += pick([c for c in pool if c[1] == "data"], left, args.seed, taken)
+
+    next_id = max([int(r["id"][1:]) for r in rows] + [0]) + 1
+    added = []
+    for unit, kind, path, number, body in picked:
+        added.append(dict(id="M%02d" % next_id, unit=unit, kind=kind, file=path, line=number,
+                          old=body.strip(), new=mutate(body).strip(), test=test_of(unit, path)))
         next_id += 1
-    write_table(rows)
-    print("table: %d rows" % len(rows))
+    if args.dry_run:
+        for row in added:
+            print("\t".join(str(row[field]) for field in FIELDS))
+    else:
+        write_table(rows + added)
+    counts = {}
+    for row in rows + added:
+        group = GROUPS.get(row["unit"], row["unit"])
+        counts[group] = counts.get(group, 0) + 1
+    print("%s%d rows added, %d in control logic; rows a unit: %s" % (
+        "dry run, table unchanged: " if args.dry_run else "", len(added),
+        sum(1 for row in added if row["kind"] == "control"),
+        ", ".join("%s %d" % item for item in sorted(counts.items()))))
 
 
 def read_table():
@@ -298,6 +405,8 @@ def main():
     p_draw = sub.add_parser("draw")
     p_draw.add_argument("--count", type=int, default=30)
     p_draw.add_argument("--seed", default="4255")
+    p_draw.add_argument("--min-rows", type=int, default=0, help="rows each unit of the requirements keeps")
+    p_draw.add_argument("--dry-run", action="store_true", help="print the rows, leave the table alone")
     p_draw.add_argument("units", nargs="+")
     sub.add_parser("relocate")
     p_run = sub.add_parser("run")
