@@ -787,8 +787,8 @@ Limits of this version
   against the trim error. A held estimate over 16 periods (16 LSB) moves the
   frames by 20 counts in about 320 periods, so the limit is expected to hold
   for ``SHARE_INTERVAL`` up to about 512 (2^17 cycles). Only the reset value
-  (128) was run. With ``SHARE_INTERVAL`` at 0 there are no heartbeats, and
-  a die on a dead line runs on its held estimate as before.
+  (128) was run. The BUS register refuses ``SHARE_INTERVAL`` 0, which would
+  send no heartbeats.
 * One ``BUS.LINE_DELAY`` corrects both lines, so a DATA line whose delay
   differs from the SYNC line's by ``d`` cycles offsets every die on a dead
   line by ``d`` counts.
