@@ -3060,21 +3060,31 @@ module tb_die #(
                                                input logic [31:0] previous);
     logic [31:0] kept;
     logic [31:0] refused;
+    logic [31:0] bit_cycles;
+    logic [31:0] line_delay;
+    logic [31:0] margin;
+    logic [31:0] log2_m;
+    logic [31:0] log2_m_min;
     kept = written & item.wmask;
     if (item.clamped && kept < item.low) kept = item.low;
     if (item.clamped && kept > item.high) kept = item.high;
     refused = '0;
     if (item.name == "BUS") begin
-      if (header_field("KVR_BUS_BIT_CYCLES", kept) < 4 * header_field("KVR_BUS_LINE_DELAY", kept) +
-          header_value("KVR_BUS_BIT_CYCLES_MARGIN", 32'd255))
-        refused = header_value("KVR_BUS_BIT_CYCLES_MASK", '1) |
-            header_value("KVR_BUS_LINE_DELAY_MASK", '1);
+      bit_cycles = header_field("KVR_BUS_BIT_CYCLES", kept);
+      line_delay = header_field("KVR_BUS_LINE_DELAY", kept);
+      margin = header_value("KVR_BUS_BIT_CYCLES_MARGIN", 32'd255);
+      if (bit_cycles < 4 * line_delay + margin) begin
+        refused = header_value("KVR_BUS_BIT_CYCLES_MASK", '1);
+        refused |= header_value("KVR_BUS_LINE_DELAY_MASK", '1);
+      end
       if (header_field("KVR_BUS_SHARE_INTERVAL", kept) == 0)
         refused |= header_value("KVR_BUS_SHARE_INTERVAL_MASK", '1);
     end
-    if (item.name == "LOCK" &&
-        header_field("KVR_LOCK_LOG2_M", kept) < header_value("KVR_LOCK_LOG2_M_MIN", 32'd16))
-      refused = header_value("KVR_LOCK_LOG2_M_MASK", '1);
+    if (item.name == "LOCK") begin
+      log2_m = header_field("KVR_LOCK_LOG2_M", kept);
+      log2_m_min = header_value("KVR_LOCK_LOG2_M_MIN", 32'd16);
+      if (log2_m < log2_m_min) refused = header_value("KVR_LOCK_LOG2_M_MASK", '1);
+    end
     return (kept & ~refused) | (previous & refused);
   endfunction
 

@@ -470,13 +470,15 @@ module tb_regs;
   task automatic test_refused_fields();
     write_reg(12'h030, 32'h0080_0418);
     write_reg(12'h030, 32'h0000_0518);
-    if (settings[12] !== 32'h0080_0418) fail("BUS interval 0 and 24 cycles on a 5-cycle line taken");
+    if (settings[12] !== 32'h0080_0418)
+      fail("BUS interval 0 and 24 cycles on a 5-cycle line taken");
     write_reg(12'h030, 32'h0040_0517);
     if (settings[12] !== 32'h0040_0418) fail("BUS bit time 23 below 4 x 5 + 8 taken");
     write_reg(12'h030, 32'h0040_051c);
     if (settings[12] !== 32'h0040_051c) fail("BUS bit time 28 at 4 x 5 + 8 not kept");
     write_reg(12'h030, 32'h0001_0210);
-    if (settings[12] !== 32'h0001_0210) fail("BUS 16 cycles on a 2-cycle line and interval 1 not kept");
+    if (settings[12] !== 32'h0001_0210)
+      fail("BUS 16 cycles on a 2-cycle line and interval 1 not kept");
     write_reg(12'h030, 32'h0000_ffff);
     if (settings[12] !== 32'h0001_0210) fail("BUS line delay of 255 cycles taken");
     write_reg(12'h030, 32'h0080_0418);
