@@ -611,15 +611,19 @@ The next draw is made once, on the merged RTL, with::
 
 It brings vloop, enumeration, lock and the sequencer (which had no row) to
 three rows and draws the rest across every file. Its rows are committed
-before they are run. Run one at a time in the event simulator by
-``dv/run_tests.py``, each of the 24 test lines the script can name passed
-within 14 s (``stack_fault_oc`` 14 s, ``seq_random`` 13 s, the
-``tb_lock_*`` lines within 5 s). About 25 rows of that length add some
-6 CPU-minutes to ``make mutants``, under a minute of wall time on 8 jobs,
-so every row runs in ``make mutants`` in CI and no other target is
-needed. A mutant that hangs its test until the wall-clock time-out
-(900 s) is no kill, and its row fails ``make mutants`` until a test ends
-it.
+before they are run.
+
+Run one at a time in the event simulator by ``dv/run_tests.py``, each of
+the 25 test lines the script can name passed within 14 s
+(``stack_fault_oc`` 14 s, ``seq_random`` 13 s, the ``tb_lock_*`` lines
+within 5 s). The same draw was tried once on a scratch copy of the RTL
+before the merge, and its 25 rows took 5.2 CPU-minutes in one job, the
+longest 61 s (a mutant held until the testbench's cycle watchdog). That
+adds about a minute of wall time to ``make mutants`` on 8 jobs and keeps
+``make ci`` inside its budget, so every row runs in ``make mutants`` in CI
+and no other target is needed. A mutant that holds its test until the
+wall-clock time-out (900 s) is no kill, and its row fails ``make mutants``
+until a test ends it.
 
 Stack verification
 ------------------

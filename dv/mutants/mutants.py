@@ -59,6 +59,7 @@ FILE_TESTS = {
     "rtl/kvr_seq_shed.v": "seq_order_active",
     "rtl/kvr_seq_table.v": "seq_join",
     "rtl/kvr_seq_median.v": "seq_join",
+    "rtl/kvr_seq_walk.v": "seq_skip",
     "rtl/kvr_share_shed.v": "tb_share_shed_random",
 }
 
