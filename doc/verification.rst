@@ -619,9 +619,10 @@ the 25 test lines the script can name passed within 14 s
 within 5 s). The same draw was tried once on a scratch copy of the RTL
 before the merge, and its 25 rows took 5.2 CPU-minutes in one job, the
 longest 61 s (a mutant held until the testbench's cycle watchdog). That
-adds about a minute of wall time to ``make mutants`` on 8 jobs and keeps
-``make ci`` inside its budget, so every row runs in ``make mutants`` in CI
-and no other target is needed. A mutant that holds its test until the
+adds about a minute of wall time on 8 jobs and some 6 CPU-minutes to the
+last measured ``make ci`` (26 minutes and 134 CPU-minutes against 30 and
+180), so every row runs in ``make mutants`` in CI and no other target is
+needed. A mutant that holds its test until the
 wall-clock time-out (900 s) is no kill, and its row fails ``make mutants``
 until a test ends it.
 
