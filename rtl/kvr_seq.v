@@ -169,6 +169,11 @@ module kvr_seq #(
   output wire seq_full_held_o;
 
   reg [SEQ_STATE_W-1:0] seq_state_q;
+  reg [SEQ_STATE_W-1:0] seq_state_d;
+  reg seq_rd_phase_q;  // table read select, one-hot with the three below or none
+  reg seq_rd_search_q;
+  reg seq_rd_shed_q;
+  reg seq_rd_median_q;
   reg seq_start_prev_q;
   reg [KVR_NPHASE_W-1:0] seq_phases_q;  // N, entries in the table
   reg [KVR_NPHASE_W-1:0] seq_last_q;
@@ -292,12 +297,14 @@ module kvr_seq #(
 
   // TABLE ENTRY OF THE CONFIGURATION
   // A phase of a die outside the member map, or one that the active count
-  // sheds, reads as absent.
+  // sheds, reads as absent. The read address is selected by flags registered
+  // from the next state, to keep a state decode off the path through the
+  // table into the search's squares.
   wire [TABLE_ADDR_W-1:0] seq_table_rd_addr =
-      ((seq_state_q == SEQ_COUNT) || seq_send) ? seq_phase_q[TABLE_ADDR_W-1:0] :
-      (seq_state_q == SEQ_SEARCH) ? seq_search_time_addr :
-      (seq_state_q == SEQ_SHED) ? seq_shed_rd_addr :
-      (seq_state_q == SEQ_MEDIAN) ? seq_median_rd_addr : seq_rank_rd_addr;
+      seq_rd_phase_q ? seq_phase_q[TABLE_ADDR_W-1:0] :
+      seq_rd_search_q ? seq_search_time_addr :
+      seq_rd_shed_q ? seq_shed_rd_addr :
+      seq_rd_median_q ? seq_median_rd_addr : seq_rank_rd_addr;
   wire [KVR_DIE_W-1:0] seq_table_owner = seq_table_rd[KVR_CHARGE_W+:KVR_DIE_W];
   wire [KVR_CHARGE_W-1:0] seq_table_time = seq_table_rd[KVR_CHARGE_W-1:0];
   wire seq_member = seq_members_q[seq_table_owner] && !(seq_next_q && seq_shed_rd);
@@ -331,10 +338,95 @@ module kvr_seq #(
     end
   endgenerate
 
+  // NEXT STATE
+  always @(*) begin
+    seq_state_d = seq_state_q;
+    if (seq_start) begin
+      seq_state_d = (enum_phases_i == {KVR_NPHASE_W{1'b0}}) ? SEQ_COUNT : SEQ_WALK;
+    end else if (seq_join_rise) begin
+      seq_state_d = seq_done ? SEQ_DONE : SEQ_IDLE;
+    end else if (enum_cfg_cancel_i && seq_next_q && !seq_cfg_start) begin
+      seq_state_d = SEQ_DONE;
+    end else if (seq_cfg_start || seq_renew) begin
+      seq_state_d = SEQ_SHED;
+    end else if (seq_recompute) begin
+      seq_state_d = SEQ_COUNT;
+    end else if (seq_serve_add) begin
+      seq_state_d = SEQ_MEDIAN;
+    end else if (seq_serve_sum) begin
+      seq_state_d = SEQ_COUNT;
+    end else if (seq_serve_send) begin
+      seq_state_d = SEQ_SEND;
+    end else begin
+      case (seq_state_q)
+        SEQ_WALK: begin
+          if (seq_advance && (seq_phase_q == seq_last_q)) begin
+            seq_state_d = SEQ_COUNT;
+          end
+        end
+
+        SEQ_SHED: begin
+          if (seq_shed_done && !seq_shed_start_q) begin
+            seq_state_d = SEQ_COUNT;
+          end
+        end
+
+        SEQ_COUNT: begin
+          if (seq_count_end) begin
+            seq_state_d = !seq_sum_only_q ? SEQ_RANK : seq_done ? SEQ_DONE : SEQ_IDLE;
+          end
+        end
+
+        SEQ_RANK: begin
+          if (seq_rank_done && !seq_rank_start_q) begin
+            seq_state_d = (seq_present_q == {KVR_NPHASE_W{1'b0}}) ? SEQ_PUBLISH : SEQ_SEARCH;
+          end
+        end
+
+        SEQ_SEARCH: begin
+          if (seq_search_done && !seq_search_start_q) begin
+            seq_state_d = SEQ_PUBLISH;
+          end
+        end
+
+        SEQ_PUBLISH: begin
+          if (seq_publish_q == PUBLISH_LAST) begin
+            seq_state_d = SEQ_DONE;
+          end
+        end
+
+        SEQ_MEDIAN: begin
+          if (seq_median_done && !seq_median_start_q) begin
+            seq_state_d = SEQ_APPEND;
+          end
+        end
+
+        SEQ_APPEND: begin
+          if (seq_append_end) begin
+            seq_state_d = SEQ_COUNT;
+          end
+        end
+
+        SEQ_SEND: begin
+          if (seq_send_finish) begin
+            seq_state_d = SEQ_DONE;
+          end
+        end
+
+        default: begin
+        end
+      endcase
+    end
+  end
+
   // SEQUENCER STATE
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_state_q <= SEQ_IDLE;
+      seq_rd_phase_q <= 1'b0;
+      seq_rd_search_q <= 1'b0;
+      seq_rd_shed_q <= 1'b0;
+      seq_rd_median_q <= 1'b0;
       seq_start_prev_q <= 1'b0;
       seq_phases_q <= {KVR_NPHASE_W{1'b0}};
       seq_last_q <= {KVR_NPHASE_W{1'b0}};
@@ -351,10 +443,16 @@ module kvr_seq #(
       seq_shortest_q <= {KVR_CHARGE_W{1'b0}};
       seq_sum_q <= SUM_INIT;
     end else begin
-      seq_start_prev_q   <= enum_charge_start_i;
-      seq_rank_start_q   <= 1'b0;
+      seq_state_q <= seq_state_d;
+      seq_rd_phase_q <= (seq_state_d == SEQ_COUNT) || (seq_state_d == SEQ_SEND);
+      seq_rd_search_q <= seq_state_d == SEQ_SEARCH;
+      seq_rd_shed_q <= seq_state_d == SEQ_SHED;
+      seq_rd_median_q <= seq_state_d == SEQ_MEDIAN;
+
+      seq_start_prev_q <= enum_charge_start_i;
+      seq_rank_start_q <= 1'b0;
       seq_search_start_q <= 1'b0;
-      seq_shed_start_q   <= 1'b0;
+      seq_shed_start_q <= 1'b0;
       seq_median_start_q <= 1'b0;
 
       if (seq_meas_start) begin
@@ -380,36 +478,28 @@ module kvr_seq #(
         seq_started_q <= 1'b0;
         seq_next_q <= 1'b0;
         seq_sum_only_q <= 1'b0;
-        seq_state_q <= (enum_phases_i == {KVR_NPHASE_W{1'b0}}) ? SEQ_COUNT : SEQ_WALK;
       end else if (seq_join_rise) begin
         seq_phases_q <= {KVR_NPHASE_W{1'b0}};
         seq_next_q <= 1'b0;
         seq_sum_only_q <= 1'b0;
-        seq_state_q <= seq_done ? SEQ_DONE : SEQ_IDLE;
       end else if (enum_cfg_cancel_i && seq_next_q && !seq_cfg_start) begin
-        seq_next_q  <= 1'b0;
-        seq_state_q <= SEQ_DONE;
+        seq_next_q <= 1'b0;
       end else if (seq_cfg_start || seq_renew) begin
         seq_next_q <= 1'b1;
         seq_sum_only_q <= 1'b0;
         seq_shed_start_q <= 1'b1;
-        seq_state_q <= SEQ_SHED;
       end else if (seq_recompute) begin
         seq_phase_q <= {KVR_NPHASE_W{1'b0}};
         if (seq_idle) begin
           seq_sum_only_q <= 1'b1;
         end
-        seq_state_q <= SEQ_COUNT;
       end else if (seq_serve_add) begin
         seq_median_start_q <= 1'b1;
-        seq_state_q <= SEQ_MEDIAN;
       end else if (seq_serve_sum) begin
         seq_phase_q <= {KVR_NPHASE_W{1'b0}};
         seq_sum_only_q <= 1'b1;
-        seq_state_q <= SEQ_COUNT;
       end else if (seq_serve_send) begin
         seq_phase_q <= {KVR_NPHASE_W{1'b0}};
-        seq_state_q <= SEQ_SEND;
       end else begin
         case (seq_state_q)
           SEQ_WALK: begin
@@ -418,7 +508,6 @@ module kvr_seq #(
               seq_started_q <= 1'b0;
               if (seq_phase_q == seq_last_q) begin
                 seq_phase_q <= {KVR_NPHASE_W{1'b0}};
-                seq_state_q <= SEQ_COUNT;
               end
             end
           end
@@ -426,7 +515,6 @@ module kvr_seq #(
           SEQ_SHED: begin
             if (seq_shed_done && !seq_shed_start_q) begin
               seq_phase_q <= {KVR_NPHASE_W{1'b0}};
-              seq_state_q <= SEQ_COUNT;
             end
           end
 
@@ -436,10 +524,8 @@ module kvr_seq #(
             if (seq_count_end) begin
               if (seq_sum_only_q) begin
                 seq_sum_only_q <= 1'b0;
-                seq_state_q <= seq_done ? SEQ_DONE : SEQ_IDLE;
               end else begin
                 seq_rank_start_q <= 1'b1;
-                seq_state_q <= SEQ_RANK;
               end
             end else begin
               seq_sum_q <= seq_sum_entry(seq_sum_q, seq_table_rd);
@@ -456,10 +542,8 @@ module kvr_seq #(
             if (seq_rank_done && !seq_rank_start_q) begin
               if (seq_present_q == {KVR_NPHASE_W{1'b0}}) begin
                 seq_publish_q <= {(LOCAL_W + 1) {1'b0}};
-                seq_state_q   <= SEQ_PUBLISH;
               end else begin
                 seq_search_start_q <= 1'b1;
-                seq_state_q <= SEQ_SEARCH;
               end
             end
           end
@@ -467,21 +551,13 @@ module kvr_seq #(
           SEQ_SEARCH: begin
             if (seq_search_done && !seq_search_start_q) begin
               seq_publish_q <= {(LOCAL_W + 1) {1'b0}};
-              seq_state_q   <= SEQ_PUBLISH;
             end
           end
 
           SEQ_PUBLISH: begin
             seq_publish_q <= seq_publish_q + 1'b1;
             if (seq_publish_q == PUBLISH_LAST) begin
-              seq_next_q  <= 1'b0;
-              seq_state_q <= SEQ_DONE;
-            end
-          end
-
-          SEQ_MEDIAN: begin
-            if (seq_median_done && !seq_median_start_q) begin
-              seq_state_q <= SEQ_APPEND;
+              seq_next_q <= 1'b0;
             end
           end
 
@@ -490,7 +566,6 @@ module kvr_seq #(
             if (seq_append_end) begin
               seq_phase_q <= {KVR_NPHASE_W{1'b0}};
               seq_sum_only_q <= 1'b1;
-              seq_state_q <= SEQ_COUNT;
             end else if (seq_append_write) begin
               seq_phases_q <= seq_phases_q + 1'b1;
             end
@@ -499,9 +574,6 @@ module kvr_seq #(
           SEQ_SEND: begin
             if (seq_load_table) begin
               seq_phase_q <= seq_phase_q + 1'b1;
-            end
-            if (seq_send_finish) begin
-              seq_state_q <= SEQ_DONE;
             end
           end
 
