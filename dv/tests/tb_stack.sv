@@ -93,6 +93,8 @@ module tb_stack #(
   // LINE AND PIN FAULTS
   bit data_open[DIES];  // DATA pin open: reads recessive, pull cut
   bit sync_open = 1'b0;  // SYNC open: every pull cut, the line high
+  bit sync_pin_open[DIES];  // one die's SYNC pin open: reads high, pull cut
+  bit sync_mark_lost[DIES];  // marked pulses reach the die cut to a plain width
   bit die_isolated[DIES];  // cut off or held in reset, out of the agreement
   real slot_limit = SLOT_LIMIT;
   real last_turn_on[DIES];
@@ -250,11 +252,14 @@ module tb_stack #(
     wire                   rout;
     wire                   rin;
     wire                   data_in;
+    wire                   sync_in;
+    logic                  sync_cut = 1'b0;  // driven by the mark-loss model
 
     assign rin = rin_stuck_high[d] ? 1'b1 : rin_stuck_low[d] ? 1'b0 : die_rout[(d+DIES-1)%DIES];
     assign data_in = data_open[d] ? 1'b1 : data_line;
     assign die_data_pull[d] = data_pull && !data_open[d];
-    assign die_sync_pull[d] = sync_pull && !sync_open;
+    assign sync_in = (sync_pin_open[d] || sync_cut) ? 1'b1 : sync_line;
+    assign die_sync_pull[d] = sync_pull && !sync_open && !sync_pin_open[d];
     assign die_alert_pull[d] = alert_pull;
     assign die_rout[d] = rout;
     assign die_pwm[2*P*d+:2*P] = pwm;
@@ -300,7 +305,7 @@ module tb_stack #(
         .verr_valid_i(verr_valid),
         .data_i(data_in),
         .data_pull_o(data_pull),
-        .sync_i(sync_line),
+        .sync_i(sync_in),
         .sync_pull_o(sync_pull),
         .alert_i(alert_line),
         .alert_pull_o(alert_pull),
@@ -623,6 +628,8 @@ module tb_stack #(
       rin_stuck_low[d] = 1'b0;
       phase_open[d] = '0;
       data_open[d] = 1'b0;
+      sync_pin_open[d] = 1'b0;
+      sync_mark_lost[d] = 1'b0;
       die_isolated[d] = 1'b0;
       last_turn_on[d] = -1.0;
       sync_pulls[d] = 0;
@@ -670,12 +677,16 @@ module tb_stack #(
         release_delay_ns[d] = 97.0 * d;
       end
     end
-    if (scenario == "twins") begin
+    if (scenario == "twins" || scenario == "twins_drift") begin
       twins = 1'b1;
       for (int d = 0; d < DIES; d++) begin
         ppm[d] = 0.0;
         clock_phase_ns[d] = 0.0;
       end
+    end
+    if (scenario == "twins_drift") begin
+      ppm[DIES-1] = 1.0;
+      void'($value$plusargs("drift_ppm=%f", ppm[DIES-1]));
     end
 
     // ADC offsets of up to 1 LSB, or of exactly +1 and -1 LSB on alternate dies
@@ -728,7 +739,7 @@ module tb_stack #(
 
     // inductances within 20% of nominal, except for equal charge times
     for (int g = 0; g < PHASES; g++)
-      if (scenario != "equal_charge" && scenario != "twins")
+      if (scenario != "equal_charge" && !twins)
         u_plant.set_inductance(g, 150.0e-9 * (1.0 + L_SPREAD * (real'($urandom_range(2000
                                )) / 1000.0 - 1.0)));
 
@@ -745,6 +756,10 @@ module tb_stack #(
   // CONFIGURATION OF ONE DIE
   task automatic configure(input int d);
     logic [31:0] share;
+    if (scenario == "reset_values") begin
+      write_reg(d, KVR_REG_CTRL, 32'h0000_00f1);
+      return;
+    end
     write_reg(d, KVR_REG_KP, kp_setting);
     write_reg(d, KVR_REG_KI, ki_setting);
     write_reg(d, KVR_REG_KD, kd_setting);
@@ -1928,6 +1943,7 @@ module tb_stack #(
     wait fork;
     $display("tb_stack: configured at %0.1f us", $realtime / 1000.0);
     timeout = 80000 + 16000 * PHASES;
+    void'($value$plusargs("settle_timeout=%d", timeout));
     wait_settled(timeout, settled);
     check(settled, "stack_settled", "every die in RUN or JOIN, at least one in RUN");
 
@@ -1940,7 +1956,7 @@ module tb_stack #(
       for (int d = 0; d < DIES; d++) $display("tb_stack: %s", die_line(d));
     end
     // Twins share index 0 until the run-time rule parts them.
-    poll_enable = scenario != "twins";
+    poll_enable = !twins;
   endtask
 
   // REGULATION
@@ -2621,6 +2637,7 @@ module tb_stack #(
   `include "tb_stack_shed.svh"
   `include "tb_stack_fault.svh"
   `include "tb_stack_reslot.svh"
+  `include "tb_stack_release.svh"
 
   task automatic dispatch(output bit handled);
     handled = 1'b1;
@@ -2637,6 +2654,7 @@ module tb_stack #(
         run_shed_scenario(handled);
         if (!handled) run_fault_scenario(handled);
         if (!handled) run_reslot_scenario(handled);
+        if (!handled) run_release_scenario(handled);
       end
     endcase
   endtask
@@ -2675,13 +2693,14 @@ module tb_stack #(
     if (scenario == "sync_stuck") watchdog_cycles += 700 * longint'(fault_periods);
     if (scenario == "share_offsets") watchdog_cycles += 500000 + 700 * longint'(fault_periods);
     if (scenario == "simultaneous") watchdog_cycles += 8 * 256 * longint'(share_interval);
+    watchdog_cycles += release_watchdog_cycles();
     void'($value$plusargs("watchdog=%d", watchdog_cycles));
     setup_done = 1'b1;
 
     startup(settled);
     if (settled) begin
-      if (scenario == "twins") begin
-        run_twins();
+      if (twins) begin
+        if (scenario == "twins") run_twins();
       end else begin
         check_startup();
         check_agreement(1'b1);
