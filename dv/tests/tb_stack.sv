@@ -684,9 +684,13 @@ module tb_stack #(
         clock_phase_ns[d] = 0.0;
       end
     end
+    // The last twin lags by half a nanosecond, because edges that fall in one
+    // time step leave the order of the two dies' samples to the simulator.
     if (scenario == "twins_drift") begin
       ppm[DIES-1] = 1.0;
+      clock_phase_ns[DIES-1] = 0.5;
       void'($value$plusargs("drift_ppm=%f", ppm[DIES-1]));
+      void'($value$plusargs("twin_phase_ns=%f", clock_phase_ns[DIES-1]));
     end
 
     // ADC offsets of up to 1 LSB, or of exactly +1 and -1 LSB on alternate dies

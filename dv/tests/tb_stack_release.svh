@@ -636,6 +636,30 @@
   // phase, +run_frames frames run with the pin monitor on. The mean phase
   // current of every die is taken over the last +share_frames, and no
   // phase may latch OC.
+  // First OC latch, from FAULT reads every 16 frames
+  bit reset_oc_watch = 1'b0;
+  real reset_oc_at = -1.0;
+  int reset_oc_die = -1;
+
+  initial begin
+    logic [31:0] fault;
+    wait (setup_done);
+    forever begin
+      wait (reset_oc_watch);
+      wait_cycles(16 * FRAME_CYCLES);
+      for (int d = 0; d < DIES && reset_oc_at < 0.0; d++)
+        if (die_rst_n[d] === 1'b1) begin
+          read_reg(d, KVR_REG_FAULT, fault);
+          if (fault[KVR_FAULT_OC_LSB+:KVR_FAULT_OC_W] != 0) begin
+            reset_oc_at  = $realtime;
+            reset_oc_die = d;
+            $display("tb_stack: die %0d FAULT 0x%08h at %0.1f us, leader frame %0d", d, fault,
+                     $realtime / 1000.0, leader_frames);
+          end
+        end
+    end
+  end
+
   task automatic run_reset_values();
     real sum[PHASES], die_mean[DIES], spread, stated, stack_mean, low, high;
     longint samples, limit;
@@ -656,9 +680,11 @@
       $display("tb_stack: die %0d ADC offset %0.2f LSB, stage gains %s", d,
                shed_adc_offset(d) / ADC_LSB, shed_gains_line(d));
     shed_sense_override = shed_gain_spread > 0.0;
+    reset_oc_watch = 1'b1;
     u_plant.connect_load(VREF / (AMPS_PER_PHASE * PHASES));
     wait_regulating(400000, reached);
     wait_cycles(20000);
+    report("reset_oc_before_step", reset_oc_at >= 0.0);
 
     // step, then the run with the share window at its end
     $display("tb_stack: load step of %0.1f A a phase at %0.2f A/ns, leader frame %0d",
@@ -719,6 +745,7 @@
             "reset_die%0d_no_oc", d), $sformatf("FAULT 0x%08h STATUS 0x%08h", fault, status));
     end
     report("reset_dies_with_oc", latched);
+    reset_oc_watch = 1'b0;
   endtask
 
   // FULL SWITCH WITH ONE DIE DEGRADED
