@@ -1933,6 +1933,213 @@ In Verilator, on the merge with the full switch, ``stack_shed_release``
 and 245 CPU seconds at 2 dies of 2 phases. The 8-die lines, the OC lines
 and the merge with the OC rule were not run in Verilator.
 
+Release stack scenarios
+-----------------------
+
+These scenarios take the default build and the small stacks through the
+cases that a release must ride out: twins that differ only by their clocks,
+a leader that goes deaf and comes back, a join that meets a commit and a
+TABLE stream, the stack at its register reset values, and a full switch
+with one die degraded. They live in ``dv/tests/tb_stack_release.svh`` and
+are dispatched from ``tb_stack`` after the shedding, fault and re-slot
+scenarios. The expected results come from the enumeration, bus protocol,
+lock and current share specifications, never from the design.
+
+Monitors
+~~~~~~~~
+
+Each monitor is a process of its own, switched on by a flag, so other
+scenarios can use it.
+
+* Configuration in force by epoch (``epoch_watch``). After every frame poll
+  each die is read again (STATUS, STACK, SLOTS), and a reading counts only
+  when it repeats at the die's next poll, so a read torn by a switch is
+  dropped. Under one epoch every die in RUN must hold the same N, D and
+  active count, each active phase (index and local phase) one slot and
+  each slot one phase. A full switch keeps its epoch and sets the count to
+  0, so the shed set and the full set of an epoch are kept apart. The
+  monitor also lists the CONFIG frames on DATA and fails when an epoch
+  appears with a second leader or member map, since the bus protocol
+  specification gives every epoch exactly one configuration.
+* Slot sharing of locked dies (``release_near``). As the testbench's near
+  check, two turn-ons of different phases closer than half the shortest
+  slot share a slot. A pair is judged only when neither die was in
+  fallback or leaving it by its lock status reads, because the fallback
+  limit of 5% of the period is wider than half a slot at N of 10 or more.
+  Such pairs are counted and reported.
+* Members kept switching (``quiet_watch``). At every frame poll each
+  watched die must be in RUN with a live phase active. The one shed drop
+  of ``join_busy`` never empties a die of four phases, so an empty active
+  set is the tri-state of a run rule.
+* A die's SYNC pin can be opened (``sync_pin_open``, the pin reads high and
+  its pull is cut), or the marked pulses it sees can be cut
+  (``sync_mark_lost``). The second forces the die's SYNC input high once
+  the line has been low for the plain width and 4 cycles, so a plain pulse
+  passes whole and a marked one arrives as a plain one.
+
+Scenarios
+~~~~~~~~~
+
+=================  ==========================================================
+scenario           stimulus and expected result
+=================  ==========================================================
+``twins_drift``    two dies identical in clock phase, reset release, sense
+                   timing, ADC and inductances, the last die's clock
+                   ``+drift_ppm`` fast; by the bound below every die is in
+                   RUN with distinct indices, one leader, one epoch, D and
+                   N, and every live phase active, then one epoch with N of
+                   every phase and 40 frames of the full checks
+``leader_deaf``    at 10 A a phase the leader's DATA pin opens until every
+                   other die has switched into a new epoch, and closes
+                   ``+deaf_hold`` (16) frames later; the others elect a
+                   new leader, the deaf leader's last turn-on lies within
+                   two SHARE_INTERVAL of the open, and within
+                   ``+settle_frames`` of the close every die is in RUN with
+                   one leader, distinct indices, one epoch, D and N and
+                   every live phase active; the epoch and slot monitors
+                   run throughout
+``join_busy``      at the reset SHARE_INTERVAL and 10 A a phase a follower
+                   is reset; once its drop has switched and two GRANT
+                   frames are on DATA, SHED_DWELL 16 and SHED.DROP 4094
+                   are written, and once an ACTIVE with a count above 0
+                   follows, SHED.DROP 1; no LEADER_CLAIM appears, every
+                   other die keeps switching, the leader keeps leading,
+                   TABLE frames fall inside a commit, the reset die rejoins
+                   and the stack agrees
+``reset_values``   only CTRL is written (0xF1, ENABLE with every phase);
+                   error ADC offsets of +1 and -1 LSB on alternate dies,
+                   stage gains within ``+gain_spread`` (5%) and the
+                   inductance spread of the setup; start-up against the
+                   stack model, a load step of ``+step_amps`` (10 A) a phase
+                   at ``+step_slew`` (0.5 A/ns) on top of 10 A a phase, and
+                   ``+run_frames`` with the pin monitor; the spread of the
+                   dies' mean phase currents over the last
+                   ``+share_frames`` (496, eight intervals) stays within
+                   ``64 / GAIN + 4 + 2 x m x I`` codes, and no phase
+                   latches OC
+``full_degraded``  as ``reslot_full_step``, shed to ``+full_count``, then one
+                   follower with active phases, a shed one where there is
+                   such a die, loses SYNC (``+degrade=fallback``, its pin
+                   open, and it must read FALLBACK) or the mark
+                   (``+degrade=mark``); after the step every live phase
+                   turns on once a frame from the full switch, binned to
+                   its own full-set slot in the nearest leader frame,
+                   within 3 counts, or 5% of the period for the die in
+                   fallback; a phase whose last turn-on lies within 64
+                   counts before its new slot may be held in the switch
+                   frame, as the lock specification allows at a switch
+=================  ==========================================================
+
+The specification has no rule yet for two of these limits, so each is a
+plusarg with the value we expect:
+
+=========================  ============  ==============================================
+plusarg                    default       limit
+=========================  ============  ==============================================
+``+part_cycles_10ppm``     1,500,000     cycles of the first die from reset until twins
+                                         10 ppm apart have parted; at d ppm the limit
+                                         is this times 10 / d (15,000,000 at 1 ppm)
+``+settle_frames``         three commit  frames from the close of the pin until the
+                           leads and 32  stack is whole in ``leader_deaf``, and from
+                           intervals     the drop until the rejoin in ``join_busy``
+=========================  ============  ==============================================
+
+The twins bound is taken as inversely proportional to the clock difference,
+because a twin's frames and samples move one cycle against the other's only
+every 1/d cycles (Entropy, in the enumeration specification).
+
+``reset_values`` needs a longer start-up wait than the testbench's own
+(``+settle_timeout`` 2,400,000 cycles), because at the reset CHARGE_TIME
+each of the 32 phases may take the full charge timeout of 65,536 cycles.
+
+Lines
+~~~~~
+
+==================================  =====  =========================================================
+line                                build  list and settings
+==================================  =====  =========================================================
+``stack_twins_drift_1ppm``          2x2    ``stack.list``, 1 ppm, no clock phase, event simulator
+``stack_leader_deaf_d3``            3x2    ``stack.list``
+``stack_leader_deaf_d8p4``          8x4    ``stack.list``, event simulator
+``stack_join_busy_d8p4``            8x4    ``stack.list``, reset SHARE_INTERVAL, event simulator
+``stack_reset_values_d8p4``         8x4    ``stack.list``, 600 frames after the step, event
+                                           simulator
+``stack_full_fallback_d8p4``        8x4    ``stack.list``, 30 of 32 before the step, event
+                                           simulator
+``stack_full_mark_lost_d8p4``       8x4    ``stack.list``, 30 of 32 before the step, event
+                                           simulator
+``sweep_twins_drift_*``             2x2,   ``sweep/stack_sweep.list``, 10, 4 and 1 ppm with the
+                                    2x4    last twin 0.5 ns late
+``sweep_leader_deaf_*``             4x4,   ``sweep/stack_sweep.list``, the 8x2 line deaf for 300
+                                    8x2    frames after the others' switch
+``sweep_join_busy_d4_p4``           4x4    ``sweep/stack_sweep.list``
+``sweep_reset_values_d8_p4``        8x4    ``sweep/stack_sweep.list``, 2,000 frames after the step
+``sweep_full_*_low_d8_p4``          8x4    ``sweep/stack_sweep.list``, 8 of 32 before the step
+==================================  =====  =========================================================
+
+The 8-die lines run in the event simulator only, as ``stack_full_step_d8p4``
+does, because the Verilator build of 8 dies of 4 phases outlasts CI's wall
+budget.
+
+Results
+~~~~~~~
+
+We ran the ``stack.list`` lines above in the event simulator (``dv/run_tests.py
+--sim event``) on the design as it stands. The machine was loaded (load
+average 60 to 76 on 8 cores), so wall times were about twice the CPU times
+below.
+
+=============================  =======  ======  ==============================================
+line                           result   CPU s   figures
+=============================  =======  ======  ==============================================
+``stack_twins_drift_1ppm``     passes   11      parted at 117,093 cycles against 15,000,000,
+                                                one die at index 0 already at start-up
+``stack_leader_deaf_d3``       fails    35      new leader elected and committed, deaf leader
+                                                off within 1.85 intervals, stack whole 816
+                                                frames after the close; shared slots, a
+                                                reused epoch and a die in fallback off its
+                                                slot (below)
+``stack_leader_deaf_d8p4``     fails    212     as at 3 dies, whole 805 frames after the close
+``stack_join_busy_d8p4``       passes   143     64 TABLE frames inside the shed commit, no
+                                                LEADER_CLAIM, no member off in 2,325 polls,
+                                                no shared slot in 65,621 turn-ons
+``stack_reset_values_d8p4``    fails    162     two phases of die 5 latch OC before the step,
+                                                share spread 120 codes against 40
+``stack_full_fallback_d8p4``   fails    187     the die in fallback keeps its shed set
+``stack_full_mark_lost_d8p4``  fails    151     the die without the mark keeps its shed set
+=============================  =======  ======  ==============================================
+
+The failures, each listed in ``dv/tests/known_failures.txt``:
+
+* Deaf leader. The deaf leader keeps pulling SYNC while the others elect
+  and follow a new leader, which pulls SYNC as well. Followers stay on one
+  frame while the new leader runs on its own, so turn-ons of locked dies
+  come within half a slot (42 to 44 counts apart at N of 6, 7 to 8 counts
+  at N of 32). When the pin closes, the old leader commits with the epoch
+  the new leader had used (epoch 1, with itself in the member map), which
+  the bus protocol specification forbids and the enumeration
+  specification lists among the rules not built yet. Its next commit
+  brings the stack together under index 0, after which the former new
+  leader sits in fallback 73 to 117 counts from its slot against the limit
+  of 26.6. No two configurations were read in force under one epoch.
+* Reset values. At KI 64 and SHARE_INTERVAL 128 two phases of one die
+  latch OC at 10 A a phase before the load step. The voltage loop
+  specification gives KI 31 as the highest that keeps every phase below
+  the OC limit at that interval, so the register reset values break its
+  own stack rule.
+* Degraded full switch. A die in fallback, or one that misses the mark,
+  makes no full switch and keeps its shed set until the confirming commit,
+  so its shed phase is missing in every checked frame and its active
+  phases turn on 63 (fallback) and 235 (mark) counts from their full-set
+  slots. The current share specification states this as a limit of this
+  version.
+
+The twins at 1 ppm took distinct indices at start-up, with the clocks in
+phase and with the last twin 0.5 ns late, so the line did not reach the
+run-time rules that part dies at one index. The enumeration specification
+(Entropy) expects equal pools for dies released together with clocks a few
+ppm apart. Where their pools came apart was not traced.
+
 Register and reset verification
 -------------------------------
 
