@@ -92,6 +92,7 @@ module tb_stack #(
 
   // LINE AND PIN FAULTS
   bit data_open[DIES];  // DATA pin open: reads recessive, pull cut
+  bit data_pull_cut[DIES];  // DATA pull cut, the receiver still hears the line
   bit sync_open = 1'b0;  // SYNC open: every pull cut, the line high
   bit sync_pin_open[DIES];  // one die's SYNC pin open: reads high, pull cut
   bit sync_mark_lost[DIES];  // marked pulses reach the die cut to a plain width
@@ -257,7 +258,7 @@ module tb_stack #(
 
     assign rin = rin_stuck_high[d] ? 1'b1 : rin_stuck_low[d] ? 1'b0 : die_rout[(d+DIES-1)%DIES];
     assign data_in = data_open[d] ? 1'b1 : data_line;
-    assign die_data_pull[d] = data_pull && !data_open[d];
+    assign die_data_pull[d] = data_pull && !data_open[d] && !data_pull_cut[d];
     assign sync_in = (sync_pin_open[d] || sync_cut) ? 1'b1 : sync_line;
     assign die_sync_pull[d] = sync_pull && !sync_open && !sync_pin_open[d];
     assign die_alert_pull[d] = alert_pull;
@@ -628,6 +629,7 @@ module tb_stack #(
       rin_stuck_low[d] = 1'b0;
       phase_open[d] = '0;
       data_open[d] = 1'b0;
+      data_pull_cut[d] = 1'b0;
       sync_pin_open[d] = 1'b0;
       sync_mark_lost[d] = 1'b0;
       die_isolated[d] = 1'b0;

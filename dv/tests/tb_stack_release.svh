@@ -6,6 +6,7 @@
   real release_step_slew = 0.5;  // A/ns
   int  release_run_frames = 2000;  // frames after the load step
   string release_degrade = "fallback";  // or "mark"
+  string release_deaf = "open";  // or "pull", the pull cut and the receiver kept
 
   function automatic longint release_interval_cycles();
     return 256 * longint'(share_interval);
@@ -415,9 +416,10 @@
   endtask
 
   // LEADER DEAF, THEN BACK
-  // The leader's DATA pin opens (reads recessive, pull cut) until the other
-  // dies have switched into a commit of a new leader, and closes
-  // +deaf_hold frames later. The per-epoch monitor runs throughout. The
+  // The leader's DATA pin opens (reads recessive, pull cut), or with
+  // +deaf=pull only its pull is cut, until the other dies have switched
+  // into a commit of a new leader, and it is mended +deaf_hold frames
+  // later. The per-epoch monitor runs throughout. The
   // deaf leader must be off the rail within two intervals, and the stack
   // must end whole within +settle_frames.
   task automatic run_leader_deaf();
@@ -425,6 +427,7 @@
     real open_ns, close_ns, interval_ns;
     bit reached, done, whole;
     void'($value$plusargs("deaf_hold=%d", release_deaf_hold));
+    void'($value$plusargs("deaf=%s", release_deaf));
     interval_ns = release_interval_cycles() * CLK_NS;
     release_budget(2 * release_settle_cycles() + 8 * longint'(KVR_COMMIT_LEAD) * FRAME_CYCLES);
     u_plant.connect_load(VREF / (AMPS_PER_PHASE * PHASES));
@@ -443,9 +446,11 @@
     die_isolated[old_leader] = 1'b1;
     first_frame = data_frames.size();
     open_ns = $realtime;
-    data_open[old_leader] = 1'b1;
+    if (release_deaf == "pull") data_pull_cut[old_leader] = 1'b1;
+    else data_open[old_leader] = 1'b1;
     for (int d = 0; d < DIES; d++) pulls[d] = sync_pulls[d];
-    $display("tb_stack: DATA pin of leader die %0d open at %0.1f us", old_leader, open_ns / 1000.0);
+    $display("tb_stack: DATA %s of leader die %0d cut at %0.1f us",
+             (release_deaf == "pull") ? "pull" : "pin", old_leader, open_ns / 1000.0);
     wait_commit(old_epoch, 16 * release_interval_cycles() + 2 * longint'(KVR_COMMIT_LEAD) * FRAME_CYCLES,
                 done);
     poll_all();
@@ -462,6 +467,7 @@
     // back
     wait_cycles(longint'(release_deaf_hold) * FRAME_CYCLES);
     data_open[old_leader] = 1'b0;
+    data_pull_cut[old_leader] = 1'b0;
     close_ns = $realtime;
     for (int d = 0; d < DIES; d++)
       $display("tb_stack: die %0d pulled SYNC %0d times while die %0d was deaf", d,
