@@ -1983,14 +1983,17 @@ Scenarios
 =================  ==========================================================
 scenario           stimulus and expected result
 =================  ==========================================================
-``twins_drift``    two dies identical in clock phase, reset release, sense
-                   timing, ADC and inductances, the last die's clock
-                   ``+drift_ppm`` fast; by the bound below every die is in
+``twins_drift``    two dies identical in reset release, sense timing, ADC
+                   and inductances, the last die's clock ``+drift_ppm``
+                   fast and ``+twin_phase_ns`` (0.5 ns) late, because edges
+                   in one time step leave the order of the dies' samples to
+                   the simulator; by the bound below every die is in
                    RUN with distinct indices, one leader, one epoch, D and
                    N, and every live phase active, then one epoch with N of
                    every phase and 40 frames of the full checks
-``leader_deaf``    at 10 A a phase the leader's DATA pin opens until every
-                   other die has switched into a new epoch, and closes
+``leader_deaf``    at 10 A a phase the leader's DATA pin opens, or with
+                   ``+deaf=pull`` only its pull is cut, until every other
+                   die has switched into a new epoch, and is mended
                    ``+deaf_hold`` (16) frames later; the others elect a
                    new leader, the deaf leader's last turn-on lies within
                    two SHARE_INTERVAL of the open, and within
@@ -2058,9 +2061,11 @@ Lines
 ==================================  =====  =========================================================
 line                                build  list and settings
 ==================================  =====  =========================================================
-``stack_twins_drift_1ppm``          2x2    ``stack.list``, 1 ppm, no clock phase, event simulator
+``stack_twins_drift_1ppm``          2x2    ``stack.list``, 1 ppm, last twin 0.5 ns late, event
+                                           simulator
 ``stack_leader_deaf_d3``            3x2    ``stack.list``
 ``stack_leader_deaf_d8p4``          8x4    ``stack.list``, event simulator
+``stack_leader_pull_cut_d3``        3x2    ``stack.list``, ``+deaf=pull``
 ``stack_join_busy_d8p4``            8x4    ``stack.list``, reset SHARE_INTERVAL, event simulator
 ``stack_reset_values_d8p4``         8x4    ``stack.list``, 600 frames after the step, event
                                            simulator
@@ -2072,6 +2077,7 @@ line                                build  list and settings
                                     2x4    last twin 0.5 ns late
 ``sweep_leader_deaf_*``             4x4,   ``sweep/stack_sweep.list``, the 8x2 line deaf for 300
                                     8x2    frames after the others' switch
+``sweep_leader_pull_cut_d8_p4``     8x4    ``sweep/stack_sweep.list``, ``+deaf=pull``
 ``sweep_join_busy_d4_p4``           4x4    ``sweep/stack_sweep.list``
 ``sweep_reset_values_d8_p4``        8x4    ``sweep/stack_sweep.list``, 2,000 frames after the step
 ``sweep_full_*_low_d8_p4``          8x4    ``sweep/stack_sweep.list``, 8 of 32 before the step
@@ -2092,8 +2098,9 @@ below.
 =============================  =======  ======  ==============================================
 line                           result   CPU s   figures
 =============================  =======  ======  ==============================================
-``stack_twins_drift_1ppm``     passes   11      parted at 117,093 cycles against 15,000,000,
-                                                one die at index 0 already at start-up
+``stack_twins_drift_1ppm``     passes   9       parted at 117,093 cycles against 15,000,000,
+                                                one die at index 0 already at start-up, as
+                                                also with ``+twin_phase_ns=0``
 ``stack_leader_deaf_d3``       fails    35      new leader elected and committed, deaf leader
                                                 off within 1.85 intervals, stack whole 816
                                                 frames after the close; shared slots, a
