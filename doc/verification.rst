@@ -2107,6 +2107,10 @@ line                           result   CPU s   figures
                                                 reused epoch and a die in fallback off its
                                                 slot (below)
 ``stack_leader_deaf_d8p4``     fails    212     as at 3 dies, whole 805 frames after the close
+``stack_leader_pull_cut_d3``   passes   49      new leader elected, the old leader off
+                                                within 1.80 intervals, whole 710 frames
+                                                after the pull is mended, no shared slot
+                                                and no reused epoch
 ``stack_join_busy_d8p4``       passes   143     64 TABLE frames inside the shed commit, no
                                                 LEADER_CLAIM, no member off in 2,325 polls,
                                                 no shared slot in 65,621 turn-ons
@@ -2140,6 +2144,23 @@ The failures, each listed in ``dv/tests/known_failures.txt``:
   phases turn on 63 (fallback) and 235 (mark) counts from their full-set
   slots. The current share specification states this as a limit of this
   version.
+
+In Verilator (``--sim verilator``) the 3-die build took 378 CPU seconds, and
+``stack_leader_deaf_d3`` fails there at the reused epoch and the frame
+monitor's model (87 CPU seconds), while its locked dies did not meet and no
+turn-on was off its limit. The other lines were not run in Verilator.
+
+To show that the edits to ``tb_stack`` leave the other scenarios as they
+were, ``stack_twins_adc``, ``stack_data_outage`` and ``stack_full_step_d8p4``
+were run again in the event simulator and pass, and ``stack_twins`` fails as
+listed before. Of the sweep lines, the three ``sweep_twins_drift_*`` lines and
+``sweep_join_busy_d4_p4`` pass, and ``sweep_leader_deaf_d4_p4`` fails as at 3
+and 8 dies. ``sweep_leader_deaf_long_d8_p2`` fails at the reused epoch and
+at 546 of 942 turn-ons beyond their limit once the stack is whole.
+``sweep_reset_values_d8_p4`` passes on its seed: no phase latched OC, and
+over the last 496 of 2,000 frames the dies' mean phase currents lay 22.9
+codes apart against the figure of 40. The OC latch of the ``make test``
+line therefore depends on the draw of offsets, gains and inductances.
 
 The twins at 1 ppm took distinct indices at start-up, with the clocks in
 phase and with the last twin 0.5 ns late, so the line did not reach the
