@@ -2155,7 +2155,8 @@ were, ``stack_twins_adc``, ``stack_data_outage`` and ``stack_full_step_d8p4``
 were run again in the event simulator and pass, and ``stack_twins`` fails as
 listed before. Of the sweep lines, the three ``sweep_twins_drift_*`` lines and
 ``sweep_join_busy_d4_p4`` pass, and ``sweep_leader_deaf_d4_p4`` fails as at 3
-and 8 dies. ``sweep_leader_deaf_long_d8_p2`` fails at the reused epoch and
+and 8 dies. ``sweep_leader_pull_cut_d8_p4`` passes.
+``sweep_leader_deaf_long_d8_p2`` fails at the reused epoch and
 at 546 of 942 turn-ons beyond their limit once the stack is whole.
 ``sweep_reset_values_d8_p4`` passes on its seed: no phase latched OC, and
 over the last 496 of 2,000 frames the dies' mean phase currents lay 22.9
