@@ -2148,7 +2148,9 @@ The failures, each listed in ``dv/tests/known_failures.txt``:
 In Verilator (``--sim verilator``) the 3-die build took 378 CPU seconds, and
 ``stack_leader_deaf_d3`` fails there at the reused epoch and the frame
 monitor's model (87 CPU seconds), while its locked dies did not meet and no
-turn-on was off its limit. The other lines were not run in Verilator.
+turn-on was off its limit. ``stack_leader_pull_cut_d3`` passes there (86
+CPU seconds, on a build of 406). The other lines were not run in
+Verilator.
 
 To show that the edits to ``tb_stack`` leave the other scenarios as they
 were, ``stack_twins_adc``, ``stack_data_outage`` and ``stack_full_step_d8p4``
