@@ -2157,7 +2157,11 @@ were, ``stack_twins_adc``, ``stack_data_outage`` and ``stack_full_step_d8p4``
 were run again in the event simulator and pass, and ``stack_twins`` fails as
 listed before. Of the sweep lines, the three ``sweep_twins_drift_*`` lines and
 ``sweep_join_busy_d4_p4`` pass, and ``sweep_leader_deaf_d4_p4`` fails as at 3
-and 8 dies. ``sweep_leader_pull_cut_d8_p4`` passes.
+and 8 dies. ``sweep_leader_pull_cut_d8_p4`` passes. ``sweep_full_mark_lost_low_d8_p4``
+(418 CPU seconds) fails as the ``make test`` line does: from 8 of 32 the
+die without the mark keeps its shed set, so three of its phases miss 62
+checked frames and its active phase turns on up to 201 counts from its
+full-set slot.
 ``sweep_leader_deaf_long_d8_p2`` fails at the reused epoch and
 at 546 of 942 turn-ons beyond their limit once the stack is whole.
 ``sweep_reset_values_d8_p4`` passes on its seed: no phase latched OC, and
