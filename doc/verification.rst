@@ -2161,7 +2161,9 @@ and 8 dies. ``sweep_leader_pull_cut_d8_p4`` passes. ``sweep_full_mark_lost_low_d
 (418 CPU seconds) fails as the ``make test`` line does: from 8 of 32 the
 die without the mark keeps its shed set, so three of its phases miss 62
 checked frames and its active phase turns on up to 201 counts from its
-full-set slot.
+full-set slot. ``sweep_full_fallback_low_d8_p4`` (513 CPU seconds) fails in
+the same way for the die in fallback, 234 counts from its slot against
+26.6.
 ``sweep_leader_deaf_long_d8_p2`` fails at the reused epoch and
 at 546 of 942 turn-ons beyond their limit once the stack is whole.
 ``sweep_reset_values_d8_p4`` passes on its seed: no phase latched OC, and
