@@ -82,7 +82,8 @@ cycles. It marks the pulse of a frame start when all of these hold in that
 cycle:
 
 * the die is in the leader mode and ``share_full_i`` is high (the full set
-  is due after an all-on, see the share specification);
+  is due after an all-on, see the share specification, which raises it on
+  every die);
 * the full-set offsets below are ready;
 * ``enum_exchange_i`` is low, so no commit of the leader waits for its GO
   to be delivered;
@@ -100,7 +101,11 @@ of ``sync_sync_i`` (``follow_rise_time_o``). A plain pulse measures
 one cycle, so the follower takes the pulse as marked when the low time is
 at least ``sync_width_i + floor(sync_width_i / 2)`` cycles (24 at the reset
 width of 16). A follower takes a mark only while it tracks, that is, in the
-follower mode outside fallback and acquisition. The rise of a marked pulse
+follower mode outside fallback and acquisition. It reads the pulse as plain
+when the low time is at least ``sync_width_i - 1`` cycles and below the mark
+threshold. Any other outcome of a frame (no tracking, no accepted fall, no
+rise before the next frame start, or a low time below ``sync_width_i - 1``)
+leaves the pulse unknown. The rise of a marked pulse
 must come after the accept of an early-part fall, which holds while
 ``capture_window_i - E`` is below ``2 x sync_width_i - 3`` (25 against 29
 at the reset values).
@@ -122,6 +127,35 @@ the full switch cancels, so the full set wins there.
 The marked pulse itself is seen at the leader's frame start, so on a locked
 stack every die's full switch falls at the same frame start within the
 3-count limit.
+
+Hold after an unseen switch
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A follower that cannot read the pulse of a frame in which the leader may
+have marked holds its phases off, as the share specification states for
+the stack. The leader can mark only at a frame start at which it is due, and
+every die's ``share_full_i`` rises within a few cycles of the leader's, so
+the die keeps a flag that is set when ``share_full_i`` is high at its frame
+start or at any count up to ``capture_window_i + 16`` of its frame. The
+margin covers the skew of the all-on ends and frames up to ``W`` counts
+from the leader's, which fallback keeps.
+
+* At a frame start of a follower at which that flag (of the closing frame)
+  is set and the closing frame's pulse is unknown, the die starts to hold.
+* While it holds, and in the frame start cycle in which it starts, every
+  frame start with a full set held is a full switch
+  (``lock_full_switch_o`` high), and ``lock_slot_valid_o`` is low for every
+  phase.
+* The hold ends at a commit switch (``enum_cfg_switch_i`` high at a frame
+  start), at a full switch from a mark the die reads, and when
+  ``enum_sync_en_i`` falls. In the frame start cycle in which it ends the
+  phases are enabled as that switch gives.
+* ``lock_hold_o`` is high from the cycle after the hold starts up to the
+  cycle in which it ends, so that in a commit switch cycle the die still
+  counts its held phases as inactive.
+
+The leader never holds. A full switch of the hold follows the full-switch
+rules above, so a commit switch in the same frame start wins.
 
 Edges and capture window
 ------------------------
@@ -686,6 +720,8 @@ with a valid slot below N:
   applied in a frame start cycle) and ``seq_slot_valid_i``, so a phase
   whose slot is withdrawn stops at once, and a phase with a new slot waits
   for its offset.
+* It is low for every phase while the die holds its phases off after an
+  unseen full switch (Hold after an unseen switch).
 
 In the first frame of a configuration every phase therefore turns on at its
 new offset, and a phase with no slot in the new configuration does not turn
@@ -738,7 +774,7 @@ port                           dir   width  meaning
 ``seq_full_slot_i``            in    5/ph   full-set slots
 ``seq_full_slot_valid_i``      in    1/ph   full-set slot valid
 ``seq_full_held_i``            in    1      a full set is held
-``share_full_i``               in    1      the full set is due (leader)
+``share_full_i``               in    1      the full set is due
 ``enum_exchange_i``            in    1      a commit of the leader waits for its GO
 ``sync_pull_o``                out   1      pull SYNC low
 ``link_rx_sync_i``             in    1      start fall stamp of the receiver
@@ -760,6 +796,7 @@ port                           dir   width  meaning
 ``lock_trim_o``                out   18     signed trim ``t``, 1/256 count
 ``lock_mark_ready_o``          out   1      the die can send a mark
 ``lock_full_switch_o``         out   1      frame start of a full switch
+``lock_hold_o``                out   1      phases held off after an unseen switch
 =============================  ====  =====  ==========================================
 
 Limits of this version

@@ -34,7 +34,9 @@ that switch in the configuration in force, which in the die is the
 enumeration unit's active mask (the live mask in RUN) with the sequencer's
 slot valid bits, less the phases with a latched OC fault. A shed phase is
 not active, and neither is a faulted phase that waits for the commit that
-removes it, so its zero average does not pull the die mean down. At a switch the frame start
+removes it, nor a phase that the lock unit holds off after a full switch
+the die could not see, so its zero average does not pull the die mean
+down. At a switch the frame start
 still sees the sequencer's old slots, which are the slots of the closing
 frame whose averages the report takes.
 
@@ -301,8 +303,8 @@ where the count in force is full, no commit is pending (``enum_commit_busy_i`` l
 table is complete, or when the die stops. A commit pending at the end of
 the all-on can be a drop, which is why the mark waits for it.
 
-While the full set is due and ``C < L`` or a commit is pending, the leader
-raises ``share_shed_full_o`` (outside an all-on), and the lock unit brings the full set in with a
+While the full set is due and ``C < L`` or a commit is pending, the die
+raises ``share_shed_full_o`` (outside an all-on). On the leader the lock unit brings the full set in with a
 marked SYNC pulse (see the lock specification, full switch). Every die then
 switches to the full set at the next frame start without a commit, and
 ``lock_full_switch_i`` pulses in that frame start cycle. The count in force
@@ -341,7 +343,7 @@ port                        bits   meaning
 ``lock_full_switch_i``      1      frame start of a full switch
 ``share_shed_req_o``        1      one-cycle commit request
 ``share_shed_count_o``      6      requested A, 0 for every live phase
-``share_shed_full_o``       1      the full set is due, for the mark
+``share_shed_full_o``       1      the full set is due, on every die
 ==========================  =====  ========================================
 
 P is ``PHASES_PER_DIE`` and D is ``MAX_DIES``.
@@ -469,8 +471,9 @@ Shedding rules of the stack
   then commits the full set once more, and later commits shed phases again
   after the dwell.
 * The integrator of a die with no active phase holds. ``integ_hold_i`` is
-  high while ``enum_active_mask_o & seq_slot_valid_o`` is empty, because the
-  live mask alone stays set while every phase of the die is shed.
+  high while ``enum_active_mask_o & seq_slot_valid_o`` is empty or the lock
+  unit holds the phases off (``lock_hold_o``), because the live mask alone
+  stays set while every phase of the die is shed.
 * When the die's first phase is added, or the die joins, its voltage loop is
   preloaded with the leader's on-time from the ACTIVE frame, so the new phase
   starts near the stack's duty. The old active set is read from the same
@@ -522,15 +525,70 @@ From the end of the all-on the full set is in force at most two frame starts
 later: the mark goes out at the first frame start, and the switch is at the
 next.
 
+Dies that cannot see the switch
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+No two phases may share a slot, so a die that cannot tell whether the
+switch has taken place must not switch on either set. The rule is:
+
+* Every die, not only the leader, knows when the full set is due, because
+  the all-on ends on every die within a few cycles of the ALERT line rising.
+  ``share_shed_full_o`` is therefore raised on every die.
+* At each frame start while the full set is due, a follower reads the
+  leader's pulse of the closing frame as marked, as plain, or as unknown.
+  It is unknown when the die was in fallback or acquisition, when its
+  capture window missed the pulse, or when the low time it measured was
+  below the plain width.
+* A follower that reads unknown at a frame start where the leader may have
+  marked (lock specification, Full switch) takes that frame start as a full
+  switch with all its phases held off (tri-stated). It repeats the full
+  switch at every frame start while it holds, so a shed commit it holds
+  with the members in force is cancelled, as it is on the dies that took
+  the mark.
+* The hold ends at the next commit switch, or at a full switch from a mark
+  it reads later.
+
+The held phases keep their slots in the full set, and no other phase uses
+them, so the hold costs the rail those phases for up to one commit lead
+(672 frames) but never puts two phases in one slot. The reasoning for each
+case is:
+
+* If the leader did mark, the die switches with the others and only its
+  pulses are missing until the confirming commit.
+* If the leader had not marked yet, the die has switched early with its
+  phases off. The real switch cancels on the other dies the same commits
+  that the die cancelled, and the die holds until the confirming commit or
+  the mark.
+* If the leader cannot mark, the full set comes by commit (rule 2). A drop
+  that was pending then switches on the other dies and not on this one. The
+  die then holds an older epoch than the stack, so enumeration keeps its
+  phases off as well, until the full-set commit that follows.
+* Every commit that the die can switch to while it holds (a commit of A of
+  0, or one with another member map) is kept by a real full switch too, so
+  after that switch the die holds the configuration of every other die.
+  The leader always follows a full switch or an all-on with such a commit.
+
+While a die holds its phases off it counts no phase as active: its
+integrator holds, its die report has no active phase and, when the hold
+ends at a commit switch, its loop is preloaded with the leader's on-time
+(below). ``STATUS.ACTIVE`` reads 0 for the held phases.
+
 Limits:
 
-* A follower in fallback, or one whose capture window misses the marked
-  pulse or measures it short, takes no mark. It keeps its shed set until the
-  leader's confirming commit switches, one commit lead later (672 frames),
-  and during that time its active phases can meet phases of the full set in
-  a slot. The dies do not detect this case in this version.
-* A die that has not held a full set since its last walk or join does not
-  switch, with the same effect.
+* A marked pulse that a fault at one die cuts to between the plain width
+  less one cycle and the mark threshold reads as plain at that die. The die
+  then keeps its shed set, and its active phases can meet phases of the full
+  set in a slot until the confirming commit. A cut below the plain width
+  less one cycle is read as unknown and held.
+* A die in fallback on a working line pulls its own pulse, which merges with
+  the leader's. When the two do not overlap, a tracking follower can accept
+  the die's pulse in place of the leader's and read a marked pulse as plain,
+  with the effect above.
+* A follower that misses one capture window while the full set is due holds
+  its phases off for up to a commit lead, also when the leader never marks.
+* A die that has not held a full set since its last walk or join cannot
+  switch. It holds its phases off in the same way, but it cannot cancel a
+  pending shed commit.
 * When the lock unit cannot mark (no SYNC width for a mark, or no full set
   held on the leader), the full set comes by commit as before.
 * A commit start that the sequencer defers behind a table transfer is not
