@@ -568,10 +568,16 @@ case is:
   after that switch the die holds the configuration of every other die.
   The leader always follows a full switch or an all-on with such a commit.
 
-While a die holds its phases off it counts no phase as active: its
-integrator holds, its die report has no active phase and, when the hold
-ends at a commit switch, its loop is preloaded with the leader's on-time
-(below). ``STATUS.ACTIVE`` reads 0 for the held phases.
+While a die holds its phases off its die report has no active phase, so
+its share error is 0, its integrator holds and ``STATUS.ACTIVE`` reads 0
+for the held phases. A running integrator would wind up, because the die's
+phases do not move the output while the share error of the other dies
+pulls theirs down (traced in ``stack_full_step_mark_lost_d8p4``, where it
+reached four times the stack's on-time and the die's phases latched
+overcurrent on their return). When the hold ends at a commit switch the
+loop is preloaded with the leader's on-time, as for a die whose first phase
+returns (below). When it ends at a mark the loop resumes from the held
+integrator.
 
 Limits:
 
