@@ -54,7 +54,8 @@ module kvr_lock #(
     lock_trim_o,
     lock_timed_o,
     lock_mark_ready_o,
-    lock_full_switch_o
+    lock_full_switch_o,
+    lock_hold_o
 );
   `include "kvr_widths.vh"
   `include "kvr_frames.vh"
@@ -91,7 +92,7 @@ module kvr_lock #(
   input wire [PHASES_PER_DIE*KVR_PHASE_W-1:0] seq_full_slot_i;
   input wire [PHASES_PER_DIE-1:0] seq_full_slot_valid_i;
   input wire seq_full_held_i;
-  input wire share_full_i;  // the full set is due on the leader
+  input wire share_full_i;  // the full set is due
   input wire enum_exchange_i;  // a commit of ours waits for its GO
 
   // TIMEBASE
@@ -124,6 +125,7 @@ module kvr_lock #(
   output wire lock_timed_o;  // leader's timed SHARE point
   output wire lock_mark_ready_o;
   output wire lock_full_switch_o;  // frame start of a full switch
+  output wire lock_hold_o;  // phases held off after a full switch this die could not see
 
   localparam SLOT_STEPS = KVR_PHASE_W;
   localparam STEP_W = 3;
@@ -185,6 +187,8 @@ module kvr_lock #(
   wire [PHASES_PER_DIE*KVR_TIME_W-1:0] lock_full_offset;
   wire [PHASES_PER_DIE-1:0] lock_full_used;
   wire lock_full_ready;
+  wire lock_mark_hold;
+  wire lock_mark_blind;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -314,11 +318,15 @@ module kvr_lock #(
       .clk                  (clk),
       .rst_n                (rst_n),
       .sync_width_i         (sync_width_i),
+      .capture_window_i     (capture_window_i),
       .mark_leader_i        (lock_leader),
       .mark_tracking_i      (lock_tracking),
+      .mark_running_i       (enum_sync_en_i),
+      .mark_commit_i        (lock_switch),
       .share_full_i         (share_full_i),
       .enum_exchange_i      (enum_exchange_i),
       .dpwm_frame_start_i   (dpwm_frame_start_i),
+      .dpwm_frame_count_i   (dpwm_frame_count_i),
       .follow_fall_i        (lock_fall),
       .follow_accept_i      (lock_accept),
       .follow_rise_i        (lock_rise),
@@ -333,7 +341,9 @@ module kvr_lock #(
       .mark_switch_o        (lock_mark_switch),
       .mark_offset_o        (lock_full_offset),
       .mark_used_o          (lock_full_used),
-      .mark_offsets_ready_o (lock_full_ready)
+      .mark_offsets_ready_o (lock_full_ready),
+      .mark_hold_o          (lock_mark_hold),
+      .mark_blind_o         (lock_mark_blind)
   );
 
   // FALLBACK
@@ -611,10 +621,11 @@ module kvr_lock #(
       lock_apply ? lock_product : lock_offset_q;
   wire [PHASES_PER_DIE-1:0] lock_used_shown = lock_apply_full ? lock_full_used :
       lock_apply ? lock_product_used : lock_used_q;
-  wire [PHASES_PER_DIE-1:0] lock_slot_valid = lock_switch ?
+  wire [PHASES_PER_DIE-1:0] lock_slot_used = lock_switch ?
       (lock_used_shown & {PHASES_PER_DIE{lock_apply_commit}}) :
       lock_full_switch ? (lock_used_shown & {PHASES_PER_DIE{lock_full_ready}}) :
       (lock_used_shown & seq_slot_valid_i & {PHASES_PER_DIE{lock_apply || !lock_stale_q}});
+  wire [PHASES_PER_DIE-1:0] lock_slot_valid = lock_slot_used & {PHASES_PER_DIE{!lock_mark_hold}};
 
   // PERIOD OUT
   // The trim is 0 outside the follower mode, so the leader sends the period
@@ -648,5 +659,6 @@ module kvr_lock #(
   assign lock_fallback_o = lock_fallback_q;
   assign lock_trim_o = lock_trim_long;
   assign lock_full_switch_o = lock_mark_switch;
+  assign lock_hold_o = lock_mark_blind;
 
 endmodule

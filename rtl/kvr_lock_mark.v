@@ -5,11 +5,15 @@ module kvr_lock_mark #(
     clk,
     rst_n,
     sync_width_i,
+    capture_window_i,
     mark_leader_i,
     mark_tracking_i,
+    mark_running_i,
+    mark_commit_i,
     share_full_i,
     enum_exchange_i,
     dpwm_frame_start_i,
+    dpwm_frame_count_i,
     follow_fall_i,
     follow_accept_i,
     follow_rise_i,
@@ -24,7 +28,9 @@ module kvr_lock_mark #(
     mark_switch_o,
     mark_offset_o,
     mark_used_o,
-    mark_offsets_ready_o
+    mark_offsets_ready_o,
+    mark_hold_o,
+    mark_blind_o
 );
   `include "kvr_widths.vh"
 
@@ -37,17 +43,21 @@ module kvr_lock_mark #(
 
   // SETTINGS
   input wire [7:0] sync_width_i;
+  input wire [7:0] capture_window_i;
 
   // MODES
   input wire mark_leader_i;
   input wire mark_tracking_i;  // follower outside fallback and acquisition
+  input wire mark_running_i;  // frames are running
+  input wire mark_commit_i;  // frame start of a commit switch
 
   // STACK
-  input wire share_full_i;  // the full set is due on the leader
+  input wire share_full_i;  // the full set is due on this die
   input wire enum_exchange_i;  // a commit of ours waits for its GO
 
   // TIMEBASE AND SYNC EDGES
   input wire dpwm_frame_start_i;
+  input wire [KVR_COUNT_W-1:0] dpwm_frame_count_i;
   input wire follow_fall_i;
   input wire follow_accept_i;
   input wire follow_rise_i;
@@ -67,6 +77,8 @@ module kvr_lock_mark #(
   output wire [PHASES_PER_DIE*KVR_TIME_W-1:0] mark_offset_o;
   output wire [PHASES_PER_DIE-1:0] mark_used_o;
   output wire mark_offsets_ready_o;
+  output wire mark_hold_o;  // phases held off, in force from this cycle
+  output wire mark_blind_o;  // phases held off since an earlier frame start
 
   // FULL-SET OFFSETS
   wire [SETTINGS_W-1:0] mark_settings = {
@@ -160,10 +172,9 @@ module kvr_lock_mark #(
 
   reg mark_sent_q;
   reg mark_seen_q;
-  wire mark_switch = dpwm_frame_start_i && seq_full_held_i &&
-      ((mark_sent_q && mark_leader_i) || (mark_seen_q && mark_tracking_i));
-  wire mark_send = dpwm_frame_start_i && mark_ready && share_full_i && !enum_exchange_i &&
-      !mark_switch;
+  reg mark_plain_q;  // the accepted pulse of this frame measured plain
+  reg mark_due_q;  // the leader may have been due at this frame's start
+  reg mark_blind_q;
 
   // FOLLOWER MARK
   // The low time counts from the accepted fall, so a fall outside the
@@ -171,12 +182,38 @@ module kvr_lock_mark #(
   reg mark_open_q;  // the last counted fall was accepted and has not risen
   wire [KVR_COUNT_W-1:0] mark_threshold = {2'b00, sync_width_i} + {3'b000, sync_width_i[7:1]};
   wire mark_wide = follow_rise_i && mark_open_q && (follow_rise_time_i >= mark_threshold);
+  wire mark_narrow = follow_rise_i && mark_open_q && (follow_rise_time_i < mark_threshold) &&
+      ({1'b0, follow_rise_time_i} + 1'b1 >= {3'b000, sync_width_i});
+
+  // UNKNOWN SWITCH
+  // The all-on ends within a few cycles on every die, and a die's frames lie
+  // within the capture window of the leader's, so the leader cannot have been
+  // due at its frame start unless this die was due by count W + DUE_SKEW. A
+  // follower that then has no plain or marked reading of that frame's pulse
+  // takes the next frame start as a full switch with its phases held off,
+  // and repeats it at every frame start, which cancels any shed commit it
+  // holds, until a commit switch or a mark tells it the stack's set.
+  localparam [KVR_COUNT_W-1:0] DUE_SKEW = 10'd16;
+  wire [KVR_COUNT_W-1:0] mark_due_limit = {2'b00, capture_window_i} + DUE_SKEW;
+  wire mark_known = mark_tracking_i && (mark_seen_q || mark_plain_q);
+  wire mark_blind_start = dpwm_frame_start_i && !mark_leader_i && mark_due_q && !mark_known;
+  wire mark_blind_end = !mark_running_i || mark_commit_i ||
+      (dpwm_frame_start_i && mark_seen_q && mark_tracking_i);
+  wire mark_blind = !mark_leader_i && (mark_blind_start || (dpwm_frame_start_i && mark_blind_q));
+
+  wire mark_switch = dpwm_frame_start_i && seq_full_held_i &&
+      ((mark_sent_q && mark_leader_i) || (mark_seen_q && mark_tracking_i) || mark_blind);
+  wire mark_send = dpwm_frame_start_i && mark_ready && share_full_i && !enum_exchange_i &&
+      !mark_switch;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mark_sent_q <= 1'b0;
       mark_seen_q <= 1'b0;
+      mark_plain_q <= 1'b0;
       mark_open_q <= 1'b0;
+      mark_due_q <= 1'b0;
+      mark_blind_q <= 1'b0;
     end else begin
       if (dpwm_frame_start_i) begin
         mark_sent_q <= mark_send;
@@ -185,15 +222,33 @@ module kvr_lock_mark #(
       end
 
       if (dpwm_frame_start_i || !mark_tracking_i) begin
-        mark_seen_q <= 1'b0;
-      end else if (mark_wide) begin
-        mark_seen_q <= 1'b1;
+        mark_seen_q  <= 1'b0;
+        mark_plain_q <= 1'b0;
+      end else begin
+        if (mark_wide) begin
+          mark_seen_q <= 1'b1;
+        end
+        if (mark_narrow) begin
+          mark_plain_q <= 1'b1;
+        end
       end
 
       if (follow_fall_i || follow_rise_i || !mark_tracking_i) begin
         mark_open_q <= 1'b0;
       end else if (follow_accept_i) begin
         mark_open_q <= 1'b1;
+      end
+
+      if (dpwm_frame_start_i) begin
+        mark_due_q <= share_full_i && !mark_switch;
+      end else if (share_full_i && (dpwm_frame_count_i <= mark_due_limit)) begin
+        mark_due_q <= 1'b1;
+      end
+
+      if (mark_blind_end) begin
+        mark_blind_q <= 1'b0;
+      end else if (mark_blind_start) begin
+        mark_blind_q <= 1'b1;
       end
     end
   end
@@ -203,5 +258,7 @@ module kvr_lock_mark #(
   assign mark_ready_o = mark_ready;
   assign mark_switch_o = mark_switch;
   assign mark_offsets_ready_o = mark_offsets_ready;
+  assign mark_hold_o = (mark_blind_start || mark_blind_q) && !mark_blind_end;
+  assign mark_blind_o = mark_blind_q;
 
 endmodule

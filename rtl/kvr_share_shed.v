@@ -57,7 +57,7 @@ module kvr_share_shed (
   // REQUEST
   output wire share_shed_req_o;
   output wire [KVR_NPHASE_W-1:0] share_shed_count_o;  // 0 for the full set
-  output wire share_shed_full_o;  // the full set is due, for the mark
+  output wire share_shed_full_o;  // the full set is due, for the mark and the hold
 
   localparam [KVR_NPHASE_W-1:0] COUNT_ONE = {{(KVR_NPHASE_W - 1) {1'b0}}, 1'b1};
   localparam [KVR_NPHASE_W-1:0] COUNT_TWO = {{(KVR_NPHASE_W - 2) {1'b0}}, 2'b10};
@@ -239,7 +239,7 @@ module kvr_share_shed (
   assign share_shed_count_o = share_shed_count_q;
   // A commit pending at the end of an all-on can be a drop, so the full set
   // stays due until the count in force is full with no commit pending.
-  assign share_shed_full_o = enum_run_i && enum_leader_i && !vloop_all_on_i && share_shed_add_due_q &&
+  assign share_shed_full_o = enum_run_i && !vloop_all_on_i && share_shed_add_due_q &&
       ((share_shed_count < share_live_total_i) || enum_commit_busy_i);
 
 endmodule

@@ -263,6 +263,7 @@ module kvr_top #(
 
   // FULL SWITCH
   wire lock_full_switch;
+  wire lock_hold;
   wire lock_mark_ready;
   wire share_shed_full;
   wire enum_cfg_cancel;
@@ -432,8 +433,9 @@ module kvr_top #(
   // RUN. The on-time of the configuration is held until the next CONFIG.
   // The lock already enables the new slots in the switch cycle, so the old
   // active set is taken from the sequencer's slots, which move at its end.
-  // The same set holds the integrator of a die whose phases are all shed.
-  wire [P-1:0] ch_active = enum_active_mask & seq_slot_valid;
+  // The same set holds the integrator of a die whose phases are all shed,
+  // or held off by the lock after a full switch the die could not see.
+  wire [P-1:0] ch_active = enum_active_mask & seq_slot_valid & ~{P{lock_hold}};
   wire preload_at_switch = enum_cfg_switch && dpwm_frame_start && !(|ch_active) &&
       (|(seq_next_slot_valid & ch_present));
   reg preload_due_q;
@@ -656,7 +658,8 @@ module kvr_top #(
       .lock_trim_o          (lock_trim),
       .lock_timed_o         (lock_timed),
       .lock_mark_ready_o    (lock_mark_ready),
-      .lock_full_switch_o   (lock_full_switch)
+      .lock_full_switch_o   (lock_full_switch),
+      .lock_hold_o          (lock_hold)
   );
 
   // PRESENT PHASES

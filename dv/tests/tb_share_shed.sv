@@ -137,7 +137,7 @@ module tb_share_shed;
         frame_age   = 0;
         frame_left  = $urandom_range(frame_min, frame_max) - 1;
         full_switch = mark_sent && run;
-        mark_sent   = share_full && mark_ready && !full_switch;
+        mark_sent   = share_full && mark_ready && leader && !full_switch;
         if (full_switch) begin
           full_switches++;
           switch_last = 1'b1;
@@ -372,7 +372,7 @@ module tb_share_shed;
       // table has been quiet for some cycles.
       if (frame_start) begin
         bit full_due;
-        full_due = run && leader && !all_on && m_add_due && (count < m_live_total || busy);
+        full_due = run && !all_on && m_add_due && (count < m_live_total || busy);
         checks++;
         if (share_full !== full_due)
           fail($sformatf("full set due %b, expected %b", share_full, full_due));
