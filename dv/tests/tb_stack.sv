@@ -92,6 +92,7 @@ module tb_stack #(
 
   // LINE AND PIN FAULTS
   bit data_open[DIES];  // DATA pin open: reads recessive, pull cut
+  bit sync_pin_open[DIES];  // SYNC pin open at one die: reads high, pull cut
   bit sync_open = 1'b0;  // SYNC open: every pull cut, the line high
   bit die_isolated[DIES];  // cut off or held in reset, out of the agreement
   real slot_limit = SLOT_LIMIT;
@@ -254,7 +255,7 @@ module tb_stack #(
     assign rin = rin_stuck_high[d] ? 1'b1 : rin_stuck_low[d] ? 1'b0 : die_rout[(d+DIES-1)%DIES];
     assign data_in = data_open[d] ? 1'b1 : data_line;
     assign die_data_pull[d] = data_pull && !data_open[d];
-    assign die_sync_pull[d] = sync_pull && !sync_open;
+    assign die_sync_pull[d] = sync_pull && !sync_open && !sync_pin_open[d];
     assign die_alert_pull[d] = alert_pull;
     assign die_rout[d] = rout;
     assign die_pwm[2*P*d+:2*P] = pwm;
@@ -300,7 +301,7 @@ module tb_stack #(
         .verr_valid_i(verr_valid),
         .data_i(data_in),
         .data_pull_o(data_pull),
-        .sync_i(sync_line),
+        .sync_i(sync_pin_open[d] ? 1'b1 : sync_line),
         .sync_pull_o(sync_pull),
         .alert_i(alert_line),
         .alert_pull_o(alert_pull),
@@ -623,6 +624,7 @@ module tb_stack #(
       rin_stuck_low[d] = 1'b0;
       phase_open[d] = '0;
       data_open[d] = 1'b0;
+      sync_pin_open[d] = 1'b0;
       die_isolated[d] = 1'b0;
       last_turn_on[d] = -1.0;
       sync_pulls[d] = 0;
@@ -838,7 +840,7 @@ module tb_stack #(
 
   task automatic check_agreement(input bit require_complete);
     int n, dcount, first, used[32], active_count, leaders;
-    bit bad_agree, bad_perm;
+    bit bad_agree, bad_perm, stack_transient_held;
     string detail;
     first = -1;
     bad_agree = 1'b0;
@@ -846,9 +848,11 @@ module tb_stack #(
     leaders = 0;
     active_count = 0;
     stack_complete = 1'b1;
+    stack_transient_held = 1'b0;
     foreach (used[s]) used[s] = 0;
     for (int d = 0; d < DIES; d++) begin
       if (die_isolated[d]) continue;
+      if (die_state[d] == KVR_ST_RUN && shed_hold_allowed[d] && die_active[d] == 0) continue;
       if (die_state[d] == KVR_ST_RUN) begin
         if (die_leader[d]) leaders++;
         if (first < 0) begin
@@ -868,8 +872,22 @@ module tb_stack #(
       end
     end
     if (first < 0) return;
+
+    // A die that holds its phases off after a full switch it could not see
+    // keeps their slots once it holds the same N.
+    for (int d = 0; d < DIES; d++)
+      if (!die_isolated[d] && die_state[d] == KVR_ST_RUN && shed_hold_allowed[d] && die_active[d] == 0)
+        if (die_phases[d] == n) begin
+          for (int p = 0; p < P; p++)
+          if (die_live[d][p] && die_slot[d][p] < n) begin
+            active_count++;
+            used[die_slot[d][p]]++;
+          end
+        end else begin
+          stack_transient_held = 1'b1;
+        end
     for (int s = 0; s < 32; s++) if (used[s] > 1) bad_perm = 1'b1;
-    if ((stack_complete && !stack_transient) || require_complete) begin
+    if ((stack_complete && !stack_transient && !stack_transient_held) || require_complete) begin
       if (active_count != n) bad_perm = 1'b1;
       for (int s = 0; s < n; s++) if (used[s] != 1) bad_perm = 1'b1;
       if (leaders != 1) bad_agree = 1'b1;

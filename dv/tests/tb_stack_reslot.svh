@@ -101,9 +101,13 @@
     return 1'b0;
   endfunction
 
+  // A full switch since the last ACTIVE makes the leader commit the full set
+  // again, also when the count in force is already full (rule 1).
+  int reslot_marks_at_active = 0;
+
   task automatic reslot_check_decisions(input int leader);
     int count, target, live_dies, minimum;
-    bit ok, due;
+    bit ok, due, marked;
     longint at, earliest;
     count = shed_active_eff;
     live_dies = 0;
@@ -122,6 +126,8 @@
       at = item.leader_frame;
       target = item.frame.payload[23:18];
       if (target == 0) target = shed_live_total;
+      marked = sync_marks > reslot_marks_at_active;
+      reslot_marks_at_active = sync_marks;
       reslot_quiet_frame = at;
       reslot_pending_until = at + KVR_COMMIT_LEAD + 16;
       reslot_due_polls = 0;
@@ -135,7 +141,7 @@
       if (target == count - 1) ok = reslot_s_met(earliest, at, 1'b1, count);
       else if (target == count + 1 || (target == shed_live_total && target > count))
         ok = reslot_s_met(earliest, at, 1'b0, count) || target == shed_live_total;
-      else ok = 1'b0;
+      else ok = target == shed_live_total && marked;
       $display("reslot: ACTIVE epoch %0d count %0d at leader frame %0d, in force %0d, S %0d",
                item.frame.id[4:0], target, at, count, reslot_sum_value[$]);
       if (!ok) begin
@@ -626,10 +632,11 @@
   // Thresholds above any S shed one phase a commit down to +full_count, and
   // are then set so that no rule applies (DROP 1, ADD 4095). The load then
   // rises to +full_amps a phase at +full_slew A/ns. Every live phase must
-  // have its high side on within STEP_LIMIT cycles of the first detection,
-  // and from the frame start +full_delay frames after the first one that
-  // follows the all-on, every live phase turns on once a frame at its slot
-  // of the full set. Shedding is then enabled again and must drop a phase.
+  // have its high side on within STEP_LIMIT cycles of the first detection.
+  // The full set must be in force +full_delay frames after the first frame
+  // start that follows the last all-on before it, and from that switch frame
+  // on every live phase turns on once a frame at its slot of the full set.
+  // Shedding is then enabled again and must drop a phase.
   // A die's all-on ends a few cycles after the ALERT line rises, so the
   // first frame start taken is 8 cycles or more after it.
   int reslot_full_count = 2;
@@ -641,20 +648,121 @@
   int reslot_full_slot[PHASES];
   bit reslot_full_record = 1'b0;
   turn_on_t reslot_full_ons[$];
+  real reslot_full_offs[PHASES][$];  // ends of pulses, for the minimum off time
   logic [2*PHASES-1:0] reslot_full_pins_last = '0;
+  real reslot_full_rises[$];  // leader frame starts while recording
+  longint reslot_full_rise_frames[$];
+
+  // One die that cannot see the switch: its SYNC pin open from before the
+  // step (+full_fallback_die), or its SYNC input cut in the middle of every
+  // leader pulse from the end of the all-on until the marked pulse has gone
+  // by (+full_mark_lost_die).
+  int reslot_full_victim = -1;
+  bit reslot_full_fallback = 1'b0;
+  bit reslot_full_cut_armed = 1'b0;
+  int reslot_full_cuts = 0;
+  int reslot_full_cut_marks = 0;  // marked pulses cut at the victim
+  longint reslot_full_mark_return = -1;  // full switch of the first mark after the cut one
+  real reslot_full_victim_ons[$];
 
   always @(die_pwm) begin
     if (reslot_full_record)
-      for (int g = 0; g < PHASES; g++)
-      if (die_pwm[2*g+:2] === KVR_PWM_HIGH && reslot_full_pins_last[2*g+:2] !== KVR_PWM_HIGH) begin
-        turn_on_t item;
-        item.die = g / P;
-        item.phase = g % P;
-        item.at = $realtime;
-        reslot_full_ons.push_back(item);
+      for (int g = 0; g < PHASES; g++) begin
+        if (die_pwm[2*g+:2] === KVR_PWM_HIGH && reslot_full_pins_last[2*g+:2] !== KVR_PWM_HIGH) begin
+          turn_on_t item;
+          item.die = g / P;
+          item.phase = g % P;
+          item.at = $realtime;
+          reslot_full_ons.push_back(item);
+          if (item.die == reslot_full_victim) reslot_full_victim_ons.push_back(item.at);
+        end
+        if (die_pwm[2*g+:2] !== KVR_PWM_HIGH && reslot_full_pins_last[2*g+:2] === KVR_PWM_HIGH)
+          reslot_full_offs[g].push_back($realtime);
       end
     reslot_full_pins_last = die_pwm;
   end
+
+  always @(leader_frames)
+    if (reslot_full_record && leader_rises.size() > 0) begin
+      reslot_full_rises.push_back(leader_rises[$]);
+      reslot_full_rise_frames.push_back(leader_frames);
+    end
+
+  // +full_trace prints every die's on-time, integrator and share error at
+  // each leader frame start while recording.
+  always @(leader_frames)
+    if (reslot_full_record && $test$plusargs("full_trace")) begin
+      string line;
+      line = "";
+      for (int d = 0; d < DIES; d++)
+        line = {line, $sformatf(" %0d:%0.1f/%0d/%0d", d, real'(trace_ontime[d]) / 256.0, trace_integ[d] >>> 12,
+                                trace_share[d])};
+      $display("reslot trace: leader frame %0d vout %0.4f ALERT %0d on-time/integ/share%s", leader_frames, vout,
+               alert_low, line);
+    end
+
+  always @(sync_marks)
+    if (reslot_full_record && reslot_full_cut_marks > 0 && !reslot_full_cut_armed && reslot_full_mark_return < 0)
+      reslot_full_mark_return = full_switch_frame;
+
+  // Half a pulse after each leader fall the victim's input is cut until the
+  // line rises again, so it accepts the fall and reads the pulse short.
+  initial begin
+    real cut_at;
+    int marks;
+    wait (setup_done);
+    forever begin
+      @(negedge sync_line);
+      if (reslot_full_cut_armed && reslot_full_victim >= 0) begin
+        marks = sync_marks;
+        cut_at = $realtime;
+        #(SYNC_WIDTH / 2 * CLK_NS);
+        if (sync_line === 1'b0) begin
+          sync_pin_open[reslot_full_victim] = 1'b1;
+          reslot_full_cuts++;
+          wait (sync_line !== 1'b0);
+          #(2 * CLK_NS);
+          sync_pin_open[reslot_full_victim] = 1'b0;
+          if (sync_marks > marks) begin
+            reslot_full_cut_marks++;
+            reslot_full_cut_armed = 1'b0;
+            $display("reslot: marked pulse from %0.3f us cut at die %0d", cut_at / 1000.0,
+                     reslot_full_victim);
+          end
+        end
+      end
+    end
+  end
+
+  // LOAD RELEASE AT EACH DIE
+  // The testbench's own detector of two samples below the release window.
+  real reslot_skip_from[DIES][$];
+  real reslot_skip_to[DIES][$];
+
+  for (genvar sd = 0; sd < DIES; sd++) begin : g_reslot_skip
+    always @(g_die[sd].skipping)
+      if (reslot_full_record) begin
+        if (g_die[sd].skipping) reslot_skip_from[sd].push_back($realtime);
+        else reslot_skip_to[sd].push_back($realtime);
+      end
+  end
+
+  function automatic bit reslot_full_skipping(input int d, input real at, input real tick);
+    for (int i = 0; i < reslot_skip_from[d].size(); i++)
+      if (at >= reslot_skip_from[d][i] - 2 * tick &&
+          (i >= reslot_skip_to[d].size() || at <= reslot_skip_to[d][i] + 4 * tick))
+        return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // The all-on itself, from a few cycles before the first pull to the cycles
+  // in which every die sees the line high again.
+  function automatic bit reslot_full_forced(input real from, input real to, input real tick);
+    for (int k = alert_starts.size() - 1; k >= 0; k--)
+      if (to >= alert_starts[k] - 4 * tick && (k >= alert_ends.size() || from <= alert_ends[k] + 16 * tick))
+        return 1'b1;
+    return 1'b0;
+  endfunction
 
   // Slots of every live phase from the ordering model, with the charge
   // times of the start-up walk.
@@ -690,34 +798,41 @@
   int reslot_full_wrong = 0;
   int reslot_full_checked = 0;
   int reslot_full_frames_checked = 0;
-  int reslot_full_skipped = 0;  // frames near a later all-on
+  int reslot_full_skipped = 0;  // frames that overlap an all-on
   real reslot_full_worst = 0.0;
+  int reslot_full_lost = 0;  // held by the minimum off time at the switch
+  int reslot_full_released = 0;  // skipped by a load release of the die
+  int reslot_full_victim_held = 0;
 
-  // A phase whose last pulse or minimum off time runs into the switch frame
-  // is held low there, so a turn-on missing within RESLOT_HIGH_COUNTS of the
-  // last one is counted apart in that frame.
-  int reslot_full_lost = 0;
-
-  function automatic bit reslot_full_recent(input int g, input real rise, input int live,
-                                            input real tick);
-    real expected, last;
-    expected = rise + slot_time(reslot_full_slot[g], PERIOD_FIXED, live) * tick;
-    last = -1.0e15;
+  // A phase whose last pulse, or the minimum off time after it, runs into
+  // the switch frame is held low until that time has passed, and its slot
+  // skips the frame when it falls inside it. The pin flop and the frame
+  // offset between dies give a margin of a few cycles.
+  function automatic bit reslot_full_off_hold(input int g, input real rise, input real tick);
+    real slot_at, last_on, last_off;
+    slot_at = rise + slot_time(reslot_full_slot[g], PERIOD_FIXED, shed_live_total) * tick;
+    last_on = -1.0e15;
     foreach (reslot_full_ons[i])
-    if (reslot_full_ons[i].die * P + reslot_full_ons[i].phase == g && reslot_full_ons[i].at < expected)
-      last = reslot_full_ons[i].at;
-    return expected - last < RESLOT_HIGH_COUNTS * tick;
+    if (reslot_full_ons[i].die * P + reslot_full_ons[i].phase == g && reslot_full_ons[i].at <= rise)
+      last_on = reslot_full_ons[i].at;
+    last_off = -1.0e15;
+    for (int i = 0; i < reslot_full_offs[g].size(); i++)
+      if (reslot_full_offs[g][i] > last_on && last_off < last_on) last_off = reslot_full_offs[g][i];
+    return last_off + (KVR_MIN_TIME_RESET[15:8] + 2) * tick > rise - 4 * tick &&
+        slot_at <= last_off + (KVR_MIN_TIME_RESET[15:8] + 2 + slot_limit) * tick;
   endfunction
 
   // One leader frame, from half a slot before its start to half a slot
-  // before the next, against the full-set slots.
+  // before the next, against the full-set slots. The victim's phases must
+  // stay off while it holds them (victim_off), and are checked with the
+  // fallback limit when its SYNC pin is open.
   task automatic reslot_full_frame(input real rise, input real next_rise, input int live,
-                                   input longint frame, input bit switch_frame);
-    real tick, slot_len, error;
+                                   input longint frame, input bit switch_frame, input bit victim_off);
+    real tick, slot_len, error, limit;
     int seen[PHASES], bin, g;
     tick = clock_ns[leader_die];
     slot_len = PERIOD_COUNTS / live * tick;
-    if (under_all_on(rise - slot_len / 2.0, next_rise - slot_len / 2.0, tick)) begin
+    if (reslot_full_forced(rise - slot_len / 2.0, next_rise - slot_len / 2.0, tick)) begin
       reslot_full_skipped++;
       return;
     end
@@ -729,10 +844,11 @@
       g = reslot_full_ons[i].die * P + reslot_full_ons[i].phase;
       seen[g]++;
       reslot_full_checked++;
+      limit = (reslot_full_fallback && g / P == reslot_full_victim) ? FALLBACK_LIMIT : slot_limit;
       bin = $rtoi((reslot_full_ons[i].at - rise) / slot_len + 0.5 + 1000.0) - 1000;
       error = (reslot_full_ons[i].at - rise) / tick - slot_time(reslot_full_slot[g], PERIOD_FIXED, live);
       if ((error < 0 ? -error : error) > reslot_full_worst) reslot_full_worst = (error < 0 ? -error : error);
-      if (bin != reslot_full_slot[g] || error > slot_limit || error < -slot_limit) begin
+      if ((bin != reslot_full_slot[g] && limit <= slot_limit) || error > limit || error < -limit) begin
         reslot_full_wrong++;
         if (reslot_full_wrong <= REPORT_LIMIT)
           $display(
@@ -740,43 +856,79 @@
               g / P, g % P, reslot_full_slot[g], error, bin, frame);
       end
     end
-    for (g = 0; g < PHASES; g++)
-      if (reslot_full_slot[g] >= 0 && seen[g] != 1) begin
-        if (seen[g] == 0 && switch_frame && reslot_full_recent(g, rise, live, tick)) begin
-          reslot_full_lost++;
-          $display("reslot: die %0d phase %0d of slot %0d held low in the switch frame %0d",
-                   g / P, g % P, reslot_full_slot[g], frame);
+    for (g = 0; g < PHASES; g++) begin
+      if (reslot_full_slot[g] < 0) continue;
+      if (victim_off && g / P == reslot_full_victim) begin
+        if (seen[g] == 0) begin
+          reslot_full_victim_held++;
           continue;
         end
-        if (seen[g] == 0) reslot_full_missing++;
-        else reslot_full_extra++;
-        if (reslot_full_missing + reslot_full_extra <= 2 * REPORT_LIMIT) begin
-          string times;
-          times = "";
-          foreach (reslot_full_ons[i])
-          if (reslot_full_ons[i].die * P + reslot_full_ons[i].phase == g &&
-              reslot_full_ons[i].at > rise - PERIOD_COUNTS * tick &&
-              reslot_full_ons[i].at < next_rise + PERIOD_COUNTS * tick)
-            times = {times, $sformatf(" %0.1f", (reslot_full_ons[i].at - rise) / tick)};
-          $display(
-              "reslot monitor: die %0d phase %0d of slot %0d turned on %0d times in leader frame %0d, turn-ons at%s counts from its start",
-              g / P, g % P, reslot_full_slot[g], seen[g], frame, times);
-        end
+        reslot_full_extra++;
+        if (reslot_full_missing + reslot_full_extra <= 2 * REPORT_LIMIT)
+          $display("reslot monitor: die %0d phase %0d turned on in leader frame %0d while its die holds it off",
+                   g / P, g % P, frame);
+        continue;
       end
+      if (seen[g] == 1) continue;
+      if (seen[g] == 0 && switch_frame && reslot_full_off_hold(g, rise, tick)) begin
+        reslot_full_lost++;
+        $display("reslot: die %0d phase %0d of slot %0d held low by the minimum off time in the switch frame %0d",
+                 g / P, g % P, reslot_full_slot[g], frame);
+        continue;
+      end
+      if (seen[g] == 0 && reslot_full_skipping(
+              g / P, rise + slot_time(reslot_full_slot[g], PERIOD_FIXED, live) * tick, tick
+          )) begin
+        reslot_full_released++;
+        $display("reslot: die %0d phase %0d of slot %0d skipped by the die's load release in leader frame %0d",
+                 g / P, g % P, reslot_full_slot[g], frame);
+        continue;
+      end
+      if (seen[g] == 0) reslot_full_missing++;
+      else reslot_full_extra++;
+      if (reslot_full_missing + reslot_full_extra <= 2 * REPORT_LIMIT) begin
+        string times;
+        real last_off;
+        times = "";
+        foreach (reslot_full_ons[i])
+        if (reslot_full_ons[i].die * P + reslot_full_ons[i].phase == g &&
+            reslot_full_ons[i].at > rise - PERIOD_COUNTS * tick &&
+            reslot_full_ons[i].at < next_rise + PERIOD_COUNTS * tick)
+          times = {times, $sformatf(" %0.1f", (reslot_full_ons[i].at - rise) / tick)};
+        last_off = -1.0e15;
+        for (int i = 0; i < reslot_full_offs[g].size(); i++)
+          if (reslot_full_offs[g][i] < next_rise) last_off = reslot_full_offs[g][i];
+        $display(
+            "reslot monitor: die %0d phase %0d of slot %0d turned on %0d times in leader frame %0d, turn-ons at%s counts from its start, last pulse end at %0.1f",
+            g / P, g % P, reslot_full_slot[g], seen[g], frame, times, (last_off - rise) / tick);
+      end
+    end
   endtask
 
+  // Rise of a leader frame among those recorded, or -1.
+  function automatic real reslot_full_rise_of(input longint frame);
+    foreach (reslot_full_rise_frames[i]) if (reslot_full_rise_frames[i] == frame) return reslot_full_rises[i];
+    return -1.0;
+  endfunction
+
   task automatic run_reslot_full_step();
-    int live, late, first_die;
+    int live, late, first_die, fallback_die, mark_lost_die;
     bit found;
-    longint limit, first_frame;
-    real first_ns, tick, worst, alert_end, rises[$];
-    logic [31:0] fault;
+    longint limit, first_frame, switch_frame, confirm_frame, return_frame;
+    real first_ns, tick, worst, alert_end, switch_at;
+    logic [31:0] fault, status;
     void'($value$plusargs("full_count=%d", reslot_full_count));
     void'($value$plusargs("full_amps=%f", reslot_full_amps));
     void'($value$plusargs("full_slew=%f", reslot_full_slew));
     void'($value$plusargs("full_delay=%d", reslot_full_delay));
     void'($value$plusargs("full_frames=%d", reslot_full_frames));
     void'($value$plusargs("full_settle=%d", reslot_full_settle));
+    fallback_die  = -1;
+    mark_lost_die = -1;
+    void'($value$plusargs("full_fallback_die=%d", fallback_die));
+    void'($value$plusargs("full_mark_lost_die=%d", mark_lost_die));
+    reslot_full_victim = (fallback_die >= 0) ? fallback_die : mark_lost_die;
+    reslot_full_fallback = fallback_die >= 0;
     near_check = 1'b1;
     shed_start(1'b0);
 
@@ -814,6 +966,24 @@
     check(live == shed_live_total, "full_model_live", $sformatf(
           "%0d live phases in the model, %0d in the stack", live, shed_live_total));
 
+    // the die that cannot see the switch
+    if (reslot_full_victim >= 0) begin
+      shed_hold_allowed[reslot_full_victim] = 1'b1;
+      $display("tb_stack: die %0d (active %b) %s", reslot_full_victim, die_active[reslot_full_victim],
+               reslot_full_fallback ? "SYNC pin open" : "SYNC input cut in each pulse until the mark");
+    end
+    if (reslot_full_fallback) begin
+      sync_pin_open[fallback_die] = 1'b1;
+      status = '0;
+      limit = g_die[0].cycle + 40 * FRAME_CYCLES;
+      while (!status[10] && g_die[0].cycle < limit) begin
+        wait_cycles(FRAME_CYCLES);
+        read_reg(fallback_die, KVR_REG_STATUS, status);
+      end
+      check(status[10], "full_victim_fallback", $sformatf("die %0d STATUS 0x%08h", fallback_die, status));
+      shed_wait_frames(16);
+    end
+
     // load step
     for (int d = 0; d < DIES; d++) detect_ns[d] = -1.0;
     for (int g = 0; g < PHASES; g++) first_high_ns[g] = -1.0;
@@ -822,6 +992,10 @@
     shed_worst_error = -256;
     shed_uv_watch = 1'b1;
     reslot_full_ons.delete();
+    reslot_full_victim_ons.delete();
+    foreach (reslot_full_offs[g]) reslot_full_offs[g].delete();
+    reslot_full_rises.delete();
+    reslot_full_rise_frames.delete();
     reslot_full_record = 1'b1;
     $display("tb_stack: load step to %0.1f A a phase at %0.2f A/ns, count %0d, leader frame %0d",
              reslot_full_amps, reslot_full_slew, shed_active_eff, leader_frames);
@@ -838,6 +1012,7 @@
       reslot_finish();
       return;
     end
+    reslot_full_cut_armed = mark_lost_die >= 0;
     first_ns  = step_first_ns;
     first_die = step_first_die;
     for (int g = 0; g < PHASES; g++)
@@ -863,56 +1038,99 @@
     check(late == 0, "full_step_every_live_phase", $sformatf(
           "%0d of %0d live phases later than %0d cycles", late, live, STEP_LIMIT));
 
-    // the full set from the frame start after all-on
+    // the full switch after the last all-on before it
     limit = g_die[0].cycle + 200 * FRAME_CYCLES;
     while (alert_low && g_die[0].cycle < limit) wait_cycles(16);
     check(!alert_low, "full_alert_released", "ALERT high again within 200 frames");
-    alert_end = alert_ends.size() > 0 ? alert_ends[$] : $realtime;
-    shed_first_rise_after(alert_end + 8 * clock_ns[leader_die >= 0 ? leader_die : 0], first_frame);
+    switch_frame = -1;
+    switch_at = 0.0;
+    while (switch_frame < 0 && g_die[0].cycle < limit) begin
+      wait_cycles(FRAME_CYCLES / 4);
+      for (int i = 0; i < shed_history.size(); i++)
+        if (shed_history[i].at > first_ns && shed_history[i].count == 0 && switch_frame < 0) begin
+          switch_frame = shed_history[i].leader_frame;
+          switch_at = reslot_full_rise_of(switch_frame);
+        end
+    end
+    check(switch_frame >= 0 && switch_at > 0.0, "full_switch_seen", $sformatf(
+          "full set in force from leader frame %0d", switch_frame));
+    alert_end = -1.0;
+    foreach (alert_ends[i]) if (alert_ends[i] > first_ns && alert_ends[i] < switch_at) alert_end = alert_ends[i];
+    first_frame = -1;
+    foreach (reslot_full_rises[i])
+      if (first_frame < 0 && reslot_full_rises[i] > alert_end + 8 * clock_ns[leader_die >= 0 ? leader_die : 0])
+        first_frame = reslot_full_rise_frames[i];
     begin
-      string starts;
-      starts = "";
-      foreach (leader_rises[i])
-        starts = {starts, $sformatf(" %0.1f", (leader_rises[i] - alert_end) / CLK_NS)};
-      $display("reslot: ALERT high at %0.3f us, leader frame %0d, last SYNC pulls at%s cycles from it",
-               alert_end / 1000.0, leader_frames, starts);
+      string spans;
+      spans = "";
+      foreach (alert_starts[i])
+        if (alert_starts[i] >= first_ns - 100.0)
+          spans = {spans, $sformatf(" %0.3f-%0.3f", alert_starts[i] / 1000.0,
+                                    (i < alert_ends.size()) ? alert_ends[i] / 1000.0 : -1.0)};
+      $display("reslot: ALERT low (us)%s; full set in force from leader frame %0d at %0.3f us", spans,
+               switch_frame, switch_at / 1000.0);
+      for (int d = 0; d < DIES; d++) begin
+        spans = "";
+        for (int i = 0; i < reslot_skip_from[d].size(); i++)
+          spans = {spans, $sformatf(" %0.3f-%0.3f", reslot_skip_from[d][i] / 1000.0,
+                                    (i < reslot_skip_to[d].size()) ? reslot_skip_to[d][i] / 1000.0 : -1.0)};
+        if (spans != "") $display("reslot: die %0d load release (us)%s", d, spans);
+      end
     end
-    for (int i = 0; i < leader_rises.size(); i++)
-      if (leader_frames - (leader_rises.size() - 1 - i) >= first_frame) rises.push_back(leader_rises[i]);
-    while (rises.size() < reslot_full_delay + reslot_full_frames + 1 && leader_die >= 0 &&
-           g_die[0].cycle < limit + longint'(reslot_full_frames + reslot_full_delay + 4) * FRAME_CYCLES) begin
-      longint seen;
-      seen = leader_frames;
-      wait (leader_frames != seen || leader_die < 0);
-      if (leader_die >= 0) rises.push_back(leader_rises[$]);
-    end
-    wait_cycles(FRAME_CYCLES / 2);
-    reslot_full_record = 1'b0;
-    shed_uv_watch = 1'b0;
     report("full_first_frame_after_all_on", first_frame);
-    for (int k = reslot_full_delay; k + 1 < rises.size(); k++)
-      reslot_full_frame(rises[k], rises[k+1], live, first_frame + k, k == reslot_full_delay);
-    check(rises.size() == reslot_full_delay + reslot_full_frames + 1, "full_frames_seen", $sformatf(
-          "%0d leader frames after all-on", rises.size()));
+    check(switch_frame >= 0 && switch_frame == first_frame + reslot_full_delay, "full_switch_frame", $sformatf(
+          "full set in force from leader frame %0d, first frame start after the last all-on %0d",
+          switch_frame, first_frame));
+
+    // frames from the switch on
+    while (reslot_full_rises.size() > 0 && reslot_full_rise_frames[$] < switch_frame + reslot_full_frames + 1 &&
+           leader_die >= 0 && g_die[0].cycle < limit + longint'(reslot_full_frames + 8) * FRAME_CYCLES)
+      wait_cycles(FRAME_CYCLES / 4);
+    wait_cycles(FRAME_CYCLES / 2);
+    reslot_full_cut_armed = 1'b0;
+
+    // The held die returns at F of the confirming commit, or at the frame
+    // start after a later mark that it reads.
+    return_frame = -1;
+    confirm_frame = -1;
+    if (reslot_full_victim >= 0) begin
+      int epoch, distance;
+      limit = g_die[0].cycle + longint'(8 * SHED_INTERVAL_FRAMES) * FRAME_CYCLES;
+      while (confirm_frame < 0 && g_die[0].cycle < limit) begin
+        foreach (shed_frames[i])
+        if (confirm_frame < 0 && shed_frames[i].at > switch_at && shed_frames[i].frame.ftype == KVR_FT_CONFIG &&
+            !shed_frames[i].frame.payload[23] && shed_ref_leader >= 0) begin
+          epoch = shed_frames[i].frame.id[4:0];
+          if (shed_active_frame_count(shed_frames[i].frame.id[7:5], epoch) == 0) begin
+            distance = (int'({shed_frames[i].frame.payload[6:0], 3'b000}) - shed_ref_number) & 1023;
+            confirm_frame = shed_ref_leader + distance;
+          end
+        end
+        if (confirm_frame < 0) wait_cycles(FRAME_CYCLES);
+      end
+      check(confirm_frame > switch_frame, "full_confirm_commit", $sformatf(
+            "confirming CONFIG with F at leader frame %0d", confirm_frame));
+      return_frame = confirm_frame;
+      if (reslot_full_mark_return >= 0 && (confirm_frame < 0 || reslot_full_mark_return < confirm_frame))
+        return_frame = reslot_full_mark_return;
+      $display("reslot: die %0d expected back at leader frame %0d (F %0d, later mark %0d)",
+               reslot_full_victim, return_frame, confirm_frame, reslot_full_mark_return);
+    end
+
+    for (longint k = switch_frame; k < switch_frame + reslot_full_frames; k++)
+      if (reslot_full_rise_of(k) > 0.0 && reslot_full_rise_of(k + 1) > 0.0)
+        reslot_full_frame(reslot_full_rise_of(k), reslot_full_rise_of(k + 1), live, k, k == switch_frame,
+                          reslot_full_victim >= 0 && (return_frame < 0 || k < return_frame));
     check(reslot_full_frames_checked >= reslot_full_frames / 2 && reslot_full_missing == 0 &&
           reslot_full_extra == 0, "full_every_phase_a_frame", $sformatf(
-          "%0d turn-ons in %0d of %0d frames from frame %0d after all-on, %0d near a later all-on, %0d missing, %0d extra",
-          reslot_full_checked, reslot_full_frames_checked, reslot_full_frames, reslot_full_delay,
+          "%0d turn-ons in %0d of %0d frames from the switch, %0d in an all-on, %0d missing, %0d extra",
+          reslot_full_checked, reslot_full_frames_checked, reslot_full_frames,
           reslot_full_skipped, reslot_full_missing, reslot_full_extra));
-    begin
-      longint full_frame;
-      full_frame = -1;
-      for (int i = 0; i < shed_history.size(); i++)
-        if (shed_history[i].at > first_ns && shed_history[i].count == 0 && full_frame < 0)
-          full_frame = shed_history[i].leader_frame;
-      check(full_frame == first_frame + reslot_full_delay, "full_switch_frame", $sformatf(
-            "full set in force from leader frame %0d, first frame start after all-on %0d",
-            full_frame, first_frame));
-    end
     check(reslot_full_wrong == 0, "full_set_slots", $sformatf(
           "%0d turn-ons off their full-set slot", reslot_full_wrong));
     report("full_slot_error_worst_counts", reslot_full_worst);
     report("full_turn_ons_held_at_the_switch", reslot_full_lost);
+    report("full_turn_ons_skipped_by_release", reslot_full_released);
     measure("full_step_worst_error_lsb", shed_worst_error, SHED_UV_LIMIT - 1);
     for (int d = 0; d < DIES; d++)
       if (die_rst_n[d] === 1'b1) begin
@@ -922,6 +1140,60 @@
     check(shed_complete && shed_active_eff == live, "full_set_in_force", $sformatf(
           "count %0d of %0d live", shed_active_eff, live));
 
+    // the held die back on
+    if (reslot_full_victim >= 0) begin
+      check(reslot_full_victim_held > 0, "full_victim_held", $sformatf(
+            "die %0d held its phases off in %0d phase frames", reslot_full_victim, reslot_full_victim_held));
+      if (mark_lost_die >= 0)
+        check(reslot_full_cut_marks == 1, "full_mark_cut", $sformatf(
+              "%0d leader pulses cut at die %0d, %0d of them marked", reslot_full_cuts, mark_lost_die,
+              reslot_full_cut_marks));
+      if (return_frame > switch_frame) begin
+        int victim_early;
+        if (return_frame > switch_frame + reslot_full_frames) begin
+          shed_wait_leader_frame(return_frame - 2);
+          reslot_full_ons.delete();
+          foreach (reslot_full_offs[g]) reslot_full_offs[g].delete();
+        end
+        shed_wait_leader_frame(return_frame + 17);
+        wait_cycles(FRAME_CYCLES / 2);
+        victim_early = 0;
+        foreach (reslot_full_victim_ons[i])
+          if (reslot_full_victim_ons[i] >= switch_at && reslot_full_victim_ons[i] < reslot_full_rise_of(return_frame) -
+              PERIOD_COUNTS / (2.0 * live) * CLK_NS &&
+              !reslot_full_forced(reslot_full_victim_ons[i], reslot_full_victim_ons[i], CLK_NS))
+            victim_early++;
+        check(victim_early == 0, "full_victim_off_until_back", $sformatf(
+              "%0d turn-ons of die %0d between the switch and leader frame %0d", victim_early,
+              reslot_full_victim, return_frame));
+        reslot_full_missing = 0;
+        reslot_full_extra = 0;
+        reslot_full_wrong = 0;
+        reslot_full_frames_checked = 0;
+        for (longint k = return_frame; k < return_frame + 16; k++)
+          if (reslot_full_rise_of(k) > 0.0 && reslot_full_rise_of(k + 1) > 0.0)
+            reslot_full_frame(reslot_full_rise_of(k), reslot_full_rise_of(k + 1), live, k, k == return_frame,
+                              1'b0);
+        check(reslot_full_frames_checked >= 8 && reslot_full_missing == 0 && reslot_full_extra == 0 &&
+              reslot_full_wrong == 0, "full_victim_back", $sformatf(
+              "%0d frames from leader frame %0d, %0d missing, %0d extra, %0d off their slot",
+              reslot_full_frames_checked, return_frame, reslot_full_missing, reslot_full_extra,
+              reslot_full_wrong));
+      end
+      shed_hold_allowed[reslot_full_victim] = 1'b0;
+    end
+    begin
+      string spans;
+      spans = "";
+      foreach (alert_starts[i])
+        if (alert_starts[i] >= first_ns - 100.0)
+          spans = {spans, $sformatf(" %0.3f-%0.3f", alert_starts[i] / 1000.0,
+                                    (i < alert_ends.size()) ? alert_ends[i] / 1000.0 : -1.0)};
+      $display("reslot: ALERT low (us) after the step%s", spans);
+    end
+    reslot_full_record = 1'b0;
+    shed_uv_watch = 1'b0;
+
     // shedding again
     shed_drop = 4094;
     shed_add  = 4095;
@@ -930,17 +1202,18 @@
     shed_program(1'b1);
     begin
       int epoch, count;
-      longint switch_frame;
-      shed_wait_commit(found, epoch, count, switch_frame);
+      longint resume_frame;
+      shed_wait_commit(found, epoch, count, resume_frame);
       check(found && count == live - 1, "full_shed_resumes", $sformatf(
             "ACTIVE count %0d after the full set of %0d", count, live));
       if (found && $test$plusargs("full_resume_switch")) begin
-        shed_wait_leader_frame(switch_frame + 2);
-        check(shed_switched_at(epoch) == switch_frame, "full_resume_switch_at_f", $sformatf(
+        shed_wait_leader_frame(resume_frame + 2);
+        check(shed_switched_at(epoch) == resume_frame, "full_resume_switch_at_f", $sformatf(
               "epoch %0d in force from leader frame %0d, F at %0d",
-              epoch, shed_switched_at(epoch), switch_frame));
+              epoch, shed_switched_at(epoch), resume_frame));
       end
     end
+    if (reslot_full_fallback) sync_pin_open[fallback_die] = 1'b0;
     shed_finish();
     reslot_finish();
   endtask

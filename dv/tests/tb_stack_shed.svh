@@ -36,6 +36,7 @@
   bit [3:0] shed_removed[DIES];  // latched OC faults the test caused
   bit [3:0] shed_before[DIES];  // shed at the last two polls
   bit [3:0] shed_previous[DIES];  // shed at the last poll
+  bit shed_hold_allowed[DIES];  // die that may hold its phases off after an unseen full switch
   bit shed_watch = 1'b0;
   int shed_polls = 0;
   int shed_agree_errors = 0;
@@ -331,10 +332,13 @@
     end
 
     // agreement on the configuration in force
+    // A die that holds its phases off can take the full set a frame before
+    // the others.
     same = 1'b1;
     for (int d = 0; d < DIES; d++)
       if (die_state[d] == KVR_ST_RUN &&
-        (shed_epoch[d] != shed_epoch[leader] || shed_count[d] != shed_count[leader] ||
+        (shed_epoch[d] != shed_epoch[leader] ||
+         (shed_count[d] != shed_count[leader] && !(shed_hold_allowed[d] && shed_count[d] == 0)) ||
          shed_leader_index[d] != die_index[leader]))
         same = 1'b0;
     if (!same)
@@ -364,8 +368,6 @@
     for (int d = 0; d < DIES; d++)
       if (die_state[d] == KVR_ST_RUN) begin
         live_total += $countones(shed_live(d));
-        active_total += $countones(die_active[d]);
-        if (die_active[d] != 0) active_dies++;
         if (shed_live(d) != 0) live_dies++;
       end
     for (int d = 0; d < DIES; d++) shed_pins_now[d] = '0;
@@ -375,6 +377,17 @@
       shed_live_total = live_total;
       shed_active_eff = count;
       if (count < shed_fewest) shed_fewest = count;
+      shed_expected(count, leader, expect_mask);
+      for (int d = 0; d < DIES; d++)
+        if (die_state[d] == KVR_ST_RUN) begin
+          if (shed_hold_allowed[d] && die_active[d] == 0) begin
+            active_total += $countones(expect_mask[d]);
+            if (expect_mask[d] != 0) active_dies++;
+          end else begin
+            active_total += $countones(die_active[d]);
+            if (die_active[d] != 0) active_dies++;
+          end
+        end
       if (count > live_total || active_total != count || die_phases[leader] != count)
         shed_report(shed_count_errors, $sformatf(
                     "active count %0d, %0d phases active, N %0d, %0d live",
@@ -383,10 +396,11 @@
                     die_phases[leader],
                     live_total
                     ));
-      shed_expected(count, leader, expect_mask);
       same = 1'b1;
       for (int d = 0; d < DIES; d++)
-      if (die_state[d] == KVR_ST_RUN && die_active[d] != expect_mask[d]) same = 1'b0;
+      if (die_state[d] == KVR_ST_RUN && die_active[d] != expect_mask[d] &&
+          !(shed_hold_allowed[d] && die_active[d] == 0))
+        same = 1'b0;
       if (!same) begin
         string detail;
         detail = "";
