@@ -182,9 +182,9 @@ Second review
        twice SYNC_WIDTH at the first frame start after all-on, and every
        die switches to the full set at the next frame start without a
        commit. A pending shed commit is cancelled on every die, and the
-       leader confirms the full set by a commit. In fallback, or on a die
-       that misses the mark, the full set comes by that commit, one commit
-       lead later (a stated limit).
+       leader confirms the full set by a commit. A die in fallback, or one
+       that cannot read the mark, holds its phases off until that commit or
+       a later mark it reads (row S5).
      - ``tb_lock_mark``, ``tb_lock_mark_follow`` and ``tb_share_shed_mark``;
        ``stack_full_step_d8p4`` (8 dies of 4, 30 of 32 active, all 32 high
        sides on within 9.1 cycles, every phase in its full-set slot from the
@@ -311,3 +311,49 @@ A review of the first stack landing added the cases below.
        7, 4 and 77 ppm give unique indices. The 3 failures, one-phase dies
        only, are known failures. S3 ends a duplicate at run time where the
        dies' frames differ.
+
+Found in later work
+-------------------
+
+The case below was found during design work on the full switch, not in a
+review, and its fix, which changes how a die acts on the SYNC mark, has not
+been through a review yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - S5
+     - After a load step with phases shed, a follower in fallback, or one
+       whose SYNC input missed the leader's marked pulse or read it short,
+       kept its shed set while the other dies switched to the full set, so
+       its active phases could meet full-set phases in a slot for a commit
+       lead (672 frames). By reasoning, a drop commit pending at the switch
+       was also applied by that die alone, and its newer epoch would then
+       have turned off the phases of every other die until the confirming
+       commit.
+     - serious
+     - Every die knows when the full set is due. A follower that cannot read
+       the pulse of a frame in which the leader may have marked takes the
+       next frame start as a full switch with its phases held off, repeats
+       it at every frame start (which cancels a shed commit it holds) and
+       holds until a commit switch or a mark it reads (share and lock
+       specifications). A marked pulse cut to between the plain width less
+       one cycle and the mark threshold still reads as plain, a stated
+       limit.
+     - 8 dies of 4 phases, 30 of 32 active before a 10 A a phase step,
+       with the slot-sharing, bijection and shedding monitors on (event
+       simulator). ``stack_full_step_fallback_d8p4`` (SYNC pin of one die
+       open before the step, the die in fallback) in ``make test`` passes:
+       the die holds from the switch to F of the confirming commit and then
+       switches at its full-set slots. ``sweep_full_step_mark_lost_d8p4``
+       (SYNC input of one die cut in every leader pulse until the marked
+       one, seed 39) in ``make sweep`` passes in the same way.
+       ``stack_full_step_mark_lost_d8p4`` (seed 40) in ``make test`` holds
+       the die and keeps every monitor silent, but the stack runs repeated
+       all-ons after the switch, and the line is a known failure.

@@ -606,45 +606,72 @@ Limits:
 Results of the full switch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+The stack tests check every leader frame from the switch on against the
+full-set slots of the ordering model. Every live phase must turn on once a
+frame, within 3 counts of its slot. A frame that overlaps an all-on is left
+out, because force-on needs no slot. A turn-on may be missing only where a
+rule of the specifications drops it: in the switch frame, a phase whose
+last pulse or minimum off time runs into the frame and whose slot falls
+inside that time, and in any frame, a slot that falls while the die skips
+pulses on a load release (voltage loop specification). The testbench finds
+both from the pins and from its own two-sample release detector on each
+die's error samples. The switch must come one frame start after the first
+frame start that follows the last all-on before the mark.
+
 We ran these stack tests in the event simulator on this design. The step
-figures are for all live phases of the stack.
+figures are for all live phases of the stack, and every line had the
+slot-sharing, bijection, shedding and re-slot monitors on.
 
-=================================  ==================================  =============================
-test (make target)                 stimulus                            result
-=================================  ==================================  =============================
-``stack_full_step_d8p4``           8 x 4, 30 of 32 active, 10 A a      pass: high sides in 9.1
-(``make test``)                    phase step                          cycles, full switch one frame
-                                                                       start after the mark, 2,048
-                                                                       turn-ons in their full-set
-                                                                       slots (worst 2.63 counts),
-                                                                       worst error 63 LSB, shedding
-                                                                       resumes
-``sweep_reslot_full_step_d8p4``    8 x 4, 2 of 32 active, 10 A a       fails one check: high sides
-(``make sweep``)                   phase step                          in 9.1 cycles, full switch at
-                                                                       the first frame start after
-                                                                       the mark, no turn-on off its
-                                                                       slot (worst 2.43 counts),
-                                                                       worst error 77 LSB, shedding
-                                                                       resumes, but 9 turn-ons at
-                                                                       slots 0 to 11 of the switch
-                                                                       frame are missing
-``sweep_reslot_step_*``            2 x 2, 20 A step at F - 4 to F + 4  all nine pass, high sides in
-(``make sweep``)                   around a 4 to 3 drop                2.4 to 8.8 cycles, the drop
-                                                                       cancelled when the full
-                                                                       switch came at or before F
-=================================  ==================================  =============================
+=====================================  ================================  ===============================
+test (make target)                     stimulus                          result
+=====================================  ================================  ===============================
+``stack_full_step_d8p4``               8 x 4, 30 of 32 active, 10 A a    pass: high sides in 9.1 cycles,
+(``make test``)                        phase step                        switch one frame start after
+                                                                         the mark, 2,048 turn-ons in 64
+                                                                         frames in their full-set slots
+                                                                         (worst 2.48 counts), worst
+                                                                         error 61 LSB, shedding resumes
+``stack_full_step_fallback_d8p4``      as above, SYNC pin of one die     pass: the die holds its phases
+(``make test``)                        open before the step (the die     off from the switch to F of the
+                                       in fallback)                      confirming commit (674 frames),
+                                                                         then all 32 phases switch in
+                                                                         their slots, shedding resumes
+``sweep_full_step_mark_lost_d8p4``     as above, SYNC input of one die   pass, as the fallback line (run
+(``make sweep``)                       cut in every leader pulse from    with a trace plusarg added)
+                                       the all-on to the marked one
+``stack_full_step_mark_lost_d8p4``     as above, seed 40                 known failure: the die holds,
+(``make test``)                                                          no monitor fires, but the stack
+                                                                         runs repeated all-ons after the
+                                                                         switch (below)
+=====================================  ================================  ===============================
 
-From the end of the all-on the mark went out at the next leader frame start
-and the full set was in force one frame start later, so the full set was in
-force one to two frames after the all-on in every run, against a commit lead
-of 672 frames before. The nine ``sweep_shed_step_*`` lines (the same offsets with shedding by
-the thresholds, ``make sweep``) pass as well. The unit tests ``tb_lock_mark``,
-``tb_lock_mark_follow`` and ``tb_share_shed_mark`` pass in both simulators.
-The stack tests above were not run in Verilator. Of the nine missing turn-ons in the 2 of 32 run, three
-were held by the minimum off time at the switch and six lie in the first 200
-counts of the switch frame, which points at load-release pulse skipping. This
-was not traced. ``sweep_reslot_full_step_d8p4`` needs the runner's time-out
-raised, because its 30 drop commits take about 1,200 s.
+With the die cut at seed 40 the output at the frame starts swings between
+0.53 and 0.96 V for about 65 frames after the switch, with an all-on in
+almost every frame, while the other dies' integrators fall from 32 to
+about 10 counts under the share error of the stale stack average. The same
+seed with no die cut has no repeated all-on. The cause was not found. A
+mark after one of those all-ons reaches the held die, which returns at the
+frame start after it, and makes the leader commit the full set once more.
+An earlier version of the hold let the held die's integrator run, and that
+die then reached four times the stack's on-time and latched overcurrent on
+all four phases after its return, which is why the integrator now holds.
+
+``sweep_reslot_full_step_d8p4`` (8 x 4, 2 of 32 active, ``make sweep``)
+was run twice on this design and is described in ``dv/tests/known_failures.txt``
+when it fails. In the second to last run the full switch came 12 all-ons
+and 5 frames after the first one, and the six turn-ons missing in the switch
+frame (slots 0 to 5 of dies 0, 1, 2, 3 and 7) each fell while its own die
+skipped pulses on a load release, which traces the six turn-ons that an
+earlier version of this page left open. No turn-on was held by the minimum
+off time at the switch in that run. The line needs the runner's time-out
+raised (about 570 CPU seconds).
+
+The ``sweep_reslot_step_*`` and ``sweep_shed_step_*`` lines (a 20 A step at
+each frame from F - 4 to F + 4 around a 4 to 3 drop, ``make sweep``) passed
+on the design before the hold and were not run again. The unit tests
+``tb_lock_mark``, ``tb_lock_mark_follow`` and ``tb_share_shed_*`` pass in the
+event simulator on this design. The stack tests above were not run in
+Verilator.
 
 Verification
 ------------
