@@ -634,7 +634,7 @@
   // rises to +full_amps a phase at +full_slew A/ns. Every live phase must
   // have its high side on within STEP_LIMIT cycles of the first detection.
   // The full set must be in force +full_delay frames after the first frame
-  // start that follows the last all-on before it, and from that switch frame
+  // start that follows the last all-on before the mark, and from that switch frame
   // on every live phase turns on once a frame at its slot of the full set.
   // Shedding is then enabled again and must drop a phase.
   // A die's all-on ends a few cycles after the ALERT line rises, so the
@@ -915,7 +915,7 @@
     int live, late, first_die, fallback_die, mark_lost_die;
     bit found;
     longint limit, first_frame, switch_frame, confirm_frame, return_frame;
-    real first_ns, tick, worst, alert_end, switch_at;
+    real first_ns, tick, worst, alert_end, switch_at, mark_at;
     logic [31:0] fault, status;
     void'($value$plusargs("full_count=%d", reslot_full_count));
     void'($value$plusargs("full_amps=%f", reslot_full_amps));
@@ -1054,8 +1054,14 @@
     end
     check(switch_frame >= 0 && switch_at > 0.0, "full_switch_seen", $sformatf(
           "full set in force from leader frame %0d", switch_frame));
+    // An all-on that starts and ends between the mark and the switch does
+    // not move the switch, so the reference is the last all-on that ended
+    // before the frame start of the mark.
     alert_end = -1.0;
-    foreach (alert_ends[i]) if (alert_ends[i] > first_ns && alert_ends[i] < switch_at) alert_end = alert_ends[i];
+    mark_at = reslot_full_rise_of(switch_frame - reslot_full_delay);
+    foreach (alert_ends[i])
+      if (alert_ends[i] > first_ns && alert_ends[i] < mark_at - 8 * clock_ns[leader_die >= 0 ? leader_die : 0])
+        alert_end = alert_ends[i];
     first_frame = -1;
     foreach (reslot_full_rises[i])
       if (first_frame < 0 && reslot_full_rises[i] > alert_end + 8 * clock_ns[leader_die >= 0 ? leader_die : 0])
