@@ -190,7 +190,8 @@ Second review
        sides on within 9.1 cycles, every phase in its full-set slot from the
        switch) and ``stack_shed_step_at_f`` in ``make test``;
        ``sweep_reslot_full_step_d8p4`` (2 of 32 active) in ``make sweep``
-       is a known failure on 9 turn-ons missing in the switch frame.
+       passes, with six turn-ons of the switch frame skipped by the dies'
+       own load release.
    * - R2
      - The integrator of a die with no active phase winds up on its share
        error.

@@ -538,9 +538,9 @@ switch has taken place must not switch on either set. The rule is:
   leader's pulse of the closing frame as marked, as plain, or as unknown.
   It is unknown when the die was in fallback or acquisition, when its
   capture window missed the pulse, or when the low time it measured was
-  below the plain width.
+  below the plain width less one cycle.
 * A follower that reads unknown at a frame start where the leader may have
-  marked (lock specification, Full switch) takes that frame start as a full
+  marked (lock specification, Hold after an unseen switch) takes that frame start as a full
   switch with all its phases held off (tri-stated). It repeats the full
   switch at every frame start while it holds, so a shed commit it holds
   with the members in force is cancelled, as it is on the dies that took
@@ -592,6 +592,10 @@ Limits:
   with the effect above.
 * A follower that misses one capture window while the full set is due holds
   its phases off for up to a commit lead, also when the leader never marks.
+* The held phases are missing from the rail just after a load step. In
+  ``stack_full_step_mark_lost_d8p4`` (seed 40) the stack then ran repeated
+  all-ons for about 65 frames, which was not traced to a cause (Results of
+  the full switch).
 * A die that has not held a full set since its last walk or join cannot
   switch. It holds its phases off in the same way, but it cannot cancel a
   pending shed commit.
@@ -657,14 +661,17 @@ die then reached four times the stack's on-time and latched overcurrent on
 all four phases after its return, which is why the integrator now holds.
 
 ``sweep_reslot_full_step_d8p4`` (8 x 4, 2 of 32 active, ``make sweep``)
-was run twice on this design and is described in ``dv/tests/known_failures.txt``
-when it fails. In the second to last run the full switch came 12 all-ons
-and 5 frames after the first one, and the six turn-ons missing in the switch
-frame (slots 0 to 5 of dies 0, 1, 2, 3 and 7) each fell while its own die
-skipped pulses on a load release, which traces the six turn-ons that an
-earlier version of this page left open. No turn-on was held by the minimum
-off time at the switch in that run. The line needs the runner's time-out
-raised (about 570 CPU seconds).
+passes: high sides in 9.2 cycles, 2,042 turn-ons in 64 frames from the
+switch in their full-set slots (worst 2.52 counts), worst error 76 LSB, and
+shedding resumes. With 2 phases active the all-on came back 12 times, about
+every half frame, so the mark went out 5 frames after the first all-on
+ended and the switch followed at the next frame start. The six turn-ons
+missing in the switch frame (slots 0 to 5, on dies 0, 1, 2, 3 and 7) each
+fell while its own die skipped pulses on a load release, which traces the
+six turn-ons that an earlier version of this page left open. No turn-on was
+held by the minimum off time at the switch in this run, so the three such
+cases seen before were not traced again. The line needs the runner's
+time-out raised (about 590 CPU seconds).
 
 The ``sweep_reslot_step_*`` and ``sweep_shed_step_*`` lines (a 20 A step at
 each frame from F - 4 to F + 4 around a 4 to 3 drop, ``make sweep``) passed

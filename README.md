@@ -83,7 +83,9 @@ from an error sample to the updated PWM edge at 425 MHz.
   from a fixed shed order. Shed phases are tri-stated but take the load-step
   force-on, and after the all-on the leader marks its SYNC pulse and every
   die switches to the full set at the next frame start, with no commit. A
-  die whose first phase returns starts from the leader's on-time.
+  die that cannot read the mark holds its phases off until a commit switch
+  or a later mark tells it the stack's set. A die whose first phase returns
+  starts from the leader's on-time.
 - APB3 registers with status, lock status and event counters,
   cycle-by-cycle overcurrent, overvoltage with a stack-wide FAULT frame, and
   undervoltage. A phase whose overcurrent fault latches leaves the stack by
@@ -187,8 +189,10 @@ figures come from the multi-die testbench (`tb_stack`).
 | ALERT pulled to high side on, min off 10 and 12 | 24 cycles at most | 11 and 13 cycles | `make test` (`tb_die_alert_min_times`) |
 | first load-step detection to high side on for every phase of the stack, 10 ns ALERT | 24 cycles at most | 8.3 cycles, 4 dies of 2 (event simulator) | `make test` (`stack_load_step`) |
 | the same over all 32 phases of 8 dies of 4, 30 of 32 active before the step | 24 cycles at most | 9.1 cycles (event simulator) | `make test` (`stack_full_step_d8p4`) |
-| the same with 2 of 32 phases active before the step | 24 cycles at most | 9.1 cycles (event simulator) | `make sweep` (`sweep_reslot_full_step_d8p4`) |
-| full set in force after all-on, 8 dies of 4 | at the frame start after the marked SYNC pulse | at the second frame start after all-on, every turn-on in its full-set slot (worst 2.63 counts) | `make test` (`stack_full_step_d8p4`) |
+| the same with 2 of 32 phases active before the step | 24 cycles at most | 9.2 cycles (event simulator) | `make sweep` (`sweep_reslot_full_step_d8p4`) |
+| full set in force after all-on, 8 dies of 4 | at the frame start after the marked SYNC pulse | at the second frame start after all-on, every turn-on in its full-set slot (worst 2.48 counts, event simulator) | `make test` (`stack_full_step_d8p4`) |
+| full switch with one die in fallback, 8 dies of 4 | no two phases in one slot, no live phase without a slot | the die's phases held off from the switch to F of the confirming commit, every other phase in its full-set slot every frame, no shared slot (event simulator) | `make test` (`stack_full_step_fallback_d8p4`) |
+| full switch with the mark cut at one die, 8 dies of 4 | as above | as above at seed 39 (`make sweep`, `sweep_full_step_mark_lost_d8p4`); at seed 40 the die holds with no shared slot, but the stack runs repeated all-ons (known failure) | `make test` (`stack_full_step_mark_lost_d8p4`) |
 | turn-on within its slot, 2 dies at 400 ppm, 300 frames | 3 counts | 2.33 counts (event simulator); the other stack tests of `make test` pass their 3-count check | `make test` (`stack_slots_400ppm`) |
 | turn-on within its slot over 2,000 periods, 2 dies at 50, 200, 314 and 400 ppm, event simulator | 3 counts | 2.41, 2.38, 2.20 and 2.49 counts | `make sweep` (`sweep_slots_*ppm`) |
 | overcurrent sample to high side off, switching or all-on | stated 2 cycles | 2 cycles | `make test` (`tb_dpwm*`, `tb_die_overcurrent*`) |
@@ -229,10 +233,10 @@ Failing tests are listed with their reasons in `dv/tests/known_failures.txt`.
 
 Targets and checks that are missed:
 
-- The 2 of 32 full-set step at 8 dies of 4 (`sweep_reslot_full_step_d8p4`)
-  passes every check of the full switch, but 9 of 2,048 turn-ons are
-  missing in the switch frame itself, three held by the minimum off time
-  at the switch and six not traced.
+- With the SYNC input of one die cut in the marked pulse at seed 40
+  (`stack_full_step_mark_lost_d8p4`), the die holds its phases off as
+  specified and no slot monitor fires, but the stack runs repeated all-ons
+  for about 65 frames after the switch. The cause was not found.
 - After a leader reset at 8 dies, 14 frame polls between the election and
   the new leader's first CONFIG find shed dies still naming the lower
   LEADER_CLAIM they followed. The enumeration specification allows it, and
@@ -263,10 +267,17 @@ Targets and checks that are missed:
 
 Weaknesses found and left open:
 
-- A follower or die in fallback that misses the marked SYNC pulse keeps
-  its shed set until the leader's confirming commit, one commit lead
-  later, and its phases can share slots with the full set meanwhile. In
-  fallback there is no mark, and the full set comes by commit.
+- A die that cannot read the marked SYNC pulse (in fallback, a missed
+  capture window, or a pulse read below the plain width) holds its phases
+  off for up to a commit lead, which costs the rail those phases. A marked
+  pulse cut at one die to between the plain width less one cycle and the
+  mark threshold still reads as plain there, and that die keeps its shed
+  set until the confirming commit. A die in fallback on a working line
+  whose pulse does not overlap the leader's can hide a mark from a
+  tracking follower in the same way.
+- A mark sent while the confirming commit of an earlier full switch is
+  pending (after a later all-on) makes the leader commit the full set once
+  more, which delays the next shed decision by a commit lead.
 - The leader's held heartbeat was once starved by its own TABLE stream to
   a rejoining die, and followers then claimed the lead while the leader
   was alive (`sweep_shed_dropout_d8p4`). The link now serves its share port
