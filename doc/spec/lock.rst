@@ -938,6 +938,11 @@ after its own mark.
   leader's next frame start and with the full-set offsets, and a marked
   pulse with no full set held gives none.
 
+The hold after an unseen switch (``lock_hold_o`` and the repeated full
+switch) is not driven by ``tb_lock``, whose follower never has the full set
+due. The stack tests of the share specification (Results of the full
+switch) cover it.
+
 ``tb_lock_tlm`` runs the unit against the package model for 2,000 periods
 at 50, -200, 314 and -400 ppm and compares the trim and ``lock_period_o``
 every cycle. It then stops the leader's pulses and checks that the die
