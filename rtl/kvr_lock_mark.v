@@ -208,11 +208,11 @@ module kvr_lock_mark #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mark_sent_q <= 1'b0;
-      mark_seen_q <= 1'b0;
+      mark_sent_q  <= 1'b0;
+      mark_seen_q  <= 1'b0;
       mark_plain_q <= 1'b0;
-      mark_open_q <= 1'b0;
-      mark_due_q <= 1'b0;
+      mark_open_q  <= 1'b0;
+      mark_due_q   <= 1'b0;
       mark_blind_q <= 1'b0;
     end else begin
       if (dpwm_frame_start_i) begin
