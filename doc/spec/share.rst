@@ -34,7 +34,9 @@ that switch in the configuration in force, which in the die is the
 enumeration unit's active mask (the live mask in RUN) with the sequencer's
 slot valid bits, less the phases with a latched OC fault. A shed phase is
 not active, and neither is a faulted phase that waits for the commit that
-removes it, so its zero average does not pull the die mean down. At a switch the frame start
+removes it, nor a phase that the lock unit holds off after a full switch
+the die could not see, so its zero average does not pull the die mean
+down. At a switch the frame start
 still sees the sequencer's old slots, which are the slots of the closing
 frame whose averages the report takes.
 
@@ -301,8 +303,8 @@ where the count in force is full, no commit is pending (``enum_commit_busy_i`` l
 table is complete, or when the die stops. A commit pending at the end of
 the all-on can be a drop, which is why the mark waits for it.
 
-While the full set is due and ``C < L`` or a commit is pending, the leader
-raises ``share_shed_full_o`` (outside an all-on), and the lock unit brings the full set in with a
+While the full set is due and ``C < L`` or a commit is pending, the die
+raises ``share_shed_full_o`` (outside an all-on). On the leader the lock unit brings the full set in with a
 marked SYNC pulse (see the lock specification, full switch). Every die then
 switches to the full set at the next frame start without a commit, and
 ``lock_full_switch_i`` pulses in that frame start cycle. The count in force
@@ -341,7 +343,7 @@ port                        bits   meaning
 ``lock_full_switch_i``      1      frame start of a full switch
 ``share_shed_req_o``        1      one-cycle commit request
 ``share_shed_count_o``      6      requested A, 0 for every live phase
-``share_shed_full_o``       1      the full set is due, for the mark
+``share_shed_full_o``       1      the full set is due, on every die
 ==========================  =====  ========================================
 
 P is ``PHASES_PER_DIE`` and D is ``MAX_DIES``.
@@ -469,8 +471,9 @@ Shedding rules of the stack
   then commits the full set once more, and later commits shed phases again
   after the dwell.
 * The integrator of a die with no active phase holds. ``integ_hold_i`` is
-  high while ``enum_active_mask_o & seq_slot_valid_o`` is empty, because the
-  live mask alone stays set while every phase of the die is shed.
+  high while ``enum_active_mask_o & seq_slot_valid_o`` is empty or the lock
+  unit holds the phases off (``lock_hold_o``), because the live mask alone
+  stays set while every phase of the die is shed.
 * When the die's first phase is added, or the die joins, its voltage loop is
   preloaded with the leader's on-time from the ACTIVE frame, so the new phase
   starts near the stack's duty. The old active set is read from the same
@@ -522,15 +525,80 @@ From the end of the all-on the full set is in force at most two frame starts
 later: the mark goes out at the first frame start, and the switch is at the
 next.
 
+Dies that cannot see the switch
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+No two phases may share a slot, so a die that cannot tell whether the
+switch has taken place must not switch on either set. The rule is:
+
+* Every die, not only the leader, knows when the full set is due, because
+  the all-on ends on every die within a few cycles of the ALERT line rising.
+  ``share_shed_full_o`` is therefore raised on every die.
+* At each frame start while the full set is due, a follower reads the
+  leader's pulse of the closing frame as marked, as plain, or as unknown.
+  It is unknown when the die was in fallback or acquisition, when its
+  capture window missed the pulse, or when the low time it measured was
+  below the plain width less one cycle.
+* A follower that reads unknown at a frame start where the leader may have
+  marked (lock specification, Hold after an unseen switch) takes that frame start as a full
+  switch with all its phases held off (tri-stated). It repeats the full
+  switch at every frame start while it holds, so a shed commit it holds
+  with the members in force is cancelled, as it is on the dies that took
+  the mark.
+* The hold ends at the next commit switch, or at a full switch from a mark
+  it reads later.
+
+The held phases keep their slots in the full set, and no other phase uses
+them, so the hold costs the rail those phases for up to one commit lead
+(672 frames) but never puts two phases in one slot. The reasoning for each
+case is:
+
+* If the leader did mark, the die switches with the others and only its
+  pulses are missing until the confirming commit.
+* If the leader had not marked yet, the die has switched early with its
+  phases off. The real switch cancels on the other dies the same commits
+  that the die cancelled, and the die holds until the confirming commit or
+  the mark.
+* If the leader cannot mark, the full set comes by commit (rule 2). A drop
+  that was pending then switches on the other dies and not on this one. The
+  die then holds an older epoch than the stack, so enumeration keeps its
+  phases off as well, until the full-set commit that follows.
+* Every commit that the die can switch to while it holds (a commit of A of
+  0, or one with another member map) is kept by a real full switch too, so
+  after that switch the die holds the configuration of every other die.
+  The leader always follows a full switch or an all-on with such a commit.
+
+While a die holds its phases off its die report has no active phase, so
+its share error is 0, its integrator holds and ``STATUS.ACTIVE`` reads 0
+for the held phases. A running integrator would wind up, because the die's
+phases do not move the output while the share error of the other dies
+pulls theirs down (traced in ``stack_full_step_mark_lost_d8p4``, where it
+reached four times the stack's on-time and the die's phases latched
+overcurrent on their return). When the hold ends at a commit switch the
+loop is preloaded with the leader's on-time, as for a die whose first phase
+returns (below). When it ends at a mark the loop resumes from the held
+integrator.
+
 Limits:
 
-* A follower in fallback, or one whose capture window misses the marked
-  pulse or measures it short, takes no mark. It keeps its shed set until the
-  leader's confirming commit switches, one commit lead later (672 frames),
-  and during that time its active phases can meet phases of the full set in
-  a slot. The dies do not detect this case in this version.
-* A die that has not held a full set since its last walk or join does not
-  switch, with the same effect.
+* A marked pulse that a fault at one die cuts to between the plain width
+  less one cycle and the mark threshold reads as plain at that die. The die
+  then keeps its shed set, and its active phases can meet phases of the full
+  set in a slot until the confirming commit. A cut below the plain width
+  less one cycle is read as unknown and held.
+* A die in fallback on a working line pulls its own pulse, which merges with
+  the leader's. When the two do not overlap, a tracking follower can accept
+  the die's pulse in place of the leader's and read a marked pulse as plain,
+  with the effect above.
+* A follower that misses one capture window while the full set is due holds
+  its phases off for up to a commit lead, also when the leader never marks.
+* The held phases are missing from the rail just after a load step. In
+  ``stack_full_step_mark_lost_d8p4`` (seed 40) the stack then ran repeated
+  all-ons for about 65 frames, which was not traced to a cause (Results of
+  the full switch).
+* A die that has not held a full set since its last walk or join cannot
+  switch. It holds its phases off in the same way, but it cannot cancel a
+  pending shed commit.
 * When the lock unit cannot mark (no SYNC width for a mark, or no full set
   held on the leader), the full set comes by commit as before.
 * A commit start that the sequencer defers behind a table transfer is not
@@ -542,45 +610,75 @@ Limits:
 Results of the full switch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+The stack tests check every leader frame from the switch on against the
+full-set slots of the ordering model. Every live phase must turn on once a
+frame, within 3 counts of its slot. A frame that overlaps an all-on is left
+out, because force-on needs no slot. A turn-on may be missing only where a
+rule of the specifications drops it: in the switch frame, a phase whose
+last pulse or minimum off time runs into the frame and whose slot falls
+inside that time, and in any frame, a slot that falls while the die skips
+pulses on a load release (voltage loop specification). The testbench finds
+both from the pins and from its own two-sample release detector on each
+die's error samples. The switch must come one frame start after the first
+frame start that follows the last all-on before the mark.
+
 We ran these stack tests in the event simulator on this design. The step
-figures are for all live phases of the stack.
+figures are for all live phases of the stack, and every line had the
+slot-sharing, bijection, shedding and re-slot monitors on.
 
-=================================  ==================================  =============================
-test (make target)                 stimulus                            result
-=================================  ==================================  =============================
-``stack_full_step_d8p4``           8 x 4, 30 of 32 active, 10 A a      pass: high sides in 9.1
-(``make test``)                    phase step                          cycles, full switch one frame
-                                                                       start after the mark, 2,048
-                                                                       turn-ons in their full-set
-                                                                       slots (worst 2.63 counts),
-                                                                       worst error 63 LSB, shedding
-                                                                       resumes
-``sweep_reslot_full_step_d8p4``    8 x 4, 2 of 32 active, 10 A a       fails one check: high sides
-(``make sweep``)                   phase step                          in 9.1 cycles, full switch at
-                                                                       the first frame start after
-                                                                       the mark, no turn-on off its
-                                                                       slot (worst 2.43 counts),
-                                                                       worst error 77 LSB, shedding
-                                                                       resumes, but 9 turn-ons at
-                                                                       slots 0 to 11 of the switch
-                                                                       frame are missing
-``sweep_reslot_step_*``            2 x 2, 20 A step at F - 4 to F + 4  all nine pass, high sides in
-(``make sweep``)                   around a 4 to 3 drop                2.4 to 8.8 cycles, the drop
-                                                                       cancelled when the full
-                                                                       switch came at or before F
-=================================  ==================================  =============================
+=====================================  ================================  ===============================
+test (make target)                     stimulus                          result
+=====================================  ================================  ===============================
+``stack_full_step_d8p4``               8 x 4, 30 of 32 active, 10 A a    pass: high sides in 9.1 cycles,
+(``make test``)                        phase step                        switch one frame start after
+                                                                         the mark, 2,048 turn-ons in 64
+                                                                         frames in their full-set slots
+                                                                         (worst 2.48 counts), worst
+                                                                         error 61 LSB, shedding resumes
+``stack_full_step_fallback_d8p4``      as above, SYNC pin of one die     pass: the die holds its phases
+(``make test``)                        open before the step (the die     off from the switch to F of the
+                                       in fallback)                      confirming commit (674 frames),
+                                                                         then all 32 phases switch in
+                                                                         their slots, shedding resumes
+``sweep_full_step_mark_lost_d8p4``     as above, SYNC input of one die   pass, as the fallback line (run
+(``make sweep``)                       cut in every leader pulse from    with a trace plusarg added)
+                                       the all-on to the marked one
+``stack_full_step_mark_lost_d8p4``     as above, seed 40                 known failure: the die holds,
+(``make test``)                                                          no monitor fires, but the stack
+                                                                         runs repeated all-ons after the
+                                                                         switch (below)
+=====================================  ================================  ===============================
 
-From the end of the all-on the mark went out at the next leader frame start
-and the full set was in force one frame start later, so the full set was in
-force one to two frames after the all-on in every run, against a commit lead
-of 672 frames before. The nine ``sweep_shed_step_*`` lines (the same offsets with shedding by
-the thresholds, ``make sweep``) pass as well. The unit tests ``tb_lock_mark``,
-``tb_lock_mark_follow`` and ``tb_share_shed_mark`` pass in both simulators.
-The stack tests above were not run in Verilator. Of the nine missing turn-ons in the 2 of 32 run, three
-were held by the minimum off time at the switch and six lie in the first 200
-counts of the switch frame, which points at load-release pulse skipping. This
-was not traced. ``sweep_reslot_full_step_d8p4`` needs the runner's time-out
-raised, because its 30 drop commits take about 1,200 s.
+With the die cut at seed 40 the output at the frame starts swings between
+0.53 and 0.96 V for about 65 frames after the switch, with an all-on in
+almost every frame, while the other dies' integrators fall from 32 to
+about 10 counts under the share error of the stale stack average. The same
+seed with no die cut has no repeated all-on. The cause was not found. A
+mark after one of those all-ons reaches the held die, which returns at the
+frame start after it, and makes the leader commit the full set once more.
+An earlier version of the hold let the held die's integrator run, and that
+die then reached four times the stack's on-time and latched overcurrent on
+all four phases after its return, which is why the integrator now holds.
+
+``sweep_reslot_full_step_d8p4`` (8 x 4, 2 of 32 active, ``make sweep``)
+passes: high sides in 9.2 cycles, 2,042 turn-ons in 64 frames from the
+switch in their full-set slots (worst 2.52 counts), worst error 76 LSB, and
+shedding resumes. With 2 phases active the all-on came back 12 times, about
+every half frame, so the mark went out 5 frames after the first all-on
+ended and the switch followed at the next frame start. The six turn-ons
+missing in the switch frame (slots 0 to 5, on dies 0, 1, 2, 3 and 7) each
+fell while its own die skipped pulses on a load release, which traces the
+six turn-ons that an earlier version of this page left open. No turn-on was
+held by the minimum off time at the switch in this run, so the three such
+cases seen before were not traced again. The line needs the runner's
+time-out raised (about 590 CPU seconds).
+
+The ``sweep_reslot_step_*`` and ``sweep_shed_step_*`` lines (a 20 A step at
+each frame from F - 4 to F + 4 around a 4 to 3 drop, ``make sweep``) passed
+on the design before the hold and were not run again. The unit tests
+``tb_lock_mark``, ``tb_lock_mark_follow`` and ``tb_share_shed_*`` pass in the
+event simulator on this design. The stack tests above were not run in
+Verilator.
 
 Verification
 ------------

@@ -859,7 +859,7 @@ module tb_stack #(
 
   task automatic check_agreement(input bit require_complete);
     int n, dcount, first, used[32], active_count, leaders;
-    bit bad_agree, bad_perm;
+    bit bad_agree, bad_perm, stack_transient_held;
     string detail;
     first = -1;
     bad_agree = 1'b0;
@@ -867,9 +867,11 @@ module tb_stack #(
     leaders = 0;
     active_count = 0;
     stack_complete = 1'b1;
+    stack_transient_held = 1'b0;
     foreach (used[s]) used[s] = 0;
     for (int d = 0; d < DIES; d++) begin
       if (die_isolated[d]) continue;
+      if (die_state[d] == KVR_ST_RUN && shed_hold_allowed[d] && die_active[d] == 0) continue;
       if (die_state[d] == KVR_ST_RUN) begin
         if (die_leader[d]) leaders++;
         if (first < 0) begin
@@ -889,8 +891,22 @@ module tb_stack #(
       end
     end
     if (first < 0) return;
+
+    // A die that holds its phases off after a full switch it could not see
+    // keeps their slots once it holds the same N.
+    for (int d = 0; d < DIES; d++)
+      if (!die_isolated[d] && die_state[d] == KVR_ST_RUN && shed_hold_allowed[d] && die_active[d] == 0)
+        if (die_phases[d] == n) begin
+          for (int p = 0; p < P; p++)
+          if (die_live[d][p] && die_slot[d][p] < n) begin
+            active_count++;
+            used[die_slot[d][p]]++;
+          end
+        end else begin
+          stack_transient_held = 1'b1;
+        end
     for (int s = 0; s < 32; s++) if (used[s] > 1) bad_perm = 1'b1;
-    if ((stack_complete && !stack_transient) || require_complete) begin
+    if ((stack_complete && !stack_transient && !stack_transient_held) || require_complete) begin
       if (active_count != n) bad_perm = 1'b1;
       for (int s = 0; s < n; s++) if (used[s] != 1) bad_perm = 1'b1;
       if (leaders != 1) bad_agree = 1'b1;
