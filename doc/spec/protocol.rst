@@ -70,6 +70,33 @@ Every running die sends SHARE once per ``SHARE_INTERVAL``, and SHARE is the
 heartbeat. The leader counts missed heartbeats per die, and every follower
 counts missed leader heartbeats.
 
+A die requests its first SHARE 2,048 cycles after it enters RUN, or one
+interval after when ``SHARE_INTERVAL`` is below 8, and each later SHARE one
+interval after the previous request. The first frame comes early because
+the share loop is the only force that keeps the dies' on-times together.
+Every die integrates its own error sample, so until its share error starts
+the on-times of dies with different ADC offsets drift apart by KI times the
+offset difference at every error sample, and the current they drive into
+one another grows with the square of that time. With the first frame one
+interval after RUN, a stack at the reset KI and interval could reach the OC
+limit before any SHARE was on the bus. The 2,048 cycles hold two frames at
+the longest period, so the first SHARE carries a die report of a whole frame
+in RUN.
+
+The rule changes only when the frames leave:
+
+* The dies enter RUN together, so their first requests meet as their later
+  ones do. At 8 dies the first frames hold the bus for about 10,000 cycles.
+* Every later SHARE leaves 2,048 cycles later in its interval than before.
+  The heartbeat counts and the deaf rule run on their own interval ticks
+  from RUN and still see one SHARE an interval.
+* A joiner enters RUN alone at the switch of its add commit, so its first
+  SHARE leaves 2,048 cycles after that switch and its later ones keep that
+  spacing from the other dies' frames.
+
+The run model steps time in whole intervals, so the early frame falls in
+its first step and the model is unchanged.
+
 Configuration commit
 ~~~~~~~~~~~~~~~~~~~~
 

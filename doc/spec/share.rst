@@ -53,8 +53,10 @@ SHARE frame
 -----------
 
 While ``enum_run_i`` is high and ``share_interval_i`` is not 0, a timer
-raises ``tx_req_o`` every ``share_interval_i`` x 256 cycles, the first time
-that many cycles after ``enum_run_i`` rises. The request and its fields are
+raises ``tx_req_o`` every ``share_interval_i`` x 256 cycles. The first
+request comes 2,048 cycles after ``enum_run_i`` rises, or
+``share_interval_i`` x 256 cycles after when ``share_interval_i`` is below
+8, and the bus protocol specification gives the reason. The request and its fields are
 held unchanged until ``tx_done_i``, and an interval that ends while a
 request is still waiting is skipped. A request still waiting when
 ``enum_run_i`` falls is dropped, so a die that leaves RUN sends no SHARE
@@ -124,12 +126,19 @@ difference returns to 0, unless all of these hold:
 
 * ``enum_run_i`` is high, a local phase is active and ``vloop_all_on_i`` is
   low;
-* the die has sent a frame with active phases, and its latest report has an
-  active phase;
+* the die's latest report has an active phase;
 * the stack average exists, and the table holds active phases of another die
-  (total count above the sent count).
+  (total count above the sent count, which is 0 until the die's first SHARE
+  frame is done).
 
-A die alone on the stack therefore always has a share error of 0. The error
+The error does not wait for the die's own frame. Until that frame is in the
+table the stack average covers the other dies only, which is enough to
+start pulling the die toward them, and the die's own entry makes the
+average exact one frame later. At start-up every die but the first sender
+therefore starts its share error when the first SHARE frame arrives, about
+3,300 cycles after RUN, and the first sender when the second arrives.
+
+A die alone on the stack always has a share error of 0. The error
 lags a change of its inputs, GAIN and KI included, by 6 cycles, and the stack average settles
 within 32 cycles of a table write.
 
