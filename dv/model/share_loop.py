@@ -37,6 +37,9 @@ DIFF_LIMIT = 255  # codes, just under 256 as in the unit
 DITHER_BITS = 9
 TRIM_LIMIT = 512
 
+# BUS, for a cold start
+FRAME_BUS_CYCLES = 1224  # one SHARE frame with its gap
+
 
 def bit_reverse(value, bits):
     result = 0
@@ -65,7 +68,7 @@ class Stack:
     def __init__(self, dies=2, phases=4, kp=None, ki=None, kd=None, gain=4,
                  interval=128, offsets=None, load_amps=10.0, law="sample",
                  sense_gain=None, inductance=None, diff_limit=DIFF_LIMIT,
-                 trim_gain=4, seed=1):
+                 trim_gain=4, seed=1, cold=False, first_share=None, wait_own=True):
         rng = np.random.default_rng(seed)
         self.dies, self.phases = dies, phases
         n = dies * phases
@@ -113,6 +116,22 @@ class Stack:
         self.pending_mean = np.zeros(dies, dtype=np.int64)
         self.frame_error_at = np.full(dies, -1, dtype=np.int64)
 
+        # A cold start has every die enter RUN at cycle 0 with an empty
+        # table. Requests then meet on the bus, the lowest index first and
+        # the leader (die 0) after the others, at its timed point.
+        self.cold = cold
+        self.sent = np.full(dies, not cold)
+        self.bus_free = 0
+        self.first_share = first_share
+        self.wait_own = wait_own
+        if cold:
+            self.table_sum[:] = 0
+            self.table_count[:] = 0
+            self.next_tx[:] = self.interval_cycles
+            if first_share is not None and first_share < self.interval_cycles:
+                self.next_tx[:] = first_share
+        self.share_on = np.full(dies, not cold)
+
     # STACK AVERAGE
     def _update_average(self):
         total = int(self.table_sum.sum())
@@ -148,6 +167,11 @@ class Stack:
             self.applied_fx = diff
             proportional = (step * self.gain) << (PROPORTIONAL_SHIFT - FRACTION_BITS)
             err = np.clip(integral + proportional, -SHARE_ERR_MAX - 1, SHARE_ERR_MAX)
+            if self.cold:
+                others = self.table_count.sum() > self.table_count
+                self.share_on = (self.sent | (not self.wait_own)) & others
+                self.applied_fx = np.where(self.share_on, self.applied_fx, 0)
+                err = np.where(self.share_on, err, 0)
         return err
 
     # ONE ERROR SAMPLE, 16 CYCLES
@@ -215,6 +239,9 @@ class Stack:
         # SHARE frames
         if not ((self.cycle >= self.next_tx).any() or (self.pending_done >= 0).any()):
             return
+        if self.cold:
+            self._cold_bus()
+            return
         for d in range(self.dies):
             if self.cycle >= self.next_tx[d] and self.pending_done[d] < 0:
                 self.pending_done[d] = self.cycle + self.tx_delay[d]
@@ -227,6 +254,36 @@ class Stack:
                 self.sent_mean[d] = self.pending_mean[d]
                 self.frame_error_at[d] = self.cycle + 64
                 self._update_average()
+
+    def _cold_bus(self):
+        p = self.phases
+        for d in range(self.dies):
+            if self.cycle >= self.next_tx[d] and self.pending_done[d] < 0:
+                # a request still waiting swallows the next interval
+                self.pending_done[d] = 0
+                self.pending_sum[d] = self.report_sum[d]
+                if self.next_tx[d] < self.interval_cycles:
+                    self.next_tx[d] = self.interval_cycles
+                else:
+                    self.next_tx[d] += self.interval_cycles
+            if self.pending_done[d] > 0 and self.pending_done[d] <= self.cycle:
+                self.pending_done[d] = -1
+                self.table_sum[d] = self.pending_sum[d]
+                self.table_count[d] = p
+                self.sent[d] = True
+                self._update_average()
+        if self.cycle < self.bus_free:
+            return
+        waiting = [d for d in range(self.dies) if self.pending_done[d] == 0]
+        followers = [d for d in waiting if d != 0]
+        if followers:
+            start = min(followers)
+        elif waiting and self.cycle % FRAME_CYCLES < SAMPLE_CYCLES:
+            start = 0
+        else:
+            return
+        self.bus_free = self.cycle + FRAME_BUS_CYCLES
+        self.pending_done[start] = self.bus_free
 
     def die_currents(self):
         return self.current.reshape(self.dies, self.phases).mean(axis=1)

@@ -1,12 +1,14 @@
 #!/usr/bin/env python3
-"""Highest voltage-loop KI of a stack before its first SHARE frames.
+"""Highest voltage-loop KI of a stack from its start in RUN.
 
 Every die integrates its own error sample, so the dies' on-times drift apart
 by KI x (difference of their errors) per sample until the share loop takes
-over. The share error stays 0 until the die has sent a SHARE frame and holds
-another die's entry, which is one SHARE interval after the dies start to run.
-The stack model runs that gap without the share loop and the share loop
-after it, and reports the largest phase current's distance from the mean.
+over. A die requests its first SHARE 2,048 cycles after it enters RUN, and
+its share error starts once the table holds another die's entry. The stack
+model runs that start from an empty table, with the first frames queued on
+the bus, and reports the largest phase current and its distance from the
+mean. The former start, with the first SHARE one interval after RUN and the
+share error waiting for the die's own frame, is kept for comparison.
 """
 import argparse
 import os
@@ -20,38 +22,41 @@ import share_loop as model  # noqa: E402
 LOAD_AMPS = 10.0  # a phase, as in the stack testbench
 OC_CODES = 960  # PROT reset value
 SHARE_RANGE_CODES = model.DIFF_LIMIT
+FIRST_SHARE_CYCLES = 2048
 AFTER_SAMPLES = 3000  # share loop on, about 110 us
 KI_MAX = 1024
 
 
-def gap_samples(interval):
-    return interval * 256 // model.SAMPLE_CYCLES
+def start_samples(interval, first_share):
+    start = first_share if first_share is not None else interval * 256
+    return min(start, interval * 256) // model.SAMPLE_CYCLES
 
 
-def start_gap_peak(dies, phases, ki, interval, offset_lsb=1.0):
+def start_peak(dies, phases, ki, interval, offset_lsb=1.0, former=False):
     """Largest phase current and largest distance from the mean, both in codes.
 
     Alternate dies read the output offset_lsb above and below it.
     """
     offsets = [offset_lsb if d % 2 == 0 else -offset_lsb for d in range(dies)]
+    first_share = None if former else FIRST_SHARE_CYCLES
     stack = model.Stack(dies=dies, phases=phases, ki=ki, interval=interval, offsets=offsets,
-                        load_amps=LOAD_AMPS, law="none")
-    gap = gap_samples(interval)
+                        load_amps=LOAD_AMPS, cold=True, first_share=first_share,
+                        wait_own=former)
+    # the queue of first frames takes one frame a die
+    queue = dies * model.FRAME_BUS_CYCLES // model.SAMPLE_CYCLES
     peak = 0.0
     distance = 0.0
-    for k in range(gap + AFTER_SAMPLES):
-        if k == gap:
-            stack.law = "sample"
+    for k in range(start_samples(interval, first_share) + queue + AFTER_SAMPLES):
         stack.step(k)
         peak = max(peak, np.abs(stack.current).max())
         distance = max(distance, np.abs(stack.current - stack.current.mean()).max())
     return peak / model.AMPS_PER_CODE, distance / model.AMPS_PER_CODE
 
 
-def highest_ki(dies, phases, interval, limit_codes, distance=True, offset_lsb=1.0):
+def highest_ki(dies, phases, interval, limit_codes, distance=True, former=False):
     """Largest KI whose peak stays within limit_codes, by bisection."""
     def within(ki):
-        peak, spread = start_gap_peak(dies, phases, ki, interval, offset_lsb)
+        peak, spread = start_peak(dies, phases, ki, interval, former=former)
         return (spread if distance else peak) <= limit_codes
 
     if not within(1):
@@ -69,7 +74,7 @@ def highest_ki(dies, phases, interval, limit_codes, distance=True, offset_lsb=1.
 
 
 STACKS = [(2, 4), (4, 2), (8, 1), (4, 4), (8, 4)]
-INTERVALS = [32, 64, 128]
+INTERVALS = [32, 128, 512]
 
 
 def main():
@@ -78,6 +83,8 @@ def main():
                         help="dies x phases, comma separated")
     parser.add_argument("--intervals", default=",".join(str(i) for i in INTERVALS))
     parser.add_argument("--ki", type=int, help="print the peaks at this KI instead")
+    parser.add_argument("--former", action="store_true",
+                        help="first SHARE one interval after RUN, share waits for its own frame")
     args = parser.parse_args()
     stacks = [tuple(int(v) for v in s.split("x")) for s in args.stacks.split(",")]
     intervals = [int(v) for v in args.intervals.split(",")]
@@ -85,14 +92,15 @@ def main():
         print("dies phases interval ki peak_codes distance_codes")
         for dies, phases in stacks:
             for interval in intervals:
-                peak, spread = start_gap_peak(dies, phases, args.ki, interval)
-                print("%d %d %d %d %.0f %.0f" % (dies, phases, interval, args.ki, peak, spread))
+                peak, spread = start_peak(dies, phases, args.ki, interval, former=args.former)
+                print("%d %d %d %d %.0f %.0f" % (dies, phases, interval, args.ki, peak, spread),
+                      flush=True)
         return
     print("dies phases interval ki_share_range ki_oc")
     for dies, phases in stacks:
         for interval in intervals:
-            share = highest_ki(dies, phases, interval, SHARE_RANGE_CODES)
-            oc = highest_ki(dies, phases, interval, OC_CODES, distance=False)
+            share = highest_ki(dies, phases, interval, SHARE_RANGE_CODES, former=args.former)
+            oc = highest_ki(dies, phases, interval, OC_CODES, distance=False, former=args.former)
             print("%d %d %d %d %d" % (dies, phases, interval, share, oc), flush=True)
 
 
