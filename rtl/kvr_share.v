@@ -144,6 +144,8 @@ module kvr_share #(
   localparam SAMPLE_LOG2 = 4;  // error samples come every 16 cycles
   localparam DITHER_COUNT_W = DITHER_W + SAMPLE_LOG2;
   localparam TIMER_W = 24;
+  localparam [TIMER_W-1:0] FIRST_LOAD = 24'd2047;  // first SHARE 2,048 cycles into RUN
+  localparam [15:0] FIRST_INTERVAL_MIN = 16'd8;
   localparam WINDOW_W = 5;
   localparam [WINDOW_W-1:0] WINDOW_CYCLES = 16;  // one error sample period
   localparam TABLE_DEPTH = 1 << KVR_DIE_W;
@@ -430,12 +432,13 @@ module kvr_share #(
   reg [KVR_FID_W-1:0] share_tx_id_q;
   reg [KVR_PAYLOAD_W-1:0] share_tx_payload_q;
   reg [COUNT_W-1:0] share_sent_count_q;
-  reg share_sent_valid_q;
   reg share_heartbeat_q;
   reg [COUNT_W-1:0] share_live_count_q;
 
   wire share_timer_on = enum_run_i && (share_interval_i != 16'd0);
   wire [TIMER_W-1:0] share_timer_load = {share_interval_i - 16'd1, 8'hff};
+  wire [TIMER_W-1:0] share_first_load = (share_interval_i < FIRST_INTERVAL_MIN) ?
+      share_timer_load : FIRST_LOAD;
   wire share_timer_fire = share_timer_on && (share_timer_q == {TIMER_W{1'b0}});
   wire share_tx_done = share_tx_req_q && tx_done_i;
 
@@ -460,7 +463,6 @@ module kvr_share #(
       share_tx_id_q <= {KVR_FID_W{1'b0}};
       share_tx_payload_q <= {KVR_PAYLOAD_W{1'b0}};
       share_sent_count_q <= {COUNT_W{1'b0}};
-      share_sent_valid_q <= 1'b0;
       share_heartbeat_q <= 1'b0;
       share_live_count_q <= {COUNT_W{1'b0}};
       share_wait_q <= 1'b0;
@@ -468,7 +470,11 @@ module kvr_share #(
       share_heartbeat_q  <= share_tx_done;
       share_live_count_q <= share_live_count;
 
-      if (!share_timer_on || share_timer_fire) begin
+      // The first request comes early, because the dies' on-times drift
+      // apart on their own ADC offsets until the share error starts.
+      if (!share_timer_on) begin
+        share_timer_q <= share_first_load;
+      end else if (share_timer_fire) begin
         share_timer_q <= share_timer_load;
       end else begin
         share_timer_q <= share_timer_q - 1'b1;
@@ -478,7 +484,6 @@ module kvr_share #(
       if (share_tx_done) begin
         share_tx_req_q <= 1'b0;
         share_sent_count_q <= share_tx_payload_q[LIVE_LSB+COUNT_W+:COUNT_W];
-        share_sent_valid_q <= |share_tx_payload_q[LIVE_LSB+COUNT_W+:COUNT_W];
       end else if (!enum_run_i) begin
         share_tx_req_q <= 1'b0;
       end else if (share_send) begin
@@ -711,7 +716,7 @@ module kvr_share #(
           {{(ERR_DIFF_W - MEAN_FX_W) {1'b0}}, share_report_mean_fx_q}
       );
       share_on_s1 <= enum_run_i && (|active_mask_i) && !vloop_all_on_i &&
-          share_sent_valid_q && share_stack_valid_q && share_others_active &&
+          share_stack_valid_q && share_others_active &&
           (share_report_count_q != {COUNT_W{1'b0}});
 
       if (share_diff_high) begin

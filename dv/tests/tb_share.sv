@@ -7,7 +7,9 @@ module tb_share;
   localparam ISENSE_W = 10;
   localparam TRIM_W = 12;
   localparam FT_SHARE = 4'd12;
-  localparam INTERVAL = 4;  // x 256 cycles
+  localparam INTERVAL = 4;  // x 256 cycles, unless +interval= sets it
+  localparam FIRST_CYCLES = 2048;  // first request after RUN rises
+  localparam FIRST_INTERVAL_MIN = 8;
   localparam QUIET = 96;  // cycles for a change to pass the share error and its step
   localparam FRACTION = 16;  // share difference in 2^-4 code
   localparam DIFF_LIMIT = 4095;
@@ -150,7 +152,6 @@ module tb_share;
   bit link_busy;
   longint last_done_edge;
   logic [23:0] sent_payload;
-  bit sent_valid;
   int sent_count;
   bit force_rx;
   logic [7:0] force_id;
@@ -205,6 +206,7 @@ module tb_share;
   bit trim_due;
   bit step_due;
   int step_mean;
+  bit own_done;  // the die's own SHARE done since RUN rose
   int step_avg[P];
 
   function automatic int sat16(input longint value);
@@ -227,7 +229,7 @@ module tb_share;
       total_sum += table_sum[die];
       total_count += table_count[die];
     end
-    on   = run && active != 0 && sent_valid && total_count > sent_count && report_count != 0;
+    on   = run && active != 0 && total_count > sent_count && report_count != 0;
     diff = 0;
     if (on) diff = (total_sum * FRACTION) / total_count - (report_sum * FRACTION) / report_count;
     if (diff > DIFF_LIMIT) diff = DIFF_LIMIT;
@@ -259,7 +261,6 @@ module tb_share;
     report_count = 0;
     last_report_sum = 0;
     last_report_count = 0;
-    sent_valid = 1'b0;
     sent_count = 0;
     trim_due = 1'b0;
   endtask
@@ -318,7 +319,7 @@ module tb_share;
         quiet_edge = edge_count;
       end
       if (tx_done) begin
-        sent_valid = tx_payload[11:9] != 0;
+        own_done   = 1'b1;
         sent_count = tx_payload[11:9];
         quiet_edge = edge_count;
       end
@@ -335,12 +336,14 @@ module tb_share;
   end
 
   // CHECKS
+  int first_requests;
   longint req_rise_edge;
   longint run_edge;
   bit req_seen;
   bit req_first;
   int integral_checks;
   int step_cycles;
+  int early_checks;  // non-zero share error before the die's own first frame
 
   always @(negedge clk) begin
     if (rst_n && stimulus_on) begin
@@ -383,6 +386,7 @@ module tb_share;
         if (edge_count - quiet_edge > QUIET) begin
           checks++;
           if (on && low != 0) integral_checks++;
+          if (on && !own_done && $signed(share_err) != 0) early_checks++;
           if ($signed(share_err) < low || $signed(share_err) > high)
             fail($sformatf(
                  "share error %0d, expected %0d to %0d (difference %0d, report %0d/%0d)",
@@ -402,11 +406,14 @@ module tb_share;
       if (tx_req && !req_seen) begin
         longint spacing;
         // The die leads, and its timed point and a clear bus are held high, so
-        // each request comes one cycle after its interval ends, timed.
+        // each request comes one cycle after its interval ends, timed. The
+        // first comes FIRST_CYCLES into the run unless the interval is shorter.
         spacing = edge_count - (req_first ? run_edge + 1 : req_rise_edge);
         checks++;
-        if (spacing != longint'(share_interval) * 256)
-          fail($sformatf("SHARE request after %0d cycles", spacing));
+        if (spacing != ((req_first && share_interval >= FIRST_INTERVAL_MIN) ?
+                        FIRST_CYCLES : longint'(share_interval) * 256))
+          fail($sformatf("SHARE request after %0d cycles, first %0d", spacing, req_first));
+        if (req_first) first_requests++;
         if (tx_type !== FT_SHARE || tx_id !== {index, epoch} || tx_payload[5:0] !== 6'b100000)
           fail("SHARE type or id wrong");
         if (tx_payload[8:6] !== 3'($countones(live_before)))
@@ -432,6 +439,7 @@ module tb_share;
     run = 1'b1;
     run_edge = edge_count;
     req_first = 1'b1;
+    own_done = 1'b0;
     quiet_edge = edge_count;
   endtask
 
@@ -477,7 +485,7 @@ module tb_share;
     int late;
     noise_on = 1'b0;
     for (int phase = 0; phase < P; phase++) current[phase] = 400;
-    repeat (INTERVAL * 256 * 3) @(negedge clk);
+    repeat (int'(share_interval) * 256 * 3) @(negedge clk);
     model_difference(on, diff_before);
     inject(index ^ 3'd1, sum, count, FT_SHARE);
     @(negedge clk);
@@ -509,6 +517,7 @@ module tb_share;
   endtask
 
   int seed;
+  int interval_setting;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -520,6 +529,7 @@ module tb_share;
     trim_gain = 8'($urandom_range(1, 32));
     trim_limit = 12'($urandom_range(64, 1500));
     share_interval = 16'(INTERVAL);
+    if ($value$plusargs("interval=%d", interval_setting)) share_interval = 16'(interval_setting);
     isense = '0;
     run = 1'b0;
     index = 3'($urandom_range(0, MAX_DIES - 1));
@@ -546,6 +556,20 @@ module tb_share;
     repeat (3000) @(negedge clk);
     start_run();
     repeat (6000) @(negedge clk);
+
+    // Another die's frame starts the share error before the die's own first
+    // frame, which comes one interval or FIRST_CYCLES into the run.
+    @(negedge clk);
+    run = 1'b0;
+    repeat (100) @(negedge clk);
+    rst_n = 1'b0;
+    model_reset();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (800) @(negedge clk);
+    start_run();
+    inject(index ^ 3'd1, P * ($urandom_range(100, 300)), P, FT_SHARE);
+    repeat (FIRST_CYCLES + 3000) @(negedge clk);
 
     // proportional steps both ways
     check_step(P * 410, P);
@@ -623,7 +647,7 @@ module tb_share;
     change_mask('1);
     start_run();
     for (int round = 0; round < 3; round++) begin
-      repeat ($urandom_range(INTERVAL * 256, INTERVAL * 256 + 700)) @(negedge clk);
+      repeat ($urandom_range(share_interval * 256, share_interval * 256 + 700)) @(negedge clk);
       rst_n = 1'b0;
       model_reset();
       run = 1'b0;
@@ -635,8 +659,10 @@ module tb_share;
 
     if (integral_checks == 0) fail("no non-zero integral term was checked");
     if (step_cycles == 0) fail("no proportional step was seen");
-    $display("%0d checks, %0d errors, %0d integral terms checked, %0d step cycles", checks, errors,
-             integral_checks, step_cycles);
+    if (early_checks == 0) fail("no share error before the die's own first frame");
+    if (first_requests < 5) fail($sformatf("%0d first requests checked", first_requests));
+    $display("%0d checks, %0d errors, %0d integral terms checked, %0d step cycles, %0d early",
+             checks, errors, integral_checks, step_cycles, early_checks);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
