@@ -1,4 +1,4 @@
-// Current averaging, the die share error and per-phase trims.
+// SHARE frames, the stack table and the die share error.
 module kvr_share #(
     parameter PHASES_PER_DIE = 4,
     parameter MAX_DIES = 8
@@ -109,22 +109,12 @@ module kvr_share #(
   input wire lock_full_switch_i;
   output wire share_shed_full_o;
 
-  localparam SAMPLES_LOG2 = 5;  // room for 31 samples, 23 fit in the longest period
-  localparam ACC_W = KVR_ISENSE_W + SAMPLES_LOG2;
-  localparam ACC_COUNT_W = SAMPLES_LOG2;
-  localparam [ACC_COUNT_W-1:0] SAMPLES_MIN = 8;
-  localparam [ACC_COUNT_W-1:0] SAMPLES_MAX = {ACC_COUNT_W{1'b1}};
-  localparam AVG_WAIT_W = 5;
-  localparam [AVG_WAIT_W-1:0] AVG_WAIT = ACC_W + 1;  // divide, then publish
   localparam COUNT_W = 3;  // active phases of one die
   localparam ENTRY_W = KVR_CURRENT_SUM_W + COUNT_W;
   localparam WORD_W = ENTRY_W + COUNT_W;  // entry and live count
   localparam LIVE_LSB = KVR_PL_SHARE_LIVE_LSB;
   localparam TOTAL_SUM_W = KVR_CURRENT_SUM_W + KVR_DIE_W;
   localparam TOTAL_COUNT_W = COUNT_W + KVR_DIE_W;
-  localparam DIFF_W = KVR_ISENSE_W + 1;
-  localparam STEP_W = DIFF_W + 9 - 4;
-  localparam TRIM_SUM_W = STEP_W + 1;
   localparam FRACTION_W = 4;  // share difference in 2^-4 current code
   localparam MEAN_FX_W = KVR_ISENSE_W + FRACTION_W;
   localparam AVG_FX_W = TOTAL_SUM_W + FRACTION_W;
@@ -150,268 +140,46 @@ module kvr_share #(
   localparam [WINDOW_W-1:0] WINDOW_CYCLES = 16;  // one error sample period
   localparam TABLE_DEPTH = 1 << KVR_DIE_W;
   localparam [KVR_DIE_W:0] DIE_LIMIT = MAX_DIES[KVR_DIE_W:0];
-  localparam [KVR_TRIM_W-1:0] TRIM_MAX = {1'b0, {(KVR_TRIM_W - 1) {1'b1}}};
 
-  // PER-PHASE AVERAGES
-  wire [PHASES_PER_DIE*KVR_ISENSE_W-1:0] share_avg;
-  wire [PHASES_PER_DIE*KVR_TRIM_W-1:0] share_trim;
-  wire [PHASES_PER_DIE-1:0] share_absent;
+  // FRAME AVERAGES, DIE REPORT AND TRIMS
+  wire [KVR_CURRENT_SUM_W-1:0] share_report_sum;
+  wire [COUNT_W-1:0] share_report_count;
+  wire [MEAN_FX_W-1:0] share_report_mean_fx;
 
-  reg share_report_fresh_q;
-  reg [PHASES_PER_DIE-1:0] share_frame_mask_q;  // active in the frame of the report
-  reg [KVR_ISENSE_W-1:0] share_report_mean_q;
-  reg [MEAN_FX_W-1:0] share_report_mean_fx_q;
-  reg share_diff_fresh_q;
-  reg share_trim_apply_q;
-  reg [KVR_TRIM_W-1:0] share_limit_q;
+  kvr_share_avg #(
+      .PHASES_PER_DIE(PHASES_PER_DIE)
+  ) u_avg (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .trim_gain_i           (trim_gain_i),
+      .trim_limit_i          (trim_limit_i),
+      .isense_i              (isense_i),
+      .isense_valid_i        (isense_valid_i),
+      .dpwm_frame_start_i    (dpwm_frame_start_i),
+      .enum_run_i            (enum_run_i),
+      .active_mask_i         (active_mask_i),
+      .share_absent_o        (share_absent_o),
+      .share_phase_avg_o     (share_phase_avg_o),
+      .share_trim_o          (share_trim_o),
+      .share_report_sum_o    (share_report_sum),
+      .share_report_count_o  (share_report_count),
+      .share_report_mean_fx_o(share_report_mean_fx)
+  );
+
+  // GAINS
   reg [7:0] share_gain_q;  // gains enter the multipliers from a local flop
   reg [15:0] share_ki_q;
   reg [GAIN_KI_W-1:0] share_gain_ki_q;
-  reg [7:0] share_trim_gain_q;
-
-  genvar phase;
-  generate
-    for (phase = 0; phase < PHASES_PER_DIE; phase = phase + 1) begin : g_phase
-      wire [KVR_ISENSE_W-1:0] sample = isense_i[phase*KVR_ISENSE_W+:KVR_ISENSE_W];
-      wire sample_absent = (sample == KVR_ISENSE_ABSENT);
-      wire sample_take = isense_valid_i[phase] && !sample_absent;
-      wire active = enum_run_i && active_mask_i[phase];
-
-      reg absent_q;
-      reg [ACC_W-1:0] acc_sum_q;
-      reg [ACC_COUNT_W-1:0] acc_count_q;
-      reg [KVR_ISENSE_W-1:0] avg_q;
-      reg signed [DIFF_W-1:0] diff_q;
-      reg signed [STEP_W-1:0] step_q;
-      reg signed [TRIM_SUM_W-1:0] trim_sum_q;
-      reg signed [KVR_TRIM_W-1:0] trim_q;
-
-      // the low four bits fall to the arithmetic shift
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [STEP_W+3:0] product = diff_q * $signed({1'b0, share_trim_gain_q});
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          absent_q <= 1'b0;
-        end else if (isense_valid_i[phase]) begin
-          absent_q <= sample_absent;
-        end
-      end
-
-      // Every present sample of the frame is averaged, because the first
-      // samples alone would see only part of the inductor ripple and bias
-      // each phase by its slot.
-      wire avg_start = dpwm_frame_start_i && (acc_count_q >= SAMPLES_MIN);
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire avg_busy;
-      wire [ACC_W-1:0] avg_quotient;
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire avg_done;
-
-      kvr_div #(
-          .DIVIDEND_W(ACC_W),
-          .DIVISOR_W (ACC_COUNT_W)
-      ) u_avg_div (
-          .clk           (clk),
-          .rst_n         (rst_n),
-          .div_start_i   (avg_start),
-          .div_dividend_i(acc_sum_q),
-          .div_divisor_i (acc_count_q),
-          .div_busy_o    (avg_busy),
-          .div_done_o    (avg_done),
-          .div_quotient_o(avg_quotient)
-      );
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          acc_sum_q   <= {ACC_W{1'b0}};
-          acc_count_q <= {ACC_COUNT_W{1'b0}};
-        end else if (dpwm_frame_start_i) begin
-          acc_sum_q   <= sample_take ? {{SAMPLES_LOG2{1'b0}}, sample} : {ACC_W{1'b0}};
-          acc_count_q <= sample_take ? {{(ACC_COUNT_W - 1) {1'b0}}, 1'b1} : {ACC_COUNT_W{1'b0}};
-        end else if (sample_take && (acc_count_q != SAMPLES_MAX)) begin
-          acc_sum_q   <= acc_sum_q + {{SAMPLES_LOG2{1'b0}}, sample};
-          acc_count_q <= acc_count_q + 1'b1;
-        end
-      end
-
-      // a frame with fewer than eight present samples keeps the old average
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          avg_q <= {KVR_ISENSE_W{1'b0}};
-        end else if (avg_done) begin
-          avg_q <= avg_quotient[KVR_ISENSE_W-1:0];
-        end
-      end
-
-      // trim step from the die mean of the same frame
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          diff_q <= {DIFF_W{1'b0}};
-          step_q <= {STEP_W{1'b0}};
-        end else begin
-          if (share_report_fresh_q) begin
-            diff_q <= share_frame_mask_q[phase] ?
-                $signed({1'b0, share_report_mean_q}) - $signed({1'b0, avg_q}) : {DIFF_W{1'b0}};
-          end
-          if (share_diff_fresh_q) begin
-            step_q <= product[STEP_W+3:4];
-          end
-        end
-      end
-
-      // trim add, then clamp by sign
-      wire signed [TRIM_SUM_W-1:0] trim_wide = {
-        {(TRIM_SUM_W - KVR_TRIM_W) {trim_q[KVR_TRIM_W-1]}}, trim_q
-      };
-      wire signed [TRIM_SUM_W:0] limit = $signed(
-          {{(TRIM_SUM_W - KVR_TRIM_W + 1) {1'b0}}, share_limit_q}
-      );
-      wire signed [TRIM_SUM_W:0] over = limit - {trim_sum_q[TRIM_SUM_W-1], trim_sum_q};
-      wire signed [TRIM_SUM_W:0] under = {trim_sum_q[TRIM_SUM_W-1], trim_sum_q} + limit;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          trim_sum_q <= {TRIM_SUM_W{1'b0}};
-          trim_q <= {KVR_TRIM_W{1'b0}};
-        end else begin
-          if (dpwm_frame_start_i) begin
-            trim_sum_q <= active ? trim_wide + {step_q[STEP_W-1], step_q} : {TRIM_SUM_W{1'b0}};
-          end
-
-          if (!enum_run_i) begin
-            trim_q <= {KVR_TRIM_W{1'b0}};
-          end else if (share_trim_apply_q) begin
-            if (over[TRIM_SUM_W]) begin
-              trim_q <= share_limit_q;
-            end else if (under[TRIM_SUM_W]) begin
-              trim_q <= -share_limit_q;
-            end else begin
-              trim_q <= trim_sum_q[KVR_TRIM_W-1:0];
-            end
-          end
-        end
-      end
-
-      assign share_absent[phase] = absent_q;
-      assign share_avg[phase*KVR_ISENSE_W+:KVR_ISENSE_W] = avg_q;
-      assign share_trim[phase*KVR_TRIM_W+:KVR_TRIM_W] = trim_q;
-    end
-  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      share_trim_apply_q <= 1'b0;
-      share_limit_q <= {KVR_TRIM_W{1'b0}};
       share_gain_q <= 8'd0;
       share_ki_q <= 16'd0;
       share_gain_ki_q <= {GAIN_KI_W{1'b0}};
-      share_trim_gain_q <= 8'd0;
     end else begin
-      share_trim_apply_q <= dpwm_frame_start_i;
       share_gain_q <= share_gain_i;
       share_ki_q <= ki_i;
       share_gain_ki_q <= share_gain_q * share_ki_q;
-      share_trim_gain_q <= trim_gain_i;
-      share_limit_q <= trim_limit_i[KVR_TRIM_W-1] ? TRIM_MAX : trim_limit_i;
-    end
-  end
-
-  // DIE SUM AND MEAN
-  reg [KVR_CURRENT_SUM_W-1:0] share_die_sum;
-  reg [COUNT_W-1:0] share_die_count;
-  integer index;
-
-  always @(*) begin
-    share_die_sum   = {KVR_CURRENT_SUM_W{1'b0}};
-    share_die_count = {COUNT_W{1'b0}};
-    for (index = 0; index < PHASES_PER_DIE; index = index + 1) begin
-      if (share_frame_mask_q[index]) begin
-        share_die_sum   = share_die_sum + {2'b00, share_avg[index*KVR_ISENSE_W+:KVR_ISENSE_W]};
-        share_die_count = share_die_count + 1'b1;
-      end
-    end
-  end
-
-  reg [AVG_WAIT_W-1:0] share_avg_wait_q;
-  reg share_sum_due_q;
-  reg share_die_fresh_q;
-  reg [KVR_CURRENT_SUM_W-1:0] share_die_sum_q;
-  reg [COUNT_W-1:0] share_die_count_q;
-  reg [KVR_CURRENT_SUM_W-1:0] share_report_sum_q;
-  reg [COUNT_W-1:0] share_report_count_q;
-
-  wire share_mean_start = share_die_fresh_q && (share_die_count_q != {COUNT_W{1'b0}});
-  wire share_mean_busy;
-  wire share_mean_done;
-  // a mean never exceeds the largest sample, so the top bits stay zero
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [KVR_CURRENT_SUM_W+FRACTION_W-1:0] share_mean_quotient;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // the quotient carries four fraction bits, and its integer part is the floor
-  kvr_div #(
-      .DIVIDEND_W(KVR_CURRENT_SUM_W + FRACTION_W),
-      .DIVISOR_W (COUNT_W)
-  ) u_mean_div (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .div_start_i   (share_mean_start),
-      .div_dividend_i({share_die_sum_q, {FRACTION_W{1'b0}}}),
-      .div_divisor_i (share_die_count_q),
-      .div_busy_o    (share_mean_busy),
-      .div_done_o    (share_mean_done),
-      .div_quotient_o(share_mean_quotient)
-  );
-
-  // The report (sum, count, mean) changes in one cycle, so a SHARE frame
-  // and the mean it implies always come from the same frame.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      share_frame_mask_q <= {PHASES_PER_DIE{1'b0}};
-      share_avg_wait_q <= {AVG_WAIT_W{1'b0}};
-      share_sum_due_q <= 1'b0;
-      share_die_fresh_q <= 1'b0;
-      share_die_sum_q <= {KVR_CURRENT_SUM_W{1'b0}};
-      share_die_count_q <= {COUNT_W{1'b0}};
-      share_report_sum_q <= {KVR_CURRENT_SUM_W{1'b0}};
-      share_report_count_q <= {COUNT_W{1'b0}};
-      share_report_mean_q <= {KVR_ISENSE_W{1'b0}};
-      share_report_mean_fx_q <= {MEAN_FX_W{1'b0}};
-      share_report_fresh_q <= 1'b0;
-      share_diff_fresh_q <= 1'b0;
-    end else begin
-      share_sum_due_q <= (share_avg_wait_q == {{(AVG_WAIT_W - 1) {1'b0}}, 1'b1});
-      if (dpwm_frame_start_i) begin
-        share_frame_mask_q <= active_mask_i;
-        share_avg_wait_q   <= AVG_WAIT;
-      end else if (share_avg_wait_q != {AVG_WAIT_W{1'b0}}) begin
-        share_avg_wait_q <= share_avg_wait_q - 1'b1;
-      end
-      share_die_fresh_q <= share_sum_due_q;
-      share_report_fresh_q <= 1'b0;
-      share_diff_fresh_q <= share_report_fresh_q;
-
-      // the averages are summed a cycle after they are published
-      if (share_sum_due_q) begin
-        share_die_sum_q   <= share_die_sum;
-        share_die_count_q <= share_die_count;
-      end
-
-      if (share_die_fresh_q && (share_die_count_q == {COUNT_W{1'b0}})) begin
-        share_report_sum_q <= {KVR_CURRENT_SUM_W{1'b0}};
-        share_report_count_q <= {COUNT_W{1'b0}};
-        share_report_mean_q <= {KVR_ISENSE_W{1'b0}};
-        share_report_mean_fx_q <= {MEAN_FX_W{1'b0}};
-        share_report_fresh_q <= 1'b1;
-      end else if (share_mean_done && !share_mean_busy) begin
-        share_report_sum_q <= share_die_sum_q;
-        share_report_count_q <= share_die_count_q;
-        share_report_mean_q <= share_mean_quotient[FRACTION_W+:KVR_ISENSE_W];
-        share_report_mean_fx_q <= share_mean_quotient[MEAN_FX_W-1:0];
-        share_report_fresh_q <= 1'b1;
-      end
     end
   end
 
@@ -490,8 +258,8 @@ module kvr_share #(
         share_tx_req_q <= 1'b1;
         share_tx_id_q <= {enum_index_i, enum_epoch_i};
         share_tx_payload_q <= {
-          share_report_sum_q,
-          share_report_count_q,
+          share_report_sum,
+          share_report_count,
           share_live_count_q,
           share_send_timed,
           {(LIVE_LSB - 1) {1'b0}}
@@ -713,11 +481,11 @@ module kvr_share #(
       share_diff_s1 <= $signed(
           {1'b0, share_stack_avg_q}
       ) - $signed(
-          {{(ERR_DIFF_W - MEAN_FX_W) {1'b0}}, share_report_mean_fx_q}
+          {{(ERR_DIFF_W - MEAN_FX_W) {1'b0}}, share_report_mean_fx}
       );
       share_on_s1 <= enum_run_i && (|active_mask_i) && !vloop_all_on_i &&
           share_stack_valid_q && share_others_active &&
-          (share_report_count_q != {COUNT_W{1'b0}});
+          (share_report_count != {COUNT_W{1'b0}});
 
       if (share_diff_high) begin
         share_diff_s2 <= {1'b0, {(LIMIT_W - 1) {1'b1}}};
@@ -863,10 +631,7 @@ module kvr_share #(
   assign tx_type_o = KVR_FT_SHARE;
   assign tx_id_o = share_tx_id_q;
   assign tx_payload_o = share_tx_payload_q;
-  assign share_absent_o = share_absent;
-  assign share_phase_avg_o = share_avg;
   assign share_err_o = share_err_q;
-  assign share_trim_o = share_trim;
   assign share_heartbeat_o = share_heartbeat_q;
 
 endmodule

@@ -26,6 +26,7 @@ rtl/kvr_lock_data.v
 rtl/kvr_lock_mark.v
 rtl/kvr_lock.v
 rtl/kvr_share_shed.v
+rtl/kvr_share_avg.v
 rtl/kvr_share.v
 rtl/kvr_seq_meas.v
 rtl/kvr_seq_rank.v

@@ -5,7 +5,9 @@ The share unit (``kvr_share``) averages each phase's current over a frame,
 sends the die's sum, active count and live count in its SHARE frame, keeps
 the table of every member die's last SHARE frame and derives the die's share
 error and the per-phase on-time trims. On the leader it also decides how
-many phases are active (``kvr_share_shed``).
+many phases are active (``kvr_share_shed``). The phase averages, the die
+report and the trims are placed in ``kvr_share_avg``, and the SHARE frames,
+the stack table and the share error in ``kvr_share`` itself.
 
 Phase averages
 --------------

@@ -25,7 +25,7 @@ UNITS = {
               "rtl/kvr_link_ring.v"], "tb_link_d4"),
     "enum": (["rtl/kvr_enum.v", "rtl/kvr_enum_entropy.v"], "enum_common4"),
     "lock": (["rtl/kvr_lock.v"], "tb_lock_seed1"),
-    "share": (["rtl/kvr_share.v", "rtl/kvr_share_shed.v"], "tb_share_seed1"),
+    "share": (["rtl/kvr_share.v", "rtl/kvr_share_avg.v", "rtl/kvr_share_shed.v"], "tb_share_seed1"),
     "seq": (["rtl/kvr_seq.v", "rtl/kvr_seq_meas.v", "rtl/kvr_seq_rank.v"], "seq_random"),
     "regs": (["rtl/kvr_regs.v"], "tb_regs_s1"),
     "prot": (["rtl/kvr_prot.v"], "tb_prot_p4_s1"),
