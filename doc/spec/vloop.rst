@@ -156,42 +156,54 @@ apart by ``KI`` times that difference at every sample. An ADC offset gives
 such a difference, and so does a soft-start offset loaded from a sample
 taken while the output still moves after charging. The die with the longer
 on-time then drives current into the others through the inductors, limited
-only by their DCR. The share loop is the only restoring force, and it acts
-from the first SHARE frames, which come about one SHARE interval
-(``share_interval x 256`` cycles) after the dies start to run.
+only by their DCR, so the current difference grows with the square of the
+time. The share loop is the only restoring force.
 
-In a stack of two or more dies, KI must therefore not exceed the figure
-below for the SHARE interval in use. The figure keeps every phase within
-255 codes (the range of the share difference) of the mean phase current
-through that first interval, with error ADC offsets of +1 and -1 LSB on
-alternate dies, 10 A a phase and the plant of the stack testbench. The last
-column is the highest KI that keeps every phase below the reset OC limit of
-960 codes.
+The share unit therefore starts that loop soon after RUN, whatever the SHARE
+interval. A die requests its first SHARE 2,048 cycles after it enters RUN,
+and its share error starts as soon as the table holds a frame of another
+die, without waiting for its own frame (share specification). In the stack
+model every die's share error is on within 5,000 cycles of RUN, at 2 to 8
+dies.
 
-================  ==========  ====================
-SHARE_INTERVAL    KI          KI at the OC limit
-================  ==========  ====================
-32                137         above 1024
-64                34          119
-128 (reset)       8           31
-================  ==========  ====================
+In a stack of two or more dies, KI must not exceed 256 at any SHARE
+interval. This keeps every phase within 255 codes (the range of the share
+difference) of the mean phase current through the start, with error ADC
+offsets of +1 and -1 LSB on alternate dies, 10 A a phase and the plant of
+the stack testbench. We computed the start with ``python3
+dv/model/stack_ki.py``, which runs the stack model in
+``dv/model/share_loop.py`` from an empty table with the first frames queued
+on the bus, for stacks of 2 x 4, 4 x 2, 8 x 1, 4 x 4 and 8 x 4 phases:
 
-The figure falls with the square of the interval (``KI x interval^2`` stays
-near 140,000) and does not depend on the number of dies or phases, because
-each phase's share of the difference sees the same inductor and the same
-on-time step. It was computed by ``python3 dv/model/stack_ki.py`` from the
-stack model in ``dv/model/share_loop.py`` for stacks of 2 x 4, 4 x 2,
-8 x 1 and 8 x 4 phases, and the table gives the lowest of them. ``make test`` checks the
-row of the reset interval. Note that KI's reset value of 64 is above it at
-the reset SHARE interval. In the stack testbench at KI 64 the output stayed
-within 3 LSB of the reference while the dies drifted apart, so the common
-output loop is not what limits KI here. Its own limit was not computed.
+=====================================  ============  ==================
+case                                   result        worst stack
+=====================================  ============  ==================
+highest KI within the share range      381           8 x 4, interval 32
+highest KI within the OC limit         1,024         every stack
+KI 64, testbench KP and KD             34 codes      8 x 1
+KI 64, reset KP and KD                 37 codes      8 x 1
+=====================================  ============  ==================
 
-The stack testbench programs KI as 16 divided by the number of phases in the
-stack (at least 1), which stays within the rule at every interval above.
-Its lines that set KI 64 with SHARE_INTERVAL 32 are within the rule. The
-line with SHARE_INTERVAL 64 (eight dies of one phase) and the share accuracy
-lines, which keep the reset interval of 128, are outside it.
+The search stops at KI 1,024, and the first two rows cover the intervals 32
+and 128. The last two rows give the largest distance of a phase from the
+mean at the reset interval, where the largest phase current was 129 codes
+against the OC limit of 960. The rule stays below the highest KI found,
+because the model's distance does not grow evenly with KI above about 128.
+There the common output loop itself rings with the testbench's KP and KD
+(19 to 29 mV peak to peak at KI 128 on 4 x 2 and 8 x 4, ``stack_ki.py --ki
+128``), so it is that loop, not the start, that limits KI. Its own limit
+was not computed.
+
+The start no longer depends on the interval, because the first frame does
+not wait for it. With the former start, the first SHARE one interval after
+RUN and the share error waiting for the die's own frame, a phase reached
+2,309 codes at KI 64 on 4 x 2 and the reset interval (``stack_ki.py
+--former``), and KI had to stay near 140,000 / interval^2.
+
+``make test`` checks the rule at 4 x 2, the reset values at 8 x 4 and the
+former start at 4 x 2 (``dv/model/test_stack_ki.py``). The stack testbench
+programs KI as 16 divided by the number of phases in the stack (at least 1)
+unless a line sets it, and its share lines set the reset value of 64.
 
 Reset
 -----

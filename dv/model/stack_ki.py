@@ -32,25 +32,41 @@ def start_samples(interval, first_share):
     return min(start, interval * 256) // model.SAMPLE_CYCLES
 
 
-def start_peak(dies, phases, ki, interval, offset_lsb=1.0, former=False):
-    """Largest phase current and largest distance from the mean, both in codes.
+def start_run(dies, phases, ki, interval, offset_lsb=1.0, former=False, kp=None, kd=None):
+    """Largest phase current and largest distance from the mean, both in codes,
+    the output's peak to peak over the last half of the run in mV, and the
+    cycle from RUN at which every die's share error is on (None if never).
 
     Alternate dies read the output offset_lsb above and below it.
     """
     offsets = [offset_lsb if d % 2 == 0 else -offset_lsb for d in range(dies)]
     first_share = None if former else FIRST_SHARE_CYCLES
-    stack = model.Stack(dies=dies, phases=phases, ki=ki, interval=interval, offsets=offsets,
-                        load_amps=LOAD_AMPS, cold=True, first_share=first_share,
-                        wait_own=former)
+    stack = model.Stack(dies=dies, phases=phases, kp=kp, ki=ki, kd=kd, interval=interval,
+                        offsets=offsets, load_amps=LOAD_AMPS, cold=True,
+                        first_share=first_share, wait_own=former)
     # the queue of first frames takes one frame a die
     queue = dies * model.FRAME_BUS_CYCLES // model.SAMPLE_CYCLES
+    samples = start_samples(interval, first_share) + queue + AFTER_SAMPLES
     peak = 0.0
     distance = 0.0
-    for k in range(start_samples(interval, first_share) + queue + AFTER_SAMPLES):
+    low, high = np.inf, -np.inf
+    on_cycle = None
+    for k in range(samples):
         stack.step(k)
         peak = max(peak, np.abs(stack.current).max())
         distance = max(distance, np.abs(stack.current - stack.current.mean()).max())
-    return peak / model.AMPS_PER_CODE, distance / model.AMPS_PER_CODE
+        if on_cycle is None and stack.share_on.all():
+            on_cycle = k * model.SAMPLE_CYCLES
+        if k >= samples // 2:
+            low, high = min(low, stack.vout()), max(high, stack.vout())
+    return (peak / model.AMPS_PER_CODE, distance / model.AMPS_PER_CODE, (high - low) * 1e3,
+            on_cycle)
+
+
+def start_peak(dies, phases, ki, interval, offset_lsb=1.0, former=False, kp=None, kd=None):
+    """Largest phase current and largest distance from the mean, both in codes."""
+    peak, distance, _, _ = start_run(dies, phases, ki, interval, offset_lsb, former, kp, kd)
+    return peak, distance
 
 
 def highest_ki(dies, phases, interval, limit_codes, distance=True, former=False):
@@ -83,18 +99,22 @@ def main():
                         help="dies x phases, comma separated")
     parser.add_argument("--intervals", default=",".join(str(i) for i in INTERVALS))
     parser.add_argument("--ki", type=int, help="print the peaks at this KI instead")
+    parser.add_argument("--kp", type=int, help="KP of every die, the testbench's unless given")
+    parser.add_argument("--kd", type=int, help="KD of every die, the testbench's unless given")
     parser.add_argument("--former", action="store_true",
                         help="first SHARE one interval after RUN, share waits for its own frame")
     args = parser.parse_args()
     stacks = [tuple(int(v) for v in s.split("x")) for s in args.stacks.split(",")]
     intervals = [int(v) for v in args.intervals.split(",")]
     if args.ki is not None:
-        print("dies phases interval ki peak_codes distance_codes")
+        print("dies phases interval ki peak_codes distance_codes swing_mv share_on_cycle")
         for dies, phases in stacks:
             for interval in intervals:
-                peak, spread = start_peak(dies, phases, args.ki, interval, former=args.former)
-                print("%d %d %d %d %.0f %.0f" % (dies, phases, interval, args.ki, peak, spread),
-                      flush=True)
+                peak, spread, swing, on_cycle = start_run(dies, phases, args.ki, interval,
+                                                          former=args.former, kp=args.kp,
+                                                          kd=args.kd)
+                print("%d %d %d %d %.0f %.0f %.1f %s" % (dies, phases, interval, args.ki, peak,
+                                                         spread, swing, on_cycle), flush=True)
         return
     print("dies phases interval ki_share_range ki_oc")
     for dies, phases in stacks:

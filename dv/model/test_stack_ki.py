@@ -5,13 +5,16 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import stack_ki  # noqa: E402
 
 # FIGURES OF THE VOLTAGE LOOP SPECIFICATION
+KP_RESET = 0x800
 KI_RESET = 0x40
+KD_RESET = 0x400
 KI_RULE = 256
 INTERVAL_RESET = 128
 
 
 def test_reset_values_keep_the_dies_in_the_share_range():
-    peak, distance = stack_ki.start_peak(8, 4, KI_RESET, INTERVAL_RESET)
+    peak, distance = stack_ki.start_peak(8, 4, KI_RESET, INTERVAL_RESET, kp=KP_RESET,
+                                         kd=KD_RESET)
     assert distance <= stack_ki.SHARE_RANGE_CODES
     assert peak < stack_ki.OC_CODES
 
