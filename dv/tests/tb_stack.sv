@@ -86,6 +86,7 @@ module tb_stack #(
   int ki_setting;
   int kd_setting;
   int softstart_setting = SOFTSTART_STEP;
+  bit reset_values = 1'b0;  // only CTRL.ENABLE is written
   int share_gain = -1;  // SHARE.GAIN left at reset unless set
   int step_bump = -1;  // STEP_CTRL left at reset unless set
   int fault_periods = 300;
@@ -745,6 +746,10 @@ module tb_stack #(
   // CONFIGURATION OF ONE DIE
   task automatic configure(input int d);
     logic [31:0] share;
+    if (reset_values) begin
+      write_reg(d, KVR_REG_CTRL, 32'h0000_00f1);
+      return;
+    end
     write_reg(d, KVR_REG_KP, kp_setting);
     write_reg(d, KVR_REG_KI, ki_setting);
     write_reg(d, KVR_REG_KD, kd_setting);
@@ -1928,6 +1933,8 @@ module tb_stack #(
     wait fork;
     $display("tb_stack: configured at %0.1f us", $realtime / 1000.0);
     timeout = 80000 + 16000 * PHASES;
+    // the reset charge threshold and settle time make each charge longer
+    if (reset_values) timeout *= 4;
     wait_settled(timeout, settled);
     check(settled, "stack_settled", "every die in RUN or JOIN, at least one in RUN");
 
@@ -2656,6 +2663,7 @@ module tb_stack #(
     void'($value$plusargs("share_interval=%d", share_interval));
     void'($value$plusargs("fault_periods=%d", fault_periods));
     trace_pins = $test$plusargs("trace_pins");
+    reset_values = $test$plusargs("reset_values");
     void'($urandom(seed));
     $display("tb_stack: scenario %s, seed %0d, DIES %0d, PHASES_PER_DIE %0d, DITHER_BITS %0d",
              scenario, seed, DIES, P, DITHER_BITS);
