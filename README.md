@@ -206,6 +206,8 @@ figures come from the multi-die testbench (`tb_stack`).
 | die with an open DATA pin tri-stated before the drop CONFIG | two SHARE intervals | 1.62 intervals (event simulator) | `make test` (`stack_data_open`) |
 | current share at KI's reset value, 2 dies with ADC offsets of +1 and -1 LSB | the share specification's figure, 20 codes | 16.4 codes (event simulator), 16.0 (Verilator) | `make test` (`stack_share_offsets_d2`) |
 | current share at KI's reset value, 2 dies with stage gain mismatch, inductance spread and ADC offsets | the share specification's figure, 25 codes | 13.6 codes (event simulator) | `make test` (`stack_share_accuracy`) |
+| current share at the register reset values, 4 dies of 2 with stage gain mismatch, inductance spread and ADC offsets of +1 and -1 LSB | the share specification's figure, 25 codes | 16.5 codes (event simulator) | `make test` (`stack_share_reset_d4p2`) |
+| the same at 8 dies of 4 | the share specification's figure, 25 codes | 27.0 codes, missed (event simulator) | `make test` (`stack_share_reset_d8p4`) |
 | overcurrent latch at the rail's own duty (on-time shorter than the sample interval) | OC_COUNT frame starts after the first event | latched within the OC count plus two frames | `make test` (`stack_shed_oc`, `tb_prot`) |
 | frequency compensator against the reference model | bit exact | bit exact at 50, 200, 314 and 400 ppm | `make test` (`tb_lock_tlm_*`) |
 | PID compensator against the reference model | bit exact | bit exact, three seeds, about 34,000 samples each | `make test` (`tb_vloop_tlm_*`) |
@@ -246,14 +248,11 @@ Targets and checks that are missed:
 - One-phase dies whose current samples arrive in the same cycle of 32 can
   still draw equal nonces at start-up when their clocks are within a few
   ppm (3 of 200 close-clock start-ups, `sweep_startup_close_*`).
-- At KI's reset value (64) and the reset SHARE interval (128) the dies of a
-  stack with ADC offsets drift apart before the first SHARE frames arrive,
-  and a phase can latch overcurrent (`sweep_share_accuracy_d4p2` in
-  Verilator). The voltage loop specification states the rule KI x
-  interval^2 below about 140,000 (KI 8 at the reset interval), computed by
-  `dv/model/stack_ki.py`, and the stack tests keep to it except the share
-  accuracy lines. Sending the first SHARE soon after a die starts to run
-  would relax the rule and is not built.
+- At the register reset values, 8 dies of 4 with ADC offsets of +1 and -1
+  LSB and stage gain and inductance spread regulate with no OC latch, but
+  the dies' mean phase currents lie 27.0 codes apart against the share
+  figure of 25 (`stack_share_reset_d8p4`). A probe found the per-phase
+  trims swinging between their limits, which points at the trim loop.
 - With M = 1 the compensator's one-LSB steps follow the median of the
   window count (two lock sweep tests).
 - `sweep_stuck_join_low_d8_p2` waits 700,000 cycles, while five joins need
