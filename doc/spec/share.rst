@@ -138,7 +138,9 @@ table the stack average covers the other dies only, which is enough to
 start pulling the die toward them, and the die's own entry makes the
 average exact one frame later. At start-up every die but the first sender
 therefore starts its share error when the first SHARE frame arrives, about
-3,300 cycles after RUN, and the first sender when the second arrives.
+3,300 cycles after RUN, and the first sender when the second arrives. The
+voltage loop specification gives the highest KI that this start allows in
+a stack ("Integral gain in a stack").
 
 A die alone on the stack always has a share error of 0. The error
 lags a change of its inputs, GAIN and KI included, by 6 cycles, and the stack average settles
@@ -417,48 +419,40 @@ a phase the output stays within 15 mV of a run without the share loop from
 75 us after the step on, at KI 2 and at KI 64.
 
 We ran the stack tests in the event simulator (``dv/run_tests.py --sim
-event``) at the reset GAIN of 4. The CI and sweep lines set KI to its reset
-value of 64, and the two CI lines were also run with the testbench's own KI
-(16 divided by the phase count) from a list made in the build folder:
+event``) at the reset GAIN of 4, on the design with the early first SHARE.
+The share lines set KI to its reset value of 64 or keep every register at
+its reset value (``+reset_values``, only CTRL.ENABLE written):
 
-===================================  =========================  ======  ========
-test                                 stack and settings         figure  measured
-===================================  =========================  ======  ========
-``stack_share_offsets_d2``           2 x 4, KI 64, interval 32  20      16.4
-``stack_share_accuracy``             2 x 2, KI 64, m 0.05, 5 A  25      13.6
-``sweep_share_accuracy_d4p2``        4 x 2, KI 64, m 0.05, 5 A  25      18.8
-``sweep_share_offsets_d2_p4``        2 x 4, KI 64, interval 32  20      16.0
-``sweep_share_offsets_gain1_d2_p4``  as above, GAIN 1           68      64.0
-``sweep_share_offsets_d8_p1``        8 x 1, KI 64, interval 64  20      16.8
-``stack_share_offsets_d2``           2 x 4, KI 2, interval 32   20      16.2
-``stack_share_accuracy``             2 x 2, KI 4, m 0.05, 5 A   25      13.6
-===================================  =========================  ======  ========
+===============================  ============================  ======  ==========
+test                             stack and settings            figure  measured
+===============================  ============================  ======  ==========
+``stack_share_offsets_d2``       2 x 4, KI 64, interval 32     20      16.0
+``stack_share_accuracy``         2 x 2, KI 64, m 0.05, 5 A     25      14.0
+``stack_share_reset_d4p2``       4 x 2, reset values, m 0.05   25      16.5
+``stack_share_reset_d8p4``       8 x 4, reset values, m 0.05   25      27.0
+``sweep_share_accuracy_d4p2``    4 x 2, KI 64, m 0.05, 5 A     25      17.2
+===============================  ============================  ======  ==========
 
-The offset tests measure the dies' sent means over the second half of the
-run, the accuracy tests the true mean phase currents, in codes.
-``sweep_share_accuracy_d8p4`` was not run. It did not reach RUN in 1,096 us
-with the law before this one and is listed as a known failure.
+The offset test measures the dies' sent means over the second half of the
+run, the accuracy tests the true mean phase currents, in codes. No phase
+latched OC in any of them. ``stack_share_reset_d8p4`` misses the figure and
+is a known failure. Over 2,000 frames it measured 31.8 codes, and a probe
+of the trims found them swinging between their limits from one sample to
+the next, 200,000 cycles apart, with the phases of one die up to 2.5 A
+apart. This points at the per-phase trim loop rather than at the share
+error, and it was not traced further. ``sweep_share_accuracy_d8p4`` and the
+three ``sweep_share_offsets_*`` lines were not run on this design.
 
-``stack_shed_oc``, ``sweep_shed_oc_d4p2``, ``stack_fault_oc`` and
-``stack_load_step`` pass in the event simulator with this law and the
-overcurrent rule of the protection specification. The rest of the stack,
-stack_shed and stack_fault lists was not run again. Only the share tests
-were moved to KI 64. The same lines of ``stack_load_step``,
-``stack_fault_oc`` and ``stack_shed_oc`` were also run at KI 64 from a list
-in the build folder. The last two pass there, while ``stack_load_step``
-fails at KI 64 with this share law and with the one before it alike. Both
-phases of one die latch overcurrent before the step, and that die's on-time
-sits at the full period. This was not traced, so the other stack tests keep
-the testbench's lower KI for now.
+Every line of the stack, stack_shed and stack_fault lists was run in the
+event simulator on this design and passes, except the known failures
+``stack_twins`` and ``stack_share_reset_d8p4``.
 
-In Verilator (``--sim verilator``) ``stack_share_offsets_d2`` measured 16.0
-codes, ``sweep_share_offsets_d2_p4`` 16.7 codes and
-``sweep_share_offsets_gain1_d2_p4`` 63.9 codes, and ``tb_share``,
-``tb_share_shed``, ``stack_fault_oc`` and ``sweep_shed_oc_d4p2`` pass.
-``sweep_share_accuracy_d4p2`` fails there at KI 64. Both phases of one die
-latch overcurrent after the load rises, as in ``stack_load_step`` at KI 64
-above, and the line is listed as a known failure. ``stack_share_accuracy``
-and ``sweep_share_offsets_d8_p1`` were not run in Verilator.
+In Verilator ``sweep_share_accuracy_d4p2`` passes with 17.5 codes and no
+OC latch. That build was made from the RTL with the early first SHARE
+before ``kvr_share_avg`` was split out. The split itself was checked with
+``tb_share``, whose event simulator runs printed the same check counts and
+results before and after it, and with the share mutants of the mutant
+table, which are all killed from their new lines.
 
 Not covered
 -----------
@@ -605,7 +599,11 @@ back as a receive.
 
 * Averages and absent flags at every frame start, trims two cycles later.
 * Request spacing, fields and payload of every SHARE frame, the live count
-  included, and the heartbeat.
+  included, and the heartbeat. The first request of every run is checked at
+  2,048 cycles with SHARE intervals of 8 and 9, and at the interval with 4
+  and 7 (``tb_share_first_interval*``).
+* A share error that starts from another die's frame before the die's own
+  first frame. The test fails if no such error was seen.
 * The share error after frames injected for random dies, other frame types
   ignored, KI from 1 to 4,096, the difference limit at gain 255 and trims at
   their clamp. Once the inputs have been quiet for 96 cycles, the share
