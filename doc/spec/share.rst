@@ -58,8 +58,8 @@ While ``enum_run_i`` is high and ``share_interval_i`` is not 0, a timer
 raises ``tx_req_o`` every ``share_interval_i`` x 256 cycles. The first
 request comes 2,048 cycles after ``enum_run_i`` rises, or
 ``share_interval_i`` x 256 cycles after when ``share_interval_i`` is below
-8, and the bus protocol specification gives the reason. The request and its fields are
-held unchanged until ``tx_done_i``, and an interval that ends while a
+8, and the bus protocol specification gives the reason. The request and its
+fields are held unchanged until ``tx_done_i``, and an interval that ends while a
 request is still waiting is skipped. A request still waiting when
 ``enum_run_i`` falls is dropped, so a die that leaves RUN sends no SHARE
 with its old index. ``share_heartbeat_o`` pulses in the
@@ -445,7 +445,8 @@ three ``sweep_share_offsets_*`` lines were not run on this design.
 
 Every line of the stack, stack_shed and stack_fault lists was run in the
 event simulator on this design and passes, except the known failures
-``stack_twins`` and ``stack_share_reset_d8p4``.
+``stack_twins`` and ``stack_share_reset_d8p4``. Their Verilator halves
+were not run.
 
 In Verilator ``sweep_share_accuracy_d4p2`` passes with 17.5 codes and no
 OC latch. That build was made from the RTL with the early first SHARE
