@@ -431,17 +431,25 @@ test                             stack and settings            figure  measured
 ``stack_share_reset_d4p2``       4 x 2, reset values, m 0.05   25      16.5
 ``stack_share_reset_d8p4``       8 x 4, reset values, m 0.05   25      27.0
 ``sweep_share_accuracy_d4p2``    4 x 2, KI 64, m 0.05, 5 A     25      17.2
+``sweep_share_offsets_d2_p4``    2 x 4, KI 64, interval 32     20      16.1
+``sweep_share_offsets_gain1_*``  as above, GAIN 1              68      64.1
+``sweep_share_offsets_d8_p1``    8 x 1, KI 64, interval 64     20      16.5
 ===============================  ============================  ======  ==========
 
-The offset test measures the dies' sent means over the second half of the
+The offset tests measure the dies' sent means over the second half of the
 run, the accuracy tests the true mean phase currents, in codes. No phase
 latched OC in any of them. ``stack_share_reset_d8p4`` misses the figure and
 is a known failure. Over 2,000 frames it measured 31.8 codes, and a probe
 of the trims found them swinging between their limits from one sample to
 the next, 200,000 cycles apart, with the phases of one die up to 2.5 A
 apart. This points at the per-phase trim loop rather than at the share
-error, and it was not traced further. ``sweep_share_accuracy_d8p4`` and the
-three ``sweep_share_offsets_*`` lines were not run on this design.
+error, and it was not traced further. ``sweep_share_accuracy_d8p4`` was
+not run on this design.
+
+``stack_load_step`` at KI 64 and the reset interval, where both phases of
+one die latched OC before the step on the former start, passes on this
+design (run from a list in the build folder). The stack tests other than
+the share lines still program the testbench's lower KI.
 
 Every line of the stack, stack_shed and stack_fault lists was run in the
 event simulator on this design and passes, except the known failures
