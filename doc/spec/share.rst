@@ -423,18 +423,18 @@ event``) at the reset GAIN of 4, on the design with the early first SHARE.
 The share lines set KI to its reset value of 64 or keep every register at
 its reset value (``+reset_values``, only CTRL.ENABLE written):
 
-===============================  ============================  ======  ==========
-test                             stack and settings            figure  measured
-===============================  ============================  ======  ==========
-``stack_share_offsets_d2``       2 x 4, KI 64, interval 32     20      16.0
-``stack_share_accuracy``         2 x 2, KI 64, m 0.05, 5 A     25      14.0
-``stack_share_reset_d4p2``       4 x 2, reset values, m 0.05   25      16.5
-``stack_share_reset_d8p4``       8 x 4, reset values, m 0.05   25      27.0
-``sweep_share_accuracy_d4p2``    4 x 2, KI 64, m 0.05, 5 A     25      17.2
-``sweep_share_offsets_d2_p4``    2 x 4, KI 64, interval 32     20      16.1
-``sweep_share_offsets_gain1_*``  as above, GAIN 1              68      64.1
-``sweep_share_offsets_d8_p1``    8 x 1, KI 64, interval 64     20      16.5
-===============================  ============================  ======  ==========
+===================================  ===========================  ======  ========
+test                                 stack and settings           figure  measured
+===================================  ===========================  ======  ========
+``stack_share_offsets_d2``           2 x 4, KI 64, interval 32    20      16.0
+``stack_share_accuracy``             2 x 2, KI 64, m 0.05, 5 A    25      14.0
+``stack_share_reset_d4p2``           4 x 2, reset values, m 0.05  25      16.5
+``stack_share_reset_d8p4``           8 x 4, reset values, m 0.05  25      27.0
+``sweep_share_accuracy_d4p2``        4 x 2, KI 64, m 0.05, 5 A    25      17.2
+``sweep_share_offsets_d2_p4``        2 x 4, KI 64, interval 32    20      16.1
+``sweep_share_offsets_gain1_d2_p4``  as above, GAIN 1             68      64.1
+``sweep_share_offsets_d8_p1``        8 x 1, KI 64, interval 64    20      16.5
+===================================  ===========================  ======  ========
 
 The offset tests measure the dies' sent means over the second half of the
 run, the accuracy tests the true mean phase currents, in codes. No phase
