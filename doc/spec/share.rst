@@ -457,11 +457,15 @@ event simulator on this design and passes, except the known failures
 were not run.
 
 In Verilator ``sweep_share_accuracy_d4p2`` passes with 17.5 codes and no
-OC latch. That build was made from the RTL with the early first SHARE
-before ``kvr_share_avg`` was split out. The split itself was checked with
-``tb_share``, whose event simulator runs printed the same check counts and
-results before and after it, and with the share mutants of the mutant
-table, which are all killed from their new lines.
+OC latch, the same figure to the last digit from a build before and a build
+after ``kvr_share_avg`` was split out. ``stack_share_reset_d4p2``, which
+runs in the event simulator only in ``make test`` to spare CI a Verilator
+build of 4 dies of 2, passes in Verilator with 16.8 codes (run from a list
+in the build folder). The split was also checked with ``tb_share``, whose
+event simulator runs printed the same check counts and results before and
+after it, and with the share mutants of the mutant table, which are all
+killed from their new lines. ``tb_share`` and ``tb_share_shed`` pass in
+both simulators.
 
 Not covered
 -----------
