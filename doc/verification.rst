@@ -510,7 +510,7 @@ load release in the middle of          the pending drop switches at F, no commit
 shedding                               it, shedding goes on                                ``sweep_reslot_release_*``
 leader reset at the minimum active     output inside the UV limit, a new leader commits,   CI: ``stack_leader_reset``,
 count under load                       and the followers leave fallback when it is         ``stack_shed_leader_reset``; sweep:
-                                       known, long before its first switch                 ``sweep_shed_leader_reset_d8`` (KF)
+                                       known, long before its first switch                 ``sweep_shed_leader_reset_d8``     
 lock at 50, 200, 314 and 400 ppm       every turn-on within 3 counts of its slot           CI: ``stack_slots_400ppm``; sweep:
                                                                                            ``sweep_slots_50ppm`` to ``_400ppm``
 re-slots 16 to 32 and 32 to 16         no slot collision and no orphan phase               not written; ``sweep_shed_ramp_d8p4`` changes A
@@ -1552,15 +1552,16 @@ counts, all on locked dies), where 203 had passed 3 counts before (worst
 5.68 counts). The new leader read LEADER 281 frames after the reset, and
 at the next poll no survivor read FALLBACK and every one read LOCKED. The
 frame monitor found no frame, of 22,034, with switching dies on different
-N or permutations or off the stack model. The line still fails on 14
-agreement polls of the shedding monitor, leader frames 21192 to 21205,
-between the new leader (die 3, index 1) reading LEADER and its first
-CONFIG. In all of them every die in RUN held epoch 30 and count 2, and only
-the leader index differed: the shed dies that followed the LEADER_CLAIM of
-index 2 or 3 take index 1 from its first CONFIG, as the re-election rules
-of the enumeration specification give. The line stays in
-``dv/tests/known_failures.txt`` until that check leaves the leader index
-out during an election.
+N or permutations or off the stack model. It then failed on 14 agreement
+polls of the shedding monitor, leader frames 21192 to 21205, between the
+new leader (die 3, index 1) reading LEADER and its first CONFIG. In all of
+them every die in RUN held epoch 30 and count 2, and only the leader index
+differed: the shed dies that followed the LEADER_CLAIM of index 2 or 3 take
+index 1 from its first CONFIG, as the re-election rules of the enumeration
+specification give. The monitor now accepts, until the current leader's own
+epoch is in force at a die, the leader that committed the die's epoch or
+any index whose LEADER_CLAIM came after that commit's GO. With that check
+the line passes (21,938 polls, 638 s, event simulator).
 
 Stack re-slot verification
 --------------------------

@@ -283,6 +283,32 @@
     end
   endtask
 
+  // LEADER NAMED BY A DIE
+  // A die's leader index moves at the win, at a lower LEADER_CLAIM it
+  // follows and at the first CONFIG of a new leader. Until that CONFIG has
+  // reached a die, it may still name the leader that committed its epoch or
+  // any die whose LEADER_CLAIM came after that commit's GO. Once the leader's
+  // own epoch is in force, every die names it.
+  function automatic bit shed_leader_ok(input int d, input int leader);
+    int owner, go_at;
+    if (shed_leader_index[d] == die_index[leader]) return 1'b1;
+    owner = 0;
+    go_at = -1;
+    for (int i = shed_frames.size() - 1; i >= 0 && go_at < 0; i--)
+    if (shed_frames[i].frame.ftype == KVR_FT_CONFIG && shed_frames[i].frame.payload[23] &&
+        shed_frames[i].frame.id[4:0] == shed_epoch[d]) begin
+      owner = shed_frames[i].frame.id[7:5];
+      go_at = i;
+    end
+    if (owner == die_index[leader]) return 1'b0;
+    if (shed_leader_index[d] == owner) return 1'b1;
+    for (int i = go_at + 1; i < shed_frames.size(); i++)
+    if (shed_frames[i].frame.ftype == KVR_FT_LEADER_CLAIM &&
+        shed_frames[i].frame.id[7:5] == shed_leader_index[d])
+      return 1'b1;
+    return 1'b0;
+  endfunction
+
   // Checks of one poll, on the dies in RUN.
   task automatic shed_check();
     int leader, live_total, active_total, active_dies, live_dies, count, frame_count;
@@ -335,7 +361,7 @@
     for (int d = 0; d < DIES; d++)
       if (die_state[d] == KVR_ST_RUN &&
         (shed_epoch[d] != shed_epoch[leader] || shed_count[d] != shed_count[leader] ||
-         shed_leader_index[d] != die_index[leader]))
+         !shed_leader_ok(d, leader)))
         same = 1'b0;
     if (!same)
       shed_report(shed_agree_errors, "dies in RUN differ in epoch, active count or leader");
