@@ -279,10 +279,10 @@ A review of the first stack landing added the cases below.
        hold one N and permutation, the one the stack model gives.
        ``sweep_shed_leader_reset_d8``: 0 of 22,034 frame polls with
        switching dies on different configurations, worst turn-on 2.56
-       counts. Its 14 polls with different STACK.LEADER values fall between
-       the election and the new leader's first CONFIG, which the
-       enumeration specification allows, and the shedding monitor still
-       fails them (known failure).
+       counts. STACK.LEADER may differ between dies from the election to
+       the new leader's first CONFIG, as the enumeration specification
+       allows, and the shedding monitor accepts that (passes, 21,938 polls,
+       event simulator).
    * - S3
      - Two dies holding one index both stayed in RUN, led and switched on
        the same slots.
@@ -311,3 +311,38 @@ A review of the first stack landing added the cases below.
        7, 4 and 77 ppm give unique indices. The 3 failures, one-phase dies
        only, are known failures. S3 ends a duplicate at run time where the
        dies' frames differ.
+   * - S5
+     - The leader's DATA pin opened until the others had elected index 1,
+       whose drop commit took epoch 1 and had sent its GO. When the pin
+       closed the old leader committed at once under epoch 1, the next
+       epoch it knew, so two configurations of two leaders were on the bus
+       under one epoch. Members holding the GO ignored it, but a die that
+       had missed that GO could take either.
+     - serious
+     - A leader back from deafness drops its own commit without GO and
+       starts no commit until the third interval tick after 680 frames, by
+       which time any commit of another leader has passed its F and its
+       epoch has been heard from the members' SHARE stamps. Epochs are
+       heard from ACTIVE and CONFIG ids as well. The enumeration
+       specification (Back on the rail) states the rule and its bound.
+     - ``enum_leader_return_claim``, ``_go``, ``_switched`` and ``_d8`` in
+       ``make test`` (the same lines fail on the RTL without the rule);
+       ``make model`` with the leader's pin closing and the invariant of
+       one configuration per epoch.
+   * - S6
+     - At eight dies and the reset SHARE interval, the leader holds its
+       heartbeat for a timed point with a clear bus and sends it untimed at
+       the end of the next interval. Sixteen frames of other dies in one
+       interval (a join, a commit's ACKs and the other SHAREs) leave no
+       clear timed point, so the leader's read-backs came two intervals and
+       a bus wait apart and its two-interval deaf rule tri-stated it while
+       it lived.
+     - serious
+     - The leader's deaf limit is three intervals. The enumeration
+       specification (Heartbeat timing) bounds the read-back at (3D - 1) x
+       1,224 cycles after the request, so every rule holds for
+       ``SHARE_INTERVAL`` of 110 or more at eight dies (reset value 128).
+       A leader that loses the line is still off before any die can claim.
+     - ``enum_leader_outage`` and ``enum_leader_return_*`` (the leader is
+       off after three intervals and no die claims before); the eight-die
+       top-level case is not run in this landing.

@@ -4,6 +4,7 @@ module kvr_enum_hear (
     rst_n,
     running_i,
     others_present_i,
+    leader_i,
     share_interval_i,
     tick_i,
     rx_valid_i,
@@ -12,6 +13,7 @@ module kvr_enum_hear (
     switch_i,
     held_i,
     hear_deaf_o,
+    hear_quiet_o,
     hear_failed_o,
     hear_back_o,
     hear_readd_o
@@ -20,6 +22,7 @@ module kvr_enum_hear (
   input wire rst_n;
   input wire running_i;
   input wire others_present_i;  // the member map holds another die
+  input wire leader_i;
   input wire [15:0] share_interval_i;  // units of 256 cycles
   input wire tick_i;
   input wire rx_valid_i;
@@ -28,11 +31,12 @@ module kvr_enum_hear (
   input wire switch_i;
   input wire held_i;  // pending configuration
   output wire hear_deaf_o;
+  output wire hear_quiet_o;  // two intervals without an own read-back
   output wire hear_failed_o;  // an own frame failed on a working line since the last read-back
   output wire hear_back_o;  // first read-back after deafness
   output wire hear_readd_o;
 
-  localparam QUIET_W = 25;
+  localparam QUIET_W = 26;
 
   reg [QUIET_W-1:0] hear_quiet_q;  // cycles since the last own read-back
   reg hear_other_q;  // another die's frame while deaf
@@ -40,8 +44,13 @@ module kvr_enum_hear (
   reg hear_off_q;  // tri-stated for deafness, until the next switch
 
   wire share_on = share_interval_i != 16'd0;
-  wire [QUIET_W-1:0] deaf_limit = {share_interval_i, 9'd0};  // two intervals
+  // The leader's held heartbeat can leave two intervals and a bus wait
+  // between its read-backs, so the leader is given three intervals.
+  wire [QUIET_W-1:0] two_intervals = {1'b0, share_interval_i, 9'd0};
+  wire [QUIET_W-1:0] one_interval = {2'b00, share_interval_i, 8'd0};
+  wire [QUIET_W-1:0] deaf_limit = leader_i ? two_intervals + one_interval : two_intervals;
   wire deaf = share_on && others_present_i && (hear_quiet_q >= deaf_limit);
+  wire quiet = share_on && others_present_i && (hear_quiet_q >= two_intervals);
   wire read_back = running_i && rx_valid_i && rx_own_i;
   wire other = running_i && rx_valid_i && !rx_own_i;
 
@@ -88,6 +97,7 @@ module kvr_enum_hear (
   wire still_off = running_i && hear_off_q && !deaf && !held_i && !switch_i;
 
   assign hear_deaf_o   = deaf;
+  assign hear_quiet_o  = quiet;
   assign hear_failed_o = hear_failed_q;
   assign hear_back_o   = back;
   assign hear_readd_o  = back || (tick_i && still_off);

@@ -168,6 +168,9 @@ module kvr_enum_run #(
   localparam [KVR_FRAME_NUM_W-1:0] LATE_FRAMES = KVR_COMMIT_SEARCH + KVR_COMMIT_GO;
   localparam [KVR_FRAME_NUM_W-1:0] F_SPAN = 16'd1024;  // F field reaches this far ahead
   localparam ENTRY_WAIT_W = 6;  // the checksum count takes up to 33 cycles
+  localparam RETURN_W = 10;
+  localparam [RETURN_W-1:0] RETURN_FRAMES = KVR_COMMIT_LEAD + 8;  // longest commit, start to F
+  localparam [1:0] RETURN_TICKS = 2'd3;
 
   // STATE
   reg run_started_q;
@@ -216,6 +219,10 @@ module kvr_enum_run #(
   reg [KVR_NPHASE_W-1:0] run_shed_count_q;
   reg run_entry_q;  // an entry write waits for its commit
   reg [ENTRY_WAIT_W-1:0] run_entry_wait_q;
+  reg run_return_q;  // leader back from deafness, listening before it commits
+  reg [RETURN_W-1:0] run_return_frames_q;
+  reg [1:0] run_return_ticks_q;
+  reg run_f_match_q;  // the next frame start begins F
 
   // TIMERS
   reg [TICK_W-1:0] run_tick_q;
@@ -254,7 +261,10 @@ module kvr_enum_run #(
   endfunction
 
   // OWN FRAMES READ BACK
+  // A leader is deaf only after three intervals, but like every die it
+  // starts no commit and no claim once two have passed without a read-back.
   wire deaf;
+  wire quiet;
   wire deaf_failed;
   wire hear_back;
   wire hear_readd;
@@ -364,8 +374,8 @@ module kvr_enum_run #(
   // A table entry write is committed once the checksum holds it, and after
   // our own commit in progress, which may have been formed without it.
   wire entry_due = run_entry_q && (run_entry_wait_q == {ENTRY_WAIT_W{1'b1}}) && !run_commit_q;
-  wire free_to_commit = running && run_leader_q && !run_go_q && !rx_valid_i && !deaf &&
-      (!run_held_q || (run_held_leader_q == start_index_i));
+  wire free_to_commit = running && run_leader_q && !run_go_q && !rx_valid_i && !quiet &&
+      !run_return_q && (!run_held_q || (run_held_leader_q == start_index_i));
   wire commit_begin = free_to_commit && (drop_due || commit_late ||
       (run_recommit_q && !run_commit_q) || join_due || join_stale || shed_due || entry_due);
   wire config_queued = run_pend_config_q || run_pend_active_q ||
@@ -383,7 +393,7 @@ module kvr_enum_run #(
   wire repeat_due = running && run_commit_q && !run_go_q && !config_queued && !all_acked &&
       (run_repeat_q == {REPEAT_W{1'b1}});
   wire claim_due = running && !run_leader_q && !run_candidate_q && !claim_queued &&
-      (run_miss_leader_q == MISS_LIMIT) && !rx_valid_i && !deaf;
+      (run_miss_leader_q == MISS_LIMIT) && !rx_valid_i && !quiet;
   wire window_done = running && run_candidate_q && (run_window_q == 2'd2) && !rx_valid_i;
 
   // New commits use the next epoch after every epoch used or heard, so an
@@ -393,7 +403,7 @@ module kvr_enum_run #(
 
   // FRAME START
   wire frame_step = (st_run || hold_i) && dpwm_frame_start_i && !run_align_prev_q;
-  wire frame_f = cfg_live && run_held_q && (run_frame_num_q + 1'b1 == run_held_frame_q);
+  wire frame_f = cfg_live && run_held_q && run_f_match_q;
   // A full switch cancels a pending shed commit, one with the members in
   // force and A not 0. A commit of the full set, a table entry commit
   // included, is kept.
@@ -408,6 +418,7 @@ module kvr_enum_run #(
       .rst_n           (rst_n),
       .running_i       (running),
       .others_present_i(others_present),
+      .leader_i        (run_leader_q),
       .share_interval_i(share_interval_i),
       .tick_i          (tick),
       .rx_valid_i      (rx_valid_i),
@@ -416,10 +427,19 @@ module kvr_enum_run #(
       .switch_i        (switch_now),
       .held_i          (run_held_q),
       .hear_deaf_o     (deaf),
+      .hear_quiet_o    (quiet),
       .hear_failed_o   (deaf_failed),
       .hear_back_o     (hear_back),
       .hear_readd_o    (hear_readd)
   );
+
+  // RETURN WAIT
+  // A commit of another leader that started before our first read-back has
+  // passed its F after RETURN_FRAMES, and its members' SHARE frames carry its
+  // epoch within the next interval.
+  wire return_begin = hear_back && run_leader_q;
+  wire return_counted = run_return_frames_q == RETURN_FRAMES;
+  wire return_done = run_return_q && (run_return_ticks_q == RETURN_TICKS) && !rx_valid_i;
 
   // TRANSMIT
   wire run_pending = run_pend_config_q || run_pend_go_q || run_pend_active_q ||
@@ -468,6 +488,9 @@ module kvr_enum_run #(
       run_shed_count_q <= {KVR_NPHASE_W{1'b0}};
       run_entry_q <= 1'b0;
       run_entry_wait_q <= {ENTRY_WAIT_W{1'b0}};
+      run_return_q <= 1'b0;
+      run_return_frames_q <= {RETURN_W{1'b0}};
+      run_return_ticks_q <= 2'd0;
       run_settled_q <= 8'hff;
       run_pend_active_q <= 1'b0;
       run_commit_q <= 1'b0;
@@ -513,6 +536,7 @@ module kvr_enum_run #(
         run_recommit_q <= 1'b0;
         run_shed_q <= 1'b0;
         run_entry_q <= 1'b0;
+        run_return_q <= 1'b0;
         run_act_valid_q <= 1'b0;
         run_active_q <= {KVR_NPHASE_W{1'b0}};
         run_miss_leader_q <= {MISS_W{1'b0}};
@@ -625,7 +649,7 @@ module kvr_enum_run #(
       if (rx_other && rx_stamped && newer(rx_epoch, run_seen_q)) begin
         run_seen_q <= rx_epoch;
       end
-      if (rx_other && rx_stamped && newer(rx_epoch, run_top_q)) begin
+      if (rx_other && (rx_stamped || rx_config || rx_active) && newer(rx_epoch, run_top_q)) begin
         run_top_q <= rx_epoch;
       end
       if (rx_other && (rx_claim || rx_ack) && newer(rx_pl_epoch, run_top_q)) begin
@@ -647,9 +671,36 @@ module kvr_enum_run #(
       if (hear_readd && !run_leader_q) begin
         run_pend_readd_q <= 1'b1;
       end
-      if ((hear_readd && run_leader_q) || (readd_heard && run_settled_q[7])) begin
+      if ((hear_readd && run_leader_q && !return_begin && !run_return_q) ||
+          (readd_heard && run_settled_q[7]) || return_done) begin
         if (!run_commit_q) begin
           run_recommit_q <= 1'b1;
+        end
+      end
+
+      // A leader back from deafness drops its commit without GO, because
+      // another leader may have used that epoch since, and waits before it
+      // commits again.
+      if (return_begin) begin
+        run_return_q <= 1'b1;
+        run_return_frames_q <= {RETURN_W{1'b0}};
+        run_return_ticks_q <= 2'd0;
+        run_recommit_q <= 1'b0;
+        if (run_commit_q && !run_go_q) begin
+          run_commit_q <= 1'b0;
+          run_held_q <= 1'b0;
+          run_pend_config_q <= 1'b0;
+          run_pend_active_q <= 1'b0;
+        end
+      end else if (run_return_q) begin
+        if (frame_step && !return_counted) begin
+          run_return_frames_q <= run_return_frames_q + 1'b1;
+        end
+        if (tick && return_counted && run_return_ticks_q != RETURN_TICKS) begin
+          run_return_ticks_q <= run_return_ticks_q + 1'b1;
+        end
+        if (return_done || !run_leader_q || !running) begin
+          run_return_q <= 1'b0;
         end
       end
 
@@ -826,8 +877,10 @@ module kvr_enum_run #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_align_prev_q <= 1'b0;
+      run_f_match_q <= 1'b0;
     end else begin
       run_align_prev_q <= start_align_i;
+      run_f_match_q <= run_frame_num_q + 1'b1 == run_held_frame_q;
     end
   end
 

@@ -235,31 +235,24 @@ The heartbeat is the SHARE frame of the current share unit. The leader
 holds its own for the next timed point of its frame at which the bus is
 clear, and starts it there with payload bit 5 set, so the followers can take
 frame timing from it while the SYNC line is dead (lock specification, "Timed
-heartbeats"). The wait ends at the latest when the next interval ends, so
-two leader heartbeat requests are never more than two intervals apart and a
-count of 4 still means three missed heartbeats. The held SHARE gives up
-the interval that the leader would otherwise have used for a plain one, so
-the link serves the share port ahead of the sequencer (link specification,
-Transmit ports). A leader that streams TABLE frames to a joining die then
-still reaches the bus at the next frame boundary.
+heartbeats"). The wait ends at the latest when the next interval ends, and
+the held SHARE then stands for both intervals. The link serves the share
+port ahead of the sequencer (link specification, Transmit ports), so a
+leader that streams TABLE frames to a joining die still reaches the bus at
+the next frame boundary.
 
 A running die hears the line while its own frames are read back (see the
 link specification, Own frames read back). Every running die sends SHARE
-once an interval, tri-stated or not, so a die whose line works reads back a
-frame of its own at least once an interval.
-
-The rule assumes that every SHARE reaches the bus within one interval of its
-request, because a SHARE that waits longer can leave two intervals without a
-read-back. At the reset bit time a frame and its idle gap take 1,224 cycles.
-In one interval the bus must carry D SHARE frames and up to D + 1 frames of a
-commit (ACTIVE, CONFIG and the ACKs), so ``SHARE_INTERVAL`` x 256 should be
-at least (2D + 1) x 1,224 cycles, which is 82 at eight dies. The three-die
-stack tests at ``SHARE_INTERVAL`` 32 lie slightly below this bound and pass,
-because a commit's frames rarely fall in one interval with every SHARE.
+once an interval, tri-stated or not, and the leader at least once in two
+intervals, so a die whose line works reads back a frame of its own within
+those times and the bus wait below.
 
 * A die whose member map holds another die is deaf after two
-  ``SHARE_INTERVAL`` without an own frame read back. A deaf die tri-states.
-  Frames of other dies do not count.
+  ``SHARE_INTERVAL`` without an own frame read back, and the leader after
+  three. A deaf die tri-states. Frames of other dies do not count.
+* A leader that loses the line is off before any die can claim, because
+  a claim needs a leader count of 4, which takes more than three intervals
+  from the leader's last frame.
 * A die that reads back its own frames keeps switching, whatever it hears of
   the others. A member that has gone silent is dropped by the leader's
   commit after three missed heartbeats, as usual. In a two-die stack whose
@@ -267,9 +260,13 @@ because a commit's frames rarely fall in one interval with every SHARE.
   the drop and the rejoin.
 * The die with the fault is off before the leader can drop it, because its
   last read-back came at most one interval before the fault.
-* A deaf die requests no LEADER_CLAIM, and a deaf leader starts no commit.
-  Neither could reach the others, and both would go out once the line
-  returns.
+* A die that has read back no own frame for two intervals requests no
+  LEADER_CLAIM and starts no commit, the leader included. Neither could
+  reach the others, and both would go out once the line returns. A leader
+  that has lost its line would otherwise drop every member, whose counts
+  reach 4 before its own three intervals have passed, and switch alone. A
+  leader whose held heartbeat is merely late starts its commit at its next
+  read-back.
 * A deaf die that receives a frame of another die, then has an own frame
   fail to read back (``link_own_fail_i``), and then receives another frame
   of another die, hears the line but cannot send on it. It leaves RUN and
@@ -277,6 +274,45 @@ because a commit's frames rarely fall in one interval with every SHARE.
   die whose pull no longer reaches the line. The frames that fail during a
   DATA outage come before the die hears anything again, so the end of an
   outage leads to a re-add, not a join.
+
+Heartbeat timing
+~~~~~~~~~~~~~~~~
+
+No die may tri-state or claim the lead while the leader lives. We bound the
+time from a SHARE request to the read-back of that frame, and the rules above
+hold whenever that time is below one interval.
+
+At the reset bit time a frame and its idle gap take f = 1,224 cycles (51 bit
+times). A SHARE wins arbitration against TABLE, REPORT and ACTIVE, and loses
+to CONFIG, ACK, LEADER_CLAIM, GRANT, JOIN and the SHARE of a lower index. The
+die's own link serves the share port first, so only the frame already on the
+line and the frames of other dies go ahead of it. Every other die can put at
+most three frames ahead: a SHARE of a lower index, one ACK or JOIN, and at
+the leader one CONFIG or GRANT. The read-back therefore follows the request
+by at most (3(D - 1) + 2) x f = (3D - 1) x f cycles, 28,152 at eight dies.
+
+* Followers request SHARE at every tick, so their read-backs are at most one
+  interval plus (3D - 1) x f apart. The limit of two intervals holds.
+* The leader holds its SHARE for a whole interval when no timed point finds
+  a clear bus, so its read-backs can be two intervals plus (3D - 1) x f
+  apart. That exceeds two intervals by the bus wait, so the leader's limit
+  is three intervals. A whole interval without a clear timed point needs 16
+  frames of other dies in one interval at eight dies (each clear timed point
+  needs 168 recessive cycles and up to one frame period of 709 cycles
+  between frames), which a join, a commit's ACKs and the other dies' SHARE
+  frames can reach. The leader's own TABLE, GRANT, ACTIVE and CONFIG frames
+  are read back as well, so its own join and commit traffic never make it
+  deaf.
+* The followers count the leader's SHARE, CONFIG, ACK and LEADER_CLAIM. The
+  same two intervals plus (3D - 1) x f hold fewer than four ticks, so no
+  follower claims while the leader lives.
+
+The bound is ``SHARE_INTERVAL`` x 256 > (3D - 1) x 1,224 cycles, so
+``SHARE_INTERVAL`` must be at least 110 at eight dies and the reset value of
+128 leaves 4,616 cycles. A flagged frame and its retry add one f each and are
+outside the bound. The three-die stack tests at ``SHARE_INTERVAL`` 32 lie
+below it (9,792 cycles against 8,192) and pass, because the frames that the
+bound counts rarely fall together.
 
 Back on the rail
 ~~~~~~~~~~~~~~~~
@@ -292,8 +328,8 @@ the other dies three intervals to be heard again, and asks for a commit.
   in progress, commits again with the members in force and the A in force,
   as for a member on an older epoch (not within 128 frames of its own
   switch). A re-add ACK never counts as an acknowledgement.
-* A leader that was deaf commits again in the same way once it hears the
-  line.
+* A leader that was deaf commits again in the same way after its return
+  wait (below).
 * The die takes that CONFIG like any member, answers ACK and turns its phases
   on at the switch. A die that was dropped while deaf is left out of that
   CONFIG and joins. A commit of the leader that was already in progress and
@@ -302,7 +338,34 @@ the other dies three intervals to be heard again, and asks for a commit.
 
 From the first read-back the die is off for about one commit lead (672 to
 680 frames) plus the bus wait of the ACK and CONFIG, or for a join when it
-was dropped while deaf.
+was dropped while deaf. A leader is off for its return wait and one commit
+lead more.
+
+A leader that was deaf may have been replaced, and the new leader may have
+used the next epoch, so it must hear the stack before it commits.
+
+* At its first own frame read back it drops a commit of its own that has no
+  GO, and its return wait begins.
+* The wait ends at the third tick of its interval timer after 680 frame
+  starts (``KVR_COMMIT_LEAD`` + 8) since that read-back, or when the die
+  stops leading.
+* During the wait it starts no commit. It follows a lower LEADER_CLAIM or a
+  CONFIG it takes, as any leader does.
+* At the end of the wait, if it still leads, it commits with the members and
+  A in force under the next epoch after every epoch it has heard.
+
+A commit that another leader started before the read-back has reached its F
+within 680 frames. Every member of it then sends SHARE stamped with its epoch
+within one interval and the bus wait, which the three ticks cover. A commit
+started after the read-back is heard from its ACTIVE, CONFIG and ACK frames.
+The returning leader therefore commits under an epoch that no other leader
+has used, unless every frame of such a commit and every stamped SHARE after
+its F are lost at the returning leader. A GO is taken only by a die that
+holds the CONFIG of the same epoch and leader, so with distinct epochs two
+configurations never share an epoch in force. The stack then comes together
+under the lower index: members and a new leader of a higher index take the
+returning leader's CONFIG, whose epoch is newer than theirs, and a new leader
+of a lower index answers it with LEADER_CLAIM.
 
 Own index
 ~~~~~~~~~
@@ -379,6 +442,9 @@ none while it holds a CONFIG of another leader or its own GO.
    ``enum_cfg_switch_o`` and takes the epoch, the member map and N from
    ``seq_next_phases_i``. A die holding the CONFIG without GO tri-states.
 
+An epoch is heard from the id of every SHARE, ACK, LEADER_CLAIM, ACTIVE and
+CONFIG of another die and from the payload of every ACK and LEADER_CLAIM.
+
 A die that hears a CONFIG that leaves it out, or whose table checksum
 differs from ``seq_table_sum_i``, tri-states and enters JOIN. A die that
 hears SHARE, ACK or LEADER_CLAIM with an epoch newer (modulo 32) than its
@@ -412,7 +478,9 @@ enum_cfg_start_o      one-cycle pulse when the die takes a new pending
                       configuration
 enum_cfg_members_o    member map of the pending configuration
 enum_cfg_switch_o     at a frame start, high when it begins F and the die
-                      holds GO
+                      holds GO. It is valid at frame starts only, because
+                      the compare with F is registered a cycle after each
+                      change of the frame number.
 enum_cfg_active_o     A of the pending configuration, from its start to the
                       switch
 enum_cfg_leader_o     leader index of the pending configuration
@@ -668,15 +736,6 @@ every other frame type. ``stack_fault_oc_reslot`` and
 Rules not built yet
 -------------------
 
-* A leader that was deaf while the others elected a new leader commits again
-  as soon as it hears the line, possibly before it has heard the epoch the
-  new leader used, so its CONFIG can reuse that epoch for another
-  configuration. Members that hold that epoch in force ignore it. A member
-  that holds the new leader's commit without GO takes it instead and, with
-  the new leader's GO no longer matching, tri-states at F. The old leader's
-  later replacement commit then brings the stack together under the lower
-  index. This path is argued, not tested, and the run model never closes an
-  open pin.
 * SYNC mode changes, which will start commits of their own.
 * A die that rejoins at an index that owns entries is assumed to have the
   same live phases as the entries. A different die with another live count
@@ -766,9 +825,19 @@ enum_outage         the DATA pin of index 2 opens just after its SHARE and
                     closes 2.25 intervals later. It tri-states within two
                     intervals, sends a re-add ACK, and the leader's one
                     commit (epoch 1, every member) turns it on again
-enum_leader_outage  as enum_outage with the leader's pin. The leader
-                    tri-states, keeps leading, and commits once by itself
-                    when it reads back its own frame again
+enum_leader_outage  as enum_outage with the leader's pin, open for 3.25
+                    intervals. The leader tri-states after three intervals,
+                    keeps leading, and commits once by itself after its
+                    return wait
+enum_leader_return  lines _claim, _go, _switched and _d8. The leader's pin
+                    opens after its SHARE, the leader is off within three
+                    intervals and no die claims before, the others elect
+                    index 1, and the pin closes once index 1's LEADER_CLAIM
+                    is delivered, once its GO is, or after its switch (_d8
+                    has eight dies and closes at the GO). The old leader
+                    sends no CONFIG for a commit lead after it returns, no
+                    epoch of its CONFIG frames is one that another leader
+                    used, and the stack ends under index 0
 enum_own_index      the SHARE stand-in of index 2 sends once with index 1.
                     The die at index 1 leaves RUN, is dropped, and joins
                     again at index 1

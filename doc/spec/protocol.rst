@@ -146,9 +146,12 @@ Heartbeats and line faults
 * A follower sends LEADER_CLAIM after three missed leader heartbeats.
 * A commit drops a die only after three missed heartbeats of that die.
 * A die that reads back none of its own frames for two ``SHARE_INTERVAL``
-  is deaf and tri-states its phases. This is always before the leader can
-  drop it, so a die with an open DATA pin never keeps old slots next to a
-  new configuration. A die that reads back its own frames keeps switching
+  (three at the leader, whose heartbeat can wait an interval for a timed
+  start) is deaf and tri-states its phases. This is always before the leader
+  can drop it, or before a follower can claim the lead, so a die with an
+  open DATA pin never keeps old slots next to a new configuration. After
+  two intervals without a read-back no die claims or commits, the leader
+  included. A die that reads back its own frames keeps switching
   however silent the others are, so any die can drop out without taking the
   rail down.
 * A deaf die that hears the line again sends ACK with the re-add bit, and
@@ -170,6 +173,14 @@ LEADER_CLAIM, or a CONFIG from a lower index, follows that die and withdraws
 its own CONFIG, GO and TABLE requests. A candidate or leader that hears a
 higher one sends LEADER_CLAIM again. The new leader's first commit drops the
 old leader.
+
+A leader that was deaf and hears the line again drops its own commit that
+has no GO and waits before it commits again, for 680 frames and then three
+intervals, so that any commit a new leader made meanwhile has passed its F
+and its epoch has been heard. Every leader commits under the next epoch
+after every epoch it has used or heard, including the epochs in the ids of
+ACTIVE and CONFIG, so no two leaders use one epoch unless one of them missed
+every frame that carried it.
 
 Join
 ~~~~
@@ -400,10 +411,15 @@ What the models leave out
   checked.
 * A die that can hear DATA but not drive it, and a stuck SYNC line, which
   only changes timing.
-* An open DATA pin that closes again, with the re-add ACK and the commit it
-  starts, and the own-index rule. In the model a pin stays open once it
-  opens, and indices are unique by the join rules. These rules are tested
-  in simulation only (the enumeration specification lists the tests).
+* A follower's open DATA pin that closes again, with the re-add ACK and the
+  commit it starts, and the own-index rule. In the model only the leader's
+  pin can close, once, and indices are unique by the join rules. These
+  rules are tested in simulation only (the enumeration specification lists
+  the tests).
+* The length of the return wait. The model ends it at the first interval
+  in which no die holds a CONFIG of another leader, which stands for the
+  680 frames and three ticks of the RTL. The leader's held heartbeat is not
+  modeled either, only its longer deaf limit of three intervals.
 * Clock rates. Timer ratios are taken from the rules above, not measured.
 * The values of A and of the on-time. A is 0 or one shed count, and a shed
   commit may ask for either at any time.
@@ -437,6 +453,9 @@ switching dies count frames with    run        invariant, order
 the leader
 epochs switched in order            run        invariant, order (a die switches
                                                only to an epoch above its own)
+one configuration per epoch         run        invariant, agreement (dies in RUN
+                                               on one epoch hold one leader and
+                                               member map)
 healthy leader kept                 run        invariant, agreement
 one leader agreed                   run        liveness
 joiners get in                      run        liveness, every die with a working
@@ -552,7 +571,7 @@ Tests for the RTL
 
 The testbench must run each case below on the multi-die testbench, with the
 slot-collision monitor and the agreement checks on. The enumeration unit
-test (``dv/tests/tb_enum.sv``) runs P1 to P5, P8, P9 and P11 to P14, and the
+test (``dv/tests/tb_enum.sv``) runs P1 to P5, P8, P9 and P11 to P15, and the
 join cases listed in the enumeration specification. P6, P7 and P10 have no
 unit test yet.
 
@@ -594,4 +613,8 @@ P13    TABLE lost at a joiner that holds its grant,  the index is not granted
 P14    leader reset after a joiner's second GRANT,   the joiner takes no frame
        the new leader grants that index to another   of the new leader, runs
        joiner                                        out its grant and asks again
+P15    leader DATA pin open until the others have    the old leader sends no
+       elected a new leader, closed at its claim,    CONFIG in its return wait
+       at its GO or after its switch                 and never an epoch that
+                                                     the new leader used
 =====  ============================================  ===========================

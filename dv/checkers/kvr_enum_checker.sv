@@ -400,23 +400,26 @@ module kvr_enum_checker #(
   cover property (@(posedge clk) disable iff (!checking) tx_req_o && other_delivered ##1 !tx_req_o);
 
   // READ-BACK AND OWN INDEX
-  // Counted here from the deliveries, so the two-interval limit is checked
-  // against the die's own frames and not against the unit's timer.
-  logic [25:0] since_own_q;
+  // Counted here from the deliveries, so the limit (two intervals, three at
+  // the leader) is checked against the die's own frames and not against the
+  // unit's timer.
+  logic [26:0] since_own_q;
+  wire [26:0] deaf_limit = enum_leader_o ?
+      {1'b0, share_interval_i, 9'd0} + {2'b00, share_interval_i, 8'd0} : {2'b00, share_interval_i, 9'd0};
   wire [MAX_DIES-1:0] self_bit = MAX_DIES'(1) << enum_index_o;
   wire company = |(enum_members_o & ~self_bit);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) since_own_q <= '0;
     else if (!enum_run_o || !company || (rx_valid_i && rx_own_i)) since_own_q <= '0;
-    else if (!since_own_q[25]) since_own_q <= since_own_q + 1'b1;
+    else if (!since_own_q[26]) since_own_q <= since_own_q + 1'b1;
   end
 
   a_on_only_hearing :
   assert property (@(posedge clk) disable iff (!checking)
       enum_run_o && share_interval_i != 16'd0 && !phases_off |->
-      since_own_q <= {1'b0, share_interval_i, 9'd0} + 26'd2)
-  else $error("kvr_enum_checker: phases on after two intervals without an own frame read back");
+      since_own_q <= deaf_limit + 27'd2)
+  else $error("kvr_enum_checker: phases on past the deaf limit without an own frame read back");
 
   wire rx_named = rx_type_i == FT_SHARE || rx_type_i == FT_ACK || rx_type_i == FT_LEADER_CLAIM ||
       rx_type_i == FT_ACTIVE || rx_type_i == FT_CONFIG;

@@ -50,6 +50,7 @@ module tb_enum #(
   localparam TEST_OWN_INDEX = 27;
   localparam TEST_PULL_CUT = 28;
   localparam TEST_LEADER_OUTAGE = 29;
+  localparam TEST_LEADER_RETURN = 30;
   localparam TEST_UNKNOWN = -1;
 
   string scenario;
@@ -89,6 +90,7 @@ module tb_enum #(
       "own_index": return TEST_OWN_INDEX;
       "pull_cut": return TEST_PULL_CUT;
       "leader_outage": return TEST_LEADER_OUTAGE;
+      "leader_return": return TEST_LEADER_RETURN;
       default: return TEST_UNKNOWN;
     endcase
   endfunction
@@ -224,6 +226,32 @@ module tb_enum #(
   end
 
   always @(posedge bus_clk) now <= now + 1;
+
+  // CONFIG EPOCHS BY LEADER INDEX
+  // Every epoch named by a CONFIG of each leader index, from the frames
+  // handed to any receiver, and the bus cycle of the last one.
+  logic [7:0][31:0] config_epochs;
+  logic [7:0] config_go;
+  longint config_time[8];
+  int config_seen[DUTS];
+  initial begin
+    config_epochs = '0;
+    config_go = '0;
+    for (int i = 0; i < 8; i++) config_time[i] = -1;
+    for (int d = 0; d < DUTS; d++) config_seen[d] = 0;
+  end
+  always @(posedge bus_clk) begin
+    for (int d = 0; d < DUTS; d++) begin
+      if (delivered[d] != config_seen[d]) begin
+        config_seen[d] = delivered[d];
+        if (last_type[d] == KVR_FT_CONFIG) begin
+          config_epochs[last_id[d][7:5]][last_id[d][4:0]] = 1'b1;
+          config_time[last_id[d][7:5]] = now;
+          if (last_payload[d][23]) config_go[last_id[d][7:5]] = 1'b1;
+        end
+      end
+    end
+  end
 
   // SHARED TIMEBASE
   // Lock keeps every die's frame starts together, so the stand-in takes
@@ -1078,6 +1106,10 @@ module tb_enum #(
     int two;
     int sent_before;
     longint t0;
+    longint t1;
+    longint deaf_cycles;
+    logic [31:0] other_epochs;
+    logic [31:0] head_epochs;
     logic [MAX_DIES-1:0] victim_bit;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "";
@@ -1623,24 +1655,28 @@ module tb_enum #(
         check_stack(one);
       end
       TEST_OUTAGE, TEST_LEADER_OUTAGE: begin
-        // The DATA pin of a follower, or of the leader, opens just after its
-        // SHARE and closes 2.25 intervals later, so the die is deaf but not
-        // yet dropped or replaced. A follower asks to be re-added, the
-        // leader commits again by itself, and the commit turns the die on.
+        // The DATA pin of a follower opens just after its SHARE and closes
+        // 2.25 intervals later, so the die is deaf but not yet dropped. The
+        // leader is given three intervals, so its pin closes 3.25 intervals
+        // later, and its next SHARE still comes before the followers' fourth
+        // tick. A follower asks to be re-added, the leader commits again by
+        // itself after its return wait, and the commit turns the die on.
         start_stack();
         head = die_of_index(0);
         victim = (test == TEST_LEADER_OUTAGE) ? head : die_of_index(DUTS - 1);
+        deaf_cycles = (test == TEST_LEADER_OUTAGE) ? 3 * SHARE_INTERVAL : 2 * SHARE_INTERVAL;
         sent_before = sent_by[victim][KVR_FT_SHARE];
         while (sent_by[victim][KVR_FT_SHARE] == sent_before) @(posedge bus_clk);
         t0 = now;
         open_pin[victim] = 1'b1;
         $display("%0t: DATA pin of die %0d opens", $time, victim);
-        while (active_mask[victim] != '0 && now - t0 < 2 * SHARE_INTERVAL + 64) @(posedge bus_clk);
-        if (active_mask[victim] != '0) fail("the deaf die was not tri-stated within two intervals");
-        wait_cycles(t0 + 2 * SHARE_INTERVAL + SHARE_INTERVAL / 4 - now);
+        while (active_mask[victim] != '0 && now - t0 < deaf_cycles + 64) @(posedge bus_clk);
+        if (active_mask[victim] != '0) fail("the deaf die was not tri-stated in time");
+        if (now - t0 < deaf_cycles - 2048) fail("the deaf die was tri-stated too early");
+        wait_cycles(t0 + deaf_cycles + SHARE_INTERVAL / 4 - now);
         open_pin[victim] = 1'b0;
         $display("%0t: DATA pin of die %0d closes", $time, victim);
-        wait_switched(all_dies(), 1, commit_cycles + 4 * SHARE_INTERVAL);
+        wait_switched(all_dies(), 1, 2 * commit_cycles + 8 * SHARE_INTERVAL);
         if (commit_count[head] != 1) fail($sformatf("%0d commits, not one", commit_count[head]));
         if (victim != head && sent_by[victim][KVR_FT_ACK] < 2)
           fail("no re-add ACK and commit ACK from the die");
@@ -1648,6 +1684,58 @@ module tb_enum #(
         check_commit(head, all_dies(), 1, all_indices());
         for (int d = 0; d < DUTS; d++)
         if (d != victim && off_time[d] >= 0) fail($sformatf("die %0d tri-stated", d));
+        check_stack(head);
+      end
+      TEST_LEADER_RETURN: begin
+        // The leader's DATA pin opens just after its SHARE. It is deaf after
+        // three intervals, the others elect index 1, and the pin closes at
+        // the point that +close names: once index 1's LEADER_CLAIM is
+        // delivered (claim), once its GO is (go), or after its switch
+        // (switched). The old leader must start no commit within a commit
+        // lead of its return, and every epoch it names afterwards must be
+        // one that no other leader used. The stack ends under index 0.
+        string close_at;
+        if (!$value$plusargs("close=%s", close_at)) close_at = "go";
+        start_stack();
+        head = die_of_index(0);
+        one = die_of_index(1);
+        sent_before = sent_by[head][KVR_FT_SHARE];
+        while (sent_by[head][KVR_FT_SHARE] == sent_before) @(posedge bus_clk);
+        t0 = now;
+        open_pin[head] = 1'b1;
+        $display("%0t: DATA pin of the leader, die %0d, opens", $time, head);
+        while (active_mask[head] != '0 && now - t0 < 3 * SHARE_INTERVAL + 64) @(posedge bus_clk);
+        if (active_mask[head] != '0) fail("the deaf leader was not tri-stated within three intervals");
+        if (now - t0 < 3 * SHARE_INTERVAL - 2048) fail("the leader was tri-stated too early");
+        if (sent_by[one][KVR_FT_LEADER_CLAIM] != 0) fail("a die claimed while the leader lived");
+        case (close_at)
+          "claim":
+          while (sent_by[one][KVR_FT_LEADER_CLAIM] == 0 && now - t0 < 8 * SHARE_INTERVAL)
+            @(posedge bus_clk);
+          "switched":
+          while (switch_count[one] == 0 && now - t0 < 8 * SHARE_INTERVAL + 2 * commit_cycles)
+            @(posedge bus_clk);
+          default:
+          while (!(config_time[1] >= 0 && config_go[1]) && now - t0 < 8 * SHARE_INTERVAL + commit_cycles)
+            @(posedge bus_clk);
+        endcase
+        t1 = now;
+        open_pin[head] = 1'b0;
+        $display("%0t: DATA pin of die %0d closes (%s)", $time, head, close_at);
+        other_epochs = '0;
+        for (int i = 1; i < 8; i++) other_epochs |= config_epochs[i];
+        if (close_at != "claim" && other_epochs == '0) fail("scenario not reached: no CONFIG of index 1");
+        head_epochs = config_epochs[0];
+        wait_cycles(commit_cycles);
+        if (config_epochs[0] != head_epochs)
+          fail("the returning leader sent CONFIG within a commit lead of its return");
+        wait_running(all_dies(), 3 * commit_cycles + 12 * SHARE_INTERVAL);
+        wait_cycles(2 * SHARE_INTERVAL);
+        other_epochs = '0;
+        for (int i = 1; i < 8; i++) other_epochs |= config_epochs[i];
+        if (|((config_epochs[0] & ~head_epochs) & other_epochs))
+          fail($sformatf("an epoch named by CONFIG of two leaders: %b and %b",
+                         config_epochs[0], other_epochs));
         check_stack(head);
       end
       TEST_OWN_INDEX: begin

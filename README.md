@@ -233,12 +233,6 @@ Targets and checks that are missed:
   passes every check of the full switch, but 9 of 2,048 turn-ons are
   missing in the switch frame itself, three held by the minimum off time
   at the switch and six not traced.
-- After a leader reset at 8 dies, 14 frame polls between the election and
-  the new leader's first CONFIG find shed dies still naming the lower
-  LEADER_CLAIM they followed. The enumeration specification allows it, and
-  the shedding monitor's leader check, which is stricter, still fails
-  (`sweep_shed_leader_reset_d8`). N and the permutation in force never
-  differed between switching dies.
 - Identical twins (`stack_twins`), equal in clocks, reset timing, sense
   timing and ADCs, send identical frames, which are one frame on the line,
   so no rule that watches the bus can part them. Twins whose SHARE payloads
@@ -272,14 +266,14 @@ Weaknesses found and left open:
   was alive (`sweep_shed_dropout_d8p4`). The link now serves its share port
   ahead of the sequencer, and both 8-die dropout lines pass. Only the
   protection and enumeration ports can still hold a SHARE back.
-- The deaf rule assumes every SHARE reaches the bus within one interval,
-  which needs SHARE_INTERVAL x 256 of at least (2D + 1) x 1,224 cycles, 82
-  at 8 dies. The 3-die stack tests run at 32. A leader that stays deaf
-  while the others elect a new one may, on its return, recommit under an
-  epoch the new leader already used (not tested). The leader's timed
-  heartbeat can wait up to the end of the next interval for a clear bus,
-  and how that wait meets the two-interval deaf count at 8 dies and the
-  reset interval was not analysed.
+- The deaf rule (two intervals, three at the leader) holds while a SHARE
+  reaches the bus within one interval of its request, which needs
+  SHARE_INTERVAL of at least 110 at 8 dies (the enumeration
+  specification's bound). The 3-die stack tests run at 32, below it. A
+  leader back from deafness commits under a new epoch only after its
+  return wait, unless every frame that carried the other leader's epoch
+  was lost at it. The 8-die top-level cases of both rules have no test in
+  this landing, and the run model checks them at three dies.
 - On a dead SYNC line only the reset SHARE interval was run; the limit is
   expected to hold up to about 512. A timed heartbeat is taken from any
   sender, which matters only during an election. With SYNC and the leader
@@ -301,8 +295,6 @@ Weaknesses found and left open:
 - The joiner's frame number is exact only while its frame starts stay
   within 32 cycles of the leader's. A die rejoining at an index that owns
   table entries is taken to have the same live phases.
-- `enum_cfg_switch` is an increment and compare of the frame number on the
-  path into the channels.
 - Fallback on a working line converges only while the dies' pulses
   overlap. Period changes are not coordinated across the stack.
 - A glitch of about one bit time in the error window, or one that crosses
