@@ -163,14 +163,7 @@ module kvr_enum_run #(
   localparam MISS_W = 3;
   localparam [MISS_W-1:0] MISS_LIMIT = 3'd4;  // four ticks, three whole intervals silent
   localparam TICK_W = 24;
-  localparam REPEAT_W = 11;
-  localparam [KVR_FRAME_NUM_W-1:0] LEAD_FRAMES = KVR_COMMIT_LEAD;
-  localparam [KVR_FRAME_NUM_W-1:0] LATE_FRAMES = KVR_COMMIT_SEARCH + KVR_COMMIT_GO;
   localparam [KVR_FRAME_NUM_W-1:0] F_SPAN = 16'd1024;  // F field reaches this far ahead
-  localparam ENTRY_WAIT_W = 6;  // the checksum count takes up to 33 cycles
-  localparam RETURN_W = 10;
-  localparam [RETURN_W-1:0] RETURN_FRAMES = KVR_COMMIT_LEAD + 8;  // longest commit, start to F
-  localparam [1:0] RETURN_TICKS = 2'd3;
 
   // STATE
   reg run_started_q;
@@ -207,21 +200,8 @@ module kvr_enum_run #(
   reg [KVR_TIME_W-1:0] run_act_ontime_q;
   reg [KVR_NPHASE_W-1:0] run_active_q;  // A in force
 
-  // LEADER
-  reg run_commit_q;
-  reg run_recommit_q;
-  reg [MAX_DIES-1:0] run_acked_q;
-  reg [MAX_DIES*MISS_W-1:0] run_miss_q;
+  // LEADER IN FORCE
   reg [MISS_W-1:0] run_miss_leader_q;
-  reg [REPEAT_W-1:0] run_repeat_q;
-  reg run_shed_q;
-  reg [7:0] run_settled_q;  // frames since our last switch, saturating
-  reg [KVR_NPHASE_W-1:0] run_shed_count_q;
-  reg run_entry_q;  // an entry write waits for its commit
-  reg [ENTRY_WAIT_W-1:0] run_entry_wait_q;
-  reg run_return_q;  // leader back from deafness, listening before it commits
-  reg [RETURN_W-1:0] run_return_frames_q;
-  reg [1:0] run_return_ticks_q;
   reg run_f_match_q;  // the next frame start begins F
 
   // TIMERS
@@ -327,8 +307,6 @@ module kvr_enum_run #(
   wire act_drop = config_new && running && !(rx_member_self && rx_sum_ok);
   wire act_mismatch = config_new && hold_i && rx_member_self && !rx_sum_ok;
   wire act_go = rx_cfg && rx_config && rx_go && hold_same;
-  wire act_ack = rx_other && rx_ack && !rx_readd && run_leader_q && run_commit_q && !run_go_q &&
-      (rx_pl_epoch == run_held_epoch_q) && (rx_pl_leader == start_index_i);
   wire claim_queued = run_pend_claim_q || (run_tx_req_q && (run_tx_type_q == KVR_FT_LEADER_CLAIM));
   wire claim_heard = rx_other && rx_claim &&
       (lead_or_claim || claim_queued || (run_miss_leader_q == MISS_LIMIT));
@@ -346,52 +324,19 @@ module kvr_enum_run #(
   wire deaf_leave = rx_other && deaf && deaf_failed;
   wire leave = act_drop || own_index || deaf_leave;
 
-  // LEADER DECISIONS
-  // The frames ahead of F are measured from the current frame number. A
-  // commit that still lacks an ACK this close to F is replaced.
-  wire [KVR_FRAME_NUM_W-1:0] held_ahead = run_held_frame_q - run_frame_num_q;
-  wire commit_late = run_commit_q && !run_go_q && (held_ahead <= LATE_FRAMES);
-  reg [MAX_DIES-1:0] missed;
-  reg [MAX_DIES-1:0] overdue;  // two or more heartbeats missed
-  integer die;
-  always @* begin
-    for (die = 0; die < MAX_DIES; die = die + 1) begin
-      missed[die]  = run_miss_q[die*MISS_W+:MISS_W] == MISS_LIMIT;
-      overdue[die] = run_miss_q[die*MISS_W+:MISS_W] >= 3'd2;
-    end
-  end
-  wire [MAX_DIES-1:0] keep_members = (run_members_q & ~missed) | self_bit | join_member_i;
-  wire drop_due = |(run_members_q & missed & ~self_bit) &&
-      (!run_commit_q || |(run_held_members_q & missed & ~self_bit));
-
-  // A reported joiner is added by the next commit of our own. A commit that
-  // counts a joiner whose report was voided is replaced.
-  wire join_due = |(join_member_i & ~run_members_q) && !run_commit_q;
-  wire join_stale = run_commit_q && !run_go_q &&
-      |(run_held_members_q & ~run_members_q & ~join_member_i);
-  wire shed_due = run_shed_q && !run_commit_q;
-
-  // A table entry write is committed once the checksum holds it, and after
-  // our own commit in progress, which may have been formed without it.
-  wire entry_due = run_entry_q && (run_entry_wait_q == {ENTRY_WAIT_W{1'b1}}) && !run_commit_q;
-  wire free_to_commit = running && run_leader_q && !run_go_q && !rx_valid_i && !quiet &&
-      !run_return_q && (!run_held_q || (run_held_leader_q == start_index_i));
-  wire commit_begin = free_to_commit && (drop_due || commit_late ||
-      (run_recommit_q && !run_commit_q) || join_due || join_stale || shed_due || entry_due);
+  // COMMITS
+  wire commit_own;
+  wire commit_begin;
+  wire [KVR_FRAME_NUM_W-1:0] commit_frame;
+  wire [MAX_DIES-1:0] keep_members;
+  wire [KVR_NPHASE_W-1:0] commit_active;
+  wire go_ready;
+  wire repeat_due;
+  wire commit_drop;
+  wire commit_missed;
   wire config_queued = run_pend_config_q || run_pend_active_q ||
       (run_tx_req_q && ((run_tx_type_q == KVR_FT_CONFIG) || (run_tx_type_q == KVR_FT_ACTIVE)));
-
-  // Membership and table changes switch every live phase on (A of 0). A
-  // replaced commit keeps its own A.
-  wire membership_change = drop_due || join_due || join_stale || entry_due;
-  wire [KVR_NPHASE_W-1:0] commit_active = membership_change ? {KVR_NPHASE_W{1'b0}} :
-      shed_due ? run_shed_count_q : run_commit_q ? run_held_active_q : run_active_q;
-  wire commit_busy = run_held_q || run_commit_q;
-  wire all_acked = &run_acked_q;
-  wire go_ready = running && run_leader_q && run_commit_q && !run_go_q && !config_queued &&
-      all_acked && !commit_late && !rx_valid_i && !commit_begin;
-  wire repeat_due = running && run_commit_q && !run_go_q && !config_queued && !all_acked &&
-      (run_repeat_q == {REPEAT_W{1'b1}});
+  wire commit_busy = run_held_q || commit_own;
   wire claim_due = running && !run_leader_q && !run_candidate_q && !claim_queued &&
       (run_miss_leader_q == MISS_LIMIT) && !rx_valid_i && !quiet;
   wire window_done = running && run_candidate_q && (run_window_q == 2'd2) && !rx_valid_i;
@@ -399,7 +344,6 @@ module kvr_enum_run #(
   // New commits use the next epoch after every epoch used or heard, so an
   // epoch names exactly one configuration.
   wire [KVR_EPOCH_W-1:0] commit_epoch = run_top_q + 1'b1;
-  wire [KVR_FRAME_NUM_W-1:0] commit_frame = (run_frame_num_q + LEAD_FRAMES + 16'd7) & ~16'd7;
 
   // FRAME START
   wire frame_step = (st_run || hold_i) && dpwm_frame_start_i && !run_align_prev_q;
@@ -433,13 +377,65 @@ module kvr_enum_run #(
       .hear_readd_o    (hear_readd)
   );
 
-  // RETURN WAIT
-  // A commit of another leader that started before our first read-back has
-  // passed its F after RETURN_FRAMES, and its members' SHARE frames carry its
-  // epoch within the next interval.
-  wire return_begin = hear_back && run_leader_q;
-  wire return_counted = run_return_frames_q == RETURN_FRAMES;
-  wire return_done = run_return_q && (run_return_ticks_q == RETURN_TICKS) && !rx_valid_i;
+  kvr_enum_commit #(
+      .MAX_DIES(MAX_DIES)
+  ) u_commit (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .running_i         (running),
+      .leading_i         (run_leader_q),
+      .self_bit_i        (self_bit),
+      .leader_index_i    (run_leader_index_q),
+      .members_i         (run_members_q),
+      .active_count_i    (run_active_q),
+      .frame_num_i       (run_frame_num_q),
+      .frame_step_i      (frame_step),
+      .held_i            (run_held_q),
+      .held_own_i        (run_held_leader_q == start_index_i),
+      .held_members_i    (run_held_members_q),
+      .held_frame_i      (run_held_frame_q),
+      .held_active_i     (run_held_active_q),
+      .held_epoch_i      (run_held_epoch_q),
+      .go_i              (run_go_q),
+      .join_member_i     (join_member_i),
+      .rx_valid_i        (rx_valid_i),
+      .rx_heard_i        (rx_other && rx_indexed),
+      .rx_index_i        (rx_index),
+      .rx_ack_i          (rx_other && rx_ack && !rx_readd),
+      .rx_pl_epoch_i     (rx_pl_epoch),
+      .rx_pl_leader_i    (rx_pl_leader),
+      .own_index_i       (start_index_i),
+      .older_member_i    (older_member),
+      .readd_heard_i     (readd_heard),
+      .tick_i            (tick),
+      .quiet_i           (quiet),
+      .hear_back_i       (hear_back),
+      .hear_readd_i      (hear_readd),
+      .config_queued_i   (config_queued),
+      .tx_busy_i         (run_tx_req_q),
+      .link_bus_idle_i   (link_bus_idle_i),
+      .link_bus_active_i (link_bus_active_i),
+      .share_shed_req_i  (share_shed_req_i),
+      .share_shed_count_i(share_shed_count_i),
+      .entry_written_i   (entry_written_i),
+      .hold_load_i       (hold_load_i),
+      .full_i            (full_now),
+      .cancel_i          (cancel_now),
+      .switch_i          (switch_now),
+      .fall_off_i        (fall_off),
+      .yield_i           (act_yield),
+      .win_i             (window_done),
+      .leave_i           (leave),
+      .commit_own_o      (commit_own),
+      .commit_begin_o    (commit_begin),
+      .commit_frame_o    (commit_frame),
+      .commit_members_o  (keep_members),
+      .commit_active_o   (commit_active),
+      .commit_go_ready_o (go_ready),
+      .commit_repeat_o   (repeat_due),
+      .commit_drop_o     (commit_drop),
+      .commit_missed_o   (commit_missed)
+  );
 
   // TRANSMIT
   wire run_pending = run_pend_config_q || run_pend_go_q || run_pend_active_q ||
@@ -453,7 +449,6 @@ module kvr_enum_run #(
   wire [KVR_PAYLOAD_W-1:0] active_payload = {run_held_active_q, run_held_ontime_q};
   wire [KVR_FID_W-1:0] own_id = {start_index_i, run_epoch_q};
 
-  integer entry;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_started_q <= 1'b0;
@@ -484,21 +479,8 @@ module kvr_enum_run #(
       run_act_count_q <= {KVR_NPHASE_W{1'b0}};
       run_act_ontime_q <= {KVR_TIME_W{1'b0}};
       run_active_q <= {KVR_NPHASE_W{1'b0}};
-      run_shed_q <= 1'b0;
-      run_shed_count_q <= {KVR_NPHASE_W{1'b0}};
-      run_entry_q <= 1'b0;
-      run_entry_wait_q <= {ENTRY_WAIT_W{1'b0}};
-      run_return_q <= 1'b0;
-      run_return_frames_q <= {RETURN_W{1'b0}};
-      run_return_ticks_q <= 2'd0;
-      run_settled_q <= 8'hff;
       run_pend_active_q <= 1'b0;
-      run_commit_q <= 1'b0;
-      run_recommit_q <= 1'b0;
-      run_acked_q <= {MAX_DIES{1'b0}};
-      run_miss_q <= {MAX_DIES * MISS_W{1'b0}};
       run_miss_leader_q <= {MISS_W{1'b0}};
-      run_repeat_q <= {REPEAT_W{1'b0}};
       run_tick_q <= {TICK_W{1'b0}};
       run_pend_config_q <= 1'b0;
       run_pend_go_q <= 1'b0;
@@ -532,11 +514,6 @@ module kvr_enum_run #(
         run_off_q <= 1'b1;
         run_held_q <= 1'b0;
         run_go_q <= 1'b0;
-        run_commit_q <= 1'b0;
-        run_recommit_q <= 1'b0;
-        run_shed_q <= 1'b0;
-        run_entry_q <= 1'b0;
-        run_return_q <= 1'b0;
         run_act_valid_q <= 1'b0;
         run_active_q <= {KVR_NPHASE_W{1'b0}};
         run_miss_leader_q <= {MISS_W{1'b0}};
@@ -548,44 +525,27 @@ module kvr_enum_run #(
         run_pend_readd_q <= 1'b0;
       end
 
-      // interval tick and CONFIG repeat timers
+      // interval tick
       if (!running || tick) begin
         run_tick_q <= {TICK_W{1'b0}};
       end else begin
         run_tick_q <= run_tick_q + 1'b1;
       end
-      if (!link_bus_idle_i || link_bus_active_i || run_tx_req_q || config_queued) begin
-        run_repeat_q <= {REPEAT_W{1'b0}};
-      end else if (run_repeat_q != {REPEAT_W{1'b1}}) begin
-        run_repeat_q <= run_repeat_q + 1'b1;
-      end
       if (deaf) begin
         run_off_q <= 1'b1;
       end
 
-      // missed heartbeats
+      // missed leader heartbeats and the claim window
       if (tick) begin
         if (run_miss_leader_q != MISS_LIMIT && !run_leader_q) begin
           run_miss_leader_q <= run_miss_leader_q + 1'b1;
-        end
-        for (entry = 0; entry < MAX_DIES; entry = entry + 1) begin
-          if (run_miss_q[entry*MISS_W+:MISS_W] != MISS_LIMIT) begin
-            run_miss_q[entry*MISS_W+:MISS_W] <= run_miss_q[entry*MISS_W+:MISS_W] + 1'b1;
-          end
         end
         if (run_candidate_q && run_window_q != 2'd2) begin
           run_window_q <= run_window_q + 1'b1;
         end
       end
-      if (rx_other && rx_indexed) begin
-        for (entry = 0; entry < MAX_DIES; entry = entry + 1) begin
-          if (rx_index == entry[KVR_DIE_W-1:0]) begin
-            run_miss_q[entry*MISS_W+:MISS_W] <= {MISS_W{1'b0}};
-          end
-        end
-        if (rx_from_leader && !run_leader_q) begin
-          run_miss_leader_q <= {MISS_W{1'b0}};
-        end
+      if (rx_other && rx_indexed && rx_from_leader && !run_leader_q) begin
+        run_miss_leader_q <= {MISS_W{1'b0}};
       end
 
       // frame starts and the activation frame
@@ -599,7 +559,6 @@ module kvr_enum_run #(
       if (full_now) begin
         run_active_q <= {KVR_NPHASE_W{1'b0}};
         run_phases_q <= seq_full_phases_i;
-        run_shed_q   <= 1'b0;
       end
       if (cancel_now) begin
         run_held_q <= 1'b0;
@@ -607,16 +566,8 @@ module kvr_enum_run #(
         run_pend_active_q <= 1'b0;
         run_pend_config_q <= 1'b0;
         run_pend_go_q <= 1'b0;
-        if (run_held_leader_q == start_index_i) begin
-          run_commit_q <= 1'b0;
-        end
       end
 
-      if (switch_now) begin
-        run_settled_q <= 8'd0;
-      end else if (frame_step && run_settled_q != 8'hff) begin
-        run_settled_q <= run_settled_q + 1'b1;
-      end
       if (switch_now) begin
         run_pend_readd_q <= 1'b0;
         run_epoch_q <= run_held_epoch_q;
@@ -625,11 +576,6 @@ module kvr_enum_run #(
         run_active_q <= run_held_active_q;
         run_off_q <= deaf;
         run_join_q <= 1'b0;
-        for (entry = 0; entry < MAX_DIES; entry = entry + 1) begin
-          if (run_held_members_q[entry] && !run_members_q[entry]) begin
-            run_miss_q[entry*MISS_W+:MISS_W] <= {MISS_W{1'b0}};
-          end
-        end
         if (!newer(run_seen_q, run_held_epoch_q)) begin
           run_seen_q <= run_held_epoch_q;
         end
@@ -640,9 +586,6 @@ module kvr_enum_run #(
       if (switch_now || fall_off) begin
         run_held_q <= 1'b0;
         run_go_q   <= 1'b0;
-        if (run_held_leader_q == start_index_i) begin
-          run_commit_q <= 1'b0;
-        end
       end
 
       // epochs heard
@@ -655,67 +598,20 @@ module kvr_enum_run #(
       if (rx_other && (rx_claim || rx_ack) && newer(rx_pl_epoch, run_top_q)) begin
         run_top_q <= rx_pl_epoch;
       end
-      // A SHARE queued before our switch can arrive after it with the old
-      // epoch, so older epochs are acted on only 128 frames after a switch.
-      if (older_member && !run_commit_q && run_settled_q[7]) begin
-        run_recommit_q <= 1'b1;
-      end
 
-      // Back from deafness, the counts start again so the other dies have
-      // three intervals to be heard. The leader recommits at once, a
-      // follower asks for it with a re-add ACK.
+      // Back from deafness, the leader count starts again so the leader has
+      // three intervals to be heard, and a follower asks for a commit with a
+      // re-add ACK. A leader's own commit without GO is dropped.
       if (hear_back) begin
         run_miss_leader_q <= {MISS_W{1'b0}};
-        run_miss_q <= {MAX_DIES * MISS_W{1'b0}};
       end
       if (hear_readd && !run_leader_q) begin
         run_pend_readd_q <= 1'b1;
       end
-      if ((hear_readd && run_leader_q && !return_begin && !run_return_q) ||
-          (readd_heard && run_settled_q[7]) || return_done) begin
-        if (!run_commit_q) begin
-          run_recommit_q <= 1'b1;
-        end
-      end
-
-      // A leader back from deafness drops its commit without GO, because
-      // another leader may have used that epoch since, and waits before it
-      // commits again.
-      if (return_begin) begin
-        run_return_q <= 1'b1;
-        run_return_frames_q <= {RETURN_W{1'b0}};
-        run_return_ticks_q <= 2'd0;
-        run_recommit_q <= 1'b0;
-        if (run_commit_q && !run_go_q) begin
-          run_commit_q <= 1'b0;
-          run_held_q <= 1'b0;
-          run_pend_config_q <= 1'b0;
-          run_pend_active_q <= 1'b0;
-        end
-      end else if (run_return_q) begin
-        if (frame_step && !return_counted) begin
-          run_return_frames_q <= run_return_frames_q + 1'b1;
-        end
-        if (tick && return_counted && run_return_ticks_q != RETURN_TICKS) begin
-          run_return_ticks_q <= run_return_ticks_q + 1'b1;
-        end
-        if (return_done || !run_leader_q || !running) begin
-          run_return_q <= 1'b0;
-        end
-      end
-
-      // shed request of the leader's share unit
-      if (share_shed_req_i && running && run_leader_q && !commit_busy) begin
-        run_shed_q <= 1'b1;
-        run_shed_count_q <= share_shed_count_i;
-      end
-
-      // table entry writes heard by the leader
-      if (entry_written_i && running && run_leader_q) begin
-        run_entry_q <= 1'b1;
-        run_entry_wait_q <= {ENTRY_WAIT_W{1'b0}};
-      end else if (run_entry_q && run_entry_wait_q != {ENTRY_WAIT_W{1'b1}}) begin
-        run_entry_wait_q <= run_entry_wait_q + 1'b1;
+      if (commit_drop) begin
+        run_held_q <= 1'b0;
+        run_pend_config_q <= 1'b0;
+        run_pend_active_q <= 1'b0;
       end
 
       // ACTIVE of a commit
@@ -759,10 +655,6 @@ module kvr_enum_run #(
         run_pend_claim_q <= 1'b0;
       end
       if (act_yield) begin
-        run_commit_q <= 1'b0;
-        run_recommit_q <= 1'b0;
-        run_shed_q <= 1'b0;
-        run_entry_q <= 1'b0;
         run_pend_config_q <= 1'b0;
         run_pend_active_q <= 1'b0;
         run_pend_go_q <= 1'b0;
@@ -784,13 +676,7 @@ module kvr_enum_run #(
         run_candidate_q <= 1'b0;
         run_leader_q <= 1'b1;
         run_miss_leader_q <= {MISS_W{1'b0}};
-        for (entry = 0; entry < MAX_DIES; entry = entry + 1) begin
-          run_miss_q[entry*MISS_W+:MISS_W] <=
-              (run_leader_index_q == entry[KVR_DIE_W-1:0]) ? MISS_LIMIT : {MISS_W{1'b0}};
-        end
         run_leader_index_q <= start_index_i;
-        run_commit_q <= 1'b0;
-        run_recommit_q <= 1'b0;
       end
 
       // configurations received
@@ -816,18 +702,9 @@ module kvr_enum_run #(
       if (act_go) begin
         run_go_q <= 1'b1;
       end
-      if (act_ack) begin
-        for (entry = 0; entry < MAX_DIES; entry = entry + 1) begin
-          if (rx_index == entry[KVR_DIE_W-1:0]) begin
-            run_acked_q[entry] <= 1'b1;
-          end
-        end
-      end
 
       // commits of the leader
       if (commit_begin) begin
-        run_commit_q <= 1'b1;
-        run_recommit_q <= 1'b0;
         run_top_q <= commit_epoch;
         run_held_q <= 1'b1;
         run_go_q <= 1'b0;
@@ -838,9 +715,6 @@ module kvr_enum_run #(
         run_held_active_q <= commit_active;
         run_held_ontime_q <= vloop_ontime_i;
         run_cfg_start_q <= 1'b1;
-        run_acked_q <= ~keep_members | self_bit;
-        run_shed_q <= 1'b0;
-        run_entry_q <= 1'b0;
         run_pend_active_q <= 1'b1;
         run_pend_config_q <= 1'b1;
         run_pend_go_q <= 1'b0;
@@ -861,9 +735,6 @@ module kvr_enum_run #(
         run_candidate_q <= 1'b0;
         run_held_q <= 1'b0;
         run_go_q <= 1'b0;
-        run_commit_q <= 1'b0;
-        run_shed_q <= 1'b0;
-        run_entry_q <= 1'b0;
         run_pend_config_q <= 1'b0;
         run_pend_active_q <= 1'b0;
         run_pend_go_q <= 1'b0;
@@ -956,12 +827,12 @@ module kvr_enum_run #(
   assign run_pending_o = run_pending;
   assign run_active_o = running;
   assign run_leading_o = running && run_leader_q;
-  assign run_missed_o = |(run_members_q & overdue & ~self_bit);
+  assign run_missed_o = commit_missed;
   assign run_switch_o = switch_now;
   assign run_retry_o = act_mismatch;
   assign run_no_go_o = fall_off && hold_i;
   assign enum_cfg_cancel_o = cancel_now;
-  assign enum_exchange_o = run_leader_q && run_commit_q &&
+  assign enum_exchange_o = run_leader_q && commit_own &&
       (!run_go_q || run_pend_go_q || config_queued);
 
 endmodule

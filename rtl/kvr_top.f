@@ -15,6 +15,7 @@ rtl/kvr_link.v
 rtl/kvr_enum_entropy.v
 rtl/kvr_enum_start.v
 rtl/kvr_enum_hear.v
+rtl/kvr_enum_commit.v
 rtl/kvr_enum_run.v
 rtl/kvr_enum_join.v
 rtl/kvr_enum_fault.v
