@@ -627,6 +627,19 @@ Leader
    that switch every die clears the missed-heartbeat count of the members it
    adds.
 
+The leader serves one join at a time, and each joiner takes its own add
+commit. A joiner that waits sends JOIN again every interval, so a join ends
+at most two intervals, a TABLE pass of every entry (one frame of 1,224
+cycles each at the reset bit time) and two commit leads of 680 frames after
+the previous join. Two leads cover an add commit that is replaced once.
+Dies left out together, as by a stuck ring, are all running within three
+intervals after they enter JOIN and that per-join time for each of them. At
+eight dies of two phases, 532-cycle frames and the reset interval a join
+takes at most 808,640 cycles, so five dies left out need up to 4,141,504
+cycles. In ``sweep_stuck_join_low_d8_p2`` (event simulator) the five joins
+took 2,437,286 cycles, one of them two commit leads, for a reason not
+traced. Adding every pending joiner in one commit is not built.
+
 The leader gives the join up when it stops leading, or after 2^22 cycles
 (4,194,304) without a frame that restarts its limit. These are a JOIN of the
 joiner, the second GRANT, a REPORT of the granted index, and every TABLE or

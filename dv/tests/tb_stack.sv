@@ -2421,19 +2421,35 @@ module tb_stack #(
   endtask
 
   // JOIN AFTER A STUCK RING
-  // The dies left out by the ring must join the running stack.
+  // The dies left out by the ring must join the running stack. The leader
+  // serves one join at a time, so the wait is the specification's per-join
+  // bound for each die left out: two intervals, a TABLE pass of every entry
+  // and two commit leads of 680 frames, after the three intervals before
+  // the first JOIN.
   task automatic run_stuck_join();
-    int running;
+    int running, left_out;
     bit joined;
-    longint limit;
+    longint limit, interval, per_join, start;
     joined = 1'b0;
     near_check = 1'b1;
-    limit = g_die[0].cycle + 700000;
+    poll_all();
+    left_out = 0;
+    for (int d = 0; d < DIES; d++) if (die_state[d] != KVR_ST_RUN) left_out++;
+    interval = 256 * longint'(share_interval);
+    per_join = 2 * interval + PHASES * 1224 + 2 * longint'(KVR_COMMIT_LEAD + 8) * FRAME_CYCLES;
+    limit = g_die[0].cycle + 3 * interval + left_out * per_join;
+    report("stuck_join_left_out", left_out);
+    running = DIES - left_out;
+    start = g_die[0].cycle;
     while (!joined && g_die[0].cycle < limit) begin
+      int was_running = running;
       wait_cycles(8000);
       poll_all();
       running = 0;
       for (int d = 0; d < DIES; d++) if (die_state[d] == KVR_ST_RUN) running++;
+      if (running != was_running)
+        $display("tb_stack: %0d dies in RUN %0d cycles after the wait began", running,
+                 g_die[0].cycle - start);
       joined = running == DIES;
     end
     for (int d = 0; d < DIES; d++) $display("tb_stack: %s epoch %0d", die_line(d), die_epoch[d]);
@@ -2671,7 +2687,8 @@ module tb_stack #(
     if (scenario == "data_open" || scenario == "commit_glitch") watchdog_cycles += 1400000;
     if (scenario == "data_outage") watchdog_cycles += 2400000;
     if (scenario == "twins") watchdog_cycles += 1600000;
-    if (scenario == "stuck_rin" && $test$plusargs("expect_join")) watchdog_cycles += 1600000;
+    if (scenario == "stuck_rin" && $test$plusargs("expect_join"))
+      watchdog_cycles += 1600000 + 960000 * DIES;
     if (scenario == "sync_stuck") watchdog_cycles += 700 * longint'(fault_periods);
     if (scenario == "share_offsets") watchdog_cycles += 500000 + 700 * longint'(fault_periods);
     if (scenario == "simultaneous") watchdog_cycles += 8 * 256 * longint'(share_interval);

@@ -250,8 +250,6 @@ Targets and checks that are missed:
   would relax the rule and is not built.
 - With M = 1 the compensator's one-LSB steps follow the median of the
   window count (two lock sweep tests).
-- `sweep_stuck_join_low_d8_p2` waits 700,000 cycles, while five joins need
-  about 1.8 million.
 - The lost-JOIN join test fails in Verilator only, where the testbench's
   force of the equal JOIN ids does not take (`enum_p12`).
 
@@ -289,6 +287,10 @@ Weaknesses found and left open:
   2^21-cycle grant limit and a rejoin).
 - A lasting two-way split of the stack, which the protocol model does not
   cover, can give two single-member configurations that both switch.
+- The leader serves one join at a time, each with its own add commit, so
+  dies left out together join about one commit lead apart. In
+  `sweep_stuck_join_low_d8_p2` one of five joins took two commit leads, for
+  a reason not traced.
 - With SHARE_INTERVAL at 0 there are no heartbeats, no re-election, no
   join and no deaf rule. The BUS register accepts bit times below the
   stated minimum.
