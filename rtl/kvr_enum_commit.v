@@ -19,6 +19,7 @@ module kvr_enum_commit #(
     held_active_i,
     held_epoch_i,
     go_i,
+    go_out_i,
     join_member_i,
     rx_valid_i,
     rx_heard_i,
@@ -56,6 +57,7 @@ module kvr_enum_commit #(
     commit_go_ready_o,
     commit_repeat_o,
     commit_drop_o,
+    commit_return_o,
     commit_missed_o
 );
   `include "kvr_widths.vh"
@@ -82,6 +84,7 @@ module kvr_enum_commit #(
   input wire [KVR_NPHASE_W-1:0] held_active_i;
   input wire [KVR_EPOCH_W-1:0] held_epoch_i;
   input wire go_i;
+  input wire go_out_i;  // our GO has been read back
   input wire [MAX_DIES-1:0] join_member_i;  // reported joiner
 
   // FRAMES HEARD
@@ -127,7 +130,8 @@ module kvr_enum_commit #(
   output wire [KVR_NPHASE_W-1:0] commit_active_o;
   output wire commit_go_ready_o;
   output wire commit_repeat_o;
-  output wire commit_drop_o;  // own commit without GO dropped on return from deafness
+  output wire commit_drop_o;  // own commit dropped on return from deafness
+  output wire commit_return_o;  // in the return wait
   output wire commit_missed_o;  // a member went a whole interval without heartbeat
 
   localparam MISS_W = 3;
@@ -208,7 +212,7 @@ module kvr_enum_commit #(
   wire return_begin = hear_back_i && leading_i;
   wire return_counted = commit_return_frames_q == RETURN_FRAMES;
   wire return_done = commit_return_q && (commit_return_ticks_q == RETURN_TICKS) && !rx_valid_i;
-  wire commit_drop = return_begin && commit_own_q && !go_i;
+  wire commit_drop = return_begin && commit_own_q && !go_out_i;
 
   integer entry;
   always @(posedge clk or negedge rst_n) begin
@@ -301,9 +305,10 @@ module kvr_enum_commit #(
         end
       end
 
-      // A leader back from deafness drops its commit without GO, because
-      // another leader may have used that epoch since, and waits before it
-      // commits again.
+      // A leader back from deafness drops its commit unless its GO is out,
+      // because another leader may have used that epoch since, and waits
+      // before it commits again. A GO requested while deaf is still
+      // waiting, because frames that fail to read back are retried.
       if (return_begin) begin
         commit_return_q <= 1'b1;
         commit_return_frames_q <= {RETURN_W{1'b0}};
@@ -392,6 +397,7 @@ module kvr_enum_commit #(
   assign commit_go_ready_o = go_ready;
   assign commit_repeat_o = repeat_due;
   assign commit_drop_o = commit_drop;
+  assign commit_return_o = commit_return_q;
   assign commit_missed_o = |(members_i & overdue & ~self_bit_i);
 
 endmodule

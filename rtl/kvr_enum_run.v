@@ -245,6 +245,7 @@ module kvr_enum_run #(
   // starts no commit and no claim once two have passed without a read-back.
   wire deaf;
   wire quiet;
+  wire returning;  // leader back from deafness, in its return wait
   wire deaf_failed;
   wire hear_back;
   wire hear_readd;
@@ -294,10 +295,14 @@ module kvr_enum_run #(
   // A joiner holding a grant takes CONFIG only from the leader that granted
   // it, because another leader does not know the grant.
   wire cfg_granted = !hold_i || rx_from_leader;
-  wire config_new = rx_cfg && rx_config && !rx_go && !(lead_or_claim && !rx_lower) && newer(
+  // A leader in its return wait takes another leader's CONFIG as a member
+  // does, so a newer leader's commit that leaves it out sends it to join.
+  wire config_new = rx_cfg && rx_config && !rx_go &&
+      !(lead_or_claim && !rx_lower && !returning) && newer(
       rx_epoch, run_epoch_q
   ) && !run_go_q && cfg_granted;
-  wire act_answer = rx_other && lead_or_claim && !rx_lower && ((rx_config && !rx_go) || rx_claim);
+  wire act_answer = rx_other && lead_or_claim && !rx_lower &&
+      ((rx_config && !rx_go && !returning) || rx_claim);
 
   // A CONFIG is taken only with the ACTIVE of its epoch and leader. A
   // joiner ignores every CONFIG that leaves it out.
@@ -337,6 +342,8 @@ module kvr_enum_run #(
   wire config_queued = run_pend_config_q || run_pend_active_q ||
       (run_tx_req_q && ((run_tx_type_q == KVR_FT_CONFIG) || (run_tx_type_q == KVR_FT_ACTIVE)));
   wire commit_busy = run_held_q || commit_own;
+  wire go_unsent = run_pend_go_q || (run_tx_req_q && !tx_done_i &&
+      (run_tx_type_q == KVR_FT_CONFIG) && run_tx_payload_q[KVR_PL_CONFIG_GO]);
   wire claim_due = running && !run_leader_q && !run_candidate_q && !claim_queued &&
       (run_miss_leader_q == MISS_LIMIT) && !rx_valid_i && !quiet;
   wire window_done = running && run_candidate_q && (run_window_q == 2'd2) && !rx_valid_i;
@@ -397,6 +404,7 @@ module kvr_enum_run #(
       .held_active_i     (run_held_active_q),
       .held_epoch_i      (run_held_epoch_q),
       .go_i              (run_go_q),
+      .go_out_i          (run_go_q && !go_unsent),
       .join_member_i     (join_member_i),
       .rx_valid_i        (rx_valid_i),
       .rx_heard_i        (rx_other && rx_indexed),
@@ -434,6 +442,7 @@ module kvr_enum_run #(
       .commit_go_ready_o (go_ready),
       .commit_repeat_o   (repeat_due),
       .commit_drop_o     (commit_drop),
+      .commit_return_o   (returning),
       .commit_missed_o   (commit_missed)
   );
 
@@ -601,7 +610,7 @@ module kvr_enum_run #(
 
       // Back from deafness, the leader count starts again so the leader has
       // three intervals to be heard, and a follower asks for a commit with a
-      // re-add ACK. A leader's own commit without GO is dropped.
+      // re-add ACK. A leader drops its own commit unless its GO is out.
       if (hear_back) begin
         run_miss_leader_q <= {MISS_W{1'b0}};
       end
@@ -610,6 +619,8 @@ module kvr_enum_run #(
       end
       if (commit_drop) begin
         run_held_q <= 1'b0;
+        run_go_q <= 1'b0;
+        run_pend_go_q <= 1'b0;
         run_pend_config_q <= 1'b0;
         run_pend_active_q <= 1'b0;
       end
@@ -759,7 +770,8 @@ module kvr_enum_run #(
   // A request leaves before tx_done only in a cycle that delivers another
   // die's frame, because our own frame cannot be on the line then.
   wire tx_withdraw = run_tx_req_q && (leave ||
-      (act_yield && ((run_tx_type_q == KVR_FT_CONFIG) || (run_tx_type_q == KVR_FT_ACTIVE))) ||
+      ((act_yield || commit_drop) &&
+       ((run_tx_type_q == KVR_FT_CONFIG) || (run_tx_type_q == KVR_FT_ACTIVE))) ||
       (act_follow && (run_tx_type_q == KVR_FT_LEADER_CLAIM)));
 
   always @(posedge clk or negedge rst_n) begin

@@ -344,13 +344,17 @@ lead more.
 A leader that was deaf may have been replaced, and the new leader may have
 used the next epoch, so it must hear the stack before it commits.
 
-* At its first own frame read back it drops a commit of its own that has no
-  GO, and its return wait begins.
+* At its first own frame read back it drops a commit of its own whose GO
+  has not been read back, and its return wait begins. A GO requested while
+  the die was deaf is still waiting, because a frame that fails to read
+  back is retried, and it is withdrawn with the commit.
 * The wait ends at the third tick of its interval timer after 680 frame
   starts (``KVR_COMMIT_LEAD`` + 8) since that read-back, or when the die
   stops leading.
-* During the wait it starts no commit. It follows a lower LEADER_CLAIM or a
-  CONFIG it takes, as any leader does.
+* During the wait it starts no commit. It takes the CONFIG of any other
+  leader as a member does, whatever that leader's index: it follows a
+  CONFIG that names it and joins on one that leaves it out. It still
+  follows a lower LEADER_CLAIM and answers a higher one.
 * At the end of the wait, if it still leads, it commits with the members and
   A in force under the next epoch after every epoch it has heard.
 
@@ -362,10 +366,11 @@ The returning leader therefore commits under an epoch that no other leader
 has used, unless every frame of such a commit and every stamped SHARE after
 its F are lost at the returning leader. A GO is taken only by a die that
 holds the CONFIG of the same epoch and leader, so with distinct epochs two
-configurations never share an epoch in force. The stack then comes together
-under the lower index: members and a new leader of a higher index take the
-returning leader's CONFIG, whose epoch is newer than theirs, and a new leader
-of a lower index answers it with LEADER_CLAIM.
+configurations never share an epoch in force. A new leader that commits
+during the wait brings the returning leader in or sends it to join. After
+the wait the returning leader's CONFIG, whose epoch is newer than any in
+force, is taken by the members and by a new leader of a higher index, and a
+new leader of a lower index answers it with LEADER_CLAIM.
 
 Own index
 ~~~~~~~~~
@@ -850,7 +855,7 @@ enum_leader_return  lines _claim, _go, _switched and _d8. The leader's pin
                     has eight dies and closes at the GO). The old leader
                     sends no CONFIG for a commit lead after it returns, no
                     epoch of its CONFIG frames is one that another leader
-                    used, and the stack ends under index 0
+                    used, and every die ends in RUN under one leader
 enum_own_index      the SHARE stand-in of index 2 sends once with index 1.
                     The die at index 1 leaves RUN, is dropped, and joins
                     again at index 1

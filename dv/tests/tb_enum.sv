@@ -1693,7 +1693,9 @@ module tb_enum #(
         // delivered (claim), once its GO is (go), or after its switch
         // (switched). The old leader must start no commit within a commit
         // lead of its return, and every epoch it names afterwards must be
-        // one that no other leader used. The stack ends under index 0.
+        // one that no other leader used. It takes a CONFIG of index 1 as a
+        // member does, so it rejoins when that CONFIG leaves it out. Every
+        // die ends in RUN under one leader.
         string close_at;
         if (!$value$plusargs("close=%s", close_at)) close_at = "go";
         start_stack();
@@ -1736,7 +1738,9 @@ module tb_enum #(
         if (|((config_epochs[0] & ~head_epochs) & other_epochs))
           fail($sformatf("an epoch named by CONFIG of two leaders: %b and %b",
                          config_epochs[0], other_epochs));
-        check_stack(head);
+        if (leaders_running() != 1) fail("not one leader");
+        for (int d = 0; d < DUTS; d++) if (leader[d] && run[d]) victim = d;
+        check_stack(victim);
       end
       TEST_OWN_INDEX: begin
         // The SHARE stand-in of index 2 sends with index 1. The die at
