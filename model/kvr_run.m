@@ -54,7 +54,9 @@ type
     table: table_t;
     miss_leader: miss_t;
     candidate: boolean;          -- own LEADER_CLAIM delivered, window open
-    quiet: 0..2;                 -- intervals without an own frame read back
+    quiet: 0..3;                 -- intervals without an own frame read back
+    top: epoch_t;                -- newest epoch used or heard
+    ret: 0..2;                   -- back from deafness: 2 waiting, 1 commit owed
     frame_ok: boolean;           -- frame number equals the leader's
     fault: boolean;              -- own phase latched OC
     pend: array[frame_t] of boolean;
@@ -84,6 +86,7 @@ var
   leader_hurt: boolean;          -- die 0 was reset or went deaf
   loss_one: 0..1;
   faults: 0..1;                  -- reset or open DATA pin
+  closes: 0..1;                  -- the open pin of a deaf leader may close once
   oc_left: 0..1;
   reslots: boolean;              -- re-slot commits allowed
   sheds: boolean;                -- shed commits allowed
@@ -107,6 +110,18 @@ begin
   return die[e].key * 2;
 end;
 
+-- The leader's held heartbeat can leave two intervals between read-backs.
+function deaf_limit(e: die_t): 2..3;
+begin
+  if leads(e) then return 3; endif;
+  return 2;
+end;
+
+procedure hear_epoch(e: die_t; ep: epoch_t);
+begin
+  if ep > die[e].top then die[e].top := ep; endif;
+end;
+
 function committing(e: die_t): boolean;
 begin
   return !isundefined(die[e].next.epoch);
@@ -119,6 +134,7 @@ end;
 
 procedure clear_leader_fields(e: die_t);
 begin
+  die[e].ret := 0;
   die[e].pend[F_ACTIVE] := false;
   die[e].pend[F_CONFIG] := false;
   die[e].pend[F_GO] := false;
@@ -196,12 +212,10 @@ end;
 -- The leader prepares a new configuration and collects ACKs before GO.
 procedure start_commit(e: die_t; members: map_t; count: count_t);
 begin
-  -- A replaced commit never lends its epoch to the new configuration.
-  if committing(e) then
-    die[e].next.epoch := die[e].next.epoch + 1;
-  else
-    die[e].next.epoch := die[e].active.epoch + 1;
-  endif;
+  -- The next epoch after every epoch used or heard, so a replaced commit
+  -- never lends its epoch to the new configuration.
+  die[e].next.epoch := die[e].top + 1;
+  die[e].top := die[e].next.epoch;
   die[e].next.leader := die[e].idx;
   die[e].next.members := members;
   if !isundefined(die[e].joiner) & !die[e].report then
@@ -254,6 +268,7 @@ begin
       die[e].st := GRANTED;
       die[e].idx := die[e].grant;
       die[e].leader := si;
+      hear_epoch(e, die[s].active.epoch);
       die[e].frame_ok := die[e].low_ok & die[s].joiner = e;
       die[e].pend[F_JOIN] := false;
       undefine die[e].heard;
@@ -301,7 +316,7 @@ begin
       die[e].tabled := false;
       -- A commit in progress that still counts the joiner's index is replaced.
       if committing(e) then
-        if die[e].next.members[pick] & !die[e].go & die[e].next.epoch < EPOCH_MAX then
+        if die[e].next.members[pick] & !die[e].go & die[e].top < EPOCH_MAX & die[e].ret = 0 & die[e].quiet < 2 then
           start_commit(e, die[e].next.members, die[e].next.count);
         endif;
       endif;
@@ -335,7 +350,7 @@ begin
   si := die[s].idx;
   if die[e].st = GRANTED & si != die[e].leader then
     -- only the granting leader
-  elsif die[e].st = RUN & (leads(e) | die[e].candidate) & si > die[e].idx then
+  elsif die[e].st = RUN & (leads(e) | die[e].candidate) & si > die[e].idx & die[e].ret = 0 then
     die[e].pend[F_LEADER_CLAIM] := true;
   elsif (isundefined(die[e].active.epoch) | die[s].next.epoch > die[e].active.epoch)
         & !die[e].go then
@@ -378,6 +393,10 @@ begin
   if die[s].st != JOIN then si := die[s].idx; endif;
   if die[e].st = RUN & die[s].st = RUN then
     if si = die[e].leader then die[e].miss_leader := 0; endif;
+    -- Every indexed frame is a heartbeat of its sender.
+    if leads(e) & (f = F_ACK | f = F_LEADER_CLAIM | f = F_CONFIG | f = F_ACTIVE) then
+      die[e].miss[si] := 0;
+    endif;
   endif;
 
   switch f
@@ -405,13 +424,17 @@ begin
 
   case F_ACTIVE:
     if die[e].st != JOIN then
+      hear_epoch(e, die[s].next.epoch);
       die[e].heard.epoch := die[s].next.epoch;
       die[e].heard.leader := si;
       die[e].heard.count := die[s].next.count;
     endif;
 
   case F_CONFIG:
-    if die[e].st != JOIN then take_config(e, s); endif;
+    if die[e].st != JOIN then
+      hear_epoch(e, die[s].next.epoch);
+      take_config(e, s);
+    endif;
 
   case F_GO:
     if die[e].st != JOIN & !isundefined(die[e].held.epoch) then
@@ -421,6 +444,10 @@ begin
     endif;
 
   case F_ACK:
+    if die[e].st != JOIN then
+      hear_epoch(e, die[s].ack_epoch);
+      if !isundefined(die[s].active.epoch) then hear_epoch(e, die[s].active.epoch); endif;
+    endif;
     if leads(e) & committing(e) then
       if die[s].ack_epoch = die[e].next.epoch & die[s].ack_leader = die[e].idx then
         die[e].acked[si] := true;
@@ -429,6 +456,7 @@ begin
 
   case F_LEADER_CLAIM:
     if die[e].st = RUN then
+      hear_epoch(e, die[s].top);
       if die[e].miss_leader = 3 | die[e].candidate | leads(e) | die[e].pend[F_LEADER_CLAIM] then
         if si < die[e].idx then
           if leads(e) then clear_leader_fields(e); endif;
@@ -513,6 +541,8 @@ begin
   die[e].miss_leader := 0;
   die[e].candidate := false;
   die[e].quiet := 0;
+  die[e].top := 0;
+  die[e].ret := 0;
   die[e].frame_ok := true;
   die[e].fault := false;
   for f: frame_t do die[e].pend[f] := false; endfor;
@@ -529,6 +559,7 @@ begin
   leader_hurt := false;
   loss_one := 1;
   faults := 0;
+  closes := 0;
   oc_left := 0;
   reslots := false;
   sheds := false;
@@ -541,6 +572,7 @@ begin
   for e: die_t do all[e] := true; endfor;
   start_stack(all);
   faults := 1;
+  closes := 1;
   reslots := true;
 endstartstate;
 
@@ -579,6 +611,35 @@ ruleset e: die_t do
     faults := 0;
   endrule;
 
+  -- A leader deaf for its whole limit hears the line again. It drops its
+  -- commit unless its GO is out and waits before it commits again.
+  rule "leader's DATA pin closes"
+    closes > 0 & deaf = e & leads(e)
+  ==>
+    closes := 0;
+    deaf := DIES;
+    -- Frames of a commit that passed its F while the pin was open are stale.
+    if !committing(e) then
+      die[e].pend[F_ACTIVE] := false;
+      die[e].pend[F_CONFIG] := false;
+      die[e].pend[F_GO] := false;
+    endif;
+    if die[e].quiet >= 3 then
+      die[e].ret := 2;
+      -- A GO asked for while deaf has not gone out and is dropped too.
+      if committing(e) & (!die[e].go | die[e].pend[F_GO]) then
+        die[e].go := false;
+        undefine die[e].next;
+        die[e].pend[F_ACTIVE] := false;
+        die[e].pend[F_CONFIG] := false;
+        die[e].pend[F_GO] := false;
+        if !isundefined(die[e].held.epoch) then
+          if die[e].held.leader = die[e].idx then undefine die[e].held; endif;
+        endif;
+      endif;
+    endif;
+  endrule;
+
   rule "die reset"
     faults > 0 & die[e].st = RUN
   ==>
@@ -587,6 +648,7 @@ ruleset e: die_t do
     enter_join(e, false);
     undefine die[e].table;
     die[e].quiet := 0;
+    die[e].top := 0;
     die[e].fault := false;
   endrule;
 
@@ -617,6 +679,7 @@ rule "share interval"
           if die[r].st = RUN then
             if die[s].idx = die[r].leader then die[r].miss_leader := 0; endif;
             if die[s].active.epoch > die[r].active.epoch then tri_state(r); endif;
+            hear_epoch(r, die[s].active.epoch);
             if leads(r) then die[r].miss[die[s].idx] := 0; endif;
           endif;
         endif;
@@ -629,8 +692,20 @@ rule "share interval"
   for r: die_t do
     for i: id_t do die[r].seen[i] := false; endfor;
     if hears(r) & die[r].st = RUN then die[r].quiet := 0; endif;
-    if !hears(r) & die[r].quiet < 2 then die[r].quiet := die[r].quiet + 1; endif;
-    if die[r].quiet = 2 then tri_state(r); endif;
+    if !hears(r) & die[r].quiet < 3 then die[r].quiet := die[r].quiet + 1; endif;
+    if die[r].quiet >= deaf_limit(r) then tri_state(r); endif;
+    -- The return wait lasts until no other die leads or claims and no die
+    -- holds a CONFIG of another leader, whose F has then passed and whose
+    -- epoch came with this interval's SHARE. In the RTL a leader or
+    -- candidate that remains is heard within the wait and one of the two
+    -- yields.
+    if die[r].ret = 2 & hears(r)
+       & !exists d: die_t do
+            !isundefined(die[d].held.epoch) & die[d].held.leader != die[r].idx
+            | d != r & (leads(d) | die[d].candidate)
+          endexists then
+      die[r].ret := 1;
+    endif;
     if die[r].st = RUN & !leads(r) then
       if !has_index(die[r].leader, r) | !hears(r) then
         if die[r].miss_leader < 3 then die[r].miss_leader := die[r].miss_leader + 1; endif;
@@ -664,7 +739,7 @@ ruleset e: die_t do
 
   rule "leader lost"
     die[e].st = RUN & !leads(e) & die[e].miss_leader = 3 & !die[e].candidate
-    & !die[e].pend[F_LEADER_CLAIM]
+    & !die[e].pend[F_LEADER_CLAIM] & die[e].quiet < 2
   ==>
     die[e].pend[F_LEADER_CLAIM] := true;
   endrule;
@@ -682,8 +757,8 @@ ruleset e: die_t do
     leads(e) & (isundefined(die[e].held.epoch) | committing(e))
     & exists i: die_t do i != die[e].idx & die[e].active.members[i] & die[e].miss[i] = 3 endexists
     & (!committing(e) | exists i: die_t do i != die[e].idx & die[e].next.members[i] & die[e].miss[i] = 3 endexists)
-    & (committing(e) -> die[e].next.epoch < EPOCH_MAX & !die[e].go)
-    & die[e].active.epoch < EPOCH_MAX
+    & (committing(e) -> !die[e].go)
+    & die[e].top < EPOCH_MAX & die[e].ret = 0 & die[e].quiet < 2
   ==>
     var members: map_t;
   begin
@@ -695,7 +770,7 @@ ruleset e: die_t do
 
   -- The leader replaces its commit before F when an ACK is still missing.
   rule "ACK late, replace"
-    leads(e) & committing(e) & !die[e].go & die[e].next.epoch < EPOCH_MAX
+    leads(e) & committing(e) & !die[e].go & die[e].top < EPOCH_MAX & die[e].quiet < 2
     & exists i: die_t do !die[e].acked[i] endexists & bus_quiet()
   ==>
     var members: map_t;
@@ -714,8 +789,8 @@ ruleset e: die_t do
   rule "remove OC phase"
     leads(e) & (isundefined(die[e].held.epoch) | committing(e))
     & die[e].table.cut & !die[e].active.table.cut
-    & (committing(e) -> die[e].next.epoch < EPOCH_MAX & !die[e].go & !die[e].next.base.cut)
-    & die[e].active.epoch < EPOCH_MAX
+    & (committing(e) -> !die[e].go & !die[e].next.base.cut)
+    & die[e].top < EPOCH_MAX & die[e].ret = 0 & die[e].quiet < 2
   ==>
     start_commit(e, die[e].active.members, 0);
   endrule;
@@ -723,7 +798,7 @@ ruleset e: die_t do
   rule "add joiner"
     leads(e) & isundefined(die[e].held.epoch) & !committing(e)
     & !isundefined(die[e].joiner) & die[e].report
-    & die[e].active.epoch < EPOCH_MAX
+    & die[e].top < EPOCH_MAX & die[e].ret = 0 & die[e].quiet < 2
   ==>
     var members: map_t;
   begin
@@ -737,11 +812,19 @@ ruleset e: die_t do
     rule "re-slot or shed"
       leads(e) & (count = die[e].active.count & reslots | count != die[e].active.count & sheds)
       & isundefined(die[e].held.epoch) & !committing(e)
-      & die[e].active.epoch < EPOCH_MAX
+      & die[e].top < EPOCH_MAX & die[e].ret = 0 & die[e].quiet < 2
     ==>
       start_commit(e, die[e].active.members, count);
     endrule;
   endruleset;
+
+  rule "commit after the return wait"
+    leads(e) & die[e].ret = 1 & isundefined(die[e].held.epoch) & !committing(e)
+    & die[e].top < EPOCH_MAX & die[e].quiet < 2
+  ==>
+    die[e].ret := 0;
+    start_commit(e, die[e].active.members, die[e].active.count);
+  endrule;
 
   rule "all acknowledged"
     leads(e) & committing(e) & !die[e].pend[F_ACTIVE] & !die[e].pend[F_CONFIG]
@@ -842,7 +925,8 @@ ruleset l: die_t; ep: epoch_t do
             die[i].table.version := die[i].held.table.version;
             die[i].table.cut := die[i].held.table.cut | die[i].table.cut;
             die[i].st := RUN;
-            die[i].on := die[i].quiet < 2;
+            die[i].on := die[i].quiet < deaf_limit(i);
+            hear_epoch(i, die[i].active.epoch);
             undefine die[i].held;
             die[i].go := false;
           elsif die[i].st = GRANTED then
@@ -874,6 +958,10 @@ ruleset l: die_t; ep: epoch_t do
             endif;
           endif;
           undefine die[d].next;
+          -- A deaf leader's frames of that commit never went out.
+          die[d].pend[F_ACTIVE] := false;
+          die[d].pend[F_CONFIG] := false;
+          die[d].pend[F_GO] := false;
         endif;
       endif;
     endfor;
@@ -901,6 +989,14 @@ invariant "switching dies count frames with the leader"
 invariant "epochs switched in order"
   !order_err;
 
+-- Agreement: one configuration per epoch in force, whether switching or not
+
+invariant "one configuration per epoch"
+  forall a: die_t do forall b: die_t do
+    die[a].st = RUN & die[b].st = RUN & die[a].active.epoch = die[b].active.epoch
+    -> die[a].active.leader = die[b].active.leader & die[a].active.members = die[b].active.members
+  endforall endforall;
+
 invariant "healthy leader kept"
   !leader_hurt ->
   forall a: die_t do die[a].st = RUN & hears(a) -> die[a].leader = 0 endforall;
@@ -913,7 +1009,7 @@ function epochs_used(): boolean;
 begin
   return exists a: die_t do
     die[a].st = RUN & die[a].active.epoch = EPOCH_MAX
-    | leads(a) & committing(a) & die[a].next.epoch = EPOCH_MAX
+    | leads(a) & die[a].top = EPOCH_MAX
   endexists;
 end;
 

@@ -174,10 +174,11 @@ its own CONFIG, GO and TABLE requests. A candidate or leader that hears a
 higher one sends LEADER_CLAIM again. The new leader's first commit drops the
 old leader.
 
-A leader that was deaf and hears the line again drops its own commit that
-has no GO and waits before it commits again, for 680 frames and then three
-intervals, so that any commit a new leader made meanwhile has passed its F
-and its epoch has been heard. Every leader commits under the next epoch
+A leader that was deaf and hears the line again drops its own commit whose
+GO has not gone out and waits before it commits again, for 680 frames and
+then three intervals, so that any commit a new leader made meanwhile has
+passed its F and its epoch has been heard. While it waits it takes another
+leader's CONFIG as a member does, and joins when that CONFIG leaves it out. Every leader commits under the next epoch
 after every epoch it has used or heard, including the epochs in the ids of
 ACTIVE and CONFIG, so no two leaders use one epoch unless one of them missed
 every frame that carried it.
@@ -479,6 +480,24 @@ model      states    time   result
 kvr_bus    80,882    26 s   no error
 kvr_run    988,620   97 s   no error
 =========  ========  =====  ========
+
+After the leader's pin was allowed to close, with the leader's deaf limit
+of three intervals, the return wait, epochs heard from every id and the
+invariant of one configuration per epoch, we ran the run model alone
+(``make -C model kvr_run THREADS=1``) under a load of about 16 on 8 cores.
+It found no error in 1,449,725 states in 211 s. On the way it found four
+counterexamples, each now a rule: a GO that a deaf leader had queued went
+out after the pin closed, next to a new leader's commit; a returning leader
+that ended its wait while a candidate's claim window was open committed the
+candidate's next epoch; a returning leader kept its old slots when a newer
+leader's CONFIG left it out; and a deaf leader dropped every member before
+its own limit of three intervals had passed. The first is the GO rule of the
+return wait, the third the rule that a returning leader takes CONFIG as a
+member, the fourth the rule that no die commits after two intervals without
+a read-back. The second shows that the model's wait must last while another
+die leads or claims, as the RTL's 680 frames do. The model also clears a
+leader's count of a die at every indexed frame of that die, as the RTL
+does, where it used to clear it at SHARE only.
 
 After the silence rule was changed to count only the die's own frames read
 back, we ran the run model again alone (``make -C model kvr_run``, with
