@@ -485,19 +485,20 @@ After the leader's pin was allowed to close, with the leader's deaf limit
 of three intervals, the return wait, epochs heard from every id and the
 invariant of one configuration per epoch, we ran the run model alone
 (``make -C model kvr_run THREADS=1``) under a load of about 16 on 8 cores.
-It found no error in 1,449,725 states in 211 s. On the way it found four
-counterexamples, each now a rule: a GO that a deaf leader had queued went
-out after the pin closed, next to a new leader's commit; a returning leader
-that ended its wait while a candidate's claim window was open committed the
-candidate's next epoch; a returning leader kept its old slots when a newer
-leader's CONFIG left it out; and a deaf leader dropped every member before
-its own limit of three intervals had passed. The first is the GO rule of the
-return wait, the third the rule that a returning leader takes CONFIG as a
-member, the fourth the rule that no die commits after two intervals without
-a read-back. The second shows that the model's wait must last while another
-die leads or claims, as the RTL's 680 frames do. The model also clears a
-leader's count of a die at every indexed frame of that die, as the RTL
-does, where it used to clear it at SHARE only.
+It found no error in 1,449,725 states in 211 s. On the way it found two
+counterexamples that are now rules. A GO that a deaf leader had queued went
+out after the pin closed, next to a new leader's commit (the GO rule of the
+return wait), and a returning leader kept its old slots when a newer
+leader's CONFIG left it out (the returning leader takes CONFIG as a member
+does). Two more traces came from the model's own abstraction and were fixed
+in the model. Its wait ended while a candidate's claim window was open,
+which the RTL's 680 frames outlast, and a new leader dropped the returning
+leader on a count that the RTL clears at every indexed frame, where the
+model used to clear it at SHARE only. The rule that no die commits after two
+intervals without a read-back came from simulation (``enum_leader_outage``),
+where a deaf leader dropped every member before its own limit of three
+intervals had passed. The full ``make model`` was not run again with these
+rules.
 
 After the silence rule was changed to count only the die's own frames read
 back, we ran the run model again alone (``make -C model kvr_run``, with
