@@ -319,16 +319,19 @@ A review of the first stack landing added the cases below.
        under one epoch. Members holding the GO ignored it, but a die that
        had missed that GO could take either.
      - serious
-     - A leader back from deafness drops its own commit without GO and
-       starts no commit until the third interval tick after 680 frames, by
-       which time any commit of another leader has passed its F and its
-       epoch has been heard from the members' SHARE stamps. Epochs are
-       heard from ACTIVE and CONFIG ids as well. The enumeration
-       specification (Back on the rail) states the rule and its bound.
+     - A leader back from deafness drops its own commit unless its GO has
+       been read back, and starts no commit until the third interval tick
+       after 680 frames, by which time any commit of another leader has
+       passed its F and its epoch has been heard from the members' SHARE
+       stamps. Epochs are heard from ACTIVE and CONFIG ids as well. While
+       it waits it takes another leader's CONFIG as a member does. The
+       enumeration specification (Back on the rail) states the rule and its
+       bound.
      - ``enum_leader_return_claim``, ``_go``, ``_switched`` and ``_d8`` in
        ``make test`` (the same lines fail on the RTL without the rule);
-       ``make model`` with the leader's pin closing and the invariant of
-       one configuration per epoch.
+       the run model with the leader's pin closing and the invariant of one
+       configuration per epoch (``make -C model kvr_run``, no error in
+       1,449,725 states, after two of its counterexamples became rules).
    * - S6
      - At eight dies and the reset SHARE interval, the leader holds its
        heartbeat for a timed point with a clear bus and sends it untimed at
@@ -342,7 +345,10 @@ A review of the first stack landing added the cases below.
        specification (Heartbeat timing) bounds the read-back at (3D - 1) x
        1,224 cycles after the request, so every rule holds for
        ``SHARE_INTERVAL`` of 110 or more at eight dies (reset value 128).
-       A leader that loses the line is still off before any die can claim.
+       A leader that loses the line is still off before any die can claim,
+       and after two intervals without a read-back no die commits or
+       claims, so a leader that lost its line cannot drop every member
+       before it is deaf.
      - ``enum_leader_outage`` and ``enum_leader_return_*`` (the leader is
        off after three intervals and no die claims before); the eight-die
        top-level case is not run in this landing.

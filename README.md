@@ -270,8 +270,10 @@ Weaknesses found and left open:
   specification's bound). The 3-die stack tests run at 32, below it. A
   leader back from deafness commits under a new epoch only after its
   return wait, unless every frame that carried the other leader's epoch
-  was lost at it. The 8-die top-level cases of both rules have no test in
-  this landing, and the run model checks them at three dies.
+  was lost at it. Two leaders that never hear each other's CONFIG can
+  still commit at once, as in a split election. The 8-die top-level cases
+  of both rules have no test in this landing, and the run model checks
+  them at three dies.
 - On a dead SYNC line only the reset SHARE interval was run; the limit is
   expected to hold up to about 512. A timed heartbeat is taken from any
   sender, which matters only during an election. With SYNC and the leader
