@@ -8,7 +8,10 @@ bus, one token round on the ring, announcements, ENUM, charging and START.
 own boundaries. ``kvr_enum_start`` takes the die from reset to RUN or JOIN and
 holds the entropy pool (``kvr_enum_entropy``). ``kvr_enum_run`` holds the
 frame number and everything that happens in RUN, including the pending
-configuration of a joiner. ``kvr_enum_join`` holds both sides of join, the
+configuration of a joiner. Within it, ``kvr_enum_hear`` watches the die's
+own frames read back and ``kvr_enum_commit`` holds the leader's side of the
+configuration commits (heartbeat counts, commit decisions, ACKs and the
+return wait). ``kvr_enum_join`` holds both sides of join, the
 joiner's and the leader's, and the table layout that the leader grants
 from. ``kvr_enum_fault`` writes the table entries of phases whose OC fault
 latches or is cleared in RUN (see Faulted phases).
