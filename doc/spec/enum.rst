@@ -432,7 +432,8 @@ The leader starts a commit when a member's count reaches 4, when a commit
 of its own still lacks an ACK 544 frames before F, when it hears SHARE
 from a member with an older epoch (a member that missed a GO), and after a
 table entry write (see Faulted phases). It starts
-none while it holds a CONFIG of another leader or its own GO.
+none while it holds a CONFIG of another leader or its own GO, during its
+return wait, or after two intervals without an own frame read back.
 
 #. The leader takes the next epoch after every epoch it has used or heard,
    the members in force without those at count 4, and F as the first
