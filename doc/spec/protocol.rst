@@ -468,18 +468,17 @@ Results
 
 ``make model`` runs both models side by side, each verifier with
 ``THREADS=2`` and cut at 300 s. The figures below are from one run on the
-shared machine under a load of about 17 on 8 cores. The times are the
-verifiers' own, and the whole target, with the translation and the C
-compilation, took 3 min 29 s. A second run under a load of about 28 found
-the same counts and took 32 s and 150 s, and 4 min 39 s in all, so a much
-busier machine can reach the 300 s cut.
+shared machine with the rules of the returning leader in the run model. The
+times are the verifiers' own, and the whole target, with the translation and
+the C compilation, took 2 min 7 s. Before those rules the run model had
+988,620 states and took 97 s under a load of about 17 on 8 cores.
 
-=========  ========  =====  ========
-model      states    time   result
-=========  ========  =====  ========
-kvr_bus    80,882    26 s   no error
-kvr_run    988,620   97 s   no error
-=========  ========  =====  ========
+=========  =========  =====  ========
+model      states     time   result
+=========  =========  =====  ========
+kvr_bus    80,882     10 s   no error
+kvr_run    1,449,725  81 s   no error
+=========  =========  =====  ========
 
 After the leader's pin was allowed to close, with the leader's deaf limit
 of three intervals, the return wait, epochs heard from every id and the
@@ -497,8 +496,7 @@ leader on a count that the RTL clears at every indexed frame, where the
 model used to clear it at SHARE only. The rule that no die commits after two
 intervals without a read-back came from simulation (``enum_leader_outage``),
 where a deaf leader dropped every member before its own limit of three
-intervals had passed. The full ``make model`` was not run again with these
-rules.
+intervals had passed. ``make model`` then passed with the figures above.
 
 After the silence rule was changed to count only the die's own frames read
 back, we ran the run model again alone (``make -C model kvr_run``, with

@@ -169,8 +169,8 @@ The sweep lines were not run in Verilator, except single lines named in
 on their own branch (all ten passed), and the 8-die ramps and the 2 of 32
 full-set step on theirs. The 2,000-period slot runs were made in an
 earlier landing and were not run again. `make model` runs the protocol
-models (the run model was run in this landing after the deaf rule, and
-passes) and `make synth` the synthesis of the full-size die. `JOBS` sets
+models (both were run in this landing after the returning leader's
+rules, and pass) and `make synth` the synthesis of the full-size die. `JOBS` sets
 the number of parallel runs. The tools each step uses are listed in
 `tools/README.rst`.
 
@@ -214,7 +214,7 @@ figures come from the multi-die testbench (`tb_stack`).
 | ordering search, worst case at N = 32 | stated | 149,284 cycles | `make test` (`seq_order_vectors`) |
 | worst setup slack at 425 MHz, ASAP7 slow corner, before layout | 0 ps or more | +19.8 ps (netlist), +120 ps (estimate), worst path the sequencer's ripple cost | `make synth` |
 | cells, full-size die | none | 42,922 (9,066 registers) | `make synth` |
-| protocol models at three dies | no error in 5 minutes | 80,882 and 988,620 states, 26 s and 97 s on a loaded machine | `make model` |
+| protocol models at three dies | no error in 5 minutes | 80,882 and 1,449,725 states, 10 s and 81 s on a shared machine | `make model` |
 | enumeration proofs at three dies | proved | bounded to depth 60, finish bound 48 harness cycles | `make formal` |
 | RTL line and branch coverage, the Verilator runs of `make test` | 90% each | 98.6% lines, 97.4% branches, 41 of 41 cover points | `make coverage` |
 | one-line mutants killed | 30, at most two waived | 29 killed of 32 (30 of the first draw, 2 of a later draw for the registers), 1 proved equivalent (M18), 2 waived as equivalent (M20, M27) | `make mutants` |
