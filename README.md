@@ -123,7 +123,7 @@ It runs, in order:
 | `make mutants` | the one-line faults of `dv/mutants/table.tsv`, each on a copy of the RTL against its named test, in one simulator |
 
 Verilator runs the lines of one to three parameter sets of each testbench
-(21 builds, 123 of the 193 lines in CI), and the other lines, which end in
+(21 builds, 124 of the 197 lines in CI), and the other lines, which end in
 `@event`, run in the event simulator only. A Verilator build takes about
 1 CPU-minute for a unit testbench and 2 to 4 for the stack, die and
 sequencer testbenches, whose largest file (one initial block with its tasks
