@@ -173,9 +173,12 @@ Heartbeats and line faults
 * A follower sends LEADER_CLAIM after three missed leader heartbeats.
 * A commit drops a die only after three missed heartbeats of that die.
 * A die that reads back none of its own frames for two ``SHARE_INTERVAL``
-  is deaf and tri-states its phases. This is always before the leader can
-  drop it, so a die with an open DATA pin never keeps old slots next to a
-  new configuration. A die that reads back its own frames keeps switching
+  (three at the leader, whose heartbeat can wait an interval for a timed
+  start) is deaf and tri-states its phases. This is always before the leader
+  can drop it, or before a follower can claim the lead, so a die with an
+  open DATA pin never keeps old slots next to a new configuration. After
+  two intervals without a read-back no die claims or commits, the leader
+  included. A die that reads back its own frames keeps switching
   however silent the others are, so any die can drop out without taking the
   rail down.
 * A deaf die that hears the line again sends ACK with the re-add bit, and
@@ -197,6 +200,15 @@ LEADER_CLAIM, or a CONFIG from a lower index, follows that die and withdraws
 its own CONFIG, GO and TABLE requests. A candidate or leader that hears a
 higher one sends LEADER_CLAIM again. The new leader's first commit drops the
 old leader.
+
+A leader that was deaf and hears the line again drops its own commit whose
+GO has not gone out and waits before it commits again, for 680 frames and
+then three intervals, so that any commit a new leader made meanwhile has
+passed its F and its epoch has been heard. While it waits it takes another
+leader's CONFIG as a member does, and joins when that CONFIG leaves it out. Every leader commits under the next epoch
+after every epoch it has used or heard, including the epochs in the ids of
+ACTIVE and CONFIG, so no two leaders use one epoch unless one of them missed
+every frame that carried it.
 
 Join
 ~~~~
@@ -427,10 +439,15 @@ What the models leave out
   checked.
 * A die that can hear DATA but not drive it, and a stuck SYNC line, which
   only changes timing.
-* An open DATA pin that closes again, with the re-add ACK and the commit it
-  starts, and the own-index rule. In the model a pin stays open once it
-  opens, and indices are unique by the join rules. These rules are tested
-  in simulation only (the enumeration specification lists the tests).
+* A follower's open DATA pin that closes again, with the re-add ACK and the
+  commit it starts, and the own-index rule. In the model only the leader's
+  pin can close, once, and indices are unique by the join rules. These
+  rules are tested in simulation only (the enumeration specification lists
+  the tests).
+* The length of the return wait. The model ends it at the first interval
+  in which no die holds a CONFIG of another leader, which stands for the
+  680 frames and three ticks of the RTL. The leader's held heartbeat is not
+  modeled either, only its longer deaf limit of three intervals.
 * Clock rates. Timer ratios are taken from the rules above, not measured.
 * The values of A and of the on-time. A is 0 or one shed count, and a shed
   commit may ask for either at any time.
@@ -464,6 +481,9 @@ switching dies count frames with    run        invariant, order
 the leader
 epochs switched in order            run        invariant, order (a die switches
                                                only to an epoch above its own)
+one configuration per epoch         run        invariant, agreement (dies in RUN
+                                               on one epoch hold one leader and
+                                               member map)
 healthy leader kept                 run        invariant, agreement
 one leader agreed                   run        liveness
 joiners get in                      run        liveness, every die with a working
@@ -475,18 +495,35 @@ Results
 
 ``make model`` runs both models side by side, each verifier with
 ``THREADS=2`` and cut at 300 s. The figures below are from one run on the
-shared machine under a load of about 17 on 8 cores. The times are the
-verifiers' own, and the whole target, with the translation and the C
-compilation, took 3 min 29 s. A second run under a load of about 28 found
-the same counts and took 32 s and 150 s, and 4 min 39 s in all, so a much
-busier machine can reach the 300 s cut.
+shared machine with the rules of the returning leader in the run model. The
+times are the verifiers' own, and the whole target, with the translation and
+the C compilation, took 2 min 7 s. Before those rules the run model had
+988,620 states and took 97 s under a load of about 17 on 8 cores.
 
-=========  ========  =====  ========
-model      states    time   result
-=========  ========  =====  ========
-kvr_bus    80,882    26 s   no error
-kvr_run    988,620   97 s   no error
-=========  ========  =====  ========
+=========  =========  =====  ========
+model      states     time   result
+=========  =========  =====  ========
+kvr_bus    80,882     10 s   no error
+kvr_run    1,449,725  81 s   no error
+=========  =========  =====  ========
+
+After the leader's pin was allowed to close, with the leader's deaf limit
+of three intervals, the return wait, epochs heard from every id and the
+invariant of one configuration per epoch, we ran the run model alone
+(``make -C model kvr_run THREADS=1``) under a load of about 16 on 8 cores.
+It found no error in 1,449,725 states in 211 s. On the way it found two
+counterexamples that are now rules. A GO that a deaf leader had queued went
+out after the pin closed, next to a new leader's commit (the GO rule of the
+return wait), and a returning leader kept its old slots when a newer
+leader's CONFIG left it out (the returning leader takes CONFIG as a member
+does). Two more traces came from the model's own abstraction and were fixed
+in the model. Its wait ended while a candidate's claim window was open,
+which the RTL's 680 frames outlast, and a new leader dropped the returning
+leader on a count that the RTL clears at every indexed frame, where the
+model used to clear it at SHARE only. The rule that no die commits after two
+intervals without a read-back came from simulation (``enum_leader_outage``),
+where a deaf leader dropped every member before its own limit of three
+intervals had passed. ``make model`` then passed with the figures above.
 
 After the silence rule was changed to count only the die's own frames read
 back, we ran the run model again alone (``make -C model kvr_run``, with
@@ -579,7 +616,7 @@ Tests for the RTL
 
 The testbench must run each case below on the multi-die testbench, with the
 slot-collision monitor and the agreement checks on. The enumeration unit
-test (``dv/tests/tb_enum.sv``) runs P1 to P5, P8, P9 and P11 to P14, and the
+test (``dv/tests/tb_enum.sv``) runs P1 to P5, P8, P9 and P11 to P15, and the
 join cases listed in the enumeration specification. P6, P7 and P10 have no
 unit test yet.
 
@@ -621,4 +658,8 @@ P13    TABLE lost at a joiner that holds its grant,  the index is not granted
 P14    leader reset after a joiner's second GRANT,   the joiner takes no frame
        the new leader grants that index to another   of the new leader, runs
        joiner                                        out its grant and asks again
+P15    leader DATA pin open until the others have    the old leader sends no
+       elected a new leader, closed at its claim,    CONFIG in its return wait
+       at its GO or after its switch                 and never an epoch that
+                                                     the new leader used
 =====  ============================================  ===========================

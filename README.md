@@ -171,8 +171,8 @@ The sweep lines were not run in Verilator, except single lines named in
 on their own branch (all ten passed), and the 8-die ramps and the 2 of 32
 full-set step on theirs. The 2,000-period slot runs were made in an
 earlier landing and were not run again. `make model` runs the protocol
-models (the run model was run in this landing after the deaf rule, and
-passes) and `make synth` the synthesis of the full-size die. `JOBS` sets
+models (both were run in this landing after the returning leader's
+rules, and pass) and `make synth` the synthesis of the full-size die. `JOBS` sets
 the number of parallel runs. The tools each step uses are listed in
 `tools/README.rst`.
 
@@ -220,7 +220,7 @@ figures come from the multi-die testbench (`tb_stack`).
 | ordering search, worst case at N = 32 | stated | 149,284 cycles | `make test` (`seq_order_vectors`) |
 | worst setup slack at 425 MHz, ASAP7 slow corner, before layout | 0 ps or more | +19.8 ps (netlist), +120 ps (estimate), worst path the sequencer's ripple cost | `make synth` |
 | cells, full-size die | none | 42,922 (9,066 registers) | `make synth` |
-| protocol models at three dies | no error in 5 minutes | 80,882 and 988,620 states, 26 s and 97 s on a loaded machine | `make model` |
+| protocol models at three dies | no error in 5 minutes | 80,882 and 1,449,725 states, 10 s and 81 s on a shared machine | `make model` |
 | enumeration proofs at three dies | proved | bounded to depth 60, finish bound 48 harness cycles | `make formal` |
 | RTL line and branch coverage, the Verilator runs of `make test` | 90% each | 98.6% lines, 97.4% branches, 41 of 41 cover points | `make coverage` |
 | one-line mutants killed | 30, at most two waived | 29 killed of 32 (30 of the first draw, 2 of a later draw for the registers), 1 proved equivalent (M18), 2 waived as equivalent (M20, M27) | `make mutants` |
@@ -239,12 +239,6 @@ Targets and checks that are missed:
   (`stack_full_step_mark_lost_d8p4`), the die holds its phases off as
   specified and no slot monitor fires, but the stack runs repeated all-ons
   for about 65 frames after the switch. The cause was not found.
-- After a leader reset at 8 dies, 14 frame polls between the election and
-  the new leader's first CONFIG find shed dies still naming the lower
-  LEADER_CLAIM they followed. The enumeration specification allows it, and
-  the shedding monitor's leader check, which is stricter, still fails
-  (`sweep_shed_leader_reset_d8`). N and the permutation in force never
-  differed between switching dies.
 - Identical twins (`stack_twins`), equal in clocks, reset timing, sense
   timing and ADCs, send identical frames, which are one frame on the line,
   so no rule that watches the bus can part them. Twins whose SHARE payloads
@@ -259,8 +253,6 @@ Targets and checks that are missed:
   trims swinging between their limits, which points at the trim loop.
 - With M = 1 the compensator's one-LSB steps follow the median of the
   window count (two lock sweep tests).
-- `sweep_stuck_join_low_d8_p2` waits 700,000 cycles, while five joins need
-  about 1.8 million.
 - The lost-JOIN join test fails in Verilator only, where the testbench's
   force of the equal JOIN ids does not take (`enum_p12`).
 
@@ -282,14 +274,16 @@ Weaknesses found and left open:
   was alive (`sweep_shed_dropout_d8p4`). The link now serves its share port
   ahead of the sequencer, and both 8-die dropout lines pass. Only the
   protection and enumeration ports can still hold a SHARE back.
-- The deaf rule assumes every SHARE reaches the bus within one interval,
-  which needs SHARE_INTERVAL x 256 of at least (2D + 1) x 1,224 cycles, 82
-  at 8 dies. The 3-die stack tests run at 32. A leader that stays deaf
-  while the others elect a new one may, on its return, recommit under an
-  epoch the new leader already used (not tested). The leader's timed
-  heartbeat can wait up to the end of the next interval for a clear bus,
-  and how that wait meets the two-interval deaf count at 8 dies and the
-  reset interval was not analysed.
+- The deaf rule (two intervals, three at the leader) holds while a SHARE
+  reaches the bus within one interval of its request, which needs
+  SHARE_INTERVAL of at least 110 at 8 dies (the enumeration
+  specification's bound). The 3-die stack tests run at 32, below it. A
+  leader back from deafness commits under a new epoch only after its
+  return wait, unless every frame that carried the other leader's epoch
+  was lost at it. Two leaders that never hear each other's CONFIG can
+  still commit at once, as in a split election. The 8-die top-level cases
+  of both rules have no test in this landing, and the run model checks
+  them at three dies.
 - On a dead SYNC line only the reset SHARE interval was run; the limit is
   expected to hold up to about 512. A timed heartbeat is taken from any
   sender, which matters only during an election. With SYNC and the leader
@@ -305,14 +299,16 @@ Weaknesses found and left open:
   2^21-cycle grant limit and a rejoin).
 - A lasting two-way split of the stack, which the protocol model does not
   cover, can give two single-member configurations that both switch.
+- The leader serves one join at a time, each with its own add commit, so
+  dies left out together join about one commit lead apart. In
+  `sweep_stuck_join_low_d8_p2` one of five joins took two commit leads, for
+  a reason not traced.
 - With SHARE_INTERVAL at 0 there are no heartbeats, no re-election, no
   join and no deaf rule. The BUS register accepts bit times below the
   stated minimum.
 - The joiner's frame number is exact only while its frame starts stay
   within 32 cycles of the leader's. A die rejoining at an index that owns
   table entries is taken to have the same live phases.
-- `enum_cfg_switch` is an increment and compare of the frame number on the
-  path into the channels.
 - Fallback on a working line converges only while the dies' pulses
   overlap. Period changes are not coordinated across the stack.
 - A glitch of about one bit time in the error window, or one that crosses
