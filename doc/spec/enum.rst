@@ -53,6 +53,8 @@ Normal start-up
   starter. It takes index 0 and first phase 0, samples its live mask, sends
   the token ``(1, live count, nonce[21:0])`` on the ring and requests
   ANNOUNCE.
+* A die holds every token it receives for 0 to 255 times 8 cycles, drawn from
+  its entropy pool at the arrival, before it acts on it.
 * A die that takes a token samples its live mask, takes the die count as its
   index and the phase count as its first global phase, forwards the token
   with one die and its live count added, and requests ANNOUNCE.
@@ -60,13 +62,18 @@ Normal start-up
   end phase from the first phase plus the live count). When its token
   returns it waits until the unbroken run of announced indices from 0
   reaches the token's die count, because the token can overtake the last
-  ANNOUNCE. The ring timeout ends that wait and also ends a ring whose token
-  never returns.
+  ANNOUNCE. It then waits as many cycles as bits [10:0] of its free-running
+  cycle count held at the token's return. The ring timeout ends these
+  waits and also ends a ring whose token never returns.
 * The starter then sets D to the run length and N to the end phase of the
   last die of the run, requests ENUM and enters CHARGE. A RING die that
-  receives the ENUM of its tag with an index below D enters CHARGE and
-  pulses ``seq_charge_start_o``. The leader pulses it when its own ENUM is
-  delivered, so every die starts the walk on the same frame.
+  receives the ENUM of its tag with an index below D enters CHARGE. The
+  delivery of the ENUM, the leader's own included, starts the charge guard
+  at every die. Once the bus has been quiet for 1,024 cycles after it, with
+  no frame or token of its own waiting, the die pulses
+  ``seq_charge_start_o``, so every die starts the walk on the same frame. A
+  die that the ENUM leaves out waits the same guard in FOLLOW and then
+  joins.
 * The leader requests START once ``seq_done_i`` is high after having been
   low since its charge start. It takes N from ``seq_phases_i`` there, which
   is the count M of phases the sequencer found present, so START carries
@@ -94,7 +101,7 @@ frame     payload
 CLAIM     [23:0] ``nonce[31:8]``
 ANNOUNCE  [23:19] first global phase, [18:16] live count, [15:12] live mask,
           [11:0] tag
-ENUM      [23:20] D, [19:14] N, [11:0] tag
+ENUM      [23:20] D, [19:14] N, [11:0] tag, where D = 0 voids the tag
 START     [23:20] D, [19:14] N (= M), [11:0] tag
 token     [23:20] die count, [19:14] phase count, [13:0] ``nonce[21:8]``,
           with ``nonce[7:0]`` in the id
@@ -113,24 +120,32 @@ state               received frame or token and the action
 LISTEN              CLAIM: follow. Token: take. Any other frame: join.
 CONTEND             CLAIM or ANNOUNCE: follow. Token: take. Any other
                     frame: join.
-FOLLOW              Lower CLAIM or ANNOUNCE: follow. ENUM of its tag: join.
-                    Lower ENUM: join. START or SHARE: join. Token with its
-                    tag or a lower one: take.
+FOLLOW              Lower CLAIM or ANNOUNCE: follow. ENUM of its tag: join
+                    after the charge guard. Lower ENUM: join. START or
+                    SHARE: join. Token with its tag or a lower one: take,
+                    but not one of its tag while it waits to join.
 RING, not leader    Lower CLAIM or ANNOUNCE: follow. ENUM of its tag: CHARGE
-                    with an index below D, join otherwise. Lower ENUM,
-                    START, SHARE: join. Lower token: take.
-RING, starter       CLAIM: follow if lower, otherwise send CLAIM again.
-                    ANNOUNCE: record its own, follow a lower one, answer a
-                    higher one with CLAIM. ENUM: join if lower, otherwise
-                    CLAIM. START or SHARE: join. Own token: close the ring.
-                    Lower token: take.
-CHARGE or START     Lower CLAIM or ANNOUNCE: follow. The leader repeats ENUM
-                    on a higher CLAIM or ENUM. Lower ENUM: join. START of
-                    its tag with an index below D: RUN, any other START:
+                    with an index below D, otherwise FOLLOW and join after
+                    the charge guard. Lower ENUM, START, SHARE: join. Lower
+                    token: take.
+RING, starter       CLAIM: follow if lower, void if it carries the whole
+                    nonce, otherwise send CLAIM again. ANNOUNCE: record its
+                    own, void on index 0 of its tag, follow a lower one,
+                    answer a higher one with CLAIM. ENUM: void if of its
+                    tag, join if lower, otherwise CLAIM. START or SHARE:
+                    join. Own token: close the ring. Lower token: take.
+CHARGE or START     Lower CLAIM or ANNOUNCE: follow. The leader voids on an
+                    ENUM, or an ANNOUNCE of index 0, of its tag, and repeats
+                    ENUM on a higher CLAIM or ENUM. Lower ENUM: join. START
+                    of its tag with an index below D: RUN, any other START:
                     join. SHARE: join, except at the leader. Lower token:
                     take.
 RUN, JOIN           no start-up frame (see Run)
 ==================  =========================================================
+
+"Void" and the void ENUM (ENUM with D = 0) are described in Two starters
+with one tag. A void ENUM takes none of the rules in the table. In LISTEN
+and CONTEND it is ignored, not joined on.
 
 Frame types that are not listed are ignored from FOLLOW on, and RUN and JOIN
 take no start-up frame. A token whose
@@ -146,6 +161,10 @@ timer               cycles        runs while
 ==================  ============  ===========================================
 listen window       36,864        LISTEN, bus quiet
 backoff             0 to 2,040    CONTEND, in steps of 8
+token hold          0 to 2,040    a token received, in steps of 8
+close wait          0 to 2,047    starter, token home and run complete
+charge guard        1,024         after ENUM, bus quiet, no frame or token
+                                  of its own waiting
 ring timeout        16,384        starter, bus quiet, no frame or token of
                                   its own waiting
 follow timeout      65,536        FOLLOW and RING followers, bus quiet, no
@@ -184,9 +203,7 @@ every cycle. The two low bits of every valid current sample are folded in as
 well, and so is the arrival of every sample: the valid strobe of local phase
 p is XORed into bit p in the cycle it arrives. The backoff is drawn on
 entering CONTEND and the nonce at the end of the backoff, so both are new on
-every try. Two starters whose tags are equal cannot be told apart by
-followers, and we assume distinct tags, as the protocol assumes distinct
-nonces.
+every try.
 
 The RIN counts alone do not give distinct pools when the clocks are close.
 A count changes only when the neighbour's clock has drifted a whole cycle
@@ -199,8 +216,99 @@ power stage samples on its own count, so the arrival cycles differ between
 dies even where clocks and reset release match. Two dies still draw equal
 pools when their RIN counts and the arrival cycles of every phase are equal.
 For a pair with equal RIN counts that is one chance in 32 for each live
-phase (1 in 32 with one phase, 1 in 1,048,576 with four), and it remains
-outside the distinct-nonce assumption.
+phase (1 in 32 with one phase, 1 in 1,048,576 with four). Dies in the
+field can also share every input, so the design does not rely on distinct
+pools. Two starters with one tag are found and parted by the rules below.
+
+Two starters with one tag
+-------------------------
+
+Two dies with equal pools send the same CLAIM in the same cycle. The frames
+are one frame on the line, both dies see their own CLAIM delivered, and both
+become starters with index 0 and one tag. Each starter's token is taken by
+the dies up to the other starter, which takes it as its own token home, so
+the two halves of the ring hold the same indices and each starter closes
+with the count of its own half.
+
+Take four dies on a ring, with dies 2 and 3 as the starters. The token of
+die 3 passes dies 0 and 1, which take indices 1 and 2, and returns to die 2
+with a count of 3. The token of die 2 reaches die 3 at once with a count of
+1. Die 3 closes with D = 1 and die 2 with D = 3, so their ENUMs differ while
+their ids are equal, and die 2 receives the ENUM of die 3 as another die's
+frame.
+
+We take that as the sign. A starter, or a leader in CHARGE or START, that
+receives from another die an ENUM or an ANNOUNCE of index 0 with its own
+tag, or a CLAIM with its whole nonce, has met a second starter. It voids the
+enumeration:
+
+* It requests a void ENUM (D = 0, N = 0, its tag), withdraws its other
+  start-up frames and keeps its state until the void ENUM is delivered.
+* It XORs a word of the frame it heard (bit 31 set, payload bits [22:0],
+  the id) into its entropy pool in the cycle of the delivery.
+* At the delivery of the void ENUM every die in FOLLOW, RING, CHARGE or
+  START that follows its tag returns to LISTEN, the sender included. The
+  die keeps the tag as voided, and until it follows another tag it ignores
+  CLAIM, ANNOUNCE, ENUM and START frames and tokens of that tag.
+* The dies contend again after the listen window.
+
+No die has started charging when the void is delivered. The first ENUM of
+the tag on the bus is one the other starter hears, and every die waits the
+charge guard after it. The void ENUM is requested at that delivery and
+starts within a bit time of the idle bus, well inside 1,024 quiet cycles for
+any bit time up to 255 cycles. A die that the first ENUM leaves out is still
+waiting out its guard in FOLLOW, so it returns to LISTEN with the rest.
+
+The fold makes the two pools differ from then on, because only the die that
+heard the other starter's frame folds it, and the LFSR never takes a
+non-zero difference back to zero. The nonces of the next contention
+therefore differ, and arbitration leaves one starter. If both starters
+void, each folds a different frame in a different cycle, and the pools
+stay apart unless the two folds cancel, which has a chance of 2^-32.
+
+The void costs at most one listen window (36,864 cycles), one backoff
+(2,040), the void ENUM and a second enumeration, which is about 80,000
+cycles more for 8 dies than one enumeration. The same pair cannot void
+twice, because their nonces differ.
+
+Starters whose halves are alike would close on the same ANNOUNCE and send
+one ENUM between them. The token hold and the close wait make this rare.
+The holds of the two halves come from different pools, so the two tokens
+return in different cycles, and each starter waits the low bits of its
+cycle count at the return, so the two ENUMs start apart by more than the
+start skew. They meet only when the two waits end within a few cycles of
+each other, about 1 in 200 such rings. Two starters with no die between
+them, as in a stack of two twins, stay alike in every frame and run.
+
+Twins in RUN
+~~~~~~~~~~~~
+
+Two dies that hold one index in RUN are parted by the own-index rule (see
+Own index) once a frame of one reaches the other as another die's frame.
+This happens at the first SHARE whose payloads differ, and, whatever the
+payloads, once the two dies' frame starts lie more than the start skew
+apart, because the later one then withdraws its late start and receives the
+earlier frame. Twins at index 0 both lead and time their heartbeats on
+their own frames, and twins at another index count their own intervals, so
+the skew grows with the frequency difference d from the common START.
+
+For a 10 ns line we take the start skew as 9 cycles (line delay,
+synchronizer and the two cycles of the late-start check, rounded up). Twins
+part within 9 / d cycles plus one ``SHARE_INTERVAL`` of START. The one that
+leaves is in RUN again at a free index within 6 ``SHARE_INTERVAL`` and 700
+frames after that, which covers the join's wait, its frames and one commit
+lead. At the reset ``SHARE_INTERVAL`` (32,768 cycles) and 532-cycle frames
+the bounds are as follows.
+
+======  ================  ==========================
+d       parted within     unique indices within
+======  ================  ==========================
+10 ppm  932,768 cycles    1,501,776 cycles
+1 ppm   9,032,768 cycles  9,601,776 cycles
+======  ================  ==========================
+
+Twins with equal clocks and the same input in every cycle (``stack_twins``)
+are never parted.
 
 Live phases
 -----------

@@ -42,6 +42,20 @@ lowest starter nonce heard before RUN wins.
 * LISTEN, CONTEND, FOLLOW, RINGED and STARTER dies that hear START or SHARE
   join, because a stack is already running. A READY follower that hears
   SHARE has missed START and joins as well.
+* Two dies with equal nonces are one CLAIM on the line and both become
+  starters with one tag. A starter or READY leader that hears another die's
+  ENUM, ANNOUNCE of index 0 or CLAIM carrying its own nonce has met the
+  other one, because such frames reach it as another die's only when they
+  differ from its own in content or time. It sends a void ENUM (D = 0) with
+  its tag. At its delivery every FOLLOW, RINGED, STARTER and READY die of
+  that tag returns to LISTEN and ignores frames and tokens of the voided
+  tag until it follows another. The die that heard the other starter folds
+  that frame into its entropy pool, so the next contention has distinct
+  nonces.
+* Charging starts only once the bus has been quiet for a guard after ENUM,
+  and a die that an ENUM of its own tag leaves out waits the same guard
+  before it joins, so a void ENUM requested at the first ENUM always
+  arrives before any die charges or joins.
 
 What each state accepts in the start-up model:
 
@@ -62,6 +76,15 @@ READY     lower tags and token, own ENUM   higher tags at a follower, higher
           at the leader
 RUN       none                             every enumeration frame and token
 ========  ===============================  =================================
+
+Void ENUMs are outside the table. LISTEN and CONTEND ignore them, and every
+other state before RUN returns to LISTEN on one of the tag it follows.
+
+Where two starters with one tag see the same ring from both sides, their
+frames can stay identical and in step, and they reach RUN as one stack
+seen twice. The own-index rule then parts them at run time (see Heartbeats
+and line faults), within the bound that the enumeration specification
+states (Twins in RUN).
 
 Run
 ---
@@ -339,7 +362,8 @@ Model abstractions
   third die leads. The start-up model gives die 1 two live phases and dies 0
   and 2 one each. The ring runs 0 to 1 to 2 to 0.
 * A die's nonce ranks by its die number, and a reset die keeps it. Equal
-  nonces are excluded by assumption.
+  nonces, two starters with one tag and the void ENUM are not in the model
+  (see What the models leave out).
 * Arbitration is over-approximated. Any die holding a request can win the
   next frame.
 * Every frame can be lost at one receiver while the sender sees it
@@ -392,6 +416,10 @@ What the models leave out
   drop), are therefore not checked by ``make model``.
 * Join in the start-up model. Dies that join stop there, and the run model
   starts from running stacks.
+* Two starters with one tag, the void ENUM and the charge guard. The model
+  gives each die its own nonce. These rules are tested in simulation only
+  (``enum_twin_starters`` and the close-clock start-up sweep), and the run
+  model does not hold two dies at one index.
 * More than one fault per run. A reset and an open DATA pin are not
   combined, and neither is combined with two joiners or with the OC phase,
   which keeps the run under five minutes. The rule that a joiner takes
