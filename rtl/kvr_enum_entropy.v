@@ -7,6 +7,8 @@ module kvr_enum_entropy #(
     rin_sync_i,
     isense_i,
     isense_valid_i,
+    fold_i,
+    fold_word_i,
     entropy_o
 );
   `include "kvr_widths.vh"
@@ -24,6 +26,8 @@ module kvr_enum_entropy #(
   input wire rin_sync_i;
   input wire [P*KVR_ISENSE_W-1:0] isense_i;
   input wire [P-1:0] isense_valid_i;
+  input wire fold_i;  // a second starter with our tag was heard
+  input wire [ENTROPY_W-1:0] fold_word_i;
   output wire [ENTROPY_W-1:0] entropy_o;
 
   reg [ENTROPY_W-1:0] entropy_lfsr_q;
@@ -59,8 +63,13 @@ module kvr_enum_entropy #(
   // Each stage samples on its own count, so the arrival cycles differ between
   // dies whose clocks are too close for the RIN counts to differ in time.
   wire [ENTROPY_W-1:0] entropy_arrival_in = {{(ENTROPY_W - P) {1'b0}}, isense_valid_i};
+
+  // Only the die that hears the other starter's frame folds it in, in the
+  // cycle of its delivery. Pools that were equal differ from then on, because
+  // the LFSR never maps a non-zero difference to zero.
+  wire [ENTROPY_W-1:0] entropy_fold_in = fold_i ? fold_word_i : {ENTROPY_W{1'b0}};
   wire [ENTROPY_W-1:0] entropy_mixed = entropy_shift ^ entropy_span_in ^ entropy_sample_in ^
-      entropy_arrival_in;
+      entropy_arrival_in ^ entropy_fold_in;
 
   // The mixed inputs can cancel the state, and an all-zero LFSR would stay
   // there, so the seed is loaded again in that case.

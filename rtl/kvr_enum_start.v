@@ -128,10 +128,14 @@ module kvr_enum_start #(
   localparam TIMER_W = 23;
   localparam BACKOFF_W = 8;
   localparam BACKOFF_SHIFT = 3;  // backoff unit of 8 cycles
+  localparam HOP_W = BACKOFF_W + BACKOFF_SHIFT;  // token hold of 0 to 255 times 8 cycles
+  localparam CLOSE_W = 11;
   localparam [TIMER_W-1:0] LISTEN_CYCLES = 23'd36864;
   localparam [TIMER_W-1:0] RING_QUIET_CYCLES = 23'd16384;
   localparam [TIMER_W-1:0] FOLLOW_QUIET_CYCLES = 23'd65536;
   localparam [TIMER_W-1:0] CHARGE_QUIET_CYCLES = 23'd4194304;
+  localparam GUARD_W = 10;
+  localparam [GUARD_W-1:0] GUARD_QUIET_CYCLES = 10'd1023;  // ENUM to charge start
   localparam [31:0] DIES_LIMIT_WIDE = MAX_DIES;
   localparam [KVR_NDIE_W-1:0] DIES_LIMIT = DIES_LIMIT_WIDE[KVR_NDIE_W-1:0];
 
@@ -159,14 +163,22 @@ module kvr_enum_start #(
   reg enum_seq_busy_seen_q;
   reg enum_home_q;  // own token back, waiting for the announcements
   reg [KVR_NDIE_W-1:0] enum_home_dies_q;
+  reg [CLOSE_W-1:0] enum_cycle_q;  // free-running
+  reg [CLOSE_W-1:0] enum_close_wait_q;  // ENUM held after the ring is complete
   reg [MAX_DIES-1:0] enum_announced_q;
   reg [MAX_DIES*KVR_NPHASE_W-1:0] enum_ends_q;  // first phase plus live count per index
+  reg enum_charge_wait_q;  // ENUM taken, charge start held for a quiet bus
+  reg enum_exclude_q;  // left out by an ENUM of its tag, join held for a quiet bus
+  reg [GUARD_W-1:0] enum_guard_q;
+  reg [TAG_W-1:0] enum_voided_q;  // tag of the last void ENUM taken
+  reg enum_voided_valid_q;
 
   // PENDING FRAMES AND TRANSMIT REGISTER
   reg enum_pend_claim_q;
   reg enum_pend_announce_q;
   reg enum_pend_enum_q;
   reg enum_pend_start_q;
+  reg enum_pend_void_q;
   reg enum_tx_req_q;
   reg [KVR_FTYPE_W-1:0] enum_tx_type_q;
   reg [KVR_FID_W-1:0] enum_tx_id_q;
@@ -179,6 +191,7 @@ module kvr_enum_start #(
   reg enum_token_q;  // token held until the transmit ports are free
   reg [KVR_FID_W-1:0] enum_token_id_q;
   reg [KVR_PAYLOAD_W-1:0] enum_token_payload_q;
+  reg [HOP_W-1:0] enum_hop_q;
 
   // TIMEBASE
   reg enum_align_q;
@@ -187,6 +200,8 @@ module kvr_enum_start #(
 
   // ENTROPY
   wire [KVR_NONCE_W-1:0] enum_entropy;
+  reg act_twin;
+  wire [KVR_NONCE_W-1:0] twin_fold_word;
 
   kvr_enum_entropy #(
       .PHASES_PER_DIE(P)
@@ -196,6 +211,8 @@ module kvr_enum_start #(
       .rin_sync_i    (rin_sync_i),
       .isense_i      (isense_i),
       .isense_valid_i(isense_valid_i),
+      .fold_i        (act_twin),
+      .fold_word_i   (twin_fold_word),
       .entropy_o     (enum_entropy)
   );
 
@@ -227,8 +244,6 @@ module kvr_enum_start #(
 
   // RECEIVED FRAME
   wire bus_quiet = link_bus_idle_i && !link_bus_active_i;
-  wire rx_other = rx_valid_i && !rx_own_i && !(st_listen && !enable_i);
-  wire rx_mine = rx_valid_i && rx_own_i;
   wire rx_claim = rx_type_i == KVR_FT_CLAIM;
   wire rx_announce = rx_type_i == KVR_FT_ANNOUNCE;
   wire rx_enum = rx_type_i == KVR_FT_ENUM;
@@ -238,6 +253,17 @@ module kvr_enum_start #(
   wire rx_lower = rx_tag < enum_tag_q;
   wire rx_same = rx_tag == enum_tag_q;
   wire [KVR_NDIE_W-1:0] rx_dies = rx_payload_i[PL_DIES_LSB+:KVR_NDIE_W];
+
+  // VOID ENUM
+  // An ENUM with D = 0 voids the enumeration of its tag. Frames of a voided
+  // tag that are still on their way are ignored until the die follows another.
+  wire rx_void = rx_enum && (rx_dies == {KVR_NDIE_W{1'b0}});
+  wire rx_tagged = rx_claim || rx_announce || rx_enum || rx_start;
+  wire rx_voided = enum_voided_valid_q && rx_tagged && (rx_tag == enum_voided_q);
+  wire rx_other = rx_valid_i && !rx_own_i && !(st_listen && !enable_i) && !(st_early && rx_voided);
+  wire rx_mine = rx_valid_i && rx_own_i;
+  wire void_take = rx_valid_i && rx_void && rx_same && !(st_listen && !enable_i) &&
+      (st_follow || st_ring || st_ready);
   wire [KVR_NPHASE_W-1:0] rx_phases = rx_payload_i[PL_PHASES_LSB+:KVR_NPHASE_W];
   wire rx_index_in = {1'b0, enum_index_q} < rx_dies;
   wire [31:0] rx_index_wide = {{(32 - KVR_DIE_W) {1'b0}}, rx_id_i[KVR_FID_INDEX_LSB+:KVR_DIE_W]};
@@ -248,6 +274,17 @@ module kvr_enum_start #(
   // starters with equal tags cannot answer each other for ever.
   wire rx_claim_lower = {rx_tag, rx_payload_i[KVR_PAYLOAD_W-1:4]} <
       {enum_nonce_q[TAG_W-1:0], enum_nonce_q[KVR_NONCE_W-1:TAG_W]};
+  wire rx_claim_twin = {rx_payload_i, rx_id_i} == enum_nonce_q;
+
+  // SECOND STARTER
+  // Another die that sends our tag at index 0 won contention with us. Its
+  // frames reach us as another die's only when they differ from ours in
+  // content or time, which is when the two enumerations can disagree.
+  wire rx_index_zero = rx_id_i[KVR_FID_INDEX_LSB+:KVR_DIE_W] == {KVR_DIE_W{1'b0}};
+  wire twin_heard = rx_other && rx_same && !rx_void &&
+      (st_starter || (st_ready && enum_leader_q)) &&
+      ((rx_announce && rx_index_zero) || rx_enum || (rx_claim && rx_claim_twin));
+  assign twin_fold_word = {1'b1, rx_payload_i[KVR_PAYLOAD_W-2:0], rx_id_i};
 
   // RECEIVE RULES
   reg act_follow;
@@ -265,7 +302,8 @@ module kvr_enum_start #(
     act_record = 1'b0;
     act_claim = 1'b0;
     act_enum = 1'b0;
-    if (rx_other) begin
+    act_twin = twin_heard;
+    if (rx_other && !twin_heard) begin
       if (rx_claim) begin
         if (st_early) begin
           act_follow = 1'b1;
@@ -290,6 +328,9 @@ module kvr_enum_start #(
           act_follow = rx_lower;
           act_claim  = !rx_same && !rx_lower;
         end
+      end else if (rx_void) begin
+        // taken by the void rule alone
+        act_join = 1'b0;
       end else if (rx_enum) begin
         if (st_early) begin
           act_join = 1'b1;
@@ -317,9 +358,15 @@ module kvr_enum_start #(
   end
 
   wire own_claim = rx_mine && rx_claim && st_contend;
-  wire own_enum = rx_mine && rx_enum && st_ready && enum_leader_q && !enum_charge_started_q;
+  wire own_enum = rx_mine && rx_enum && !rx_void && st_ready && enum_leader_q &&
+      !enum_charge_started_q && !enum_charge_wait_q;
   wire own_start = rx_mine && rx_start && (enum_state_q == KVR_ST_START);
-  wire leave_request = act_follow || act_join;
+  wire leave_request = act_follow || act_join || act_twin || void_take;
+
+  // A die that an ENUM of its tag leaves out joins only once the bus has been
+  // quiet, because a void ENUM for that tag may still follow.
+  wire act_exclude = act_join && rx_enum && rx_same && (st_follow || st_ringed || st_ready);
+  wire act_join_now = act_join && !act_exclude;
 
   // TOKEN RULES
   // A held token waits for a free bus and ring port, so taking it never has
@@ -330,10 +377,13 @@ module kvr_enum_start #(
   wire token_full = token_dies >= DIES_LIMIT;
   wire token_lower = token_tag < enum_tag_q;
   wire token_same = token_tag == enum_tag_q;
-  wire token_turn = enum_token_q && !enum_tx_req_q && !enum_ring_req_q && !rx_valid_i;
+  wire token_voided = enum_voided_valid_q && (token_tag == enum_voided_q);
+  wire token_turn = enum_token_q && (enum_hop_q == {HOP_W{1'b0}}) && !enum_tx_req_q &&
+      !enum_ring_req_q && !rx_valid_i;
   wire token_pass = token_turn && st_listen && !enable_i;
   wire token_take = token_turn && !token_full && !token_pass &&
-      (st_early || (st_follow && (token_lower || token_same)) ||
+      ((st_early && !token_voided) ||
+       (st_follow && (token_lower || (token_same && !enum_exclude_q))) ||
        ((st_ringed || st_ready) && token_lower) || (st_starter && !token_same && token_lower));
   wire token_home = token_turn && st_starter && token_same;
 
@@ -348,6 +398,8 @@ module kvr_enum_start #(
   wire ring_timeout = st_starter && !timer_hold && (enum_timer_q == RING_QUIET_CYCLES);
   wire [TIMER_W-1:0] wait_limit = st_ready ? CHARGE_QUIET_CYCLES : FOLLOW_QUIET_CYCLES;
   wire wait_timeout = st_waiting && !timer_hold && (enum_timer_q == wait_limit);
+  wire guard_done = (enum_charge_wait_q || enum_exclude_q) && !timer_hold &&
+      (enum_guard_q == GUARD_QUIET_CYCLES);
   wire charge_done = (enum_state_q == KVR_ST_CHARGE) && enum_leader_q && enum_charge_started_q &&
       enum_seq_busy_seen_q && seq_done_i && !rx_valid_i;
 
@@ -373,7 +425,11 @@ module kvr_enum_start #(
   end
   // The returning token can overtake the last ANNOUNCE, so the starter waits
   // for the run to reach the token's die count or for the ring timeout.
-  wire home_complete = st_starter && enum_home_q && !rx_valid_i && (close_dies == enum_home_dies_q);
+  // The starter then waits the low bits of its cycle count at the token's
+  // return. Two starters with one tag usually complete on the same ANNOUNCE,
+  // and only their token returns differ in time.
+  wire home_ready = st_starter && enum_home_q && (close_dies == enum_home_dies_q);
+  wire home_complete = home_ready && !rx_valid_i && (enum_close_wait_q == {CLOSE_W{1'b0}});
   wire enum_close = home_complete || ring_timeout;
 
   // TOKEN FORWARD
@@ -387,7 +443,9 @@ module kvr_enum_start #(
   wire [KVR_PAYLOAD_W-1:0] announce_payload = {enum_first_q, live_count, live_nibble, enum_tag_q};
   wire [KVR_PAYLOAD_W-1:0] result_payload = {enum_dies_q, enum_phases_q, 2'b00, enum_tag_q};
   wire tx_load = !enum_tx_req_q && !rx_valid_i && !token_turn && !st_run &&
-      (enum_pend_claim_q || enum_pend_announce_q || enum_pend_enum_q || enum_pend_start_q);
+      (enum_pend_claim_q || enum_pend_announce_q || enum_pend_enum_q || enum_pend_start_q ||
+       enum_pend_void_q);
+  wire [KVR_PAYLOAD_W-1:0] void_payload = {{(KVR_PAYLOAD_W - TAG_W) {1'b0}}, enum_tag_q};
 
   // DIE STATE
   integer entry;
@@ -411,10 +469,18 @@ module kvr_enum_start #(
       enum_ends_q <= {MAX_DIES * KVR_NPHASE_W{1'b0}};
       enum_home_q <= 1'b0;
       enum_home_dies_q <= {KVR_NDIE_W{1'b0}};
+      enum_cycle_q <= {CLOSE_W{1'b0}};
+      enum_close_wait_q <= {CLOSE_W{1'b0}};
       enum_pend_claim_q <= 1'b0;
       enum_pend_announce_q <= 1'b0;
       enum_pend_enum_q <= 1'b0;
       enum_pend_start_q <= 1'b0;
+      enum_pend_void_q <= 1'b0;
+      enum_charge_wait_q <= 1'b0;
+      enum_exclude_q <= 1'b0;
+      enum_guard_q <= {GUARD_W{1'b0}};
+      enum_voided_q <= {TAG_W{1'b0}};
+      enum_voided_valid_q <= 1'b0;
       enum_align_q <= 1'b0;
       enum_softstart_q <= 1'b0;
       enum_charge_start_q <= 1'b0;
@@ -422,6 +488,10 @@ module kvr_enum_start #(
       enum_align_q <= 1'b0;
       enum_softstart_q <= 1'b0;
       enum_charge_start_q <= 1'b0;
+      enum_cycle_q <= enum_cycle_q + 1'b1;
+      if (home_ready && (enum_close_wait_q != {CLOSE_W{1'b0}})) begin
+        enum_close_wait_q <= enum_close_wait_q - 1'b1;
+      end
 
       // timer, restarted by every state change below
       if (st_listen || st_starter || st_waiting) begin
@@ -440,9 +510,28 @@ module kvr_enum_start #(
         enum_seq_busy_seen_q <= 1'b1;
       end
 
+      // charge start held until the bus has been quiet, so that a void ENUM
+      // requested at the delivery of this ENUM is heard before any walk starts
+      if (enum_charge_wait_q || enum_exclude_q) begin
+        enum_guard_q <= timer_hold ? {GUARD_W{1'b0}} : enum_guard_q + 1'b1;
+      end
+      if (guard_done && enum_charge_wait_q) begin
+        enum_charge_wait_q <= 1'b0;
+        enum_charge_start_q <= 1'b1;
+        enum_charge_started_q <= 1'b1;
+        enum_seq_busy_seen_q <= 1'b0;
+      end
+      if (guard_done && enum_exclude_q) begin
+        enum_exclude_q <= 1'b0;
+        enum_state_q <= KVR_ST_JOIN;
+        enum_tag_q <= {TAG_W{1'b0}};
+      end
+
       // frames handed to the transmit register
       if (tx_load) begin
-        if (enum_pend_start_q) begin
+        if (enum_pend_void_q) begin
+          enum_pend_void_q <= 1'b0;
+        end else if (enum_pend_start_q) begin
           enum_pend_start_q <= 1'b0;
         end else if (enum_pend_announce_q) begin
           enum_pend_announce_q <= 1'b0;
@@ -455,18 +544,23 @@ module kvr_enum_start #(
 
       // bus frames
       if (act_follow || act_join) begin
-        enum_state_q <= act_join ? KVR_ST_JOIN : KVR_ST_FOLLOW;
+        enum_state_q <= act_join_now ? KVR_ST_JOIN : KVR_ST_FOLLOW;
         enum_leader_q <= 1'b0;
-        enum_tag_q <= act_join ? {TAG_W{1'b0}} : rx_tag;
+        enum_tag_q <= act_exclude ? enum_tag_q : act_join ? {TAG_W{1'b0}} : rx_tag;
         enum_live_q <= {P{1'b0}};
         enum_dies_q <= {KVR_NDIE_W{1'b0}};
         enum_phases_q <= {KVR_NPHASE_W{1'b0}};
         enum_timer_q <= {TIMER_W{1'b0}};
         enum_charge_started_q <= 1'b0;
+        enum_charge_wait_q <= 1'b0;
         enum_pend_claim_q <= 1'b0;
         enum_pend_announce_q <= 1'b0;
         enum_pend_enum_q <= 1'b0;
         enum_pend_start_q <= 1'b0;
+        enum_pend_void_q <= 1'b0;
+        enum_voided_valid_q <= 1'b0;
+        enum_exclude_q <= act_exclude;
+        enum_guard_q <= {GUARD_W{1'b0}};
       end
       if (act_ready) begin
         enum_state_q  <= KVR_ST_CHARGE;
@@ -474,9 +568,8 @@ module kvr_enum_start #(
         enum_phases_q <= rx_phases;
         enum_timer_q  <= {TIMER_W{1'b0}};
         if (st_ringed) begin
-          enum_charge_start_q   <= 1'b1;
-          enum_charge_started_q <= 1'b1;
-          enum_seq_busy_seen_q  <= 1'b0;
+          enum_charge_wait_q <= 1'b1;
+          enum_guard_q <= {GUARD_W{1'b0}};
         end
       end
       if (act_run || own_start) begin
@@ -499,6 +592,35 @@ module kvr_enum_start #(
         enum_pend_enum_q <= 1'b1;
       end
 
+      // second starter with our tag, the enumeration is voided
+      if (act_twin) begin
+        enum_pend_claim_q <= 1'b0;
+        enum_pend_announce_q <= 1'b0;
+        enum_pend_enum_q <= 1'b0;
+        enum_pend_start_q <= 1'b0;
+        enum_pend_void_q <= 1'b1;
+      end
+      if (void_take) begin
+        enum_state_q <= KVR_ST_LISTEN;
+        enum_leader_q <= 1'b0;
+        enum_tag_q <= {TAG_W{1'b0}};
+        enum_voided_q <= enum_tag_q;
+        enum_voided_valid_q <= 1'b1;
+        enum_exclude_q <= 1'b0;
+        enum_live_q <= {P{1'b0}};
+        enum_dies_q <= {KVR_NDIE_W{1'b0}};
+        enum_phases_q <= {KVR_NPHASE_W{1'b0}};
+        enum_timer_q <= {TIMER_W{1'b0}};
+        enum_home_q <= 1'b0;
+        enum_charge_started_q <= 1'b0;
+        enum_charge_wait_q <= 1'b0;
+        enum_pend_claim_q <= 1'b0;
+        enum_pend_announce_q <= 1'b0;
+        enum_pend_enum_q <= 1'b0;
+        enum_pend_start_q <= 1'b0;
+        enum_pend_void_q <= 1'b0;
+      end
+
       // own frames delivered
       if (own_claim) begin
         enum_state_q <= KVR_ST_RING;
@@ -512,11 +634,11 @@ module kvr_enum_start #(
         enum_ends_q[0+:KVR_NPHASE_W] <= {{(KVR_NPHASE_W - COUNT_W) {1'b0}}, live_now_count};
         enum_timer_q <= {TIMER_W{1'b0}};
         enum_pend_announce_q <= 1'b1;
+        enum_voided_valid_q <= 1'b0;
       end
       if (own_enum) begin
-        enum_charge_start_q   <= 1'b1;
-        enum_charge_started_q <= 1'b1;
-        enum_seq_busy_seen_q  <= 1'b0;
+        enum_charge_wait_q <= 1'b1;
+        enum_guard_q <= {GUARD_W{1'b0}};
       end
 
       // ring token
@@ -531,14 +653,17 @@ module kvr_enum_start #(
         enum_phases_q <= {KVR_NPHASE_W{1'b0}};
         enum_timer_q <= {TIMER_W{1'b0}};
         enum_charge_started_q <= 1'b0;
+        enum_charge_wait_q <= 1'b0;
         enum_pend_claim_q <= 1'b0;
         enum_pend_announce_q <= 1'b1;
         enum_pend_enum_q <= 1'b0;
         enum_pend_start_q <= 1'b0;
+        enum_voided_valid_q <= 1'b0;
       end
       if (token_home) begin
         enum_home_q <= 1'b1;
         enum_home_dies_q <= token_dies;
+        enum_close_wait_q <= enum_cycle_q;
       end
       if (enum_close) begin
         enum_home_q <= 1'b0;
@@ -570,6 +695,8 @@ module kvr_enum_start #(
         enum_phases_q <= {KVR_NPHASE_W{1'b0}};
         enum_timer_q <= {TIMER_W{1'b0}};
         enum_charge_started_q <= 1'b0;
+        enum_charge_wait_q <= 1'b0;
+        enum_exclude_q <= 1'b0;
       end
       if (charge_done) begin
         enum_state_q <= KVR_ST_START;
@@ -604,7 +731,11 @@ module kvr_enum_start #(
       end
     end else if (tx_load) begin
       enum_tx_req_q <= 1'b1;
-      if (enum_pend_start_q) begin
+      if (enum_pend_void_q) begin
+        enum_tx_type_q <= KVR_FT_ENUM;
+        enum_tx_id_q <= own_id;
+        enum_tx_payload_q <= void_payload;
+      end else if (enum_pend_start_q) begin
         enum_tx_type_q <= KVR_FT_START;
         enum_tx_id_q <= own_id;
         enum_tx_payload_q <= result_payload;
@@ -633,13 +764,21 @@ module kvr_enum_start #(
       enum_token_q <= 1'b0;
       enum_token_id_q <= {KVR_FID_W{1'b0}};
       enum_token_payload_q <= {KVR_PAYLOAD_W{1'b0}};
+      enum_hop_q <= {HOP_W{1'b0}};
     end else begin
+      // Every token is held for a random time from the pool. Two starters
+      // with one tag on a ring that is symmetric about them would otherwise
+      // get their tokens back in the same cycle and send one ENUM between them.
       if (ring_rx_valid_i) begin
         enum_token_q <= 1'b1;
         enum_token_id_q <= ring_rx_id_i;
         enum_token_payload_q <= ring_rx_payload_i;
+        enum_hop_q <= {enum_entropy[15:8], {BACKOFF_SHIFT{1'b0}}};
       end else if (token_turn) begin
         enum_token_q <= 1'b0;
+      end
+      if (!ring_rx_valid_i && (enum_hop_q != {HOP_W{1'b0}})) begin
+        enum_hop_q <= enum_hop_q - 1'b1;
       end
 
       if (enum_ring_req_q) begin
