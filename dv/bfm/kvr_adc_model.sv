@@ -18,12 +18,26 @@ module kvr_adc_model #(
   int inject_served;
   logic signed [8:0] inject_value;
   real offset_v = 0.0;
+  int noise_lsb = 0;  // each sample off by a uniform draw within +-noise_lsb
+  int unsigned noise_state = 1;  // the testbench seeds it per die
   logic injected;  // high with verr_valid when the sample was injected
+
+  // NOISE
+  // A xorshift of the model's own, so each die's draws depend only on its
+  // seed and its sample count, in either simulator.
+  function automatic int noise_draw();
+    noise_state ^= noise_state << 13;
+    noise_state ^= noise_state >> 17;
+    noise_state ^= noise_state << 5;
+    if (noise_lsb <= 0) return 0;
+    return int'(noise_state % (2 * noise_lsb + 1)) - noise_lsb;
+  endfunction
 
   function automatic logic signed [8:0] convert(input real volts);
     real code;
     code = (VREF - volts + offset_v) / LSB_V;
     code = (code < 0.0) ? code - 0.5 : code + 0.5;
+    code = code + real'(noise_draw());
     if (code >= 255.0) return 9'sd255;
     if (code <= -256.0) return -9'sd256;
     return 9'(int'($rtoi(code)));

@@ -22,6 +22,8 @@ module kvr_stage_model #(
 
   int illegal_codes;
   int forced_code = -1;  // sensed code the testbench imposes, -1 for none
+  int noise_lsb = 0;  // each sample off by a uniform draw within +-noise_lsb
+  int unsigned noise_state = 1;  // the testbench seeds it per stage
   int sense_count;
   int sense_phase;
 
@@ -35,9 +37,17 @@ module kvr_stage_model #(
   end
 
   // CURRENT SENSE AND CODE CHECK
+  function automatic int noise_draw();
+    noise_state ^= noise_state << 13;
+    noise_state ^= noise_state >> 17;
+    noise_state ^= noise_state << 5;
+    if (noise_lsb <= 0) return 0;
+    return int'(noise_state % (2 * noise_lsb + 1)) - noise_lsb;
+  endfunction
+
   function automatic logic [9:0] sense_code(input real amps);
     real code;
-    code = amps / AMPS_PER_CODE;
+    code = amps / AMPS_PER_CODE + real'(noise_draw());
     if (code < 0.0) return 10'd0;
     if (code > 1022.0) return 10'd1022;
     return 10'(int'(code));

@@ -71,6 +71,14 @@ module tb_stack #(
   bit rin_stuck_low[DIES];
   bit [3:0] phase_open[DIES];
   int sense_phase[DIES][4];  // cycle of the current sample within 32
+
+  // Converter noise of 1 LSB on every sense and error sample, off with
+  // +noiseless. The streams come from the seed, not from the random draws of
+  // setup, so a seed keeps its other draws. Twins share one stream.
+  int noise_lsb = 1;
+  function automatic int unsigned noise_seed(input int d, input int converter);
+    return 32'(seed) * 32'd2654435761 + 32'(d) * 32'd40503 + 32'(converter) * 32'd977 + 32'd1;
+  endfunction
   bit twins = 1'b0;
   bit setup_done = 1'b0;
   bit stages_armed = 1'b0;  // the pins are known a few cycles into reset
@@ -271,6 +279,12 @@ module tb_stack #(
       start = $realtime;
       edges = 0;
       forever begin
+        // a clock retuned at run time starts a new grid at this edge
+        if (clock_ns[d] / 2.0 != half) begin
+          half = clock_ns[d] / 2.0;
+          start = $realtime;
+          edges = 0;
+        end
         edges++;
         #(start + edges * half - $realtime);
         clk = ~clk;
@@ -341,6 +355,8 @@ module tb_stack #(
       initial begin
         wait (setup_done);
         u_stage.sense_phase = twins ? 8 * p + 3 : sense_phase[d][p];
+        u_stage.noise_lsb = noise_lsb;
+        u_stage.noise_state = noise_seed(twins ? 0 : d, 1 + p);
       end
     end
 
@@ -357,6 +373,8 @@ module tb_stack #(
     initial begin
       wait (setup_done);
       u_adc.offset_v = adc_offset_v[d];
+      u_adc.noise_lsb = noise_lsb;
+      u_adc.noise_state = noise_seed(twins ? 0 : d, 0);
       if (twins) u_adc.phase = 5;
     end
 
@@ -670,10 +688,12 @@ module tb_stack #(
         release_delay_ns[d] = 97.0 * d;
       end
     end
+    // Twins differ at most in the clock offsets given as +ppmD=VALUE.
     if (scenario == "twins") begin
       twins = 1'b1;
       for (int d = 0; d < DIES; d++) begin
-        ppm[d] = 0.0;
+        int given;
+        ppm[d] = $value$plusargs($sformatf("ppm%0d=%%d", d), given) ? real'(given) : 0.0;
         clock_phase_ns[d] = 0.0;
       end
     end
@@ -1728,6 +1748,7 @@ module tb_stack #(
     int model_slot[TLM_PHASES];
     int paired_slot[TLM_PHASES];
     frame_t frames[$];
+    int voids;
     bit ok, paired_same;
     string detail;
 
@@ -1785,16 +1806,31 @@ module tb_stack #(
               "state %0d active %b, expected JOIN and tri-stated", die_state[d], die_active[d]));
     end
 
-    // frames
+    // frames, of the enumeration that was not voided
     enum_count = find_frames(KVR_FT_ENUM, frames);
-    enum_tag = (enum_count > 0) ? int'(frames[enum_count-1].payload[11:0]) : -1;
-    ok = enum_count > 0;
+    enum_tag = -1;
+    voids = 0;
+    foreach (frames[i]) if (frames[i].payload[23:20] == 0) voids++;
+    foreach (frames[i]) begin
+      bit voided = 1'b0;
+      foreach (frames[j])
+        if (frames[j].payload[23:20] == 0 && frames[j].payload[11:0] == frames[i].payload[11:0])
+          voided = 1'b1;
+      if (!voided) enum_tag = int'(frames[i].payload[11:0]);
+    end
+    report("voided_enumerations", voids);
+    ok = enum_tag >= 0;
+    enum_count = 0;
     foreach (frames[i])
-      if (frames[i].payload[23:20] != expected.dies || frames[i].payload[19:14] != expected.phases_enum)
-        ok = 1'b0;
+      if (frames[i].payload[11:0] == enum_tag) begin
+        enum_count++;
+        if (frames[i].payload[23:20] != expected.dies ||
+            frames[i].payload[19:14] != expected.phases_enum)
+          ok = 1'b0;
+      end
     check(ok, "enum_frames", $sformatf(
-          "%0d ENUM frames, expected D %0d N %0d", enum_count, expected.dies, expected.phases_enum
-          ));
+          "%0d ENUM frames of tag 0x%03h, expected D %0d N %0d", enum_count, enum_tag, expected.dies,
+          expected.phases_enum));
     // The die can enter RUN a few cycles before the decoder reports the end
     // of START, so the frame log gets a short grace time.
     start_count = find_frames(KVR_FT_START, frames);
@@ -1927,7 +1963,8 @@ module tb_stack #(
     end
     wait fork;
     $display("tb_stack: configured at %0.1f us", $realtime / 1000.0);
-    timeout = 80000 + 16000 * PHASES;
+    // room for one voided enumeration and the listen window after it
+    timeout = 160000 + 16000 * PHASES;
     wait_settled(timeout, settled);
     check(settled, "stack_settled", "every die in RUN or JOIN, at least one in RUN");
 
@@ -2446,6 +2483,8 @@ module tb_stack #(
   endtask
 
   // TWINS
+  localparam real TWIN_SKEW_CYCLES = 9.0;  // frame starts apart for a late start, 10 ns line
+  localparam int TWIN_JOIN_FRAMES = 700;
   // Identical clocks and reset timing break the distinct-nonce assumption,
   // so both dies take index 0 and lead. A die that receives a frame with its
   // own index that it did not send leaves RUN and joins, which needs the
@@ -2455,7 +2494,9 @@ module tb_stack #(
   task automatic run_twins();
     int leaders, index0, running, indices;
     bit parted;
-    longint start, limit;
+    longint start, limit, bound;
+    real ppm_apart;
+    int drift;
     poll_all();
     leaders = 0;
     index0  = 0;
@@ -2464,11 +2505,35 @@ module tb_stack #(
       if (die_index[d] == 0) index0++;
     end
     report("twins_leaders_at_start", leaders);
-    check(index0 == DIES, "twins_share_index0", $sformatf(
-          "%0d of %0d dies took index 0 at start-up", index0, DIES));
+    report("twins_index0_at_start", index0);
+
+    // Twins with equal clocks must both take index 0. With clocks apart the
+    // start-up may already tell them apart, and the end state is checked
+    // against the bound of the enumeration specification instead.
+    ppm_apart = 0.0;
+    for (int d = 1; d < DIES; d++)
+      if ((ppm[d] > ppm[0] ? ppm[d] - ppm[0] : ppm[0] - ppm[d]) > ppm_apart)
+        ppm_apart = ppm[d] > ppm[0] ? ppm[d] - ppm[0] : ppm[0] - ppm[d];
+    if (ppm_apart == 0.0)
+      check(index0 == DIES, "twins_share_index0", $sformatf(
+            "%0d of %0d dies took index 0 at start-up", index0, DIES));
+
+    // +twin_drift=PPM moves the last twin's clock once both run at index 0,
+    // which stands for twins that the start-up could not tell apart.
+    if ($value$plusargs("twin_drift=%d", drift)) begin
+      ppm[DIES-1] = ppm[0] + real'(drift);
+      clock_ns[DIES-1] = CLK_NS / (1.0 + ppm[DIES-1] * 1.0e-6);
+      ppm_apart = (drift < 0) ? -real'(drift) : real'(drift);
+    end
 
     start = g_die[0].cycle;
     limit = start + 2 * longint'(KVR_COMMIT_LEAD) * FRAME_CYCLES + 16 * 256 * longint'(share_interval);
+    if (ppm_apart > 0.0) begin
+      bound = longint'((TWIN_SKEW_CYCLES / (ppm_apart * 1.0e-6))) + 7 * 256 * longint'(share_interval) +
+          longint'(TWIN_JOIN_FRAMES) * FRAME_CYCLES;
+      limit = start + bound;
+      $display("tb_stack: twins %0.1f ppm apart, parting bound %0d cycles", ppm_apart, bound);
+    end
     parted = 1'b0;
     while (!parted && g_die[0].cycle < limit) begin
       wait_cycles(8000);
@@ -2486,6 +2551,7 @@ module tb_stack #(
     end
     for (int d = 0; d < DIES; d++) $display("tb_stack: %s epoch %0d", die_line(d), die_epoch[d]);
     report("twins_parted_frames", real'(g_die[0].cycle - start) / FRAME_CYCLES);
+    report("twins_parted_cycles", real'(g_die[0].cycle - start));
     check(parted, "twins_unique_indices", $sformatf(
           "%0d of %0d dies in RUN with distinct indices, %0d leaders", $countones(indices), DIES,
           leaders));
@@ -2656,6 +2722,7 @@ module tb_stack #(
     void'($value$plusargs("share_interval=%d", share_interval));
     void'($value$plusargs("fault_periods=%d", fault_periods));
     trace_pins = $test$plusargs("trace_pins");
+    if ($test$plusargs("noiseless")) noise_lsb = 0;
     void'($urandom(seed));
     $display("tb_stack: scenario %s, seed %0d, DIES %0d, PHASES_PER_DIE %0d, DITHER_BITS %0d",
              scenario, seed, DIES, P, DITHER_BITS);
@@ -2664,7 +2731,7 @@ module tb_stack #(
     // after the plant's own time-zero settings
     #(1);
     setup();
-    watchdog_cycles = 200000 + 14000 * PHASES + 700 * longint'(periods);
+    watchdog_cycles = 280000 + 14000 * PHASES + 700 * longint'(periods);
     if (scenario == "load_step") watchdog_cycles += 500000;
     if (scenario == "leader_reset") watchdog_cycles += 2200000;
     if (scenario == "follower_reset") watchdog_cycles += 3200000;
