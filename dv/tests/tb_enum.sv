@@ -50,6 +50,7 @@ module tb_enum #(
   localparam TEST_OWN_INDEX = 27;
   localparam TEST_PULL_CUT = 28;
   localparam TEST_LEADER_OUTAGE = 29;
+  localparam TEST_TWINS = 30;
   localparam TEST_UNKNOWN = -1;
 
   string scenario;
@@ -89,6 +90,7 @@ module tb_enum #(
       "own_index": return TEST_OWN_INDEX;
       "pull_cut": return TEST_PULL_CUT;
       "leader_outage": return TEST_LEADER_OUTAGE;
+      "twin_starters": return TEST_TWINS;
       default: return TEST_UNKNOWN;
     endcase
   endfunction
@@ -128,6 +130,11 @@ module tb_enum #(
   logic [DUTS-1:0] shed_req;
   logic [DUTS-1:0][5:0] shed_count;
   logic [DUTS-1:0] same_id;  // entropy forced so that the JOIN ids are equal
+  logic [DUTS-1:0] twin_pool;  // entropy forced equal until the nonce is drawn
+  logic twin_merge;
+  logic twin_hold;  // the index properties wait for the void of the twin starters
+  int void_frames;
+  bit twins_seen;
   logic grant_check;  // two joiners never hold one granted index
   logic [DUTS-1:0] lock_hold;  // lock stand-in held off
   logic [DUTS-1:0] mute;  // requests of the die kept out of arbitration
@@ -271,6 +278,7 @@ module tb_enum #(
       .lose_types        (lose_types),
       .open_pin          (open_pin),
       .hold              (bus_hold),
+      .merge             (twin_merge),
       .drop_arm          (drop_arm),
       .drop_type         (drop_type),
       .drop_sender       (drop_sender),
@@ -291,6 +299,28 @@ module tb_enum #(
       .first_claim_sender(first_claim_sender),
       .frames_sent       (frames_sent)
   );
+
+  // TWIN STARTERS
+  int frames_counted = 0;
+  int hold_release = 0;
+  always @(posedge bus_clk) begin
+    int starters;
+    if (frames_sent != frames_counted) begin
+      frames_counted = frames_sent;
+      if (u_bus.best[35:32] == KVR_FT_ENUM && u_bus.best[23:20] == 4'd0) begin
+        void_frames++;
+        hold_release = 100;
+      end
+    end
+    // the dies take the void a few cycles after the bus delivers it
+    if (hold_release > 0) begin
+      hold_release--;
+      if (hold_release == 0) twin_hold = 1'b0;
+    end
+    starters = 0;
+    for (int d = 0; d < DUTS; d++) if (state[d] == KVR_ST_RING && leader[d]) starters++;
+    if (starters > 1) twins_seen = 1'b1;
+  end
 
   // RING, die i drives the RIN of die i + 1
   int token_sent[DUTS];
@@ -648,6 +678,14 @@ module tb_enum #(
         isense_valid[d] <= (sample_count == 0) ? '1 : '0;
         if (sample_count == 0 && isense_noise) isense[d] <= {P{10'($urandom_range(0, 7))}};
       end
+    end
+
+    // Twin starters share one pool, and so one backoff and one nonce.
+    initial begin
+      wait (twin_pool[d]);
+      force u_enum.u_start.u_entropy.entropy_lfsr_q = 32'h00c3_5a96;
+      wait (!twin_pool[d]);
+      release u_enum.u_start.u_entropy.entropy_lfsr_q;
     end
 
     // Equal low bits of the nonce drawn on entering JOIN give equal JOIN
@@ -1090,6 +1128,11 @@ module tb_enum #(
     else dpwm_period = 531;
     lock_on = (test >= TEST_JOIN_FOLLOWER && test <= TEST_MISMATCH) || test >= TEST_JOIN_GO_LOST;
     same_id = '0;
+    twin_pool = '0;
+    twin_merge = 1'b0;
+    twin_hold = 1'b0;
+    void_frames = 0;
+    twins_seen = 1'b0;
     grant_check = test >= TEST_P11 && test <= TEST_P13;
     lock_hold = '0;
     mute = '0;
@@ -1141,6 +1184,10 @@ module tb_enum #(
       commit_frame[d] = 0;
       commit_members[d] = '0;
       off_time[d] = -1;
+      if (test == TEST_TWINS && d == 3) begin
+        period[3] = period[2];
+        offset[3] = offset[2];
+      end
       if (test == TEST_COMMON && d > 0) begin
         phase_en[d] = P'($urandom_range(1, (1 << P) - 1));
         if ($urandom_range(0, 3) == 0) share_absent[d][$urandom_range(0, P-1)] = 1'b1;
@@ -1622,6 +1669,31 @@ module tb_enum #(
         if (!leader[one]) fail("index 1 does not lead");
         check_stack(one);
       end
+      TEST_TWINS: begin
+        // Dies 2 and 3 share clock, reset and pool, send one CLAIM and both
+        // start. Their rings differ, so the enumeration must be voided, and
+        // the dies enumerate again with one starter.
+        twin_merge = 1'b1;
+        twin_hold = 1'b1;
+        twin_pool[2] = 1'b1;
+        twin_pool[3] = 1'b1;
+        rst_n[2] = 1'b1;
+        rst_n[3] = 1'b1;
+        repeat (6000) @(posedge bus_clk);
+        rst_n[0] = 1'b1;
+        rst_n[1] = 1'b1;
+        wait (g_die[2].u_enum.u_start.enum_claim_drawn_q &&
+              g_die[3].u_enum.u_start.enum_claim_drawn_q);
+        twin_pool = '0;
+        wait_settled();
+        check_invariants();
+        if (!twins_seen) fail("dies 2 and 3 were never starters together");
+        if (void_frames == 0) fail("no void ENUM was delivered");
+        head = -1;
+        for (int d = 0; d < DUTS; d++) if (state[d] == KVR_ST_RUN && leader[d]) head = d;
+        $display("twins: %0d void ENUM frames, final starter die %0d", void_frames, head);
+        if (head >= 0) check_reference(head);
+      end
       TEST_OUTAGE, TEST_LEADER_OUTAGE: begin
         // The DATA pin of a follower, or of the leader, opens just after its
         // SHARE and closes 2.25 intervals later, so the die is deaf but not
@@ -1743,7 +1815,7 @@ bind tb_enum kvr_enum_props #(
     .DIES(DUTS)
 ) u_enum_props (
     .clk        (bus_clk),
-    .rst_n      (&rst_n),
+    .rst_n      (&rst_n && !twin_hold),
     .startup    (!faults_on),
     .state      (state),
     .index      (index),

@@ -15,6 +15,7 @@ module tb_enum_bus #(
     input logic [15:0] lose_types,  // frame types that lose applies to
     input logic [DUTS-1:0] open_pin,  // DATA pin open, the die neither sends nor hears
     input logic hold,  // no arbitration while high
+    input logic merge,  // equal frames requested together are one frame, own at each sender
     input logic drop_arm,  // lose the next frame of drop_type from drop_sender at drop_receiver
     input logic [3:0] drop_type,
     input int drop_sender,
@@ -48,6 +49,7 @@ module tb_enum_bus #(
   phase_t phase;
   logic drop_now;
   logic [DUTS-1:0] lost;  // receivers that miss the frame in flight
+  logic [REQS-1:0] alike;  // requests merged into the frame in flight
 
   initial begin
     bus_idle = 1'b1;
@@ -86,6 +88,9 @@ module tb_enum_bus #(
               sender = i % DUTS;
             end
           end
+          for (int i = 0; i < REQS; i++)
+            alike[i] = merge && sender >= 0 && tx_req[i] && !open_pin[i%DUTS] &&
+                {tx_type[i], tx_id[i], tx_payload[i]} == best;
           if (sender >= 0) begin
             phase = BUSY;
             count = FRAME_CYCLES;
@@ -122,6 +127,11 @@ module tb_enum_bus #(
                 delivered[r]++;
               end
             end
+            for (int i = 0; i < REQS; i++)
+              if (alike[i] && i != port) begin
+                last_own[i%DUTS] = 1'b1;
+                done_count[i]++;
+              end
             done_count[port]++;
             bus_active = 1'b0;
             active_seen = '0;
