@@ -24,6 +24,15 @@ def main():
         lines.append(LINE.format(name="sweep_startup_close_d8_p%d_%d" % (phases, seed), seed=seed, dies=8,
                                  phases=phases, dither=4, plusargs="+ppm_spread=10"))
 
+    # the 8-die lines again with noiseless converters, so that the nonces
+    # owe nothing to the sense and error samples' noise
+    seed = 3160
+    for number in range(40):
+        seed += 1
+        phases = (1, 2)[number % 2]
+        lines.append(LINE.format(name="sweep_startup_noiseless_d8_p%d_%d" % (phases, seed), seed=seed, dies=8,
+                                 phases=phases, dither=4, plusargs="+ppm_spread=10 +noiseless"))
+
     # three dies within 4 ppm and one far off
     seed = 3500
     for number in range(60):
