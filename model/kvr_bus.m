@@ -6,22 +6,23 @@ const
 
 type
   die_t: 0..DIES-1;
+  nonce_t: 0..DIES+1;            -- DIES and DIES+1 are the redrawn nonces of twins 0 and 2
   count_t: 0..DIES;
   phase_t: 0..PHASES_MAX;
   state_t: enum { LISTEN, CONTEND, FOLLOW, STARTER, RINGED, READY, RUN, JOIN };
-  frame_t: enum { F_CLAIM, F_ANNOUNCE, F_ENUM, F_START, F_SHARE };
+  frame_t: enum { F_CLAIM, F_ANNOUNCE, F_ENUM, F_START, F_SHARE, F_VOID };
   map_t: array[die_t] of boolean;
 
   token_t: record
     valid: boolean;
     count: count_t;
     phases: phase_t;
-    nonce: die_t;
+    nonce: nonce_t;
   end;
 
   die_rec: record
     st: state_t;
-    follow: die_t;               -- nonce of the starter this die follows
+    follow: nonce_t;             -- nonce of the starter this die follows
     idx: die_t;
     last_phase: phase_t;         -- own first global phase plus live phases
     d: count_t;
@@ -30,6 +31,9 @@ type
     announced: map_t;            -- starter only
     ends: array[die_t] of phase_t;  -- starter only, from ANNOUNCE
     charged: boolean;            -- leader only
+    excluded: boolean;           -- FOLLOW, left out by an ENUM, joins at a quiet bus
+    voided: boolean;             -- LISTEN and CONTEND, ignores the voided nonce
+    void_nonce: nonce_t;
   end;
 
 var
@@ -39,6 +43,10 @@ var
   loss_one: 0..1;                -- frames lost at a single receiver
   dup: 0..1;                     -- frames delivered and then retried
   resets: 0..1;
+  twins: boolean;                -- dies 0 and 2 share nonce 0
+  folded: array[die_t] of boolean;  -- heard the other twin, draws a new nonce next
+  fresh: array[die_t] of boolean;   -- holds its redrawn nonce
+  merged_enum: boolean;          -- the twins' ENUMs were one frame
 
 -- HELPERS
 
@@ -46,6 +54,23 @@ function live(e: die_t): phase_t;
 begin
   if e = 1 then return 2; endif;
   return 1;
+end;
+
+function own_nonce(e: die_t): nonce_t;
+begin
+  if fresh[e] & e = 0 then return DIES; endif;
+  if fresh[e] then return DIES + 1; endif;
+  if twins & e = 2 then return 0; endif;
+  return e;
+end;
+
+-- The starter of a nonce is still enumerating or running.
+function starter_alive(nonce: nonce_t): boolean;
+begin
+  return exists i: die_t do
+    (die[i].st = STARTER | die[i].st = READY | die[i].st = RUN)
+    & own_nonce(i) = nonce & die[i].follow = nonce
+  endexists;
 end;
 
 function next_die(e: die_t): die_t;
@@ -58,10 +83,32 @@ procedure clear_die(e: die_t);
 begin
   undefine die[e];
   die[e].st := LISTEN;
+  die[e].voided := false;
   for f: frame_t do die[e].pend[f] := false; endfor;
 end;
 
-procedure follow_nonce(e: die_t; nonce: die_t);
+-- A void ENUM of the nonce followed sends the die back to LISTEN.
+procedure void_die(e: die_t; nonce: nonce_t);
+begin
+  clear_die(e);
+  die[e].voided := true;
+  die[e].void_nonce := nonce;
+end;
+
+-- A starter that meets the other starter of its nonce folds the frame into
+-- its pool and sends a void ENUM.
+procedure start_void(e: die_t);
+begin
+  folded[e] := true;
+  die[e].void_nonce := die[e].follow;
+  die[e].pend[F_CLAIM] := false;
+  die[e].pend[F_ANNOUNCE] := false;
+  die[e].pend[F_ENUM] := false;
+  die[e].pend[F_START] := false;
+  die[e].pend[F_VOID] := true;
+end;
+
+procedure follow_nonce(e: die_t; nonce: nonce_t);
 begin
   die[e].st := FOLLOW;
   die[e].follow := nonce;
@@ -72,10 +119,14 @@ begin
   undefine die[e].announced;
   undefine die[e].ends;
   undefine die[e].charged;
+  die[e].excluded := false;
+  die[e].voided := false;
+  undefine die[e].void_nonce;
   die[e].pend[F_CLAIM] := false;
   die[e].pend[F_ANNOUNCE] := false;
   die[e].pend[F_ENUM] := false;
   die[e].pend[F_START] := false;
+  die[e].pend[F_VOID] := false;
 end;
 
 procedure go_join(e: die_t);
@@ -98,15 +149,15 @@ begin
 end;
 
 -- The lowest nonce heard before RUN wins.
-function lower(nonce: die_t; e: die_t): boolean;
+function lower(nonce: nonce_t; e: die_t): boolean;
 begin
   return (die[e].st = FOLLOW | die[e].st = RINGED | die[e].st = READY) & nonce < die[e].follow
-       | die[e].st = STARTER & nonce < e;
+       | die[e].st = STARTER & nonce < own_nonce(e);
 end;
 
 function leads(e: die_t): boolean;
 begin
-  return die[e].st = READY & die[e].follow = e;
+  return die[e].st = READY & die[e].follow = own_nonce(e);
 end;
 
 -- Long timers (listen window, ring timeout, charge) outlast the frames
@@ -114,6 +165,12 @@ end;
 function bus_quiet(): boolean;
 begin
   return forall i: die_t do forall f: frame_t do !die[i].pend[f] endforall endforall;
+end;
+
+-- The listen window also outlasts a token hop and hold.
+function ring_quiet(): boolean;
+begin
+  return forall i: die_t do !ring[i].valid endforall;
 end;
 
 -- TOKEN
@@ -135,19 +192,21 @@ end;
 
 procedure receive_token(e: die_t; t: token_t);
 begin
-  if t.count = DIES & !(die[e].st = STARTER & t.nonce = e) then return; endif;
+  if t.count = DIES & !(die[e].st = STARTER & t.nonce = own_nonce(e)) then return; endif;
   switch die[e].st
   case LISTEN, CONTEND:
-    take_token(e, t);
+    if !(die[e].voided & t.nonce = die[e].void_nonce) then take_token(e, t); endif;
   case FOLLOW:
-    if t.nonce <= die[e].follow then take_token(e, t); endif;
+    if t.nonce < die[e].follow | t.nonce = die[e].follow & !die[e].excluded then
+      take_token(e, t);
+    endif;
   case RINGED, READY:
     if t.nonce < die[e].follow then take_token(e, t); endif;
   case STARTER:
-    if t.nonce = e then
+    if t.nonce = own_nonce(e) then
       die[e].ends[0] := live(e);
       send_enum(e);
-    elsif t.nonce < e then
+    elsif t.nonce < own_nonce(e) then
       take_token(e, t);
     endif;
   case RUN, JOIN:
@@ -158,9 +217,18 @@ end;
 -- Fields are those of the sender when its frame wins the bus.
 
 procedure receive(e: die_t; f: frame_t; s: die_t);
-var nonce: die_t;
+var nonce: nonce_t;
 begin
-  if f = F_CLAIM then nonce := s; else nonce := die[s].follow; endif;
+  if f = F_CLAIM then nonce := own_nonce(s);
+  elsif f = F_VOID then nonce := die[s].void_nonce;
+  else nonce := die[s].follow;
+  endif;
+
+  -- frames of a voided nonce still on their way
+  if (die[e].st = LISTEN | die[e].st = CONTEND) & die[e].voided & nonce = die[e].void_nonce
+     & f != F_SHARE then
+    return;
+  endif;
 
   switch f
   case F_CLAIM:
@@ -174,7 +242,8 @@ begin
       elsif leads(e) then die[e].pend[F_ENUM] := true;
       endif;
     case STARTER:
-      if lower(nonce, e) then follow_nonce(e, nonce);
+      if nonce = own_nonce(e) then start_void(e);
+      elsif lower(nonce, e) then follow_nonce(e, nonce);
       else die[e].pend[F_CLAIM] := true;
       endif;
     case RUN, JOIN:
@@ -187,9 +256,13 @@ begin
     case CONTEND:
       follow_nonce(e, nonce);
     case FOLLOW, RINGED, READY:
-      if lower(nonce, e) then follow_nonce(e, nonce); endif;
+      if leads(e) & nonce = die[e].follow & die[s].idx = 0 then start_void(e);
+      elsif lower(nonce, e) then follow_nonce(e, nonce);
+      endif;
     case STARTER:
-      if nonce = e then
+      if nonce = own_nonce(e) & die[s].idx = 0 then
+        start_void(e);
+      elsif nonce = own_nonce(e) then
         die[e].announced[die[s].idx] := true;
         die[e].ends[die[s].idx] := die[s].last_phase;
       elsif lower(nonce, e) then
@@ -205,13 +278,16 @@ begin
     case LISTEN, CONTEND:
       go_join(e);
     case FOLLOW, RINGED, READY:
-      if nonce = die[e].follow then
+      if leads(e) & nonce = die[e].follow then
+        start_void(e);
+      elsif nonce = die[e].follow then
         if die[e].st != FOLLOW & die[e].idx < die[s].d then
           die[e].st := READY;
           die[e].d := die[s].d;
           die[e].n := die[s].n;
         else
-          go_join(e);
+          follow_nonce(e, nonce);
+          die[e].excluded := true;
         endif;
       elsif lower(nonce, e) then
         go_join(e);
@@ -219,10 +295,18 @@ begin
         die[e].pend[F_ENUM] := true;
       endif;
     case STARTER:
-      if lower(nonce, e) then go_join(e);
+      if nonce = own_nonce(e) then start_void(e);
+      elsif lower(nonce, e) then go_join(e);
       else die[e].pend[F_CLAIM] := true;
       endif;
     case RUN, JOIN:
+    endswitch;
+
+  case F_VOID:
+    switch die[e].st
+    case FOLLOW, RINGED, STARTER, READY:
+      if nonce = die[e].follow then void_die(e, nonce); endif;
+    case LISTEN, CONTEND, RUN, JOIN:
     endswitch;
 
   case F_START:
@@ -259,7 +343,9 @@ begin
   case F_CLAIM:
     if die[e].st = CONTEND then
       die[e].st := STARTER;
-      die[e].follow := e;
+      die[e].follow := own_nonce(e);
+      die[e].excluded := false;
+      die[e].voided := false;
       die[e].idx := 0;
       die[e].last_phase := live(e);
       for i: die_t do die[e].announced[i] := false; endfor;
@@ -272,13 +358,15 @@ begin
     endif;
   case F_START:
     die[e].st := RUN;
+  case F_VOID:
+    void_die(e, die[e].void_nonce);
   case F_ANNOUNCE, F_ENUM, F_SHARE:
   endswitch;
 end;
 
 -- STARTSTATE
 
-ruleset s: count_t do
+ruleset s: count_t; tw: boolean do
 startstate "reset release"
   for e: die_t do
     clear_die(e);
@@ -288,7 +376,12 @@ startstate "reset release"
   stuck := s;
   loss_one := 1;
   dup := 1;
-  resets := 1;
+  -- A twin start takes no die reset, because a reset die keeps its nonce
+  -- here and would be a third starter of the same nonce.
+  if tw then resets := 0; else resets := 1; endif;
+  twins := tw;
+  for e: die_t do folded[e] := false; fresh[e] := false; endfor;
+  merged_enum := false;
 endstartstate;
 endruleset;
 
@@ -297,30 +390,30 @@ endruleset;
 ruleset e: die_t do
 
   rule "listen window quiet"
-    bus_quiet() & die[e].st = LISTEN & forall i: die_t do die[i].st != RUN endforall
+    bus_quiet() & ring_quiet() & die[e].st = LISTEN & forall i: die_t do die[i].st != RUN endforall
   ==>
+    if folded[e] then fresh[e] := true; endif;
     die[e].st := CONTEND;
     die[e].pend[F_CLAIM] := true;
   endrule;
 
   rule "ring timeout"
     bus_quiet() & die[e].st = STARTER
-    & forall i: die_t do !(ring[i].valid & ring[i].nonce = e) endforall
+    & forall i: die_t do !(ring[i].valid & ring[i].nonce = own_nonce(e)) endforall
   ==>
     send_enum(e);
   endrule;
 
   -- A follower whose starter has gone quiet listens again.
   rule "enumeration timeout"
-    bus_quiet() & (die[e].st = FOLLOW | die[e].st = RINGED | die[e].st = READY) & die[e].follow != e
-    & !((die[die[e].follow].st = STARTER | die[die[e].follow].st = READY | die[die[e].follow].st = RUN)
-        & die[die[e].follow].follow = die[e].follow)
+    bus_quiet() & (die[e].st = FOLLOW | die[e].st = RINGED | die[e].st = READY & !leads(e))
+    & !starter_alive(die[e].follow)
   ==>
     clear_die(e);
   endrule;
 
   rule "charge done"
-    bus_quiet() & die[e].st = READY & die[e].idx = 0 & die[e].follow = e
+    bus_quiet() & die[e].st = READY & die[e].idx = 0 & die[e].follow = own_nonce(e)
     & !die[e].charged & !die[e].pend[F_ENUM]
   ==>
     die[e].charged := true;
@@ -332,6 +425,13 @@ ruleset e: die_t do
     & exists i: die_t do !((die[i].st = RUN | die[i].st = JOIN)) endexists
   ==>
     die[e].pend[F_SHARE] := true;
+  endrule;
+
+  -- charge guard, the left-out die joins once the bus is quiet
+  rule "excluded join"
+    bus_quiet() & die[e].st = FOLLOW & die[e].excluded
+  ==>
+    go_join(e);
   endrule;
 
   rule "die reset"
@@ -373,6 +473,35 @@ ruleset e: die_t do
 
 endruleset;
 
+-- Twins share reset release and pool, so they leave LISTEN together.
+rule "twin listen window"
+  twins & !folded[0] & !folded[2] & bus_quiet() & ring_quiet() & die[0].st = LISTEN & die[2].st = LISTEN
+  & forall i: die_t do die[i].st != RUN endforall
+==>
+  die[0].st := CONTEND;
+  die[0].pend[F_CLAIM] := true;
+  die[2].st := CONTEND;
+  die[2].pend[F_CLAIM] := true;
+endrule;
+
+-- Equal frames of the twins, sent together, are one frame on the line and
+-- own at both.
+ruleset f: frame_t do
+  rule "twin frame"
+    twins & !fresh[0] & !fresh[2] & f != F_SHARE & die[0].pend[f] & die[2].pend[f]
+    & (f = F_CLAIM & die[0].st = CONTEND & die[2].st = CONTEND
+       | f = F_VOID & die[0].void_nonce = die[2].void_nonce
+       | (f = F_ANNOUNCE | f = F_ENUM | f = F_START) & die[0].follow = die[2].follow
+         & (f = F_ANNOUNCE & die[0].idx = die[2].idx & die[0].last_phase = die[2].last_phase
+            | f != F_ANNOUNCE & die[0].d = die[2].d & die[0].n = die[2].n))
+  ==>
+    if f = F_ENUM then merged_enum := true; endif;
+    receive(1, f, 0);
+    own(0, f);
+    own(2, f);
+  endrule;
+endruleset;
+
 rule "finished"
   forall i: die_t do (die[i].st = RUN | die[i].st = JOIN) endforall
   & forall i: die_t do forall f: frame_t do !die[i].pend[f] endforall endforall
@@ -381,9 +510,11 @@ endrule;
 
 -- INVARIANTS
 
+-- Twins whose ENUMs were one frame reach RUN as one stack seen twice, and the
+-- run-time own-index rule parts them. Every other path must void.
 invariant "unique indices"
   forall a: die_t do forall b: die_t do
-    a != b & die[a].st = RUN & die[b].st = RUN -> die[a].idx != die[b].idx
+    a != b & die[a].st = RUN & die[b].st = RUN & !merged_enum -> die[a].idx != die[b].idx
   endforall endforall;
 
 invariant "agreement on D and N"
@@ -396,7 +527,7 @@ invariant "index inside D"
 
 invariant "one leader"
   forall a: die_t do forall b: die_t do
-    a != b & die[a].st = RUN & die[b].st = RUN -> !(die[a].idx = 0 & die[b].idx = 0)
+    a != b & die[a].st = RUN & die[b].st = RUN & !merged_enum -> !(die[a].idx = 0 & die[b].idx = 0)
   endforall endforall;
 
 liveness "enumeration finishes"

@@ -361,9 +361,20 @@ Model abstractions
 * Three dies, the smallest stack in which two requests collide while a
   third die leads. The start-up model gives die 1 two live phases and dies 0
   and 2 one each. The ring runs 0 to 1 to 2 to 0.
-* A die's nonce ranks by its die number, and a reset die keeps it. Equal
-  nonces, two starters with one tag and the void ENUM are not in the model
-  (see What the models leave out).
+* A die's nonce ranks by its die number, and a reset die keeps it. In half
+  of the start states dies 0 and 2 are twins with one nonce. They leave
+  LISTEN together, and any frame that both hold with equal contents can go
+  out as one frame, own at both. A twin that hears the other draws a nonce
+  that ranks above every other at its next contention. A twin start has no
+  die reset, because a reset die keeps its nonce here and would make a
+  third starter of it.
+* The listen window, like the other long timers, expires only when no token
+  is on the ring, because it outlasts every token hop and hold. Without
+  this, a token of a voided nonce could reach a die that has already moved
+  on, which the RTL rules out by time.
+* The guard before charging is the leader's "charge done" rule, which waits
+  for a quiet bus, and a die that an ENUM leaves out joins only at a quiet
+  bus.
 * Arbitration is over-approximated. Any die holding a request can win the
   next frame.
 * Every frame can be lost at one receiver while the sender sees it
@@ -416,10 +427,13 @@ What the models leave out
   drop), are therefore not checked by ``make model``.
 * Join in the start-up model. Dies that join stop there, and the run model
   starts from running stacks.
-* Two starters with one tag, the void ENUM and the charge guard. The model
-  gives each die its own nonce. These rules are tested in simulation only
-  (``enum_twin_starters`` and the close-clock start-up sweep), and the run
-  model does not hold two dies at one index.
+* Twins whose frames stay equal all the way to START. The model lets their
+  ENUMs go out as one frame and then waives the index checks in RUN, because
+  the run-time own-index rule, which parts them, is not in the start-up
+  model. The run model does not hold two dies at one index, and the parting
+  bound is tested in simulation only (``stack_twins_drift10``).
+* The token hold, the close wait and the fold into the entropy pool, which
+  only change timing and the next nonce.
 * More than one fault per run. A reset and an open DATA pin are not
   combined, and neither is combined with two joiners or with the OC phase,
   which keeps the run under five minutes. The rule that a joiner takes
@@ -496,6 +510,15 @@ back, we ran the run model again alone (``make -C model kvr_run``, with
 already let only a die with an open pin count silent intervals. The model
 therefore does not show the two-die case that the new rule fixes. The
 start-up model does not contain the rule and was not run again.
+
+With twin starters and the void ENUM added, we ran the start-up model alone
+(``make -C model kvr_bus``, ``THREADS=2``) under a load of about 5 on 8
+cores. It found no error in 116,495 states in 34 s. Without the void ENUM
+it finds two dies at index 0 in RUN from a twin start (14,591 states).
+Without the wait of a left-out die for a quiet bus it finds no error,
+because a die that joins ends there in this model. That wait matters for
+the dies to enumerate again as one ring, which the close-clock start-up
+sweep checks.
 
 We also ran the run model with one rule removed, to show that the rule is
 needed. Without the two-interval DATA silence rule, or without the table
