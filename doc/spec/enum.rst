@@ -310,6 +310,12 @@ d       parted within     unique indices within
 Twins with equal clocks and the same input in every cycle (``stack_twins``)
 are never parted.
 
+``stack_twins_drift10`` starts two twins on one clock, which take index 0
+together, moves the clock of one by 10 ppm once both run, and checks unique
+indices against the 10 ppm bound. ``stack_twins_1ppm`` starts two twins 1
+ppm apart and checks the end state against the 1 ppm bound, whether the
+start-up or the run-time rule parts them.
+
 Live phases
 -----------
 
@@ -918,7 +924,15 @@ enum_shed           a shed commit with A = L - 3, a second request during
                     it is ignored
 enum_active_lost    as enum_shed with the first ACTIVE lost at index 1,
                     which sends no ACK until the repeat
+enum_twin_starters  dies 2 and 3 of four share clock, reset and a forced
+                    pool, and their equal CLAIMs are one frame. Die 3 closes
+                    with D = 1, die 2 voids the tag, and one starter
+                    enumerates all four in ring order
 ==================  =========================================================
+
+In ``enum_twin_starters`` the bus model delivers equal frames requested
+in the same cycle as one frame, own at every sender, and the index
+properties wait until the dies have taken the void ENUM.
 
 In the P11 to P13 tests the testbench fails whenever two dies hold a
 grant of one index at once. In P11 and P12 it forces the entropy pool
