@@ -393,6 +393,7 @@ ruleset e: die_t do
     bus_quiet() & ring_quiet() & die[e].st = LISTEN & forall i: die_t do die[i].st != RUN endforall
   ==>
     if folded[e] then fresh[e] := true; endif;
+    die[e].voided := false;
     die[e].st := CONTEND;
     die[e].pend[F_CLAIM] := true;
   endrule;

@@ -255,8 +255,9 @@ module kvr_enum_start #(
   wire [KVR_NDIE_W-1:0] rx_dies = rx_payload_i[PL_DIES_LSB+:KVR_NDIE_W];
 
   // VOID ENUM
-  // An ENUM with D = 0 voids the enumeration of its tag. Frames of a voided
-  // tag that are still on their way are ignored until the die follows another.
+  // An ENUM with D = 0 voids the enumeration of its tag. Frames and tokens of
+  // the voided tag that are still on their way are ignored until the listen
+  // window ends, which outlasts all of them.
   wire rx_void = rx_enum && (rx_dies == {KVR_NDIE_W{1'b0}});
   wire rx_tagged = rx_claim || rx_announce || rx_enum || rx_start;
   wire rx_voided = enum_voided_valid_q && rx_tagged && (rx_tag == enum_voided_q);
@@ -677,6 +678,7 @@ module kvr_enum_start #(
       // timers
       if (listen_done) begin
         enum_state_q <= KVR_ST_CONTEND;
+        enum_voided_valid_q <= 1'b0;
         enum_timer_q <= {TIMER_W{1'b0}};
         enum_backoff_q <= enum_entropy[KVR_NONCE_W-1-:BACKOFF_W];
         enum_claim_drawn_q <= 1'b0;

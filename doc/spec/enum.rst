@@ -248,8 +248,10 @@ enumeration:
   the id) into its entropy pool in the cycle of the delivery.
 * At the delivery of the void ENUM every die in FOLLOW, RING, CHARGE or
   START that follows its tag returns to LISTEN, the sender included. The
-  die keeps the tag as voided, and until it follows another tag it ignores
-  CLAIM, ANNOUNCE, ENUM and START frames and tokens of that tag.
+  die keeps the tag as voided, and until its listen window ends it ignores
+  CLAIM, ANNOUNCE, ENUM and START frames and tokens of that tag. The window
+  outlasts every frame and token of the voided enumeration, and a new
+  starter that draws the same tag later is followed as usual.
 * The dies contend again after the listen window.
 
 No die has started charging when the void is delivered. The first ENUM of

@@ -49,7 +49,7 @@ lowest starter nonce heard before RUN wins.
   differ from its own in content or time. It sends a void ENUM (D = 0) with
   its tag. At its delivery every FOLLOW, RINGED, STARTER and READY die of
   that tag returns to LISTEN and ignores frames and tokens of the voided
-  tag until it follows another. The die that heard the other starter folds
+  tag until its listen window ends. The die that heard the other starter folds
   that frame into its entropy pool, so the next contention has distinct
   nonces.
 * Charging starts only once the bus has been quiet for a guard after ENUM,
@@ -513,8 +513,8 @@ start-up model does not contain the rule and was not run again.
 
 With twin starters and the void ENUM added, we ran the start-up model alone
 (``make -C model kvr_bus``, ``THREADS=2``) under a load of about 5 on 8
-cores. It found no error in 116,495 states in 34 s. Without the void ENUM
-it finds two dies at index 0 in RUN from a twin start (14,591 states).
+cores. It found no error in 116,228 states in 27 s. Without the void ENUM
+it finds two dies at index 0 in RUN from a twin start (15,679 states).
 Without the wait of a left-out die for a quiet bus it finds no error,
 because a die that joins ends there in this model. That wait matters for
 the dies to enumerate again as one ring, which the close-clock start-up
