@@ -132,6 +132,7 @@ module tb_enum #(
   logic [DUTS-1:0] same_id;  // entropy forced so that the JOIN ids are equal
   logic [DUTS-1:0] twin_pool;  // entropy forced equal until the nonce is drawn
   logic twin_merge;
+  logic [DUTS-1:0] claim_drawn;
   logic twin_hold;  // the index properties wait for the void of the twin starters
   int void_frames;
   bit twins_seen;
@@ -680,6 +681,8 @@ module tb_enum #(
       end
     end
 
+    assign claim_drawn[d] = u_enum.u_start.enum_claim_drawn_q;
+
     // Twin starters share one pool, and so one backoff and one nonce.
     initial begin
       wait (twin_pool[d]);
@@ -1185,8 +1188,8 @@ module tb_enum #(
       commit_members[d] = '0;
       off_time[d] = -1;
       if (test == TEST_TWINS && d == 3) begin
-        period[3] = period[2];
-        offset[3] = offset[2];
+        period[d] = period[d-1];
+        offset[d] = offset[d-1];
       end
       if (test == TEST_COMMON && d > 0) begin
         phase_en[d] = P'($urandom_range(1, (1 << P) - 1));
@@ -1675,15 +1678,13 @@ module tb_enum #(
         // the dies enumerate again with one starter.
         twin_merge = 1'b1;
         twin_hold = 1'b1;
-        twin_pool[2] = 1'b1;
-        twin_pool[3] = 1'b1;
-        rst_n[2] = 1'b1;
-        rst_n[3] = 1'b1;
+        for (int d = 2; d < DUTS; d++) begin
+          twin_pool[d] = 1'b1;
+          rst_n[d] = 1'b1;
+        end
         repeat (6000) @(posedge bus_clk);
-        rst_n[0] = 1'b1;
-        rst_n[1] = 1'b1;
-        wait (g_die[2].u_enum.u_start.enum_claim_drawn_q &&
-              g_die[3].u_enum.u_start.enum_claim_drawn_q);
+        rst_n = '1;
+        wait ((claim_drawn & twin_pool) == twin_pool);
         twin_pool = '0;
         wait_settled();
         check_invariants();
