@@ -311,3 +311,27 @@ A review of the first stack landing added the cases below.
        7, 4 and 77 ppm give unique indices. The 3 failures, one-phase dies
        only, are known failures. S3 ends a duplicate at run time where the
        dies' frames differ.
+   * - S5
+     - Two one-phase dies with clocks within 10 ppm sampled current in the
+       same cycle of 32, drew equal pools, sent one CLAIM and both started
+       as index 0. On a four-die ring with the two starters side by side,
+       one closed with D = 1 and the other with D = 3, and the stack ran
+       as two stacks with index 0 twice (3 of 200 close-clock start-ups).
+     - serious
+     - A starter or leader that receives another die's ENUM, ANNOUNCE of
+       index 0 or CLAIM with its own tag or nonce sends a void ENUM (D = 0),
+       folds the frame it heard into its pool and returns with every die
+       of the tag to LISTEN, so the dies enumerate again with distinct
+       nonces. Charging and the join of a left-out die wait for a quiet
+       bus after ENUM, so the void comes first. Token holds and a close
+       wait drawn per die keep the two starters' ENUMs apart on symmetric
+       rings. Twins that stay alike are parted in RUN by the own-index rule
+       within the bound that the enumeration specification states.
+     - ``enum_twin_starters``; ``sweep_startup_close_*`` in ``make sweep``
+       with noiseless converters on the RTL before its last change
+       (forgetting a voided tag at the end of the listen window), 200 of
+       200 unique, the three former failures each voided once;
+       ``stack_twins_drift10`` (parted in 1,070 frames against a bound of
+       2,823 at 10 ppm); ``stack_twins_1ppm``; ``make model`` (twin
+       start). ``stack_twins``, identical in every input, stays a known
+       failure.
