@@ -31,8 +31,9 @@ model                  behaviour
                        (2.353 ns) by semi-implicit Euler
 ``kvr_adc_model``      ``verr = sat9(round((VREF - vout + offset) / LSB))``,
                        one sample every 16 cycles at a random phase, with a
-                       settable offset and injection of a chosen value in
-                       place of the next sample
+                       settable offset, a uniform noise draw within
+                       ``noise_lsb`` per sample and injection of a chosen
+                       value in place of the next sample
 ``kvr_apb_bfm``        APB3 write, read, read-check and a held request for
                        checks in reset; an access can start in a chosen cycle,
                        and one without PREADY in 256 cycles fails
@@ -611,6 +612,11 @@ plant                    ``kvr_plant`` with one inductor per phase of the
 ADC                      ``kvr_adc_model`` per die with its own sample phase,
                          and offsets of up to 1 LSB with ``+adc_offsets``, or
                          of exactly +1 and -1 LSB in ``share_offsets``
+noise                    every error and current-sense sample off by a
+                         uniform draw of -1, 0 or +1 LSB, from a stream per
+                         converter seeded by the test seed and the die and
+                         phase numbers (one stream per converter shared by
+                         twins), off with ``+noiseless``
 APB                      ``kvr_apb_bfm`` per die, served by a process in the
                          die's block
 =======================  ======================================================
