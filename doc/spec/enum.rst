@@ -996,25 +996,33 @@ such a die reads back nothing.
 Start-up with close clocks is swept in ``dv/tests/sweep/startup_sweep.list``,
 which ``startup_sweep.py`` writes. It holds 200 start-ups of 4 and 8 dies
 with one or two phases and every clock within 10 ppm of the others
-(``+ppm_spread=10``), and 60 start-ups of 4 dies at 8, 7, 4 and 77 ppm, each
-on its own seed. Every line runs the start-up checks of ``tb_stack``,
-including unique indices among the dies in RUN, and then observes 4 leader
-frames. The results below were measured with ``make sweep`` in the event
-simulator.
+(``+ppm_spread=10``), the 40 start-ups of 8 dies again with noiseless
+converters (``+noiseless``), and 60 start-ups of 4 dies at 8, 7, 4 and 77
+ppm, each on its own seed. Every line runs the start-up checks of
+``tb_stack``, including unique indices among the dies in RUN, on the
+enumeration that was not voided, and then observes 4 leader frames. The
+results below were measured with ``make sweep`` in the event simulator.
 
-=========================================  =========  ==============
-start-ups                                  run        unique indices
-=========================================  =========  ==============
-10 ppm, 4 dies, one phase                  80         79
-10 ppm, 4 dies, two phases                 80         80
-10 ppm, 8 dies, one phase                  20         18
-10 ppm, 8 dies, two phases                 20         20
-8, 7, 4 and 77 ppm, 4 dies, two phases     60         60
-=========================================  =========  ==============
+=========================================  =======  =======  ==============
+start-ups                                  noise    run      unique indices
+=========================================  =======  =======  ==============
+10 ppm, 4 dies, one phase                  none     80       80
+10 ppm, 4 dies, two phases                 none     80       80
+10 ppm, 8 dies, one phase                  none     20       20
+10 ppm, 8 dies, two phases                 none     20       20
+10 ppm, 4 and 8 dies, one and two phases   1 LSB    200      200
+=========================================  =======  =======  ==============
 
-The three failures are pairs of one-phase dies whose current samples arrive
-in the same cycle of 32 (see Entropy), and they are listed as known
-failures.
+The noiseless rows were run before the noise was added to the testbench, on
+the RTL before its last change (a voided tag is forgotten at the end of the
+listen window). The three start-ups that failed before (seeds 3083, 3165
+and 3181, one-phase dies sampling in the same cycle of 32) each voided one
+enumeration and then gave unique indices, seed 3181 on a ring that was
+symmetric about its two starters. No other start-up voided. With the noise
+on, no start-up of the 200 voided, because the sample values alone part the
+pools. The 40 ``+noiseless`` lines of the list are the noiseless 8-die rows
+above and were not run again under their own names, and the 60 lines at 8,
+7, 4 and 77 ppm were not run again.
 
 In P3 the testbench drops the first LEADER_CLAIM of index 1 at index 2. In
 P5 the LEADER_CLAIM and CONFIG frames of index 1 are lost at index 2 until

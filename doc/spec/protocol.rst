@@ -503,6 +503,11 @@ kvr_bus    80,882    26 s   no error
 kvr_run    988,620   97 s   no error
 =========  ========  =====  ========
 
+With twin starters in the start-up model, ``make model`` found no error in
+116,228 states in 9 s (``kvr_bus``) and 988,620 states in 56 s
+(``kvr_run``), 90 s for the whole target, on the shared machine with other
+runs going.
+
 After the silence rule was changed to count only the die's own frames read
 back, we ran the run model again alone (``make -C model kvr_run``, with
 ``THREADS=2``) under a load of about 45 on 8 cores. It found no error in

@@ -143,7 +143,7 @@ waived. The budget is 30 minutes on 8 cores and 180 CPU-minutes, to fit
 CI's 120 minutes on 2 cores. A run on 2 cores was not measured.
 
 Outside CI, `make sweep` runs the longer lists in `dv/tests/sweep/` (the
-stack matrix of dies 1 to 8, phases 1 to 4 and dither 0 to 4, 260
+stack matrix of dies 1 to 8, phases 1 to 4 and dither 0 to 4, 300
 start-ups with clocks within 10 ppm, the 2,000-period slot and fallback
 runs, the shedding ramps and re-slots at 8 dies of 4 phases, the load step
 at each frame from F-4 to F+4, the longest stack fault and rejoin runs,
@@ -162,7 +162,7 @@ as time allowed:
 | `stack_fault.list` | 9 | 8 passed, `stack_fault_oc_readd` failed on a testbench check since corrected (passes after it) |
 | `stack_shed.list` | 40 | 34 passed, 1 known failure, 2 failed (the 8-die dropout lines, which pass after the link's port order fix), 3 not run |
 | `stack_sweep.list` | 221 | 41 passed, 180 not run (most of the stack matrix and the 2,000-period slot runs) |
-| `startup_sweep.list` | 260 | not run in this pass; run on its own branch before the merge, 257 of 260 passed |
+| `startup_sweep.list` | 300 | not run in this pass; on its own branch, the 200 close-clock lines passed with noiseless converters (see the enumeration specification) |
 
 The sweep lines were not run in Verilator, except single lines named in
 `doc/verification.rst`. The fallback lines of `stack_sweep.list` were run
@@ -201,7 +201,8 @@ figures come from the multi-die testbench (`tb_stack`).
 | the same at 8 dies of 4 | as above | 2.56 counts over 373,827 turn-ons, no frame with switching dies on different N or permutations in 22,034 polls (event simulator) | `make sweep` (`sweep_shed_leader_reset_d8`) |
 | survivor of a follower reset in a two-die stack | every phase switching, error inside the UV limit (128 LSB) | every phase active at every frame poll, worst error 23 LSB (event simulator) | `make test` (`stack_follower_reset_d2`) |
 | die cut off by a DATA outage of 2.5 SHARE intervals, back on the rail | stated one interval plus a commit lead and 16 frames (703 frames) | 686.5 frames (event simulator) | `make test` (`stack_data_outage`) |
-| start-ups of 4 and 8 dies with clocks within 10 ppm giving unique indices | every start-up | 197 of 200 (the 3 misses are one-phase dies), and 60 of 60 at 8, 7, 4 and 77 ppm (event simulator) | `make sweep` (`sweep_startup_close_*`, `sweep_startup_8_7_4_77_*`) |
+| start-ups of 4 and 8 dies with clocks within 10 ppm giving unique indices | every start-up | 200 of 200 with 1 LSB converter noise and 200 of 200 noiseless (3 of them after one voided enumeration), and 60 of 60 at 8, 7, 4 and 77 ppm before the void rule (event simulator) | `make sweep` (`sweep_startup_close_*`, `sweep_startup_8_7_4_77_*`) |
+| twins that drift 10 ppm apart in RUN, to unique indices | the enumeration specification's 1,501,776 cycles | 569,240 cycles (event simulator) | `make test` (`stack_twins_drift10`) |
 | joiner acquisition to follower lock, M = 16 and M = 4, unit-level | stated M + 3 periods | 18.1 to 19.0 and 6.4 to 6.7 periods | `make test` (`tb_lock_acquire_*`) |
 | die with an open DATA pin tri-stated before the drop CONFIG | two SHARE intervals | 1.62 intervals (event simulator) | `make test` (`stack_data_open`) |
 | current share at KI's reset value, 2 dies with ADC offsets of +1 and -1 LSB | the share specification's figure, 20 codes | 16.4 codes (event simulator), 16.0 (Verilator) | `make test` (`stack_share_offsets_d2`) |
@@ -243,9 +244,21 @@ Targets and checks that are missed:
   timing and ADCs, send identical frames, which are one frame on the line,
   so no rule that watches the bus can part them. Twins whose SHARE payloads
   differ part by the own-index rule (`stack_twins_adc`).
-- One-phase dies whose current samples arrive in the same cycle of 32 can
-  still draw equal nonces at start-up when their clocks are within a few
-  ppm (3 of 200 close-clock start-ups, `sweep_startup_close_*`).
+- Two starters with one tag whose two halves of the ring are alike can
+  still send one ENUM between them (about 1 in 200 such rings), and two
+  twins with no die between them always do. They reach RUN with one index
+  twice and are parted by the own-index rule within the enumeration
+  specification's bound (1,501,776 cycles at 10 ppm), not at start-up.
+- The proofs of `make formal` were not run in full on the void ENUM, token
+  hold, close wait and charge guard. The rise task reached depth 47 of 60
+  with no counterexample before it was cut at 1,500 s, and the fall and
+  cover tasks were not run. The guard alone (1,024 quiet cycles) is longer
+  than the proof's finish bound of 48 harness cycles, so the harness must
+  shorten these three timers as it does the others.
+- With the stack testbench's converter noise, `stack_share_accuracy` (KI 64
+  at the reset SHARE interval) latches overcurrent on die 0 (known
+  failure). The stack figures above were measured with noiseless
+  converters.
 - At KI's reset value (64) and the reset SHARE interval (128) the dies of a
   stack with ADC offsets drift apart before the first SHARE frames arrive,
   and a phase can latch overcurrent (`sweep_share_accuracy_d4p2` in
