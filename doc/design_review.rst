@@ -328,9 +328,10 @@ A review of the first stack landing added the cases below.
        rings. Twins that stay alike are parted in RUN by the own-index rule
        within the bound that the enumeration specification states.
      - ``enum_twin_starters``; ``sweep_startup_close_*`` in ``make sweep``
-       with noiseless converters on the RTL before its last change
-       (forgetting a voided tag at the end of the listen window), 200 of
-       200 unique, the three former failures each voided once;
+       (event simulator), 200 of 200 unique with 1 LSB converter noise, and
+       200 of 200 noiseless on the RTL before its last change (forgetting a
+       voided tag at the end of the listen window), where the three former
+       failures each voided once;
        ``stack_twins_drift10`` (parted in 1,070 frames against a bound of
        2,823 at 10 ppm); ``stack_twins_1ppm``; ``make model`` (twin
        start). ``stack_twins``, identical in every input, stays a known
