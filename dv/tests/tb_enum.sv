@@ -132,7 +132,6 @@ module tb_enum #(
   logic [DUTS-1:0] same_id;  // entropy forced so that the JOIN ids are equal
   logic [DUTS-1:0] twin_pool;  // entropy forced equal until the nonce is drawn
   logic twin_merge;
-  logic [DUTS-1:0] claim_drawn;
   logic twin_hold;  // the index properties wait for the void of the twin starters
   int void_frames;
   bit twins_seen;
@@ -680,8 +679,6 @@ module tb_enum #(
         if (sample_count == 0 && isense_noise) isense[d] <= {P{10'($urandom_range(0, 7))}};
       end
     end
-
-    assign claim_drawn[d] = u_enum.u_start.enum_claim_drawn_q;
 
     // Twin starters share one pool, and so one backoff and one nonce.
     initial begin
@@ -1684,7 +1681,15 @@ module tb_enum #(
         end
         repeat (6000) @(posedge bus_clk);
         rst_n = '1;
-        wait ((claim_drawn & twin_pool) == twin_pool);
+        // the pools stay forced until both twins have left contention
+        forever begin
+          bit contending;
+          contending = 1'b0;
+          for (int d = 2; d < DUTS; d++)
+            if (state[d] == KVR_ST_LISTEN || state[d] == KVR_ST_CONTEND) contending = 1'b1;
+          if (!contending) break;
+          @(posedge bus_clk);
+        end
         twin_pool = '0;
         wait_settled();
         check_invariants();
