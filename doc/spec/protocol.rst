@@ -42,6 +42,20 @@ lowest starter nonce heard before RUN wins.
 * LISTEN, CONTEND, FOLLOW, RINGED and STARTER dies that hear START or SHARE
   join, because a stack is already running. A READY follower that hears
   SHARE has missed START and joins as well.
+* Two dies with equal nonces are one CLAIM on the line and both become
+  starters with one tag. A starter or READY leader that hears another die's
+  ENUM, ANNOUNCE of index 0 or CLAIM carrying its own nonce has met the
+  other one, because such frames reach it as another die's only when they
+  differ from its own in content or time. It sends a void ENUM (D = 0) with
+  its tag. At its delivery every FOLLOW, RINGED, STARTER and READY die of
+  that tag returns to LISTEN and ignores frames and tokens of the voided
+  tag until its listen window ends. The die that heard the other starter folds
+  that frame into its entropy pool, so the next contention has distinct
+  nonces.
+* Charging starts only once the bus has been quiet for a guard after ENUM,
+  and a die that an ENUM of its own tag leaves out waits the same guard
+  before it joins, so a void ENUM requested at the first ENUM always
+  arrives before any die charges or joins.
 
 What each state accepts in the start-up model:
 
@@ -62,6 +76,15 @@ READY     lower tags and token, own ENUM   higher tags at a follower, higher
           at the leader
 RUN       none                             every enumeration frame and token
 ========  ===============================  =================================
+
+Void ENUMs are outside the table. LISTEN and CONTEND ignore them, and every
+other state before RUN returns to LISTEN on one of the tag it follows.
+
+Where two starters with one tag see the same ring from both sides, their
+frames can stay identical and in step, and they reach RUN as one stack
+seen twice. The own-index rule then parts them at run time (see Heartbeats
+and line faults), within the bound that the enumeration specification
+states (Twins in RUN).
 
 Run
 ---
@@ -377,8 +400,20 @@ Model abstractions
 * Three dies, the smallest stack in which two requests collide while a
   third die leads. The start-up model gives die 1 two live phases and dies 0
   and 2 one each. The ring runs 0 to 1 to 2 to 0.
-* A die's nonce ranks by its die number, and a reset die keeps it. Equal
-  nonces are excluded by assumption.
+* A die's nonce ranks by its die number, and a reset die keeps it. In half
+  of the start states dies 0 and 2 are twins with one nonce. They leave
+  LISTEN together, and any frame that both hold with equal contents can go
+  out as one frame, own at both. A twin that hears the other draws a nonce
+  that ranks above every other at its next contention. A twin start has no
+  die reset, because a reset die keeps its nonce here and would make a
+  third starter of it.
+* The listen window, like the other long timers, expires only when no token
+  is on the ring, because it outlasts every token hop and hold. Without
+  this, a token of a voided nonce could reach a die that has already moved
+  on, which the RTL rules out by time.
+* The guard before charging is the leader's "charge done" rule, which waits
+  for a quiet bus, and a die that an ENUM leaves out joins only at a quiet
+  bus.
 * Arbitration is over-approximated. Any die holding a request can win the
   next frame.
 * Every frame can be lost at one receiver while the sender sees it
@@ -431,6 +466,13 @@ What the models leave out
   drop), are therefore not checked by ``make model``.
 * Join in the start-up model. Dies that join stop there, and the run model
   starts from running stacks.
+* Twins whose frames stay equal all the way to START. The model lets their
+  ENUMs go out as one frame and then waives the index checks in RUN, because
+  the run-time own-index rule, which parts them, is not in the start-up
+  model. The run model does not hold two dies at one index, and the parting
+  bound is tested in simulation only (``stack_twins_drift10``).
+* The token hold, the close wait and the fold into the entropy pool, which
+  only change timing and the next nonce.
 * More than one fault per run. A reset and an open DATA pin are not
   combined, and neither is combined with two joiners or with the OC phase,
   which keeps the run under five minutes. The rule that a joiner takes
@@ -525,6 +567,11 @@ intervals without a read-back came from simulation (``enum_leader_outage``),
 where a deaf leader dropped every member before its own limit of three
 intervals had passed. ``make model`` then passed with the figures above.
 
+With twin starters in the start-up model, ``make model`` found no error in
+116,228 states in 9 s (``kvr_bus``) and 988,620 states in 56 s
+(``kvr_run``), 90 s for the whole target, on the shared machine with other
+runs going.
+
 After the silence rule was changed to count only the die's own frames read
 back, we ran the run model again alone (``make -C model kvr_run``, with
 ``THREADS=2``) under a load of about 45 on 8 cores. It found no error in
@@ -532,6 +579,15 @@ back, we ran the run model again alone (``make -C model kvr_run``, with
 already let only a die with an open pin count silent intervals. The model
 therefore does not show the two-die case that the new rule fixes. The
 start-up model does not contain the rule and was not run again.
+
+With twin starters and the void ENUM added, we ran the start-up model alone
+(``make -C model kvr_bus``, ``THREADS=2``) under a load of about 5 on 8
+cores. It found no error in 116,228 states in 27 s. Without the void ENUM
+it finds two dies at index 0 in RUN from a twin start (15,679 states).
+Without the wait of a left-out die for a quiet bus it finds no error,
+because a die that joins ends there in this model. That wait matters for
+the dies to enumerate again as one ring, which the close-clock start-up
+sweep checks.
 
 We also ran the run model with one rule removed, to show that the rule is
 needed. Without the two-interval DATA silence rule, or without the table

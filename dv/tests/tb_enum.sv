@@ -51,6 +51,7 @@ module tb_enum #(
   localparam TEST_PULL_CUT = 28;
   localparam TEST_LEADER_OUTAGE = 29;
   localparam TEST_LEADER_RETURN = 30;
+  localparam TEST_TWINS = 31;
   localparam TEST_UNKNOWN = -1;
 
   string scenario;
@@ -91,6 +92,7 @@ module tb_enum #(
       "pull_cut": return TEST_PULL_CUT;
       "leader_outage": return TEST_LEADER_OUTAGE;
       "leader_return": return TEST_LEADER_RETURN;
+      "twin_starters": return TEST_TWINS;
       default: return TEST_UNKNOWN;
     endcase
   endfunction
@@ -130,6 +132,11 @@ module tb_enum #(
   logic [DUTS-1:0] shed_req;
   logic [DUTS-1:0][5:0] shed_count;
   logic [DUTS-1:0] same_id;  // entropy forced so that the JOIN ids are equal
+  logic [DUTS-1:0] twin_pool;  // entropy forced equal until the nonce is drawn
+  logic twin_merge;
+  logic twin_hold;  // the index properties wait for the void of the twin starters
+  int void_frames;
+  bit twins_seen;
   logic grant_check;  // two joiners never hold one granted index
   logic [DUTS-1:0] lock_hold;  // lock stand-in held off
   logic [DUTS-1:0] mute;  // requests of the die kept out of arbitration
@@ -299,6 +306,7 @@ module tb_enum #(
       .lose_types        (lose_types),
       .open_pin          (open_pin),
       .hold              (bus_hold),
+      .merge             (twin_merge),
       .drop_arm          (drop_arm),
       .drop_type         (drop_type),
       .drop_sender       (drop_sender),
@@ -319,6 +327,28 @@ module tb_enum #(
       .first_claim_sender(first_claim_sender),
       .frames_sent       (frames_sent)
   );
+
+  // TWIN STARTERS
+  int frames_counted = 0;
+  int hold_release = 0;
+  always @(posedge bus_clk) begin
+    int starters;
+    if (frames_sent != frames_counted) begin
+      frames_counted = frames_sent;
+      if (u_bus.best[35:32] == KVR_FT_ENUM && u_bus.best[23:20] == 4'd0) begin
+        void_frames++;
+        hold_release = 100;
+      end
+    end
+    // the dies take the void a few cycles after the bus delivers it
+    if (hold_release > 0) begin
+      hold_release--;
+      if (hold_release == 0) twin_hold = 1'b0;
+    end
+    starters = 0;
+    for (int d = 0; d < DUTS; d++) if (state[d] == KVR_ST_RING && leader[d]) starters++;
+    if (starters > 1) twins_seen = 1'b1;
+  end
 
   // RING, die i drives the RIN of die i + 1
   int token_sent[DUTS];
@@ -676,6 +706,13 @@ module tb_enum #(
         isense_valid[d] <= (sample_count == 0) ? '1 : '0;
         if (sample_count == 0 && isense_noise) isense[d] <= {P{10'($urandom_range(0, 7))}};
       end
+    end
+
+    // Twin starters share one pool, and so one backoff and one nonce.
+    // The pool register is written at every falling edge, as for equal JOIN
+    // ids below, because a force of it did not take in Verilator.
+    always @(negedge clk[d]) begin
+      if (twin_pool[d]) u_enum.u_start.u_entropy.entropy_lfsr_q = 32'h00c3_5a96;
     end
 
     // Equal low bits of the nonce drawn on entering JOIN give equal JOIN
@@ -1121,6 +1158,11 @@ module tb_enum #(
     else dpwm_period = 531;
     lock_on = (test >= TEST_JOIN_FOLLOWER && test <= TEST_MISMATCH) || test >= TEST_JOIN_GO_LOST;
     same_id = '0;
+    twin_pool = '0;
+    twin_merge = 1'b0;
+    twin_hold = 1'b0;
+    void_frames = 0;
+    twins_seen = 1'b0;
     grant_check = test >= TEST_P11 && test <= TEST_P13;
     lock_hold = '0;
     mute = '0;
@@ -1172,6 +1214,10 @@ module tb_enum #(
       commit_frame[d] = 0;
       commit_members[d] = '0;
       off_time[d] = -1;
+      if (test == TEST_TWINS && d == 3) begin
+        period[d] = period[d-1];
+        offset[d] = offset[d-1];
+      end
       if (test == TEST_COMMON && d > 0) begin
         phase_en[d] = P'($urandom_range(1, (1 << P) - 1));
         if ($urandom_range(0, 3) == 0) share_absent[d][$urandom_range(0, P-1)] = 1'b1;
@@ -1653,6 +1699,37 @@ module tb_enum #(
         if (!leader[one]) fail("index 1 does not lead");
         check_stack(one);
       end
+      TEST_TWINS: begin
+        // Dies 2 and 3 share clock, reset and pool, send one CLAIM and both
+        // start. Their rings differ, so the enumeration must be voided, and
+        // the dies enumerate again with one starter.
+        twin_merge = 1'b1;
+        twin_hold = 1'b1;
+        for (int d = 2; d < DUTS; d++) begin
+          twin_pool[d] = 1'b1;
+          rst_n[d] = 1'b1;
+        end
+        repeat (6000) @(posedge bus_clk);
+        rst_n = '1;
+        // the pools stay forced until both twins have left contention
+        forever begin
+          bit contending;
+          contending = 1'b0;
+          for (int d = 2; d < DUTS; d++)
+            if (state[d] == KVR_ST_LISTEN || state[d] == KVR_ST_CONTEND) contending = 1'b1;
+          if (!contending) break;
+          @(posedge bus_clk);
+        end
+        twin_pool = '0;
+        wait_settled();
+        check_invariants();
+        if (!twins_seen) fail("dies 2 and 3 were never starters together");
+        if (void_frames == 0) fail("no void ENUM was delivered");
+        head = -1;
+        for (int d = 0; d < DUTS; d++) if (state[d] == KVR_ST_RUN && leader[d]) head = d;
+        $display("twins: %0d void ENUM frames, final starter die %0d", void_frames, head);
+        if (head >= 0) check_reference(head);
+      end
       TEST_OUTAGE, TEST_LEADER_OUTAGE: begin
         // The DATA pin of a follower opens just after its SHARE and closes
         // 2.25 intervals later, so the die is deaf but not yet dropped. The
@@ -1834,7 +1911,7 @@ bind tb_enum kvr_enum_props #(
     .DIES(DUTS)
 ) u_enum_props (
     .clk        (bus_clk),
-    .rst_n      (&rst_n),
+    .rst_n      (&rst_n && !twin_hold),
     .startup    (!faults_on),
     .state      (state),
     .index      (index),
