@@ -1,7 +1,13 @@
 // Die state, enumeration, leadership and membership.
 module kvr_enum #(
     parameter PHASES_PER_DIE = 4,
-    parameter MAX_DIES = 8
+    parameter MAX_DIES = 8,
+    parameter [22:0] LISTEN_CYCLES = 23'd36864,
+    parameter [22:0] RING_QUIET_CYCLES = 23'd16384,
+    parameter [22:0] FOLLOW_QUIET_CYCLES = 23'd65536,
+    parameter [22:0] CHARGE_QUIET_CYCLES = 23'd4194304,
+    parameter BACKOFF_W = 8,
+    parameter BACKOFF_SHIFT = 3
 ) (
     clk,
     rst_n,
@@ -230,8 +236,14 @@ module kvr_enum #(
   wire entry_written = fault_written || (rx_valid_i && !rx_own_i && (rx_type_i == KVR_FT_TABLE));
 
   kvr_enum_start #(
-      .PHASES_PER_DIE(P),
-      .MAX_DIES      (MAX_DIES)
+      .PHASES_PER_DIE     (P),
+      .MAX_DIES           (MAX_DIES),
+      .LISTEN_CYCLES      (LISTEN_CYCLES),
+      .RING_QUIET_CYCLES  (RING_QUIET_CYCLES),
+      .FOLLOW_QUIET_CYCLES(FOLLOW_QUIET_CYCLES),
+      .CHARGE_QUIET_CYCLES(CHARGE_QUIET_CYCLES),
+      .BACKOFF_W          (BACKOFF_W),
+      .BACKOFF_SHIFT      (BACKOFF_SHIFT)
   ) u_start (
       .clk               (clk),
       .rst_n             (rst_n),

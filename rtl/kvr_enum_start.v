@@ -1,7 +1,13 @@
 // Start-up of the die state, from reset to RUN or JOIN.
 module kvr_enum_start #(
     parameter PHASES_PER_DIE = 4,
-    parameter MAX_DIES = 8
+    parameter MAX_DIES = 8,
+    parameter [22:0] LISTEN_CYCLES = 23'd36864,
+    parameter [22:0] RING_QUIET_CYCLES = 23'd16384,
+    parameter [22:0] FOLLOW_QUIET_CYCLES = 23'd65536,
+    parameter [22:0] CHARGE_QUIET_CYCLES = 23'd4194304,
+    parameter BACKOFF_W = 8,
+    parameter BACKOFF_SHIFT = 3  // backoff unit of 8 cycles
 ) (
     clk,
     rst_n,
@@ -126,12 +132,6 @@ module kvr_enum_start #(
   localparam TAG_W = 12;
   localparam COUNT_W = 3;  // live phases of one die, 0 to 4
   localparam TIMER_W = 23;
-  localparam BACKOFF_W = 8;
-  localparam BACKOFF_SHIFT = 3;  // backoff unit of 8 cycles
-  localparam [TIMER_W-1:0] LISTEN_CYCLES = 23'd36864;
-  localparam [TIMER_W-1:0] RING_QUIET_CYCLES = 23'd16384;
-  localparam [TIMER_W-1:0] FOLLOW_QUIET_CYCLES = 23'd65536;
-  localparam [TIMER_W-1:0] CHARGE_QUIET_CYCLES = 23'd4194304;
   localparam [31:0] DIES_LIMIT_WIDE = MAX_DIES;
   localparam [KVR_NDIE_W-1:0] DIES_LIMIT = DIES_LIMIT_WIDE[KVR_NDIE_W-1:0];
 
