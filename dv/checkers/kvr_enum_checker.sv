@@ -27,6 +27,7 @@ module kvr_enum_checker #(
     input logic enum_leader_q,
     input logic [DIE_W-1:0] enum_index_o,
     input logic enum_index_valid_o,
+    input logic [DIE_W:0] enum_dies_o,
     input logic enum_run_o,
     input logic enum_frame_align_o,
     input logic enum_leader_o,
@@ -201,6 +202,12 @@ module kvr_enum_checker #(
   endproperty
   assert property (p_index_range)
   else $error("kvr_enum_checker: index at or above MAX_DIES");
+
+  property p_index_below_dies;
+    @(posedge clk) disable iff (!checking) enum_run_o |-> {1'b0, enum_index_o} < enum_dies_o;
+  endproperty
+  assert property (p_index_below_dies)
+  else $error("kvr_enum_checker: index at or above D in RUN");
 
   // RUN AND ALIGN
   property p_run_state;
@@ -472,6 +479,7 @@ bind kvr_enum kvr_enum_checker #(
     .enum_leader_q     (enum_leader_o),
     .enum_index_o      (enum_index_o),
     .enum_index_valid_o(enum_index_valid_o),
+    .enum_dies_o       (enum_dies_o),
     .enum_run_o        (enum_run_o),
     .enum_frame_align_o(enum_frame_align_o),
     .enum_leader_o     (enum_leader_o),

@@ -1,4 +1,4 @@
 dv/checkers/kvr_enum_checker.sv
 dv/tests/tb_enum_bus.sv
 dv/tests/tb_enum.sv
-formal/kvr_enum_props.sv
+dv/checkers/kvr_enum_stack_checker.sv

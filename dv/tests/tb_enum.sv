@@ -1739,11 +1739,12 @@ module tb_enum #(
 
 endmodule
 
-bind tb_enum kvr_enum_props #(
-    .DIES(DUTS)
-) u_enum_props (
+bind tb_enum kvr_enum_stack_checker #(
+    .DIES        (DUTS),
+    .ELECT_CYCLES(8 * SHARE_INTERVAL)
+) u_enum_stack_checker (
     .clk        (bus_clk),
-    .rst_n      (&rst_n),
+    .rst_n      (rst_n),
     .startup    (!faults_on),
     .state      (state),
     .index      (index),
