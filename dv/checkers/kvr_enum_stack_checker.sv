@@ -8,7 +8,6 @@ module kvr_enum_stack_checker #(
     input logic startup,  // low once a test injects a run-time fault
     input logic [DIES-1:0][2:0] state,
     input logic [DIES-1:0][2:0] index,
-    input logic [DIES-1:0] index_valid,
     input logic [DIES-1:0] leader,
     input logic [DIES-1:0][3:0] dies,
     input logic [DIES-1:0][5:0] phases,
@@ -68,8 +67,7 @@ module kvr_enum_stack_checker #(
       if (running[a] && {1'b0, index[a]} >= dies[a]) below_dies = 1'b0;
       if (state[a] != ST_RUN && state[a] != ST_JOIN) finished = 1'b0;
       for (int b = 0; b < a; b++) begin
-        if (rst_n[a] && rst_n[b] && index_valid[a] && index_valid[b] && index[a] == index[b])
-          index_unique = 1'b0;
+        if (running[a] && running[b] && index[a] == index[b]) index_unique = 1'b0;
         if (running[a] && running[b] && (dies[a] != dies[b] || phases[a] != phases[b]))
           agree = 1'b0;
       end
@@ -79,9 +77,11 @@ module kvr_enum_stack_checker #(
   end
 
   // PROPERTIES
+  // A die that missed a CLAIM can stand as a second starter at index 0 until
+  // the two starters hear each other, so uniqueness is checked in RUN.
   a_index_unique :
   assert property (@(posedge clk) index_unique)
-  else $error("kvr_enum_stack_checker: two dies hold the same index");
+  else $error("kvr_enum_stack_checker: two dies in RUN hold the same index");
 
   // Re-election and commits change the leader, N and the member map in RUN,
   // so these two hold for start-up only.

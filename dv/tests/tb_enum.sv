@@ -50,6 +50,7 @@ module tb_enum #(
   localparam TEST_OWN_INDEX = 27;
   localparam TEST_PULL_CUT = 28;
   localparam TEST_LEADER_OUTAGE = 29;
+  localparam TEST_CLAIM_MISSED = 30;
   localparam TEST_UNKNOWN = -1;
 
   string scenario;
@@ -89,6 +90,7 @@ module tb_enum #(
       "own_index": return TEST_OWN_INDEX;
       "pull_cut": return TEST_PULL_CUT;
       "leader_outage": return TEST_LEADER_OUTAGE;
+      "claim_missed": return TEST_CLAIM_MISSED;
       default: return TEST_UNKNOWN;
     endcase
   endfunction
@@ -138,6 +140,7 @@ module tb_enum #(
   logic watch_on;  // fail on a second JOIN that answers a GRANT of another
   int watch_die;
   logic [7:0] watch_id;  // id of the JOIN lost at the leader
+  logic two_starters = 1'b0;  // two dies in RING with the leader flag at once
 
   // DUT SIGNALS
   logic [DUTS-1:0] tx_req;
@@ -1206,6 +1209,25 @@ module tb_enum #(
             "die %0d: state %0d index %0d D %0d N %0d", d, state[d], index[d], dies[d], phases[d]
         );
       end
+      TEST_CLAIM_MISSED: begin
+        // CLAIM and ANNOUNCE are lost at the last die until it claims in turn
+        // and stands as a second starter at index 0 beside the first
+        lose_types = '0;
+        lose_types[KVR_FT_CLAIM] = 1'b1;
+        lose_types[KVR_FT_ANNOUNCE] = 1'b1;
+        for (int d = 0; d < DUTS - 1; d++) lose[d][DUTS-1] = 1'b1;
+        release_all(0, 0);
+        t0 = now;
+        while (!two_starters && now - t0 < 200000) @(posedge bus_clk);
+        lose = '0;
+        if (!two_starters) fail("scenario not reached: no second starter");
+        wait_settled();
+        check_invariants();
+        for (int d = 0; d < DUTS; d++)
+        $display(
+            "die %0d: state %0d index %0d D %0d N %0d", d, state[d], index[d], dies[d], phases[d]
+        );
+      end
       TEST_P2: begin
         // die 2 hears nothing of die 0 during contention and contends late
         lose[0][2] = 1'b1;
@@ -1730,6 +1752,17 @@ module tb_enum #(
     end
   end
 
+  // Two dies in RING with the leader flag at once
+  always @(posedge bus_clk) begin
+    int starters;
+    starters = 0;
+    for (int d = 0; d < DUTS; d++) if (rst_n[d] && state[d] == KVR_ST_RING && leader[d]) starters++;
+    if (starters > 1 && !two_starters) begin
+      two_starters <= 1'b1;
+      $display("%0t: two starters at once", $time);
+    end
+  end
+
   // WATCHDOG
   initial begin
     repeat (20_000_000) @(posedge bus_clk);
@@ -1748,7 +1781,6 @@ bind tb_enum kvr_enum_stack_checker #(
     .startup    (!faults_on),
     .state      (state),
     .index      (index),
-    .index_valid(index_valid),
     .leader     (leader),
     .dies       (dies),
     .phases     (phases),
