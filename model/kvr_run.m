@@ -83,6 +83,7 @@ var
   deaf: 0..DIES;                 -- die whose DATA pin is open, DIES for none
   leader_hurt: boolean;          -- die 0 was reset or went deaf
   loss_one: 0..1;
+  loss_elect: 0..1;              -- one more loss while a leader is being elected
   faults: 0..1;                  -- reset or open DATA pin
   oc_left: 0..1;
   reslots: boolean;              -- re-slot commits allowed
@@ -227,6 +228,18 @@ begin
   return exists s: die_t do
     s != r & die[s].st = RUN & hears(s) & die[s].idx = i
   endexists;
+end;
+
+function electing(): boolean;
+begin
+  return exists i: die_t do
+    die[i].st = RUN & (die[i].candidate | die[i].pend[F_LEADER_CLAIM] | die[i].miss_leader = 3)
+  endexists;
+end;
+
+function election_frame(f: frame_t): boolean;
+begin
+  return f = F_LEADER_CLAIM | f = F_ACTIVE | f = F_CONFIG;
 end;
 
 -- Long timers outlast the frames already requested on the bus.
@@ -528,6 +541,7 @@ begin
   deaf := DIES;
   leader_hurt := false;
   loss_one := 1;
+  loss_elect := 1;
   faults := 0;
   oc_left := 0;
   reslots := false;
@@ -792,9 +806,16 @@ ruleset e: die_t do
   -- BUS
   ruleset f: frame_t; miss: 0..DIES do
     rule "bus frame"
-      die[e].pend[f] & hears(e) & miss != e & (miss = DIES | loss_one > 0)
+      die[e].pend[f] & hears(e) & miss != e
+      & (miss = DIES | loss_one > 0 | loss_elect > 0 & electing() & election_frame(f))
     ==>
-      if miss != DIES then loss_one := loss_one - 1; endif;
+      if miss != DIES then
+        if loss_elect > 0 & electing() & election_frame(f) then
+          loss_elect := 0;
+        else
+          loss_one := loss_one - 1;
+        endif;
+      endif;
       for r: die_t do
         if r != e & r != miss & hears(r) then receive(r, f, e); endif;
       endfor;
