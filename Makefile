@@ -12,7 +12,7 @@ JOBS ?= $(shell nproc)
 export OBJCACHE ?= $(shell command -v ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
-.PHONY: all ci lint test sweep elab model formal synth mutants coverage clean
+.PHONY: all ci lint test sweep elab model formal formal-long synth mutants coverage clean
 
 all: lint test elab
 
@@ -63,10 +63,16 @@ MUTANT_UNITS := dpwm vloop link enum lock share seq regs prot
 mutants:
 	$(PY) dv/mutants/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS) $(MUTANT_UNITS)
 
-# FORMAL, bounded proofs of enumeration at three dies
+# FORMAL, proofs of enumeration at three dies, the short tasks in CI and the deep ones outside
+FORMAL_TASKS := start ring lose reset
+FORMAL_LONG_TASKS := start_long faults_long reelect reelect_lose unique
 formal:
 	@mkdir -p $(BUILD)/formal
-	cd formal && TMPDIR=/tmp sby -f -j 3 --prefix $(abspath $(BUILD))/formal/kvr_enum kvr_enum.sby
+	cd formal && TMPDIR=/tmp sby -f -j 3 --prefix $(abspath $(BUILD))/formal/kvr_enum kvr_enum.sby $(FORMAL_TASKS)
+
+formal-long:
+	@mkdir -p $(BUILD)/formal
+	cd formal && TMPDIR=/tmp sby -f -j 3 --prefix $(abspath $(BUILD))/formal/kvr_enum kvr_enum.sby $(FORMAL_LONG_TASKS)
 
 clean:
 	rm -rf $(BUILD)

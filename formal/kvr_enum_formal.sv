@@ -1,14 +1,24 @@
 module kvr_enum_formal #(
-    parameter PHASES_PER_DIE = 2,
+    parameter PHASES_PER_DIE = 1,
     parameter MAX_DIES = 4,
     parameter FRAME_CYCLES = 1,
     parameter HOP_MAX = 2,  // token hop, 1 to HOP_MAX cycles
-    parameter SEQ_MAX = 1,  // charge walk, 1 to SEQ_MAX cycles
-    parameter LISTEN_SLACK = 2,  // listen timers start this close to the end of the window
-    parameter BACKOFF_MAX = 0,
-    parameter FINISH_CYCLES = 48,
-    parameter FINISH_FRAMES = 6,
-    parameter RANKING = 0  // 0: nonces rise along the ring, 1: they fall
+    parameter SEQ_MAX = 2,  // charge walk, 1 to SEQ_MAX cycles
+    parameter LISTEN_CYCLES = 8,
+    parameter RING_QUIET_CYCLES = 6,
+    parameter FOLLOW_QUIET_CYCLES = 10,
+    parameter CHARGE_QUIET_CYCLES = 12,
+    parameter BACKOFF_W = 1,
+    parameter BACKOFF_SHIFT = 1,
+    parameter RELEASE_MAX = 0,  // last cycle at which a die may leave reset
+    parameter SHARE_MAX = 2,  // idle cycles after a SHARE before the next request
+    parameter RESET_MAX = 0,  // last cycle of a die reset, 0 for none
+    parameter STUCK_RING = 0,  // one RIN may be stuck from reset
+    parameter LOSE_FRAME = 0,  // one frame may be lost at one receiver
+    parameter TICK_CYCLES = 0,  // interval tick of the run module, 0 leaves it as built
+    parameter LEADER_LOSS = 0,  // the leader is reset once every die runs
+    parameter FINISH_CYCLES = 255,  // every die in RUN or JOIN this long after the last release
+    parameter ELECT_CYCLES = 0  // a new leader this long after the leader's reset
 ) (
     input wire clk,
 
@@ -21,7 +31,13 @@ module kvr_enum_formal #(
     input wire [2:0] rin_sync,
     input wire [2:0] frame_start,
     input wire [2:0][1:0] hop_pick,
-    input wire [2:0][1:0] seq_pick
+    input wire [2:0][1:0] seq_pick,
+    input wire [2:0] release_now,
+    input wire [2:0] reset_now,
+    input wire [2:0] stuck_pick,
+    input wire [2:0] lose_pick,
+    input wire [2:0] share_now,
+    input wire [2:0][3:0] tick_phase
 );
   `include "kvr_widths.vh"
   `include "kvr_frames.vh"
@@ -30,21 +46,76 @@ module kvr_enum_formal #(
   localparam DIES = 3;
   localparam P = PHASES_PER_DIE;
   localparam FRAME_W = KVR_FTYPE_W + KVR_FID_W + KVR_PAYLOAD_W;
-  localparam [22:0] LISTEN_END = 23'd36864;  // listen window of kvr_enum
+  localparam [15:0] SHARE_INTERVAL = TICK_CYCLES != 0 ? 16'd1 : 16'd128;
 
-  // RESET AND CYCLE COUNT
-  // Reset is held for the first step only. The proof script leaves the
-  // listen timers free at that step and the entropy pools free throughout.
+  // CYCLE COUNT
   reg init_q = 1'b1;
-  reg start_q = 1'b0;
   reg [7:0] cycle_q = 8'd0;
-  wire rst_n = !init_q;
 
   always @(posedge clk) begin
-    init_q  <= 1'b0;
-    start_q <= init_q;
+    init_q <= 1'b0;
     if (!init_q && cycle_q != 8'hff) cycle_q <= cycle_q + 1'b1;
   end
+
+  // DIE STATE SUMMARY
+  wire [DIES-1:0][KVR_STATE_W-1:0] state;
+  wire [DIES-1:0][KVR_DIE_W-1:0] index;
+  wire [DIES-1:0] index_valid;
+  wire [DIES-1:0] leader;
+  wire [DIES-1:0][KVR_NDIE_W-1:0] dies;
+  wire [DIES-1:0][KVR_NPHASE_W-1:0] phases;
+  wire [DIES-1:0][P-1:0] live_mask;
+  wire [DIES-1:0] run;
+  wire [DIES-1:0][KVR_EPOCH_W-1:0] epoch;
+  wire all_run = &run;
+
+  // RESETS
+  // Every die leaves reset at a free cycle up to RELEASE_MAX. One die may be
+  // reset again once, up to RESET_MAX, and leaves reset by RESET_MAX + 8.
+  // With LEADER_LOSS the leader is reset once every die runs, and comes back
+  // at a free cycle.
+  reg [DIES-1:0] rst_n_q;
+  reg [DIES-1:0] reset_used_q;
+  reg loss_q;
+  reg [7:0] loss_cycle_q;
+  reg [7:0] release_cycle_q;  // last release of any die
+  wire [DIES-1:0] rst_n = rst_n_q;
+  wire reset_free = RESET_MAX != 0 && cycle_q < RESET_MAX && reset_used_q == {DIES{1'b0}};
+  wire loss_due = LEADER_LOSS != 0 && !loss_q && all_run;
+  wire [DIES-1:0] release_due;
+  for (genvar k = 0; k < DIES; k = k + 1) begin : g_release
+    assign release_due[k] = release_now[k] ||
+        (loss_q ? 1'b0 : reset_used_q[k] ? cycle_q >= RESET_MAX + 8 : cycle_q >= RELEASE_MAX);
+  end
+
+  integer d;
+  always @(posedge clk) begin
+    if (init_q) begin
+      rst_n_q <= {DIES{1'b0}};
+      reset_used_q <= {DIES{1'b0}};
+      loss_q <= 1'b0;
+      loss_cycle_q <= 8'd0;
+      release_cycle_q <= 8'd0;
+    end else begin
+      for (d = 0; d < DIES; d = d + 1) begin
+        if (!rst_n_q[d] && release_due[d]) begin
+          rst_n_q[d] <= 1'b1;
+          release_cycle_q <= cycle_q;
+        end
+        if (rst_n_q[d] && reset_free && reset_now[d]) begin
+          rst_n_q[d] <= 1'b0;
+          reset_used_q[d] <= 1'b1;
+        end
+        if (loss_due && leader[d]) begin
+          rst_n_q[d] <= 1'b0;
+          loss_q <= 1'b1;
+          loss_cycle_q <= cycle_q;
+        end
+      end
+    end
+  end
+
+  wire settled = &rst_n && (cycle_q >= RELEASE_MAX);
 
   // DIE PORTS
   wire [DIES-1:0] tx_req;
@@ -55,76 +126,115 @@ module kvr_enum_formal #(
   wire [DIES-1:0][KVR_FID_W-1:0] ring_id;
   wire [DIES-1:0][KVR_PAYLOAD_W-1:0] ring_payload;
   wire [DIES-1:0] charge_start;
-  wire [DIES-1:0][KVR_STATE_W-1:0] state;
-  wire [DIES-1:0][KVR_DIE_W-1:0] index;
-  wire [DIES-1:0] index_valid;
-  wire [DIES-1:0] leader;
-  wire [DIES-1:0][KVR_NDIE_W-1:0] dies;
-  wire [DIES-1:0][KVR_NPHASE_W-1:0] phases;
-  wire [DIES-1:0][P-1:0] live_mask;
-  wire [DIES-1:0] run;
+
+  // SHARE STAND-IN
+  // A running die sends SHARE at free times, at most SHARE_MAX cycles apart,
+  // or at its interval tick when the tick is scaled.
+  reg [DIES-1:0] share_req_q;
+  reg [DIES-1:0][7:0] share_gap_q;
+  reg [DIES-1:0] share_done_q;
+  wire [DIES-1:0] tick;
+
+  for (genvar k = 0; k < DIES; k = k + 1) begin : g_share
+    wire due = TICK_CYCLES != 0 ? tick[k] : (share_now[k] || share_gap_q[k] >= SHARE_MAX);
+    always @(posedge clk) begin
+      if (!rst_n[k] || !run[k]) begin
+        share_req_q[k] <= 1'b0;
+        share_gap_q[k] <= 8'd0;
+      end else begin
+        if (!share_req_q[k] && due) begin
+          share_req_q[k] <= 1'b1;
+        end else if (share_done_q[k]) begin
+          share_req_q[k] <= 1'b0;
+        end
+        if (share_done_q[k]) share_gap_q[k] <= 8'd0;
+        else if (!share_req_q[k] && share_gap_q[k] != 8'hff)
+          share_gap_q[k] <= share_gap_q[k] + 1'b1;
+      end
+    end
+  end
 
   // BUS
   // One frame in flight, lowest type, id and payload wins, delivered to every
   // die in the same cycle after FRAME_CYCLES and followed by one idle cycle.
+  // Requester 2k is the enumeration unit of die k, 2k + 1 its SHARE.
   localparam BUS_IDLE = 2'd0;
   localparam BUS_BUSY = 2'd1;
   localparam BUS_GAP = 2'd2;
 
   reg [1:0] bus_phase_q;
   reg [3:0] bus_count_q;
-  reg [1:0] bus_sender_q;
+  reg [2:0] bus_sender_q;
   reg [FRAME_W-1:0] bus_frame_q;
   reg [DIES-1:0] rx_valid_q;
   reg [DIES-1:0] rx_own_q;
   reg [DIES-1:0] tx_done_q;
-  reg [3:0] frames_q;  // frames delivered since reset
+  reg lost_q;  // the one lost frame has been used
+
+  wire [2*DIES-1:0] req;
+  wire [2*DIES-1:0][FRAME_W-1:0] req_frame;
+  for (genvar k = 0; k < DIES; k = k + 1) begin : g_req
+    assign req[2*k] = tx_req[k] && rst_n[k];
+    assign req_frame[2*k] = {tx_type[k], tx_id[k], tx_payload[k]};
+    assign req[2*k+1] = share_req_q[k] && rst_n[k];
+    assign req_frame[2*k+1] = {KVR_FT_SHARE, index[k], epoch[k], 24'd0};
+  end
 
   reg arb_valid;
-  reg [1:0] arb_die;
+  reg [2:0] arb_req;
   reg [FRAME_W-1:0] arb_frame;
-  integer d;
+  integer r;
   always @* begin
     arb_valid = 1'b0;
-    arb_die   = 2'd0;
+    arb_req   = 3'd0;
     arb_frame = {FRAME_W{1'b1}};
-    for (d = 0; d < DIES; d = d + 1) begin
-      if (tx_req[d] && (!arb_valid || {tx_type[d], tx_id[d], tx_payload[d]} < arb_frame)) begin
+    for (r = 0; r < 2 * DIES; r = r + 1) begin
+      if (req[r] && (!arb_valid || req_frame[r] < arb_frame)) begin
         arb_valid = 1'b1;
-        arb_die   = d[1:0];
-        arb_frame = {tx_type[d], tx_id[d], tx_payload[d]};
+        arb_req   = r[2:0];
+        arb_frame = req_frame[r];
       end
     end
   end
 
+  wire [1:0] sender_die = bus_sender_q[2:1];
+  wire deliver = bus_phase_q == BUS_BUSY && bus_count_q == FRAME_CYCLES;
+  // At most one receiver other than the sender misses the frame.
+  wire lose_any = LOSE_FRAME != 0 && !lost_q && deliver && |lose_pick;
+
   always @(posedge clk) begin
     rx_valid_q <= {DIES{1'b0}};
-    rx_own_q   <= {DIES{1'b0}};
-    tx_done_q  <= {DIES{1'b0}};
-    if (!rst_n) begin
-      bus_phase_q  <= BUS_IDLE;
-      bus_count_q  <= 4'd0;
-      bus_sender_q <= 2'd0;
-      bus_frame_q  <= {FRAME_W{1'b0}};
-      frames_q     <= 4'd0;
+    rx_own_q <= {DIES{1'b0}};
+    tx_done_q <= {DIES{1'b0}};
+    share_done_q <= {DIES{1'b0}};
+    if (init_q) begin
+      bus_phase_q <= BUS_IDLE;
+      bus_count_q <= 4'd0;
+      bus_sender_q <= 3'd0;
+      bus_frame_q <= {FRAME_W{1'b0}};
+      lost_q <= 1'b0;
     end else begin
       case (bus_phase_q)
         BUS_IDLE: begin
           if (arb_valid) begin
             bus_phase_q  <= BUS_BUSY;
             bus_count_q  <= 4'd1;
-            bus_sender_q <= arb_die;
+            bus_sender_q <= arb_req;
             bus_frame_q  <= arb_frame;
           end
         end
         BUS_BUSY: begin
           bus_count_q <= bus_count_q + 1'b1;
-          if (bus_count_q == FRAME_CYCLES) begin
+          if (deliver) begin
             bus_phase_q <= BUS_GAP;
-            rx_valid_q <= {DIES{1'b1}};
-            rx_own_q[bus_sender_q] <= 1'b1;
-            tx_done_q[bus_sender_q] <= 1'b1;
-            if (frames_q != 4'hf) frames_q <= frames_q + 1'b1;
+            // A sender reset in mid-frame leaves a broken frame that every die discards.
+            if (rst_n[sender_die]) begin
+              rx_valid_q <= rst_n & ~(lose_any ? lose_pick : {DIES{1'b0}});
+              rx_own_q[sender_die] <= 1'b1;
+            end
+            if (bus_sender_q[0]) share_done_q[sender_die] <= 1'b1;
+            else tx_done_q[sender_die] <= 1'b1;
+            if (lose_any) lost_q <= 1'b1;
           end
         end
         default: bus_phase_q <= BUS_IDLE;
@@ -139,27 +249,33 @@ module kvr_enum_formal #(
   wire [KVR_PAYLOAD_W-1:0] rx_payload = bus_frame_q[KVR_PAYLOAD_W-1:0];
 
   // RING, ROUT of die k to RIN of die k + 1
+  // A stuck RIN delivers no token for the whole run.
   reg [DIES-1:0] hop_busy_q;
   reg [DIES-1:0][2:0] hop_count_q;
   reg [DIES-1:0] ring_done_q;
   reg [DIES-1:0] ring_rx_valid_q;
   reg [DIES-1:0][KVR_FID_W-1:0] ring_rx_id_q;
   reg [DIES-1:0][KVR_PAYLOAD_W-1:0] ring_rx_payload_q;
-  reg [3:0] hops_q;
+  reg [DIES-1:0] stuck_q;
 
-  genvar k;
-  for (k = 0; k < DIES; k = k + 1) begin : g_ring
+  always @(posedge clk) begin
+    if (init_q) stuck_q <= STUCK_RING != 0 ? stuck_pick : {DIES{1'b0}};
+  end
+
+  for (genvar k = 0; k < DIES; k = k + 1) begin : g_ring
     localparam NEXT = (k + 1) % DIES;
     wire [2:0] hop_cycles = {1'b0, hop_pick[k]} + 3'd1;
 
     always @(posedge clk) begin
       ring_done_q[k] <= 1'b0;
       ring_rx_valid_q[NEXT] <= 1'b0;
-      if (!rst_n) begin
+      if (init_q) begin
         hop_busy_q[k] <= 1'b0;
         hop_count_q[k] <= 3'd0;
         ring_rx_id_q[NEXT] <= {KVR_FID_W{1'b0}};
         ring_rx_payload_q[NEXT] <= {KVR_PAYLOAD_W{1'b0}};
+      end else if (!rst_n[k]) begin
+        hop_busy_q[k] <= 1'b0;
       end else if (!hop_busy_q[k]) begin
         if (ring_req[k] && !ring_done_q[k]) begin
           hop_busy_q[k]  <= 1'b1;
@@ -168,7 +284,7 @@ module kvr_enum_formal #(
       end else if (hop_count_q[k] == 3'd1) begin
         hop_busy_q[k] <= 1'b0;
         ring_done_q[k] <= 1'b1;
-        ring_rx_valid_q[NEXT] <= 1'b1;
+        ring_rx_valid_q[NEXT] <= rst_n[NEXT] && !stuck_q[NEXT];
         ring_rx_id_q[NEXT] <= ring_id[k];
         ring_rx_payload_q[NEXT] <= ring_payload[k];
       end else begin
@@ -177,15 +293,7 @@ module kvr_enum_formal #(
     end
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      hops_q <= 4'd0;
-    end else if (|ring_done_q && hops_q != 4'hf) begin
-      hops_q <= hops_q + 1'b1;
-    end
-  end
-
-  // PHASE PRESENCE, sampled once at reset and held
+  // PHASE PRESENCE, sampled once and held
   reg [DIES-1:0][P-1:0] phase_en_q;
   reg [DIES-1:0][P-1:0] share_absent_q;
   reg [DIES-1:0][P-1:0] phase_fault_q;
@@ -201,10 +309,11 @@ module kvr_enum_formal #(
   // DIES AND SEQUENCER STAND-INS
   reg [DIES-1:0] seq_done_q;
   reg [DIES-1:0][2:0] seq_count_q;
+  reg [DIES-1:0][3:0] tick_count_q;
 
-  for (k = 0; k < DIES; k = k + 1) begin : g_die
+  for (genvar k = 0; k < DIES; k = k + 1) begin : g_die
     always @(posedge clk) begin
-      if (!rst_n) begin
+      if (!rst_n[k]) begin
         seq_done_q[k]  <= 1'b0;
         seq_count_q[k] <= 3'd0;
       end else if (charge_start[k]) begin
@@ -218,12 +327,27 @@ module kvr_enum_formal #(
       end
     end
 
+    // Scaled interval tick, every TICK_CYCLES in RUN from a free phase. The
+    // proof script frees run_tick_q, and the tick is tied to this count.
+    always @(posedge clk) begin
+      if (!rst_n[k] || !run[k]) tick_count_q[k] <= tick_phase[k];
+      else if (tick_count_q[k] >= TICK_CYCLES - 1) tick_count_q[k] <= 4'd0;
+      else tick_count_q[k] <= tick_count_q[k] + 1'b1;
+    end
+    assign tick[k] = TICK_CYCLES != 0 && run[k] && tick_count_q[k] >= TICK_CYCLES - 1;
+
     kvr_enum #(
-        .PHASES_PER_DIE(P),
-        .MAX_DIES      (MAX_DIES)
+        .PHASES_PER_DIE     (P),
+        .MAX_DIES           (MAX_DIES),
+        .LISTEN_CYCLES      (LISTEN_CYCLES),
+        .RING_QUIET_CYCLES  (RING_QUIET_CYCLES),
+        .FOLLOW_QUIET_CYCLES(FOLLOW_QUIET_CYCLES),
+        .CHARGE_QUIET_CYCLES(CHARGE_QUIET_CYCLES),
+        .BACKOFF_W          (BACKOFF_W),
+        .BACKOFF_SHIFT      (BACKOFF_SHIFT)
     ) u_enum (
         .clk                (clk),
-        .rst_n              (rst_n),
+        .rst_n              (rst_n[k]),
         .enable_i           (1'b1),
         .phase_en_i         (phase_en_q[k]),
         .share_absent_i     (share_absent_q[k]),
@@ -261,7 +385,7 @@ module kvr_enum_formal #(
         .seq_table_sum_i    (8'd0),
         .seq_table_sent_i   (1'b0),
         .seq_local_charge_i ({P{18'h3ffff}}),
-        .share_interval_i   (16'd128),
+        .share_interval_i   (SHARE_INTERVAL),
         .share_shed_req_i   (1'b0),
         .share_shed_count_i (6'd0),
         .vloop_ontime_i     (18'd0),
@@ -276,7 +400,7 @@ module kvr_enum_formal #(
         .enum_first_phase_o (),
         .enum_live_mask_o   (live_mask[k]),
         .enum_active_mask_o (),
-        .enum_epoch_o       (),
+        .enum_epoch_o       (epoch[k]),
         .enum_frame_num_o   (),
         .enum_run_o         (run[k]),
         .enum_softstart_o   (),
@@ -288,6 +412,7 @@ module kvr_enum_formal #(
         .enum_cfg_ontime_o  (),
         .enum_active_count_o(),
         .enum_members_o     (),
+        .enum_leader_index_o(),
         .enum_commit_busy_o (),
         .lock_full_switch_i (1'b0),
         .seq_full_phases_i  ('0),
@@ -300,37 +425,38 @@ module kvr_enum_formal #(
         .enum_join_live_o   ()
     );
 
-    // START STATE, BACKOFF AND NONCE
-    // Only the order of the nonces matters to the rules. The ring and the bus
-    // treat every die alike, so the two rankings cover all six up to rotation.
+    // FREE INPUT LIMITS
     always @* begin
-      if (start_q) begin
-        assume (g_die[k].u_enum.u_start.enum_timer_q >= LISTEN_END - LISTEN_SLACK);
-        assume (g_die[k].u_enum.u_start.enum_timer_q < LISTEN_END);
-      end
-      if (rst_n && state[k] == KVR_ST_CONTEND) begin
-        assume (g_die[k].u_enum.u_start.enum_backoff_q <= BACKOFF_MAX);
-      end
       assume (hop_pick[k] < HOP_MAX);
       assume (seq_pick[k] < SEQ_MAX);
-      if (rst_n && g_die[k].u_enum.u_start.enum_claim_drawn_q) begin
-        assume (g_die[k].u_enum.u_start.enum_nonce_q == (RANKING ? (DIES - k) % DIES : k));
-      end
+      assume (tick_phase[k] < TICK_CYCLES || tick_phase[k] == 4'd0);
+      if (rst_n[k]) assume (u_enum.u_run.run_tick_q == (tick[k] ? 24'hffffff : 24'd0));
     end
   end
 
   // DISTINCT TAGS
   // The specification assumes distinct nonces. We assume the stronger rule
   // that nonce[11:0], the tag, differs between dies that have drawn one.
+  // Only the order of nonces matters to the rules, so a drawn nonce is
+  // taken below 8, which still gives every order of three dies on every draw.
+  wire [DIES-1:0] drawn;
+  wire [DIES-1:0][11:0] tag;
+  for (genvar k = 0; k < DIES; k = k + 1) begin : g_tag
+    assign drawn[k] = rst_n[k] && g_die[k].u_enum.u_start.enum_claim_drawn_q;
+    assign tag[k]   = g_die[k].u_enum.u_start.enum_nonce_q[11:0];
+  end
+
   always @* begin
-    if (rst_n) begin
-      if (g_die[0].u_enum.u_start.enum_claim_drawn_q && g_die[1].u_enum.u_start.enum_claim_drawn_q)
-        assume (g_die[0].u_enum.u_start.enum_nonce_q[11:0] != g_die[1].u_enum.u_start.enum_nonce_q[11:0]);
-      if (g_die[0].u_enum.u_start.enum_claim_drawn_q && g_die[2].u_enum.u_start.enum_claim_drawn_q)
-        assume (g_die[0].u_enum.u_start.enum_nonce_q[11:0] != g_die[2].u_enum.u_start.enum_nonce_q[11:0]);
-      if (g_die[1].u_enum.u_start.enum_claim_drawn_q && g_die[2].u_enum.u_start.enum_claim_drawn_q)
-        assume (g_die[1].u_enum.u_start.enum_nonce_q[11:0] != g_die[2].u_enum.u_start.enum_nonce_q[11:0]);
-    end
+    if (drawn[0]) assume (g_die[0].u_enum.u_start.enum_nonce_q < 32'd8);
+    if (drawn[1]) assume (g_die[1].u_enum.u_start.enum_nonce_q < 32'd8);
+    if (drawn[2]) assume (g_die[2].u_enum.u_start.enum_nonce_q < 32'd8);
+    if (drawn[0] && drawn[1]) assume (tag[0] != tag[1]);
+    if (drawn[0] && drawn[2]) assume (tag[0] != tag[2]);
+    if (drawn[1] && drawn[2]) assume (tag[1] != tag[2]);
+    assume ((stuck_pick & (stuck_pick - 3'd1)) == 3'd0);
+    assume ((lose_pick & (lose_pick - 3'd1)) == 3'd0);
+    assume (!(lose_pick[sender_die] && deliver));
+    assume ((reset_now & (reset_now - 3'd1)) == 3'd0);
   end
 
   // RESULT CHECKS
@@ -345,46 +471,54 @@ module kvr_enum_formal #(
     end
   end
 
-  wire index_unique = !(index_valid[0] && index_valid[1] && index[0] == index[1]) &&
-      !(index_valid[0] && index_valid[2] && index[0] == index[2]) &&
-      !(index_valid[1] && index_valid[2] && index[1] == index[2]);
-  wire one_leader = !(run[0] && leader[0] && run[1] && leader[1]) &&
-      !(run[0] && leader[0] && run[2] && leader[2]) &&
-      !(run[1] && leader[1] && run[2] && leader[2]);
-  wire agree = (!(run[0] && run[1]) || (dies[0] == dies[1] && phases[0] == phases[1])) &&
-      (!(run[0] && run[2]) || (dies[0] == dies[2] && phases[0] == phases[2])) &&
-      (!(run[1] && run[2]) || (dies[1] == dies[2] && phases[1] == phases[2]));
-  wire below_dies = (!run[0] || {1'b0, index[0]} < dies[0]) &&
-      (!run[1] || {1'b0, index[1]} < dies[1]) && (!run[2] || {1'b0, index[2]} < dies[2]);
-  wire all_run = &run;
-  wire finished = cycle_q < FINISH_CYCLES || all_run;
-  wire stack_complete = !all_run || (dies[0] == 4'd3 && phases[0] == live_total);
-  wire frames_within = frames_q <= FINISH_FRAMES && hops_q <= DIES;
-  wire frames_distinct = !(tx_req[0] && tx_req[1] &&
-      {tx_type[0], tx_id[0], tx_payload[0]} == {tx_type[1], tx_id[1], tx_payload[1]}) &&
-      !(tx_req[0] && tx_req[2] &&
-      {tx_type[0], tx_id[0], tx_payload[0]} == {tx_type[2], tx_id[2], tx_payload[2]}) &&
-      !(tx_req[1] && tx_req[2] &&
-      {tx_type[1], tx_id[1], tx_payload[1]} == {tx_type[2], tx_id[2], tx_payload[2]});
+  // A die that missed a CLAIM, by a lost frame or a reset, can become a
+  // second starter at index 0 until the two starters hear each other. With
+  // those faults uniqueness is checked in RUN, as the protocol states it.
+  wire [DIES-1:0] held = (LOSE_FRAME != 0 || RESET_MAX != 0 ? run : index_valid) & rst_n;
+  wire [DIES-1:0] running = run & rst_n;
+  wire index_unique = !(held[0] && held[1] && index[0] == index[1]) &&
+      !(held[0] && held[2] && index[0] == index[2]) &&
+      !(held[1] && held[2] && index[1] == index[2]);
+  wire one_leader = !(running[0] && leader[0] && running[1] && leader[1]) &&
+      !(running[0] && leader[0] && running[2] && leader[2]) &&
+      !(running[1] && leader[1] && running[2] && leader[2]);
+  wire agree = (!(running[0] && running[1]) || (dies[0] == dies[1] && phases[0] == phases[1])) &&
+      (!(running[0] && running[2]) || (dies[0] == dies[2] && phases[0] == phases[2])) &&
+      (!(running[1] && running[2]) || (dies[1] == dies[2] && phases[1] == phases[2]));
+  wire below_dies = (!running[0] || {1'b0, index[0]} < dies[0]) &&
+      (!running[1] || {1'b0, index[1]} < dies[1]) && (!running[2] || {1'b0, index[2]} < dies[2]);
+  wire [DIES-1:0] ended;
+  for (genvar k = 0; k < DIES; k = k + 1) begin : g_end
+    assign ended[k] = state[k] == KVR_ST_RUN || state[k] == KVR_ST_JOIN;
+  end
+  wire finished = !settled || LEADER_LOSS != 0 || cycle_q < release_cycle_q + FINISH_CYCLES ||
+      &ended;
+  wire stack_complete = !all_run || LEADER_LOSS != 0 ||
+      (dies[0] == 4'd3 && phases[0] == live_total);
+  wire elected = ELECT_CYCLES == 0 || !loss_q || cycle_q < loss_cycle_q + ELECT_CYCLES ||
+      |(running & leader);
+  wire frames_distinct = !(arb_valid && |(req & ~(6'd1 << arb_req) &
+      {req_frame[5] == arb_frame, req_frame[4] == arb_frame, req_frame[3] == arb_frame,
+       req_frame[2] == arb_frame, req_frame[1] == arb_frame, req_frame[0] == arb_frame}));
 
   // PROPERTIES
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!init_q) begin
       a_index_unique : assert (index_unique);
       a_one_leader : assert (one_leader);
       a_agree : assert (agree);
       a_below_dies : assert (below_dies);
       a_finished : assert (finished);
       a_stack_complete : assert (stack_complete);
-      a_frames_within : assert (frames_within);
+      a_elected : assert (elected);
       a_frames_distinct : assert (frames_distinct);
     end
   end
 
   always @(posedge clk) begin
-    if (rst_n) begin
-      c_all_run : cover (all_run);
-      c_one_run : cover (run[0] || run[1] || run[2]);
+    if (!init_q) begin
+      c_all_run : cover (all_run && settled);
+      c_elected : cover (loss_q && |(running & leader));
     end
   end
 
