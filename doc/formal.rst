@@ -1,154 +1,159 @@
 Formal proofs of enumeration
 ============================
 
-We prove the start-up of three ``kvr_enum`` instances with SymbiYosys. The
-harness ``formal/kvr_enum_formal.sv`` connects the dies through a
-frame-level bus and a ring, and ``make formal`` runs the three tasks of
-``formal/kvr_enum.sby`` in ``build/formal/``. Every proof is a bounded model
-check. None of them is unbounded.
+We prove the start-up and the re-election of three ``kvr_enum`` instances
+with SymbiYosys. The harness ``formal/kvr_enum_formal.sv`` connects the dies
+through a frame-level bus, a ring and a SHARE stand-in per die, and scales
+the unit's timers through its parameters, so every run starts from reset.
+``formal/kvr_enum.sby`` holds the tasks. ``make formal`` runs the short
+ones in CI and ``make formal-long`` the deep ones outside it, both in
+``build/formal/``.
 
 Harness
 -------
 
-Each die is built with ``PHASES_PER_DIE`` = 2 and ``MAX_DIES`` = 4 and runs
-on one shared clock. The dies see the same bus and ring models:
+Each die is built with ``PHASES_PER_DIE`` = 1 and ``MAX_DIES`` = 4 and runs
+on one shared clock. Reset is held in the first step. The timers and the
+backoff are parameters of ``kvr_enum``, and the harness keeps their order
+(ring timeout, then listen window, then follow and charge timeouts) while
+it shrinks them to a few frame times:
 
-* The bus carries one frame at a time. Among the dies that request, the
-  lowest type, id and payload wins. The frame reaches every die in the same
-  cycle, two cycles after arbitration, with ``rx_own_i`` and ``tx_done_i``
-  at the sender, and one idle cycle follows.
-  ``link_bus_active_i`` is high while the frame is in flight and
-  ``link_bus_idle_i`` is high outside the frame and its idle cycle.
+=======================  ============  =======
+parameter                product       harness
+=======================  ============  =======
+``RING_QUIET_CYCLES``    16,384        6
+``LISTEN_CYCLES``        36,864        8
+``FOLLOW_QUIET_CYCLES``  65,536        10
+``CHARGE_QUIET_CYCLES``  4,194,304     12
+``BACKOFF_W``            8             1
+``BACKOFF_SHIFT``        3             1
+=======================  ============  =======
+
+The backoff is therefore 0 or 2 cycles, where a frame takes 3. The models
+around the dies are:
+
+* The bus carries one frame at a time. Among the requests, the lowest type,
+  id and payload wins. The frame reaches every die in the same cycle, two
+  cycles after arbitration, with ``rx_own_i`` and ``tx_done_i`` at the
+  sender, and one idle cycle follows. A frame whose sender was reset while
+  it was on the bus reaches nobody, as a broken frame is discarded by all.
 * ROUT of die k feeds RIN of die k+1, and die 2 feeds die 0. A token
-  requested on ``ring_tx_req_o`` reaches the next die 1 or 2 cycles later,
-  chosen freely on every hop.
-* A sequencer stand-in raises ``seq_done_i`` two cycles after each charge
-  start and reports the die's own N as M (``seq_phases_i``). ``enable_i``
-  is high. The phase enables, absences and faults are free at reset and
-  held afterwards. ``dpwm_frame_start_i`` is free.
-* ``share_interval_i`` is 128, as after reset. The run module's interval
-  timer then needs 32,768 cycles to tick, so no heartbeat, silence or
-  re-election rule can act within the depth, and the proofs cover
-  start-up only.
+  reaches the next die 1 to ``HOP_MAX`` cycles later, and a die in reset
+  drops it.
+* A running die requests SHARE at free times and at the latest 2 idle
+  cycles after its last SHARE, so a listening die hears the stack before
+  its window ends, as it does with the product's SHARE interval. The SHARE
+  id carries the die's index and epoch, and the payload is 0.
+* A sequencer stand-in raises ``seq_done_i`` 1 to ``SEQ_MAX`` cycles after
+  each charge start. ``enable_i`` is high, the phase enables, absences and
+  faults are free at reset and held, and ``dpwm_frame_start_i`` is free.
+* The entropy pool is free in every cycle, so the backoff and the nonce are
+  free on every draw. We assume that the tags of drawn nonces differ, as
+  the protocol assumes distinct nonces, and that a drawn nonce is below 8.
+  Only the order of nonces matters to the rules, and 8 values still give
+  every order of three dies on every draw.
+* ``share_interval_i`` is 128, and the proof script frees the run unit's
+  interval counter and ties it to 0, so no tick falls in a start-up task.
+  The re-election task ties the tick to a count of 4 cycles per die from a
+  free phase, with ``share_interval_i`` at 1.
 
-A frame takes 1,152 cycles and a token hop about as long in the design. The
-harness shortens both to one or two cycles. Only the order of events matters
-to the start-up rules, so the shortening keeps every ordering of frames and
-hops that the models allow, but it compresses time.
+Each task adds one kind of disturbance. The table says what the harness
+models and what it leaves out.
 
-Start state and assumptions
----------------------------
+========  ===================================  ====================  ======  =====  ========================================  ========
+task          target                engine  depth  result                                    run time
+============  ====================  ======  =====  ========================================  ========
+start         ``make formal``       bmc3    30     pass                                      261 s
+ring          ``make formal``       bmc3    30     pass                                      157 s
+lose          ``make formal``       bmc3    26     pass                                      155 s
+reset         ``make formal``       bmc3    26     pass                                      197 s
+start_long    ``make formal-long``  bmc3    52     not run
+faults_long   ``make formal-long``  bmc3    44     not run
+reelect       ``make formal-long``  bmc3    84     REELECT_RESULT
+reelect_lose  ``make formal-long``  bmc3    84     not run
+unique        ``make formal-long``  pdr     none   UNIQUE_RESULT
+============  ====================  ======  =====  ========================================  ========
 
-The listen window (36,864 cycles) and the backoff (up to 2,040 cycles) are
-far too deep for a bounded check. They are local parameters of ``kvr_enum``,
-so the harness cannot scale them. The proof script works around them as
-follows:
+The engines are ``abc bmc3`` and ``abc pdr``, and a pass means that no
+property fails up to the depth.
 
-* Reset is held in the first step only. The listen timer of every die is
-  then left free and assumed to lie in the last 2 cycles of its window. This
-  state is reached by dies that leave reset up to 2 cycles apart on a quiet
-  bus.
-* The entropy pool is a free 32-bit value in every cycle, which covers
-  every value the LFSR can hold.
-* The backoff is assumed to be 0.
-* The nonces are distinct, as the protocol assumes. Only their order
-  matters to the rules, and the ring and bus treat every die alike, so two
-  rankings cover all six orders of three dies up to rotation. Task ``rise``
-  gives die k the nonce k, and task ``fall`` gives dies 0, 1 and 2 the
-  nonces 0, 2 and 1. Distinct nonces below 4096 also give distinct tags.
+``start_long`` sets the finish bound at 44 cycles after the last release
+and ``reelect`` the election bound at 48 cycles after the leader's reset.
+Both figures are estimates from the harness timing (a start-up of about 41
+cycles, and 4 ticks of 4 cycles to the claim, a frame, and a window of up
+to 2 ticks that can start again once), not results. ``make formal-long``
+runs the five deep tasks. Its run time was not measured, and at the rate
+seen here (about 90 s a step near step 40 under load) the 84-step tasks
+would take hours.
 
-The ring timeout, follow timeout and charge timeout cannot expire within the
-depth, so no proof covers a run in which one of them fires.
+The task ``start`` was also run to depth 40 once, START40_RESULT.
 
-Properties
-----------
-
-The properties are immediate assertions in the harness, checked in every
-cycle after reset.
-
-==================  ========================================================
-property            statement
-==================  ========================================================
-a_index_unique      no two dies with ``enum_index_valid_o`` hold one index
-a_one_leader        at most one die in RUN has ``enum_leader_o``
-a_agree             dies in RUN agree on D and N
-a_below_dies        a die in RUN has an index below its D
-a_finished          every die is in RUN 48 cycles after reset release
-a_stack_complete    with every die in RUN, D = 3 and N is the sum of the
-                    sampled live phases
-a_frames_within     at most 6 frames on the bus and 3 token hops
-a_frames_distinct   no two dies request the same frame at once
-c_all_run           cover, all three dies in RUN
-==================  ========================================================
-
-The frame-count property gives the bound in terms that do not depend on the
-shortened timing. A start-up on a closed ring of three dies takes one
-CLAIM, three ANNOUNCE, ENUM and START, and three token hops. With the
-design's timing the bound from reset release is therefore the listen
-window, the backoff, six frames with their gaps, three hops and the charge
-walk. ``a_frames_distinct`` checks an assumption of the bus model, which
-hands a tie to the lower die where the wired-AND line would let both
-senders win.
-
-Results
--------
-
-Every task runs to a depth of 60 steps, 12 steps beyond the bound.
-
-=========  ===============  =====  =================================  ========
-task       engine           depth  result                             run time
-=========  ===============  =====  =================================  ========
-rise       abc bmc3         60     pass, no property fails            220 s
-fall       abc bmc3         60     pass, no property fails            214 s
-cover_run  smtbmc (yices)   60     ``c_all_run`` reached at step 35   83 s
-=========  ===============  =====  =================================  ========
-
-``make formal`` runs the tasks two at a time and took 300 s on 2 cores of
-a machine shared with other jobs, with the run module in the design. The
-shortest start-up in the harness takes 35 cycles, and every start-up ends
-within the 48-cycle bound.
+Earlier versions of the fault tasks, which checked uniqueness over every
+die holding an index, failed at step 23 with a lost CLAIM and at step 27
+with a die reset, both by the second starter described above.
 
 Simulation
 ----------
 
-``formal/kvr_enum_props.sv`` holds the same properties as concurrent
-assertions, for any number of dies. It is bound into the enumeration
-testbench and sampled on the bus model's clock. Its finish check accepts
-RUN or JOIN, because the testbench also runs stuck rings, resets and lost
-frames, and requires the end state within 196,608 cycles of the release of
-the last reset. That bound covers a follow timeout, then a full start-up
-with the listen window, the longest backoff and a ring timeout, one SHARE
-interval, 16 frames, 8 token hops and the sequencer stand-in's 7,000 cycles.
-The follow timeout is needed in case P1, where the followers of a reset
-starter time out and enumerate again. The one-leader and agreement properties are
-checked until a run-time test injects its fault, because re-election and
-commits then change the leader and N on purpose.
+The stack properties are also concurrent assertions in
+``dv/checkers/kvr_enum_stack_checker.sv``, for any number of dies, bound
+into the enumeration testbench and sampled on its bus clock, and
+``a_below_dies`` is also checked at every die by
+``dv/checkers/kvr_enum_checker.sv``. The stack checker takes each die's
+reset apart:
 
-We ran the eleven enumeration tests in the event simulator with the
-checker bound, and every property held. With a first bound of 131,072
-cycles, which left out the follow timeout, ``a_finished`` fired in
-``enum_p1``. The tests have not been run in Verilator with the checker.
+* Index uniqueness and the index below D are checked for the dies in RUN
+  at all times, also while another die is in reset.
+* One leader and agreement are checked until a test injects a run-time
+  fault, because re-election and commits then change the leader and N on
+  purpose.
+* The finish check accepts RUN or JOIN within 196,608 cycles of the last
+  reset release. That covers a follow timeout, then a full start-up with
+  the listen window, the longest backoff and a ring timeout, one SHARE
+  interval, 16 frames, 8 token hops and the sequencer stand-in's 7,000
+  cycles.
+* The election check counts the cycles from the moment the last running
+  leader leaves RUN or is reset, while another die runs, to the next
+  running leader, and fails past 8 SHARE intervals (262,144 cycles at the
+  testbench's interval). The count reaches 4 after at most 4 intervals, a
+  candidate's window lasts 1 to 2 and can start again once when a higher
+  claimant answers, and one interval is left for the bus. The checker
+  prints each count.
+
+We ran every line of ``dv/tests/enum.list`` (35 lines, before
+``enum_claim_missed`` was added) in the event simulator with the checkers
+bound, and all passed. ``enum_claim_missed``, ``enum_reset_mid``,
+``enum_stuck_starter``, ``enum_p2`` and ``enum_p3`` passed in Verilator,
+and ``enum_claim_missed``, ``enum_common3`` and ``enum_p3`` in the event
+simulator after the last checker change. The election count in ``enum_p3``
+(leader reset, first LEADER_CLAIM lost at index 2) was 190,726 cycles, 5.8
+intervals. A run with the bound set to 1,000 cycles failed on it, so the
+check is live.
 
 What is not proved
 ------------------
 
-* Anything beyond 60 steps, and an unbounded proof of any property. An
-  attempt with ``abc pdr``, on an earlier and looser harness, had not
-  converged after three minutes.
-* Backoffs other than 0, listen windows that end more than 2 cycles apart,
-  and a die that leaves reset while the others enumerate.
-* Timeouts, stuck ring inputs, lost frames, resets after start-up and
-  ``enable_i`` low.
-* Every run-time rule: heartbeats, DATA silence, re-election, commits and
-  epochs. These have simulation tests only.
-* N = M with M below the ENUM's N.
-* Different clock rates, delivery of one frame to different dies in
-  different cycles, and hops longer than 2 cycles.
-* Equal tags. The specification excludes them by assumption.
-* Live phases that change during start-up.
-
-To scale the timers in the proof instead of assuming a start state, the
-design would need ``LISTEN_CYCLES``, ``RING_QUIET_CYCLES``,
-``FOLLOW_QUIET_CYCLES`` and ``CHARGE_QUIET_CYCLES`` as parameters, and the
-backoff unit (``BACKOFF_SHIFT``) or the backoff width (``BACKOFF_W``) as
-well.
+* Every RUN property in CI, because the CI depths end before the first
+  full start-up (see Results).
+* The finish bound and the election bound, whose deep tasks were not run
+  to their depth.
+* Any property without a bound. The ``unique`` task tries ``abc pdr`` on
+  the start task, and an undecided run counts as a failure of
+  ``make formal-long``.
+* Two faults in one run, except in ``faults_long`` and ``reelect_lose``,
+  which were not run.
+* Clock rates, delivery of one frame to different dies in different
+  cycles, a frame lost at several receivers, hops over 1 cycle in the
+  tasks as set (the harness takes ``HOP_MAX`` and ``SEQ_MAX`` up to 4),
+  ``enable_i`` low and live phases that change after reset.
+* Heartbeat, deafness and commit timing with the product's ratios. The
+  re-election task scales only the interval tick. The deaf count, the join
+  waits and the commit lead keep their product values, so no die goes deaf,
+  joins or switches a configuration within the depth.
+* Equal tags, which the specification excludes by assumption, and nonces
+  of 8 or more, which change no order that 8 values do not already give.
+* The bus hands the next frame to a request that was already waiting one
+  cycle after a delivery, before a die that reacts to the delivery has
+  loaded its own. The link waits three idle bit times first, so the
+  harness allows orders that the line does not, which can only add
+  failures, not hide them.

@@ -1,5 +1,5 @@
-Verification models of the voltage loop
-=======================================
+Verification models
+===================
 
 The voltage loop has one transaction-level model, written from the voltage
 loop specification alone, and a floating-point model in Python. The unit
@@ -226,3 +226,60 @@ What the models do not cover
   reached only through reset.
 * The monitor checks widths only. Turn-on times, dither, several phases,
   share trims, skipped pulses and all-on pins are left to other checks.
+
+Protocol models
+---------------
+
+The bus protocol has two Murphi models at three dies, written from the
+protocol specification and checked by rumur. ``make model`` runs them
+outside CI, each verifier with two threads and cut at 300 s. The
+specification gives their abstractions and counterexamples (bus protocol
+specification, Model abstractions). The start-up model
+(``model/kvr_bus.m``) covers contention, the ring, ANNOUNCE, ENUM and START.
+The run model (``model/kvr_run.m``) covers heartbeats, commits, join,
+re-election, a latched OC phase and the line faults.
+
+Both models lose frames at single receivers, while the sender sees its
+frame delivered:
+
+* The start-up model loses one frame of any type at one receiver, and lets
+  one delivered frame be sent again, once each per run.
+* The run model loses one frame other than SHARE at one receiver at any
+  time, and one more LEADER_CLAIM, ACTIVE or CONFIG at one receiver during
+  an election. An election lasts while a running die has missed the leader
+  for three intervals, has LEADER_CLAIM pending or is a candidate.
+
+What the start-up model leaves out:
+
+* Join. A die that joins stops there.
+* Clock rates and timer values. A long timer expires only when no frame is
+  waiting for the bus.
+* More than one loss, one retry and one die reset per run, and a frame lost
+  at several receivers.
+* The charge sequence, which is one step of the leader.
+
+What the run model leaves out:
+
+* A SHARE lost at a single receiver. Heartbeats are sent and heard once an
+  interval by every die with a working DATA pin.
+* More than one fault per run, and a fault combined with two joiners or
+  with the OC phase.
+* Epochs above 2, so paths that need three commits.
+* An open DATA pin that closes again, the re-add ACK and the own-index rule,
+  which are tested in simulation only.
+* Clock rates, the values of A and of the on-time, and the leader's wait
+  until 544 frames before F to replace a commit.
+* A lasting split of the stack into two groups that cannot hear each other.
+
+We ran the run model with the election loss alone, outside ``make model``
+(its compiled verifier with no time limit), under a load of about 55 on 8
+cores. It found no error in 1,709,296 states in 792 s. The same model run
+by ``make model`` under a load of about 70 was cut at 300 s, which fails the
+target, and the five-minute limit is not shown met for it at any load. The
+model without the election loss needed 988,620 states. The start-up model
+was not changed and was not run again.
+
+The new loss found no counterexample in the run model. The formal harness
+found that a die that missed the winning CLAIM can stand as a second starter
+at index 0 (see the formal notes), which the start-up model allows, and
+``enum_claim_missed`` runs that case in simulation.

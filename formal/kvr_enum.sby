@@ -11,7 +11,7 @@ unique
 
 [options]
 start: mode bmc
-start: depth 40
+start: depth 30
 start: timeout 900
 ring: mode bmc
 ring: depth 30

@@ -345,7 +345,10 @@ Model abstractions
 * Every frame can be lost at one receiver while the sender sees it
   delivered. In the start-up model a frame can also be delivered and then
   retried by its sender. One such event of each kind is allowed per run,
-  and one die reset in the start-up model. Frames lost at every receiver are retried by the link and appear as delay.
+  and one die reset in the start-up model. The run model allows one more
+  LEADER_CLAIM, ACTIVE or CONFIG lost at one receiver while a leader is
+  being elected (a running die is a candidate, has LEADER_CLAIM pending or
+  has missed the leader for three intervals). Frames lost at every receiver are retried by the link and appear as delay.
 * The listen window never expires while a die is in RUN, because every
   running die sends SHARE more often than the 36,864-cycle window.
 * The start-up model picks one die with a stuck RIN, or none, at reset

@@ -98,7 +98,7 @@ from an error sample to the updated PWM edge at 425 MHz.
 | dv/ | bus-functional models, bound checkers, tests, reference models, mutants |
 | doc/ | specification (`doc/index.rst`), `interface.rst`, review and verification notes |
 | model/ | Murphi models of the bus protocol |
-| formal/ | bounded proofs of enumeration |
+| formal/ | bounded proofs of enumeration and re-election |
 | syn/ | timing constraints |
 | sw/ | C register header |
 | tools/ | tool commands and versions (see `tools/README.rst`) |
@@ -119,7 +119,7 @@ It runs, in order:
 | `make elab` | the synthesis tool's elaboration check |
 | `make test` | the Python model tests, the register header check, and every list in `dv/tests/`, each line in the event simulator and in Verilator unless it ends in `@event` or `@verilator`, which names its one simulator; the Verilator builds are instrumented for coverage, so this one pass gives both the verdicts and the coverage data |
 | `make coverage` | merges the coverage data of `make test` and checks 90% of lines and branches and every cover point; it runs `make test` first when a source is newer than the results |
-| `make formal` | bounded proofs of enumeration at three dies |
+| `make formal` | the short bounded proofs of enumeration at three dies (`doc/formal.rst` lists the tasks) |
 | `make mutants` | the one-line faults of `dv/mutants/table.tsv`, each on a copy of the RTL against its named test, in one simulator |
 
 Verilator runs the lines of one to three parameter sets of each testbench
@@ -139,7 +139,9 @@ failed; `make coverage` gave 98.6% of lines, 97.4% of branches and 41 of 41
 cover points; the three formal tasks ran side by side and passed in 2
 minutes 39 seconds, 5 minutes 23 seconds and 6 minutes 45 seconds; and
 `make mutants` killed 29 of 32 rows, with one proved equivalent and two
-waived. The budget is 30 minutes on 8 cores and 180 CPU-minutes, to fit
+waived. The formal tasks have changed since that run: `make formal` now
+runs four tasks, which took 155 to 261 seconds each on a shared machine
+under load, and CI has not been run again with them. The budget is 30 minutes on 8 cores and 180 CPU-minutes, to fit
 CI's 120 minutes on 2 cores. A run on 2 cores was not measured.
 
 Outside CI, `make sweep` runs the longer lists in `dv/tests/sweep/` (the
@@ -168,9 +170,12 @@ The sweep lines were not run in Verilator, except single lines named in
 `doc/verification.rst`. The fallback lines of `stack_sweep.list` were run
 on their own branch (all ten passed), and the 8-die ramps and the 2 of 32
 full-set step on theirs. The 2,000-period slot runs were made in an
-earlier landing and were not run again. `make model` runs the protocol
-models (the run model was run in this landing after the deaf rule, and
-passes) and `make synth` the synthesis of the full-size die. `JOBS` sets
+earlier landing and were not run again. `make formal-long` runs the deep
+proofs (the full start-up with its finish bound, the faults together,
+re-election, and an unbounded attempt at index uniqueness), which were not
+run to their depth. `make model` runs the protocol models (see
+`doc/verification_models.rst`) and `make synth` the synthesis of the
+full-size die. `JOBS` sets
 the number of parallel runs. The tools each step uses are listed in
 `tools/README.rst`.
 
@@ -214,8 +219,9 @@ figures come from the multi-die testbench (`tb_stack`).
 | ordering search, worst case at N = 32 | stated | 149,284 cycles | `make test` (`seq_order_vectors`) |
 | worst setup slack at 425 MHz, ASAP7 slow corner, before layout | 0 ps or more | +19.8 ps (netlist), +120 ps (estimate), worst path the sequencer's ripple cost | `make synth` |
 | cells, full-size die | none | 42,922 (9,066 registers) | `make synth` |
-| protocol models at three dies | no error in 5 minutes | 80,882 and 988,620 states, 26 s and 97 s on a loaded machine | `make model` |
-| enumeration proofs at three dies | proved | bounded to depth 60, finish bound 48 harness cycles | `make formal` |
+| protocol models at three dies | no error in 5 minutes | start-up model 80,882 states in 26 s (an earlier landing); run model with losses during re-election, no error in 1,709,296 states in 792 s outside the time limit under a load of about 55, and cut at 300 s under a load of about 70 | `make model` |
+| enumeration proofs at three dies | proved | no failure to depth 26 to 30 with scaled timers, skewed resets, a stuck ring, a lost frame or a die reset; a start-up takes about 41 harness cycles, so these depths do not reach RUN | `make formal` |
+| finish and re-election bounds, unbounded uniqueness | proved | not run to their depth | `make formal-long` |
 | RTL line and branch coverage, the Verilator runs of `make test` | 90% each | 98.6% lines, 97.4% branches, 41 of 41 cover points | `make coverage` |
 | one-line mutants killed | 30, at most two waived | 29 killed of 32 (30 of the first draw, 2 of a later draw for the registers), 1 proved equivalent (M18), 2 waived as equivalent (M20, M27) | `make mutants` |
 
@@ -258,6 +264,11 @@ Targets and checks that are missed:
   window count (two lock sweep tests).
 - `sweep_stuck_join_low_d8_p2` waits 700,000 cycles, while five joins need
   about 1.8 million.
+- The run model with the frame losses during re-election needs 1,709,296
+  states. `make model` cut it at 300 s under a load of about 70, and run
+  without the limit under a load of about 55 it took 792 s, so the
+  five-minute limit of a model is not shown met. It was not run on a quiet
+  machine.
 - The lost-JOIN join test fails in Verilator only, where the testbench's
   force of the equal JOIN ids does not take (`enum_p12`).
 
@@ -322,8 +333,11 @@ Weaknesses found and left open:
 - The 8-die line of `make test` (`stack_full_step_d8p4`) runs in the event
   simulator only, because its Verilator build did not finish within an
   hour (one generated file past 32 CPU-minutes at -O1).
-- Formal proofs cover start-up enumeration only. The run-time protocol is
-  covered by the protocol model and by simulation. The run model checks
+- The formal tasks of CI end before the first full start-up, so they check
+  index uniqueness in the early states only. The finish bound, agreement in
+  RUN and the re-election bound are in `make formal-long`, which was not
+  run to its depth. The run-time protocol is otherwise covered by the
+  protocol model and by simulation. The run model checks
   epochs 0 to 2 and the open DATA pin, and the re-add, own-index and
   pull-cut rules are checked in simulation only.
 - The nominal duty that the ordering cost uses is a constant, not a
