@@ -97,6 +97,11 @@ module kvr_enum_stack_checker #(
   assert property (@(posedge clk) below_dies)
   else $error("kvr_enum_stack_checker: index at or above D in RUN");
 
+  // N is left out, because the sequencer can report phases absent at charging.
+  a_stack_complete :
+  assert property (@(posedge clk) disable iff (!startup) &running |-> dies[0] == DIES)
+  else $error("kvr_enum_stack_checker: every die in RUN with D below the die count");
+
   a_finished :
   assert property (@(posedge clk) disable iff (!all_reset) cycle_count >= FINISH_CYCLES |-> finished)
   else
