@@ -60,7 +60,78 @@ around the dies are:
 Each task adds one kind of disturbance. The table says what the harness
 models and what it leaves out.
 
-========  ===================================  ====================  ======  =====  ========================================  ========
+========  ===================================  =====================================
+task      modelled                             not modelled
+========  ===================================  =====================================
+start     free backoffs and nonces, every die  clock rates, hops over 1 cycle
+          released at a free cycle up to 6,
+          so listen windows end up to 6
+          cycles apart
+ring      one die's RIN stuck from reset,      a RIN that sticks later, a token
+          or none                              corrupted on the line
+lose      one frame lost at one receiver       a frame lost at several receivers,
+          other than its sender, at any time   a frame lost at its sender (which
+                                               the link treats as deafness)
+reset     one die reset once, up to cycle 12,  a second reset, a reset held beyond
+          for a free time up to cycle 20       cycle 20
+reelect   the leader reset once every die      lost frames (only in
+          runs, and back at a free time, with  ``reelect_lose``), deafness, since
+          the scaled interval tick             the deaf count is not scaled
+========  ===================================  =====================================
+
+Every task also keeps the assumptions above. Clock rates, delivery of one
+frame to different dies in different cycles, ``enable_i`` low and live
+phases that change after reset are modelled in no task.
+
+Properties
+----------
+
+The properties are immediate assertions in the harness, checked in every
+cycle after the first.
+
+==================  ========================================================
+property            statement
+==================  ========================================================
+a_index_unique      no two dies out of reset hold one index while
+                    ``enum_index_valid_o`` is high (start, ring and
+                    reelect), or in RUN (lose and reset)
+a_one_leader        at most one die in RUN has ``enum_leader_o``
+a_agree             dies in RUN agree on D and N
+a_below_dies        a die in RUN has an index below its D
+a_finished          every die is in RUN or JOIN ``FINISH_CYCLES`` after the
+                    last reset release (set in ``start_long`` only)
+a_stack_complete    with every die in RUN, D = 3 and N is the sum of the
+                    sampled live phases (not in the re-election tasks)
+a_elected           a die in RUN leads ``ELECT_CYCLES`` after the leader's
+                    reset (re-election tasks only)
+a_frames_distinct   no two requesters offer the same frame at once
+==================  ========================================================
+
+A die that missed the winning CLAIM, through a lost frame or a reset, can
+still contend, see its own CLAIM delivered and stand as a second starter at
+index 0 until the two starters hear each other's CLAIM. The protocol allows
+this, and its model states uniqueness in RUN, so the lose and reset tasks
+check uniqueness in RUN. ``enum_claim_missed`` runs this case in
+simulation. ``a_frames_distinct`` checks an assumption of the bus model,
+which hands a tie to the lower requester where the wired-AND line would let
+both senders win.
+
+Results
+-------
+
+A start-up of three dies released together takes about 41 harness cycles
+from reset to every die in RUN (a simulation of the harness with random
+inputs reached it at cycle 41). The CI tasks stop short of that, so within
+their depth they check index uniqueness, the frame assumption and the
+early states, and the RUN properties (one leader, agreement, the index
+below D and the complete stack) hold only vacuously. The full start-up,
+the finish bound and re-election need the deep tasks.
+
+``make formal`` runs four tasks, three at a time. We ran them on the shared
+machine under a load of 25 to 60 on 8 cores, so the times are upper
+figures.
+
+============  ====================  ======  =====  ========================================  ========
 task          target                engine  depth  result                                    run time
 ============  ====================  ======  =====  ========================================  ========
 start         ``make formal``       bmc3    30     pass                                      261 s
@@ -104,9 +175,13 @@ reset apart:
 
 * Index uniqueness and the index below D are checked for the dies in RUN
   at all times, also while another die is in reset.
-* One leader and agreement are checked until a test injects a run-time
-  fault, because re-election and commits then change the leader and N on
-  purpose.
+* One leader, agreement and the complete stack are checked until a test
+  injects a run-time fault, because re-election and commits then change
+  the leader and N on purpose. The complete stack is D equal to the number
+  of dies once every die runs. N is left out, because the testbench's
+  sequencer can report phases absent at charging.
+* ``a_frames_distinct`` checks the harness bus and has no counterpart in
+  simulation, where the line model arbitrates bit by bit.
 * The finish check accepts RUN or JOIN within 196,608 cycles of the last
   reset release. That covers a follow timeout, then a full start-up with
   the listen window, the longest backoff and a ring timeout, one SHARE
