@@ -742,6 +742,9 @@ enum_stuck_other    RIN of the third die in ring order stuck low, D = 2,
 enum_reset_mid      a follower reset after taking the token, it joins
 enum_p1             protocol case P1 with ``MAX_DIES`` = 3
 enum_p2             protocol case P2
+enum_claim_missed   CLAIM and ANNOUNCE lost at the last die until it claims
+                    as a second starter at index 0, three dies in RUN with
+                    distinct indices
 enum_absent         two dies, one phase reported absent at charge, every die
                     runs with N = M
 enum_drop3, 8       3 and 8 dies, the heartbeats of the last die stop, the
