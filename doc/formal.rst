@@ -195,15 +195,14 @@ reset apart:
   claimant answers, and one interval is left for the bus. The checker
   prints each count.
 
-We ran every line of ``dv/tests/enum.list`` (35 lines, before
-``enum_claim_missed`` was added) in the event simulator with the checkers
-bound, and all passed. ``enum_claim_missed``, ``enum_reset_mid``,
-``enum_stuck_starter``, ``enum_p2`` and ``enum_p3`` passed in Verilator,
-and ``enum_claim_missed``, ``enum_common3`` and ``enum_p3`` in the event
-simulator after the last checker change. The election count in ``enum_p3``
-(leader reset, first LEADER_CLAIM lost at index 2) was 190,726 cycles, 5.8
-intervals. A run with the bound set to 1,000 cycles failed on it, so the
-check is live.
+We ran every line of ``dv/tests/enum.list`` (36 lines) in the event
+simulator with both checkers bound, and all passed. ``enum_claim_missed``,
+``enum_reset_mid``, ``enum_stuck_starter`` and ``enum_p3`` passed in
+Verilator with the same checkers, and ``enum_p2`` with the checker before
+its last property was added. The other lines were not run in Verilator.
+The election count in ``enum_p3`` (leader reset, first LEADER_CLAIM lost at
+index 2) was 190,726 cycles, 5.8 intervals. A run with the bound set to
+1,000 cycles failed on it, so the check is live.
 
 What is not proved
 ------------------
