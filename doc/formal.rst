@@ -127,9 +127,10 @@ early states, and the RUN properties (one leader, agreement, the index
 below D and the complete stack) hold only vacuously. The full start-up,
 the finish bound and re-election need the deep tasks.
 
-``make formal`` runs four tasks, three at a time. We ran them on the shared
-machine under a load of 25 to 60 on 8 cores, so the times are upper
-figures.
+The run times in the table are from single runs of each task on the shared
+machine under a load of 25 to 60 on 8 cores. A later run of ``make formal``
+as a whole, under a load of about 10, passed all four tasks in 1 min 42 s
+of wall time and 2.6 CPU-minutes (each task 70 to 101 s).
 
 ============  ====================  ======  =====  ========================================  ========
 task          target                engine  depth  result                                    run time
@@ -140,13 +141,18 @@ lose          ``make formal``       bmc3    26     pass                         
 reset         ``make formal``       bmc3    26     pass                                      197 s
 start_long    ``make formal-long``  bmc3    52     not run
 faults_long   ``make formal-long``  bmc3    44     not run
-reelect       ``make formal-long``  bmc3    84     REELECT_RESULT
+reelect       ``make formal-long``  bmc3    84     undecided, no failure before step 44 (1)
 reelect_lose  ``make formal-long``  bmc3    84     not run
-unique        ``make formal-long``  pdr     none   UNIQUE_RESULT
+unique        ``make formal-long``  pdr     none   undecided (2)
 ============  ====================  ======  =====  ========================================  ========
 
 The engines are ``abc bmc3`` and ``abc pdr``, and a pass means that no
-property fails up to the depth.
+property fails up to the depth. (1) The run was stopped by its 1,500 s
+limit at step 44, before the first election could fall within the depth,
+so ``a_elected`` was not checked and the task counts as failed. (2) We
+stopped the unbounded attempt after 17 minutes, at frame 15 of the
+engine, with no verdict. An undecided run is no proof, so index uniqueness
+has no unbounded result.
 
 ``start_long`` sets the finish bound at 44 cycles after the last release
 and ``reelect`` the election bound at 48 cycles after the leader's reset.
@@ -157,7 +163,9 @@ runs the five deep tasks. Its run time was not measured, and at the rate
 seen here (about 90 s a step near step 40 under load) the 84-step tasks
 would take hours.
 
-The task ``start`` was also run to depth 40 once, START40_RESULT.
+The task ``start`` was also run once with depth 40. Its 1,500 s limit
+stopped it at step 38 with no failure, which is a bounded result to
+step 37 and no more.
 
 Earlier versions of the fault tasks, which checked uniqueness over every
 die holding an index, failed at step 23 with a lost CLAIM and at step 27

@@ -140,8 +140,9 @@ cover points; the three formal tasks ran side by side and passed in 2
 minutes 39 seconds, 5 minutes 23 seconds and 6 minutes 45 seconds; and
 `make mutants` killed 29 of 32 rows, with one proved equivalent and two
 waived. The formal tasks have changed since that run: `make formal` now
-runs four tasks, which took 155 to 261 seconds each on a shared machine
-under load, and CI has not been run again with them. The budget is 30 minutes on 8 cores and 180 CPU-minutes, to fit
+runs four shorter tasks, which passed in 1 minute 42 seconds of wall time
+and 2.6 CPU-minutes on a shared machine under a load of about 10, and CI
+has not been run again with them. The budget is 30 minutes on 8 cores and 180 CPU-minutes, to fit
 CI's 120 minutes on 2 cores. A run on 2 cores was not measured.
 
 Outside CI, `make sweep` runs the longer lists in `dv/tests/sweep/` (the
