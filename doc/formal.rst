@@ -121,23 +121,29 @@ Results
 
 A start-up of three dies released together takes about 41 harness cycles
 from reset to every die in RUN (a simulation of the harness with random
-inputs reached it at cycle 41). The CI tasks stop short of that, so within
-their depth they check index uniqueness, the frame assumption and the
-early states, and the RUN properties (one leader, agreement, the index
-below D and the complete stack) hold only vacuously. The full start-up,
-the finish bound and re-election need the deep tasks.
+inputs reached it at cycle 41). Only ``ring``, at depth 44, reaches RUN,
+and then only for the earliest start-ups and a few cycles. The other CI
+tasks stop short of it, so within their depth they check index
+uniqueness, the frame assumption and the early states, and the RUN
+properties (one leader, agreement, the index below D and the complete
+stack) hold only vacuously. The finish bound and re-election need the
+deep tasks.
 
 The run times in the table are from single runs of each task on the shared
-machine under a load of 25 to 60 on 8 cores. A later run of ``make formal``
-as a whole, under a load of about 10, passed all four tasks in 1 min 42 s
-of wall time and 2.6 CPU-minutes (each task 70 to 101 s).
+machine, under a load of 25 to 60 on 8 cores for ``start`` and ``reset``
+and of 5 to 10 for ``ring`` and ``lose``. A run of ``make formal`` as a
+whole, with ``ring`` at depth 30 and ``lose`` at 26 and under a load of
+about 10, passed all four tasks in 1 min 42 s of wall time and 2.6
+CPU-minutes. ``make formal`` at the depths in the table was not run as a
+whole. Its four tasks run at once, so its wall time is about that of
+``lose``.
 
 ============  ====================  ======  =====  ========================================  ========
 task          target                engine  depth  result                                    run time
 ============  ====================  ======  =====  ========================================  ========
 start         ``make formal``       bmc3    30     pass                                      261 s
-ring          ``make formal``       bmc3    30     pass                                      157 s
-lose          ``make formal``       bmc3    26     pass                                      155 s
+ring          ``make formal``       bmc3    44     pass                                      232 s
+lose          ``make formal``       bmc3    40     pass                                      479 s
 reset         ``make formal``       bmc3    26     pass                                      197 s
 start_long    ``make formal-long``  bmc3    52     not run
 faults_long   ``make formal-long``  bmc3    44     not run

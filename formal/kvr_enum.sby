@@ -14,10 +14,10 @@ start: mode bmc
 start: depth 30
 start: timeout 900
 ring: mode bmc
-ring: depth 30
+ring: depth 44
 ring: timeout 900
 lose: mode bmc
-lose: depth 26
+lose: depth 40
 lose: timeout 900
 reset: mode bmc
 reset: depth 26

@@ -140,9 +140,9 @@ cover points; the three formal tasks ran side by side and passed in 2
 minutes 39 seconds, 5 minutes 23 seconds and 6 minutes 45 seconds; and
 `make mutants` killed 29 of 32 rows, with one proved equivalent and two
 waived. The formal tasks have changed since that run: `make formal` now
-runs four shorter tasks, which passed in 1 minute 42 seconds of wall time
-and 2.6 CPU-minutes on a shared machine under a load of about 10, and CI
-has not been run again with them. The budget is 30 minutes on 8 cores and 180 CPU-minutes, to fit
+runs four tasks, the longest of which took 8 minutes on a shared machine
+under a load of about 10 (`doc/formal.rst` gives each), and CI has not
+been run again with them. The budget is 30 minutes on 8 cores and 180 CPU-minutes, to fit
 CI's 120 minutes on 2 cores. A run on 2 cores was not measured.
 
 Outside CI, `make sweep` runs the longer lists in `dv/tests/sweep/` (the
@@ -221,7 +221,7 @@ figures come from the multi-die testbench (`tb_stack`).
 | worst setup slack at 425 MHz, ASAP7 slow corner, before layout | 0 ps or more | +19.8 ps (netlist), +120 ps (estimate), worst path the sequencer's ripple cost | `make synth` |
 | cells, full-size die | none | 42,922 (9,066 registers) | `make synth` |
 | protocol models at three dies | no error in 5 minutes | start-up model 80,882 states in 26 s (an earlier landing); run model with losses during re-election, no error in 1,709,296 states in 792 s outside the time limit under a load of about 55, and cut at 300 s under a load of about 70 | `make model` |
-| enumeration proofs at three dies | proved | no failure to depth 26 to 30 with scaled timers, skewed resets, a stuck ring, a lost frame or a die reset; a start-up takes about 41 harness cycles, so these depths do not reach RUN | `make formal` |
+| enumeration proofs at three dies | proved | no failure to depth 26 to 44 with scaled timers, skewed resets, a stuck ring, a lost frame or a die reset; a start-up takes about 41 harness cycles, so only the stuck-ring task (depth 44) reaches RUN | `make formal` |
 | finish and re-election bounds, unbounded uniqueness | proved | not run to their depth | `make formal-long` |
 | RTL line and branch coverage, the Verilator runs of `make test` | 90% each | 98.6% lines, 97.4% branches, 41 of 41 cover points | `make coverage` |
 | one-line mutants killed | 30, at most two waived | 29 killed of 32 (30 of the first draw, 2 of a later draw for the registers), 1 proved equivalent (M18), 2 waived as equivalent (M20, M27) | `make mutants` |
@@ -334,8 +334,8 @@ Weaknesses found and left open:
 - The 8-die line of `make test` (`stack_full_step_d8p4`) runs in the event
   simulator only, because its Verilator build did not finish within an
   hour (one generated file past 32 CPU-minutes at -O1).
-- The formal tasks of CI end before the first full start-up, so they check
-  index uniqueness in the early states only. The finish bound, agreement in
+- The formal tasks of CI end before or just after the first full start-up,
+  so they check index uniqueness mainly in the early states. The finish bound, agreement in
   RUN and the re-election bound are in `make formal-long`, which was not
   run to its depth. The run-time protocol is otherwise covered by the
   protocol model and by simulation. The run model checks
