@@ -221,8 +221,9 @@ index 2) was 190,726 cycles, 5.8 intervals. A run with the bound set to
 What is not proved
 ------------------
 
-* Every RUN property in CI, because the CI depths end before the first
-  full start-up (see Results).
+* The RUN properties in CI beyond the earliest start-ups of ``ring``,
+  because the other CI depths end before the first full start-up (see
+  Results).
 * The finish bound and the election bound, whose deep tasks were not run
   to their depth.
 * Any property without a bound. The ``unique`` task tries ``abc pdr`` on
@@ -237,7 +238,7 @@ What is not proved
 * Heartbeat, deafness and commit timing with the product's ratios. The
   re-election task scales only the interval tick. The deaf count, the join
   waits and the commit lead keep their product values, so no die goes deaf,
-  joins or switches a configuration within the depth.
+  sends JOIN or switches a configuration within the depth.
 * Equal tags, which the specification excludes by assumption, and nonces
   of 8 or more, which change no order that 8 values do not already give.
 * The bus hands the next frame to a request that was already waiting one
