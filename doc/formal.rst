@@ -130,11 +130,10 @@ stack) hold only vacuously. The finish bound and re-election need the
 deep tasks.
 
 The run times in the table are from single runs of each task on the shared
-machine, under a load of 25 to 60 on 8 cores for ``start`` and ``reset``
-and of 5 to 10 for ``ring`` and ``lose``. A run of ``make formal`` as a
-whole, with ``ring`` at depth 30 and ``lose`` at 26 and under a load of
-about 10, passed all four tasks in 1 min 42 s of wall time and 2.6
-CPU-minutes. ``make formal`` at the depths in the table was not run as a
+machine, under a load of 25 to 60 on 8 cores for ``start`` and of 5 to 10
+for the others. A run of ``make formal`` as a whole, with ``ring`` at depth
+30 and ``lose`` and ``reset`` at 26 and under a load of about 10, passed
+all four tasks in 1 min 42 s of wall time and 2.6 CPU-minutes. ``make formal`` at the depths in the table was not run as a
 whole. Its four tasks run at once, so its wall time is about that of
 ``lose``.
 
@@ -144,7 +143,7 @@ task          target                engine  depth  result                       
 start         ``make formal``       bmc3    30     pass                                      261 s
 ring          ``make formal``       bmc3    44     pass                                      232 s
 lose          ``make formal``       bmc3    40     pass                                      479 s
-reset         ``make formal``       bmc3    26     pass                                      197 s
+reset         ``make formal``       bmc3    40     pass                                      314 s
 start_long    ``make formal-long``  bmc3    52     not run
 faults_long   ``make formal-long``  bmc3    44     not run
 reelect       ``make formal-long``  bmc3    84     undecided, no failure before step 44 (1)

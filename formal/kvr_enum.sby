@@ -20,7 +20,7 @@ lose: mode bmc
 lose: depth 40
 lose: timeout 900
 reset: mode bmc
-reset: depth 26
+reset: depth 40
 reset: timeout 900
 start_long: mode bmc
 start_long: depth 52

@@ -221,7 +221,7 @@ figures come from the multi-die testbench (`tb_stack`).
 | worst setup slack at 425 MHz, ASAP7 slow corner, before layout | 0 ps or more | +19.8 ps (netlist), +120 ps (estimate), worst path the sequencer's ripple cost | `make synth` |
 | cells, full-size die | none | 42,922 (9,066 registers) | `make synth` |
 | protocol models at three dies | no error in 5 minutes | start-up model 80,882 states in 26 s (an earlier landing); run model with losses during re-election, no error in 1,709,296 states in 792 s outside the time limit under a load of about 55, and cut at 300 s under a load of about 70 | `make model` |
-| enumeration proofs at three dies | proved | no failure to depth 26 to 44 with scaled timers, skewed resets, a stuck ring, a lost frame or a die reset; a start-up takes about 41 harness cycles, so only the stuck-ring task (depth 44) reaches RUN | `make formal` |
+| enumeration proofs at three dies | proved | no failure to depth 30 to 44 with scaled timers, skewed resets, a stuck ring, a lost frame or a die reset; a start-up takes about 41 harness cycles, so only the stuck-ring task (depth 44) reaches RUN | `make formal` |
 | finish and re-election bounds, unbounded uniqueness | proved | not run to their depth | `make formal-long` |
 | RTL line and branch coverage, the Verilator runs of `make test` | 90% each | 98.6% lines, 97.4% branches, 41 of 41 cover points | `make coverage` |
 | one-line mutants killed | 30, at most two waived | 29 killed of 32 (30 of the first draw, 2 of a later draw for the registers), 1 proved equivalent (M18), 2 waived as equivalent (M20, M27) | `make mutants` |
