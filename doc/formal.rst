@@ -168,9 +168,12 @@ runs the five deep tasks. Its run time was not measured, and at the rate
 seen here (about 90 s a step near step 40 under load) the 84-step tasks
 would take hours.
 
-The task ``start`` was also run once with depth 40. Its 1,500 s limit
-stopped it at step 38 with no failure, which is a bounded result to
-step 37 and no more.
+We also ran ``start`` by hand with its depth raised to 46, outside any
+make target. It passed in 1,310 s under a load of 5 to 10, so it covers the
+whole start-up of dies that all leave reset by about cycle 4, with the RUN
+properties checked for the last few cycles. An earlier run at depth 40,
+under a heavier load, was stopped by a 1,500 s limit at step 38 with no
+failure.
 
 Earlier versions of the fault tasks, which checked uniqueness over every
 die holding an index, failed at step 23 with a lost CLAIM and at step 27
