@@ -1,7 +1,15 @@
 // Start-up of the die state, from reset to RUN or JOIN.
 module kvr_enum_start #(
     parameter PHASES_PER_DIE = 4,
-    parameter MAX_DIES = 8
+    parameter MAX_DIES = 8,
+    parameter [22:0] LISTEN_CYCLES = 23'd36864,
+    parameter [22:0] RING_QUIET_CYCLES = 23'd16384,
+    parameter [22:0] FOLLOW_QUIET_CYCLES = 23'd65536,
+    parameter [22:0] CHARGE_QUIET_CYCLES = 23'd4194304,
+    parameter BACKOFF_W = 8,
+    parameter BACKOFF_SHIFT = 3,  // backoff unit of 8 cycles
+    parameter CLOSE_W = 11,  // close wait of 0 to 2,047 cycles
+    parameter [9:0] GUARD_QUIET_CYCLES = 10'd1023  // ENUM to charge start
 ) (
     clk,
     rst_n,
@@ -126,16 +134,8 @@ module kvr_enum_start #(
   localparam TAG_W = 12;
   localparam COUNT_W = 3;  // live phases of one die, 0 to 4
   localparam TIMER_W = 23;
-  localparam BACKOFF_W = 8;
-  localparam BACKOFF_SHIFT = 3;  // backoff unit of 8 cycles
   localparam HOP_W = BACKOFF_W + BACKOFF_SHIFT;  // token hold of 0 to 255 times 8 cycles
-  localparam CLOSE_W = 11;
-  localparam [TIMER_W-1:0] LISTEN_CYCLES = 23'd36864;
-  localparam [TIMER_W-1:0] RING_QUIET_CYCLES = 23'd16384;
-  localparam [TIMER_W-1:0] FOLLOW_QUIET_CYCLES = 23'd65536;
-  localparam [TIMER_W-1:0] CHARGE_QUIET_CYCLES = 23'd4194304;
   localparam GUARD_W = 10;
-  localparam [GUARD_W-1:0] GUARD_QUIET_CYCLES = 10'd1023;  // ENUM to charge start
   localparam [31:0] DIES_LIMIT_WIDE = MAX_DIES;
   localparam [KVR_NDIE_W-1:0] DIES_LIMIT = DIES_LIMIT_WIDE[KVR_NDIE_W-1:0];
 
@@ -775,7 +775,7 @@ module kvr_enum_start #(
         enum_token_q <= 1'b1;
         enum_token_id_q <= ring_rx_id_i;
         enum_token_payload_q <= ring_rx_payload_i;
-        enum_hop_q <= {enum_entropy[15:8], {BACKOFF_SHIFT{1'b0}}};
+        enum_hop_q <= {enum_entropy[8+:BACKOFF_W], {BACKOFF_SHIFT{1'b0}}};
       end else if (token_turn) begin
         enum_token_q <= 1'b0;
       end
