@@ -36,6 +36,7 @@ module kvr_enum #(
     dpwm_frame_start_i,
     enum_frame_align_o,
     seq_charge_start_o,
+    seq_charge_abort_o,
     seq_done_i,
     seq_phases_i,
     seq_next_phases_i,
@@ -126,6 +127,7 @@ module kvr_enum #(
   input wire dpwm_frame_start_i;
   output wire enum_frame_align_o;
   output wire seq_charge_start_o;
+  output wire seq_charge_abort_o;
   input wire seq_done_i;  // permutation ready
   input wire [KVR_NPHASE_W-1:0] seq_phases_i;  // present phases M, with seq_done_i
   input wire [KVR_NPHASE_W-1:0] seq_next_phases_i;  // N of the pending configuration
@@ -264,6 +266,7 @@ module kvr_enum #(
       .ring_rx_payload_i (ring_rx_payload_i),
       .enum_frame_align_o(start_align),
       .seq_charge_start_o(seq_charge_start_o),
+      .seq_charge_abort_o(seq_charge_abort_o),
       .seq_done_i        (seq_done_i),
       .seq_phases_i      (seq_phases_i),
       .enum_state_o      (start_state),

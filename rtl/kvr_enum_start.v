@@ -34,6 +34,7 @@ module kvr_enum_start #(
     ring_rx_payload_i,
     enum_frame_align_o,
     seq_charge_start_o,
+    seq_charge_abort_o,
     seq_done_i,
     seq_phases_i,
     enum_state_o,
@@ -97,6 +98,7 @@ module kvr_enum_start #(
   // TIMEBASE AND SEQUENCER
   output wire enum_frame_align_o;
   output wire seq_charge_start_o;
+  output wire seq_charge_abort_o;  // CHARGE or START left for anything but RUN
   input wire seq_done_i;  // permutation ready
   input wire [KVR_NPHASE_W-1:0] seq_phases_i;  // present phases M, with seq_done_i
 
@@ -197,6 +199,7 @@ module kvr_enum_start #(
   reg enum_align_q;
   reg enum_softstart_q;
   reg enum_charge_start_q;
+  reg enum_was_ready_q;  // CHARGE or START in the cycle before
 
   // ENTROPY
   wire [KVR_NONCE_W-1:0] enum_entropy;
@@ -249,6 +252,7 @@ module kvr_enum_start #(
   wire rx_enum = rx_type_i == KVR_FT_ENUM;
   wire rx_start = rx_type_i == KVR_FT_START;
   wire rx_share = rx_type_i == KVR_FT_SHARE;
+  wire rx_walk = (rx_type_i == KVR_FT_CHARGE) || (rx_type_i == KVR_FT_SKIP);
   wire [TAG_W-1:0] rx_tag = rx_claim ? {rx_payload_i[3:0], rx_id_i} : rx_payload_i[TAG_W-1:0];
   wire rx_lower = rx_tag < enum_tag_q;
   wire rx_same = rx_tag == enum_tag_q;
@@ -261,7 +265,11 @@ module kvr_enum_start #(
   wire rx_void = rx_enum && (rx_dies == {KVR_NDIE_W{1'b0}});
   wire rx_tagged = rx_claim || rx_announce || rx_enum || rx_start;
   wire rx_voided = enum_voided_valid_q && rx_tagged && (rx_tag == enum_voided_q);
-  wire rx_other = rx_valid_i && !rx_own_i && !(st_listen && !enable_i) && !(st_early && rx_voided);
+  // The walk of a voided enumeration can still be sending its last CHARGE or
+  // SKIP frame, which must not make a die that has just voided join.
+  wire rx_voided_walk = enum_voided_valid_q && rx_walk;
+  wire rx_other = rx_valid_i && !rx_own_i && !(st_listen && !enable_i) &&
+      !(st_early && (rx_voided || rx_voided_walk));
   wire rx_mine = rx_valid_i && rx_own_i;
   wire void_take = rx_valid_i && rx_void && rx_same && !(st_listen && !enable_i) &&
       (st_follow || st_ring || st_ready);
@@ -282,9 +290,21 @@ module kvr_enum_start #(
   // frames reach us as another die's only when they differ from ours in
   // content or time, which is when the two enumerations can disagree.
   wire rx_index_zero = rx_id_i[KVR_FID_INDEX_LSB+:KVR_DIE_W] == {KVR_DIE_W{1'b0}};
-  wire twin_heard = rx_other && rx_same && !rx_void &&
+  wire rx_index_own = rx_id_i[KVR_FID_INDEX_LSB+:KVR_DIE_W] == enum_index_q;
+  wire [MAX_DIES-1:0] rx_index_bit = {{(MAX_DIES - 1) {1'b0}}, 1'b1} <<
+      rx_id_i[KVR_FID_INDEX_LSB+:KVR_DIE_W];
+  wire rx_index_recorded = |(enum_announced_q & rx_index_bit);
+  wire twin_leader = rx_other && rx_same && !rx_void &&
       (st_starter || (st_ready && enum_leader_q)) &&
-      ((rx_announce && rx_index_zero) || rx_enum || (rx_claim && rx_claim_twin));
+      ((rx_announce && (rx_index_zero || rx_index_recorded)) || rx_enum ||
+       (rx_start && st_ready) || (rx_claim && rx_claim_twin));
+
+  // Each twin's token gives out the same follower indices, so two followers
+  // of one tag can hold one index. Either one voids when it hears the other,
+  // because the starter that would see the clash may be reset or miss it.
+  wire twin_follower = rx_other && rx_same && rx_announce && rx_index_own &&
+      (st_ringed || (st_ready && !enum_leader_q));
+  wire twin_heard = twin_leader || twin_follower;
   assign twin_fold_word = {1'b1, rx_payload_i[KVR_PAYLOAD_W-2:0], rx_id_i};
 
   // RECEIVE RULES
@@ -485,7 +505,9 @@ module kvr_enum_start #(
       enum_align_q <= 1'b0;
       enum_softstart_q <= 1'b0;
       enum_charge_start_q <= 1'b0;
+      enum_was_ready_q <= 1'b0;
     end else begin
+      enum_was_ready_q <= st_ready;
       enum_align_q <= 1'b0;
       enum_softstart_q <= 1'b0;
       enum_charge_start_q <= 1'b0;
@@ -822,6 +844,7 @@ module kvr_enum_start #(
   assign ring_tx_payload_o = enum_ring_payload_q;
   assign enum_frame_align_o = enum_align_q;
   assign seq_charge_start_o = enum_charge_start_q;
+  assign seq_charge_abort_o = enum_was_ready_q && !st_ready && !st_run;
   assign enum_state_o = enum_state_q;
   assign enum_index_o = index_held ? enum_index_q : {KVR_DIE_W{1'b0}};
   assign enum_index_valid_o = index_held;

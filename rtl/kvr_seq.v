@@ -12,6 +12,7 @@ module kvr_seq #(
     verr_i,
     verr_valid_i,
     enum_charge_start_i,
+    enum_charge_abort_i,
     enum_leader_i,
     enum_index_i,
     enum_phases_i,
@@ -104,6 +105,7 @@ module kvr_seq #(
 
   // STACK
   input wire enum_charge_start_i;
+  input wire enum_charge_abort_i;  // die state left CHARGE or START for anything but RUN
   input wire enum_leader_i;
   input wire [KVR_DIE_W-1:0] enum_index_i;
   input wire [KVR_NPHASE_W-1:0] enum_phases_i;  // N
@@ -258,6 +260,12 @@ module kvr_seq #(
   wire seq_idle = (seq_state_q == SEQ_IDLE) || (seq_state_q == SEQ_DONE);
   wire seq_start = enum_charge_start_i && !seq_start_prev_q && (seq_idle || seq_next_q);
 
+  // WALK ABORT
+  // A voided or left enumeration stops the walk at once. A walk left running
+  // would send CHARGE frames for a stack that no longer exists and ignore the
+  // charge start of the next enumeration.
+  wire seq_abort = enum_charge_abort_i && (seq_state_q == SEQ_WALK) && !seq_start;
+
   // CONFIGURATION START
   // A start that arrives while the table is being extended or sent waits
   // for the end of it, so the frames already promised are all sent.
@@ -343,6 +351,8 @@ module kvr_seq #(
     seq_state_d = seq_state_q;
     if (seq_start) begin
       seq_state_d = (enum_phases_i == {KVR_NPHASE_W{1'b0}}) ? SEQ_COUNT : SEQ_WALK;
+    end else if (seq_abort) begin
+      seq_state_d = SEQ_IDLE;
     end else if (seq_join_rise) begin
       seq_state_d = seq_done ? SEQ_DONE : SEQ_IDLE;
     end else if (enum_cfg_cancel_i && seq_next_q && !seq_cfg_start) begin
@@ -478,6 +488,9 @@ module kvr_seq #(
         seq_started_q <= 1'b0;
         seq_next_q <= 1'b0;
         seq_sum_only_q <= 1'b0;
+      end else if (seq_abort) begin
+        seq_phase_q   <= {KVR_NPHASE_W{1'b0}};
+        seq_started_q <= 1'b0;
       end else if (seq_join_rise) begin
         seq_phases_q <= {KVR_NPHASE_W{1'b0}};
         seq_next_q <= 1'b0;
@@ -683,7 +696,8 @@ module kvr_seq #(
       .rx_id_i           (rx_id_i),
       .rx_payload_i      (rx_payload_i),
       .walk_start_i      (seq_start),
-      .walk_active_i     (seq_state_q == SEQ_WALK),
+      .walk_abort_i      (seq_abort),
+      .walk_active_i     ((seq_state_q == SEQ_WALK) && !seq_abort),
       .walk_phase_i      (seq_phase_q),
       .walk_live_i       (seq_live_q),
       .walk_global_i     (seq_global_q),
@@ -708,6 +722,7 @@ module kvr_seq #(
       .clk                 (clk),
       .rst_n               (rst_n),
       .table_start_i       (seq_start),
+      .table_abort_i       (seq_abort),
       .table_done_i        (seq_done),
       .table_walk_i        (seq_state_q == SEQ_WALK),
       .table_append_i      (seq_state_q == SEQ_APPEND),

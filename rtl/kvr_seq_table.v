@@ -6,6 +6,7 @@ module kvr_seq_table #(
     clk,
     rst_n,
     table_start_i,
+    table_abort_i,
     table_done_i,
     table_walk_i,
     table_append_i,
@@ -65,6 +66,7 @@ module kvr_seq_table #(
 
   // SEQUENCER
   input wire table_start_i;  // charge walk starts
+  input wire table_abort_i;  // walk stopped unfinished
   input wire table_done_i;  // slots in force
   input wire table_walk_i;
   input wire table_append_i;
@@ -255,7 +257,9 @@ module kvr_seq_table #(
       table_tx_id_q <= {KVR_FID_W{1'b0}};
       table_tx_payload_q <= {KVR_PAYLOAD_W{1'b0}};
     end else if (table_tx_req_q) begin
-      if (tx_done_i) begin
+      // The abort comes one cycle after a delivery or after a quiet charge
+      // timeout, so the CHARGE or SKIP frame it drops is not on the line.
+      if (tx_done_i || table_abort_i) begin
         table_tx_req_q <= 1'b0;
       end
     end else if (table_load) begin

@@ -15,6 +15,7 @@ module kvr_seq_walk #(
     rx_id_i,
     rx_payload_i,
     walk_start_i,
+    walk_abort_i,
     walk_active_i,
     walk_phase_i,
     walk_live_i,
@@ -66,6 +67,7 @@ module kvr_seq_walk #(
 
   // SEQUENCER
   input wire walk_start_i;  // charge walk starts
+  input wire walk_abort_i;  // charge walk stops unfinished
   input wire walk_active_i;  // sequencer is in the walk state
   input wire [KVR_NPHASE_W-1:0] walk_phase_i;  // global phase being measured
   input wire [PHASES_PER_DIE-1:0] walk_live_i;
@@ -118,7 +120,7 @@ module kvr_seq_walk #(
   // LOCAL MEASUREMENT
   wire walk_meas_start = walk_active_i && (|walk_match) && !walk_started_i && !walk_advance &&
       !walk_meas_busy;
-  wire walk_meas_abort = walk_advance || walk_start_i;
+  wire walk_meas_abort = walk_advance || walk_start_i || walk_abort_i;
 
   // TRANSMIT REQUESTS
   // A frame for the phase that is being delivered this cycle would be stale,

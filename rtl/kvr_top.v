@@ -185,6 +185,7 @@ module kvr_top #(
   wire [KVR_PAYLOAD_W-1:0] enum_ring_tx_payload;
   wire enum_frame_align;
   wire enum_charge_start;
+  wire enum_charge_abort;
   wire [KVR_STATE_W-1:0] enum_state;
   wire [KVR_DIE_W-1:0] enum_index;
   wire enum_index_valid;
@@ -554,6 +555,7 @@ module kvr_top #(
       .dpwm_frame_start_i (dpwm_frame_start),
       .enum_frame_align_o (enum_frame_align),
       .seq_charge_start_o (enum_charge_start),
+      .seq_charge_abort_o (enum_charge_abort),
       .seq_done_i         (seq_done),
       .seq_phases_i       (seq_phases),
       .seq_next_phases_i  (seq_next_phases),
@@ -741,6 +743,7 @@ module kvr_top #(
       .verr_i               (verr_i),
       .verr_valid_i         (verr_valid_i),
       .enum_charge_start_i  (enum_charge_start),
+      .enum_charge_abort_i  (enum_charge_abort),
       .enum_leader_i        (enum_leader),
       .enum_index_i         (enum_index),
       .enum_phases_i        (enum_phases),

@@ -24,6 +24,15 @@ live local phases take consecutive global numbers from
 walk. A rising edge during the walk or the computation of the first
 permutation is ignored.
 
+``enum_charge_abort_i`` is high for one cycle when the die state leaves
+CHARGE or START for anything but RUN, which happens when the enumeration is
+voided or the die follows another starter, joins or times out. During the
+walk it stops the measurement, drops a CHARGE or SKIP frame that waits in
+the frame register and returns the sequencer to idle, so the charge start
+of the next enumeration is taken. The pulse comes one cycle after a
+delivery or after a quiet charge timeout, so the dropped frame is never on
+the line. Outside the walk it has no effect.
+
 Every die moves from g to g + 1 when it receives a CHARGE or SKIP frame whose
 payload names g, its own frames included, and stores the time in the table
 (the absent code for SKIP). With the time it stores the owner die of g, which
@@ -324,6 +333,7 @@ unit when it walks, appends or sends. The split changes no behaviour.
 port                      direction  meaning
 ========================  =========  ==========================================
 ``table_start_i``         in         the walk starts (rising charge start)
+``table_abort_i``         in         the walk stops unfinished
 ``table_done_i``          in         ``seq_done_o``
 ``table_walk_i``          in         the sequencer walks
 ``table_append_i``        in         the sequencer appends a joiner's entries
@@ -381,6 +391,7 @@ decides when a CHARGE or SKIP frame is loaded.
 port                       direction  meaning
 =========================  =========  =========================================
 ``walk_start_i``           in         the walk starts (rising charge start)
+``walk_abort_i``           in         the walk stops unfinished
 ``walk_active_i``          in         the sequencer walks
 ``walk_phase_i``           in         global phase g of the walk
 ``walk_live_i``            in         live mask taken at the start

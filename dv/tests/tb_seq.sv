@@ -130,6 +130,7 @@ module tb_seq #(
           .verr_i               (verr),
           .verr_valid_i         (verr_valid),
           .enum_charge_start_i  (charge_start[die]),
+          .enum_charge_abort_i  (1'b0),
           .enum_leader_i        (leader[die]),
           .enum_index_i         (3'(die)),
           .enum_phases_i        (phases),

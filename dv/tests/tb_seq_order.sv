@@ -79,6 +79,7 @@ module tb_seq_order #(
           .verr_i               (9'd0),
           .verr_valid_i         (1'b0),
           .enum_charge_start_i  (charge_start),
+          .enum_charge_abort_i  (1'b0),
           .enum_leader_i        (1'b0),
           .enum_index_i         (3'(die)),
           .enum_phases_i        (phases),
