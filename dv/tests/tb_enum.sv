@@ -137,6 +137,9 @@ module tb_enum #(
   logic twin_hold;  // the index properties wait for the void of the twin starters
   int void_frames;
   bit twins_seen;
+  int twin_first;  // the two dies that share clock, reset and pool
+  int twin_second;
+  string twin_fault;  // none, enum_lost or reset
   logic grant_check;  // two joiners never hold one granted index
   logic [DUTS-1:0] lock_hold;  // lock stand-in held off
   logic [DUTS-1:0] mute;  // requests of the die kept out of arbitration
@@ -171,6 +174,8 @@ module tb_enum #(
   logic [DUTS-1:0] frame_start;
   logic [DUTS-1:0] frame_align;
   logic [DUTS-1:0] charge_start;
+  logic [DUTS-1:0] charge_abort;
+  int abort_count[DUTS];  // walks stopped by the die leaving CHARGE or START
   logic [DUTS-1:0] seq_done;
   logic [DUTS-1:0][2:0] state;
   logic [DUTS-1:0][2:0] index;
@@ -521,6 +526,9 @@ module tb_enum #(
           seq_done[d] <= 1'b0;
           seq_count <= seq_delay[d];
           seq_phases[d] <= phases[d] - 6'(charge_absent);
+        end else if (charge_abort[d] && seq_count > 0) begin
+          seq_count <= 0;
+          abort_count[d]++;
         end else if (seq_count > 1) begin
           seq_count <= seq_count - 1;
         end else if (seq_count == 1) begin
@@ -789,6 +797,7 @@ module tb_enum #(
         .dpwm_frame_start_i (frame_start[d]),
         .enum_frame_align_o (frame_align[d]),
         .seq_charge_start_o (charge_start[d]),
+        .seq_charge_abort_o (charge_abort[d]),
         .seq_done_i         (seq_done[d]),
         .seq_phases_i       (seq_phases[d]),
         .seq_next_phases_i  (seq_next_phases[d]),
@@ -1163,6 +1172,10 @@ module tb_enum #(
     twin_hold = 1'b0;
     void_frames = 0;
     twins_seen = 1'b0;
+    for (int d = 0; d < DUTS; d++) abort_count[d] = 0;
+    if (!$value$plusargs("twin_first=%d", twin_first)) twin_first = 2;
+    if (!$value$plusargs("twin_second=%d", twin_second)) twin_second = 3;
+    if (!$value$plusargs("twin_fault=%s", twin_fault)) twin_fault = "none";
     grant_check = test >= TEST_P11 && test <= TEST_P13;
     lock_hold = '0;
     mute = '0;
@@ -1214,9 +1227,9 @@ module tb_enum #(
       commit_frame[d] = 0;
       commit_members[d] = '0;
       off_time[d] = -1;
-      if (test == TEST_TWINS && d == 3) begin
-        period[d] = period[d-1];
-        offset[d] = offset[d-1];
+      if (test == TEST_TWINS && d == twin_second) begin
+        period[d] = period[twin_first];
+        offset[d] = offset[twin_first];
       end
       if (test == TEST_COMMON && d > 0) begin
         phase_en[d] = P'($urandom_range(1, (1 << P) - 1));
@@ -1700,35 +1713,136 @@ module tb_enum #(
         check_stack(one);
       end
       TEST_TWINS: begin
-        // Dies 2 and 3 share clock, reset and pool, send one CLAIM and both
-        // start. Their rings differ, so the enumeration must be voided, and
-        // the dies enumerate again with one starter.
+        // Two dies share clock, reset and pool, send one CLAIM and both
+        // start. The enumeration must be voided, whichever die sees the
+        // clash, and the dies enumerate again with one starter.
+        int twins[2];
+        int other;
+        int running;
+        bit voided_walk;
+        twins[0] = twin_first;
+        twins[1] = twin_second;
+        $display("twins: dies %0d and %0d, fault %s", twin_first, twin_second, twin_fault);
         twin_merge = 1'b1;
         twin_hold = 1'b1;
-        for (int d = 2; d < DUTS; d++) begin
-          twin_pool[d] = 1'b1;
-          rst_n[d] = 1'b1;
+        foreach (twins[t]) begin
+          twin_pool[twins[t]] = 1'b1;
+          rst_n[twins[t]] = 1'b1;
         end
         repeat (6000) @(posedge bus_clk);
+
+        // Each starter hears the ANNOUNCE of one index 1 only, the followers
+        // do not hear each other, and the first ENUM of the tag is lost at
+        // the other starter. Only the later ENUM can then part the twins.
+        if (twin_fault == "start_first") begin
+          lose_types = 16'h1 << KVR_FT_ENUM;
+          lose[twin_first][twin_second] = 1'b1;
+          lose[twin_second][twin_first] = 1'b1;
+          foreach (twins[t]) seq_delay[twins[t]] = 20000;
+        end
+        if (twin_fault == "enum_lost") begin
+          lose_types = (16'h1 << KVR_FT_ENUM) | (16'h1 << KVR_FT_ANNOUNCE);
+          lose[twin_first][twin_second] = 1'b1;
+          lose[twin_second][twin_first] = 1'b1;
+          for (int d = 0; d < DUTS; d++) begin
+            if (d == twin_first || d == twin_second) continue;
+            for (int r = 0; r < DUTS; r++) begin
+              if (r != d && r != (d + DUTS - 1) % DUTS) lose[d][r] = 1'b1;
+            end
+          end
+        end
         rst_n = '1;
+
         // the pools stay forced until both twins have left contention
         forever begin
           bit contending;
           contending = 1'b0;
-          for (int d = 2; d < DUTS; d++)
-            if (state[d] == KVR_ST_LISTEN || state[d] == KVR_ST_CONTEND) contending = 1'b1;
+          foreach (twins[t])
+            if (state[twins[t]] == KVR_ST_LISTEN || state[twins[t]] == KVR_ST_CONTEND)
+              contending = 1'b1;
           if (!contending) break;
           @(posedge bus_clk);
         end
         twin_pool = '0;
+
+        // reset of the second twin once its token is on the ring, before
+        // it can hear anything of the first
+        if (twin_fault == "reset") begin
+          while (token_sent[twin_second] == 0 && void_frames == 0) @(posedge bus_clk);
+          if (void_frames == 0 && state[twin_second] == KVR_ST_RING && leader[twin_second])
+            pulse_reset(twin_second, 1000);
+          else fail("scenario not reached: the second twin did not start");
+        end
+
+        // the lost ENUM, then the other starter's ENUM or START reaches
+        // every die
+        if (twin_fault == "enum_lost" || twin_fault == "start_first") begin
+          bit seen;
+          seen = 1'b0;
+          while (!seen && void_frames == 0) begin
+            @(posedge bus_clk);
+            foreach (twins[t]) begin
+              if (sent_by[twins[t]][KVR_FT_ENUM] > 0) begin
+                seen = 1'b1;
+                other = twins[1-t];
+              end
+            end
+          end
+          if (!seen) fail("scenario not reached: a void came before any ENUM");
+          $display("%0t: first ENUM lost at die %0d", $time, other);
+          repeat (10) @(posedge bus_clk);
+          lose = '0;
+          lose_types = '1;
+
+          // The other starter's ENUM is held until the walk has started, as
+          // when it closes some 4,000 cycles later, or until the first
+          // starter's START is out.
+          mute[other] = 1'b1;
+          if (twin_fault == "start_first") begin
+            int first;
+            int waited;
+            first = (other == twin_first) ? twin_second : twin_first;
+            waited = 0;
+            while (sent_by[first][KVR_FT_START] == 0 && waited < 200000) begin
+              @(posedge bus_clk);
+              waited++;
+            end
+            if (sent_by[first][KVR_FT_START] == 0)
+              fail("scenario not reached: the first starter sent no START");
+            if (state[other] != KVR_ST_CHARGE)
+              fail($sformatf("scenario not reached: die %0d in state %0d at START", other,
+                             state[other]));
+          end else begin
+            repeat (3000) @(posedge bus_clk);
+          end
+          mute[other] = 1'b0;
+        end
+
         wait_settled();
         check_invariants();
-        if (!twins_seen) fail("dies 2 and 3 were never starters together");
+        if (!twins_seen) fail("the twins were never starters together");
         if (void_frames == 0) fail("no void ENUM was delivered");
+        voided_walk = 1'b0;
+        for (int d = 0; d < DUTS; d++) begin
+          $display("twins: die %0d stopped %0d walks", d, abort_count[d]);
+          if (abort_count[d] > 0) voided_walk = 1'b1;
+        end
+        if (twin_fault == "enum_lost" && !voided_walk)
+          fail("scenario not reached: no walk was stopped by the void");
+        // Whichever die voids, the end must hold one leader, unique indices
+        // and agreement. A die reset in the voided enumeration can be left in
+        // JOIN, which breaks the next ring, so the reference ring is checked
+        // only when every die runs.
         head = -1;
-        for (int d = 0; d < DUTS; d++) if (state[d] == KVR_ST_RUN && leader[d]) head = d;
-        $display("twins: %0d void ENUM frames, final starter die %0d", void_frames, head);
-        if (head >= 0) check_reference(head);
+        running = 0;
+        for (int d = 0; d < DUTS; d++) begin
+          if (state[d] == KVR_ST_RUN) running++;
+          if (state[d] == KVR_ST_RUN && leader[d]) head = d;
+        end
+        $display("twins: %0d void ENUM frames, final starter die %0d, %0d running", void_frames,
+                 head, running);
+        if (head < 0) fail("no die leads after the void");
+        else if (running == DUTS) check_reference(head);
       end
       TEST_OUTAGE, TEST_LEADER_OUTAGE: begin
         // The DATA pin of a follower opens just after its SHARE and closes
