@@ -95,17 +95,25 @@ begin
   die[e].void_nonce := nonce;
 end;
 
--- A starter that meets the other starter of its nonce folds the frame into
--- its pool and sends a void ENUM.
-procedure start_void(e: die_t);
+-- Void ENUM requested, other start-up frames withdrawn. A follower that
+-- meets another die at its own index voids this way, with no fold, because
+-- only the twins' nonces are modelled.
+procedure send_void(e: die_t);
 begin
-  folded[e] := true;
   die[e].void_nonce := die[e].follow;
   die[e].pend[F_CLAIM] := false;
   die[e].pend[F_ANNOUNCE] := false;
   die[e].pend[F_ENUM] := false;
   die[e].pend[F_START] := false;
   die[e].pend[F_VOID] := true;
+end;
+
+-- A starter that meets the other starter of its nonce folds the frame into
+-- its pool and sends a void ENUM.
+procedure start_void(e: die_t);
+begin
+  folded[e] := true;
+  send_void(e);
 end;
 
 procedure follow_nonce(e: die_t; nonce: nonce_t);
@@ -157,7 +165,7 @@ end;
 
 function leads(e: die_t): boolean;
 begin
-  return die[e].st = READY & die[e].follow = own_nonce(e);
+  return die[e].st = READY & die[e].follow = own_nonce(e) & die[e].idx = 0;
 end;
 
 -- Long timers (listen window, ring timeout, charge) outlast the frames
@@ -256,11 +264,15 @@ begin
     case CONTEND:
       follow_nonce(e, nonce);
     case FOLLOW, RINGED, READY:
-      if leads(e) & nonce = die[e].follow & die[s].idx = 0 then start_void(e);
+      if leads(e) & nonce = die[e].follow & (die[s].idx = 0 | die[e].announced[die[s].idx]) then
+        start_void(e);
+      elsif (die[e].st = RINGED | die[e].st = READY & !leads(e)) & nonce = die[e].follow
+            & die[s].idx = die[e].idx then
+        send_void(e);
       elsif lower(nonce, e) then follow_nonce(e, nonce);
       endif;
     case STARTER:
-      if nonce = own_nonce(e) & die[s].idx = 0 then
+      if nonce = own_nonce(e) & (die[s].idx = 0 | die[e].announced[die[s].idx]) then
         start_void(e);
       elsif nonce = own_nonce(e) then
         die[e].announced[die[s].idx] := true;
@@ -312,7 +324,9 @@ begin
   case F_START:
     switch die[e].st
     case READY:
-      if nonce = die[e].follow & die[e].idx < die[s].d then
+      if leads(e) & nonce = die[e].follow then
+        start_void(e);
+      elsif nonce = die[e].follow & die[e].idx < die[s].d then
         die[e].st := RUN;
         die[e].d := die[s].d;
         die[e].n := die[s].n;
@@ -354,12 +368,13 @@ begin
       ring[next_die(e)].valid := true;
       ring[next_die(e)].count := 1;
       ring[next_die(e)].phases := live(e);
-      ring[next_die(e)].nonce := e;
+      ring[next_die(e)].nonce := own_nonce(e);
     endif;
   case F_START:
     die[e].st := RUN;
   case F_VOID:
     void_die(e, die[e].void_nonce);
+    merged_enum := false;
   case F_ANNOUNCE, F_ENUM, F_SHARE:
   endswitch;
 end;
