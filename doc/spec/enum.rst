@@ -127,28 +127,32 @@ FOLLOW              Lower CLAIM or ANNOUNCE: follow. ENUM of its tag: join
                     after the charge guard. Lower ENUM: join. START or
                     SHARE: join. Token with its tag or a lower one: take,
                     but not one of its tag while it waits to join.
-RING, not leader    Lower CLAIM or ANNOUNCE: follow. ENUM of its tag: CHARGE
-                    with an index below D, otherwise FOLLOW and join after
-                    the charge guard. Lower ENUM, START, SHARE: join. Lower
-                    token: take.
+RING, not leader    Lower CLAIM or ANNOUNCE: follow. ANNOUNCE of its tag and
+                    own index: void. ENUM of its tag: CHARGE with an index
+                    below D, otherwise FOLLOW and join after the charge
+                    guard. Lower ENUM, START, SHARE: join. Lower token:
+                    take.
 RING, starter       CLAIM: follow if lower, void if it carries the whole
                     nonce, otherwise send CLAIM again. ANNOUNCE: record its
-                    own, void on index 0 of its tag, follow a lower one,
-                    answer a higher one with CLAIM. ENUM: void if of its
-                    tag, join if lower, otherwise CLAIM. START or SHARE:
-                    join. Own token: close the ring. Lower token: take.
+                    own, void on index 0 of its tag or on a second one for
+                    an index already recorded, follow a lower one, answer a
+                    higher one with CLAIM. ENUM: void if of its tag, join if
+                    lower, otherwise CLAIM. START or SHARE: join. Own token:
+                    close the ring. Lower token: take.
 CHARGE or START     Lower CLAIM or ANNOUNCE: follow. The leader voids on an
-                    ENUM, or an ANNOUNCE of index 0, of its tag, and repeats
-                    ENUM on a higher CLAIM or ENUM. Lower ENUM: join. START
-                    of its tag with an index below D: RUN, any other START:
-                    join. SHARE: join, except at the leader. Lower token:
-                    take.
+                    ENUM or START of its tag, or an ANNOUNCE of its tag for
+                    index 0 or an index already recorded, and repeats ENUM
+                    on a higher CLAIM or ENUM. A follower voids on an ANNOUNCE
+                    of its tag and own index. Lower ENUM: join. START of its
+                    tag with an index below D: RUN, any other START: join.
+                    SHARE: join, except at the leader. Lower token: take.
 RUN, JOIN           no start-up frame (see Run)
 ==================  =========================================================
 
 "Void" and the void ENUM (ENUM with D = 0) are described in Two starters
 with one tag. A void ENUM takes none of the rules in the table. In LISTEN
-and CONTEND it is ignored, not joined on.
+and CONTEND it is ignored, not joined on, and so are CHARGE and SKIP frames
+while the die holds a voided tag.
 
 Frame types that are not listed are ignored from FOLLOW on, and RUN and JOIN
 take no start-up frame. A token whose
@@ -236,14 +240,31 @@ with the count of its own half.
 Take four dies on a ring, with dies 2 and 3 as the starters. The token of
 die 3 passes dies 0 and 1, which take indices 1 and 2, and returns to die 2
 with a count of 3. The token of die 2 reaches die 3 at once with a count of
-1. Die 3 closes with D = 1 and die 2 with D = 3, so their ENUMs differ while
-their ids are equal, and die 2 receives the ENUM of die 3 as another die's
-frame.
+1. Die 2 closes with D = 3. Die 3 closes with D = 1 when its token is home
+before the ANNOUNCEs of dies 0 and 1 reach it. Otherwise its recorded run
+never equals the token's count of 1, and the ring timeout closes it with
+D = 2 or 3. Either way the ENUMs differ in content or time while their ids
+are equal, and the starter that closes later receives the other's ENUM as
+another die's frame.
 
-We take that as the sign. A starter, or a leader in CHARGE or START, that
-receives from another die an ENUM or an ANNOUNCE of index 0 with its own
-tag, or a CLAIM with its whole nonce, has met a second starter. It voids the
-enumeration:
+When followers lie on both sides of the twins, each half gives out the same
+indices from 1. On a ring 0, 1, 2, 3 with dies 0 and 2 as the starters,
+dies 1 and 3 both take index 1. The starter that closes first may send
+an ENUM that counts both at index 1, and only the other starter would
+then see the clash. That starter can be reset, or miss the frame, so the
+followers and the record of the announcements must also show it.
+
+We take these as the sign of a second starter:
+
+* A starter, or a leader in CHARGE or START, receives from another die an
+  ENUM or an ANNOUNCE of index 0 with its own tag, a second ANNOUNCE of its
+  tag for an index it has already recorded, or a CLAIM with its whole
+  nonce. A leader in CHARGE or START also voids on another die's START of
+  its tag, which it would otherwise take as its own and run at index 0.
+* A follower in RING, CHARGE or START receives from another die an
+  ANNOUNCE with its own tag and its own index.
+
+The die that sees the sign voids the enumeration:
 
 * It requests a void ENUM (D = 0, N = 0, its tag), withdraws its other
   start-up frames and keeps its state until the void ENUM is delivered.
@@ -257,12 +278,27 @@ enumeration:
   starter that draws the same tag later is followed as usual.
 * The dies contend again after the listen window.
 
-No die has started charging when the void is delivered. The first ENUM of
-the tag on the bus is one the other starter hears, and every die waits the
-charge guard after it. The void ENUM is requested at that delivery and
-starts within a bit time of the idle bus, well inside 1,024 quiet cycles for
-any bit time up to 255 cycles. A die that the first ENUM leaves out is still
-waiting out its guard in FOLLOW, so it returns to LISTEN with the rest.
+Normally no die has started charging when the void is delivered. The
+first ENUM of the tag on the bus is one the other starter hears, and every
+die waits the charge guard after it. The void ENUM is requested at that
+delivery and starts within a bit time of the idle bus, well inside 1,024
+quiet cycles for any bit time up to 255 cycles. A die that the first ENUM
+leaves out is still waiting out its guard in FOLLOW, so it returns to
+LISTEN with the rest.
+
+The guard does not hold when the first ENUM is lost at the other starter
+only. That starter closes up to about 4,000 cycles later, after the others
+have started the walk, and its ENUM makes the first starter void. A late
+claimant whose tag equals a charging stack's (1 in 4,096) can void it in
+the same way. Two rules keep such a void from hanging the stack:
+
+* A die that leaves CHARGE or START for anything but RUN pulses
+  ``seq_charge_abort_o`` one cycle later. The sequencer stops its walk and
+  drops a CHARGE or SKIP frame that has not gone out, so it is idle for the
+  next charge start.
+* While a die in LISTEN or CONTEND holds a voided tag, it ignores CHARGE
+  and SKIP frames, because a frame of the stopped walk can still be on the
+  bus when the void is delivered.
 
 The fold makes the two pools differ from then on, because only the die that
 heard the other starter's frame folds it, and the LFSR never takes a
@@ -271,10 +307,13 @@ therefore differ, and arbitration leaves one starter. If both starters
 void, each folds a different frame in a different cycle, and the pools
 stay apart unless the two folds cancel, which has a chance of 2^-32.
 
-The void costs at most one listen window (36,864 cycles), one backoff
+A void costs at most one listen window (36,864 cycles), one backoff
 (2,040), the void ENUM and a second enumeration, which is about 80,000
 cycles more for 8 dies than one enumeration. The same pair cannot void
-twice, because their nonces differ.
+twice, because their nonces differ. With k dies of equal pools the pairs
+part one at a time. A die that was not the one to fold keeps its pool and
+can meet another twin at the next contention, so k equal dies can take up
+to k - 1 voids, about 80,000 cycles each at eight dies.
 
 Starters whose halves are alike would close on the same ANNOUNCE and send
 one ENUM between them. The token hold and the close wait make this rare.
@@ -297,20 +336,25 @@ earlier frame. Twins at index 0 both lead and time their heartbeats on
 their own frames, and twins at another index count their own intervals, so
 the skew grows with the frequency difference d from the common START.
 
-For a 10 ns line we take the start skew as 9 cycles (line delay,
-synchronizer and the two cycles of the late-start check, rounded up). Twins
-part within 9 / d cycles plus one ``SHARE_INTERVAL`` of START. The one that
-leaves is in RUN again at a free index within 6 ``SHARE_INTERVAL`` and 700
-frames after that, which covers the join's wait, its frames and one commit
-lead. At the reset ``SHARE_INTERVAL`` (32,768 cycles) and 532-cycle frames
-the bounds are as follows.
+The twins do not enter RUN together. Each takes the START at its own
+delivery, and the two can lie a line delay apart, with the wrong die ahead.
+The skew must therefore grow by a line delay to reach zero and then by the
+start skew (line delay, synchronizer and the two cycles of the late-start
+check), which is 2 x line delay + 4 cycles. For a 10 ns line (4.25 cycles)
+we take 13 cycles. Twins part within 13 / d cycles plus one
+``SHARE_INTERVAL`` of START. The one that leaves is in RUN again at a free
+index within 6 ``SHARE_INTERVAL`` and 700 frames after that, which covers
+the join's wait, its frames and one commit lead, when its first JOIN is
+answered (see Join for a JOIN that is not). At the reset
+``SHARE_INTERVAL`` (32,768 cycles) and 532-cycle frames the bounds are as
+follows.
 
-======  ================  ==========================
-d       parted within     unique indices within
-======  ================  ==========================
-10 ppm  932,768 cycles    1,501,776 cycles
-1 ppm   9,032,768 cycles  9,601,776 cycles
-======  ================  ==========================
+======  =================  ==========================
+d       parted within      unique indices within
+======  =================  ==========================
+10 ppm  1,332,768 cycles   1,901,776 cycles
+1 ppm   13,032,768 cycles  13,601,776 cycles
+======  =================  ==========================
 
 Twins with equal clocks and the same input in every cycle (``stack_twins``)
 are never parted.
@@ -765,6 +809,14 @@ cycles. In ``sweep_stuck_join_low_d8_p2`` (event simulator) the five joins
 took 2,437,286 cycles, one of them two commit leads, for a reason not
 traced. Adding every pending joiner in one commit is not built.
 
+These join times, and the rejoin times that rest on them, assume that
+every JOIN is answered. A JOIN delivered within 32 cycles of a frame start
+is not, which with 532-cycle frames is about one JOIN in eight, and the
+joiner then sends it again one interval later. At the reset interval the
+repeats lie 316 cycles apart in frame phase, so two in a row miss only when
+bus waits or clock drift move them. We therefore state the join and rejoin
+times as typical and add one interval for every JOIN that is not answered.
+
 The leader gives the join up when it stops leading, or after 2^22 cycles
 (4,194,304) without a frame that restarts its limit. These are a JOIN of the
 joiner, the second GRANT, a REPORT of the granted index, and every TABLE or
@@ -903,7 +955,8 @@ one receiver) and a ring model (a token hop of 1,152 cycles, RIN stuck high
 or low). Each die has its own clock (-159 to +132 ppm), phase offset and
 reset. A SHARE stand-in sends a heartbeat every 32,768 cycles from each
 running die, and a sequencer stand-in raises ``seq_done_i`` 3,000 to 7,000
-cycles after each charge start. It reports M, which is N less the phases
+cycles after each charge start, unless ``seq_charge_abort_o`` stops it
+first. It reports M, which is N less the phases
 the test makes absent, and raises its next-ready flag 147,510 cycles after
 every ``enum_cfg_start_o``. The sequencer stand-in also holds a charge-time
 table, built at START from the live phases in global order (1,000 + 13 x
@@ -924,104 +977,118 @@ instance. The sequencer stand-in reports every local entry as absent, so
 at the top level (``tb_stack``), where ``kvr_enum_checker`` is bound to the
 unit of every die as well.
 
-==================  =========================================================
-test                stimulus and expected result
-==================  =========================================================
-enum_single         one die, D = 1, N = 4, index 0, leader, RUN
-enum_single_p1      one die with one phase and ``MAX_DIES`` = 1
-enum_single_stuck   one die with a stuck RIN, the ring timeout gives D = 1
-enum_common2 to 4   2, 3 and 4 dies from one reset with random live masks,
-                    indices in ring order, agreement on D, N and frame
-                    numbers
-enum_stuck_starter  RIN of the starter stuck high, D = 3 by ring timeout
-enum_stuck_other    RIN of the third die in ring order stuck low, D = 2,
-                    the dies behind it join
-enum_reset_mid      a follower reset after taking the token, it joins
-enum_p1             protocol case P1 with ``MAX_DIES`` = 3
-enum_p2             protocol case P2
-enum_absent         two dies, one phase reported absent at charge, every die
-                    runs with N = M
-enum_drop3, 8       3 and 8 dies, the heartbeats of the last die stop, the
-                    leader's commit starts 2 to 4 intervals later, drops it,
-                    and every other die switches at the same F
-enum_p3             protocol case P3, index 1 leads after the claim window
-enum_p5             protocol case P5, the queued ACTIVE and CONFIG are never
-                    sent
-enum_p9             protocol case P9
-enum_p4             protocol case P4 at four dies, the commit that drops
-                    index 3 is replaced when index 2 goes silent, and only
-                    the last epoch is switched to
-enum_go_lost        the GO of a drop commit is lost at index 1, which
-                    tri-states at F, the leader commits again on its
-                    older-epoch SHARE, and both switch at the new F
-enum_join_follower  index 2 is reset, is dropped, and joins again at
-                    index 2 with its old first phase and no entries
-                    appended, and no other die tri-states meanwhile
-enum_survivor2      as enum_join_follower with two dies, so the leader hears
-                    only its own frames and keeps its phases on throughout
-enum_outage         the DATA pin of index 2 opens just after its SHARE and
-                    closes 2.25 intervals later. It tri-states within two
-                    intervals, sends a re-add ACK, and the leader's one
-                    commit (epoch 1, every member) turns it on again
-enum_leader_outage  as enum_outage with the leader's pin, open for 3.25
-                    intervals. The leader tri-states after three intervals,
-                    keeps leading, and commits once by itself after its
-                    return wait
-enum_leader_return  lines _claim, _go, _switched and _d8. The leader's pin
-                    opens after its SHARE, the leader is off within three
-                    intervals and no die claims before, the others elect
-                    index 1, and the pin closes once index 1's LEADER_CLAIM
-                    is delivered, once its GO is, or after its switch (_d8
-                    has eight dies and closes at the GO). The old leader
-                    sends no CONFIG for a commit lead after it returns, no
-                    epoch of its CONFIG frames is one that another leader
-                    used, and every die ends in RUN under one leader
-enum_own_index      the SHARE stand-in of index 2 sends once with index 1.
-                    The die at index 1 leaves RUN, is dropped, and joins
-                    again at index 1
-enum_pull_cut       nothing index 2 sends reaches the bus while it still
-                    receives, and its frames fail to read back. It
-                    tri-states within two intervals, joins, and gets back
-                    in once its frames reach the bus again
-enum_join_leader    the leader is reset, index 1 leads and drops it, and
-                    the old leader joins again at index 0
-enum_join_collide   indices 2 and 3 of four dies are reset together, the
-                    bus is held until both have JOIN requested, and both
-                    join one after the other
-enum_checksum       the table of index 1 is changed, it answers the shed
-                    commit with JOIN and no ACK, is dropped and joins again
-                    at index 1 with the leader's table
-enum_join_go_lost   protocol case P8, the GO of the add commit is lost at
-                    the joiner, which stays off at F, waits for its drop and
-                    joins again at the same index with a second TABLE
-enum_p11            protocol case P11, the last two dies are reset together
-                    with equal nonce bits [7:3] and lock held until the
-                    drop commit is in force. The bus is held until both
-                    have JOIN requested with one id, and the leader's
-                    requests are held back until both are delivered. Both
-                    join with distinct indices and the leader's frame
-                    number
-enum_p12            protocol case P12, as enum_p11 with the second JOIN
-                    lost at the leader. A second JOIN of that die with the
-                    lost JOIN's nonce and attempt fails the test
-enum_p13            protocol case P13, the last TABLE entry is lost at the
-                    first die to take a grant while the second waits. The
-                    first holds its grant for at least 2^21 cycles less two
-                    intervals, gets the same index again, and both join
-enum_p14            protocol case P14 at four dies, indices 2 and 3 are
-                    reset, and the leader is reset once one of them holds a
-                    grant. Index 1 leads and grants that index to another
-                    die, the holder takes no CONFIG of it, runs out its
-                    grant, and all four end in RUN with distinct indices
-enum_shed           a shed commit with A = L - 3, a second request during
-                    it is ignored
-enum_active_lost    as enum_shed with the first ACTIVE lost at index 1,
-                    which sends no ACK until the repeat
-enum_twin_starters  dies 2 and 3 of four share clock, reset and a forced
-                    pool, and their equal CLAIMs are one frame. Die 3 closes
-                    with D = 1, die 2 voids the tag, and one starter
-                    enumerates all four in ring order
-==================  =========================================================
+======================  =========================================================
+test                    stimulus and expected result
+======================  =========================================================
+enum_single             one die, D = 1, N = 4, index 0, leader, RUN
+enum_single_p1          one die with one phase and ``MAX_DIES`` = 1
+enum_single_stuck       one die with a stuck RIN, the ring timeout gives D = 1
+enum_common2 to 4       2, 3 and 4 dies from one reset with random live masks,
+                        indices in ring order, agreement on D, N and frame
+                        numbers
+enum_stuck_starter      RIN of the starter stuck high, D = 3 by ring timeout
+enum_stuck_other        RIN of the third die in ring order stuck low, D = 2,
+                        the dies behind it join
+enum_reset_mid          a follower reset after taking the token, it joins
+enum_p1                 protocol case P1 with ``MAX_DIES`` = 3
+enum_p2                 protocol case P2
+enum_absent             two dies, one phase reported absent at charge, every die
+                        runs with N = M
+enum_drop3, 8           3 and 8 dies, the heartbeats of the last die stop, the
+                        leader's commit starts 2 to 4 intervals later, drops it,
+                        and every other die switches at the same F
+enum_p3                 protocol case P3, index 1 leads after the claim window
+enum_p5                 protocol case P5, the queued ACTIVE and CONFIG are never
+                        sent
+enum_p9                 protocol case P9
+enum_p4                 protocol case P4 at four dies, the commit that drops
+                        index 3 is replaced when index 2 goes silent, and only
+                        the last epoch is switched to
+enum_go_lost            the GO of a drop commit is lost at index 1, which
+                        tri-states at F, the leader commits again on its
+                        older-epoch SHARE, and both switch at the new F
+enum_join_follower      index 2 is reset, is dropped, and joins again at
+                        index 2 with its old first phase and no entries
+                        appended, and no other die tri-states meanwhile
+enum_survivor2          as enum_join_follower with two dies, so the leader hears
+                        only its own frames and keeps its phases on throughout
+enum_outage             the DATA pin of index 2 opens just after its SHARE and
+                        closes 2.25 intervals later. It tri-states within two
+                        intervals, sends a re-add ACK, and the leader's one
+                        commit (epoch 1, every member) turns it on again
+enum_leader_outage      as enum_outage with the leader's pin, open for 3.25
+                        intervals. The leader tri-states after three intervals,
+                        keeps leading, and commits once by itself after its
+                        return wait
+enum_leader_return      lines _claim, _go, _switched and _d8. The leader's pin
+                        opens after its SHARE, the leader is off within three
+                        intervals and no die claims before, the others elect
+                        index 1, and the pin closes once index 1's LEADER_CLAIM
+                        is delivered, once its GO is, or after its switch (_d8
+                        has eight dies and closes at the GO). The old leader
+                        sends no CONFIG for a commit lead after it returns, no
+                        epoch of its CONFIG frames is one that another leader
+                        used, and every die ends in RUN under one leader
+enum_own_index          the SHARE stand-in of index 2 sends once with index 1.
+                        The die at index 1 leaves RUN, is dropped, and joins
+                        again at index 1
+enum_pull_cut           nothing index 2 sends reaches the bus while it still
+                        receives, and its frames fail to read back. It
+                        tri-states within two intervals, joins, and gets back
+                        in once its frames reach the bus again
+enum_join_leader        the leader is reset, index 1 leads and drops it, and
+                        the old leader joins again at index 0
+enum_join_collide       indices 2 and 3 of four dies are reset together, the
+                        bus is held until both have JOIN requested, and both
+                        join one after the other
+enum_checksum           the table of index 1 is changed, it answers the shed
+                        commit with JOIN and no ACK, is dropped and joins again
+                        at index 1 with the leader's table
+enum_join_go_lost       protocol case P8, the GO of the add commit is lost at
+                        the joiner, which stays off at F, waits for its drop and
+                        joins again at the same index with a second TABLE
+enum_p11                protocol case P11, the last two dies are reset together
+                        with equal nonce bits [7:3] and lock held until the
+                        drop commit is in force. The bus is held until both
+                        have JOIN requested with one id, and the leader's
+                        requests are held back until both are delivered. Both
+                        join with distinct indices and the leader's frame
+                        number
+enum_p12                protocol case P12, as enum_p11 with the second JOIN
+                        lost at the leader. A second JOIN of that die with the
+                        lost JOIN's nonce and attempt fails the test
+enum_p13                protocol case P13, the last TABLE entry is lost at the
+                        first die to take a grant while the second waits. The
+                        first holds its grant for at least 2^21 cycles less two
+                        intervals, gets the same index again, and both join
+enum_p14                protocol case P14 at four dies, indices 2 and 3 are
+                        reset, and the leader is reset once one of them holds a
+                        grant. Index 1 leads and grants that index to another
+                        die, the holder takes no CONFIG of it, runs out its
+                        grant, and all four end in RUN with distinct indices
+enum_shed               a shed commit with A = L - 3, a second request during
+                        it is ignored
+enum_active_lost        as enum_shed with the first ACTIVE lost at index 1,
+                        which sends no ACK until the repeat
+enum_twin_starters      dies 2 and 3 of four share clock, reset and a forced
+                        pool, and their equal CLAIMs are one frame. A void ENUM
+                        is delivered, whichever die sends it, and the end
+                        holds one leader, unique indices and agreement, with
+                        all four in ring order from the last starter when every
+                        die runs
+enum_twin_enum_lost     as enum_twin_starters with dies 0 and 2 as the twins.
+                        Each starter hears one index-1 ANNOUNCE, the followers
+                        do not hear each other, the first ENUM is lost at the
+                        other starter, and that starter's ENUM is held 3,000
+                        cycles. A walk must be stopped by the void
+enum_twin_reset         dies 0 and 2 as the twins, die 2 reset for 1,000 cycles
+                        once its token is out. A follower voids on the index
+                        clash
+enum_twin_start_first   three dies, 0 and 2 as the twins, the first ENUM lost
+                        at the other starter, whose frames are held until the
+                        first starter's START. The other starter must be in
+                        CHARGE then, and voids on that START
+======================  =========================================================
 
 In ``enum_twin_starters`` the bus model delivers equal frames requested
 in the same cycle as one frame, own at every sender, and the index

@@ -44,12 +44,18 @@ lowest starter nonce heard before RUN wins.
   SHARE has missed START and joins as well.
 * Two dies with equal nonces are one CLAIM on the line and both become
   starters with one tag. A starter or READY leader that hears another die's
-  ENUM, ANNOUNCE of index 0 or CLAIM carrying its own nonce has met the
-  other one, because such frames reach it as another die's only when they
-  differ from its own in content or time. It sends a void ENUM (D = 0) with
-  its tag. At its delivery every FOLLOW, RINGED, STARTER and READY die of
+  ENUM, ANNOUNCE of index 0, second ANNOUNCE of an index it has recorded, or
+  CLAIM carrying its own nonce, or a READY leader that hears another die's
+  START of its tag, has met the other one, because such frames
+  reach it as another die's only when they differ from its own in content
+  or time. A RINGED or READY follower that hears another die's ANNOUNCE of
+  its own tag and index has met the other starter's follower at the same
+  index. Either sends a void ENUM (D = 0) with its tag. At its delivery every FOLLOW, RINGED, STARTER and READY die of
   that tag returns to LISTEN and ignores frames and tokens of the voided
-  tag until its listen window ends. The die that heard the other starter folds
+  tag until its listen window ends. While it holds a voided tag, a LISTEN
+  or CONTEND die also ignores CHARGE and SKIP frames, which a walk of the
+  voided enumeration can still send. Any die that leaves READY for anything
+  but RUN stops its charge walk. The die that heard the other starter folds
   that frame into its entropy pool, so the next contention has distinct
   nonces.
 * Charging starts only once the bus has been quiet for a guard after ENUM,
@@ -403,10 +409,11 @@ Model abstractions
 * A die's nonce ranks by its die number, and a reset die keeps it. In half
   of the start states dies 0 and 2 are twins with one nonce. They leave
   LISTEN together, and any frame that both hold with equal contents can go
-  out as one frame, own at both. A twin that hears the other draws a nonce
-  that ranks above every other at its next contention. A twin start has no
-  die reset, because a reset die keeps its nonce here and would make a
-  third starter of it.
+  out as one frame, own at both. Each twin's token carries the shared
+  nonce, so each takes the other's token as its own token home. A twin
+  that hears the other draws a nonce that ranks above every other at its
+  next contention. A twin start has no die reset, because a reset die keeps
+  its nonce here and would make a third starter of it.
 * The listen window, like the other long timers, expires only when no token
   is on the ring, because it outlasts every token hop and hold. Without
   this, a token of a voided nonce could reach a die that has already moved
@@ -473,6 +480,19 @@ What the models leave out
   bound is tested in simulation only (``stack_twins_drift10``).
 * The token hold, the close wait and the fold into the entropy pool, which
   only change timing and the next nonce.
+* A follower's index clash between the twins' halves. On the three-die
+  ring only die 1 lies between the twins, so no two followers can hold one
+  index, and the follower's void rule is in the model but never fires. A
+  four-die twin start was not tried, because the three-die model already
+  takes 34 s and each die multiplies the state count.
+* A twin that is reset before its void goes out, because a twin start has
+  no reset (above).
+* A void ENUM delivered at its sender only. A frame is lost at one receiver
+  at most, and a void lost everywhere else is the retry of the link.
+* The walk abort and the rule that LISTEN and CONTEND ignore CHARGE and
+  SKIP frames of a voided tag, because the charge sequence is not modelled.
+  ``enum_twin_enum_lost`` covers them in simulation, and
+  ``enum_twin_reset`` covers the follower's void after a twin reset.
 * More than one fault per run. A reset and an open DATA pin are not
   combined, and neither is combined with two joiners or with the OC phase,
   which keeps the run under five minutes. The rule that a joiner takes
@@ -588,6 +608,16 @@ Without the wait of a left-out die for a quiet bus it finds no error,
 because a die that joins ends there in this model. That wait matters for
 the dies to enumerate again as one ring, which the close-clock start-up
 sweep checks.
+
+After the twins' tokens were given the shared nonce and the follower's and
+the repeated-announcement voids were added, the start-up model found two
+dies at index 0 in RUN. Die 2's token came home to die 0 at once, die 0
+closed with D = 1, its ENUM was lost at die 2, and die 2 took die 0's START
+as a leader in READY. A leader in READY now voids on another die's START of
+its tag (``enum_twin_start_first``). With that rule, and ``merged_enum``
+cleared at every void, ``make -C model kvr_bus THREADS=2`` found no error
+in 162,830 states in 34 s under a load of about 30 on 8 cores. The run
+model was not run again, because nothing it contains changed.
 
 We also ran the run model with one rule removed, to show that the rule is
 needed. Without the two-interval DATA silence rule, or without the table

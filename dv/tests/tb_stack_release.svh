@@ -1,5 +1,5 @@
   // RELEASE SETTINGS
-  real release_part_cycles_10ppm = 1500000.0;  // twins parting bound at 10 ppm, scales with 10 / ppm
+  real release_part_cycles_10ppm = 1901776.0;  // twins unique-index bound at 10 ppm, scales with 10 / ppm
   int  release_deaf_hold = 16;  // frames the leader stays deaf after the others have switched
   int  release_settle_frames = -1;  // end-state wait, three commit leads and 32 intervals unless set
   real release_step_amps = 10.0;  // a phase, added by the load step
@@ -374,7 +374,7 @@
   // Two dies identical in clocks, reset release, current sense timing and
   // ADCs, except that the last die's clock runs +drift_ppm (1 ppm) fast.
   // They must part into unique indices with one leader, one epoch, D, N
-  // and a bijective permutation within +part_cycles_10ppm (1,500,000
+  // and a bijective permutation within +part_cycles_10ppm (1,901,776
   // cycles of the first die from reset) times 10 / drift.
   task automatic run_twins_drift();
     int leaders, index0;

@@ -206,7 +206,7 @@ figures come from the multi-die testbench (`tb_stack`).
 | survivor of a follower reset in a two-die stack | every phase switching, error inside the UV limit (128 LSB) | every phase active at every frame poll, worst error 23 LSB (event simulator) | `make test` (`stack_follower_reset_d2`) |
 | die cut off by a DATA outage of 2.5 SHARE intervals, back on the rail | stated one interval plus a commit lead and 16 frames (703 frames) | 686.5 frames (event simulator) | `make test` (`stack_data_outage`) |
 | start-ups of 4 and 8 dies with clocks within 10 ppm giving unique indices | every start-up | 200 of 200 with 1 LSB converter noise and 200 of 200 noiseless (3 of them after one voided enumeration), and 60 of 60 at 8, 7, 4 and 77 ppm before the void rule (event simulator) | `make sweep` (`sweep_startup_close_*`, `sweep_startup_8_7_4_77_*`) |
-| twins that drift 10 ppm apart in RUN, to unique indices | the enumeration specification's 1,501,776 cycles | 569,240 cycles (event simulator) | `make test` (`stack_twins_drift10`) |
+| twins that drift 10 ppm apart in RUN, to unique indices | the enumeration specification's 1,901,776 cycles | 569,240 cycles (event simulator) | `make test` (`stack_twins_drift10`) |
 | joiner acquisition to follower lock, M = 16 and M = 4, unit-level | stated M + 3 periods | 18.1 to 19.0 and 6.4 to 6.7 periods | `make test` (`tb_lock_acquire_*`) |
 | die with an open DATA pin tri-stated before the drop CONFIG | two SHARE intervals | 1.62 intervals (event simulator) | `make test` (`stack_data_open`) |
 | current share at KI's reset value, 2 dies with ADC offsets of +1 and -1 LSB | the share specification's figure, 20 codes | 16.4 codes (event simulator), 16.0 (Verilator) | `make test` (`stack_share_offsets_d2`) |
@@ -248,7 +248,7 @@ Targets and checks that are missed:
   still send one ENUM between them (about 1 in 200 such rings), and two
   twins with no die between them always do. They reach RUN with one index
   twice and are parted by the own-index rule within the enumeration
-  specification's bound (1,501,776 cycles at 10 ppm), not at start-up.
+  specification's bound (1,901,776 cycles at 10 ppm), not at start-up.
 - The proofs of `make formal` were not run in full on the void ENUM, token
   hold, close wait and charge guard. The rise task reached depth 47 of 60
   with no counterexample before it was cut at 1,500 s, and the fall and
