@@ -379,6 +379,100 @@ A review of the first stack landing added the cases below.
        start). ``stack_twins``, identical in every input, stays a known
        failure.
 
+Review of the start-up void rule
+--------------------------------
+
+A review of the void ENUM for twin starters worked the cases below by hand
+through the enumeration specification, on a ring 0, 1, 2, 3 with dies 0 and
+2 as twin starters.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - V1
+     - Dies 1 and 3 both took index 1, one in each twin's half. Die 0's
+       ENUM (D = 2) sent dies 0, 1 and 3 to CHARGE, and only die 2 could
+       void. With die 2 reset before its void, or the void delivered at die
+       2 only, die 0 sent START and dies 1 and 3 ran at index 1 together.
+     - serious
+     - A follower in RING, CHARGE or START that hears another die's
+       ANNOUNCE with its own tag and index voids, and so does a starter or
+       leader that hears a second ANNOUNCE for an index it has recorded.
+     - ``enum_twin_reset`` (die 2 reset once its token is out) passes in
+       both simulators. Die 3 voided on die 1's ANNOUNCE, and the dies
+       enumerated again with unique indices. The void lost everywhere but
+       at die 2 has no test.
+   * - V2
+     - Die 0's ENUM was lost at die 2 only. Dies 0, 1 and 3 passed the
+       charge guard and started the walk, die 2's later ENUM made die 0
+       void, and all four returned to LISTEN while the walk went on. The
+       next charge start was ignored by the sequencer, and the CHARGE
+       frames of dies 1 and 3 sent every LISTEN die to JOIN with no
+       leader. A late claimant with an equal tag can void a charging stack
+       in the same way.
+     - serious
+     - A die that leaves CHARGE or START for anything but RUN pulses
+       ``seq_charge_abort_o``, which stops the walk and drops a CHARGE or
+       SKIP frame not yet sent. LISTEN and CONTEND ignore CHARGE and SKIP
+       frames while a tag is voided.
+     - ``enum_twin_enum_lost`` passes in both simulators, with the walk
+       stopped at three dies. Its sequencer is the testbench stand-in, so
+       the RTL walk abort is exercised only in the stack start-up tests,
+       where no void occurs mid-walk.
+   * - V3
+     - The start-up model built a starter's token with the die number as
+       its nonce, so twin die 2's token carried nonce 2, die 0 dropped it,
+       and a twin never took the other's token home. A redrawn twin sent a
+       token with a stale nonce.
+     - serious
+     - The token carries ``own_nonce``. The model then found two dies at
+       index 0 in RUN when a twin leader in READY took the other twin's
+       START, so a leader in CHARGE or START now voids on another die's
+       START of its tag.
+     - ``make -C model kvr_bus``, no error in 162,830 states in 34 s.
+       ``enum_twin_start_first`` passes in the event simulator.
+   * - V4
+     - The start-up model could not show V1. A twin start has no reset, a
+       three-die ring holds no two followers at one index, a void
+       delivered at its sender only is not modelled, and ``merged_enum``
+       was never cleared at a void.
+     - minor
+     - ``merged_enum`` is cleared at every void. A four-die twin start
+       was not tried, and the protocol specification (What the models
+       leave out) lists the rest.
+     - ``enum_twin_reset`` in simulation.
+   * - V5
+     - Three dies with equal pools can take two voids, not one.
+     - minor
+     - The enumeration specification states up to k - 1 voids for k equal
+       dies.
+     - text only, no test
+   * - V6
+     - The rejoin and unique-index bounds assumed every JOIN is answered,
+       but a JOIN delivered within 32 cycles of a frame start is not (about
+       one in eight). The twins' parting bound counted from zero skew,
+       while twins can enter RUN a line delay apart.
+     - minor
+     - The join and rejoin times are stated as typical, with one interval
+       added for every JOIN not answered. The parting bound is
+       (2 x line delay + 4) / d cycles, 13 / d at a 10 ns line.
+     - ``stack_twins_drift10`` checks the new 10 ppm bound, not run again
+       with it
+   * - V7
+     - ``enum_twin_starters`` expected die 3 to close with D = 1, which
+       the rules give in only about 70% of draws.
+     - minor
+     - The twin tests expect a void, one leader, unique indices and
+       agreement, whichever die voids, and check the reference ring only
+       when every die runs.
+     - ``enum_twin_starters`` passes in both simulators
+
 Found in later work
 -------------------
 
