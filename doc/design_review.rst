@@ -436,7 +436,7 @@ through the enumeration specification, on a ring 0, 1, 2, 3 with dies 0 and
        START, so a leader in CHARGE or START now voids on another die's
        START of its tag.
      - ``make -C model kvr_bus``, no error in 162,830 states in 34 s.
-       ``enum_twin_start_first`` passes in the event simulator.
+       ``enum_twin_start_first`` passes in both simulators.
    * - V4
      - The start-up model could not show V1. A twin start has no reset, a
        three-die ring holds no two followers at one index, a void

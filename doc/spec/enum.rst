@@ -1182,6 +1182,16 @@ pools. The 40 ``+noiseless`` lines of the list are the noiseless 8-die rows
 above and were not run again under their own names, and the 60 lines at 8,
 7, 4 and 77 ppm were not run again.
 
+After the walk abort and the follower and repeated-announcement voids were
+added, we ran 25 lines again in the event simulator: the three former
+failures, the noiseless lines of seeds 3165 and 3181, and 20 other
+close-clock lines (15 of 4 dies, 5 of 8) drawn with ``shuf``. All 25 gave
+unique indices. The noiseless lines of seeds 3165 and 3181 voided two
+enumerations and one, and no other line voided. The other 175 lines were
+not run again. The stack testbench of this revision calls
+``reslot_full_recent``, which is no longer defined, so these runs used a
+copy with that function restored.
+
 In P3 the testbench drops the first LEADER_CLAIM of index 1 at index 2. In
 P5 the LEADER_CLAIM and CONFIG frames of index 1 are lost at index 2 until
 both lead, and the bus is then held until both have ACTIVE or CONFIG
