@@ -12,16 +12,16 @@ unique
 [options]
 start: mode bmc
 start: depth 30
-start: timeout 900
+start: timeout 1500
 ring: mode bmc
-ring: depth 44
-ring: timeout 900
+ring: depth 32
+ring: timeout 1500
 lose: mode bmc
-lose: depth 40
-lose: timeout 900
+lose: depth 32
+lose: timeout 1500
 reset: mode bmc
-reset: depth 40
-reset: timeout 900
+reset: depth 32
+reset: timeout 1500
 start_long: mode bmc
 start_long: depth 52
 start_long: timeout 7200

@@ -383,6 +383,7 @@ module kvr_enum_formal #(
         .dpwm_frame_start_i (frame_start[k]),
         .enum_frame_align_o (),
         .seq_charge_start_o (charge_start[k]),
+        .seq_charge_abort_o (),
         .seq_done_i         (seq_done_q[k]),
         .seq_phases_i       (phases[k]),
         .seq_next_phases_i  (phases[k]),
