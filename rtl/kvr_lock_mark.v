@@ -178,12 +178,24 @@ module kvr_lock_mark #(
 
   // FOLLOWER MARK
   // The low time counts from the accepted fall, so a fall outside the
-  // capture window never marks a pulse.
+  // capture window never marks a pulse. A low time off both bands can be a
+  // merged pulse of a die in fallback, so it reads as unknown.
   reg mark_open_q;  // the last counted fall was accepted and has not risen
-  wire [KVR_COUNT_W-1:0] mark_threshold = {2'b00, sync_width_i} + {3'b000, sync_width_i[7:1]};
-  wire mark_wide = follow_rise_i && mark_open_q && (follow_rise_time_i >= mark_threshold);
-  wire mark_narrow = follow_rise_i && mark_open_q && (follow_rise_time_i < mark_threshold) &&
-      ({1'b0, follow_rise_time_i} + 1'b1 >= {3'b000, sync_width_i});
+  wire [KVR_COUNT_W-1:0] mark_plain_low = {2'b00, sync_width_i} - 1'b1;
+  wire [KVR_COUNT_W-1:0] mark_plain_high = {2'b00, sync_width_i} + 1'b1;
+  wire [KVR_COUNT_W-1:0] mark_wide_low = {1'b0, sync_width_i, 1'b0} - 1'b1;
+  wire [KVR_COUNT_W-1:0] mark_wide_high = {1'b0, sync_width_i, 1'b0} + 1'b1;
+  wire mark_wide = follow_rise_i && mark_open_q && (follow_rise_time_i >= mark_wide_low) &&
+      (follow_rise_time_i <= mark_wide_high);
+  wire mark_narrow = follow_rise_i && mark_open_q && (follow_rise_time_i >= mark_plain_low) &&
+      (follow_rise_time_i <= mark_plain_high);
+
+  // SECOND FALL
+  // Falls are counted from one due limit to the next, which spans the early
+  // and the late part of a capture window. Two falls there mean another
+  // die's pulse, so the reading of that frame is unknown.
+  reg [1:0] mark_falls_q;
+  reg mark_double_q;  // two falls in the window of this frame's pulse
 
   // UNKNOWN SWITCH
   // The all-on ends within a few cycles on every die, and a die's frames lie
@@ -195,25 +207,34 @@ module kvr_lock_mark #(
   // holds, until a commit switch or a mark tells it the stack's set.
   localparam [KVR_COUNT_W-1:0] DUE_SKEW = 10'd16;
   wire [KVR_COUNT_W-1:0] mark_due_limit = {2'b00, capture_window_i} + DUE_SKEW;
-  wire mark_known = mark_tracking_i && (mark_seen_q || mark_plain_q);
+  wire mark_window_end = !dpwm_frame_start_i && (dpwm_frame_count_i == mark_due_limit);
+  wire mark_taken = mark_tracking_i && mark_due_q && mark_seen_q && !mark_double_q;
+  wire mark_known = mark_tracking_i && (mark_seen_q || mark_plain_q) && !mark_double_q;
   wire mark_blind_start = dpwm_frame_start_i && !mark_leader_i && mark_due_q && !mark_known;
-  wire mark_blind_end = !mark_running_i || mark_commit_i ||
-      (dpwm_frame_start_i && mark_seen_q && mark_tracking_i);
+  wire mark_blind_end = !mark_running_i || mark_commit_i || (dpwm_frame_start_i && mark_taken);
   wire mark_blind = !mark_leader_i && (mark_blind_start || (dpwm_frame_start_i && mark_blind_q));
 
   wire mark_switch = dpwm_frame_start_i && seq_full_held_i &&
-      ((mark_sent_q && mark_leader_i) || (mark_seen_q && mark_tracking_i) || mark_blind);
+      ((mark_sent_q && mark_leader_i) || mark_taken || mark_blind);
+
+  // The full-set-due input lags a full switch by a cycle. A frame begun by a
+  // switch is not due, unless the die holds and waits for a mark.
+  reg mark_switched_q;
+  wire mark_due_open = !mark_switched_q || mark_blind_q;
   wire mark_send = dpwm_frame_start_i && mark_ready && share_full_i && !enum_exchange_i &&
       !mark_switch;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mark_sent_q  <= 1'b0;
-      mark_seen_q  <= 1'b0;
+      mark_sent_q <= 1'b0;
+      mark_seen_q <= 1'b0;
       mark_plain_q <= 1'b0;
-      mark_open_q  <= 1'b0;
-      mark_due_q   <= 1'b0;
+      mark_open_q <= 1'b0;
+      mark_due_q <= 1'b0;
       mark_blind_q <= 1'b0;
+      mark_falls_q <= 2'd0;
+      mark_double_q <= 1'b0;
+      mark_switched_q <= 1'b0;
     end else begin
       if (dpwm_frame_start_i) begin
         mark_sent_q <= mark_send;
@@ -241,8 +262,19 @@ module kvr_lock_mark #(
 
       if (dpwm_frame_start_i) begin
         mark_due_q <= share_full_i && !mark_switch;
-      end else if (share_full_i && (dpwm_frame_count_i <= mark_due_limit)) begin
+        mark_switched_q <= mark_switch;
+      end else if (share_full_i && mark_due_open && (dpwm_frame_count_i <= mark_due_limit)) begin
         mark_due_q <= 1'b1;
+      end
+
+      if (!mark_tracking_i) begin
+        mark_falls_q  <= 2'd0;
+        mark_double_q <= 1'b0;
+      end else if (mark_window_end) begin
+        mark_falls_q  <= {1'b0, follow_fall_i};
+        mark_double_q <= (mark_falls_q == 2'd2) || ((mark_falls_q == 2'd1) && follow_fall_i);
+      end else if (follow_fall_i && (mark_falls_q != 2'd2)) begin
+        mark_falls_q <= mark_falls_q + 1'b1;
       end
 
       if (mark_blind_end) begin

@@ -98,17 +98,34 @@ A follower measures every pulse whose fall it accepted in a capture window.
 The low time is the number of cycles from the accepted fall to the next rise
 of ``sync_sync_i`` (``follow_rise_time_o``). A plain pulse measures
 ``sync_width_i`` cycles and a marked one ``2 x sync_width_i``, each within
-one cycle, so the follower takes the pulse as marked when the low time is
-at least ``sync_width_i + floor(sync_width_i / 2)`` cycles (24 at the reset
-width of 16). A follower takes a mark only while it tracks, that is, in the
-follower mode outside fallback and acquisition. It reads the pulse as plain
-when the low time is at least ``sync_width_i - 1`` cycles and below the mark
-threshold. Any other outcome of a frame (no tracking, no accepted fall, no
-rise before the next frame start, or a low time below ``sync_width_i - 1``)
-leaves the pulse unknown. The rise of a marked pulse
-must come after the accept of an early-part fall, which holds while
-``capture_window_i - E`` is below ``2 x sync_width_i - 3`` (25 against 29
-at the reset values).
+one cycle. The follower reads the pulse of a frame as:
+
+* marked, when the low time is ``2 x sync_width_i - 1`` to
+  ``2 x sync_width_i + 1`` cycles (31 to 33 at the reset width of 16);
+* plain, when it is ``sync_width_i - 1`` to ``sync_width_i + 1`` cycles;
+* unknown otherwise.
+
+A reading is made only while the die tracks, that is, in the follower mode
+outside fallback and acquisition. Any other outcome of a frame (no tracking,
+no accepted fall, no rise before the next frame start, or a low time outside
+both bands) leaves the pulse unknown. A low time between the bands is what a
+plain pulse merged with the pulse of a die in fallback looks like, so it is
+never read as a mark.
+
+The pulse is also unknown when two counted falls lie in its window. The
+window of a frame's pulse runs from count ``capture_window_i + 16`` of the
+frame before to the same count of the frame itself, which covers the early
+and the late part of its capture window. A second fall there is the pulse of
+another die that did not merge with the leader's, and the follower cannot
+tell which of the two it measured.
+
+A follower takes a mark only in a frame whose due flag (Hold after an
+unseen switch) is set, because the leader marks only when the full set is
+due. A marked reading in any other frame makes no full switch.
+
+The rise of a marked pulse must come after the accept of an early-part
+fall, which holds while ``capture_window_i - E`` is below
+``2 x sync_width_i - 3`` (25 against 29 at the reset values).
 
 Full switch
 ~~~~~~~~~~~
@@ -135,10 +152,15 @@ A follower that cannot read the pulse of a frame in which the leader may
 have marked holds its phases off, as the share specification states for
 the stack. The leader can mark only at a frame start at which it is due, and
 every die's ``share_full_i`` rises within a few cycles of the leader's, so
-the die keeps a flag that is set when ``share_full_i`` is high at its frame
-start or at any count up to ``capture_window_i + 16`` of its frame. The
+the die keeps a due flag that is set when ``share_full_i`` is high at its
+frame start or at any count up to ``capture_window_i + 16`` of its frame. The
 margin covers the skew of the all-on ends and frames up to ``W`` counts
 from the leader's, which fallback keeps.
+
+The flag is not set at a frame start that is a full switch, nor later in the
+frame that such a switch begins, because ``share_full_i`` falls only in the
+cycle after the switch. A die that holds is the exception. Its repeated full
+switch does not clear the flag, so that it can still take a mark.
 
 * At a frame start of a follower at which that flag (of the closing frame)
   is set and the closing frame's pulse is unknown, the die starts to hold.
@@ -147,8 +169,8 @@ from the leader's, which fallback keeps.
   (``lock_full_switch_o`` high), and ``lock_slot_valid_o`` is low for every
   phase.
 * The hold ends at a commit switch (``enum_cfg_switch_i`` high at a frame
-  start), at a full switch from a mark the die reads, and when
-  ``enum_sync_en_i`` falls. In the frame start cycle in which it ends the
+  start), at a frame start after a mark the die takes (in a frame with the
+  due flag set), and when ``enum_sync_en_i`` falls. In the frame start cycle in which it ends the
   phases are enabled as that switch gives.
 * ``lock_hold_o`` is high from the cycle after the hold starts up to the
   cycle in which it ends, so that in a commit switch cycle the die still
@@ -934,15 +956,34 @@ after its own mark.
   change of the full set and a commit switch at the frame start of a full
   switch, which applies the commit set.
 * Mark on a follower (``tb_lock_mark_follow``, 200 ppm): stand-in leader
-  pulses of 32, 22, 27, 16 and 25 cycles at the width of 16. Exactly the
-  pulses of 25 cycles and more give one full switch, within 4 counts of the
-  leader's next frame start and with the full-set offsets, and a marked
-  pulse with no full set held gives none.
+  pulses at the width of 16, in nine rounds. The testbench drives
+  ``share_full_i`` and checks every full switch, whether it enables phases
+  or holds them off, and ``lock_hold_o`` at the end of each round.
 
-The hold after an unseen switch (``lock_hold_o`` and the repeated full
-switch) is not driven by ``tb_lock``, whose follower never has the full set
-due. The stack tests of the share specification (Results of the full
-switch) cover it.
+  =====  ===========================  ======================================
+  round  stand-in pulse               expected
+  =====  ===========================  ======================================
+  0      32 cycles, due               one full switch with phases enabled
+  1      22 cycles, due               unknown, held switches, hold high
+  2      32 cycles, due               one full switch that ends the hold
+  3      16 cycles, due               plain, no switch
+  4      27 cycles, not due           no switch, no hold
+  5      32 cycles, not due           no switch (no mark outside a due frame)
+  6      32 cycles and a second       unknown, held switches, hold high
+         plain pulse 60 counts
+         before the frame end, due
+  7      32 cycles, due               one full switch that ends the hold
+  8      32 cycles, due, no full set  no switch
+         held
+  =====  ===========================  ======================================
+
+  A full switch that enables phases must lie within 4 counts of the
+  leader's next frame start and carry the full-set offsets.
+
+The hold that ends at a commit switch, and the due flag in the frame after
+a full switch (the stand-in keeps ``share_full_i`` high there, where the
+share unit would clear it), are not driven by ``tb_lock``. The stack tests
+of the share specification (Results of the full switch) cover the first.
 
 ``tb_lock_tlm`` runs the unit against the package model for 2,000 periods
 at 50, -200, 314 and -400 ppm and compares the trim and ``lock_period_o``

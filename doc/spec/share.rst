@@ -555,8 +555,11 @@ switch has taken place must not switch on either set. The rule is:
 * At each frame start while the full set is due, a follower reads the
   leader's pulse of the closing frame as marked, as plain, or as unknown.
   It is unknown when the die was in fallback or acquisition, when its
-  capture window missed the pulse, or when the low time it measured was
-  below the plain width less one cycle.
+  capture window missed the pulse, when the low time it measured lies
+  outside the plain and the marked band, or when a second fall lay in the
+  window (lock specification, Marked pulse). A follower takes a mark only
+  while the full set is due on the die, so a merged or stray wide pulse at
+  any other time changes nothing.
 * A follower that reads unknown at a frame start where the leader may have
   marked (lock specification, Hold after an unseen switch) takes that frame start as a full
   switch with all its phases held off (tri-stated). It repeats the full
@@ -599,15 +602,17 @@ integrator.
 
 Limits:
 
-* A marked pulse that a fault at one die cuts to between the plain width
-  less one cycle and the mark threshold reads as plain at that die. The die
-  then keeps its shed set, and its active phases can meet phases of the full
-  set in a slot until the confirming commit. A cut below the plain width
-  less one cycle is read as unknown and held.
-* A die in fallback on a working line pulls its own pulse, which merges with
-  the leader's. When the two do not overlap, a tracking follower can accept
-  the die's pulse in place of the leader's and read a marked pulse as plain,
-  with the effect above.
+* A marked pulse that a fault at one die cuts to the plain band (the plain
+  width within one cycle) reads as plain at that die. The die then keeps
+  its shed set, and its active phases can meet phases of the full set in a
+  slot until the confirming commit. A cut to any other width is read as
+  unknown and held.
+* A die in fallback on a working line pulls its own pulse. While the full
+  set is due, a pulse that merges with the leader's or a second fall in the
+  window makes every tracking follower read unknown and hold, although the
+  leader may not have marked. A merged plain pulse that lasts the marked
+  band (its two falls 15 to 17 cycles apart) still reads as a mark, and
+  the followers then switch while the leader does not.
 * A follower that misses one capture window while the full set is due holds
   its phases off for up to a commit lead, also when the leader never marks.
 * The held phases are missing from the rail just after a load step. In

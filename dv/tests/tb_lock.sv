@@ -113,6 +113,7 @@ module tb_lock;
   logic exchange;
   wire mark_ready;
   wire full_switch;
+  wire lock_hold;
 
   wire frame_start;
   wire [9:0] frame_count;
@@ -196,7 +197,8 @@ module tb_lock;
       .lock_trim_o          (lock_trim),
       .lock_timed_o         (lock_timed),
       .lock_mark_ready_o    (mark_ready),
-      .lock_full_switch_o   (full_switch)
+      .lock_full_switch_o   (full_switch),
+      .lock_hold_o          (lock_hold)
   );
 
   // The real timebase reads the period and the adjustments as it will on the die.
@@ -286,6 +288,7 @@ module tb_lock;
   longint lead_starts[$];
   int lead_mark_width;  // width of the next pulse when not 0
   longint lead_mark_at;  // time of the frame start of the last marked pulse
+  int lead_extra_at;  // count of a second plain pulse in the frame when not 0
 
   always @(posedge lead_clk) begin
     if (!lead_run) begin
@@ -305,6 +308,10 @@ module tb_lock;
         lead_pull <= lead_on && (sync_width != 0);
         if (lead_mark_width != 0) lead_mark_at = $time - 2 * lead_half;
         lead_mark_width = 0;
+      end else if (lead_extra_at != 0 && lead_count == lead_extra_at) begin
+        lead_left <= int'(sync_width);
+        lead_pull <= lead_on && (sync_width != 0);
+        lead_extra_at = 0;
       end else if (lead_left != 0) begin
         lead_left <= lead_left - 1;
         lead_pull <= lead_pull && (lead_left != 1);
@@ -1628,28 +1635,41 @@ module tb_lock;
       fail($sformatf("%0d second turn-ons in one frame, %s", fire_twice, fire_twice_first));
   endtask
 
+  localparam int FOLLOW_ROUNDS = 9;
+
   int follow_round;
   int full_switches_follow;
-  int follow_switch_count[6];
-  longint follow_switch_time[6];
-  logic [PHASES_PER_DIE*TIME_W-1:0] follow_switch_offset[6];
+  int follow_switch_count[FOLLOW_ROUNDS];  // full switches with phases enabled
+  int follow_held_count[FOLLOW_ROUNDS];  // full switches with every phase held off
+  longint follow_switch_time[FOLLOW_ROUNDS];
+  logic [PHASES_PER_DIE*TIME_W-1:0] follow_switch_offset[FOLLOW_ROUNDS];
 
   always @(posedge clk) begin
-    if (rst_n && scenario == MARK_FOLLOW && full_switch && follow_round < 6) begin
-      follow_switch_count[follow_round]++;
-      follow_switch_time[follow_round] = $time - 2 * HALF;
-      follow_switch_offset[follow_round] = lock_offset;
-      full_switches_follow++;
+    if (rst_n && scenario == MARK_FOLLOW && full_switch && follow_round < FOLLOW_ROUNDS) begin
+      if (lock_slot_valid == '0) begin
+        follow_held_count[follow_round]++;
+      end else begin
+        follow_switch_count[follow_round]++;
+        follow_switch_time[follow_round] = $time - 2 * HALF;
+        follow_switch_offset[follow_round] = lock_offset;
+        full_switches_follow++;
+      end
     end
   end
 
   // MARK ON A FOLLOWER
-  // Pulses of the stand-in leader at several widths. With the reset width of
-  // 16 the threshold is 24 cycles, and the low time seen is the width within
-  // one cycle.
+  // Pulses of the stand-in leader at several widths, with the full set due or
+  // not. At the reset width of 16 a plain pulse reads 15 to 17 cycles low and
+  // a marked one 31 to 33. Any other low time, or a second fall in the window,
+  // is unknown, and with the full set due the die then holds its phases off
+  // until a mark it reads.
   task automatic mark_follower();
-    int widths[6] = '{32, 22, 27, 16, 25, 32};
-    bit wanted[6] = '{1'b1, 1'b0, 1'b1, 1'b0, 1'b1, 1'b1};
+    int widths[FOLLOW_ROUNDS] = '{32, 22, 32, 16, 27, 32, 32, 32, 32};
+    bit due[FOLLOW_ROUNDS] = '{1'b1, 1'b1, 1'b1, 1'b1, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1};
+    bit extra[FOLLOW_ROUNDS] = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0};
+    bit held_set[FOLLOW_ROUNDS] = '{1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b0};
+    bit wanted[FOLLOW_ROUNDS] = '{1'b1, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0};
+    bit wanted_hold[FOLLOW_ROUNDS] = '{1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0};
     start_follower(int'($urandom_range(0, 24)) - 12);
     wait_lead_periods(200);
     @(negedge clk);
@@ -1662,12 +1682,12 @@ module tb_lock;
       real error;
       logic [PHASES_PER_DIE*TIME_W-1:0] full_set;
       full_set = expected_set(period, 16, full_slots, full_valid);
-      if (round == 5) begin
-        @(negedge clk);
-        full_held = 1'b0;
-      end
+      @(negedge clk);
+      full_held  = held_set[round];
+      share_full = due[round];
       @(posedge lead_clk iff lead_count == 10);
       lead_mark_width = widths[round];
+      if (extra[round]) lead_extra_at = lead_length - 60;
       repeat (3) begin
         @(posedge lead_clk);
         while (lead_count != 0) @(posedge lead_clk);
@@ -1675,8 +1695,16 @@ module tb_lock;
       wait_frames(1);
       error = 0.0;
       checks++;
-      if (follow_switch_count[round] != ((wanted[round] && full_held) ? 1 : 0))
-        fail($sformatf("width %0d: %0d full switches", widths[round], follow_switch_count[round]));
+      if (follow_switch_count[round] != (wanted[round] ? 1 : 0))
+        fail($sformatf("round %0d, width %0d: %0d full switches", round, widths[round],
+                       follow_switch_count[round]));
+      checks++;
+      // A round that ends a hold still sees the held switches before its mark.
+      if (lock_hold !== wanted_hold[round] || (wanted_hold[round] && follow_held_count[round] == 0) ||
+          (!wanted_hold[round] && (round == 0 || !wanted_hold[round-1]) &&
+           follow_held_count[round] != 0))
+        fail($sformatf("round %0d, width %0d: hold %b after %0d held switches, expected %b", round,
+                       widths[round], lock_hold, follow_held_count[round], wanted_hold[round]));
       if (follow_switch_count[round] == 1) begin
         error = real'(follow_switch_time[round] - lead_mark_at - 2 * lead_half * longint'(
                       period[TIME_W-1:8])) / real'(2 * lead_half);
@@ -1688,8 +1716,9 @@ module tb_lock;
           fail($sformatf("width %0d: offsets %h at the full switch, expected %h", widths[round],
                          follow_switch_offset[round], full_set));
       end
-      $display("mark_follow: width %0d, %0d full switches, %.2f counts from the leader", widths[round],
-               follow_switch_count[round], error);
+      $display("mark_follow: round %0d, width %0d, due %b, second pulse %b, %0d full switches, %0d held, %.2f counts from the leader",
+               round, widths[round], due[round], extra[round], follow_switch_count[round],
+               follow_held_count[round], error);
       follow_round = round + 1;
     end
     checks++;
@@ -1898,6 +1927,7 @@ module tb_lock;
     share_full = 1'b0;
     exchange = 1'b0;
     lead_mark_width = 0;
+    lead_extra_at = 0;
     follow_round = 0;
     fire_frames = 0;
     fire_twice = 0;
