@@ -74,6 +74,7 @@ module kvr_enum #(
     lock_full_switch_i,
     seq_full_phases_i,
     enum_cfg_cancel_o,
+    enum_shed_held_o,
     enum_exchange_o,
     enum_table_send_o,
     enum_joining_o,
@@ -172,6 +173,7 @@ module kvr_enum #(
   input wire lock_full_switch_i;
   input wire [KVR_NPHASE_W-1:0] seq_full_phases_i;
   output wire enum_cfg_cancel_o;
+  output wire enum_shed_held_o;  // a shed commit with the members in force is held
   output wire enum_exchange_o;
 
   // JOIN
@@ -377,6 +379,7 @@ module kvr_enum #(
       .enum_commit_busy_o (enum_commit_busy_o),
       .enum_leader_index_o(enum_leader_index_o),
       .enum_cfg_cancel_o  (enum_cfg_cancel_o),
+      .enum_shed_held_o   (enum_shed_held_o),
       .enum_exchange_o    (enum_exchange_o)
   );
 

@@ -68,6 +68,7 @@ module kvr_enum_run #(
     enum_commit_busy_o,
     enum_leader_index_o,
     enum_cfg_cancel_o,
+    enum_shed_held_o,
     enum_exchange_o
 );
   `include "kvr_widths.vh"
@@ -157,6 +158,7 @@ module kvr_enum_run #(
   output wire [KVR_DIE_W-1:0] enum_leader_index_o;  // leader in force
   output wire enum_commit_busy_o;
   output wire enum_cfg_cancel_o;  // pending configuration dropped at a full switch
+  output wire enum_shed_held_o;  // a shed commit with the members in force is held
   output wire enum_exchange_o;  // a commit of ours waits for its GO to go out
 
   localparam P = PHASES_PER_DIE;
@@ -359,8 +361,9 @@ module kvr_enum_run #(
   // force and A not 0. A commit of the full set, a table entry commit
   // included, is kept.
   wire full_now = running && lock_full_switch_i;
-  wire cancel_now = full_now && run_held_q && (run_held_members_q == run_members_q) &&
+  wire shed_held = run_held_q && (run_held_members_q == run_members_q) &&
       (run_held_active_q != {KVR_NPHASE_W{1'b0}});
+  wire cancel_now = full_now && shed_held;
   wire switch_now = frame_step && frame_f && run_go_q && !cancel_now;
   wire fall_off = frame_step && frame_f && !run_go_q && !cancel_now;
 
@@ -844,6 +847,7 @@ module kvr_enum_run #(
   assign run_retry_o = act_mismatch;
   assign run_no_go_o = fall_off && hold_i;
   assign enum_cfg_cancel_o = cancel_now;
+  assign enum_shed_held_o = shed_held;
   assign enum_exchange_o = run_leader_q && commit_own &&
       (!run_go_q || run_pend_go_q || config_queued);
 

@@ -24,6 +24,7 @@ module kvr_share #(
     enum_leader_i,
     enum_members_i,
     enum_commit_busy_i,
+    enum_shed_held_i,
     enum_active_count_i,
     vloop_all_on_i,
     lock_timed_i,
@@ -78,6 +79,7 @@ module kvr_share #(
   input wire enum_leader_i;
   input wire [MAX_DIES-1:0] enum_members_i;
   input wire enum_commit_busy_i;
+  input wire enum_shed_held_i;  // a shed commit with the members in force is held
   input wire [KVR_NPHASE_W-1:0] enum_active_count_i;
   input wire vloop_all_on_i;
   input wire lock_timed_i;  // leader's timed request point
@@ -398,6 +400,7 @@ module kvr_share #(
       .enum_run_i         (enum_run_i),
       .enum_leader_i      (enum_leader_i),
       .enum_commit_busy_i (enum_commit_busy_i),
+      .enum_shed_held_i   (enum_shed_held_i),
       .enum_active_count_i(enum_active_count_i),
       .vloop_all_on_i     (vloop_all_on_i),
       .share_stack_sum_i  (share_total_sum_q),

@@ -9,6 +9,7 @@ module kvr_share_shed (
     enum_run_i,
     enum_leader_i,
     enum_commit_busy_i,
+    enum_shed_held_i,
     enum_active_count_i,
     vloop_all_on_i,
     share_stack_sum_i,
@@ -41,6 +42,7 @@ module kvr_share_shed (
   input wire enum_run_i;
   input wire enum_leader_i;
   input wire enum_commit_busy_i;
+  input wire enum_shed_held_i;  // a shed commit with the members in force is held
   input wire [KVR_NPHASE_W-1:0] enum_active_count_i;  // 0 for every live phase
   input wire vloop_all_on_i;
 
@@ -237,9 +239,10 @@ module kvr_share_shed (
   // OUTPUTS
   assign share_shed_req_o   = share_shed_req;
   assign share_shed_count_o = share_shed_count_q;
-  // A commit pending at the end of an all-on can be a drop, so the full set
-  // stays due until the count in force is full with no commit pending.
+  // A shed commit pending at the end of an all-on can be a drop, so the full
+  // set stays due while one is held. A pending commit of the full set or of
+  // new members changes nothing that a full switch would bring.
   assign share_shed_full_o = enum_run_i && !vloop_all_on_i && share_shed_add_due_q &&
-      ((share_shed_count < share_live_total_i) || enum_commit_busy_i);
+      ((share_shed_count < share_live_total_i) || enum_shed_held_i);
 
 endmodule

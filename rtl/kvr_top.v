@@ -267,6 +267,7 @@ module kvr_top #(
   wire lock_mark_ready;
   wire share_shed_full;
   wire enum_cfg_cancel;
+  wire enum_shed_held;
   wire enum_exchange;
   wire [KVR_NPHASE_W-1:0] seq_full_phases;
   wire [P*KVR_PHASE_W-1:0] seq_full_slot;
@@ -592,6 +593,7 @@ module kvr_top #(
       .lock_full_switch_i (lock_full_switch),
       .seq_full_phases_i  (seq_full_phases),
       .enum_cfg_cancel_o  (enum_cfg_cancel),
+      .enum_shed_held_o   (enum_shed_held),
       .enum_exchange_o    (enum_exchange),
       .enum_table_send_o  (enum_table_send),
       .enum_joining_o     (enum_joining),
@@ -703,6 +705,7 @@ module kvr_top #(
       .enum_leader_i      (enum_leader),
       .enum_members_i     (enum_members),
       .enum_commit_busy_i (enum_commit_busy),
+      .enum_shed_held_i   (enum_shed_held),
       .enum_active_count_i(enum_active_count),
       .vloop_all_on_i     (vloop_force_on),
       .lock_timed_i       (lock_timed),

@@ -550,6 +550,9 @@ pending commit is kept and, if its F is that same frame start, applied
 instead of the full switch. ``enum_exchange_o`` is high on the leader while
 its own commit waits for its GO to go out (before GO, or while the CONFIG
 with GO is queued or on the bus), and the lock unit sends no mark then.
+``enum_shed_held_o`` is high while the die holds a commit that a full
+switch would cancel, that is, one whose member map is the one in force and
+whose A is not 0. The share unit raises the full-set-due flag for it.
 
 =========================  ====================================================
 commit                     A

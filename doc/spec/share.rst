@@ -316,8 +316,13 @@ where the count in force is full, no commit is pending (``enum_commit_busy_i`` l
 table is complete, or when the die stops. A commit pending at the end of
 the all-on can be a drop, which is why the mark waits for it.
 
-While the full set is due and ``C < L`` or a commit is pending, the die
-raises ``share_shed_full_o`` (outside an all-on). On the leader the lock unit brings the full set in with a
+While the full set is due and ``C < L`` or a shed commit is held
+(``enum_shed_held_i``, a commit with the members in force and A not 0), the
+die raises ``share_shed_full_o`` (outside an all-on). A pending commit of A
+of 0 (a join, a drop of a die, a table entry or a re-add) does not raise it,
+because a full switch would bring nothing that commit does not. With
+shedding disabled the count is always full, so ``share_shed_full_o`` stays
+low and no die in doubt holds its phases after a load step. On the leader the lock unit brings the full set in with a
 marked SYNC pulse (see the lock specification, full switch). Every die then
 switches to the full set at the next frame start without a commit, and
 ``lock_full_switch_i`` pulses in that frame start cycle. The count in force
@@ -350,6 +355,8 @@ port                        bits   meaning
 ``enum_leader_i``           1      the die is leader
 ``enum_members_i``          D      member map in force
 ``enum_commit_busy_i``      1      a commit is in progress
+``enum_shed_held_i``        1      a shed commit with the members in
+                                   force is held
 ``enum_active_count_i``     6      A in force, 0 for every live phase
 ``vloop_all_on_i``          1      all-on in progress
 ``lock_mark_ready_i``       1      the lock unit can send the mark

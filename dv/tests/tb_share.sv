@@ -81,6 +81,7 @@ module tb_share;
       .enum_leader_i      (1'b1),
       .enum_members_i     (members),
       .enum_commit_busy_i (1'b0),
+      .enum_shed_held_i   (1'b0),
       .enum_active_count_i(6'd0),
       .vloop_all_on_i     (1'b0),
       .lock_timed_i       (1'b1),

@@ -39,6 +39,7 @@ module tb_share_shed;
   wire [5:0] shed_count;
   logic mark_ready;
   logic full_switch;
+  logic shed_held;  // the stand-in's pending commit sheds phases
   wire share_full;
 
   kvr_share #(
@@ -66,6 +67,7 @@ module tb_share_shed;
       .enum_leader_i      (leader),
       .enum_members_i     (members),
       .enum_commit_busy_i (busy),
+      .enum_shed_held_i   (shed_held),
       .enum_active_count_i(active_count),
       .vloop_all_on_i     (all_on),
       .lock_timed_i       (1'b1),
@@ -143,6 +145,7 @@ module tb_share_shed;
           switch_last = 1'b1;
           if (commit_pending && busy && commit_pending_count != 0) begin
             commit_cancel = 1'b1;
+            shed_held = 1'b0;
             cancels++;
           end
         end
@@ -254,9 +257,11 @@ module tb_share_shed;
       if (commit_pending) begin
         repeat ($urandom_range(0, 3)) @(negedge clk);
         busy = 1'b1;
+        shed_held = commit_pending_count != 0;
         commit_cancel = 1'b0;
         wait_frames($urandom_range(1, 4));
         if (!commit_cancel) active_count = 6'(commit_pending_count);
+        shed_held = 1'b0;
         if (!commit_cancel) repeat ($urandom_range(1, 20)) @(negedge clk);
         busy = 1'b0;
         if (!commit_cancel) commits++;
@@ -372,7 +377,7 @@ module tb_share_shed;
       // table has been quiet for some cycles.
       if (frame_start) begin
         bit full_due;
-        full_due = run && !all_on && m_add_due && (count < m_live_total || busy);
+        full_due = run && !all_on && m_add_due && (count < m_live_total || shed_held);
         checks++;
         if (share_full !== full_due)
           fail($sformatf("full set due %b, expected %b", share_full, full_due));
@@ -491,6 +496,7 @@ module tb_share_shed;
     run = 1'b0;
     leader = 1'b0;
     busy = 1'b0;
+    shed_held = 1'b0;
     all_on = 1'b0;
     active_count = '0;
     members = '0;
