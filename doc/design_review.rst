@@ -358,8 +358,9 @@ Found in later work
 -------------------
 
 The case below was found during design work on the full switch, not in a
-review, and its fix, which changes how a die acts on the SYNC mark, has not
-been through a review yet.
+review. Its fix, which changes how a die acts on the SYNC mark, was
+reviewed afterwards, and the cases of that review follow in the next
+section.
 
 .. list-table::
    :header-rows: 1
@@ -397,5 +398,103 @@ been through a review yet.
        (SYNC input of one die cut in every leader pulse until the marked
        one, seed 39) in ``make sweep`` passes in the same way.
        ``stack_full_step_mark_lost_d8p4`` (seed 40) in ``make test`` holds
-       the die and keeps every monitor silent, but the stack runs repeated
-       all-ons after the switch, and the line is a known failure.
+       the die and keeps every monitor silent. It ran repeated all-ons
+       after the switch on an earlier design, and passes on the design
+       with the later share unit work, with or without the rules of H3
+       and H5.
+
+Review of the full switch hold
+------------------------------
+
+A review worked the hold of S7 by hand through the share and lock
+specifications and added the cases below. H3 to H5 are fixed. H1 and H2
+are open, so a lost leader or a dead SYNC line just after a load step can
+still leave the rail with almost no phase switching for a commit lead.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - H1
+     - The leader is reset during an all-on at 8 dies of 4 with 2 of 32
+       phases active. The full set is due on every follower, no leader
+       pulse comes at the next frame start, so every follower reads
+       unknown and holds until the new leader's first commit switch (3 to
+       6 intervals to claim and a lead of 672 to 680 frames, about 860 to
+       1,050 frames). No phase switches in a slot meanwhile, where before
+       the hold the 2 active phases kept switching, so one lost die takes
+       the rail down.
+     - serious
+     - Open. The fix we plan bounds the hold. Every die reports a full
+       switch and its frame number in the free bits of its SHARE payload,
+       and a die in doubt waits about one interval, then takes the full set
+       if any die reports the switch, or resumes its shed set if none does.
+       Resuming needs the shed configuration kept through the blind switch,
+       which today sets A to 0, N to the full set and cancels a held shed
+       commit in enumeration and the sequencer.
+     - None. No stack line resets the leader during an all-on with phases
+       shed.
+   * - H2
+     - The SYNC line is dead (stuck low or open) with phases shed, and a
+       load step comes. The leader marks a pulse that no die can see and
+       switches itself, while all 7 followers are in fallback, read unknown
+       and hold until F of the confirming commit (at least 672 frames).
+       Only the leader's phases switch, and they were shed first.
+     - serious
+     - Open. The fix we plan has the leader read its own marked pulse back
+       through its synchronizer and make no full switch when the line did
+       not show it, so the full set comes by commit, together with the
+       report of H1 for a die whose own pin is open. The read-back alone
+       does not end the followers' hold, so it was not added without H1.
+     - None.
+   * - H3
+     - Die Z is in fallback on a working line 10 counts off the leader. Its
+       plain pulse merges with the leader's (low for 26 cycles, at or above
+       the former 24-cycle mark threshold), so every tracking follower
+       reads a mark and makes a full switch while the leader and Z do not,
+       and Z's shed-set turn-ons land within a full-set slot of another
+       phase.
+     - serious
+     - A pulse reads as plain only within one cycle of the plain width and
+       as marked only within one cycle of twice that width, and anything
+       else is unknown. Two counted falls in the window of one pulse make
+       it unknown too. A follower takes a mark only in a frame whose due
+       flag is set (lock specification, Marked pulse). A merged pulse whose
+       two falls lie 15 to 17 cycles apart still reads as a mark, a stated
+       limit.
+     - ``tb_lock_mark_follow`` (both simulators): pulses of 22 and 27
+       cycles, a mark outside a due frame and a mark with a second pulse in
+       its window. The stack case of a die in fallback on a working line
+       is not run.
+   * - H4
+     - With shedding disabled (the count always full), a load step that
+       ends while any commit with A of 0 is pending (a join, a drop, a
+       table entry, a re-add) raised the full-set-due flag, so a die in
+       fallback held its 4 phases until that commit's F for no change of
+       set.
+     - minor
+     - The flag is raised only while the count in force is below the live
+       count or a shed commit (members in force, A not 0) is held, which
+       enumeration reports (share specification, All-on and load release).
+     - ``tb_share_shed_*`` (event simulator), whose model checks the flag at
+       every frame start. The former rule fails ``tb_share_shed_random``
+       and ``tb_share_shed_mark``.
+   * - H5
+     - The due flag could be set in the frame that a full switch begins,
+       because ``share_full_i`` falls only in the cycle after the switch,
+       and one missed capture window in that frame then cost a commit lead
+       of held phases.
+     - minor
+     - No due flag is set at a frame start that is a full switch or later
+       in the frame it begins, unless the die holds (lock specification,
+       Hold after an unseen switch). The RTL already left the flag clear in
+       the switch cycle, which the specification did not state, but an
+       all-on that ended in that cycle could still set it later in the
+       frame.
+     - No unit test misses a window in the switch frame. The stack lines of
+       S7 pass with the rule.

@@ -159,8 +159,11 @@ from the leader's, which fallback keeps.
 
 The flag is not set at a frame start that is a full switch, nor later in the
 frame that such a switch begins, because ``share_full_i`` falls only in the
-cycle after the switch. A die that holds is the exception. Its repeated full
-switch does not clear the flag, so that it can still take a mark.
+cycle after the switch. The repeated full switch of a die that holds is the
+exception, so the flag follows ``share_full_i`` there. Note that the
+die's own first full switch clears the share unit's due flag, so a held
+die takes a mark only after a new all-on makes the full set due again, and
+otherwise holds until the commit switch.
 
 * At a frame start of a follower at which that flag (of the closing frame)
   is set and the closing frame's pulse is unknown, the die starts to hold.

@@ -574,7 +574,8 @@ switch has taken place must not switch on either set. The rule is:
   with the members in force is cancelled, as it is on the dies that took
   the mark.
 * The hold ends at the next commit switch, or at a full switch from a mark
-  it reads later.
+  it takes later, which needs the full set due on the die again after a new
+  all-on.
 
 The held phases keep their slots in the full set, and no other phase uses
 them, so the hold costs the rail those phases for up to one commit lead
@@ -622,10 +623,15 @@ Limits:
   the followers then switch while the leader does not.
 * A follower that misses one capture window while the full set is due holds
   its phases off for up to a commit lead, also when the leader never marks.
-* The held phases are missing from the rail just after a load step. In
-  ``stack_full_step_mark_lost_d8p4`` (seed 40) the stack then ran repeated
-  all-ons for about 65 frames, which was not traced to a cause (Results of
-  the full switch).
+* The held phases are missing from the rail just after a load step, and
+  the hold is not bounded. When the leader is reset during an all-on, no
+  leader pulse follows, so every follower reads unknown and holds until the
+  new leader's first commit switch (about 860 to 1,050 frames). On a dead
+  SYNC line every follower is in fallback and holds until F of the
+  confirming commit, while only the leader's phases, which are shed first,
+  switch. In both cases the rail can be left with almost no phase switching
+  for a commit lead or longer, which breaks the rule that a die can drop
+  out without taking the rail down. The design does not yet bound the hold.
 * A die that has not held a full set since its last walk or join cannot
   switch. It holds its phases off in the same way, but it cannot cancel a
   pending shed commit.
@@ -663,7 +669,7 @@ test (make target)                     stimulus                          result
 (``make test``)                        phase step                        switch one frame start after
                                                                          the mark, 2,048 turn-ons in 64
                                                                          frames in their full-set slots
-                                                                         (worst 2.48 counts), worst
+                                                                         (worst 2.41 counts), worst
                                                                          error 61 LSB, shedding resumes
 ``stack_full_step_fallback_d8p4``      as above, SYNC pin of one die     pass: the die holds its phases
 (``make test``)                        open before the step (the die     off from the switch to F of the
@@ -673,22 +679,29 @@ test (make target)                     stimulus                          result
 ``sweep_full_step_mark_lost_d8p4``     as above, SYNC input of one die   pass, as the fallback line (run
 (``make sweep``)                       cut in every leader pulse from    with a trace plusarg added)
                                        the all-on to the marked one
-``stack_full_step_mark_lost_d8p4``     as above, seed 40                 known failure: the die holds,
-(``make test``)                                                          no monitor fires, but the stack
-                                                                         runs repeated all-ons after the
-                                                                         switch (below)
+``stack_full_step_mark_lost_d8p4``     as above, seed 40                 pass: the die holds from the
+(``make test``)                                                          switch to F of the confirming
+                                                                         commit (677 frames), 8 ALERT
+                                                                         pulls in the run, no repeated
+                                                                         all-on
 =====================================  ================================  ===============================
 
-With the die cut at seed 40 the output at the frame starts swings between
-0.53 and 0.96 V for about 65 frames after the switch, with an all-on in
-almost every frame, while the other dies' integrators fall from 32 to
-about 10 counts under the share error of the stale stack average. The same
-seed with no die cut has no repeated all-on. The cause was not found. A
-mark after one of those all-ons reaches the held die, which returns at the
-frame start after it, and makes the leader commit the full set once more.
-An earlier version of the hold let the held die's integrator run, and that
-die then reached four times the stack's on-time and latched overcurrent on
-all four phases after its return, which is why the integrator now holds.
+An earlier design ran repeated all-ons at seed 40 with the die cut (the
+output at the frame starts swung between 0.53 and 0.96 V for about 65
+frames while the other dies' integrators fell from 32 to about 10 counts).
+On this design the line passes, and it passes in the same way with the
+lock unit's mark rules of the earlier design in place, so what removed
+the oscillation lies outside the lock unit. The later share unit work (the
+early first SHARE and the share error from the other dies' frames) is the
+likely change, but no run isolated it and the mechanism was not traced. A
+held die does not enter the stack average as
+a low share, because its report counts no held phase as active, so its
+entry adds no current and no phase to the totals. What remains after a
+load step is the stale stack average of the last SHARE frames, which every
+die sees alike (Share loop gain). An earlier version of the hold let the
+held die's integrator run, and that die then reached four times the
+stack's on-time and latched overcurrent on all four phases after its
+return, which is why the integrator now holds.
 
 ``sweep_reslot_full_step_d8p4`` (8 x 4, 2 of 32 active, ``make sweep``)
 passes: high sides in 9.2 cycles, 2,042 turn-ons in 64 frames from the

@@ -190,9 +190,9 @@ figures come from the multi-die testbench (`tb_stack`).
 | first load-step detection to high side on for every phase of the stack, 10 ns ALERT | 24 cycles at most | 8.3 cycles, 4 dies of 2 (event simulator) | `make test` (`stack_load_step`) |
 | the same over all 32 phases of 8 dies of 4, 30 of 32 active before the step | 24 cycles at most | 9.1 cycles (event simulator) | `make test` (`stack_full_step_d8p4`) |
 | the same with 2 of 32 phases active before the step | 24 cycles at most | 9.2 cycles (event simulator) | `make sweep` (`sweep_reslot_full_step_d8p4`) |
-| full set in force after all-on, 8 dies of 4 | at the frame start after the marked SYNC pulse | at the second frame start after all-on, every turn-on in its full-set slot (worst 2.48 counts, event simulator) | `make test` (`stack_full_step_d8p4`) |
+| full set in force after all-on, 8 dies of 4 | at the frame start after the marked SYNC pulse | at the second frame start after all-on, every turn-on in its full-set slot (worst 2.41 counts, event simulator) | `make test` (`stack_full_step_d8p4`) |
 | full switch with one die in fallback, 8 dies of 4 | no two phases in one slot, no live phase without a slot | the die's phases held off from the switch to F of the confirming commit, every other phase in its full-set slot every frame, no shared slot (event simulator) | `make test` (`stack_full_step_fallback_d8p4`) |
-| full switch with the mark cut at one die, 8 dies of 4 | as above | as above at seed 39 (`make sweep`, `sweep_full_step_mark_lost_d8p4`); at seed 40 the die holds with no shared slot, but the stack runs repeated all-ons (known failure) | `make test` (`stack_full_step_mark_lost_d8p4`) |
+| full switch with the mark cut at one die, 8 dies of 4 | as above | the die's phases held off from the switch to F of the confirming commit, no shared slot, no repeated all-on (event simulator); also at seed 39 (`make sweep`, `sweep_full_step_mark_lost_d8p4`, not run on this design) | `make test` (`stack_full_step_mark_lost_d8p4`) |
 | turn-on within its slot, 2 dies at 400 ppm, 300 frames | 3 counts | 2.33 counts (event simulator); the other stack tests of `make test` pass their 3-count check | `make test` (`stack_slots_400ppm`) |
 | turn-on within its slot over 2,000 periods, 2 dies at 50, 200, 314 and 400 ppm, event simulator | 3 counts | 2.41, 2.38, 2.20 and 2.49 counts | `make sweep` (`sweep_slots_*ppm`) |
 | overcurrent sample to high side off, switching or all-on | stated 2 cycles | 2 cycles | `make test` (`tb_dpwm*`, `tb_die_overcurrent*`) |
@@ -235,10 +235,13 @@ Failing tests are listed with their reasons in `dv/tests/known_failures.txt`.
 
 Targets and checks that are missed:
 
-- With the SYNC input of one die cut in the marked pulse at seed 40
-  (`stack_full_step_mark_lost_d8p4`), the die holds its phases off as
-  specified and no slot monitor fires, but the stack runs repeated all-ons
-  for about 65 frames after the switch. The cause was not found.
+- The hold of a die that cannot read the marked SYNC pulse is not bounded.
+  When the leader is reset during an all-on with phases shed, every
+  follower holds its phases off until the new leader's first commit
+  switch, and on a dead SYNC line every follower holds until the
+  confirming commit, so the rail can be left with almost no phase
+  switching for a commit lead or longer (design review, H1 and H2). No
+  test covers either case yet.
 - Identical twins (`stack_twins`), equal in clocks, reset timing, sense
   timing and ADCs, send identical frames, which are one frame on the line,
   so no rule that watches the bus can part them. Twins whose SHARE payloads
@@ -259,13 +262,13 @@ Targets and checks that are missed:
 Weaknesses found and left open:
 
 - A die that cannot read the marked SYNC pulse (in fallback, a missed
-  capture window, or a pulse read below the plain width) holds its phases
-  off for up to a commit lead, which costs the rail those phases. A marked
-  pulse cut at one die to between the plain width less one cycle and the
-  mark threshold still reads as plain there, and that die keeps its shed
-  set until the confirming commit. A die in fallback on a working line
-  whose pulse does not overlap the leader's can hide a mark from a
-  tracking follower in the same way.
+  capture window, a low time off the plain and marked bands, or a second
+  fall in the window) holds its phases off for up to a commit lead, which
+  costs the rail those phases. A marked pulse cut at one die to the plain
+  width still reads as plain there, and that die keeps its shed set until
+  the confirming commit. A plain pulse merged with the pulse of a die in
+  fallback whose falls lie 15 to 17 cycles apart still reads as a mark
+  while the full set is due.
 - A mark sent while the confirming commit of an earlier full switch is
   pending (after a later all-on) makes the leader commit the full set once
   more, which delays the next shed decision by a commit lead.
