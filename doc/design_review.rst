@@ -437,8 +437,12 @@ still leave the rail with almost no phase switching for a commit lead.
        Resuming needs the shed configuration kept through the blind switch,
        which today sets A to 0, N to the full set and cancels a held shed
        commit in enumeration and the sequencer.
-     - None. No stack line resets the leader during an all-on with phases
-       shed.
+     - ``stack_full_step_leader_reset_d8p4`` (8 dies of 4, 30 of 32 active,
+       leader held in reset from the middle of the all-on, ``make test``,
+       event simulator) fails as the case predicts: every other die holds
+       with N of 32 and no active phase, and the rail is carried only by
+       repeated all-ons (647 ALERT pulls in 300 frames). It is a known
+       failure. The case at 2 of 32 active was not run.
    * - H2
      - The SYNC line is dead (stuck low or open) with phases shed, and a
        load step comes. The leader marks a pulse that no die can see and

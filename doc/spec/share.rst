@@ -684,6 +684,11 @@ test (make target)                     stimulus                          result
                                                                          commit (677 frames), 8 ALERT
                                                                          pulls in the run, no repeated
                                                                          all-on
+``stack_full_step_leader_reset_d8p4``  as the first line, the leader     known failure: every other die
+(``make test``)                        held in reset from the middle     holds with N of 32 and no active
+                                       of the all-on                     phase, the rail is carried by
+                                                                         repeated all-ons (647 ALERT
+                                                                         pulls in 300 frames)
 =====================================  ================================  ===============================
 
 An earlier design ran repeated all-ons at seed 40 with the die cut (the

@@ -911,6 +911,56 @@
     return -1.0;
   endfunction
 
+  // LEADER LOST DURING ALL-ON
+  // Every high-side turn-on of the stack is counted, whatever its slot.
+  int reslot_full_edges;
+  logic [2*PHASES-1:0] reslot_full_edge_last;
+
+  always @(die_pwm) begin
+    for (int g = 0; g < PHASES; g++)
+      if (die_pwm[2*g+:2] === KVR_PWM_HIGH && reslot_full_edge_last[2*g+:2] !== KVR_PWM_HIGH)
+        reslot_full_edges++;
+    reslot_full_edge_last = die_pwm;
+  end
+
+  // The leader is held in reset from the middle of the all-on. A die that
+  // drops out must not take the rail down, so some phase of the other dies
+  // must turn on in every frame once the all-on is over.
+  task automatic reslot_full_leader_lost(input int lost, input int frames);
+    int silent, watched, skipped, first_silent, edges;
+    longint limit;
+    bit under;
+    reset_die(lost, 1'b1);
+    limit = g_die[0].cycle + 200 * FRAME_CYCLES;
+    while (alert_low && g_die[0].cycle < limit) wait_cycles(16);
+    wait_cycles(2 * FRAME_CYCLES);
+    silent = 0;
+    watched = 0;
+    skipped = 0;
+    first_silent = -1;
+    for (int k = 0; k < frames; k++) begin
+      edges = reslot_full_edges;
+      under = alert_low;
+      repeat (FRAME_CYCLES / 16) begin
+        wait_cycles(16);
+        if (alert_low) under = 1'b1;
+      end
+      if (under) begin
+        skipped++;
+        continue;
+      end
+      watched++;
+      if (reslot_full_edges == edges) begin
+        silent++;
+        if (first_silent < 0) first_silent = k;
+      end
+    end
+    $display("reslot: leader die %0d held in reset, %0d of %0d frames with no turn-on, first %0d, %0d under all-on",
+             lost, silent, watched, first_silent, skipped);
+    check(watched > frames / 2 && silent == 0, "full_leader_lost_switching", $sformatf(
+          "%0d of %0d frames after the all-on with no phase turned on", silent, watched));
+  endtask
+
   task automatic run_reslot_full_step();
     int live, late, first_die, fallback_die, mark_lost_die;
     bit found;
@@ -1005,6 +1055,14 @@
       if (step_first_ns >= 0.0) break;
     end
     check(step_first_ns >= 0.0, "full_step_detected", "a die saw two samples beyond the step window");
+    if (step_first_ns >= 0.0 && $test$plusargs("full_leader_reset")) begin
+      reslot_full_leader_lost(leader_die, 300);
+      step_armed = 1'b0;
+      shed_uv_watch = 1'b0;
+      shed_finish();
+      reslot_finish();
+      return;
+    end
     if (step_first_ns < 0.0) begin
       step_armed = 1'b0;
       shed_uv_watch = 1'b0;

@@ -240,8 +240,10 @@ Targets and checks that are missed:
   follower holds its phases off until the new leader's first commit
   switch, and on a dead SYNC line every follower holds until the
   confirming commit, so the rail can be left with almost no phase
-  switching for a commit lead or longer (design review, H1 and H2). No
-  test covers either case yet.
+  switching for a commit lead or longer (design review, H1 and H2). The
+  leader case fails as expected in `stack_full_step_leader_reset_d8p4`,
+  where the rail is carried only by repeated all-ons. The dead-line case
+  has no test.
 - Identical twins (`stack_twins`), equal in clocks, reset timing, sense
   timing and ADCs, send identical frames, which are one frame on the line,
   so no rule that watches the bus can part them. Twins whose SHARE payloads
