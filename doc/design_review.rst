@@ -474,7 +474,11 @@ still leave the rail with almost no phase switching for a commit lead.
      - ``tb_lock_mark_follow`` (both simulators): pulses of 22 and 27
        cycles, a mark outside a due frame and a mark with a second pulse in
        its window. The stack case of a die in fallback on a working line
-       is not run.
+       is not run. In ``stack_full_mark_lost_d8p4`` the marked pulse is cut
+       at one die after 20 cycles, which read as plain before and now reads
+       as unknown, so that die holds its phases off instead of keeping its
+       shed set (event simulator). The line stays a known failure because
+       its testbench predates the hold.
    * - H4
      - With shedding disabled (the count always full), a load step that
        ends while any commit with A of 0 is pending (a join, a drop, a
