@@ -502,6 +502,8 @@ enum_leader_index_o   index of the leader in force, from START, a grant, a
 enum_commit_busy_o    from a commit's start (leader) or a pending
                       configuration (member) until its F has passed or it
                       was abandoned
+enum_shed_held_o      while a held configuration has the member map in
+                      force and A not 0, the commit a full switch cancels
 enum_acquire_o        from entering JOIN until the switch into the first
                       configuration, or until the die leaves JOIN
 enum_joining_o        from the second GRANT to the switch into the first
@@ -550,9 +552,6 @@ pending commit is kept and, if its F is that same frame start, applied
 instead of the full switch. ``enum_exchange_o`` is high on the leader while
 its own commit waits for its GO to go out (before GO, or while the CONFIG
 with GO is queued or on the bus), and the lock unit sends no mark then.
-``enum_shed_held_o`` is high while the die holds a commit that a full
-switch would cancel, that is, one whose member map is the one in force and
-whose A is not 0. The share unit raises the full-set-due flag for it.
 
 =========================  ====================================================
 commit                     A
