@@ -793,8 +793,9 @@ single     one die, down to one phase and back
 random     600 random actions on a random stack, twice
 =========  ==============================================================
 
-The model also checks ``share_shed_full_o`` at every frame start and the
-confirming commit after each full switch, and the mark scenario fails unless
+The model also checks ``share_shed_full_o`` at every frame start, where
+the commit stand-in raises ``enum_shed_held_i`` only for a pending commit of
+a count other than 0, and the confirming commit after each full switch, and the mark scenario fails unless
 it saw at least six confirming commits and one cancelled drop.
 
 CI runs every scenario at 4 phases and 8 dies. ``make sweep`` adds steps
