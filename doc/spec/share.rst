@@ -676,9 +676,10 @@ test (make target)                     stimulus                          result
                                        in fallback)                      confirming commit (674 frames),
                                                                          then all 32 phases switch in
                                                                          their slots, shedding resumes
-``sweep_full_step_mark_lost_d8p4``     as above, SYNC input of one die   pass, as the fallback line (run
-(``make sweep``)                       cut in every leader pulse from    with a trace plusarg added)
-                                       the all-on to the marked one
+``sweep_full_step_mark_lost_d8p4``     as above, SYNC input of one die   pass, as the fallback line: the
+(``make sweep``)                       cut in every leader pulse from    die holds from the switch to F
+                                       the all-on to the marked one      of the confirming commit (677
+                                                                         frames)
 ``stack_full_step_mark_lost_d8p4``     as above, seed 40                 pass: the die holds from the
 (``make test``)                                                          switch to F of the confirming
                                                                          commit (677 frames), 8 ALERT

@@ -192,7 +192,7 @@ figures come from the multi-die testbench (`tb_stack`).
 | the same with 2 of 32 phases active before the step | 24 cycles at most | 9.2 cycles (event simulator) | `make sweep` (`sweep_reslot_full_step_d8p4`) |
 | full set in force after all-on, 8 dies of 4 | at the frame start after the marked SYNC pulse | at the second frame start after all-on, every turn-on in its full-set slot (worst 2.41 counts, event simulator) | `make test` (`stack_full_step_d8p4`) |
 | full switch with one die in fallback, 8 dies of 4 | no two phases in one slot, no live phase without a slot | the die's phases held off from the switch to F of the confirming commit, every other phase in its full-set slot every frame, no shared slot (event simulator) | `make test` (`stack_full_step_fallback_d8p4`) |
-| full switch with the mark cut at one die, 8 dies of 4 | as above | the die's phases held off from the switch to F of the confirming commit, no shared slot, no repeated all-on (event simulator); also at seed 39 (`make sweep`, `sweep_full_step_mark_lost_d8p4`, not run on this design) | `make test` (`stack_full_step_mark_lost_d8p4`) |
+| full switch with the mark cut at one die, 8 dies of 4 | as above | the die's phases held off from the switch to F of the confirming commit, no shared slot, no repeated all-on (event simulator); also at seed 39 (`make sweep`, `sweep_full_step_mark_lost_d8p4`) | `make test` (`stack_full_step_mark_lost_d8p4`) |
 | turn-on within its slot, 2 dies at 400 ppm, 300 frames | 3 counts | 2.33 counts (event simulator); the other stack tests of `make test` pass their 3-count check | `make test` (`stack_slots_400ppm`) |
 | turn-on within its slot over 2,000 periods, 2 dies at 50, 200, 314 and 400 ppm, event simulator | 3 counts | 2.41, 2.38, 2.20 and 2.49 counts | `make sweep` (`sweep_slots_*ppm`) |
 | overcurrent sample to high side off, switching or all-on | stated 2 cycles | 2 cycles | `make test` (`tb_dpwm*`, `tb_die_overcurrent*`) |
