@@ -724,9 +724,11 @@ time-out raised (about 590 CPU seconds).
 
 The ``sweep_reslot_step_*`` and ``sweep_shed_step_*`` lines (a 20 A step at
 each frame from F - 4 to F + 4 around a 4 to 3 drop, ``make sweep``) passed
-on the design before the hold and were not run again. The unit tests
-``tb_lock_mark``, ``tb_lock_mark_follow`` and ``tb_share_shed_*`` pass in the
-event simulator on this design. The stack tests above were not run in
+on the design before the hold and were not run again, and
+``sweep_reslot_full_step_d8p4`` was not run again after the pulse bands,
+the second-fall rule and the held shed commit input came in. The unit
+tests ``tb_lock_mark``, ``tb_lock_mark_follow`` and ``tb_share_shed_*`` pass
+in both simulators on this design. The stack tests above were not run in
 Verilator.
 
 Verification
