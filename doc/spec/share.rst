@@ -316,8 +316,13 @@ where the count in force is full, no commit is pending (``enum_commit_busy_i`` l
 table is complete, or when the die stops. A commit pending at the end of
 the all-on can be a drop, which is why the mark waits for it.
 
-While the full set is due and ``C < L`` or a commit is pending, the die
-raises ``share_shed_full_o`` (outside an all-on). On the leader the lock unit brings the full set in with a
+While the full set is due and ``C < L`` or a shed commit is held
+(``enum_shed_held_i``, a commit with the members in force and A not 0), the
+die raises ``share_shed_full_o`` (outside an all-on). A pending commit of A
+of 0 (a join, a drop of a die, a table entry or a re-add) does not raise it,
+because a full switch would bring nothing that commit does not. With
+shedding disabled the count is always full, so ``share_shed_full_o`` stays
+low and no die in doubt holds its phases after a load step. On the leader the lock unit brings the full set in with a
 marked SYNC pulse (see the lock specification, full switch). Every die then
 switches to the full set at the next frame start without a commit, and
 ``lock_full_switch_i`` pulses in that frame start cycle. The count in force
@@ -350,6 +355,8 @@ port                        bits   meaning
 ``enum_leader_i``           1      the die is leader
 ``enum_members_i``          D      member map in force
 ``enum_commit_busy_i``      1      a commit is in progress
+``enum_shed_held_i``        1      a shed commit with the members in
+                                   force is held
 ``enum_active_count_i``     6      A in force, 0 for every live phase
 ``vloop_all_on_i``          1      all-on in progress
 ``lock_mark_ready_i``       1      the lock unit can send the mark
@@ -555,8 +562,11 @@ switch has taken place must not switch on either set. The rule is:
 * At each frame start while the full set is due, a follower reads the
   leader's pulse of the closing frame as marked, as plain, or as unknown.
   It is unknown when the die was in fallback or acquisition, when its
-  capture window missed the pulse, or when the low time it measured was
-  below the plain width less one cycle.
+  capture window missed the pulse, when the low time it measured lies
+  outside the plain and the marked band, or when a second fall lay in the
+  window (lock specification, Marked pulse). A follower takes a mark only
+  while the full set is due on the die, so a merged or stray wide pulse at
+  any other time changes nothing.
 * A follower that reads unknown at a frame start where the leader may have
   marked (lock specification, Hold after an unseen switch) takes that frame start as a full
   switch with all its phases held off (tri-stated). It repeats the full
@@ -564,7 +574,8 @@ switch has taken place must not switch on either set. The rule is:
   with the members in force is cancelled, as it is on the dies that took
   the mark.
 * The hold ends at the next commit switch, or at a full switch from a mark
-  it reads later.
+  it takes later, which needs the full set due on the die again after a new
+  all-on.
 
 The held phases keep their slots in the full set, and no other phase uses
 them, so the hold costs the rail those phases for up to one commit lead
@@ -599,21 +610,28 @@ integrator.
 
 Limits:
 
-* A marked pulse that a fault at one die cuts to between the plain width
-  less one cycle and the mark threshold reads as plain at that die. The die
-  then keeps its shed set, and its active phases can meet phases of the full
-  set in a slot until the confirming commit. A cut below the plain width
-  less one cycle is read as unknown and held.
-* A die in fallback on a working line pulls its own pulse, which merges with
-  the leader's. When the two do not overlap, a tracking follower can accept
-  the die's pulse in place of the leader's and read a marked pulse as plain,
-  with the effect above.
+* A marked pulse that a fault at one die cuts to the plain band (the plain
+  width within one cycle) reads as plain at that die. The die then keeps
+  its shed set, and its active phases can meet phases of the full set in a
+  slot until the confirming commit. A cut to any other width is read as
+  unknown and held.
+* A die in fallback on a working line pulls its own pulse. While the full
+  set is due, a pulse that merges with the leader's or a second fall in the
+  window makes every tracking follower read unknown and hold, although the
+  leader may not have marked. A merged plain pulse that lasts the marked
+  band (its two falls 15 to 17 cycles apart) still reads as a mark, and
+  the followers then switch while the leader does not.
 * A follower that misses one capture window while the full set is due holds
   its phases off for up to a commit lead, also when the leader never marks.
-* The held phases are missing from the rail just after a load step. In
-  ``stack_full_step_mark_lost_d8p4`` (seed 40) the stack then ran repeated
-  all-ons for about 65 frames, which was not traced to a cause (Results of
-  the full switch).
+* The held phases are missing from the rail just after a load step, and
+  the hold is not bounded. When the leader is reset during an all-on, no
+  leader pulse follows, so every follower reads unknown and holds until the
+  new leader's first commit switch (about 860 to 1,050 frames). On a dead
+  SYNC line every follower is in fallback and holds until F of the
+  confirming commit, while only the leader's phases, which are shed first,
+  switch. In both cases the rail can be left with almost no phase switching
+  for a commit lead or longer, which breaks the rule that a die can drop
+  out without taking the rail down. The design does not yet bound the hold.
 * A die that has not held a full set since its last walk or join cannot
   switch. It holds its phases off in the same way, but it cannot cancel a
   pending shed commit.
@@ -651,32 +669,45 @@ test (make target)                     stimulus                          result
 (``make test``)                        phase step                        switch one frame start after
                                                                          the mark, 2,048 turn-ons in 64
                                                                          frames in their full-set slots
-                                                                         (worst 2.48 counts), worst
+                                                                         (worst 2.41 counts), worst
                                                                          error 61 LSB, shedding resumes
 ``stack_full_step_fallback_d8p4``      as above, SYNC pin of one die     pass: the die holds its phases
 (``make test``)                        open before the step (the die     off from the switch to F of the
                                        in fallback)                      confirming commit (674 frames),
                                                                          then all 32 phases switch in
                                                                          their slots, shedding resumes
-``sweep_full_step_mark_lost_d8p4``     as above, SYNC input of one die   pass, as the fallback line (run
-(``make sweep``)                       cut in every leader pulse from    with a trace plusarg added)
-                                       the all-on to the marked one
-``stack_full_step_mark_lost_d8p4``     as above, seed 40                 known failure: the die holds,
-(``make test``)                                                          no monitor fires, but the stack
-                                                                         runs repeated all-ons after the
-                                                                         switch (below)
+``sweep_full_step_mark_lost_d8p4``     as above, SYNC input of one die   pass, as the fallback line: the
+(``make sweep``)                       cut in every leader pulse from    die holds from the switch to F
+                                       the all-on to the marked one      of the confirming commit (677
+                                                                         frames)
+``stack_full_step_mark_lost_d8p4``     as above, seed 40                 pass: the die holds from the
+(``make test``)                                                          switch to F of the confirming
+                                                                         commit (677 frames), 8 ALERT
+                                                                         pulls in the run, no repeated
+                                                                         all-on
+``stack_full_step_leader_reset_d8p4``  as the first line, the leader     known failure: every other die
+(``make test``)                        held in reset from the middle     holds with N of 32 and no active
+                                       of the all-on                     phase, the rail is carried by
+                                                                         repeated all-ons (647 ALERT
+                                                                         pulls in 300 frames)
 =====================================  ================================  ===============================
 
-With the die cut at seed 40 the output at the frame starts swings between
-0.53 and 0.96 V for about 65 frames after the switch, with an all-on in
-almost every frame, while the other dies' integrators fall from 32 to
-about 10 counts under the share error of the stale stack average. The same
-seed with no die cut has no repeated all-on. The cause was not found. A
-mark after one of those all-ons reaches the held die, which returns at the
-frame start after it, and makes the leader commit the full set once more.
-An earlier version of the hold let the held die's integrator run, and that
-die then reached four times the stack's on-time and latched overcurrent on
-all four phases after its return, which is why the integrator now holds.
+An earlier design ran repeated all-ons at seed 40 with the die cut (the
+output at the frame starts swung between 0.53 and 0.96 V for about 65
+frames while the other dies' integrators fell from 32 to about 10 counts).
+On this design the line passes, and it passes in the same way with the
+lock unit's mark rules of the earlier design in place, so what removed
+the oscillation lies outside the lock unit. The later share unit work (the
+early first SHARE and the share error from the other dies' frames) is the
+likely change, but no run isolated it and the mechanism was not traced. A
+held die does not enter the stack average as
+a low share, because its report counts no held phase as active, so its
+entry adds no current and no phase to the totals. What remains after a
+load step is the stale stack average of the last SHARE frames, which every
+die sees alike (Share loop gain). An earlier version of the hold let the
+held die's integrator run, and that die then reached four times the
+stack's on-time and latched overcurrent on all four phases after its
+return, which is why the integrator now holds.
 
 ``sweep_reslot_full_step_d8p4`` (8 x 4, 2 of 32 active, ``make sweep``)
 passes: high sides in 9.2 cycles, 2,042 turn-ons in 64 frames from the
@@ -693,9 +724,11 @@ time-out raised (about 590 CPU seconds).
 
 The ``sweep_reslot_step_*`` and ``sweep_shed_step_*`` lines (a 20 A step at
 each frame from F - 4 to F + 4 around a 4 to 3 drop, ``make sweep``) passed
-on the design before the hold and were not run again. The unit tests
-``tb_lock_mark``, ``tb_lock_mark_follow`` and ``tb_share_shed_*`` pass in the
-event simulator on this design. The stack tests above were not run in
+on the design before the hold and were not run again, and
+``sweep_reslot_full_step_d8p4`` was not run again after the pulse bands,
+the second-fall rule and the held shed commit input came in. The unit
+tests ``tb_lock_mark``, ``tb_lock_mark_follow`` and ``tb_share_shed_*`` pass
+in both simulators on this design. The stack tests above were not run in
 Verilator.
 
 Verification
@@ -763,8 +796,9 @@ single     one die, down to one phase and back
 random     600 random actions on a random stack, twice
 =========  ==============================================================
 
-The model also checks ``share_shed_full_o`` at every frame start and the
-confirming commit after each full switch, and the mark scenario fails unless
+The model also checks ``share_shed_full_o`` at every frame start, where
+the commit stand-in raises ``enum_shed_held_i`` only for a pending commit of
+a count other than 0, and the confirming commit after each full switch, and the mark scenario fails unless
 it saw at least six confirming commits and one cancelled drop.
 
 CI runs every scenario at 4 phases and 8 dies. ``make sweep`` adds steps
