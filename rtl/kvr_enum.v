@@ -75,6 +75,8 @@ module kvr_enum #(
     seq_full_phases_i,
     enum_cfg_cancel_o,
     enum_exchange_o,
+    enum_sync_off_o,
+    enum_sync_follow_o,
     enum_table_send_o,
     enum_joining_o,
     enum_join_add_o,
@@ -173,6 +175,8 @@ module kvr_enum #(
   input wire [KVR_NPHASE_W-1:0] seq_full_phases_i;
   output wire enum_cfg_cancel_o;
   output wire enum_exchange_o;
+  output wire enum_sync_off_o;  // deaf leader, SYNC released
+  output wire enum_sync_follow_o;  // leader back from deafness, following SYNC
 
   // JOIN
   output wire enum_table_send_o;
@@ -377,7 +381,9 @@ module kvr_enum #(
       .enum_commit_busy_o (enum_commit_busy_o),
       .enum_leader_index_o(enum_leader_index_o),
       .enum_cfg_cancel_o  (enum_cfg_cancel_o),
-      .enum_exchange_o    (enum_exchange_o)
+      .enum_exchange_o    (enum_exchange_o),
+      .run_sync_off_o     (enum_sync_off_o),
+      .run_sync_follow_o  (enum_sync_follow_o)
   );
 
   // Each register loads only while the others are idle and have nothing

@@ -68,7 +68,9 @@ module kvr_enum_run #(
     enum_commit_busy_o,
     enum_leader_index_o,
     enum_cfg_cancel_o,
-    enum_exchange_o
+    enum_exchange_o,
+    run_sync_off_o,
+    run_sync_follow_o
 );
   `include "kvr_widths.vh"
   `include "kvr_frames.vh"
@@ -158,6 +160,8 @@ module kvr_enum_run #(
   output wire enum_commit_busy_o;
   output wire enum_cfg_cancel_o;  // pending configuration dropped at a full switch
   output wire enum_exchange_o;  // a commit of ours waits for its GO to go out
+  output wire run_sync_off_o;  // deaf leader, SYNC released
+  output wire run_sync_follow_o;  // leader back from deafness, following SYNC until its switch
 
   localparam P = PHASES_PER_DIE;
   localparam MISS_W = 3;
@@ -178,6 +182,7 @@ module kvr_enum_run #(
   reg [MAX_DIES-1:0] run_members_q;
   reg [KVR_NPHASE_W-1:0] run_phases_q;
   reg run_off_q;
+  reg run_sync_hold_q;  // leader was deaf, SYNC stays released until the next switch
   reg [KVR_FRAME_NUM_W-1:0] run_frame_num_q;
   reg run_align_prev_q;
 
@@ -295,12 +300,13 @@ module kvr_enum_run #(
   // A joiner holding a grant takes CONFIG only from the leader that granted
   // it, because another leader does not know the grant.
   wire cfg_granted = !hold_i || rx_from_leader;
-  // A leader in its return wait takes another leader's CONFIG as a member
-  // does, so a newer leader's commit that leaves it out sends it to join.
-  wire config_new = rx_cfg && rx_config && !rx_go &&
-      !(lead_or_claim && !rx_lower && !returning) && newer(
+  // A leader in its return wait that hears a newer epoch from another die
+  // has been dropped by a new leader, whose first commit leaves the old one
+  // out, so it joins rather than take that leader's CONFIG.
+  wire return_newer = returning && rx_other && rx_indexed && newer(rx_epoch, run_epoch_q);
+  wire config_new = rx_cfg && rx_config && !rx_go && !(lead_or_claim && !rx_lower) && newer(
       rx_epoch, run_epoch_q
-  ) && !run_go_q && cfg_granted;
+  ) && !run_go_q && cfg_granted && !return_newer;
   wire act_answer = rx_other && lead_or_claim && !rx_lower &&
       ((rx_config && !rx_go && !returning) || rx_claim);
 
@@ -327,7 +333,7 @@ module kvr_enum_run #(
   wire rx_named = rx_share || rx_ack || rx_claim || rx_active || rx_config;
   wire own_index = rx_other && rx_named && (rx_index == start_index_i);
   wire deaf_leave = rx_other && deaf && deaf_failed;
-  wire leave = act_drop || own_index || deaf_leave;
+  wire leave = act_drop || own_index || deaf_leave || return_newer;
 
   // COMMITS
   wire commit_own;
@@ -766,6 +772,23 @@ module kvr_enum_run #(
     end
   end
 
+  // SYNC OF A DEAF LEADER
+  // A deaf leader releases SYNC, because a new leader may be elected while it
+  // cannot hear the stack and the followers must see one pulse only. Once
+  // back it follows the SYNC on the line until its own switch, so that its
+  // frames start with the stack's when it pulls again.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_sync_hold_q <= 1'b0;
+    end else if (!running || !run_leader_q) begin
+      run_sync_hold_q <= 1'b0;
+    end else if (deaf) begin
+      run_sync_hold_q <= 1'b1;
+    end else if (switch_now) begin
+      run_sync_hold_q <= 1'b0;
+    end
+  end
+
   // TRANSMIT REGISTER
   // A request leaves before tx_done only in a cycle that delivers another
   // die's frame, because our own frame cannot be on the line then.
@@ -846,5 +869,7 @@ module kvr_enum_run #(
   assign enum_cfg_cancel_o = cancel_now;
   assign enum_exchange_o = run_leader_q && commit_own &&
       (!run_go_q || run_pend_go_q || config_queued);
+  assign run_sync_off_o = running && run_leader_q && deaf;
+  assign run_sync_follow_o = running && run_leader_q && run_sync_hold_q && !deaf;
 
 endmodule

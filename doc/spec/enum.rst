@@ -263,6 +263,12 @@ those times and the bus wait below.
   the drop and the rejoin.
 * The die with the fault is off before the leader can drop it, because its
   last read-back came at most one interval before the fault.
+* A deaf leader releases SYNC (``enum_sync_off_o``) from the cycle in which
+  it is deaf, three intervals after its last read-back. A new leader pulls
+  SYNC at the earliest when its claim window ends, which is more than four
+  intervals after that frame, so the line never carries the pulses of two
+  leaders. Two free-running clocks 400 ppm apart drift 0.21 counts a frame
+  at 531.25 counts, so the margin of one interval is not at risk.
 * A die that has read back no own frame for two intervals requests no
   LEADER_CLAIM and starts no commit, the leader included. Neither could
   reach the others, and both would go out once the line returns. A leader
@@ -344,6 +350,17 @@ From the first read-back the die is off for about one commit lead (672 to
 was dropped while deaf. A leader is off for its return wait and one commit
 lead more.
 
+A leader that was deaf keeps SYNC released until it switches, and from its
+first read-back it follows the SYNC on the line (``enum_sync_follow_o``).
+The lock unit aligns its frame timer on the first fall as for a joiner, so
+its frames start with the stack's when it pulls SYNC again at the switch
+of its own commit. While deaf its frames ran on its own clock, and
+over a return wait of 680 frames they would lie up to 143 counts from the
+stack's. The die's phases are off for the whole time, so the load of the
+frame count repeats or skips no turn-on. The hold ends when the die stops
+leading or leaves RUN. A leader whose read-backs are merely late is never
+deaf and keeps SYNC throughout.
+
 A leader that was deaf may have been replaced, and the new leader may have
 used the next epoch, so it must hear the stack before it commits.
 
@@ -354,10 +371,10 @@ used the next epoch, so it must hear the stack before it commits.
 * The wait ends at the third tick of its interval timer after 680 frame
   starts (``KVR_COMMIT_LEAD`` + 8) since that read-back, or when the die
   stops leading.
-* During the wait it starts no commit. It takes the CONFIG of any other
-  leader as a member does, whatever that leader's index: it follows a
-  CONFIG that names it and joins on one that leaves it out. It still
-  follows a lower LEADER_CLAIM and answers a higher one.
+* During the wait it starts no commit. A SHARE, ACK, LEADER_CLAIM, ACTIVE
+  or CONFIG of another die whose id holds an epoch newer than its own makes
+  it leave RUN and join, with its old index in the nonce. It still follows
+  a lower LEADER_CLAIM and answers a higher one.
 * At the end of the wait, if it still leads, it commits with the members and
   A in force under the next epoch after every epoch it has heard.
 
@@ -369,11 +386,16 @@ The returning leader therefore commits under an epoch that no other leader
 has used, unless every frame of such a commit and every stamped SHARE after
 its F are lost at the returning leader. A GO is taken only by a die that
 holds the CONFIG of the same epoch and leader, so with distinct epochs two
-configurations never share an epoch in force. A new leader that commits
-during the wait brings the returning leader in or sends it to join. After
-the wait the returning leader's CONFIG, whose epoch is newer than any in
-force, is taken by the members and by a new leader of a higher index, and a
-new leader of a lower index answers it with LEADER_CLAIM.
+configurations never share an epoch in force.
+
+A new leader's first commit drops the old leader (see Re-election), and so
+does every later one until the old leader rejoins. A newer epoch heard
+during the wait therefore means that the returning leader is no longer a
+member, and it joins. It takes no CONFIG of that leader, even one that
+names its index, because a new leader may have granted the index to a
+joiner. The returning leader commits after its wait only when no other
+leader has committed, and its CONFIG, whose epoch is newer than any in
+force, is then taken by every member.
 
 Own index
 ~~~~~~~~~
@@ -510,6 +532,9 @@ enum_table_send_o     one-cycle pulse, the leader's sequencer sends TABLE
 enum_join_add_o       one-cycle pulse with ``enum_join_index_o`` and
                       ``enum_join_live_o`` (live count), entries appended
                       for an index new to the stack
+enum_sync_off_o       deaf leader in RUN, SYNC released (lock unit off)
+enum_sync_follow_o    leader back from deafness, from its first read-back
+                      to its next switch (lock unit acquires and follows)
 ====================  =======================================================
 
 The commit inputs are ``seq_phases_i`` (M, with ``seq_done_i``),
@@ -776,6 +801,13 @@ Rules not built yet
   joiners' own rule remain.
 * A follower whose leader is lost during charging waits up to the charge
   timeout. Its sequencer may stay in its walk.
+* A leader back from deafness commits with its own table checksum. A table
+  entry written while it was deaf makes every other member leave for JOIN
+  at its CONFIG, and the stack switches again only after the drop and the
+  joins.
+* The own-index rule does not check the granted index of GRANT or the id
+  of REPORT. A returning leader relies on the newer epoch of a new leader's
+  frames to leave, as above.
 
 Verification
 ------------

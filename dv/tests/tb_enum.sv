@@ -192,6 +192,10 @@ module tb_enum #(
   logic [DUTS-1:0][5:0] active_count;
   logic [DUTS-1:0][MAX_DIES-1:0] members;
   logic [DUTS-1:0] commit_busy;
+  logic [DUTS-1:0] sync_off;  // deaf leader, SYNC released
+  logic [DUTS-1:0] sync_follow;  // returning leader, following SYNC
+  bit sync_follow_seen[DUTS];
+  longint join_time[DUTS];  // last cycle in JOIN
   logic [DUTS-1:0] table_send;
   logic [DUTS-1:0] joining;
   logic [DUTS-1:0] join_add;
@@ -621,6 +625,23 @@ module tb_enum #(
       end
     end
 
+    // SYNC release of a deaf leader
+    always @(posedge clk[d] or negedge rst_n[d]) begin
+      if (!rst_n[d]) begin
+        sync_follow_seen[d] <= 1'b0;
+        join_time[d] <= -1;
+      end else begin
+        if (sync_follow[d]) sync_follow_seen[d] <= 1'b1;
+        if (state[d] == KVR_ST_JOIN) join_time[d] <= now;
+        if ((sync_off[d] || sync_follow[d]) && !(leader[d] && run[d]))
+          fail($sformatf("die %0d releases SYNC but does not lead", d));
+        if (sync_off[d] && sync_follow[d]) fail($sformatf("die %0d both off and following SYNC", d));
+        if (sync_off[d] && active_mask[d] != '0) fail($sformatf("die %0d switches with SYNC off", d));
+        if (sync_follow[d] && active_mask[d] != '0)
+          fail($sformatf("die %0d switches while it follows SYNC", d));
+      end
+    end
+
     // switches, commits and tri-states seen at this die
     logic [P-1:0] active_prev;
     always @(posedge clk[d] or negedge rst_n[d]) begin
@@ -790,6 +811,8 @@ module tb_enum #(
         .seq_full_phases_i  ('0),
         .enum_cfg_cancel_o  (),
         .enum_exchange_o    (),
+        .enum_sync_off_o    (sync_off[d]),
+        .enum_sync_follow_o (sync_follow[d]),
         .enum_table_send_o  (table_send[d]),
         .enum_joining_o     (joining[d]),
         .enum_join_add_o    (join_add[d]),
@@ -1672,6 +1695,8 @@ module tb_enum #(
         while (active_mask[victim] != '0 && now - t0 < deaf_cycles + 64) @(posedge bus_clk);
         if (active_mask[victim] != '0) fail("the deaf die was not tri-stated in time");
         if (now - t0 < deaf_cycles - 2048) fail("the deaf die was tri-stated too early");
+        wait_cycles(1);
+        if (sync_off[victim] != (victim == head)) fail("SYNC release differs from the die's role");
         wait_cycles(t0 + deaf_cycles + SHARE_INTERVAL / 4 - now);
         open_pin[victim] = 1'b0;
         $display("%0t: DATA pin of die %0d closes", $time, victim);
@@ -1683,6 +1708,9 @@ module tb_enum #(
         check_commit(head, all_dies(), 1, all_indices());
         for (int d = 0; d < DUTS; d++)
         if (d != victim && off_time[d] >= 0) fail($sformatf("die %0d tri-stated", d));
+        if (sync_follow_seen[victim] != (victim == head))
+          fail("the returning leader did not follow SYNC, or a follower did");
+        if (sync_off[head] || sync_follow[head]) fail("the leader holds SYNC released after its switch");
         check_stack(head);
       end
       TEST_LEADER_RETURN: begin
@@ -1692,9 +1720,10 @@ module tb_enum #(
         // delivered (claim), once its GO is (go), or after its switch
         // (switched). The old leader must start no commit within a commit
         // lead of its return, and every epoch it names afterwards must be
-        // one that no other leader used. It takes a CONFIG of index 1 as a
-        // member does, so it rejoins when that CONFIG leaves it out. Every
-        // die ends in RUN under one leader.
+        // one that no other leader used. Once it has heard index 1's epoch
+        // it leaves RUN and joins, so after a GO of index 1 it must pass
+        // through JOIN and index 1 must lead. Every die ends in RUN under
+        // one leader.
         string close_at;
         if (!$value$plusargs("close=%s", close_at)) close_at = "go";
         start_stack();
@@ -1708,6 +1737,8 @@ module tb_enum #(
         while (active_mask[head] != '0 && now - t0 < 3 * SHARE_INTERVAL + 64) @(posedge bus_clk);
         if (active_mask[head] != '0) fail("the deaf leader was not tri-stated within three intervals");
         if (now - t0 < 3 * SHARE_INTERVAL - 2048) fail("the leader was tri-stated too early");
+        wait_cycles(1);
+        if (!sync_off[head]) fail("the deaf leader still has SYNC");
         if (sent_by[one][KVR_FT_LEADER_CLAIM] != 0) fail("a die claimed while the leader lived");
         case (close_at)
           "claim":
@@ -1739,6 +1770,11 @@ module tb_enum #(
                          config_epochs[0], other_epochs));
         if (leaders_running() != 1) fail("not one leader");
         for (int d = 0; d < DUTS; d++) if (leader[d] && run[d]) victim = d;
+        if (sync_off[victim] || sync_follow[victim]) fail("the leader in force holds SYNC released");
+        if (close_at != "claim" && join_time[head] < t1)
+          fail("the returning leader did not leave RUN for JOIN");
+        if (close_at != "claim" && victim != one)
+          fail($sformatf("die %0d leads, not the new leader die %0d", victim, one));
         check_stack(victim);
       end
       TEST_OWN_INDEX: begin

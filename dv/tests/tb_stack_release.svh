@@ -420,8 +420,8 @@
   // +deaf=pull only its pull is cut, until the other dies have switched
   // into a commit of a new leader, and it is mended +deaf_hold frames
   // later. The per-epoch monitor runs throughout. The
-  // deaf leader must be off the rail within two intervals, and the stack
-  // must end whole within +settle_frames.
+  // deaf leader must be off the rail and have released SYNC within three
+  // intervals, and the stack must end whole within +settle_frames.
   task automatic run_leader_deaf();
     int old_leader, old_epoch, first_frame, new_leader, pulls[DIES];
     real open_ns, close_ns, interval_ns;
@@ -460,7 +460,7 @@
           "die %0d leads the others, deaf die %0d", new_leader, old_leader));
     report("deaf_leader_claims", count_frames(first_frame, KVR_FT_LEADER_CLAIM));
     report("deaf_last_turn_on_intervals", (last_turn_on[old_leader] - open_ns) / interval_ns);
-    check(last_turn_on[old_leader] - open_ns <= 2.0 * interval_ns + PERIOD_COUNTS * CLK_NS,
+    check(last_turn_on[old_leader] - open_ns <= 3.0 * interval_ns + PERIOD_COUNTS * CLK_NS,
           "deaf_leader_off_rail", $sformatf("last turn-on %0.2f intervals after the open",
                                              (last_turn_on[old_leader] - open_ns) / interval_ns));
 
@@ -472,6 +472,11 @@
     for (int d = 0; d < DIES; d++)
       $display("tb_stack: die %0d pulled SYNC %0d times while die %0d was deaf", d,
                sync_pulls[d] - pulls[d], old_leader);
+    report("deaf_leader_sync_pulls", sync_pulls[old_leader] - pulls[old_leader]);
+    check(sync_pulls[old_leader] - pulls[old_leader] <= int'(3.0 * interval_ns / (PERIOD_COUNTS * CLK_NS)) + 2,
+          "deaf_leader_sync_released", $sformatf("%0d SYNC pulls of the deaf leader within %0.1f intervals",
+                                                 sync_pulls[old_leader] - pulls[old_leader],
+                                                 (close_ns - open_ns) / interval_ns));
     $display("tb_stack: DATA pin of die %0d closed at %0.1f us", old_leader, close_ns / 1000.0);
     release_wait_whole(release_settle_cycles(), whole);
     die_isolated[old_leader] = 1'b0;
