@@ -399,3 +399,109 @@ been through a review yet.
        ``stack_full_step_mark_lost_d8p4`` (seed 40) in ``make test`` holds
        the die and keeps every monitor silent, but the stack runs repeated
        all-ons after the switch, and the line is a known failure.
+
+Review of the returning leader
+------------------------------
+
+A review of the returning-leader rules (Back on the rail in the enumeration
+specification), worked by hand, and the top-level deaf-leader lines added
+the cases below. L3 and L6 are open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - L1
+     - The deaf leader kept pulling SYNC at its own frame starts after
+       another die was elected. The followers locked to the old leader's
+       frames while the new leader ran on its own, and phases of locked
+       dies turned on about half a slot apart (42 to 44 counts at N 6, 7 to
+       8 counts at N 32).
+     - serious
+     - A deaf leader releases SYNC (lock unit off) from the cycle in which
+       it is deaf, three intervals after its last read-back. A new leader
+       pulls at the earliest when its claim window ends, more than four
+       intervals after that frame, so one interval of margin is left. The
+       leader's own two-interval quiet rule is not used for SYNC, because a
+       live leader whose heartbeat waits for a clear timed point can read
+       back two intervals and a bus wait apart (row S6), and its followers
+       would fall back.
+     - ``enum_leader_outage`` and ``enum_leader_return_*`` check the
+       release at the tri-state and that no leader in force holds SYNC
+       released. ``stack_leader_deaf_d3`` and ``stack_leader_deaf_d8p4``
+       check the deaf leader's SYNC pulls against three intervals and the
+       slot monitors, and pass in the event simulator (180 and 181 pulls
+       while deaf, no shared slot).
+   * - L2
+     - After the old leader took the stack back, the former new leader
+       stayed in fallback 73 to 117 counts off its slot against the
+       fallback limit of 26.6 counts. The old leader's frames had run on
+       its own clock while it was deaf and through its return wait, so its
+       first SYNC pull lay outside the followers' capture window.
+     - serious
+     - From its first read-back until its next switch, a leader that was
+       deaf is a follower to the lock unit and acquires the SYNC on the
+       line as a joiner does. Its phases are off for that whole time. At
+       the switch of its own commit it pulls SYNC with its frames on the
+       stack's.
+     - ``enum_leader_outage`` checks that the leader follows SYNC from its
+       return to its switch and pulls again after it. No stack test has a
+       leader outage that ends before an election, so the lock side of this
+       path has not been run. In ``stack_leader_deaf_*`` the old leader now
+       joins (L4), and no turn-on in fallback was left there.
+   * - L3
+     - Stale table checksum. Three dies, the leader's DATA pin open for 3.25
+       intervals. Meanwhile a phase of die 2 latches OC and dies 1 and 2
+       take its absent-entry TABLE write. After its return wait the old
+       leader commits with its old checksum, so dies 1 and 2 tri-state and
+       join. Nothing switches until the leader drops them (about 860
+       frames), and two joins follow.
+     - serious
+     - Open. A leader back from deafness should not push its table. It
+       would rejoin under its old index, or fetch the table before it
+       commits. Not built.
+     - No test. Worked by hand only.
+   * - L4
+     - The returning leader's index was granted to a joiner while it was
+       deaf. Four dies, leader 0 deaf, index 1 leads, drops index 0 and
+       grants it to a joiner. Leader 0 returns and takes index 1's add
+       commit, which names index 0 with the same checksum, and the own-index
+       check does not fire on it. Both dies switch on index 0's slots until
+       SHARE arbitration parts them.
+     - serious
+     - A new leader's first commit drops the old leader, so a newer epoch
+       heard during the return wait means that the old leader is no longer a
+       member. Any SHARE, ACK, LEADER_CLAIM, ACTIVE or CONFIG of another die
+       with an epoch newer than its own then makes it leave RUN and join,
+       and it takes no CONFIG of the new leader. The add commit's ACTIVE and
+       CONFIG carry such an epoch, as do the stamped SHARE frames after the
+       drop. The own-index rule was not extended to GRANT and REPORT.
+     - ``enum_leader_return_go`` and ``_switched`` check that the old leader
+       passes through JOIN and that index 1 leads at the end. The four-die
+       case with a granted index has no test.
+   * - L5
+     - Returning leader with a higher index than the new leader. After its
+       wait it commits epoch e+2 with all members, the new leader answers
+       with LEADER_CLAIM, and the old leader yields and withdraws. Die 2,
+       which sent its ACK, tri-states at F without GO and holds the same
+       epoch as the new leader, so nothing turns it on again until an
+       unrelated commit.
+     - serious
+     - As L4. The returning leader has heard the new leader's epoch in
+       force before its wait ends, so it joins and sends no CONFIG. It
+       commits after the wait only when no other leader has committed.
+     - As L4. The case with the returning leader at the higher index has no
+       test of its own.
+   * - L6
+     - The run model ends the return wait only when no other die leads,
+       while the specification ends it by a timer, so L3 to L5 cannot be
+       reached in the model.
+     - minor
+     - Open. The wait should end on a nondeterministic timer and the model
+       be run again under ``make model``. Not done.
+     - ``make model`` was not run for this case.

@@ -880,9 +880,10 @@ enum_outage         the DATA pin of index 2 opens just after its SHARE and
                     intervals, sends a re-add ACK, and the leader's one
                     commit (epoch 1, every member) turns it on again
 enum_leader_outage  as enum_outage with the leader's pin, open for 3.25
-                    intervals. The leader tri-states after three intervals,
-                    keeps leading, and commits once by itself after its
-                    return wait
+                    intervals. The leader tri-states and releases SYNC
+                    after three intervals, keeps leading, follows SYNC from
+                    its return, and commits once by itself after its
+                    return wait, which ends the hold
 enum_leader_return  lines _claim, _go, _switched and _d8. The leader's pin
                     opens after its SHARE, the leader is off within three
                     intervals and no die claims before, the others elect
@@ -891,7 +892,9 @@ enum_leader_return  lines _claim, _go, _switched and _d8. The leader's pin
                     has eight dies and closes at the GO). The old leader
                     sends no CONFIG for a commit lead after it returns, no
                     epoch of its CONFIG frames is one that another leader
-                    used, and every die ends in RUN under one leader
+                    used, and every die ends in RUN under one leader.
+                    After a GO of index 1 (_go, _switched) the old leader
+                    passes through JOIN and index 1 leads at the end
 enum_own_index      the SHARE stand-in of index 2 sends once with index 1.
                     The die at index 1 leaves RUN, is dropped, and joins
                     again at index 1

@@ -284,6 +284,11 @@ Weaknesses found and left open:
   still commit at once, as in a split election. The 8-die top-level cases
   of both rules have no test in this landing, and the run model checks
   them at three dies.
+- A leader back from deafness commits with its own table checksum, so a
+  table entry written while it was deaf sends every other member to JOIN
+  at its CONFIG, and nothing switches until the drop and the joins (worked
+  by hand, not built). The run model ends the return wait only when no
+  other die leads, so it cannot reach this case.
 - On a dead SYNC line only the reset SHARE interval was run; the limit is
   expected to hold up to about 512. A timed heartbeat is taken from any
   sender, which matters only during an election. With SYNC and the leader
