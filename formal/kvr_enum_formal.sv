@@ -293,6 +293,8 @@ module kvr_enum_formal #(
         .seq_full_phases_i  ('0),
         .enum_cfg_cancel_o  (),
         .enum_exchange_o    (),
+        .enum_sync_off_o    (),
+        .enum_sync_follow_o (),
         .enum_table_send_o  (),
         .enum_joining_o     (),
         .enum_join_add_o    (),
