@@ -450,10 +450,12 @@ the cases below. L3 and L6 are open.
        the switch of its own commit it pulls SYNC with its frames on the
        stack's.
      - ``enum_leader_outage`` checks that the leader follows SYNC from its
-       return to its switch and pulls again after it. No stack test has a
-       leader outage that ends before an election, so the lock side of this
-       path has not been run. In ``stack_leader_deaf_*`` the old leader now
-       joins (L4), and no turn-on in fallback was left there.
+       return to its switch and drops the hold there.
+       ``stack_leader_outage`` in ``make test`` opens the leader's pin for
+       3.25 intervals, and the leader is back on its slots 1,398 frames
+       after the close with no slot monitor firing (event simulator). In
+       ``stack_leader_deaf_*`` the old leader now joins (L4), and no
+       turn-on in fallback was left there.
    * - L3
      - Stale table checksum. Three dies, the leader's DATA pin open for 3.25
        intervals. Meanwhile a phase of die 2 latches OC and dies 1 and 2

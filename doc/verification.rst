@@ -1217,7 +1217,12 @@ scenario               stimulus and expected result
                        close must come within one interval, a commit lead of
                        680 frames and 16 frames of bus time, after which it
                        reads RUN with every live phase active on the others'
-                       epoch; the rail watch on the other dies
+                       epoch; the rail watch on the other dies. With
+                       ``+outage_leader`` the leader's pin opens instead, for
+                       3.25 intervals in ``stack_leader_outage``, and its
+                       first turn-on must come within four intervals and two
+                       commit leads of 680 frames (its return wait and its
+                       own commit), with the slot monitors on throughout
 ``shed_leader_reset``  as in the shedding section, and the survivors must
                        read no FALLBACK within one SHARE_INTERVAL (62 frames)
                        of the new leader reading STATUS.LEADER, read LOCKED

@@ -1030,10 +1030,11 @@ endtask
 task automatic run_data_outage();
   int victim, old_epoch, old_n, first, index, configs;
   real outage, interval_ns, open_ns, close_ns, back_ns;
-  bit reached, seen, back, settled;
+  bit reached, seen, back, settled, on_leader;
   longint limit, interval_cycles;
   logic [31:0] status;
   outage = 2.5;
+  on_leader = $test$plusargs("outage_leader");
   void'($value$plusargs("outage_intervals=%f", outage));
   interval_cycles = 256 * longint'(share_interval);
   interval_ns = interval_cycles * CLK_NS;
@@ -1041,8 +1042,11 @@ task automatic run_data_outage();
   wait_regulating(400000, reached);
   wait_cycles(20000);
   poll_all();
-  victim = pick_follower();
-  check(victim >= 0, "outage_victim", "a follower in RUN");
+  // With +outage_leader the leader loses its pin, for longer than its
+  // three-interval limit, and must win the stack back after its return wait.
+  if (on_leader) victim = leader_die;
+  else victim = pick_follower();
+  check(victim >= 0, "outage_victim", "a die in RUN");
   if (victim < 0) return;
   old_epoch = die_epoch[victim];
   old_n = die_phases[victim];
@@ -1083,11 +1087,16 @@ task automatic run_data_outage();
         ));
 
   // back onto the rail
-  limit = g_die[0].cycle + 2 * longint'(KVR_COMMIT_LEAD) * FRAME_CYCLES + 24 * interval_cycles;
+  limit = g_die[0].cycle + 3 * longint'(KVR_COMMIT_LEAD) * FRAME_CYCLES + 24 * interval_cycles;
   while (last_turn_on[victim] <= close_ns && g_die[0].cycle < limit) wait_cycles(256);
   back_ns = last_turn_on[victim];
   back = back_ns > close_ns;
-  if (back)
+  // A leader is off for its return wait (a commit lead and three ticks)
+  // and one commit lead more.
+  if (back && on_leader)
+    measure("outage_back_frames", (back_ns - close_ns) / (PERIOD_COUNTS * CLK_NS),
+            4.0 * interval_cycles / FRAME_CYCLES + 2 * (KVR_COMMIT_LEAD + 8) + 8);
+  else if (back)
     measure("outage_back_frames", (back_ns - close_ns) / (PERIOD_COUNTS * CLK_NS),
             real'(interval_cycles) / FRAME_CYCLES + KVR_COMMIT_LEAD + 8 + 8);
   settled = 1'b0;
