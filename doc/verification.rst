@@ -2204,27 +2204,29 @@ The failures, each listed in ``dv/tests/known_failures.txt``:
   slots. The current share specification states this as a limit of this
   version.
 
-In Verilator (``--sim verilator``) the 3-die build took 378 CPU seconds, and
-``stack_leader_deaf_d3`` fails there at the reused epoch and the frame
-monitor's model (87 CPU seconds), while its locked dies did not meet and no
-turn-on was off its limit. ``stack_leader_pull_cut_d3`` passes there (86
-CPU seconds, on a build of 406). The other lines were not run in
-Verilator.
+In Verilator (``--sim verilator``) the 3-die build took 359 CPU seconds, and
+``stack_leader_deaf_d3`` passes there (117 CPU seconds, 177 SYNC pulls of
+the deaf leader, whole 952 frames after the close, worst turn-on 2.21
+counts), as does ``stack_leader_pull_cut_d3`` (93 CPU seconds). Before the
+SYNC release it failed there at a reused epoch and the frame monitor's
+model. The other lines were not run in Verilator.
 
 To show that the edits to ``tb_stack`` leave the other scenarios as they
 were, ``stack_twins_adc``, ``stack_data_outage`` and ``stack_full_step_d8p4``
 were run again in the event simulator and pass, and ``stack_twins`` fails as
 listed before. Of the sweep lines, the three ``sweep_twins_drift_*`` lines and
-``sweep_join_busy_d4_p4`` pass, and ``sweep_leader_deaf_d4_p4`` fails as at 3
-and 8 dies. ``sweep_leader_pull_cut_d8_p4`` passes. ``sweep_full_mark_lost_low_d8_p4``
+``sweep_join_busy_d4_p4`` pass, and ``sweep_leader_deaf_d4_p4`` passes since the
+deaf leader releases SYNC (175 pulls while deaf, no shared slot in 24,833
+turn-ons, whole 923 frames after the close). ``sweep_leader_pull_cut_d8_p4`` passes. ``sweep_full_mark_lost_low_d8_p4``
 (418 CPU seconds) fails as the ``make test`` line does: from 8 of 32 the
 die without the mark keeps its shed set, so three of its phases miss 62
 checked frames and its active phase turns on up to 201 counts from its
 full-set slot. ``sweep_full_fallback_low_d8_p4`` (513 CPU seconds) fails in
 the same way for the die in fallback, 234 counts from its slot against
 26.6.
-``sweep_leader_deaf_long_d8_p2`` fails at the reused epoch and
-at 546 of 942 turn-ons beyond their limit once the stack is whole.
+``sweep_leader_deaf_long_d8_p2`` failed at a reused epoch and at 546 of 942
+turn-ons beyond their limit once the stack was whole, and now passes (no
+shared slot in 31,629 turn-ons, whole 927 frames after the close).
 ``sweep_reset_values_d8_p4`` passes on its seed: no phase latched OC, and
 over the last 496 of 2,000 frames the dies' mean phase currents lay 22.9
 codes apart against the figure of 40. The OC latch of the ``make test``

@@ -281,9 +281,9 @@ Weaknesses found and left open:
   leader back from deafness commits under a new epoch only after its
   return wait, unless every frame that carried the other leader's epoch
   was lost at it. Two leaders that never hear each other's CONFIG can
-  still commit at once, as in a split election. The 8-die top-level cases
-  of both rules have no test in this landing, and the run model checks
-  them at three dies.
+  still commit at once, as in a split election. At eight dies only the
+  deaf-leader line (`stack_leader_deaf_d8p4`, event simulator) covers
+  them, and the run model checks them at three dies.
 - A leader back from deafness commits with its own table checksum, so a
   table entry written while it was deaf sends every other member to JOIN
   at its CONFIG, and nothing switches until the drop and the joins (worked
