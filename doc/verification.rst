@@ -1256,6 +1256,8 @@ line                                      build  list
 ``stack_follower_reset_d2``               2x2    ``stack_fault.list``, SHARE_INTERVAL 32
 ``stack_leader_reset``                    3x2    ``stack.list``
 ``stack_data_outage``                     3x2    ``stack_fault.list``, SHARE_INTERVAL 32
+``stack_leader_outage``                   3x2    ``stack_fault.list``, SHARE_INTERVAL 32,
+                                                 the leader's pin for 3.25 intervals
 ``stack_shed_leader_reset``               3x2    ``stack_fault.list``, event simulator only
 ``stack_twins``                           2x2    ``stack.list``, event simulator only
 ``stack_twins_adc``                       2x2    ``stack.list``, ``+adc_offsets``, event
