@@ -267,8 +267,9 @@ those times and the bus wait below.
   it is deaf, three intervals after its last read-back. A new leader pulls
   SYNC at the earliest when its claim window ends, which is more than four
   intervals after that frame, so the line never carries the pulses of two
-  leaders. Two free-running clocks 400 ppm apart drift 0.21 counts a frame
-  at 531.25 counts, so the margin of one interval is not at risk.
+  leaders. Interval timers on clocks 400 ppm apart differ by about 52
+  cycles over four reset intervals, far inside that margin of one
+  interval.
 * A die that has read back no own frame for two intervals requests no
   LEADER_CLAIM and starts no commit, the leader included. Neither could
   reach the others, and both would go out once the line returns. A leader
@@ -354,9 +355,10 @@ A leader that was deaf keeps SYNC released until it switches, and from its
 first read-back it follows the SYNC on the line (``enum_sync_follow_o``).
 The lock unit aligns its frame timer on the first fall as for a joiner, so
 its frames start with the stack's when it pulls SYNC again at the switch
-of its own commit. While deaf its frames ran on its own clock, and
-over a return wait of 680 frames they would lie up to 143 counts from the
-stack's. The die's phases are off for the whole time, so the load of the
+of its own commit. While deaf its frames ran on its own clock, which can
+drift 0.21 counts a frame from the stack's at 400 ppm and 531.25 counts,
+so over a return wait of 680 frames alone they would lie up to 143 counts
+off. The die's phases are off for the whole time, so the load of the
 frame count repeats or skips no turn-on. The hold ends when the die stops
 leading or leaves RUN. A leader whose read-backs are merely late is never
 deaf and keeps SYNC throughout.
