@@ -205,7 +205,7 @@ figures come from the multi-die testbench (`tb_stack`).
 | the same at 8 dies of 4 | as above | 2.56 counts over 373,827 turn-ons, no frame with switching dies on different N or permutations in 22,034 polls (event simulator) | `make sweep` (`sweep_shed_leader_reset_d8`) |
 | survivor of a follower reset in a two-die stack | every phase switching, error inside the UV limit (128 LSB) | every phase active at every frame poll, worst error 23 LSB (event simulator) | `make test` (`stack_follower_reset_d2`) |
 | die cut off by a DATA outage of 2.5 SHARE intervals, back on the rail | stated one interval plus a commit lead and 16 frames (703 frames) | 686.5 frames (event simulator) | `make test` (`stack_data_outage`) |
-| leader cut off by a DATA outage of 3.25 SHARE intervals, back on the rail | stated return wait and one commit lead more, four intervals and two leads of 680 frames and 8 frames (1,430 frames) | 1,397.6 frames (event simulator) | `make test` (`stack_leader_outage`) |
+| leader cut off by a DATA outage of 3.25 SHARE intervals, back on the rail | stated return wait and one commit lead more, four intervals and two leads of 680 frames and 8 frames (1,430 frames) | 1,397.6 frames (event simulator), 1,397.7 (Verilator) | `make test` (`stack_leader_outage`) |
 | start-ups of 4 and 8 dies with clocks within 10 ppm giving unique indices | every start-up | 197 of 200 (the 3 misses are one-phase dies), and 60 of 60 at 8, 7, 4 and 77 ppm (event simulator) | `make sweep` (`sweep_startup_close_*`, `sweep_startup_8_7_4_77_*`) |
 | joiner acquisition to follower lock, M = 16 and M = 4, unit-level | stated M + 3 periods | 18.1 to 19.0 and 6.4 to 6.7 periods | `make test` (`tb_lock_acquire_*`) |
 | die with an open DATA pin tri-stated before the drop CONFIG | two SHARE intervals | 1.62 intervals (event simulator) | `make test` (`stack_data_open`) |
