@@ -453,7 +453,7 @@ the cases below. L3 and L6 are open.
        return to its switch and drops the hold there.
        ``stack_leader_outage`` in ``make test`` opens the leader's pin for
        3.25 intervals, and the leader is back on its slots 1,398 frames
-       after the close with no slot monitor firing (event simulator). In
+       after the close with no slot monitor firing (both simulators). In
        ``stack_leader_deaf_*`` the old leader now joins (L4), and no
        turn-on in fallback was left there.
    * - L3
