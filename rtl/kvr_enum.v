@@ -85,6 +85,8 @@ module kvr_enum #(
     enum_cfg_cancel_o,
     enum_shed_held_o,
     enum_exchange_o,
+    enum_sync_off_o,
+    enum_sync_follow_o,
     enum_table_send_o,
     enum_joining_o,
     enum_join_add_o,
@@ -185,6 +187,8 @@ module kvr_enum #(
   output wire enum_cfg_cancel_o;
   output wire enum_shed_held_o;  // a shed commit with the members in force is held
   output wire enum_exchange_o;
+  output wire enum_sync_off_o;  // deaf leader, SYNC released
+  output wire enum_sync_follow_o;  // leader back from deafness, following SYNC
 
   // JOIN
   output wire enum_table_send_o;
@@ -399,7 +403,9 @@ module kvr_enum #(
       .enum_leader_index_o(enum_leader_index_o),
       .enum_cfg_cancel_o  (enum_cfg_cancel_o),
       .enum_shed_held_o   (enum_shed_held_o),
-      .enum_exchange_o    (enum_exchange_o)
+      .enum_exchange_o    (enum_exchange_o),
+      .run_sync_off_o     (enum_sync_off_o),
+      .run_sync_follow_o  (enum_sync_follow_o)
   );
 
   // Each register loads only while the others are idle and have nothing

@@ -213,6 +213,7 @@ figures come from the multi-die testbench (`tb_stack`).
 | die cut off by a DATA outage of 2.5 SHARE intervals, back on the rail | stated one interval plus a commit lead and 16 frames (703 frames) | 686.5 frames (event simulator) | `make test` (`stack_data_outage`) |
 | start-ups of 4 and 8 dies with clocks within 10 ppm giving unique indices | every start-up | 200 of 200 with 1 LSB converter noise and 200 of 200 noiseless (3 of them after one voided enumeration), and 60 of 60 at 8, 7, 4 and 77 ppm before the void rule (event simulator) | `make sweep` (`sweep_startup_close_*`, `sweep_startup_8_7_4_77_*`) |
 | twins that drift 10 ppm apart in RUN, to unique indices | the enumeration specification's 1,901,776 cycles | 569,240 cycles (event simulator) | `make test` (`stack_twins_drift10`) |
+| leader cut off by a DATA outage of 3.25 SHARE intervals, back on the rail | stated return wait and one commit lead more, four intervals and two leads of 680 frames and 8 frames (1,430 frames) | 1,397.6 frames (event simulator), 1,397.7 (Verilator) | `make test` (`stack_leader_outage`) |
 | joiner acquisition to follower lock, M = 16 and M = 4, unit-level | stated M + 3 periods | 18.1 to 19.0 and 6.4 to 6.7 periods | `make test` (`tb_lock_acquire_*`) |
 | die with an open DATA pin tri-stated before the drop CONFIG | two SHARE intervals | 1.62 intervals (event simulator) | `make test` (`stack_data_open`) |
 | current share at KI's reset value, 2 dies with ADC offsets of +1 and -1 LSB | the share specification's figure, 20 codes | 16.4 codes (event simulator), 16.0 (Verilator) | `make test` (`stack_share_offsets_d2`) |
@@ -313,9 +314,14 @@ Weaknesses found and left open:
   leader back from deafness commits under a new epoch only after its
   return wait, unless every frame that carried the other leader's epoch
   was lost at it. Two leaders that never hear each other's CONFIG can
-  still commit at once, as in a split election. The 8-die top-level cases
-  of both rules have no test in this landing, and the run model checks
-  them at three dies.
+  still commit at once, as in a split election. At eight dies only the
+  deaf-leader line (`stack_leader_deaf_d8p4`, event simulator) covers
+  them, and the run model checks them at three dies.
+- A leader back from deafness commits with its own table checksum, so a
+  table entry written while it was deaf sends every other member to JOIN
+  at its CONFIG, and nothing switches until the drop and the joins (worked
+  by hand, not built). The run model ends the return wait only when no
+  other die leads, so it cannot reach this case.
 - On a dead SYNC line only the reset SHARE interval was run; the limit is
   expected to hold up to about 512. A timed heartbeat is taken from any
   sender, which matters only during an election. With SYNC and the leader
