@@ -758,92 +758,157 @@
   // As reslot_full_step, with one follower that holds active phases in the
   // shed state either in fallback, its SYNC pin open (+degrade=fallback),
   // or missing the mark, every marked pulse cut to a plain one at its pin
-  // (+degrade=mark). From the full switch every live phase must turn on
-  // once a frame in its full-set slot, a turn-on binned to its own slot in
-  // the nearest leader frame, within 3 counts, or 5% of the period for the
-  // die in fallback. A phase whose last pulse runs into the switch frame may
-  // be held there.
+  // (+degrade=mark). Leader frames are checked from the full switch until
+  // the degraded die has switched for 16 frames. Every phase of the other
+  // dies turns on once a frame within 3 counts of its full-set slot. The
+  // degraded die either holds, with no turn-on and its pins tri-stated, or
+  // turns on every live phase once a frame in its full-set slot, within 5%
+  // of the period in fallback. It may hold only from the switch on and
+  // must be back by F of the first commit after the switch, or within
+  // +hold_frames of the switch where that is given.
+  int release_hold_frames = -1;
   int degrade_missing = 0;
   int degrade_extra = 0;
   int degrade_wrong = 0;
-  int degrade_held = 0;
   int degrade_checked = 0;
   int degrade_frames = 0;
   int degrade_skipped = 0;
+  int degrade_lost = 0;  // held low by the minimum off time at the switch
+  int degrade_released = 0;  // skipped by a load release of the die
+  int degrade_held = 0;  // frames the degraded die held
+  int degrade_partial = 0;  // frames with some of the degraded die's phases only
+  int degrade_driven = 0;  // held frames with a pin of the die not tri-stated
+  int degrade_rehold = 0;  // held frames after the die was back
   real degrade_worst = 0.0;
   real degrade_worst_victim = 0.0;
+  int degrade_victim = -1;
+  real degrade_pin_at[4][$];
+  logic [1:0] degrade_pin_value[4][$];
+  logic [2*PHASES-1:0] degrade_pins_last = '0;
 
-  task automatic degrade_check(input real rises[$], input int first, input int live, input int victim,
-                               input real victim_limit);
-    real tick, slot_len, expected, error, best, limit;
-    int count[$], slot, best_k, last;
+  always @(die_pwm) begin
+    if (reslot_full_record && degrade_victim >= 0)
+      for (int p = 0; p < P; p++)
+        if (die_pwm[2*(degrade_victim*P+p)+:2] !== degrade_pins_last[2*(degrade_victim*P+p)+:2]) begin
+          degrade_pin_at[p].push_back($realtime);
+          degrade_pin_value[p].push_back(die_pwm[2*(degrade_victim*P+p)+:2]);
+        end
+    degrade_pins_last = die_pwm;
+  end
+
+  // Whether a pin of the degraded die is other than tri-stated in the span.
+  function automatic bit degrade_pins_driven(input real from, input real to);
+    for (int p = 0; p < P; p++) begin
+      logic [1:0] value;
+      value = KVR_PWM_TRI;
+      for (int i = degrade_pin_at[p].size() - 1; i >= 0; i--)
+        if (degrade_pin_at[p][i] <= from) begin
+          value = degrade_pin_value[p][i];
+          break;
+        end else if (degrade_pin_at[p][i] < to && degrade_pin_value[p][i] !== KVR_PWM_TRI) return 1'b1;
+      if (value !== KVR_PWM_TRI) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // One leader frame, from half a slot before its start to half a slot
+  // before the next. Returns whether the degraded die switched in it.
+  task automatic degrade_frame(input real rise, input real next_rise, input int live, input longint frame,
+                               input bit switch_frame, input bit back, input real victim_limit,
+                               output bit switched, output bit skipped);
+    real tick, slot_len, error, limit;
+    int seen[PHASES], bin, g, victim_seen, victim_live;
     tick = clock_ns[leader_die >= 0 ? leader_die : 0];
     slot_len = PERIOD_COUNTS / live * tick;
-    last = rises.size() - 2;
-    for (int g = 0; g < PHASES; g++) begin
-      slot = reslot_full_slot[g];
-      if (slot < 0) continue;
-      limit = (g / P == victim) ? victim_limit : slot_limit;
-      count.delete();
-      for (int k = 0; k < rises.size(); k++) count.push_back(0);
-      foreach (reslot_full_ons[i]) begin
-        if (reslot_full_ons[i].die * P + reslot_full_ons[i].phase != g) continue;
-        best_k = -1;
-        best = 1.0e9;
-        for (int k = 0; k < rises.size(); k++) begin
-          expected = rises[k] + slot_time(slot, PERIOD_FIXED, live) * tick;
-          error = (reslot_full_ons[i].at - expected) / tick;
-          if ((error < 0 ? -error : error) < (best < 0 ? -best : best)) begin
-            best = error;
-            best_k = k;
-          end
-        end
-        if (best_k < first || best_k > last) continue;
-        if (under_all_on(rises[best_k] - slot_len / 2.0, rises[best_k+1] - slot_len / 2.0, tick)) continue;
-        count[best_k]++;
-        degrade_checked++;
-        if (g / P == victim && (best < 0 ? -best : best) > degrade_worst_victim)
-          degrade_worst_victim = (best < 0 ? -best : best);
-        if (g / P != victim && (best < 0 ? -best : best) > degrade_worst)
-          degrade_worst = (best < 0 ? -best : best);
-        if (best > limit || best < -limit) begin
-          degrade_wrong++;
-          if (degrade_wrong <= REPORT_LIMIT)
-            $display("degrade monitor: die %0d phase %0d of full-set slot %0d turned on %0.2f counts off, frame %0d after all-on",
-                     g / P, g % P, slot, best, best_k);
-        end
-      end
-      for (int k = first; k <= last; k++) begin
-        if (under_all_on(rises[k] - slot_len / 2.0, rises[k+1] - slot_len / 2.0, tick)) continue;
-        if (count[k] == 0 && k == first && reslot_full_recent(g, rises[k], live, tick)) begin
-          degrade_held++;
-          continue;
-        end
-        if (count[k] == 0) degrade_missing++;
-        if (count[k] > 1) degrade_extra++;
-        if (count[k] != 1 && degrade_missing + degrade_extra <= 2 * REPORT_LIMIT)
-          $display("degrade monitor: die %0d phase %0d of full-set slot %0d turned on %0d times in frame %0d after all-on",
-                   g / P, g % P, slot, count[k], k);
+    switched = back;
+    skipped = reslot_full_forced(rise - slot_len / 2.0, next_rise - slot_len / 2.0, tick);
+    if (skipped) begin
+      degrade_skipped++;
+      return;
+    end
+    degrade_frames++;
+    foreach (seen[i]) seen[i] = 0;
+    foreach (reslot_full_ons[i]) begin
+      if (reslot_full_ons[i].at < rise - slot_len / 2.0 || reslot_full_ons[i].at >= next_rise - slot_len / 2.0)
+        continue;
+      g = reslot_full_ons[i].die * P + reslot_full_ons[i].phase;
+      seen[g]++;
+      if (reslot_full_slot[g] < 0) continue;
+      degrade_checked++;
+      limit = (g / P == degrade_victim) ? victim_limit : slot_limit;
+      bin = $rtoi((reslot_full_ons[i].at - rise) / slot_len + 0.5 + 1000.0) - 1000;
+      error = (reslot_full_ons[i].at - rise) / tick - slot_time(reslot_full_slot[g], PERIOD_FIXED, live);
+      if (g / P == degrade_victim && (error < 0 ? -error : error) > degrade_worst_victim)
+        degrade_worst_victim = (error < 0 ? -error : error);
+      if (g / P != degrade_victim && (error < 0 ? -error : error) > degrade_worst)
+        degrade_worst = (error < 0 ? -error : error);
+      if ((bin != reslot_full_slot[g] && limit <= slot_limit) || error > limit || error < -limit) begin
+        degrade_wrong++;
+        if (degrade_wrong <= REPORT_LIMIT)
+          $display("degrade monitor: die %0d phase %0d of full-set slot %0d turned on %0.2f counts off, in slot %0d of leader frame %0d",
+                   g / P, g % P, reslot_full_slot[g], error, bin, frame);
       end
     end
-    for (int k = first; k <= last; k++)
-      if (under_all_on(rises[k] - slot_len / 2.0, rises[k+1] - slot_len / 2.0, tick)) degrade_skipped++;
-      else degrade_frames++;
+
+    // the degraded die, held or switching
+    victim_seen = 0;
+    victim_live = 0;
+    for (int p = 0; p < P; p++)
+      if (reslot_full_slot[degrade_victim*P+p] >= 0) begin
+        victim_live++;
+        if (seen[degrade_victim*P+p] > 0) victim_seen++;
+      end
+    if (victim_seen == 0) begin
+      degrade_held++;
+      if (back) degrade_rehold++;
+      if (!switch_frame && degrade_pins_driven(rise - slot_len / 2.0, next_rise - slot_len / 2.0)) begin
+        degrade_driven++;
+        if (degrade_driven <= REPORT_LIMIT)
+          $display("degrade monitor: die %0d holds in leader frame %0d with a pin not tri-stated",
+                   degrade_victim, frame);
+      end
+    end else if (victim_seen < victim_live && !(switch_frame || !back)) begin
+      degrade_partial++;
+      if (degrade_partial <= REPORT_LIMIT)
+        $display("degrade monitor: %0d of %0d live phases of die %0d turned on in leader frame %0d",
+                 victim_seen, victim_live, degrade_victim, frame);
+    end
+    switched = back || victim_seen > 0;
+
+    // every phase once a frame, the held die and the switch frame aside
+    for (g = 0; g < PHASES; g++) begin
+      if (reslot_full_slot[g] < 0 || seen[g] == 1) continue;
+      if (g / P == degrade_victim && (victim_seen == 0 || !back)) continue;
+      if (seen[g] == 0 && switch_frame && reslot_full_off_hold(g, rise, tick)) begin
+        degrade_lost++;
+        continue;
+      end
+      if (seen[g] == 0 && reslot_full_skipping(
+              g / P, rise + slot_time(reslot_full_slot[g], PERIOD_FIXED, live) * tick, tick
+          )) begin
+        degrade_released++;
+        continue;
+      end
+      if (seen[g] == 0) degrade_missing++;
+      else degrade_extra++;
+      if (degrade_missing + degrade_extra <= 2 * REPORT_LIMIT)
+        $display("degrade monitor: die %0d phase %0d of full-set slot %0d turned on %0d times in leader frame %0d",
+                 g / P, g % P, reslot_full_slot[g], seen[g], frame);
+    end
   endtask
 
   task automatic run_full_degraded();
     int live, victim, first_die, late;
-    bit found, entered;
-    longint limit, first_frame;
-    real first_ns, tick, worst, alert_end, victim_limit, rises[$];
+    bit found, entered, back, switched, skipped;
+    longint limit, switch_frame, bound_frame, back_frame, k;
+    real first_ns, tick, worst, switch_at, victim_limit, config_at;
     logic [31:0] status, fault;
     void'($value$plusargs("degrade=%s", release_degrade));
     void'($value$plusargs("full_count=%d", reslot_full_count));
     void'($value$plusargs("full_amps=%f", reslot_full_amps));
     void'($value$plusargs("full_slew=%f", reslot_full_slew));
-    void'($value$plusargs("full_delay=%d", reslot_full_delay));
-    void'($value$plusargs("full_frames=%d", reslot_full_frames));
     void'($value$plusargs("full_settle=%d", reslot_full_settle));
+    void'($value$plusargs("hold_frames=%d", release_hold_frames));
     release_near = 1'b1;
     shed_start(1'b0);
     if (reslot_full_settle > 0) begin
@@ -900,6 +965,8 @@
     end else begin
       sync_mark_lost[victim] = 1'b1;
     end
+    shed_hold_allowed[victim] = 1'b1;
+    degrade_victim = victim;
     $display("tb_stack: die %0d degraded (%s), active %b of live %b, leader frame %0d", victim,
              release_degrade, die_active[victim], die_live[victim], leader_frames);
     shed_wait_frames(16);
@@ -915,6 +982,15 @@
     shed_worst_error = -256;
     shed_uv_watch = 1'b1;
     reslot_full_ons.delete();
+    foreach (reslot_full_offs[g]) reslot_full_offs[g].delete();
+    reslot_full_rises.delete();
+    reslot_full_rise_frames.delete();
+    for (int p = 0; p < P; p++) begin
+      degrade_pin_at[p].delete();
+      degrade_pin_value[p].delete();
+      degrade_pin_at[p].push_back($realtime);
+      degrade_pin_value[p].push_back(die_pwm[2*(victim*P+p)+:2]);
+    end
     reslot_full_record = 1'b1;
     $display("tb_stack: load step to %0.1f A a phase at %0.2f A/ns, count %0d, leader frame %0d",
              reslot_full_amps, reslot_full_slew, shed_active_eff, leader_frames);
@@ -950,39 +1026,92 @@
         end
     measure("degrade_step_to_high_side_cycles", worst, STEP_LIMIT);
 
-    // frames from the full switch
+    // the full switch, as the stack's other dies see it
     limit = g_die[0].cycle + 200 * FRAME_CYCLES;
     while (alert_low && g_die[0].cycle < limit) wait_cycles(16);
     check(!alert_low, "degrade_alert_released", "ALERT high again within 200 frames");
-    alert_end = alert_ends.size() > 0 ? alert_ends[$] : $realtime;
-    shed_first_rise_after(alert_end + 8 * clock_ns[leader_die >= 0 ? leader_die : 0], first_frame);
-    for (int i = 0; i < leader_rises.size(); i++)
-      if (leader_frames - (leader_rises.size() - 1 - i) >= first_frame) rises.push_back(leader_rises[i]);
-    while (rises.size() < reslot_full_delay + reslot_full_frames + 2 && leader_die >= 0 &&
-           g_die[0].cycle < limit + longint'(reslot_full_frames + reslot_full_delay + 4) * FRAME_CYCLES) begin
-      longint seen;
-      seen = leader_frames;
-      wait (leader_frames != seen || leader_die < 0);
-      if (leader_die >= 0) rises.push_back(leader_rises[$]);
+    switch_frame = -1;
+    switch_at = 0.0;
+    while (switch_frame < 0 && g_die[0].cycle < limit) begin
+      wait_cycles(FRAME_CYCLES / 4);
+      for (int i = 0; i < shed_history.size(); i++)
+        if (shed_history[i].at > first_ns && shed_history[i].count == 0 && switch_frame < 0) begin
+          switch_frame = shed_history[i].leader_frame;
+          switch_at = reslot_full_rise_of(switch_frame);
+        end
     end
-    wait_cycles(FRAME_CYCLES / 2);
+    check(switch_frame >= 0 && switch_at > 0.0, "degrade_switch_seen", $sformatf(
+          "full set in force from leader frame %0d", switch_frame));
+    if (switch_frame < 0 || switch_at <= 0.0) begin
+      reslot_full_record = 1'b0;
+      shed_uv_watch = 1'b0;
+      shed_finish();
+      return;
+    end
+
+    // Frames one by one until the die has been back for 16 frames or the
+    // bound has passed by 16. The bound is taken from the first CONFIG
+    // after the switch once it is on DATA.
+    bound_frame = (release_hold_frames >= 0) ? switch_frame + release_hold_frames : -1;
+    config_at = -1.0;
+    back = 1'b0;
+    back_frame = -1;
+    k = switch_frame;
+    limit = g_die[0].cycle + longint'(4 * KVR_COMMIT_LEAD) * FRAME_CYCLES;
+    release_budget(longint'(5 * KVR_COMMIT_LEAD) * FRAME_CYCLES);
+    while (g_die[0].cycle < limit && leader_die >= 0 &&
+           !(back && k >= back_frame + 16) && !(bound_frame >= 0 && k >= bound_frame + 16)) begin
+      while (reslot_full_rise_of(k + 1) < 0.0 && g_die[0].cycle < limit) wait_cycles(FRAME_CYCLES / 4);
+      if (reslot_full_rise_of(k + 1) < 0.0) break;
+      wait_cycles(FRAME_CYCLES / 8);
+      if (bound_frame < 0 && config_at < 0.0)
+        for (int i = data_frames.size() - 1; i >= 0 && data_frame_ns[i] > switch_at; i--)
+          if (data_frames[i].ftype == KVR_FT_CONFIG && data_frames[i].crc_ok && !data_frames[i].flagged &&
+              !data_frames[i].payload[KVR_PL_CONFIG_GO])
+            config_at = data_frame_ns[i];
+      if (bound_frame < 0 && config_at > 0.0) begin
+        bound_frame = k + longint'((config_at - reslot_full_rise_of(k)) / (PERIOD_COUNTS * tick)) +
+            KVR_COMMIT_LEAD + 1;
+        $display("degrade: first CONFIG after the switch at %0.3f us, die %0d due back by leader frame %0d",
+                 config_at / 1000.0, victim, bound_frame);
+      end
+      degrade_frame(reslot_full_rise_of(k), reslot_full_rise_of(k + 1), live, k, k == switch_frame, back,
+                    victim_limit, switched, skipped);
+      if (!back && switched) begin
+        back = 1'b1;
+        back_frame = k;
+        $display("degrade: die %0d switching again from leader frame %0d, %0d frames after the switch", victim,
+                 k, k - switch_frame);
+      end
+      while (reslot_full_ons.size() > 0 && reslot_full_ons[0].at < reslot_full_rise_of(k) - 2 * PERIOD_COUNTS * tick)
+        void'(reslot_full_ons.pop_front());
+      k++;
+    end
     reslot_full_record = 1'b0;
     shed_uv_watch = 1'b0;
-    check(rises.size() == reslot_full_delay + reslot_full_frames + 2, "degrade_frames_seen", $sformatf(
-          "%0d leader frame starts from the first after all-on", rises.size()));
-    if (rises.size() > reslot_full_delay + 1)
-      degrade_check(rises, reslot_full_delay, live, victim, victim_limit);
+
+    report("degrade_switch_leader_frame", switch_frame);
+    report("degrade_hold_frames", back ? back_frame - switch_frame : -1);
     report("degrade_turn_ons_checked", degrade_checked);
-    report("degrade_frames_near_a_later_all_on", degrade_skipped);
-    report("degrade_turn_ons_held_at_the_switch", degrade_held);
+    report("degrade_frames_in_an_all_on", degrade_skipped);
+    report("degrade_turn_ons_held_at_the_switch", degrade_lost);
+    report("degrade_turn_ons_skipped_by_release", degrade_released);
     report("degrade_slot_error_worst_counts", degrade_worst);
-    report("degrade_slot_error_worst_victim_die_counts", degrade_worst_victim);
-    check(degrade_frames >= reslot_full_frames / 2 && degrade_missing == 0 && degrade_extra == 0,
-          "degrade_every_phase_a_frame", $sformatf(
-          "%0d frames checked of %0d, %0d turn-ons missing, %0d extra", degrade_frames,
-          reslot_full_frames, degrade_missing, degrade_extra));
+    report("degrade_slot_error_worst_degraded_die_counts", degrade_worst_victim);
+    check(back && bound_frame >= 0 && back_frame <= bound_frame, "degrade_hold_ends", $sformatf(
+          "die %0d back at leader frame %0d, switch %0d, bound %0d", victim, back_frame, switch_frame,
+          bound_frame));
+    if (release_degrade == "fallback")
+      check(back_frame != switch_frame, "degrade_held_at_switch", $sformatf(
+            "die %0d in fallback held %0d frames from the switch", victim, degrade_held));
+    check(degrade_frames >= 32 && degrade_missing == 0 && degrade_extra == 0, "degrade_every_phase_a_frame",
+          $sformatf("%0d frames checked, %0d in an all-on, %0d turn-ons missing, %0d extra",
+                    degrade_frames, degrade_skipped, degrade_missing, degrade_extra));
     check(degrade_wrong == 0, "degrade_full_set_slots", $sformatf(
           "%0d turn-ons beyond their limit from their full-set slot", degrade_wrong));
+    check(degrade_driven == 0 && degrade_partial == 0 && degrade_rehold == 0, "degrade_hold_whole_die",
+          $sformatf("%0d held frames with a pin driven, %0d frames with part of the die, %0d holds after the return",
+                    degrade_driven, degrade_partial, degrade_rehold));
     measure("degrade_worst_error_lsb", shed_worst_error, SHED_UV_LIMIT - 1);
     for (int d = 0; d < DIES; d++)
       if (die_rst_n[d] === 1'b1) begin
@@ -991,6 +1120,8 @@
       end
     sync_pin_open[victim] = 1'b0;
     sync_mark_lost[victim] = 1'b0;
+    shed_hold_allowed[victim] = 1'b0;
+    degrade_victim = -1;
     release_near_finish("degrade");
     shed_finish();
   endtask
