@@ -7,6 +7,7 @@
   int  release_run_frames = 2000;  // frames after the load step
   string release_degrade = "fallback";  // or "mark"
   string release_deaf = "open";  // or "pull", the pull cut and the receiver kept
+  localparam int RESET_SHARE_GAIN = 4;  // SHARE.GAIN at reset
 
   function automatic longint release_interval_cycles();
     return 256 * longint'(share_interval);
@@ -731,12 +732,14 @@
     for (int a = 0; a < DIES; a++)
       for (int b = 0; b < DIES; b++)
         if (die_mean[a] - die_mean[b] > spread) spread = die_mean[a] - die_mean[b];
+    // The figure of the current share specification (Current-share
+    // accuracy) at the reset GAIN, with I the load a phase after the step.
     read_reg(0, KVR_REG_SHARE, share);
     gain = share[KVR_SHARE_GAIN_LSB+:KVR_SHARE_GAIN_W];
-    check(gain != 0 && samples > 1000, "reset_share_window", $sformatf(
+    check(gain == RESET_SHARE_GAIN && samples > 1000, "reset_share_window", $sformatf(
           "SHARE.GAIN %0d, %0d samples over %0d frames", gain, samples, measured_frames));
-    stated = (shed_share_limit >= 0.0) ? shed_share_limit : 64.0 / ((gain != 0) ? gain : 1) + 4.0 +
-        2.0 * shed_gain_spread * stack_mean / SHED_AMPS_PER_CODE;
+    stated = (shed_share_limit >= 0.0) ? shed_share_limit : 64.0 / RESET_SHARE_GAIN + 4.0 +
+        2.0 * shed_gain_spread * (AMPS_PER_PHASE + release_step_amps) / SHED_AMPS_PER_CODE;
     report("reset_stack_mean_phase_amps", stack_mean);
     measure("reset_share_die_mean_spread_codes", spread / SHED_AMPS_PER_CODE, stated);
 
