@@ -689,7 +689,9 @@ module tb_stack #(
     end
     // The last twin lags by half a nanosecond, because edges that fall in one
     // time step leave the order of the two dies' samples to the simulator.
-    if (scenario == "twins_drift") begin
+    // With +drift_at_run the twins start on one clock and the drift is set
+    // once both run, so that they meet at one index.
+    if (scenario == "twins_drift" && !$test$plusargs("drift_at_run")) begin
       ppm[DIES-1] = 1.0;
       clock_phase_ns[DIES-1] = 0.5;
       void'($value$plusargs("drift_ppm=%f", ppm[DIES-1]));

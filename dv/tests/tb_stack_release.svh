@@ -378,24 +378,43 @@
   // and a bijective permutation within +part_cycles_10ppm (1,500,000
   // cycles of the first die from reset) times 10 / drift.
   task automatic run_twins_drift();
-    int leaders, index0;
+    int leaders, index0, running;
     real drift, limit;
-    bit whole;
-    drift = ppm[DIES-1] - ppm[0];
+    bit whole, at_run;
+    at_run = $test$plusargs("drift_at_run");
+    if (at_run) begin
+      drift = 1.0;
+      void'($value$plusargs("drift_ppm=%f", drift));
+    end else begin
+      drift = ppm[DIES-1] - ppm[0];
+    end
     if (drift < 0.0) drift = -drift;
     void'($value$plusargs("part_cycles_10ppm=%f", release_part_cycles_10ppm));
     limit = release_part_cycles_10ppm * 10.0 / ((drift > 0.01) ? drift : 0.01);
-    release_budget(longint'(limit) + 2000000);
     poll_all();
     leaders = 0;
     index0  = 0;
+    running = 0;
     for (int d = 0; d < DIES; d++) begin
+      if (die_state[d] == KVR_ST_RUN) running++;
       if (die_state[d] == KVR_ST_RUN && die_leader[d]) leaders++;
       if (die_index[d] == 0) index0++;
     end
     report("twins_drift_ppm", drift);
     report("twins_leaders_at_start", leaders);
     report("twins_at_index0_at_start", index0);
+
+    // drift from RUN on one index
+    if (at_run) begin
+      check(running == DIES && index0 == DIES, "twins_one_index_in_run", $sformatf(
+            "%0d of %0d dies in RUN, %0d at index 0, %0d leaders", running, DIES, index0, leaders));
+      if (running != DIES || index0 != DIES) return;
+      ppm[DIES-1] = drift;
+      clock_ns[DIES-1] = CLK_NS / (1.0 + drift * 1.0e-6);
+      $display("tb_stack: die %0d clock set %0.1f ppm fast at cycle %0d", DIES - 1, drift, g_die[0].cycle);
+      limit += real'(g_die[0].cycle);
+    end
+    release_budget(longint'(limit) - g_die[0].cycle + 2000000);
 
     whole = 1'b0;
     while (!whole && g_die[0].cycle < longint'(limit)) begin
