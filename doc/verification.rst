@@ -2048,7 +2048,10 @@ scenario           stimulus and expected result
                    the simulator; by the bound below every die is in
                    RUN with distinct indices, one leader, one epoch, D and
                    N, and every live phase active, then one epoch with N of
-                   every phase and 40 frames of the full checks
+                   every phase and 40 frames of the full checks; with
+                   ``+drift_at_run`` both start on one clock with no
+                   skew, must be in RUN at one index, and the drift is set
+                   from there
 ``leader_deaf``    at 10 A a phase the leader's DATA pin opens, or with
                    ``+deaf=pull`` only its pull is cut, until every other
                    die has switched into a new epoch, and is mended
@@ -2076,23 +2079,30 @@ scenario           stimulus and expected result
                    ``+run_frames`` with the pin monitor; the spread of the
                    dies' mean phase currents over the last
                    ``+share_frames`` (496, eight intervals) stays within
-                   ``64 / GAIN + 4 + 2 x m x I`` codes, and no phase
-                   latches OC
+                   the current share specification's figure
+                   ``64 / GAIN + 4 + 2 x m x I`` codes (Current-share
+                   accuracy), at the reset GAIN of 4 with I the 20 A a
+                   phase after the step (200 codes), 40 codes, and no
+                   phase latches OC
 ``full_degraded``  as ``reslot_full_step``, shed to ``+full_count``, then one
                    follower with active phases, a shed one where there is
                    such a die, loses SYNC (``+degrade=fallback``, its pin
                    open, and it must read FALLBACK) or the mark
-                   (``+degrade=mark``); after the step every live phase
-                   turns on once a frame from the full switch, binned to
-                   its own full-set slot in the nearest leader frame,
-                   within 3 counts, or 5% of the period for the die in
-                   fallback; a phase whose last turn-on lies within 64
-                   counts before its new slot may be held in the switch
-                   frame, as the lock specification allows at a switch
+                   (``+degrade=mark``); every leader frame from the full
+                   switch is checked until the degraded die has switched
+                   for 16 frames: every phase of the other dies turns on
+                   once a frame within 3 counts of its full-set slot, the
+                   degraded die either holds (no turn-on, every pin
+                   tri-stated) or turns on every live phase once a frame
+                   in its full-set slot (within 5% of the period in
+                   fallback), it holds only as a whole die and never again
+                   once back, and it is back by F of the first commit after
+                   the switch; the die in fallback must hold at the switch,
+                   and the slot monitor runs throughout
 =================  ==========================================================
 
-The specification has no rule yet for two of these limits, so each is a
-plusarg with the value we expect:
+The specification has no rule yet for these limits, so each is a plusarg
+with the value we expect:
 
 =========================  ============  ==============================================
 plusarg                    default       limit
@@ -2103,11 +2113,20 @@ plusarg                    default       limit
 ``+settle_frames``         three commit  frames from the close of the pin until the
                            leads and 32  stack is whole in ``leader_deaf``, and from
                            intervals     the drop until the rejoin in ``join_busy``
+``+hold_frames``           F of the      frames from the full switch until the degraded
+                           first commit  die switches again in ``full_degraded``
+                           after the
+                           switch
 =========================  ============  ==============================================
 
 The twins bound is taken as inversely proportional to the clock difference,
 because a twin's frames and samples move one cycle against the other's only
-every 1/d cycles (Entropy, in the enumeration specification).
+every 1/d cycles (Entropy, in the enumeration specification). The hold
+bound follows the current share specification (Dies that cannot see the
+switch), where the hold ends at the next commit switch. Its timing is still
+being changed, so the check rests on the hold's invariants (no shared slot,
+no phase without a frame outside the held die, the held die tri-stated) and
+takes the bound from the plusarg where one is given.
 
 ``reset_values`` needs a longer start-up wait than the testbench's own
 (``+settle_timeout`` 2,400,000 cycles), because at the reset CHARGE_TIME
@@ -2116,30 +2135,31 @@ each of the 32 phases may take the full charge timeout of 65,536 cycles.
 Lines
 ~~~~~
 
-==================================  =====  =========================================================
-line                                build  list and settings
-==================================  =====  =========================================================
-``stack_twins_drift_1ppm``          2x2    ``stack.list``, 1 ppm, last twin 0.5 ns late, event
-                                           simulator
-``stack_leader_deaf_d3``            3x2    ``stack.list``
-``stack_leader_deaf_d8p4``          8x4    ``stack.list``, event simulator
-``stack_leader_pull_cut_d3``        3x2    ``stack.list``, ``+deaf=pull``
-``stack_join_busy_d8p4``            8x4    ``stack.list``, reset SHARE_INTERVAL, event simulator
-``stack_reset_values_d8p4``         8x4    ``stack.list``, 600 frames after the step, event
-                                           simulator
-``stack_full_fallback_d8p4``        8x4    ``stack.list``, 30 of 32 before the step, event
-                                           simulator
-``stack_full_mark_lost_d8p4``       8x4    ``stack.list``, 30 of 32 before the step, event
-                                           simulator
-``sweep_twins_drift_*``             2x2,   ``sweep/stack_sweep.list``, 10, 4 and 1 ppm with the
-                                    2x4    last twin 0.5 ns late
-``sweep_leader_deaf_*``             4x4,   ``sweep/stack_sweep.list``, the 8x2 line deaf for 300
-                                    8x2    frames after the others' switch
-``sweep_leader_pull_cut_d8_p4``     8x4    ``sweep/stack_sweep.list``, ``+deaf=pull``
-``sweep_join_busy_d4_p4``           4x4    ``sweep/stack_sweep.list``
-``sweep_reset_values_d8_p4``        8x4    ``sweep/stack_sweep.list``, 2,000 frames after the step
-``sweep_full_*_low_d8_p4``          8x4    ``sweep/stack_sweep.list``, 8 of 32 before the step
-==================================  =====  =========================================================
+====================================  =====  =========================================================
+line                                  build  list and settings
+====================================  =====  =========================================================
+``stack_twins_drift_1ppm``            2x2    ``stack.list``, 1 ppm, last twin 0.5 ns late, event
+                                             simulator
+``stack_leader_deaf_d3``              3x2    ``stack.list``
+``stack_leader_deaf_d8p4``            8x4    ``stack.list``, event simulator
+``stack_leader_pull_cut_d3``          3x2    ``stack.list``, ``+deaf=pull``
+``stack_join_busy_d8p4``              8x4    ``stack.list``, reset SHARE_INTERVAL, event simulator
+``stack_reset_values_d8p4``           8x4    ``stack.list``, 600 frames after the step, event
+                                             simulator
+``stack_full_fallback_d8p4``          8x4    ``stack.list``, 30 of 32 before the step, event
+                                             simulator
+``stack_full_mark_lost_d8p4``         8x4    ``stack.list``, 30 of 32 before the step, event
+                                             simulator
+``sweep_twins_drift_*``               2x2,   ``sweep/stack_sweep.list``, 10, 4 and 1 ppm with the
+                                      2x4    last twin 0.5 ns late
+``sweep_leader_deaf_*``               4x4,   ``sweep/stack_sweep.list``, the 8x2 line deaf for 300
+                                      8x2    frames after the others' switch
+``sweep_leader_pull_cut_d8_p4``       8x4    ``sweep/stack_sweep.list``, ``+deaf=pull``
+``sweep_join_busy_d4_p4``             4x4    ``sweep/stack_sweep.list``
+``sweep_reset_values_d8_p4``          8x4    ``sweep/stack_sweep.list``, 2,000 frames after the step
+``sweep_full_*_low_d8_p4``            8x4    ``sweep/stack_sweep.list``, 8 of 32 before the step
+``sweep_twins_one_index_1ppm_d2_p2``  2x2    ``sweep/stack_sweep.list``, ``+drift_at_run``, 1 ppm
+====================================  =====  =========================================================
 
 The 8-die lines run in the event simulator only, as ``stack_full_step_d8p4``
 does, because the Verilator build of 8 dies of 4 phases outlasts CI's wall
