@@ -2057,7 +2057,9 @@ scenario           stimulus and expected result
                    die has switched into a new epoch, and is mended
                    ``+deaf_hold`` (16) frames later; the others elect a
                    new leader, the deaf leader's last turn-on lies within
-                   two SHARE_INTERVAL of the open, and within
+                   three SHARE_INTERVAL of the open (the leader's deaf
+                   limit in the enumeration specification, Heartbeats),
+                   and within
                    ``+settle_frames`` of the close every die is in RUN with
                    one leader, distinct indices, one epoch, D and N and
                    every live phase active; the epoch and slot monitors

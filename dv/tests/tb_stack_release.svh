@@ -439,9 +439,9 @@
   // The leader's DATA pin opens (reads recessive, pull cut), or with
   // +deaf=pull only its pull is cut, until the other dies have switched
   // into a commit of a new leader, and it is mended +deaf_hold frames
-  // later. The per-epoch monitor runs throughout. The
-  // deaf leader must be off the rail within two intervals, and the stack
-  // must end whole within +settle_frames.
+  // later. The per-epoch monitor runs throughout. The deaf leader must be
+  // off the rail within three intervals, the leader's deaf limit, and the
+  // stack must end whole within +settle_frames.
   task automatic run_leader_deaf();
     int old_leader, old_epoch, first_frame, new_leader, pulls[DIES];
     real open_ns, close_ns, interval_ns;
@@ -480,7 +480,7 @@
           "die %0d leads the others, deaf die %0d", new_leader, old_leader));
     report("deaf_leader_claims", count_frames(first_frame, KVR_FT_LEADER_CLAIM));
     report("deaf_last_turn_on_intervals", (last_turn_on[old_leader] - open_ns) / interval_ns);
-    check(last_turn_on[old_leader] - open_ns <= 2.0 * interval_ns + PERIOD_COUNTS * CLK_NS,
+    check(last_turn_on[old_leader] - open_ns <= 3.0 * interval_ns + PERIOD_COUNTS * CLK_NS,
           "deaf_leader_off_rail", $sformatf("last turn-on %0.2f intervals after the open",
                                              (last_turn_on[old_leader] - open_ns) / interval_ns));
 
