@@ -1148,6 +1148,112 @@
     shed_finish();
   endtask
 
+  // LEADER RESET IN AN ALL-ON
+  // Shed to +full_count as in full_degraded, then a load step, and the
+  // leader is reset at the first detection and released 100 cycles later.
+  // From the step until the stack is whole again, with the reset die back
+  // in RUN, no span longer than +rail_gap_periods (1.05, the fallback
+  // limit added to one period) may pass without a turn-on of some phase.
+  // A span that overlaps an all-on is left out, since its phases are held on.
+  real release_rail_gap_periods = 1.05;
+  bit rail_any_watch = 1'b0;
+  real rail_any_last = -1.0;
+  real rail_any_worst = 0.0;
+  real rail_any_worst_at = -1.0;
+  logic [2*PHASES-1:0] rail_any_pins_last = '0;
+
+  always @(die_pwm) begin
+    if (rail_any_watch)
+      for (int g = 0; g < PHASES; g++)
+        if (die_pwm[2*g+:2] === KVR_PWM_HIGH && rail_any_pins_last[2*g+:2] !== KVR_PWM_HIGH) begin
+          if (rail_any_last >= 0.0 && $realtime - rail_any_last > rail_any_worst &&
+              !under_all_on(rail_any_last, $realtime, CLK_NS)) begin
+            rail_any_worst = $realtime - rail_any_last;
+            rail_any_worst_at = rail_any_last;
+          end
+          rail_any_last = $realtime;
+        end
+    rail_any_pins_last = die_pwm;
+  end
+
+  task automatic run_full_leader_reset();
+    int leader, old_epoch;
+    bit found, whole;
+    longint limit;
+    real gap;
+    void'($value$plusargs("full_count=%d", reslot_full_count));
+    void'($value$plusargs("full_amps=%f", reslot_full_amps));
+    void'($value$plusargs("full_slew=%f", reslot_full_slew));
+    void'($value$plusargs("rail_gap_periods=%f", release_rail_gap_periods));
+    shed_start(1'b0);
+
+    // shed down to the count and hold it
+    shed_program(1'b1);
+    found = 1'b0;
+    limit = g_die[0].cycle + longint'(PHASES + 2) * (shed_dwell + KVR_COMMIT_LEAD + 4 * SHED_INTERVAL_FRAMES) *
+        FRAME_CYCLES;
+    while (!found && g_die[0].cycle < limit) begin
+      wait_cycles(FRAME_CYCLES);
+      foreach (shed_frames[i])
+        if (shed_frames[i].frame.ftype == KVR_FT_ACTIVE && shed_frames[i].frame.payload[23:18] != 0 &&
+            shed_frames[i].frame.payload[23:18] <= reslot_full_count)
+          found = 1'b1;
+    end
+    shed_drop = 1;
+    shed_add  = 4095;
+    shed_program(1'b1);
+    check(found, "lead_reset_shed_commit", $sformatf("an ACTIVE frame with count %0d", reslot_full_count));
+    shed_wait_count(reslot_full_count, 1'b1, "lead_reset_shed_down");
+    if (!found || shed_active_eff > reslot_full_count) begin
+      shed_finish();
+      return;
+    end
+    shed_wait_frames(8);
+    leader = leader_die;
+    check(leader >= 0, "lead_reset_leader", $sformatf("die %0d leads", leader));
+    if (leader < 0) begin
+      shed_finish();
+      return;
+    end
+    old_epoch = die_epoch[leader];
+
+    // step, then the leader reset inside the all-on
+    for (int d = 0; d < DIES; d++) detect_ns[d] = -1.0;
+    step_first_ns = -1.0;
+    step_armed = 1'b1;
+    rail_any_last = -1.0;
+    rail_any_worst = 0.0;
+    rail_any_watch = 1'b1;
+    release_near = 1'b1;
+    stack_transient = 1'b1;
+    $display("tb_stack: load step to %0.1f A a phase at %0.2f A/ns, count %0d, leader frame %0d",
+             reslot_full_amps, reslot_full_slew, shed_active_eff, leader_frames);
+    u_plant.set_load_current(reslot_full_amps * PHASES - shed_load_amps, reslot_full_slew);
+    repeat (4000) begin
+      @(posedge g_die[0].clk);
+      if (step_first_ns >= 0.0) break;
+    end
+    check(step_first_ns >= 0.0, "lead_reset_step_detected", "a die saw two samples beyond the step window");
+    step_armed = 1'b0;
+    check(alert_low, "lead_reset_in_all_on", "ALERT low when the leader is reset");
+    reset_die(leader, 1'b0);
+
+    // the stack whole again
+    release_budget(2 * release_settle_cycles() + 4 * longint'(KVR_COMMIT_LEAD) * FRAME_CYCLES);
+    release_wait_whole_shed(release_settle_cycles() + longint'(KVR_COMMIT_LEAD) * FRAME_CYCLES, leader,
+                            old_epoch, whole);
+    rail_any_watch = 1'b0;
+    stack_transient = 1'b0;
+    check(whole, "lead_reset_rejoined", $sformatf(
+          "die %0d back in RUN with a live phase switching, every die on one epoch, one leader", leader));
+    gap = rail_any_worst / (PERIOD_COUNTS * CLK_NS);
+    $display("tb_stack: longest span without a turn-on %0.3f periods from %0.3f us", gap,
+             rail_any_worst_at / 1000.0);
+    measure("lead_reset_rail_gap_periods", gap, release_rail_gap_periods);
+    release_near_finish("lead_reset");
+    shed_finish();
+  endtask
+
   // DISPATCH
   task automatic run_release_scenario(output bit handled);
     void'($value$plusargs("settle_frames=%d", release_settle_frames));
@@ -1158,6 +1264,7 @@
       "join_busy": run_join_busy();
       "reset_values": run_reset_values();
       "full_degraded": run_full_degraded();
+      "full_leader_reset": run_full_leader_reset();
       default: handled = 1'b0;
     endcase
   endtask
