@@ -2038,70 +2038,80 @@ scenarios can use it.
 Scenarios
 ~~~~~~~~~
 
-=================  ==========================================================
-scenario           stimulus and expected result
-=================  ==========================================================
-``twins_drift``    two dies identical in reset release, sense timing, ADC
-                   and inductances, the last die's clock ``+drift_ppm``
-                   fast and ``+twin_phase_ns`` (0.5 ns) late, because edges
-                   in one time step leave the order of the dies' samples to
-                   the simulator; by the bound below every die is in
-                   RUN with distinct indices, one leader, one epoch, D and
-                   N, and every live phase active, then one epoch with N of
-                   every phase and 40 frames of the full checks; with
-                   ``+drift_at_run`` both start on one clock with no
-                   skew, must be in RUN at one index, and the drift is set
-                   from there
-``leader_deaf``    at 10 A a phase the leader's DATA pin opens, or with
-                   ``+deaf=pull`` only its pull is cut, until every other
-                   die has switched into a new epoch, and is mended
-                   ``+deaf_hold`` (16) frames later; the others elect a
-                   new leader, the deaf leader's last turn-on lies within
-                   three SHARE_INTERVAL of the open (the leader's deaf
-                   limit in the enumeration specification, Heartbeats),
-                   and within
-                   ``+settle_frames`` of the close every die is in RUN with
-                   one leader, distinct indices, one epoch, D and N and
-                   every live phase active; the epoch and slot monitors
-                   run throughout
-``join_busy``      at the reset SHARE_INTERVAL and 10 A a phase a follower
-                   is reset; once its drop has switched and two GRANT
-                   frames are on DATA, SHED_DWELL 16 and SHED.DROP 4094
-                   are written, and once an ACTIVE with a count above 0
-                   follows, SHED.DROP 1; no LEADER_CLAIM appears, every
-                   other die keeps switching, the leader keeps leading,
-                   TABLE frames fall inside a commit, the reset die rejoins
-                   and the stack agrees
-``reset_values``   only CTRL is written (0xF1, ENABLE with every phase);
-                   error ADC offsets of +1 and -1 LSB on alternate dies,
-                   stage gains within ``+gain_spread`` (5%) and the
-                   inductance spread of the setup; start-up against the
-                   stack model, a load step of ``+step_amps`` (10 A) a phase
-                   at ``+step_slew`` (0.5 A/ns) on top of 10 A a phase, and
-                   ``+run_frames`` with the pin monitor; the spread of the
-                   dies' mean phase currents over the last
-                   ``+share_frames`` (496, eight intervals) stays within
-                   the current share specification's figure
-                   ``64 / GAIN + 4 + 2 x m x I`` codes (Current-share
-                   accuracy), at the reset GAIN of 4 with I the 20 A a
-                   phase after the step (200 codes), 40 codes, and no
-                   phase latches OC
-``full_degraded``  as ``reslot_full_step``, shed to ``+full_count``, then one
-                   follower with active phases, a shed one where there is
-                   such a die, loses SYNC (``+degrade=fallback``, its pin
-                   open, and it must read FALLBACK) or the mark
-                   (``+degrade=mark``); every leader frame from the full
-                   switch is checked until the degraded die has switched
-                   for 16 frames: every phase of the other dies turns on
-                   once a frame within 3 counts of its full-set slot, the
-                   degraded die either holds (no turn-on, every pin
-                   tri-stated) or turns on every live phase once a frame
-                   in its full-set slot (within 5% of the period in
-                   fallback), it holds only as a whole die and never again
-                   once back, and it is back by F of the first commit after
-                   the switch; the die in fallback must hold at the switch,
-                   and the slot monitor runs throughout
-=================  ==========================================================
+======================  ==========================================================
+scenario                stimulus and expected result
+======================  ==========================================================
+``twins_drift``         two dies identical in reset release, sense timing, ADC
+                        and inductances, the last die's clock ``+drift_ppm``
+                        fast and ``+twin_phase_ns`` (0.5 ns) late, because edges
+                        in one time step leave the order of the dies' samples to
+                        the simulator; by the bound below every die is in
+                        RUN with distinct indices, one leader, one epoch, D and
+                        N, and every live phase active, then one epoch with N of
+                        every phase and 40 frames of the full checks; with
+                        ``+drift_at_run`` both start on one clock with no
+                        skew, must be in RUN at one index, and the drift is set
+                        from there
+``leader_deaf``         at 10 A a phase the leader's DATA pin opens, or with
+                        ``+deaf=pull`` only its pull is cut, until every other
+                        die has switched into a new epoch, and is mended
+                        ``+deaf_hold`` (16) frames later; the others elect a
+                        new leader, the deaf leader's last turn-on lies within
+                        three SHARE_INTERVAL of the open (the leader's deaf
+                        limit in the enumeration specification, Heartbeats),
+                        and within
+                        ``+settle_frames`` of the close every die is in RUN with
+                        one leader, distinct indices, one epoch, D and N and
+                        every live phase active; the epoch and slot monitors
+                        run throughout
+``join_busy``           at the reset SHARE_INTERVAL and 10 A a phase a follower
+                        is reset; once its drop has switched and two GRANT
+                        frames are on DATA, SHED_DWELL 16 and SHED.DROP 4094
+                        are written, and once an ACTIVE with a count above 0
+                        follows, SHED.DROP 1; no LEADER_CLAIM appears, every
+                        other die keeps switching, the leader keeps leading,
+                        TABLE frames fall inside a commit, the reset die rejoins
+                        and the stack agrees
+``reset_values``        only CTRL is written (0xF1, ENABLE with every phase);
+                        error ADC offsets of +1 and -1 LSB on alternate dies,
+                        stage gains within ``+gain_spread`` (5%) and the
+                        inductance spread of the setup; start-up against the
+                        stack model, a load step of ``+step_amps`` (10 A) a phase
+                        at ``+step_slew`` (0.5 A/ns) on top of 10 A a phase, and
+                        ``+run_frames`` with the pin monitor; the spread of the
+                        dies' mean phase currents over the last
+                        ``+share_frames`` (496, eight intervals) stays within
+                        the current share specification's figure
+                        ``64 / GAIN + 4 + 2 x m x I`` codes (Current-share
+                        accuracy), at the reset GAIN of 4 with I the 20 A a
+                        phase after the step (200 codes), 40 codes, and no
+                        phase latches OC
+``full_degraded``       as ``reslot_full_step``, shed to ``+full_count``, then one
+                        follower with active phases, a shed one where there is
+                        such a die, loses SYNC (``+degrade=fallback``, its pin
+                        open, and it must read FALLBACK) or the mark
+                        (``+degrade=mark``); every leader frame from the full
+                        switch is checked until the degraded die has switched
+                        for 16 frames: every phase of the other dies turns on
+                        once a frame within 3 counts of its full-set slot, the
+                        degraded die either holds (no turn-on, every pin
+                        tri-stated) or turns on every live phase once a frame
+                        in its full-set slot (within 5% of the period in
+                        fallback), it holds only as a whole die and never again
+                        once back, and it is back by F of the first commit after
+                        the switch; the die in fallback must hold at the switch,
+                        and the slot monitor runs throughout
+``full_leader_reset``   as ``full_degraded`` up to the step, with no die
+                        degraded; the leader is reset at the first detection of
+                        the step, inside the all-on, and released 100 cycles
+                        later; from the step until the stack is whole again with
+                        the reset die back in RUN, no span of more than
+                        ``+rail_gap_periods`` (1.05 periods, one period and the
+                        fallback limit) passes without a turn-on of some phase,
+                        spans that overlap an all-on aside, because the
+                        requirements let any die drop out without taking the
+                        rail down
+======================  ==========================================================
 
 The specification has no rule yet for these limits, so each is a plusarg
 with the value we expect:
@@ -2137,31 +2147,32 @@ each of the 32 phases may take the full charge timeout of 65,536 cycles.
 Lines
 ~~~~~
 
-====================================  =====  =========================================================
-line                                  build  list and settings
-====================================  =====  =========================================================
-``stack_twins_drift_1ppm``            2x2    ``stack.list``, 1 ppm, last twin 0.5 ns late, event
-                                             simulator
-``stack_leader_deaf_d3``              3x2    ``stack.list``
-``stack_leader_deaf_d8p4``            8x4    ``stack.list``, event simulator
-``stack_leader_pull_cut_d3``          3x2    ``stack.list``, ``+deaf=pull``
-``stack_join_busy_d8p4``              8x4    ``stack.list``, reset SHARE_INTERVAL, event simulator
-``stack_reset_values_d8p4``           8x4    ``stack.list``, 600 frames after the step, event
-                                             simulator
-``stack_full_fallback_d8p4``          8x4    ``stack.list``, 30 of 32 before the step, event
-                                             simulator
-``stack_full_mark_lost_d8p4``         8x4    ``stack.list``, 30 of 32 before the step, event
-                                             simulator
-``sweep_twins_drift_*``               2x2,   ``sweep/stack_sweep.list``, 10, 4 and 1 ppm with the
-                                      2x4    last twin 0.5 ns late
-``sweep_leader_deaf_*``               4x4,   ``sweep/stack_sweep.list``, the 8x2 line deaf for 300
-                                      8x2    frames after the others' switch
-``sweep_leader_pull_cut_d8_p4``       8x4    ``sweep/stack_sweep.list``, ``+deaf=pull``
-``sweep_join_busy_d4_p4``             4x4    ``sweep/stack_sweep.list``
-``sweep_reset_values_d8_p4``          8x4    ``sweep/stack_sweep.list``, 2,000 frames after the step
-``sweep_full_*_low_d8_p4``            8x4    ``sweep/stack_sweep.list``, 8 of 32 before the step
-``sweep_twins_one_index_1ppm_d2_p2``  2x2    ``sweep/stack_sweep.list``, ``+drift_at_run``, 1 ppm
-====================================  =====  =========================================================
+======================================  =====  =========================================================
+line                                    build  list and settings
+======================================  =====  =========================================================
+``stack_twins_drift_1ppm``              2x2    ``stack.list``, 1 ppm, last twin 0.5 ns late, event
+                                               simulator
+``stack_leader_deaf_d3``                3x2    ``stack.list``
+``stack_leader_deaf_d8p4``              8x4    ``stack.list``, event simulator
+``stack_leader_pull_cut_d3``            3x2    ``stack.list``, ``+deaf=pull``
+``stack_join_busy_d8p4``                8x4    ``stack.list``, reset SHARE_INTERVAL, event simulator
+``stack_reset_values_d8p4``             8x4    ``stack.list``, 600 frames after the step, event
+                                               simulator
+``stack_full_fallback_d8p4``            8x4    ``stack.list``, 30 of 32 before the step, event
+                                               simulator
+``stack_full_mark_lost_d8p4``           8x4    ``stack.list``, 30 of 32 before the step, event
+                                               simulator
+``sweep_twins_drift_*``                 2x2,   ``sweep/stack_sweep.list``, 10, 4 and 1 ppm with the
+                                        2x4    last twin 0.5 ns late
+``sweep_leader_deaf_*``                 4x4,   ``sweep/stack_sweep.list``, the 8x2 line deaf for 300
+                                        8x2    frames after the others' switch
+``sweep_leader_pull_cut_d8_p4``         8x4    ``sweep/stack_sweep.list``, ``+deaf=pull``
+``sweep_join_busy_d4_p4``               4x4    ``sweep/stack_sweep.list``
+``sweep_reset_values_d8_p4``            8x4    ``sweep/stack_sweep.list``, 2,000 frames after the step
+``sweep_full_*_low_d8_p4``              8x4    ``sweep/stack_sweep.list``, 8 of 32 before the step
+``sweep_twins_one_index_1ppm_d2_p2``    2x2    ``sweep/stack_sweep.list``, ``+drift_at_run``, 1 ppm
+``sweep_full_leader_reset_low_d8_p4``   8x4    ``sweep/stack_sweep.list``, 2 of 32 before the step
+======================================  =====  =========================================================
 
 The 8-die lines run in the event simulator only, as ``stack_full_step_d8p4``
 does, because the Verilator build of 8 dies of 4 phases outlasts CI's wall
