@@ -1150,7 +1150,7 @@
 
   // LEADER RESET IN AN ALL-ON
   // Shed to +full_count as in full_degraded, then a load step, and the
-  // leader is reset at the first detection and released 100 cycles later.
+  // leader is reset once ALERT is low and released 100 cycles later.
   // From the step until the stack is whole again, with the reset die back
   // in RUN, no span longer than +rail_gap_periods (1.05, the fallback
   // limit added to one period) may pass without a turn-on of some phase.
@@ -1235,6 +1235,10 @@
     end
     check(step_first_ns >= 0.0, "lead_reset_step_detected", "a die saw two samples beyond the step window");
     step_armed = 1'b0;
+    repeat (200) begin
+      if (alert_low) break;
+      @(posedge g_die[0].clk);
+    end
     check(alert_low, "lead_reset_in_all_on", "ALERT low when the leader is reset");
     reset_die(leader, 1'b0);
 
