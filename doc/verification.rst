@@ -2181,92 +2181,103 @@ budget.
 Results
 ~~~~~~~
 
-We ran the ``stack.list`` lines above in the event simulator (``dv/run_tests.py
---sim event``) on the design as it stands. The machine was loaded (load
-average 60 to 76 on 8 cores), so wall times were about twice the CPU times
-below.
+We ran every ``stack.list`` line above in the event simulator (``dv/run_tests.py
+--sim event``) on the design with the early first SHARE, the full switch
+hold and the returning leader's rules, and the two 3-die lines also in
+Verilator. The CPU seconds are the runner's.
 
 =============================  =======  ======  ==============================================
 line                           result   CPU s   figures
 =============================  =======  ======  ==============================================
-``stack_twins_drift_1ppm``     passes   9       parted at 117,093 cycles against 15,000,000,
-                                                one die at index 0 already at start-up, as
-                                                also with ``+twin_phase_ns=0``
-``stack_leader_deaf_d3``       fails    35      new leader elected and committed, deaf leader
-                                                off within 1.85 intervals, stack whole 816
-                                                frames after the close; shared slots, a
-                                                reused epoch and a die in fallback off its
-                                                slot (below)
-``stack_leader_deaf_d8p4``     fails    212     as at 3 dies, whole 805 frames after the close
-``stack_leader_pull_cut_d3``   passes   49      new leader elected, the old leader off
-                                                within 1.80 intervals, whole 710 frames
-                                                after the pull is mended, no shared slot
-                                                and no reused epoch
-``stack_join_busy_d8p4``       passes   143     64 TABLE frames inside the shed commit, no
-                                                LEADER_CLAIM, no member off in 2,325 polls,
-                                                no shared slot in 65,621 turn-ons
-``stack_reset_values_d8p4``    fails    162     two phases of die 5 latch OC before the step,
-                                                share spread 120 codes against 40
-``stack_full_fallback_d8p4``   fails    187     the die in fallback keeps its shed set
-``stack_full_mark_lost_d8p4``  fails    151     the die without the mark keeps its shed set
+``stack_twins_drift_1ppm``     passes   10      parted at 117,093 cycles against 15,000,000,
+                                                one die at index 0 already at start-up
+``stack_leader_deaf_d3``       fails    40      deaf leader off 2.92 intervals after the
+                                                open, no reused epoch, stack whole 1,526
+                                                frames after the close; shared slots while
+                                                deaf and a die in fallback off its slot
+                                                afterwards (below)
+``stack_leader_deaf_d8p4``     fails    171     as at 3 dies, off after 2.93 intervals,
+                                                whole 1,534 frames after the close
+``stack_leader_pull_cut_d3``   passes   57      old leader off after 2.87 intervals, whole
+                                                710 frames after the pull is mended, no
+                                                shared slot in 7,622 turn-ons and no reused
+                                                epoch
+``stack_join_busy_d8p4``       passes   218     64 TABLE frames inside the shed commit, no
+                                                LEADER_CLAIM, no member off in 2,282 polls,
+                                                no shared slot in 64,471 turn-ons
+``stack_reset_values_d8p4``    passes   143     no OC latch, share spread 20.4 codes against
+                                                40
+``stack_full_fallback_d8p4``   passes   227     the die in fallback holds from the switch
+                                                for 674 frames, within the bound of F of
+                                                the first commit after it; 19,384
+                                                turn-ons in 690 frames, worst 2.49 counts,
+                                                1.68 for the held die once back, pins
+                                                tri-stated while held, no shared slot in
+                                                67,787 turn-ons
+``stack_full_mark_lost_d8p4``  fails    153     the die reads the cut mark as plain and
+                                                keeps its shed set (below)
 =============================  =======  ======  ==============================================
 
 The failures, each listed in ``dv/tests/known_failures.txt``:
 
-* Deaf leader. The deaf leader keeps pulling SYNC while the others elect
-  and follow a new leader, which pulls SYNC as well. Followers stay on one
-  frame while the new leader runs on its own, so turn-ons of locked dies
-  come within half a slot (42 to 44 counts apart at N of 6, 7 to 8 counts
-  at N of 32). When the pin closes, the old leader commits with the epoch
-  the new leader had used (epoch 1, with itself in the member map), which
-  the bus protocol specification forbids and the enumeration
-  specification lists among the rules not built yet. Its next commit
-  brings the stack together under index 0, after which the former new
-  leader sits in fallback 73 to 117 counts from its slot against the limit
-  of 26.6. No two configurations were read in force under one epoch.
-* Reset values. At KI 64 and SHARE_INTERVAL 128 two phases of one die
-  latch OC at 10 A a phase before the load step. The voltage loop
-  specification gives KI 31 as the highest that keeps every phase below
-  the OC limit at that interval, so the register reset values break its
-  own stack rule.
-* Degraded full switch. A die in fallback, or one that misses the mark,
-  makes no full switch and keeps its shed set until the confirming commit,
-  so its shed phase is missing in every checked frame and its active
-  phases turn on 63 (fallback) and 235 (mark) counts from their full-set
-  slots. The current share specification states this as a limit of this
-  version.
+* Deaf leader. The deaf leader is now off within the leader's deaf limit
+  and no longer commits with an epoch that the new leader used. It still
+  pulls SYNC while deaf (1,036 to 1,047 times), and so does the new
+  leader, so a follower stays on the deaf leader's frame while the new
+  leader runs on its own. Turn-ons of locked dies then come within half a
+  slot (42 to 44 counts apart at N of 6, 8 counts at N of 32). Once the
+  stack is whole again under index 0, the former new leader or a follower
+  sits in fallback 110 to 173 counts from its slot against the limit of
+  26.6.
+* Mark cut to a plain pulse. The die's SYNC input is forced high once the
+  line has been low for the plain width and 4 cycles, so the marked pulse
+  arrives at the plain width and 4. The current share specification
+  (Dies that cannot see the switch) reads such a pulse as plain and lists
+  the result among its limits: the die keeps its shed set and its active
+  phases can meet phases of the full set in a slot until the confirming
+  commit. That is what the line shows (three active phases 113 to 300
+  counts from their full-set slots, the shed phase missing, 40 turn-ons in
+  a shared slot within 16 frames). The requirements allow no two phases in
+  one slot, so the limit and the requirement disagree, and the line stays
+  a known failure until one of them changes.
 
-In Verilator (``--sim verilator``) the 3-die build took 378 CPU seconds, and
-``stack_leader_deaf_d3`` fails there at the reused epoch and the frame
-monitor's model (87 CPU seconds), while its locked dies did not meet and no
-turn-on was off its limit. ``stack_leader_pull_cut_d3`` passes there (86
-CPU seconds, on a build of 406). The other lines were not run in
-Verilator.
+In Verilator (``--sim verilator``, a build of 411 CPU seconds)
+``stack_leader_pull_cut_d3`` passes (103 CPU seconds, old leader off after
+2.86 intervals, whole 710 frames after the pull is mended).
+``stack_leader_deaf_d3`` fails there (150 CPU seconds) only at the die in
+fallback off its slot once the stack is whole (dies 1 and 2, 68 to 70
+counts from their slots). Its locked dies did not meet and no epoch was
+reused. A build made before the test took the leader's limit of three
+intervals failed both lines at the former limit of two (2.86 and 2.87
+intervals) as well.
 
-To show that the edits to ``tb_stack`` leave the other scenarios as they
-were, ``stack_twins_adc``, ``stack_data_outage`` and ``stack_full_step_d8p4``
-were run again in the event simulator and pass, and ``stack_twins`` fails as
-listed before. Of the sweep lines, the three ``sweep_twins_drift_*`` lines and
-``sweep_join_busy_d4_p4`` pass, and ``sweep_leader_deaf_d4_p4`` fails as at 3
-and 8 dies. ``sweep_leader_pull_cut_d8_p4`` passes. ``sweep_full_mark_lost_low_d8_p4``
-(418 CPU seconds) fails as the ``make test`` line does: from 8 of 32 the
-die without the mark keeps its shed set, so three of its phases miss 62
-checked frames and its active phase turns on up to 201 counts from its
-full-set slot. ``sweep_full_fallback_low_d8_p4`` (513 CPU seconds) fails in
-the same way for the die in fallback, 234 counts from its slot against
-26.6.
-``sweep_leader_deaf_long_d8_p2`` fails at the reused epoch and
-at 546 of 942 turn-ons beyond their limit once the stack is whole.
-``sweep_reset_values_d8_p4`` passes on its seed: no phase latched OC, and
-over the last 496 of 2,000 frames the dies' mean phase currents lay 22.9
-codes apart against the figure of 40. The OC latch of the ``make test``
-line therefore depends on the draw of offsets, gains and inductances.
+Of the sweep lines we ran ``sweep_full_fallback_low_d8_p4`` (461 CPU
+seconds), which passes: the die in fallback holds for 675 frames, and
+19,411 turn-ons lie in their full-set slots (worst 2.66 counts) with no
+shared slot in 364,202. ``sweep_full_mark_lost_low_d8_p4`` (419 CPU seconds) fails as
+the ``make test`` line does: from 8 of 32 the die reads the cut mark as
+plain and keeps its shed set, so its three shed phases are missing and its
+active phase turns on up to 200 counts from its full-set slot. The new
+``sweep_full_leader_reset_low_d8_p4`` (677 CPU seconds) keeps the rail
+switching: with the leader reset inside the all-on, the longest span
+without a turn-on of any phase was 0.13 periods against 1.05, and the reset
+die rejoined with the stack whole. The line fails at three turn-ons of
+die 3 phase 0 that lay 3.01 to 3.05 counts early against the limit of 3,
+in leader frames 2382 and 2686 (N of 29) and 14342 (N of 12), all during
+the walk down to 2 of 32 before the step. A first run that reset the
+leader a few cycles before the ALERT line went low gave the same figures.
+The other release sweep lines were not run on this design.
 
-The twins at 1 ppm took distinct indices at start-up, with the clocks in
-phase and with the last twin 0.5 ns late, so the line did not reach the
-run-time rules that part dies at one index. The enumeration specification
-(Entropy) expects equal pools for dies released together with clocks a few
-ppm apart. Where their pools came apart was not traced.
+``sweep_twins_one_index_1ppm_d2_p2`` reaches RUN with both twins at index 0,
+both leading with D of 1 and N of 2, and with the last die's clock set
+1 ppm fast from there the two had not parted after 15,068,715 cycles (92
+CPU seconds), so the line fails against the testbench's bound. The
+enumeration specification as merged has no void ENUM for twin starters
+and states no parting bound. It says only that frames identical end to end
+part nobody, so the bound stays the plusarg above. The line is a known
+failure. We did not trace whether the twins' SHARE payloads ever differed.
+The testbench has no converter noise to switch off, so the line runs the
+twins' plants as they are.
 
 Register and reset verification
 -------------------------------
