@@ -2051,7 +2051,6 @@ scenarios can use it.
 Scenarios
 ~~~~~~~~~
 
-=================  ==========================================================
 scenario           stimulus and expected result
 =================  ==========================================================
 ``twins_drift``    two dies identical in reset release, sense timing, ADC
@@ -2104,9 +2103,84 @@ scenario           stimulus and expected result
                    counts before its new slot may be held in the switch
                    frame, as the lock specification allows at a switch
 =================  ==========================================================
+=======
+======================  ==========================================================
+scenario                stimulus and expected result
+======================  ==========================================================
+``twins_drift``         two dies identical in reset release, sense timing, ADC
+                        and inductances, the last die's clock ``+drift_ppm``
+                        fast and ``+twin_phase_ns`` (0.5 ns) late, because edges
+                        in one time step leave the order of the dies' samples to
+                        the simulator; by the bound below every die is in
+                        RUN with distinct indices, one leader, one epoch, D and
+                        N, and every live phase active, then one epoch with N of
+                        every phase and 40 frames of the full checks; with
+                        ``+drift_at_run`` both start on one clock with no
+                        skew, must be in RUN at one index, and the drift is set
+                        from there
+``leader_deaf``         at 10 A a phase the leader's DATA pin opens, or with
+                        ``+deaf=pull`` only its pull is cut, until every other
+                        die has switched into a new epoch, and is mended
+                        ``+deaf_hold`` (16) frames later; the others elect a
+                        new leader, the deaf leader's last turn-on lies within
+                        three SHARE_INTERVAL of the open (the leader's deaf
+                        limit in the enumeration specification, Heartbeats),
+                        and within
+                        ``+settle_frames`` of the close every die is in RUN with
+                        one leader, distinct indices, one epoch, D and N and
+                        every live phase active; the epoch and slot monitors
+                        run throughout
+``join_busy``           at the reset SHARE_INTERVAL and 10 A a phase a follower
+                        is reset; once its drop has switched and two GRANT
+                        frames are on DATA, SHED_DWELL 16 and SHED.DROP 4094
+                        are written, and once an ACTIVE with a count above 0
+                        follows, SHED.DROP 1; no LEADER_CLAIM appears, every
+                        other die keeps switching, the leader keeps leading,
+                        TABLE frames fall inside a commit, the reset die rejoins
+                        and the stack agrees
+``reset_values``        only CTRL is written (0xF1, ENABLE with every phase);
+                        error ADC offsets of +1 and -1 LSB on alternate dies,
+                        stage gains within ``+gain_spread`` (5%) and the
+                        inductance spread of the setup; start-up against the
+                        stack model, a load step of ``+step_amps`` (10 A) a phase
+                        at ``+step_slew`` (0.5 A/ns) on top of 10 A a phase, and
+                        ``+run_frames`` with the pin monitor; the spread of the
+                        dies' mean phase currents over the last
+                        ``+share_frames`` (496, eight intervals) stays within
+                        the current share specification's figure
+                        ``64 / GAIN + 4 + 2 x m x I`` codes (Current-share
+                        accuracy), at the reset GAIN of 4 with I the 20 A a
+                        phase after the step (200 codes), 40 codes, and no
+                        phase latches OC
+``full_degraded``       as ``reslot_full_step``, shed to ``+full_count``, then one
+                        follower with active phases, a shed one where there is
+                        such a die, loses SYNC (``+degrade=fallback``, its pin
+                        open, and it must read FALLBACK) or the mark
+                        (``+degrade=mark``); every leader frame from the full
+                        switch is checked until the degraded die has switched
+                        for 16 frames: every phase of the other dies turns on
+                        once a frame within 3 counts of its full-set slot, the
+                        degraded die either holds (no turn-on, every pin
+                        tri-stated) or turns on every live phase once a frame
+                        in its full-set slot (within 5% of the period in
+                        fallback), it holds only as a whole die and never again
+                        once back, and it is back by F of the first commit after
+                        the switch; the die in fallback must hold at the switch,
+                        and the slot monitor runs throughout
+``full_leader_reset``   as ``full_degraded`` up to the step, with no die
+                        degraded; the leader is reset at the first detection of
+                        the step, inside the all-on, and released 100 cycles
+                        later; from the step until the stack is whole again with
+                        the reset die back in RUN, no span of more than
+                        ``+rail_gap_periods`` (1.05 periods, one period and the
+                        fallback limit) passes without a turn-on of some phase,
+                        spans that overlap an all-on aside, because the
+                        requirements let any die drop out without taking the
+                        rail down
+======================  ==========================================================
 
-The specification has no rule yet for two of these limits, so each is a
-plusarg with the value we expect:
+The specification has no rule yet for these limits, so each is a plusarg
+with the value we expect:
 
 =========================  ============  ==============================================
 plusarg                    default       limit
@@ -2117,11 +2191,20 @@ plusarg                    default       limit
 ``+settle_frames``         three commit  frames from the close of the pin until the
                            leads and 32  stack is whole in ``leader_deaf``, and from
                            intervals     the drop until the rejoin in ``join_busy``
+``+hold_frames``           F of the      frames from the full switch until the degraded
+                           first commit  die switches again in ``full_degraded``
+                           after the
+                           switch
 =========================  ============  ==============================================
 
 The twins bound is taken as inversely proportional to the clock difference,
 because a twin's frames and samples move one cycle against the other's only
-every 1/d cycles (Entropy, in the enumeration specification).
+every 1/d cycles (Entropy, in the enumeration specification). The hold
+bound follows the current share specification (Dies that cannot see the
+switch), where the hold ends at the next commit switch. Its timing is still
+being changed, so the check rests on the hold's invariants (no shared slot,
+no phase without a frame outside the held die, the held die tri-stated) and
+takes the bound from the plusarg where one is given.
 
 ``reset_values`` needs a longer start-up wait than the testbench's own
 (``+settle_timeout`` 2,400,000 cycles), because at the reset CHARGE_TIME
@@ -2130,30 +2213,32 @@ each of the 32 phases may take the full charge timeout of 65,536 cycles.
 Lines
 ~~~~~
 
-==================================  =====  =========================================================
-line                                build  list and settings
-==================================  =====  =========================================================
-``stack_twins_drift_1ppm``          2x2    ``stack.list``, 1 ppm, last twin 0.5 ns late, event
-                                           simulator
-``stack_leader_deaf_d3``            3x2    ``stack.list``
-``stack_leader_deaf_d8p4``          8x4    ``stack.list``, event simulator
-``stack_leader_pull_cut_d3``        3x2    ``stack.list``, ``+deaf=pull``
-``stack_join_busy_d8p4``            8x4    ``stack.list``, reset SHARE_INTERVAL, event simulator
-``stack_reset_values_d8p4``         8x4    ``stack.list``, 600 frames after the step, event
-                                           simulator
-``stack_full_fallback_d8p4``        8x4    ``stack.list``, 30 of 32 before the step, event
-                                           simulator
-``stack_full_mark_lost_d8p4``       8x4    ``stack.list``, 30 of 32 before the step, event
-                                           simulator
-``sweep_twins_drift_*``             2x2,   ``sweep/stack_sweep.list``, 10, 4 and 1 ppm with the
-                                    2x4    last twin 0.5 ns late
-``sweep_leader_deaf_*``             4x4,   ``sweep/stack_sweep.list``, the 8x2 line deaf for 300
-                                    8x2    frames after the others' switch
-``sweep_leader_pull_cut_d8_p4``     8x4    ``sweep/stack_sweep.list``, ``+deaf=pull``
-``sweep_join_busy_d4_p4``           4x4    ``sweep/stack_sweep.list``
-``sweep_reset_values_d8_p4``        8x4    ``sweep/stack_sweep.list``, 2,000 frames after the step
-``sweep_full_*_low_d8_p4``          8x4    ``sweep/stack_sweep.list``, 8 of 32 before the step
-==================================  =====  =========================================================
+======================================  =====  =========================================================
+line                                    build  list and settings
+======================================  =====  =========================================================
+``stack_twins_drift_1ppm``              2x2    ``stack.list``, 1 ppm, last twin 0.5 ns late, event
+                                               simulator
+``stack_leader_deaf_d3``                3x2    ``stack.list``
+``stack_leader_deaf_d8p4``              8x4    ``stack.list``, event simulator
+``stack_leader_pull_cut_d3``            3x2    ``stack.list``, ``+deaf=pull``
+``stack_join_busy_d8p4``                8x4    ``stack.list``, reset SHARE_INTERVAL, event simulator
+``stack_reset_values_d8p4``             8x4    ``stack.list``, 600 frames after the step, event
+                                               simulator
+``stack_full_fallback_d8p4``            8x4    ``stack.list``, 30 of 32 before the step, event
+                                               simulator
+``stack_full_mark_lost_d8p4``           8x4    ``stack.list``, 30 of 32 before the step, event
+                                               simulator
+``sweep_twins_drift_*``                 2x2,   ``sweep/stack_sweep.list``, 10, 4 and 1 ppm with the
+                                        2x4    last twin 0.5 ns late
+``sweep_leader_deaf_*``                 4x4,   ``sweep/stack_sweep.list``, the 8x2 line deaf for 300
+                                        8x2    frames after the others' switch
+``sweep_leader_pull_cut_d8_p4``         8x4    ``sweep/stack_sweep.list``, ``+deaf=pull``
+``sweep_join_busy_d4_p4``               4x4    ``sweep/stack_sweep.list``
+``sweep_reset_values_d8_p4``            8x4    ``sweep/stack_sweep.list``, 2,000 frames after the step
+``sweep_full_*_low_d8_p4``              8x4    ``sweep/stack_sweep.list``, 8 of 32 before the step
+``sweep_twins_one_index_1ppm_d2_p2``    2x2    ``sweep/stack_sweep.list``, ``+drift_at_run``, 1 ppm
+``sweep_full_leader_reset_low_d8_p4``   8x4    ``sweep/stack_sweep.list``, 2 of 32 before the step
+======================================  =====  =========================================================
 
 The 8-die lines run in the event simulator only, as ``stack_full_step_d8p4``
 does, because the Verilator build of 8 dies of 4 phases outlasts CI's wall
@@ -2200,51 +2285,64 @@ line                           result   CPU s   figures
 
 The failures, each listed in ``dv/tests/known_failures.txt``:
 
-* Reset values. At KI 64 and SHARE_INTERVAL 128 two phases of one die
-  latch OC at 10 A a phase before the load step. The voltage loop
-  specification gives KI 31 as the highest that keeps every phase below
-  the OC limit at that interval, so the register reset values break its
-  own stack rule.
-* Degraded full switch. A die in fallback, or one that misses the mark,
-  makes no full switch and keeps its shed set until the confirming commit,
-  so its shed phase is missing in every checked frame and its active
-  phases turn on 63 (fallback) and 235 (mark) counts from their full-set
-  slots. The current share specification states this as a limit of this
-  version.
+* Deaf leader. The deaf leader is now off within the leader's deaf limit
+  and no longer commits with an epoch that the new leader used. It still
+  pulls SYNC while deaf (1,036 to 1,047 times), and so does the new
+  leader, so a follower stays on the deaf leader's frame while the new
+  leader runs on its own. Turn-ons of locked dies then come within half a
+  slot (42 to 44 counts apart at N of 6, 8 counts at N of 32). Once the
+  stack is whole again under index 0, the former new leader or a follower
+  sits in fallback 110 to 173 counts from its slot against the limit of
+  26.6.
+* Mark cut to a plain pulse. The die's SYNC input is forced high once the
+  line has been low for the plain width and 4 cycles, so the marked pulse
+  arrives at the plain width and 4. The current share specification
+  (Dies that cannot see the switch) reads such a pulse as plain and lists
+  the result among its limits: the die keeps its shed set and its active
+  phases can meet phases of the full set in a slot until the confirming
+  commit. That is what the line shows (three active phases 113 to 300
+  counts from their full-set slots, the shed phase missing, 40 turn-ons in
+  a shared slot within 16 frames). The requirements allow no two phases in
+  one slot, so the limit and the requirement disagree, and the line stays
+  a known failure until one of them changes.
 
-In Verilator (``--sim verilator``) the 3-die build took 359 CPU seconds, and
-``stack_leader_deaf_d3`` passes there (117 CPU seconds, 177 SYNC pulls of
-the deaf leader, whole 952 frames after the close, worst turn-on 2.21
-counts), as does ``stack_leader_pull_cut_d3`` (93 CPU seconds). Before the
-SYNC release it failed there at a reused epoch and the frame monitor's
-model. The other lines were not run in Verilator.
+In Verilator (``--sim verilator``, a build of 411 CPU seconds)
+``stack_leader_pull_cut_d3`` passes (103 CPU seconds, old leader off after
+2.86 intervals, whole 710 frames after the pull is mended).
+``stack_leader_deaf_d3`` fails there (150 CPU seconds) only at the die in
+fallback off its slot once the stack is whole (dies 1 and 2, 68 to 70
+counts from their slots). Its locked dies did not meet and no epoch was
+reused. A build made before the test took the leader's limit of three
+intervals failed both lines at the former limit of two (2.86 and 2.87
+intervals) as well.
 
-To show that the edits to ``tb_stack`` leave the other scenarios as they
-were, ``stack_twins_adc``, ``stack_data_outage`` and ``stack_full_step_d8p4``
-were run again in the event simulator and pass, and ``stack_twins`` fails as
-listed before. Of the sweep lines, the three ``sweep_twins_drift_*`` lines and
-``sweep_join_busy_d4_p4`` pass, and ``sweep_leader_deaf_d4_p4`` passes since the
-deaf leader releases SYNC (175 pulls while deaf, no shared slot in 24,833
-turn-ons, whole 923 frames after the close). ``sweep_leader_pull_cut_d8_p4`` passes. ``sweep_full_mark_lost_low_d8_p4``
-(418 CPU seconds) fails as the ``make test`` line does: from 8 of 32 the
-die without the mark keeps its shed set, so three of its phases miss 62
-checked frames and its active phase turns on up to 201 counts from its
-full-set slot. ``sweep_full_fallback_low_d8_p4`` (513 CPU seconds) fails in
-the same way for the die in fallback, 234 counts from its slot against
-26.6.
-``sweep_leader_deaf_long_d8_p2`` failed at a reused epoch and at 546 of 942
-turn-ons beyond their limit once the stack was whole, and now passes (no
-shared slot in 31,629 turn-ons, whole 927 frames after the close).
-``sweep_reset_values_d8_p4`` passes on its seed: no phase latched OC, and
-over the last 496 of 2,000 frames the dies' mean phase currents lay 22.9
-codes apart against the figure of 40. The OC latch of the ``make test``
-line therefore depends on the draw of offsets, gains and inductances.
+Of the sweep lines we ran ``sweep_full_fallback_low_d8_p4`` (461 CPU
+seconds), which passes: the die in fallback holds for 675 frames, and
+19,411 turn-ons lie in their full-set slots (worst 2.66 counts) with no
+shared slot in 364,202. ``sweep_full_mark_lost_low_d8_p4`` (419 CPU seconds) fails as
+the ``make test`` line does: from 8 of 32 the die reads the cut mark as
+plain and keeps its shed set, so its three shed phases are missing and its
+active phase turns on up to 200 counts from its full-set slot. The new
+``sweep_full_leader_reset_low_d8_p4`` (677 CPU seconds) keeps the rail
+switching: with the leader reset inside the all-on, the longest span
+without a turn-on of any phase was 0.13 periods against 1.05, and the reset
+die rejoined with the stack whole. The line fails at three turn-ons of
+die 3 phase 0 that lay 3.01 to 3.05 counts early against the limit of 3,
+in leader frames 2382 and 2686 (N of 29) and 14342 (N of 12), all during
+the walk down to 2 of 32 before the step. A first run that reset the
+leader a few cycles before the ALERT line went low gave the same figures.
+The other release sweep lines were not run on this design.
 
-The twins at 1 ppm took distinct indices at start-up, with the clocks in
-phase and with the last twin 0.5 ns late, so the line did not reach the
-run-time rules that part dies at one index. The enumeration specification
-(Entropy) expects equal pools for dies released together with clocks a few
-ppm apart. Where their pools came apart was not traced.
+``sweep_twins_one_index_1ppm_d2_p2`` reaches RUN with both twins at index 0,
+both leading with D of 1 and N of 2, and with the last die's clock set
+1 ppm fast from there the two had not parted after 15,068,715 cycles (92
+CPU seconds), so the line fails against the testbench's bound. The
+enumeration specification as merged has no void ENUM for twin starters
+and states no parting bound. It says only that frames identical end to end
+part nobody, so the bound stays the plusarg above. The line is a known
+failure. We did not trace whether the twins' SHARE payloads ever differed.
+The testbench has no converter noise to switch off, so the line runs the
+twins' plants as they are.
 
 Register and reset verification
 -------------------------------
