@@ -2051,6 +2051,7 @@ scenarios can use it.
 Scenarios
 ~~~~~~~~~
 
+=================  ==========================================================
 scenario           stimulus and expected result
 =================  ==========================================================
 ``twins_drift``    two dies identical in reset release, sense timing, ADC
