@@ -2051,60 +2051,6 @@ scenarios can use it.
 Scenarios
 ~~~~~~~~~
 
-=================  ==========================================================
-scenario           stimulus and expected result
-=================  ==========================================================
-``twins_drift``    two dies identical in reset release, sense timing, ADC
-                   and inductances, the last die's clock ``+drift_ppm``
-                   fast and ``+twin_phase_ns`` (0.5 ns) late, because edges
-                   in one time step leave the order of the dies' samples to
-                   the simulator; by the bound below every die is in
-                   RUN with distinct indices, one leader, one epoch, D and
-                   N, and every live phase active, then one epoch with N of
-                   every phase and 40 frames of the full checks
-``leader_deaf``    at 10 A a phase the leader's DATA pin opens, or with
-                   ``+deaf=pull`` only its pull is cut, until every other
-                   die has switched into a new epoch, and is mended
-                   ``+deaf_hold`` (16) frames later; the others elect a
-                   new leader, the deaf leader's last turn-on and last
-                   SYNC pull lie within three SHARE_INTERVAL of the open
-                   with a frame's margin, and within
-                   ``+settle_frames`` of the close every die is in RUN with
-                   one leader, distinct indices, one epoch, D and N and
-                   every live phase active; the epoch and slot monitors
-                   run throughout
-``join_busy``      at the reset SHARE_INTERVAL and 10 A a phase a follower
-                   is reset; once its drop has switched and two GRANT
-                   frames are on DATA, SHED_DWELL 16 and SHED.DROP 4094
-                   are written, and once an ACTIVE with a count above 0
-                   follows, SHED.DROP 1; no LEADER_CLAIM appears, every
-                   other die keeps switching, the leader keeps leading,
-                   TABLE frames fall inside a commit, the reset die rejoins
-                   and the stack agrees
-``reset_values``   only CTRL is written (0xF1, ENABLE with every phase);
-                   error ADC offsets of +1 and -1 LSB on alternate dies,
-                   stage gains within ``+gain_spread`` (5%) and the
-                   inductance spread of the setup; start-up against the
-                   stack model, a load step of ``+step_amps`` (10 A) a phase
-                   at ``+step_slew`` (0.5 A/ns) on top of 10 A a phase, and
-                   ``+run_frames`` with the pin monitor; the spread of the
-                   dies' mean phase currents over the last
-                   ``+share_frames`` (496, eight intervals) stays within
-                   ``64 / GAIN + 4 + 2 x m x I`` codes, and no phase
-                   latches OC
-``full_degraded``  as ``reslot_full_step``, shed to ``+full_count``, then one
-                   follower with active phases, a shed one where there is
-                   such a die, loses SYNC (``+degrade=fallback``, its pin
-                   open, and it must read FALLBACK) or the mark
-                   (``+degrade=mark``); after the step every live phase
-                   turns on once a frame from the full switch, binned to
-                   its own full-set slot in the nearest leader frame,
-                   within 3 counts, or 5% of the period for the die in
-                   fallback; a phase whose last turn-on lies within 64
-                   counts before its new slot may be held in the switch
-                   frame, as the lock specification allows at a switch
-=================  ==========================================================
-=======
 ======================  ==========================================================
 scenario                stimulus and expected result
 ======================  ==========================================================
