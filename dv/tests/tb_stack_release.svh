@@ -815,7 +815,7 @@
       end
       for (int k = first; k <= last; k++) begin
         if (under_all_on(rises[k] - slot_len / 2.0, rises[k+1] - slot_len / 2.0, tick)) continue;
-        if (count[k] == 0 && k == first && reslot_full_recent(g, rises[k], live, tick)) begin
+        if (count[k] == 0 && k == first && reslot_full_off_hold(g, rises[k], tick)) begin
           degrade_held++;
           continue;
         end
