@@ -36,6 +36,8 @@ PROPORTIONAL_SHIFT = 7  # proportional gain GAIN x 128 integrator LSB per code
 DIFF_LIMIT = 255  # codes, just under 256 as in the unit
 DITHER_BITS = 9
 TRIM_LIMIT = 512
+TRIM_SHIFT = 8  # TRIM_GAIN / 16 LSB per code and frame, with d in 2^-4 code
+TRIM_LEAD = 64  # proportional term in frames of the integral term
 
 # BUS, for a cold start
 FRAME_BUS_CYCLES = 1224  # one SHARE frame with its gap
@@ -68,7 +70,8 @@ class Stack:
     def __init__(self, dies=2, phases=4, kp=None, ki=None, kd=None, gain=4,
                  interval=128, offsets=None, load_amps=10.0, law="sample",
                  sense_gain=None, inductance=None, diff_limit=DIFF_LIMIT,
-                 trim_gain=4, seed=1, cold=False, first_share=None, wait_own=True):
+                 trim_gain=4, trim_law="pi", seed=1, cold=False, first_share=None,
+                 wait_own=True):
         rng = np.random.default_rng(seed)
         self.dies, self.phases = dies, phases
         n = dies * phases
@@ -79,6 +82,7 @@ class Stack:
         self.law = law
         self.diff_limit = diff_limit
         self.trim_gain = trim_gain
+        self.trim_law = trim_law
         self.interval_cycles = interval * 256
         self.offsets = np.zeros(dies) if offsets is None else np.asarray(offsets, float)
         self.sense_gain = np.ones(n) if sense_gain is None else np.asarray(sense_gain, float)
@@ -93,6 +97,8 @@ class Stack:
         self.e_prev = np.zeros(dies, dtype=np.int64)
         self.ontime = np.full(dies, start >> INTEG_SHIFT, dtype=np.int64)
         self.trim = np.zeros(n, dtype=np.int64)
+        self.trim_step = np.zeros(n, dtype=np.int64)
+        self.trim_diff_fx = np.zeros(n, dtype=np.int64)
         self.current = np.full(n, load_amps)
         self.vcap = VREF
 
@@ -222,6 +228,9 @@ class Stack:
             self.frame_count += 1
 
         if frame_next != frame_now:
+            # the step of the closing frame's averages applies at this frame start
+            self.trim = np.clip(self.trim + self.trim_step, -TRIM_LIMIT, TRIM_LIMIT)
+
             full = self.frame_count >= 8
             self.phase_avg = np.where(full, (self.frame_sum / np.maximum(self.frame_count, 1)),
                                       self.phase_avg).astype(np.int64)
@@ -230,11 +239,7 @@ class Stack:
             sums = self.phase_avg.reshape(self.dies, p).sum(axis=1)
             self.report_sum = sums
             self.report_mean_fx = (sums << FRACTION_BITS) // p
-
-            # per-phase trims, 1/256 count a step unit
-            means = sums // p
-            step = ((np.repeat(means, p) - self.phase_avg) * self.trim_gain) >> 4
-            self.trim = np.clip(self.trim + step, -TRIM_LIMIT, TRIM_LIMIT)
+            self.trim_step = self._trim_steps()
 
         # SHARE frames
         if not ((self.cycle >= self.next_tx).any() or (self.pending_done >= 0).any()):
@@ -284,6 +289,22 @@ class Stack:
             return
         self.bus_free = self.cycle + FRAME_BUS_CYCLES
         self.pending_done[start] = self.bus_free
+
+    def _trim_steps(self):
+        """Trim step of every phase, in 1/256 count, from the latest report.
+
+        "pi" is the law of the specification. "floor" is the former law, a
+        floored integer die mean and a floored shift with no proportional
+        term, kept for comparison.
+        """
+        p = self.phases
+        if self.trim_law == "floor":
+            means = self.report_sum // p
+            return ((np.repeat(means, p) - self.phase_avg) * self.trim_gain) >> 4
+        diff = np.repeat(self.report_mean_fx, p) - (self.phase_avg << FRACTION_BITS)
+        blend = diff + TRIM_LEAD * (diff - self.trim_diff_fx)
+        self.trim_diff_fx = diff
+        return (blend * self.trim_gain + (1 << (TRIM_SHIFT - 1))) >> TRIM_SHIFT
 
     def die_currents(self):
         return self.current.reshape(self.dies, self.phases).mean(axis=1)

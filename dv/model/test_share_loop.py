@@ -1,6 +1,7 @@
 import os
 import sys
 
+import numpy as np
 import pytest
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
@@ -90,3 +91,44 @@ def test_load_step_droop_stays_small(ki):
         lows[law] = late[:, 1].min()
     # a step of 5 A a phase, from 75 us after the step on
     assert lows["none"] - lows["sample"] < 0.015
+
+
+# PER-PHASE TRIMS
+def phase_gap_after_kick(law, samples):
+    stack = model.Stack(dies=2, phases=4, ki=KI_RESET, gain=4, trim_law=law)
+    stack.trim[:2] = [300, -300]
+    gap = []
+    for k in range(samples):
+        stack.step(k)
+        gap.append(abs(stack.current[0] - stack.current[1]))
+    return np.array(gap)
+
+
+def test_trim_kick_settles():
+    gap = phase_gap_after_kick("pi", 12000)
+    assert gap[6000:].max() < 1.0
+
+
+def test_former_trim_law_rings():
+    gap = phase_gap_after_kick("floor", 12000)
+    assert gap[6000:].max() > 4.0
+
+
+def trim_range(law):
+    rng = np.random.default_rng(5)
+    sense = 1.0 + 0.05 * rng.uniform(-1.0, 1.0, 8)
+    henry = model.L_H * (1.0 + 0.2 * rng.uniform(-1.0, 1.0, 8))
+    stack = model.Stack(dies=2, phases=4, ki=KI_RESET, gain=4, offsets=[1, -1],
+                        sense_gain=sense, inductance=henry, trim_law=law)
+    model.run(stack, 40000)
+    return stack.trim.min(), stack.trim.max()
+
+
+def test_trims_stay_centred():
+    low, high = trim_range("pi")
+    assert -64 < low and high < 64
+
+
+def test_former_trim_law_winds_down():
+    low, high = trim_range("floor")
+    assert high < -256
