@@ -55,8 +55,13 @@ module kvr_share_avg #(
   localparam [ACC_COUNT_W-1:0] SAMPLES_MAX = {ACC_COUNT_W{1'b1}};
   localparam AVG_WAIT_W = 5;
   localparam [AVG_WAIT_W-1:0] AVG_WAIT = ACC_W + 1;  // divide, then publish
-  localparam DIFF_W = KVR_ISENSE_W + 1;
-  localparam STEP_W = DIFF_W + 9 - 4;
+  localparam DIFF_W = MEAN_FX_W + 1;  // 2^-4 code
+  localparam DELTA_W = DIFF_W + 1;
+  localparam LEAD_LOG2 = 6;  // proportional term, 64 frames of the integral term
+  localparam BLEND_W = DELTA_W + LEAD_LOG2 + 1;
+  localparam PRODUCT_W = BLEND_W + 9;
+  localparam STEP_SHIFT = 8;  // TRIM_GAIN / 16 LSB per code and frame
+  localparam STEP_W = PRODUCT_W - STEP_SHIFT;
   localparam TRIM_SUM_W = STEP_W + 1;
   localparam [KVR_TRIM_W-1:0] TRIM_MAX = {1'b0, {(KVR_TRIM_W - 1) {1'b1}}};
 
@@ -67,9 +72,10 @@ module kvr_share_avg #(
 
   reg share_report_fresh_q;
   reg [PHASES_PER_DIE-1:0] share_frame_mask_q;  // active in the frame of the report
-  reg [KVR_ISENSE_W-1:0] share_report_mean_q;
   reg [MEAN_FX_W-1:0] share_report_mean_fx_q;
   reg share_diff_fresh_q;
+  reg share_delta_fresh_q;
+  reg share_blend_fresh_q;
   reg share_trim_apply_q;
   reg [KVR_TRIM_W-1:0] share_limit_q;
   reg [7:0] share_trim_gain_q;  // the gain enters the multipliers from a local flop
@@ -87,14 +93,16 @@ module kvr_share_avg #(
       reg [ACC_COUNT_W-1:0] acc_count_q;
       reg [KVR_ISENSE_W-1:0] avg_q;
       reg signed [DIFF_W-1:0] diff_q;
-      reg signed [STEP_W-1:0] step_q;
+      reg signed [DIFF_W-1:0] diff_last_q;  // previous frame, 0 when inactive there
+      reg signed [DELTA_W-1:0] delta_q;
+      reg signed [BLEND_W-1:0] blend_q;
+      reg signed [PRODUCT_W-1:0] product_q;
       reg signed [TRIM_SUM_W-1:0] trim_sum_q;
       reg signed [KVR_TRIM_W-1:0] trim_q;
 
-      // the low four bits fall to the arithmetic shift
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [STEP_W+3:0] product = diff_q * $signed({1'b0, share_trim_gain_q});
-      /* verilator lint_on UNUSEDSIGNAL */
+      wire signed [BLEND_W-1:0] blend = {{(BLEND_W - DIFF_W) {diff_q[DIFF_W-1]}}, diff_q} +
+          ({{(BLEND_W - DELTA_W) {delta_q[DELTA_W-1]}}, delta_q} <<< LEAD_LOG2);
+      wire signed [PRODUCT_W-1:0] product = blend_q * $signed({1'b0, share_trim_gain_q});
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -150,21 +158,46 @@ module kvr_share_avg #(
         end
       end
 
-      // trim step from the die mean of the same frame
+      // TRIM STEP
+      // The difference keeps the four fraction bits of the die mean, and the
+      // step is rounded to nearest. A floored mean and a floored shift both
+      // lean negative, which walked every trim of a die to its lower limit.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           diff_q <= {DIFF_W{1'b0}};
-          step_q <= {STEP_W{1'b0}};
+          diff_last_q <= {DIFF_W{1'b0}};
+          delta_q <= {DELTA_W{1'b0}};
+          blend_q <= {BLEND_W{1'b0}};
+          product_q <= {PRODUCT_W{1'b0}};
         end else begin
           if (share_report_fresh_q) begin
-            diff_q <= share_frame_mask_q[phase] ?
-                $signed({1'b0, share_report_mean_q}) - $signed({1'b0, avg_q}) : {DIFF_W{1'b0}};
+            diff_q <= share_frame_mask_q[phase] ? $signed(
+                {1'b0, share_report_mean_fx_q}
+            ) - $signed(
+                {1'b0, avg_q, {FRACTION_W{1'b0}}}
+            ) : {DIFF_W{1'b0}};
+            diff_last_q <= diff_q;
           end
+
           if (share_diff_fresh_q) begin
-            step_q <= product[STEP_W+3:4];
+            delta_q <= share_frame_mask_q[phase] ?
+                {diff_q[DIFF_W-1], diff_q} - {diff_last_q[DIFF_W-1], diff_last_q} :
+                {DELTA_W{1'b0}};
+          end
+
+          if (share_delta_fresh_q) begin
+            blend_q <= blend;
+          end
+
+          if (share_blend_fresh_q) begin
+            product_q <= product;
           end
         end
       end
+
+      // round half up by the carry of the first dropped bit
+      wire signed [STEP_W-1:0] step = product_q[PRODUCT_W-1:STEP_SHIFT];
+      wire [TRIM_SUM_W-1:0] step_round = {{(TRIM_SUM_W - 1) {1'b0}}, product_q[STEP_SHIFT-1]};
 
       // trim add, then clamp by sign
       wire signed [TRIM_SUM_W-1:0] trim_wide = {
@@ -182,7 +215,8 @@ module kvr_share_avg #(
           trim_q <= {KVR_TRIM_W{1'b0}};
         end else begin
           if (dpwm_frame_start_i) begin
-            trim_sum_q <= active ? trim_wide + {step_q[STEP_W-1], step_q} : {TRIM_SUM_W{1'b0}};
+            trim_sum_q <= active ? trim_wide + {step[STEP_W-1], step} + step_round :
+                {TRIM_SUM_W{1'b0}};
           end
 
           if (!enum_run_i) begin
@@ -276,10 +310,11 @@ module kvr_share_avg #(
       share_die_count_q <= {COUNT_W{1'b0}};
       share_report_sum_q <= {KVR_CURRENT_SUM_W{1'b0}};
       share_report_count_q <= {COUNT_W{1'b0}};
-      share_report_mean_q <= {KVR_ISENSE_W{1'b0}};
       share_report_mean_fx_q <= {MEAN_FX_W{1'b0}};
       share_report_fresh_q <= 1'b0;
       share_diff_fresh_q <= 1'b0;
+      share_delta_fresh_q <= 1'b0;
+      share_blend_fresh_q <= 1'b0;
     end else begin
       share_sum_due_q <= (share_avg_wait_q == {{(AVG_WAIT_W - 1) {1'b0}}, 1'b1});
       if (dpwm_frame_start_i) begin
@@ -291,6 +326,8 @@ module kvr_share_avg #(
       share_die_fresh_q <= share_sum_due_q;
       share_report_fresh_q <= 1'b0;
       share_diff_fresh_q <= share_report_fresh_q;
+      share_delta_fresh_q <= share_diff_fresh_q;
+      share_blend_fresh_q <= share_delta_fresh_q;
 
       // the averages are summed a cycle after they are published
       if (share_sum_due_q) begin
@@ -301,13 +338,11 @@ module kvr_share_avg #(
       if (share_die_fresh_q && (share_die_count_q == {COUNT_W{1'b0}})) begin
         share_report_sum_q <= {KVR_CURRENT_SUM_W{1'b0}};
         share_report_count_q <= {COUNT_W{1'b0}};
-        share_report_mean_q <= {KVR_ISENSE_W{1'b0}};
         share_report_mean_fx_q <= {MEAN_FX_W{1'b0}};
         share_report_fresh_q <= 1'b1;
       end else if (share_mean_done && !share_mean_busy) begin
         share_report_sum_q <= share_die_sum_q;
         share_report_count_q <= share_die_count_q;
-        share_report_mean_q <= share_mean_quotient[FRACTION_W+:KVR_ISENSE_W];
         share_report_mean_fx_q <= share_mean_quotient[MEAN_FX_W-1:0];
         share_report_fresh_q <= 1'b1;
       end

@@ -217,20 +217,62 @@ response to a step is not affected.
 Trims
 -----
 
-Each frame's die mean and averages give a step for every phase,
-``((die mean - average) * trim_gain_i) >>> 4``. A phase that was not active
-in that frame takes a step of 0, so a phase that returns from being shed
-starts from a trim of 0 and not from its average of the shed frame. At the next frame start
-every active phase takes
+Every active phase has an on-time trim, signed with 1/256 count LSB, which a
+proportional-integral law sets from the phase's difference from its die
+mean. Each frame's report gives every phase a difference d, in 2^-4 code,
+
+``d = die mean - average x 16``
+
+using the die mean with its four fraction bits, and a step
+
+``step = floor((TRIM_GAIN x (d + 64 x (d - d_last)) + 128) / 256)``
+
+where TRIM_GAIN is ``trim_gain_i`` and d_last is the phase's difference of
+the previous report. A phase that was not active in the frame of a report
+has d of 0 and a step of 0, so a phase that returns from being shed starts
+from a trim of 0 and counts d_last as 0. At the next frame start every
+active phase takes
 
 ``trim = clamp(trim + step, -limit, +limit)``
 
 where the limit is ``trim_limit_i``, at most 2047. Inactive phases get 0.
-The new trims appear on ``share_trim_o`` two cycles after the frame start,
-signed with 1/256 count LSB. While ``enum_run_i`` is low every trim is 0. A
-die with one active phase has a step of 0, so a trim that starts at 0 stays
-there. A trim is clamped again only at a frame start, so a smaller limit
-takes effect at the next one.
+The new trims appear on ``share_trim_o`` two cycles after the frame start.
+While ``enum_run_i`` is low every trim is 0. A die with one active phase
+has a step of 0, so a trim that starts at 0 stays there. A trim is clamped
+again only at a frame start, so a smaller limit takes effect at the next
+one.
+
+The integral term is TRIM_GAIN / 16 LSB per code and frame, and the
+proportional term, carried as the change of d, is 4 x TRIM_GAIN LSB per
+code. The step is rounded to nearest. The former law used the floor of the
+die mean and a floored shift, and both lean the same way, so every phase of
+a die just above the mean stepped down while none below it stepped up. In
+the share model that walked every trim to its lower limit within about
+1,100 frames, after which the trims no longer spread the current.
+
+Trim loop gain
+~~~~~~~~~~~~~~
+
+A phase's difference from its die mean sees the same plant as the
+difference between dies (Share loop gain), ``K / (1 + s x tau)``. In trim
+units K is 1.77 codes per LSB, and tau is 240 frames at 800 kHz. With the
+step applied once a frame, the closed loop in frames is
+
+``240 x s^2 + (1 + 7.06 x TRIM_GAIN) x s + 0.110 x TRIM_GAIN = 0``
+
+At the reset TRIM_GAIN of 4 the roots are -0.018 and -0.104 per frame
+(zeta 1.4), so a disturbance settles with a time constant of about 56
+frames. The integral term alone, as in the former law, gives zeta 0.05,
+and a delay of two frames takes about 0.04 of it at the loop's natural
+frequency. In the share model a kick of 300 LSB under the former law still
+rings after 1,100 frames, with a period of 150 to 200 frames and the two
+phases up to 8 A apart. This matches the trims that moved between
+their limits in ``stack_share_reset_d8p4`` on the former law.
+
+The share model (``dv/model/share_loop.py``) settles a trim kick of 300
+LSB at every TRIM_GAIN from 1 to 24 on the stack testbench's plant. At 32
+the trims had not settled after 480 frames, so the reset value leaves a
+margin of about 6. As with the share loop, the limit falls as K grows.
 
 Shedding decision
 -----------------
@@ -395,9 +437,12 @@ eight SHARE intervals:
 
 ``64 / GAIN + 4 + 2 x m x I``
 
-At the register reset values (GAIN 4, KI 64) the figure is 20 codes with no
-stage gain mismatch, and 25 codes with two dies of two phases at 5 A a phase
-and m of 0.05 (as in ``stack_share_accuracy``). The difference limit of just
+where I is the load current of one phase in codes, the stack's load divided
+by its active phases, and m the largest stage gain error. I is set by the
+load, never taken from the measured currents. At the register reset values
+(GAIN 4) a stack with m of 0.05 therefore has a figure of 25 codes at 5 A a
+phase and 40 codes at 20 A a phase, and 20 codes with no stage gain
+mismatch. The difference limit of just
 under 256 codes must stay above ``32 x |e + o| / GAIN``, which it does for
 offsets below 8 LSB at every GAIN. The sum is saturated to 16 bits, so the
 integral term can hold ``KI x |e + o|`` up to 32,767 integrator LSB.

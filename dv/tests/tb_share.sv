@@ -18,6 +18,8 @@ module tb_share;
   localparam AVG_LAG = 17;  // cycles from a frame start to its averages
   localparam SAMPLES_MIN = 8;
   localparam SAMPLES_MAX = 31;
+  localparam TRIM_LEAD = 64;  // proportional term in frames of the integral term
+  localparam TRIM_SHIFT = 8;
 
   logic clk;
   logic rst_n;
@@ -195,6 +197,7 @@ module tb_share;
   int latest_absent[P];
   int step[P];
   int trims[P];
+  int trim_diff[P];  // 2^-4 code, 0 for a phase inactive in its frame
   int table_sum[8];
   int table_count[8];
   longint frame_edge;
@@ -252,6 +255,7 @@ module tb_share;
       latest_absent[phase] = 0;
       step[phase] = 0;
       trims[phase] = 0;
+      trim_diff[phase] = 0;
     end
     for (int die = 0; die < 8; die++) begin
       table_sum[die]   = 0;
@@ -269,7 +273,7 @@ module tb_share;
     edge_count <= edge_count + 1;
     if (rst_n) begin
       if (frame_start) begin
-        int mean;
+        int mean_fx;
         // trims from the previous frame's step
         for (int phase = 0; phase < P; phase++)
         trims[phase] = (run && active[phase]) ? clamp_trim(trims[phase] + step[phase]) : 0;
@@ -285,9 +289,15 @@ module tb_share;
           report_sum += published[phase];
           report_count++;
         end
-        mean = report_count == 0 ? 0 : report_sum / report_count;
-        for (int phase = 0; phase < P; phase++)
-        step[phase] = active[phase] ? ((mean - published[phase]) * int'(trim_gain)) >>> 4 : 0;
+        mean_fx = report_count == 0 ? 0 : report_sum * FRACTION / report_count;
+        for (int phase = 0; phase < P; phase++) begin
+          int diff;
+          longint blend;
+          diff = active[phase] ? mean_fx - published[phase] * FRACTION : 0;
+          blend = active[phase] ? diff + TRIM_LEAD * (diff - trim_diff[phase]) : 0;
+          step[phase] = int'((blend * int'(trim_gain) + (1 << (TRIM_SHIFT - 1))) >>> TRIM_SHIFT);
+          trim_diff[phase] = diff;
+        end
         frame_edge = edge_count;
         quiet_edge = edge_count;
         trim_due   = 1'b1;
@@ -296,6 +306,7 @@ module tb_share;
           acc_count[phase] = 0;
         end
       end
+      if (!run) for (int phase = 0; phase < P; phase++) trims[phase] = 0;
       for (int phase = 0; phase < P; phase++) begin
         if (isense_valid[phase]) begin
           int value;
@@ -516,6 +527,63 @@ module tb_share;
     noise_on = 1'b1;
   endtask
 
+  // TRIMS ON A FRACTIONAL DIE MEAN
+  // With steady currents whose die mean has a fraction, a phase just below
+  // or above the mean must keep its trim, so no trim creeps toward a limit.
+  // A step of one phase then moves its trim by the proportional term in one
+  // frame, the opposite way to the step.
+  int trim_hold_checks;
+
+  task automatic trim_frames(input int count);
+    repeat (count) begin
+      @(posedge frame_start);
+      repeat (4) @(negedge clk);
+    end
+  endtask
+
+  task automatic check_trim_hold();
+    int held[P];
+    int start_trim;
+    int sign;
+    logic [7:0] gain_setting;
+    logic [TRIM_W-1:0] limit_setting;
+    if (P < 2) return;
+    gain_setting = trim_gain;
+    limit_setting = trim_limit;
+    change_mask('1);
+    noise_on   = 1'b0;
+    trim_gain  = 8'd4;
+    trim_limit = 12'd2047;
+    for (int phase = 0; phase < P; phase++) current[phase] = (phase == P - 1) ? 401 : 400;
+    trim_frames(6);
+    for (int phase = 0; phase < P; phase++) held[phase] = trims[phase];
+    trim_frames(40);
+    for (int phase = 0; phase < P; phase++) begin
+      trim_hold_checks++;
+      if (trims[phase] != held[phase] || $signed(trim[phase*TRIM_W+:TRIM_W]) != held[phase])
+        fail($sformatf("phase %0d trim moved from %0d to %0d on a fractional mean", phase,
+                       held[phase], $signed(trim[phase*TRIM_W+:TRIM_W])));
+    end
+    // step away from the nearer limit
+    start_trim = $signed(trim[(P-1)*TRIM_W+:TRIM_W]);
+    sign = (start_trim < 0) ? -1 : 1;
+    current[P-1] = 401 + sign * 16;
+    trim_frames(2);
+    trim_hold_checks++;
+    if (sign * ($signed(trim[(P-1)*TRIM_W+:TRIM_W]) - start_trim) > -3 * 4 * 16 * (P - 1) / P)
+      fail($sformatf("phase %0d trim %0d after a step of %0d codes, from %0d", P - 1,
+                     $signed(trim[(P-1)*TRIM_W+:TRIM_W]), sign * 16, start_trim));
+    // A smaller limit clamps only at the next frame start, so the run stops
+    // while the limit goes back.
+    @(negedge clk);
+    run = 1'b0;
+    repeat (100) @(negedge clk);
+    trim_gain  = gain_setting;
+    trim_limit = limit_setting;
+    noise_on   = 1'b1;
+    start_run();
+  endtask
+
   int seed;
   int interval_setting;
 
@@ -570,6 +638,8 @@ module tb_share;
     start_run();
     inject(index ^ 3'd1, P * ($urandom_range(100, 300)), P, FT_SHARE);
     repeat (FIRST_CYCLES + 3000) @(negedge clk);
+
+    check_trim_hold();
 
     // proportional steps both ways
     check_step(P * 410, P);
@@ -661,8 +731,10 @@ module tb_share;
     if (step_cycles == 0) fail("no proportional step was seen");
     if (early_checks == 0) fail("no share error before the die's own first frame");
     if (first_requests < 5) fail($sformatf("%0d first requests checked", first_requests));
-    $display("%0d checks, %0d errors, %0d integral terms checked, %0d step cycles, %0d early",
-             checks, errors, integral_checks, step_cycles, early_checks);
+    if (P > 1 && trim_hold_checks != P + 1)
+      fail($sformatf("%0d trim hold checks", trim_hold_checks));
+    $display("%0d checks, %0d errors, %0d integral terms checked, %0d step cycles, %0d early, %0d trim holds",
+             checks, errors, integral_checks, step_cycles, early_checks, trim_hold_checks);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
