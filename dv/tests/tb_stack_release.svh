@@ -735,8 +735,9 @@
     gain = share[KVR_SHARE_GAIN_LSB+:KVR_SHARE_GAIN_W];
     check(gain != 0 && samples > 1000, "reset_share_window", $sformatf(
           "SHARE.GAIN %0d, %0d samples over %0d frames", gain, samples, measured_frames));
+    // the figure takes the load a phase carries after the step, not the measured mean
     stated = (shed_share_limit >= 0.0) ? shed_share_limit : 64.0 / ((gain != 0) ? gain : 1) + 4.0 +
-        2.0 * shed_gain_spread * stack_mean / SHED_AMPS_PER_CODE;
+        2.0 * shed_gain_spread * (AMPS_PER_PHASE + release_step_amps) / SHED_AMPS_PER_CODE;
     report("reset_stack_mean_phase_amps", stack_mean);
     measure("reset_share_die_mean_spread_codes", spread / SHED_AMPS_PER_CODE, stated);
 

@@ -1213,8 +1213,8 @@
     report("share_die_mean_spread_amps", spread);
     report("share_phase_spread_in_die_amps", phase_spread);
 
-    // stated figure, from the programmed SHARE.GAIN and the mean phase
-    // current in codes, whatever KI is
+    // stated figure, from the programmed SHARE.GAIN and the load a phase
+    // carries, whatever KI is
     read_reg(0, KVR_REG_KI, ki);
     read_reg(0, KVR_REG_SHARE, share);
     gain = share[KVR_SHARE_GAIN_LSB+:KVR_SHARE_GAIN_W];
