@@ -75,6 +75,8 @@ module kvr_share_avg #(
   reg [MEAN_FX_W-1:0] share_report_mean_fx_q;
   reg share_diff_fresh_q;
   reg share_delta_fresh_q;
+  reg [PHASES_PER_DIE-1:0] share_prior_mask_q;  // active phases of the previous report
+  reg share_mask_steady_q;
   reg share_blend_fresh_q;
   reg share_trim_apply_q;
   reg [KVR_TRIM_W-1:0] share_limit_q;
@@ -179,8 +181,10 @@ module kvr_share_avg #(
             diff_last_q <= diff_q;
           end
 
+          // A change of the active set moves the die mean, so that report
+          // gets no proportional term.
           if (share_diff_fresh_q) begin
-            delta_q <= share_frame_mask_q[phase] ?
+            delta_q <= share_mask_steady_q ?
                 {diff_q[DIFF_W-1], diff_q} - {diff_last_q[DIFF_W-1], diff_last_q} :
                 {DELTA_W{1'b0}};
           end
@@ -315,6 +319,8 @@ module kvr_share_avg #(
       share_diff_fresh_q <= 1'b0;
       share_delta_fresh_q <= 1'b0;
       share_blend_fresh_q <= 1'b0;
+      share_prior_mask_q <= {PHASES_PER_DIE{1'b0}};
+      share_mask_steady_q <= 1'b0;
     end else begin
       share_sum_due_q <= (share_avg_wait_q == {{(AVG_WAIT_W - 1) {1'b0}}, 1'b1});
       if (dpwm_frame_start_i) begin
@@ -328,6 +334,10 @@ module kvr_share_avg #(
       share_diff_fresh_q <= share_report_fresh_q;
       share_delta_fresh_q <= share_diff_fresh_q;
       share_blend_fresh_q <= share_delta_fresh_q;
+      if (share_report_fresh_q) begin
+        share_prior_mask_q  <= share_frame_mask_q;
+        share_mask_steady_q <= (share_frame_mask_q == share_prior_mask_q);
+      end
 
       // the averages are summed a cycle after they are published
       if (share_sum_due_q) begin

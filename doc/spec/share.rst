@@ -227,11 +227,14 @@ using the die mean with its four fraction bits, and a step
 
 ``step = floor((TRIM_GAIN x (d + 64 x (d - d_last)) + 128) / 256)``
 
-where TRIM_GAIN is ``trim_gain_i`` and d_last is the phase's difference of
+where TRIM_GAIN is ``trim_gain_i`` and d_last is the phase's difference in
 the previous report. A phase that was not active in the frame of a report
-has d of 0 and a step of 0, so a phase that returns from being shed starts
-from a trim of 0 and counts d_last as 0. At the next frame start every
-active phase takes
+has d of 0. When the active phases of a report differ from those of the
+previous report, as after reset, a shed or an add, the
+term ``64 x (d - d_last)`` is 0 for every phase of that report, because the
+die mean moved with the set and not with the currents. A phase that returns
+from being shed therefore starts from a trim of 0 with the integral term
+alone. At the next frame start every active phase takes
 
 ``trim = clamp(trim + step, -limit, +limit)``
 
@@ -240,7 +243,8 @@ The new trims appear on ``share_trim_o`` two cycles after the frame start.
 While ``enum_run_i`` is low every trim is 0. A die with one active phase
 has a step of 0, so a trim that starts at 0 stays there. A trim is clamped
 again only at a frame start, so a smaller limit takes effect at the next
-one.
+one. The step takes TRIM_GAIN within 48 cycles of the frame start of its
+report, so a new gain applies from the step formed after it.
 
 The integral term is TRIM_GAIN / 16 LSB per code and frame, and the
 proportional term, carried as the change of d, is 4 x TRIM_GAIN LSB per
@@ -771,6 +775,13 @@ back as a receive.
   loop they form.
 * Random active masks, where the die report counts only the active phases
   and a phase outside the report's mask takes no trim step.
+* With two or more phases, steady currents of 400 codes with one phase at
+  401 and no noise, at
+  TRIM_GAIN 4, where no trim may move over 40 frames, because the die
+  mean's fraction keeps every step at 0. A step of 16 codes on that phase
+  must then move its trim the other way by at least three quarters of the
+  proportional term within two frames. The former law's floors fail the
+  first check.
 * Random member maps with random live masks, where frames of non-members
   are dropped and their entries leave the stack average.
 * One active phase alone on the stack, with no trim and no share error.

@@ -99,6 +99,7 @@ class Stack:
         self.trim = np.zeros(n, dtype=np.int64)
         self.trim_step = np.zeros(n, dtype=np.int64)
         self.trim_diff_fx = np.zeros(n, dtype=np.int64)
+        self.trim_steady = False  # every phase stays active, so only the first report changes the set
         self.current = np.full(n, load_amps)
         self.vcap = VREF
 
@@ -302,8 +303,9 @@ class Stack:
             means = self.report_sum // p
             return ((np.repeat(means, p) - self.phase_avg) * self.trim_gain) >> 4
         diff = np.repeat(self.report_mean_fx, p) - (self.phase_avg << FRACTION_BITS)
-        blend = diff + TRIM_LEAD * (diff - self.trim_diff_fx)
+        blend = diff + TRIM_LEAD * (diff - self.trim_diff_fx) * self.trim_steady
         self.trim_diff_fx = diff
+        self.trim_steady = True
         return (blend * self.trim_gain + (1 << (TRIM_SHIFT - 1))) >> TRIM_SHIFT
 
     def die_currents(self):

@@ -198,6 +198,7 @@ module tb_share;
   int step[P];
   int trims[P];
   int trim_diff[P];  // 2^-4 code, 0 for a phase inactive in its frame
+  logic [P-1:0] trim_mask;  // active phases of the previous report
   int table_sum[8];
   int table_count[8];
   longint frame_edge;
@@ -256,6 +257,7 @@ module tb_share;
       step[phase] = 0;
       trims[phase] = 0;
       trim_diff[phase] = 0;
+      trim_mask = '0;
     end
     for (int die = 0; die < 8; die++) begin
       table_sum[die]   = 0;
@@ -294,10 +296,11 @@ module tb_share;
           int diff;
           longint blend;
           diff = active[phase] ? mean_fx - published[phase] * FRACTION : 0;
-          blend = active[phase] ? diff + TRIM_LEAD * (diff - trim_diff[phase]) : 0;
+          blend = diff + ((active == trim_mask) ? TRIM_LEAD * (diff - trim_diff[phase]) : 0);
           step[phase] = int'((blend * int'(trim_gain) + (1 << (TRIM_SHIFT - 1))) >>> TRIM_SHIFT);
           trim_diff[phase] = diff;
         end
+        trim_mask = active;
         frame_edge = edge_count;
         quiet_edge = edge_count;
         trim_due   = 1'b1;
@@ -541,6 +544,14 @@ module tb_share;
     end
   endtask
 
+  // TRIM_GAIN and the limit change well after a frame start, once its step is formed
+  task automatic trim_settings(input logic [7:0] gain, input logic [TRIM_W-1:0] limit);
+    @(posedge frame_start);
+    repeat (100) @(negedge clk);
+    trim_gain  = gain;
+    trim_limit = limit;
+  endtask
+
   task automatic check_trim_hold();
     int held[P];
     int start_trim;
@@ -551,9 +562,8 @@ module tb_share;
     gain_setting = trim_gain;
     limit_setting = trim_limit;
     change_mask('1);
-    noise_on   = 1'b0;
-    trim_gain  = 8'd4;
-    trim_limit = 12'd2047;
+    noise_on = 1'b0;
+    trim_settings(8'd4, 12'd2047);
     for (int phase = 0; phase < P; phase++) current[phase] = (phase == P - 1) ? 401 : 400;
     trim_frames(6);
     for (int phase = 0; phase < P; phase++) held[phase] = trims[phase];
@@ -577,10 +587,8 @@ module tb_share;
     // while the limit goes back.
     @(negedge clk);
     run = 1'b0;
-    repeat (100) @(negedge clk);
-    trim_gain  = gain_setting;
-    trim_limit = limit_setting;
-    noise_on   = 1'b1;
+    trim_settings(gain_setting, limit_setting);
+    noise_on = 1'b1;
     start_run();
   endtask
 
