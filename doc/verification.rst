@@ -886,9 +886,8 @@ another's pulse. We measure it against the leader's own frame start (its
 SYNC pull at its pin), as in normal operation, since the leader keeps its
 frames.
 
-The share bound is the stated accuracy of the current share specification
-with no stage gain mismatch, ``64 / GAIN + 4`` codes, 20 codes at the reset
-GAIN of 4 for offsets of +1 and -1 LSB, whatever KI is. Without the share term
+The share bound is the accuracy that the current share specification states
+(Current-share accuracy) with no stage gain mismatch, whatever KI is. Without the share term
 the difference grows without limit, which is the design review's finding 8.
 
 Frame starts in one cycle need every die on one clock, since the testbench
@@ -1494,10 +1493,10 @@ the ALERT release. The frame poll accepts STACK.ACTIVE_COUNT 0 in the epoch
 of a shed commit as a full switch (``shed_polls_after_a_full_switch``).
 
 The share figure is the largest difference between two dies' mean phase
-currents in current codes. It is checked against ``64 / GAIN + 4 + 2 x m x I``
-codes, with SHARE.GAIN read from the first die, m the stage gain
-spread and I the high load in codes, which is the accuracy the current
-share specification gives for the design. ``+share_limit`` (codes) replaces
+currents in current codes. It is checked against the accuracy that the
+current share specification states (Current-share accuracy), with
+SHARE.GAIN read from the first die, m the stage gain spread and I the load
+a phase carries, never the measured mean. ``+share_limit`` (codes) replaces
 it.
 
 ``dv/tests/stack_shed.list`` holds the CI lines, and ``dv/tests/stack_fault.list``
@@ -2076,8 +2075,8 @@ scenario           stimulus and expected result
                    ``+run_frames`` with the pin monitor; the spread of the
                    dies' mean phase currents over the last
                    ``+share_frames`` (496, eight intervals) stays within
-                   ``64 / GAIN + 4 + 2 x m x I`` codes, and no phase
-                   latches OC
+                   the current share specification's figure at 20 A a
+                   phase, and no phase latches OC
 ``full_degraded``  as ``reslot_full_step``, shed to ``+full_count``, then one
                    follower with active phases, a shed one where there is
                    such a die, loses SYNC (``+degrade=fallback``, its pin

@@ -208,10 +208,10 @@ figures come from the multi-die testbench (`tb_stack`).
 | start-ups of 4 and 8 dies with clocks within 10 ppm giving unique indices | every start-up | 197 of 200 (the 3 misses are one-phase dies), and 60 of 60 at 8, 7, 4 and 77 ppm (event simulator) | `make sweep` (`sweep_startup_close_*`, `sweep_startup_8_7_4_77_*`) |
 | joiner acquisition to follower lock, M = 16 and M = 4, unit-level | stated M + 3 periods | 18.1 to 19.0 and 6.4 to 6.7 periods | `make test` (`tb_lock_acquire_*`) |
 | die with an open DATA pin tri-stated before the drop CONFIG | two SHARE intervals | 1.62 intervals (event simulator) | `make test` (`stack_data_open`) |
-| current share at KI's reset value, 2 dies with ADC offsets of +1 and -1 LSB | the share specification's figure, 20 codes | 16.4 codes (event simulator), 16.0 (Verilator) | `make test` (`stack_share_offsets_d2`) |
-| current share at KI's reset value, 2 dies with stage gain mismatch, inductance spread and ADC offsets | the share specification's figure, 25 codes | 13.6 codes (event simulator) | `make test` (`stack_share_accuracy`) |
-| current share at the register reset values, 4 dies of 2 with stage gain mismatch, inductance spread and ADC offsets of +1 and -1 LSB | the share specification's figure, 25 codes | 16.5 codes (event simulator) | `make test` (`stack_share_reset_d4p2`) |
-| the same at 8 dies of 4 | the share specification's figure, 25 codes | 27.0 codes, missed (event simulator) | `make test` (`stack_share_reset_d8p4`) |
+| current share at KI's reset value, 2 dies with ADC offsets of +1 and -1 LSB | the share specification's figure, 20 codes | 16.2 codes (event simulator) | `make test` (`stack_share_offsets_d2`) |
+| current share at KI's reset value, 2 dies with stage gain mismatch, inductance spread and ADC offsets | the share specification's figure, 25 codes | 14.0 codes (event simulator) | `make test` (`stack_share_accuracy`) |
+| current share at the register reset values, 4 dies of 2 with stage gain mismatch, inductance spread and ADC offsets of +1 and -1 LSB | the share specification's figure, 25 codes | 16.5 codes (event simulator), VL_R42 | `make test` (`stack_share_reset_d4p2`) |
+| the same at 8 dies of 4 | the share specification's figure, 25 codes | 17.1 codes (event simulator) | `make test` (`stack_share_reset_d8p4`) |
 | overcurrent latch at the rail's own duty (on-time shorter than the sample interval) | OC_COUNT frame starts after the first event | latched within the OC count plus two frames | `make test` (`stack_shed_oc`, `tb_prot`) |
 | frequency compensator against the reference model | bit exact | bit exact at 50, 200, 314 and 400 ppm | `make test` (`tb_lock_tlm_*`) |
 | PID compensator against the reference model | bit exact | bit exact, three seeds, about 34,000 samples each | `make test` (`tb_vloop_tlm_*`) |
@@ -246,11 +246,6 @@ Targets and checks that are missed:
 - One-phase dies whose current samples arrive in the same cycle of 32 can
   still draw equal nonces at start-up when their clocks are within a few
   ppm (3 of 200 close-clock start-ups, `sweep_startup_close_*`).
-- At the register reset values, 8 dies of 4 with ADC offsets of +1 and -1
-  LSB and stage gain and inductance spread regulate with no OC latch, but
-  the dies' mean phase currents lie 27.0 codes apart against the share
-  figure of 25 (`stack_share_reset_d8p4`). A probe found the per-phase
-  trims swinging between their limits, which points at the trim loop.
 - With M = 1 the compensator's one-LSB steps follow the median of the
   window count (two lock sweep tests).
 - The lost-JOIN join test fails in Verilator only, where the testbench's
@@ -321,10 +316,13 @@ Weaknesses found and left open:
   of a switch is held low for that frame, so it loses one pulse rather than
   turning on late.
 - The share loop's integral term is GAIN x KI / 32 per code, so its speed
-  follows KI. Its stated figure is 64 / GAIN + 4 codes (20 at the reset
-  values), up from 12 codes under the former law, whose figure scaled with
-  KI. The stack current the leader sheds on can be one SHARE interval old,
+  follows KI, while its figure (current share specification, Current-share
+  accuracy) depends on GAIN and no longer scales with KI. The stack current the leader sheds on can be one SHARE interval old,
   and a SHARE frame with a live count above the phase count is accepted.
+- The per-phase trims' gain margin, about 6 at the reset TRIM_GAIN, was
+  found in the share model on the testbench's plant only (Vin 12 V, 0.5
+  mOhm). It falls as Vin rises or the inductor resistance falls, and no
+  stack test raises TRIM_GAIN.
 - The 8-die line of `make test` (`stack_full_step_d8p4`) runs in the event
   simulator only, because its Verilator build did not finish within an
   hour (one generated file past 32 CPU-minutes at -O1).
