@@ -469,54 +469,53 @@ GAIN 16 is stable and GAIN 32 oscillates at KI 64. After a load step of 5 A
 a phase the output stays within 15 mV of a run without the share loop from
 75 us after the step on, at KI 2 and at KI 64.
 
-We ran the stack tests in the event simulator (``dv/run_tests.py --sim
-event``) at the reset GAIN of 4, on the design with the early first SHARE.
-The share lines set KI to its reset value of 64 or keep every register at
-its reset value (``+reset_values``, only CTRL.ENABLE written):
+The trim cases of the same tests settle a kick of 300 LSB on two phases
+within 1 A by 180 frames under the present law and keep the trims of two
+dies of four, with stage gain and inductance spread, within 64 LSB of 0.
+Under the former law the kick still leaves the phases more than 4 A apart,
+and the same stack walks every trim below -256.
 
-===================================  ===========================  ======  ========
-test                                 stack and settings           figure  measured
-===================================  ===========================  ======  ========
-``stack_share_offsets_d2``           2 x 4, KI 64, interval 32    20      16.0
-``stack_share_accuracy``             2 x 2, KI 64, m 0.05, 5 A    25      14.0
-``stack_share_reset_d4p2``           4 x 2, reset values, m 0.05  25      16.5
-``stack_share_reset_d8p4``           8 x 4, reset values, m 0.05  25      27.0
-``sweep_share_accuracy_d4p2``        4 x 2, KI 64, m 0.05, 5 A    25      17.2
-``sweep_share_offsets_d2_p4``        2 x 4, KI 64, interval 32    20      16.1
-``sweep_share_offsets_gain1_d2_p4``  as above, GAIN 1             68      64.1
-``sweep_share_offsets_d8_p1``        8 x 1, KI 64, interval 64    20      16.5
-===================================  ===========================  ======  ========
+We ran the share lines of the stack testbench at the reset GAIN of 4 on the
+present trim law. They set KI to its reset value of 64 or keep every
+register at its reset value (``+reset_values``, only CTRL.ENABLE written).
+I is the load a phase carries, and the lines named ``sweep_`` run in
+``make sweep``, the others in ``make test``. The former law's figures are
+from the design before this trim law.
+
+===================================  ==============================  ======  ======  =======  ==========
+test                                 stack and settings              figure  former  event    Verilator
+===================================  ==============================  ======  ======  =======  ==========
+``stack_share_offsets_d2``           2 x 4, KI 64, interval 32       20      16.0    16.2     not run
+``stack_share_accuracy``             2 x 2, KI 64, m 0.05, I 5 A     25      14.0    14.0     not run
+``stack_share_reset_d4p2``           4 x 2, reset values, m 0.05,    25      16.5    16.5     18.4 (1)
+                                     I 5 A
+``stack_share_reset_d8p4``           8 x 4, reset values, m 0.05,    25      27.0    17.1     not run
+                                     I 5 A
+``sweep_share_accuracy_d4p2``        4 x 2, KI 64, m 0.05, I 5 A     25      17.2    17.1     16.8
+``sweep_share_offsets_d2_p4``        2 x 4, KI 64, interval 32       20      16.1    not run  not run
+``sweep_share_offsets_gain1_d2_p4``  as above, GAIN 1                68      64.1    not run  not run
+``sweep_share_offsets_d8_p1``        8 x 1, KI 64, interval 64       20      16.5    not run  not run
+===================================  ==============================  ======  ======  =======  ==========
+
+(1) ``stack_share_reset_d4p2`` runs in the event simulator only in
+``make test``, and its Verilator figure comes from the same line run from a
+list in the build folder.
 
 The offset tests measure the dies' sent means over the second half of the
 run, the accuracy tests the true mean phase currents, in codes. No phase
-latched OC in any of them. ``stack_share_reset_d8p4`` misses the figure and
-is a known failure. Over 2,000 frames it measured 31.8 codes, and a probe
-of the trims found them swinging between their limits from one sample to
-the next, 200,000 cycles apart, with the phases of one die up to 2.5 A
-apart. This points at the per-phase trim loop rather than at the share
-error, and it was not traced further. ``sweep_share_accuracy_d8p4`` was
-not run on this design.
+latched OC in any line that was run. With the present law
+``stack_share_reset_d8p4`` measured 17.2 codes over 2,000 frames as well
+(run from a list in the build folder), with the phases of one die at most
+0.48 A apart against 2.5 A before, and the dies with equal ADC offsets
+within 2.4 codes of each other against 16 before. The spread that remains
+is the error ADC offsets' term of 16 codes. ``sweep_share_accuracy_d8p4``
+was not run on either law.
 
-``stack_load_step`` at KI 64 and the reset interval, where both phases of
-one die latched OC before the step on the former start, passes on this
-design (run from a list in the build folder). The stack tests other than
-the share lines still program the testbench's lower KI.
-
-Every line of the stack, stack_shed and stack_fault lists was run in the
-event simulator on this design and passes, except the known failures
-``stack_twins`` and ``stack_share_reset_d8p4``. Their Verilator halves
-were not run.
-
-In Verilator ``sweep_share_accuracy_d4p2`` passes with 17.5 codes and no
-OC latch, the same figure to the last digit from a build before and a build
-after ``kvr_share_avg`` was split out. ``stack_share_reset_d4p2``, which
-runs in the event simulator only in ``make test`` to spare CI a Verilator
-build of 4 dies of 2, passes in Verilator with 16.8 codes (run from a list
-in the build folder). The split was also checked with ``tb_share``, whose
-event simulator runs printed the same check counts and results before and
-after it, and with the share mutants of the mutant table, which are all
-killed from their new lines. ``tb_share`` and ``tb_share_shed`` pass in
-both simulators.
+On the former law, ``stack_load_step`` at KI 64 passed, and every line of
+the stack, stack_shed and stack_fault lists passed in the event simulator
+except the known failures. Only the lines in the table above were run on
+the present law, and ``stack_reset_values_d8p4`` (a figure of 40 codes at
+I of 20 A) was not.
 
 Not covered
 -----------

@@ -210,7 +210,7 @@ figures come from the multi-die testbench (`tb_stack`).
 | die with an open DATA pin tri-stated before the drop CONFIG | two SHARE intervals | 1.62 intervals (event simulator) | `make test` (`stack_data_open`) |
 | current share at KI's reset value, 2 dies with ADC offsets of +1 and -1 LSB | the share specification's figure, 20 codes | 16.2 codes (event simulator) | `make test` (`stack_share_offsets_d2`) |
 | current share at KI's reset value, 2 dies with stage gain mismatch, inductance spread and ADC offsets | the share specification's figure, 25 codes | 14.0 codes (event simulator) | `make test` (`stack_share_accuracy`) |
-| current share at the register reset values, 4 dies of 2 with stage gain mismatch, inductance spread and ADC offsets of +1 and -1 LSB | the share specification's figure, 25 codes | 16.5 codes (event simulator), VL_R42 | `make test` (`stack_share_reset_d4p2`) |
+| current share at the register reset values, 4 dies of 2 with stage gain mismatch, inductance spread and ADC offsets of +1 and -1 LSB | the share specification's figure, 25 codes | 16.5 codes (event simulator), 18.4 (Verilator, run from a list in the build folder) | `make test` (`stack_share_reset_d4p2`) |
 | the same at 8 dies of 4 | the share specification's figure, 25 codes | 17.1 codes (event simulator) | `make test` (`stack_share_reset_d8p4`) |
 | overcurrent latch at the rail's own duty (on-time shorter than the sample interval) | OC_COUNT frame starts after the first event | latched within the OC count plus two frames | `make test` (`stack_shed_oc`, `tb_prot`) |
 | frequency compensator against the reference model | bit exact | bit exact at 50, 200, 314 and 400 ppm | `make test` (`tb_lock_tlm_*`) |
