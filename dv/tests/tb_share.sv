@@ -300,7 +300,7 @@ module tb_share;
           step[phase] = int'((blend * int'(trim_gain) + (1 << (TRIM_SHIFT - 1))) >>> TRIM_SHIFT);
           trim_diff[phase] = diff;
         end
-        trim_mask = active;
+        trim_mask  = active;
         frame_edge = edge_count;
         quiet_edge = edge_count;
         trim_due   = 1'b1;
@@ -559,7 +559,7 @@ module tb_share;
     logic [7:0] gain_setting;
     logic [TRIM_W-1:0] limit_setting;
     if (P < 2) return;
-    gain_setting = trim_gain;
+    gain_setting  = trim_gain;
     limit_setting = trim_limit;
     change_mask('1);
     noise_on = 1'b0;
@@ -571,8 +571,14 @@ module tb_share;
     for (int phase = 0; phase < P; phase++) begin
       trim_hold_checks++;
       if (trims[phase] != held[phase] || $signed(trim[phase*TRIM_W+:TRIM_W]) != held[phase])
-        fail($sformatf("phase %0d trim moved from %0d to %0d on a fractional mean", phase,
-                       held[phase], $signed(trim[phase*TRIM_W+:TRIM_W])));
+        fail($sformatf(
+             "phase %0d trim moved from %0d to %0d on a fractional mean",
+             phase,
+             held[phase],
+             $signed(
+                 trim[phase*TRIM_W+:TRIM_W]
+             )
+             ));
     end
     // step away from the nearer limit
     start_trim = $signed(trim[(P-1)*TRIM_W+:TRIM_W]);
@@ -581,8 +587,15 @@ module tb_share;
     trim_frames(2);
     trim_hold_checks++;
     if (sign * ($signed(trim[(P-1)*TRIM_W+:TRIM_W]) - start_trim) > -3 * 4 * 16 * (P - 1) / P)
-      fail($sformatf("phase %0d trim %0d after a step of %0d codes, from %0d", P - 1,
-                     $signed(trim[(P-1)*TRIM_W+:TRIM_W]), sign * 16, start_trim));
+      fail($sformatf(
+           "phase %0d trim %0d after a step of %0d codes, from %0d",
+           P - 1,
+           $signed(
+               trim[(P-1)*TRIM_W+:TRIM_W]
+           ),
+           sign * 16,
+           start_trim
+           ));
     // A smaller limit clamps only at the next frame start, so the run stops
     // while the limit goes back.
     @(negedge clk);
@@ -741,8 +754,9 @@ module tb_share;
     if (first_requests < 5) fail($sformatf("%0d first requests checked", first_requests));
     if (P > 1 && trim_hold_checks != P + 1)
       fail($sformatf("%0d trim hold checks", trim_hold_checks));
-    $display("%0d checks, %0d errors, %0d integral terms checked, %0d step cycles, %0d early, %0d trim holds",
-             checks, errors, integral_checks, step_cycles, early_checks, trim_hold_checks);
+    $display(
+        "%0d checks, %0d errors, %0d integral terms checked, %0d step cycles, %0d early, %0d trim holds",
+        checks, errors, integral_checks, step_cycles, early_checks, trim_hold_checks);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
