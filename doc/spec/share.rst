@@ -779,8 +779,8 @@ back as a receive.
   TRIM_GAIN 4, where no trim may move over 40 frames, because the die
   mean's fraction keeps every step at 0. A step of 16 codes on that phase
   must then move its trim the other way by at least three quarters of the
-  proportional term within two frames. The former law's floors fail the
-  first check.
+  proportional term within two frames. A copy of the unit with the step
+  floored instead of rounded fails the first check.
 * Random member maps with random live masks, where frames of non-members
   are dropped and their entries leave the stack average.
 * One active phase alone on the stack, with no trim and no share error.
