@@ -485,7 +485,7 @@ from the design before this trim law.
 ===================================  ==============================  ======  ======  =======  ==========
 test                                 stack and settings              figure  former  event    Verilator
 ===================================  ==============================  ======  ======  =======  ==========
-``stack_share_offsets_d2``           2 x 4, KI 64, interval 32       20      16.0    16.2     not run
+``stack_share_offsets_d2``           2 x 4, KI 64, interval 32       20      16.0    16.2     16.8
 ``stack_share_accuracy``             2 x 2, KI 64, m 0.05, I 5 A     25      14.0    14.0     not run
 ``stack_share_reset_d4p2``           4 x 2, reset values, m 0.05,    25      16.5    16.5     18.4 (1)
                                      I 5 A

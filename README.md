@@ -208,7 +208,7 @@ figures come from the multi-die testbench (`tb_stack`).
 | start-ups of 4 and 8 dies with clocks within 10 ppm giving unique indices | every start-up | 197 of 200 (the 3 misses are one-phase dies), and 60 of 60 at 8, 7, 4 and 77 ppm (event simulator) | `make sweep` (`sweep_startup_close_*`, `sweep_startup_8_7_4_77_*`) |
 | joiner acquisition to follower lock, M = 16 and M = 4, unit-level | stated M + 3 periods | 18.1 to 19.0 and 6.4 to 6.7 periods | `make test` (`tb_lock_acquire_*`) |
 | die with an open DATA pin tri-stated before the drop CONFIG | two SHARE intervals | 1.62 intervals (event simulator) | `make test` (`stack_data_open`) |
-| current share at KI's reset value, 2 dies with ADC offsets of +1 and -1 LSB | the share specification's figure, 20 codes | 16.2 codes (event simulator) | `make test` (`stack_share_offsets_d2`) |
+| current share at KI's reset value, 2 dies with ADC offsets of +1 and -1 LSB | the share specification's figure, 20 codes | 16.2 codes (event simulator), 16.8 (Verilator) | `make test` (`stack_share_offsets_d2`) |
 | current share at KI's reset value, 2 dies with stage gain mismatch, inductance spread and ADC offsets | the share specification's figure, 25 codes | 14.0 codes (event simulator) | `make test` (`stack_share_accuracy`) |
 | current share at the register reset values, 4 dies of 2 with stage gain mismatch, inductance spread and ADC offsets of +1 and -1 LSB | the share specification's figure, 25 codes | 16.5 codes (event simulator), 18.4 (Verilator, run from a list in the build folder) | `make test` (`stack_share_reset_d4p2`) |
 | the same at 8 dies of 4 | the share specification's figure, 25 codes | 17.1 codes (event simulator) | `make test` (`stack_share_reset_d8p4`) |
