@@ -2171,8 +2171,10 @@ line                           result   CPU s   figures
 ``stack_join_busy_d8p4``       passes   143     64 TABLE frames inside the shed commit, no
                                                 LEADER_CLAIM, no member off in 2,325 polls,
                                                 no shared slot in 65,621 turn-ons
-``stack_reset_values_d8p4``    fails    162     two phases of die 5 latch OC before the step,
-                                                share spread 120 codes against 40
+``stack_reset_values_d8p4``    passes   162     on the rounded proportional-integral trims:
+                                                no OC latch, share spread 20.4 codes
+                                                against 40 (before them two phases of die 5
+                                                latched OC and the spread was 120 codes)
 ``stack_full_fallback_d8p4``   fails    187     the die in fallback keeps its shed set
 ``stack_full_mark_lost_d8p4``  fails    151     the die without the mark keeps its shed set
 =============================  =======  ======  ==============================================

@@ -513,9 +513,11 @@ was not run on either law.
 
 On the former law, ``stack_load_step`` at KI 64 passed, and every line of
 the stack, stack_shed and stack_fault lists passed in the event simulator
-except the known failures. Only the lines in the table above were run on
-the present law, and ``stack_reset_values_d8p4`` (a figure of 40 codes at
-I of 20 A) was not.
+except the known failures. On the present law only the lines in the table
+above and ``stack_reset_values_d8p4`` were run. The latter, a known failure
+with two phases latched OC on the former law, passes in the event simulator
+with no OC latch and 20.4 codes against its figure of 40 codes at I of
+20 A.
 
 Not covered
 -----------
