@@ -892,9 +892,8 @@ another's pulse. We measure it against the leader's own frame start (its
 SYNC pull at its pin), as in normal operation, since the leader keeps its
 frames.
 
-The share bound is the stated accuracy of the current share specification
-with no stage gain mismatch, ``64 / GAIN + 4`` codes, 20 codes at the reset
-GAIN of 4 for offsets of +1 and -1 LSB, whatever KI is. Without the share term
+The share bound is the accuracy that the current share specification states
+(Current-share accuracy) with no stage gain mismatch, whatever KI is. Without the share term
 the difference grows without limit, which is the design review's finding 8.
 
 Frame starts in one cycle need every die on one clock, since the testbench
@@ -1507,10 +1506,10 @@ the ALERT release. The frame poll accepts STACK.ACTIVE_COUNT 0 in the epoch
 of a shed commit as a full switch (``shed_polls_after_a_full_switch``).
 
 The share figure is the largest difference between two dies' mean phase
-currents in current codes. It is checked against ``64 / GAIN + 4 + 2 x m x I``
-codes, with SHARE.GAIN read from the first die, m the stage gain
-spread and I the high load in codes, which is the accuracy the current
-share specification gives for the design. ``+share_limit`` (codes) replaces
+currents in current codes. It is checked against the accuracy that the
+current share specification states (Current-share accuracy), with
+SHARE.GAIN read from the first die, m the stage gain spread and I the load
+a phase carries, never the measured mean. ``+share_limit`` (codes) replaces
 it.
 
 ``dv/tests/stack_shed.list`` holds the CI lines, and ``dv/tests/stack_fault.list``

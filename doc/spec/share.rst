@@ -217,20 +217,66 @@ response to a step is not affected.
 Trims
 -----
 
-Each frame's die mean and averages give a step for every phase,
-``((die mean - average) * trim_gain_i) >>> 4``. A phase that was not active
-in that frame takes a step of 0, so a phase that returns from being shed
-starts from a trim of 0 and not from its average of the shed frame. At the next frame start
-every active phase takes
+Every active phase has an on-time trim, signed with 1/256 count LSB, which a
+proportional-integral law sets from the phase's difference from its die
+mean. Each frame's report gives every phase a difference d, in 2^-4 code,
+
+``d = die mean - average x 16``
+
+using the die mean with its four fraction bits, and a step
+
+``step = floor((TRIM_GAIN x (d + 64 x (d - d_last)) + 128) / 256)``
+
+where TRIM_GAIN is ``trim_gain_i`` and d_last is the phase's difference in
+the previous report. A phase that was not active in the frame of a report
+has d of 0. When the active phases of a report differ from those of the
+previous report, as after reset, a shed or an add, the
+term ``64 x (d - d_last)`` is 0 for every phase of that report, because the
+die mean moved with the set and not with the currents. A phase that returns
+from being shed therefore starts from a trim of 0 with the integral term
+alone. At the next frame start every active phase takes
 
 ``trim = clamp(trim + step, -limit, +limit)``
 
 where the limit is ``trim_limit_i``, at most 2047. Inactive phases get 0.
-The new trims appear on ``share_trim_o`` two cycles after the frame start,
-signed with 1/256 count LSB. While ``enum_run_i`` is low every trim is 0. A
-die with one active phase has a step of 0, so a trim that starts at 0 stays
-there. A trim is clamped again only at a frame start, so a smaller limit
-takes effect at the next one.
+The new trims appear on ``share_trim_o`` two cycles after the frame start.
+While ``enum_run_i`` is low every trim is 0. A die with one active phase
+has a step of 0, so a trim that starts at 0 stays there. A trim is clamped
+again only at a frame start, so a smaller limit takes effect at the next
+one. The step takes TRIM_GAIN within 48 cycles of the frame start of its
+report, so a new gain applies from the step formed after it.
+
+The integral term is TRIM_GAIN / 16 LSB per code and frame, and the
+proportional term, carried as the change of d, is 4 x TRIM_GAIN LSB per
+code. The step is rounded to nearest. The former law used the floor of the
+die mean and a floored shift, and both lean the same way, so every phase of
+a die just above the mean stepped down while none below it stepped up. In
+the share model that walked every trim to its lower limit within about
+1,100 frames, after which the trims no longer spread the current.
+
+Trim loop gain
+~~~~~~~~~~~~~~
+
+A phase's difference from its die mean sees the same plant as the
+difference between dies (Share loop gain), ``K / (1 + s x tau)``. In trim
+units K is 1.77 codes per LSB, and tau is 240 frames at 800 kHz. With the
+step applied once a frame, the closed loop in frames is
+
+``240 x s^2 + (1 + 7.06 x TRIM_GAIN) x s + 0.110 x TRIM_GAIN = 0``
+
+At the reset TRIM_GAIN of 4 the roots are -0.018 and -0.104 per frame
+(zeta 1.4), so a disturbance settles with a time constant of about 56
+frames. The integral term alone, as in the former law, gives zeta 0.05,
+and a delay of two frames takes about 0.04 of it at the loop's natural
+frequency. In the share model a kick of 300 LSB under the former law still
+rings after 1,100 frames, with a period of 150 to 200 frames and the two
+phases up to 8 A apart. This matches the trims that moved between
+their limits in ``stack_share_reset_d8p4`` on the former law.
+
+The share model (``dv/model/share_loop.py``) settles a trim kick of 300
+LSB at every TRIM_GAIN from 1 to 24 on the stack testbench's plant. At 32
+the trims had not settled after 480 frames, so the reset value leaves a
+margin of about 6. As with the share loop, the limit falls as K grows.
 
 Shedding decision
 -----------------
@@ -402,9 +448,12 @@ eight SHARE intervals:
 
 ``64 / GAIN + 4 + 2 x m x I``
 
-At the register reset values (GAIN 4, KI 64) the figure is 20 codes with no
-stage gain mismatch, and 25 codes with two dies of two phases at 5 A a phase
-and m of 0.05 (as in ``stack_share_accuracy``). The difference limit of just
+where I is the load current of one phase in codes, the stack's load divided
+by its active phases, and m the largest stage gain error. I is set by the
+load, never taken from the measured currents. At the register reset values
+(GAIN 4) a stack with m of 0.05 therefore has a figure of 25 codes at 5 A a
+phase and 40 codes at 20 A a phase, and 20 codes with no stage gain
+mismatch. The difference limit of just
 under 256 codes must stay above ``32 x |e + o| / GAIN``, which it does for
 offsets below 8 LSB at every GAIN. The sum is saturated to 16 bits, so the
 integral term can hold ``KI x |e + o|`` up to 32,767 integrator LSB.
@@ -427,54 +476,55 @@ GAIN 16 is stable and GAIN 32 oscillates at KI 64. After a load step of 5 A
 a phase the output stays within 15 mV of a run without the share loop from
 75 us after the step on, at KI 2 and at KI 64.
 
-We ran the stack tests in the event simulator (``dv/run_tests.py --sim
-event``) at the reset GAIN of 4, on the design with the early first SHARE.
-The share lines set KI to its reset value of 64 or keep every register at
-its reset value (``+reset_values``, only CTRL.ENABLE written):
+The trim cases of the same tests settle a kick of 300 LSB on two phases
+within 1 A by 180 frames under the present law and keep the trims of two
+dies of four, with stage gain and inductance spread, within 64 LSB of 0.
+Under the former law the kick still leaves the phases more than 4 A apart,
+and the same stack walks every trim below -256.
 
-===================================  ===========================  ======  ========
-test                                 stack and settings           figure  measured
-===================================  ===========================  ======  ========
-``stack_share_offsets_d2``           2 x 4, KI 64, interval 32    20      16.0
-``stack_share_accuracy``             2 x 2, KI 64, m 0.05, 5 A    25      14.0
-``stack_share_reset_d4p2``           4 x 2, reset values, m 0.05  25      16.5
-``stack_share_reset_d8p4``           8 x 4, reset values, m 0.05  25      27.0
-``sweep_share_accuracy_d4p2``        4 x 2, KI 64, m 0.05, 5 A    25      17.2
-``sweep_share_offsets_d2_p4``        2 x 4, KI 64, interval 32    20      16.1
-``sweep_share_offsets_gain1_d2_p4``  as above, GAIN 1             68      64.1
-``sweep_share_offsets_d8_p1``        8 x 1, KI 64, interval 64    20      16.5
-===================================  ===========================  ======  ========
+We ran the share lines of the stack testbench at the reset GAIN of 4 on the
+present trim law. They set KI to its reset value of 64 or keep every
+register at its reset value (``+reset_values``, only CTRL.ENABLE written).
+I is the load a phase carries, and the lines named ``sweep_`` run in
+``make sweep``, the others in ``make test``. The former law's figures are
+from the design before this trim law.
+
+===================================  ==============================  ======  ======  =======  ==========
+test                                 stack and settings              figure  former  event    Verilator
+===================================  ==============================  ======  ======  =======  ==========
+``stack_share_offsets_d2``           2 x 4, KI 64, interval 32       20      16.0    16.2     16.8
+``stack_share_accuracy``             2 x 2, KI 64, m 0.05, I 5 A     25      14.0    14.0     not run
+``stack_share_reset_d4p2``           4 x 2, reset values, m 0.05,    25      16.5    16.5     18.4 (1)
+                                     I 5 A
+``stack_share_reset_d8p4``           8 x 4, reset values, m 0.05,    25      27.0    17.1     not run
+                                     I 5 A
+``sweep_share_accuracy_d4p2``        4 x 2, KI 64, m 0.05, I 5 A     25      17.2    17.1     16.8
+``sweep_share_offsets_d2_p4``        2 x 4, KI 64, interval 32       20      16.1    not run  not run
+``sweep_share_offsets_gain1_d2_p4``  as above, GAIN 1                68      64.1    not run  not run
+``sweep_share_offsets_d8_p1``        8 x 1, KI 64, interval 64       20      16.5    not run  not run
+===================================  ==============================  ======  ======  =======  ==========
+
+(1) ``stack_share_reset_d4p2`` runs in the event simulator only in
+``make test``, and its Verilator figure comes from the same line run from a
+list in the build folder.
 
 The offset tests measure the dies' sent means over the second half of the
 run, the accuracy tests the true mean phase currents, in codes. No phase
-latched OC in any of them. ``stack_share_reset_d8p4`` misses the figure and
-is a known failure. Over 2,000 frames it measured 31.8 codes, and a probe
-of the trims found them swinging between their limits from one sample to
-the next, 200,000 cycles apart, with the phases of one die up to 2.5 A
-apart. This points at the per-phase trim loop rather than at the share
-error, and it was not traced further. ``sweep_share_accuracy_d8p4`` was
-not run on this design.
+latched OC in any line that was run. With the present law
+``stack_share_reset_d8p4`` measured 17.2 codes over 2,000 frames as well
+(run from a list in the build folder), with the phases of one die at most
+0.48 A apart against 2.5 A before, and the dies with equal ADC offsets
+within 2.4 codes of each other against 16 before. The spread that remains
+is the error ADC offsets' term of 16 codes. ``sweep_share_accuracy_d8p4``
+was not run on either law.
 
-``stack_load_step`` at KI 64 and the reset interval, where both phases of
-one die latched OC before the step on the former start, passes on this
-design (run from a list in the build folder). The stack tests other than
-the share lines still program the testbench's lower KI.
-
-Every line of the stack, stack_shed and stack_fault lists was run in the
-event simulator on this design and passes, except the known failures
-``stack_twins`` and ``stack_share_reset_d8p4``. Their Verilator halves
-were not run.
-
-In Verilator ``sweep_share_accuracy_d4p2`` passes with 17.5 codes and no
-OC latch, the same figure to the last digit from a build before and a build
-after ``kvr_share_avg`` was split out. ``stack_share_reset_d4p2``, which
-runs in the event simulator only in ``make test`` to spare CI a Verilator
-build of 4 dies of 2, passes in Verilator with 16.8 codes (run from a list
-in the build folder). The split was also checked with ``tb_share``, whose
-event simulator runs printed the same check counts and results before and
-after it, and with the share mutants of the mutant table, which are all
-killed from their new lines. ``tb_share`` and ``tb_share_shed`` pass in
-both simulators.
+On the former law, ``stack_load_step`` at KI 64 passed, and every line of
+the stack, stack_shed and stack_fault lists passed in the event simulator
+except the known failures. On the present law only the lines in the table
+above and ``stack_reset_values_d8p4`` were run. The latter, a known failure
+with two phases latched OC on the former law, passes in the event simulator
+with no OC latch and 20.4 codes against its figure of 40 codes at I of
+20 A.
 
 Not covered
 -----------
@@ -759,6 +809,13 @@ back as a receive.
   loop they form.
 * Random active masks, where the die report counts only the active phases
   and a phase outside the report's mask takes no trim step.
+* With two or more phases, steady currents of 400 codes with one phase at
+  401 and no noise, at
+  TRIM_GAIN 4, where no trim may move over 40 frames, because the die
+  mean's fraction keeps every step at 0. A step of 16 codes on that phase
+  must then move its trim the other way by at least three quarters of the
+  proportional term within two frames. A copy of the unit with the step
+  floored instead of rounded fails the first check.
 * Random member maps with random live masks, where frames of non-members
   are dropped and their entries leave the stack average.
 * One active phase alone on the stack, with no trim and no share error.
