@@ -119,31 +119,33 @@ both senders win.
 Results
 -------
 
-A start-up of three dies released together takes about 41 harness cycles
+A start-up of three dies released together took about 41 harness cycles
 from reset to every die in RUN (a simulation of the harness with random
-inputs reached it at cycle 41). Only ``ring``, at depth 44, reaches RUN,
-and then only for the earliest start-ups and a few cycles. The other CI
-tasks stop short of it, so within their depth they check index
-uniqueness, the frame assumption and the early states, and the RUN
-properties (one leader, agreement, the index below D and the complete
-stack) hold only vacuously. The finish bound and re-election need the
-deep tasks.
+inputs reached it at cycle 41) before the void ENUM, the token hold, the
+close wait and the charge guard were added. The harness shortens these to
+a hold of up to two cycles, a close wait of up to one and a guard of two
+(``CLOSE_W`` and ``GUARD_QUIET_CYCLES``), so a start-up now takes a few
+cycles more. Every CI task stops short of RUN at its depth of 30 or 32,
+so within the depth the tasks check index uniqueness, the frame
+assumption and the early states, and the RUN properties (one leader,
+agreement, the index below D and the complete stack) hold only
+vacuously. The finish bound and re-election need the deep tasks.
 
-The run times in the table are from single runs of each task on the shared
-machine, under a load of 25 to 60 on 8 cores for ``start`` and of 5 to 10
-for the others. A run of ``make formal`` as a whole, with ``ring`` at depth
-30 and ``lose`` and ``reset`` at 26 and under a load of about 10, passed
-all four tasks in 1 min 42 s of wall time and 2.6 CPU-minutes. ``make formal`` at the depths in the table was not run as a
-whole. Its four tasks run at once, so its wall time is about that of
-``lose``.
+We first ran ``ring``, ``lose`` and ``reset`` at depths 44, 40 and 40 on
+the harness without the new start-up rules (232 s, 479 s and 314 s). On
+the merged design under a load of about 40 the three reached steps 38, 33
+and 33 in their 900 s limit, so the CI depths are now 32 with a limit of
+1,500 s. ``make formal`` at these depths passed all four tasks on the
+merged design under a light load (wall times 78 s, 50 s, 114 s and
+150 s, with the four tasks run at once).
 
 ============  ====================  ======  =====  ========================================  ========
 task          target                engine  depth  result                                    run time
 ============  ====================  ======  =====  ========================================  ========
-start         ``make formal``       bmc3    30     pass                                      261 s
-ring          ``make formal``       bmc3    44     pass                                      232 s
-lose          ``make formal``       bmc3    40     pass                                      479 s
-reset         ``make formal``       bmc3    40     pass                                      314 s
+start         ``make formal``       bmc3    30     pass                                      78 s    
+ring          ``make formal``       bmc3    32     pass                                      50 s    
+lose          ``make formal``       bmc3    32     pass                                      114 s   
+reset         ``make formal``       bmc3    32     pass                                      150 s
 start_long    ``make formal-long``  bmc3    52     not run
 faults_long   ``make formal-long``  bmc3    44     not run
 reelect       ``make formal-long``  bmc3    84     undecided, no failure before step 44 (1)
