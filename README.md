@@ -255,42 +255,49 @@ Targets and checks that are missed:
   switching for a commit lead or longer (design review, H1 and H2). The
   leader case fails as expected in `stack_full_step_leader_reset_d8p4`,
   where the rail is carried only by repeated all-ons. The dead-line case
-  has no test.
+  has no test. From 2 of 32 active phases the rail keeps switching through
+  the same reset, but 3 of 418,947 turn-ons of one phase lie 3.01 to 3.05
+  counts early during the shed walk before the step
+  (`sweep_full_leader_reset_low_d8_p4`, not traced).
 - Identical twins (`stack_twins`), equal in clocks, reset timing, sense
   timing and ADCs, send identical frames, which are one frame on the line,
   so no rule that watches the bus can part them. Twins whose SHARE payloads
-  differ part by the own-index rule (`stack_twins_adc`).
+  differ part by the own-index rule (`stack_twins_adc`). Twins that reach
+  RUN on one index and then drift 1 ppm apart had not parted after
+  15,068,715 cycles in a run made before the void ENUM was merged
+  (`sweep_twins_one_index_1ppm_d2_p2`), against the enumeration
+  specification's bound of 13,601,776 cycles at 1 ppm. It was not run
+  again.
 - Two starters with one tag whose two halves of the ring are alike can
   still send one ENUM between them (about 1 in 200 such rings), and two
   twins with no die between them always do. They reach RUN with one index
   twice and are parted by the own-index rule within the enumeration
   specification's bound (1,901,776 cycles at 10 ppm), not at start-up.
-- The proofs of `make formal` were not run in full on the void ENUM, token
-  hold, close wait and charge guard. The rise task reached depth 47 of 60
-  with no counterexample before it was cut at 1,500 s, and the fall and
-  cover tasks were not run. The guard alone (1,024 quiet cycles) is longer
-  than the proof's finish bound of 48 harness cycles, so the harness must
-  shorten these three timers as it does the others.
-- With the stack testbench's converter noise, `stack_share_accuracy` (KI 64
-  at the reset SHARE interval) latches overcurrent on die 0 (known
-  failure). The stack figures above were measured with noiseless
-  converters.
-- At the register reset values, 8 dies of 4 with ADC offsets of +1 and -1
-  LSB and stage gain and inductance spread regulate with no OC latch, but
-  the dies' mean phase currents lie 27.0 codes apart against the share
-  figure of 25 (`stack_share_reset_d8p4`). A probe found the per-phase
-  trims swinging between their limits, which points at the trim loop.
-- With M = 1 the compensator's one-LSB steps follow the median of the
-  window count (two lock sweep tests).
-- `sweep_stuck_join_low_d8_p2` waits 700,000 cycles, while five joins need
-  about 1.8 million.
-- The run model with the frame losses during re-election needs 1,709,296
-  states. `make model` cut it at 300 s under a load of about 70, and run
-  without the limit under a load of about 55 it took 792 s, so the
-  five-minute limit of a model is not shown met. It was not run on a quiet
-  machine.
-- The lost-JOIN join test fails in Verilator only, where the testbench's
-  force of the equal JOIN ids does not take (`enum_p12`).
+- The four proof tasks of `make formal` end at depth 30 or 32, before the
+  first full start-up, so their RUN properties hold only vacuously. The
+  deep tasks of `make formal-long` (finish bound, faults together,
+  re-election and the unbounded attempt at index uniqueness) were not run
+  to their depth, and none was run on the merged start-up rules.
+- `make model` fails on the merged run model. It finds a trace in which the
+  old leader, back after its return wait, and the new leader commit epoch 2
+  together and two phases share a slot. The model does not yet have the
+  rule the design now follows, by which a returning leader that hears a
+  newer epoch joins (design review, L6), so the trace is of the model's
+  older rule. The start-up model passes (162,830 states, 14 s).
+- A leader back from deafness commits with its own table checksum, so a
+  table entry written while it was deaf sends the members to JOIN (design
+  review, L3, no test). The own-index rule is not applied to GRANT and
+  REPORT (L4).
+- The new mutant draw over every RTL file of each unit was not made. The
+  script is ready (`dv/verification.rst`, mutants), and a trial of its 25
+  rows on a scratch copy before the merges left 7 survivors.
+- The stack testbench at 8 dies of 4 still builds in the event simulator
+  only, so its 8-die lines of `make test` add no Verilator coverage.
+- The figures of `make pnr`, `make equiv` and `make gates` were measured
+  on the RTL before this landing's sequencer, share, enumeration and full
+  switch changes.
+- The test runner counts a listed test whose event-simulator compile fails
+  as KNOWN, not as failed.
 
 Weaknesses found and left open:
 
@@ -320,11 +327,6 @@ Weaknesses found and left open:
   still commit at once, as in a split election. At eight dies only the
   deaf-leader line (`stack_leader_deaf_d8p4`, event simulator) covers
   them, and the run model checks them at three dies.
-- A leader back from deafness commits with its own table checksum, so a
-  table entry written while it was deaf sends every other member to JOIN
-  at its CONFIG, and nothing switches until the drop and the joins (worked
-  by hand, not built). The run model ends the return wait only when no
-  other die leads, so it cannot reach this case.
 - On a dead SYNC line only the reset SHARE interval was run; the limit is
   expected to hold up to about 512. A timed heartbeat is taken from any
   sender, which matters only during an election. With SYNC and the leader
@@ -340,13 +342,6 @@ Weaknesses found and left open:
   2^21-cycle grant limit and a rejoin).
 - A lasting two-way split of the stack, which the protocol model does not
   cover, can give two single-member configurations that both switch.
-- The leader serves one join at a time, each with its own add commit, so
-  dies left out together join about one commit lead apart. In
-  `sweep_stuck_join_low_d8_p2` one of five joins took two commit leads, for
-  a reason not traced.
-- With SHARE_INTERVAL at 0 there are no heartbeats, no re-election, no
-  join and no deaf rule. The BUS register accepts bit times below the
-  stated minimum.
 - The joiner's frame number is exact only while its frame starts stay
   within 32 cycles of the leader's. A die rejoining at an index that owns
   table entries is taken to have the same live phases.
