@@ -143,8 +143,11 @@ since the start-up rules of this landing, and are now listed as known
 failures with their reasons, so that run stopped after `make test`. The
 later steps were run by hand in the same clone: `make coverage` gave 98.6%
 of lines, 98.0% of branches and 43 of 43 cover points (it failed only on
-the unlisted `tb_die_settings` run), and `make formal` and `make mutants`
-FORMAL_MUTANTS. The whole of `make ci` was not run in one pass on the final
+the unlisted `tb_die_settings` run), `make formal` passed its four tasks in
+41 to 115 seconds each, run side by side, and `make mutants` killed 29 of
+32 rows, with one proved equivalent and two waived. These three steps took
+4 minutes 14 seconds and 15 CPU-minutes, so the whole of `make ci` comes to
+about 26 minutes and 174 CPU-minutes. The whole of `make ci` was not run in one pass on the final
 commit. The budget is 30 minutes on 8 cores and 180 CPU-minutes, to fit
 CI's 120 minutes on 2 cores, and `make test` alone now takes 158 of the
 180 CPU-minutes, most of it in the ten 8-die lines of the event
@@ -234,11 +237,11 @@ figures come from the multi-die testbench (`tb_stack`).
 | layout of the full-size die, corners WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | 57,247 of 57,247 nets routed, 0 DRC violations, setup +150.8 ps (WC) and +549.8 ps (BC), hold +74.2 ps (WC) and +8.9 ps (BC), 57,001 cells | `make pnr` |
 | routed netlist against the RTL | equivalent | equivalent, with the checker's control rule off (see `tools/README.rst`) | `make equiv` |
 | synthesized and routed netlists in one die test (start-up, regulation, load step), and from X through reset | test passes, every control output known after reset | both pass `tb_die_flow` (6 cycles sample to edge, 2 cycles step to high side); no unknown on PWM, the line pulls, ROUT or APB outputs for 60,029 cycles after reset | `make gates` |
-| protocol models at three dies | no error in 5 minutes | start-up model 80,882 states in 26 s (an earlier landing); run model with losses during re-election, no error in 1,709,296 states in 792 s outside the time limit under a load of about 55, and cut at 300 s under a load of about 70 | `make model` |
-| enumeration proofs at three dies | proved | no failure to depth 30 to 44 with scaled timers, skewed resets, a stuck ring, a lost frame or a die reset; a start-up takes about 41 harness cycles, so only the stuck-ring task (depth 44) reaches RUN | `make formal` |
+| protocol models at three dies | no error in 5 minutes | start-up model no error in 162,830 states, 14 s; run model fails with a trace of two leaders committing one epoch, because it lacks the returning leader's join rule (see Known issues) | `make model` |
+| enumeration proofs at three dies | proved | no failure to depth 30 (start-up with skewed resets) and 32 (a stuck ring, a lost frame, a die reset) with scaled timers; every task ends before the first full start-up, so the RUN properties hold only vacuously | `make formal` |
 | finish and re-election bounds, unbounded uniqueness | proved | not run to their depth | `make formal-long` |
-| RTL line and branch coverage, the Verilator runs of `make test` | 90% each | 98.6% lines, 97.4% branches, 41 of 41 cover points | `make coverage` |
-| one-line mutants killed | 30, at most two waived | 29 killed of 32 (30 of the first draw, 2 of a later draw for the registers), 1 proved equivalent (M18), 2 waived as equivalent (M20, M27) | `make mutants` |
+| RTL line and branch coverage, the Verilator runs of `make test` | 90% each | 98.6% lines, 98.0% branches, 43 of 43 cover points | `make coverage` |
+| one-line mutants killed | 30, at most two waived | 29 killed of 32 (30 of the first draw, 2 of a later draw for the registers), 1 proved equivalent (M18), 2 waived as equivalent (M20, M27); the draw over every unit was not made | `make mutants` |
 
 The lock rows other than the compensator model give the figures the tests
 printed in their own runs, and the share, stack load-step and slot rows
