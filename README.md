@@ -232,9 +232,9 @@ figures come from the multi-die testbench (`tb_stack`).
 | fixed-point loop against the floating-point model | within 1 LSB | within 0.9375 of 1/256 count | `make test` (`dv/model`) |
 | RTL order against the exhaustive best, 50 draws at 8 phases, three seeds | 1.1 at most, never worse than natural | 1.009, 1.015 and 1.062; equal to the Python model on all 150 | `make test` (`seq_order_vectors`) |
 | ordering search, worst case at N = 32 | stated | 149,284 cycles | `make test` (`seq_order_vectors`) |
-| worst setup slack at 425 MHz, ASAP7 slow corner, before layout | 0 ps or more | +46.3 ps (netlist), +129.0 ps (estimate), worst path the sequencer's table read into the search | `make synth` |
-| cells, full-size die | none | 43,367 (9,070 registers) | `make synth` |
-| layout of the full-size die, corners WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | 57,247 of 57,247 nets routed, 0 DRC violations, setup +150.8 ps (WC) and +549.8 ps (BC), hold +74.2 ps (WC) and +8.9 ps (BC), 57,001 cells | `make pnr` |
+| worst setup slack at 425 MHz, ASAP7 slow corner, before layout | 0 ps or more | +68.9 ps (netlist), +171.0 ps (estimate), worst path the sequencer's read-address flag into the search | `make synth` |
+| cells, full-size die | none | 44,728 (9,448 registers) | `make synth` |
+| layout of the full-size die, corners WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | 59,974 of 59,974 nets routed, 0 DRC violations, setup +83.1 ps (WC) and +515.3 ps (BC), hold +70.1 ps (WC) and +8.3 ps (BC), 59,764 cells | `make pnr` |
 | routed netlist against the RTL | equivalent | equivalent, with the checker's control rule off (see `tools/README.rst`) | `make equiv` |
 | synthesized and routed netlists in one die test (start-up, regulation, load step), and from X through reset | test passes, every control output known after reset | both pass `tb_die_flow` (6 cycles sample to edge, 2 cycles step to high side); no unknown on PWM, the line pulls, ROUT or APB outputs for 60,029 cycles after reset | `make gates` |
 | protocol models at three dies | no error in 5 minutes | start-up model no error in 162,830 states, 14 s; run model fails with a trace of two leaders committing one epoch, because it lacks the returning leader's join rule (see Known issues) | `make model` |
