@@ -299,9 +299,6 @@ Targets and checks that are missed:
   rows on a scratch copy before the merges left 7 survivors.
 - The stack testbench at 8 dies of 4 still builds in the event simulator
   only, so its 8-die lines of `make test` add no Verilator coverage.
-- The figures of `make pnr`, `make equiv` and `make gates` were measured
-  on the RTL before this landing's sequencer, share, enumeration and full
-  switch changes.
 - The test runner counts a listed test whose event-simulator compile fails
   as KNOWN, not as failed.
 - Four lines of `make test` fail their scenario checks since the start-up
