@@ -8,14 +8,8 @@ lint_off -rule UNUSEDPARAM -file "*" -match "*'KVR_*"
 // left unread on purpose.
 lint_off -rule UNUSEDSIGNAL -file "*kvr_top.v" -match "*'regs_*"
 
-// Unit outputs that no unit reads in this build: the phase averages, the
-// heartbeat and the compensator trim feed membership and status registers
-// that come with the stack, and the trimmed on-times are for checkers.
+// Unit outputs that no unit reads in this build: the phase averages and
+// the share heartbeat, and the trimmed on-times, which are for checkers.
 lint_off -rule UNUSEDSIGNAL -file "*kvr_top.v" -match "*'share_phase_avg'*"
 lint_off -rule UNUSEDSIGNAL -file "*kvr_top.v" -match "*'share_heartbeat'*"
-lint_off -rule UNUSEDSIGNAL -file "*kvr_top.v" -match "*'lock_trim'*"
 lint_off -rule UNUSEDSIGNAL -file "*kvr_top.v" -match "*'dpwm_ontime_s5'*"
-
-
-// The shed request reaches enumeration once it takes share_shed_req_i.
-lint_off -rule UNUSEDSIGNAL -file "*kvr_top.v" -match "*'share_shed_*"
