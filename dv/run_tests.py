@@ -14,6 +14,7 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 LISTS = "dv/tests/*.list"
+SWEEP_LISTS = "dv/tests/sweep/*.list"
 KNOWN = "dv/tests/known_failures.txt"
 RESULTS = "results.tsv"
 SIMS = ("event", "verilator")
@@ -61,13 +62,26 @@ def read_tests(patterns, select):
     return tests
 
 
+# A known failure holds for one simulator, so a test that passes in the other
+# must keep passing there
 def read_known():
+    tests = {test["name"]: test for test in read_tests([LISTS, SWEEP_LISTS], [])}
     known = {}
-    for line in open(os.path.join(ROOT, KNOWN)):
-        line = line.strip()
-        if line and not line.startswith("#"):
-            name, _, reason = line.partition(" ")
-            known[name] = reason.strip()
+    for number, line in enumerate(open(os.path.join(ROOT, KNOWN)), 1):
+        words = line.split(None, 2)
+        if not words or words[0].startswith("#"):
+            continue
+        where = "%s:%d" % (KNOWN, number)
+        if len(words) < 3 or words[1] not in SIMS:
+            raise SystemExit("%s: expected 'name %s reason'" % (where, " | ".join(SIMS)))
+        name, sim, reason = words[0], words[1], words[2].strip()
+        if name not in tests:
+            raise SystemExit("%s: no test %s in %s or %s" % (where, name, LISTS, SWEEP_LISTS))
+        if sim not in tests[name]["sims"]:
+            raise SystemExit("%s: %s does not run in the %s simulator" % (where, name, sim))
+        if (name, sim) in known:
+            raise SystemExit("%s: %s %s listed twice" % (where, name, sim))
+        known[(name, sim)] = reason
     return known
 
 
@@ -100,14 +114,23 @@ def verdict(code, log):
     return "PASS" if code == 0 and "TEST PASSED" in text and "TEST FAILED" not in text else "FAIL"
 
 
+# The simulator compiles and runs in one call, so a failed run is compiled
+# again alone to tell a build error from a failing test
 def event_sim(test, build, timeout, root=ROOT):
     log = os.path.join(build, test["name"] + ".event.log")
-    cmd = shlex.split(os.environ["SIM_CMD"]) + [
-        "-f", "rtl/kvr_top.f", "-f", test["filelist"], "--top", test["top"],
-        "--seed", test["seed"], "+seed=" + test["seed"]]
-    cmd += ["-G" + param for param in test["params"]] + test["plusargs"]
+    sources = ["-f", "rtl/kvr_top.f", "-f", test["filelist"], "--top", test["top"]] + \
+        ["-G" + param for param in test["params"]]
+    cmd = shlex.split(os.environ["SIM_CMD"]) + sources + ["--seed", test["seed"], "+seed=" + test["seed"]] + \
+        test["plusargs"]
     code, secs = run(cmd, log, timeout, root)
-    return [(test, "event", verdict(code, log), secs, log)]
+    status = verdict(code, log)
+    if status == "FAIL":
+        compile_log = os.path.join(build, test["name"] + ".event.compile.log")
+        code, cost = run(shlex.split(os.environ["SIM_LINT_CMD"]) + sources, compile_log, timeout, root)
+        secs = (secs[0] + cost[0], secs[1] + cost[1])
+        if code != 0:
+            status, log = "BUILD", compile_log
+    return [(test, "event", status, secs, log)]
 
 
 def build_key(test):
@@ -198,9 +221,10 @@ def main():
     if not tests:
         print("no test selected")
         return 1
-    if not os.environ.get("SIM_CMD") or not shutil.which(shlex.split(os.environ["SIM_CMD"])[0]):
-        print("no simulator: SIM_CMD is set by tools/flow.mk")
-        return 1
+    for variable in ("SIM_CMD", "SIM_LINT_CMD"):
+        if not os.environ.get(variable) or not shutil.which(shlex.split(os.environ[variable])[0]):
+            print("no simulator: %s is set by tools/flow.mk" % variable)
+            return 1
     if not shutil.which("verilator"):
         print("verilator not found")
         return 1
@@ -219,6 +243,7 @@ def main():
             pool.submit((2,), event_sim, test, build, args.timeout)
 
     rows = []
+    cleared = []
     for function, work, result in pool.results():
         if function == verilator_build:
             mdir, status, cost = result
@@ -230,8 +255,11 @@ def main():
                 else:
                     result.append((test, "verilator", "BUILD", (0.0, 0.0), mdir + ".log"))
         for test, sim, status, (secs, cpu), log in result:
-            if status in ("FAIL", "TIMEOUT") and test["name"] in known:
-                status = "KNOWN"
+            if (test["name"], sim) in known:
+                if status in ("FAIL", "TIMEOUT"):
+                    status = "KNOWN"
+                elif status == "PASS":
+                    cleared.append("%s %s" % (test["name"], sim))
             rows.append((test["name"], sim, status, "%.1f" % secs, "%.1f" % cpu, os.path.relpath(log, ROOT)))
             print("%-7s %-9s %-40s %6.1f s %6.1f cpu  %s" % (status, sim, test["name"], secs, cpu,
                                                            "" if status == "PASS" else rows[-1][5]), flush=True)
@@ -248,6 +276,8 @@ def main():
     count = {status: sum(1 for row in runs if row[2] == status) for status in ("PASS", "KNOWN")}
     if count["KNOWN"]:
         print("known failures, listed in %s: %d" % (KNOWN, count["KNOWN"]))
+    if cleared:
+        print("listed in %s but passed, so the line can go: %s" % (KNOWN, ", ".join(sorted(cleared))))
     failed = len(runs) - count["PASS"] - count["KNOWN"]
     print("tests: %d passed, %d failed" % (count["PASS"], failed))
     return 0 if failed == 0 else 1

@@ -6,7 +6,6 @@ import glob
 import hashlib
 import os
 import re
-import shlex
 import shutil
 import subprocess
 import sys
@@ -290,15 +289,10 @@ def try_mutant(row, build, tests, timeout):
         test, _, status, _, _ = run_tests.verilator_sims([tests[row["test"]]], work, timeout, root=work)[0]
         return {"PASS": None, "TIMEOUT": "time-out", "BUILD": "build error"}.get(status, "killed") or \
             prove_equivalent(row, work)
-    test, _, status, _, _ = run_tests.event_sim(tests[row["test"]], work, timeout, root=work)[0]
+    _, _, status, _, _ = run_tests.event_sim(tests[row["test"]], work, timeout, root=work)[0]
     if status == "PASS":
         return prove_equivalent(row, work)
-    if status == "TIMEOUT":
-        return "time-out"
-    lint = shlex.split(os.environ["SIM_LINT_CMD"]) + ["-f", "rtl/kvr_top.f", "-f", test["filelist"],
-                                                    "--top", test["top"]] + ["-G" + p for p in test["params"]]
-    code, _ = run_tests.run(lint, os.path.join(work, "lint.log"), timeout, work)
-    return "killed" if code == 0 else "build error"
+    return {"TIMEOUT": "time-out", "BUILD": "build error"}.get(status, "killed")
 
 
 def prove_equivalent(row, work):

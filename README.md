@@ -249,7 +249,10 @@ were read from runs of the same test lines outside the CI run.
 
 ## Known issues
 
-Failing tests are listed with their reasons in `dv/tests/known_failures.txt`.
+Failing tests are listed with their reasons in `dv/tests/known_failures.txt`,
+one line for each simulator in which a test fails. The runner counts such a
+failure as known only in the simulator named, never counts a build error as
+known, and names the listed tests that passed.
 
 Targets and checks that are missed:
 
@@ -299,8 +302,6 @@ Targets and checks that are missed:
   rows on a scratch copy before the merges left 7 survivors.
 - The stack testbench at 8 dies of 4 still builds in the event simulator
   only, so its 8-die lines of `make test` add no Verilator coverage.
-- The test runner counts a listed test whose event-simulator compile fails
-  as KNOWN, not as failed.
 - Four lines of `make test` fail their scenario checks since the start-up
   rules of this landing and are listed as known failures. In
   `tb_die_oc_charge` and `tb_die_settings` (Verilator) the charge guard
