@@ -26,11 +26,19 @@ def number(text, what):
         raise ReportError("%s: '%s' is not a number" % (what, text))
 
 
+def integer(text, what):
+    if not text.isdigit():
+        raise ReportError("%s: '%s' is not a count" % (what, text))
+    return int(text)
+
+
 # SIGNOFF REPORT
 def read_signoff(path):
     slack = {}
     nets = None
     cells = None
+    ports = None
+    rules = None
     unrouted = []
     for line in read(path).splitlines():
         words = line.split()
@@ -42,11 +50,18 @@ def read_signoff(path):
                 raise ReportError("%s: no timed path at corner %s for %s" % (path, corner, check))
             slack[(corner, check)] = (number(words[3], path), words[4] if len(words) > 4 else "-")
         elif words[0] == "nets" and len(words) == 7 and words[1::2] == ["signal", "routed", "unrouted"]:
-            nets = tuple(int(word) for word in words[2::2])
+            nets = tuple(integer(word, path) for word in words[2::2])
         elif words[0] == "unrouted" and len(words) == 2:
             unrouted.append(words[1])
+        elif words[0] == "ports" and len(words) == 9 and \
+                words[1::2] == ["outputs", "load_min", "inputs", "slew_min"]:
+            ports = (integer(words[2], path), number(words[4], path), integer(words[6], path), number(words[8], path))
+        elif words[0] == "ports" and words[1:] == ["none"]:
+            raise ReportError("%s: no input or output ports" % path)
+        elif words[0] == "rules" and len(words) == 7 and words[1::2] == ["slew", "capacitance", "fanout"]:
+            rules = tuple(integer(word, path) for word in words[2::2])
         elif words[0] == "cells" and len(words) == 4 and words[2] == "area":
-            cells = (int(words[1]), number(words[3], path))
+            cells = (integer(words[1], path), number(words[3], path))
         else:
             raise ReportError("%s: line not understood: %s" % (path, line))
     for corner in CORNERS:
@@ -55,7 +70,9 @@ def read_signoff(path):
                 raise ReportError("%s: no %s slack at corner %s" % (path, check, corner))
     if nets is None or cells is None:
         raise ReportError("%s: net or cell count missing" % path)
-    return slack, nets, cells, unrouted
+    if ports is None or rules is None:
+        raise ReportError("%s: port or design rule section missing" % path)
+    return slack, nets, cells, ports, rules, unrouted
 
 
 # FINAL TIMING REPORT OF THE FLOW
@@ -132,7 +149,7 @@ def main():
     logs = os.path.join(build, "logs", "asap7", "kvr_top", "base")
     try:
         synth_cells, synth_registers = read_synth(os.path.join(build, "synth", "summary.tsv"))
-        slack, nets, cells, unrouted = read_signoff(os.path.join(build, "signoff.rpt"))
+        slack, nets, cells, ports, rules, unrouted = read_signoff(os.path.join(build, "signoff.rpt"))
         finish = read_finish(os.path.join(reports, "6_finish.rpt"))
         drc, router_nets = read_drc(os.path.join(reports, "5_route_drc.rpt"),
                                     os.path.join(logs, "5_2_route.json"))
@@ -150,9 +167,11 @@ def main():
         "flow final report: worst slack %.2f ps, setup TNS %.2f ps, %d setup and %d hold endpoints failing" %
         (finish["report_worst_slack"], finish["report_tns"], finish["setup_violation_count"],
          finish["hold_violation_count"]),
-        "design rule violations: slew %d, capacitance %d, fanout %d" %
+        "design rule violations in the flow's final report: slew %d, capacitance %d, fanout %d" %
         (finish["max_slew_violation_count"], finish["max_cap_violation_count"],
          finish["max_fanout_violation_count"]),
+        "design rule violations after extraction: slew %d, capacitance %d, fanout %d" % rules,
+        "ports: %d outputs, smallest load %.2f fF; %d inputs, smallest transition %.2f ps" % ports,
     ]
     for corner in CORNERS:
         for check in CHECKS:
@@ -170,6 +189,10 @@ def main():
             failures.append("%s slack %.2f ps at %s" % (check, value, corner))
     if finish["setup_violation_count"] or finish["hold_violation_count"] or finish["report_tns"] < 0:
         failures.append("failing endpoints in the flow's final report")
+    if any(rules):
+        failures.append("design rule violations after extraction")
+    if ports[1] <= 0 or ports[3] <= 0:
+        failures.append("a port timed without the constraints' load or driver")
     lines.append("pnr: " + ("FAILED, " + "; ".join(failures) if failures else "PASS"))
 
     with open(os.path.join(build, "summary.txt"), "w") as handle:

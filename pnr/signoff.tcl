@@ -18,6 +18,42 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# PORTS
+# The smallest output load and input transition show that the constraints'
+# loads and drivers were in force. Clock sources are left out, as they have
+# no driving cell.
+set clock_ports {}
+foreach clock [all_clocks] {
+  foreach source [get_property $clock sources] { lappend clock_ports [get_full_name $source] }
+}
+set outputs 0
+set load_min {}
+foreach port [all_outputs] {
+  incr outputs
+  set load [sta::capacitance_sta_ui [sta::port_ext_pin_cap $port max]]
+  if {$load_min eq {} || $load < $load_min} { set load_min $load }
+}
+set inputs 0
+set slew_min {}
+foreach port [all_inputs] {
+  if {[get_full_name $port] in $clock_ports} { continue }
+  incr inputs
+  foreach property {slew_min_rise slew_min_fall} {
+    set slew [get_property $port $property]
+    if {$slew_min eq {} || $slew < $slew_min} { set slew_min $slew }
+  }
+}
+if {$outputs == 0 || $inputs == 0} {
+  puts $report "ports none"
+} else {
+  puts $report [format "ports outputs %d load_min %.2f inputs %d slew_min %.2f" $outputs $load_min $inputs $slew_min]
+}
+
+# DESIGN RULES
+# Counts from the timer after extraction
+puts $report [format "rules slew %d capacitance %d fanout %d" [sta::max_slew_violation_count] \
+  [sta::max_capacitance_violation_count] [sta::max_fanout_violation_count]]
+
 # ROUTING
 # A signal net with two or more pins and no wire is counted as unrouted.
 set signal_nets 0

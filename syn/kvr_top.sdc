@@ -22,3 +22,11 @@ set_output_delay -clock clk -min 50 $all_outs
 # The reset is asynchronous and released through the reset synchronizer, so
 # its port delays are given only to keep every port constrained.
 set_false_path -from [get_ports rst_n]
+
+# Port drive and load. Every input but the clock is taken as driven by the
+# platform's BUFx2, a weak driver, so that input transitions are no sharper
+# than on-chip ones. Every output is taken to drive 20 fF, an I/O cell's input
+# and some 100 um of route to it at about 0.17 fF/um. The clock port has no
+# driving cell, because the clock tree places its root cell at the port.
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [delete_from_list [all_inputs] [get_ports clk]]
+set_load 20 $all_outs
