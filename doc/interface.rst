@@ -57,8 +57,10 @@ Timing
   the pin, plus the line delay. The pull outputs and ROUT come from flops,
   and a shared line is low whenever any die pulls it.
 * ``pwm_o`` codes are 00 tri-state, 01 low side on and 10 high side on. The
-  code 11 is never driven. The pins come from flops, and every pin obeys the
-  minimum on and off times of MIN_TIME.
+  code 11 is never driven. A change between 10 and 01 flips both bits at one
+  clock edge, with no 00 between them, so a stage that samples the two pins
+  on its own clock can see 11 or 00 for the skew between them. The pins come
+  from flops, and every pin obeys the minimum on and off times of MIN_TIME.
 * An error sample reaches the PWM edge it changes in 6 cycles, and an
   overcurrent sample taken in an on-time takes the high side off in 2 cycles
   once the minimum on time has passed. One taken in the off-time limits the
@@ -66,9 +68,11 @@ Timing
   the cycle-level rules.
 * A SYNC pulse is ``SYNC_WIDTH`` cycles long and starts in the cycle after
   the sender's frame start. The leader marks a pulse by sending it
-  ``2 x SYNC_WIDTH`` cycles long, and a follower takes a pulse as marked
-  when the line stays low for at least ``SYNC_WIDTH + floor(SYNC_WIDTH / 2)``
-  cycles from the fall it accepted. Every die that sends or takes the mark
+  ``2 x SYNC_WIDTH`` cycles long. A follower reads a low time of
+  ``2 x SYNC_WIDTH`` - 1 to + 1 cycles from the fall it accepted as marked,
+  ``SYNC_WIDTH`` - 1 to + 1 as plain and any other as unknown, and while the
+  full set is due an unknown pulse makes it hold its phases off (lock
+  specification, Marked pulse). Every die that sends or takes the mark
   switches to the full set of its phases at its next frame start (see the
   current share and lock specifications). A mark needs ``SYNC_WIDTH`` of 4
   to 127. An ALERT pull starts with a load step and ends
@@ -79,8 +83,10 @@ Reset
 -----
 
 ``rst_n`` resets the whole die. Its assertion acts at once and its release
-is synchronized to ``clk``, so the die leaves reset 2 cycles after the
-release edge. While in reset the die:
+is synchronized to ``clk``. The units leave reset at the second rising clock
+edge at which ``rst_n`` is high, and ``pready`` can first be high in the
+cycle after the third. That cycle is the first out of reset for APB: a held
+transfer completes in it. While in reset the die:
 
 * releases DATA, SYNC and ALERT and drives every ``pwm_o`` to tri-state;
 * drives ROUT high;
@@ -90,12 +96,12 @@ release edge. While in reset the die:
   every fault bit and event counter, and drops every frame request.
 
 A transfer whose access phase is held across the reset completes in the
-first cycle in which the register file is out of reset, with the register
-values of that cycle. A write held in this way takes effect. A master may
-also abandon a transfer while the die is in reset. An access whose setup
-phase falls in the first cycle after reset completes with no wait state. The
-reset of one die leaves the rest of the stack running, and the die rejoins
-it as the enumeration specification describes.
+first cycle out of reset for APB, with the register values of that cycle.
+A write held in this way takes effect. A master may also abandon a transfer
+while the die is in reset. An access whose setup phase falls in the first
+cycle after reset completes with no wait state. The reset of one die leaves
+the rest of the stack running, and the die rejoins it as the enumeration
+specification describes.
 
 Frames
 ------
@@ -273,6 +279,17 @@ PROT_COUNT        15:8     UV            16      UV samples in a row that latch
 
 Note 2: KP 0x800, KI 0x40, KD 0x400.
 
+Every turn-on waits out MIN_TIME.OFF, the all-on of a load step included,
+so a remote phase whose pulse ended just before the all-on reached its
+channel turns on only MIN_TIME.OFF cycles after that turn-off. The all-on
+reaches a remote channel at most 8.25 cycles after the start of the
+detecting die's sample cycle, with 1 cycle for the ALERT flop, 4.25 for a
+10 ns line, up to 1 for the first synchronizer flop to sample the line, 1
+for the second and 1 for the all-on register. The load step therefore
+reaches the high side of every phase of the stack within 24 cycles for OFF
+up to 15, because 8.25 + 15 = 23.25 cycles, while an OFF of 16 can take
+24.25 cycles.
+
 A PERIOD write whose VALUE field is below 283.33 counts (0x11B55, 1.5 MHz)
 or above 708.33 counts (0x2C455, 600 kHz) stores the nearer limit. The
 limits are compared with the field alone, so reserved bits set in a write
@@ -315,7 +332,12 @@ STATUS        11       REGULATING     the loop regulates with soft-start done
 STATUS        12       ALL_ON         all-on requested
 STATUS        13       SKIP           pulses skipped after a load release
 STATUS        19:16    LIVE           live local phases
-STATUS        23:20    ACTIVE         switching local phases
+STATUS        23:20    ACTIVE         local phases enabled in the configuration in
+                                      force, with an offset in force and not held
+                                      off after an unseen full switch. A phase
+                                      whose OC fault has latched counts,
+                                      tri-stated, until the switch of the commit
+                                      that removes it.
 STACK         3:0      DIES           D
 STACK         9:4      PHASES         N in force
 STACK         14:10    EPOCH          configuration epoch in force
@@ -329,7 +351,8 @@ FAULT         4        OV             overvoltage
 FAULT         5        UV             undervoltage
 FAULT         6        REMOTE         FAULT frame from another die
 ONTIME        17:0     VALUE          loop on-time, 10.8 counts
-LOCAL_CH.     17:0     VALUE          charge time of the phase, 0x3FFFF absent
+LOCAL_CH.     17:0     VALUE          charge time of the phase, 0x3FFFF absent,
+                                      0 for a phase that was not live at the token
 LOCK_STATUS   17:0     TRIM           compensator trim, signed 10.8 counts
 LOCK_STATUS   20       LOCKED         frequency lock holds
 LOCK_STATUS   21       FALLBACK       interval alignment in use
@@ -392,8 +415,11 @@ the middle of a frame or pulse.
 =========================  ==================================================
 field                      taken
 =========================  ==================================================
-CTRL.ENABLE, PHASE_EN      at once, the stack takes a live-set change through
-                           enumeration
+CTRL.ENABLE, PHASE_EN      ENABLE is read in LISTEN only, so clearing it
+                           stops a later start or join but not a die in any
+                           other state. PHASE_EN enters the live mask only
+                           when the die takes the token, becomes the starter
+                           or sends its first JOIN.
 PERIOD                     at the next frame start
 MIN_TIME                   at once, in the next pin decision
 KP, KI, KD, STEP_WINDOW,   at the next error sample
@@ -405,7 +431,9 @@ SHED, SHED_DWELL           at the leader's next shed decision (current share
                            every die, because any die can lead
 BUS.BIT_CYCLES,            at once; write them only while CTRL.ENABLE is 0,
 LINE_DELAY                 because a change in a frame corrupts it and every
-                           die must use the same values
+                           die must use the same values. A die with ENABLE 0
+                           still sends a FAULT frame when OV sets, and a
+                           write during that frame cuts it.
 BUS.SHARE_INTERVAL         when the interval already running ends, so the
                            first gap after a write has the old length
 LOCK.SYNC_WIDTH            at the next frame start
@@ -454,8 +482,13 @@ die is in reset                                   the assertion of reset, and co
                                                   out of reset.
 A write to a setting in a cycle in which a unit   The unit uses the old value in that cycle and
 reads it                                          the new one from the next.
-A transfer held across reset, or started in the   It completes in the first cycle out of reset
-first cycle after reset                           with no wait state, and a write takes effect.
+A transfer held across reset, or started in the   The units leave reset at the second rising
+first cycle after reset                           clock edge at which ``rst_n`` is high, and
+                                                  ``pready`` can first be high in the cycle
+                                                  after the third. That cycle is the first out
+                                                  of reset for APB: a held transfer completes
+                                                  in it, with no wait state, and a write takes
+                                                  effect.
 ================================================  ==============================================
 
 Protection and the channels

@@ -87,7 +87,8 @@ While ``vloop_regulating_i`` and ``enum_run_i`` are both high, each valid
 sample above ``uv_limit_i`` adds one to a count, and a valid sample at or
 below the limit resets it. The count is also reset while either input is
 low. When it reaches ``uv_count_i`` (0 acts as 1), UV is latched in the next
-cycle (FAULT bit 5) and ``prot_uv_o`` tri-states every phase of the die.
+cycle (FAULT bit 5) and the count restarts. While UV is latched,
+``prot_uv_o`` tri-states every phase of the die.
 
 Start-up, charging and re-slots
 -------------------------------

@@ -96,6 +96,11 @@ current was received. A finished local measurement is sent in preference to
 SKIP. The timer runs on every die, so a die that becomes leader during a
 walk can skip at once.
 
+The discharge has no bound of its own, so ``charge_timeout_i``
+(CHARGE_TIME.TIMEOUT) must be long enough that L covers the charge, discharge
+and settle of a healthy phase, or the leader skips it and the phase is given
+the absent code.
+
 Count, ranking and slots
 ------------------------
 

@@ -199,7 +199,7 @@ figures come from the multi-die testbench (`tb_stack`).
 | error sample to updated PWM edge, at the pin | 6 cycles at most | 6 cycles | `make test` (`tb_die_flow*`) |
 | load-step detection to high side on, detecting die | 24 cycles at most | 2 cycles | `make test` (`tb_die_flow*`) |
 | ALERT pulled to high side on, min off 10 and 12 | 24 cycles at most | 11 and 13 cycles | `make test` (`tb_die_alert_min_times`) |
-| first load-step detection to high side on for every phase of the stack, 10 ns ALERT | 24 cycles at most | 8.3 cycles, 4 dies of 2 (event simulator) | `make test` (`stack_load_step`) |
+| first load-step detection to high side on for every phase of the stack, 10 ns ALERT, MIN_TIME.OFF 10 (the target holds for OFF up to 15, see the die interface, Settings) | 24 cycles at most | 8.3 cycles, 4 dies of 2 (event simulator) | `make test` (`stack_load_step`) |
 | the same over all 32 phases of 8 dies of 4, 30 of 32 active before the step | 24 cycles at most | 9.1 cycles (event simulator) | `make test` (`stack_full_step_d8p4`) |
 | the same with 2 of 32 phases active before the step | 24 cycles at most | 9.2 cycles (event simulator) | `make sweep` (`sweep_reslot_full_step_d8p4`) |
 | full set in force after all-on, 8 dies of 4 | at the frame start after the marked SYNC pulse | at the second frame start after all-on, every turn-on in its full-set slot (worst 2.41 counts, event simulator) | `make test` (`stack_full_step_d8p4`) |
