@@ -382,6 +382,13 @@ Weaknesses found and left open:
 - The 8-die line of `make test` (`stack_full_step_d8p4`) runs in the event
   simulator only, because its Verilator build did not finish within an
   hour (one generated file past 32 CPU-minutes at -O1).
+- `tb_die_alert_min_times` pulls ALERT 0 to 14 cycles after a turn-off,
+  never in the cycles just before one, while the pull is still in the
+  synchronizer and the all-on register. A turn-off there makes the phase
+  wait the whole MIN_TIME.OFF after the all-on arrives, up to three cycles
+  more than the 11 and 13 cycles the test reports. This was found by
+  reading the path, not in a run. By the die interface (Settings) the
+  24-cycle target still holds for OFF up to 15.
 - The formal tasks of CI end before or just after the first full start-up,
   so they check index uniqueness mainly in the early states. The finish bound, agreement in
   RUN and the re-election bound are in `make formal-long`, which was not
