@@ -199,7 +199,7 @@ figures come from the multi-die testbench (`tb_stack`).
 | error sample to updated PWM edge, at the pin | 6 cycles at most | 6 cycles | `make test` (`tb_die_flow*`) |
 | load-step detection to high side on, detecting die | 24 cycles at most | 2 cycles | `make test` (`tb_die_flow*`) |
 | ALERT pulled to high side on, min off 10 and 12 | 24 cycles at most | 11 and 13 cycles | `make test` (`tb_die_alert_min_times`) |
-| first load-step detection to high side on for every phase of the stack, 10 ns ALERT | 24 cycles at most | 8.3 cycles, 4 dies of 2 (event simulator) | `make test` (`stack_load_step`) |
+| first load-step detection to high side on for every phase of the stack, 10 ns ALERT, MIN_TIME.OFF 10 (the target holds for OFF up to 15, see the die interface, Settings) | 24 cycles at most | 8.3 cycles, 4 dies of 2 (event simulator) | `make test` (`stack_load_step`) |
 | the same over all 32 phases of 8 dies of 4, 30 of 32 active before the step | 24 cycles at most | 9.1 cycles (event simulator) | `make test` (`stack_full_step_d8p4`) |
 | the same with 2 of 32 phases active before the step | 24 cycles at most | 9.2 cycles (event simulator) | `make sweep` (`sweep_reslot_full_step_d8p4`) |
 | full set in force after all-on, 8 dies of 4 | at the frame start after the marked SYNC pulse | at the second frame start after all-on, every turn-on in its full-set slot (worst 2.41 counts, event simulator) | `make test` (`stack_full_step_d8p4`) |
@@ -249,7 +249,10 @@ were read from runs of the same test lines outside the CI run.
 
 ## Known issues
 
-Failing tests are listed with their reasons in `dv/tests/known_failures.txt`.
+Failing tests are listed with their reasons in `dv/tests/known_failures.txt`,
+one line for each simulator in which a test fails. The runner counts such a
+failure as known only in the simulator named, never counts a build error as
+known, and names the listed tests that passed.
 
 Targets and checks that are missed:
 
@@ -299,8 +302,6 @@ Targets and checks that are missed:
   rows on a scratch copy before the merges left 7 survivors.
 - The stack testbench at 8 dies of 4 still builds in the event simulator
   only, so its 8-die lines of `make test` add no Verilator coverage.
-- The test runner counts a listed test whose event-simulator compile fails
-  as KNOWN, not as failed.
 - Four lines of `make test` fail their scenario checks since the start-up
   rules of this landing and are listed as known failures. In
   `tb_die_oc_charge` and `tb_die_settings` (Verilator) the charge guard
@@ -381,6 +382,13 @@ Weaknesses found and left open:
 - The 8-die line of `make test` (`stack_full_step_d8p4`) runs in the event
   simulator only, because its Verilator build did not finish within an
   hour (one generated file past 32 CPU-minutes at -O1).
+- `tb_die_alert_min_times` pulls ALERT 0 to 14 cycles after a turn-off,
+  never in the cycles just before one, while the pull is still in the
+  synchronizer and the all-on register. A turn-off there makes the phase
+  wait the whole MIN_TIME.OFF after the all-on arrives, up to three cycles
+  more than the 11 and 13 cycles the test reports. This was found by
+  reading the path, not in a run. By the die interface (Settings) the
+  24-cycle target still holds for OFF up to 15.
 - The formal tasks of CI end before or just after the first full start-up,
   so they check index uniqueness mainly in the early states. The finish bound, agreement in
   RUN and the re-election bound are in `make formal-long`, which was not
