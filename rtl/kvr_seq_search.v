@@ -1,4 +1,4 @@
-// Ripple weights and the swap descent from the paired order.
+// Ripple weights and the swap descent from the paired or zigzag order.
 module kvr_seq_search #(
     parameter ADDR_W = 5,
     parameter DEPTH  = 32
@@ -35,6 +35,7 @@ module kvr_seq_search #(
   localparam ENTRY_W = ADDR_W + SCALED_W;  // global phase and scaled weight
   localparam PASS_W = 2;
   localparam [PASS_W-1:0] PASS_LIMIT = 2'd3;
+  localparam NATURAL_MARGIN = 6;  // the search must beat the natural order by 1/64
   localparam BIT_W = 4;
 
   // SEARCH STATES
@@ -56,6 +57,7 @@ module kvr_seq_search #(
   localparam [KIND_W-1:0] KIND_NATURAL = 2'd0;
   localparam [KIND_W-1:0] KIND_PAIRED = 2'd1;
   localparam [KIND_W-1:0] KIND_SWAP = 2'd2;
+  localparam [KIND_W-1:0] KIND_ZIGZAG = 2'd3;
 
   input wire clk;
   input wire rst_n;
@@ -101,7 +103,7 @@ module kvr_seq_search #(
   reg [OFFSET_W-1:0] search_offset_q;
   reg [KIND_W-1:0] search_kind_q;
   reg search_cost_start_q;
-  reg [COST_W-1:0] search_natural_cost_q;
+  reg [COST_W-1:0] search_natural_cost_q;  // less its margin
   reg [COST_W-1:0] search_best_q;
   reg [KVR_PHASE_W-1:0] search_first_q;  // slot pair of the trial swap
   reg [KVR_PHASE_W-1:0] search_second_q;
@@ -174,20 +176,40 @@ module kvr_seq_search #(
     end
   end
 
-  // The natural order wins a tie, because it is costed first.
+  // The natural order stays unless the search beats it by the margin.
   wire search_natural = search_natural_cost_q <= search_best_q;
 
   // NEXT CANDIDATE, started in the compare cycle so that walks follow back to back
   wire search_continue = (search_state_q == SEARCH_WALK) && cost_done &&
-      (((search_kind_q == KIND_PAIRED) && (search_count_q != {{(KVR_NPHASE_W - 1) {1'b0}}, 1'b1})) ||
+      (((search_kind_q == KIND_ZIGZAG) && search_better) ||
        ((search_kind_q == KIND_SWAP) && (!search_pass_end || search_next_pass)));
+
+  // ZIGZAG SLOT
+  // The rank comes back from the paired slot, and ranks below half the
+  // count take the even slots upwards while the others fill the odd slots
+  // downwards.
+  wire [KVR_PHASE_W-1:0] search_paired_slot = search_perm_rd_i[KVR_PHASE_W-1:0];
+  wire [KVR_PHASE_W-1:0] search_pairs = search_count_q[KVR_NPHASE_W-1:1];
+  wire [KVR_PHASE_W-1:0] search_upper = search_count_q[KVR_NPHASE_W-1:1] + search_count_q[0];
+  wire [KVR_PHASE_W-1:0] search_second_half = search_paired_slot - search_pairs;
+  wire [KVR_PHASE_W-1:0] search_rank = (search_paired_slot < search_pairs) ?
+      {search_paired_slot[KVR_PHASE_W-2:0], 1'b0} :
+      (search_second_half < search_pairs) ? {search_second_half[KVR_PHASE_W-2:0], 1'b1} :
+      search_paired_slot;
+  wire [KVR_PHASE_W-2:0] search_rank_down = search_count_q[KVR_PHASE_W-2:0] - 1'b1 -
+      search_rank[KVR_PHASE_W-2:0];
+  // A build with fewer table entries writes only the low bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [KVR_PHASE_W-1:0] search_zigzag_slot = (search_rank < search_upper) ?
+      {search_rank[KVR_PHASE_W-2:0], 1'b0} : {search_rank_down, 1'b1};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // TABLE WALK
   wire search_walk_end = search_phase_q == search_last_q;
   wire search_present = search_perm_rd_i[KVR_PHASE_W];
   wire search_order_write = (search_state_q == SEARCH_BUILD) && search_present;
   wire [ADDR_W-1:0] search_build_slot = (search_kind_q == KIND_NATURAL) ? search_slot_q[ADDR_W-1:0] :
-      search_perm_rd_i[ADDR_W-1:0];
+      (search_kind_q == KIND_ZIGZAG) ? search_zigzag_slot[ADDR_W-1:0] : search_perm_rd_i[ADDR_W-1:0];
   wire search_result_write = (search_state_q == SEARCH_RESULT) &&
       (!search_natural || search_present);
   wire search_commit_first = search_commit_q == 2'd1;
@@ -291,7 +313,7 @@ module kvr_seq_search #(
             search_state_q  <= SEARCH_BUILD;
           end
 
-          // ORDER TABLE, natural and then paired
+          // ORDER TABLE, natural, paired and zigzag
           SEARCH_BUILD: begin
             search_phase_q <= search_phase_q + 1'b1;
             if (search_present) begin
@@ -307,7 +329,7 @@ module kvr_seq_search #(
             if (cost_done) begin
               case (search_kind_q)
                 KIND_NATURAL: begin
-                  search_natural_cost_q <= cost_value;
+                  search_natural_cost_q <= cost_value - (cost_value >> NATURAL_MARGIN);
                   search_phase_q <= {KVR_NPHASE_W{1'b0}};
                   search_kind_q <= KIND_PAIRED;
                   search_state_q <= SEARCH_BUILD;
@@ -315,14 +337,24 @@ module kvr_seq_search #(
 
                 KIND_PAIRED: begin
                   search_best_q <= cost_value;
+                  search_kind_q <= KIND_ZIGZAG;
+                  search_state_q <= (search_count_q == {{(KVR_NPHASE_W - 1) {1'b0}}, 1'b1}) ?
+                      SEARCH_RESULT : SEARCH_BUILD;
+                end
+
+                // The descent starts from the zigzag order only if it is
+                // cheaper, and otherwise the paired order is built again.
+                KIND_ZIGZAG: begin
+                  if (search_better) begin
+                    search_best_q <= cost_value;
+                  end else begin
+                    search_state_q <= SEARCH_BUILD;
+                  end
                   search_first_q <= {KVR_PHASE_W{1'b0}};
                   search_second_q <= {{(KVR_PHASE_W - 1) {1'b0}}, 1'b1};
                   search_pass_q <= {PASS_W{1'b0}};
                   search_swapped_q <= 1'b0;
                   search_kind_q <= KIND_SWAP;
-                  if (search_count_q == {{(KVR_NPHASE_W - 1) {1'b0}}, 1'b1}) begin
-                    search_state_q <= SEARCH_RESULT;
-                  end
                 end
 
                 default: begin

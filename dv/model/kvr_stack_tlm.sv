@@ -7,6 +7,7 @@ package kvr_stack_tlm;
   localparam int TLM_CHARGE_ABSENT = 18'h3ffff;
   localparam int DUTY_NOMINAL = 15;  // 0.7 V from 12 V, in 1/256
   localparam int PASS_LIMIT = 3;
+  localparam int NATURAL_MARGIN = 6;
 
   typedef struct {
     int dies;                       // D
@@ -137,6 +138,19 @@ package kvr_stack_tlm;
     end
   endfunction
 
+  // Zigzag order: the lower half of the ranks up the even slots, the rest down the odd slots.
+  function automatic void zigzag_order(input int count, input longint times[TLM_PHASES],
+                                       output int order[TLM_PHASES]);
+    int rank;
+    for (int phase = 0; phase < count; phase++) begin
+      rank = 0;
+      for (int other = 0; other < count; other++)
+      if (times[other] < times[phase] || (times[other] == times[phase] && other < phase)) rank++;
+      if (rank < (count + 1) / 2) order[2*rank] = phase;
+      else order[2*(count-1-rank)+1] = phase;
+    end
+  endfunction
+
   function automatic void search_slots(input int phases, input int charge_table[TLM_PHASES],
                                        input int duty, input bit paired_only,
                                        output int slot[TLM_PHASES]);
@@ -145,8 +159,9 @@ package kvr_stack_tlm;
     longint weight[TLM_PHASES];
     int order[TLM_PHASES];
     int natural[TLM_PHASES];
+    int zigzag[TLM_PHASES];
     int count, keep;
-    longint shortest, best, trial, natural_cost;
+    longint shortest, best, trial, natural_cost, zigzag_cost;
     bit swapped;
     count = 0;
     for (int g = 0; g < TLM_PHASES; g++) slot[g] = -1;
@@ -167,6 +182,14 @@ package kvr_stack_tlm;
     paired_order(count, times, order);
     if (!paired_only) begin
       best = order_cost(count, order, weight, duty);
+      if (count > 1) begin
+        zigzag_order(count, times, zigzag);
+        zigzag_cost = order_cost(count, zigzag, weight, duty);
+        if (zigzag_cost < best) begin
+          best = zigzag_cost;
+          for (int k = 0; k < count; k++) order[k] = zigzag[k];
+        end
+      end
       for (int pass = 0; pass < PASS_LIMIT; pass++) begin
         swapped = 1'b0;
         for (int a = 0; a < count - 1; a++)
@@ -186,10 +209,11 @@ package kvr_stack_tlm;
         if (!swapped) break;
       end
 
-      // natural order wins ties
+      // natural order kept unless beaten by its margin
       for (int k = 0; k < count; k++) natural[k] = k;
       natural_cost = order_cost(count, natural, weight, duty);
-      if (natural_cost <= best) for (int k = 0; k < count; k++) order[k] = k;
+      if (natural_cost - (natural_cost >>> NATURAL_MARGIN) <= best)
+        for (int k = 0; k < count; k++) order[k] = k;
     end
     for (int s = 0; s < count; s++) slot[present[order[s]]] = s;
   endfunction

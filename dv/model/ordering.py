@@ -31,6 +31,7 @@ VALUE_W = 43  # signed running value, maximum and minimum
 
 # SEARCH
 PASS_LIMIT = 3
+NATURAL_MARGIN = 6  # natural cost less 1/64 of itself
 WALK_LATENCY = 4  # multiply, accumulate, extremes, compare
 
 
@@ -184,6 +185,20 @@ def paired_order(charge_times):
     return order
 
 
+def zigzag_order(charge_times):
+    """Shortest, longest, second shortest, second longest and so on."""
+    count = len(charge_times)
+    order = [None] * count
+    for rank, phase in enumerate(ranking(charge_times)):
+        order[zigzag_slot(rank, count)] = phase
+    return order
+
+
+def zigzag_slot(rank, count):
+    upper = (count + 1) // 2
+    return 2 * rank if rank < upper else 2 * (count - 1 - rank) + 1
+
+
 def swap_pairs(phases):
     return [(first, second) for first in range(phases - 1)
             for second in range(first + 1, phases)]
@@ -200,9 +215,19 @@ def search(charge_times, duty=DUTY_NOMINAL, pass_limit=PASS_LIMIT, trace=None):
     def cost(order):
         return cost_int(slot_weights_of(order, phase_weights), duty)
 
+    natural = list(range(count))
+    natural_cost = cost(natural)
     order = paired_order(charge_times)
     best = cost(order)
-    candidates = 1
+    candidates = 2
+    start = "paired"
+    if count > 1:
+        zigzag = zigzag_order(charge_times)
+        zigzag_cost = cost(zigzag)
+        candidates += 1
+        if zigzag_cost < best:
+            order, best, start = zigzag, zigzag_cost, "zigzag"
+
     passes = 0
     for _ in range(pass_limit):
         passes += 1
@@ -219,18 +244,16 @@ def search(charge_times, duty=DUTY_NOMINAL, pass_limit=PASS_LIMIT, trace=None):
         if not swapped:
             break
 
-    # The natural order is the first candidate, so it also wins a tie. Orders
-    # that tie on the measured charge times can differ in true ripple by more
-    # than the charge-time resolution allows us to see.
-    natural = list(range(count))
-    natural_cost = cost(natural)
-    candidates += 1
+    # Keep the natural order unless the search beats it by 1/64. Orders that
+    # are that close on the measured charge times can be the other way round
+    # in true ripple.
     chosen = "descent"
-    if natural_cost <= best:
+    found = best
+    if natural_cost - (natural_cost >> NATURAL_MARGIN) <= best:
         order, best, chosen = natural, natural_cost, "natural"
 
     if trace is not None:
-        trace.update(candidates=candidates, passes=passes, cost=best,
+        trace.update(candidates=candidates, passes=passes, cost=best, found=found, start=start,
                      natural_cost=natural_cost, chosen=chosen, weights=phase_weights)
     return order
 
@@ -297,7 +320,7 @@ def walk_cycles(phases, duty=None):
 
 
 def search_cycles(phases, pass_limit=PASS_LIMIT, duty=None):
-    candidates = 2 + pass_limit * len(swap_pairs(phases))
+    candidates = 3 + pass_limit * len(swap_pairs(phases))
     return candidates * walk_cycles(phases, duty)
 
 
@@ -310,20 +333,26 @@ def shed_cycles(phases, max_phases=32):
 
 
 # STUDY
+TARGET_RATIO = 1.1
 def draw_inductances(rng, phases, spread=0.2):
     return L_NOMINAL * rng.uniform(1.0 - spread, 1.0 + spread, phases)
 
 
 def study(seed, draws, phases=8, pass_limit=PASS_LIMIT, duty=DUTY_NOMINAL,
           quantize=True):
-    """Ratios to the exhaustive best under the true ripple (weights 1/L)."""
+    """Ratios to the exhaustive best under the true ripple (weights 1/L).
+
+    misses lists every draw over the target ratio or worse than the natural
+    order as (draw, ratio, excess over natural).
+    """
     rng = np.random.default_rng(seed)
     orders = all_orders(phases)
     true_duty = VOUT / VIN if duty == DUTY_NOMINAL else duty / (1 << DUTY_FRAC)
     result = {"ratio": 0.0, "paired_ratio": 0.0, "over_natural": 0.0,
-              "worse_than_natural": 0, "natural_wins": 0, "passes": 0}
+              "worse_than_natural": 0, "natural_wins": 0, "passes": 0,
+              "misses": []}
     ratios = []
-    for _ in range(draws):
+    for draw in range(draws):
         inductance = draw_inductances(rng, phases)
         times = [charge_cycles(value, quantize=quantize) for value in inductance]
         trace = {}
@@ -342,6 +371,8 @@ def study(seed, draws, phases=8, pass_limit=PASS_LIMIT, duty=DUTY_NOMINAL,
         if excess > 1.0e-12:
             result["worse_than_natural"] += 1
             result["over_natural"] = max(result["over_natural"], excess)
+        if excess > 1.0e-12 or chosen / best > TARGET_RATIO:
+            result["misses"].append((draw, chosen / best, excess))
         result["natural_wins"] += trace["chosen"] == "natural"
         result["passes"] = max(result["passes"], trace["passes"])
     result["mean_ratio"] = float(np.mean(ratios))

@@ -29,7 +29,8 @@ def done_latency(table, duty, trace):
     if present:
         whole = model.duty_split(present, duty)[0]
         result = count if trace["chosen"] == "natural" else present
-        cycles += (3 * count + 15 * present + result + 7 +
+        builds = 0 if present == 1 else 1 if trace["start"] == "zigzag" else 2
+        cycles += (3 * count + 15 * present + result + 7 + builds * (count + 1) +
                    trace["candidates"] * (whole + 2 * present + model.WALK_LATENCY))
     return cycles
 

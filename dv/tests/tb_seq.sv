@@ -308,7 +308,7 @@ module tb_seq #(
     cycles = count * (count + 3) + P + 2 + count + 1;
     if (ref_present > 0)
       cycles += 3 * count + 15 * ref_present + (ref_result.natural ? count : ref_present) + 7 +
-          ref_result.candidates * walk_cycles(
+          build_cycles(count, ref_present, ref_result) + ref_result.candidates * walk_cycles(
           ref_present, duty
       );
     return cycles;
@@ -868,6 +868,7 @@ module tb_seq #(
         shed_cycles(table_entries, MAX_PHASES);
     if (present > 0)
       latency += 3 * table_entries + 15 * present + (result.natural ? table_entries : present) + 7 +
+          build_cycles(table_entries, present, result) +
           result.candidates * walk_cycles(present, duty);
   endtask
 

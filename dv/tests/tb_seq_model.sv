@@ -3,6 +3,7 @@ package tb_seq_model_pkg;
   localparam int ABSENT = 32'h3ffff;
   localparam int WEIGHT_FRAC = 12;
   localparam int PASS_LIMIT = 3;
+  localparam int NATURAL_MARGIN = 6;
   localparam int WALK_LATENCY = 4;
 
   typedef int phase_array_t[32];
@@ -12,6 +13,7 @@ package tb_seq_model_pkg;
     phase_array_t order;  // slot to present index
     int candidates;
     int passes;
+    bit zigzag;  // descent from the zigzag order
     bit natural;
     longint cost;
     longint natural_cost;
@@ -102,7 +104,25 @@ package tb_seq_model_pkg;
     return order;
   endfunction
 
-  // SWAP DESCENT, natural order kept on a tie
+  // ZIGZAG ORDER, the lower half of the ranks up the even slots, the rest down the odd slots
+  function automatic phase_array_t zigzag_order(input phase_array_t times, input int count);
+    phase_array_t paired;
+    phase_array_t order;
+    int pairs;
+    int rank;
+    paired = paired_order(times, count);
+    pairs = count / 2;
+    for (int slot = 0; slot < count; slot++) begin
+      if (slot < pairs) rank = 2 * slot;
+      else if (slot < 2 * pairs) rank = 2 * (slot - pairs) + 1;
+      else rank = count - 1;
+      if (rank < (count + 1) / 2) order[2*rank] = paired[slot];
+      else order[2*(count-1-rank)+1] = paired[slot];
+    end
+    return order;
+  endfunction
+
+  // SWAP DESCENT, natural order kept unless beaten by its margin
   function automatic search_result_t search(input phase_array_t times, input int count,
                                             input int duty);
     search_result_t result;
@@ -113,10 +133,25 @@ package tb_seq_model_pkg;
     longint trial;
     bit swapped;
     int held;
+    phase_array_t zigzag;
+    longint zigzag_cost;
     phase_weights = weights(times, count);
+    for (int k = 0; k < 32; k++) natural[k] = k;
+    result.natural_cost = order_cost(natural, phase_weights, count, duty);
     order = paired_order(times, count);
     best = order_cost(order, phase_weights, count, duty);
-    result.candidates = 1;
+    result.candidates = 2;
+    result.zigzag = 0;
+    if (count > 1) begin
+      zigzag = zigzag_order(times, count);
+      zigzag_cost = order_cost(zigzag, phase_weights, count, duty);
+      result.candidates++;
+      if (zigzag_cost < best) begin
+        order = zigzag;
+        best = zigzag_cost;
+        result.zigzag = 1;
+      end
+    end
     result.passes = 0;
     for (int pass = 0; pass < PASS_LIMIT; pass++) begin
       result.passes++;
@@ -140,13 +175,17 @@ package tb_seq_model_pkg;
       end
       if (!swapped) break;
     end
-    for (int k = 0; k < 32; k++) natural[k] = k;
-    result.natural_cost = order_cost(natural, phase_weights, count, duty);
-    result.candidates++;
-    result.natural = result.natural_cost <= best;
+    result.natural = result.natural_cost - (result.natural_cost >>> NATURAL_MARGIN) <= best;
     result.order = result.natural ? natural : order;
     result.cost = result.natural ? result.natural_cost : best;
     return result;
+  endfunction
+
+  // Cycles of the zigzag build and of the paired build again, each a table walk and a start.
+  function automatic int build_cycles(input int entries, input int present,
+                                      input search_result_t result);
+    if (present < 2) return 0;
+    return (result.zigzag ? 1 : 2) * (entries + 1);
   endfunction
 
   // SLOTS OF A TABLE, -1 for a phase left out

@@ -167,7 +167,7 @@ module tb_seq_order #(
     cycles = count * (count + 3) + P + 2 + count + 1;
     if (present > 0)
       cycles += 3 * count + 15 * present + (result.natural ? count : present) + 7 +
-          result.candidates * walk_cycles(
+          build_cycles(count, present, result) + result.candidates * walk_cycles(
           present, duty_value
       );
     return cycles;
