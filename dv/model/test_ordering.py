@@ -11,6 +11,8 @@ import ordering as model  # noqa: E402
 TARGET_RATIO = 1.1
 TARGET_DRAWS = 50
 TARGET_SEEDS = (1, 2, 3)
+RANDOM_SEED = 25
+RANDOM_GROUPS = 200  # of TARGET_DRAWS each
 
 
 # CHARGE TIME
@@ -71,12 +73,52 @@ def test_odd_count_puts_last_rank_in_last_slot():
     assert model.paired_order(times) == [1, 2, 0]
 
 
+# ZIGZAG ORDER
+def test_zigzag_alternates_short_and_long():
+    times = [50, 10, 40, 20, 30, 60]
+    assert model.zigzag_order(times) == [1, 5, 3, 0, 4, 2]
+    assert model.zigzag_order(times[:5]) == [1, 0, 3, 2, 4]
+
+
+@pytest.mark.parametrize("phases", [1, 2, 3, 8, 31, 32])
+def test_zigzag_slots_form_a_bijection(phases):
+    slots = [model.zigzag_slot(rank, phases) for rank in range(phases)]
+    assert sorted(slots) == list(range(phases))
+
+
+def test_descent_starts_from_the_cheaper_order():
+    rng = np.random.default_rng(7)
+    starts = set()
+    for _ in range(40):
+        times = [model.charge_cycles(value) for value in model.draw_inductances(rng, 8)]
+        weights = model.weights(times)
+        paired = model.cost_int(model.slot_weights_of(model.paired_order(times), weights))
+        zigzag = model.cost_int(model.slot_weights_of(model.zigzag_order(times), weights))
+        trace = {}
+        model.search(times, trace=trace)
+        assert trace["start"] == ("zigzag" if zigzag < paired else "paired")
+        starts.add(trace["start"])
+    assert starts == {"paired", "zigzag"}
+
+
 # ORDERING TARGET
 @pytest.mark.parametrize("seed", TARGET_SEEDS)
 def test_ordering_target(seed):
     result = model.study(seed, TARGET_DRAWS)
     assert result["ratio"] <= TARGET_RATIO
     assert result["worse_than_natural"] == 0
+
+
+def test_ordering_target_on_random_draws():
+    worst, misses = 0.0, []
+    for group in range(RANDOM_GROUPS):
+        result = model.study((RANDOM_SEED, group), TARGET_DRAWS)
+        worst = max(worst, result["ratio"])
+        misses += [(group,) + miss for miss in result["misses"]
+                   if miss[1] > TARGET_RATIO or miss[2] > 1.0e-12]
+    print(f"{RANDOM_GROUPS * TARGET_DRAWS} draws, worst ratio {worst:.4f}, "
+          f"{len(misses)} draws missing the target")
+    assert not misses, misses
 
 
 def test_search_never_costs_more_than_natural_order():
@@ -87,6 +129,23 @@ def test_search_never_costs_more_than_natural_order():
         trace = {}
         model.search(times, trace=trace)
         assert trace["cost"] <= trace["natural_cost"]
+
+
+def test_natural_order_stays_unless_beaten_by_margin():
+    rng = np.random.default_rng(11)
+    kinds = set()
+    for _ in range(200):
+        times = [model.charge_cycles(value) for value in model.draw_inductances(rng, 8)]
+        trace = {}
+        model.search(times, trace=trace)
+        natural = trace["natural_cost"]
+        guard = natural - (natural >> model.NATURAL_MARGIN)
+        assert (trace["chosen"] == "natural") == (trace["found"] >= guard)
+        if trace["chosen"] == "natural":
+            kinds.add("margin" if trace["found"] < natural else "natural")
+        else:
+            kinds.add("descent")
+    assert kinds == {"natural", "margin", "descent"}
 
 
 # BIJECTION
@@ -135,8 +194,8 @@ def test_search_is_deterministic():
 # CYCLE COUNT
 def test_cycle_counts():
     assert model.walk_cycles(8) == 7 + 16 + 4
-    assert model.search_cycles(8) == (2 + 3 * 28) * 27
-    assert model.search_cycles(32) == (2 + 3 * 496) * 99
+    assert model.search_cycles(8) == (3 + 3 * 28) * 27
+    assert model.search_cycles(32) == (3 + 3 * 496) * 99
 
 
 # ACTIVE SET
