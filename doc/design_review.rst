@@ -144,11 +144,12 @@ Findings
        Low-Power Switch-Mode Power Supplies* (section 3.3.3) alone reached 1.12
        times the best ordering.
      - serious
-     - The paired order starts a bounded swap descent on the ripple cost,
-       and the natural order is costed too.
+     - The cheaper of the paired and zigzag orders starts a bounded swap
+       descent on the ripple cost, and the natural order is kept unless the
+       search beats it by 1/64.
      - ``dv/model/test_ordering.py`` (Python model) and
        ``seq_order_vectors`` (the RTL equals the model on 150 draws at 8
-       phases, worst 1.062 times the exhaustive best).
+       phases, worst 1.026 times the exhaustive best).
    * - 11
      - Each clamp put a 32-bit add and a compare in series.
      - minor

@@ -219,9 +219,9 @@ Three scenarios run with a stage on each of the four phases (``PHASES_PER_DIE=4
 DITHER_BITS=0``). Each checks the CHARGE frame of every global phase and
 runs the ordering search of ``kvr_stack_tlm`` on the M present phases of
 that table at the nominal duty of 15/256, which is the value ``kvr_top``
-ties to the sequencer. The search starts from the ranked and paired order
-and keeps the natural order on a tie, as the phase ordering specification
-gives. After START it checks that STACK reads D = 1, N = M and a valid
+ties to the sequencer. The search starts from the cheaper of the paired and
+zigzag orders and keeps the natural order unless it is beaten by 1/64, as the
+phase ordering specification gives. After START it checks that STACK reads D = 1, N = M and a valid
 permutation, that SLOTS gives the slots of the search, which form a
 bijection on 0 to M - 1, and that every LOCAL_CHARGEn equals its frame.
 
@@ -746,7 +746,7 @@ index in ring order from the starter (or JOIN), D, N at ENUM, N at START
 (the present count M) and each die's first global phase. It gives the slot
 offset ``s * floor(T / N)`` and the ideal turn-on ``s * T / N``. Its
 ordering search is a port of ``search_table`` of ``dv/model/ordering.py``
-(natural order, paired order, swap descent on the integer ripple cost), run
+(natural, paired and zigzag orders, swap descent on the integer ripple cost), run
 on the charge-time table read from the CHARGE and SKIP frames on DATA.
 
 Monitors

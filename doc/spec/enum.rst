@@ -645,7 +645,7 @@ own tri-states until its own epoch is at least that new.
 
 The lead is counted at the shortest frame period (283.33 cycles): 128
 frames for CONFIG, the ACKs and repeats, 528 frames for the permutation
-search (147,510 cycles at N = 32) and 16 frames for the GO.
+search (147,609 cycles at N = 32) and 16 frames for the GO.
 
 A die that tri-stated under the silence, newer-epoch or missing-GO rule
 turns its phases on again only at its next switch. A deaf die asks for

@@ -2,9 +2,9 @@ Phase ordering
 ==============
 
 The sequencer ranks phases by charge time and pairs ranks half a period
-apart. We then improve that paired order with a short swap descent on the
-exact summed ripple, and keep the natural order when the descent finds
-nothing better. The reference model is ``dv/model/ordering.py`` and its
+apart. We also cost a zigzag order of the same ranks, improve the cheaper of
+the two with a short swap descent on the exact summed ripple, and keep the
+natural order unless the search beats it by 1/64. The reference model is ``dv/model/ordering.py`` and its
 tests are ``dv/model/test_ordering.py``. The RTL must match the model's
 integer cost and its choice bit for bit.
 
@@ -89,8 +89,7 @@ cost         42     unsigned
 Search
 ------
 
-The candidates are costed in this order, and a later candidate replaces the
-incumbent only if its cost is strictly lower:
+The candidates are costed in this order:
 
 #. The natural order (slot ``s`` holds the ``s``-th present phase in global
    order).
@@ -98,17 +97,32 @@ incumbent only if its cost is strictly lower:
    global index. With ``P = floor(N/2)``, rank ``2k`` takes slot ``k`` and
    rank ``2k+1`` slot ``k + P``. When ``N`` is odd the last rank takes slot
    ``N - 1``.
-#. The swap descent from the paired order. One pass tries the slot pairs
-   ``(a, b)`` with ``a < b`` in the order (0,1), (0,2) ... (0,N-1), (1,2) ...
-   (N-2,N-1). A swap is kept when it lowers the descent's cost and undone
-   otherwise, and the next pair is tried on the current order. The descent
-   stops after 3 passes or after a pass that keeps no swap.
+#. The zigzag order, when ``N`` is 2 or more. With ``U = ceil(N/2)``, rank
+   ``k`` below ``U`` takes slot ``2k`` and any other rank ``k`` takes slot
+   ``2 (N - 1 - k) + 1``, so the slots hold the shortest, the longest, the
+   second shortest, the second longest time and so on. With one present
+   phase the search ends after the paired order.
+#. The swap descent. It starts from the zigzag order if that costs strictly
+   less than the paired order, and from the paired order otherwise. One pass
+   tries the slot pairs ``(a, b)`` with ``a < b`` in the order (0,1), (0,2)
+   ... (0,N-1), (1,2) ... (N-2,N-1). A swap is kept when it lowers the
+   descent's cost and undone otherwise, and the next pair is tried on the
+   current order. The descent stops after 3 passes or after a pass that
+   keeps no swap.
 
-The natural order is first so that it wins ties. The charge times resolve
-weights to about 0.8% at the nominal charge time, and orders that tie on
-the measured times can differ in true ripple by a few parts in 10,000, so a
-tie must not move a phase. With equal charge times every order costs the
-same and the natural order is kept.
+With ``C_n`` the natural order's cost and ``C_d`` the cost the descent ends
+at, the natural order is kept when ``C_n - (C_n >> 6) <= C_d``, and the
+descent's order is taken otherwise.
+
+The zigzag start is there because the paired order puts neighbouring ranks
+half a period apart. When the weights fall into a heavy and a light group,
+the best orders alternate heavy and light phases, and single swaps from the
+paired order often cannot reach them. The margin on the natural order covers
+the resolution of the cost. The charge times resolve weights to about 0.8% at
+the nominal charge time and the cost uses the nominal duty rather than the
+true one, so orders within a few parts in 1,000 of each other on the integer
+cost can be the other way round in true ripple. With equal charge times
+every order costs the same and the natural order is kept.
 
 Cycle count
 -----------
@@ -127,32 +141,50 @@ A trial swap is applied by exchanging the two slot addresses on the read
 side, so the order table is not written for a trial. A kept swap is written
 into the table in the tail of the next walk, when both entries have been
 read, and until then the reads go through it as well. The next candidate
-therefore starts in the cycle after the compare. The worst case has every
-pass keeping a swap and ``q = N - 1`` (duty 255):
+therefore starts in the cycle after the compare. The zigzag order is written
+in a table walk of its own after the paired walk, its slot formed from the
+paired slot that the walk reads. When the paired order is the start it is
+written again in one more table walk. The worst case has every pass keeping
+a swap and ``q = N - 1`` (duty 255):
 
 ====  ===============  ==========  ================  ================
 N     walk (cycles)    candidates  worst case        at duty 15
 ====  ===============  ==========  ================  ================
-8     27               86          2,322             1,720
-32    99               1,490       147,510           102,810
+8     27               87          2,349             1,740
+32    99               1,491       147,609           102,879
 ====  ===============  ==========  ================  ================
 
 At 32 phases the worst case is 347 us, about 278 periods at 800 kHz, and a
 re-slot's lead must cover it. Around the candidates the sequencer spends
-``3N + 15M + R + 7`` cycles on the weights (16 cycles a present phase), the
-two order builds and the result, and ``N (N + 4) + 1`` on the count and the
-ranking, which the sequencer specification gives in full. The whole worst case at 32 phases,
-from the last CHARGE frame to ``seq_done_o``, is 149,284 cycles (351 us),
-measured by ``seq_order_vectors``.
+``3N + 15M + R + 7 + B (N + 1)`` cycles on the weights (16 cycles a present
+phase), the order builds and the result, and ``N (N + 4) + 1`` on the count
+and the ranking, which the sequencer specification gives in full. ``B`` is 1
+when the descent starts from the zigzag order, 2 when it starts from the
+paired order and 0 when ``M`` is 1. The whole worst case at 32 phases, from
+the last CHARGE frame to ``seq_done_o``, is 149,449 cycles (352 us). The last
+vector of ``seq_order_vectors`` runs every pass at duty 255 and measures
+149,416 cycles, because its descent starts from the zigzag order. No random
+32-phase table that we tried starts from the paired order and runs every
+pass, so the 33 cycles of the second build come from the formula, which every
+test of the sequencer checks exactly.
 
 Results
 -------
 
-The study draws every inductance uniformly within 20% of 150 nH for 8
-phases, measures charge times on the 16-cycle grid, runs the search, and
-compares the true ripple (weights ``1/L``, ``D = 0.7/12``) of the chosen
-order with the exhaustive best over all 5,040 orders with phase 0 in slot 0.
-It was run with::
+The target is judged on the true ripple, with weights ``1/L`` and
+``D = 0.7/12``. For every draw of 8 inductances within 20% of 150 nH the
+chosen order's summed peak-to-peak ripple must be at most 1.1 times that of
+the best of all orders, and never above that of the natural order. The check
+measures the charge times on the 16-cycle grid, runs the search, and
+compares the chosen order with the exhaustive best over all 5,040 orders with
+phase 0 in slot 0.
+
+``make test`` runs it in ``test_ordering_target_on_random_draws`` on 200
+groups of 50 draws, each group seeded from 25 and its number. Over the
+10,000 draws no draw misses either bound, and the worst ratio to the best is
+1.0585.
+
+The same model run on single seeds gives the spread of one 50-draw run::
 
     python3 dv/model/ordering.py --seeds 1 2 3 4 5 6 7 8 9 10 --margin-draws 2000
 
@@ -160,41 +192,33 @@ It was run with::
 seed    draws  worst       paired      worse than      natural kept
                            order       natural
 ======  =====  ==========  ==========  ==============  ===============
-1       50     1.0087      1.1773      0               4
-2       50     1.0153      1.2150      0               6
-3       50     1.0622      1.2089      0               3
-4       50     1.0100      1.1946      0               7
-5       50     1.0258      1.1843      0               2
-6       50     1.0182      1.2172      0               3
-7       50     1.0422      1.2197      0               3
-8       50     1.0471      1.1759      0               2
-9       50     1.0214      1.2195      0               3
-10      50     1.0141      1.1839      0               3
-0       2000   1.0861      1.2435      0               130
+1       50     1.0228      1.1773      0               9
+2       50     1.0179      1.2150      0               11
+3       50     1.0263      1.2089      0               5
+4       50     1.0121      1.1946      0               12
+5       50     1.0162      1.1843      0               4
+6       50     1.0436      1.2172      0               3
+7       50     1.0208      1.2197      0               4
+8       50     1.0116      1.1759      0               3
+9       50     1.0215      1.2195      0               8
+10      50     1.0071      1.1839      0               5
+0       2000   1.0568      1.2435      0               207
 ======  =====  ==========  ==========  ==============  ===============
 
-The target (1.1 over 50 draws, never worse than the natural order) holds on
-every seed. The paired order alone misses it on every seed. With charge
-times that are exact to the cycle (``--ideal``) the 50-draw seeds stay within
-1.0622, but one of the 2,000 draws reaches 1.1079. This is a local minimum of
-the swap descent, not a measurement error.
+The paired order alone misses the target on every seed. With charge times
+that are exact to the cycle (``--ideal``) the 2,000 draws of seed 0 stay
+within 1.0568 and none is worse than natural.
 
-In a trial outside the model we extended the same seed to 3,000 draws. One
-draw on the sample grid (draw 2284) reaches 1.1130, and its integer cost is
-1.107 times the integer best, so the descent is again the cause. A second
-descent from the natural order brought the worst exact-cycle draw from
-1.1235 to 1.0730 but left draw 2284 unchanged. It would double the cycle
-count and is not part of the search.
-
-``make test`` runs ``test_ordering.py`` in about 3 s. It checks the target
-on seeds 1 to 3, the integer cost against the float cost, bijections at 1 to
-32 phases (3 and 31 included), absent phases and equal charge times. It also
-checks the shed order on a stack of uneven dies, active sets that grow by one
-phase at a time with A, the first phase of every die being the last to go,
-absent phases and non-members left out of the local index, and the lower
-median. The 2,000-draw run is not in CI.
+``make test`` runs ``test_ordering.py`` in about 25 s. Besides the random
+draws it checks the target on seeds 1 to 3, the integer cost against the
+float cost, the zigzag order, the start of the descent, the natural order's
+margin, bijections at 1 to 32 phases (3 and 31 included), absent phases and
+equal charge times. It also checks the shed order on a stack of uneven dies,
+active sets that grow by one phase at a time with A, the first phase of every
+die being the last to go, absent phases and non-members left out of the
+local index, and the lower median.
 
 The RTL is compared with the model by ``seq_order_vectors`` on the 150 draws
 of seeds 1 to 3. Every permutation equals the model's, so the worst ratio to
-the exhaustive best is the model's 1.0622 and no draw is worse than the
+the exhaustive best is the model's 1.0263 and no draw is worse than the
 natural order.

@@ -131,27 +131,30 @@ slots of the local phases are copied out, one a cycle.
 The nominal duty of the ripple cost comes from ``ripple_duty_i`` (1/256).
 ``kvr_top`` ties it to 15, which is 0.7 V from 12 V.
 
-With C the number of costed orders (2 + passes x M (M - 1) / 2),
-q = floor(M x duty / 256), and R = N when the natural order is kept and M
+With C the number of costed orders (3 + passes x M (M - 1) / 2, and 2 when
+M is 1), q = floor(M x duty / 256), B the order builds after the paired walk
+(1 when the descent starts from the zigzag order, 2 when it starts from the
+paired order, 0 when M is 1) and R = N when the natural order is kept and M
 otherwise, ``seq_done_o`` rises
 
-L = N (N + 3) + ``PHASES_PER_DIE`` + 2 + N + 1 + 3N + 15M + C (q + 2M + 4) + R + 7
+L = N (N + 3) + ``PHASES_PER_DIE`` + 2 + N + 1 + 3N + 15M + B (N + 1) + C (q + 2M + 4) + R + 7
 
 cycles after the clock edge that takes the last frame. Without a present
-phase the search is skipped and the last five terms are 0.
+phase the search is skipped and the last six terms are 0.
 
 ==========================================  ============  ==============
 case, four phases per die                   search        L
 ==========================================  ============  ==============
-N = M = 32, duty 255, three full passes     148,125       149,284
-N = M = 32, duty 15, three full passes      103,425       104,584
-N = M = 8, duty 15, three full passes       1,879         1,982
+N = M = 32, duty 255, three full passes     148,290       149,449
+N = M = 32, duty 15, three full passes      103,560       104,719
+N = M = 8, duty 15, three full passes       1,917         2,020
 ==========================================  ============  ==============
 
-The first row is the worst case. It is measured by ``seq_order_vectors``,
-whose last vector is a 32-phase table that runs every pass at duty 255, and
-every test of the sequencer checks L exactly against the model's candidate
-count.
+The rows have the descent starting from the paired order (B = 2), and the
+first row is the worst case. The last vector of ``seq_order_vectors`` is a
+32-phase table that runs every pass at duty 255 from the zigzag order and
+takes 149,416 cycles. Every test of the sequencer checks L exactly against
+the model's candidate count and builds.
 
 Pending configuration
 ---------------------

@@ -230,8 +230,9 @@ figures come from the multi-die testbench (`tb_stack`).
 | frequency compensator against the reference model | bit exact | bit exact at 50, 200, 314 and 400 ppm | `make test` (`tb_lock_tlm_*`) |
 | PID compensator against the reference model | bit exact | bit exact, three seeds, about 34,000 samples each | `make test` (`tb_vloop_tlm_*`) |
 | fixed-point loop against the floating-point model | within 1 LSB | within 0.9375 of 1/256 count | `make test` (`dv/model`) |
-| RTL order against the exhaustive best, 50 draws at 8 phases, three seeds | 1.1 at most, never worse than natural | 1.009, 1.015 and 1.062; equal to the Python model on all 150 | `make test` (`seq_order_vectors`) |
-| ordering search, worst case at N = 32 | stated | 149,284 cycles | `make test` (`seq_order_vectors`) |
+| ordering model against the exhaustive best, 200 random groups of 50 draws at 8 phases | 1.1 at most and never worse than natural, every draw | worst 1.0585, none worse than natural in 10,000 draws | `make test` (`test_ordering_target_on_random_draws`) |
+| RTL order against the exhaustive best, 50 draws at 8 phases, three seeds | 1.1 at most, never worse than natural | 1.023, 1.018 and 1.026; equal to the Python model on all 150 | `make test` (`seq_order_vectors`) |
+| ordering search, worst case at N = 32 | stated | 149,416 cycles from the zigzag start (149,449 from the paired start, by the stated formula) | `make test` (`seq_order_vectors`) |
 | worst setup slack at 425 MHz, ASAP7 slow corner, before layout | 0 ps or more | +68.9 ps (netlist), +171.0 ps (estimate), worst path the sequencer's read-address flag into the search | `make synth` |
 | cells, full-size die | none | 44,728 (9,448 registers) | `make synth` |
 | layout of the full-size die, corners WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | 59,974 of 59,974 nets routed, 0 DRC violations, setup +83.1 ps (WC) and +515.3 ps (BC), hold +70.1 ps (WC) and +8.3 ps (BC), 59,764 cells | `make pnr` |
