@@ -2300,22 +2300,33 @@ module tb_die #(
   // FAULTS IN START-UP
   // OC and OV act in every die state, and UV counts only in regulation.
   // Each OC sample with the high side on must end that high run two
-  // cycles later, or at the minimum on time if that is later.
+  // cycles later, or at the minimum on time if that is later. A watch that
+  // starts inside a pulse takes that pulse's rise from the pin monitor.
+  // With off_time set, samples in the off-time count as events too, and the
+  // next pulse must end at the minimum on time.
   task automatic watch_cuts(input int limit_code, input longint cycles, output int events,
-                            output int late, output int worst);
+                            output int late, output int worst, input bit off_time = 1'b0);
     longint rise, expected_off, limit;
     logic [1:0] pin_before;
+    oc_cut_t cut;
+    bit high, oc;
     events = 0;
     late = 0;
     worst = 0;
-    rise = -1;
+    rise = (pwm[1:0] == KVR_PWM_HIGH && turn_ons.size() > 0) ? turn_ons[$] : -1;
     expected_off = -1;
+    cut = '{default: 1'b0};
     pin_before = pwm[1:0];
     limit = cycle + cycles;
     while (cycle < limit) begin
       @(negedge clk);
-      if (pwm[1:0] == KVR_PWM_HIGH && pin_before != KVR_PWM_HIGH) rise = cycle;
-      if (pwm[1:0] != KVR_PWM_HIGH && expected_off >= 0) begin
+      high = (pwm[1:0] == KVR_PWM_HIGH);
+      oc = oc_event(isense_valid[0], isense[9:0], limit_code);
+      if (high && pin_before != KVR_PWM_HIGH) begin
+        rise = cycle;
+        if (off_time && cut.active && !cut.on_time) expected_off = rise + min_time_value[7:0];
+      end
+      if (!high && expected_off >= 0) begin
         if (cycle > expected_off) begin
           late++;
           if (cycle - expected_off > worst) worst = int'(cycle - expected_off);
@@ -2328,13 +2339,13 @@ module tb_die #(
         worst = 200;
         expected_off = -1;
       end
-      if (isense_valid[0] && pwm[1:0] == KVR_PWM_HIGH && isense[9:0] > limit_code &&
-          isense[9:0] != 10'd1023) begin
+      if (oc && (high || off_time)) begin
         events++;
-        if (expected_off < 0)
+        if (high && expected_off < 0)
           expected_off = (cycle + 2 > rise + min_time_value[7:0]) ? cycle + 2 :
               rise + min_time_value[7:0];
       end
+      void'(oc_cut_step(cut, high, isense_valid[0] === 1'b1, oc));
       pin_before = pwm[1:0];
     end
   endtask
@@ -2531,18 +2542,21 @@ module tb_die #(
 
   // PROT.OC is taken at the next sample. The stage reports a code between
   // the new and the reset limit, so only samples after the write are OC.
+  // Off-time samples count too, because a cut that waits through the
+  // off-time holds the pulses at the minimum on time, and two frames of
+  // such pulses need not hold a sample in an on-time.
   task automatic run_oc_limit();
     int events, late, worst, new_limit;
     logic [31:0] fault;
     monitor_enable = 1'b0;
     new_limit = OC_LIMIT - 200;
     forced_code[0] = OC_LIMIT - 100;
-    watch_cuts(OC_LIMIT, 2 * FRAME_CYCLES, events, late, worst);
+    watch_cuts(OC_LIMIT, 2 * FRAME_CYCLES, events, late, worst, 1'b1);
     check(events == 0, "oc_limit_none_before", $sformatf(
           "%0d OC samples at code %0d before the write", events, OC_LIMIT - 100));
     write_reg(KVR_REG_PROT, (KVR_PROT_RESET & 32'hffff_fc00) | 32'(new_limit), 1'b0);
     wait_cycles(1);
-    watch_cuts(new_limit, 2 * FRAME_CYCLES, events, late, worst);
+    watch_cuts(new_limit, 2 * FRAME_CYCLES, events, late, worst, 1'b1);
     forced_code[0] = -1;
     write_reg(KVR_REG_PROT, KVR_PROT_RESET);
     check(events > 0 && late == 0, "oc_limit_next_sample", $sformatf(
