@@ -2,7 +2,7 @@ Single-die verification
 =======================
 
 The single-die testbench (``tb_die``) holds one ``kvr_top`` with its ROUT
-wired to its own RIN, one open-drain line model each for DATA, SYNC and
+wired to its own RIN (or RIN driven by the testbench, below), one open-drain line model each for DATA, SYNC and
 ALERT, a smart power stage model per phase, a buck plant integrated in real
 numbers and an error ADC. Phase 0 has a stage fitted, and the other phases
 of a four-phase build have stages that report the absent code, so the die
@@ -285,6 +285,42 @@ tb_die_absent_phase        13    The stage of phase 2 is taken away after the ri
                                  the checks of the load-step stage, and phases 0, 1 and 3 must
                                  each be high while the die pulls ALERT. Phase 2 must never
                                  turn on after START, all-on included.
+=========================  ====  ==============================================================
+
+In the scenarios below the testbench plays the dies around the one under
+test (``tb_die_peers.svh``). It drives RIN with a second frame encoder in
+place of ROUT and sends the other dies' frames on DATA. As a starter at
+index 0 with no live phase it claims, sends the token and its ANNOUNCE,
+gives ENUM once the die has announced and START after the die's last
+CHARGE frame, so the die runs at index 1 and owns every slot. The BUS
+share interval is raised so that no heartbeat count runs out. The die has
+no SYNC from the testbench and runs its frames in fallback.
+``tb_die_share.svh`` holds the two share scenarios.
+
+=========================  ====  ==============================================================
+test                       seed  checks
+=========================  ====  ==============================================================
+tb_die_ring_edge           31    RIN toggles every 64 cycles, is then high for exactly 3 bit
+                                 times and carries a token. The die, in LISTEN and then in
+                                 FOLLOW after a CLAIM, must reach RING at the token's die count
+                                 and send the token on with one die and its phase added.
+tb_die_start_align         32    (one phase, no dither) DATA is held from the end bit of the
+                                 CHARGE frame and released so that the START align lands in
+                                 the middle of a frame, then 17 and then 18 cycles after a frame
+                                 start of the free-running timer. With KP only and the error
+                                 held at 25 LSB, 30 pulses must each last the 100-count on-time,
+                                 so the trim is 0.
+tb_die_join_live           33    A CONFIG that leaves the die out, and after a new start-up one
+                                 that names it with another table checksum, must send it to
+                                 JOIN with STATUS.LIVE 0. A remote FAULT 8,000 cycles later must
+                                 leave every pin tri-stated.
+tb_die_commit_no_go        34    The die acknowledges a commit whose GO never comes. From the
+                                 frame start of F, located by FRAME_NUM, no phase may turn on.
+tb_die_share_own_drop      35    (four stages, no dither) Each SHARE frame of the die carries
+                                 one phase that latches OC, so the next one carries one active
+                                 phase less. With KP and KD at 0 and the error at 0, ONTIME
+                                 must not move, with an error sample placed near each frame's
+                                 delivery.
 =========================  ====  ==============================================================
 
 Every test ends with the checker error counts, the stage models' count of

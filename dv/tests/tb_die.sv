@@ -78,7 +78,11 @@ module tb_die #(
   wire                   alert_line;
   wire                   alert_pull;
   wire                   ring;
+  wire                   ring_in;
   wire                   tb_data_pull;
+  wire                   tb_ring_pull;
+  logic                  tb_ring_drive = 1'b0;  // RIN from the testbench, not from ROUT
+  logic                  tb_ring_level = 1'b1;
   logic                  tb_alert_pull = 1'b0;
 
   kvr_top #(
@@ -107,9 +111,11 @@ module tb_die #(
       .sync_pull_o(sync_pull),
       .alert_i(alert_line),
       .alert_pull_o(alert_pull),
-      .rin_i(ring),
+      .rin_i(ring_in),
       .rout_o(ring)
   );
+
+  assign ring_in = tb_ring_drive ? (tb_ring_level && !tb_ring_pull) : ring;
 
   // LINES
   kvr_line_model #(
@@ -139,6 +145,11 @@ module tb_die #(
   kvr_frame_encoder u_encoder (
       .clk (clk),
       .pull(tb_data_pull)
+  );
+
+  kvr_frame_encoder u_ring_encoder (
+      .clk (clk),
+      .pull(tb_ring_pull)
   );
 
   // STAGES AND PLANT
@@ -3279,6 +3290,9 @@ module tb_die #(
     check_register_resets("after_second_reset");
   endtask
 
+  `include "tb_die_peers.svh"
+  `include "tb_die_share.svh"
+
   // SEQUENCE
   function automatic int stage_number(input string name);
     string names[12] = '{
@@ -3316,7 +3330,7 @@ module tb_die #(
   // Scenarios with a stage on every phase need the four-phase build.
   function automatic bit all_stages(input string scenario);
     return scenario == "overcurrent_all_on" || scenario == "period_change" ||
-        scenario == "absent_phase" || scenario == "phase_enables";
+        scenario == "absent_phase" || scenario == "phase_enables" || scenario == "share_own_drop";
   endfunction
 
   task automatic run_scenario(input string scenario);
@@ -3381,6 +3395,17 @@ module tb_die #(
         write_reg(KVR_REG_PROT_COUNT, (KVR_PROT_COUNT_RESET & 32'h0000_ff00) | 32'd2);
         run_overcurrent(2);
       end
+      "ring_edge": run_ring_edge();
+      "start_align": run_start_align();
+      "join_live": begin
+        run_join_live(1'b0);
+        apply_reset(20, ACCESS_READ_HELD);
+        discharge_output();
+        configure();
+        run_join_live(1'b1);
+      end
+      "commit_no_go": run_commit_no_go();
+      "share_own_drop": run_share_own_drop();
       default: check(1'b0, "scenario", $sformatf("no scenario named %s", scenario));
     endcase
   endtask
