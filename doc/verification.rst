@@ -2377,8 +2377,10 @@ test                         checks
                              pulse keeps its width and every later one has
                              the new width (40, then 24). PROT.OC lowered
                              below a code the stage reports: no OC sample
-                             before the write, and every sample after it with
-                             the high side on ends the pulse on time.
+                             before the write, every sample after it with
+                             the high side on ends the pulse on time, and
+                             one in the off-time ends the next pulse at the
+                             minimum on time.
 ``tb_die_phase_enables``     PHASE_EN 0011 with four stages fitted: the token
                              and ANNOUNCE carry two live phases, START has
                              N = 2, STATUS.LIVE and ACTIVE read 0011, the slots
