@@ -174,10 +174,11 @@ endtask
 // less than the one before. A die alone on the stack has a share error of
 // 0, so with KP and KD at 0 and an error of 0 the loop on-time must not
 // move. The die takes its share error at error samples only, and the
-// count sent and the table's totals disagree for a few cycles near the
-// frame's delivery, so the ADC is moved once in each frame to place a
-// sample there. The three points were found by a sweep on this version,
-// one a frame, and other timing in the share unit can move them.
+// count sent and the table's totals can disagree for a cycle or two near
+// the frame's delivery, so the ADC is moved once in each frame to put its
+// samples 1,123 cycles after the start bit, then one cycle earlier and one
+// later. A sweep of every sample phase on one version of the design found
+// the disagreement at the first of these only.
 localparam int DROP_CODE = 400;
 localparam int DROP_OTHER_CODE = 100;
 localparam int DROP_OC_CODE = 1000;
@@ -185,7 +186,7 @@ localparam int DROP_OC_CYCLES = 200;
 localparam logic signed [8:0] DROP_WIND_ERROR = 9'sd8;  // winds the integrator to a mid-range on-time
 localparam int DROP_WIND_CYCLES = 12000;
 localparam logic [15:0] DROP_SHARE_INTERVAL = 16'd16;
-localparam int DROP_SAMPLE_POINTS[3] = '{1123, 1155, 1139};  // cycles after the start bit
+localparam int DROP_SAMPLE_POINTS[3] = '{1123, 1122, 1124};  // cycles after the start bit
 
 task automatic wait_share_start(input longint timeout, output longint start, output bit found);
   longint limit;
