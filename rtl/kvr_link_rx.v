@@ -91,6 +91,10 @@ module kvr_link_rx #(
   wire rx_quiet_idle = (rx_quiet_q >= idle_cycles_i);
   wire rx_quiet_full = (rx_quiet_q >= late_cycles_i);
 
+  // RX_LISTEN takes a start fall in the cycle that completes the idle count,
+  // as RX_HUNT would. The idle outputs come from RX_HUNT only.
+  wire rx_hunting = (rx_state_q == RX_HUNT) || ((rx_state_q == RX_LISTEN) && rx_quiet_idle);
+
   // Only falls move the bit timing. During arbitration a rise comes from the
   // last die to release, so it lags by up to the line delay. A fall is taken
   // anywhere after the sample point, because a die that loses arbitration
@@ -149,7 +153,7 @@ module kvr_link_rx #(
       end else if (rx_high_q < clear_cycles_i) begin
         rx_high_q <= rx_high_q + 1'b1;
       end
-      rx_sync_q <= (rx_state_q == RX_HUNT) && rx_fall && rx_armed;
+      rx_sync_q <= rx_hunting && rx_fall && rx_armed;
       rx_sync_quiet_q <= rx_high_q >= quiet_cycles_i;
     end
   end
@@ -170,15 +174,9 @@ module kvr_link_rx #(
       rx_low_run_q <= {KVR_BIT_CYCLES_W{1'b0}};
     end else begin
       case (rx_state_q)
-        RX_LISTEN: begin
-          if (rx_quiet_idle) begin
-            rx_state_q <= RX_HUNT;
-          end
-        end
-
         // hard sync on the start fall
-        RX_HUNT: begin
-          if (rx_fall && rx_armed) begin
+        RX_LISTEN, RX_HUNT: begin
+          if (rx_hunting && rx_fall && rx_armed) begin
             rx_state_q <= RX_FRAME;
             rx_count_q <= {{(KVR_BIT_CYCLES_W - 1) {1'b0}}, 1'b1};
             rx_bit_q <= {KVR_BIT_INDEX_W{1'b0}};
@@ -187,6 +185,8 @@ module kvr_link_rx #(
             rx_error_q <= 1'b0;
             rx_counted_q <= 1'b0;
             rx_crc_q <= KVR_CRC_INIT;
+          end else if (rx_hunting) begin
+            rx_state_q <= RX_HUNT;
           end
         end
 

@@ -227,7 +227,8 @@ bit time after a clean frame is delivered, and later after a flag. A
 requester that drops its request when it sees ``rx_valid_o`` is therefore
 always in time to keep its own frame off the bus. A die that leaves reset,
 or that starts listening in the middle of a frame, waits for an idle bus
-before it may receive, send or flag.
+before it may receive, send or flag. A start fall that follows exactly 3 bit
+times of recessive line is received, on the ring as on the DATA line.
 
 Transmit ports
 --------------

@@ -38,6 +38,8 @@ module tb_link;
   wire [DIES-1:0] pull;
   wire [DIES-1:0] die_pull;
   logic [DIES-1:0] cut;  // the die's pull no longer reaches the line
+  logic [DIES-1:0] rin_force;  // RIN driven by the testbench, not by the ring
+  logic [DIES-1:0] rin_level;
   wire [DIES-1:0] line;
   wire [DIES-1:0] rout;
   wire [DIES-1:0] rin;
@@ -111,7 +113,7 @@ module tb_link;
   for (genvar i = 0; i < DIES; i++) begin : g_ring
     wire hop;
     assign #(DELAY_PS / 1000.0) hop = rout[i];
-    assign rin[(i+1)%DIES] = (hop !== 1'b0);
+    assign rin[(i+1)%DIES] = rin_force[(i+1)%DIES] ? rin_level[(i+1)%DIES] : (hop !== 1'b0);
   end
 
   // ONE DIE
@@ -635,6 +637,49 @@ module tb_link;
     if (rout[0] !== 1'b1) fail("ROUT not high after the toggle stopped");
   endtask
 
+  // RIN of the next die toggles as a listening predecessor's ROUT does, and
+  // the die leaves reset meanwhile, so its receiver has never seen an idle
+  // ring. RIN then stays high for exactly 3 bit times before a token starts.
+  task automatic test_ring_after_toggle();
+    int t = 1 % DIES;
+    logic [31:0] token = {8'h5a, 24'h21c3e5};
+    logic [DATA_W-1:0] f = {4'd0, token};
+    logic [FRAME_BITS-1:0] bits = {1'b0, f, crc8(f)};
+    int count_before = ring_count[t];
+    $display("ring token after %0d cycles of high RIN", 3 * BIT_CYCLES);
+    @(negedge clk[t]);
+    rin_level[t] = 1'b0;
+    rin_force[t] = 1'b1;
+    for (int k = 0; k < 10; k++) begin
+      if (k == 2) rst_n[t] = 1'b0;
+      if (k == 3) rst_n[t] = 1'b1;
+      repeat (64) @(negedge clk[t]);
+      rin_level[t] = !rin_level[t];
+    end
+    repeat (64) @(negedge clk[t]);
+    rin_level[t] = 1'b1;
+    repeat (3 * BIT_CYCLES) @(negedge clk[t]);
+    for (int k = FRAME_BITS - 1; k >= 0; k--) begin
+      rin_level[t] = bits[k];
+      repeat (HALF) @(negedge clk[t]);
+      rin_level[t] = !bits[k];
+      repeat (BIT_CYCLES - HALF) @(negedge clk[t]);
+    end
+    rin_level[t] = 1'b1;
+    repeat (4 * BIT_CYCLES) @(negedge clk[t]);
+    rin_force[t] = 1'b0;
+    checks++;
+    if (ring_count[t] != count_before + 1 || ring_last[t] != token)
+      fail($sformatf(
+           "ring after toggle: die %0d took %0d tokens, last %h, expected %h",
+           t,
+           ring_count[t] - count_before,
+           ring_last[t],
+           token
+           ));
+    wait_quiet('1);
+  endtask
+
   task automatic reset_die(input int die, input real hold_ns);
     rst_n[die] = 1'b0;
     #(hold_ns);
@@ -1047,6 +1092,8 @@ module tb_link;
       flag_count[d] = 0;
       fail_count[d] = 0;
       cut[d] = 1'b0;
+      rin_force[d] = 1'b0;
+      rin_level[d] = 1'b1;
       ring_count[d] = 0;
       ring_last[d] = '0;
       for (int p = 0; p < PORTS; p++) begin
@@ -1078,6 +1125,7 @@ module tb_link;
       test_withdraw();
       test_pull_cut();
       test_ring();
+      test_ring_after_toggle();
       test_reset();
       test_random(RANDOM_FRAMES);
     end
