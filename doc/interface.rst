@@ -359,8 +359,8 @@ counter         one count for each
 ==============  =============================================================
 STEPS           load step detected by the voltage loop
 RELEASES        load release detected by the voltage loop
-RETRIES         own frame that lost arbitration, withdrew a late start or was
-                discarded, and will be sent again
+RETRIES         own frame that lost arbitration, withdrew a late start or
+                failed to read back, and will be sent again
 FLAGS           frame discarded by the link (flag counted or frame abandoned)
 COMMITS         frame start at which the die switched to a new configuration
                 (``enum_cfg_switch_o`` high)

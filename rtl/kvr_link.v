@@ -216,8 +216,9 @@ module kvr_link (
   // The line is checked as well as the idle count, because the receiver takes
   // a cycle to leave its hunt for a fall that the line already shows.
   wire link_bus_free = link_sent_last_q ? link_rx_idle_late : link_rx_idle;
+  reg link_cut_q;  // own start never heard, receiver taken as cut off
   wire link_start = link_bus_free && data_sync_i && !link_tx_busy && !link_pending_q &&
-      (|link_select);
+      !link_cut_q && (|link_select);
 
   kvr_link_tx #(
       .ARBITRATION(1)
@@ -250,6 +251,52 @@ module kvr_link (
       (link_tx_lost || link_lost_sync || (link_rx_discard && !link_tx_busy) || link_own_other);
   wire link_own_fail = link_pending_q && !link_tx_lost &&
       (link_lost_sync || link_rx_discard || link_own_other);
+
+  // CUT-OFF RECEIVER
+  // A die whose receiver never left its hunt while its own frame was on the
+  // line cannot hear the line. Its receiver reports an idle bus as soon as the
+  // frame ends, so a retry would follow at once and hold the line for good.
+  // The next start waits until the receiver syncs on a start fall, which only
+  // another die can make, or until 2^14 bit times have passed.
+  reg link_heard_q;  // receiver busy since the own start
+  reg [KVR_BIT_CYCLES_W-1:0] link_cut_cycle_q;
+  reg [KVR_CUT_WAIT_W-1:0] link_cut_bits_q;
+
+  wire link_cut_set = link_lost_sync && !link_heard_q;
+  wire link_cut_bit_end = (link_cut_cycle_q == link_bit_cycles_q - 1'b1);
+  wire link_cut_over = link_cut_bit_end && (&link_cut_bits_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_heard_q <= 1'b0;
+      link_cut_q <= 1'b0;
+      link_cut_cycle_q <= {KVR_BIT_CYCLES_W{1'b0}};
+      link_cut_bits_q <= {KVR_CUT_WAIT_W{1'b0}};
+    end else begin
+      if (link_start) begin
+        link_heard_q <= 1'b0;
+      end else if (link_rx_busy) begin
+        link_heard_q <= 1'b1;
+      end
+
+      if (link_cut_set) begin
+        link_cut_q <= 1'b1;
+      end else if (link_rx_sync || link_cut_over) begin
+        link_cut_q <= 1'b0;
+      end
+
+      if (!link_cut_q || link_cut_bit_end) begin
+        link_cut_cycle_q <= {KVR_BIT_CYCLES_W{1'b0}};
+      end else begin
+        link_cut_cycle_q <= link_cut_cycle_q + 1'b1;
+      end
+      if (!link_cut_q) begin
+        link_cut_bits_q <= {KVR_CUT_WAIT_W{1'b0}};
+      end else if (link_cut_bit_end) begin
+        link_cut_bits_q <= link_cut_bits_q + 1'b1;
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -213,6 +213,29 @@ destroyed by a flag or a collision counts as a failed read-back at the
 sender even when the cause lies elsewhere, so a single failure means little.
 The enumeration unit acts only on two ``SHARE_INTERVAL`` without a read-back.
 
+A die whose receiver never left its hunt for a start fall while its own
+frame was on the line treats its receiver as cut off. Such a receiver
+reports an idle bus as soon as the frame ends, so an immediate retry would
+hold the line for good. The die therefore starts no frame until its receiver
+synchronizes on a start fall, which only another die can make, or until
+16,384 bit times have passed since the frame ended (393,216 cycles at the
+reset bit time). ``link_retry_event_o`` pulses when the frame ends, and
+the frame is sent again once the die may start. The wait is bounded so that
+dies whose inputs were all cut off at once can start again when the line
+returns. It is 12 intervals at the reset ``SHARE_INTERVAL``, longer than a
+re-election takes, so the frames of a leader that cannot hear do not keep
+the followers from claiming.
+
+* A die whose input reads high sends one frame 16,384 bit times after the
+  end of the one before, and the other dies have the line in between. Its frames never read back, so
+  the enumeration unit makes it deaf after two intervals.
+* A die whose pull does not reach the line sends at most one frame, which
+  nobody sees, after each frame of another die.
+* After a lost arbitration, a withdrawn late start, a flagged frame or a
+  frame delivered with other contents, the receiver has taken part in the
+  frame, so the die retries when the bus is next idle. A die whose input is
+  held low never sees an idle bus and never starts.
+
 Two dies that send the same type and id arbitrate on the payload, so the
 one with the higher payload withdraws at the first payload bit that differs
 and receives the other's frame. Identical frames started within the start
@@ -255,8 +278,8 @@ port                      meaning
 ``link_bus_idle_o``       the line has been high for 3 bit times
 ``link_bus_active_o``     pulse when a start bit is confirmed
 ``link_retry_event_o``    pulse when the own frame lost arbitration,
-                          withdrew a late start or was discarded, and
-                          will be sent again
+                          withdrew a late start or failed to read back,
+                          and will be sent again
 ``link_flag_event_o``     pulse when a frame is discarded (flag counted
                           or frame abandoned)
 ``link_bus_clear_o``      the line has been high for 7 bit times

@@ -19,7 +19,9 @@ module kvr_link_checker (
     input logic link_own_fail_o,
     input logic own_pending,
     input logic tx_busy,
+    input logic rx_busy,
     input logic rx_window,
+    input logic link_rx_sync_o,
     input logic ring_tx_req_i,
     input logic ring_tx_done_o
 );
@@ -222,6 +224,44 @@ module kvr_link_checker (
   ) && own_last_q |-> since_valid_q >= (3 * bit_cycles_q) / 2)
   else $error("own frame delivered last, next start %0d cycles after delivery", since_valid_q);
 
+  // CUT-OFF RECEIVER
+  // An own frame that ends while the receiver never left its hunt holds the
+  // next start until the receiver syncs on a start fall or 2^14 bit times pass.
+  localparam int CUT_WAIT_BITS = 16384;
+  logic heard_q;
+  logic unheard_q;
+  int unsigned unheard_cycles_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      heard_q <= 1'b0;
+      unheard_q <= 1'b0;
+      unheard_cycles_q <= 0;
+    end else begin
+      if (tx_busy && !tx_busy_q) heard_q <= rx_busy;
+      else if (rx_busy) heard_q <= 1'b1;
+      if (tx_busy && !tx_busy_q) begin
+        unheard_q <= 1'b0;
+      end else if ($fell(own_pending) && !heard_q && !rx_busy) begin
+        unheard_q <= 1'b1;
+        unheard_cycles_q <= 0;
+      end else if (link_rx_sync_o) begin
+        unheard_q <= 1'b0;
+      end else if (unheard_q) begin
+        unheard_cycles_q <= unheard_cycles_q + 1;
+      end
+    end
+  end
+
+  a_unheard_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_busy && !tx_busy_q && unheard_q |-> unheard_cycles_q >= CUT_WAIT_BITS * bit_cycles_q)
+  else $error("link started %0d cycles after an own frame its receiver never heard",
+              unheard_cycles_q);
+
+  c_unheard_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) tx_busy && !tx_busy_q && unheard_q);
+
   // RING
   a_ring_done_needs_request :
   assert property (@(posedge clk) disable iff (!rst_n) ring_tx_done_o |-> ring_tx_req_i)
@@ -263,7 +303,9 @@ bind kvr_link kvr_link_checker u_link_checker (
     .link_own_fail_o   (link_own_fail_o),
     .own_pending       (link_pending_q),
     .tx_busy           (link_tx_busy),
+    .rx_busy           (link_rx_busy),
     .rx_window         (u_rx.rx_state_q == 2'd3),
+    .link_rx_sync_o    (link_rx_sync_o),
     .ring_tx_req_i     (ring_tx_req_i),
     .ring_tx_done_o    (ring_tx_done_o)
 );

@@ -6,7 +6,7 @@ module tb_link;
   parameter int BIT_CYCLES = 24;
   parameter int DELAY_PS = 10000;
   parameter int RANDOM_FRAMES = 40;
-  parameter int TEST = 0;  // 0 all units, 1 start skew, 2 error window glitches
+  parameter int TEST = 0;  // 0 all units, 1 start skew, 2 error window glitches, 3 cut-off input
   parameter int PPM_MODE = 0;  // 0 random within 200 ppm, 1 alternate +200 and -200
   parameter int SKEW_ROUNDS = 40;
   parameter int GLITCH_KIND = 2;  // 0 whole line, 1 one pin, 2 both
@@ -38,6 +38,7 @@ module tb_link;
   wire [DIES-1:0] pull;
   wire [DIES-1:0] die_pull;
   logic [DIES-1:0] cut;  // the die's pull no longer reaches the line
+  logic [DIES-1:0] deaf;  // the die's DATA input reads high, its pull still works
   logic [DIES-1:0] rin_force;  // RIN driven by the testbench, not by the ring
   logic [DIES-1:0] rin_level;
   wire [DIES-1:0] line;
@@ -77,6 +78,10 @@ module tb_link;
   int flag_count[DIES];
   int fail_count[DIES];
   int ring_count[DIES];
+  int cycles[DIES];
+  int start_count[DIES];
+  int start_cycle[DIES];  // cycle of the last own start
+  int fail_cycle[DIES];  // cycle of the last failed read-back
   logic [31:0] ring_last[DIES];
   bit ring_forward;
   logic [31:0] ring_pend[DIES][$];
@@ -121,6 +126,7 @@ module tb_link;
     logic clk_d;
     wire  data_sync;
     wire  rin_sync;
+    wire  link_start = u_link.link_start;
 
     initial begin
       clk_d = 1'b0;
@@ -136,7 +142,7 @@ module tb_link;
     ) u_data_sync (
         .clk     (clk_d),
         .rst_n   (rst_n[d]),
-        .sync_d_i(line[d]),
+        .sync_d_i(line[d] || deaf[d]),
         .sync_q_o(data_sync)
     );
 
@@ -243,11 +249,19 @@ module tb_link;
     task automatic monitor();
       forever begin
         @(negedge clk_d);
+        cycles[d]++;
         if (rst_n[d]) begin
           if (rx_valid[d]) rx_log[d].push_back({rx_own[d], rx_frame[d]});
           if (retry_event[d]) retry_count[d]++;
           if (flag_event[d]) flag_count[d]++;
-          if (own_fail[d]) fail_count[d]++;
+          if (own_fail[d]) begin
+            fail_count[d]++;
+            fail_cycle[d] = cycles[d];
+          end
+          if (link_start) begin
+            start_count[d]++;
+            start_cycle[d] = cycles[d];
+          end
           if (end_armed && end_state[d] == 0) begin
             if (rx_valid[d]) end_state[d] = 1;
             else if (flag_event[d]) end_state[d] = 2;
@@ -500,10 +514,98 @@ module tb_link;
     if (fail_count[1] == fails_before[1]) fail("pull cut: no failed read-back at die 1");
     if (fail_count[0] != fails_before[0]) fail("pull cut: die 0 failed a read-back");
     cut[1] = 1'b0;
+    // its last frame found no start bit, so it waits for a frame of another die
+    other.push_back(new_frame(0, 4'd12, 8'h40, 12'($urandom)));
+    send(0, 2, other[3]);
     wait_quiet('1);
     expected = other;
     expected.push_back(mine);
     check_logs("pull cut", expected, '1);
+  endtask
+
+  // Die 1 reads its DATA input high while its pull still works. Its frame goes
+  // out once and never reads back, and from then on it leaves the line to the
+  // others until its receiver syncs on another die's start fall or the cut-off
+  // wait of 2^14 bit times has passed.
+  task automatic test_deaf();
+    localparam int WAIT_BITS = 16384;
+    logic [DATA_W-1:0] mine = new_frame(1, 4'd12, 8'h20, 12'h0d0);
+    logic [DATA_W-1:0] other[$];
+    logic [DATA_W-1:0] expected[$];
+    logic [DIES-1:0] live = ~(DIES'(1) << 1);
+    int fails_before = fail_count[1];
+    int retries_before = retry_count[1];
+    int starts;
+    int limit;
+    $display("DATA input of die 1 reads high");
+    deaf[1] = 1'b1;
+    send(1, 3, mine);
+    limit = 0;
+    while (fail_count[1] == fails_before && limit < 100 * BIT_CYCLES) begin
+      @(posedge clk[1]);
+      limit++;
+    end
+    checks++;
+    if (fail_count[1] != fails_before + 1) fail("deaf: die 1 frame did not fail to read back");
+    starts = start_count[1];
+
+    // the other dies keep the line
+    for (int i = 0; i < 3; i++) begin
+      logic [DATA_W-1:0] f = new_frame(0, 4'd12, 8'h40, 12'($urandom));
+      other.push_back(f);
+      #(($urandom_range(5, 30) * BIT_CYCLES) * PERIOD_NS);
+      send(0, 2, f);
+    end
+    limit = 0;
+    while ((req[0] != 0 || pend[0][2].size() != 0) && limit < 400 * BIT_CYCLES) begin
+      @(posedge clk[0]);
+      limit++;
+    end
+    #(10 * bit_ns(0));
+    checks += 2;
+    if (start_count[1] != starts)
+      fail($sformatf(
+           "deaf: die 1 started %0d frames after its failed read-back", start_count[1] - starts));
+    if (retry_count[1] != retries_before + 1)
+      fail($sformatf("deaf: die 1 counted %0d retries", retry_count[1] - retries_before));
+    expected = {mine};
+    foreach (other[i]) expected.push_back(other[i]);
+    check_logs("deaf", expected, live);
+
+    // With no start fall of another die the next start comes after the wait.
+    // Only lines of up to four dies wait for it, to keep the larger ones short.
+    if (DIES <= 4) begin
+      limit = 0;
+      while (start_count[1] == starts && limit < (WAIT_BITS + 200) * BIT_CYCLES) begin
+        @(posedge clk[1]);
+        limit++;
+      end
+      checks++;
+      if (start_count[1] != starts + 1 || start_cycle[1] - fail_cycle[1] < WAIT_BITS * BIT_CYCLES ||
+          start_cycle[1] - fail_cycle[1] > WAIT_BITS * BIT_CYCLES + 2)
+        fail($sformatf(
+             "deaf: die 1 started %0d frames, %0d cycles after its failed read-back, expected 1 after %0d",
+             start_count[1] - starts,
+             start_cycle[1] - fail_cycle[1],
+             WAIT_BITS * BIT_CYCLES
+             ));
+      limit = 0;
+      while (fail_count[1] == fails_before + 1 && limit < 100 * BIT_CYCLES) begin
+        @(posedge clk[1]);
+        limit++;
+      end
+      #(10 * bit_ns(0));
+      expected = {mine};
+      check_logs("deaf after the wait", expected, live);
+    end
+
+    // the input works again, and another die's frame lets die 1 send
+    deaf[1] = 1'b0;
+    other   = {new_frame(0, 4'd12, 8'h40, 12'($urandom))};
+    send(0, 2, other[0]);
+    wait_quiet('1);
+    expected = {other[0], mine};
+    check_logs("deaf repaired", expected, '1);
   endtask
 
   task automatic test_code_violation();
@@ -1092,8 +1194,13 @@ module tb_link;
       flag_count[d] = 0;
       fail_count[d] = 0;
       cut[d] = 1'b0;
+      deaf[d] = 1'b0;
       rin_force[d] = 1'b0;
       rin_level[d] = 1'b1;
+      cycles[d] = 0;
+      start_count[d] = 0;
+      start_cycle[d] = 0;
+      fail_cycle[d] = 0;
       ring_count[d] = 0;
       ring_last[d] = '0;
       for (int p = 0; p < PORTS; p++) begin
@@ -1116,6 +1223,9 @@ module tb_link;
       test_skew(SKEW_ROUNDS, DELAY_NS + 4 * PERIOD_NS);
     end else if (TEST == 2) begin
       test_glitches();
+    end else if (TEST == 3) begin
+      test_deaf();
+      test_ring_after_toggle();
     end else begin
       test_loopback();
       test_arbitration(12);
@@ -1124,6 +1234,7 @@ module tb_link;
       test_window_glitch();
       test_withdraw();
       test_pull_cut();
+      test_deaf();
       test_ring();
       test_ring_after_toggle();
       test_reset();

@@ -26,6 +26,7 @@ localparam KVR_QUIET_W = 10;  // recessive cycle count, holds three bit times
 localparam KVR_CLEAR_W = 11;  // recessive cycle count, holds seven bit times
 localparam KVR_TIMED_QUIET_BITS = 6;  // recessive line ahead of a timed start bit
 localparam KVR_TIMED_CLEAR_BITS = 7;  // recessive line before a timed request
+localparam KVR_CUT_WAIT_W = 14;  // a cut-off receiver holds the next start 2^14 bit times
 
 // BUS FRAME TYPES, lowest wins arbitration
 localparam [KVR_FTYPE_W-1:0] KVR_FT_FAULT = 4'd0;
