@@ -26,6 +26,7 @@ module kvr_lock #(
     seq_next_slot_i,
     seq_next_slot_valid_i,
     seq_next_ready_i,
+    seq_move_i,
     seq_full_phases_i,
     seq_full_slot_i,
     seq_full_slot_valid_i,
@@ -88,6 +89,7 @@ module kvr_lock #(
   input wire [PHASES_PER_DIE*KVR_PHASE_W-1:0] seq_next_slot_i;
   input wire [PHASES_PER_DIE-1:0] seq_next_slot_valid_i;
   input wire seq_next_ready_i;
+  input wire seq_move_i;  // pending slots move into force at this frame start
   input wire [KVR_NPHASE_W-1:0] seq_full_phases_i;
   input wire [PHASES_PER_DIE*KVR_PHASE_W-1:0] seq_full_slot_i;
   input wire [PHASES_PER_DIE-1:0] seq_full_slot_valid_i;
@@ -152,11 +154,17 @@ module kvr_lock #(
   wire lock_miss;
   wire lock_rise;
   wire [KVR_COUNT_W-1:0] lock_rise_time;
+  wire lock_merged_rise;
+  wire [KVR_COUNT_W-1:0] lock_merged_time;
 
   wire lock_tracking = lock_follower && !lock_fallback_q && !lock_acquiring;
   wire lock_lost = lock_tracking && lock_miss && (loss_count_i != 4'd0) &&
       (lock_misses_q + 4'd1 >= loss_count_i);
   wire lock_switch = dpwm_frame_start_i && enum_cfg_switch_i;
+
+  // A switch that came before the pending slots were ready moves them at the
+  // first frame start after ready, which the commit set must follow.
+  wire lock_move = lock_switch || (dpwm_frame_start_i && seq_move_i);
 
   // NEW LEADER
   // A change of the leader in force means that one other die pulls SYNC
@@ -211,7 +219,9 @@ module kvr_lock #(
 
   // SYNC PULSE
   // The leader pulses every frame, and in fallback every die does. A die that
-  // leaves fallback sends no pulse at that frame start.
+  // leaves fallback sends no pulse at that frame start. An align just after a
+  // frame start gives a second frame start while the pulse runs, and that
+  // one sends no pulse, so the pulse keeps its width.
   wire lock_drive_sync = lock_leader || lock_fallback_q;
 
   reg [7:0] lock_sync_left_q;
@@ -224,7 +234,7 @@ module kvr_lock #(
     end else if (!lock_drive_sync || (lock_leave && !lock_leader)) begin
       lock_sync_left_q <= 8'd0;
       lock_sync_pull_q <= 1'b0;
-    end else if (dpwm_frame_start_i) begin
+    end else if (dpwm_frame_start_i && !lock_sync_pull_q) begin
       lock_sync_left_q <= lock_mark_width;
       lock_sync_pull_q <= |lock_mark_width;
     end else if (|lock_sync_left_q) begin
@@ -235,22 +245,24 @@ module kvr_lock #(
 
   // FOLLOWER
   kvr_lock_follow u_follow (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .line_delay_i      (line_delay_i),
-      .capture_window_i  (capture_window_i),
-      .blackout_i        (blackout_i),
-      .follow_run_i      (lock_follower && !lock_acquiring),
-      .dpwm_frame_start_i(dpwm_frame_start_i),
-      .dpwm_frame_count_i(dpwm_frame_count_i),
-      .sync_sync_i       (sync_sync_i),
-      .follow_fall_o     (lock_fall),
-      .follow_accept_o   (lock_accept),
-      .follow_error_o    (lock_error),
-      .follow_stamp_o    (lock_stamp),
-      .follow_miss_o     (lock_miss),
-      .follow_rise_o     (lock_rise),
-      .follow_rise_time_o(lock_rise_time)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .line_delay_i        (line_delay_i),
+      .capture_window_i    (capture_window_i),
+      .blackout_i          (blackout_i),
+      .follow_run_i        (lock_follower && !lock_acquiring),
+      .dpwm_frame_start_i  (dpwm_frame_start_i),
+      .dpwm_frame_count_i  (dpwm_frame_count_i),
+      .sync_sync_i         (sync_sync_i),
+      .follow_fall_o       (lock_fall),
+      .follow_accept_o     (lock_accept),
+      .follow_error_o      (lock_error),
+      .follow_stamp_o      (lock_stamp),
+      .follow_miss_o       (lock_miss),
+      .follow_rise_o       (lock_rise),
+      .follow_rise_time_o  (lock_rise_time),
+      .follow_merged_rise_o(lock_merged_rise),
+      .follow_merged_time_o(lock_merged_time)
   );
 
   // ACQUISITION
@@ -361,8 +373,8 @@ module kvr_lock #(
       .dpwm_frame_start_i   (dpwm_frame_start_i),
       .follow_accept_i      (lock_accept),
       .follow_error_i       (lock_error),
-      .follow_rise_i        (lock_rise),
-      .follow_rise_time_i   (lock_rise_time),
+      .follow_rise_i        (lock_merged_rise),
+      .follow_rise_time_i   (lock_merged_time),
       .fallback_step_valid_o(lock_step_valid),
       .fallback_step_late_o (lock_step_late)
   );
@@ -463,7 +475,7 @@ module kvr_lock #(
   wire lock_start_current = lock_engine_free && !seq_next_ready_i && !lock_settings_match;
   wire lock_calc_start = lock_start_commit || lock_start_current;
 
-  wire lock_apply_commit = lock_switch && lock_commit_held_q && lock_next_match;
+  wire lock_apply_commit = lock_move && lock_commit_held_q && lock_next_match;
   wire lock_apply_armed = dpwm_frame_start_i && lock_armed_shown_q && !lock_apply_commit;
   wire lock_apply = lock_apply_commit || lock_apply_armed;
 
@@ -585,8 +597,8 @@ module kvr_lock #(
     end
   endgenerate
 
-  // A commit switch in the same frame start wins over a full switch.
-  wire lock_full_switch = lock_mark_switch && !lock_switch;
+  // A commit switch or move in the same frame start wins over a full switch.
+  wire lock_full_switch = lock_mark_switch && !lock_move;
   wire lock_apply_full = lock_full_switch && lock_full_ready;
 
   always @(posedge clk or negedge rst_n) begin
@@ -603,7 +615,7 @@ module kvr_lock #(
         lock_used_q   <= lock_product_used;
       end
 
-      if (lock_switch) begin
+      if (lock_move) begin
         lock_stale_q <= !lock_apply_commit && seq_next_ready_i;
       end else if (lock_full_switch) begin
         lock_stale_q <= !lock_full_ready;
@@ -621,7 +633,7 @@ module kvr_lock #(
       lock_apply ? lock_product : lock_offset_q;
   wire [PHASES_PER_DIE-1:0] lock_used_shown = lock_apply_full ? lock_full_used :
       lock_apply ? lock_product_used : lock_used_q;
-  wire [PHASES_PER_DIE-1:0] lock_slot_used = lock_switch ?
+  wire [PHASES_PER_DIE-1:0] lock_slot_used = lock_move ?
       (lock_used_shown & {PHASES_PER_DIE{lock_apply_commit}}) :
       lock_full_switch ? (lock_used_shown & {PHASES_PER_DIE{lock_full_ready}}) :
       (lock_used_shown & seq_slot_valid_i & {PHASES_PER_DIE{lock_apply || !lock_stale_q}});

@@ -15,7 +15,9 @@ module kvr_lock_follow (
     follow_stamp_o,
     follow_miss_o,
     follow_rise_o,
-    follow_rise_time_o
+    follow_rise_time_o,
+    follow_merged_rise_o,
+    follow_merged_time_o
 );
   `include "kvr_widths.vh"
 
@@ -43,8 +45,10 @@ module kvr_lock_follow (
   output signed [ERROR_W-1:0] follow_error_o;
   output wire [STAMP_W-1:0] follow_stamp_o;
   output wire follow_miss_o;
-  output wire follow_rise_o;
+  output wire follow_rise_o;  // first rise after a counted fall
   output wire [KVR_COUNT_W-1:0] follow_rise_time_o;  // cycles from the fall to the rise
+  output wire follow_merged_rise_o;  // first rise after the blackout
+  output wire [KVR_COUNT_W-1:0] follow_merged_time_o;
 
   // WINDOW BOUNDS
   // Derived from static settings and registered, so no compare in the edge
@@ -75,12 +79,17 @@ module kvr_lock_follow (
   reg follow_line_q;
   reg [KVR_COUNT_W-1:0] follow_since_q;  // cycles since the last counted fall
   reg follow_rise_wait_q;
+  reg follow_merged_wait_q;
   reg [STAMP_W-1:0] follow_cycle_q;
 
   wire follow_fall = follow_line_q && !sync_sync_i;
   wire follow_past_blackout = follow_since_q > {{(KVR_COUNT_W - 8) {1'b0}}, blackout_i};
   wire follow_counted = follow_fall && follow_past_blackout;
-  wire follow_rise = follow_rise_wait_q && sync_sync_i && follow_past_blackout;
+  wire follow_rise = follow_rise_wait_q && sync_sync_i;
+
+  // The merged pulse of the dies in fallback can rise and fall again within
+  // the blackout, so its rise is taken only after the blackout.
+  wire follow_merged_rise = follow_merged_wait_q && sync_sync_i && follow_past_blackout;
 
   wire signed [ERROR_W-1:0] follow_count = $signed({1'b0, dpwm_frame_count_i});
   wire follow_in_late = (follow_count >= follow_late_lo_q) &&
@@ -93,6 +102,7 @@ module kvr_lock_follow (
       follow_line_q <= 1'b1;
       follow_since_q <= SINCE_MAX;
       follow_rise_wait_q <= 1'b0;
+      follow_merged_wait_q <= 1'b0;
       follow_cycle_q <= {STAMP_W{1'b0}};
     end else begin
       follow_line_q  <= sync_sync_i;
@@ -108,6 +118,12 @@ module kvr_lock_follow (
         follow_rise_wait_q <= 1'b1;
       end else if (follow_rise) begin
         follow_rise_wait_q <= 1'b0;
+      end
+
+      if (follow_counted) begin
+        follow_merged_wait_q <= 1'b1;
+      end else if (follow_merged_rise) begin
+        follow_merged_wait_q <= 1'b0;
       end
     end
   end
@@ -126,6 +142,8 @@ module kvr_lock_follow (
   reg [STAMP_W-1:0] follow_early_stamp_s1;
   reg follow_rise_s1;
   reg [KVR_COUNT_W-1:0] follow_rise_time_s1;
+  reg follow_merged_s1;
+  reg [KVR_COUNT_W-1:0] follow_merged_time_s1;
   reg follow_fall_s1;
 
   always @(posedge clk or negedge rst_n) begin
@@ -140,6 +158,8 @@ module kvr_lock_follow (
       follow_early_stamp_s1 <= {STAMP_W{1'b0}};
       follow_rise_s1 <= 1'b0;
       follow_rise_time_s1 <= {KVR_COUNT_W{1'b0}};
+      follow_merged_s1 <= 1'b0;
+      follow_merged_time_s1 <= {KVR_COUNT_W{1'b0}};
       follow_fall_s1 <= 1'b0;
     end else begin
       if (follow_counted && follow_after_close) begin
@@ -159,6 +179,8 @@ module kvr_lock_follow (
 
       follow_rise_s1 <= follow_rise;
       follow_rise_time_s1 <= follow_since_q;
+      follow_merged_s1 <= follow_merged_rise;
+      follow_merged_time_s1 <= follow_since_q;
       follow_fall_s1 <= follow_counted;
     end
   end
@@ -207,5 +229,7 @@ module kvr_lock_follow (
   assign follow_miss_o = follow_miss_q;
   assign follow_rise_o = follow_rise_s1;
   assign follow_rise_time_o = follow_rise_time_s1;
+  assign follow_merged_rise_o = follow_merged_s1;
+  assign follow_merged_time_o = follow_merged_time_s1;
 
 endmodule

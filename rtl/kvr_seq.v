@@ -53,6 +53,7 @@ module kvr_seq #(
     seq_next_slot_o,
     seq_next_slot_valid_o,
     seq_next_ready_o,
+    seq_move_o,
     lock_full_switch_i,
     enum_cfg_cancel_i,
     seq_full_phases_o,
@@ -161,6 +162,7 @@ module kvr_seq #(
   output wire [PHASES_PER_DIE*KVR_PHASE_W-1:0] seq_next_slot_o;
   output wire [PHASES_PER_DIE-1:0] seq_next_slot_valid_o;
   output wire seq_next_ready_o;
+  output wire seq_move_o;  // pending slots move into force at this frame start
 
   // FULL SET OF THE MEMBERS IN FORCE
   input wire lock_full_switch_i;  // frame start of a full switch
@@ -889,5 +891,6 @@ module kvr_seq #(
   // OUTPUTS
   assign tx_req_o   = seq_tx_req;
   assign seq_done_o = seq_done;
+  assign seq_move_o = seq_move;
 
 endmodule

@@ -239,6 +239,7 @@ module kvr_top #(
   wire [P*KVR_PHASE_W-1:0] seq_next_slot;
   wire [P-1:0] seq_next_slot_valid;
   wire seq_next_ready;
+  wire seq_move;
   wire [KVR_TABLE_SUM_W-1:0] seq_table_sum;
   wire seq_table_sent;
 
@@ -643,6 +644,7 @@ module kvr_top #(
       .seq_next_slot_i      (seq_next_slot),
       .seq_next_slot_valid_i(seq_next_slot_valid),
       .seq_next_ready_i     (seq_next_ready),
+      .seq_move_i           (seq_move),
       .seq_full_phases_i    (seq_full_phases),
       .seq_full_slot_i      (seq_full_slot),
       .seq_full_slot_valid_i(seq_full_slot_valid),
@@ -796,6 +798,7 @@ module kvr_top #(
       .seq_next_slot_o      (seq_next_slot),
       .seq_next_slot_valid_o(seq_next_slot_valid),
       .seq_next_ready_o     (seq_next_ready),
+      .seq_move_o           (seq_move),
       .lock_full_switch_i   (lock_full_switch),
       .enum_cfg_cancel_i    (enum_cfg_cancel),
       .seq_full_phases_o    (seq_full_phases),

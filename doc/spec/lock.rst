@@ -81,6 +81,14 @@ pulse. When the die leaves both modes the
 pull is released in the next cycle. A die in fallback sends no pulse at the
 frame start of a configuration switch, because it leaves fallback there.
 
+A frame start in a cycle in which the die still pulls SYNC sends no pulse
+and leaves the running one as it is, so every pulse lasts exactly its
+width. This happens only when an align cuts a frame to fewer cycles than
+the pulse. An align in the frame start cycle, for example, gives a second
+frame start in the next cycle, and the pulse of the first frame start,
+which starts in that cycle, serves the one-cycle frame and the frame that
+the align begins.
+
 Marked pulse
 ~~~~~~~~~~~~
 
@@ -103,7 +111,9 @@ with the full-set offsets ready and a width of 4 to 127.
 
 A follower measures every pulse whose fall it accepted in a capture window.
 The low time is the number of cycles from the accepted fall to the next rise
-of ``sync_sync_i`` (``follow_rise_time_o``). A plain pulse measures
+of ``sync_sync_i`` (``follow_rise_time_o``). The blackout (Edges and capture
+window) holds back falls only, so a pulse narrower than ``blackout_i``
+measures its own width. A plain pulse measures
 ``sync_width_i`` cycles and a marked one ``2 x sync_width_i``, each within
 one cycle. The follower reads the pulse of a frame as:
 
@@ -712,15 +722,36 @@ configuration from ``P``, ``seq_next_phases_i``, ``seq_next_slot_i`` and
 inputs or ``P`` change. Sets from ``period_i`` and the current slots are
 neither started nor armed while ``seq_next_ready_i`` is high.
 
-At a frame start with ``enum_cfg_switch_i`` high and the commit set ready,
-``lock_offset_o`` shows the commit set from that frame start cycle on, one
-cycle before ``seq_slot_o`` and ``enum_phases_o`` take the new values. The commit set
+The commit set is applied at the frame start at which the sequencer moves
+its pending slots into force, which ``seq_move_i`` marks. That is the switch
+itself (``enum_cfg_switch_i`` high) when ``seq_next_ready_i`` is high there.
+At that frame start, with the commit set ready, ``lock_offset_o`` shows the
+commit set from that frame start cycle on, one cycle before ``seq_slot_o``
+and ``enum_phases_o`` take the new values. The commit set
 becomes the snapshot of the current inputs, so no second set follows when
 they match. A switch with no commit set ready leaves the offsets in place. A
 commit set that is still being computed at the switch is armed when it is
 ready, because it matches the current inputs by then, and otherwise the
 next current set follows. Either way the new offsets are in force at most
 two frame starts after the switch.
+
+When the switch comes before ``seq_next_ready_i``, the sequencer clears its
+valid bits there and moves the pending slots at the first frame start after
+ready, without the switch (sequencer specification, Pending configuration).
+No phase is enabled from the switch up to that frame start. The unit
+computes the commit set once ready rises and applies it at that frame start
+like a switch, so the new slots switch from there. Two cases take one frame
+more, because the set is not ready at that frame start:
+
+* ready rose too late for the set. The set takes at most 26 cycles from
+  the rise when the unit is idle, and up to 26 more when a set of the
+  current inputs is still being computed at the rise, which is dropped.
+* the set of the current inputs after the switch was armed when ready rose,
+  so it is applied at that frame start first and the commit set follows.
+
+The new offsets are then armed as a current set and applied at the next
+frame start, and no phase is enabled in between. Either way the new slots
+switch at most two frame starts after ready.
 
 Full-set offsets
 ~~~~~~~~~~~~~~~~
@@ -742,12 +773,12 @@ for it, so no phase turns on at an offset that does not belong to its slot.
 The output is built from the *used* bits of a set, a used phase being one
 with a valid slot below N:
 
-* At a switch frame start (``enum_cfg_switch_i`` high) it carries the used
-  bits of the commit set when that set is applied, and is low for every
-  phase otherwise.
-* When the switch applied no commit set and ``seq_next_ready_i`` was high
-  there, the sequencer's slots have moved while the offsets have not, so the
-  output stays low until the next set is applied.
+* At a switch frame start (``enum_cfg_switch_i`` high) and at a frame start
+  with ``seq_move_i`` high it carries the used bits of the commit set when
+  that set is applied, and is low for every phase otherwise.
+* When such a frame start applied no commit set and ``seq_next_ready_i`` was
+  high there, the sequencer's slots have moved while the offsets have not,
+  so the output stays low until the next set is applied.
 * Elsewhere it is the used bits of the set in force (of the set being
   applied in a frame start cycle) and ``seq_slot_valid_i``, so a phase
   whose slot is withdrawn stops at once, and a phase with a new slot waits
@@ -799,6 +830,7 @@ port                           dir   width  meaning
 ``seq_next_slot_i``            in    5/ph   pending slots
 ``seq_next_slot_valid_i``      in    1/ph   pending slot valid
 ``seq_next_ready_i``           in    1      pending configuration is ready
+``seq_move_i``                 in    1      pending slots move at this frame start
 ``dpwm_frame_start_i``         in    1      frame start of the timebase
 ``dpwm_frame_count_i``         in    10     count in the frame
 ``sync_sync_i``                in    1      synchronized SYNC line
@@ -965,6 +997,19 @@ after its own mark.
   for three frames, widths 3, 4, 127 and 128, no full set held, a period
   change of the full set and a commit switch at the frame start of a full
   switch, which applies the commit set.
+* Switch before the pending configuration is ready
+  (``tb_lock_commit_late``): six commits whose switch comes with
+  ``seq_next_ready_i`` low, with ready 10 to 520 cycles ahead of the first
+  frame start after it, which moves the slots as the sequencer does. The
+  commit set must be in force at that frame start, or at the next one in
+  the two cases above, and no phase may turn on from the switch up to it.
+* Pulses below the blackout (``tb_lock_mark_narrow``, 150 ppm): widths of
+  4 to 7 with ``blackout_i`` 8 and a capture window of ``2w + 3``. In a
+  due frame a plain pulse must make no full switch and no hold, and a
+  marked one exactly one full switch with phases enabled.
+* Align next to a frame start (``tb_lock_align``): a leader's frame cut
+  by an align 0, 1, 2, 7, 14, 15 and 16 cycles after its frame start. The
+  pulse is checked every cycle against the rule of the SYNC pulse section.
 * Mark on a follower (``tb_lock_mark_follow``, 200 ppm): stand-in leader
   pulses at the width of 16, in nine rounds. The testbench drives
   ``share_full_i`` and checks every full switch, whether it enables phases

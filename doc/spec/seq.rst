@@ -184,7 +184,9 @@ Special cases:
   are cleared at that frame start, so the local phases are tri-stated rather
   than left in old slots next to a new configuration. The pending slots then
   move into force at the first frame start after ready, with or without the
-  switch.
+  switch. ``seq_move_o`` is high in every frame start cycle in which the
+  pending slots move, so the lock unit applies its commit set at the same
+  edge.
 * A rising edge of ``enum_charge_start_i`` during a pending computation
   abandons it and starts a new walk. A start pulse before the first
   ``seq_done_o`` is ignored.

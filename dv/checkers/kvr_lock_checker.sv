@@ -12,6 +12,7 @@ module kvr_lock_checker #(
     input logic enum_acquire_i,
     input logic [2:0] enum_leader_index_i,
     input logic [PHASES_PER_DIE-1:0] seq_slot_valid_i,
+    input logic seq_move_i,
     input logic seq_full_held_i,
     input logic share_full_i,
     input logic enum_exchange_i,
@@ -49,7 +50,7 @@ module kvr_lock_checker #(
       pull_width_q <= '0;
     end else begin
       pull_last_q <= sync_pull_o;
-      if (dpwm_frame_start_i) pull_width_q <= lock_mark_width;
+      if (dpwm_frame_start_i && !sync_pull_o) pull_width_q <= lock_mark_width;
       if (sync_pull_o) begin
         pull_run_q <= pull_last_q ? pull_run_q + 9'd1 : 9'd1;
       end
@@ -219,15 +220,19 @@ module kvr_lock_checker #(
   else $error("second count load in one acquisition");
 
   // PHASES WITH AN OFFSET
-  // Outside a switch frame start a phase is enabled only with its slot.
+  // Outside the frame start of a switch or a late slot move a phase is
+  // enabled only with its slot.
   slot_valid_within_slots :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(dpwm_frame_start_i && (enum_cfg_switch_i || lock_full_switch_o)) |->
+      !(dpwm_frame_start_i && (enum_cfg_switch_i || seq_move_i || lock_full_switch_o)) |->
       (lock_slot_valid_o & ~seq_slot_valid_i) == '0)
   else $error("phase enabled without a slot, %b against %b", lock_slot_valid_o, seq_slot_valid_i);
 
   cover property (@(posedge clk) disable iff (!rst_n)
       dpwm_frame_start_i && enum_cfg_switch_i && (lock_slot_valid_o & ~seq_slot_valid_i) != '0);
+
+  cover property (@(posedge clk) disable iff (!rst_n)
+      dpwm_frame_start_i && seq_move_i && !enum_cfg_switch_i && lock_slot_valid_o != '0);
 
   // OFFSETS BELOW THE PERIOD IN FORCE
   // The period in force is what the timebase takes at a frame start, which is
@@ -274,6 +279,7 @@ bind kvr_lock kvr_lock_checker #(
     .enum_acquire_i     (enum_acquire_i),
     .enum_leader_index_i(enum_leader_index_i),
     .seq_slot_valid_i   (seq_slot_valid_i),
+    .seq_move_i         (seq_move_i),
     .seq_full_held_i    (seq_full_held_i),
     .share_full_i       (share_full_i),
     .enum_exchange_i    (enum_exchange_i),

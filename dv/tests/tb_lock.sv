@@ -30,6 +30,9 @@ module tb_lock;
     RELOCK,
     MARK,
     MARK_FOLLOW,
+    COMMIT_LATE,
+    MARK_NARROW,
+    ALIGN,
     UNKNOWN
   } scenario_e;
 
@@ -57,6 +60,9 @@ module tb_lock;
       "relock": scenario = RELOCK;
       "mark": scenario = MARK;
       "mark_follow": scenario = MARK_FOLLOW;
+      "commit_late": scenario = COMMIT_LATE;
+      "mark_narrow": scenario = MARK_NARROW;
+      "align": scenario = ALIGN;
       default: scenario = UNKNOWN;
     endcase
     if (!$value$plusargs("ppm=%d", ppm)) ppm = 200;
@@ -102,9 +108,11 @@ module tb_lock;
   logic [PHASES_PER_DIE*SLOT_W-1:0] next_slots;
   logic [PHASES_PER_DIE-1:0] next_valid;
   logic next_ready;
+  logic seq_late;  // the switch came before the pending configuration was ready
   logic acquire;
   logic [2:0] leader_index;
   bit channels_on;  // the timebase's channels switch on the lock's slots
+  logic frame_align;
   logic [NPHASE_W-1:0] full_phases;
   logic [PHASES_PER_DIE*SLOT_W-1:0] full_slots;
   logic [PHASES_PER_DIE-1:0] full_valid;
@@ -118,6 +126,7 @@ module tb_lock;
   wire frame_start;
   wire [9:0] frame_count;
   wire cfg_switch = switch_armed && frame_start;
+  wire seq_move = frame_start && next_ready && (switch_armed || seq_late);
   wire sync_line;
   wire sync_sync;
   wire sync_pull;
@@ -169,6 +178,7 @@ module tb_lock;
       .seq_next_slot_i      (next_slots),
       .seq_next_slot_valid_i(next_valid),
       .seq_next_ready_i     (next_ready),
+      .seq_move_i           (seq_move),
       .seq_full_phases_i    (full_phases),
       .seq_full_slot_i      (full_slots),
       .seq_full_slot_valid_i(full_valid),
@@ -211,7 +221,7 @@ module tb_lock;
       .lock_period_i      (lock_period),
       .lock_adjust_i      (lock_adjust),
       .lock_adjust_valid_i(lock_adjust_valid),
-      .enum_frame_align_i (1'b0),
+      .enum_frame_align_i (frame_align),
       .lock_load_i        (lock_load),
       .lock_load_count_i  (lock_load_count),
       .dpwm_frame_start_o (frame_start),
@@ -336,7 +346,17 @@ module tb_lock;
     die_pull_line  = '0;
   end
 
-  always @(lead_pull) lead_pull_line <= #(2 * HALF * LINE_DELAY) lead_pull;
+  // Each change of the leader's pull is carried on its own, so a pulse
+  // shorter than the line delay reaches the line whole in both simulators.
+  always @(lead_pull) begin
+    automatic logic pull_now = lead_pull;
+    fork
+      begin
+        #(2 * HALF * LINE_DELAY);
+        lead_pull_line <= pull_now;
+      end
+    join_none
+  end
   always @(sync_pull) dut_pull_line <= #(2 * HALF * LINE_DELAY) sync_pull;
 
   bit sync_stuck_low;
@@ -504,6 +524,7 @@ module tb_lock;
           .seq_next_slot_i      (slots),
           .seq_next_slot_valid_i(slot_valid),
           .seq_next_ready_i     (1'b0),
+          .seq_move_i           (1'b0),
           .seq_full_phases_i    ('0),
           .seq_full_slot_i      ('0),
           .seq_full_slot_valid_i('0),
@@ -750,7 +771,9 @@ module tb_lock;
       pulse_valid <= 1'b0;
     end else if (!(leader && sync_en)) begin
       pulse_valid <= 1'b0;
-    end else if (frame_start) begin
+    end else if (frame_start && !(pulse_valid && edge_count - pulse_edge <= longint'(pulse_width)))
+    begin
+      // a frame start while the pulse runs does not restart it
       pulse_valid <= 1'b1;
       pulse_edge  <= edge_count;
       pulse_width <= mark_expected() ? 2 * int'(sync_width) : int'(sync_width);
@@ -833,7 +856,7 @@ module tb_lock;
     if (!rst_n) begin
       if (reset_seen && (lock_offset !== '0 || sync_pull !== 1'b0))
         fail("outputs not cleared in reset");
-    end else if (scenario inside {LEADER, MARK}) begin
+    end else if (scenario inside {LEADER, MARK, ALIGN}) begin
       bit pull_expected;
       pull_expected = pulse_valid && (edge_count - 1 - pulse_edge) < pulse_width;
       checks++;
@@ -1479,6 +1502,100 @@ module tb_lock;
       fail($sformatf("%0d second turn-ons in one frame, %s", fire_twice, fire_twice_first));
   endtask
 
+  // SWITCH BEFORE THE PENDING CONFIGURATION IS READY
+  // The stand-in sequencer clears its valid bits at such a switch and moves
+  // the pending slots into force at the first frame start after ready, as
+  // the die's sequencer does. Ready comes `lead` cycles ahead of that frame
+  // start. The commit set is in force there when in_time is set, and one
+  // frame start later otherwise. No phase turns on from the switch up to the
+  // frame start that applies the set.
+  task automatic commit_after_switch(input int n_new, input int first, input int frames_off,
+                                     input int lead, input bit in_time,
+                                     input logic [PHASES_PER_DIE-1:0] v_new);
+    logic [PHASES_PER_DIE*TIME_W-1:0] new_set;
+    logic [PHASES_PER_DIE*SLOT_W-1:0] s_new;
+    int turn_on[PHASES_PER_DIE];
+    s_new   = spread_slots(n_new, first);
+    new_set = expected_set(period, n_new, s_new, v_new);
+    @(negedge clk);
+    next_phases  = NPHASE_W'(n_new);
+    next_slots   = s_new;
+    next_valid   = v_new;
+    switch_armed = 1'b1;
+    @(posedge clk);
+    while (!frame_start) @(posedge clk);
+    @(negedge clk);
+    switch_armed = 1'b0;
+    seq_late = 1'b1;
+    phases = NPHASE_W'(n_new);
+    slot_valid = '0;
+    note_config(n_new, slots, '0);
+    note_config(n_new, s_new, v_new);
+    for (int frame = 0; frame < frames_off; frame++) begin
+      frame_turn_ons(turn_on);
+      check_turn_ons($sformatf("N %0d, frame %0d after the switch", n_new, frame), turn_on, n_new,
+                     s_new, v_new, 1'b1);
+    end
+    while (frame_count + 10'(lead) < 10'(lock_period[TIME_W-1:8])) @(negedge clk);
+    next_ready = 1'b1;
+
+    // frame start after ready, at which the slots move
+    while (!frame_start) @(negedge clk);
+    checks++;
+    if (in_time && (lock_offset !== new_set || lock_slot_valid !== used_bits(n_new, s_new, v_new)))
+      fail($sformatf(
+           "N %0d, ready %0d cycles ahead: offsets %h valid %b where the slots move, expected %h %b",
+           n_new,
+           lead,
+           lock_offset,
+           lock_slot_valid,
+           new_set,
+           used_bits(
+               n_new, s_new, v_new
+           )
+           ));
+    @(negedge clk);
+    next_ready = 1'b0;
+    seq_late = 1'b0;
+    slots = s_new;
+    slot_valid = v_new;
+    check_turn_ons($sformatf("N %0d, frame of ready", n_new), fire_last, n_new, s_new, v_new, 1'b1);
+    frame_turn_ons(turn_on);
+    check_turn_ons($sformatf("N %0d, first frame after ready", n_new), turn_on, n_new, s_new,
+                   v_new, !in_time);
+    frame_turn_ons(turn_on);
+    check_turn_ons($sformatf("N %0d, second frame after ready", n_new), turn_on, n_new, s_new,
+                   v_new, 1'b0);
+    for (int frame = 0; frame < 3; frame++) begin
+      @(negedge clk);
+      checks++;
+      if (lock_offset !== new_set) fail("offsets not the new set after the slots moved");
+      wait_frames(1);
+    end
+    $display("commit_late: N %0d, ready %0d cycles ahead of frame start %0d after the switch",
+             n_new, lead, frames_off + 1);
+  endtask
+
+  task automatic commits_late();
+    configure(PERIOD_DEFAULT, 16, spread_slots(16, 0), '1);
+    @(negedge clk);
+    sync_en = 1'b1;
+    channels_on = 1'b1;
+    check_applied();
+    own_period_check = 1'b1;
+    commit_after_switch(32, 1, 2, 200, 1'b1, '1);
+    commit_after_switch(16, 2, 1, 10, 1'b0, '1);
+    // ready while the set of the switch is still computed, which is dropped
+    commit_after_switch(32, 3, 0, 520, 1'b1, '1);
+    commit_after_switch(16, 0, 1, 300, 1'b1, ~PHASES_PER_DIE'(1));
+    commit_after_switch(32, 0, 3, 40, 1'b1, '1);
+    // ready while the set of the switch waits armed, which is applied first
+    commit_after_switch(16, 1, 0, 400, 1'b0, '1);
+    checks++;
+    if (fire_twice != 0)
+      fail($sformatf("%0d second turn-ons in one frame, %s", fire_twice, fire_twice_first));
+  endtask
+
   // MARK ON THE LEADER
   // The stand-in enumeration and sequencer move N and the slots to the full
   // set at a full switch, as the die does.
@@ -1645,7 +1762,8 @@ module tb_lock;
   logic [PHASES_PER_DIE*TIME_W-1:0] follow_switch_offset[FOLLOW_ROUNDS];
 
   always @(posedge clk) begin
-    if (rst_n && scenario == MARK_FOLLOW && full_switch && follow_round < FOLLOW_ROUNDS) begin
+    if (rst_n && scenario inside {MARK_FOLLOW, MARK_NARROW} && full_switch &&
+        follow_round < FOLLOW_ROUNDS) begin
       if (lock_slot_valid == '0) begin
         follow_held_count[follow_round]++;
       end else begin
@@ -1723,6 +1841,93 @@ module tb_lock;
     end
     checks++;
     if (!lock_locked || lock_fallback) fail("follower not locked after the marks");
+  endtask
+
+  // PLAIN AND MARKED PULSES BELOW THE BLACKOUT
+  // Widths of 4 to 7 with the blackout at 8 and the capture window at 2w + 3.
+  // A plain pulse must read plain, so the due frame makes no switch and no
+  // hold, and a marked one must make one full switch with phases enabled.
+  task automatic mark_narrow();
+    int widths[8] = '{4, 4, 5, 5, 6, 6, 7, 7};
+    bit marked[8] = '{1'b0, 1'b1, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0, 1'b1};
+    start_follower(int'($urandom_range(0, 24)) - 12);
+    wait_lead_periods(200);
+    @(negedge clk);
+    full_phases = 6'd16;
+    full_slots  = spread_slots(16, 1);
+    full_valid  = '1;
+    full_held   = 1'b1;
+    checks++;
+    if (!lock_locked || lock_fallback) fail("follower not locked before the narrow pulses");
+    foreach (widths[round]) begin
+      @(negedge clk);
+      sync_width = 8'(widths[round]);
+      capture_window = 8'(2 * widths[round] + 3);
+      wait_lead_periods(3);
+      @(negedge clk);
+      share_full = 1'b1;
+      @(posedge lead_clk iff lead_count == 10);
+      if (marked[round]) lead_mark_width = 2 * widths[round];
+      repeat (3) begin
+        @(posedge lead_clk);
+        while (lead_count != 0) @(posedge lead_clk);
+      end
+      wait_frames(1);
+      checks++;
+      if (follow_switch_count[round] != (marked[round] ? 1 : 0) || follow_held_count[round] != 0 ||
+          lock_hold !== 1'b0)
+        fail($sformatf(
+             "width %0d, %s pulse: %0d full switches, %0d held, hold %b",
+             widths[round],
+             marked[round] ? "marked" : "plain",
+             follow_switch_count[round],
+             follow_held_count[round],
+             lock_hold
+             ));
+      $display("mark_narrow: width %0d, marked %b, %0d full switches, %0d held, locked %b",
+               widths[round], marked[round], follow_switch_count[round], follow_held_count[round],
+               lock_locked);
+      @(negedge clk);
+      share_full  = 1'b0;
+      follow_round = round + 1;
+    end
+    checks++;
+    if (!lock_locked || lock_fallback) fail("follower not locked after the narrow pulses");
+  endtask
+
+  // ALIGN NEXT TO A FRAME START
+  // An align k cycles after a frame start ends that frame after k + 1
+  // cycles. The leader's pulse must keep its width, checked every cycle by
+  // the pulse model, and a frame start that comes while it runs sends none.
+  int pulses_sent;
+  logic pull_before;
+
+  always @(posedge clk) begin
+    if (rst_n && sync_pull && !pull_before) pulses_sent++;
+    pull_before <= sync_pull;
+  end
+
+  task automatic align_pulses();
+    int after[7] = '{0, 1, 2, 7, 14, 15, 16};
+    @(negedge clk);
+    sync_en = 1'b1;
+    wait_frames(3);
+    foreach (after[round]) begin
+      int sent_before;
+      sent_before = pulses_sent;
+      do @(negedge clk); while (!frame_start);
+      repeat (after[round]) @(negedge clk);
+      frame_align = 1'b1;
+      @(negedge clk);
+      frame_align = 1'b0;
+      wait_frames(3);
+      checks++;
+      if (pulses_sent - sent_before < ((after[round] >= int'(sync_width)) ? 3 : 2))
+        fail($sformatf("align %0d cycles after a frame start: %0d pulses in the next frames",
+                       after[round], pulses_sent - sent_before));
+      $display("align: %0d cycles after a frame start, %0d pulses", after[round],
+               pulses_sent - sent_before);
+    end
   endtask
 
   // ACQUISITION
@@ -1917,9 +2122,11 @@ module tb_lock;
     next_slots = slots;
     next_valid = slot_valid;
     next_ready = 1'b0;
+    seq_late = 1'b0;
     acquire = 1'b0;
     leader_index = 3'd0;
     channels_on = 1'b0;
+    frame_align = 1'b0;
     full_phases = '0;
     full_slots = '0;
     full_valid = '0;
@@ -1956,7 +2163,7 @@ module tb_lock;
     regs_rst_n = 1'b1;
     if ($value$plusargs("log2_m_write=%d", log2_m_write)) write_lock_register(log2_m_write);
     repeat (5) @(negedge clk);
-    if (scenario inside {LEADER, PERIOD_WRITES, COMMIT, MARK}) rst_n = 1'b1;
+    if (scenario inside {LEADER, PERIOD_WRITES, COMMIT, COMMIT_LATE, MARK, ALIGN}) rst_n = 1'b1;
     repeat (3) @(negedge clk);
     if (scenario == LEADER && lock_offset !== '0) fail("offsets not zero before the first set");
 
@@ -1973,6 +2180,9 @@ module tb_lock;
       RELOCK: relock();
       MARK: mark_leader();
       MARK_FOLLOW: mark_follower();
+      COMMIT_LATE: commits_late();
+      MARK_NARROW: mark_narrow();
+      ALIGN: align_pulses();
       default:
       if (scenario_name == "") fail("no +scenario=NAME plusarg");
       else fail($sformatf("no scenario named %s", scenario_name));

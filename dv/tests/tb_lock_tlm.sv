@@ -176,6 +176,7 @@ module tb_lock_tlm #(
       .seq_next_slot_i({5 * P{1'b0}}),
       .seq_next_slot_valid_i({P{1'b0}}),
       .seq_next_ready_i(1'b0),
+      .seq_move_i(1'b0),
       .seq_full_phases_i('0),
       .seq_full_slot_i('0),
       .seq_full_slot_valid_i('0),

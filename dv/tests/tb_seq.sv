@@ -171,6 +171,7 @@ module tb_seq #(
           .seq_next_slot_o      (seq_next_slot[die]),
           .seq_next_slot_valid_o(seq_next_slot_valid[die]),
           .seq_next_ready_o     (seq_next_ready[die]),
+          .seq_move_o           (),
           .lock_full_switch_i   (1'b0),
           .enum_cfg_cancel_i    (1'b0),
           .seq_full_phases_o    (),

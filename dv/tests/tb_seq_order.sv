@@ -120,6 +120,7 @@ module tb_seq_order #(
           .seq_next_slot_o      (seq_next_slot[die]),
           .seq_next_slot_valid_o(seq_next_slot_valid[die]),
           .seq_next_ready_o     (seq_next_ready[die]),
+          .seq_move_o           (),
           .lock_full_switch_i   (full_switch),
           .enum_cfg_cancel_i    (cfg_cancel),
           .seq_full_phases_o    (),
