@@ -743,10 +743,10 @@ computes the commit set once ready rises and applies it at that frame start
 like a switch, so the new slots switch from there. Two cases take one frame
 more, because the set is not ready at that frame start:
 
-* ready rose too late for the set. The set takes at most 26 cycles from
+* Ready rose too late for the set. The set takes at most 26 cycles from
   the rise when the unit is idle, and up to 26 more when a set of the
   current inputs is still being computed at the rise, which is dropped.
-* the set of the current inputs after the switch was armed when ready rose,
+* The set of the current inputs after the switch was armed when ready rose,
   so it is applied at that frame start first and the commit set follows.
 
 The new offsets are then armed as a current set and applied at the next
@@ -932,8 +932,9 @@ ahead of an adjustment, that ``lock_timed_o`` follows count 128 of a leader,
 that fallback ends only at a switch, after a change of the leader in force
 or on leaving the follower mode, that the lock is reported low as fallback
 is left for a new leader, that the count is loaded at most once for each rise of
-``enum_acquire_i`` and only on a follower, and that outside a switch frame
-start no phase is enabled without its ``seq_slot_valid_i``. For the mark it
+``enum_acquire_i`` and only on a follower, and that outside the frame start
+of a switch or a slot move no phase is enabled without its
+``seq_slot_valid_i``. For the mark it
 asserts that a marked pulse is twice a width of 4 to 127 and goes out only
 on a leader with the full set due, held and no GO outstanding, and that a
 full switch falls on a frame start with a full set held, on the leader only
