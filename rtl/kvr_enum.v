@@ -330,8 +330,13 @@ module kvr_enum #(
   wire [KVR_EPOCH_W-1:0] run_epoch;
   wire [KVR_FRAME_NUM_W-1:0] run_frame_num;
 
-  // A joiner holding a grant answers with its granted index.
-  wire [KVR_DIE_W-1:0] own_index = join_hold ? join_grant_index : start_index;
+  // A joiner answers with its grant from the second GRANT until the
+  // start-up unit takes the grant in RUN. A die that the run rules sent to
+  // JOIN keeps its old mask in the start-up unit, so it is shown as empty.
+  wire join_shown = join_hold || join_done;
+  wire [KVR_DIE_W-1:0] own_index = join_shown ? join_grant_index : start_index;
+  wire [KVR_PHASE_W-1:0] own_first = join_shown ? join_grant_first : start_first_phase;
+  wire [P-1:0] own_live = join_shown ? join_grant_live : run_join ? {P{1'b0}} : start_live_mask;
 
   kvr_enum_run #(
       .PHASES_PER_DIE(P),
@@ -344,7 +349,7 @@ module kvr_enum #(
       .start_leader_i     (start_leader),
       .start_dies_i       (start_dies),
       .start_phases_i     (start_phases),
-      .start_live_mask_i  (start_live_mask),
+      .start_live_mask_i  (own_live),
       .start_align_i      (start_align),
       .start_tx_busy_i    (start_tx_req),
       .hold_i             (join_hold),
@@ -527,8 +532,8 @@ module kvr_enum #(
   assign tx_payload_o = start_tx_req ? start_tx_payload : run_tx_req ? run_tx_payload :
       join_tx_req ? join_tx_payload : fault_tx_payload;
   assign enum_state_o = run_join ? KVR_ST_JOIN : start_state;
-  assign enum_index_o = join_hold ? join_grant_index : run_join ? {KVR_DIE_W{1'b0}} : start_index;
-  assign enum_first_phase_o = join_hold ? join_grant_first : start_first_phase;
+  assign enum_index_o = join_shown ? join_grant_index : run_join ? {KVR_DIE_W{1'b0}} : start_index;
+  assign enum_first_phase_o = own_first;
   assign enum_epoch_o = run_epoch;
   assign enum_frame_num_o = run_frame_num;
   assign enum_cfg_members_o = run_cfg_members;
@@ -537,7 +542,7 @@ module kvr_enum #(
   assign enum_leader_o = st_run ? (run_leader && !run_join) : start_leader;
   assign enum_dies_o = (st_run && !run_join && |run_members) ? members_top : start_dies;
   assign enum_phases_o = run_phases;
-  assign enum_live_mask_o = join_hold ? join_grant_live : start_live_mask;
+  assign enum_live_mask_o = own_live;
   assign enum_frame_align_o = start_align;
 
 endmodule

@@ -742,7 +742,10 @@ module kvr_enum_join #(
   assign grant_live_o = jn_live_q;
   assign join_done_o = jn_done_q;
   assign join_member_o = (ld_step_q == LD_READY) ? ld_bit : {MAX_DIES{1'b0}};
-  assign enum_acquire_o = (jn_step_q != JN_IDLE);
+  // A joiner from start-up enters RUN a cycle after its switch, and acquire
+  // is held for that cycle, because the lock unit clears its lock and trim
+  // in a cycle with neither acquire nor SYNC enabled.
+  assign enum_acquire_o = jn_active || (jn_done_q && join_state_i);
   assign enum_joining_o = jn_hold;
   assign enum_table_send_o = ld_send_q;
   assign enum_join_add_o = ld_add_q;

@@ -837,9 +837,11 @@ module kvr_enum_run #(
   end
 
   // OUTPUTS
-  // Phases are tri-stated once deaf, after an activation frame without GO,
-  // and while a newer epoch than ours has been heard.
-  wire phases_on = running && !run_off_q && !deaf && !newer(run_seen_q, run_epoch_q);
+  // Phases are tri-stated once deaf, from the frame start of an activation
+  // frame without GO, and while a newer epoch than ours has been heard. The
+  // frame start cycle itself is cut here, because a phase at offset 0 turns
+  // on in it.
+  wire phases_on = running && !run_off_q && !fall_off && !deaf && !newer(run_seen_q, run_epoch_q);
 
   assign tx_req_o = run_tx_req_q;
   assign tx_type_o = run_tx_type_q;

@@ -338,10 +338,10 @@ module kvr_top #(
   // nor takes the load-step force-on. A phase switches only on an offset
   // the lock has in force, so a configuration switch moves it at once.
 
-  // A joiner reaches RUN, and its active mask, two cycles after its switch
-  // frame start, and its live mask is empty in the cycle between. Its phases
-  // are enabled from the switch frame start instead, so a phase whose new
-  // slot is at offset 0 still turns on in that frame.
+  // A joiner reaches RUN, and its active mask, up to two cycles after its
+  // switch frame start. Its phases are enabled from the switch frame start
+  // instead, so a phase whose new slot is at offset 0 still turns on in
+  // that frame.
   wire join_switch = enum_joining && enum_cfg_switch && dpwm_frame_start;
   reg [P-1:0] join_enable_q;
   wire [P-1:0] join_enable = join_switch ? (enum_live_mask & lock_slot_valid) : join_enable_q;

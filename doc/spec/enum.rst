@@ -633,7 +633,8 @@ return wait, or after two intervals without an own frame read back.
 #. A die holding the CONFIG of the GO's epoch and leader takes the GO.
 #. At the frame start that begins F a die holding GO raises
    ``enum_cfg_switch_o`` and takes the epoch, the member map and N from
-   ``seq_next_phases_i``. A die holding the CONFIG without GO tri-states.
+   ``seq_next_phases_i``. A die holding the CONFIG without GO tri-states
+   from that frame start cycle, so no phase of it turns on in F.
 
 An epoch is heard from the id of every SHARE, ACK, LEADER_CLAIM, ACTIVE and
 CONFIG of another die and from the payload of every ACK and LEADER_CLAIM.
@@ -688,8 +689,8 @@ enum_commit_busy_o    from a commit's start (leader) or a pending
                       was abandoned
 enum_shed_held_o      while a held configuration has the member map in
                       force and A not 0, the commit a full switch cancels
-enum_acquire_o        from entering JOIN until the switch into the first
-                      configuration, or until the die leaves JOIN
+enum_acquire_o        from entering JOIN until ``enum_state_o`` shows RUN
+                      after the switch into the first configuration
 enum_joining_o        from the second GRANT to the switch into the first
                       configuration
 enum_table_send_o     one-cycle pulse, the leader's sequencer sends TABLE
@@ -1007,8 +1008,12 @@ reference clock, restarted by any align, as lock would keep them. The
 expected results come from a reference
 in the testbench that follows the rules above: the starter is the sender of
 the first CLAIM, indices follow the ring from it, and the ring ends at the
-first die whose RIN is stuck. ``kvr_enum_checker`` is bound to every
-instance. The sequencer stand-in reports every local entry as absent, so
+first die whose RIN is stuck. On every die the testbench also checks that
+the live and active masks are 0 in JOIN, except while the die holds a grant
+and in the cycle after its switch, that ``enum_acquire_o`` falls only with
+the die in RUN, and that a follower holding a CONFIG without its GO has no
+active phase in the frame start cycle of F (F decoded from the CONFIG).
+``kvr_enum_checker`` is bound to every instance. The sequencer stand-in reports every local entry as absent, so
 ``kvr_enum_fault`` writes no entry in these tests. Faulted phases are tested
 at the top level (``tb_stack``), where ``kvr_enum_checker`` is bound to the
 unit of every die as well.

@@ -234,6 +234,8 @@ module tb_enum #(
   logic [DUTS-1:0][P*KVR_ISENSE_W-1:0] isense;
   logic [DUTS-1:0][P-1:0] isense_valid;
   int align_count[DUTS];
+  int acquire_rises[DUTS];
+  int nogo_checks[DUTS];  // frame starts of F checked on a die without GO
   int softstart_count[DUTS];
   int charge_count[DUTS];
 
@@ -711,6 +713,84 @@ module tb_enum #(
           off_time[d] <= now;
           $display("%0t die %0d: phases tri-stated", $time, d);
         end
+      end
+    end
+
+    // LIVE MASK IN JOIN
+    // In JOIN the live mask is 0, except while the die holds a grant and in
+    // the cycle after its switch.
+    logic join_switched;
+    logic join_masked;  // reported once for each time it happens
+    always @(posedge clk[d] or negedge rst_n[d]) begin
+      if (!rst_n[d]) begin
+        join_switched <= 1'b0;
+        join_masked   <= 1'b0;
+      end else begin
+        join_switched <= joining[d] && frame_start[d] && cfg_switch[d];
+        join_masked   <= state[d] == KVR_ST_JOIN && !joining[d] && !join_switched &&
+            (live_mask[d] != '0 || active_mask[d] != '0);
+        if (state[d] == KVR_ST_JOIN && !joining[d] && !join_switched &&
+            (live_mask[d] != '0 || active_mask[d] != '0) && !join_masked)
+          fail($sformatf(
+               "die %0d in JOIN with live mask %b, active mask %b", d, live_mask[d], active_mask[d]
+               ));
+      end
+    end
+
+    // ACQUIRE
+    // Acquire stays high until the die is in RUN, which enables SYNC at the
+    // lock unit.
+    logic acquire_prev;
+    always @(posedge clk[d] or negedge rst_n[d]) begin
+      if (!rst_n[d]) begin
+        acquire_prev <= 1'b0;
+      end else begin
+        acquire_prev <= acquire[d];
+        if (acquire_prev && !acquire[d] && state[d] != KVR_ST_RUN)
+          fail($sformatf("die %0d dropped acquire in state %0d", d, state[d]));
+        if (acquire[d] && !acquire_prev) acquire_rises[d]++;
+      end
+    end
+
+    // CONFIG WITHOUT GO
+    // A follower that holds a CONFIG without its GO tri-states in the frame
+    // start cycle that begins F, so no phase turns on in F. F is decoded
+    // from the CONFIG as the next frame number after the delivery with
+    // F[9:3] from the payload.
+    logic nogo_held;
+    logic nogo_go;
+    logic [7:0] nogo_id;
+    logic [15:0] nogo_f;
+    always @(posedge clk[d] or negedge rst_n[d]) begin
+      if (!rst_n[d]) begin
+        nogo_held <= 1'b0;
+        nogo_go <= 1'b0;
+        nogo_id <= '0;
+        nogo_f <= '0;
+      end else begin
+        if (cfg_start[d] && !leader[d] && rx_type[d] == KVR_FT_CONFIG) begin
+          logic [15:0] low;
+          logic [15:0] ahead;
+          low   = {frame_num[d][15:10], rx_payload[d][KVR_PL_CONFIG_FRAME_LSB+:7], 3'b000};
+          ahead = low - frame_num[d];
+          nogo_held <= 1'b1;
+          nogo_go <= 1'b0;
+          nogo_id <= rx_id[d];
+          nogo_f <= (ahead[15] || ahead == 16'd0) ? low + 16'd1024 : low;
+        end
+        if (rx_valid[d] && !rx_own[d] && rx_type[d] == KVR_FT_CONFIG &&
+            rx_payload[d][KVR_PL_CONFIG_GO] && rx_id[d] == nogo_id)
+          nogo_go <= 1'b1;
+        if (nogo_held && frame_start[d] && frame_num[d] + 16'd1 == nogo_f) begin
+          nogo_held <= 1'b0;
+          if (!nogo_go && run[d]) begin
+            nogo_checks[d]++;
+            if (active_mask[d] != '0)
+              fail($sformatf(
+                   "die %0d without GO has phases on at the frame start of F %0d", d, nogo_f));
+          end
+        end
+        if (state[d] != KVR_ST_RUN && !joining[d]) nogo_held <= 1'b0;
       end
     end
 
@@ -1198,7 +1278,11 @@ module tb_enum #(
     twin_hold = 1'b0;
     void_frames = 0;
     twins_seen = 1'b0;
-    for (int d = 0; d < DUTS; d++) abort_count[d] = 0;
+    for (int d = 0; d < DUTS; d++) begin
+      abort_count[d]   = 0;
+      acquire_rises[d] = 0;
+      nogo_checks[d]   = 0;
+    end
     if (!$value$plusargs("twin_first=%d", twin_first)) twin_first = 2;
     if (!$value$plusargs("twin_second=%d", twin_second)) twin_second = 3;
     if (!$value$plusargs("twin_fault=%s", twin_fault)) twin_fault = "none";
@@ -1370,6 +1454,7 @@ module tb_enum #(
         check_drop_time(head, t0);
         if (state[victim] != KVR_ST_JOIN) fail("the silent die did not join");
         if (active_mask[victim] != '0) fail("the silent die is not tri-stated");
+        if (live_mask[victim] != '0) fail("the silent die kept its live mask in JOIN");
         check_commit(head, ~(DUTS'(1) << victim), 1, ~victim_bit & all_indices());
         if (leaders_running() != 1) fail("not one leader");
       end
@@ -1489,6 +1574,7 @@ module tb_enum #(
         if (!drop_done) fail("scenario not reached: no GO was lost");
         if (active_mask[one] != '0 || switch_count[one] != 0)
           fail("the die without GO did not tri-state at F");
+        if (nogo_checks[one] != 1) fail("scenario not reached: F without GO was not checked");
         wait_switched(DUTS'(1) << one, 1, commit_cycles + 4 * SHARE_INTERVAL);
         if (switch_count[head] != 2) fail("the leader did not switch twice");
         if (state[victim] != KVR_ST_JOIN) fail("the silent die did not join");
@@ -1513,6 +1599,8 @@ module tb_enum #(
             fail($sformatf("die %0d tri-stated while the follower was away", d));
         if (index[victim] != two)
           fail($sformatf("the joiner took index %0d, not %0d", index[victim], two));
+        if (acquire_rises[victim] != 1)
+          fail("scenario not reached: the joiner did not acquire once");
         if (first_phase[victim] != one) fail("the joiner took another first phase");
         if (join_adds[die_of_index(test==TEST_JOIN_LEADER?1 : 0)] != 0)
           fail("entries appended for an index that owns entries");
@@ -1579,6 +1667,7 @@ module tb_enum #(
         while (state[victim] != KVR_ST_JOIN && now - t0 < 4 * SHARE_INTERVAL) @(posedge bus_clk);
         if (state[victim] != KVR_ST_JOIN) fail("the die with another table did not leave RUN");
         if (sent_by[victim][KVR_FT_ACK] != 0) fail("the die with another table sent ACK");
+        if (live_mask[victim] != '0) fail("the die with another table kept its live mask in JOIN");
         wait_running(DUTS'(1) << victim, 60 * SHARE_INTERVAL);
         if (index[victim] != 1) fail($sformatf("the joiner took index %0d, not 1", index[victim]));
         check_stack(head);
