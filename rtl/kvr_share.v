@@ -201,7 +201,6 @@ module kvr_share #(
   reg share_tx_req_q;
   reg [KVR_FID_W-1:0] share_tx_id_q;
   reg [KVR_PAYLOAD_W-1:0] share_tx_payload_q;
-  reg [COUNT_W-1:0] share_sent_count_q;
   reg share_heartbeat_q;
   reg [COUNT_W-1:0] share_live_count_q;
 
@@ -232,7 +231,6 @@ module kvr_share #(
       share_tx_req_q <= 1'b0;
       share_tx_id_q <= {KVR_FID_W{1'b0}};
       share_tx_payload_q <= {KVR_PAYLOAD_W{1'b0}};
-      share_sent_count_q <= {COUNT_W{1'b0}};
       share_heartbeat_q <= 1'b0;
       share_live_count_q <= {COUNT_W{1'b0}};
       share_wait_q <= 1'b0;
@@ -253,7 +251,6 @@ module kvr_share #(
       // a request still waiting for the bus swallows the next interval
       if (share_tx_done) begin
         share_tx_req_q <= 1'b0;
-        share_sent_count_q <= share_tx_payload_q[LIVE_LSB+COUNT_W+:COUNT_W];
       end else if (!enum_run_i) begin
         share_tx_req_q <= 1'b0;
       end else if (share_send) begin
@@ -333,6 +330,11 @@ module kvr_share #(
   reg [TOTAL_SUM_W-1:0] share_total_sum_q;
   reg [TOTAL_COUNT_W-1:0] share_total_count_q;
   reg share_total_dirty_q;
+  reg share_own_write_q;
+  reg [COUNT_W-1:0] share_own_next_q;
+  reg [COUNT_W-1:0] share_own_count_q;  // active count of the own entry in the totals
+
+  wire share_own_write = share_table_write && (share_table_index == enum_index_i);
 
   // totals follow each table write as new minus old
   always @(posedge clk or negedge rst_n) begin
@@ -356,6 +358,33 @@ module kvr_share #(
              share_delta_sum_q};
         share_total_count_q <= share_total_count_q +
             {{(TOTAL_COUNT_W - COUNT_W - 1) {share_delta_count_q[COUNT_W]}}, share_delta_count_q};
+      end
+    end
+  end
+
+  // OWN ENTRY
+  // The own count moves in the cycle the own entry reaches the totals, so
+  // the totals less the own count are the other dies' phases in every cycle.
+  // The index changes only outside RUN, and the table holds no entry at the
+  // new index when RUN starts.
+  reg [KVR_DIE_W-1:0] share_own_index_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      share_own_index_q <= {KVR_DIE_W{1'b0}};
+      share_own_write_q <= 1'b0;
+      share_own_next_q  <= {COUNT_W{1'b0}};
+      share_own_count_q <= {COUNT_W{1'b0}};
+    end else begin
+      share_own_index_q <= enum_index_i;
+      share_own_write_q <= share_own_write;
+      if (share_own_write) begin
+        share_own_next_q <= share_rx_entry[COUNT_W-1:0];
+      end
+      if (enum_index_i != share_own_index_q) begin
+        share_own_count_q <= {COUNT_W{1'b0}};
+      end else if (share_own_write_q) begin
+        share_own_count_q <= share_own_next_q;
       end
     end
   end
@@ -470,7 +499,7 @@ module kvr_share #(
   reg share_on_s2;
 
   wire share_others_active = share_total_count_q > {{(TOTAL_COUNT_W - COUNT_W) {1'b0}},
-                                                    share_sent_count_q};
+                                                    share_own_count_q};
   wire share_diff_high = !share_diff_s1[ERR_DIFF_W-1] && (|share_diff_s1[ERR_DIFF_W-2:LIMIT_W-1]);
   wire share_diff_low = share_diff_s1[ERR_DIFF_W-1] && !(&share_diff_s1[ERR_DIFF_W-2:LIMIT_W-1]);
 

@@ -71,7 +71,8 @@ module kvr_share_avg #(
   wire [PHASES_PER_DIE-1:0] share_absent;
 
   reg share_report_fresh_q;
-  reg [PHASES_PER_DIE-1:0] share_frame_mask_q;  // active in the frame of the report
+  reg [PHASES_PER_DIE-1:0] share_frame_mask_q;  // active at the last frame start
+  reg [PHASES_PER_DIE-1:0] share_report_mask_q;  // active in the frame of the report
   reg [MEAN_FX_W-1:0] share_report_mean_fx_q;
   reg share_diff_fresh_q;
   reg share_delta_fresh_q;
@@ -173,7 +174,7 @@ module kvr_share_avg #(
           product_q <= {PRODUCT_W{1'b0}};
         end else begin
           if (share_report_fresh_q) begin
-            diff_q <= share_frame_mask_q[phase] ? $signed(
+            diff_q <= share_report_mask_q[phase] ? $signed(
                 {1'b0, share_report_mean_fx_q}
             ) - $signed(
                 {1'b0, avg_q, {FRACTION_W{1'b0}}}
@@ -276,6 +277,7 @@ module kvr_share_avg #(
   reg share_die_fresh_q;
   reg [KVR_CURRENT_SUM_W-1:0] share_die_sum_q;
   reg [COUNT_W-1:0] share_die_count_q;
+  reg [PHASES_PER_DIE-1:0] share_die_mask_q;
   reg [KVR_CURRENT_SUM_W-1:0] share_report_sum_q;
   reg [COUNT_W-1:0] share_report_count_q;
 
@@ -303,7 +305,11 @@ module kvr_share_avg #(
   );
 
   // The report (sum, count, mean) changes in one cycle, so a SHARE frame
-  // and the mean it implies always come from the same frame.
+  // and the mean it implies always come from the same frame. The mask of the
+  // frame travels with its sum, because an align can bring the next frame
+  // start while the report is still formed. A quotient whose sum was
+  // replaced in the cycle before it is done is dropped, and the new divide
+  // gives the report.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       share_frame_mask_q <= {PHASES_PER_DIE{1'b0}};
@@ -312,6 +318,8 @@ module kvr_share_avg #(
       share_die_fresh_q <= 1'b0;
       share_die_sum_q <= {KVR_CURRENT_SUM_W{1'b0}};
       share_die_count_q <= {COUNT_W{1'b0}};
+      share_die_mask_q <= {PHASES_PER_DIE{1'b0}};
+      share_report_mask_q <= {PHASES_PER_DIE{1'b0}};
       share_report_sum_q <= {KVR_CURRENT_SUM_W{1'b0}};
       share_report_count_q <= {COUNT_W{1'b0}};
       share_report_mean_fx_q <= {MEAN_FX_W{1'b0}};
@@ -335,22 +343,25 @@ module kvr_share_avg #(
       share_delta_fresh_q <= share_diff_fresh_q;
       share_blend_fresh_q <= share_delta_fresh_q;
       if (share_report_fresh_q) begin
-        share_prior_mask_q  <= share_frame_mask_q;
-        share_mask_steady_q <= (share_frame_mask_q == share_prior_mask_q);
+        share_prior_mask_q  <= share_report_mask_q;
+        share_mask_steady_q <= (share_report_mask_q == share_prior_mask_q);
       end
 
       // the averages are summed a cycle after they are published
       if (share_sum_due_q) begin
         share_die_sum_q   <= share_die_sum;
         share_die_count_q <= share_die_count;
+        share_die_mask_q  <= share_frame_mask_q;
       end
 
       if (share_die_fresh_q && (share_die_count_q == {COUNT_W{1'b0}})) begin
         share_report_sum_q <= {KVR_CURRENT_SUM_W{1'b0}};
         share_report_count_q <= {COUNT_W{1'b0}};
         share_report_mean_fx_q <= {MEAN_FX_W{1'b0}};
+        share_report_mask_q <= share_die_mask_q;
         share_report_fresh_q <= 1'b1;
-      end else if (share_mean_done && !share_mean_busy) begin
+      end else if (share_mean_done && !share_mean_busy && !share_die_fresh_q) begin
+        share_report_mask_q <= share_die_mask_q;
         share_report_sum_q <= share_die_sum_q;
         share_report_count_q <= share_die_count_q;
         share_report_mean_fx_q <= share_mean_quotient[MEAN_FX_W-1:0];

@@ -47,7 +47,10 @@ frame whose averages the report takes.
 * die mean, ``die sum / active count`` from ``kvr_div`` with four fraction
   bits (the integer part is the floor), or 0 with no active phase.
 
-All three change together, within 40 cycles of the frame start.
+All three change together, within 40 cycles of the frame start. Each
+report keeps the mask of its own frame start, also when an align brings the
+next frame start while the report is formed. A frame start less than 18
+cycles after the last replaces the report of the last, which is not given.
 
 The live count is the number of phases set in ``live_mask_i``, which marks
 the local phases that own an entry in the charge-time table (live, and
@@ -86,8 +89,7 @@ payload    [23:12] die sum, [11:9] active count, [8:6] live count,
 =========  ========================================
 
 The live count is taken from ``live_mask_i`` two cycles before the request
-rises. When the frame is done, its active count becomes the sent count, and
-the die counts as sent when that count was not 0.
+rises.
 
 Stack table and share error
 ---------------------------
@@ -132,8 +134,13 @@ difference returns to 0, unless all of these hold:
   low;
 * the die's latest report has an active phase;
 * the stack average exists, and the table holds active phases of another die
-  (total count above the sent count, which is 0 until the die's first SHARE
-  frame is done).
+  (total count above the own count).
+
+The own count is the active count of the entry at ``enum_index_i``. It
+changes in the cycle in which a write of that entry reaches the totals, so
+the total count less the own count is the other dies' count in every cycle.
+It is set to 0 when ``enum_index_i`` changes, which in the die happens only
+outside RUN.
 
 The error does not wait for the die's own frame. Until that frame is in the
 table the stack average covers the other dies only, which is enough to
@@ -819,6 +826,12 @@ back as a receive.
 * Random member maps with random live masks, where frames of non-members
   are dropped and their entries leave the stack average.
 * One active phase alone on the stack, with no trim and no share error.
+* A share error of 0 in every cycle in which no other die's entry has held
+  an active phase for 32 cycles, through a SHARE of a lone die with one
+  active phase less than its last.
+* Runs started by an align 1 to 40 cycles after a frame start, with one
+  active phase or with equal currents on every phase, where every trim
+  must stay 0.
 * Stopping the run, and reset three times with a request pending.
 * No shed request with the thresholds at 0.
 

@@ -20,6 +20,7 @@ module tb_share;
   localparam SAMPLES_MAX = 31;
   localparam TRIM_LEAD = 64;  // proportional term in frames of the integral term
   localparam TRIM_SHIFT = 8;
+  localparam ALONE_LAG = 32;  // cycles from a table write to the error, with margin
 
   logic clk;
   logic rst_n;
@@ -129,9 +130,20 @@ module tb_share;
   bit stimulus_on;
   bit noise_on = 1'b1;
 
+  // An align starts the run with a frame start this many cycles after the
+  // next frame start, as a START delivered just after a frame start does.
+  int align_gap = -1;
+  int align_left = -1;
+  logic [P-1:0] align_mask;
+  longint run_edge;
+  bit req_first;
+  bit own_done;  // the die's own SHARE done since RUN rose
+  longint quiet_edge;
+
   always @(negedge clk) begin
     isense_valid = '0;
     frame_start  = 1'b0;
+    if (align_left > 0) align_left--;
     if (stimulus_on) begin
       for (int phase = 0; phase < P; phase++) begin
         if ((edge_count + phase * 8) % 32 == 0) begin
@@ -140,9 +152,23 @@ module tb_share;
               10'd1023 : ISENSE_W'(current[phase] + (noise_on ? $urandom_range(0, 40) - 20 : 0));
         end
       end
-      if (frame_left == 0) begin
+      if (align_left == 0) begin
+        frame_start = 1'b1;
+        frame_left = $urandom_range(283, 708) - 1;
+        align_left = -1;
+        active = align_mask;
+        run = 1'b1;
+        run_edge = edge_count;
+        req_first = 1'b1;
+        own_done = 1'b0;
+        quiet_edge = edge_count;
+      end else if (frame_left == 0) begin
         frame_start = 1'b1;
         frame_left  = $urandom_range(283, 708) - 1;
+        if (align_gap > 0) begin
+          align_left = align_gap;
+          align_gap  = -1;
+        end
       end else begin
         frame_left--;
       end
@@ -155,7 +181,6 @@ module tb_share;
   bit link_busy;
   longint last_done_edge;
   logic [23:0] sent_payload;
-  int sent_count;
   bit force_rx;
   logic [7:0] force_id;
   logic [3:0] force_type;
@@ -207,12 +232,11 @@ module tb_share;
   int report_count;
   int last_report_sum;
   int last_report_count;
-  longint quiet_edge;
   bit trim_due;
   bit step_due;
   int step_mean;
-  bit own_done;  // the die's own SHARE done since RUN rose
   int step_avg[P];
+  longint others_edge;  // last edge at which the table held another die's active phases
 
   function automatic int sat16(input longint value);
     if (value > 32767) return 32767;
@@ -234,7 +258,7 @@ module tb_share;
       total_sum += table_sum[die];
       total_count += table_count[die];
     end
-    on   = run && active != 0 && total_count > sent_count && report_count != 0;
+    on   = run && active != 0 && total_count > table_count[index] && report_count != 0;
     diff = 0;
     if (on) diff = (total_sum * FRACTION) / total_count - (report_sum * FRACTION) / report_count;
     if (diff > DIFF_LIMIT) diff = DIFF_LIMIT;
@@ -268,7 +292,6 @@ module tb_share;
     report_count = 0;
     last_report_sum = 0;
     last_report_count = 0;
-    sent_count = 0;
     trim_due = 1'b0;
   endtask
 
@@ -335,9 +358,10 @@ module tb_share;
       end
       if (tx_done) begin
         own_done   = 1'b1;
-        sent_count = tx_payload[11:9];
         quiet_edge = edge_count;
       end
+      for (int die = 0; die < 8; die++)
+      if (die != index && table_count[die] != 0) others_edge = edge_count;
     end
   end
 
@@ -353,10 +377,9 @@ module tb_share;
   // CHECKS
   int first_requests;
   longint req_rise_edge;
-  longint run_edge;
   bit req_seen;
-  bit req_first;
   int integral_checks;
+  int alone_checks;  // error samples of a die alone on the stack
   int step_cycles;
   int early_checks;  // non-zero share error before the die's own first frame
 
@@ -415,6 +438,19 @@ module tb_share;
         end else if ($signed(share_err) < low || $signed(share_err) > high) begin
           step_cycles++;
         end
+      end
+
+      // A die alone on the stack has a share error of 0 in every cycle, once
+      // the last entry of another die has left the error's pipeline.
+      if (edge_count - others_edge > ALONE_LAG) begin
+        alone_checks++;
+        if ($signed(share_err) != 0)
+          fail($sformatf(
+               "share error %0d alone on the stack (report %0d/%0d)",
+               share_err,
+               report_sum,
+               report_count
+               ));
       end
 
       // frame cadence and fields
@@ -606,6 +642,77 @@ module tb_share;
     start_run();
   endtask
 
+  // ALIGN NEAR A FRAME START
+  // The run starts with an align a few cycles after a frame start, while
+  // the report of that frame start, taken with no phase active, is still
+  // being formed. One active phase, or phases with equal currents, must
+  // keep every trim at 0.
+  int align_checks;
+
+  task automatic check_align_trims();
+    int gaps[] = '{1, 8, 16, 17, 18, 19, 24, 34, 35, 36, 40};
+    logic [7:0] gain_setting;
+    gain_setting = trim_gain;
+    noise_on = 1'b0;
+    trim_settings(8'd32, trim_limit);
+    for (int round = 0; round < 2 * gaps.size(); round++) begin
+      logic [P-1:0] mask;
+      mask = (round % 2 == 0) ? P'(1) << $urandom_range(0, P - 1) : '1;
+      for (int phase = 0; phase < P; phase++) current[phase] = 300 + 40 * (round % 3);
+      @(negedge clk);
+      run = 1'b0;
+      active = '0;
+      trim_frames(2);
+      align_mask = mask;
+      align_gap  = gaps[round/2];
+      while (!run) @(negedge clk);
+      trim_frames(4);
+      for (int phase = 0; phase < P; phase++) begin
+        align_checks++;
+        if ($signed(trim[phase*TRIM_W+:TRIM_W]) != 0)
+          fail($sformatf(
+               "phase %0d trim %0d after an align %0d cycles from a frame start, active %b",
+               phase,
+               $signed(
+                   trim[phase*TRIM_W+:TRIM_W]
+               ),
+               gaps[round/2],
+               mask
+               ));
+      end
+    end
+    trim_settings(gain_setting, trim_limit);
+    noise_on = 1'b1;
+  endtask
+
+  // ALONE WITH ONE PHASE LESS
+  // A lone die sends SHARE with one active phase less than its last, while
+  // its old entry still holds the stack average. Its share error stays 0
+  // while the new entry reaches the totals (the check of every cycle above).
+  int alone_drops;
+
+  task automatic check_alone_drop();
+    if (P < 2) return;
+    @(negedge clk);
+    run = 1'b0;
+    change_mask('1);
+    for (int phase = 0; phase < P; phase++) current[phase] = (phase == 0) ? 700 : 100;
+    start_run();
+    for (int frame = 0; frame < 2; frame++) begin
+      @(negedge clk);
+      while (!tx_done) @(negedge clk);
+    end
+    change_mask(~P'(1));
+    for (int frame = 0; frame < 4 && alone_drops == 0; frame++) begin
+      @(negedge clk);
+      while (!tx_done) @(negedge clk);
+      if (tx_payload[11:9] == 3'(P - 1)) alone_drops++;
+    end
+    repeat (200) @(negedge clk);
+    change_mask('1);
+    new_currents();
+  endtask
+
   int seed;
   int interval_setting;
 
@@ -634,6 +741,7 @@ module tb_share;
     frame_left = 10;
     last_done_edge = -10;
     quiet_edge = 0;
+    others_edge = 0;
     req_first = 1'b1;
     model_reset();
     for (int phase = 0; phase < P; phase++) absent_mode[phase] = 1'b0;
@@ -732,6 +840,9 @@ module tb_share;
     if (trims[phase] != 0) fail("trim with one active phase");
     if (share_err !== 16'd0) fail("share error alone on the stack with one phase");
 
+    check_align_trims();
+    check_alone_drop();
+
     // stop and reset in mid-operation, with a request pending
     @(negedge clk);
     run = 1'b0;
@@ -755,9 +866,13 @@ module tb_share;
     if (first_requests < 5) fail($sformatf("%0d first requests checked", first_requests));
     if (P > 1 && trim_hold_checks != P + 1)
       fail($sformatf("%0d trim hold checks", trim_hold_checks));
+    if (align_checks == 0) fail("no trim was checked after an align");
+    if (alone_checks == 0) fail("no error sample was checked alone on the stack");
+    if (P > 1 && alone_drops != 1) fail("no SHARE with one active phase less was sent alone");
     $display(
-        "%0d checks, %0d errors, %0d integral terms checked, %0d step cycles, %0d early, %0d trim holds",
-        checks, errors, integral_checks, step_cycles, early_checks, trim_hold_checks);
+        "%0d checks, %0d errors, %0d integral terms checked, %0d step cycles, %0d early, %0d trim holds, %0d align trims, %0d alone",
+        checks, errors, integral_checks, step_cycles, early_checks, trim_hold_checks, align_checks,
+        alone_checks);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
