@@ -101,6 +101,7 @@ module tb_stack #(
 
   // LINE AND PIN FAULTS
   bit data_open[DIES];  // DATA pin open: reads recessive, pull cut
+  bit data_deaf[DIES];  // DATA input stuck high, the pull still reaches the line
   bit data_pull_cut[DIES];  // DATA pull cut, the receiver still hears the line
   bit sync_open = 1'b0;  // SYNC open: every pull cut, the line high
   bit sync_pin_open[DIES];  // one die's SYNC pin open: reads high, pull cut
@@ -266,7 +267,7 @@ module tb_stack #(
     logic                  sync_cut = 1'b0;  // driven by the mark-loss model
 
     assign rin = rin_stuck_high[d] ? 1'b1 : rin_stuck_low[d] ? 1'b0 : die_rout[(d+DIES-1)%DIES];
-    assign data_in = data_open[d] ? 1'b1 : data_line;
+    assign data_in = (data_open[d] || data_deaf[d]) ? 1'b1 : data_line;
     assign die_data_pull[d] = data_pull && !data_open[d] && !data_pull_cut[d];
     assign sync_in = (sync_pin_open[d] || sync_cut) ? 1'b1 : sync_line;
     assign die_sync_pull[d] = sync_pull && !sync_open && !sync_pin_open[d];
@@ -648,6 +649,7 @@ module tb_stack #(
       rin_stuck_low[d] = 1'b0;
       phase_open[d] = '0;
       data_open[d] = 1'b0;
+      data_deaf[d] = 1'b0;
       data_pull_cut[d] = 1'b0;
       sync_pin_open[d] = 1'b0;
       sync_mark_lost[d] = 1'b0;
@@ -801,6 +803,7 @@ module tb_stack #(
     end
     write_reg(d, KVR_REG_CHARGE, (charge_threshold << 16) | CHARGE_ONTIME);
     write_reg(d, KVR_REG_CHARGE_TIME, (CHARGE_TIMEOUT << 16) | CHARGE_SETTLE);
+    corner_configure(d);
 
     // Only while the die is disabled, as the bus settings require
     if (line_delay >= 0 || bit_cycles != KVR_BIT_CYCLES_DEFAULT ||
@@ -2747,6 +2750,7 @@ module tb_stack #(
   `include "tb_stack_fault.svh"
   `include "tb_stack_reslot.svh"
   `include "tb_stack_release.svh"
+  `include "tb_stack_corner.svh"
 
   task automatic dispatch(output bit handled);
     handled = 1'b1;
@@ -2764,6 +2768,7 @@ module tb_stack #(
         if (!handled) run_fault_scenario(handled);
         if (!handled) run_reslot_scenario(handled);
         if (!handled) run_release_scenario(handled);
+        if (!handled) run_corner_scenario(handled);
       end
     endcase
   endtask
@@ -2806,6 +2811,7 @@ module tb_stack #(
     if (scenario == "share_offsets") watchdog_cycles += 500000 + 700 * longint'(fault_periods);
     if (scenario == "simultaneous") watchdog_cycles += 8 * 256 * longint'(share_interval);
     watchdog_cycles += release_watchdog_cycles();
+    watchdog_cycles += corner_watchdog_cycles();
     void'($value$plusargs("watchdog=%d", watchdog_cycles));
     setup_done = 1'b1;
 

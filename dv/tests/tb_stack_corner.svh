@@ -1,0 +1,574 @@
+  // CORNER CASES AT THE PINS
+  // Each scenario places one input at the pins of a small stack and checks
+  // the behaviour that the specification gives for it.
+
+  function automatic longint corner_watchdog_cycles();
+    case (scenario)
+      "data_deaf": return 200000 + 8 * 256 * longint'(share_interval);
+      "join_lock": return 3200000;
+      "hold_bound": return 4000000;
+      "plain_short": return 3000000;
+      default: return 0;
+    endcase
+  endfunction
+
+  // Next rise of the leader's SYNC pull at its pin
+  task automatic corner_wait_leader_pull();
+    longint seen;
+    seen = leader_frames;
+    wait (leader_frames != seen || leader_die < 0);
+  endtask
+
+  function automatic int corner_frame_index(input int from, input logic [3:0] ftype);
+    for (int i = from; i < data_frames.size(); i++)
+    if (data_frames[i].ftype == ftype && data_frames[i].crc_ok && !data_frames[i].flagged) return i;
+    return -1;
+  endfunction
+
+  // LOCK SETTINGS AT START-UP
+  // +sync_width=W sets SYNC_WIDTH on every die before it starts, with the
+  // capture half window at 2W + 3.
+  int corner_sync_width = -1;
+
+  task automatic corner_configure(input int d);
+    logic [31:0] lock;
+    if (!$value$plusargs("sync_width=%d", corner_sync_width)) return;
+    lock = KVR_LOCK_RESET;
+    lock[31:24] = 8'(corner_sync_width);
+    lock[15:8] = 8'(2 * corner_sync_width + 3);
+    write_reg(d, KVR_REG_LOCK, lock);
+  endtask
+
+  // HIGH SIDE TURN-ONS OF EVERY PHASE
+  bit corner_record = 1'b0;
+  real corner_ons[PHASES][$];
+  logic [2*PHASES-1:0] corner_pwm_last;
+
+  always @(die_pwm) begin
+    if (corner_record)
+      for (int g = 0; g < PHASES; g++)
+        if (die_pwm[2*g+:2] === KVR_PWM_HIGH && corner_pwm_last[2*g+:2] !== KVR_PWM_HIGH)
+          corner_ons[g].push_back($realtime);
+    corner_pwm_last = die_pwm;
+  end
+
+  // LOAD STEP PLACED IN THE LEADER'S FRAME
+  // The extra load is applied at the count given of the leader's frame, from
+  // its next SYNC pull, and the task returns once ALERT is released, with the
+  // end of the all-on and its count in the leader's frame.
+  task automatic corner_step(input real amps_per_phase, input int start_count, output real end_ns,
+                             output int end_count);
+    int pulls;
+    longint limit;
+    corner_wait_leader_pull();
+    wait_cycles(start_count - 1);
+    pulls = alert_starts.size();
+    $display("tb_stack: load step to %0.1f A a phase at count %0d of leader frame %0d", amps_per_phase,
+             start_count, leader_frames);
+    u_plant.set_load_current(amps_per_phase * PHASES - shed_load_amps);
+    limit = g_die[0].cycle + 40 * FRAME_CYCLES;
+    while (!(alert_starts.size() > pulls && !alert_low) && g_die[0].cycle < limit) @(posedge g_die[0].clk);
+    end_ns = (alert_ends.size() > 0) ? alert_ends[$] : -1.0;
+    end_count = -1;
+    if (leader_rises.size() > 0 && end_ns >= 0.0)
+      for (int i = leader_rises.size() - 1; i >= 0 && end_count < 0; i--)
+        if (leader_rises[i] <= end_ns) end_count = $rtoi((end_ns - leader_rises[i]) / CLK_NS) + 1;
+    check(alert_starts.size() > pulls && end_ns >= 0.0, "corner_step_all_on", $sformatf(
+          "%0d ALERT pulls, the last ending at count %0d (%0.1f cycles long)", alert_starts.size() - pulls,
+          end_count, (alert_ends.size() > 0) ? (alert_ends[$] - alert_starts[$]) / CLK_NS : -1.0));
+  endtask
+
+  // Turn-ons while ALERT is low, from a few cycles before the first pull to a
+  // few cycles after the line rises, are forced by the all-on.
+  function automatic bit corner_forced(input real from, input real to);
+    for (int k = alert_starts.size() - 1; k >= 0; k--)
+      if (to >= alert_starts[k] - 4 * CLK_NS && (k >= alert_ends.size() || from <= alert_ends[k] + 4 * CLK_NS))
+        return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Every live phase of the dies given must turn on outside all-on by the
+  // time given, and from there at least once in every 1.5 periods up to the
+  // end time, gaps that overlap all-on left out.
+  task automatic corner_switching(input string name, input bit [7:0] dies, input bit active_only,
+                                  input real from_ns, input real by_ns, input real to_ns);
+    real first, last, gap, worst_first, worst_gap;
+    int late, gaps;
+    string detail;
+    late = 0;
+    gaps = 0;
+    worst_first = 0.0;
+    worst_gap = 0.0;
+    detail = "";
+    for (int d = 0; d < DIES; d++)
+      for (int p = 0; p < P; p++) begin
+        int g;
+        g = d * P + p;
+        if (!dies[d] || !(active_only ? die_active[d][p] : die_live[d][p])) continue;
+        first = -1.0;
+        last = -1.0;
+        foreach (corner_ons[g][i]) begin
+          real at;
+          at = corner_ons[g][i];
+          if (at < from_ns || at > to_ns || corner_forced(at, at)) continue;
+          if (first < 0.0) first = at;
+          if (last >= 0.0 && !corner_forced(last, at)) begin
+            gap = (at - last) / (PERIOD_COUNTS * CLK_NS);
+            if (gap > worst_gap) worst_gap = gap;
+            if (gap > 1.5) gaps++;
+          end
+          last = at;
+        end
+        if (first < 0.0 || first > by_ns) begin
+          late++;
+          detail = {detail, $sformatf(" %0d.%0d:%0.1f", d, p, (first < 0.0) ? -1.0 :
+                                      (first - from_ns) / (PERIOD_COUNTS * CLK_NS))};
+        end else if ((first - from_ns) / (PERIOD_COUNTS * CLK_NS) > worst_first) begin
+          worst_first = (first - from_ns) / (PERIOD_COUNTS * CLK_NS);
+        end
+        if (last >= 0.0 && !corner_forced(last, to_ns) &&
+            (to_ns - last) / (PERIOD_COUNTS * CLK_NS) > 1.5)
+          gaps++;
+      end
+    report({name, "_latest_first_turn_on_periods"}, worst_first);
+    report({name, "_worst_gap_periods"}, worst_gap);
+    check(late == 0, {name, "_every_live_phase_on"}, $sformatf(
+          "%0d live phases not on within %0.2f periods (die.phase:periods, -1 for none)%s", late,
+          (by_ns - from_ns) / (PERIOD_COUNTS * CLK_NS), detail));
+    check(gaps == 0, {name, "_every_live_phase_switching"}, $sformatf(
+          "%0d gaps above 1.5 periods to %0.2f periods", gaps, (to_ns - from_ns) / (PERIOD_COUNTS * CLK_NS)));
+  endtask
+
+  // Sheds by commits down to the count given, then holds it.
+  task automatic corner_shed_to(input int target, output bit reached);
+    bit found;
+    longint limit;
+    shed_drop = 4094;
+    shed_add  = 4095;
+    shed_program(1'b1);
+    found = 1'b0;
+    limit = g_die[0].cycle + longint'(PHASES + 2) * (shed_dwell + KVR_COMMIT_LEAD + 4 * SHED_INTERVAL_FRAMES) *
+        FRAME_CYCLES;
+    while (!found && g_die[0].cycle < limit) begin
+      wait_cycles(FRAME_CYCLES);
+      foreach (shed_frames[i])
+      if (shed_frames[i].frame.ftype == KVR_FT_ACTIVE && shed_frames[i].frame.payload[23:18] != 0 &&
+          shed_frames[i].frame.payload[23:18] <= target)
+        found = 1'b1;
+    end
+    shed_drop = 1;
+    shed_program(1'b1);
+    check(found, "corner_shed_commit", $sformatf("an ACTIVE frame with count %0d", target));
+    shed_wait_count(target, 1'b1, "corner_shed_down");
+    reached = found && shed_complete && shed_active_eff <= target;
+  endtask
+
+  // DATA INPUT STUCK HIGH
+  // A follower's receiver reads the line recessive while its pull still
+  // reaches the line, right after its own SHARE is delivered. The link
+  // specification (Own frames read back) and the enumeration specification
+  // (deaf rule) give two results: the die tri-states within two intervals,
+  // and every other die keeps reading back a frame of its own within every
+  // two intervals, so it never turns deaf and keeps switching. Both are
+  // watched for +deaf_intervals SHARE_INTERVAL (6.5).
+  task automatic run_data_deaf();
+    int victim, index, other_index[DIES], first, read;
+    real intervals, interval_ns, fault_ns, last_own[DIES], worst_gap[DIES], pulled_ns, pull_from_ns;
+    real last_on_ns;
+    int retries;
+    longint interval_cycles, limit;
+    bit seen, reached;
+    logic [31:0] status, events_before, events_after;
+    intervals = 6.5;
+    void'($value$plusargs("deaf_intervals=%f", intervals));
+    interval_cycles = 256 * longint'(share_interval);
+    interval_ns = interval_cycles * CLK_NS;
+    u_plant.connect_load(VREF / (AMPS_PER_PHASE * PHASES));
+    wait_regulating(400000, reached);
+    poll_all();
+    victim = pick_follower();
+    check(victim >= 0, "deaf_victim", "a follower in RUN");
+    if (victim < 0) return;
+    index = die_index[victim];
+    for (int d = 0; d < DIES; d++) other_index[d] = die_index[d];
+
+    // stuck right after the die's own heartbeat
+    first = data_frames.size();
+    seen  = 1'b0;
+    limit = g_die[0].cycle + 2 * interval_cycles;
+    while (!seen && g_die[0].cycle < limit) begin
+      @(posedge g_die[0].clk);
+      for (int i = first; i < data_frames.size(); i++)
+        if (data_frames[i].ftype == KVR_FT_SHARE && data_frames[i].crc_ok &&
+          !data_frames[i].flagged && data_frames[i].id[7:5] == index)
+          seen = 1'b1;
+      first = data_frames.size();
+    end
+    check(seen, "deaf_after_heartbeat", $sformatf("SHARE of index %0d delivered", index));
+    read_reg(victim, KVR_REG_EVENTS, events_before);
+    stack_transient = 1'b1;
+    die_isolated[victim] = 1'b1;
+    rail_start(all_dies() & ~die_mask(victim));
+    first = data_frames.size();
+    fault_ns = $realtime;
+    data_deaf[victim] = 1'b1;
+    $display("tb_stack: DATA input of die %0d stuck high at %0.1f us, pull kept", victim,
+             fault_ns / 1000.0);
+    for (int d = 0; d < DIES; d++) begin
+      last_own[d]  = fault_ns;
+      worst_gap[d] = 0.0;
+    end
+
+    // own frames of the other dies on the line, and the stuck die's pull
+    read = first;
+    last_on_ns = fault_ns;
+    pulled_ns = 0.0;
+    pull_from_ns = -1.0;
+    limit = g_die[0].cycle + longint'(intervals * interval_cycles);
+    while (g_die[0].cycle < limit) begin
+      @(posedge g_die[0].clk);
+      for (int p = 0; p < P; p++)
+        if (die_pwm[2*(victim*P+p)+:2] === KVR_PWM_HIGH && !corner_forced($realtime, $realtime))
+          last_on_ns = $realtime;
+      if (die_data_pull[victim] === 1'b1 && pull_from_ns < 0.0) pull_from_ns = $realtime;
+      if (die_data_pull[victim] !== 1'b1 && pull_from_ns >= 0.0) begin
+        if ($realtime - fault_ns > 2.0 * interval_ns) pulled_ns += $realtime - pull_from_ns;
+        pull_from_ns = -1.0;
+      end
+      for (; read < data_frames.size(); read++)
+        if (data_frames[read].crc_ok && !data_frames[read].flagged)
+          for (int d = 0; d < DIES; d++)
+            if (d != victim && other_index[d] >= 0 && data_frames[read].id[7:5] == other_index[d]) begin
+              if (data_frame_ns[read] - last_own[d] > worst_gap[d])
+                worst_gap[d] = data_frame_ns[read] - last_own[d];
+              last_own[d] = data_frame_ns[read];
+            end
+    end
+    for (int d = 0; d < DIES; d++)
+      if ($realtime - last_own[d] > worst_gap[d]) worst_gap[d] = $realtime - last_own[d];
+
+    // the other dies
+    for (int d = 0; d < DIES; d++)
+      if (d != victim) begin
+        measure($sformatf("deaf_die%0d_own_frame_gap_intervals", d), worst_gap[d] / interval_ns,
+                2.0);
+        poll_die(d);
+        check(die_state[d] == KVR_ST_RUN && die_active[d] != 0 && last_turn_on[d] > $realtime -
+                  2 * PERIOD_COUNTS * CLK_NS, $sformatf("deaf_die%0d_switching", d), die_line(d));
+      end
+    rail_stop("deaf");
+
+    // the stuck die
+    read_reg(victim, KVR_REG_STATUS, status);
+    read_reg(victim, KVR_REG_EVENTS, events_after);
+    retries = (events_after[23:16] - events_before[23:16]) & 8'hff;
+    report("deaf_retries_counted", retries);
+    report("deaf_pull_after_two_intervals_fraction",
+           pulled_ns / ((intervals - 2.0) * interval_ns));
+    // All-on drives every live phase, so high side time under it is left out.
+    measure("deaf_last_high_side_intervals", (last_on_ns - fault_ns) / interval_ns,
+            2.0 + PERIOD_COUNTS / interval_cycles);
+    check(status[23:20] == 4'h0, "deaf_die_tristated", $sformatf("STATUS 0x%08h", status));
+    stack_transient = 1'b0;
+  endtask
+
+  // JOINER KEEPS ITS LOCK THROUGH THE ADD
+  // A follower is reset and comes back on a clock 300 ppm from the leader's.
+  // It acquires the leader's frames, joins and is added by a commit. The lock
+  // specification (Acquisition) keeps the follower mode from acquisition into
+  // RUN, so LOCK_STATUS must read LOCKED two frames before F and 20 cycles
+  // after the frame start of F, with the trim kept.
+  localparam int JOIN_LOCK_PPM = 300;
+  localparam int JOIN_TRIM_KEPT = 8;  // LOCK.SLEW at reset, 1/256 count
+
+  function automatic int corner_trim(input logic [31:0] lock_status);
+    return int'({{14{lock_status[17]}}, lock_status[17:0]});
+  endfunction
+
+  task automatic run_join_lock();
+    int victim, leader, first, at, f, distance, trim_before, trim_after;
+    logic [31:0] lock_before, lock_after, frame_num;
+    longint limit;
+    bit joined, found, timed;
+    poll_all();
+    leader = leader_die;
+    victim = pick_follower();
+    check(victim >= 0 && leader >= 0, "join_lock_victim", "a leader and a follower in RUN");
+    if (victim < 0 || leader < 0) return;
+    pins_off();
+    poll_enable = 1'b0;
+    frame_watch = 1'b0;
+
+    // back on a clock 300 ppm from the leader's
+    ppm[victim] = ppm[leader] + ((ppm[leader] > 0.0) ? -JOIN_LOCK_PPM : JOIN_LOCK_PPM);
+    clock_ns[victim] = CLK_NS / (1.0 + ppm[victim] * 1.0e-6);
+    $display("tb_stack: die %0d reset onto %0.1f ppm, leader die %0d at %0.1f ppm", victim,
+             ppm[victim], leader, ppm[leader]);
+    first = data_frames.size();
+    reset_die(victim, 1'b0);
+
+    // the commit that adds it: a GO whose member map holds every die
+    found = 1'b0;
+    joined = 1'b0;
+    limit = g_die[0].cycle + 3 * longint'(KVR_COMMIT_LEAD + 64) * FRAME_CYCLES;
+    while (!found && g_die[0].cycle < limit) begin
+      wait_cycles(64);
+      for (at = first; at < data_frames.size() && !found; at++)
+        if (data_frames[at].ftype == KVR_FT_CONFIG && data_frames[at].crc_ok &&
+          !data_frames[at].flagged && data_frames[at].payload[KVR_PL_CONFIG_GO] &&
+          $countones(data_frames[at].payload[22:15]) == DIES)
+          found = 1'b1;
+      first = at;
+    end
+    check(found, "join_lock_add_go", "a GO naming every die");
+    if (!found) return;
+    f = int'({data_frames[first-1].payload[6:0], 3'b000});
+    $display("tb_stack: add commit GO at %0.1f us, F %0d", data_frame_ns[first - 1] / 1000.0, f);
+
+    // two frames before F, then 20 cycles after the frame start of F
+    timed = 1'b0;
+    lock_before = '0;
+    lock_after = '0;
+    limit = g_die[0].cycle + 1100 * longint'(FRAME_CYCLES);
+    while (g_die[0].cycle < limit && !timed) begin
+      corner_wait_leader_pull();
+      wait_cycles(SHED_POLL_DELAY);
+      read_reg(leader, KVR_REG_FRAME_NUM, frame_num);
+      distance = (f - int'(frame_num[9:0])) & 1023;
+      if (distance > 2 && distance < 1000) continue;
+      if (distance != 2) break;
+      read_reg(victim, KVR_REG_LOCK_STATUS, lock_before);
+      corner_wait_leader_pull();
+      corner_wait_leader_pull();
+      wait_cycles(20 - 2);
+      read_reg(victim, KVR_REG_LOCK_STATUS, lock_after);
+      read_reg(leader, KVR_REG_FRAME_NUM, frame_num);
+      timed = frame_num[9:0] == 10'(f);
+    end
+    check(timed, "join_lock_reads_timed", $sformatf(
+          "reads at F - 2 and in F, leader FRAME_NUM %0d after", frame_num[9:0]));
+    trim_before = corner_trim(lock_before);
+    trim_after  = corner_trim(lock_after);
+    $display("tb_stack: die %0d LOCK_STATUS 0x%08h two frames before F, 0x%08h after the switch",
+             victim, lock_before, lock_after);
+    check(lock_before[KVR_LOCK_STATUS_LOCKED], "join_lock_locked_before", $sformatf(
+          "LOCK_STATUS 0x%08h", lock_before));
+    check(lock_after[KVR_LOCK_STATUS_LOCKED], "join_lock_locked_after", $sformatf(
+          "LOCK_STATUS 0x%08h", lock_after));
+    check((trim_after - trim_before <= JOIN_TRIM_KEPT) && (trim_before - trim_after <= JOIN_TRIM_KEPT),
+          "join_lock_trim_kept", $sformatf("TRIM %0d before, %0d after, 1/256 count", trim_before,
+                                           trim_after));
+    poll_enable = 1'b1;
+    frame_watch = 1'b1;
+    wait_cycles(8 * FRAME_CYCLES);
+    poll_all();
+    check(die_state[victim] == KVR_ST_RUN && die_active[victim] == die_live[victim],
+          "join_lock_joined", die_line(victim));
+  endtask
+
+  // HOLD AFTER AN UNSEEN FULL SWITCH
+  // Three dies, the leader at index 0 with both its phases shed by commit.
+  // Die 2 pulls ALERT for 150 cycles. With +hold_case=leader_reset the leader
+  // is held in reset from the middle of the all-on, and with dead_sync the
+  // SYNC pin of die 1 is open (fallback) and the leader's mark reaches every
+  // other die. Every live phase of every die in RUN must switch again within
+  // +hold_frames frame starts of the end of the all-on (the lock
+  // specification's bound), in a slot that no other phase uses.
+  task automatic run_hold_bound();
+    string hold_case;
+    int target, hold_frames, leader, victim, other;
+    bit reached;
+    bit [7:0] watched;
+    logic [31:0] status;
+    longint limit;
+    real end_ns, period_ns, step_amps;
+    int end_count, pulls;
+    hold_case = "leader_reset";
+    step_amps = STEP_AMPS_PER_PHASE;
+    void'($value$plusargs("step_amps=%f", step_amps));
+    target = 2;
+    hold_frames = 8;
+    void'($value$plusargs("hold_case=%s", hold_case));
+    void'($value$plusargs("shed_target=%d", target));
+    void'($value$plusargs("hold_frames=%d", hold_frames));
+    period_ns = PERIOD_COUNTS * CLK_NS;
+    near_check = 1'b1;
+    shed_start(1'b0);
+    corner_shed_to(target, reached);
+    shed_wait_frames(8);
+    leader = -1;
+    victim = -1;
+    other  = -1;
+    for (int d = 0; d < DIES; d++) begin
+      if (die_state[d] == KVR_ST_RUN && die_index[d] == 0) leader = d;
+      if (die_state[d] == KVR_ST_RUN && die_index[d] == 1) victim = d;
+      if (die_state[d] == KVR_ST_RUN && die_index[d] == 2) other = d;
+    end
+    check(reached && leader >= 0 && victim >= 0 && other >= 0 && die_active[leader] == 0,
+          "hold_leader_shed", $sformatf("count %0d, %s", shed_active_eff, (leader >= 0) ? die_line(leader) : "no leader"));
+    shed_finish();
+    if (!reached || leader < 0 || victim < 0 || other < 0) return;
+
+    // The die's own monitors judge the slots from here.
+    frame_watch = 1'b0;
+    if (hold_case == "dead_sync") begin
+      sync_pin_open[victim] = 1'b1;
+      status = '0;
+      limit = g_die[0].cycle + 40 * FRAME_CYCLES;
+      while (!status[KVR_STATUS_FALLBACK] && g_die[0].cycle < limit) begin
+        wait_cycles(FRAME_CYCLES);
+        read_reg(victim, KVR_REG_STATUS, status);
+      end
+      check(status[KVR_STATUS_FALLBACK], "hold_victim_fallback", $sformatf(
+            "die %0d STATUS 0x%08h", victim, status));
+      wait_cycles(16 * FRAME_CYCLES);
+    end
+
+    foreach (corner_ons[g]) corner_ons[g].delete();
+    corner_record = 1'b1;
+    fork
+      corner_step(step_amps, 80, end_ns, end_count);
+      if (hold_case == "leader_reset") begin
+        pulls = alert_starts.size();
+        limit = g_die[0].cycle + 40 * FRAME_CYCLES;
+        while (alert_starts.size() == pulls && g_die[0].cycle < limit) @(posedge g_die[0].clk);
+        wait_cycles(75);
+        stack_transient = 1'b1;
+        reset_die(leader, 1'b1);
+      end
+    join
+    watched = '0;
+    for (int d = 0; d < DIES; d++) if (!die_isolated[d] && die_state[d] == KVR_ST_RUN) watched[d] = 1'b1;
+    wait_cycles(longint'((hold_frames + 16) * PERIOD_COUNTS));
+    corner_switching("hold", watched, 1'b0, end_ns, end_ns + (hold_frames + 1) * period_ns,
+                     end_ns + (hold_frames + 16) * period_ns);
+    report("hold_alert_pulls_after", alert_ends.size());
+    corner_record = 1'b0;
+  endtask
+
+  // PLAIN SYNC PULSE NARROWER THAN THE BLACKOUT
+  // Three dies run with SYNC_WIDTH W (+sync_width) and BLACKOUT at reset. A
+  // shed commit is in force and the next one is acknowledged by every
+  // follower, so the leader's GO is outstanding. A load step is placed so
+  // that its all-on ends at count 100 to 400 of the leader's next frame,
+  // before the GO is delivered, so the leader's next pulse is plain
+  // (current share specification, Full switch). Every follower must read it
+  // as plain (lock specification, Marked pulse): its ACTIVE_COUNT stays that
+  // of the leader and its active phases keep switching until the leader's
+  // own full switch.
+  task automatic run_plain_short();
+    int epoch, end_count, first, bad_polls, leader;
+    bit ack_done, leader_full;
+    bit [7:0] ack_from;
+    bit [3:0] active_before[DIES];
+    longint limit;
+    real end_ns, period_ns, go_ns, next_rise, after_rise, last_rise, half_slot, full_ns, step_amps;
+    step_amps = 10.0;
+    void'($value$plusargs("step_amps=%f", step_amps));
+    period_ns = PERIOD_COUNTS * CLK_NS;
+    near_check = 1'b1;
+    shed_start(1'b0);
+    shed_drop = 4094;
+    shed_add  = 4095;
+    shed_program(1'b1);
+    shed_wait_count(PHASES - 1, 1'b1, "plain_first_shed");
+    leader = leader_die;
+
+    // every ACK of the next shed commit
+    first = data_frames.size();
+    epoch = -1;
+    ack_from = '0;
+    ack_done = 1'b0;
+    limit = g_die[0].cycle + longint'(shed_dwell + KVR_COMMIT_LEAD + 6 * SHED_INTERVAL_FRAMES) * FRAME_CYCLES;
+    while (!ack_done && g_die[0].cycle < limit) begin
+      @(posedge g_die[0].clk);
+      for (; first < data_frames.size(); first++)
+        if (data_frames[first].crc_ok && !data_frames[first].flagged) begin
+          if (data_frames[first].ftype == KVR_FT_ACTIVE && data_frames[first].payload[23:18] != 0 &&
+              data_frames[first].payload[23:18] < shed_active_eff && epoch < 0)
+            epoch = data_frames[first].id[4:0];
+          if (data_frames[first].ftype == KVR_FT_ACK && epoch >= 0 &&
+              data_frames[first].payload[23:19] == epoch)
+            ack_from[data_frames[first].id[7:5]] = 1'b1;
+        end
+      ack_done = epoch >= 0 && $countones(ack_from) == DIES - 1;
+    end
+    check(ack_done, "plain_commit_acknowledged", $sformatf("epoch %0d, ACK from %b", epoch, ack_from));
+    if (!ack_done) begin
+      shed_finish();
+      return;
+    end
+    shed_drop = 1;
+    shed_program(1'b1);
+
+    // all-on while the GO is outstanding
+    for (int d = 0; d < DIES; d++) active_before[d] = die_active[d];
+    foreach (corner_ons[g]) corner_ons[g].delete();
+    corner_record = 1'b1;
+    corner_step(step_amps, 80, end_ns, end_count);
+    bad_polls = 0;
+    leader_full = 1'b0;
+    full_ns = -1.0;
+    limit = g_die[0].cycle + 24 * FRAME_CYCLES;
+    while (!leader_full && g_die[0].cycle < limit) begin
+      wait_cycles(FRAME_CYCLES / 4);
+      if (die_state[leader] == KVR_ST_RUN && shed_count[leader] == 0) begin
+        leader_full = 1'b1;
+        full_ns = $realtime;
+        break;
+      end
+      for (int d = 0; d < DIES; d++)
+        if (d != leader && die_state[d] == KVR_ST_RUN && shed_count[d] != shed_count[leader]) begin
+          bad_polls++;
+          if (bad_polls <= REPORT_LIMIT)
+            $display("tb_stack: ACTIVE_COUNT %0d against the leader's %0d at leader frame %0d, %s",
+                     shed_count[d], shed_count[leader], leader_frames, die_line(d));
+        end
+    end
+    if (full_ns < 0.0) full_ns = $realtime;
+    next_rise = -1.0;
+    foreach (leader_rises[i]) if (next_rise < 0.0 && leader_rises[i] > end_ns) next_rise = leader_rises[i];
+    go_ns = -1.0;
+    for (int i = data_frames.size() - 1; i >= 0; i--)
+      if (data_frames[i].ftype == KVR_FT_CONFIG && data_frames[i].crc_ok && !data_frames[i].flagged &&
+          data_frames[i].payload[KVR_PL_CONFIG_GO] && data_frames[i].id[4:0] == epoch)
+        go_ns = data_frame_ns[i];
+    report("plain_all_on_end_count", end_count);
+    report("plain_go_after_next_frame_start_cycles", (go_ns - next_rise) / CLK_NS);
+    check(end_count >= 100 && end_count <= 400 && next_rise > 0.0 && (go_ns < 0.0 || go_ns > next_rise),
+          "plain_pulse_placed", $sformatf(
+          "all-on ends at count %0d, GO delivered %0.1f cycles after the next frame start", end_count,
+          (go_ns - next_rise) / CLK_NS));
+    check(bad_polls == 0, "plain_no_full_switch", $sformatf(
+          "%0d follower polls with an ACTIVE_COUNT other than the leader's before its full switch",
+          bad_polls));
+    // Every phase of the shed set turns on in the frame that the plain pulse
+    // closes, which starts at the frame start after the pulse.
+    after_rise = -1.0;
+    last_rise = -1.0;
+    foreach (leader_rises[i])
+      if (after_rise < 0.0 && leader_rises[i] > next_rise + CLK_NS) after_rise = leader_rises[i];
+      else if (after_rise > 0.0 && last_rise < 0.0 && leader_rises[i] > after_rise + CLK_NS)
+        last_rise = leader_rises[i];
+    half_slot = PERIOD_COUNTS / PHASES / 2.0 * CLK_NS;
+    for (int d = 0; d < DIES; d++) die_active[d] = active_before[d];
+    check(after_rise > 0.0 && last_rise > 0.0, "plain_frames_seen", $sformatf(
+          "leader frame starts at %0.3f, %0.3f and %0.3f us", next_rise / 1000.0, after_rise / 1000.0,
+          last_rise / 1000.0));
+    if (after_rise > 0.0 && last_rise > 0.0)
+      corner_switching("plain", 8'hff, 1'b1, after_rise - half_slot, last_rise - half_slot,
+                       last_rise - half_slot);
+    corner_record = 1'b0;
+    shed_finish();
+  endtask
+
+  task automatic run_corner_scenario(output bit handled);
+    handled = 1'b1;
+    case (scenario)
+      "data_deaf": run_data_deaf();
+      "join_lock": run_join_lock();
+      "hold_bound": run_hold_bound();
+      "plain_short": run_plain_short();
+      default: handled = 1'b0;
+    endcase
+  endtask
