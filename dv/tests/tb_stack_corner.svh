@@ -8,6 +8,7 @@
       "join_lock": return 3200000;
       "hold_bound": return 4000000;
       "plain_short": return 3000000;
+      "start_align": return 600000;
       default: return 0;
     endcase
   endfunction
@@ -562,6 +563,294 @@
     shed_finish();
   endtask
 
+  // START ALIGN ON A FRAME START OF THE STARTER'S OWN TIMER
+  // The pins of every die are recorded from reset: DATA and SYNC pull rises
+  // and falls, and high-side turn-ons.
+  real corner_data_rises[DIES][$];
+  real corner_sync_rises[DIES][$];
+  real corner_sync_falls[DIES][$];
+
+  for (genvar cd = 0; cd < DIES; cd++) begin : g_corner_pins
+    always @(posedge die_data_pull[cd]) corner_data_rises[cd].push_back($realtime);
+    always @(posedge die_sync_pull[cd]) corner_sync_rises[cd].push_back($realtime);
+    always @(negedge die_sync_pull[cd]) corner_sync_falls[cd].push_back($realtime);
+  end
+
+  function automatic real corner_first_after(input real at, ref real times[$]);
+    foreach (times[i]) if (times[i] > at) return times[i];
+    return -1.0;
+  endfunction
+
+  function automatic real corner_last_before(input real at, ref real times[$]);
+    real found;
+    found = -1.0;
+    foreach (times[i]) if (times[i] < at) found = times[i];
+    return found;
+  endfunction
+
+  // Two dies start a stack twice. The first start-up gives the number of the
+  // starter's cycles from the first pull of its START frame to its first SYNC
+  // pull. The charge pulses of the starter's own phases in the second walk
+  // give its free-running frame starts, because a charge request is made in
+  // the frame start cycle (DPWM specification, Channels). Once the starter
+  // pulls DATA for START, PERIOD is changed for one or two of its frames so
+  // that a free-running frame start falls +align_offset cycles from the
+  // align (0, or 1 either side), and put back. The first SYNC pulse of RUN
+  // must last exactly SYNC_WIDTH cycles (interface, Timing).
+  localparam int ALIGN_PERIOD_MAX = 708;  // counts, the PERIOD limits
+  localparam int ALIGN_PERIOD_MIN = 284;
+  localparam int ALIGN_WRITE_MARGIN = 80;  // cycles before the frame start that takes it
+  localparam int ALIGN_ATTEMPTS = 6;
+
+  task automatic run_start_align();
+    int starter, other, offset, start_index, lead, walk_frames, counted, phase, fits, ends;
+    int cycles[$], length[8], shift[8];
+    real tick, pull_ns, rise_ns, fall_ns, reference, detect_ns, next_ns, enum_ns;
+    longint align, frame_cycle, target, limit;
+    bit found, ok, planned;
+    logic [31:0] period_reset;
+    offset = 0;
+    void'($value$plusargs("align_offset=%d", offset));
+    pins_off();
+    poll_enable = 1'b0;
+    frame_watch = 1'b0;
+    starter = -1;
+    for (int d = 0; d < DIES; d++) if (die_index[d] == 0) starter = d;
+    other = (starter == 0) ? 1 : 0;
+    check(DIES == 2 && starter >= 0, "align_starter", $sformatf("starter die %0d of %0d", starter, DIES));
+    if (DIES != 2 || starter < 0) return;
+    tick = clock_ns[starter];
+
+    // the first start-up: START pull to the first SYNC pull
+    start_index = -1;
+    foreach (data_frames[i])
+      if (start_index < 0 && data_frames[i].ftype == KVR_FT_START && data_frames[i].crc_ok) start_index = i;
+    // the start bit of START is the starter's first pull after the walk's last frame
+    detect_ns = -1.0;
+    foreach (data_frames[i])
+      if (i < start_index && data_frames[i].crc_ok && !data_frames[i].flagged &&
+          (data_frames[i].ftype == KVR_FT_CHARGE || data_frames[i].ftype == KVR_FT_SKIP))
+        detect_ns = data_frame_ns[i];
+    pull_ns = (start_index >= 0 && detect_ns > 0.0) ? corner_first_after(detect_ns, corner_data_rises[starter]) : -1.0;
+    rise_ns = corner_first_after(pull_ns, corner_sync_rises[starter]);
+    lead = $rtoi((rise_ns - pull_ns) / tick + 1000.5) - 1000;
+    check(start_index >= 0 && pull_ns > 0.0 && rise_ns > 0.0, "align_first_startup", $sformatf(
+          "START pulled at %0.3f us, first SYNC pull %0d cycles later", pull_ns / 1000.0, lead));
+    report("align_start_pull_to_sync_cycles", lead);
+    if (start_index < 0 || pull_ns < 0.0 || rise_ns < 0.0) return;
+    walk_frames = 0;
+    foreach (data_frames[i])
+      if (i < start_index && data_frames[i].crc_ok && !data_frames[i].flagged &&
+          (data_frames[i].ftype == KVR_FT_CHARGE || data_frames[i].ftype == KVR_FT_SKIP))
+        walk_frames++;
+    check(walk_frames == expected.phases_enum, "align_walk_frames", $sformatf(
+          "%0d CHARGE and SKIP frames before START, N %0d", walk_frames, expected.phases_enum));
+    read_reg(starter, KVR_REG_PERIOD, period_reset);
+
+    // Start-ups again until the align can be reached: each attempt releases
+    // the other die later, which moves the align against the starter's timer.
+    planned = 1'b0;
+    for (int attempt = 0; attempt < ALIGN_ATTEMPTS && !planned; attempt++) begin
+      while (apb_busy[starter] || apb_busy[other]) #(1);
+      counted = data_frames.size();
+      die_rst_n = '0;
+      wait_cycles(100);
+      foreach (corner_ons[g]) corner_ons[g].delete();
+      corner_record = 1'b1;
+      for (int d = 0; d < DIES; d++) begin
+        fork
+          automatic int dd = d;
+          automatic int tries = attempt;
+          begin
+            // the starter again, by an earlier release
+            if (dd != starter) #(8000.0 + 997.0 * tries);
+            die_rst_n[dd] = 1'b1;
+            #(1);
+            configure(dd);
+          end
+        join_none
+      end
+      wait fork;
+      $display("tb_stack: start-up %0d from %0.1f us", attempt + 2, $realtime / 1000.0);
+
+      // the starter's START pull, after the last frame of the walk
+      found = 1'b0;
+      limit = g_die[0].cycle + 200000 + 16000 * PHASES;
+      walk_frames = 0;
+      detect_ns = -1.0;
+      enum_ns = $realtime;
+      while (!found && g_die[0].cycle < limit) begin
+        @(posedge g_die[0].clk);
+        for (; counted < data_frames.size(); counted++)
+          if (data_frames[counted].crc_ok && !data_frames[counted].flagged) begin
+            if (data_frames[counted].ftype == KVR_FT_ENUM) begin
+              walk_frames = 0;
+              enum_ns = data_frame_ns[counted];
+            end
+            if (data_frames[counted].ftype == KVR_FT_CHARGE || data_frames[counted].ftype == KVR_FT_SKIP) begin
+              walk_frames++;
+              if (walk_frames == expected.phases_enum) detect_ns = data_frame_ns[counted];
+            end
+          end
+        if (detect_ns > 0.0 && corner_first_after(detect_ns, corner_data_rises[starter]) > 0.0) found = 1'b1;
+      end
+      check(found, "align_walk", $sformatf("%0d walk frames, then a DATA pull of the starter", walk_frames));
+      if (!found) return;
+      pull_ns = corner_first_after(detect_ns, corner_data_rises[starter]);
+
+      // free-running frame starts from the starter's charge pulses of the last walk
+      cycles.delete();
+      reference = -1.0;
+      for (int p = 0; p < P; p++)
+        for (int i = 0; i < corner_ons[starter*P+p].size(); i++)
+          if (corner_ons[starter*P+p][i] < pull_ns && corner_ons[starter*P+p][i] > enum_ns &&
+              (reference < 0.0 || corner_ons[starter*P+p][i] - tick < reference))
+            reference = corner_ons[starter*P+p][i] - tick;
+      for (int p = 0; p < P; p++)
+        for (int i = 0; i < corner_ons[starter*P+p].size(); i++)
+          if (corner_ons[starter*P+p][i] < pull_ns && corner_ons[starter*P+p][i] > enum_ns)
+            cycles.push_back($rtoi((corner_ons[starter*P+p][i] - tick - reference) / tick + 1000.5) - 1000);
+      phase = -1;
+      fits = 0;
+      for (int c = 0; c < 4; c++) begin
+        ok = 1'b1;
+        foreach (cycles[i]) begin
+          frame_cycle = 0;
+          for (int k = 0; frame_cycle < cycles[i]; k++) frame_cycle += 531 + ((k % 4 == c) ? 1 : 0);
+          if (frame_cycle != cycles[i]) ok = 1'b0;
+        end
+        if (ok) begin
+          fits++;
+          phase = c;
+        end
+      end
+      if (fits != 1) begin
+        string list;
+        list = "";
+        foreach (cycles[i]) list = {list, $sformatf(" %0d", cycles[i])};
+        $display("tb_stack: charge turn-ons of the starter at cycles%s", list);
+      end
+      $display("tb_stack: %0d charge pulses of the starter, %0d frame length patterns fit", cycles.size(), fits);
+      if (fits != 1) begin
+        wait_cycles(4 * FRAME_CYCLES);
+        continue;
+      end
+
+      // Frame starts from the START pull on. F0 is the first one after the
+      // pull, at which the starter may apply offsets of its own, so lengths
+      // are changed from frame 1 on, and frame j starts at F0 plus the
+      // lengths before it.
+      align = $rtoi((pull_ns - reference) / tick + 1000.5) - 1000 + lead - 2;
+      target = align - offset;
+      begin
+        longint start, earliest;
+        int k, remaining, last;
+        earliest = $rtoi(($realtime - reference) / tick + 1000.5) - 1000 + 4;
+        frame_cycle = 0;
+        k = 0;
+        while (frame_cycle < earliest) begin
+          frame_cycle += 531 + ((k % 4 == phase) ? 1 : 0);
+          k++;
+        end
+        for (int j = 0; j < 8; j++) begin
+          length[j] = 531 + (((k + j) % 4 == phase) ? 1 : 0);
+          shift[j] = 0;
+        end
+        start = frame_cycle;
+        last = 0;
+        while (start + length[last] <= target) begin
+          start += length[last];
+          last++;
+        end
+        remaining = int'(target - start);
+        if (remaining > 0 && last > 1 && remaining <= (last - 1) * (ALIGN_PERIOD_MAX - 532)) begin
+          for (int j = 1; j < last && remaining > 0; j++) begin
+            shift[j] = (remaining > ALIGN_PERIOD_MAX - 532) ? ALIGN_PERIOD_MAX - 532 : remaining;
+            remaining -= shift[j];
+          end
+        end else if (remaining > 0 && last > 0) begin
+          remaining = int'(target - start - length[last]);
+          for (int j = 1; j <= last && remaining < 0; j++) begin
+            shift[j] = (remaining < ALIGN_PERIOD_MIN - 531) ? ALIGN_PERIOD_MIN - 531 : remaining;
+            remaining -= shift[j];
+          end
+        end else if (remaining > 0) begin
+          remaining = -1;
+        end
+        planned = remaining == 0;
+        $display("tb_stack: align predicted at cycle %0d of the starter, frame start wanted at %0d, frames from cycle %0d changed by %0d %0d %0d%s",
+                 align, target, frame_cycle, shift[0], shift[1], shift[2], planned ? "" : ", out of reach");
+      end
+
+      // one write a frame, each just after the frame start before the one
+      // that takes it, and back
+      if (planned) begin
+        longint at;
+        logic [31:0] back;
+        at = frame_cycle;
+        for (int j = 1; j < 8 && shift[j] != 0; j++) begin
+          next_ns = reference + (at + 4) * tick;
+          if ($realtime < next_ns) #(next_ns - $realtime);
+          apb(starter, 1'b1, KVR_REG_PERIOD, ((531 + shift[j]) << 8) | (period_reset & 32'hff), back);
+          at += length[j-1] + shift[j-1];
+          check($realtime < reference + (at - ALIGN_WRITE_MARGIN) * tick, $sformatf("align_write%0d_in_time", j),
+                $sformatf("%0.1f cycles before the frame start", (reference + at * tick - $realtime) / tick));
+        end
+        next_ns = reference + (at + 4) * tick;
+        if ($realtime < next_ns) #(next_ns - $realtime);
+        apb(starter, 1'b1, KVR_REG_PERIOD, period_reset, back);
+        apb(starter, 1'b0, KVR_REG_PERIOD, 32'h0, back);
+        check(back == period_reset, "align_period_restored", $sformatf("PERIOD 0x%08h", back));
+      end else begin
+        wait_cycles(4 * FRAME_CYCLES);
+      end
+    end
+    check(planned, "align_reached", $sformatf("a frame start placed within %0d start-ups", ALIGN_ATTEMPTS));
+    if (!planned) return;
+
+    // the first SYNC pulses of RUN
+    limit = g_die[0].cycle + 6 * FRAME_CYCLES;
+    while (corner_first_after(pull_ns, corner_sync_rises[starter]) < 0.0 && g_die[0].cycle < limit)
+      wait_cycles(16);
+    wait_cycles(4 * FRAME_CYCLES);
+    rise_ns = corner_first_after(pull_ns, corner_sync_rises[starter]);
+    fall_ns = corner_first_after(rise_ns, corner_sync_falls[starter]);
+    check(rise_ns > 0.0 && fall_ns > 0.0, "align_first_sync", $sformatf(
+          "first SYNC pull of the starter at %0.3f us", rise_ns / 1000.0));
+    if (rise_ns < 0.0 || fall_ns < 0.0) return;
+    begin
+      logic [31:0] status;
+      read_reg(starter, KVR_REG_STATUS, status);
+      check(status[2:0] == KVR_ST_RUN && status[7] && status[6:4] == 0, "align_same_starter", $sformatf(
+            "die %0d STATUS 0x%08h", starter, status));
+    end
+    report("align_predicted_error_cycles", ((rise_ns - reference) / tick - 2.0) - align);
+    // The pulse starts in the cycle after the align's frame start, or one
+    // cycle earlier where a free-running frame start in the align cycle comes
+    // first.
+    ends = $rtoi((rise_ns - reference) / tick + 1000.5) - 1000 - 2 - int'(align);
+    check(ends == 0 || ends == -1, "align_placed", $sformatf(
+          "first SYNC pull %0d cycles from the cycle after the predicted align's frame start (%0d), free-running frame start %0d cycles before the align",
+          ends, align, offset));
+    ends = 0;
+    for (int i = 0; i < 3; i++) begin
+      real width, gap;
+      width = (fall_ns - rise_ns) / tick;
+      next_ns = corner_first_after(fall_ns, corner_sync_rises[starter]);
+      gap = (next_ns - rise_ns) / tick;
+      report($sformatf("align_sync_pulse%0d_cycles", i), width);
+      check($rtoi(width + 0.5) == SYNC_WIDTH, $sformatf("align_sync_pulse%0d_width", i), $sformatf(
+            "%0.1f cycles, SYNC_WIDTH %0d", width, SYNC_WIDTH));
+      if (i == 0)
+        check(gap > 530.5 && gap < 533.5, "align_first_frame", $sformatf(
+              "%0.1f cycles to the next SYNC pull", gap));
+      rise_ns = next_ns;
+      fall_ns = corner_first_after(rise_ns, corner_sync_falls[starter]);
+      if (rise_ns < 0.0 || fall_ns < 0.0) break;
+    end
+    corner_record = 1'b0;
+  endtask
+
   task automatic run_corner_scenario(output bit handled);
     handled = 1'b1;
     case (scenario)
@@ -569,6 +858,7 @@
       "join_lock": run_join_lock();
       "hold_bound": run_hold_bound();
       "plain_short": run_plain_short();
+      "start_align": run_start_align();
       default: handled = 1'b0;
     endcase
   endtask
