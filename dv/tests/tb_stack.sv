@@ -1506,6 +1506,7 @@ module tb_stack #(
   // fallback pulses can hold the line low past the mark threshold.
   localparam int SYNC_WIDTH = KVR_LOCK_RESET[31:24];
   localparam real MARK_LOW_NS = (SYNC_WIDTH + SYNC_WIDTH / 2) * CLK_NS;
+  real mark_low_ns = MARK_LOW_NS;  // from the SYNC_WIDTH written at start-up
   real sync_fall_ns = -1.0;
   longint sync_fall_frame = 0;
   bit [DIES-1:0] sync_pullers;
@@ -1524,7 +1525,7 @@ module tb_stack #(
     end else if (sync_fall_ns >= 0.0) begin
       leader_only = '0;
       if (leader_die >= 0) leader_only[leader_die] = 1'b1;
-      if (leader_die >= 0 && sync_pullers == leader_only && $realtime - sync_fall_ns >= MARK_LOW_NS) begin
+      if (leader_die >= 0 && sync_pullers == leader_only && $realtime - sync_fall_ns >= mark_low_ns) begin
         sync_marks++;
         full_switch_frame = sync_fall_frame + 1;
       end

@@ -9,6 +9,7 @@
       "hold_bound": return 4000000;
       "plain_short": return 3000000;
       "start_align": return 600000;
+      "join_late": return 4000000;
       default: return 0;
     endcase
   endfunction
@@ -38,6 +39,7 @@
     lock[31:24] = 8'(corner_sync_width);
     lock[15:8] = 8'(2 * corner_sync_width + 3);
     write_reg(d, KVR_REG_LOCK, lock);
+    mark_low_ns = (corner_sync_width + corner_sync_width / 2) * CLK_NS;
   endtask
 
   // HIGH SIDE TURN-ONS OF EVERY PHASE
@@ -851,6 +853,213 @@
     corner_record = 1'b0;
   endtask
 
+  // TABLE PASS THAT ENDS INSIDE THE PENDING LATENCY
+  // The last die is left out of the ring at start-up and its SYNC pin is
+  // open, so it waits in JOIN without lock and sends no JOIN. The leader
+  // starts a shed commit, which the follower holds with its GO. The pin then
+  // closes at the leader frame that puts the last entry of the joiner's TABLE
+  // pass about 460 cycles before F, inside the latency of the pending
+  // configuration, which restarts on every entry (sequencer specification,
+  // Table transfer). The frame is one whose pass no SHARE frame of the other
+  // dies can reach, so the pass runs at the bus rate; where none fits, the
+  // commit is let through and another is started. From F the leader and the
+  // follower must switch every live phase again within the latency, two
+  // frame starts and a slot (sequencer specification, Pending configuration;
+  // lock specification, Commit).
+  localparam int JOIN_CLOSE_TO_END = 28840;  // cycles from the pin closing to the last entry, at the bus rate
+  localparam int JOIN_CLOSE_TO_JOIN = 9000;  // cycles to the first JOIN, less a margin
+  localparam int JOIN_LATENCY_MAX = 3498;  // pending latency at N of 15
+  localparam real JOIN_TABLE_BEFORE_F = 460.0;  // cycles, the middle of 20 to 900
+
+  initial begin
+    wait (setup_done);
+    if (scenario == "join_late") begin
+      rin_stuck_low[DIES-1] = 1'b1;
+      sync_pin_open[DIES-1] = 1'b1;
+      for (int d = 1; d < DIES; d++) release_delay_ns[d] = 8000.0;
+    end
+  end
+
+  function automatic real join_frame_start(input int i);
+    return data_frame_ns[i] - (TOTAL_BITS - 1) * bit_cycles * CLK_NS;
+  endfunction
+
+  // The join on the line from index first on: the first JOIN, and the last
+  // TABLE entry after the second GRANT with the SHARE frames between.
+  function automatic bit join_pass(input int first, output real join_start, output real table_end,
+                                   output int shares, output int entries);
+    int grants;
+    bit done;
+    join_start = -1.0;
+    table_end = -1.0;
+    shares = 0;
+    entries = 0;
+    grants = 0;
+    done = 1'b0;
+    for (int i = first; i < data_frames.size() && !done; i++) begin
+      if (!data_frames[i].crc_ok || data_frames[i].flagged) continue;
+      case (data_frames[i].ftype)
+        KVR_FT_JOIN: if (join_start < 0.0) join_start = join_frame_start(i);
+        KVR_FT_GRANT: if (join_start >= 0.0) grants++;
+        KVR_FT_SHARE: if (grants >= 2) shares++;
+        KVR_FT_TABLE: if (grants >= 2) begin
+          entries++;
+          if (data_frames[i].payload[0]) begin
+            table_end = data_frame_ns[i];
+            done = 1'b1;
+          end
+        end
+        default: ;
+      endcase
+    end
+    return done;
+  endfunction
+
+  // Start of the last SHARE frame of an index, or -1
+  function automatic real join_last_share(input int index);
+    for (int i = data_frames.size() - 1; i >= 0; i--)
+      if (data_frames[i].ftype == KVR_FT_SHARE && data_frames[i].crc_ok && !data_frames[i].flagged &&
+          data_frames[i].id[7:5] == index)
+        return join_frame_start(i);
+    return -1.0;
+  endfunction
+
+  // No SHARE of a die whose last one started at the time given falls between
+  // the two times.
+  function automatic bit join_share_free(input real last, input real from, input real to, input real interval_ns);
+    real next;
+    if (last < 0.0) return 1'b0;
+    next = last;
+    while (next < from) next += interval_ns;
+    return next > to;
+  endfunction
+
+  task automatic run_join_late();
+    int leader, follower, joiner, f, distance, shares, entries, first;
+    bit found, placed, done;
+    logic [31:0] number;
+    longint limit;
+    real f_rise, close_ns, interval_ns, period_ns, join_start, table_end, ahead, share_a, share_b, rise;
+    leader = -1;
+    follower = -1;
+    joiner = DIES - 1;
+    poll_all();
+    for (int d = 0; d < DIES; d++) begin
+      if (die_state[d] == KVR_ST_RUN && die_index[d] == 0) leader = d;
+      if (die_state[d] == KVR_ST_RUN && die_index[d] == 1) follower = d;
+    end
+    check(DIES == 3 && leader >= 0 && follower >= 0 && die_state[joiner] == KVR_ST_JOIN, "join_late_dies",
+          $sformatf("leader %0d, follower %0d, %s", leader, follower, die_line(joiner)));
+    if (leader < 0 || follower < 0 || die_state[joiner] != KVR_ST_JOIN) return;
+    pins_off();
+    poll_enable = 1'b0;
+    frame_watch = 1'b0;
+    near_check = 1'b1;
+    interval_ns = 256.0 * share_interval * CLK_NS;
+    period_ns = PERIOD_COUNTS * clock_ns[leader];
+
+    // a shed commit, and the frame at which the pin closes
+    placed = 1'b0;
+    for (int attempt = 0; attempt < 4 && !placed; attempt++) begin
+      first = data_frames.size();
+      shed_drop = 4094;
+      shed_add = 4095;
+      shed_dwell = 16;
+      shed_program(1'b1);
+      found = 1'b0;
+      limit = g_die[0].cycle + 4 * 256 * longint'(share_interval) + 2 * KVR_COMMIT_LEAD * FRAME_CYCLES;
+      while (!found && g_die[0].cycle < limit) begin
+        wait_cycles(64);
+        for (int at = first; at < data_frames.size() && !found; at++)
+          if (data_frames[at].ftype == KVR_FT_CONFIG && data_frames[at].crc_ok && !data_frames[at].flagged &&
+              data_frames[at].payload[KVR_PL_CONFIG_GO]) begin
+            found = 1'b1;
+            f = int'({data_frames[at].payload[6:0], 3'b000});
+          end
+      end
+      // no further shed decision for the rest of the test
+      shed_dwell = 4000;
+      shed_program(1'b1);
+      check(found, "join_late_shed_go", $sformatf("GO of a shed commit, attempt %0d", attempt));
+      if (!found) return;
+
+      // The leader can replace the commit in its first frames, so F is taken
+      // from the last GO once 64 frames have passed without another CONFIG.
+      done = 1'b0;
+      while (!done) begin
+        int seen;
+        seen = data_frames.size();
+        wait_cycles(64 * FRAME_CYCLES);
+        done = corner_frame_index(seen, KVR_FT_CONFIG) < 0;
+      end
+      for (int at = first; at < data_frames.size(); at++)
+        if (data_frames[at].ftype == KVR_FT_CONFIG && data_frames[at].crc_ok && !data_frames[at].flagged &&
+            data_frames[at].payload[KVR_PL_CONFIG_GO])
+          f = int'({data_frames[at].payload[6:0], 3'b000});
+      corner_wait_leader_pull();
+      rise = leader_rises[$];
+      read_reg(leader, KVR_REG_FRAME_NUM, number);
+      distance = (f - int'(number[9:0])) & 1023;
+      f_rise = rise + distance * period_ns;
+      share_a = join_last_share(die_index[leader]);
+      share_b = join_last_share(die_index[follower]);
+      close_ns = -1.0;
+      for (int k = 2; k < distance; k++) begin
+        real at;
+        at = rise + k * period_ns + 100 * CLK_NS;
+        ahead = (f_rise - CLK_NS - at) / CLK_NS - JOIN_CLOSE_TO_END;
+        if (ahead <= JOIN_TABLE_BEFORE_F - 266.0 || ahead > JOIN_TABLE_BEFORE_F + 266.0) continue;
+        if (join_share_free(share_a, at + JOIN_CLOSE_TO_JOIN * CLK_NS, at + (JOIN_CLOSE_TO_END + 300) * CLK_NS, interval_ns) &&
+            join_share_free(share_b, at + JOIN_CLOSE_TO_JOIN * CLK_NS, at + (JOIN_CLOSE_TO_END + 300) * CLK_NS, interval_ns))
+          close_ns = at;
+      end
+      if (close_ns > 0.0)
+        report("join_late_last_entry_before_f_predicted_cycles",
+               (f_rise - CLK_NS - close_ns) / CLK_NS - JOIN_CLOSE_TO_END);
+      $display("tb_stack: commit F %0d at %0.3f us, %s", f, f_rise / 1000.0,
+               (close_ns > 0.0) ? $sformatf("SYNC pin of die %0d closes at %0.3f us", joiner, close_ns / 1000.0) :
+               "no frame whose pass is free of SHARE frames");
+      if (close_ns > 0.0) begin
+        placed = 1'b1;
+        first = data_frames.size();
+        #(close_ns - $realtime);
+        sync_pin_open[joiner] = 1'b0;
+        check(corner_frame_index(first, KVR_FT_CONFIG) < 0, "join_late_commit_kept",
+              "no CONFIG after the GO before the pin closes");
+      end else begin
+        wait_cycles(longint'((f_rise - $realtime) / CLK_NS) + 8 * FRAME_CYCLES);
+      end
+    end
+    check(placed, "join_late_close_found", "a frame to close the SYNC pin at within 4 shed commits");
+    if (!placed) return;
+
+    // the pass
+    foreach (corner_ons[g]) corner_ons[g].delete();
+    corner_record = 1'b1;
+    limit = g_die[0].cycle + 200 * FRAME_CYCLES;
+    done = 1'b0;
+    while (!done && g_die[0].cycle < limit) begin
+      wait_cycles(FRAME_CYCLES);
+      done = join_pass(first, join_start, table_end, shares, entries);
+    end
+    ahead = (f_rise - CLK_NS - table_end) / CLK_NS;
+    report("join_late_first_join_after_close_cycles", (join_start - close_ns) / CLK_NS);
+    report("join_late_last_entry_before_f_cycles", ahead);
+    check(done && ahead >= 20.0 && ahead <= 900.0, "join_late_placed", $sformatf(
+          "last of %0d TABLE entries %0.1f cycles before the frame start of F, %0d SHARE frames in the pass",
+          entries, ahead, shares));
+
+    // every live phase of the members switching again
+    while ($realtime < f_rise + (JOIN_LATENCY_MAX + 20 * FRAME_CYCLES) * CLK_NS) wait_cycles(FRAME_CYCLES);
+    poll_die(leader);
+    poll_die(follower);
+    corner_switching("join_late", die_mask(leader) | die_mask(follower), 1'b0, f_rise,
+                     table_end + (JOIN_LATENCY_MAX + 3 * PERIOD_COUNTS) * CLK_NS, $realtime);
+    check(die_active[follower] == die_live[follower] && die_active[leader] == die_live[leader], "join_late_members_active",
+          {die_line(leader), "; ", die_line(follower)});
+    corner_record = 1'b0;
+  endtask
+
   task automatic run_corner_scenario(output bit handled);
     handled = 1'b1;
     case (scenario)
@@ -859,6 +1068,7 @@
       "hold_bound": run_hold_bound();
       "plain_short": run_plain_short();
       "start_align": run_start_align();
+      "join_late": run_join_late();
       default: handled = 1'b0;
     endcase
   endtask
