@@ -21,6 +21,28 @@
     wait (leader_frames != seen || leader_die < 0);
   endtask
 
+  // PULL EDGES OF EVERY DIE, from reset in the scenarios that read them
+  bit corner_pins = 1'b0;
+  real corner_data_rises[DIES][$];
+  real corner_sync_rises[DIES][$];
+  real corner_sync_falls[DIES][$];
+
+  initial begin
+    wait (setup_done);
+    corner_pins = scenario == "start_align" || scenario == "plain_short";
+  end
+
+  for (genvar cd = 0; cd < DIES; cd++) begin : g_corner_pins
+    always @(posedge die_data_pull[cd]) if (corner_pins) corner_data_rises[cd].push_back($realtime);
+    always @(posedge die_sync_pull[cd]) if (corner_pins) corner_sync_rises[cd].push_back($realtime);
+    always @(negedge die_sync_pull[cd]) if (corner_pins) corner_sync_falls[cd].push_back($realtime);
+  end
+
+  function automatic real corner_first_after(input real at, ref real times[$]);
+    foreach (times[i]) if (times[i] > at) return times[i];
+    return -1.0;
+  endfunction
+
   function automatic int corner_frame_index(input int from, input logic [3:0] ftype);
     for (int i = from; i < data_frames.size(); i++)
     if (data_frames[i].ftype == ftype && data_frames[i].crc_ok && !data_frames[i].flagged) return i;
@@ -542,6 +564,14 @@
           "plain_pulse_placed", $sformatf(
           "all-on ends at count %0d, GO delivered %0.1f cycles after the next frame start", end_count,
           (go_ns - next_rise) / CLK_NS));
+    begin
+      real fall;
+      fall = corner_first_after(next_rise, corner_sync_falls[leader]);
+      report("plain_leader_pulse_cycles", (fall - next_rise) / clock_ns[leader]);
+      check(next_rise > 0.0 && fall > 0.0 && $rtoi((fall - next_rise) / clock_ns[leader] + 0.5) == corner_sync_width,
+            "plain_leader_pulse", $sformatf("leader pulled SYNC %0.1f cycles at the frame start after the all-on, SYNC_WIDTH %0d",
+                                            (fall - next_rise) / clock_ns[leader], corner_sync_width));
+    end
     check(bad_polls == 0, "plain_no_full_switch", $sformatf(
           "%0d follower polls with an ACTIVE_COUNT other than the leader's before its full switch",
           bad_polls));
@@ -566,30 +596,6 @@
   endtask
 
   // START ALIGN ON A FRAME START OF THE STARTER'S OWN TIMER
-  // The pins of every die are recorded from reset: DATA and SYNC pull rises
-  // and falls, and high-side turn-ons.
-  real corner_data_rises[DIES][$];
-  real corner_sync_rises[DIES][$];
-  real corner_sync_falls[DIES][$];
-
-  for (genvar cd = 0; cd < DIES; cd++) begin : g_corner_pins
-    always @(posedge die_data_pull[cd]) corner_data_rises[cd].push_back($realtime);
-    always @(posedge die_sync_pull[cd]) corner_sync_rises[cd].push_back($realtime);
-    always @(negedge die_sync_pull[cd]) corner_sync_falls[cd].push_back($realtime);
-  end
-
-  function automatic real corner_first_after(input real at, ref real times[$]);
-    foreach (times[i]) if (times[i] > at) return times[i];
-    return -1.0;
-  endfunction
-
-  function automatic real corner_last_before(input real at, ref real times[$]);
-    real found;
-    found = -1.0;
-    foreach (times[i]) if (times[i] < at) found = times[i];
-    return found;
-  endfunction
-
   // Two dies start a stack twice. The first start-up gives the number of the
   // starter's cycles from the first pull of its START frame to its first SYNC
   // pull. The charge pulses of the starter's own phases in the second walk
