@@ -189,6 +189,7 @@ module kvr_lock #(
   wire lock_full_ready;
   wire lock_mark_hold;
   wire lock_mark_blind;
+  wire [2:0] lock_mark_wait;  // frame starts since the full set became due
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -343,7 +344,8 @@ module kvr_lock #(
       .mark_used_o          (lock_full_used),
       .mark_offsets_ready_o (lock_full_ready),
       .mark_hold_o          (lock_mark_hold),
-      .mark_blind_o         (lock_mark_blind)
+      .mark_blind_o         (lock_mark_blind),
+      .mark_wait_o          (lock_mark_wait)
   );
 
   // FALLBACK

@@ -30,13 +30,15 @@ module kvr_lock_mark #(
     mark_used_o,
     mark_offsets_ready_o,
     mark_hold_o,
-    mark_blind_o
+    mark_blind_o,
+    mark_wait_o
 );
   `include "kvr_widths.vh"
 
   localparam SLOT_STEPS = KVR_PHASE_W;
   localparam STEP_W = 3;
   localparam SETTINGS_W = KVR_TIME_W + KVR_NPHASE_W + PHASES_PER_DIE * (KVR_PHASE_W + 1);
+  localparam WAIT_W = 3;
 
   input wire clk;
   input wire rst_n;
@@ -79,6 +81,7 @@ module kvr_lock_mark #(
   output wire mark_offsets_ready_o;
   output wire mark_hold_o;  // phases held off, in force from this cycle
   output wire mark_blind_o;  // phases held off since an earlier frame start
+  output wire [WAIT_W-1:0] mark_wait_o;  // frame starts since the full set became due
 
   // FULL-SET OFFSETS
   wire [SETTINGS_W-1:0] mark_settings = {
@@ -204,18 +207,35 @@ module kvr_lock_mark #(
   // follower that then has no plain or marked reading of that frame's pulse
   // takes the next frame start as a full switch with its phases held off,
   // and repeats it at every frame start, which cancels any shed commit it
-  // holds, until a commit switch or a mark tells it the stack's set.
+  // holds, until the wait below, a commit switch or a mark ends it.
   localparam [KVR_COUNT_W-1:0] DUE_SKEW = 10'd16;
   wire [KVR_COUNT_W-1:0] mark_due_limit = {2'b00, capture_window_i} + DUE_SKEW;
   wire mark_window_end = !dpwm_frame_start_i && (dpwm_frame_count_i == mark_due_limit);
   wire mark_taken = mark_tracking_i && mark_due_q && mark_seen_q && !mark_double_q;
   wire mark_known = mark_tracking_i && (mark_seen_q || mark_plain_q) && !mark_double_q;
-  wire mark_blind_start = dpwm_frame_start_i && !mark_leader_i && mark_due_q && !mark_known;
-  wire mark_blind_end = !mark_running_i || mark_commit_i || (dpwm_frame_start_i && mark_taken);
-  wire mark_blind = !mark_leader_i && (mark_blind_start || (dpwm_frame_start_i && mark_blind_q));
+
+  // WAIT FOR THE MARK
+  // Every die, the leader too, counts frame starts from the first one that
+  // closes a due frame. The due frames of two dies differ by at most one, so
+  // a die that has seen no mark by WAIT_HOLD holds its phases off for one
+  // frame and takes the full set at WAIT_SWITCH, and no die then meets a
+  // phase of another set in its slot.
+  localparam [WAIT_W-1:0] WAIT_HOLD = 3'd5;
+  localparam [WAIT_W-1:0] WAIT_SWITCH = 3'd6;
+  reg [WAIT_W-1:0] mark_wait_q;  // 0 while not waiting
+  wire mark_own = mark_sent_q && mark_leader_i;
+  wire mark_marked = dpwm_frame_start_i && (mark_own || mark_taken);
+  wire mark_wait_hold = dpwm_frame_start_i && mark_running_i && (mark_wait_q == WAIT_HOLD);
+  wire mark_wait_end = dpwm_frame_start_i && mark_running_i && (mark_wait_q == WAIT_SWITCH);
+
+  wire mark_blind_start = dpwm_frame_start_i &&
+      ((!mark_leader_i && mark_due_q && !mark_known) || mark_wait_hold);
+  wire mark_blind_end = !mark_running_i || mark_commit_i || mark_marked ||
+      (mark_wait_end && seq_full_held_i);
+  wire mark_blind = mark_blind_start || (dpwm_frame_start_i && mark_blind_q);
 
   wire mark_switch = dpwm_frame_start_i && seq_full_held_i &&
-      ((mark_sent_q && mark_leader_i) || mark_taken || mark_blind);
+      (mark_own || mark_taken || mark_blind || mark_wait_end);
 
   // The full-set-due input lags a full switch by a cycle. A frame begun by a
   // switch is not due, unless the die holds and waits for a mark.
@@ -235,6 +255,7 @@ module kvr_lock_mark #(
       mark_falls_q <= 2'd0;
       mark_double_q <= 1'b0;
       mark_switched_q <= 1'b0;
+      mark_wait_q <= {WAIT_W{1'b0}};
     end else begin
       if (dpwm_frame_start_i) begin
         mark_sent_q <= mark_send;
@@ -277,6 +298,12 @@ module kvr_lock_mark #(
         mark_falls_q <= mark_falls_q + 1'b1;
       end
 
+      if (!mark_running_i || mark_marked || mark_wait_end) begin
+        mark_wait_q <= {WAIT_W{1'b0}};
+      end else if (dpwm_frame_start_i && (mark_wait_q != {WAIT_W{1'b0}} || mark_due_q)) begin
+        mark_wait_q <= mark_wait_q + 1'b1;
+      end
+
       if (mark_blind_end) begin
         mark_blind_q <= 1'b0;
       end else if (mark_blind_start) begin
@@ -292,5 +319,6 @@ module kvr_lock_mark #(
   assign mark_offsets_ready_o = mark_offsets_ready;
   assign mark_hold_o = (mark_blind_start || mark_blind_q) && !mark_blind_end;
   assign mark_blind_o = mark_blind_q;
+  assign mark_wait_o = mark_wait_q;
 
 endmodule

@@ -17,6 +17,7 @@ module kvr_lock_checker #(
     input logic enum_exchange_i,
     input logic [7:0] lock_mark_width,
     input logic lock_full_switch_o,
+    input logic [2:0] lock_mark_wait,
     input logic dpwm_frame_start_i,
     input logic sync_pull_o,
     input logic [17:0] lock_period_o,
@@ -90,9 +91,24 @@ module kvr_lock_checker #(
       seq_full_held_i)
   else $error("full switch away from a frame start or without a held full set");
 
+  // The wait for the mark ends with a held full switch at its fifth frame
+  // start and an enabled one at its sixth.
   leader_switch_after_mark :
-  assert property (@(posedge clk) disable iff (!rst_n) lock_full_switch_o && leader |-> mark_sent_q)
-  else $error("full switch on the leader without a mark at the last frame start");
+  assert property (@(posedge clk) disable iff (!rst_n) lock_full_switch_o && leader |->
+      mark_sent_q || lock_mark_wait == 3'd5 || lock_mark_wait == 3'd6)
+  else $error("full switch on the leader without a mark at the last frame start or a wait ending");
+
+  wait_switch_on_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dpwm_frame_start_i && enum_sync_en_i && seq_full_held_i && lock_mark_wait == 3'd6 |->
+      lock_full_switch_o)
+  else $error("no full switch at the end of the wait for the mark");
+
+  wait_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) lock_mark_wait <= 3'd6)
+  else $error("wait for the mark at %0d frame starts", lock_mark_wait);
+
+  cover property (@(posedge clk) disable iff (!rst_n) dpwm_frame_start_i && lock_mark_wait == 3'd6);
 
   cover property (@(posedge clk) disable iff (!rst_n) lock_full_switch_o && !leader);
 
@@ -279,6 +295,7 @@ bind kvr_lock kvr_lock_checker #(
     .enum_exchange_i    (enum_exchange_i),
     .lock_mark_width    (lock_mark_width),
     .lock_full_switch_o (lock_full_switch_o),
+    .lock_mark_wait     (lock_mark_wait),
     .dpwm_frame_start_i (dpwm_frame_start_i),
     .sync_pull_o        (sync_pull_o),
     .lock_period_o      (lock_period_o),

@@ -753,20 +753,32 @@ module tb_lock;
     end else if (frame_start) begin
       pulse_valid <= 1'b1;
       pulse_edge  <= edge_count;
-      pulse_width <= mark_expected() ? 2 * int'(sync_width) : int'(sync_width);
+      pulse_width <= mark_expected(switch_now()) ? 2 * int'(sync_width) : int'(sync_width);
     end
   end
 
   // MARK MODEL
   // The full-set inputs and the period change only just after a frame
-  // start, so the full-set offsets are always ready at the next one.
+  // start, so the full-set offsets are always ready at the next one. The
+  // wait counts frame starts from D, the first one that closes a due frame.
+  // Without a mark by D + 5 the leader holds its phases off there and takes
+  // the full set at D + 6.
   bit mark_last;  // a mark went out at the last frame start
   int marks_seen;
   int full_switches;
+  int wait_count;  // frame starts since D, 0 while not waiting
+  bit wait_hold;
+  bit due_frame;  // the frame in progress is due
+  bit frame_switched;  // the frame in progress began with a full switch
 
-  function automatic bit mark_expected();
+  // a full switch at this frame start, from the model state before it
+  function automatic bit switch_now();
+    return full_held && (mark_last || wait_count == 5 || wait_hold || wait_count == 6);
+  endfunction
+
+  function automatic bit mark_expected(input bit switching);
     return scenario == MARK && leader && sync_en && share_full && full_held && !exchange &&
-        sync_width >= 8'd4 && sync_width <= 8'd127 && !(mark_last && full_held);
+        sync_width >= 8'd4 && sync_width <= 8'd127 && !switching;
   endfunction
 
   function automatic logic [PHASES_PER_DIE-1:0] used_bits(
@@ -780,16 +792,45 @@ module tb_lock;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mark_last <= 1'b0;
+      wait_count <= 0;
+      wait_hold <= 1'b0;
+      due_frame <= 1'b0;
+      frame_switched <= 1'b0;
+    end else if (scenario == MARK && !(leader && sync_en)) begin
+      wait_count <= 0;
+      wait_hold  <= 1'b0;
     end else if (scenario == MARK && frame_start) begin
-      bit switch_expected;
-      switch_expected = mark_last && full_held && leader && sync_en;
+      bit own, hold_start, wait_end, switch_expected, hold_end;
+      own = mark_last;
+      hold_start = wait_count == 5;
+      wait_end = wait_count == 6;
+      switch_expected = switch_now();
+      hold_end = cfg_switch || own || (wait_end && full_held);
       checks++;
       if (full_switch !== switch_expected)
-        fail($sformatf("full switch %b at a frame start, expected %b", full_switch, switch_expected));
-      if (mark_expected()) marks_seen++;
+        fail($sformatf("full switch %b at a frame start, expected %b (wait %0d)", full_switch,
+                       switch_expected, wait_count));
+      checks++;
+      if ((hold_start || wait_hold) && !hold_end && lock_slot_valid !== '0)
+        fail($sformatf("phases %b enabled at a frame start of the hold", lock_slot_valid));
+      if (mark_expected(switch_expected)) marks_seen++;
       if (full_switch) full_switches++;
-      mark_last <= mark_expected();
+      mark_last <= mark_expected(switch_expected);
+      if (own || wait_end) wait_count <= 0;
+      else if (wait_count != 0 || due_frame) wait_count <= wait_count + 1;
+      if (hold_end) wait_hold <= 1'b0;
+      else if (hold_start) wait_hold <= 1'b1;
+      due_frame <= share_full && !switch_expected;
+      frame_switched <= switch_expected;
+    end else if (scenario == MARK) begin
+      if (share_full && (!frame_switched || wait_hold) && int'(frame_count) <= int'(capture_window) + 16)
+        due_frame <= 1'b1;
     end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && scenario == MARK && lock_hold !== wait_hold)
+      fail($sformatf("hold %b, expected %b (wait %0d)", lock_hold, wait_hold, wait_count));
   end
 
   longint full_changed;
@@ -1491,12 +1532,17 @@ module tb_lock;
     full_held   = 1'b1;
   endtask
 
+  // A held full switch of the wait carries the full-set offsets with every
+  // phase off, and no phase turns on in its frame. The round ends at a full
+  // switch with phases enabled.
   task automatic mark_round(input string what, input int due_frames, input bit switch_wanted);
     logic [PHASES_PER_DIE*TIME_W-1:0] full_set;
     logic [PHASES_PER_DIE-1:0] full_used;
     int switches_before;
     int turn_on[PHASES_PER_DIE];
     bit switched;
+    bit held_last;
+    int held;
     full_set = expected_set(period, full_phases, full_slots, full_valid);
     full_used = used_bits(full_phases, full_slots, full_valid);
     switches_before = full_switches;
@@ -1504,13 +1550,16 @@ module tb_lock;
     @(negedge clk);
     share_full = 1'b1;
     switched = 1'b0;
+    held_last = 1'b0;
+    held = 0;
     for (int frame = 0; frame < due_frames + 1 && !switched; frame++) begin
       @(posedge clk);
       while (!frame_start) @(posedge clk);
       if (full_switch) begin
-        switched = 1'b1;
+        bit hold_frame;
+        hold_frame = lock_slot_valid === '0;
         checks++;
-        if (lock_offset !== full_set || lock_slot_valid !== full_used)
+        if (lock_offset !== full_set || (!hold_frame && lock_slot_valid !== full_used))
           fail($sformatf(
                "%s: offsets %h valid %b at the full switch, expected %h %b",
                what,
@@ -1519,15 +1568,27 @@ module tb_lock;
                full_set,
                full_used
                ));
+        // the turn-ons of a frame are final once its closing frame start has
+        // passed the falling edge
         @(negedge clk);
+        #1;
+        if (held_last)
+          check_turn_ons({what, ", held full switch frame"}, fire_last, int'(full_phases),
+                         full_slots, full_valid, 1'b1);
         share_full = 1'b0;
         note_config(int'(full_phases), full_slots, full_valid);
         phases = full_phases;
         slots = full_slots;
         slot_valid = full_valid;
-        frame_turn_ons(turn_on);
-        check_turn_ons({what, ", full switch frame"}, turn_on, int'(full_phases), full_slots,
-                       full_valid, 1'b0);
+        held_last = hold_frame;
+        if (hold_frame) begin
+          held++;
+        end else begin
+          frame_turn_ons(turn_on);
+          check_turn_ons({what, ", full switch frame"}, turn_on, int'(full_phases), full_slots,
+                         full_valid, 1'b0);
+          switched = 1'b1;
+        end
       end
     end
     @(negedge clk);
@@ -1535,7 +1596,7 @@ module tb_lock;
     checks++;
     if (switched != switch_wanted)
       fail($sformatf("%s: full switch %b, expected %b", what, switched, switch_wanted));
-    $display("mark: %s, %0d full switches so far", what, full_switches);
+    $display("mark: %s, %0d full switches so far, %0d held in the round", what, full_switches, held);
   endtask
 
   task automatic mark_leader();
@@ -1562,13 +1623,17 @@ module tb_lock;
       end
     join
 
-    // widths outside 4 to 127 and no full set held
+    // widths outside 4 to 127 send no mark, so the wait brings the full set
     configure(PERIOD_DEFAULT, 8, spread_slots(8, 1), 4'b0110);
     check_applied();
     sync_width = 8'd3;
-    mark_round("width 3", 3, 1'b0);
+    mark_round("width 3", 8, 1'b1);
+    configure(PERIOD_DEFAULT, 8, spread_slots(8, 1), 4'b0110);
+    check_applied();
     sync_width = 8'd128;
-    mark_round("width 128", 3, 1'b0);
+    mark_round("width 128", 8, 1'b1);
+    configure(PERIOD_DEFAULT, 8, spread_slots(8, 1), 4'b0110);
+    check_applied();
     sync_width = 8'd4;
     mark_round("width 4", 2, 1'b1);
     configure(PERIOD_DEFAULT, 8, spread_slots(8, 1), 4'b0110);
@@ -1576,11 +1641,17 @@ module tb_lock;
     sync_width = 8'd127;
     mark_round("width 127", 2, 1'b1);
     sync_width = 8'd16;
-    configure(PERIOD_DEFAULT, 8, spread_slots(8, 3), 4'b1001);
+
+    // a GO outstanding through the whole wait
+    configure(PERIOD_DEFAULT, 8, spread_slots(8, 2), 4'b0101);
     check_applied();
     @(negedge clk);
-    full_held = 1'b0;
-    mark_round("no full set", 3, 1'b0);
+    exchange = 1'b1;
+    mark_round("GO outstanding through the wait", 8, 1'b1);
+    @(negedge clk);
+    exchange = 1'b0;
+    configure(PERIOD_DEFAULT, 8, spread_slots(8, 3), 4'b1001);
+    check_applied();
 
     // a new period and a new full set, taken after a frame start
     full_inputs(32, 3, 4'b1110);
@@ -1628,48 +1699,96 @@ module tb_lock;
       slots = next_slots;
       slot_valid = next_valid;
     end
-    wait_frames(3);
+    // With no full set held the wait ends in a hold that only a commit
+    // switch ends.
+    configure(PERIOD_DEFAULT, 8, spread_slots(8, 3), 4'b1001);
+    check_applied();
+    @(negedge clk);
+    full_held = 1'b0;
+    mark_round("no full set", 8, 1'b0);
     checks++;
+    if (lock_hold !== 1'b1) fail("no full set: no hold after the wait");
+    next_phases = 6'd8;
+    next_slots  = spread_slots(8, 1);
+    next_valid  = 4'b0011;
+    next_ready  = 1'b1;
+    wait_frames(2);
+    @(negedge clk);
+    switch_armed = 1'b1;
+    @(posedge clk);
+    while (!frame_start) @(posedge clk);
+    checks++;
+    if (lock_slot_valid !== used_bits(8, next_slots, next_valid))
+      fail($sformatf("no full set: phases %b at the commit switch that ends the hold",
+                     lock_slot_valid));
+    @(negedge clk);
+    switch_armed = 1'b0;
+    next_ready = 1'b0;
+    note_config(8, next_slots, next_valid);
+    phases = 6'd8;
+    slots = next_slots;
+    slot_valid = next_valid;
+    checks++;
+    if (lock_hold !== 1'b0) fail("no full set: hold after the commit switch");
+    wait_frames(3);
     if (marks_seen < 7) fail($sformatf("only %0d marked pulses", marks_seen));
     if (fire_twice != 0)
       fail($sformatf("%0d second turn-ons in one frame, %s", fire_twice, fire_twice_first));
   endtask
 
-  localparam int FOLLOW_ROUNDS = 9;
+  localparam int FOLLOW_ROUNDS = 10;
+  localparam int WAIT_SWITCH = 6;  // frame starts from D to the full switch of the wait
 
   int follow_round;
   int full_switches_follow;
   int follow_switch_count[FOLLOW_ROUNDS];  // full switches with phases enabled
   int follow_held_count[FOLLOW_ROUNDS];  // full switches with every phase held off
   longint follow_switch_time[FOLLOW_ROUNDS];
+  longint follow_switch_frame[FOLLOW_ROUNDS];
   logic [PHASES_PER_DIE*TIME_W-1:0] follow_switch_offset[FOLLOW_ROUNDS];
+  longint die_frames;  // frame starts of the die since reset
 
   always @(posedge clk) begin
+    if (!rst_n) begin
+      die_frames <= 0;
+    end else if (frame_start) begin
+      die_frames <= die_frames + 1;
+    end
     if (rst_n && scenario == MARK_FOLLOW && full_switch && follow_round < FOLLOW_ROUNDS) begin
       if (lock_slot_valid == '0) begin
         follow_held_count[follow_round]++;
       end else begin
         follow_switch_count[follow_round]++;
         follow_switch_time[follow_round] = $time - 2 * HALF;
+        follow_switch_frame[follow_round] = die_frames;
         follow_switch_offset[follow_round] = lock_offset;
         full_switches_follow++;
       end
     end
+    // the share unit clears its due flag at every full switch
+    if (rst_n && scenario == MARK_FOLLOW && full_switch) share_full <= 1'b0;
   end
 
   // MARK ON A FOLLOWER
-  // Pulses of the stand-in leader at several widths, with the full set due or
-  // not. At the reset width of 16 a plain pulse reads 15 to 17 cycles low and
-  // a marked one 31 to 33. Any other low time, or a second fall in the window,
-  // is unknown, and with the full set due the die then holds its phases off
-  // until a mark it reads.
+  // Each round raises the due input just after a frame start R0 of the die,
+  // so D, the first frame start that closes a due frame, is R0 + 1. The
+  // stand-in leader sends one pulse of the round's width at the frame start
+  // near R0 + pulse frame, and plain pulses otherwise. At the reset width of
+  // 16 a plain pulse reads 15 to 17 cycles low and a marked one 31 to 33. A
+  // mark is taken at the frame start after its pulse. A die that reads no
+  // mark holds its phases off from D + 5, or from D when the pulse at D was
+  // unknown, and takes the full set at D + 6.
   task automatic mark_follower();
-    int widths[FOLLOW_ROUNDS] = '{32, 22, 32, 16, 27, 32, 32, 32, 32};
-    bit due[FOLLOW_ROUNDS] = '{1'b1, 1'b1, 1'b1, 1'b1, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1};
-    bit extra[FOLLOW_ROUNDS] = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0};
-    bit held_set[FOLLOW_ROUNDS] = '{1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b0};
-    bit wanted[FOLLOW_ROUNDS] = '{1'b1, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0};
-    bit wanted_hold[FOLLOW_ROUNDS] = '{1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0};
+    int widths[FOLLOW_ROUNDS] = '{32, 22, 16, 32, 32, 27, 32, 32, 0, 16};
+    int pulse_frames[FOLLOW_ROUNDS] = '{0, 0, 0, 3, 5, 0, 0, 0, 0, 0};
+    bit due[FOLLOW_ROUNDS] = '{1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1};
+    bit extra[FOLLOW_ROUNDS] = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0};
+    bit held_set[FOLLOW_ROUNDS] = '{1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b0};
+    // frame start of the full switch with phases enabled, counted from D, -1 for none
+    int wanted[FOLLOW_ROUNDS] = '{0, WAIT_SWITCH, WAIT_SWITCH, 3, 5, -1, -1, WAIT_SWITCH,
+                                  WAIT_SWITCH, -1};
+    int wanted_held[FOLLOW_ROUNDS] = '{0, WAIT_SWITCH, 1, 0, 0, 0, 0, WAIT_SWITCH, WAIT_SWITCH, 0};
+    bit wanted_hold[FOLLOW_ROUNDS] = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1};
     start_follower(int'($urandom_range(0, 24)) - 12);
     wait_lead_periods(200);
     @(negedge clk);
@@ -1680,49 +1799,65 @@ module tb_lock;
     wait_lead_periods(2);
     foreach (widths[round]) begin
       real error;
+      longint d_frame;
       logic [PHASES_PER_DIE*TIME_W-1:0] full_set;
       full_set = expected_set(period, 16, full_slots, full_valid);
-      @(negedge clk);
-      full_held  = held_set[round];
-      share_full = due[round];
-      @(posedge lead_clk iff lead_count == 10);
-      lead_mark_width = widths[round];
-      if (extra[round]) lead_extra_at = lead_length - 60;
-      repeat (3) begin
-        @(posedge lead_clk);
-        while (lead_count != 0) @(posedge lead_clk);
+      // Round 8 stops the stand-in leader, as a leader reset does. The die
+      // reads no pulse, enters fallback and stays there.
+      if (round == 8) begin
+        checks++;
+        if (!lock_locked || lock_fallback) fail("follower not locked after the marks");
       end
-      wait_frames(1);
+      for (int frame = -1; frame < 10; frame++) begin
+        if (frame == pulse_frames[round] - 1) begin
+          @(posedge lead_clk iff lead_count == 10);
+          if (widths[round] == 0) lead_on = 1'b0;
+          else lead_mark_width = widths[round];
+          if (extra[round]) lead_extra_at = lead_length - 60;
+        end
+        wait_frames(1);
+        if (frame == -1) begin
+          d_frame = die_frames + 1;
+          @(negedge clk);
+          full_held  = held_set[round];
+          share_full = due[round];
+        end
+      end
+      @(negedge clk);
+      share_full = 1'b0;
       error = 0.0;
       checks++;
-      if (follow_switch_count[round] != (wanted[round] ? 1 : 0))
-        fail($sformatf("round %0d, width %0d: %0d full switches", round, widths[round],
-                       follow_switch_count[round]));
+      if (follow_switch_count[round] != (wanted[round] >= 0 ? 1 : 0) ||
+          (wanted[round] >= 0 && follow_switch_frame[round] - d_frame != wanted[round]))
+        fail($sformatf("round %0d, width %0d: %0d full switches, at D + %0d, expected D + %0d",
+                       round, widths[round], follow_switch_count[round],
+                       follow_switch_frame[round] - d_frame, wanted[round]));
       checks++;
-      // A round that ends a hold still sees the held switches before its mark.
-      if (lock_hold !== wanted_hold[round] || (wanted_hold[round] && follow_held_count[round] == 0) ||
-          (!wanted_hold[round] && (round == 0 || !wanted_hold[round-1]) &&
-           follow_held_count[round] != 0))
-        fail($sformatf("round %0d, width %0d: hold %b after %0d held switches, expected %b", round,
-                       widths[round], lock_hold, follow_held_count[round], wanted_hold[round]));
+      if (lock_hold !== wanted_hold[round] || follow_held_count[round] != wanted_held[round])
+        fail($sformatf("round %0d, width %0d: hold %b after %0d held switches, expected %b after %0d",
+                       round, widths[round], lock_hold, follow_held_count[round], wanted_hold[round],
+                       wanted_held[round]));
       if (follow_switch_count[round] == 1) begin
-        error = real'(follow_switch_time[round] - lead_mark_at - 2 * lead_half * longint'(
-                      period[TIME_W-1:8])) / real'(2 * lead_half);
-        if (error < 0) error = -error;
-        if (error > TARGET_COUNTS + 1.0)
-          fail($sformatf("width %0d: full switch %.2f counts from the next leader frame start",
-                         widths[round], error));
+        if (wanted[round] < WAIT_SWITCH) begin
+          error = real'(follow_switch_time[round] - lead_mark_at - 2 * lead_half * longint'(
+                        period[TIME_W-1:8])) / real'(2 * lead_half);
+          if (error < 0) error = -error;
+          if (error > TARGET_COUNTS + 1.0)
+            fail($sformatf("width %0d: full switch %.2f counts from the next leader frame start",
+                           widths[round], error));
+        end
         if (follow_switch_offset[round] !== full_set)
           fail($sformatf("width %0d: offsets %h at the full switch, expected %h", widths[round],
                          follow_switch_offset[round], full_set));
       end
-      $display("mark_follow: round %0d, width %0d, due %b, second pulse %b, %0d full switches, %0d held, %.2f counts from the leader",
+      $display("mark_follow: round %0d, width %0d, due %b, second pulse %b, %0d full switches at D + %0d, %0d held, %.2f counts from the leader",
                round, widths[round], due[round], extra[round], follow_switch_count[round],
+               follow_switch_count[round] != 0 ? follow_switch_frame[round] - d_frame : -1,
                follow_held_count[round], error);
       follow_round = round + 1;
     end
     checks++;
-    if (!lock_locked || lock_fallback) fail("follower not locked after the marks");
+    if (!lock_fallback) fail("follower not in fallback after the leader stopped");
   endtask
 
   // ACQUISITION
