@@ -138,7 +138,7 @@ Full switch
 ~~~~~~~~~~~
 
 A leader that sent a mark, and a follower that took one, make the next frame
-start a *full switch*. ``lock_full_switch_o`` is high in that frame start
+start a *full switch*, and so does the end of the wait for the mark (below). ``lock_full_switch_o`` is high in that frame start
 cycle, and the die applies the full-set offsets there like a commit set:
 ``lock_offset_o`` shows them from that cycle on and ``lock_slot_valid_o``
 carries their used bits. A die whose full-set offsets are not ready at the
@@ -170,7 +170,7 @@ cycle after the switch. The repeated full switch of a die that holds is the
 exception, so the flag follows ``share_full_i`` there. Note that the
 die's own first full switch clears the share unit's due flag, so a held
 die takes a mark only after a new all-on makes the full set due again, and
-otherwise holds until the commit switch.
+otherwise holds until the wait below ends.
 
 * At a frame start of a follower at which that flag (of the closing frame)
   is set and the closing frame's pulse is unknown, the die starts to hold.
@@ -180,14 +180,84 @@ otherwise holds until the commit switch.
   phase.
 * The hold ends at a commit switch (``enum_cfg_switch_i`` high at a frame
   start), at a frame start after a mark the die takes (in a frame with the
-  due flag set), and when ``enum_sync_en_i`` falls. In the frame start cycle in which it ends the
+  due flag set), at the end of the wait with a full set held, and when
+  ``enum_sync_en_i`` falls. In the frame start cycle in which it ends the
   phases are enabled as that switch gives.
 * ``lock_hold_o`` is high from the cycle after the hold starts up to the
   cycle in which it ends, so that in a commit switch cycle the die still
   counts its held phases as inactive.
 
-The leader never holds. A full switch of the hold follows the full-switch
-rules above, so a commit switch in the same frame start wins.
+The leader holds only at the end of the wait. A full switch of the hold
+follows the full-switch rules above, so a commit switch in the same frame
+start wins.
+
+Wait for the mark
+~~~~~~~~~~~~~~~~~
+
+A hold that waits for a pulse it may never read would leave the die off for
+a commit lead or longer, for example after a leader reset inside the
+all-on, or on a die in fallback with a dead SYNC line. We therefore bound it
+with a wait that every die counts in the same way, the leader included and
+whether it holds or not.
+
+The wait starts at D, the first frame start that closes a frame with the due
+flag set while no wait is counted. The count is 1 at D and goes up at every
+frame start. It ends at a full switch from a mark (sent by the leader or
+taken by the die), at the end of the wait, and when ``enum_sync_en_i``
+falls. Neither a commit switch nor the fall of the due flag ends it.
+
+* At D + 5 a die that has had no full switch from a mark starts to hold, so
+  that frame start is a full switch with every phase off.
+* At D + 6 the frame start is a full switch with the full-set offsets and
+  the phases enabled, which ends the hold and the wait. A mark taken at
+  D + 5 or D + 6 gives the same switch with the phases enabled.
+* A die with no full set held makes no full switch. It holds from D + 5 on
+  and only a commit switch ends that hold.
+
+The all-on ends within a few cycles on every die, so D is the first frame
+start after the end of the all-on, or the second when the all-on ends after
+count ``capture_window_i + 16`` of the die's frame. Every live phase of a die
+with a full set held therefore switches in its full-set slot from the eighth
+frame start after the end of the all-on at the latest. A die that reads no
+pulse at D (its leader reset, the die in fallback, or SYNC dead at the die)
+is off from D to D + 6, six frames. Where the leader's mark is read, the
+full switch comes at the second frame start after the end of the all-on, as
+before.
+
+No two phases share a slot during the wait, for these reasons:
+
+* The frames of the dies lie far less than a period apart, and the all-on
+  ends within a few cycles on every die, so the D of any two dies are the
+  same frame start or neighbouring ones.
+* A die whose D is one frame early holds at its D + 5, the late die's
+  D + 4, and switches the full set at its D + 6, where the late die holds.
+  Until then the late die switches the set it had. From the late die's
+  D + 6 on both switch the full set, so at no frame start do phases of the
+  old set and of the full set switch together.
+* The leader sends its mark before its D + 5. Every die that takes it
+  switches at the same frame start as the leader, and every other die has
+  either held since its D or holds at its D + 5.
+* The held switch at D + 5 and the switch at D + 6 both cancel a pending
+  shed commit, so a CONFIG delivered between the early and the late die's
+  D + 5 is cancelled on both by their D + 6.
+
+Cases that remain:
+
+* A die that reads a cut mark as plain (share specification, Dies that
+  cannot see the switch) switches its old set from the stack's full switch
+  to its own D + 4, and its phases can meet phases of the full set there.
+* When the leader cannot mark or is gone, a shed commit whose F falls in the
+  wait switches on the dies that did not hold and not on those that did.
+  Every die is in the full set from the end of the wait, but with two
+  epochs, and enumeration keeps the dies with the older epoch off until the
+  confirming commit.
+* The mark waits while a commit of the leader waits for its GO, and the
+  wait does not. A CONFIG that is still queued at the leader's own D + 5 is
+  cancelled there and can reach the followers after their switch, which
+  then hold it without a GO. No test covers this.
+* A commit switch of the full set, or a new all-on, during the wait does not
+  end the count, so every die still holds its phases off for the one frame
+  at D + 5.
 
 Edges and capture window
 ------------------------
@@ -903,9 +973,10 @@ is left for a new leader, that the count is loaded at most once for each rise of
 ``enum_acquire_i`` and only on a follower, and that outside a switch frame
 start no phase is enabled without its ``seq_slot_valid_i``. For the mark it
 asserts that a marked pulse is twice a width of 4 to 127 and goes out only
-on a leader with the full set due, held and no GO outstanding, and that a
-full switch falls on a frame start with a full set held, on the leader only
-after its own mark.
+on a leader with the full set due, held and no GO outstanding, that a full
+switch falls on a frame start with a full set held, on the leader only
+after its own mark or at D + 5 or D + 6 of the wait, that D + 6 with a full
+set held is a full switch, and that the wait never counts past 6.
 
 * Leader path and offsets: SYNC pulse timing and width every cycle,
   offsets for N of 1, 3, 4, 31 and 32 at periods of 531.25, 283.33 and
@@ -959,41 +1030,53 @@ after its own mark.
   within 3 counts of the new leader's over the next 100 periods. A second
   change while it follows must leave it locked.
 * Mark on the leader (``tb_lock_mark``): the pulse width every cycle
-  against a model of the mark rule, the full switch at the frame start after
-  every mark and at no other, the full-set offsets and used bits at the
-  switch and the turn-ons of the switch frame. Rounds cover a GO outstanding
-  for three frames, widths 3, 4, 127 and 128, no full set held, a period
-  change of the full set and a commit switch at the frame start of a full
-  switch, which applies the commit set.
+  against a model of the mark rule and the wait, every frame start against
+  the model's full switches, ``lock_hold_o`` every cycle, the full-set
+  offsets and used bits at the switch and the turn-ons of the switch frame
+  (none in a held one). Rounds cover a GO outstanding for three frames,
+  widths 4 and 127, widths 3 and 128 and a GO outstanding through the whole
+  wait (no mark, so a held switch at D + 5 and the full set at D + 6), a
+  period change of the full set, a commit switch at the frame start of a
+  full switch, which applies the commit set, and no full set held, where
+  the die holds from D + 5 until a commit switch.
 * Mark on a follower (``tb_lock_mark_follow``, 200 ppm): stand-in leader
-  pulses at the width of 16, in nine rounds. The testbench drives
-  ``share_full_i`` and checks every full switch, whether it enables phases
-  or holds them off, and ``lock_hold_o`` at the end of each round.
+  pulses at the width of 16, in ten rounds. Each round raises
+  ``share_full_i`` just after a frame start of the die, so D is the next
+  frame start, and the stand-in clears it at every full switch, as the share
+  unit does. The testbench counts every full switch, whether it enables
+  phases or holds them off, checks the frame start of the enabled one
+  against D, and checks ``lock_hold_o`` at the end of each round.
 
-  =====  ===========================  ======================================
-  round  stand-in pulse               expected
-  =====  ===========================  ======================================
-  0      32 cycles, due               one full switch with phases enabled
-  1      22 cycles, due               unknown, held switches, hold high
-  2      32 cycles, due               one full switch that ends the hold
-  3      16 cycles, due               plain, no switch
-  4      27 cycles, not due           no switch, no hold
-  5      32 cycles, not due           no switch (no mark outside a due frame)
-  6      32 cycles and a second       unknown, held switches, hold high
-         plain pulse 60 counts
-         before the frame end, due
-  7      32 cycles, due               one full switch that ends the hold
-  8      32 cycles, due, no full set  no switch
-         held
-  =====  ===========================  ======================================
+  =====  ===============================  ==================================
+  round  stand-in pulse                   expected
+  =====  ===============================  ==================================
+  0      32 cycles read at D, due         full switch at D
+  1      22 cycles read at D, due         unknown, held switches at D to
+                                          D + 5, full switch at D + 6
+  2      16 cycles, due                   plain, held switch at D + 5, full
+                                          switch at D + 6
+  3      32 cycles read at D + 3, due     full switch at D + 3
+  4      32 cycles read at D + 5, due     full switch at D + 5, no hold
+  5      27 cycles, not due               no switch, no hold
+  6      32 cycles, not due               no switch (no mark outside a due
+                                          frame)
+  7      32 cycles and a second plain     unknown, held switches at D to
+         pulse 60 counts before the       D + 5, full switch at D + 6
+         frame end, due
+  8      none (stand-in leader stopped),  unknown, fallback, held switches
+         due                              at D to D + 5, full switch at
+                                          D + 6
+  9      none, due, no full set held      no switch, hold high after D + 6
+  =====  ===============================  ==================================
 
-  A full switch that enables phases must lie within 4 counts of the
-  leader's next frame start and carry the full-set offsets.
+  A full switch from a mark must lie within 4 counts of the leader's next
+  frame start, and every enabled full switch must carry the full-set
+  offsets.
 
-The hold that ends at a commit switch, and the due flag in the frame after
-a full switch (the stand-in keeps ``share_full_i`` high there, where the
-share unit would clear it), are not driven by ``tb_lock``. The stack tests
-of the share specification (Results of the full switch) cover the first.
+The hold that ends at a commit switch on a follower, and the due flag in
+the frame after a full switch, are not driven by ``tb_lock``. The stack
+tests of the share specification (Results of the full switch) cover the
+first.
 
 ``tb_lock_tlm`` runs the unit against the package model for 2,000 periods
 at 50, -200, 314 and -400 ppm and compares the trim and ``lock_period_o``

@@ -380,9 +380,11 @@ missed the mark to the full set one commit lead later. The dwell restarts
 at the full switch and again when that commit ends, so later commits shed
 phases again after the dwell.
 
-When the lock unit cannot mark (``lock_mark_ready_i`` low), the full set
-comes by commit as before: the leader's next request is the full set
-(rule 2), which waits only for the busy flag and one frame start.
+When the lock unit cannot mark (``lock_mark_ready_i`` low), the leader's
+next request is the full set (rule 2), which waits only for the busy flag
+and one frame start. Every die with a full set held takes the full set at
+the end of the wait for the mark (lock specification), long before that
+commit switches, and the commit then changes nothing.
 
 A load release while a commit is pending acts through pulse skipping only.
 The unit makes no request while ``enum_commit_busy_i`` is high, so a drop
@@ -598,7 +600,9 @@ same commit. While the GO is outstanding the mark waits, for a few frames.
 
 From the end of the all-on the full set is in force at most two frame starts
 later: the mark goes out at the first frame start, and the switch is at the
-next.
+next. Where no mark comes or a die cannot read it, the wait for the mark
+(lock specification) brings every die to the full set by the eighth frame
+start after the end of the all-on.
 
 Dies that cannot see the switch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -623,25 +627,27 @@ switch has taken place must not switch on either set. The rule is:
   switch at every frame start while it holds, so a shed commit it holds
   with the members in force is cancelled, as it is on the dies that took
   the mark.
-* The hold ends at the next commit switch, or at a full switch from a mark
-  it takes later, which needs the full set due on the die again after a new
-  all-on.
+* Every die, the leader included, counts a wait from D, the first frame
+  start that closes a due frame. A die that has had no full switch from a
+  mark by D + 5 holds its phases off there, and at D + 6 every die takes
+  the full set with its phases enabled (lock specification, Wait for the
+  mark). The hold ends there, at an earlier commit switch, or at a full
+  switch from a mark it takes in a due frame.
 
 The held phases keep their slots in the full set, and no other phase uses
-them, so the hold costs the rail those phases for up to one commit lead
-(672 frames) but never puts two phases in one slot. The reasoning for each
-case is:
+them, so the hold costs the rail those phases for at most six frames (D to
+D + 6) but never puts two phases in one slot. The reasoning for each case
+is:
 
 * If the leader did mark, the die switches with the others and only its
-  pulses are missing until the confirming commit.
+  pulses are missing until D + 6.
 * If the leader had not marked yet, the die has switched early with its
-  phases off. The real switch cancels on the other dies the same commits
-  that the die cancelled, and the die holds until the confirming commit or
-  the mark.
-* If the leader cannot mark, the full set comes by commit (rule 2). A drop
-  that was pending then switches on the other dies and not on this one. The
-  die then holds an older epoch than the stack, so enumeration keeps its
-  phases off as well, until the full-set commit that follows.
+  phases off. The real switch, a mark or the end of the wait, cancels on
+  the other dies the same commits that the die cancelled, and the die holds
+  until D + 6 or the mark.
+* If the leader cannot mark or is gone, every die counts the same wait and
+  takes the full set at D + 6, after the held frame at D + 5 that covers
+  dies whose D is one frame apart.
 * Every commit that the die can switch to while it holds (a commit of A of
   0, or one with another member map) is kept by a real full switch too, so
   after that switch the die holds the configuration of every other die.
@@ -655,16 +661,16 @@ pulls theirs down (traced in ``stack_full_step_mark_lost_d8p4``, where it
 reached four times the stack's on-time and the die's phases latched
 overcurrent on their return). When the hold ends at a commit switch the
 loop is preloaded with the leader's on-time, as for a die whose first phase
-returns (below). When it ends at a mark the loop resumes from the held
-integrator.
+returns (below). When it ends at a mark or at the end of the wait the loop
+resumes from the held integrator.
 
 Limits:
 
 * A marked pulse that a fault at one die cuts to the plain band (the plain
   width within one cycle) reads as plain at that die. The die then keeps
   its shed set, and its active phases can meet phases of the full set in a
-  slot until the confirming commit. A cut to any other width is read as
-  unknown and held.
+  slot until its own D + 4. A cut to any other width is read as unknown and
+  held.
 * A die in fallback on a working line pulls its own pulse. While the full
   set is due, a pulse that merges with the leader's or a second fall in the
   window makes every tracking follower read unknown and hold, although the
@@ -672,21 +678,18 @@ Limits:
   band (its two falls 15 to 17 cycles apart) still reads as a mark, and
   the followers then switch while the leader does not.
 * A follower that misses one capture window while the full set is due holds
-  its phases off for up to a commit lead, also when the leader never marks.
-* The held phases are missing from the rail just after a load step, and
-  the hold is not bounded. When the leader is reset during an all-on, no
-  leader pulse follows, so every follower reads unknown and holds until the
-  new leader's first commit switch (about 860 to 1,050 frames). On a dead
-  SYNC line every follower is in fallback and holds until F of the
-  confirming commit, while only the leader's phases, which are shed first,
-  switch. In both cases the rail can be left with almost no phase switching
-  for a commit lead or longer, which breaks the rule that a die can drop
-  out without taking the rail down. The design does not yet bound the hold.
+  its phases off until D + 6, also when the leader never marks.
+* The wait has its own remaining cases (lock specification, Wait for the
+  mark): a shed commit whose F falls in the wait when the leader cannot mark
+  or is gone, a CONFIG still queued at the leader's D + 5, and one held
+  frame at D + 5 on every die when a commit of the full set switched during
+  the wait.
 * A die that has not held a full set since its last walk or join cannot
-  switch. It holds its phases off in the same way, but it cannot cancel a
-  pending shed commit.
+  switch. It holds its phases off in the same way, also past the end of the
+  wait until a commit switch, and it cannot cancel a pending shed commit.
 * When the lock unit cannot mark (no SYNC width for a mark, or no full set
-  held on the leader), the full set comes by commit as before.
+  held on the leader), the full set comes at the end of the wait, and the
+  leader's commit of rule 2 follows.
 * A commit start that the sequencer defers behind a table transfer is not
   dropped by a cancel. It then computes a pending configuration that never
   switches, and until the next commit the lock unit starts no set from a
@@ -715,31 +718,36 @@ slot-sharing, bijection, shedding and re-slot monitors on.
 =====================================  ================================  ===============================
 test (make target)                     stimulus                          result
 =====================================  ================================  ===============================
-``stack_full_step_d8p4``               8 x 4, 30 of 32 active, 10 A a    pass: high sides in 9.1 cycles,
+``stack_full_step_d8p4``               8 x 4, 30 of 32 active, 10 A a    pass: high sides in 9.0 cycles,
 (``make test``)                        phase step                        switch one frame start after
                                                                          the mark, 2,048 turn-ons in 64
                                                                          frames in their full-set slots
-                                                                         (worst 2.41 counts), worst
-                                                                         error 61 LSB, shedding resumes
+                                                                         (worst 2.56 counts), worst
+                                                                         error 60 LSB, shedding resumes
 ``stack_full_step_fallback_d8p4``      as above, SYNC pin of one die     pass: the die holds its phases
-(``make test``)                        open before the step (the die     off from the switch to F of the
-                                       in fallback)                      confirming commit (674 frames),
+(``make test``)                        open before the step (the die     off from the switch to D + 6 of
+                                       in fallback)                      its wait (6 frames, the eighth
+                                                                         frame start after the all-on),
                                                                          then all 32 phases switch in
                                                                          their slots, shedding resumes
-``sweep_full_step_mark_lost_d8p4``     as above, SYNC input of one die   pass, as the fallback line: the
-(``make sweep``)                       cut in every leader pulse from    die holds from the switch to F
-                                       the all-on to the marked one      of the confirming commit (677
-                                                                         frames)
+``sweep_full_step_mark_lost_d8p4``     as above, SYNC input of one die   not run on this design
+(``make sweep``)                       cut in every leader pulse from
+                                       the all-on to the marked one
 ``stack_full_step_mark_lost_d8p4``     as above, seed 40                 pass: the die holds from the
-(``make test``)                                                          switch to F of the confirming
-                                                                         commit (677 frames), 8 ALERT
-                                                                         pulls in the run, no repeated
-                                                                         all-on
-``stack_full_step_leader_reset_d8p4``  as the first line, the leader     known failure: every other die
-(``make test``)                        held in reset from the middle     holds with N of 32 and no active
-                                       of the all-on                     phase, the rail is carried by
-                                                                         repeated all-ons (647 ALERT
-                                                                         pulls in 300 frames)
+(``make test``)                                                          switch to D + 6 of its wait (6
+                                                                         frames), then all 32 phases
+                                                                         switch in their slots
+``stack_full_step_leader_reset_d8p4``  as the first line, the leader     known failure: the other dies
+(``make test``)                        held in reset from the middle     hold until D + 6 of their wait
+                                       of the all-on                     and then switch the full set
+                                                                         (0 of 294 frames without a
+                                                                         turn-on, 20 ALERT pulls), but
+                                                                         the stack model takes a full
+                                                                         switch only from a marked
+                                                                         pulse, and the agreement and
+                                                                         permutation monitors count
+                                                                         the leaderless frames and the
+                                                                         reset die's empty slots
 =====================================  ================================  ===============================
 
 An earlier design ran repeated all-ons at seed 40 with the die cut (the

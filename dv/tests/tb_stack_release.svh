@@ -928,7 +928,7 @@
     int live, victim, first_die, late;
     bit found, entered, back, switched, skipped;
     longint limit, switch_frame, bound_frame, back_frame, k;
-    real first_ns, tick, worst, switch_at, victim_limit, config_at;
+    real first_ns, tick, worst, switch_at, victim_limit;
     logic [31:0] status, fault;
     void'($value$plusargs("degrade=%s", release_degrade));
     void'($value$plusargs("full_count=%d", reslot_full_count));
@@ -1076,32 +1076,22 @@
       return;
     end
 
-    // Frames one by one until the die has been back for 16 frames or the
-    // bound has passed by 16. The bound is taken from the first CONFIG
-    // after the switch once it is on DATA.
-    bound_frame = (release_hold_frames >= 0) ? switch_frame + release_hold_frames : -1;
-    config_at = -1.0;
+    // Frames one by one until the die has been back for 16 frames, and 32
+    // frames from the switch, or the bound has passed by 16. The die takes
+    // the full set at D + 6 of the wait for the mark, and its D is no later
+    // than the leader's full switch.
+    bound_frame = switch_frame + ((release_hold_frames >= 0) ? release_hold_frames : 6);
     back = 1'b0;
     back_frame = -1;
     k = switch_frame;
     limit = g_die[0].cycle + longint'(4 * KVR_COMMIT_LEAD) * FRAME_CYCLES;
     release_budget(longint'(5 * KVR_COMMIT_LEAD) * FRAME_CYCLES);
     while (g_die[0].cycle < limit && leader_die >= 0 &&
-           !(back && k >= back_frame + 16) && !(bound_frame >= 0 && k >= bound_frame + 16)) begin
+           !(back && k >= back_frame + 16 && k >= switch_frame + 32) &&
+           !(bound_frame >= 0 && k >= bound_frame + 16 && k >= switch_frame + 32)) begin
       while (reslot_full_rise_of(k + 1) < 0.0 && g_die[0].cycle < limit) wait_cycles(FRAME_CYCLES / 4);
       if (reslot_full_rise_of(k + 1) < 0.0) break;
       wait_cycles(FRAME_CYCLES / 8);
-      if (bound_frame < 0 && config_at < 0.0)
-        for (int i = data_frames.size() - 1; i >= 0 && data_frame_ns[i] > switch_at; i--)
-          if (data_frames[i].ftype == KVR_FT_CONFIG && data_frames[i].crc_ok && !data_frames[i].flagged &&
-              !data_frames[i].payload[KVR_PL_CONFIG_GO])
-            config_at = data_frame_ns[i];
-      if (bound_frame < 0 && config_at > 0.0) begin
-        bound_frame = k + longint'((config_at - reslot_full_rise_of(k)) / (PERIOD_COUNTS * tick)) +
-            KVR_COMMIT_LEAD + 1;
-        $display("degrade: first CONFIG after the switch at %0.3f us, die %0d due back by leader frame %0d",
-                 config_at / 1000.0, victim, bound_frame);
-      end
       degrade_frame(reslot_full_rise_of(k), reslot_full_rise_of(k + 1), live, k, k == switch_frame, back,
                     victim_limit, switched, skipped);
       if (!back && switched) begin

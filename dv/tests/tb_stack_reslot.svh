@@ -1174,11 +1174,25 @@
       end
       check(confirm_frame > switch_frame, "full_confirm_commit", $sformatf(
             "confirming CONFIG with F at leader frame %0d", confirm_frame));
-      return_frame = confirm_frame;
-      if (reslot_full_mark_return >= 0 && (confirm_frame < 0 || reslot_full_mark_return < confirm_frame))
-        return_frame = reslot_full_mark_return;
-      $display("reslot: die %0d expected back at leader frame %0d (F %0d, later mark %0d)",
-               reslot_full_victim, return_frame, confirm_frame, reslot_full_mark_return);
+      // The held die takes the full set at D + 6 of the wait for the mark,
+      // where D is the first or the second frame start after the all-on.
+      return_frame = -1;
+      foreach (reslot_full_victim_ons[i])
+        if (return_frame < 0 && reslot_full_victim_ons[i] >= switch_at &&
+            !reslot_full_forced(reslot_full_victim_ons[i], reslot_full_victim_ons[i], CLK_NS))
+          for (longint k = switch_frame; k < switch_frame + reslot_full_frames; k++)
+            if (reslot_full_rise_of(k + 1) > 0.0 && reslot_full_victim_ons[i] <
+                reslot_full_rise_of(k + 1) - PERIOD_COUNTS / (2.0 * live) * CLK_NS) begin
+              return_frame = k;
+              break;
+            end
+      check(return_frame == first_frame + 6 || return_frame == first_frame + 7, "full_victim_back_by_wait",
+            $sformatf("die %0d back at leader frame %0d, first frame start after the all-on %0d (F %0d)",
+                      reslot_full_victim, return_frame, first_frame, confirm_frame));
+      if (return_frame != first_frame + 6) return_frame = first_frame + 7;
+      $display("reslot: die %0d back at leader frame %0d, %0d frames after the switch (F %0d, later mark %0d)",
+               reslot_full_victim, return_frame, return_frame - switch_frame, confirm_frame,
+               reslot_full_mark_return);
     end
 
     for (longint k = switch_frame; k < switch_frame + reslot_full_frames; k++)
