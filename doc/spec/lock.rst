@@ -258,6 +258,10 @@ Cases that remain:
 * A commit switch of the full set, or a new all-on, during the wait does not
   end the count, so every die still holds its phases off for the one frame
   at D + 5.
+* A leader that ends the wait itself makes two full switches, at D + 5 and
+  D + 6. The share unit can then confirm each with a commit of the full set
+  (rule 1), so the next shed decision can wait one commit lead longer. No
+  test measures this.
 
 Edges and capture window
 ------------------------

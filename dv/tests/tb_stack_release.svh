@@ -1077,7 +1077,7 @@
     end
 
     // Frames one by one until the die has been back for 16 frames, and 32
-    // frames from the switch, or the bound has passed by 16. The die takes
+    // frames outside an all-on are checked, or the bound has passed by 16. The die takes
     // the full set at D + 6 of the wait for the mark, and its D is no later
     // than the leader's full switch.
     bound_frame = switch_frame + ((release_hold_frames >= 0) ? release_hold_frames : 6);
@@ -1087,8 +1087,8 @@
     limit = g_die[0].cycle + longint'(4 * KVR_COMMIT_LEAD) * FRAME_CYCLES;
     release_budget(longint'(5 * KVR_COMMIT_LEAD) * FRAME_CYCLES);
     while (g_die[0].cycle < limit && leader_die >= 0 &&
-           !(back && k >= back_frame + 16 && k >= switch_frame + 32) &&
-           !(bound_frame >= 0 && k >= bound_frame + 16 && k >= switch_frame + 32)) begin
+           !(back && k >= back_frame + 16 && degrade_frames >= 32) &&
+           !(bound_frame >= 0 && k >= bound_frame + 16 && degrade_frames >= 32)) begin
       while (reslot_full_rise_of(k + 1) < 0.0 && g_die[0].cycle < limit) wait_cycles(FRAME_CYCLES / 4);
       if (reslot_full_rise_of(k + 1) < 0.0) break;
       wait_cycles(FRAME_CYCLES / 8);

@@ -83,9 +83,10 @@ from an error sample to the updated PWM edge at 425 MHz.
   from a fixed shed order. Shed phases are tri-stated but take the load-step
   force-on, and after the all-on the leader marks its SYNC pulse and every
   die switches to the full set at the next frame start, with no commit. A
-  die that cannot read the mark holds its phases off until a commit switch
-  or a later mark tells it the stack's set. A die whose first phase returns
-  starts from the leader's on-time.
+  die that cannot read the mark holds its phases off, and every die counts
+  a wait from the all-on that brings it to the full set by the eighth frame
+  start after the all-on, so no die holds for more than six frames. A die
+  whose first phase returns starts from the leader's on-time.
 - APB3 registers with status, lock status and event counters,
   cycle-by-cycle overcurrent, overvoltage with a stack-wide FAULT frame, and
   undervoltage. A phase whose overcurrent fault latches leaves the stack by
@@ -203,8 +204,8 @@ figures come from the multi-die testbench (`tb_stack`).
 | the same over all 32 phases of 8 dies of 4, 30 of 32 active before the step | 24 cycles at most | 9.1 cycles (event simulator) | `make test` (`stack_full_step_d8p4`) |
 | the same with 2 of 32 phases active before the step | 24 cycles at most | 9.2 cycles (event simulator) | `make sweep` (`sweep_reslot_full_step_d8p4`) |
 | full set in force after all-on, 8 dies of 4 | at the frame start after the marked SYNC pulse | at the second frame start after all-on, every turn-on in its full-set slot (worst 2.41 counts, event simulator) | `make test` (`stack_full_step_d8p4`) |
-| full switch with one die in fallback, 8 dies of 4 | no two phases in one slot, no live phase without a slot | the die's phases held off from the switch to F of the confirming commit, every other phase in its full-set slot every frame, no shared slot (event simulator) | `make test` (`stack_full_step_fallback_d8p4`) |
-| full switch with the mark cut at one die, 8 dies of 4 | as above | the die's phases held off from the switch to F of the confirming commit, no shared slot, no repeated all-on (event simulator); also at seed 39 (`make sweep`, `sweep_full_step_mark_lost_d8p4`) | `make test` (`stack_full_step_mark_lost_d8p4`) |
+| full switch with one die in fallback, 8 dies of 4 | no two phases in one slot, no live phase without a slot | the die's phases held off from the switch for 6 frames, to D + 6 of its wait, then in their full-set slots; every other phase in its full-set slot every frame, no shared slot (event simulator) | `make test` (`stack_full_step_fallback_d8p4`) |
+| full switch with the mark cut at one die, 8 dies of 4 | as above | the die's phases held off from the switch for 6 frames, to D + 6 of its wait, no shared slot (event simulator) | `make test` (`stack_full_step_mark_lost_d8p4`) |
 | turn-on within its slot, 2 dies at 400 ppm, 300 frames | 3 counts | 2.33 counts (event simulator); the other stack tests of `make test` pass their 3-count check | `make test` (`stack_slots_400ppm`) |
 | turn-on within its slot over 2,000 periods, 2 dies at 50, 200, 314 and 400 ppm, event simulator | 3 counts | 2.41, 2.38, 2.20 and 2.49 counts | `make sweep` (`sweep_slots_*ppm`) |
 | overcurrent sample to high side off, switching or all-on | stated 2 cycles | 2 cycles | `make test` (`tb_dpwm*`, `tb_die_overcurrent*`) |
@@ -253,18 +254,16 @@ Failing tests are listed with their reasons in `dv/tests/known_failures.txt`.
 
 Targets and checks that are missed:
 
-- The hold of a die that cannot read the marked SYNC pulse is not bounded.
-  When the leader is reset during an all-on with phases shed, every
-  follower holds its phases off until the new leader's first commit
-  switch, and on a dead SYNC line every follower holds until the
-  confirming commit, so the rail can be left with almost no phase
-  switching for a commit lead or longer (design review, H1 and H2). The
-  leader case fails as expected in `stack_full_step_leader_reset_d8p4`,
-  where the rail is carried only by repeated all-ons. The dead-line case
-  has no test. From 2 of 32 active phases the rail keeps switching through
-  the same reset, but 3 of 418,947 turn-ons of one phase lie 3.01 to 3.05
-  counts early during the shed walk before the step
-  (`sweep_full_leader_reset_low_d8_p4`, not traced).
+- `stack_full_step_leader_reset_d8p4` fails in its stack monitors. With
+  the leader held in reset from the middle of the all-on, every other die
+  holds until the end of its wait and then switches the full set, and the
+  rail keeps switching (0 of 294 frames without a turn-on), but the
+  testbench's configuration model takes a full switch only from a marked
+  SYNC pulse, and its agreement and permutation monitors count the frames
+  with no leader and the reset die's empty slots. From 2 of 32 active
+  phases (`sweep_full_leader_reset_low_d8_p4`) the rail keeps switching
+  through the same reset and every turn-on lies within its slot limit, but
+  the configuration model fails there for the same reason.
 - Identical twins (`stack_twins`), equal in clocks, reset timing, sense
   timing and ADCs, send identical frames, which are one frame on the line,
   so no rule that watches the bus can part them. Twins whose SHARE payloads
@@ -317,10 +316,11 @@ Weaknesses found and left open:
 
 - A die that cannot read the marked SYNC pulse (in fallback, a missed
   capture window, a low time off the plain and marked bands, or a second
-  fall in the window) holds its phases off for up to a commit lead, which
+  fall in the window) holds its phases off for up to six frames, which
   costs the rail those phases. A marked pulse cut at one die to the plain
   width still reads as plain there, and that die keeps its shed set until
-  the confirming commit. A plain pulse merged with the pulse of a die in
+  the fifth frame start of its wait, so until then its phases can meet
+  phases of the full set. A plain pulse merged with the pulse of a die in
   fallback whose falls lie 15 to 17 cycles apart still reads as a mark
   while the full set is due.
 - A mark sent while the confirming commit of an earlier full switch is
