@@ -16,6 +16,9 @@ lint_off -rule UNUSEDSIGNAL -file "*kvr_top.v" -match "*'share_heartbeat'*"
 lint_off -rule UNUSEDSIGNAL -file "*kvr_top.v" -match "*'lock_trim'*"
 lint_off -rule UNUSEDSIGNAL -file "*kvr_top.v" -match "*'dpwm_ontime_s5'*"
 
+// The count of the wait for the mark is read by the lock checker only.
+lint_off -rule UNUSEDSIGNAL -file "*kvr_lock.v" -match "*'lock_mark_wait'*"
+
 
 // The shed request reaches enumeration once it takes share_shed_req_i.
 lint_off -rule UNUSEDSIGNAL -file "*kvr_top.v" -match "*'share_shed_*"
