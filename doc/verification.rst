@@ -2225,8 +2225,12 @@ line                           result   CPU s   figures
                                                 no shared slot in 65,621 turn-ons
 ``stack_reset_values_d8p4``    fails    162     two phases of die 5 latch OC before the step,
                                                 share spread 120 codes against 40
-``stack_full_fallback_d8p4``   fails    187     the die in fallback keeps its shed set
-``stack_full_mark_lost_d8p4``  fails    151     the die without the mark keeps its shed set
+``stack_full_fallback_d8p4``   passes   107     the die in fallback holds from the switch
+                                                to D + 6 of its wait (6 frames), no shared
+                                                slot
+``stack_full_mark_lost_d8p4``  passes   117     the die without the mark holds from the
+                                                switch to D + 6 of its wait (6 frames), no
+                                                shared slot
 =============================  =======  ======  ==============================================
 
 The failures, each listed in ``dv/tests/known_failures.txt``:
@@ -2242,15 +2246,12 @@ The failures, each listed in ``dv/tests/known_failures.txt``:
   26.6.
 * Mark cut to a plain pulse. The die's SYNC input is forced high once the
   line has been low for the plain width and 4 cycles, so the marked pulse
-  arrives at the plain width and 4. The current share specification
-  (Dies that cannot see the switch) reads such a pulse as plain and lists
-  the result among its limits: the die keeps its shed set and its active
-  phases can meet phases of the full set in a slot until the confirming
-  commit. That is what the line shows (three active phases 113 to 300
-  counts from their full-set slots, the shed phase missing, 40 turn-ons in
-  a shared slot within 16 frames). The requirements allow no two phases in
-  one slot, so the limit and the requirement disagree, and the line stays
-  a known failure until one of them changes.
+  arrives at the plain width and 4. In the runs of the two full lines on
+  the design with the wait for the mark, the die held its phases off from
+  the switch and took the full set six frames later. A pulse cut to the
+  plain band itself still reads as plain, and the lock specification (Wait
+  for the mark) lists the frames to the die's D + 4 in which its shed set
+  can then meet the full set.
 
 In Verilator (``--sim verilator``, a build of 411 CPU seconds)
 ``stack_leader_pull_cut_d3`` passes (103 CPU seconds, old leader off after
