@@ -2263,21 +2263,20 @@ reused. A build made before the test took the leader's limit of three
 intervals failed both lines at the former limit of two (2.86 and 2.87
 intervals) as well.
 
-Of the sweep lines we ran ``sweep_full_fallback_low_d8_p4`` (461 CPU
-seconds), which passes: the die in fallback holds for 675 frames, and
-19,411 turn-ons lie in their full-set slots (worst 2.66 counts) with no
-shared slot in 364,202. ``sweep_full_mark_lost_low_d8_p4`` (419 CPU seconds) fails as
-the ``make test`` line does: from 8 of 32 the die reads the cut mark as
-plain and keeps its shed set, so its three shed phases are missing and its
-active phase turns on up to 200 counts from its full-set slot. The new
-``sweep_full_leader_reset_low_d8_p4`` (677 CPU seconds) keeps the rail
-switching: with the leader reset inside the all-on, the longest span
-without a turn-on of any phase was 0.13 periods against 1.05, and the reset
-die rejoined with the stack whole. The line fails at three turn-ons of
-die 3 phase 0 that lay 3.01 to 3.05 counts early against the limit of 3,
-in leader frames 2382 and 2686 (N of 29) and 14342 (N of 12), all during
-the walk down to 2 of 32 before the step. A first run that reset the
-leader a few cycles before the ALERT line went low gave the same figures.
+Of the sweep lines we ran ``sweep_full_fallback_low_d8_p4`` (281 CPU
+seconds), which passes: the die in fallback holds from the switch to D + 6
+of its wait (6 frames), 1,004 turn-ons lie in their full-set slots (worst
+2.55 counts) and no turn-on shares a slot in 345,873.
+``sweep_full_mark_lost_low_d8_p4`` (378 CPU seconds) passes in the same way
+(6 frames, worst 2.50 counts, no shared slot in 345,770). In this run the
+die with its mark cut held rather than reading a plain pulse, and so it
+did on 77f50b5. ``sweep_full_leader_reset_low_d8_p4`` (444 CPU seconds)
+keeps the rail switching: with the leader reset inside the all-on, the
+longest span without a turn-on of any phase was 0.068 periods against
+1.05, the reset die rejoined with the stack whole, and every turn-on lay
+within its slot limit. The line fails only in the stack model, which takes
+a full switch from a marked pulse alone and so expects the shed set after
+the wait's switch (814 of 23,162 frames).
 The other release sweep lines were not run on this design.
 
 ``sweep_twins_one_index_1ppm_d2_p2`` reaches RUN with both twins at index 0,
