@@ -268,6 +268,11 @@ Cases that remain:
 * A commit switch of the full set, or a new all-on, during the wait does not
   end the count, so every die still holds its phases off for the one frame
   at D + 5.
+* A die with no full set held that takes a mark makes no switch, and the
+  mark ends its wait, so it keeps switching its old set while the stack
+  switches the full set. Enumeration commits A of 0 at every change of the
+  member map, so a die in RUN always holds a full set, and no test drives
+  this.
 * A leader that ends the wait itself makes two full switches, at D + 5 and
   D + 6. The share unit can then confirm each with a commit of the full set
   (rule 1), so the next shed decision can wait one commit lead longer. No
