@@ -13,3 +13,6 @@ lint_off -rule UNUSEDSIGNAL -file "*kvr_top.v" -match "*'regs_*"
 lint_off -rule UNUSEDSIGNAL -file "*kvr_top.v" -match "*'share_phase_avg'*"
 lint_off -rule UNUSEDSIGNAL -file "*kvr_top.v" -match "*'share_heartbeat'*"
 lint_off -rule UNUSEDSIGNAL -file "*kvr_top.v" -match "*'dpwm_ontime_s5'*"
+
+// The count of the wait for the mark is read by the lock checker only.
+lint_off -rule UNUSEDSIGNAL -file "*kvr_lock.v" -match "*'lock_mark_wait'*"
