@@ -1507,6 +1507,7 @@ module tb_stack #(
   localparam int SYNC_WIDTH = KVR_LOCK_RESET[31:24];
   localparam real MARK_LOW_NS = (SYNC_WIDTH + SYNC_WIDTH / 2) * CLK_NS;
   real mark_low_ns = MARK_LOW_NS;  // from the SYNC_WIDTH written at start-up
+  int sync_width_in_use = SYNC_WIDTH;
   real sync_fall_ns = -1.0;
   longint sync_fall_frame = 0;
   bit [DIES-1:0] sync_pullers;
@@ -1532,6 +1533,31 @@ module tb_stack #(
       sync_fall_ns = -1.0;
     end
   end
+
+  // FULL SWITCH OF THE WAIT FOR THE MARK
+  // A die that has taken no full switch from a mark by D + 5 takes the full
+  // set at D + 6, where D is the first frame start after the end of an
+  // all-on, or the second when the all-on ends after count SYNC_WIDTH + 16 of
+  // its frame (lock specification, Wait for the mark). The frame starts are
+  // taken from the leader's pulls before the all-on, because the leader may
+  // be lost in it.
+  real wait_ref_ns = -1.0;
+  real wait_tick_ns = CLK_NS;
+  real wait_from_ns = -1.0;
+  real wait_switch_ns = -1.0;
+  real mark_switch_ns = -1.0;
+
+  always @(alert_any)
+    if (alert_any && leader_rises.size() > 0) begin
+      wait_ref_ns  = leader_rises[$] - clock_ns[leader_die >= 0 ? leader_die : 0];
+      wait_tick_ns = clock_ns[leader_die >= 0 ? leader_die : 0];
+    end else if (!alert_any && wait_ref_ns >= 0.0) begin
+      real frame_ns, start;
+      frame_ns = PERIOD_COUNTS * wait_tick_ns;
+      start = wait_ref_ns + $floor(($realtime - wait_ref_ns) / frame_ns) * frame_ns;
+      wait_from_ns = $realtime;
+      wait_switch_ns = start + (($realtime - start) / wait_tick_ns > sync_width_in_use + 16 ? 8 : 7) * frame_ns;
+    end
 
   // FRAME MONITOR
   // Every die is read half a frame after the leader's SYNC pull, where no
@@ -1606,7 +1632,12 @@ module tb_stack #(
     foreach (used[s]) used[s] = 0;
     if (full_switch_frame >= 0 && leader_frames >= full_switch_frame) begin
       full_switch_frame = -1;
+      mark_switch_ns = $realtime;
       model_full_switch();
+    end
+    if (wait_switch_ns >= 0.0 && $realtime >= wait_switch_ns) begin
+      if (mark_switch_ns < wait_from_ns) model_full_switch();
+      wait_switch_ns = -1.0;
     end
 
     for (int d = 0; d < DIES; d++) begin

@@ -62,6 +62,7 @@
     lock[15:8] = 8'(2 * corner_sync_width + 3);
     write_reg(d, KVR_REG_LOCK, lock);
     mark_low_ns = (corner_sync_width + corner_sync_width / 2) * CLK_NS;
+    sync_width_in_use = corner_sync_width;
   endtask
 
   // HIGH SIDE TURN-ONS OF EVERY PHASE

@@ -930,6 +930,8 @@
     int silent, watched, skipped, first_silent, edges;
     longint limit;
     bit under;
+    // no leader until the election, and the lost die's slots stay empty
+    stack_transient = 1'b1;
     reset_die(lost, 1'b1);
     limit = g_die[0].cycle + 200 * FRAME_CYCLES;
     while (alert_low && g_die[0].cycle < limit) wait_cycles(16);
