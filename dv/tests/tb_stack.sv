@@ -1540,7 +1540,7 @@ module tb_stack #(
   // all-on, or the second when the all-on ends after count SYNC_WIDTH + 16 of
   // its frame (lock specification, Wait for the mark). The frame starts are
   // taken from the leader's pulls before the all-on, because the leader may
-  // be lost in it.
+  // be lost in it. A later all-on before that switch does not move it.
   real wait_ref_ns = -1.0;
   real wait_tick_ns = CLK_NS;
   real wait_from_ns = -1.0;
@@ -1551,7 +1551,7 @@ module tb_stack #(
     if (alert_any && leader_rises.size() > 0) begin
       wait_ref_ns  = leader_rises[$] - clock_ns[leader_die >= 0 ? leader_die : 0];
       wait_tick_ns = clock_ns[leader_die >= 0 ? leader_die : 0];
-    end else if (!alert_any && wait_ref_ns >= 0.0) begin
+    end else if (!alert_any && wait_ref_ns >= 0.0 && wait_switch_ns < 0.0) begin
       real frame_ns, start;
       frame_ns = PERIOD_COUNTS * wait_tick_ns;
       start = wait_ref_ns + $floor(($realtime - wait_ref_ns) / frame_ns) * frame_ns;
