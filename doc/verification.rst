@@ -2261,11 +2261,11 @@ line                           result   CPU s   figures
                                                 no shared slot in 65,621 turn-ons
 ``stack_reset_values_d8p4``    fails    162     two phases of die 5 latch OC before the step,
                                                 share spread 120 codes against 40
-``stack_full_fallback_d8p4``   passes   107     the die in fallback holds from the switch
+``stack_full_fallback_d8p4``   passes   98      the die in fallback holds from the switch
                                                 to D + 6 of its wait (6 frames), no shared
                                                 slot
-``stack_full_mark_lost_d8p4``  passes   117     the die without the mark holds from the
-                                                switch to D + 6 of its wait (6 frames), no
+``stack_full_mark_lost_d8p4``  passes   101     the die without the mark holds from the
+                                                switch to D + 6 of its wait (5 frames), no
                                                 shared slot
 =============================  =======  ======  ==============================================
 
@@ -2299,8 +2299,9 @@ reused. A build made before the test took the leader's limit of three
 intervals failed both lines at the former limit of two (2.86 and 2.87
 intervals) as well.
 
-Of the sweep lines we ran ``sweep_full_fallback_low_d8_p4`` (281 CPU
-seconds), which passes: the die in fallback holds from the switch to D + 6
+Of the sweep lines we ran, on the design with the wait for the mark but
+before the lock unit's commit and pulse mends,
+``sweep_full_fallback_low_d8_p4`` (281 CPU seconds), which passes: the die in fallback holds from the switch to D + 6
 of its wait (6 frames), 1,004 turn-ons lie in their full-set slots (worst
 2.55 counts) and no turn-on shares a slot in 345,873.
 ``sweep_full_mark_lost_low_d8_p4`` (378 CPU seconds) passes in the same way

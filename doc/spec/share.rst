@@ -718,12 +718,12 @@ slot-sharing, bijection, shedding and re-slot monitors on.
 =====================================  ================================  ===============================
 test (make target)                     stimulus                          result
 =====================================  ================================  ===============================
-``stack_full_step_d8p4``               8 x 4, 30 of 32 active, 10 A a    pass: high sides in 9.0 cycles,
+``stack_full_step_d8p4``               8 x 4, 30 of 32 active, 10 A a    pass: high sides in 9.1 cycles,
 (``make test``)                        phase step                        switch one frame start after
                                                                          the mark, 2,048 turn-ons in 64
                                                                          frames in their full-set slots
-                                                                         (worst 2.56 counts), worst
-                                                                         error 60 LSB, shedding resumes
+                                                                         (worst 2.72 counts), worst
+                                                                         error 59 LSB, shedding resumes
 ``stack_full_step_fallback_d8p4``      as above, SYNC pin of one die     pass: the die holds its phases
 (``make test``)                        open before the step (the die     off from the switch to D + 6 of
                                        in fallback)                      its wait (6 frames, the eighth
@@ -741,7 +741,7 @@ test (make target)                     stimulus                          result
 (``make test``)                        held in reset from the middle     hold until D + 6 of their wait
                                        of the all-on                     and then switch the full set
                                                                          (0 of 294 frames without a
-                                                                         turn-on, 20 ALERT pulls), but
+                                                                         turn-on, 19 ALERT pulls), but
                                                                          the stack model takes a full
                                                                          switch only from a marked
                                                                          pulse, and the agreement and
