@@ -1013,8 +1013,9 @@ the live and active masks are 0 in JOIN, except while the die holds a grant
 and in the cycle after its switch, that ``enum_acquire_o`` falls only with
 the die in RUN, and that a follower holding a CONFIG without its GO has no
 active phase in the frame start cycle of F (F decoded from the CONFIG).
-``kvr_enum_checker`` is bound to every instance. The sequencer stand-in reports every local entry as absent, so
-``kvr_enum_fault`` writes no entry in these tests. Faulted phases are tested
+``kvr_enum_checker`` is bound to every instance. The sequencer stand-in
+reports every local entry as absent, so ``kvr_enum_fault`` writes no entry
+in these tests. Faulted phases are tested
 at the top level (``tb_stack``), where ``kvr_enum_checker`` is bound to the
 unit of every die as well.
 
