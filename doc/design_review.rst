@@ -734,3 +734,118 @@ the cases below. L3 and L6 are open.
      - Open. The wait should end on a nondeterministic timer and the model
        be run again under ``make model``. Not done.
      - ``make model`` was not run for this case.
+
+Review of the cut wait and the wait for the mark
+------------------------------------------------
+
+A review of the cut wait (link specification, Own frames read back), the
+wait for the mark, the commit after a late switch and the SYNC pulse rules
+(lock specification) worked the cases below by hand and ran no test, and W1
+to W4 are open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - W1
+     - The cut wait is fixed in bit times while the heartbeat counts run in
+       intervals. At SHARE_INTERVAL 1,024 and the reset bit time the wait is
+       1.5 intervals (2 at BIT_CYCLES 16 and SHARE_INTERVAL 512, both
+       accepted by BUS), so the frame that a die with its DATA input stuck
+       high sends after each wait keeps every missed-heartbeat count of that
+       die below 4. A cut leader is then never replaced, and a cut follower
+       is never dropped, so every later commit waits for its ACK.
+     - serious
+     - Open. A frame sent at the end of a cut wait should carry a flag (a
+       spare SHARE payload bit) and clear no missed-heartbeat count.
+       Otherwise BUS must refuse a SHARE_INTERVAL above 16 x BIT_CYCLES,
+       where the wait falls below four intervals.
+     - No test.
+   * - W2
+     - Every die's DATA input reads high for half an interval around the
+       heartbeats, which leave together, so each die sends its SHARE into
+       the cut and starts its wait. No die starts a frame, so no start fall
+       ends a wait, for 12 intervals after the line returns. The followers
+       are deaf two intervals after their last read-back and the leader
+       after three, and every phase of the stack stays off until the return
+       rules put the dies back, at least a commit lead after the first wait
+       ends. Without the wait the dies read back at the return and none was
+       deaf.
+     - serious
+     - Open. A die in the wait should send one flagged frame (as in W1) once
+       an interval, so a common cut ends within an interval of the line's
+       return while the flag keeps the counts of W1 rising.
+     - No test.
+   * - W3
+     - Three dies, die 1's DATA input sticks high and die 2 is reset later.
+       Die 1 is dropped but hears nothing, so it stays in RUN and sends its
+       held SHARE with index 1 once every wait. Die 2 rejoins with no old
+       index, is granted index 1 as the lowest index that is not a member,
+       and leaves RUN by the own-index rule at die 1's next SHARE, which
+       repeats every 12 intervals at the reset values.
+     - serious
+     - Open. The own-index rule should pass over a frame with the flag of
+       W1, or the leader should grant no index that it has heard within the
+       last cut wait.
+     - No test.
+   * - W4
+     - Two dies at the full count. The leader's shed CONFIG reaches the
+       follower just after the follower's first frame start after an
+       all-on, where the follower has already cleared its due mark (count
+       full, no commit pending), while the leader's own commit keeps the
+       leader's mark. At BIT_CYCLES 16 the ACK and the GO take about 1,650
+       cycles, so the GO is out before the leader cancels the commit at its
+       mark or its held switch at D + 5. The follower has no due flag, makes
+       no full switch, and switches to N = L - 1 at F while the leader stays
+       at N = L.
+     - serious
+     - Open. The due mark should be cleared only at a full switch until six
+       frame starts after the all-on, so a follower that takes a shed CONFIG
+       inside the wait raises ``share_shed_full_o``, counts its own wait and
+       cancels the commit with the leader.
+     - No test.
+   * - W5
+     - The wait for the mark held in the other cases worked. With D one
+       frame apart the early die is held at the late die's D + 4 and takes
+       the full set at the late die's D + 5, where that die is held. A leader
+       reset in the all-on and a die in fallback on a dead SYNC line read
+       unknown and hold from D to D + 6. A joiner has no due flag, and its
+       add commit wins over a hold at its F. A second all-on leaves D and
+       the count as they are, and a load release acts through pulse skipping
+       only.
+     - none
+     - none needed
+     - ``stack_hold_leader_reset_d3``, ``stack_hold_dead_sync_d3``,
+       ``stack_full_step_fallback_d8p4``, ``tb_lock_mark`` and
+       ``tb_lock_mark_follow``. ``stack_full_step_leader_reset_d8p4`` is a
+       known failure of the testbench's stack model. None was run for this
+       review.
+   * - W6
+     - The commit after a late switch held. With ready 10 cycles before the
+       first frame start after the switch, the set is not ready at the move,
+       no phase is enabled there, and the set is applied one frame start
+       later. A set from the cleared valid bits that is armed when ready
+       rises is applied first with no used bit. A PERIOD write between the
+       switch and ready reaches P before the commit set is computed, or
+       follows the move as a current set.
+     - none
+     - none needed
+     - ``tb_lock_commit_late`` and ``stack_join_late_table_d3``, not run for
+       this review.
+   * - W7
+     - The SYNC pulse rules held. A frame start that the START align
+       places inside the pull sends no pulse and the running pulse ends at
+       its width, while one placed just after the pull starts a pulse after
+       one high cycle, whose second counted fall makes the reading unknown.
+       Aligns come only at START, before any due frame, and widths 4 to 7
+       under a blackout of 8 measure w or 2 x w to the first rise.
+     - none
+     - none needed
+     - ``tb_lock_align``, ``tb_lock_mark_narrow``, ``stack_plain_short_w4``,
+       ``stack_plain_short_w6`` and ``stack_start_align_d2``, not run for
+       this review.
