@@ -17,11 +17,20 @@ module kvr_line_model #(
   wire  pulled = (|pull === 1'b1) || glitch_low;
 
   // TRANSPORT DELAY
+  // Each change is carried by a process of its own, because Verilator holds
+  // the loop for the whole delay of an intra-assignment delay and would drop
+  // a pulse shorter than the line delay.
   initial begin
     line_low = 1'b0;
     forever begin
       @(pulled);
-      line_low <= #(DELAY_NS) pulled;
+      fork
+        automatic logic level = pulled;
+        begin
+          #(DELAY_NS);
+          line_low <= level;
+        end
+      join_none
     end
   end
 
