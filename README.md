@@ -280,6 +280,11 @@ Targets and checks that are missed:
   after an all-on lets the follower switch to the shed count at F while
   the leader cancels that commit by its mark or its wait, so the dies
   disagree on N until a later commit.
+- With 2 of 32 phases active before the step, the rail keeps switching
+  through the leader reset inside the all-on, but 3 of 421,972 turn-ons lie
+  up to 3.08 counts from their slots against the 3-count limit, during the
+  shed walk before the step (`sweep_full_leader_reset_low_d8_p4`, `make
+  sweep`, event simulator, not traced).
 - Identical twins (`stack_twins`), equal in clocks, reset timing, sense
   timing and ADCs, send identical frames, which are one frame on the line,
   so no rule that watches the bus can part them. Twins whose SHARE payloads
