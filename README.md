@@ -133,26 +133,18 @@ sequencer testbenches, whose largest file (one initial block with its tasks
 inlined) is compiled unoptimized by `dv/verilator.mk`. The runner prints
 the CPU seconds of every build and run and their total.
 
-A clean-clone run of `bash .ci/run` on the merged code of this landing,
-on a machine with 8 cores, ran `make test` in 21 minutes 31 seconds of wall
-time and 158 CPU-minutes (user and system time) with package
-installation, lint and elaboration (builds 42, Verilator runs 36 and event
-runs 78 CPU-minutes). It gave 348 runs passed, 2 known failures and 4
-failures. The four (`tb_die_oc_charge`, `tb_die_settings` in Verilator,
-`enum_claim_missed` and `stack_twins_adc`) fail on their scenario checks
-since the start-up rules of this landing, and are now listed as known
-failures with their reasons, so that run stopped after `make test`. The
-later steps were run by hand in the same clone: `make coverage` gave 98.6%
-of lines, 98.0% of branches and 43 of 43 cover points (it failed only on
-the unlisted `tb_die_settings` run), `make formal` passed its four tasks in
-41 to 115 seconds each, run side by side, and `make mutants` killed 29 of
-32 rows, with one proved equivalent and two waived. These three steps took
-4 minutes 14 seconds and 15 CPU-minutes, so the whole of `make ci` comes to
-about 26 minutes and 174 CPU-minutes. The whole of `make ci` was not run in one pass on the final
-commit. The budget is 30 minutes on 8 cores and 180 CPU-minutes, to fit
-CI's 120 minutes on 2 cores, and `make test` alone now takes 158 of the
-180 CPU-minutes, most of it in the ten 8-die lines of the event
-simulator. A run on 2 cores was not measured.
+A clean-clone run of `bash .ci/run` on the final code of this landing,
+with an empty HOME on a machine with 8 cores, passed in 18 minutes 55
+seconds of wall time and 125 CPU-minutes (user and system time), package
+installation included. `make test` took 13.8 minutes of wall time and
+109 CPU-minutes (builds 31, Verilator runs 31 and event runs 47
+CPU-minutes) and gave 381 runs passed, 3 known failures and none failed.
+`make coverage` gave 98.8% of lines, 98.6% of branches and 46 of 46 cover
+points, `make formal` passed its four tasks in 32 to 106 seconds each,
+run side by side, and `make mutants` killed 29 of 32 rows, with one
+proved equivalent and two waived. The budget is 30 minutes on 8 cores and
+180 CPU-minutes, to fit CI's 120 minutes on 2 cores. A run on 2 cores was
+not measured.
 
 Outside CI, `make sweep` runs the longer lists in `dv/tests/sweep/` (the
 stack matrix of dies 1 to 8, phases 1 to 4 and dither 0 to 4, 300
@@ -243,10 +235,10 @@ figures come from the multi-die testbench (`tb_stack`).
 | layout of the full-size die, corners WC and BC, 20 fF on every output and a BUFx2 driving every input but the clock | every net routed, no router DRC violation, no negative setup or hold slack | 60,421 of 60,421 nets routed, 0 DRC violations, no slew, capacitance or fan-out violation after extraction, setup +132.3 ps (WC) and +550.1 ps (BC), hold +64.6 ps (WC) and +7.4 ps (BC), 60,062 cells | `make pnr` |
 | routed netlist against the RTL | equivalent | equivalent, with the checker's control rule off (see `tools/README.rst`) | `make equiv` |
 | synthesized and routed netlists in one die test (start-up, regulation, load step), and from X through reset | test passes, every control output known after reset | both pass `tb_die_flow` (6 cycles sample to edge, 2 cycles step to high side); no unknown on PWM, the line pulls, ROUT or APB outputs for 60,029 cycles after reset | `make gates` |
-| protocol models at three dies | no error in 5 minutes | start-up model no error in 162,830 states, 14 s; run model fails with a trace of two leaders committing one epoch, because it lacks the returning leader's join rule (see Known issues) | `make model` |
+| protocol models at three dies | no error in 5 minutes | start-up model no error in 162,830 states, 14 s; run model fails with a trace of two leaders committing one epoch, because it lacks the returning leader's join rule (see Known issues); neither model was run again on this landing, whose rules they do not model | `make model` |
 | enumeration proofs at three dies | proved | no failure to depth 30 (start-up with skewed resets) and 32 (a stuck ring, a lost frame, a die reset) with scaled timers; every task ends before the first full start-up, so the RUN properties hold only vacuously | `make formal` |
 | finish and re-election bounds, unbounded uniqueness | proved | not run to their depth | `make formal-long` |
-| RTL line and branch coverage, the Verilator runs of `make test` | 90% each | 98.6% lines, 98.0% branches, 43 of 43 cover points | `make coverage` |
+| RTL line and branch coverage, the Verilator runs of `make test` | 90% each | 98.8% lines, 98.6% branches, 46 of 46 cover points | `make coverage` |
 | one-line mutants killed | 30, at most two waived | 29 killed of 32 (30 of the first draw, 2 of a later draw for the registers), 1 proved equivalent (M18), 2 waived as equivalent (M20, M27); the draw over every unit was not made | `make mutants` |
 
 The lock rows other than the compensator model give the figures the tests
