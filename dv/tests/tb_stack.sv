@@ -999,6 +999,12 @@ module tb_stack #(
   int slot_errors = 0;
   int double_errors = 0;
   int noslot_errors = 0;
+  int reset_turn_ons = 0;  // made just before a reset of the die, not placed
+  real die_reset_at[DIES];  // last fall of each die's reset
+
+  for (genvar g = 0; g < DIES; g++) begin : g_reset_time
+    always @(negedge die_rst_n[g]) die_reset_at[g] = $realtime;
+  end
   int empty_errors = 0;
   real worst_slot_error = 0.0;
   longint first_slot_error_frame = -1;
@@ -1066,6 +1072,12 @@ module tb_stack #(
       if (item.at < leader_rises[0]) continue;
       if (under_all_on(item.at, item.at, tick)) begin
         forced_turn_ons++;
+        continue;
+      end
+      // A reset clears the polled slots of its die, so a turn-on made just
+      // before the reset can no longer be placed and is counted apart.
+      if (die_reset_at[item.die] >= item.at) begin
+        reset_turn_ons++;
         continue;
       end
       pin_checked++;
@@ -2703,6 +2715,7 @@ module tb_stack #(
     report("verr_lowest_regulating_die0", verr_low);
     report("verr_highest_regulating_die0", verr_high);
     report("turn_ons_under_all_on", forced_turn_ons);
+    report("turn_ons_before_a_reset", reset_turn_ons);
     for (int d = 0; d < DIES; d++) begin
       pwm_errors += pwm_checker_errors[d];
       frame_errors += frame_checker_errors[d];
