@@ -153,20 +153,19 @@ runs, the shedding ramps and re-slots at 8 dies of 4 phases, the load step
 at each frame from F-4 to F+4, the longest stack fault and rejoin runs,
 and longer lock, link, share and sequencer runs). Its lines run in both
 simulators unless marked, so the stack matrix alone needs 160 Verilator
-builds. It has not been run in full. On the merged code of this landing,
-before its last testbench fixes, the event-simulator half was run as far
-as time allowed:
+builds. It has not been run in full. On the final RTL of this landing the
+event-simulator half of these lists was run:
 
 | list | lines | event simulator |
 |---|---|---|
 | `link_sweep.list` | 20 | 20 passed |
-| `lock_sweep.list` | 16 | 14 passed, 2 known failures |
+| `lock_sweep.list` | 16 | 16 passed |
 | `seq_sweep.list` | 17 | 17 passed |
 | `share_sweep.list` | 4 | 4 passed |
-| `stack_fault.list` | 9 | 8 passed, `stack_fault_oc_readd` failed on a testbench check since corrected (passes after it) |
-| `stack_shed.list` | 40 | 34 passed, 1 known failure, 2 failed (the 8-die dropout lines, which pass after the link's port order fix), 3 not run |
-| `stack_sweep.list` | 221 | 41 passed, 180 not run (most of the stack matrix and the 2,000-period slot runs) |
-| `startup_sweep.list` | 300 | not run in this pass; on its own branch, the 200 close-clock lines passed with noiseless converters (see the enumeration specification) |
+| `stack_fault.list` | 9 | 9 passed |
+| `stack_shed.list` | 41 | 36 passed, 5 failed: `sweep_shed_dropout_d2p2` on a pin monitor race at a die's reset, since mended in the testbench (passes after it); `sweep_shed_oc_d4p2` and `sweep_reslot_release_d2p2`, which fail on the previous landing's design too; `sweep_shed_ramp_d8p4` and `sweep_reslot_full_step_d8p4`, which passed on the previous landing's design (all four listed as known failures) |
+| `stack_sweep.list` | 235 | not run on this landing, except `sweep_full_leader_reset_low_d8_p4` (listed) |
+| `startup_sweep.list` | 300 | not run on this landing |
 
 The sweep lines were not run in Verilator, except single lines named in
 `doc/verification.rst`. The fallback lines of `stack_sweep.list` were run
@@ -277,6 +276,14 @@ Targets and checks that are missed:
   up to 3.08 counts from their slots against the 3-count limit, during the
   shed walk before the step (`sweep_full_leader_reset_low_d8_p4`, `make
   sweep`, event simulator, not traced).
+- Two 8-die shedding sweep lines that passed on the previous landing's
+  design fail on this one, and neither was traced. In
+  `sweep_shed_ramp_d8p4`, 6 of 681,777 turn-ons of one phase lie 3.00 to
+  3.06 counts early against the 3-count limit. In
+  `sweep_reslot_full_step_d8p4`, the phases in slots 0 and 1 miss their
+  turn-on in the first frame of RUN and turn on early in the next. Two
+  other shedding sweep lines (`sweep_shed_oc_d4p2`,
+  `sweep_reslot_release_d2p2`) fail on both designs.
 - Identical twins (`stack_twins`), equal in clocks, reset timing, sense
   timing and ADCs, send identical frames, which are one frame on the line,
   so no rule that watches the bus can part them. Twins whose SHARE payloads
