@@ -561,8 +561,11 @@ still leave the rail with almost no phase switching for a commit lead.
        leader held in reset from the middle of the all-on, ``make test``,
        event simulator) fails as the case predicts: every other die holds
        with N of 32 and no active phase, and the rail is carried only by
-       repeated all-ons (647 ALERT pulls in 300 frames). It is a known
-       failure. The case at 2 of 32 active was not run.
+       repeated all-ons (647 ALERT pulls in 300 frames). Since the wait for
+       the mark (review W5) it passes, with a turn-on in every frame. At 2 of
+       32 active (``sweep_full_leader_reset_low_d8_p4``) the rail keeps
+       switching, and 3 turn-ons lie up to 3.08 counts off their slots (a
+       known failure, not traced).
    * - H2
      - The SYNC line is dead (stuck low or open) with phases shed, and a
        load step comes. The leader marks a pulse that no die can see and
@@ -822,9 +825,9 @@ to W4 are open.
      - none needed
      - ``stack_hold_leader_reset_d3``, ``stack_hold_dead_sync_d3``,
        ``stack_full_step_fallback_d8p4``, ``tb_lock_mark`` and
-       ``tb_lock_mark_follow``. ``stack_full_step_leader_reset_d8p4`` is a
-       known failure of the testbench's stack model. None was run for this
-       review.
+       ``tb_lock_mark_follow``. None was run for this review. With
+       the stack model brought to the wait afterwards,
+       ``stack_full_step_leader_reset_d8p4`` passes.
    * - W6
      - The commit after a late switch held. With ready 10 cycles before the
        first frame start after the switch, the set is not ready at the move,

@@ -2488,7 +2488,9 @@ Register and reset results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Run times are wall-clock seconds of one run, from the clean-clone
-``make test`` of the merged code of the last landing on an 8-core machine.
+``make test`` of the merged code of the last landing on an 8-core machine,
+except the two die lines whose testbench was mended in this landing, which
+come from this landing's clean-clone run.
 A known failure is listed with its reason in
 ``dv/tests/known_failures.txt``. The last five lines moved to
 ``dv/tests/sweep/stack_fault.list`` in an earlier landing and were not run
@@ -2498,12 +2500,10 @@ in this one.
 test                                 event       Verilator   result
 ===================================  ==========  ==========  ===================
 ``tb_die_registers``                 1.6 s       not run     pass
-``tb_die_oc_charge``                 3.5 s       10.1 s      event simulator
-                                                             known failure
+``tb_die_oc_charge``                 2.5 s       15.3 s      pass
 ``tb_die_ov_charge``                 3.8 s       8.6 s       pass
 ``tb_die_uv_startup``                3.4 s       6.9 s       pass
-``tb_die_settings``                  4.2 s       11.1 s      Verilator known
-                                                             failure
+``tb_die_settings``                  3.3 s       18.8 s      pass
 ``tb_die_ctrl_enable``               3.5 s       not run     pass
 ``tb_die_phase_enables``             4.7 s       10.6 s      pass
 ``stack_fault_ov``                   24.1 s      19.0 s      pass
