@@ -281,7 +281,9 @@ Targets and checks that are missed:
   `sweep_shed_ramp_d8p4`, 6 of 681,777 turn-ons of one phase lie 3.00 to
   3.06 counts early against the 3-count limit. In
   `sweep_reslot_full_step_d8p4`, the phases in slots 0 and 1 miss their
-  turn-on in the first frame of RUN and turn on early in the next. Two
+  turn-on in the first frame of RUN and turn on early in the next. Runs at
+  each merge of this landing place the first after the enumeration and
+  share fixes and the second after the ordering search's change. Two
   other shedding sweep lines (`sweep_shed_oc_d4p2`,
   `sweep_reslot_release_d2p2`) fail on both designs.
 - Identical twins (`stack_twins`), equal in clocks, reset timing, sense
