@@ -1722,6 +1722,14 @@ lose its pulse in frame F. The monitor counts such a frame apart
 (``reslot_turn_ons_lost_at_a_slot_change``) when the new turn-on would
 have come less than 64 counts after the last one.
 
+Turn-ons are recorded only while the watch is on, and a scenario can start
+it anywhere in a frame. A frame whose window opens before the first pin
+change recorded is skipped (``reslot_frames_skipped``), so that no frame
+is judged with its early slots unrecorded.
+``stack_reslot_watch_late_d2p2`` (``make test``) starts the watch 12 cycles
+after a leader SYNC pull with ``+reslot_watch_offset``, ahead of that
+frame's poll, so its first frame must be skipped.
+
 Scenarios
 ~~~~~~~~~
 

@@ -17,15 +17,48 @@
   string reslot_counts_seen = "";
 
   // TURN-ONS OF EVERY PHASE
+  // The watch can start anywhere in a frame, so record_from keeps the first
+  // pin change seen with it on, and a frame whose window opens before that
+  // is skipped rather than judged on turn-ons that were never recorded.
   real reslot_ons[PHASES][$];
   logic [2*PHASES-1:0] reslot_pins_last = '0;
+  real reslot_record_from = -1.0;
 
   always @(die_pwm) begin
-    if (reslot_watch && shed_watch)
+    if (reslot_watch && shed_watch) begin
+      if (reslot_record_from < 0.0) reslot_record_from = $realtime;
       for (int g = 0; g < PHASES; g++)
       if (die_pwm[2*g+:2] === KVR_PWM_HIGH && reslot_pins_last[2*g+:2] !== KVR_PWM_HIGH)
         reslot_ons[g].push_back($realtime);
+    end else reslot_record_from = -1.0;
     reslot_pins_last = die_pwm;
+  end
+
+  // START OF THE WATCH
+  // With +reslot_watch_offset the watch starts that many cycles after a
+  // leader SYNC pull once the shedding monitor polls. An offset below
+  // SHED_POLL_DELAY starts it ahead of the poll of that frame, so the first
+  // frame the monitor checks opens before its first record.
+  bit reslot_watch_asked = 1'b0;
+
+  task automatic reslot_watch_on();
+    if ($test$plusargs("reslot_watch_offset=")) reslot_watch_asked = 1'b1;
+    else reslot_watch = 1'b1;
+  endtask
+
+  initial begin
+    int offset;
+    longint seen;
+    wait (setup_done);
+    if ($value$plusargs("reslot_watch_offset=%d", offset)) begin
+      wait (reslot_watch_asked && shed_watch && leader_die >= 0);
+      seen = leader_frames;
+      wait (leader_frames != seen);
+      wait_cycles(offset);
+      $display("reslot: watch on %0d cycles after the SYNC pull of leader frame %0d", offset,
+               leader_frames);
+      reslot_watch = 1'b1;
+    end
   end
 
   // STACK CURRENT FROM SHARE FRAMES
@@ -322,7 +355,8 @@
     rise = leader_rises[$];
     from = reslot_last_rise - PERIOD_COUNTS / (2.0 * reslot_last_phases) * tick;
     to   = rise - PERIOD_COUNTS / (2.0 * die_phases[leader]) * tick;
-    if (under_all_on(from, to, tick) || near_release(from, to, tick)) begin
+    if (reslot_record_from < 0.0 || from < reslot_record_from || under_all_on(from, to, tick) ||
+        near_release(from, to, tick)) begin
       reslot_frames_skipped++;
       return;
     end
@@ -507,8 +541,8 @@
     real release_at;
     void'($value$plusargs("release_from=%f", reslot_release_from));
     void'($value$plusargs("release_offset=%d", reslot_release_offset));
-    reslot_watch = 1'b1;
-    near_check   = 1'b1;
+    reslot_watch_on();
+    near_check = 1'b1;
     shed_start(1'b1);
     shed_set_load(reslot_release_from * PHASES, shed_ramp_frames / 4);
     shed_wait_commit(found, epoch, count, switch_frame);
@@ -597,8 +631,8 @@
     int from, start_count;
     longint limit;
     void'($value$plusargs("jump_count=%d", reslot_jump_count));
-    reslot_watch = 1'b1;
-    near_check   = 1'b1;
+    reslot_watch_on();
+    near_check = 1'b1;
     shed_start(1'b1);
     from = shed_history.size() - 1;
     shed_wait_count(reslot_jump_count, 1'b1, "reslot_jump_down");
@@ -992,7 +1026,7 @@
 
     // shed down to the count, then hold it
     shed_program(1'b1);
-    reslot_watch = 1'b1;
+    reslot_watch_on();
     found = 1'b0;
     limit = g_die[0].cycle + longint'(PHASES + 2) * (shed_dwell + KVR_COMMIT_LEAD + 4 * SHED_INTERVAL_FRAMES) *
         FRAME_CYCLES;
@@ -1305,19 +1339,19 @@
     handled = 1'b1;
     case (scenario)
       "reslot_ramp": begin
-        reslot_watch = 1'b1;
-        near_check   = 1'b1;
+        reslot_watch_on();
+        near_check = 1'b1;
         run_shed_ramp();
         reslot_finish();
       end
       "reslot_step": begin
-        reslot_watch = 1'b1;
-        near_check   = 1'b1;
+        reslot_watch_on();
+        near_check = 1'b1;
         run_shed_step();
         reslot_finish();
       end
       "reslot_dropout": begin
-        reslot_watch = 1'b1;
+        reslot_watch_on();
         run_shed_dropout();
         reslot_finish();
       end
