@@ -121,6 +121,8 @@ type   frame         id                           payload                       
 =====  ============  ===========================  ==========================================  ===========================
 0      FAULT         sender index and epoch in    [23:20] fault code, 1 for overvoltage       a die whose OV sets
                      force, at the request
+0      FAULT         0                            [23:20] fault code 15, the probe, never     a die whose receiver is
+                                                  delivered                                   cut off
 1      CONFIG        leader index, new epoch      [23] GO, [22:15] member map (bit k for      the leader, repeated until
                                                   index k), [14:7] table checksum, [6:0]      every member acknowledged
                                                   ``F[9:3]`` of the activation frame F

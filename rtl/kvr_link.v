@@ -3,6 +3,7 @@ module kvr_link (
     clk,
     rst_n,
     bit_cycles_i,
+    share_interval_i,
     data_sync_i,
     data_pull_o,
     tx_req_i,
@@ -40,6 +41,7 @@ module kvr_link (
   input wire clk;
   input wire rst_n;
   input wire [KVR_BIT_CYCLES_W-1:0] bit_cycles_i;
+  input wire [KVR_INTERVAL_W-1:0] share_interval_i;  // units of 256 cycles
 
   // DATA LINE
   input wire data_sync_i;
@@ -133,6 +135,7 @@ module kvr_link (
   wire link_rx_valid;
   wire link_rx_discard;
   wire [KVR_FRAME_DATA_W-1:0] link_rx_frame;
+  wire link_rx_probe;
   wire link_flag_pull;
 
   kvr_link_rx #(
@@ -159,6 +162,7 @@ module kvr_link (
       .rx_valid_o    (link_rx_valid),
       .rx_discard_o  (link_rx_discard),
       .rx_frame_o    (link_rx_frame),
+      .rx_probe_o    (link_rx_probe),
       .rx_flag_pull_o(link_flag_pull)
   );
 
@@ -199,6 +203,7 @@ module kvr_link (
 
   // BUS TRANSMITTER
   reg link_pending_q;  // own frame on the line, not lost
+  reg link_probe_q;  // that frame is a probe
   reg link_withdrawn_q;
   reg link_sent_last_q;  // the last frame delivered was our own
   reg [KVR_TX_PORTS-1:0] link_port_q;
@@ -217,8 +222,12 @@ module kvr_link (
   // a cycle to leave its hunt for a fall that the line already shows.
   wire link_bus_free = link_sent_last_q ? link_rx_idle_late : link_rx_idle;
   reg link_cut_q;  // own start never heard, receiver taken as cut off
+  reg link_probe_due_q;
   wire link_start = link_bus_free && data_sync_i && !link_tx_busy && !link_pending_q &&
-      !link_cut_q && (|link_select);
+      (link_cut_q ? link_probe_due_q : (|link_select));
+  wire [KVR_FRAME_DATA_W-1:0] link_start_frame = link_cut_q ? KVR_PROBE_FRAME :
+      {link_select_type, link_select_id, link_select_payload};
+  wire [KVR_TX_PORTS-1:0] link_start_port = link_cut_q ? {KVR_TX_PORTS{1'b0}} : link_select;
 
   kvr_link_tx #(
       .ARBITRATION(1)
@@ -229,7 +238,7 @@ module kvr_link (
       .half_cycles_i(link_half_cycles_q),
       .line_i       (data_sync_i),
       .tx_start_i   (link_start),
-      .tx_frame_i   ({link_select_type, link_select_id, link_select_payload}),
+      .tx_frame_i   (link_start_frame),
       .tx_busy_o    (link_tx_busy),
       .tx_lost_o    (link_tx_lost),
       .tx_sent_o    (link_tx_sent),
@@ -241,6 +250,7 @@ module kvr_link (
   // be delivered, but it gets no done pulse and is never retried.
   // A pull that no longer reaches the line lets another die's frame through
   // where we sent a 0, so a delivery counts as ours only if it equals the copy.
+  // A probe holds no port, so it is never done and never retried.
   wire link_port_held = |(link_port_q & tx_req_i);
   wire link_frame_end = link_rx_valid || link_rx_discard;
   wire link_copy_match = link_rx_frame == link_copy_q;
@@ -249,29 +259,37 @@ module kvr_link (
   wire link_lost_sync = link_pending_q && !link_tx_busy && !link_rx_busy && !link_frame_end;
   wire link_retry = link_pending_q && !link_withdrawn_q && link_port_held &&
       (link_tx_lost || link_lost_sync || (link_rx_discard && !link_tx_busy) || link_own_other);
-  wire link_own_fail = link_pending_q && !link_tx_lost &&
+  wire link_own_fail = link_pending_q && !link_probe_q && !link_tx_lost &&
       (link_lost_sync || link_rx_discard || link_own_other);
 
   // CUT-OFF RECEIVER
   // A die whose receiver never left its hunt while its own frame was on the
   // line cannot hear the line. Its receiver reports an idle bus as soon as the
   // frame ends, so a retry would follow at once and hold the line for good.
-  // The next start waits until the receiver syncs on a start fall, which only
-  // another die can make, or until 2^14 bit times have passed.
+  // The held frame waits until the receiver syncs on a start fall. Meanwhile a
+  // probe goes out after each wait, which ends a quarter interval or 2^14 bit
+  // times after the last frame, whichever comes first, but never before 2^8
+  // bit times.
   reg link_heard_q;  // receiver busy since the own start
-  reg [KVR_BIT_CYCLES_W-1:0] link_cut_cycle_q;
-  reg [KVR_CUT_WAIT_W-1:0] link_cut_bits_q;
+  reg [KVR_PROBE_WAIT_W-1:0] link_probe_cycles_q;
 
   wire link_cut_set = link_lost_sync && !link_heard_q;
-  wire link_cut_bit_end = (link_cut_cycle_q == link_bit_cycles_q - 1'b1);
-  wire link_cut_over = link_cut_bit_end && (&link_cut_bits_q);
+  wire link_probe_wait = link_cut_q && !link_pending_q;
+
+  // wait compares, on the upper bits of the cycle count
+  wire link_probe_floor = link_probe_cycles_q[KVR_PROBE_WAIT_W-1:KVR_PROBE_FLOOR_W] >=
+      {{(KVR_PROBE_WAIT_W - KVR_PROBE_FLOOR_W - KVR_BIT_CYCLES_W) {1'b0}}, link_bit_cycles_q};
+  wire link_probe_bound = link_probe_cycles_q[KVR_PROBE_WAIT_W-1:KVR_PROBE_BOUND_W] >=
+      link_bit_cycles_q;
+  wire link_probe_quarter = (share_interval_i != {KVR_INTERVAL_W{1'b0}}) &&
+      (link_probe_cycles_q[KVR_PROBE_WAIT_W-1:KVR_PROBE_QUARTER_W] >= share_interval_i);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       link_heard_q <= 1'b0;
       link_cut_q <= 1'b0;
-      link_cut_cycle_q <= {KVR_BIT_CYCLES_W{1'b0}};
-      link_cut_bits_q <= {KVR_CUT_WAIT_W{1'b0}};
+      link_probe_cycles_q <= {KVR_PROBE_WAIT_W{1'b0}};
+      link_probe_due_q <= 1'b0;
     end else begin
       if (link_start) begin
         link_heard_q <= 1'b0;
@@ -281,26 +299,24 @@ module kvr_link (
 
       if (link_cut_set) begin
         link_cut_q <= 1'b1;
-      end else if (link_rx_sync || link_cut_over) begin
+      end else if (link_rx_sync) begin
         link_cut_q <= 1'b0;
       end
 
-      if (!link_cut_q || link_cut_bit_end) begin
-        link_cut_cycle_q <= {KVR_BIT_CYCLES_W{1'b0}};
-      end else begin
-        link_cut_cycle_q <= link_cut_cycle_q + 1'b1;
+      if (!link_probe_wait) begin
+        link_probe_cycles_q <= {KVR_PROBE_WAIT_W{1'b0}};
+      end else if (!link_probe_due_q) begin
+        link_probe_cycles_q <= link_probe_cycles_q + 1'b1;
       end
-      if (!link_cut_q) begin
-        link_cut_bits_q <= {KVR_CUT_WAIT_W{1'b0}};
-      end else if (link_cut_bit_end) begin
-        link_cut_bits_q <= link_cut_bits_q + 1'b1;
-      end
+      link_probe_due_q <= link_probe_wait && link_probe_floor &&
+          (link_probe_bound || link_probe_quarter);
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       link_pending_q <= 1'b0;
+      link_probe_q <= 1'b0;
       link_withdrawn_q <= 1'b0;
       link_port_q <= {KVR_TX_PORTS{1'b0}};
       link_copy_q <= {KVR_FRAME_DATA_W{1'b0}};
@@ -314,9 +330,10 @@ module kvr_link (
 
       if (link_start) begin
         link_pending_q <= 1'b1;
+        link_probe_q <= link_cut_q;
         link_withdrawn_q <= 1'b0;
-        link_port_q <= link_select;
-        link_copy_q <= {link_select_type, link_select_id, link_select_payload};
+        link_port_q <= link_start_port;
+        link_copy_q <= link_start_frame;
       end else begin
         if (link_tx_lost || link_frame_end || link_lost_sync) begin
           link_pending_q <= 1'b0;
@@ -329,14 +346,15 @@ module kvr_link (
   end
 
   // OUTPUTS
+  // No die delivers a probe, the sender included.
   assign data_pull_o = link_tx_pull || link_flag_pull;
   assign tx_done_o = (link_own_valid && !link_withdrawn_q) ? (link_port_q & tx_req_i) :
       {KVR_TX_PORTS{1'b0}};
-  assign rx_valid_o = link_rx_valid;
+  assign rx_valid_o = link_rx_valid && !link_rx_probe;
   assign rx_type_o = link_rx_frame[KVR_FRAME_DATA_W-1-:KVR_FTYPE_W];
   assign rx_id_o = link_rx_frame[KVR_PAYLOAD_W+:KVR_FID_W];
   assign rx_payload_o = link_rx_frame[KVR_PAYLOAD_W-1:0];
-  assign rx_own_o = link_own_valid;
+  assign rx_own_o = link_own_valid && !link_rx_probe;
   assign link_bus_idle_o = link_rx_idle;
   assign link_bus_active_o = link_rx_start;
   assign link_bus_clear_o = link_rx_clear;

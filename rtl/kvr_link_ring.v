@@ -53,7 +53,7 @@ module kvr_link_ring (
   wire ring_rx_valid;
   wire [KVR_FRAME_DATA_W-1:0] ring_rx_frame;
 
-  // The ring has no arbitration, flags or bus state.
+  // The ring has no arbitration, flags, probes or bus state.
   /* verilator lint_off UNUSEDSIGNAL */
   wire ring_tx_lost;
   wire ring_rx_busy;
@@ -63,6 +63,7 @@ module kvr_link_ring (
   wire ring_rx_sync;
   wire ring_rx_quiet;
   wire ring_rx_clear;
+  wire ring_rx_probe;
   wire ring_rx_discard;
   wire ring_rx_flag_pull;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -158,6 +159,7 @@ module kvr_link_ring (
       .rx_valid_o    (ring_rx_valid),
       .rx_discard_o  (ring_rx_discard),
       .rx_frame_o    (ring_rx_frame),
+      .rx_probe_o    (ring_rx_probe),
       .rx_flag_pull_o(ring_rx_flag_pull)
   );
 

@@ -23,6 +23,7 @@ module kvr_link_rx #(
     rx_valid_o,
     rx_discard_o,
     rx_frame_o,
+    rx_probe_o,
     rx_flag_pull_o
 );
   `include "kvr_frames.vh"
@@ -48,6 +49,7 @@ module kvr_link_rx #(
   output wire rx_valid_o;
   output wire rx_discard_o;  // frame flagged or dropped at its end
   output wire [KVR_FRAME_DATA_W-1:0] rx_frame_o;  // {type, id, payload}
+  output wire rx_probe_o;  // rx_frame_o is the probe frame
   output wire rx_flag_pull_o;
 
   // STATES
@@ -73,6 +75,7 @@ module kvr_link_rx #(
   reg rx_valid_q;
   reg rx_discard_q;
   reg [KVR_FRAME_DATA_W-1:0] rx_frame_q;
+  reg rx_probe_q;
   reg rx_flag_pull_q;
 
   wire [KVR_CRC_W-1:0] rx_crc_next;
@@ -271,6 +274,7 @@ module kvr_link_rx #(
       rx_valid_q <= 1'b0;
       rx_discard_q <= 1'b0;
       rx_frame_q <= {KVR_FRAME_DATA_W{1'b0}};
+      rx_probe_q <= 1'b0;
       rx_flag_pull_q <= 1'b0;
     end else begin
       rx_start_q   <= rx_sample && (rx_bit_q == {KVR_BIT_INDEX_W{1'b0}}) && !line_i;
@@ -278,6 +282,7 @@ module kvr_link_rx #(
       rx_discard_q <= (rx_window_end && !rx_good_end) || rx_abandon;
       if (rx_good_end) begin
         rx_frame_q <= rx_shift_q;
+        rx_probe_q <= rx_shift_q == KVR_PROBE_FRAME;
       end
       rx_flag_pull_q <= rx_flag_next;
     end
@@ -293,6 +298,7 @@ module kvr_link_rx #(
   assign rx_valid_o = rx_valid_q;
   assign rx_discard_o = rx_discard_q;
   assign rx_frame_o = rx_frame_q;
+  assign rx_probe_o = rx_probe_q;
   assign rx_flag_pull_o = rx_flag_pull_q;
 
 endmodule

@@ -114,9 +114,10 @@ waits for the next start.
   flag and is not flagging itself pulls the line for the rest of its window.
 * A flagged frame is discarded by every die, and its sender retries.
 * A frame is delivered (``rx_valid_o``) at the end of its error window when
-  no flag counted. The sender's own frame is delivered to the sender too,
-  with ``rx_own_o`` high, and the sender's ``tx_done_o`` pulses in the same
-  cycle for the request port it came from.
+  no flag counted, unless it is a probe (see Own frames read back). The
+  sender's own frame is delivered to the sender too, with ``rx_own_o`` high,
+  and the sender's ``tx_done_o`` pulses in the same cycle for the request
+  port it came from.
 
 A flag starts on the line within twice the line delay plus 3 cycles of the
 window start at every die, so every die counts it when ``BIT_CYCLES`` is at
@@ -216,21 +217,65 @@ The enumeration unit acts only on two ``SHARE_INTERVAL`` without a read-back.
 A die whose receiver never left its hunt for a start fall while its own
 frame was on the line treats its receiver as cut off. Such a receiver
 reports an idle bus as soon as the frame ends, so an immediate retry would
-hold the line for good. The die therefore starts no frame until its receiver
-synchronizes on a start fall, which only another die can make, or until
-16,384 bit times have passed since the frame ended (393,216 cycles at the
-reset bit time). ``link_retry_event_o`` pulses when the frame ends, and
-the frame is sent again once the die may start. The wait is bounded so that
-dies whose inputs were all cut off at once can start again when the line
-returns. It is 12 intervals at the reset ``SHARE_INTERVAL``, longer than a
-re-election takes, so the frames of a leader that cannot hear do not keep
-the followers from claiming.
+hold the line for good. ``link_retry_event_o`` pulses when the frame ends,
+and the die then starts none of its ports' frames until its receiver
+synchronizes on a start fall, of any die's frame or of its own probe.
 
-* A die whose input reads high sends one frame 16,384 bit times after the
-  end of the one before, and the other dies have the line in between. Its frames never read back, so
-  the enumeration unit makes it deaf after two intervals.
-* A die whose pull does not reach the line sends at most one frame, which
-  nobody sees, after each frame of another die.
+While it waits, the die sends probes. A probe is a FAULT frame with id 0
+and payload 0xF00000 (fault code 15), the same at every die. It arbitrates
+and is flagged like any frame and drives the bus state outputs as any frame
+on the line does. No die delivers a probe, the sender included, so
+``rx_valid_o`` stays low for it. A probe is therefore no heartbeat, no
+read-back, no frame of another die, no remote fault and no frame for the
+own-index rule. It pulses no ``tx_done_o``, ``link_retry_event_o`` or
+``link_own_fail_o``. Fault code 15 is kept for the probe, and no unit
+requests it.
+
+The wait for each probe runs from the end of the last bit of the die's last
+frame, which is the frame that found the receiver cut off or the last
+probe. It ends at the first of these two points, but never before 256 bit
+times:
+
+* a quarter interval (``SHARE_INTERVAL`` x 64 cycles), when
+  ``SHARE_INTERVAL`` is not 0,
+* 16,384 bit times.
+
+The probe starts at the next free bus, at most 4 cycles after the wait
+ends. A probe whose start fall the die's receiver synchronizes on ends the
+wait, and the held frame starts at the next free bus. A probe that is read
+back counts as an own frame delivered last, so that bus is free 4 bit times
+after the probe's error window began. A probe that the receiver never
+synchronized on starts the next wait. The link takes ``SHARE_INTERVAL``
+from the register at once, so a write also changes a wait that is running.
+
+At the reset values the quarter interval is 8,192 cycles and the floor of
+256 bit times is 6,144 cycles, so probes start 9,275 cycles apart (45 bit
+times of frame, the wait and 3 cycles to the start). The quarter interval rules for ``SHARE_INTERVAL`` from 4 x
+``BIT_CYCLES`` to 256 x ``BIT_CYCLES``. The floor keeps a die that cannot
+hear, whose probes start over other dies' frames, off the line most of the
+time at small ``SHARE_INTERVAL`` values.
+
+* A die whose input reads high sends one frame, which the others receive,
+  and then only probes. Nobody hears from it again, so the leader drops it
+  after four missed ticks and later commits complete without it. A cut
+  leader's probes are not leader frames, so the followers claim as usual.
+  Its own frames never read back, so the enumeration unit makes it deaf
+  after two intervals.
+* When every die's input is cut at once, each die that sends into the cut
+  waits. Once the line returns, the first probe of any die ends every
+  wait, because every receiver synchronizes on its start fall, and the
+  held frames follow at the next free bus and read back. The first probe
+  comes within a frame and a wait of the return (9,275 cycles at the reset
+  values), before any die is deaf. Probes that start within the start
+  skew are one frame on the line, read back by each of their senders.
+* A die that was dropped and cannot hear sends only probes, which carry no
+  index, so a die that the leader grants its old index is never sent to
+  JOIN by the own-index rule while the fault lasts. When the input returns,
+  the held frame goes out once under the old index, and the own-index rule
+  then sends that die and the die that now holds the index to JOIN once.
+* A die whose pull does not reach the line never hears its own start bit
+  either. It sends probes, which nobody sees, and one held frame after each
+  frame of another die.
 * After a lost arbitration, a withdrawn late start, a flagged frame or a
   frame delivered with other contents, the receiver has taken part in the
   frame, so the die retries when the bus is next idle. A die whose input is
@@ -288,6 +333,8 @@ port                      meaning
 ``link_rx_quiet_o``       with ``link_rx_sync_o``, the line had been
                           high for 6 bit times before the fall
 ``link_own_fail_o``       pulse when an own frame fails to read back
+``share_interval_i``      ``SHARE_INTERVAL`` field of register BUS,
+                          units of 256 cycles, for the probe wait
 ========================  ============================================
 
 Ring
@@ -315,7 +362,8 @@ The lowest type wins arbitration.
 ====  ============  ==============================================
 type  name          payload
 ====  ============  ==============================================
-0     FAULT         [23:20] fault code (1 is overvoltage)
+0     FAULT         [23:20] fault code (1 is overvoltage, 15 is the
+                    probe, never delivered)
 1     CONFIG        configuration commit, defined with the stack
 2     ACK           configuration acknowledgement, defined with the stack
 3     START         [23:20] D, [19:14] N, [11:0] starter nonce tag

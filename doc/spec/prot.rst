@@ -76,9 +76,12 @@ Overvoltage and the FAULT frame
   ``tx_done_i``. A new OV while a frame is pending sends no second frame.
 * The die receives its own frame back, marked by ``rx_own_i`` (the link's
   ``rx_own_o``). A FAULT frame received with ``rx_own_i`` high is the die's
-  own and changes nothing. Every other received FAULT frame, whatever its
+  own and changes nothing. Every other FAULT frame delivered, whatever its
   code or id, latches the remote fault (FAULT bit 6) and also raises
   ``prot_force_low_o``. Force low lasts until both bits 4 and 6 are clear.
+  The probe of a die whose receiver is cut off (fault code 15) is never
+  delivered (link specification, Own frames read back), so it latches
+  nothing.
 
 Undervoltage
 ------------

@@ -3,6 +3,7 @@ module kvr_link_checker (
     input logic clk,
     input logic rst_n,
     input logic [7:0] bit_cycles_q,
+    input logic [15:0] share_interval_i,
     input logic [3:0] tx_req_i,
     input logic [15:0] tx_type_i,
     input logic [31:0] tx_id_i,
@@ -18,6 +19,7 @@ module kvr_link_checker (
     input logic link_retry_event_o,
     input logic link_own_fail_o,
     input logic own_pending,
+    input logic probe_pending,
     input logic tx_busy,
     input logic rx_busy,
     input logic rx_window,
@@ -27,6 +29,7 @@ module kvr_link_checker (
 );
   localparam int PORTS = 4;
   localparam int FRAME_BITS = 45;
+  localparam logic [35:0] PROBE = {4'd0, 8'd0, 4'd15, 20'd0};  // FAULT, id 0, code 15
 
   // CYCLES SINCE THE LAST START AND THE LAST DELIVERY
   int unsigned since_start_q;
@@ -150,7 +153,7 @@ module kvr_link_checker (
       sent_frame_q   <= '0;
     end else begin
       select_frame_q <= select_frame;
-      if (tx_busy && !tx_busy_q) sent_frame_q <= select_frame_q;
+      if (tx_busy && !tx_busy_q) sent_frame_q <= probe_pending ? PROBE : select_frame_q;
     end
   end
 
@@ -160,7 +163,8 @@ module kvr_link_checker (
 
   a_other_frame_fails :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rx_valid_o && own_pending && rx_frame != sent_frame_q |-> !rx_own_o && link_own_fail_o)
+      rx_valid_o && own_pending && !probe_pending && rx_frame != sent_frame_q |->
+      !rx_own_o && link_own_fail_o)
   else $error("link delivered %h while %h was on the line without a failed read-back", rx_frame,
               sent_frame_q);
 
@@ -225,12 +229,21 @@ module kvr_link_checker (
   else $error("own frame delivered last, next start %0d cycles after delivery", since_valid_q);
 
   // CUT-OFF RECEIVER
-  // An own frame that ends while the receiver never left its hunt holds the
-  // next start until the receiver syncs on a start fall or 2^14 bit times pass.
-  localparam int CUT_WAIT_BITS = 16384;
+  // An own frame that ends while the receiver never left its hunt holds every
+  // port frame until the receiver syncs on a start fall. Meanwhile only probes
+  // start, each after a quarter interval or 2^14 bit times from the end of
+  // the last own frame, whichever is shorter, and never before 2^8 bit times.
   logic heard_q;
   logic unheard_q;
   int unsigned unheard_cycles_q;
+  longint unsigned probe_wait;
+
+  always_comb begin
+    probe_wait = 16384 * longint'(bit_cycles_q);
+    if (share_interval_i != 0 && 64 * longint'(share_interval_i) < probe_wait)
+      probe_wait = 64 * longint'(share_interval_i);
+    if (probe_wait < 256 * longint'(bit_cycles_q)) probe_wait = 256 * longint'(bit_cycles_q);
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -240,27 +253,47 @@ module kvr_link_checker (
     end else begin
       if (tx_busy && !tx_busy_q) heard_q <= rx_busy;
       else if (rx_busy) heard_q <= 1'b1;
-      if (tx_busy && !tx_busy_q) begin
-        unheard_q <= 1'b0;
-      end else if ($fell(own_pending) && !heard_q && !rx_busy) begin
+      if ($fell(own_pending) && !heard_q && !rx_busy) begin
         unheard_q <= 1'b1;
         unheard_cycles_q <= 0;
       end else if (link_rx_sync_o) begin
         unheard_q <= 1'b0;
-      end else if (unheard_q) begin
+      end else if (unheard_q && !own_pending) begin
         unheard_cycles_q <= unheard_cycles_q + 1;
       end
     end
   end
 
-  a_unheard_waits :
+  a_unheard_holds_ports :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tx_busy && !tx_busy_q && unheard_q |-> unheard_cycles_q >= CUT_WAIT_BITS * bit_cycles_q)
-  else $error("link started %0d cycles after an own frame its receiver never heard",
-              unheard_cycles_q);
+      tx_busy && !tx_busy_q && unheard_q |-> probe_pending)
+  else $error("link started a port frame after an own frame its receiver never heard");
 
-  c_unheard_waits :
-  cover property (@(posedge clk) disable iff (!rst_n) tx_busy && !tx_busy_q && unheard_q);
+  a_probe_when_unheard :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_busy && !tx_busy_q && probe_pending |-> unheard_q)
+  else $error("link started a probe with its receiver not cut off");
+
+  a_probe_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_busy && !tx_busy_q && probe_pending |-> unheard_cycles_q >= probe_wait)
+  else $error("link started a probe %0d cycles after its last frame, wait %0d", unheard_cycles_q,
+              probe_wait);
+
+  c_probe :
+  cover property (@(posedge clk) disable iff (!rst_n) tx_busy && !tx_busy_q && probe_pending);
+
+  // PROBES
+  // No die delivers a probe, and the sender's own probe ends with no port
+  // event.
+  a_probe_not_delivered :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_valid_o |-> rx_frame != PROBE)
+  else $error("link delivered a probe");
+
+  a_probe_no_port_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      probe_pending |-> tx_done_o == '0 && !link_retry_event_o && !link_own_fail_o)
+  else $error("link probe pulsed a done, retry or failed read-back");
 
   // RING
   a_ring_done_needs_request :
@@ -275,10 +308,12 @@ module kvr_link_bus_checker #(
 ) (
     input logic clk,
     input logic rst_n,
-    input logic [DIES-1:0] sending  // own frame past the arbitration field
+    input logic [DIES-1:0] sending,  // own frame past the arbitration field
+    input logic [DIES-1:0] probing  // own frame is a probe
 );
+  // Probes are identical at every die, so they are one frame on the line
   a_one_winner :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sending))
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sending) || (sending & ~probing) == '0)
   else $error("link: %b all sending past arbitration", sending);
 
 endmodule
@@ -287,6 +322,7 @@ bind kvr_link kvr_link_checker u_link_checker (
     .clk               (clk),
     .rst_n             (rst_n),
     .bit_cycles_q      (link_bit_cycles_q),
+    .share_interval_i  (share_interval_i),
     .tx_req_i          (tx_req_i),
     .tx_type_i         (tx_type_i),
     .tx_id_i           (tx_id_i),
@@ -302,6 +338,7 @@ bind kvr_link kvr_link_checker u_link_checker (
     .link_retry_event_o(link_retry_event_o),
     .link_own_fail_o   (link_own_fail_o),
     .own_pending       (link_pending_q),
+    .probe_pending     (link_pending_q && link_probe_q),
     .tx_busy           (link_tx_busy),
     .rx_busy           (link_rx_busy),
     .rx_window         (u_rx.rx_state_q == 2'd3),

@@ -26,7 +26,13 @@ localparam KVR_QUIET_W = 10;  // recessive cycle count, holds three bit times
 localparam KVR_CLEAR_W = 11;  // recessive cycle count, holds seven bit times
 localparam KVR_TIMED_QUIET_BITS = 6;  // recessive line ahead of a timed start bit
 localparam KVR_TIMED_CLEAR_BITS = 7;  // recessive line before a timed request
-localparam KVR_CUT_WAIT_W = 14;  // a cut-off receiver holds the next start 2^14 bit times
+
+// PROBE AFTER A CUT-OFF RECEIVER
+localparam KVR_INTERVAL_W = 16;  // SHARE_INTERVAL, units of 256 cycles
+localparam KVR_PROBE_QUARTER_W = 6;  // a quarter interval is SHARE_INTERVAL x 2^6 cycles
+localparam KVR_PROBE_FLOOR_W = 8;  // the wait lasts at least 2^8 bit times
+localparam KVR_PROBE_BOUND_W = 14;  // and at most 2^14 bit times
+localparam KVR_PROBE_WAIT_W = KVR_PROBE_BOUND_W + KVR_BIT_CYCLES_W;  // cycles, up to the bound
 
 // BUS FRAME TYPES, lowest wins arbitration
 localparam [KVR_FTYPE_W-1:0] KVR_FT_FAULT = 4'd0;
@@ -82,10 +88,15 @@ localparam KVR_TX_SHARE = 3;
 // REPORT   id {own index, epoch}; [23:16] table checksum, [15:12] live mask
 // SHARE    [23:12] die current sum, [11:9] active count, [8:6] live count,
 //          [5] timed start
-// FAULT    [23:20] fault code
+// FAULT    [23:20] fault code, 15 is the probe of a cut-off receiver
 // TOKEN    [23:20] die count, [19:14] phase count, [13:0] nonce[21:8]
 localparam KVR_NONCE_TAG_W = 12;  // starter nonce[11:0] in ANNOUNCE, ENUM, START
 localparam KVR_FAULT_OV = 4'd1;
+localparam KVR_FAULT_CODE_W = 4;
+localparam [KVR_FAULT_CODE_W-1:0] KVR_FAULT_PROBE = 4'd15;  // never delivered
+localparam [KVR_FRAME_DATA_W-1:0] KVR_PROBE_FRAME = {
+  KVR_FT_FAULT, {KVR_FID_W{1'b0}}, KVR_FAULT_PROBE, {(KVR_PAYLOAD_W - KVR_FAULT_CODE_W) {1'b0}}
+};
 localparam KVR_PL_EPOCH_LSB = 19;  // ACK and LEADER_CLAIM epoch
 localparam KVR_PL_ACK_LEADER_LSB = 16;
 localparam KVR_PL_ACK_READD = 15;  // a deaf die hears the line again
