@@ -6,7 +6,9 @@ module tb_link;
   parameter int BIT_CYCLES = 24;
   parameter int DELAY_PS = 10000;
   parameter int RANDOM_FRAMES = 40;
-  parameter int TEST = 0;  // 0 all units, 1 start skew, 2 error window glitches, 3 cut-off input
+  parameter int TEST = 0;  // 0 all units, 1 start skew, 2 error window glitches, 3 cut-off input,
+                           // 4 probe wait
+  parameter int SHARE_INTERVAL = 128;
   parameter int PPM_MODE = 0;  // 0 random within 200 ppm, 1 alternate +200 and -200
   parameter int SKEW_ROUNDS = 40;
   parameter int GLITCH_KIND = 2;  // 0 whole line, 1 one pin, 2 both
@@ -27,6 +29,10 @@ module tb_link;
   localparam real DELAY_NS = DELAY_PS / 1000.0;
   localparam real SELF_NS = 0.2;
   localparam real TIE_NS = 0.001;  // closer than this to a clock edge is a race
+  localparam logic [DATA_W-1:0] PROBE = {4'd0, 8'h00, 4'd15, 20'h00000};  // FAULT, fault code 15
+  localparam int PROBE_FLOOR_BITS = 256;
+  localparam int PROBE_BOUND_BITS = 16384;
+  localparam int PROBE_LATENCY = 4;  // cycles from the end of the wait to the start
 
   // DIES AND LINES
   wire [DIES-1:0] clk;
@@ -40,6 +46,7 @@ module tb_link;
   logic [DIES-1:0] cut;  // the die's pull no longer reaches the line
   logic [DIES-1:0] deaf;  // the die's DATA input reads high, its pull still works
   logic [DIES-1:0] rin_force;  // RIN driven by the testbench, not by the ring
+  logic [15:0] share_interval;
   logic [DIES-1:0] rin_level;
   wire [DIES-1:0] line;
   wire [DIES-1:0] rout;
@@ -58,6 +65,7 @@ module tb_link;
   wire [DIES-1:0] flag_event;
   wire [DIES-1:0] own_fail;
   wire [DIES-1:0] sending;
+  wire [DIES-1:0] probing;
 
   logic [DIES-1:0] ring_toggle;
   logic [DIES-1:0] ring_req;
@@ -83,6 +91,9 @@ module tb_link;
   int start_cycle[DIES];  // cycle of the last own start
   int fail_cycle[DIES];  // cycle of the last failed read-back
   logic [31:0] ring_last[DIES];
+  logic [DATA_W:0] sent_log[DIES][$];  // {whole, frame} decoded from the die's own pull
+  int sent_cycle[DIES][$];  // its start, in cycles of the die's clock
+  real sent_ns[DIES][$];
   bit ring_forward;
   logic [31:0] ring_pend[DIES][$];
 
@@ -111,7 +122,8 @@ module tb_link;
   ) u_bus_checker (
       .clk    (clk[0]),
       .rst_n  (&rst_n),
-      .sending(sending)
+      .sending(sending),
+      .probing(probing)
   );
 
   // Inertial delay, because ROUT never pulses shorter than the line delay
@@ -134,7 +146,7 @@ module tb_link;
       #(phase_ns[d]);
       forever #(half_ns[d]) clk_d = ~clk_d;
     end
-    assign clk[d] = clk_d;
+    assign clk[d]  = clk_d;
     assign pull[d] = die_pull[d] && !cut[d];
 
     kvr_sync #(
@@ -159,6 +171,7 @@ module tb_link;
         .clk(clk_d),
         .rst_n(rst_n[d]),
         .bit_cycles_i(8'(BIT_CYCLES)),
+        .share_interval_i(share_interval),
         .data_sync_i(data_sync),
         .data_pull_o(die_pull[d]),
         .tx_req_i(req[d]),
@@ -270,12 +283,47 @@ module tb_link;
       end
     endtask
 
+    // PULL DECODER
+    // Reads every frame start of this die from its own pull, which is low
+    // for the first half of a 0 and the second half of a 1. A frame cut short
+    // by a lost arbitration, and an error flag, decode as not whole.
+    task automatic pull_decoder();
+      int count = 0;
+      int released = 0;
+      forever begin
+        @(negedge clk_d);
+        count++;
+        if (rst_n[d] && die_pull[d] && released >= 2 * BIT_CYCLES) begin
+          logic [DATA_W:0] first = '0;
+          logic [DATA_W:0] second = '0;
+          sent_cycle[d].push_back(count);
+          sent_ns[d].push_back($realtime);
+          for (int t = 0; t < (DATA_W + 1) * BIT_CYCLES; t++) begin
+            if (t % BIT_CYCLES == HALF / 2) first[DATA_W-t/BIT_CYCLES] = die_pull[d];
+            if (t % BIT_CYCLES == HALF + (BIT_CYCLES - HALF) / 2)
+              second[DATA_W-t/BIT_CYCLES] = die_pull[d];
+            if (t + 1 < (DATA_W + 1) * BIT_CYCLES) begin
+              @(negedge clk_d);
+              count++;
+            end
+          end
+          sent_log[d].push_back({(first ^ second) == '1 && first[DATA_W], ~first[DATA_W-1:0]});
+          released = 0;
+        end
+        released = die_pull[d] ? 0 : released + 1;
+      end
+    endtask
+
     always @(posedge clk_d) pos_ns[d] = $realtime;
     always @(negedge line[d]) if (fall_ns[d] < 0.0) fall_ns[d] = $realtime;
 
-    // At most one die is still sending once the arbitration field is over.
-    // A die whose pull is cut reaches nobody, so it is left out.
-    assign sending[d] = u_link.u_tx.tx_busy_q && (u_link.u_tx.tx_bit_q > ARB_LAST_BIT) && !cut[d];
+    // At most one die is still sending once the arbitration field is over,
+    // unless every one of them sends a probe. A die whose pull is cut reaches
+    // nobody, and dies whose inputs read high cannot arbitrate, so they are
+    // left out.
+    assign sending[d] = u_link.u_tx.tx_busy_q && (u_link.u_tx.tx_bit_q > ARB_LAST_BIT) && !cut[d] &&
+        !deaf[d];
+    assign probing[d] = u_link.link_pending_q && u_link.link_probe_q;
 
     initial begin
       req[d] = '0;
@@ -290,6 +338,7 @@ module tb_link;
         requester(3);
         ring_agent();
         monitor();
+        pull_decoder();
       join_none
     end
   end
@@ -385,6 +434,97 @@ module tb_link;
       end
       rx_log[d].delete();
     end
+  endtask
+
+  // One die's log alone, so that its own frames can differ from the others'
+  task automatic check_die_log(input string name, input int d,
+                               input logic [DATA_W-1:0] expected[$]);
+    logic [DATA_W-1:0] others[$];
+    for (int i = 0; i < rx_log[d].size(); i++) others.push_back(rx_log[d][i][DATA_W-1:0]);
+    checks++;
+    if (others != expected) begin
+      fail($sformatf(
+           "%s: die %0d delivered %0d frames, expected %0d",
+           name,
+           d,
+           rx_log[d].size(),
+           expected.size()
+           ));
+      for (int i = 0; i < rx_log[d].size(); i++) $display("  delivered %h", rx_log[d][i]);
+    end else begin
+      foreach (expected[i]) begin
+        logic own = sender.exists(expected[i]) && sender[expected[i]] == d;
+        if (rx_log[d][i][DATA_W] != own)
+          fail($sformatf("%s: die %0d frame %0d own flag %b", name, d, i, rx_log[d][i][DATA_W]));
+      end
+    end
+    rx_log[d].delete();
+  endtask
+
+  // PROBES
+  // The wait of a cut-off die, from the end of its last frame to its probe
+  function automatic int probe_wait_cycles(input int interval);
+    int wait_cycles = PROBE_BOUND_BITS * BIT_CYCLES;
+    if (interval != 0 && interval * 64 < wait_cycles) wait_cycles = interval * 64;
+    if (wait_cycles < PROBE_FLOOR_BITS * BIT_CYCLES) wait_cycles = PROBE_FLOOR_BITS * BIT_CYCLES;
+    return wait_cycles;
+  endfunction
+
+  task automatic wait_sent(input string name, input int d, input int count, input int limit);
+    int cycles_waited = 0;
+    while (sent_log[d].size() < count && cycles_waited < limit) begin
+      @(posedge clk[d]);
+      cycles_waited++;
+    end
+    checks++;
+    if (sent_log[d].size() < count)
+      fail($sformatf("%s: die %0d sent %0d frames, expected %0d", name, d, sent_log[d].size(), count
+           ));
+  endtask
+
+  task automatic wait_fail(input string name, input int d, input int count);
+    int cycles_waited = 0;
+    while (fail_count[d] < count && cycles_waited < 100 * BIT_CYCLES) begin
+      @(posedge clk[d]);
+      cycles_waited++;
+    end
+    checks++;
+    if (fail_count[d] != count)
+      fail($sformatf("%s: die %0d frame did not fail to read back", name, d));
+  endtask
+
+  // Frame k of die d is a whole probe that started one frame and one wait
+  // after frame k - 1.
+  task automatic check_probe(input string name, input int d, input int k, input int interval);
+    int expected = FRAME_BITS * BIT_CYCLES + probe_wait_cycles(interval);
+    int spacing;
+    checks += 2;
+    if (k >= sent_log[d].size()) begin
+      fail($sformatf("%s: die %0d has no frame %0d", name, d, k));
+      return;
+    end
+    spacing = sent_cycle[d][k] - sent_cycle[d][k-1];
+    if (sent_log[d][k] != {1'b1, PROBE})
+      fail($sformatf("%s: die %0d frame %0d is %h, expected a probe", name, d, k, sent_log[d][k]));
+    if (spacing < expected || spacing > expected + PROBE_LATENCY)
+      fail($sformatf(
+           "%s: die %0d probe %0d cycles after its last frame, expected %0d to %0d (interval %0d)",
+           name,
+           d,
+           spacing,
+           expected,
+           expected + PROBE_LATENCY,
+           interval
+           ));
+  endtask
+
+  task automatic check_sent(input string name, input int d, input int k,
+                            input logic [DATA_W:0] expected);
+    checks++;
+    if (k >= sent_log[d].size()) fail($sformatf("%s: die %0d has no frame %0d", name, d, k));
+    else if (sent_log[d][k] != expected)
+      fail($sformatf(
+           "%s: die %0d frame %0d is %h, expected %h", name, d, k, sent_log[d][k], expected));
   endtask
 
   function automatic int sum(input int counts[DIES]);
@@ -524,88 +664,199 @@ module tb_link;
   endtask
 
   // Die 1 reads its DATA input high while its pull still works. Its frame goes
-  // out once and never reads back, and from then on it leaves the line to the
-  // others until its receiver syncs on another die's start fall or the cut-off
-  // wait of 2^14 bit times has passed.
+  // out once and never reads back. From then on it leaves the line to the
+  // others and sends only probes, which no die delivers. Its input returns,
+  // and the start fall of another die's frame releases the held frame.
   task automatic test_deaf();
-    localparam int WAIT_BITS = 16384;
     logic [DATA_W-1:0] mine = new_frame(1, 4'd12, 8'h20, 12'h0d0);
     logic [DATA_W-1:0] other[$];
     logic [DATA_W-1:0] expected[$];
     logic [DIES-1:0] live = ~(DIES'(1) << 1);
     int fails_before = fail_count[1];
     int retries_before = retry_count[1];
-    int starts;
-    int limit;
+    int done_before = done_log.size();
+    int first = sent_log[1].size();
+    int probe_cycles = FRAME_BITS * BIT_CYCLES + probe_wait_cycles(share_interval);
     $display("DATA input of die 1 reads high");
     deaf[1] = 1'b1;
     send(1, 3, mine);
-    limit = 0;
-    while (fail_count[1] == fails_before && limit < 100 * BIT_CYCLES) begin
-      @(posedge clk[1]);
-      limit++;
-    end
-    checks++;
-    if (fail_count[1] != fails_before + 1) fail("deaf: die 1 frame did not fail to read back");
-    starts = start_count[1];
+    wait_fail("deaf", 1, fails_before + 1);
 
-    // the other dies keep the line
+    // the other dies keep the line, inside the first wait
     for (int i = 0; i < 3; i++) begin
       logic [DATA_W-1:0] f = new_frame(0, 4'd12, 8'h40, 12'($urandom));
       other.push_back(f);
       #(($urandom_range(5, 30) * BIT_CYCLES) * PERIOD_NS);
       send(0, 2, f);
     end
-    limit = 0;
-    while ((req[0] != 0 || pend[0][2].size() != 0) && limit < 400 * BIT_CYCLES) begin
-      @(posedge clk[0]);
-      limit++;
-    end
-    #(10 * bit_ns(0));
-    checks += 2;
-    if (start_count[1] != starts)
+    wait_sent("deaf", 1, first + 4, 4 * probe_cycles + 200 * BIT_CYCLES);
+    #(12 * bit_ns(1));
+    check_sent("deaf", 1, first, {1'b1, mine});
+    for (int k = first + 1; k <= first + 3; k++) check_probe("deaf", 1, k, share_interval);
+    checks += 3;
+    if (sent_log[1].size() != first + 4)
+      fail($sformatf("deaf: die 1 sent %0d frames, expected %0d", sent_log[1].size(), first + 4));
+    if (fail_count[1] != fails_before + 1 || retry_count[1] != retries_before + 1)
       fail($sformatf(
-           "deaf: die 1 started %0d frames after its failed read-back", start_count[1] - starts));
-    if (retry_count[1] != retries_before + 1)
-      fail($sformatf("deaf: die 1 counted %0d retries", retry_count[1] - retries_before));
+           "deaf: die 1 counted %0d failed read-backs and %0d retries, expected 1 each",
+           fail_count[1] - fails_before,
+           retry_count[1] - retries_before
+           ));
+    if (done_log.size() != done_before + 3) fail("deaf: done pulses other than die 0's frames");
+    expected = {};
+    check_die_log("deaf", 1, expected);
     expected = {mine};
     foreach (other[i]) expected.push_back(other[i]);
     check_logs("deaf", expected, live);
 
-    // With no start fall of another die the next start comes after the wait.
-    // Only lines of up to four dies wait for it, to keep the larger ones short.
-    if (DIES <= 4) begin
-      limit = 0;
-      while (start_count[1] == starts && limit < (WAIT_BITS + 200) * BIT_CYCLES) begin
-        @(posedge clk[1]);
-        limit++;
-      end
-      checks++;
-      if (start_count[1] != starts + 1 || start_cycle[1] - fail_cycle[1] < WAIT_BITS * BIT_CYCLES ||
-          start_cycle[1] - fail_cycle[1] > WAIT_BITS * BIT_CYCLES + 2)
-        fail($sformatf(
-             "deaf: die 1 started %0d frames, %0d cycles after its failed read-back, expected 1 after %0d",
-             start_count[1] - starts,
-             start_cycle[1] - fail_cycle[1],
-             WAIT_BITS * BIT_CYCLES
-             ));
-      limit = 0;
-      while (fail_count[1] == fails_before + 1 && limit < 100 * BIT_CYCLES) begin
-        @(posedge clk[1]);
-        limit++;
-      end
-      #(10 * bit_ns(0));
-      expected = {mine};
-      check_logs("deaf after the wait", expected, live);
-    end
-
-    // the input works again, and another die's frame lets die 1 send
+    // the input returns in the wait, and another die's start fall ends it
     deaf[1] = 1'b0;
     other   = {new_frame(0, 4'd12, 8'h40, 12'($urandom))};
     send(0, 2, other[0]);
     wait_quiet('1);
+    check_sent("deaf repaired", 1, first + 4, {1'b1, mine});
+    checks++;
+    if (sent_log[1].size() != first + 5)
+      fail($sformatf(
+           "deaf repaired: die 1 sent %0d frames, expected %0d", sent_log[1].size(), first + 5));
     expected = {other[0], mine};
     check_logs("deaf repaired", expected, '1);
+  endtask
+
+  // A probe that die 1 reads back ends its wait. Its held frame starts at the
+  // next free bus, four bit times after the probe's error window began.
+  task automatic test_probe_release();
+    localparam int RELEASE_SLACK = 8;  // synchronizer and start stamp of the own probe
+    logic [DATA_W-1:0] mine = new_frame(1, 4'd12, 8'h20, 12'h0e0);
+    logic [DATA_W-1:0] expected[$];
+    int fails_before = fail_count[1];
+    int retries_before = retry_count[1];
+    int done_before = done_log.size();
+    int first = sent_log[1].size();
+    int gap;
+    $display("probe read back");
+    deaf[1] = 1'b1;
+    send(1, 3, mine);
+    wait_fail("probe read back", 1, fails_before + 1);
+    #(20 * bit_ns(1));
+    deaf[1] = 1'b0;
+    wait_quiet('1);
+    check_sent("probe read back", 1, first, {1'b1, mine});
+    check_probe("probe read back", 1, first + 1, share_interval);
+    check_sent("probe read back", 1, first + 2, {1'b1, mine});
+    checks += 3;
+    if (sent_log[1].size() != first + 3)
+      fail($sformatf(
+           "probe read back: die 1 sent %0d frames, expected %0d", sent_log[1].size(), first + 3));
+    if (sent_log[1].size() >= first + 3) begin
+      gap = sent_cycle[1][first+2] - sent_cycle[1][first+1];
+      if (gap < (FRAME_BITS + 4) * BIT_CYCLES || gap > (FRAME_BITS + 4) * BIT_CYCLES + RELEASE_SLACK)
+        fail($sformatf(
+             "probe read back: held frame %0d cycles after the probe, expected %0d",
+             gap,
+             (FRAME_BITS + 4) * BIT_CYCLES
+             ));
+    end
+    if (fail_count[1] != fails_before + 1 || retry_count[1] != retries_before + 1 ||
+        done_log.size() != done_before + 1)
+      fail($sformatf(
+           "probe read back: die 1 counted %0d failed read-backs, %0d retries, %0d done",
+           fail_count[1] - fails_before,
+           retry_count[1] - retries_before,
+           done_log.size() - done_before
+           ));
+    expected = {mine};
+    check_die_log("probe read back", 1, expected);
+    expected = {mine, mine};
+    check_logs("probe read back", expected, ~(DIES'(1) << 1));
+  endtask
+
+  // Every die's input reads high while dies 1 and 2, on equal clocks, send
+  // together. Both are cut off, the inputs return in the wait, and their
+  // probes start together as one frame, which both read back.
+  task automatic test_probe_together();
+    logic [DATA_W-1:0] a = new_frame(1, 4'd12, 8'h20, 12'h0a0);
+    logic [DATA_W-1:0] b = new_frame(2, 4'd12, 8'h40, 12'h0b0);
+    logic [DATA_W-1:0] expected[$];
+    int first[DIES];
+    int fails_before[DIES] = fail_count;
+    real saved = half_ns[2];
+    $display("probes of two dies together");
+    half_ns[2] = half_ns[1];
+    for (int d = 0; d < DIES; d++) first[d] = sent_log[d].size();
+    deaf = '1;
+    send(1, 3, a);
+    send(2, 3, b);
+    wait_fail("probes together", 1, fails_before[1] + 1);
+    wait_fail("probes together", 2, fails_before[2] + 1);
+    #(20 * bit_ns(1));
+    deaf = '0;
+    wait_quiet('1);
+    half_ns[2] = saved;
+
+    // b loses arbitration to a once after the probe
+    check_sent("probes together", 1, first[1], {1'b1, a});
+    check_probe("probes together", 1, first[1] + 1, share_interval);
+    check_sent("probes together", 1, first[1] + 2, {1'b1, a});
+    check_sent("probes together", 2, first[2], {1'b1, b});
+    check_probe("probes together", 2, first[2] + 1, share_interval);
+    check_sent("probes together", 2, first[2] + 3, {1'b1, b});
+    checks += 2;
+    if (sent_ns[1].size() > first[1] + 1 && sent_ns[2].size() > first[2] + 1 &&
+        (sent_ns[1][first[1]+1] - sent_ns[2][first[2]+1] > DELAY_NS ||
+         sent_ns[2][first[2]+1] - sent_ns[1][first[1]+1] > DELAY_NS))
+      fail($sformatf(
+           "probes together: probes %0.3f ns apart", sent_ns[1][first[1]+1] - sent_ns[2][first[2]+1]
+           ));
+    for (int d = 1; d <= 2; d++)
+      if (fail_count[d] != fails_before[d] + 1)
+        fail($sformatf(
+             "probes together: die %0d counted %0d failed read-backs",
+             d,
+             fail_count[d] - fails_before[d]
+             ));
+    expected = {a, b};
+    check_logs("probes together", expected, '1);
+  endtask
+
+  // Die 1's input reads high, and the share interval changes as each of its
+  // frames starts, so that every wait runs under one value: one where the
+  // floor of 256 bit times rules, the reset value, a long interval and 0,
+  // where the bound of 16,384 bit times rules.
+  task automatic test_probe_wait();
+    int intervals[4] = '{16, 128, 1024, 0};
+    logic [DATA_W-1:0] mine = new_frame(1, 4'd12, 8'h20, 12'h0f0);
+    logic [DATA_W-1:0] expected[$];
+    int first = sent_log[1].size();
+    $display("probe wait");
+    deaf[1] = 1'b1;
+    share_interval = 16'(intervals[0]);
+    send(1, 3, mine);
+    for (int i = 0; i < 4; i++) begin
+      int limit = FRAME_BITS * BIT_CYCLES + probe_wait_cycles(intervals[i]) + 200 * BIT_CYCLES;
+      // the value holds from the start of the frame that the wait follows
+      while (sent_ns[1].size() < first + i + 1 && limit > 0) begin
+        @(posedge clk[1]);
+        limit--;
+      end
+      share_interval = 16'(intervals[i]);
+      wait_sent("probe wait", 1, first + i + 2, 2 * limit);
+      check_probe("probe wait", 1, first + i + 1, intervals[i]);
+    end
+    check_sent("probe wait", 1, first, {1'b1, mine});
+    expected = {};
+    check_die_log("probe wait", 1, expected);
+    expected = {mine};
+    check_logs("probe wait", expected, ~(DIES'(1) << 1));
+
+    // the input returns and the next probe releases the held frame
+    #(12 * bit_ns(1));
+    share_interval = 16'(SHARE_INTERVAL);
+    deaf[1] = 1'b0;
+    wait_quiet('1);
+    expected = {mine};
+    check_die_log("probe wait repaired", 1, expected);
+    check_logs("probe wait repaired", expected, ~(DIES'(1) << 1));
   endtask
 
   task automatic test_code_violation();
@@ -1181,6 +1432,7 @@ module tb_link;
     ring_toggle = '0;
     ring_forward = 1'b0;
     end_armed = 1'b0;
+    share_interval = 16'(SHARE_INTERVAL);
     for (int d = 0; d < DIES; d++) begin
       automatic
       int
@@ -1225,7 +1477,11 @@ module tb_link;
       test_glitches();
     end else if (TEST == 3) begin
       test_deaf();
+      test_probe_release();
+      if (DIES > 2) test_probe_together();
       test_ring_after_toggle();
+    end else if (TEST == 4) begin
+      test_probe_wait();
     end else begin
       test_loopback();
       test_arbitration(12);
