@@ -4,6 +4,7 @@ module kvr_link (
     rst_n,
     bit_cycles_i,
     share_interval_i,
+    enum_run_i,
     data_sync_i,
     data_pull_o,
     tx_req_i,
@@ -42,6 +43,7 @@ module kvr_link (
   input wire rst_n;
   input wire [KVR_BIT_CYCLES_W-1:0] bit_cycles_i;
   input wire [KVR_INTERVAL_W-1:0] share_interval_i;  // units of 256 cycles
+  input wire enum_run_i;
 
   // DATA LINE
   input wire data_sync_i;
@@ -225,9 +227,13 @@ module kvr_link (
   reg link_probe_due_q;
   wire link_start = link_bus_free && data_sync_i && !link_tx_busy && !link_pending_q &&
       (link_cut_q ? link_probe_due_q : (|link_select));
-  wire [KVR_FRAME_DATA_W-1:0] link_start_frame = link_cut_q ? KVR_PROBE_FRAME :
+
+  // A pending protection frame goes in place of the probe, so that an
+  // overvoltage still reaches the other dies.
+  wire link_start_probe = link_cut_q && !tx_req_i[KVR_TX_PROT];
+  wire [KVR_FRAME_DATA_W-1:0] link_start_frame = link_start_probe ? KVR_PROBE_FRAME :
       {link_select_type, link_select_id, link_select_payload};
-  wire [KVR_TX_PORTS-1:0] link_start_port = link_cut_q ? {KVR_TX_PORTS{1'b0}} : link_select;
+  wire [KVR_TX_PORTS-1:0] link_start_port = link_start_probe ? {KVR_TX_PORTS{1'b0}} : link_select;
 
   kvr_link_tx #(
       .ARBITRATION(1)
@@ -269,7 +275,8 @@ module kvr_link (
   // The held frame waits until the receiver syncs on a start fall. Meanwhile a
   // probe goes out after each wait, which ends a quarter interval or 2^14 bit
   // times after the last frame, whichever comes first, but never before 2^8
-  // bit times.
+  // bit times. Outside RUN the wait is always 2^14 bit times, because the
+  // start-up timers of the other dies restart at every frame, probes included.
   reg link_heard_q;  // receiver busy since the own start
   reg [KVR_PROBE_WAIT_W-1:0] link_probe_cycles_q;
 
@@ -281,7 +288,7 @@ module kvr_link (
       {{(KVR_PROBE_WAIT_W - KVR_PROBE_FLOOR_W - KVR_BIT_CYCLES_W) {1'b0}}, link_bit_cycles_q};
   wire link_probe_bound = link_probe_cycles_q[KVR_PROBE_WAIT_W-1:KVR_PROBE_BOUND_W] >=
       link_bit_cycles_q;
-  wire link_probe_quarter = (share_interval_i != {KVR_INTERVAL_W{1'b0}}) &&
+  wire link_probe_quarter = enum_run_i && (share_interval_i != {KVR_INTERVAL_W{1'b0}}) &&
       (link_probe_cycles_q[KVR_PROBE_WAIT_W-1:KVR_PROBE_QUARTER_W] >= share_interval_i);
 
   always @(posedge clk or negedge rst_n) begin
@@ -330,7 +337,7 @@ module kvr_link (
 
       if (link_start) begin
         link_pending_q <= 1'b1;
-        link_probe_q <= link_cut_q;
+        link_probe_q <= link_start_probe;
         link_withdrawn_q <= 1'b0;
         link_port_q <= link_start_port;
         link_copy_q <= link_start_frame;

@@ -491,6 +491,7 @@ module kvr_top #(
       .rst_n             (core_rst_n),
       .bit_cycles_i      (regs_bus[7:0]),
       .share_interval_i  (regs_bus[31:16]),
+      .enum_run_i        (enum_run),
       .data_sync_i       (data_sync),
       .data_pull_o       (data_pull_o),
       .tx_req_i          (link_tx_req),

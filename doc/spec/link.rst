@@ -236,8 +236,8 @@ frame, which is the frame that found the receiver cut off or the last
 probe. It ends at the first of these two points, but never before 256 bit
 times:
 
-* a quarter interval (``SHARE_INTERVAL`` x 64 cycles), when
-  ``SHARE_INTERVAL`` is not 0,
+* a quarter interval (``SHARE_INTERVAL`` x 64 cycles), when the die is in
+  RUN (``enum_run_i``) and ``SHARE_INTERVAL`` is not 0,
 * 16,384 bit times.
 
 The probe starts at the next free bus, at most 4 cycles after the wait
@@ -248,12 +248,27 @@ after the probe's error window began. A probe that the receiver never
 synchronized on starts the next wait. The link takes ``SHARE_INTERVAL``
 from the register at once, so a write also changes a wait that is running.
 
+When the protection port holds a request at the end of a wait, its FAULT
+frame goes out in place of the probe, so that an overvoltage still reaches
+the other dies. It is an ordinary port frame, delivered to the others and
+retried after a failed read-back like any other, and the next wait follows
+it in the same way.
+
 At the reset values the quarter interval is 8,192 cycles and the floor of
-256 bit times is 6,144 cycles, so probes start 9,275 cycles apart (45 bit
-times of frame, the wait and 3 cycles to the start). The quarter interval rules for ``SHARE_INTERVAL`` from 4 x
-``BIT_CYCLES`` to 256 x ``BIT_CYCLES``. The floor keeps a die that cannot
-hear, whose probes start over other dies' frames, off the line most of the
-time at small ``SHARE_INTERVAL`` values.
+256 bit times is 6,144 cycles, so probes in RUN start 9,275 cycles apart
+(45 bit times of frame, the wait and 3 cycles to the start). The quarter
+interval rules for ``SHARE_INTERVAL`` from 4 x ``BIT_CYCLES`` to 256 x
+``BIT_CYCLES``. The floor keeps a die that cannot hear, whose probes start
+over other dies' frames, off the line most of the time at small
+``SHARE_INTERVAL`` values.
+
+Before RUN the wait is always 16,384 bit times (393,216 cycles at the reset
+bit time). The start-up timers of the enumeration unit (listen window,
+follow timeout and ring timeout) restart at every frame on the line, probes
+included. With probes a quarter interval apart, a die whose input reads
+high from power-up would keep those timers of every other die from
+expiring, and no die would reach RUN. The long wait lets them expire
+between probes, so the other dies start without it.
 
 * A die whose input reads high sends one frame, which the others receive,
   and then only probes. Nobody hears from it again, so the leader drops it
@@ -264,10 +279,23 @@ time at small ``SHARE_INTERVAL`` values.
 * When every die's input is cut at once, each die that sends into the cut
   waits. Once the line returns, the first probe of any die ends every
   wait, because every receiver synchronizes on its start fall, and the
-  held frames follow at the next free bus and read back. The first probe
-  comes within a frame and a wait of the return (9,275 cycles at the reset
-  values), before any die is deaf. Probes that start within the start
-  skew are one frame on the line, read back by each of their senders.
+  held frames follow at the next free bus and read back one after the
+  other. The first probe comes within a frame and a wait of the return
+  (9,275 cycles at the reset values), and at eight dies the last held
+  frame reads back up to about 0.6 interval after the return at
+  ``SHARE_INTERVAL`` 128 (0.3 at 1,024). A cut of up to half an interval
+  therefore leaves no die deaf at those values. Probes that start within
+  the start skew are one frame on the line, read back by each of their
+  senders.
+* The floor has a cost at short intervals. A common cut that covers a
+  follower's SHARE start and ends before that follower's first probe makes
+  it deaf when 353 bit times exceed an interval, which is
+  ``SHARE_INTERVAL`` 33 or less at ``BIT_CYCLES`` 24 and 22 or less at 16.
+  These values lie below the heartbeat bound of the enumeration
+  specification (Heartbeat timing, ``SHARE_INTERVAL`` at least 110 at
+  eight dies) from three dies on. A two-die stack at ``SHARE_INTERVAL``
+  from 24 to 33 (``BIT_CYCLES`` 24) lies inside that bound and can see
+  such a follower go deaf.
 * A die that was dropped and cannot hear sends only probes, which carry no
   index, so a die that the leader grants its old index is never sent to
   JOIN by the own-index rule while the fault lasts. When the input returns,
@@ -335,6 +363,7 @@ port                      meaning
 ``link_own_fail_o``       pulse when an own frame fails to read back
 ``share_interval_i``      ``SHARE_INTERVAL`` field of register BUS,
                           units of 256 cycles, for the probe wait
+``enum_run_i``            the die is in RUN, for the probe wait
 ========================  ============================================
 
 Ring

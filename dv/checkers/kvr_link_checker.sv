@@ -4,6 +4,7 @@ module kvr_link_checker (
     input logic rst_n,
     input logic [7:0] bit_cycles_q,
     input logic [15:0] share_interval_i,
+    input logic enum_run_i,
     input logic [3:0] tx_req_i,
     input logic [15:0] tx_type_i,
     input logic [31:0] tx_id_i,
@@ -165,8 +166,12 @@ module kvr_link_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       rx_valid_o && own_pending && !probe_pending && rx_frame != sent_frame_q |->
       !rx_own_o && link_own_fail_o)
-  else $error("link delivered %h while %h was on the line without a failed read-back", rx_frame,
-              sent_frame_q);
+  else
+    $error(
+        "link delivered %h while %h was on the line without a failed read-back",
+        rx_frame,
+        sent_frame_q
+    );
 
   a_fail_needs_frame :
   assert property (@(posedge clk) disable iff (!rst_n) link_own_fail_o |-> own_pending && !rx_own_o)
@@ -230,9 +235,10 @@ module kvr_link_checker (
 
   // CUT-OFF RECEIVER
   // An own frame that ends while the receiver never left its hunt holds every
-  // port frame until the receiver syncs on a start fall. Meanwhile only probes
-  // start, each after a quarter interval or 2^14 bit times from the end of
-  // the last own frame, whichever is shorter, and never before 2^8 bit times.
+  // port frame until the receiver syncs on a start fall. Meanwhile a probe,
+  // or a pending protection frame in its place, starts after each wait: a
+  // quarter interval in RUN or 2^14 bit times, whichever is shorter, and
+  // never less than 2^8 bit times, from the end of the last own frame.
   logic heard_q;
   logic unheard_q;
   int unsigned unheard_cycles_q;
@@ -240,7 +246,7 @@ module kvr_link_checker (
 
   always_comb begin
     probe_wait = 16384 * longint'(bit_cycles_q);
-    if (share_interval_i != 0 && 64 * longint'(share_interval_i) < probe_wait)
+    if (enum_run_i && share_interval_i != 0 && 64 * longint'(share_interval_i) < probe_wait)
       probe_wait = 64 * longint'(share_interval_i);
     if (probe_wait < 256 * longint'(bit_cycles_q)) probe_wait = 256 * longint'(bit_cycles_q);
   end
@@ -266,22 +272,34 @@ module kvr_link_checker (
 
   a_unheard_holds_ports :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tx_busy && !tx_busy_q && unheard_q |-> probe_pending)
+      tx_busy && !tx_busy_q && unheard_q |-> probe_pending || $past(
+      tx_req_i[0]
+  ))
   else $error("link started a port frame after an own frame its receiver never heard");
+
+  a_unheard_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_busy && !tx_busy_q && unheard_q |-> unheard_cycles_q >= probe_wait)
+  else
+    $error(
+        "link started %0d cycles after an own frame its receiver never heard, wait %0d",
+        unheard_cycles_q,
+        probe_wait
+    );
 
   a_probe_when_unheard :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tx_busy && !tx_busy_q && probe_pending |-> unheard_q)
-  else $error("link started a probe with its receiver not cut off");
-
-  a_probe_waits :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tx_busy && !tx_busy_q && probe_pending |-> unheard_cycles_q >= probe_wait)
-  else $error("link started a probe %0d cycles after its last frame, wait %0d", unheard_cycles_q,
-              probe_wait);
+      tx_busy && !tx_busy_q && probe_pending |-> unheard_q && !$past(
+      tx_req_i[0]
+  ))
+  else $error("link started a probe with its receiver not cut off or a protection frame pending");
 
   c_probe :
   cover property (@(posedge clk) disable iff (!rst_n) tx_busy && !tx_busy_q && probe_pending);
+
+  c_protection_for_probe :
+  cover property (@(posedge clk) disable iff (!rst_n) tx_busy && !tx_busy_q && unheard_q &&
+                  !probe_pending);
 
   // PROBES
   // No die delivers a probe, and the sender's own probe ends with no port
@@ -313,7 +331,9 @@ module kvr_link_bus_checker #(
 );
   // Probes are identical at every die, so they are one frame on the line
   a_one_winner :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sending) || (sending & ~probing) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      sending
+  ) || (sending & ~probing) == '0)
   else $error("link: %b all sending past arbitration", sending);
 
 endmodule
@@ -323,6 +343,7 @@ bind kvr_link kvr_link_checker u_link_checker (
     .rst_n             (rst_n),
     .bit_cycles_q      (link_bit_cycles_q),
     .share_interval_i  (share_interval_i),
+    .enum_run_i        (enum_run_i),
     .tx_req_i          (tx_req_i),
     .tx_type_i         (tx_type_i),
     .tx_id_i           (tx_id_i),
