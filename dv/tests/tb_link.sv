@@ -47,6 +47,7 @@ module tb_link;
   logic [DIES-1:0] deaf;  // the die's DATA input reads high, its pull still works
   logic [DIES-1:0] rin_force;  // RIN driven by the testbench, not by the ring
   logic [15:0] share_interval;
+  logic [DIES-1:0] run;  // the die is in RUN
   logic [DIES-1:0] rin_level;
   wire [DIES-1:0] line;
   wire [DIES-1:0] rout;
@@ -172,6 +173,7 @@ module tb_link;
         .rst_n(rst_n[d]),
         .bit_cycles_i(8'(BIT_CYCLES)),
         .share_interval_i(share_interval),
+        .enum_run_i(run[d]),
         .data_sync_i(data_sync),
         .data_pull_o(die_pull[d]),
         .tx_req_i(req[d]),
@@ -463,9 +465,9 @@ module tb_link;
 
   // PROBES
   // The wait of a cut-off die, from the end of its last frame to its probe
-  function automatic int probe_wait_cycles(input int interval);
+  function automatic int probe_wait_cycles(input int interval, input bit in_run = 1'b1);
     int wait_cycles = PROBE_BOUND_BITS * BIT_CYCLES;
-    if (interval != 0 && interval * 64 < wait_cycles) wait_cycles = interval * 64;
+    if (in_run && interval != 0 && interval * 64 < wait_cycles) wait_cycles = interval * 64;
     if (wait_cycles < PROBE_FLOOR_BITS * BIT_CYCLES) wait_cycles = PROBE_FLOOR_BITS * BIT_CYCLES;
     return wait_cycles;
   endfunction
@@ -495,8 +497,9 @@ module tb_link;
 
   // Frame k of die d is a whole probe that started one frame and one wait
   // after frame k - 1.
-  task automatic check_probe(input string name, input int d, input int k, input int interval);
-    int expected = FRAME_BITS * BIT_CYCLES + probe_wait_cycles(interval);
+  task automatic check_probe(input string name, input int d, input int k, input int interval,
+                             input bit in_run = 1'b1, input logic [DATA_W-1:0] probe_frame = PROBE);
+    int expected = FRAME_BITS * BIT_CYCLES + probe_wait_cycles(interval, in_run);
     int spacing;
     checks += 2;
     if (k >= sent_log[d].size()) begin
@@ -504,8 +507,9 @@ module tb_link;
       return;
     end
     spacing = sent_cycle[d][k] - sent_cycle[d][k-1];
-    if (sent_log[d][k] != {1'b1, PROBE})
-      fail($sformatf("%s: die %0d frame %0d is %h, expected a probe", name, d, k, sent_log[d][k]));
+    if (sent_log[d][k] != {1'b1, probe_frame})
+      fail($sformatf(
+           "%s: die %0d frame %0d is %h, expected %h", name, d, k, sent_log[d][k], probe_frame));
     if (spacing < expected || spacing > expected + PROBE_LATENCY)
       fail($sformatf(
            "%s: die %0d probe %0d cycles after its last frame, expected %0d to %0d (interval %0d)",
@@ -822,9 +826,11 @@ module tb_link;
   // Die 1's input reads high, and the share interval changes as each of its
   // frames starts, so that every wait runs under one value: one where the
   // floor of 256 bit times rules, the reset value, a long interval and 0,
-  // where the bound of 16,384 bit times rules.
+  // where the bound of 16,384 bit times rules. The last wait runs outside
+  // RUN, where the bound rules whatever the interval.
   task automatic test_probe_wait();
-    int intervals[4] = '{16, 128, 1024, 0};
+    int intervals[5] = '{16, 128, 1024, 0, 128};
+    bit in_run[5] = '{1'b1, 1'b1, 1'b1, 1'b1, 1'b0};
     logic [DATA_W-1:0] mine = new_frame(1, 4'd12, 8'h20, 12'h0f0);
     logic [DATA_W-1:0] expected[$];
     int first = sent_log[1].size();
@@ -832,16 +838,18 @@ module tb_link;
     deaf[1] = 1'b1;
     share_interval = 16'(intervals[0]);
     send(1, 3, mine);
-    for (int i = 0; i < 4; i++) begin
-      int limit = FRAME_BITS * BIT_CYCLES + probe_wait_cycles(intervals[i]) + 200 * BIT_CYCLES;
+    for (int i = 0; i < 5; i++) begin
+      int wait_cycles = probe_wait_cycles(intervals[i], in_run[i]);
+      int limit = (FRAME_BITS + 200) * BIT_CYCLES + wait_cycles;
       // the value holds from the start of the frame that the wait follows
       while (sent_ns[1].size() < first + i + 1 && limit > 0) begin
         @(posedge clk[1]);
         limit--;
       end
       share_interval = 16'(intervals[i]);
+      run[1] = in_run[i];
       wait_sent("probe wait", 1, first + i + 2, 2 * limit);
-      check_probe("probe wait", 1, first + i + 1, intervals[i]);
+      check_probe("probe wait", 1, first + i + 1, intervals[i], in_run[i]);
     end
     check_sent("probe wait", 1, first, {1'b1, mine});
     expected = {};
@@ -852,11 +860,57 @@ module tb_link;
     // the input returns and the next probe releases the held frame
     #(12 * bit_ns(1));
     share_interval = 16'(SHARE_INTERVAL);
+    run[1] = 1'b1;
     deaf[1] = 1'b0;
     wait_quiet('1);
     expected = {mine};
     check_die_log("probe wait repaired", 1, expected);
     check_logs("probe wait repaired", expected, ~(DIES'(1) << 1));
+  endtask
+
+  // Die 1's input reads high while a protection frame is pending. The frame
+  // goes out in place of each probe, as a normal frame that fails to read
+  // back. Once the input returns, it is read back and the held frame
+  // follows.
+  task automatic test_probe_fault();
+    logic [DATA_W-1:0] mine = new_frame(1, 4'd12, 8'h20, 12'h0c0);
+    logic [DATA_W-1:0] fault = new_frame(1, 4'd0, 8'h20, 12'h100);
+    logic [DATA_W-1:0] expected[$];
+    int fails_before = fail_count[1];
+    int retries_before = retry_count[1];
+    int done_before = done_log.size();
+    int first = sent_log[1].size();
+    int wait_cycles = probe_wait_cycles(share_interval);
+    int limit = 2 * (FRAME_BITS * BIT_CYCLES + wait_cycles) + 200 * BIT_CYCLES;
+    $display("protection frame in place of the probe");
+    deaf[1] = 1'b1;
+    send(1, 3, mine);
+    wait_fail("protection frame", 1, fails_before + 1);
+    send(1, 0, fault);
+    wait_sent("protection frame", 1, first + 3, limit);
+    #(12 * bit_ns(1));
+    deaf[1] = 1'b0;
+    wait_quiet('1);
+    check_sent("protection frame", 1, first, {1'b1, mine});
+    for (int k = first + 1; k <= first + 3; k++)
+      check_probe("protection frame", 1, k, share_interval, 1'b1, fault);
+    check_sent("protection frame", 1, first + 4, {1'b1, mine});
+    checks += 2;
+    if (sent_log[1].size() != first + 5)
+      fail($sformatf(
+           "protection frame: die 1 sent %0d frames, expected %0d", sent_log[1].size(), first + 5));
+    if (fail_count[1] != fails_before + 3 || retry_count[1] != retries_before + 3 ||
+        done_log.size() != done_before + 2)
+      fail($sformatf(
+           "protection frame: die 1 counted %0d failed read-backs, %0d retries, %0d done",
+           fail_count[1] - fails_before,
+           retry_count[1] - retries_before,
+           done_log.size() - done_before
+           ));
+    expected = {fault, mine};
+    check_die_log("protection frame", 1, expected);
+    expected = {mine, fault, fault, fault, mine};
+    check_logs("protection frame", expected, ~(DIES'(1) << 1));
   endtask
 
   task automatic test_code_violation();
@@ -1433,6 +1487,7 @@ module tb_link;
     ring_forward = 1'b0;
     end_armed = 1'b0;
     share_interval = 16'(SHARE_INTERVAL);
+    run = '1;
     for (int d = 0; d < DIES; d++) begin
       automatic
       int
@@ -1478,6 +1533,7 @@ module tb_link;
     end else if (TEST == 3) begin
       test_deaf();
       test_probe_release();
+      test_probe_fault();
       if (DIES > 2) test_probe_together();
       test_ring_after_toggle();
     end else if (TEST == 4) begin
