@@ -424,7 +424,6 @@ module kvr_enum_formal #(
         .enum_cfg_cancel_o  (),
         .enum_exchange_o    (),
         .enum_sync_off_o    (),
-        .enum_sync_follow_o (),
         .enum_table_send_o  (),
         .enum_joining_o     (),
         .enum_join_add_o    (),

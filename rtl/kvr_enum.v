@@ -86,7 +86,6 @@ module kvr_enum #(
     enum_shed_held_o,
     enum_exchange_o,
     enum_sync_off_o,
-    enum_sync_follow_o,
     enum_table_send_o,
     enum_joining_o,
     enum_join_add_o,
@@ -188,7 +187,6 @@ module kvr_enum #(
   output wire enum_shed_held_o;  // a shed commit with the members in force is held
   output wire enum_exchange_o;
   output wire enum_sync_off_o;  // deaf leader, SYNC released
-  output wire enum_sync_follow_o;  // leader back from deafness, following SYNC
 
   // JOIN
   output wire enum_table_send_o;
@@ -409,8 +407,7 @@ module kvr_enum #(
       .enum_cfg_cancel_o  (enum_cfg_cancel_o),
       .enum_shed_held_o   (enum_shed_held_o),
       .enum_exchange_o    (enum_exchange_o),
-      .run_sync_off_o     (enum_sync_off_o),
-      .run_sync_follow_o  (enum_sync_follow_o)
+      .run_sync_off_o     (enum_sync_off_o)
   );
 
   // Each register loads only while the others are idle and have nothing

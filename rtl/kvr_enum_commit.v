@@ -19,7 +19,6 @@ module kvr_enum_commit #(
     held_active_i,
     held_epoch_i,
     go_i,
-    go_out_i,
     join_member_i,
     rx_valid_i,
     rx_heard_i,
@@ -56,8 +55,6 @@ module kvr_enum_commit #(
     commit_active_o,
     commit_go_ready_o,
     commit_repeat_o,
-    commit_drop_o,
-    commit_return_o,
     commit_missed_o
 );
   `include "kvr_widths.vh"
@@ -84,7 +81,6 @@ module kvr_enum_commit #(
   input wire [KVR_NPHASE_W-1:0] held_active_i;
   input wire [KVR_EPOCH_W-1:0] held_epoch_i;
   input wire go_i;
-  input wire go_out_i;  // our GO has been read back
   input wire [MAX_DIES-1:0] join_member_i;  // reported joiner
 
   // FRAMES HEARD
@@ -130,8 +126,6 @@ module kvr_enum_commit #(
   output wire [KVR_NPHASE_W-1:0] commit_active_o;
   output wire commit_go_ready_o;
   output wire commit_repeat_o;
-  output wire commit_drop_o;  // own commit dropped on return from deafness
-  output wire commit_return_o;  // in the return wait
   output wire commit_missed_o;  // a member went a whole interval without heartbeat
 
   localparam MISS_W = 3;
@@ -140,9 +134,6 @@ module kvr_enum_commit #(
   localparam [KVR_FRAME_NUM_W-1:0] LEAD_FRAMES = KVR_COMMIT_LEAD;
   localparam [KVR_FRAME_NUM_W-1:0] LATE_FRAMES = KVR_COMMIT_SEARCH + KVR_COMMIT_GO;
   localparam ENTRY_WAIT_W = 6;  // the checksum count takes up to 33 cycles
-  localparam RETURN_W = 10;
-  localparam [RETURN_W-1:0] RETURN_FRAMES = KVR_COMMIT_LEAD + 8;  // longest commit, start to F
-  localparam [1:0] RETURN_TICKS = 2'd3;
 
   // STATE
   reg commit_own_q;
@@ -155,9 +146,6 @@ module kvr_enum_commit #(
   reg commit_entry_q;  // an entry write waits for its commit
   reg [ENTRY_WAIT_W-1:0] commit_entry_wait_q;
   reg [7:0] commit_settled_q;  // frames since our last switch, saturating
-  reg commit_return_q;  // leader back from deafness, listening before it commits
-  reg [RETURN_W-1:0] commit_return_frames_q;
-  reg [1:0] commit_return_ticks_q;
 
   // LEADER DECISIONS
   // The frames ahead of F are measured from the current frame number. A
@@ -187,7 +175,7 @@ module kvr_enum_commit #(
   // our own commit in progress, which may have been formed without it.
   wire entry_due = commit_entry_q && (commit_entry_wait_q == {ENTRY_WAIT_W{1'b1}}) && !commit_own_q;
   wire free_to_commit = running_i && leading_i && !go_i && !rx_valid_i && !quiet_i &&
-      !commit_return_q && (!held_i || held_own_i);
+      (!held_i || held_own_i);
   wire commit_begin = free_to_commit && (drop_due || commit_late ||
       (commit_recommit_q && !commit_own_q) || join_due || join_stale || shed_due || entry_due);
 
@@ -205,15 +193,6 @@ module kvr_enum_commit #(
   wire act_ack = rx_ack_i && leading_i && commit_own_q && !go_i &&
       (rx_pl_epoch_i == held_epoch_i) && (rx_pl_leader_i == own_index_i);
 
-  // RETURN WAIT
-  // A commit of another leader that started before our first read-back has
-  // passed its F after RETURN_FRAMES, and its members' SHARE frames carry its
-  // epoch within the next interval.
-  wire return_begin = hear_back_i && leading_i;
-  wire return_counted = commit_return_frames_q == RETURN_FRAMES;
-  wire return_done = commit_return_q && (commit_return_ticks_q == RETURN_TICKS) && !rx_valid_i;
-  wire commit_drop = return_begin && commit_own_q && !go_out_i;
-
   integer entry;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -227,9 +206,6 @@ module kvr_enum_commit #(
       commit_entry_q <= 1'b0;
       commit_entry_wait_q <= {ENTRY_WAIT_W{1'b0}};
       commit_settled_q <= 8'hff;
-      commit_return_q <= 1'b0;
-      commit_return_frames_q <= {RETURN_W{1'b0}};
-      commit_return_ticks_q <= 2'd0;
     end else begin
       // grant held by a joiner
       if (hold_load_i) begin
@@ -237,7 +213,6 @@ module kvr_enum_commit #(
         commit_recommit_q <= 1'b0;
         commit_shed_q <= 1'b0;
         commit_entry_q <= 1'b0;
-        commit_return_q <= 1'b0;
       end
 
       // CONFIG repeat timer
@@ -292,40 +267,11 @@ module kvr_enum_commit #(
         commit_recommit_q <= 1'b1;
       end
 
-      // Back from deafness, the counts start again so the other dies have
-      // three intervals to be heard. A follower asks for a commit with a
-      // re-add ACK, and the leader recommits after its return wait.
-      if (hear_back_i) begin
-        commit_miss_q <= {MAX_DIES * MISS_W{1'b0}};
-      end
-      if ((hear_readd_i && leading_i && !return_begin && !commit_return_q) ||
-          (readd_heard_i && commit_settled_q[7]) || return_done) begin
+      // A re-add ACK heard, or our phases still off after an earlier
+      // deafness, asks for a commit. A leader back from deafness leaves RUN.
+      if ((hear_readd_i && leading_i && !hear_back_i) || (readd_heard_i && commit_settled_q[7])) begin
         if (!commit_own_q) begin
           commit_recommit_q <= 1'b1;
-        end
-      end
-
-      // A leader back from deafness drops its commit unless its GO is out,
-      // because another leader may have used that epoch since, and waits
-      // before it commits again. A GO requested while deaf is still
-      // waiting, because frames that fail to read back are retried.
-      if (return_begin) begin
-        commit_return_q <= 1'b1;
-        commit_return_frames_q <= {RETURN_W{1'b0}};
-        commit_return_ticks_q <= 2'd0;
-        commit_recommit_q <= 1'b0;
-        if (commit_drop) begin
-          commit_own_q <= 1'b0;
-        end
-      end else if (commit_return_q) begin
-        if (frame_step_i && !return_counted) begin
-          commit_return_frames_q <= commit_return_frames_q + 1'b1;
-        end
-        if (tick_i && return_counted && commit_return_ticks_q != RETURN_TICKS) begin
-          commit_return_ticks_q <= commit_return_ticks_q + 1'b1;
-        end
-        if (return_done || !leading_i || !running_i) begin
-          commit_return_q <= 1'b0;
         end
       end
 
@@ -396,8 +342,6 @@ module kvr_enum_commit #(
   assign commit_active_o = commit_active;
   assign commit_go_ready_o = go_ready;
   assign commit_repeat_o = repeat_due;
-  assign commit_drop_o = commit_drop;
-  assign commit_return_o = commit_return_q;
   assign commit_missed_o = |(members_i & overdue & ~self_bit_i);
 
 endmodule

@@ -70,8 +70,7 @@ module kvr_enum_run #(
     enum_cfg_cancel_o,
     enum_shed_held_o,
     enum_exchange_o,
-    run_sync_off_o,
-    run_sync_follow_o
+    run_sync_off_o
 );
   `include "kvr_widths.vh"
   `include "kvr_frames.vh"
@@ -163,7 +162,6 @@ module kvr_enum_run #(
   output wire enum_shed_held_o;  // a shed commit with the members in force is held
   output wire enum_exchange_o;  // a commit of ours waits for its GO to go out
   output wire run_sync_off_o;  // deaf leader, SYNC released
-  output wire run_sync_follow_o;  // leader back from deafness, following SYNC until its switch
 
   localparam P = PHASES_PER_DIE;
   localparam MISS_W = 3;
@@ -184,7 +182,6 @@ module kvr_enum_run #(
   reg [MAX_DIES-1:0] run_members_q;
   reg [KVR_NPHASE_W-1:0] run_phases_q;
   reg run_off_q;
-  reg run_sync_hold_q;  // leader was deaf, SYNC stays released until the next switch
   reg [KVR_FRAME_NUM_W-1:0] run_frame_num_q;
   reg run_align_prev_q;
 
@@ -252,7 +249,6 @@ module kvr_enum_run #(
   // starts no commit and no claim once two have passed without a read-back.
   wire deaf;
   wire quiet;
-  wire returning;  // leader back from deafness, in its return wait
   wire deaf_failed;
   wire hear_back;
   wire hear_readd;
@@ -302,15 +298,14 @@ module kvr_enum_run #(
   // A joiner holding a grant takes CONFIG only from the leader that granted
   // it, because another leader does not know the grant.
   wire cfg_granted = !hold_i || rx_from_leader;
-  // A leader in its return wait that hears a newer epoch from another die
-  // has been dropped by a new leader, whose first commit leaves the old one
-  // out, so it joins rather than take that leader's CONFIG.
-  wire return_newer = returning && rx_other && rx_indexed && newer(rx_epoch, run_epoch_q);
   wire config_new = rx_cfg && rx_config && !rx_go && !(lead_or_claim && !rx_lower) && newer(
       rx_epoch, run_epoch_q
-  ) && !run_go_q && cfg_granted && !return_newer;
-  wire act_answer = rx_other && lead_or_claim && !rx_lower &&
-      ((rx_config && !rx_go && !returning) || rx_claim);
+  ) && !run_go_q && cfg_granted;
+  // A die that cannot be heard does not answer either. A leader back from
+  // deafness would otherwise send a LEADER_CLAIM as its line returns and
+  // unseat a leader elected meanwhile.
+  wire act_answer = rx_other && lead_or_claim && !rx_lower && !quiet &&
+      ((rx_config && !rx_go) || rx_claim);
 
   // A CONFIG is taken only with the ACTIVE of its epoch and leader. A
   // joiner ignores every CONFIG that leaves it out.
@@ -331,11 +326,14 @@ module kvr_enum_run #(
   wire readd_heard = rx_other && rx_ack && rx_readd && run_leader_q;
 
   // Another die's frame that names our index, or a deaf die that receives
-  // but whose own frames fail, takes the die out of RUN into join.
+  // but whose own frames fail, takes the die out of RUN into join. So does
+  // a leader's first read-back after deafness, because the others may have
+  // elected a new leader and changed the table meanwhile.
   wire rx_named = rx_share || rx_ack || rx_claim || rx_active || rx_config;
   wire own_index = rx_other && rx_named && (rx_index == start_index_i);
   wire deaf_leave = rx_other && deaf && deaf_failed;
-  wire leave = act_drop || own_index || deaf_leave || return_newer;
+  wire leader_back = hear_back && run_leader_q;
+  wire leave = act_drop || own_index || deaf_leave || leader_back;
 
   // COMMITS
   wire commit_own;
@@ -345,13 +343,10 @@ module kvr_enum_run #(
   wire [KVR_NPHASE_W-1:0] commit_active;
   wire go_ready;
   wire repeat_due;
-  wire commit_drop;
   wire commit_missed;
   wire config_queued = run_pend_config_q || run_pend_active_q ||
       (run_tx_req_q && ((run_tx_type_q == KVR_FT_CONFIG) || (run_tx_type_q == KVR_FT_ACTIVE)));
   wire commit_busy = run_held_q || commit_own;
-  wire go_unsent = run_pend_go_q || (run_tx_req_q && !tx_done_i &&
-      (run_tx_type_q == KVR_FT_CONFIG) && run_tx_payload_q[KVR_PL_CONFIG_GO]);
   wire claim_due = running && !run_leader_q && !run_candidate_q && !claim_queued &&
       (run_miss_leader_q == MISS_LIMIT) && !rx_valid_i && !quiet;
   wire window_done = running && run_candidate_q && (run_window_q == 2'd2) && !rx_valid_i;
@@ -413,7 +408,6 @@ module kvr_enum_run #(
       .held_active_i     (run_held_active_q),
       .held_epoch_i      (run_held_epoch_q),
       .go_i              (run_go_q),
-      .go_out_i          (run_go_q && !go_unsent),
       .join_member_i     (join_member_i),
       .rx_valid_i        (rx_valid_i),
       .rx_heard_i        (rx_other && rx_indexed),
@@ -450,8 +444,6 @@ module kvr_enum_run #(
       .commit_active_o   (commit_active),
       .commit_go_ready_o (go_ready),
       .commit_repeat_o   (repeat_due),
-      .commit_drop_o     (commit_drop),
-      .commit_return_o   (returning),
       .commit_missed_o   (commit_missed)
   );
 
@@ -619,19 +611,12 @@ module kvr_enum_run #(
 
       // Back from deafness, the leader count starts again so the leader has
       // three intervals to be heard, and a follower asks for a commit with a
-      // re-add ACK. A leader drops its own commit unless its GO is out.
+      // re-add ACK.
       if (hear_back) begin
         run_miss_leader_q <= {MISS_W{1'b0}};
       end
       if (hear_readd && !run_leader_q) begin
         run_pend_readd_q <= 1'b1;
-      end
-      if (commit_drop) begin
-        run_held_q <= 1'b0;
-        run_go_q <= 1'b0;
-        run_pend_go_q <= 1'b0;
-        run_pend_config_q <= 1'b0;
-        run_pend_active_q <= 1'b0;
       end
 
       // ACTIVE of a commit
@@ -775,29 +760,11 @@ module kvr_enum_run #(
     end
   end
 
-  // SYNC OF A DEAF LEADER
-  // A deaf leader releases SYNC, because a new leader may be elected while it
-  // cannot hear the stack and the followers must see one pulse only. Once
-  // back it follows the SYNC on the line until its own switch, so that its
-  // frames start with the stack's when it pulls again.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      run_sync_hold_q <= 1'b0;
-    end else if (!running || !run_leader_q) begin
-      run_sync_hold_q <= 1'b0;
-    end else if (deaf) begin
-      run_sync_hold_q <= 1'b1;
-    end else if (switch_now) begin
-      run_sync_hold_q <= 1'b0;
-    end
-  end
-
   // TRANSMIT REGISTER
-  // A request leaves before tx_done only in a cycle that delivers another
-  // die's frame, because our own frame cannot be on the line then.
+  // A request leaves before tx_done only in a cycle that delivers a frame,
+  // because no other frame of ours can be on the line then.
   wire tx_withdraw = run_tx_req_q && (leave ||
-      ((act_yield || commit_drop) &&
-       ((run_tx_type_q == KVR_FT_CONFIG) || (run_tx_type_q == KVR_FT_ACTIVE))) ||
+      (act_yield && ((run_tx_type_q == KVR_FT_CONFIG) || (run_tx_type_q == KVR_FT_ACTIVE))) ||
       (act_follow && (run_tx_type_q == KVR_FT_LEADER_CLAIM)));
 
   always @(posedge clk or negedge rst_n) begin
@@ -875,7 +842,8 @@ module kvr_enum_run #(
   assign enum_shed_held_o = shed_held;
   assign enum_exchange_o = run_leader_q && commit_own &&
       (!run_go_q || run_pend_go_q || config_queued);
+  // A deaf leader releases SYNC, because a new leader may be elected while
+  // it cannot hear the stack and the followers must see one pulse only.
   assign run_sync_off_o = running && run_leader_q && deaf;
-  assign run_sync_follow_o = running && run_leader_q && run_sync_hold_q && !deaf;
 
 endmodule

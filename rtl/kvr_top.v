@@ -201,7 +201,6 @@ module kvr_top #(
   wire enum_softstart;
   wire enum_sync_en;
   wire enum_sync_off;
-  wire enum_sync_follow;
 
   // COMMIT
   wire enum_cfg_start;
@@ -601,7 +600,6 @@ module kvr_top #(
       .enum_shed_held_o   (enum_shed_held),
       .enum_exchange_o    (enum_exchange),
       .enum_sync_off_o    (enum_sync_off),
-      .enum_sync_follow_o (enum_sync_follow),
       .enum_table_send_o  (enum_table_send),
       .enum_joining_o     (enum_joining),
       .enum_join_add_o    (enum_join_add),
@@ -612,10 +610,8 @@ module kvr_top #(
   // SYNC runs from the first aligned frame
   assign enum_sync_en = (enum_state == KVR_ST_RUN);
 
-  // A leader back from deafness acquires the SYNC on the line as a joiner does
-  wire lock_leader = enum_leader && !enum_sync_off && !enum_sync_follow;
+  // a deaf leader releases SYNC
   wire lock_sync_en = enum_sync_en && !enum_sync_off;
-  wire lock_acquire = enum_acquire || enum_sync_follow;
 
   kvr_lock #(
       .PHASES_PER_DIE(P)
@@ -632,11 +628,11 @@ module kvr_top #(
       .zero_bin_i           (regs_lock_bin[7:0]),
       .fallback_bin_i       (regs_lock_bin[15:8]),
       .blackout_i           (regs_lock_bin[23:16]),
-      .enum_leader_i        (lock_leader),
+      .enum_leader_i        (enum_leader),
       .enum_sync_en_i       (lock_sync_en),
       .enum_phases_i        (enum_phases),
       .enum_cfg_switch_i    (enum_cfg_switch),
-      .enum_acquire_i       (lock_acquire),
+      .enum_acquire_i       (enum_acquire),
       .enum_leader_index_i  (enum_leader_index),
       .seq_slot_i           (seq_slot),
       .seq_slot_valid_i     (seq_slot_valid),

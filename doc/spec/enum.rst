@@ -10,8 +10,8 @@ holds the entropy pool (``kvr_enum_entropy``). ``kvr_enum_run`` holds the
 frame number and everything that happens in RUN, including the pending
 configuration of a joiner. Within it, ``kvr_enum_hear`` watches the die's
 own frames read back and ``kvr_enum_commit`` holds the leader's side of the
-configuration commits (heartbeat counts, commit decisions, ACKs and the
-return wait). ``kvr_enum_join`` holds both sides of join, the
+configuration commits (heartbeat counts, commit decisions and ACKs).
+``kvr_enum_join`` holds both sides of join, the
 joiner's and the leader's, and the table layout that the leader grants
 from. ``kvr_enum_fault`` writes the table entries of phases whose OC fault
 latches or is cleared in RUN (see Faulted phases).
@@ -431,8 +431,9 @@ those times and the bus wait below.
   cycles over four reset intervals, far inside that margin of one
   interval.
 * A die that has read back no own frame for two intervals requests no
-  LEADER_CLAIM and starts no commit, the leader included. Neither could
-  reach the others, and both would go out once the line returns. A leader
+  LEADER_CLAIM and starts no commit, the leader included. This holds for a
+  LEADER_CLAIM that answers another die's as well. Neither could reach the
+  others, and both would go out once the line returns. A leader
   that has lost its line would otherwise drop every member, whose counts
   reach 4 before its own three intervals have passed, and switch alone. A
   leader whose held heartbeat is merely late starts its commit at its next
@@ -488,76 +489,55 @@ Back on the rail
 ~~~~~~~~~~~~~~~~
 
 A die that tri-stated because it was deaf hears the line again at its next
-own frame read back. It then clears its missed-heartbeat counts, which gives
-the other dies three intervals to be heard again, and asks for a commit.
+own frame read back. A follower then asks to be switched on again.
 
-* A follower requests ACK with the re-add bit set, naming its epoch and
-  leader in force. It requests it again at every tick while it is still off
-  from deafness and holds no pending configuration.
-* A leader that hears a re-add ACK from any die, and has no commit of its own
-  in progress, commits again with the members in force and the A in force,
-  as for a member on an older epoch (not within 128 frames of its own
+* It clears its leader count, which gives the leader three intervals to be
+  heard again, and requests ACK with the re-add bit set, naming its epoch
+  and leader in force. It requests it again at every tick while it is still
+  off from deafness and holds no pending configuration.
+* A leader that hears a re-add ACK from any die, and has no commit of its
+  own in progress, commits again with the members in force and the A in
+  force, as for a member on an older epoch (not within 128 frames of its own
   switch). A re-add ACK never counts as an acknowledgement.
-* A leader that was deaf commits again in the same way after its return
-  wait (below).
 * The die takes that CONFIG like any member, answers ACK and turns its phases
   on at the switch. A die that was dropped while deaf is left out of that
   CONFIG and joins. A commit of the leader that was already in progress and
   counts the die reaches it through the CONFIG repeats, because its ACK is
   missing.
 
-From the first read-back the die is off for about one commit lead (672 to
-680 frames) plus the bus wait of the ACK and CONFIG, or for a join when it
-was dropped while deaf. A leader is off for its return wait and one commit
-lead more.
+From the first read-back the follower is off for about one commit lead (672
+to 680 frames) plus the bus wait of the ACK and CONFIG, or for a join when it
+was dropped while deaf.
 
-A leader that was deaf keeps SYNC released until it switches, and from its
-first read-back it follows the SYNC on the line (``enum_sync_follow_o``).
-The lock unit aligns its frame timer on the first fall as for a joiner, so
-its frames start with the stack's when it pulls SYNC again at the switch
-of its own commit. While deaf its frames ran on its own clock, which can
-drift 0.21 counts a frame from the stack's at 400 ppm and 531.25 counts,
-so over a return wait of 680 frames alone they would lie up to 143 counts
-off. The die's phases are off for the whole time, so the load of the
-frame count repeats or skips no turn-on. The hold ends when the die stops
-leading or leaves RUN. A leader whose read-backs are merely late is never
-deaf and keeps SYNC throughout.
+A leader does not take the stack back. While it was deaf the others may have
+elected a new leader, used the next epoch, granted its index to a joiner or
+taken a table entry write that it never heard, so neither its epoch nor its
+table can be trusted. At its first own frame read back it leaves RUN and
+joins with its old index in the nonce, and it gets the stack's table, frame
+number and an index from the leader in force (see Join).
 
-A leader that was deaf may have been replaced, and the new leader may have
-used the next epoch, so it must hear the stack before it commits.
+* It withdraws every frame it has pending and drops its commit. A commit
+  whose GO was read back before the deafness still switches at the members,
+  with the old leader's slots empty.
+* The others have not heard it since its last frame before the deafness.
+  Every follower that has not claimed yet clears its leader count at the
+  read-back frame and claims four ticks later, because a joiner sends only
+  JOIN, which no die takes as a leader frame. The election and the drop of
+  the old leader follow as for a leader that was reset (see Re-election).
+* A leader grants no index while a member is two heartbeats overdue, so the
+  old leader's JOIN is answered only after the switch that drops it. It then
+  normally gets its old index back.
+* The stack keeps switching throughout, because every follower reads back
+  its own frames, and the followers run in fallback until the new leader
+  pulls SYNC. In JOIN the old leader pulls no SYNC and acquires the SYNC on
+  the line like every joiner.
 
-* At its first own frame read back it drops a commit of its own whose GO
-  has not been read back, and its return wait begins. A GO requested while
-  the die was deaf is still waiting, because a frame that fails to read
-  back is retried, and it is withdrawn with the commit.
-* The wait ends at the third tick of its interval timer after 680 frame
-  starts (``KVR_COMMIT_LEAD`` + 8) since that read-back, or when the die
-  stops leading.
-* During the wait it starts no commit. A SHARE, ACK, LEADER_CLAIM, ACTIVE
-  or CONFIG of another die whose id holds an epoch newer than its own makes
-  it leave RUN and join, with its old index in the nonce. It still follows
-  a lower LEADER_CLAIM and answers a higher one.
-* At the end of the wait, if it still leads, it commits with the members and
-  A in force under the next epoch after every epoch it has heard.
-
-A commit that another leader started before the read-back has reached its F
-within 680 frames. Every member of it then sends SHARE stamped with its epoch
-within one interval and the bus wait, which the three ticks cover. A commit
-started after the read-back is heard from its ACTIVE, CONFIG and ACK frames.
-The returning leader therefore commits under an epoch that no other leader
-has used, unless every frame of such a commit and every stamped SHARE after
-its F are lost at the returning leader. A GO is taken only by a die that
-holds the CONFIG of the same epoch and leader, so with distinct epochs two
-configurations never share an epoch in force.
-
-A new leader's first commit drops the old leader (see Re-election), and so
-does every later one until the old leader rejoins. A newer epoch heard
-during the wait therefore means that the returning leader is no longer a
-member, and it joins. It takes no CONFIG of that leader, even one that
-names its index, because a new leader may have granted the index to a
-joiner. The returning leader commits after its wait only when no other
-leader has committed, and its CONFIG, whose epoch is newer than any in
-force, is then taken by every member.
+From its first read-back the old leader is off for up to four intervals to
+the claim, two more for the claim window, the drop commit (680 frames), up
+to one interval to its next JOIN, the join frames (two JOIN, two GRANT, a
+TABLE pass of N entries and REPORT) and the add commit (680 frames). Bus
+waits add to this, and so does one interval for every JOIN that is not
+answered (see Join).
 
 Own index
 ~~~~~~~~~
@@ -616,8 +596,8 @@ The leader starts a commit when a member's count reaches 4, when a commit
 of its own still lacks an ACK 544 frames before F, when it hears SHARE
 from a member with an older epoch (a member that missed a GO), and after a
 table entry write (see Faulted phases). It starts
-none while it holds a CONFIG of another leader or its own GO, during its
-return wait, or after two intervals without an own frame read back.
+none while it holds a CONFIG of another leader or its own GO, or after two
+intervals without an own frame read back.
 
 #. The leader takes the next epoch after every epoch it has used or heard,
    the members in force without those at count 4, and F as the first
@@ -649,8 +629,9 @@ frames for CONFIG, the ACKs and repeats, 528 frames for the permutation
 search (147,609 cycles at N = 32) and 16 frames for the GO.
 
 A die that tri-stated under the silence, newer-epoch or missing-GO rule
-turns its phases on again only at its next switch. A deaf die asks for
-that switch itself when it hears the line again (see Back on the rail).
+turns its phases on again only at its next switch. A deaf follower asks for
+that switch itself when it hears the line again, and a deaf leader joins
+(see Back on the rail).
 
 Outputs
 -------
@@ -698,8 +679,6 @@ enum_join_add_o       one-cycle pulse with ``enum_join_index_o`` and
                       ``enum_join_live_o`` (live count), entries appended
                       for an index new to the stack
 enum_sync_off_o       deaf leader in RUN, SYNC released (lock unit off)
-enum_sync_follow_o    leader back from deafness, from its first read-back
-                      to its next switch (lock unit acquires and follows)
 ====================  =======================================================
 
 The commit inputs are ``seq_phases_i`` (M, with ``seq_done_i``),
@@ -757,7 +736,8 @@ Join
 ``kvr_enum_join`` runs the join of the bus protocol. A die is in JOIN when
 the start-up rules made it join or when the run rules dropped it (a CONFIG
 that leaves it out or whose checksum differs, another die's frame with its
-index, or a deaf die that receives but cannot send).
+index, a deaf die that receives but cannot send, or a leader back from
+deafness).
 
 Joiner
 ~~~~~~
@@ -974,13 +954,8 @@ Rules not built yet
   joiners' own rule remain.
 * A follower whose leader is lost during charging waits up to the charge
   timeout. Its sequencer may stay in its walk.
-* A leader back from deafness commits with its own table checksum. A table
-  entry written while it was deaf makes every other member leave for JOIN
-  at its CONFIG, and the stack switches again only after the drop and the
-  joins.
 * The own-index rule does not check the granted index of GRANT or the id
-  of REPORT. A returning leader relies on the newer epoch of a new leader's
-  frames to leave, as above.
+  of REPORT.
 
 Verification
 ------------
@@ -1015,7 +990,8 @@ the die in RUN, and that a follower holding a CONFIG without its GO has no
 active phase in the frame start cycle of F (F decoded from the CONFIG).
 ``kvr_enum_checker`` is bound to every instance. The sequencer stand-in
 reports every local entry as absent, so ``kvr_enum_fault`` writes no entry
-in these tests. Faulted phases are tested
+in these tests. In ``enum_leader_entry`` the sequencer stand-in sends the
+entry write itself, as ``kvr_enum_fault`` would. Faulted phases are tested
 at the top level (``tb_stack``), where ``kvr_enum_checker`` is bound to the
 unit of every die as well.
 
@@ -1063,20 +1039,25 @@ enum_outage             the DATA pin of index 2 opens just after its SHARE and
                         commit (epoch 1, every member) turns it on again
 enum_leader_outage      as enum_outage with the leader's pin, open for 3.25
                         intervals. The leader tri-states and releases SYNC
-                        after three intervals, keeps leading, follows SYNC from
-                        its return, and commits once by itself after its
-                        return wait, which ends the hold
+                        after three intervals, and leaves RUN for JOIN at its
+                        first read-back after the close, with acquire high.
+                        The others elect index 1, whose first commit drops
+                        index 0 under epoch 1, and the old leader joins again
+                        at index 0. No other die tri-states or leaves RUN, and
+                        the old leader starts no commit and sends no CONFIG
+enum_leader_entry       as enum_leader_outage, and index 2 writes its first
+                        entry absent with a TABLE frame once the leader is
+                        deaf, which dies 1 and 2 take. The end state holds one
+                        table checksum
 enum_leader_return      lines _claim, _go, _switched and _d8. The leader's pin
                         opens after its SHARE, the leader is off within three
                         intervals and no die claims before, the others elect
                         index 1, and the pin closes once index 1's LEADER_CLAIM
                         is delivered, once its GO is, or after its switch (_d8
                         has eight dies and closes at the GO). The old leader
-                        sends no CONFIG for a commit lead after it returns, no
-                        epoch of its CONFIG frames is one that another leader
-                        used, and every die ends in RUN under one leader.
-                        After a GO of index 1 (_go, _switched) the old leader
-                        passes through JOIN and index 1 leads at the end
+                        leaves RUN for JOIN at its first read-back and sends
+                        no CONFIG from then on, no other die leaves RUN, and
+                        every die ends in RUN with index 1 leading
 enum_own_index          the SHARE stand-in of index 2 sends once with index 1.
                         The die at index 1 leaves RUN, is dropped, and joins
                         again at index 1

@@ -53,10 +53,8 @@ completed since it became a follower or since its acquisition (below), as
 long as its last capture window held an accepted fall.
 
 The die's top takes ``enum_sync_en_i`` low while enumeration reports a deaf
-leader (``enum_sync_off_o``), and gives a leader back from deafness
-(``enum_sync_follow_o``) ``enum_leader_i`` low and ``enum_acquire_i`` high
-until its next switch. A deaf leader therefore pulls no SYNC, and a
-returning one acquires the SYNC on the line and follows it (enumeration
+leader (``enum_sync_off_o``), so a deaf leader pulls no SYNC. Once back it
+joins and acquires the SYNC on the line like every joiner (enumeration
 specification, Heartbeats and silence, Back on the rail).
 
 Fallback is left whenever the die leaves the follower mode (off or leader)

@@ -131,6 +131,7 @@ module tb_enum #(
   int seed;
   logic lock_on;  // lock stand-in answers acquire, only in the join tests
   logic [DUTS-1:0] corrupt;  // change one table entry of the die once
+  logic [DUTS-1:0] entry_write;  // the die writes its first entry absent once, as for an OC latch
   logic [DUTS-1:0] shed_req;
   logic [DUTS-1:0][5:0] shed_count;
   logic [DUTS-1:0] same_id;  // entropy forced so that the JOIN ids are equal
@@ -208,8 +209,6 @@ module tb_enum #(
   logic [DUTS-1:0][MAX_DIES-1:0] members;
   logic [DUTS-1:0] commit_busy;
   logic [DUTS-1:0] sync_off;  // deaf leader, SYNC released
-  logic [DUTS-1:0] sync_follow;  // returning leader, following SYNC
-  bit sync_follow_seen[DUTS];
   longint join_time[DUTS];  // last cycle in JOIN
   logic [DUTS-1:0] table_send;
   logic [DUTS-1:0] joining;
@@ -565,10 +564,12 @@ module tb_enum #(
     int send_next;  // next entry to send, -1 when idle
     int table_done_seen;
     logic corrupted;
+    logic entry_written;
     logic joining_prev;
     always @(posedge clk[d] or negedge rst_n[d]) begin
       if (!rst_n[d]) begin
         corrupted <= 1'b0;
+        entry_written <= 1'b0;
         joining_prev <= 1'b0;
         tbl_len <= 0;
         send_next <= -1;
@@ -624,6 +625,11 @@ module tb_enum #(
           end
         end else if (table_send[d]) begin
           send_next <= 0;
+        end else if (entry_write[d] && !entry_written && !table_req[d] && send_next < 0) begin
+          entry_written <= 1'b1;
+          table_req[d] <= 1'b1;
+          table_id[d] <= {index[d], epoch[d]};
+          table_payload[d] <= {first_phase[d], KVR_CHARGE_ABSENT, 1'b0};
         end else if (send_next >= 0 && send_next < tbl_len && !table_req[d] && !join_add[d]) begin
           table_req[d] <= 1'b1;
           table_id[d] <= {3'(tbl_owner[send_next]), epoch[d]};
@@ -671,17 +677,12 @@ module tb_enum #(
     // SYNC release of a deaf leader
     always @(posedge clk[d] or negedge rst_n[d]) begin
       if (!rst_n[d]) begin
-        sync_follow_seen[d] <= 1'b0;
         join_time[d] <= -1;
       end else begin
-        if (sync_follow[d]) sync_follow_seen[d] <= 1'b1;
         if (state[d] == KVR_ST_JOIN) join_time[d] <= now;
-        if ((sync_off[d] || sync_follow[d]) && !(leader[d] && run[d]))
+        if (sync_off[d] && !(leader[d] && run[d]))
           fail($sformatf("die %0d releases SYNC but does not lead", d));
-        if (sync_off[d] && sync_follow[d]) fail($sformatf("die %0d both off and following SYNC", d));
         if (sync_off[d] && active_mask[d] != '0) fail($sformatf("die %0d switches with SYNC off", d));
-        if (sync_follow[d] && active_mask[d] != '0)
-          fail($sformatf("die %0d switches while it follows SYNC", d));
       end
     end
 
@@ -941,7 +942,6 @@ module tb_enum #(
         .enum_cfg_cancel_o  (),
         .enum_exchange_o    (),
         .enum_sync_off_o    (sync_off[d]),
-        .enum_sync_follow_o (sync_follow[d]),
         .enum_table_send_o  (table_send[d]),
         .enum_joining_o     (joining[d]),
         .enum_join_add_o    (join_add[d]),
@@ -1296,6 +1296,7 @@ module tb_enum #(
     watch_die = 0;
     watch_id = '0;
     corrupt = '0;
+    entry_write = '0;
     shed_req = '0;
     shed_count = '0;
     commit_cycles = longint'(COMMIT_LEAD + 8) * dpwm_period;
@@ -1978,17 +1979,14 @@ module tb_enum #(
         if (head < 0) fail("no die leads after the void");
         else if (running == DUTS) check_reference(head);
       end
-      TEST_OUTAGE, TEST_LEADER_OUTAGE: begin
+      TEST_OUTAGE: begin
         // The DATA pin of a follower opens just after its SHARE and closes
-        // 2.25 intervals later, so the die is deaf but not yet dropped. The
-        // leader is given three intervals, so its pin closes 3.25 intervals
-        // later, and its next SHARE still comes before the followers' fourth
-        // tick. A follower asks to be re-added, the leader commits again by
-        // itself after its return wait, and the commit turns the die on.
+        // 2.25 intervals later, so the die is deaf but not yet dropped. It
+        // asks to be re-added, and the leader's commit turns it on again.
         start_stack();
         head = die_of_index(0);
-        victim = (test == TEST_LEADER_OUTAGE) ? head : die_of_index(DUTS - 1);
-        deaf_cycles = (test == TEST_LEADER_OUTAGE) ? 3 * SHARE_INTERVAL : 2 * SHARE_INTERVAL;
+        victim = die_of_index(DUTS - 1);
+        deaf_cycles = 2 * SHARE_INTERVAL;
         sent_before = sent_by[victim][KVR_FT_SHARE];
         while (sent_by[victim][KVR_FT_SHARE] == sent_before) @(posedge bus_clk);
         t0 = now;
@@ -1998,34 +1996,89 @@ module tb_enum #(
         if (active_mask[victim] != '0) fail("the deaf die was not tri-stated in time");
         if (now - t0 < deaf_cycles - 2048) fail("the deaf die was tri-stated too early");
         wait_cycles(1);
-        if (sync_off[victim] != (victim == head)) fail("SYNC release differs from the die's role");
+        if (sync_off[victim]) fail("a deaf follower released SYNC");
         wait_cycles(t0 + deaf_cycles + SHARE_INTERVAL / 4 - now);
         open_pin[victim] = 1'b0;
         $display("%0t: DATA pin of die %0d closes", $time, victim);
         wait_switched(all_dies(), 1, 2 * commit_cycles + 8 * SHARE_INTERVAL);
         if (commit_count[head] != 1) fail($sformatf("%0d commits, not one", commit_count[head]));
-        if (victim != head && sent_by[victim][KVR_FT_ACK] < 2)
-          fail("no re-add ACK and commit ACK from the die");
+        if (sent_by[victim][KVR_FT_ACK] < 2) fail("no re-add ACK and commit ACK from the die");
         if (leaders_running() != 1 || !leader[head]) fail("the leader changed");
         check_commit(head, all_dies(), 1, all_indices());
         for (int d = 0; d < DUTS; d++)
         if (d != victim && off_time[d] >= 0) fail($sformatf("die %0d tri-stated", d));
-        if (sync_follow_seen[victim] != (victim == head))
-          fail("the returning leader did not follow SYNC, or a follower did");
-        if (sync_off[head] || sync_follow[head]) fail("the leader holds SYNC released after its switch");
         check_stack(head);
+      end
+      TEST_LEADER_OUTAGE: begin
+        // The leader's DATA pin opens just after its SHARE and closes 3.25
+        // intervals later. It is off and releases SYNC after three
+        // intervals, and its first frame read back after the close takes it
+        // out of RUN into JOIN. The others heard that frame, elect index 1
+        // after four more ticks, and index 1's first commit drops index 0.
+        // The old leader joins again at index 0 with index 1's table. With
+        // +entry_write index 2 writes its first entry absent while the
+        // leader is deaf. No other die leaves RUN or tri-states, and the old
+        // leader never sends CONFIG.
+        bit write_on;
+        write_on = $test$plusargs("entry_write");
+        start_stack();
+        head = die_of_index(0);
+        one = die_of_index(1);
+        two = die_of_index(2);
+        sent_before = sent_by[head][KVR_FT_SHARE];
+        while (sent_by[head][KVR_FT_SHARE] == sent_before) @(posedge bus_clk);
+        t0 = now;
+        open_pin[head] = 1'b1;
+        $display("%0t: DATA pin of the leader, die %0d, opens", $time, head);
+        while (active_mask[head] != '0 && now - t0 < 3 * SHARE_INTERVAL + 64) @(posedge bus_clk);
+        if (active_mask[head] != '0) fail("the deaf leader was not tri-stated within three intervals");
+        if (now - t0 < 3 * SHARE_INTERVAL - 2048) fail("the leader was tri-stated too early");
+        wait_cycles(1);
+        if (!sync_off[head]) fail("the deaf leader still has SYNC");
+        if (write_on) begin
+          sent_before = sent_by[two][KVR_FT_TABLE];
+          entry_write[two] = 1'b1;
+          while (sent_by[two][KVR_FT_TABLE] == sent_before &&
+                 now - t0 < 3 * SHARE_INTERVAL + SHARE_INTERVAL / 4)
+            @(posedge bus_clk);
+          wait_cycles(64);
+          if (sent_by[two][KVR_FT_TABLE] == sent_before || table_sum[one] != table_sum[two] ||
+              table_sum[head] == table_sum[two])
+            fail("scenario not reached: the entry write was not taken by the others alone");
+        end
+        wait_cycles(t0 + 3 * SHARE_INTERVAL + SHARE_INTERVAL / 4 - now);
+        open_pin[head] = 1'b0;
+        t1 = now;
+        $display("%0t: DATA pin of die %0d closes", $time, head);
+        while (state[head] != KVR_ST_JOIN && now - t1 < 2 * SHARE_INTERVAL) @(posedge bus_clk);
+        if (state[head] != KVR_ST_JOIN) fail("the returning leader did not leave RUN for JOIN");
+        wait_cycles(1);
+        if (!acquire[head] || sync_off[head]) fail("the returning leader does not acquire SYNC");
+        if (sent_by[one][KVR_FT_LEADER_CLAIM] != 0) fail("a die claimed before the leader's return");
+        victim_bit = all_indices() & ~MAX_DIES'(1);
+        wait_switched(all_dies() & ~(DUTS'(1) << head), 1, 2 * commit_cycles + 8 * SHARE_INTERVAL);
+        if (leaders_running() != 1 || !leader[one]) fail("index 1 does not lead");
+        check_commit(one, all_dies() & ~(DUTS'(1) << head), 1, victim_bit);
+        wait_running(DUTS'(1) << head, 2 * commit_cycles + 8 * SHARE_INTERVAL);
+        wait_cycles(2 * SHARE_INTERVAL);
+        if (config_epochs[0] != '0) fail("the returning leader sent CONFIG");
+        if (commit_count[head] != 0) fail("the returning leader started a commit");
+        for (int d = 0; d < DUTS; d++) begin
+          if (d != head && off_time[d] >= 0) fail($sformatf("die %0d tri-stated", d));
+          if (d != head && join_time[d] >= 0) fail($sformatf("die %0d left RUN", d));
+        end
+        if (sync_off[one]) fail("the leader in force holds SYNC released");
+        if (index[head] != 0) fail($sformatf("the old leader joined at index %0d", index[head]));
+        check_stack(one);
       end
       TEST_LEADER_RETURN: begin
         // The leader's DATA pin opens just after its SHARE. It is deaf after
         // three intervals, the others elect index 1, and the pin closes at
         // the point that +close names: once index 1's LEADER_CLAIM is
         // delivered (claim), once its GO is (go), or after its switch
-        // (switched). The old leader must start no commit within a commit
-        // lead of its return, and every epoch it names afterwards must be
-        // one that no other leader used. Once it has heard index 1's epoch
-        // it leaves RUN and joins, so after a GO of index 1 it must pass
-        // through JOIN and index 1 must lead. Every die ends in RUN under
-        // one leader.
+        // (switched). The old leader leaves RUN for JOIN at its first frame
+        // read back, sends no CONFIG from then on, and joins again. Every
+        // die ends in RUN with index 1 leading, and no other die leaves RUN.
         string close_at;
         if (!$value$plusargs("close=%s", close_at)) close_at = "go";
         start_stack();
@@ -2058,25 +2111,22 @@ module tb_enum #(
         $display("%0t: DATA pin of die %0d closes (%s)", $time, head, close_at);
         other_epochs = '0;
         for (int i = 1; i < 8; i++) other_epochs |= config_epochs[i];
+        if (close_at == "claim" && sent_by[one][KVR_FT_LEADER_CLAIM] == 0)
+          fail("scenario not reached: no LEADER_CLAIM of index 1");
         if (close_at != "claim" && other_epochs == '0) fail("scenario not reached: no CONFIG of index 1");
         head_epochs = config_epochs[0];
-        wait_cycles(commit_cycles);
-        if (config_epochs[0] != head_epochs)
-          fail("the returning leader sent CONFIG within a commit lead of its return");
+        while (state[head] != KVR_ST_JOIN && now - t1 < 2 * SHARE_INTERVAL) @(posedge bus_clk);
+        if (state[head] != KVR_ST_JOIN) fail("the returning leader did not leave RUN for JOIN");
         wait_running(all_dies(), 3 * commit_cycles + 12 * SHARE_INTERVAL);
         wait_cycles(2 * SHARE_INTERVAL);
-        other_epochs = '0;
-        for (int i = 1; i < 8; i++) other_epochs |= config_epochs[i];
-        if (|((config_epochs[0] & ~head_epochs) & other_epochs))
-          fail($sformatf("an epoch named by CONFIG of two leaders: %b and %b",
-                         config_epochs[0], other_epochs));
+        if (config_epochs[0] != head_epochs) fail("the returning leader sent CONFIG after its return");
         if (leaders_running() != 1) fail("not one leader");
-        for (int d = 0; d < DUTS; d++) if (leader[d] && run[d]) victim = d;
-        if (sync_off[victim] || sync_follow[victim]) fail("the leader in force holds SYNC released");
-        if (close_at != "claim" && join_time[head] < t1)
-          fail("the returning leader did not leave RUN for JOIN");
-        if (close_at != "claim" && victim != one)
-          fail($sformatf("die %0d leads, not the new leader die %0d", victim, one));
+        for (int d = 0; d < DUTS; d++) begin
+          if (leader[d] && run[d]) victim = d;
+          if (d != head && join_time[d] >= 0) fail($sformatf("die %0d left RUN", d));
+        end
+        if (sync_off[victim]) fail("the leader in force holds SYNC released");
+        if (victim != one) fail($sformatf("die %0d leads, not the new leader die %0d", victim, one));
         check_stack(victim);
       end
       TEST_OWN_INDEX: begin
