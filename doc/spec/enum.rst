@@ -1038,13 +1038,14 @@ enum_outage             the DATA pin of index 2 opens just after its SHARE and
                         intervals, sends a re-add ACK, and the leader's one
                         commit (epoch 1, every member) turns it on again
 enum_leader_outage      as enum_outage with the leader's pin, open for 3.25
-                        intervals. The leader tri-states and releases SYNC
-                        after three intervals, and leaves RUN for JOIN at its
-                        first read-back after the close, with acquire high.
-                        The others elect index 1, whose first commit drops
-                        index 0 under epoch 1, and the old leader joins again
-                        at index 0. No other die tri-states or leaves RUN, and
-                        the old leader starts no commit and sends no CONFIG
+                        intervals, and _d2 with two dies. The leader
+                        tri-states and releases SYNC after three intervals,
+                        and leaves RUN for JOIN at its first read-back after
+                        the close, with acquire high. The others elect index
+                        1, whose first commit drops index 0 under epoch 1,
+                        and the old leader joins again at index 0. No other
+                        die tri-states or leaves RUN, and the old leader
+                        starts no commit and sends no CONFIG
 enum_leader_entry       as enum_leader_outage, and index 2 writes its first
                         entry absent with a TABLE frame once the leader is
                         deaf, which dies 1 and 2 take. The end state holds one
