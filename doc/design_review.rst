@@ -635,7 +635,7 @@ Review of the returning leader
 
 A review of the returning-leader rules (Back on the rail in the enumeration
 specification), worked by hand, and the top-level deaf-leader lines added
-the cases below. L3 and L6 are open.
+the cases below. L6 is open.
 
 .. list-table::
    :header-rows: 1
@@ -674,18 +674,15 @@ the cases below. L3 and L6 are open.
        its own clock while it was deaf and through its return wait, so its
        first SYNC pull lay outside the followers' capture window.
      - serious
-     - From its first read-back until its next switch, a leader that was
-       deaf is a follower to the lock unit and acquires the SYNC on the
-       line as a joiner does. Its phases are off for that whole time. At
-       the switch of its own commit it pulls SYNC with its frames on the
-       stack's.
-     - ``enum_leader_outage`` checks that the leader follows SYNC from its
-       return to its switch and drops the hold there.
-       ``stack_leader_outage`` in ``make test`` opens the leader's pin for
-       3.25 intervals, and the leader is back on its slots 1,398 frames
-       after the close with no slot monitor firing (both simulators). In
-       ``stack_leader_deaf_*`` the old leader now joins (L4), and no
-       turn-on in fallback was left there.
+     - A leader back from deafness joins at its first read-back (L3), so
+       it acquires the SYNC on the line as every joiner does, and its
+       phases are off until the switch of its add commit.
+     - ``enum_leader_outage`` checks that the old leader has
+       ``enum_acquire_o`` high in JOIN. ``stack_leader_outage`` in ``make
+       test`` opens the leader's pin for 3.25 intervals, and the old
+       leader is back on its slots 1,421.5 frames after the close in the
+       event simulator and 1,421.7 in Verilator, with no slot monitor
+       firing. In ``stack_leader_deaf_*`` no turn-on in fallback was left.
    * - L3
      - Stale table checksum. Three dies, the leader's DATA pin open for 3.25
        intervals. Meanwhile a phase of die 2 latches OC and dies 1 and 2
@@ -694,10 +691,16 @@ the cases below. L3 and L6 are open.
        join. Nothing switches until the leader drops them (about 860
        frames), and two joins follow.
      - serious
-     - Open. A leader back from deafness should not push its table. It
-       would rejoin under its old index, or fetch the table before it
-       commits. Not built.
-     - No test. Worked by hand only.
+     - A leader back from deafness leaves RUN at its first own frame read
+       back and joins with its old index in the nonce. The others have not
+       heard it for three intervals or more and elect a new leader, whose
+       first commit drops it and carries the members' table. The old
+       leader then joins with the table of the stack (enumeration
+       specification, Back on the rail).
+     - ``enum_leader_entry`` writes the absent entry at index 2 while the
+       leader is deaf. No member that took it leaves RUN or tri-states, the
+       old leader passes through JOIN, and every die ends with one
+       checksum. The test fails on the design before the fix.
    * - L4
      - The returning leader's index was granted to a joiner while it was
        deaf. Four dies, leader 0 deaf, index 1 leads, drops index 0 and
@@ -706,16 +709,12 @@ the cases below. L3 and L6 are open.
        check does not fire on it. Both dies switch on index 0's slots until
        SHARE arbitration parts them.
      - serious
-     - A new leader's first commit drops the old leader, so a newer epoch
-       heard during the return wait means that the old leader is no longer a
-       member. Any SHARE, ACK, LEADER_CLAIM, ACTIVE or CONFIG of another die
-       with an epoch newer than its own then makes it leave RUN and join,
-       and it takes no CONFIG of the new leader. The add commit's ACTIVE and
-       CONFIG carry such an epoch, as do the stamped SHARE frames after the
-       drop. The own-index rule was not extended to GRANT and REPORT.
-     - ``enum_leader_return_go`` and ``_switched`` check that the old leader
-       passes through JOIN and that index 1 leads at the end. The four-die
-       case with a granted index has no test.
+     - As L3. The old leader joins at its first read-back and never takes
+       a CONFIG of the new leader in RUN. The own-index rule was not
+       extended to GRANT and REPORT.
+     - ``enum_leader_return_*`` check that the old leader passes through
+       JOIN and that index 1 leads at the end. The four-die case with a
+       granted index has no test.
    * - L5
      - Returning leader with a higher index than the new leader. After its
        wait it commits epoch e+2 with all members, the new leader answers
@@ -724,18 +723,17 @@ the cases below. L3 and L6 are open.
        epoch as the new leader, so nothing turns it on again until an
        unrelated commit.
      - serious
-     - As L4. The returning leader has heard the new leader's epoch in
-       force before its wait ends, so it joins and sends no CONFIG. It
-       commits after the wait only when no other leader has committed.
+     - As L3. The returning leader joins at its first read-back and sends
+       no CONFIG.
      - As L4. The case with the returning leader at the higher index has no
        test of its own.
    * - L6
-     - The run model ends the return wait only when no other die leads,
-       while the specification ends it by a timer, so L3 to L5 cannot be
-       reached in the model.
+     - The run model keeps a return wait and a commit of the returning
+       leader, which the design no longer has (L3), so it does not check
+       the join at the first read-back.
      - minor
-     - Open. The wait should end on a nondeterministic timer and the model
-       be run again under ``make model``. Not done.
+     - Open. The model should send the returning leader to JOIN at its
+       first read-back and be run again under ``make model``. Not done.
      - ``make model`` was not run for this case.
 
 Review of the cut wait and the wait for the mark

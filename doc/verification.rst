@@ -1261,9 +1261,10 @@ scenario               stimulus and expected result
                        epoch; the rail watch on the other dies. With
                        ``+outage_leader`` the leader's pin opens instead, for
                        3.25 intervals in ``stack_leader_outage``, and its
-                       first turn-on must come within four intervals and two
-                       commit leads of 680 frames (its return wait and its
-                       own commit), with the slot monitors on throughout
+                       first turn-on must come within eight intervals, two
+                       commit leads of 680 frames, the join frames and 8
+                       frames (the election, the drop commit and its join),
+                       with the slot monitors on throughout
 ``shed_leader_reset``  as in the shedding section, and the survivors must
                        read no FALLBACK within one SHARE_INTERVAL (62 frames)
                        of the new leader reading STATUS.LEADER, read LOCKED
@@ -2230,14 +2231,10 @@ Results
 ~~~~~~~
 
 We ran the ``stack.list`` lines above in the event simulator (``dv/run_tests.py
---sim event``) on the design as it stands. The two deaf-leader lines were
-run again once a deaf leader released SYNC and a returning leader that
-hears a newer epoch joined. Before that they failed: the deaf leader kept
-pulling SYNC after the election, so locked dies turned on half a slot
-apart, and after the old leader took the stack back the former new leader
-sat in fallback 73 to 117 counts from its slot. The machine was loaded (load
-average 60 to 76 on 8 cores), so wall times were about twice the CPU times
-below.
+--sim event``) on the design as it stands. The three deaf-leader lines were
+run again after a returning leader was made to join at its first
+read-back. The machine was loaded (load average 60 to 76 on 8 cores), so
+wall times were about twice the CPU times below.
 
 =============================  =======  ======  ==============================================
 line                           result   CPU s   figures
@@ -2245,15 +2242,15 @@ line                           result   CPU s   figures
 ``stack_twins_drift_1ppm``     passes   9       parted at 117,093 cycles against 15,000,000,
                                                 one die at index 0 already at start-up, as
                                                 also with ``+twin_phase_ns=0``
-``stack_leader_deaf_d3``       passes   68      new leader elected and committed, deaf leader
-                                                off and SYNC released 2.92 intervals after
-                                                the open (180 pulls while deaf), the old
-                                                leader joins, stack whole 1,662 frames after
-                                                the close, worst locked turn-on 2.35 counts
-``stack_leader_deaf_d8p4``     passes   253     as at 3 dies, whole 1,884 frames after the
-                                                close, no shared slot in 83,731 turn-ons
-``stack_leader_pull_cut_d3``   passes   49      new leader elected, the old leader off
-                                                within 1.80 intervals, whole 710 frames
+``stack_leader_deaf_d3``       passes   26      new leader elected and committed, deaf leader
+                                                off and SYNC released 2.88 intervals after
+                                                the open (178 pulls while deaf), the old
+                                                leader joins, stack whole 952 frames after
+                                                the close, worst locked turn-on 1.85 counts
+``stack_leader_deaf_d8p4``     passes   115     as at 3 dies, whole 1,124 frames after the
+                                                close, no shared slot in 60,806 turn-ons
+``stack_leader_pull_cut_d3``   passes   26      new leader elected, the old leader off
+                                                within 2.90 intervals, whole 1,360 frames
                                                 after the pull is mended, no shared slot
                                                 and no reused epoch
 ``stack_join_busy_d8p4``       passes   143     64 TABLE frames inside the shed commit, no
@@ -2289,15 +2286,11 @@ The failures, each listed in ``dv/tests/known_failures.txt``:
   for the mark) lists the frames to the die's D + 4 in which its shed set
   can then meet the full set.
 
-In Verilator (``--sim verilator``, a build of 411 CPU seconds)
-``stack_leader_pull_cut_d3`` passes (103 CPU seconds, old leader off after
-2.86 intervals, whole 710 frames after the pull is mended).
-``stack_leader_deaf_d3`` fails there (150 CPU seconds) only at the die in
-fallback off its slot once the stack is whole (dies 1 and 2, 68 to 70
-counts from their slots). Its locked dies did not meet and no epoch was
-reused. A build made before the test took the leader's limit of three
-intervals failed both lines at the former limit of two (2.86 and 2.87
-intervals) as well.
+In Verilator (``--sim verilator``, a build of 198 CPU seconds)
+``stack_leader_pull_cut_d3`` passes (59 CPU seconds, old leader off after
+2.90 intervals, whole 755 frames after the pull is mended), and so does
+``stack_leader_deaf_d3`` (66 CPU seconds, whole 952 frames after the
+close, no shared slot in 8,605 turn-ons).
 
 Of the sweep lines we ran, on the design with the wait for the mark but
 before the lock unit's commit and pulse mends,

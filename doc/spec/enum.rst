@@ -517,15 +517,17 @@ joins with its old index in the nonce, and it gets the stack's table, frame
 number and an index from the leader in force (see Join).
 
 * It withdraws every frame it has pending and drops its commit. A commit
-  whose GO was read back before the deafness still switches at the members,
-  with the old leader's slots empty.
+  whose GO reached the line, before the deafness or as that first
+  read-back, still switches at the members, with the old leader's slots
+  empty.
 * The others have not heard it since its last frame before the deafness.
-  Every follower that has not claimed yet clears its leader count at the
-  read-back frame and claims four ticks later, because a joiner sends only
-  JOIN, which no die takes as a leader frame. The election and the drop of
+  A follower that has not claimed yet clears its leader count if the
+  read-back frame is one that counts as a heartbeat, and claims four ticks
+  later, because a joiner sends only JOIN, which no die takes as a leader
+  frame. The election and the drop of
   the old leader follow as for a leader that was reset (see Re-election).
-* A leader grants no index while a member is two heartbeats overdue, so the
-  old leader's JOIN is answered only after the switch that drops it. It then
+* The new leader holds the old leader's count at 4, so the old leader's
+  JOIN is answered only after the switch that drops it (see Join). It then
   normally gets its old index back.
 * The stack keeps switching throughout, because every follower reads back
   its own frames, and the followers run in fallback until the new leader
@@ -787,9 +789,9 @@ Leader
 #. A JOIN delivered to the leader at least 32 cycles from either frame start
    is answered with a GRANT for the index picked by the protocol's rules.
    Its frame number byte is the frame number at the JOIN delivery. A new
-   joiner is taken only from a first JOIN (selector 0), and a JOIN whose id
-   the leader heard from another nonce in the last interval is not
-   answered.
+   joiner is taken only from a first JOIN (selector 0) and only while no
+   member's missed-heartbeat count is 2 or more, and a JOIN whose id the
+   leader heard from another nonce in the last interval is not answered.
 #. A JOIN of another nonce with the id of the JOIN answered, delivered
    before the second GRANT, makes the leader give the join up at once. So
    do two intervals before the second GRANT without a frame that restarts

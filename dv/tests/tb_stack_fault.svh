@@ -1043,7 +1043,8 @@ task automatic run_data_outage();
   wait_cycles(20000);
   poll_all();
   // With +outage_leader the leader loses its pin, for longer than its
-  // three-interval limit, and must win the stack back after its return wait.
+  // three-interval limit, and must come back through a join under a new
+  // leader.
   if (on_leader) victim = leader_die;
   else victim = pick_follower();
   check(victim >= 0, "outage_victim", "a die in RUN");
@@ -1091,11 +1092,14 @@ task automatic run_data_outage();
   while (last_turn_on[victim] <= close_ns && g_die[0].cycle < limit) wait_cycles(256);
   back_ns = last_turn_on[victim];
   back = back_ns > close_ns;
-  // A leader is off for its return wait (a commit lead and three ticks)
-  // and one commit lead more.
+  // A leader joins at its first read-back, within an interval of the close.
+  // It is off for the election (six intervals), the drop commit, an interval
+  // to its next JOIN, the join frames (a frame and its gap take 51 bit times)
+  // and the add commit.
   if (back && on_leader)
     measure("outage_back_frames", (back_ns - close_ns) / (PERIOD_COUNTS * CLK_NS),
-            4.0 * interval_cycles / FRAME_CYCLES + 2 * (KVR_COMMIT_LEAD + 8) + 8);
+            (8.0 * interval_cycles + (PHASES + 5) * 51.0 * bit_cycles) / FRAME_CYCLES +
+                2 * (KVR_COMMIT_LEAD + 8) + 8);
   else if (back)
     measure("outage_back_frames", (back_ns - close_ns) / (PERIOD_COUNTS * CLK_NS),
             real'(interval_cycles) / FRAME_CYCLES + KVR_COMMIT_LEAD + 8 + 8);

@@ -217,7 +217,7 @@ figures come from the multi-die testbench (`tb_stack`).
 | die cut off by a DATA outage of 2.5 SHARE intervals, back on the rail | stated one interval plus a commit lead and 16 frames (703 frames) | 686.5 frames (event simulator) | `make test` (`stack_data_outage`) |
 | start-ups of 4 and 8 dies with clocks within 10 ppm giving unique indices | every start-up | 200 of 200 with 1 LSB converter noise and 200 of 200 noiseless (3 of them after one voided enumeration), and 60 of 60 at 8, 7, 4 and 77 ppm before the void rule (event simulator) | `make sweep` (`sweep_startup_close_*`, `sweep_startup_8_7_4_77_*`) |
 | twins that drift 10 ppm apart in RUN, to unique indices | the enumeration specification's 1,901,776 cycles | 569,240 cycles (event simulator) | `make test` (`stack_twins_drift10`) |
-| leader cut off by a DATA outage of 3.25 SHARE intervals, back on the rail | stated return wait and one commit lead more, four intervals and two leads of 680 frames and 8 frames (1,430 frames) | 1,397.6 frames (event simulator), 1,397.7 (Verilator) | `make test` (`stack_leader_outage`) |
+| leader cut off by a DATA outage of 3.25 SHARE intervals, back on the rail | stated election, drop commit and join, eight intervals, two leads of 680 frames, the join frames and 8 frames (1,516.5 frames) | 1,421.5 frames (event simulator), 1,421.7 (Verilator) | `make test` (`stack_leader_outage`) |
 | joiner acquisition to follower lock, M = 16 and M = 4, unit-level | stated M + 3 periods | 18.1 to 19.0 and 6.4 to 6.7 periods | `make test` (`tb_lock_acquire_*`) |
 | die with an open DATA pin tri-stated before the drop CONFIG | two SHARE intervals | 1.62 intervals (event simulator) | `make test` (`stack_data_open`) |
 | current share at KI's reset value, 2 dies with ADC offsets of +1 and -1 LSB | the share specification's figure, 20 codes | 16.2 codes (event simulator), 16.8 (Verilator) | `make test` (`stack_share_offsets_d2`) |
@@ -309,14 +309,12 @@ Targets and checks that are missed:
   to their depth, and none was run on the merged start-up rules.
 - `make model` fails on the merged run model. It finds a trace in which the
   old leader, back after its return wait, and the new leader commit epoch 2
-  together and two phases share a slot. The model does not yet have the
-  rule the design now follows, by which a returning leader that hears a
-  newer epoch joins (design review, L6), so the trace is of the model's
-  older rule. The start-up model passes (162,830 states, 14 s).
-- A leader back from deafness commits with its own table checksum, so a
-  table entry written while it was deaf sends the members to JOIN (design
-  review, L3, no test). The own-index rule is not applied to GRANT and
-  REPORT (L4).
+  together and two phases share a slot. The design has no return wait, and
+  a returning leader joins at its first read-back (design review, L3), which
+  the model does not have yet (L6), so the trace is of the model's older
+  rule. The start-up model passes (162,830 states, 14 s).
+- The own-index rule is not applied to GRANT and REPORT (design review,
+  L4).
 - The new mutant draw over every RTL file of each unit was not made. The
   script is ready (`dv/verification.rst`, mutants), and a trial of its 25
   rows on a scratch copy before the merges left 7 survivors.
@@ -374,9 +372,7 @@ Weaknesses found and left open:
   reaches the bus within one interval of its request, which needs
   SHARE_INTERVAL of at least 110 at 8 dies (the enumeration
   specification's bound). The 3-die stack tests run at 32, below it. A
-  leader back from deafness commits under a new epoch only after its
-  return wait, unless every frame that carried the other leader's epoch
-  was lost at it. Two leaders that never hear each other's CONFIG can
+  leader back from deafness joins and commits nothing. Two leaders that never hear each other's CONFIG can
   still commit at once, as in a split election. At eight dies only the
   deaf-leader line (`stack_leader_deaf_d8p4`, event simulator) covers
   them, and the run model checks them at three dies.
