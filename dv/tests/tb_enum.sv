@@ -682,7 +682,8 @@ module tb_enum #(
         if (state[d] == KVR_ST_JOIN) join_time[d] <= now;
         if (sync_off[d] && !(leader[d] && run[d]))
           fail($sformatf("die %0d releases SYNC but does not lead", d));
-        if (sync_off[d] && active_mask[d] != '0) fail($sformatf("die %0d switches with SYNC off", d));
+        if (sync_off[d] && active_mask[d] != '0)
+          fail($sformatf("die %0d switches with SYNC off", d));
       end
     end
 
@@ -2007,6 +2008,7 @@ module tb_enum #(
         check_commit(head, all_dies(), 1, all_indices());
         for (int d = 0; d < DUTS; d++)
         if (d != victim && off_time[d] >= 0) fail($sformatf("die %0d tri-stated", d));
+        if (sync_off[head]) fail("the leader holds SYNC released after its switch");
         check_stack(head);
       end
       TEST_LEADER_OUTAGE: begin
@@ -2031,7 +2033,8 @@ module tb_enum #(
         open_pin[head] = 1'b1;
         $display("%0t: DATA pin of the leader, die %0d, opens", $time, head);
         while (active_mask[head] != '0 && now - t0 < 3 * SHARE_INTERVAL + 64) @(posedge bus_clk);
-        if (active_mask[head] != '0) fail("the deaf leader was not tri-stated within three intervals");
+        if (active_mask[head] != '0)
+          fail("the deaf leader was not tri-stated within three intervals");
         if (now - t0 < 3 * SHARE_INTERVAL - 2048) fail("the leader was tri-stated too early");
         wait_cycles(1);
         if (!sync_off[head]) fail("the deaf leader still has SYNC");
@@ -2040,7 +2043,7 @@ module tb_enum #(
           entry_write[two] = 1'b1;
           while (sent_by[two][KVR_FT_TABLE] == sent_before &&
                  now - t0 < 3 * SHARE_INTERVAL + SHARE_INTERVAL / 4)
-            @(posedge bus_clk);
+          @(posedge bus_clk);
           wait_cycles(64);
           if (sent_by[two][KVR_FT_TABLE] == sent_before || table_sum[one] != table_sum[two] ||
               table_sum[head] == table_sum[two])
@@ -2054,7 +2057,8 @@ module tb_enum #(
         if (state[head] != KVR_ST_JOIN) fail("the returning leader did not leave RUN for JOIN");
         wait_cycles(1);
         if (!acquire[head] || sync_off[head]) fail("the returning leader does not acquire SYNC");
-        if (sent_by[one][KVR_FT_LEADER_CLAIM] != 0) fail("a die claimed before the leader's return");
+        if (sent_by[one][KVR_FT_LEADER_CLAIM] != 0)
+          fail("a die claimed before the leader's return");
         victim_bit = all_indices() & ~MAX_DIES'(1);
         wait_switched(all_dies() & ~(DUTS'(1) << head), 1, 2 * commit_cycles + 8 * SHARE_INTERVAL);
         if (leaders_running() != 1 || !leader[one]) fail("index 1 does not lead");
@@ -2090,7 +2094,8 @@ module tb_enum #(
         open_pin[head] = 1'b1;
         $display("%0t: DATA pin of the leader, die %0d, opens", $time, head);
         while (active_mask[head] != '0 && now - t0 < 3 * SHARE_INTERVAL + 64) @(posedge bus_clk);
-        if (active_mask[head] != '0) fail("the deaf leader was not tri-stated within three intervals");
+        if (active_mask[head] != '0)
+          fail("the deaf leader was not tri-stated within three intervals");
         if (now - t0 < 3 * SHARE_INTERVAL - 2048) fail("the leader was tri-stated too early");
         wait_cycles(1);
         if (!sync_off[head]) fail("the deaf leader still has SYNC");
@@ -2098,13 +2103,13 @@ module tb_enum #(
         case (close_at)
           "claim":
           while (sent_by[one][KVR_FT_LEADER_CLAIM] == 0 && now - t0 < 8 * SHARE_INTERVAL)
-            @(posedge bus_clk);
+          @(posedge bus_clk);
           "switched":
           while (switch_count[one] == 0 && now - t0 < 8 * SHARE_INTERVAL + 2 * commit_cycles)
-            @(posedge bus_clk);
+          @(posedge bus_clk);
           default:
           while (!(config_time[1] >= 0 && config_go[1]) && now - t0 < 8 * SHARE_INTERVAL + commit_cycles)
-            @(posedge bus_clk);
+          @(posedge bus_clk);
         endcase
         t1 = now;
         open_pin[head] = 1'b0;
@@ -2113,20 +2118,23 @@ module tb_enum #(
         for (int i = 1; i < 8; i++) other_epochs |= config_epochs[i];
         if (close_at == "claim" && sent_by[one][KVR_FT_LEADER_CLAIM] == 0)
           fail("scenario not reached: no LEADER_CLAIM of index 1");
-        if (close_at != "claim" && other_epochs == '0) fail("scenario not reached: no CONFIG of index 1");
+        if (close_at != "claim" && other_epochs == '0)
+          fail("scenario not reached: no CONFIG of index 1");
         head_epochs = config_epochs[0];
         while (state[head] != KVR_ST_JOIN && now - t1 < 2 * SHARE_INTERVAL) @(posedge bus_clk);
         if (state[head] != KVR_ST_JOIN) fail("the returning leader did not leave RUN for JOIN");
         wait_running(all_dies(), 3 * commit_cycles + 12 * SHARE_INTERVAL);
         wait_cycles(2 * SHARE_INTERVAL);
-        if (config_epochs[0] != head_epochs) fail("the returning leader sent CONFIG after its return");
+        if (config_epochs[0] != head_epochs)
+          fail("the returning leader sent CONFIG after its return");
         if (leaders_running() != 1) fail("not one leader");
         for (int d = 0; d < DUTS; d++) begin
           if (leader[d] && run[d]) victim = d;
           if (d != head && join_time[d] >= 0) fail($sformatf("die %0d left RUN", d));
         end
         if (sync_off[victim]) fail("the leader in force holds SYNC released");
-        if (victim != one) fail($sformatf("die %0d leads, not the new leader die %0d", victim, one));
+        if (victim != one)
+          fail($sformatf("die %0d leads, not the new leader die %0d", victim, one));
         check_stack(victim);
       end
       TEST_OWN_INDEX: begin
