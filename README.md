@@ -372,10 +372,11 @@ Weaknesses found and left open:
   reaches the bus within one interval of its request, which needs
   SHARE_INTERVAL of at least 110 at 8 dies (the enumeration
   specification's bound). The 3-die stack tests run at 32, below it. A
-  leader back from deafness joins and commits nothing. Two leaders that never hear each other's CONFIG can
-  still commit at once, as in a split election. At eight dies only the
-  deaf-leader line (`stack_leader_deaf_d8p4`, event simulator) covers
-  them, and the run model checks them at three dies.
+  leader back from deafness joins and commits nothing. Two leaders that
+  never hear each other's CONFIG can still commit at once, as in a split
+  election. At eight dies only the deaf-leader line
+  (`stack_leader_deaf_d8p4`, event simulator) covers them, and the run
+  model checks them at three dies.
 - On a dead SYNC line only the reset SHARE interval was run; the limit is
   expected to hold up to about 512. A timed heartbeat is taken from any
   sender, which matters only during an election. With SYNC and the leader
