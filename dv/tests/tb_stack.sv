@@ -487,7 +487,16 @@ module tb_stack #(
   end
 
   // FRAMES ON DATA, timed by the first die's clock
+  // No die delivers a probe (a FAULT frame with id 0 and fault code 15), so
+  // probes are kept out of the frame log that the monitors read as the dies'
+  // view, and only their ends are kept.
+  localparam logic [23:0] PROBE_PAYLOAD = 24'hf00000;
   frame_t data_frames[$];
+  real probe_ns[$];  // end of each probe's error window
+
+  function automatic bit is_probe(input frame_t frame);
+    return frame.ftype == KVR_FT_FAULT && frame.id == 8'h00 && frame.payload == PROBE_PAYLOAD;
+  endfunction
 
   kvr_frame_decoder #(
       .RING(1'b0),
@@ -504,8 +513,12 @@ module tb_stack #(
   initial begin
     forever begin
       @(u_data_decoder.frame_done);
-      data_frames.push_back(u_data_decoder.last);
-      data_frame_ns.push_back($realtime);
+      if (is_probe(u_data_decoder.last)) begin
+        probe_ns.push_back($realtime);
+      end else begin
+        data_frames.push_back(u_data_decoder.last);
+        data_frame_ns.push_back($realtime);
+      end
     end
   end
 
@@ -2796,6 +2809,7 @@ module tb_stack #(
   `include "tb_stack_reslot.svh"
   `include "tb_stack_release.svh"
   `include "tb_stack_corner.svh"
+  `include "tb_stack_cut.svh"
 
   task automatic dispatch(output bit handled);
     handled = 1'b1;
@@ -2814,6 +2828,7 @@ module tb_stack #(
         if (!handled) run_reslot_scenario(handled);
         if (!handled) run_release_scenario(handled);
         if (!handled) run_corner_scenario(handled);
+        if (!handled) run_cut_scenario(handled);
       end
     endcase
   endtask
