@@ -1812,19 +1812,21 @@ module tb_stack #(
   // Waits end_frame every die is in RUN or JOIN, polling the status registers.
   task automatic wait_settled(input longint timeout, output bit settled);
     longint limit;
-    int running, joined, listening;
+    int running, joined, listening, isolated;
     limit   = g_die[0].cycle + timeout;
     settled = 1'b0;
     while (!settled && g_die[0].cycle < limit) begin
       wait_cycles(2000);
       poll_all();
-      running = 0;
-      joined  = 0;
+      running  = 0;
+      joined   = 0;
+      isolated = 0;
       for (int d = 0; d < DIES; d++) begin
-        if (die_state[d] == KVR_ST_RUN) running++;
-        if (die_state[d] == KVR_ST_JOIN) joined++;
+        if (die_isolated[d]) isolated++;
+        else if (die_state[d] == KVR_ST_RUN) running++;
+        else if (die_state[d] == KVR_ST_JOIN) joined++;
       end
-      settled = running > 0 && running + joined == DIES;
+      settled = running > 0 && running + joined + isolated == DIES;
     end
     for (int d = 0; d < DIES; d++) $display("tb_stack: %s", die_line(d));
   endtask
@@ -2880,7 +2882,7 @@ module tb_stack #(
       if (twins) begin
         if (scenario == "twins") run_twins();
       end else begin
-        check_startup();
+        if (cut_startup_modelled()) check_startup();
         check_agreement(1'b1);
         frame_watch = 1'b1;
         wait_cycles(4 * FRAME_CYCLES);

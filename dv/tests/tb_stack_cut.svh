@@ -501,6 +501,80 @@
     observe(20, 1'b1);
   endtask
 
+  // STUCK FROM POWER-UP
+  // The last die's DATA input reads high from reset, and it leaves reset
+  // first so that its CLAIM is the first frame and the others follow it.
+  // Before RUN its wait stays at 16,384 bit times, so the start-up timers of
+  // the others run out between its frames and they reach RUN without it.
+  // The start-up model does not cover a die that cannot hear, so its check
+  // is left out.
+  int cut_blind = -1;
+
+  function automatic bit cut_startup_modelled();
+    return scenario != "cut_power_up";
+  endfunction
+
+  initial begin
+    wait (setup_done);
+    if (scenario == "cut_power_up") begin
+      cut_blind = DIES - 1;
+      for (int d = 0; d < DIES; d++) if (d != cut_blind) release_delay_ns[d] = 8000.0;
+      data_deaf[cut_blind] = 1'b1;
+      die_isolated[cut_blind] = 1'b1;
+      cut_watch = 1'b1;
+      $display("tb_stack: DATA input of die %0d stuck high from power-up", cut_blind);
+    end
+  end
+
+  task automatic run_cut_power_up();
+    int running, leaders, indices, sent;
+    longint limit;
+    bit agreed, whole;
+    // A die that the start-up left in JOIN joins the others.
+    cut_budget(
+        6 * cut_interval_cycles() + 3 * longint'(KVR_COMMIT_LEAD + 8) * FRAME_CYCLES + 400000);
+    limit = g_die[0].cycle + 5 * cut_interval_cycles() + PHASES * 1224 +
+        2 * longint'(KVR_COMMIT_LEAD + 8) * FRAME_CYCLES;
+    whole = 1'b0;
+    while (!whole) begin
+      poll_all();
+      running = 0;
+      leaders = 0;
+      indices = 0;
+      agreed  = 1'b1;
+      for (int d = 0; d < DIES; d++)
+      if (d != cut_blind && die_state[d] == KVR_ST_RUN) begin
+        running++;
+        if (die_leader[d]) leaders++;
+        if (die_index[d] >= 0) indices |= 1 << die_index[d];
+        if (die_phases[d] != (DIES - 1) * P || die_active[d] == 0) agreed = 1'b0;
+      end
+      whole = running == DIES - 1 && leaders == 1 && agreed;
+      if (g_die[0].cycle >= limit) break;
+      if (!whole) wait_cycles(CUT_POLL_CYCLES);
+    end
+    for (int d = 0; d < DIES; d++) $display("tb_stack: %s epoch %0d", die_line(d), die_epoch[d]);
+    check(running == DIES - 1 && leaders == 1 && $countones(indices) == DIES - 1,
+          "cut_power_up_others_run", $sformatf(
+          "%0d of %0d hearing dies in RUN, %0d leaders, %0d distinct indices",
+          running,
+          DIES - 1,
+          leaders,
+          $countones(
+              indices
+          )
+          ));
+    check(agreed, "cut_power_up_stack_without_cut_die", $sformatf(
+          "every hearing die in RUN with N %0d and its phases on", (DIES - 1) * P));
+    report("cut_power_up_cut_die_state", die_state[cut_blind]);
+    sent = cut_sent[cut_blind].size();
+    report("cut_power_up_cut_die_frames_sent", sent);
+    check(die_active[cut_blind] == 0 && last_turn_on[cut_blind] < 0.0, "cut_power_up_cut_die_off",
+          die_line(cut_blind));
+    check_agreement(1'b1);
+    observe(20, 1'b1);
+  endtask
+
   task automatic run_cut_scenario(output bit handled);
     handled = 1'b1;
     case (scenario)
@@ -508,6 +582,7 @@
       "cut_leader": run_cut_one(1'b1);
       "cut_common": run_cut_common();
       "cut_rejoin": run_cut_rejoin();
+      "cut_power_up": run_cut_power_up();
       default: handled = 1'b0;
     endcase
   endtask
