@@ -322,9 +322,10 @@
   // CUT OF EVERY INPUT
   // Every die's DATA input reads high for half an interval centred on the
   // heartbeats, which every die sends into the cut. Once the line returns,
-  // a probe's start fall ends every die's wait within a quarter interval
-  // and the frame of the probe, and the held frames follow. Every die must
-  // read back before its deaf limit, so no die leaves the rail.
+  // a probe's start fall ends every die's wait within a probe wait and the
+  // probe itself, and the held frames follow in index order. Two frame
+  // periods more cover the leader's timed point. Every die must read back
+  // before its deaf limit, so no die leaves the rail.
   task automatic run_cut_common();
     real burst_ns, last_share_ns, start_ns, cut_ns, back_ns, limit, first_back[DIES];
     int read, found;
@@ -393,7 +394,8 @@
       end
     end
     report("cut_common_probes_seen", probe_ns.size());
-    limit = 0.25 + cut_frames_ns(DIES + 3) / cut_interval_ns();
+    limit = (cut_probe_wait_cycles() + TOTAL_BITS * bit_cycles) / cut_interval_cycles() +
+        cut_frames_ns(DIES + 2) / cut_interval_ns();
     for (int d = 0; d < DIES; d++)
       measure($sformatf("cut_common_die%0d_read_back_intervals", d),
               (first_back[d] < 0.0) ? 3.0 : (first_back[d] - back_ns) / cut_interval_ns(), limit);
