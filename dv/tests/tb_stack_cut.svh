@@ -52,15 +52,17 @@
   end
 
   // Sent frames that start after a time: the first is the frame sent into
-  // the cut, and every later one must be a probe.
+  // the cut, and every later one must be a probe. Each starts a probe wait
+  // after the last bit of the one before, so the starts lie that wait and a
+  // frame without its error window and end bit apart.
   task automatic cut_sent_check(input string name, input int d, input real from_ns,
-                                input real gap_cycles);
-    real start_ns, end_ns, gap, widest, narrowest;
+                                input real wait_cycles);
+    real start_ns, last_ns, period, widest, narrowest, expected;
     int frames, others, probes;
     frames = 0;
     others = 0;
     probes = 0;
-    end_ns = -1.0;
+    last_ns = -1.0;
     widest = 0.0;
     narrowest = 1.0e12;
     foreach (cut_sent[d][i]) begin
@@ -69,12 +71,12 @@
       frames++;
       if (frames > 1 && !is_probe(cut_sent[d][i])) others++;
       if (frames > 1 && is_probe(cut_sent[d][i])) probes++;
-      if (end_ns >= 0.0) begin
-        gap = (start_ns - end_ns) / CLK_NS;
-        if (gap > widest) widest = gap;
-        if (gap < narrowest) narrowest = gap;
+      if (last_ns >= 0.0) begin
+        period = (start_ns - last_ns) / CLK_NS;
+        if (period > widest) widest = period;
+        if (period < narrowest) narrowest = period;
       end
-      end_ns = cut_sent_ns[d][i];
+      last_ns = start_ns;
     end
     report({name, "_probes_sent"}, probes);
     check(frames > 0 && others == 0, {name, "_only_probes_after_cut"}, $sformatf(
@@ -84,10 +86,11 @@
           others
           ));
     if (probes == 0) return;
-    report({name, "_probe_gap_shortest_cycles"}, narrowest);
-    measure({name, "_probe_gap_longest_cycles"}, widest, gap_cycles + 2 * bit_cycles);
-    check(narrowest >= gap_cycles - 2 * bit_cycles, {name, "_probe_gap_kept"}, $sformatf(
-          "shortest gap %0.0f cycles, wait %0.0f", narrowest, gap_cycles));
+    expected = wait_cycles + KVR_FRAME_BITS * bit_cycles;
+    report({name, "_probe_period_shortest_cycles"}, narrowest);
+    measure({name, "_probe_period_longest_cycles"}, widest, expected + bit_cycles);
+    check(narrowest >= expected - bit_cycles, {name, "_probe_period_kept"}, $sformatf(
+          "shortest start to start %0.0f cycles, expected %0.0f", narrowest, expected));
   endtask
 
   // Probe wait of a die that hears nothing: a quarter interval, within 256
