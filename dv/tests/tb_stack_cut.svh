@@ -1,8 +1,8 @@
   // CUT RECEIVERS
   // The DATA input of one die, or of every die, reads high while every pull
-  // still reaches the line. A die that cannot hear sends probes only (link
-  // specification, Own frames read back), so the others drop it or elect
-  // without it, and a cut of every input ends with a read-back at each die.
+  // still reaches the line. A die that cannot hear sends only probes after
+  // the frame it sent into the cut, so the others drop it or elect without
+  // it, and a cut of every input ends with a read-back at each die.
   localparam int CUT_FRAME_BITS = 51;  // a frame and its idle gap
   localparam int CUT_WAIT_BITS = 16384;  // longest probe wait
   localparam int CUT_SHED_DWELL = 16;  // frames
@@ -275,10 +275,10 @@
   // FOLLOWER OR LEADER CUT
   // A follower (+scenario=cut_follower) or the leader (cut_leader) loses its
   // DATA input. The leader drops a follower once its count reaches 4, at
-  // most four intervals after the frame sent into the cut, and the
-  // followers replace a leader after four intervals and a claim window of
-  // two. The rest switch on without it, and a shed commit afterwards must
-  // complete too.
+  // most four intervals after the last frame of its index delivered, and
+  // the followers replace a leader after four intervals and a claim window
+  // of two. The rest switch on without it, and a shed commit afterwards
+  // must complete too.
   task automatic run_cut_one(input bit on_leader);
     string name;
     int victim, index, old_epoch, old_n, first;
