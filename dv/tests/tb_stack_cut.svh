@@ -330,7 +330,7 @@
   // periods more cover the leader's timed point. Every die must read back
   // before its deaf limit, so no die leaves the rail.
   task automatic run_cut_common();
-    real burst_ns, last_share_ns, start_ns, cut_ns, back_ns, limit, first_back[DIES];
+    real burst_ns, last_share_ns, start_ns, cut_ns, back_ns, limit, first_back[DIES], first_start;
     int read, found;
     bit pulled[DIES];
     longint limit_cycles;
@@ -397,6 +397,23 @@
       end
     end
     report("cut_common_probes_seen", probe_ns.size());
+
+    // A probe on the line at the return starts the next wait, so the first
+    // start comes within a frame and a wait.
+    first_start = -1.0;
+    foreach (probe_ns[i]) begin
+      start_ns = probe_ns[i] - TOTAL_BITS * bit_cycles * CLK_NS;
+      if (start_ns >= back_ns && (first_start < 0.0 || start_ns < first_start))
+        first_start = start_ns;
+    end
+    foreach (data_frame_ns[i]) begin
+      start_ns = data_frame_ns[i] - TOTAL_BITS * bit_cycles * CLK_NS;
+      if (start_ns >= back_ns && (first_start < 0.0 || start_ns < first_start))
+        first_start = start_ns;
+    end
+    measure("cut_common_first_start_after_return_cycles",
+            (first_start < 0.0) ? 3.0 * cut_interval_cycles() : (first_start - back_ns) / CLK_NS,
+            cut_probe_wait_cycles() + (KVR_FRAME_BITS + 1) * bit_cycles);
     limit = (cut_probe_wait_cycles() + TOTAL_BITS * bit_cycles) / cut_interval_cycles() +
         cut_frames_ns(DIES + 2) / cut_interval_ns();
     for (int d = 0; d < DIES; d++)
