@@ -75,6 +75,7 @@ module kvr_dpwm #(
   reg [KVR_COUNT_W-1:0] dpwm_last_q;  // last count of the frame in progress
   reg [KVR_FRAC_W-1:0] dpwm_frac_q;
   reg signed [KVR_COUNT_W-1:0] dpwm_adjust_next_q;  // adjust held for the next frame
+  reg [KVR_COUNT_W-1:0] dpwm_hold_q;  // cycles the count still stands
   reg [KVR_TIME_W-1:0] dpwm_period_q;  // period of the frame in progress
   reg signed [DPWM_TRIM_SUM_W-1:0] dpwm_limit_hi_q;  // period minus min off
 
@@ -85,6 +86,17 @@ module kvr_dpwm #(
   wire signed [DPWM_SUM_W-1:0] dpwm_adjust_now = lock_adjust_valid_i ?
       {{(DPWM_SUM_W - KVR_COUNT_W) {lock_adjust_i[KVR_COUNT_W-1]}}, lock_adjust_i} :
       {DPWM_SUM_W{1'b0}};
+
+  // A positive adjust inside a frame holds the count instead of moving the
+  // frame end, so the turn-ons still to come in the frame move with it.
+  wire dpwm_hold_start = lock_adjust_valid_i && !lock_adjust_i[KVR_COUNT_W-1] &&
+      (lock_adjust_i != {KVR_COUNT_W{1'b0}}) && !dpwm_frame_start_q && !dpwm_frame_close;
+  wire dpwm_holding = dpwm_hold_start || (dpwm_hold_q != {KVR_COUNT_W{1'b0}});
+  wire [KVR_COUNT_W:0] dpwm_hold_sum = {1'b0, dpwm_hold_q} + {1'b0, lock_adjust_i} - 1'b1;
+  wire [KVR_COUNT_W-1:0] dpwm_hold_next = !dpwm_hold_start ? dpwm_hold_q - 1'b1 :
+      dpwm_hold_sum[KVR_COUNT_W] ? DPWM_COUNT_MAX : dpwm_hold_sum[KVR_COUNT_W-1:0];
+  wire signed [DPWM_SUM_W-1:0] dpwm_adjust_end = dpwm_hold_start ? {DPWM_SUM_W{1'b0}} : dpwm_adjust_now;
+
   wire signed [DPWM_SUM_W-1:0] dpwm_adjust_held = {
     {(DPWM_SUM_W - KVR_COUNT_W) {dpwm_adjust_next_q[KVR_COUNT_W-1]}}, dpwm_adjust_next_q
   };
@@ -98,7 +110,7 @@ module kvr_dpwm #(
   wire signed [DPWM_SUM_W-1:0] dpwm_last_new = dpwm_length_int + dpwm_length_carry +
       dpwm_adjust_held + dpwm_adjust_now - DPWM_ONE;
   wire signed [DPWM_SUM_W-1:0] dpwm_last_old = {2'b00, dpwm_last_q};
-  wire signed [DPWM_SUM_W-1:0] dpwm_last_moved = dpwm_last_old + dpwm_adjust_now;
+  wire signed [DPWM_SUM_W-1:0] dpwm_last_moved = dpwm_last_old + dpwm_adjust_end;
   wire signed [DPWM_SUM_W-1:0] dpwm_last_sum = dpwm_frame_start_q ? dpwm_last_new : dpwm_last_moved;
 
   reg [KVR_COUNT_W-1:0] dpwm_last_next;
@@ -125,6 +137,7 @@ module kvr_dpwm #(
       dpwm_last_q <= {KVR_COUNT_W{1'b0}};
       dpwm_frac_q <= {KVR_FRAC_W{1'b0}};
       dpwm_adjust_next_q <= {KVR_COUNT_W{1'b0}};
+      dpwm_hold_q <= {KVR_COUNT_W{1'b0}};
       dpwm_period_q <= {KVR_TIME_W{1'b0}};
       dpwm_limit_hi_q <= {DPWM_TRIM_SUM_W{1'b0}};
     end else begin
@@ -132,10 +145,16 @@ module kvr_dpwm #(
         dpwm_count_q <= lock_load_count_i;
       end else if (dpwm_frame_close) begin
         dpwm_count_q <= {KVR_COUNT_W{1'b0}};
-      end else begin
+      end else if (!dpwm_holding) begin
         dpwm_count_q <= dpwm_count_q + 1'b1;
       end
       dpwm_frame_start_q <= dpwm_frame_close && !lock_load_i;
+
+      if (lock_load_i || dpwm_frame_close || !dpwm_holding) begin
+        dpwm_hold_q <= {KVR_COUNT_W{1'b0}};
+      end else begin
+        dpwm_hold_q <= dpwm_hold_next;
+      end
 
       if (dpwm_frame_start_q || lock_adjust_valid_i) begin
         dpwm_last_q <= dpwm_last_next;

@@ -21,12 +21,19 @@ The frame counter runs from 0 to the frame's last count, and
   frame start that is to use it, and a period written in the middle of a
   frame never changes that frame.
 * ``lock_adjust_i`` with ``lock_adjust_valid_i`` adds a signed number of
-  counts to the length of the frame in progress. An adjust in a cycle that
-  closes the frame (its last cycle, or a cycle with ``enum_frame_align_i``)
-  is added to the next frame instead.
+  counts to the length of the frame in progress. A positive adjust ``a``
+  holds the count for ``a`` cycles from the cycle of the adjust, so the
+  count of that cycle lasts ``a + 1`` cycles and every later count of the
+  frame, the last one included, comes ``a`` cycles later. A negative adjust
+  moves the last count. An adjust in a frame start cycle, or in a cycle that
+  closes the frame (its last cycle, or a cycle with ``enum_frame_align_i``),
+  moves the last count of the new or the next frame instead. Holds add up,
+  to at most 1023 cycles.
 * The last count is held within 0 to 1023. When an adjust moves it below the
   count already reached, the frame ends in the cycle after the adjust. A
-  frame is at least 2 counts long, except when an align cuts it.
+  frame is at least 2 counts long, except when an align cuts it. A held
+  count makes a frame longer in cycles but not in counts, so a frame holds
+  at most 1024 counts.
 * ``enum_frame_align_i`` closes the frame, so the count is 0 and the frame
   start is high in the next cycle. It does not touch the fraction
   accumulator.
@@ -34,7 +41,8 @@ The frame counter runs from 0 to the frame's last count, and
   which is never 0, and keeps the last count, so the frame in progress ends
   as a frame that had reached the loaded count there would. A load in a
   cycle that closes the frame wins, so that close gives no frame start. A
-  load touches neither the fraction accumulator nor a held adjust. The lock
+  load ends a hold and touches neither the fraction accumulator nor a held
+  adjust. The lock
   unit loads the count only while a joining die acquires the leader's
   frames.
 * The first cycle after reset is a frame start.
@@ -187,10 +195,12 @@ no later than the release allows and that the other phases stay on. It also
 covers a cut early in the pulse, a frame start inside the minimum on time, the
 hold ending with force on, and a random run of forced phases with random cuts,
 minimum times and frame lengths. Count loads are checked at counts 300 and
-520 and in a closing cycle, and at random in the random run. Offsets and
+520 and in a closing cycle, and at random in the random run. A hold of 3
+at count 100 must bring count 400 at cycle 403 of the frame. Offsets and
 enables that change in a frame start cycle (offset 0 to 100 and back, enable
 lost and gained at offset 0) must give the new turn-on in that frame. The bound checker ``kvr_dpwm_checker``
-asserts legal pins, the minimum on and off times, the frame length, and that a
+asserts legal pins, the minimum on and off times, the frame length in
+counts, and that a
 cut in force on takes the pin off in the next cycle once the pin has been high
 for the minimum on time. Verilator starts the design from random register
 values and the event simulator from unknown ones. A random start state in

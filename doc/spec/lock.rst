@@ -335,6 +335,31 @@ it to the frame in progress, which ends hundreds of counts later. The next
 accepted fall therefore measures the corrected frame. An adjustment one frame
 later would be measured twice and leave the loop undamped.
 
+A positive adjustment holds the timebase count (DPWM specification,
+Timebase), so the turn-ons still to come in the frame move with it. A
+negative one moves the frame end only. The hold matters because a locked
+follower's frame can start up to about two counts early. The fall is seen
+to within a cycle, which leaves the frame start -0.75 to +0.25 counts from
+the leader's for the reset line delay of 4 on a 10 ns line. On top of that
+the follower's fraction accumulator runs at ``P + t`` and the leader's at
+``P``, so they carry in different frames, and a leader's frame one count
+longer than the follower's starts the next follower frame one count early,
+plus the drift of up to 0.21 counts a frame at 400 ppm. If the adjustment
+moved the frame end only, every turn-on of that frame would keep the whole
+error, and with the offset dither (up to 15/16 count), the clock offset
+over the offset (up to 0.21 counts) and the truncation of ``floor(T / N)``
+(up to 0.12 counts) it would pass 3 counts. With the hold, the worst
+turn-on against ``s x T / N`` in the leader's clock is:
+
+=====================================  ===================
+turn-on                                bound at 400 ppm
+=====================================  ===================
+after a positive adjustment (early)    -2.1 counts
+frame that starts late                 +2.6 counts
+before the adjustment (count 12 or     -2.8 counts
+less, slot 1 of 32 at 283.33 counts)
+=====================================  ===================
+
 Acquisition
 -----------
 
@@ -1027,7 +1052,10 @@ set held is a full switch, and that the wait never counts past 6.
 * Follower: a leader on a clock 50, 200, 314 and 400 ppm apart. The trims
   are checked against the compensator model, and every frame start and the
   last slot's turn-on must lie within 3 counts of the leader's over 2,000
-  periods.
+  periods. The channels switch, and in every frame with a positive
+  adjustment the last slot's pin turn-on, less its offset in the die's
+  clock, must lie within 1.02 counts of the leader's frame start, which is
+  the one count of the fall's sampling.
 * Compensator: the first-window trim and the one-LSB steps, checked against
   the model from the accepted falls.
 * SYNC loss after ``K`` missed windows 40 periods into the run. The trim in

@@ -77,6 +77,7 @@ module kvr_dpwm_checker #(
     logic seen_q;
     logic moved_q;  // adjust or align in the frame in progress
     logic moved_before_q;  // adjust or align in the frame before
+    logic [9:0] count_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -94,9 +95,15 @@ module kvr_dpwm_checker #(
       end else begin
         // a load keeps the frame end, so the count restarts there
         if (align) length_q <= 11'd1;
-        else if (length_q != 11'h7ff) length_q <= length_q + 11'd1;
+        else if (length_q != 11'h7ff && frame_count != count_q) length_q <= length_q + 11'd1;
         moved_q <= moved_q || adjust_valid || align;
       end
+    end
+
+    // a held count adds no count to the frame
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) count_q <= '0;
+      else count_q <= frame_count;
     end
 
     start_at_zero :

@@ -364,6 +364,22 @@ module tb_dpwm #(
     frame_length(length);
     check(length == 538, $sformatf("adjust +7 gave %0d counts", length));
 
+    // a positive adjust holds the count, so the rest of the frame moves too
+    wait_frame_start();
+    begin
+      longint start;
+      start = mon_cycle;
+      wait_count(100);
+      pulse_adjust(3);
+      wait_count(400);
+      check(
+          mon_cycle - start == 403, $sformatf(
+          "count 400 came %0d cycles after the frame start with +3 at count 100", mon_cycle - start
+          ));
+    end
+    frame_length(length);
+    check(length == 534, $sformatf("adjust +3 gave %0d counts", length));
+
     wait_count(100);
     pulse_adjust(-12);
     frame_length(length);
@@ -414,7 +430,14 @@ module tb_dpwm #(
     wait_count(100);
     pulse_adjust(511);
     frame_length(length);
-    check(length == 1024, $sformatf("adjust past 1023 gave %0d counts", length));
+    check(length == 708 + 511, $sformatf("adjust +511 gave %0d cycles", length));
+    wait_count(707);
+    pulse_adjust(400);
+    frame_length(length);
+    frame_length(next_length);
+    check(length == 708 && next_length == 1024, $sformatf(
+          "adjust past count 1023 in the last cycle gave %0d then %0d counts", length, next_length
+          ));
     lock_period = PERIOD_DEFAULT;
     measure_frames(2, total);
   endtask

@@ -37,6 +37,7 @@ module tb_dpwm_model #(
   int last;
   int fraction;
   int held_adjust;
+  int hold;  // cycles the count still stands
   int frame_period;
   int upper;
 
@@ -71,6 +72,7 @@ module tb_dpwm_model #(
       last <= 0;
       fraction <= 0;
       held_adjust <= 0;
+      hold <= 0;
       frame_period <= 0;
       upper <= 0;
       for (int ch = 0; ch < PHASES; ch++) begin
@@ -92,8 +94,12 @@ module tb_dpwm_model #(
       int length;
       int sum;
       bit closes;
+      bit hold_start;
+      bit holding;
       step   = adjust_valid ? int'(adjust) : 0;
       closes = align || (!frame_start && int'(count) >= last);
+      hold_start = step > 0 && !frame_start && !closes;
+      holding = hold_start || hold != 0;
 
       // frame
       if (frame_start) begin
@@ -104,12 +110,15 @@ module tb_dpwm_model #(
         frame_period <= period;
         upper <= int'(period) - int'(min_off) * 256;
       end else begin
-        if (adjust_valid) last <= limit_count(last + step);
+        if (adjust_valid && !hold_start) last <= limit_count(last + step);
         upper <= frame_period - int'(min_off) * 256;
       end
       if (closes) held_adjust <= step;
       else if (frame_start) held_adjust <= 0;
-      count <= load ? load_count : closes ? 10'd0 : count + 10'd1;
+      count <= load ? load_count : closes ? 10'd0 : holding ? count : count + 10'd1;
+      if (load || closes || !holding) hold <= 0;
+      else if (hold_start) hold <= limit_count(hold + step - 1);
+      else hold <= hold - 1;
       frame_start <= closes && !load;
 
       for (int ch = 0; ch < PHASES; ch++) begin

@@ -1016,6 +1016,43 @@ module tb_lock;
     end
   end
 
+  // TURN-ONS AFTER A POSITIVE ADJUSTMENT
+  // The adjustment holds the count, so the last slot's turn-on after it comes
+  // where a frame started on the corrected frame start would put it. Less its
+  // offset in the die's clock, it lies within the one count of the fall's
+  // sampling of the leader's frame start.
+  localparam real HELD_LIMIT = 1.02;  // counts
+  bit  held_frame;  // positive adjustment in the frame in progress
+  bit  held_high_before;
+  int  held_checked;
+  real worst_held;
+
+  always @(negedge clk) begin
+    bit high;
+    if (frame_start) held_frame = 1'b0;
+    else if (lock_adjust_valid && lock_adjust > 0) held_frame = 1'b1;
+    high = (pwm[2*(PHASES_PER_DIE-1)+:2] == 2'b10);
+    if (measure && channels_on && high && !held_high_before && held_frame &&
+        lead_starts.size() > 0) begin
+      longint start;
+      longint best;
+      real error;
+      int offset;
+      offset = int'(lock_offset[(PHASES_PER_DIE-1)*TIME_W+8+:10]);
+      start = $time - HALF - 2 * HALF * longint'(offset + 1);
+      best = lead_starts[0];
+      foreach (lead_starts[i])
+      if ((lead_starts[i] > start ? lead_starts[i] - start : start - lead_starts[i]) <
+          (best > start ? best - start : start - best))
+        best = lead_starts[i];
+      error = real'(start - best) / real'(2 * lead_half);
+      if ((error < 0 ? -error : error) > (worst_held < 0 ? -worst_held : worst_held))
+        worst_held = error;
+      held_checked++;
+    end
+    held_high_before = high;
+  end
+
   // TURN-ONS OF EVERY FRAME
   // The count at which each channel is first high in a frame, -1 for none.
   int fire_now[PHASES_PER_DIE];
@@ -1238,6 +1275,9 @@ module tb_lock;
     m0.clear_stats();
     worst_frame = 0;
     worst_turn_on = 0;
+    worst_held = 0;
+    held_checked = 0;
+    channels_on = 1'b1;
     measure = 1'b1;
     wait_lead_periods(CHECK_PERIODS);
     measure = 1'b0;
@@ -1245,6 +1285,12 @@ module tb_lock;
     $display(
         "PPM %0d: worst frame start %.2f counts, last slot turn-on %.2f counts over %0d periods",
         ppm, worst_frame, worst_turn_on, periods_measured);
+    $display("PPM %0d: last slot turn-on after a positive adjustment %.2f counts, %0d turn-ons",
+             ppm, worst_held, held_checked);
+    checks++;
+    if (held_checked == 0) fail("no turn-on after a positive adjustment");
+    if (worst_held > HELD_LIMIT || worst_held < -HELD_LIMIT)
+      fail("turn-on after a positive adjustment not on the corrected frame start");
     $display("PPM %0d: trim %0d (rate %.1f), first window %0d, largest accepted error %0d", ppm,
              lock_trim, expected_trim, m0.first_trim, m0.max_error);
     checks++;
