@@ -564,8 +564,8 @@ still leave the rail with almost no phase switching for a commit lead.
        repeated all-ons (647 ALERT pulls in 300 frames). Since the wait for
        the mark (review W5) it passes, with a turn-on in every frame. At 2 of
        32 active (``sweep_full_leader_reset_low_d8_p4``) the rail keeps
-       switching, and 3 turn-ons lie up to 3.08 counts off their slots (a
-       known failure, not traced).
+       switching, and with the timebase's hold on a positive adjustment
+       every turn-on lies within its limit (worst 2.12 counts).
    * - H2
      - The SYNC line is dead (stuck low or open) with phases shed, and a
        load step comes. The leader marks a pulse that no die can see and

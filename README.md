@@ -165,8 +165,8 @@ event-simulator half of these lists was run:
 | `seq_sweep.list` | 17 | 17 passed |
 | `share_sweep.list` | 4 | 4 passed |
 | `stack_fault.list` | 9 | 9 passed |
-| `stack_shed.list` | 41 | 36 passed, 5 failed: `sweep_shed_dropout_d2p2` on a pin monitor race at a die's reset, since mended in the testbench (passes after it); `sweep_shed_oc_d4p2` and `sweep_reslot_release_d2p2`, which fail on the previous landing's design too; `sweep_shed_ramp_d8p4` and `sweep_reslot_full_step_d8p4`, which passed on the previous landing's design (all four listed as known failures) |
-| `stack_sweep.list` | 235 | not run on this landing, except `sweep_full_leader_reset_low_d8_p4` (listed) |
+| `stack_shed.list` | 41 | 36 passed, 5 failed: `sweep_shed_dropout_d2p2` on a pin monitor race at a die's reset, since mended in the testbench (passes after it); `sweep_shed_oc_d4p2` and `sweep_reslot_release_d2p2`, which fail on the previous landing's design too; `sweep_shed_ramp_d8p4` and `sweep_reslot_full_step_d8p4`, which passed on the previous landing's design (the first passes with the timebase's hold on a positive adjustment, the other three are listed as known failures) |
+| `stack_sweep.list` | 235 | not run on this landing, except `sweep_full_leader_reset_low_d8_p4`, which passes with the timebase's hold on a positive adjustment |
 | `startup_sweep.list` | 300 | not run on this landing |
 
 The sweep lines were not run in Verilator, except single lines named in
@@ -273,20 +273,11 @@ Targets and checks that are missed:
   after an all-on lets the follower switch to the shed count at F while
   the leader cancels that commit by its mark or its wait, so the dies
   disagree on N until a later commit.
-- With 2 of 32 phases active before the step, the rail keeps switching
-  through the leader reset inside the all-on, but 3 of 421,972 turn-ons lie
-  up to 3.08 counts from their slots against the 3-count limit, during the
-  shed walk before the step (`sweep_full_leader_reset_low_d8_p4`, `make
-  sweep`, event simulator, not traced).
-- Two 8-die shedding sweep lines that passed on the previous landing's
-  design fail on this one, and neither was traced. In
-  `sweep_shed_ramp_d8p4`, 6 of 681,777 turn-ons of one phase lie 3.00 to
-  3.06 counts early against the 3-count limit. In
-  `sweep_reslot_full_step_d8p4`, the phases in slots 0 and 1 miss their
-  turn-on in the first frame of RUN and turn on early in the next. Runs at
-  each merge of this landing place the first after the enumeration and
-  share fixes and the second after the ordering search's change. Two
-  other shedding sweep lines (`sweep_shed_oc_d4p2`,
+- In `sweep_reslot_full_step_d8p4`, which passed on the previous
+  landing's design, the phases in slots 0 and 1 miss their turn-on in the
+  first frame of RUN and turn on early in the next (not traced). Runs at
+  each merge of this landing place it after the ordering search's change.
+  Two other shedding sweep lines (`sweep_shed_oc_d4p2`,
   `sweep_reslot_release_d2p2`) fail on both designs.
 - Identical twins (`stack_twins`), equal in clocks, reset timing, sense
   timing and ADCs, send identical frames, which are one frame on the line,
