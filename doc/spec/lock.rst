@@ -346,10 +346,11 @@ the follower's fraction accumulator runs at ``P + t`` and the leader's at
 longer than the follower's starts the next follower frame one count early,
 plus the drift of up to 0.21 counts a frame at 400 ppm. If the adjustment
 moved the frame end only, every turn-on of that frame would keep the whole
-error, and with the offset dither (up to 15/16 count), the clock offset
-over the offset (up to 0.21 counts) and the truncation of ``floor(T / N)``
-(up to 0.12 counts) it would pass 3 counts. With the hold, the worst
-turn-on against ``s x T / N`` in the leader's clock is:
+error, and with the offset dither (up to one count early and 15/16 count
+late), the clock offset over the offset (up to 0.21 counts) and the
+truncation of ``floor(T / N)`` (up to 0.12 counts early) it would pass 3
+counts. With the hold, these sums bound the turn-on against ``s x T / N``
+in the leader's clock:
 
 =====================================  ===================
 turn-on                                bound at 400 ppm
