@@ -979,7 +979,8 @@ test                           build    slot error   time (s)    result
 ``stack_stuck_low_other``      4x1, 2   1.57, 1.68   6, 12       D = 2, two dies in JOIN;
                                                                  passes in both
 ``stack_slots_400ppm``         2x4, 4   1.82, 1.93   6, 10       passes in both
-``stack_load_step``            4x2, 4   1.62, 2.13   7, 11       passes in both
+``stack_load_step``            4x2, 4   1.55         14          fails ``loadstep_alert_released``
+                                                                 (known failures)
 ``stack_absent_phase``         3x3, 4   2.44, 2.18   7, 14       N = 8 of 9; passes in both
 ``stack_absent_single``        1x3, 0   0.63, 0.63   2, 2        N = 2 of 3; passes in both
 ``stack_leader_reset``         3x2, 4   2.25, 1.89   82, 296     new leader, drop commit and
