@@ -165,8 +165,8 @@ event-simulator half of these lists was run:
 | `seq_sweep.list` | 17 | 17 passed |
 | `share_sweep.list` | 4 | 4 passed |
 | `stack_fault.list` | 9 | 9 passed |
-| `stack_shed.list` | 41 | 36 passed, 5 failed: `sweep_shed_dropout_d2p2` on a pin monitor race at a die's reset, since mended in the testbench (passes after it); `sweep_shed_oc_d4p2` and `sweep_reslot_release_d2p2`, which fail on the previous landing's design too; `sweep_shed_ramp_d8p4`, which passed on the previous landing's design (all three listed as known failures), and `sweep_reslot_full_step_d8p4` on a re-slot monitor race at the start of its watch, since mended in the testbench (passes after it) |
-| `stack_sweep.list` | 235 | not run on this landing, except `sweep_full_leader_reset_low_d8_p4` (listed) |
+| `stack_shed.list` | 41 | 36 passed, 5 failed: `sweep_shed_dropout_d2p2` on a pin monitor race at a die's reset, since mended in the testbench (passes after it); `sweep_shed_oc_d4p2` and `sweep_reslot_release_d2p2`, which fail on the previous landing's design too (listed as known failures); `sweep_shed_ramp_d8p4`, which passes with the timebase's hold on a positive adjustment, and `sweep_reslot_full_step_d8p4` on a re-slot monitor race at the start of its watch, since mended in the testbench (passes after it) |
+| `stack_sweep.list` | 235 | not run on this landing, except `sweep_full_leader_reset_low_d8_p4`, which passes with the timebase's hold on a positive adjustment |
 | `startup_sweep.list` | 300 | not run on this landing |
 
 The sweep lines were not run in Verilator, except single lines named in
@@ -203,10 +203,11 @@ figures come from the multi-die testbench (`tb_stack`).
 | the same at 8 dies of 4, leader reset inside the all-on, 30 of 32 active | as above | no frame without a turn-on, every stack monitor passes (event simulator) | `make test` (`stack_full_step_leader_reset_d8p4`) |
 | other dies' own read-back while one die's DATA input is stuck high, 3 dies, SHARE_INTERVAL 40 | within two SHARE intervals | longest gap 1.14 intervals, worst error 43 LSB, the faulty die off after 2.00 intervals (event simulator) | `make test` (`stack_data_deaf_d3`) |
 | phases of a follower back after a commit switch that came before the pending configuration was ready, 3 dies of 4 | first or second frame start after ready | first turn-on 2.88 periods after the last TABLE entry, 207 cycles before F (event simulator) | `make test` (`stack_join_late_table_d3`) |
-| turn-on within its slot, 2 dies at 400 ppm, 300 frames | 3 counts | 2.33 counts (event simulator); the other stack tests of `make test` pass their 3-count check | `make test` (`stack_slots_400ppm`) |
+| turn-on within its slot, 2 dies at 400 ppm, 300 frames | 3 counts | 1.82 counts (event simulator), 1.93 (Verilator); with the timebase's hold on a positive adjustment every line of `stack.list` passes its 3-count check in the event simulator and its 12 Verilator lines pass, every line of `stack_fault.list` and `stack_shed.list` passes there, and `stack_load_step` fails only its one-instant ALERT sample (listed as a known failure) | `make test` (`stack_slots_400ppm`) |
 | turn-on within its slot over 2,000 periods, 2 dies at 50, 200, 314 and 400 ppm, event simulator | 3 counts | 2.41, 2.38, 2.20 and 2.49 counts | `make sweep` (`sweep_slots_*ppm`) |
 | overcurrent sample to high side off, switching or all-on | stated 2 cycles | 2 cycles | `make test` (`tb_dpwm*`, `tb_die_overcurrent*`) |
 | turn-on within its slot, follower at 50, 200, 314 and 400 ppm, 2,000 periods, unit-level | 3 counts | 2.03, 1.87, 2.29 and 1.75 counts | `make test` (`tb_lock_follow_*`) |
+| last slot's pin turn-on after a positive adjustment, less its offset, against the leader's frame start, same runs | 1.02 counts (lock specification, Phase loop) | 0.99, 0.87, 0.99 and 0.75 counts (event simulator) | `make test` (`tb_lock_follow_*`) |
 | turn-on within its slot, fallback with 2 and 3 dies, unit-level | 5% of the period (26.6 counts) | 1.08 and 2.21 counts | `make test` (`tb_lock_merge_*`) |
 | turn-on within its slot, fallback on the stack with the SYNC line stuck low or open, 300 periods | 5% of the period (26.6 counts) | 4.27 and 4.37 counts (event simulator), 3.21 and 2.93 (Verilator) | `make test` (`stack_sync_stuck_low`, `stack_sync_open`) |
 | the same over 2,000 periods, SYNC lost about 27 periods after lock, 2, 4 and 8 dies, event simulator | 5% of the period | 3.34 to 4.27 counts | `make sweep` (`sweep_sync_stuck_low_*`, `sweep_sync_open_*`) |
@@ -273,16 +274,7 @@ Targets and checks that are missed:
   after an all-on lets the follower switch to the shed count at F while
   the leader cancels that commit by its mark or its wait, so the dies
   disagree on N until a later commit.
-- With 2 of 32 phases active before the step, the rail keeps switching
-  through the leader reset inside the all-on, but 3 of 421,972 turn-ons lie
-  up to 3.08 counts from their slots against the 3-count limit, during the
-  shed walk before the step (`sweep_full_leader_reset_low_d8_p4`, `make
-  sweep`, event simulator, not traced).
-- `sweep_shed_ramp_d8p4` passed on the previous landing's design and
-  fails on this one, and it was not traced. 6 of 681,777 turn-ons of one
-  phase lie 3.00 to 3.06 counts early against the 3-count limit. Runs at
-  each merge of this landing place the failure after the enumeration and
-  share fixes. Two other shedding sweep lines (`sweep_shed_oc_d4p2`,
+- Two shedding sweep lines (`sweep_shed_oc_d4p2`,
   `sweep_reslot_release_d2p2`) fail on both designs.
 - Identical twins (`stack_twins`), equal in clocks, reset timing, sense
   timing and ADCs, send identical frames, which are one frame on the line,
