@@ -418,6 +418,7 @@ module kvr_share #(
   // SHEDDING
   wire share_table_ready = (share_members != {TABLE_DEPTH{1'b0}}) &&
       ((share_reported_q & share_members) == share_members);
+  wire share_rx_config = rx_valid_i && (rx_type_i == KVR_FT_CONFIG);
 
   kvr_share_shed u_shed (
       .clk                (clk),
@@ -436,6 +437,7 @@ module kvr_share #(
       .share_live_total_i (share_total_live_q),
       .share_live_dies_i  (share_total_dies_q),
       .share_table_ready_i(share_table_ready),
+      .share_rx_config_i  (share_rx_config),
       .lock_mark_ready_i  (lock_mark_ready_i),
       .lock_full_switch_i (lock_full_switch_i),
       .share_shed_req_o   (share_shed_req_o),

@@ -16,6 +16,7 @@ module kvr_share_shed (
     share_live_total_i,
     share_live_dies_i,
     share_table_ready_i,
+    share_rx_config_i,
     lock_mark_ready_i,
     lock_full_switch_i,
     share_shed_req_o,
@@ -51,6 +52,7 @@ module kvr_share_shed (
   input wire [KVR_NPHASE_W-1:0] share_live_total_i;
   input wire [KVR_NDIE_W-1:0] share_live_dies_i;
   input wire share_table_ready_i;  // every member has reported
+  input wire share_rx_config_i;  // a CONFIG frame was delivered, our own included
 
   // FULL SWITCH
   input wire lock_mark_ready_i;  // the lock unit can send the mark
@@ -65,6 +67,8 @@ module kvr_share_shed (
   localparam [KVR_NPHASE_W-1:0] COUNT_TWO = {{(KVR_NPHASE_W - 2) {1'b0}}, 2'b10};
   localparam [KVR_NDIE_W-1:0] DIES_TWO = {{(KVR_NDIE_W - 2) {1'b0}}, 2'b10};
   localparam [LIMIT_W-1:0] LIMIT_ONE = {{(LIMIT_W - 1) {1'b0}}, 1'b1};
+  localparam QUIET_W = 4;
+  localparam [QUIET_W-1:0] QUIET_FRAMES = 4'd8;
 
   // REQUEST GATES
   reg share_shed_req_q;
@@ -97,6 +101,8 @@ module kvr_share_shed (
   reg share_shed_add_due_q;
   reg share_shed_confirm_q;
 
+  wire share_shed_all_on_end = share_shed_all_on_q && !vloop_all_on_i;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       share_shed_all_on_q  <= 1'b0;
@@ -112,7 +118,7 @@ module kvr_share_shed (
 
       if (!enum_run_i) begin
         share_shed_add_due_q <= 1'b0;
-      end else if (share_shed_all_on_q && !vloop_all_on_i) begin
+      end else if (share_shed_all_on_end) begin
         share_shed_add_due_q <= 1'b1;
       end else if (lock_full_switch_i) begin
         share_shed_add_due_q <= 1'b0;
@@ -122,14 +128,68 @@ module kvr_share_shed (
     end
   end
 
+  // FULL SET DUE
+  // Every die must agree on this flag, so it is taken from events that all
+  // dies see within a few cycles: the end of the all-on, the delivery of a
+  // CONFIG and the count at a frame start. A leader counts its own shed
+  // commit only from its CONFIG's delivery, as the followers do. The count is
+  // read a cycle after the frame start, once a switch there has taken effect.
+  reg  share_shed_config_seen_q;
+  reg  share_shed_due_q;
+  reg  share_shed_eval_s1;  // cycle after a frame start
+
+  wire share_shed_held = enum_shed_held_i && share_shed_config_seen_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      share_shed_config_seen_q <= 1'b0;
+      share_shed_due_q <= 1'b0;
+    end else begin
+      if (share_rx_config_i) begin
+        share_shed_config_seen_q <= 1'b1;
+      end else if (!enum_commit_busy_i) begin
+        share_shed_config_seen_q <= 1'b0;
+      end
+
+      if (!enum_run_i) begin
+        share_shed_due_q <= 1'b0;
+      end else if (share_shed_all_on_end && (!share_shed_full || share_shed_held)) begin
+        share_shed_due_q <= 1'b1;
+      end else if (lock_full_switch_i) begin
+        share_shed_due_q <= 1'b0;
+      end else if (share_shed_eval_s1 && share_shed_full && !share_shed_held) begin
+        share_shed_due_q <= 1'b0;
+      end
+    end
+  end
+
+  // QUIET AFTER ALL-ON
+  // A die's wait for the mark ends by the eighth frame start after the
+  // all-on, which can be the leader's ninth. Shed requests wait until then,
+  // so no die in the wait holds a shed commit that the others switch.
+  reg [QUIET_W-1:0] share_shed_since_q;
+
+  wire share_shed_quiet = share_shed_since_q == QUIET_FRAMES;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      share_shed_since_q <= QUIET_FRAMES;
+    end else if (vloop_all_on_i || share_shed_all_on_q) begin
+      share_shed_since_q <= {QUIET_W{1'b0}};
+    end else if (dpwm_frame_start_i && !share_shed_quiet) begin
+      share_shed_since_q <= share_shed_since_q + 1'b1;
+    end
+  end
+
   // FRAME SNAPSHOT
   // Every input of a decision is taken at one frame start, so a table write
   // during the two decision cycles cannot mix old and new values.
-  reg share_shed_eval_s1;
   reg share_shed_eval_s2;
   reg share_shed_ready_s1;
   reg share_shed_enabled_s1;
   reg share_shed_add_due_s1;
+  reg share_shed_due_s1;
+  reg share_shed_quiet_s1;
   reg share_shed_confirm_s1;
   reg share_shed_mark_ready_s1;
   reg share_shed_dwell_s1;
@@ -146,6 +206,8 @@ module kvr_share_shed (
       share_shed_ready_s1 <= 1'b0;
       share_shed_enabled_s1 <= 1'b0;
       share_shed_add_due_s1 <= 1'b0;
+      share_shed_due_s1 <= 1'b0;
+      share_shed_quiet_s1 <= 1'b0;
       share_shed_confirm_s1 <= 1'b0;
       share_shed_mark_ready_s1 <= 1'b0;
       share_shed_dwell_s1 <= 1'b0;
@@ -161,6 +223,8 @@ module kvr_share_shed (
         share_shed_ready_s1 <= share_table_ready_i && (share_live_total_i != {KVR_NPHASE_W{1'b0}});
         share_shed_enabled_s1 <= (shed_drop_i != {THRESHOLD_W{1'b0}}) && (shed_add_i > shed_drop_i);
         share_shed_add_due_s1 <= share_shed_add_due_q;
+        share_shed_due_s1 <= share_shed_due_q;
+        share_shed_quiet_s1 <= share_shed_quiet;
         share_shed_confirm_s1 <= share_shed_confirm_q;
         share_shed_mark_ready_s1 <= lock_mark_ready_i;
         share_shed_settled_s1 <= (share_shed_frames_q != {DWELL_W{1'b0}});
@@ -195,12 +259,16 @@ module kvr_share_shed (
   // DECISION
   wire [LIMIT_W-1:0] share_shed_sum_wide = {{(LIMIT_W - SUM_W) {1'b0}}, share_shed_sum_s1};
   wire share_shed_short = share_shed_count_s1 < share_shed_live_s1;
+  // A drop pending at the end of an all-on at the full count switches, and
+  // the full set then follows by commit, because the mark is not due.
   wire share_shed_want_full = share_shed_confirm_s1 || (share_shed_short &&
-      ((share_shed_add_due_s1 && !share_shed_mark_ready_s1) || !share_shed_enabled_s1));
-  wire share_shed_want_min = share_shed_enabled_s1 && (share_shed_count_s1 < share_shed_min_s1);
-  wire share_shed_want_add = share_shed_enabled_s1 && share_shed_dwell_s1 && share_shed_short &&
+      ((share_shed_add_due_s1 && (!share_shed_mark_ready_s1 || !share_shed_due_s1)) ||
+       !share_shed_enabled_s1));
+  wire share_shed_step = share_shed_enabled_s1 && share_shed_quiet_s1;
+  wire share_shed_want_min = share_shed_step && (share_shed_count_s1 < share_shed_min_s1);
+  wire share_shed_want_add = share_shed_step && share_shed_dwell_s1 && share_shed_short &&
       (share_shed_sum_wide > share_shed_add_limit_s2);
-  wire share_shed_want_drop = share_shed_enabled_s1 && share_shed_dwell_s1 &&
+  wire share_shed_want_drop = share_shed_step && share_shed_dwell_s1 &&
       (share_shed_count_s1 > share_shed_min_s1) &&
       (share_shed_sum_wide < share_shed_drop_limit_s2);
   wire share_shed_want = share_shed_eval_s2 && share_shed_ready_s1 && share_shed_settled_s1 &&
@@ -228,7 +296,8 @@ module kvr_share_shed (
       share_shed_req_q   <= 1'b0;
       share_shed_count_q <= {KVR_NPHASE_W{1'b0}};
     end else begin
-      share_shed_req_q <= share_shed_want && share_shed_open;
+      share_shed_req_q <= share_shed_want && share_shed_open &&
+          (share_shed_want_full || share_shed_quiet);
       if (share_shed_want) begin
         share_shed_count_q <= (share_shed_target >= share_shed_live_s1) ?
             {KVR_NPHASE_W{1'b0}} : share_shed_target;
@@ -237,12 +306,9 @@ module kvr_share_shed (
   end
 
   // OUTPUTS
-  assign share_shed_req_o   = share_shed_req;
+  assign share_shed_req_o = share_shed_req;
   assign share_shed_count_o = share_shed_count_q;
-  // A shed commit pending at the end of an all-on can be a drop, so the full
-  // set stays due while one is held. A pending commit of the full set or of
-  // new members changes nothing that a full switch would bring.
-  assign share_shed_full_o = enum_run_i && !vloop_all_on_i && share_shed_add_due_q &&
-      ((share_shed_count < share_live_total_i) || enum_shed_held_i);
+  assign share_shed_full_o  = enum_run_i && !vloop_all_on_i && share_shed_due_q &&
+      ((share_shed_count < share_live_total_i) || share_shed_held);
 
 endmodule

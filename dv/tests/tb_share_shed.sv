@@ -5,6 +5,8 @@ module tb_share_shed;
 
   localparam P = PHASES_PER_DIE;
   localparam FT_SHARE = 4'd12;
+  localparam FT_CONFIG = 4'd1;
+  localparam QUIET_FRAMES = 8;  // frame starts after an all-on without a shed request
   localparam REQ_LAG = 3;  // frame start cycle to request cycle
   localparam QUIET_BEFORE = 14;  // cycles kept free of table changes before a frame start
   localparam QUIET_AFTER = 4;  // and after one
@@ -41,6 +43,23 @@ module tb_share_shed;
   logic full_switch;
   logic shed_held;  // the stand-in's pending commit sheds phases
   wire share_full;
+
+  // second die, a follower, for the agreement of the full-set-due flag
+  logic all_on_follower;
+  logic busy_follower;
+  logic shed_held_follower;
+  wire tx_req_follower;
+  wire [3:0] tx_type_follower;
+  wire [7:0] tx_id_follower;
+  wire [23:0] tx_payload_follower;
+  wire [P-1:0] absent_follower;
+  wire [P*10-1:0] phase_avg_follower;
+  wire signed [15:0] share_err_follower;
+  wire [P*12-1:0] trim_follower;
+  wire heartbeat_follower;
+  wire shed_req_follower;
+  wire [5:0] shed_count_follower;
+  wire share_full_follower;
 
   kvr_share #(
       .PHASES_PER_DIE(P),
@@ -93,6 +112,57 @@ module tb_share_shed;
       .share_shed_full_o  (share_full)
   );
 
+  kvr_share #(
+      .PHASES_PER_DIE(P),
+      .MAX_DIES      (MAX_DIES)
+  ) follower (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .share_gain_i       (8'd4),
+      .ki_i               (16'h40),
+      .trim_gain_i        (8'd4),
+      .trim_limit_i       (12'd256),
+      .share_interval_i   (16'd0),
+      .shed_drop_i        (shed_drop),
+      .shed_add_i         (shed_add),
+      .shed_dwell_i       (shed_dwell),
+      .isense_i           ('0),
+      .isense_valid_i     ('0),
+      .dpwm_frame_start_i (frame_start),
+      .enum_run_i         (run),
+      .enum_index_i       (index + 3'd1),
+      .enum_epoch_i       (5'd3),
+      .active_mask_i      ('1),
+      .live_mask_i        ('1),
+      .enum_leader_i      (1'b0),
+      .enum_members_i     (members),
+      .enum_commit_busy_i (busy_follower),
+      .enum_shed_held_i   (shed_held_follower),
+      .enum_active_count_i(active_count),
+      .vloop_all_on_i     (all_on_follower),
+      .lock_timed_i       (1'b1),
+      .link_bus_clear_i   (1'b1),
+      .rx_valid_i         (rx_valid),
+      .rx_type_i          (rx_type),
+      .rx_id_i            (rx_id),
+      .rx_payload_i       (rx_payload),
+      .tx_req_o           (tx_req_follower),
+      .tx_type_o          (tx_type_follower),
+      .tx_id_o            (tx_id_follower),
+      .tx_payload_o       (tx_payload_follower),
+      .tx_done_i          (1'b0),
+      .share_absent_o     (absent_follower),
+      .share_phase_avg_o  (phase_avg_follower),
+      .share_err_o        (share_err_follower),
+      .share_trim_o       (trim_follower),
+      .share_heartbeat_o  (heartbeat_follower),
+      .share_shed_req_o   (shed_req_follower),
+      .share_shed_count_o (shed_count_follower),
+      .lock_mark_ready_i  (mark_ready),
+      .lock_full_switch_i (full_switch),
+      .share_shed_full_o  (share_full_follower)
+  );
+
   always begin
     clk = 1'b0;
     #1;
@@ -124,6 +194,7 @@ module tb_share_shed;
   bit switch_last;
   bit commit_pending;  // the commit stand-in below holds a request
   bit commit_cancel;  // a full switch dropped the pending commit
+  bit follower_holds;  // the follower holds the stand-in's commit
   int full_switches;
   int cancels;
 
@@ -146,6 +217,7 @@ module tb_share_shed;
           if (commit_pending && busy && commit_pending_count != 0) begin
             commit_cancel = 1'b1;
             shed_held = 1'b0;
+            follower_holds = 1'b0;
             cancels++;
           end
         end
@@ -177,17 +249,31 @@ module tb_share_shed;
   int die_live[8];  // live phases a die reports
   int die_sum [8];  // die current sum it reports
 
+  // One frame is delivered a cycle. A frame source takes the line without a
+  // wait between the test and the set, so no other source can slip in.
+  bit rx_taken;
+  longint table_changed;  // cycle of the last SHARE frame or member change
+
+  task automatic take_rx();
+    while (rx_taken) @(negedge clk);
+    rx_taken = 1'b1;
+  endtask
+
   task automatic send_share(input int die);
+    take_rx();
     wait_quiet();
+    table_changed = cycle;
     rx_valid = 1'b1;
     rx_type = FT_SHARE;
     rx_id = {3'(die), 5'($urandom)};
     rx_payload = {12'(die_sum[die]), 3'($urandom_range(0, P)), 3'(die_live[die]), 6'($urandom)};
     @(negedge clk);
     rx_valid = 1'b0;
+    rx_taken = 1'b0;
   endtask
 
   task automatic send_other(input int die);
+    take_rx();
     wait_quiet();
     rx_valid = 1'b1;
     rx_type = 4'($urandom_range(0, 11));
@@ -195,6 +281,27 @@ module tb_share_shed;
     rx_payload = 24'($urandom);
     @(negedge clk);
     rx_valid = 1'b0;
+    rx_taken = 1'b0;
+  endtask
+
+  // The leader's CONFIG read back, and the follower's, which holds the
+  // commit from the next cycle.
+  task automatic send_config();
+    take_rx();
+    rx_valid = 1'b1;
+    rx_type = FT_CONFIG;
+    rx_id = {index, 5'd4};
+    rx_payload = 24'($urandom);
+    @(negedge clk);
+    rx_valid = 1'b0;
+    rx_taken = 1'b0;
+  endtask
+
+  // An all-on ends only once the table has been quiet for a while, so that
+  // the totals that the count is compared with have settled.
+  task automatic end_all_on();
+    while (cycle < table_changed + 24) @(negedge clk);
+    all_on = 1'b0;
   endtask
 
   // Spreads a stack current over the member dies by live count, and reports it.
@@ -227,17 +334,26 @@ module tb_share_shed;
 
   task automatic set_members(input logic [MAX_DIES-1:0] map);
     wait_quiet();
+    table_changed = cycle;
     members = map;
   endtask
 
   // COMMIT STAND-IN
-  // A request raises the busy flag a few cycles later and switches the
-  // active count at a frame start. In ignore mode requests are dropped.
+  // A request raises the busy flag a few cycles later, delivers the CONFIG
+  // and switches the active count at a frame start. In ignore mode requests
+  // are dropped. The follower holds the commit from the CONFIG on.
   bit commit_auto;
   bit commit_ignore;
+  bit config_hold;  // the CONFIG waits until this falls
+  bit config_delivered;
+  int config_lag_max;
+  int commit_frames_min;  // frame starts from the CONFIG to F
   int commit_pending_count;
   int commits;
   int ignored;
+
+  assign busy_follower = follower_holds;
+  assign shed_held_follower = follower_holds && (commit_pending_count != 0);
 
   always @(posedge clk) begin
     if (rst_n && shed_req && commit_auto && !commit_pending) begin
@@ -250,26 +366,58 @@ module tb_share_shed;
     end
   end
 
+  task automatic wait_frames_or_cancel(input int count);
+    while (count > 0 && !commit_cancel) begin
+      @(posedge clk);
+      if (frame_start) count--;
+    end
+    @(negedge clk);
+  endtask
+
   initial begin
     commit_pending = 1'b0;
+    follower_holds = 1'b0;
+    config_delivered = 1'b0;
     forever begin
       @(negedge clk);
       if (commit_pending) begin
+        int lag;
         repeat ($urandom_range(0, 3)) @(negedge clk);
         busy = 1'b1;
         shed_held = commit_pending_count != 0;
         commit_cancel = 1'b0;
-        wait_frames($urandom_range(1, 4));
+        config_delivered = 1'b0;
+        lag = $urandom_range(0, config_lag_max);
+        while ((lag > 0 || config_hold) && !commit_cancel) begin
+          @(negedge clk);
+          if (lag > 0) lag--;
+        end
+        if (!commit_cancel) begin
+          send_config();
+          follower_holds = !commit_cancel;
+          config_delivered = 1'b1;
+        end
+        wait_frames_or_cancel($urandom_range(commit_frames_min, 4));
         if (!commit_cancel) active_count = 6'(commit_pending_count);
         shed_held = 1'b0;
+        follower_holds = 1'b0;
         if (!commit_cancel) repeat ($urandom_range(1, 20)) @(negedge clk);
         busy = 1'b0;
         if (!commit_cancel) commits++;
-        commit_cancel  = 1'b0;
+        commit_cancel = 1'b0;
+        config_delivered = 1'b0;
         commit_pending = 1'b0;
       end
     end
   end
+
+  // FOLLOWER ALL-ON
+  // The follower's all-on ends follow_lag cycles after the leader's.
+  int follow_lag;
+  logic [7:0] all_on_history;
+
+  always @(posedge clk) all_on_history <= {all_on_history[6:0], all_on};
+  assign all_on_follower = (follow_lag == 0) ? all_on : all_on_history[follow_lag-1];
 
   // REFERENCE MODEL
   int m_sum[8];
@@ -277,11 +425,20 @@ module tb_share_shed;
   bit m_reported[8];
   int m_frames;
   bit m_add_due;
+  bit m_due;  // the full set is due
+  bit m_config_seen;
+  int m_since;  // frame starts since the last all-on, up to QUIET_FRAMES
+  bit m_frame_last;
+  bit m_due_follower;
+  bit m_config_seen_follower;
+  bit m_all_on_last_follower;
+  bit check_agree;  // the two dies must agree on share_full
   bit m_confirm;
   bit m_all_on_last;
   bit m_pending;
   longint m_pending_cycle;
   bit m_want;
+  bit m_want_full;
   int m_target;
   bit m_open2;
   int m_stack_sum;
@@ -299,6 +456,7 @@ module tb_share_shed;
   int n_full_after_all_on;
   int n_confirm;
   int n_full_due;
+  int n_due_both;
   int n_at_min;
   int n_band_hold;
 
@@ -310,6 +468,13 @@ module tb_share_shed;
     end
     m_frames = 0;
     m_add_due = 1'b0;
+    m_due = 1'b0;
+    m_config_seen = 1'b0;
+    m_since = QUIET_FRAMES;
+    m_frame_last = 1'b0;
+    m_due_follower = 1'b0;
+    m_config_seen_follower = 1'b0;
+    m_all_on_last_follower = 1'b0;
     m_confirm = 1'b0;
     m_all_on_last = 1'b0;
     m_pending = 1'b0;
@@ -342,10 +507,13 @@ module tb_share_shed;
       bit expect_req;
       bit full;
       int count;
+      bit held;
+      bit held_follower;
 
       // request check
       expect_req = 1'b0;
-      if (m_pending && cycle == m_pending_cycle + 2) m_open2 = gates_open();
+      if (m_pending && cycle == m_pending_cycle + 2)
+        m_open2 = gates_open() && (m_want_full || m_since == QUIET_FRAMES);
       if (m_pending && cycle == m_pending_cycle + REQ_LAG) begin
         expect_req = m_want && m_open2 && gates_open();
         m_pending  = 1'b0;
@@ -374,14 +542,32 @@ module tb_share_shed;
       count = full ? m_live_total : int'(active_count);
 
       // The full set is due for the mark. Checked at frame starts, where the
-      // table has been quiet for some cycles.
+      // table has been quiet for some cycles. A shed commit counts as held
+      // from the delivery of its CONFIG.
+      held = shed_held && m_config_seen;
+      held_follower = shed_held_follower && m_config_seen_follower;
       if (frame_start) begin
         bit full_due;
-        full_due = run && !all_on && m_add_due && (count < m_live_total || shed_held);
-        checks++;
+        bit full_due_follower;
+        full_due = run && !all_on && m_due && (count < m_live_total || held);
+        full_due_follower = run && !all_on_follower && m_due_follower &&
+            (count < m_live_total || held_follower);
+        checks += 2;
         if (share_full !== full_due)
           fail($sformatf("full set due %b, expected %b", share_full, full_due));
+        if (share_full_follower !== full_due_follower)
+          fail($sformatf("follower's full set due %b, expected %b", share_full_follower,
+                         full_due_follower));
+        if (shed_req_follower !== 1'b0) fail("shed request of the follower");
         if (full_due) n_full_due++;
+        if (full_due && full_due_follower) n_due_both++;
+        if (check_agree && !all_on && !all_on_follower && !m_all_on_last &&
+            !m_all_on_last_follower) begin
+          checks++;
+          if (share_full_follower !== share_full)
+            fail($sformatf("full set due %b on the leader and %b on the follower", share_full,
+                           share_full_follower));
+        end
       end
 
       // frame snapshot and decision
@@ -402,10 +588,11 @@ module tb_share_shed;
         dwell_ok = settled && (m_frames >= shed_dwell);
         min_count = (m_live_dies >= 2) ? 2 : 1;
         short = count < m_live_total;
-        want_full = m_confirm || (short && ((m_add_due && !mark_ready) || !enabled));
-        want_min = enabled && (count < min_count);
-        want_add = enabled && dwell_ok && short && (m_stack_sum > int'(shed_add) * count);
-        want_drop = enabled && dwell_ok && (count > min_count) &&
+        want_full = m_confirm || (short && ((m_add_due && (!mark_ready || !m_due)) || !enabled));
+        want_min = enabled && m_since == QUIET_FRAMES && (count < min_count);
+        want_add = enabled && m_since == QUIET_FRAMES && dwell_ok && short &&
+            (m_stack_sum > int'(shed_add) * count);
+        want_drop = enabled && m_since == QUIET_FRAMES && dwell_ok && (count > min_count) &&
             (m_stack_sum < int'(shed_drop) * (count - 1));
         if (want_full) target = m_live_total;
         else if (want_min) target = min_count;
@@ -415,6 +602,7 @@ module tb_share_shed;
         m_pending_cycle = cycle;
         m_want = m_table_ready && (m_live_total != 0) && settled &&
             (want_full || want_min || want_add || want_drop);
+        m_want_full = want_full;
         m_target = (target >= m_live_total) ? 0 : target;
         if (m_want && !want_full && !want_min) begin
           if (want_add) n_add++;
@@ -436,6 +624,26 @@ module tb_share_shed;
       else if (m_all_on_last && !all_on) m_add_due = 1'b1;
       else if (full_switch) m_add_due = 1'b0;
       else if (frame_start && m_table_ready && full && !busy) m_add_due = 1'b0;
+
+      // full set due, set only when the end of the all-on finds phases shed
+      // or a shed commit held, and read a cycle after each frame start
+      if (!run) m_due = 1'b0;
+      else if (m_all_on_last && !all_on && (!full || held)) m_due = 1'b1;
+      else if (full_switch) m_due = 1'b0;
+      else if (m_frame_last && full && !held) m_due = 1'b0;
+      if (!run) m_due_follower = 1'b0;
+      else if (m_all_on_last_follower && !all_on_follower && (!full || held_follower))
+        m_due_follower = 1'b1;
+      else if (full_switch) m_due_follower = 1'b0;
+      else if (m_frame_last && full && !held_follower) m_due_follower = 1'b0;
+      if (rx_valid && rx_type == FT_CONFIG) m_config_seen = 1'b1;
+      else if (!busy) m_config_seen = 1'b0;
+      if (rx_valid && rx_type == FT_CONFIG) m_config_seen_follower = 1'b1;
+      else if (!busy_follower) m_config_seen_follower = 1'b0;
+      if (all_on || m_all_on_last) m_since = 0;
+      else if (frame_start && m_since != QUIET_FRAMES) m_since++;
+      m_frame_last = frame_start;
+      m_all_on_last_follower = all_on_follower;
       m_all_on_last = all_on;
       if (!run || expect_req) m_confirm = 1'b0;
       else if (full_switch) m_confirm = 1'b1;
@@ -498,12 +706,23 @@ module tb_share_shed;
     busy = 1'b0;
     shed_held = 1'b0;
     all_on = 1'b0;
+    all_on_history = '0;
+    follow_lag = 0;
+    check_agree = 1'b0;
+    config_hold = 1'b0;
+    config_lag_max = 60;
+    commit_frames_min = 1;
+    rx_taken = 1'b0;
+    table_changed = 0;
     active_count = '0;
     members = '0;
     commit_auto = 1'b1;
     commit_ignore = 1'b0;
     mark_ready = 1'b0;
     rx_valid = 1'b0;
+    rx_type = '0;
+    rx_id = '0;
+    rx_payload = '0;
     shed_drop = '0;
     shed_add = '0;
     shed_dwell = 16'd4;
@@ -596,7 +815,7 @@ module tb_share_shed;
       all_on = 1'b1;
       wait_frames($urandom_range(1, 12));
       repeat ($urandom_range(0, 30)) @(negedge clk);
-      all_on = 1'b0;
+      end_all_on();
       // a load release during the add commit waits for it
       wait_frames(1);
       set_current(0);
@@ -651,29 +870,32 @@ module tb_share_shed;
       while (count_in_force() > ((dies >= 2) ? 2 : 1)) settle(1);
       switches = full_switches;
 
-      // on odd rounds a drop is pending when the all-on ends
+      // on odd rounds a drop from the full count is pending when a short
+      // all-on ends, with its CONFIG delivered and its F four frames on
       if (round % 2 == 1) begin
         settings(drop, band, 0);
         set_current((drop + band) * live_total() + 10);
         settle(2);
         while (count_in_force() < live_total()) settle(1);
         settings(drop, band, $urandom_range(3, 10));
+        commit_frames_min = 4;
         set_current(0);
-        while (!busy) @(negedge clk);
+        while (!config_delivered) @(negedge clk);
       end else begin
         set_current((drop + band) * live_total() + 10);
       end
       @(negedge clk);
       all_on = 1'b1;
-      wait_frames($urandom_range(1, 6));
+      wait_frames((round % 2 == 1) ? $urandom_range(0, 1) : $urandom_range(1, 6));
       repeat ($urandom_range(0, 30)) @(negedge clk);
-      all_on = 1'b0;
+      end_all_on();
       wait_frames(3);
       if (!mark_ready) settle(3);
       checks++;
       if (full_switches != switches + int'(mark_ready) || count_in_force() != live_total())
         fail($sformatf("round %0d: %0d full switches, count %0d of %0d after the all-on", round,
                        full_switches - switches, count_in_force(), live_total()));
+      commit_frames_min = 1;
 
       // the confirming commit, then shedding again after the dwell
       set_current(0);
@@ -776,7 +998,7 @@ module tb_share_shed;
           all_on = 1'b1;
           wait_frames($urandom_range(0, 3));
           repeat ($urandom_range(0, 40)) @(negedge clk);
-          all_on = 1'b0;
+          end_all_on();
         end
         3: begin
           // a commit of another kind
@@ -808,6 +1030,101 @@ module tb_share_shed;
     end
     @(negedge clk);
     leader = 1'b1;
+  endtask
+
+  // Two dies at the full count, the leader and a follower whose all-on ends
+  // up to five cycles later. A drop is pending at the end of the all-on with
+  // its CONFIG not yet delivered, or is asked for in the frame of the end,
+  // or was delivered before the end. The dies must agree on the full set
+  // being due at every frame start outside the all-on.
+  task automatic scenario_w4();
+    int drop;
+    int band;
+    int live;
+    int cancelled;
+    logic [MAX_DIES-1:0] map;
+    map = '0;
+    index = 3'($urandom_range(0, MAX_DIES - 2));
+    map[index] = 1'b1;
+    map[3'(index+3'd1)] = 1'b1;
+    dies = 2;
+    for (int die = 0; die < MAX_DIES; die++) die_live[die] = map[die] ? P : 0;
+    set_members(map);
+    start_run();
+    drop = 200;
+    band = 100;
+    settings(drop, band, 1);
+    live = 2 * P;
+    @(negedge clk);
+    mark_ready  = 1'b1;
+    check_agree = 1'b1;
+    for (int round = 0; round < 12; round++) begin
+      follow_lag = $urandom_range(0, 5);
+      set_current((drop + band) * live + 10);
+      while (count_in_force() < live) settle(1);
+      set_current(drop * (live - 1) + 10);
+      settle(2);
+      wait_frames(QUIET_FRAMES + 1);
+      cancelled = cancels;
+      $display("%0t: w4 round %0d, follower %0d cycles late", $time, round, follow_lag);
+      case (round % 3)
+        0: begin
+          // the CONFIG reaches the dies after their first frame start
+          config_hold = 1'b1;
+          set_current(drop * (live - 1) - 10);
+          while (!busy) @(negedge clk);
+          all_on = 1'b1;
+          repeat ($urandom_range(2, 40)) @(negedge clk);
+          end_all_on();
+          while (all_on_follower) @(negedge clk);
+          wait_frames(1);
+          repeat ($urandom_range(0, 20)) @(negedge clk);
+          config_hold = 1'b0;
+          while (commit_pending) @(negedge clk);
+          if (count_in_force() != live - 1)
+            fail($sformatf("round %0d: count %0d after the drop, expected %0d", round,
+                           count_in_force(), live - 1));
+          // the full set follows by commit
+          set_current(drop * (live - 1) + 10);
+          settle(2);
+          while (busy || commit_pending) @(negedge clk);
+          if (count_in_force() != live)
+            fail($sformatf("round %0d: count %0d after the full-set commit", round,
+                           count_in_force()));
+        end
+        1: begin
+          // the drop is asked for in the frame of the end of the all-on
+          all_on = 1'b1;
+          set_current(drop * (live - 1) - 10);
+          wait_frames(2);
+          end_all_on();
+          wait_frames(QUIET_FRAMES + 4);
+          while (busy || commit_pending) @(negedge clk);
+          if (count_in_force() != live - 1)
+            fail($sformatf("round %0d: count %0d, expected a drop after the quiet frames", round,
+                           count_in_force()));
+        end
+        default: begin
+          // the CONFIG is on every die before the all-on: the full switch
+          // cancels the drop on both
+          commit_frames_min = 4;
+          set_current(drop * (live - 1) - 10);
+          while (!config_delivered) @(negedge clk);
+          all_on = 1'b1;
+          repeat ($urandom_range(2, 20)) @(negedge clk);
+          end_all_on();
+          wait_frames(3);
+          if (cancels != cancelled + 1 || count_in_force() != live)
+            fail($sformatf("round %0d: %0d cancelled drops, count %0d after the all-on", round,
+                           cancels - cancelled, count_in_force()));
+          commit_frames_min = 1;
+        end
+      endcase
+    end
+    check_agree = 1'b0;
+    set_current(drop * (live - 1) + 10);
+    settle(4);
+    if (n_due_both == 0) fail("the full set was never due on both dies");
   endtask
 
   // MAIN
@@ -844,6 +1161,7 @@ module tb_share_shed;
       end
       "members": scenario_members();
       "mark": scenario_mark();
+      "w4": scenario_w4();
       "single":  scenario_single();
       "random": begin
         scenario_random();
