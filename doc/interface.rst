@@ -548,10 +548,12 @@ A CONFIG arrives without the ACTIVE of its        It is not taken as pending unt
 leader and epoch                                  is held. The leader repeats both.
 A shed request while a commit is busy             Enumeration ignores it, and the current share
                                                   unit asks again later.
-An all-on ends while a drop commit is pending     The leader marks SYNC, and every die switches
-                                                  to the full set at its next frame start and
-                                                  cancels the drop. The leader then commits the
-                                                  full set again.
+An all-on ends while a drop commit is pending     With phases shed or the drop's CONFIG
+                                                  delivered, the leader marks SYNC, and every
+                                                  die switches to the full set at its next frame
+                                                  start and cancels the drop. Otherwise the drop
+                                                  switches at its F on every die. In both cases
+                                                  the leader then commits the full set.
 A JOIN arrives during a commit that still         The leader replaces the commit with a new
 counts the joiner                                 epoch.
 A configuration switch while the die is in        The lock unit leaves fallback at the switch

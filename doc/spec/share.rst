@@ -334,7 +334,8 @@ rule   condition                                    T
        last request
 2      ``C < L``, and an all-on has ended since     L (sent as 0)
        the count was last full while the lock
-       cannot mark, or shedding is disabled
+       cannot mark or the full set is not due,
+       or shedding is disabled
 3      ``C < M``                                    M
 4      dwell passed, ``C < L`` and ``S > ADD x C``  C + 1
 5      dwell passed, ``C > M`` and                  C - 1
@@ -347,12 +348,14 @@ frame start has passed since the last request and the end of the last busy
 period. The dwell has passed when the frame starts counted since then
 (saturating at 65,535) reach ``shed_dwell_i``. The counter restarts while
 ``enum_run_i`` is low, while ``enum_commit_busy_i`` is high, at every
-request and at a full switch.
+request and at a full switch. Rules 3 to 5 apply only from the ninth frame
+start after the end of the last all-on (see below).
 
 ``share_shed_req_o`` is a one-cycle pulse with ``share_shed_count_o``. It is
 asserted only if ``enum_run_i`` and ``enum_leader_i`` are high and
 ``enum_commit_busy_i`` and ``vloop_all_on_i`` are low, in both cycle c + 2
-and cycle c + 3. A request that is gated off is not remembered, and the next
+and cycle c + 3, and a request of rules 3 to 5 only if no all-on has been
+in progress since the frame start c. A request that is gated off is not remembered, and the next
 frame decides again. A request that enumeration ignores is asked again at a
 later frame, after the dwell for rules 4 and 5. Enumeration must therefore
 raise ``enum_commit_busy_i`` before the second frame start after a request
@@ -364,18 +367,62 @@ All-on and load release
 A load step changes no configuration by itself. While ``vloop_all_on_i`` is
 high no request is made, and every live phase, shed or not, is forced on
 without a slot. When the all-on ends while the die runs, the die marks the
-full set as due. The mark is cleared at a full switch, and at a frame start
-where the count in force is full, no commit is pending (``enum_commit_busy_i`` low) and the
-table is complete, or when the die stops. A commit pending at the end of
-the all-on can be a drop, which is why the mark waits for it.
+full set as due if the count in force is below L there or a shed commit is
+held (``enum_shed_held_i``, a commit with the members in force and A not 0).
+The mark is cleared at a full switch, in the cycle after a frame start at
+which the count in force is full and no shed commit is held, and when the
+die stops. The count is read a cycle after the frame start, so a commit
+switch at that frame start is seen. While the full set is due and ``C < L``
+or a shed commit is held, the die raises ``share_shed_full_o`` (outside an
+all-on). A pending commit of A of 0 (a join, a drop of a die, a table entry
+or a re-add) does not raise it, because a full switch would bring nothing
+that commit does not. With shedding disabled the count is always full, so
+``share_shed_full_o`` stays low and no die in doubt holds its phases after
+a load step.
 
-While the full set is due and ``C < L`` or a shed commit is held
-(``enum_shed_held_i``, a commit with the members in force and A not 0), the
-die raises ``share_shed_full_o`` (outside an all-on). A pending commit of A
-of 0 (a join, a drop of a die, a table entry or a re-add) does not raise it,
-because a full switch would bring nothing that commit does not. With
-shedding disabled the count is always full, so ``share_shed_full_o`` stays
-low and no die in doubt holds its phases after a load step. On the leader the lock unit brings the full set in with a
+A shed commit counts as held only from the delivery of a CONFIG frame
+(``rx_valid_i``) in its busy period or in the cycle before
+``enum_commit_busy_i`` rises, the leader's own read-back included, although
+the leader's ``enum_shed_held_i`` rises at the start of its commit.
+
+The mark decides whether a pending drop is cancelled by a full switch, and
+every die that holds the drop must cancel it with the leader, so the mark
+must be the same on every die. We therefore take it only from events that
+all dies see within a few cycles of each other:
+
+* the end of the all-on, which follows the ALERT line on every die;
+* the delivery of the CONFIG, which ends on every receiver of the line
+  together;
+* the count in force, which changes at the same frame start on every die.
+
+The leader's busy flag and the dies' first frame starts after the all-on
+are not such events. If the leader kept its mark for a commit whose CONFIG
+was still queued, a follower that took the CONFIG after its first frame
+start would already have cleared its mark. It would take no mark, make no
+full switch and switch to N = L - 1 at F, while the leader cancelled the
+drop. A drop from the full count whose CONFIG is not out when the all-on
+ends therefore switches on every die, and the leader then asks for the full
+set by rule 2. A drop whose CONFIG was delivered before the end of the
+all-on is cancelled on every die by the full switch, and so is a shed
+commit pending while phases are shed.
+
+The dies can still disagree where the all-on ends within a few cycles of a
+CONFIG's delivery, and where it ends within the frame skew of the F of a
+commit of the full set. In the first case each die holds the commit or not
+at its own end of the all-on, and this case is not covered. In the second
+case a die whose all-on ends before its F marks the full set as due until
+the cycle after F, while a die whose all-on ends after its F does not, and
+the first die can count a wait for the mark alone (lock specification, Wait
+for the mark). That wait holds the die's phases off for the frame at D + 5
+and switches the full set in force at D + 6, so it moves no slot, but a
+shed commit that the die held in the wait would be cancelled there and
+nowhere else. The leader therefore makes no request of rules 3 to 5 before
+the ninth frame start after the end of an all-on. A die's wait ends by the
+eighth frame start after its own end of the all-on, which can be the
+leader's ninth, and a CONFIG needs far more than the frame skew to reach
+the dies.
+
+On the leader the lock unit brings the full set in with a
 marked SYNC pulse (see the lock specification, full switch). Every die then
 switches to the full set at the next frame start without a commit, and
 ``lock_full_switch_i`` pulses in that frame start cycle. The count in force
@@ -851,8 +898,12 @@ at one step an error sample. It has no ripple.
 ``tb_share_shed`` checks the decision against a reference model of the
 rules above, every cycle, under both simulators. Frames last 30 to 70
 cycles, the testbench injects the SHARE frames of the member dies, and a
-commit stand-in raises the busy flag after a request and switches the
-active count at a frame start. Scenarios, selected by ``+scenario=NAME``:
+commit stand-in raises the busy flag after a request, delivers the CONFIG
+up to 60 cycles later and switches the active count at a frame start one
+to four frames after that. A second instance of the unit runs as a
+follower on the same frames and table. It holds the stand-in's commit from
+the cycle after the CONFIG, and its all-on can end a few cycles after the
+leader's. Scenarios, selected by ``+scenario=NAME``:
 
 =========  ==============================================================
 scenario   what it drives
@@ -866,18 +917,32 @@ gating     all-on with the add after it, a load release during the add
 members    members that leave (their frames then ignored) and join (no
            decision until they report), other frame types, thresholds at 0
            and ADD not above DROP
-mark       eight all-ons at the minimum count with a lock stand-in that marks
-           SYNC and makes the next frame start a full switch, on odd rounds
-           with a drop pending (which the switch cancels), and two rounds in
-           which the lock cannot mark and the full set comes by commit
+mark       eight all-ons with a lock stand-in that marks SYNC and makes the
+           next frame start a full switch, at the minimum count and, on odd
+           rounds, at the full count with a drop pending whose CONFIG was
+           delivered before the all-on (which the switch cancels), and two
+           rounds in which the lock cannot mark and the full set comes by
+           commit
+w4         two dies at the full count, the follower's all-on ending 0 to 5
+           cycles after the leader's, twelve rounds: a drop pending at the
+           end of the all-on whose CONFIG arrives after the first frame start
+           that follows, a drop asked for in the frame of the end, and a drop
+           delivered before the all-on
 single     one die, down to one phase and back
 random     600 random actions on a random stack, twice
 =========  ==============================================================
 
-The model also checks ``share_shed_full_o`` at every frame start, where
-the commit stand-in raises ``enum_shed_held_i`` only for a pending commit of
-a count other than 0, and the confirming commit after each full switch, and the mark scenario fails unless
-it saw at least six confirming commits and one cancelled drop.
+The model also checks ``share_shed_full_o`` of both instances at every
+frame start, where the commit stand-in raises ``enum_shed_held_i`` only for
+a pending commit of a count other than 0, and the confirming commit after
+each full switch. The mark scenario fails unless it saw at least six
+confirming commits and one cancelled drop. In w4 the two instances must
+also agree on ``share_shed_full_o`` at every frame start that is more than
+a cycle after both all-ons ended, and each round checks the count that
+follows: the drop and then the full set by commit in the first two cases,
+with no request before the ninth frame start in the second, and the drop
+cancelled by one full switch in the third. The scenario fails unless the
+full set was due on both dies at some frame start.
 
 CI runs every scenario at 4 phases and 8 dies. ``make sweep`` adds steps
 and random at 2 phases with 4 dies, and gating and random at 1 phase.
