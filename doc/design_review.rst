@@ -807,17 +807,19 @@ to W4 are open.
        no full switch, and switches to N = L - 1 at F while the leader stays
        at N = L.
      - serious
-     - The due mark is set at the end of the all-on only while phases are
-       shed or a shed commit is held, and a commit counts as held from the
-       delivery of its CONFIG on every die, the leader included. A drop
+     - The due mark is set at the end of the all-on only while A in force
+       is not 0 or a shed commit is held, and a commit counts as held from
+       the delivery of its CONFIG on every die, the leader included. The
+       mark is cleared with A at 0 whatever the die's table holds. A drop
        whose CONFIG was not out then switches on both dies and the full set
        follows by commit. The leader asks for no shed count before the ninth
        frame start after an all-on (share specification, All-on and load
        release). Clearing the mark only at a full switch for six frame
        starts was not taken, because a CONFIG queued past them still reaches
        a follower whose mark is clear.
-     - ``tb_share_shed_w4``, in both simulators. A CONFIG delivered within
-       a few cycles of the end of the all-on is not covered.
+     - ``tb_share_shed_w4``, in both simulators, with a follower that lacks
+       a member's first SHARE in one case. A CONFIG delivered within a few
+       cycles of the end of the all-on is not covered.
    * - W5
      - The wait for the mark held in the other cases worked. With D one
        frame apart the early die is held at the late die's D + 4 and takes

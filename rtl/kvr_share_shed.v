@@ -131,14 +131,16 @@ module kvr_share_shed (
   // FULL SET DUE
   // Every die must agree on this flag, so it is taken from events that all
   // dies see within a few cycles: the end of the all-on, the delivery of a
-  // CONFIG and the count at a frame start. A leader counts its own shed
-  // commit only from its CONFIG's delivery, as the followers do. The count is
-  // read a cycle after the frame start, once a switch there has taken effect.
+  // CONFIG and A at a frame start. A leader counts its own shed commit only
+  // from its CONFIG's delivery, as the followers do. A is read a cycle after
+  // the frame start, once a switch there has taken effect, and never against
+  // L, which a die that missed a SHARE frame has short.
   reg  share_shed_config_seen_q;
   reg  share_shed_due_q;
   reg  share_shed_eval_s1;  // cycle after a frame start
 
   wire share_shed_held = enum_shed_held_i && share_shed_config_seen_q;
+  wire share_shed_partial = enum_active_count_i != {KVR_NPHASE_W{1'b0}};  // A names a shed count
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -153,11 +155,11 @@ module kvr_share_shed (
 
       if (!enum_run_i) begin
         share_shed_due_q <= 1'b0;
-      end else if (share_shed_all_on_end && (!share_shed_full || share_shed_held)) begin
+      end else if (share_shed_all_on_end && (share_shed_partial || share_shed_held)) begin
         share_shed_due_q <= 1'b1;
       end else if (lock_full_switch_i) begin
         share_shed_due_q <= 1'b0;
-      end else if (share_shed_eval_s1 && share_shed_full && !share_shed_held) begin
+      end else if (share_shed_eval_s1 && !share_shed_partial && !share_shed_held) begin
         share_shed_due_q <= 1'b0;
       end
     end
@@ -309,6 +311,6 @@ module kvr_share_shed (
   assign share_shed_req_o = share_shed_req;
   assign share_shed_count_o = share_shed_count_q;
   assign share_shed_full_o  = enum_run_i && !vloop_all_on_i && share_shed_due_q &&
-      ((share_shed_count < share_live_total_i) || share_shed_held);
+      (share_shed_partial || share_shed_held);
 
 endmodule

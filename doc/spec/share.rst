@@ -367,18 +367,18 @@ All-on and load release
 A load step changes no configuration by itself. While ``vloop_all_on_i`` is
 high no request is made, and every live phase, shed or not, is forced on
 without a slot. When the all-on ends while the die runs, the die marks the
-full set as due if the count in force is below L there or a shed commit is
-held (``enum_shed_held_i``, a commit with the members in force and A not 0).
-The mark is cleared at a full switch, in the cycle after a frame start at
-which the count in force is full and no shed commit is held, and when the
-die stops. The count is read a cycle after the frame start, so a commit
-switch at that frame start is seen. While the full set is due and ``C < L``
-or a shed commit is held, the die raises ``share_shed_full_o`` (outside an
-all-on). A pending commit of A of 0 (a join, a drop of a die, a table entry
-or a re-add) does not raise it, because a full switch would bring nothing
-that commit does not. With shedding disabled the count is always full, so
-``share_shed_full_o`` stays low and no die in doubt holds its phases after
-a load step.
+full set as due if A in force (``enum_active_count_i``) is not 0 there or a
+shed commit is held (``enum_shed_held_i``, a commit with the members in
+force and A not 0). The mark is cleared at a full switch, in the cycle after
+a frame start at which A in force is 0 and no shed commit is held, and when
+the die stops. A is read a cycle after the frame start, so a commit switch
+at that frame start is seen. While the full set is due and A in force is
+not 0 or a shed commit is held, the die raises ``share_shed_full_o``
+(outside an all-on). A pending commit of A of 0 (a join, a drop of a die, a
+table entry or a re-add) does not raise it, because a full switch would
+bring nothing that commit does not. With shedding disabled the leader keeps
+A at 0, so ``share_shed_full_o`` stays low and no die in doubt holds its
+phases after a load step.
 
 A shed commit counts as held only from the delivery of a CONFIG frame
 (``rx_valid_i``) in its busy period or in the cycle before
@@ -393,17 +393,26 @@ all dies see within a few cycles of each other:
 * the end of the all-on, which follows the ALERT line on every die;
 * the delivery of the CONFIG, which ends on every receiver of the line
   together;
-* the count in force, which changes at the same frame start on every die.
+* A in force, which changes at the same frame start on every die.
 
-The leader's busy flag and the dies' first frame starts after the all-on
-are not such events. If the leader kept its mark for a commit whose CONFIG
+The leader's busy flag, the dies' first frame starts after the all-on and
+each die's own table are not such events. The count in force C compares A
+with L, and L and the table's completeness come from the SHARE frames that
+each die received. A die that missed the first SHARE of a new member would
+keep its mark after the others cleared theirs, take the leader's next shed
+CONFIG as due and cancel that commit alone at its D + 5. A of 0 is the full
+set by definition, and the leader sends every count at or above L as 0, so
+the mark needs no table. If the leader kept its mark for a commit whose CONFIG
 was still queued, a follower that took the CONFIG after its first frame
 start would already have cleared its mark. It would take no mark, make no
 full switch and switch to N = L - 1 at F, while the leader cancelled the
-drop. A drop from the full count whose CONFIG is not out when the all-on
-ends therefore switches on every die, and the leader then asks for the full
-set by rule 2. A drop whose CONFIG was delivered before the end of the
-all-on is cancelled on every die by the full switch, and so is a shed
+drop. This holds for a commit that the leader started before the all-on
+as well as in the frame of its end, and for a CONFIG queued behind other
+frames, so keeping every die's mark for a number of frame starts would not
+close it. A drop from the full count whose CONFIG is not out when the
+all-on ends therefore switches on every die, and the leader then asks for
+the full set by rule 2. A drop whose CONFIG was delivered before the end of
+the all-on is cancelled on every die by the full switch, and so is a shed
 commit pending while phases are shed.
 
 The dies can still disagree where the all-on ends within a few cycles of a
@@ -924,10 +933,11 @@ mark       eight all-ons with a lock stand-in that marks SYNC and makes the
            rounds in which the lock cannot mark and the full set comes by
            commit
 w4         two dies at the full count, the follower's all-on ending 0 to 5
-           cycles after the leader's, twelve rounds: a drop pending at the
-           end of the all-on whose CONFIG arrives after the first frame start
-           that follows, a drop asked for in the frame of the end, and a drop
-           delivered before the all-on
+           cycles after the leader's, sixteen rounds: a drop requested before
+           the all-on whose CONFIG arrives after the first frame start that
+           follows, a drop asked for in the frame of the end, a drop
+           delivered before the all-on, and a drop after an all-on while the
+           follower lacks the first SHARE of a third member
 single     one die, down to one phase and back
 random     600 random actions on a random stack, twice
 =========  ==============================================================
@@ -939,9 +949,9 @@ each full switch. The mark scenario fails unless it saw at least six
 confirming commits and one cancelled drop. In w4 the two instances must
 also agree on ``share_shed_full_o`` at every frame start that is more than
 a cycle after both all-ons ended, and each round checks the count that
-follows: the drop and then the full set by commit in the first two cases,
-with no request before the ninth frame start in the second, and the drop
-cancelled by one full switch in the third. The scenario fails unless the
+follows: the drop and then the full set by commit in the first case, the
+drop with no request before the ninth frame start in the second and the
+fourth, and the drop cancelled by one full switch in the third. The scenario fails unless the
 full set was due on both dies at some frame start.
 
 CI runs every scenario at 4 phases and 8 dies. ``make sweep`` adds steps

@@ -48,6 +48,8 @@ module tb_share_shed;
   logic all_on_follower;
   logic busy_follower;
   logic shed_held_follower;
+  logic follower_misses;  // frames of missed_die do not reach the follower
+  logic [2:0] missed_die;
   wire tx_req_follower;
   wire [3:0] tx_type_follower;
   wire [7:0] tx_id_follower;
@@ -142,7 +144,7 @@ module tb_share_shed;
       .vloop_all_on_i     (all_on_follower),
       .lock_timed_i       (1'b1),
       .link_bus_clear_i   (1'b1),
-      .rx_valid_i         (rx_valid),
+      .rx_valid_i         (rx_valid && !(follower_misses && rx_id[7:5] == missed_die)),
       .rx_type_i          (rx_type),
       .rx_id_i            (rx_id),
       .rx_payload_i       (rx_payload),
@@ -549,9 +551,9 @@ module tb_share_shed;
       if (frame_start) begin
         bit full_due;
         bit full_due_follower;
-        full_due = run && !all_on && m_due && (count < m_live_total || held);
+        full_due = run && !all_on && m_due && (active_count != 0 || held);
         full_due_follower = run && !all_on_follower && m_due_follower &&
-            (count < m_live_total || held_follower);
+            (active_count != 0 || held_follower);
         checks += 2;
         if (share_full !== full_due)
           fail($sformatf("full set due %b, expected %b", share_full, full_due));
@@ -625,20 +627,21 @@ module tb_share_shed;
       else if (full_switch) m_add_due = 1'b0;
       else if (frame_start && m_table_ready && full && !busy) m_add_due = 1'b0;
 
-      // full set due, set only when the end of the all-on finds phases shed
-      // or a shed commit held, and read a cycle after each frame start
+      // full set due, set only when the end of the all-on finds A not 0 or
+      // a shed commit held, and cleared a cycle after a frame start
       if (!run) m_due = 1'b0;
-      else if (m_all_on_last && !all_on && (!full || held)) m_due = 1'b1;
+      else if (m_all_on_last && !all_on && (active_count != 0 || held)) m_due = 1'b1;
       else if (full_switch) m_due = 1'b0;
-      else if (m_frame_last && full && !held) m_due = 1'b0;
+      else if (m_frame_last && active_count == 0 && !held) m_due = 1'b0;
       if (!run) m_due_follower = 1'b0;
-      else if (m_all_on_last_follower && !all_on_follower && (!full || held_follower))
+      else if (m_all_on_last_follower && !all_on_follower && (active_count != 0 || held_follower))
         m_due_follower = 1'b1;
       else if (full_switch) m_due_follower = 1'b0;
-      else if (m_frame_last && full && !held_follower) m_due_follower = 1'b0;
+      else if (m_frame_last && active_count == 0 && !held_follower) m_due_follower = 1'b0;
       if (rx_valid && rx_type == FT_CONFIG) m_config_seen = 1'b1;
       else if (!busy) m_config_seen = 1'b0;
-      if (rx_valid && rx_type == FT_CONFIG) m_config_seen_follower = 1'b1;
+      if (rx_valid && !(follower_misses && rx_id[7:5] == missed_die) && rx_type == FT_CONFIG)
+        m_config_seen_follower = 1'b1;
       else if (!busy_follower) m_config_seen_follower = 1'b0;
       if (all_on || m_all_on_last) m_since = 0;
       else if (frame_start && m_since != QUIET_FRAMES) m_since++;
@@ -720,6 +723,8 @@ module tb_share_shed;
     commit_ignore = 1'b0;
     mark_ready = 1'b0;
     rx_valid = 1'b0;
+    follower_misses = 1'b0;
+    missed_die = '0;
     rx_type = '0;
     rx_id = '0;
     rx_payload = '0;
@@ -1035,8 +1040,9 @@ module tb_share_shed;
   // Two dies at the full count, the leader and a follower whose all-on ends
   // up to five cycles later. A drop is pending at the end of the all-on with
   // its CONFIG not yet delivered, or is asked for in the frame of the end,
-  // or was delivered before the end. The dies must agree on the full set
-  // being due at every frame start outside the all-on.
+  // or was delivered before the end, or is asked for after the end while the
+  // follower lacks the first SHARE of a third member. The dies must agree on
+  // the full set being due at every frame start outside the all-on.
   task automatic scenario_w4();
     int drop;
     int band;
@@ -1044,7 +1050,7 @@ module tb_share_shed;
     int cancelled;
     logic [MAX_DIES-1:0] map;
     map = '0;
-    index = 3'($urandom_range(0, MAX_DIES - 2));
+    index = 3'($urandom_range(0, MAX_DIES - 3));
     map[index] = 1'b1;
     map[3'(index+3'd1)] = 1'b1;
     dies = 2;
@@ -1058,7 +1064,7 @@ module tb_share_shed;
     @(negedge clk);
     mark_ready  = 1'b1;
     check_agree = 1'b1;
-    for (int round = 0; round < 12; round++) begin
+    for (int round = 0; round < 16; round++) begin
       follow_lag = $urandom_range(0, 5);
       set_current((drop + band) * live + 10);
       while (count_in_force() < live) settle(1);
@@ -1067,7 +1073,7 @@ module tb_share_shed;
       wait_frames(QUIET_FRAMES + 1);
       cancelled = cancels;
       $display("%0t: w4 round %0d, follower %0d cycles late", $time, round, follow_lag);
-      case (round % 3)
+      case (round % 4)
         0: begin
           // the CONFIG reaches the dies after their first frame start
           config_hold = 1'b1;
@@ -1103,6 +1109,35 @@ module tb_share_shed;
           if (count_in_force() != live - 1)
             fail($sformatf("round %0d: count %0d, expected a drop after the quiet frames", round,
                            count_in_force()));
+        end
+        3: begin
+          // a third member whose first SHARE the follower missed, so the
+          // follower's table is short through the all-on and the drop
+          missed_die = 3'(index + 3'd2);
+          die_live[missed_die] = P;
+          die_sum[missed_die] = drop * P;
+          set_members(map | (MAX_DIES'(1) << missed_die));
+          @(negedge clk);
+          follower_misses = 1'b1;
+          live = 3 * P;
+          set_current(drop * (live - 1) + 10);
+          wait_frames(QUIET_FRAMES + 1);
+          all_on = 1'b1;
+          repeat ($urandom_range(2, 40)) @(negedge clk);
+          end_all_on();
+          set_current(drop * (live - 1) - 10);
+          wait_frames(QUIET_FRAMES + 2);
+          while (busy || commit_pending) @(negedge clk);
+          if (count_in_force() != live - 1)
+            fail($sformatf("round %0d: count %0d, expected a drop on three dies", round,
+                           count_in_force()));
+          set_current((drop + band) * live + 10);
+          while (count_in_force() < live) settle(1);
+          follower_misses = 1'b0;
+          die_live[missed_die] = 0;
+          set_members(map);
+          live = 2 * P;
+          wait_frames(2);
         end
         default: begin
           // the CONFIG is on every die before the all-on: the full switch
