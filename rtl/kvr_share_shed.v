@@ -261,8 +261,8 @@ module kvr_share_shed (
   // DECISION
   wire [LIMIT_W-1:0] share_shed_sum_wide = {{(LIMIT_W - SUM_W) {1'b0}}, share_shed_sum_s1};
   wire share_shed_short = share_shed_count_s1 < share_shed_live_s1;
-  // A drop pending at the end of an all-on at the full count switches, and
-  // the full set then follows by commit, because the mark is not due.
+  // A drop whose CONFIG was not out when an all-on ended at the full count
+  // switches, and the full set then follows by commit, as no mark is due.
   wire share_shed_want_full = share_shed_confirm_s1 || (share_shed_short &&
       ((share_shed_add_due_s1 && (!share_shed_mark_ready_s1 || !share_shed_due_s1)) ||
        !share_shed_enabled_s1));

@@ -355,11 +355,11 @@ start after the end of the last all-on (see below).
 asserted only if ``enum_run_i`` and ``enum_leader_i`` are high and
 ``enum_commit_busy_i`` and ``vloop_all_on_i`` are low, in both cycle c + 2
 and cycle c + 3, and a request of rules 3 to 5 only if no all-on has been
-in progress since the frame start c. A request that is gated off is not remembered, and the next
-frame decides again. A request that enumeration ignores is asked again at a
-later frame, after the dwell for rules 4 and 5. Enumeration must therefore
-raise ``enum_commit_busy_i`` before the second frame start after a request
-it takes, or the unit can ask again.
+in progress since the frame start c. A request that is gated off is not
+remembered, and the next frame decides again. A request that enumeration
+ignores is asked again at a later frame, after the dwell for rules 4 and 5.
+Enumeration must therefore raise ``enum_commit_busy_i`` before the second
+frame start after a request it takes, or the unit can ask again.
 
 All-on and load release
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -396,24 +396,28 @@ all dies see within a few cycles of each other:
 * A in force, which changes at the same frame start on every die.
 
 The leader's busy flag, the dies' first frame starts after the all-on and
-each die's own table are not such events. The count in force C compares A
-with L, and L and the table's completeness come from the SHARE frames that
-each die received. A die that missed the first SHARE of a new member would
-keep its mark after the others cleared theirs, take the leader's next shed
+each die's own table are not such events.
+
+If the leader kept its mark for a commit whose CONFIG was still queued, a
+follower that took the CONFIG after its first frame start would already
+have cleared its mark. It would take no mark, make no full switch and
+switch to N = L - 1 at F, while the leader cancelled the drop. This holds
+for a commit that the leader started before the all-on as well as in the
+frame of its end, and for a CONFIG queued behind other frames, so keeping
+every die's mark for a number of frame starts would not close it. A drop
+from the full count whose CONFIG is not out when the all-on ends therefore
+switches on every die, and the leader then asks for the full set by rule 2.
+A drop whose CONFIG was delivered before the end of the all-on is cancelled
+on every die by the full switch, and so is a shed commit pending while
+phases are shed.
+
+The mark tests A rather than the count in force C, which compares A with L.
+L and the table's completeness come from the SHARE frames that each die
+received, so a die that missed the first SHARE of a new member would keep
+its mark after the others cleared theirs, take the leader's next shed
 CONFIG as due and cancel that commit alone at its D + 5. A of 0 is the full
 set by definition, and the leader sends every count at or above L as 0, so
-the mark needs no table. If the leader kept its mark for a commit whose CONFIG
-was still queued, a follower that took the CONFIG after its first frame
-start would already have cleared its mark. It would take no mark, make no
-full switch and switch to N = L - 1 at F, while the leader cancelled the
-drop. This holds for a commit that the leader started before the all-on
-as well as in the frame of its end, and for a CONFIG queued behind other
-frames, so keeping every die's mark for a number of frame starts would not
-close it. A drop from the full count whose CONFIG is not out when the
-all-on ends therefore switches on every die, and the leader then asks for
-the full set by rule 2. A drop whose CONFIG was delivered before the end of
-the all-on is cancelled on every die by the full switch, and so is a shed
-commit pending while phases are shed.
+the mark needs no table.
 
 The dies can still disagree where the all-on ends within a few cycles of a
 CONFIG's delivery, and where it ends within the frame skew of the F of a
@@ -951,8 +955,8 @@ also agree on ``share_shed_full_o`` at every frame start that is more than
 a cycle after both all-ons ended, and each round checks the count that
 follows: the drop and then the full set by commit in the first case, the
 drop with no request before the ninth frame start in the second and the
-fourth, and the drop cancelled by one full switch in the third. The scenario fails unless the
-full set was due on both dies at some frame start.
+fourth, and the drop cancelled by one full switch in the third. The
+scenario fails unless the full set was due on both dies at some frame start.
 
 CI runs every scenario at 4 phases and 8 dies. ``make sweep`` adds steps
 and random at 2 phases with 4 dies, and gating and random at 1 phase.
