@@ -967,6 +967,8 @@ error is 0 while stopped, after seven cycles of all-on and after seven
 cycles with no active phase, that the die report's active count equals the
 mask of its frame once that mask has been stable for 48 cycles, that trims stay
 within a stable limit, that a shed request is a single cycle made only by a
-running leader outside a commit and an all-on, that its count is below L and
+running leader outside a commit and an all-on, that a request of a count
+other than 0 comes no earlier than the ninth frame start after an all-on,
+that its count is below L and
 not 1 while two dies are live, and that the live totals stay within the
 stack's size.

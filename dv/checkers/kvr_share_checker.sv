@@ -21,6 +21,7 @@ module kvr_share_checker #(
     input logic enum_leader_i,
     input logic enum_commit_busy_i,
     input logic vloop_all_on_i,
+    input logic dpwm_frame_start_i,
     input logic share_shed_req_o,
     input logic [5:0] share_shed_count_o,
     input logic [5:0] share_total_live_q,
@@ -57,6 +58,30 @@ module kvr_share_checker #(
   shed_req_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) share_shed_req_o |=> !share_shed_req_o)
   else $error("shed request longer than one cycle");
+
+  // A die still waiting for the mark after an all-on must not hold a shed
+  // commit that the others switch, so none is asked for before the ninth
+  // frame start after the all-on.
+  int frames_after_all_on;
+  logic all_on_last;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frames_after_all_on <= 8;
+      all_on_last <= 1'b0;
+    end else begin
+      all_on_last <= vloop_all_on_i;
+      if (vloop_all_on_i || all_on_last) frames_after_all_on <= 0;
+      else if (dpwm_frame_start_i && frames_after_all_on < 8)
+        frames_after_all_on <= frames_after_all_on + 1;
+    end
+  end
+
+  shed_quiet_after_all_on :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (share_shed_req_o && share_shed_count_o != '0) |-> frames_after_all_on == 8)
+  else $error("shed count %0d asked %0d frame starts after an all-on", share_shed_count_o,
+              frames_after_all_on);
 
   shed_count_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) share_shed_req_o |->
@@ -145,6 +170,7 @@ bind kvr_share kvr_share_checker #(
     .enum_leader_i     (enum_leader_i),
     .enum_commit_busy_i(enum_commit_busy_i),
     .vloop_all_on_i    (vloop_all_on_i),
+    .dpwm_frame_start_i(dpwm_frame_start_i),
     .share_shed_req_o  (share_shed_req_o),
     .share_shed_count_o(share_shed_count_o),
     .share_total_live_q(share_total_live_q),
