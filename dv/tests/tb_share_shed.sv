@@ -1049,6 +1049,10 @@ module tb_share_shed;
     int live;
     int cancelled;
     logic [MAX_DIES-1:0] map;
+    if (P < 2 || MAX_DIES < 3) begin
+      fail("w4 needs two phases a die and three dies, for a drop on two dies");
+      return;
+    end
     map = '0;
     index = 3'($urandom_range(0, MAX_DIES - 3));
     map[index] = 1'b1;
