@@ -744,7 +744,7 @@ Review of the cut wait and the wait for the mark
 A review of the cut wait (link specification, Own frames read back), the
 wait for the mark, the commit after a late switch and the SYNC pulse rules
 (lock specification) worked the cases below by hand and ran no test, and W1
-to W4 are open.
+to W3 are open.
 
 .. list-table::
    :header-rows: 1

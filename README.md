@@ -255,8 +255,8 @@ known, and names the listed tests that passed.
 
 Targets and checks that are missed:
 
-- The review of this landing's rule changes (design review, W1 to W4),
-  worked by hand, found four serious faults that are open and have no test.
+- The review of this landing's rule changes (design review, W1 to W3),
+  worked by hand, found three serious faults that are open and have no test.
   W1: the wait of a die whose receiver is cut off is a fixed 16,384 bit
   times, so at a SHARE_INTERVAL of about 1,024 or more, or with short bit
   times, a die with a stuck-high DATA input still sends a frame often
@@ -268,11 +268,7 @@ Targets and checks that are missed:
   die went deaf in this case. W3: a die with a stuck-high input that was
   dropped keeps sending its held SHARE under its old index once every
   wait, and the own-index rule then sends a die that rejoined at that index
-  back to JOIN. W4: in a two-die stack, a shed CONFIG that reaches the
-  follower just after it cleared its due mark at the first frame start
-  after an all-on lets the follower switch to the shed count at F while
-  the leader cancels that commit by its mark or its wait, so the dies
-  disagree on N until a later commit.
+  back to JOIN.
 - With 2 of 32 phases active before the step, the rail keeps switching
   through the leader reset inside the all-on, but 3 of 421,972 turn-ons lie
   up to 3.08 counts from their slots against the 3-count limit, during the
