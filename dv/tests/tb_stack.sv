@@ -5,7 +5,8 @@ module tb_stack #(
     parameter int PHASES_PER_DIE = 4,
     parameter int DITHER_BITS    = 4,
     parameter int MAX_DIES       = 8,
-    parameter int DATA_LINE_PS   = 10000
+    parameter int DATA_LINE_PS   = 10000,
+    parameter int LINE_PS        = 10000   // SYNC and ALERT
 );
   import kvr_frame_pkg::*;
   import kvr_stack_tlm::*;
@@ -53,7 +54,7 @@ module tb_stack #(
   localparam int STEP_WINDOW_RESET = 40;
   localparam int STEP_LIMIT_RESET = 2048;
   localparam int LINE_DELAY_RESET = 4;
-  localparam real LINE_NS = 10.0;
+  localparam real LINE_NS = LINE_PS / 1000.0;
   localparam real DATA_LINE_NS = DATA_LINE_PS / 1000.0;
   localparam int GLITCH_CYCLES = 3;
   int REPORT_LIMIT = 10;
@@ -2796,6 +2797,7 @@ module tb_stack #(
   `include "tb_stack_reslot.svh"
   `include "tb_stack_release.svh"
   `include "tb_stack_corner.svh"
+  `include "tb_stack_mark.svh"
 
   task automatic dispatch(output bit handled);
     handled = 1'b1;
@@ -2814,6 +2816,7 @@ module tb_stack #(
         if (!handled) run_reslot_scenario(handled);
         if (!handled) run_release_scenario(handled);
         if (!handled) run_corner_scenario(handled);
+        if (!handled) run_mark_scenario(handled);
       end
     endcase
   endtask
