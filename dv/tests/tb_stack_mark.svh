@@ -6,8 +6,9 @@
   // from the request frame's SYNC pull that moves from +mark_from to
   // +mark_to counts in steps of +mark_by (negative to step down), one
   // offset a run, and the load ramps back to light once ALERT rises.
-  // Shedding is turned off at F of the drop, and the next run starts once
-  // the commit of the full set that follows is in force on every die.
+  // Shedding is turned off once the drop's CONFIG is on DATA, and the next
+  // run starts once the commit of the full set that follows the drop (its
+  // cancel or its switch) is in force on every die.
   int  mark_from = 1230;  // counts from the request frame's SYNC pull
   int  mark_to = 700;
   int  mark_by = -48;
