@@ -482,8 +482,10 @@
     active_frame_gap = $rtoi((active_start - rise) / (PERIOD_COUNTS * tick) + 100.0) - 100;
     $display("mark run %0d: ACTIVE of the drop starts %0.1f counts after that SYNC pull, %0d frames later", run,
              (active_start - rise) / tick, active_frame_gap);
-    // A die's all-on ends a few cycles after the line rises, as above.
-    if (active_frame_gap == 0 && offset < 0.0 && offset > -8.0) begin
+    // Shedding is due at the first frame start after the all-on when SHED
+    // was written before it, and a die's all-on ends a few cycles after
+    // the line rises, as above, so it can end after that frame start.
+    if (written < rise - tick && offset < 0.0 && offset > -8.0) begin
       mark_late_runs++;
       mark_late_list = {mark_late_list, $sformatf(" %0d", run)};
     end
@@ -566,7 +568,7 @@
     report("mark_targets_missed", mark_missed);
     if (mark_missed > 0) $display("mark: targets missed, runs left out:%s counts", mark_missed_list);
     check(mark_late_runs > 0, "mark_timing_reached", mark_late_runs > 0 ? $sformatf(
-          "%0d runs (%s) with ALERT high less than 8 counts before a leader SYNC pull and the drop asked there",
+          "%0d runs (%s) with SHED written and ALERT high less than 8 counts before a leader SYNC pull",
           mark_late_runs,
           mark_late_list
           ) : "no run");
