@@ -9,8 +9,8 @@
   // Shedding is turned off once the drop's CONFIG is on DATA, and the next
   // run starts once the commit of the full set that follows the drop (its
   // cancel or its switch) is in force on every die.
-  int  mark_from = 1230;  // counts from the request frame's SYNC pull
-  int  mark_to = 700;
+  int  mark_from = 1568;  // counts from the request frame's SYNC pull
+  int  mark_to = 848;
   int  mark_by = -48;
   real mark_amps = 20.0;  // a phase, added by the load step
   real mark_slew_down = 0.002;  // A/ns, back to the light load
@@ -195,6 +195,13 @@
     // Shedding off while the drop is pending, so that its end asks for the
     // full set and for no second drop.
     mark_program(1'b0);
+
+    // The full set is due at the end of an all-on only with a shed count
+    // in force or a shed commit held, and a die holds the drop only once
+    // its CONFIG is delivered. When the CONFIG comes after the all-on, no
+    // die counts a wait for the mark, and the stack model's full switch at
+    // the end of that wait is taken back.
+    if (config_end > alert_end) wait_switch_ns = -1.0;
 
     // The dies' all-ons end a few cycles after the line rises, so a frame
     // start is taken as after the all-on from 8 cycles after the rise.
