@@ -338,8 +338,8 @@
   // The offset of the first probe's actual rise from its prediction
   // corrects the later ones. The steps are 20 frames apart, 10,625 cycles
   // or one more than a multiple of the 16-cycle error sample period, so
-  // with equal clocks the rise moves by one count a step and meets every
-  // target within 16 steps. Clock offsets between the dies blur that.
+  // with equal clocks the rise moves by about one count a step and meets
+  // every target within 16 steps. Clock offsets between the dies blur that.
   int mark_limit = 32;  // cycles
   int mark_first = -6;  // ALERT rise from the leader's SYNC pull, counts
   int mark_last = 2;
@@ -347,6 +347,7 @@
   int mark_shift = 400;  // step from a leader SYNC pull, cycles
   bit mark_shift_set = 1'b0;
   localparam int MARK_PROBE_FRAMES = 20;
+  localparam real MARK_PROBE_SLEW = 0.01;  // A/ns, light again within 7 frames
   int mark_missed = 0;
   string mark_missed_list = "";
   real mark_pull_ns[DIES];
@@ -367,8 +368,8 @@
     return at;
   endfunction
 
-  // One load step. With arm set, shedding is turned on when the predicted
-  // rise of ALERT is at the target.
+  // One load step, which turns shedding on when the predicted rise of
+  // ALERT is at the target.
   task automatic mark_probe(input int shift, input int target, input real correction, output real predicted,
                             output real actual, output real rise, output real written, output bit enabled);
     real tick, last_pull, limit_ns;
@@ -399,7 +400,7 @@
         limit_ns  = mark_limit * clock_ns[d];
       end
     predicted = last_pull + limit_ns + LINE_NS + correction;
-    rise = mark_next_rise(predicted - 266 * tick);
+    rise = mark_next_rise(predicted - FRAME_CYCLES / 2 * tick);
     if (rise > 0.0 && correction > -1.0e8 && (predicted - rise) / tick >= target - 0.75 &&
         (predicted - rise) / tick <= target + 0.75) begin
       enabled = 1'b1;
@@ -415,7 +416,7 @@
     wait_cycles(1);
     wait_switch_ns = -1.0;
     predicted -= correction;
-    u_plant.set_load_current(0.0, 0.01);
+    u_plant.set_load_current(0.0, MARK_PROBE_SLEW);
   endtask
 
   task automatic mark_after_run(input int run, input int target, inout real correction, output bit go_on);
