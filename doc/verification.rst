@@ -1461,8 +1461,8 @@ Stimulus
 
 The load is a resistor, changed once a frame along a ramp. Every scenario
 starts from the stack in regulation, ramps the load from the start-up 28 A
-to the high level over 64 frames, and then writes the shedding settings on
-every die:
+to the high level over 64 frames, waits until every die in RUN has sent two
+more SHARE frames, and then writes the shedding settings on every die:
 
 =================  ===============  ============================================
 setting            value            reason
@@ -1485,6 +1485,12 @@ a phase, so S stays below DROP x (C - 1) down to the two-die minimum of 2.
 ``+shed_drop``, ``+shed_add``, ``+shed_dwell``, ``+high_amps``,
 ``+low_amps``, ``+shed_ramp`` (frames) and ``+share_gain`` (SHARE.GAIN)
 change them.
+
+The wait for the SHARE frames matters because the leader decides on its
+table, which is refreshed once a share interval, and its dwell has long
+passed when the settings are written. Settings written at the end of
+soft-start would drop a phase at once on the soft-start currents, and that
+commit would still be pending when the scenario begins.
 
 Scenarios
 ~~~~~~~~~

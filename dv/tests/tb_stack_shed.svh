@@ -534,11 +534,42 @@
     join_none
   endtask
 
+  // Waits until every die in RUN has sent two SHARE frames from now on. The
+  // second was requested after the first was sent, so the table then holds
+  // currents taken after the call.
+  task automatic shed_wait_reports(output bit fresh);
+    int first, sent[8];
+    longint limit;
+    first = data_frames.size();
+    limit = g_die[0].cycle + longint'(4 * SHED_INTERVAL_FRAMES) * FRAME_CYCLES;
+    fresh = 1'b0;
+    while (!fresh && g_die[0].cycle < limit) begin
+      wait_cycles(FRAME_CYCLES);
+      for (int i = 0; i < 8; i++) sent[i] = 0;
+      for (int i = first; i < data_frames.size(); i++)
+      if (data_frames[i].ftype == KVR_FT_SHARE && data_frames[i].crc_ok && !data_frames[i].flagged)
+        sent[data_frames[i].id[7:5]]++;
+      fresh = 1'b1;
+      for (int d = 0; d < DIES; d++)
+      if (die_state[d] == KVR_ST_RUN && die_index[d] >= 0 && sent[die_index[d]] < 2) fresh = 1'b0;
+    end
+  endtask
+
   task automatic shed_start(input bit enable);
-    bit reached;
+    bit reached, fresh;
     wait_regulating(400000, reached);
     shed_load_amps = VREF / walk_load_ohm;
     shed_set_load(shed_high_amps * PHASES, 64);
+
+    // The table still holds the SHARE frames of soft-start, and the leader
+    // would drop a phase on them at the first frame, so the thresholds go in
+    // once every die has reported at the high load.
+    if (enable) begin
+      wait_cycles(64 * FRAME_CYCLES);
+      shed_wait_reports(fresh);
+      check(fresh, "shed_table_at_high_load",
+            "every die in RUN sends two SHARE frames after the ramp");
+    end
     shed_program(enable);
     wait_cycles(64 * FRAME_CYCLES);
     shed_watch_on();

@@ -165,7 +165,7 @@ event-simulator half of these lists was run:
 | `seq_sweep.list` | 17 | 17 passed |
 | `share_sweep.list` | 4 | 4 passed |
 | `stack_fault.list` | 9 | 9 passed |
-| `stack_shed.list` | 41 | 36 passed, 5 failed: `sweep_shed_dropout_d2p2` on a pin monitor race at a die's reset, since mended in the testbench (passes after it); `sweep_shed_oc_d4p2` and `sweep_reslot_release_d2p2`, which fail on the previous landing's design too; `sweep_shed_ramp_d8p4` and `sweep_reslot_full_step_d8p4`, which passed on the previous landing's design (all four listed as known failures) |
+| `stack_shed.list` | 41 | 36 passed, 5 failed: `sweep_shed_dropout_d2p2` on a pin monitor race at a die's reset, since mended in the testbench (passes after it); `sweep_shed_oc_d4p2` and `sweep_reslot_release_d2p2`, which fail on the previous landing's design too, because the stack testbench wrote the shedding settings while the share table still held soft-start currents, since mended in the testbench (both pass after it); `sweep_shed_ramp_d8p4` and `sweep_reslot_full_step_d8p4`, which passed on the previous landing's design (these two listed as known failures) |
 | `stack_sweep.list` | 235 | not run on this landing, except `sweep_full_leader_reset_low_d8_p4` (listed) |
 | `startup_sweep.list` | 300 | not run on this landing |
 
@@ -285,9 +285,7 @@ Targets and checks that are missed:
   `sweep_reslot_full_step_d8p4`, the phases in slots 0 and 1 miss their
   turn-on in the first frame of RUN and turn on early in the next. Runs at
   each merge of this landing place the first after the enumeration and
-  share fixes and the second after the ordering search's change. Two
-  other shedding sweep lines (`sweep_shed_oc_d4p2`,
-  `sweep_reslot_release_d2p2`) fail on both designs.
+  share fixes and the second after the ordering search's change.
 - Identical twins (`stack_twins`), equal in clocks, reset timing, sense
   timing and ADCs, send identical frames, which are one frame on the line,
   so no rule that watches the bus can part them. Twins whose SHARE payloads
