@@ -543,8 +543,9 @@ phase absent during charging at        every die holds the same table and permut
 load step at frame offsets F-4 to F+4  agreement on N and a bijective permutation, no      CI: ``stack_shed_step_at_f``; sweep:
 around a shed commit                   two phases in one slot, the full set after all-on   ``sweep_shed_step_before1`` to ``4``,
                                                                                            ``_after1`` to ``4``, ``sweep_reslot_step_*``
-load release in the middle of          the pending drop switches at F, no commit before    CI: ``stack_shed_release``; sweep:
-shedding                               it, shedding goes on                                ``sweep_reslot_release_*``
+load release in the middle of          the pending drop switches at F, no commit before    CI: ``stack_shed_release``,
+shedding                               it, shedding goes on                                ``stack_reslot_release_d2``; sweep:
+                                                                                           ``sweep_reslot_release_*``
 leader reset at the minimum active     output inside the UV limit, a new leader commits,   CI: ``stack_leader_reset``,
 count under load                       and the followers leave fallback when it is         ``stack_shed_leader_reset``; sweep:
                                        known, long before its first switch                 ``sweep_shed_leader_reset_d8``     
@@ -1758,6 +1759,9 @@ The lines are in ``dv/tests/sweep/stack_shed.list`` and run with
 ``make sweep``. The release lines set SHED.DROP 60 and SHED.ADD 80, start
 from 4 A a phase and set the release window to 8 LSB, because a release from
 1.5 A a phase moved the error by at most 7 LSB in ``stack_shed_release``.
+``stack_reslot_release_d2`` in ``dv/tests/stack_shed.list`` is the 2-die
+release line with another seed, so ``make test`` releases the load during a
+pending drop with the re-slot monitor on and sees shedding go on after it.
 The step lines use a step to 20 A a phase, because a step to 3 A or 10 A a
 phase was not detected at the 40 LSB window. The jump lines set SHED.DROP
 4094 and SHED.ADD 4095. The ``sweep_reslot_odd`` lines are the start-up

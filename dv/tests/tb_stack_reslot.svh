@@ -520,8 +520,9 @@
     shed_wait_leader_frame(switch_frame - reslot_release_offset);
     skips = skip_starts.size();
     release_at = $realtime;
-    $display("tb_stack: release to %0.2f A a phase at leader frame %0d, F at %0d", shed_low_amps,
-             leader_frames, switch_frame);
+    $display(
+        "tb_stack: release to %0.2f A a phase at leader frame %0d, in the re-slot of epoch %0d to count %0d with F at %0d",
+        shed_low_amps, leader_frames, epoch, count, switch_frame);
     shed_set_load(shed_low_amps * PHASES, 0);
     shed_wait_leader_frame(switch_frame + 2);
     check(skip_starts.size() > skips, "reslot_release_seen", $sformatf(
