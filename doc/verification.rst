@@ -1500,9 +1500,10 @@ Scenarios
 scenario               stimulus and expected result
 =====================  =======================================================
 ``shed_ramp``          the load falls to the light load over ``+shed_ramp``
-                       frames (400) and rises again; the count reaches
-                       ``+shed_low_count`` (2) or fewer and then every live
-                       phase, and never moves against the ramp
+                       frames (400), and rises again once no commit has been
+                       pending for the dwell and two share intervals; the
+                       count reaches ``+shed_low_count`` (2) or fewer and then
+                       every live phase, and never moves against the ramp
 ``shed_release``       a fall to ``+release_amps`` (1.5 A) a phase; 8 frames
                        before F of the first shed commit the load drops to
                        the light load; a die skips pulses, the commit
@@ -1763,8 +1764,14 @@ from 4 A a phase and set the release window to 8 LSB, because a release from
 release line with another seed, so ``make test`` releases the load during a
 pending drop with the re-slot monitor on and sees shedding go on after it.
 The step lines use a step to 20 A a phase, because a step to 3 A or 10 A a
-phase was not detected at the 40 LSB window. The jump lines set SHED.DROP
-4094 and SHED.ADD 4095. The ``sweep_reslot_odd`` lines are the start-up
+phase was not detected at the 40 LSB window. ``sweep_reslot_ramp_d8p4``
+sets SHED_DWELL to 128 frames, more than two share intervals, so that every
+die has sent a SHARE frame from after a switch before the next decision. At
+its light load S lies within 10 codes of DROP x 7, and with the 16-frame
+dwell a decision 20 frames after the switch to 7 took the SHARE frames of
+the switch, in which two dies sent 5 and 10 codes against about 30, and
+dropped to 6 at a constant load. The jump lines set SHED.DROP 4094 and
+SHED.ADD 4095. The ``sweep_reslot_odd`` lines are the start-up
 of ``absent_phase`` at 3 and 31 phases, whose slots ``check_startup``
 compares with the same ordering model.
 

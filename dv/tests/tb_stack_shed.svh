@@ -606,6 +606,42 @@
           "active count %0d of %0d live, target %0d", shed_active_eff, shed_live_total, target));
   endtask
 
+  // Waits until no commit is pending and none has started for the dwell and
+  // two share intervals. Each commit seen restarts the timeout.
+  task automatic shed_wait_settled(input string name);
+    longint quiet, limit;
+    int seen, last_epoch;
+    bit settled;
+    seen = shed_frames.size();
+    last_epoch = -1;
+    for (int i = seen - 1; i >= 0 && last_epoch < 0; i--)
+      if (shed_frames[i].frame.ftype == KVR_FT_ACTIVE) last_epoch = shed_frames[i].frame.id[4:0];
+    quiet = g_die[0].cycle;
+    limit = g_die[0].cycle + longint'(shed_dwell + KVR_COMMIT_LEAD + 4 * SHED_INTERVAL_FRAMES) *
+        FRAME_CYCLES;
+    settled = 1'b0;
+    while (!settled && g_die[0].cycle < limit) begin
+      wait_cycles(FRAME_CYCLES);
+      for (int i = seen; i < shed_frames.size(); i++)
+      if (shed_frames[i].frame.ftype == KVR_FT_ACTIVE) begin
+        last_epoch = shed_frames[i].frame.id[4:0];
+        quiet = g_die[0].cycle;
+        limit = g_die[0].cycle + longint'(shed_dwell + KVR_COMMIT_LEAD + 4 * SHED_INTERVAL_FRAMES) *
+            FRAME_CYCLES;
+      end
+      seen = shed_frames.size();
+      if (last_epoch >= 0 && leader_die >= 0 && last_epoch != shed_epoch[leader_die])
+        quiet = g_die[0].cycle;
+      settled = g_die[0].cycle - quiet >= longint'(shed_dwell + 2 * SHED_INTERVAL_FRAMES) * FRAME_CYCLES;
+    end
+    check(settled, name, $sformatf(
+          "active count %0d of %0d live, last ACTIVE epoch %0d",
+          shed_active_eff,
+          shed_live_total,
+          last_epoch
+          ));
+  endtask
+
   // Counts in force move one way during a ramp.
   function automatic bit shed_monotonic(input int from, input bit down);
     int earlier, later;
@@ -717,9 +753,9 @@
     shed_wait_frames(shed_ramp_frames);
     shed_wait_count(shed_low_count, 1'b1, "shed_down");
 
-    // above the two-die minimum a drop can still be pending
-    if (shed_active_eff > 2)
-      shed_wait_frames(shed_dwell + KVR_COMMIT_LEAD + 2 * SHED_INTERVAL_FRAMES);
+    // Above the two-die minimum more drops can follow, one a commit, and the
+    // rise starts only once they have ended.
+    if (shed_active_eff > 2) shed_wait_settled("shed_down_settled");
     check(shed_monotonic(from, 1'b1), "shed_down_monotonic", "no add while the load falls");
     shed_wait_frames(SHED_INTERVAL_FRAMES);
 
