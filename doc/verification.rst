@@ -543,8 +543,9 @@ phase absent during charging at        every die holds the same table and permut
 load step at frame offsets F-4 to F+4  agreement on N and a bijective permutation, no      CI: ``stack_shed_step_at_f``; sweep:
 around a shed commit                   two phases in one slot, the full set after all-on   ``sweep_shed_step_before1`` to ``4``,
                                                                                            ``_after1`` to ``4``, ``sweep_reslot_step_*``
-load release in the middle of          the pending drop switches at F, no commit before    CI: ``stack_shed_release``; sweep:
-shedding                               it, shedding goes on                                ``sweep_reslot_release_*``
+load release in the middle of          the pending drop switches at F, no commit before    CI: ``stack_shed_release``,
+shedding                               it, shedding goes on                                ``stack_reslot_release_d2``; sweep:
+                                                                                           ``sweep_reslot_release_*``
 leader reset at the minimum active     output inside the UV limit, a new leader commits,   CI: ``stack_leader_reset``,
 count under load                       and the followers leave fallback when it is         ``stack_shed_leader_reset``; sweep:
                                        known, long before its first switch                 ``sweep_shed_leader_reset_d8``     
@@ -1463,8 +1464,8 @@ Stimulus
 
 The load is a resistor, changed once a frame along a ramp. Every scenario
 starts from the stack in regulation, ramps the load from the start-up 28 A
-to the high level over 64 frames, and then writes the shedding settings on
-every die:
+to the high level over 64 frames, waits until every die in RUN has sent two
+more SHARE frames, and then writes the shedding settings on every die:
 
 =================  ===============  ============================================
 setting            value            reason
@@ -1488,6 +1489,12 @@ a phase, so S stays below DROP x (C - 1) down to the two-die minimum of 2.
 ``+low_amps``, ``+shed_ramp`` (frames) and ``+share_gain`` (SHARE.GAIN)
 change them.
 
+The wait for the SHARE frames matters because the leader decides on its
+table, which is refreshed once a share interval, and its dwell has long
+passed when the settings are written. Settings written at the end of
+soft-start would drop a phase at once on the soft-start currents, and that
+commit would still be pending when the scenario begins.
+
 Scenarios
 ~~~~~~~~~
 
@@ -1495,9 +1502,10 @@ Scenarios
 scenario               stimulus and expected result
 =====================  =======================================================
 ``shed_ramp``          the load falls to the light load over ``+shed_ramp``
-                       frames (400) and rises again; the count reaches
-                       ``+shed_low_count`` (2) or fewer and then every live
-                       phase, and never moves against the ramp
+                       frames (400), and rises again once no commit has been
+                       pending for the dwell and two share intervals; the
+                       count reaches ``+shed_low_count`` (2) or fewer and then
+                       every live phase, and never moves against the ramp
 ``shed_release``       a fall to ``+release_amps`` (1.5 A) a phase; 8 frames
                        before F of the first shed commit the load drops to
                        the light load; a die skips pulses, the commit
@@ -1762,9 +1770,18 @@ The lines are in ``dv/tests/sweep/stack_shed.list`` and run with
 ``make sweep``. The release lines set SHED.DROP 60 and SHED.ADD 80, start
 from 4 A a phase and set the release window to 8 LSB, because a release from
 1.5 A a phase moved the error by at most 7 LSB in ``stack_shed_release``.
+``stack_reslot_release_d2`` in ``dv/tests/stack_shed.list`` is the 2-die
+release line with another seed, so ``make test`` releases the load during a
+pending drop with the re-slot monitor on and sees shedding go on after it.
 The step lines use a step to 20 A a phase, because a step to 3 A or 10 A a
-phase was not detected at the 40 LSB window. The jump lines set SHED.DROP
-4094 and SHED.ADD 4095. The ``sweep_reslot_odd`` lines are the start-up
+phase was not detected at the 40 LSB window. ``sweep_reslot_ramp_d8p4``
+sets SHED_DWELL to 128 frames, more than two share intervals, so that every
+die has sent a SHARE frame from after a switch before the next decision. At
+its light load S lies within 10 codes of DROP x 7, and with the 16-frame
+dwell a decision 20 frames after the switch to 7 took the SHARE frames of
+the switch, in which two dies sent 5 and 10 codes against about 30, and
+dropped to 6 at a constant load. The jump lines set SHED.DROP 4094 and
+SHED.ADD 4095. The ``sweep_reslot_odd`` lines are the start-up
 of ``absent_phase`` at 3 and 31 phases, whose slots ``check_startup``
 compares with the same ordering model.
 

@@ -534,11 +534,42 @@
     join_none
   endtask
 
+  // Waits until every die in RUN has sent two SHARE frames from now on. The
+  // second was requested after the first was sent, so the table then holds
+  // currents taken after the call.
+  task automatic shed_wait_reports(output bit fresh);
+    int first, sent[8];
+    longint limit;
+    first = data_frames.size();
+    limit = g_die[0].cycle + longint'(4 * SHED_INTERVAL_FRAMES) * FRAME_CYCLES;
+    fresh = 1'b0;
+    while (!fresh && g_die[0].cycle < limit) begin
+      wait_cycles(FRAME_CYCLES);
+      for (int i = 0; i < 8; i++) sent[i] = 0;
+      for (int i = first; i < data_frames.size(); i++)
+      if (data_frames[i].ftype == KVR_FT_SHARE && data_frames[i].crc_ok && !data_frames[i].flagged)
+        sent[data_frames[i].id[7:5]]++;
+      fresh = 1'b1;
+      for (int d = 0; d < DIES; d++)
+      if (die_state[d] == KVR_ST_RUN && die_index[d] >= 0 && sent[die_index[d]] < 2) fresh = 1'b0;
+    end
+  endtask
+
   task automatic shed_start(input bit enable);
-    bit reached;
+    bit reached, fresh;
     wait_regulating(400000, reached);
     shed_load_amps = VREF / walk_load_ohm;
     shed_set_load(shed_high_amps * PHASES, 64);
+
+    // The table still holds the SHARE frames of soft-start, and the leader
+    // would drop a phase on them at the first frame, so the thresholds go in
+    // once every die has reported at the high load.
+    if (enable) begin
+      wait_cycles(64 * FRAME_CYCLES);
+      shed_wait_reports(fresh);
+      check(fresh, "shed_table_at_high_load",
+            "every die in RUN sends two SHARE frames after the ramp");
+    end
     shed_program(enable);
     wait_cycles(64 * FRAME_CYCLES);
     shed_watch_on();
@@ -573,6 +604,42 @@
     end
     check(reached, name, $sformatf(
           "active count %0d of %0d live, target %0d", shed_active_eff, shed_live_total, target));
+  endtask
+
+  // Waits until no commit is pending and none has started for the dwell and
+  // two share intervals. Each commit seen restarts the timeout.
+  task automatic shed_wait_settled(input string name);
+    longint quiet, limit;
+    int seen, last_epoch;
+    bit settled;
+    seen = shed_frames.size();
+    last_epoch = -1;
+    for (int i = seen - 1; i >= 0 && last_epoch < 0; i--)
+      if (shed_frames[i].frame.ftype == KVR_FT_ACTIVE) last_epoch = shed_frames[i].frame.id[4:0];
+    quiet = g_die[0].cycle;
+    limit = g_die[0].cycle + longint'(shed_dwell + KVR_COMMIT_LEAD + 4 * SHED_INTERVAL_FRAMES) *
+        FRAME_CYCLES;
+    settled = 1'b0;
+    while (!settled && g_die[0].cycle < limit) begin
+      wait_cycles(FRAME_CYCLES);
+      for (int i = seen; i < shed_frames.size(); i++)
+      if (shed_frames[i].frame.ftype == KVR_FT_ACTIVE) begin
+        last_epoch = shed_frames[i].frame.id[4:0];
+        quiet = g_die[0].cycle;
+        limit = g_die[0].cycle + longint'(shed_dwell + KVR_COMMIT_LEAD + 4 * SHED_INTERVAL_FRAMES) *
+            FRAME_CYCLES;
+      end
+      seen = shed_frames.size();
+      if (last_epoch >= 0 && leader_die >= 0 && last_epoch != shed_epoch[leader_die])
+        quiet = g_die[0].cycle;
+      settled = g_die[0].cycle - quiet >= longint'(shed_dwell + 2 * SHED_INTERVAL_FRAMES) * FRAME_CYCLES;
+    end
+    check(settled, name, $sformatf(
+          "active count %0d of %0d live, last ACTIVE epoch %0d",
+          shed_active_eff,
+          shed_live_total,
+          last_epoch
+          ));
   endtask
 
   // Counts in force move one way during a ramp.
@@ -686,9 +753,9 @@
     shed_wait_frames(shed_ramp_frames);
     shed_wait_count(shed_low_count, 1'b1, "shed_down");
 
-    // above the two-die minimum a drop can still be pending
-    if (shed_active_eff > 2)
-      shed_wait_frames(shed_dwell + KVR_COMMIT_LEAD + 2 * SHED_INTERVAL_FRAMES);
+    // Above the two-die minimum more drops can follow, one a commit, and the
+    // rise starts only once they have ended.
+    if (shed_active_eff > 2) shed_wait_settled("shed_down_settled");
     check(shed_monotonic(from, 1'b1), "shed_down_monotonic", "no add while the load falls");
     shed_wait_frames(SHED_INTERVAL_FRAMES);
 

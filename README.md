@@ -165,7 +165,7 @@ event-simulator half of these lists was run:
 | `seq_sweep.list` | 17 | 17 passed |
 | `share_sweep.list` | 4 | 4 passed |
 | `stack_fault.list` | 9 | 9 passed |
-| `stack_shed.list` | 41 | 36 passed, 5 failed: `sweep_shed_dropout_d2p2` on a pin monitor race at a die's reset, since mended in the testbench (passes after it); `sweep_shed_oc_d4p2` and `sweep_reslot_release_d2p2`, which fail on the previous landing's design too (listed as known failures); `sweep_shed_ramp_d8p4`, which passes with the timebase's hold on a positive adjustment, and `sweep_reslot_full_step_d8p4` on a re-slot monitor race at the start of its watch, since mended in the testbench (passes after it) |
+| `stack_shed.list` | 41 | 36 passed, 5 failed: `sweep_shed_dropout_d2p2` on a pin monitor race at a die's reset, since mended in the testbench (passes after it); `sweep_shed_oc_d4p2` and `sweep_reslot_release_d2p2`, because the stack testbench wrote the shedding settings while the share table still held soft-start currents, since mended in the testbench (both pass after it); `sweep_shed_ramp_d8p4`, on a follower frame that started early, mended by the timebase's hold on a positive adjustment (passes after it), and `sweep_reslot_full_step_d8p4` on a re-slot monitor race at the start of its watch, since mended in the testbench (passes after it) |
 | `stack_sweep.list` | 235 | not run on this landing, except `sweep_full_leader_reset_low_d8_p4`, which passes with the timebase's hold on a positive adjustment |
 | `startup_sweep.list` | 300 | not run on this landing |
 
@@ -270,8 +270,6 @@ Targets and checks that are missed:
   dropped keeps sending its held SHARE under its old index once every
   wait, and the own-index rule then sends a die that rejoined at that index
   back to JOIN.
-- Two shedding sweep lines (`sweep_shed_oc_d4p2`,
-  `sweep_reslot_release_d2p2`) fail on both designs.
 - Identical twins (`stack_twins`), equal in clocks, reset timing, sense
   timing and ADCs, send identical frames, which are one frame on the line,
   so no rule that watches the bus can part them. Twins whose SHARE payloads
