@@ -741,8 +741,9 @@ Review of the cut wait and the wait for the mark
 
 A review of the cut wait (link specification, Own frames read back), the
 wait for the mark, the commit after a late switch and the SYNC pulse rules
-(lock specification) worked the cases below by hand and ran no test, and W1
-to W3 are open.
+(lock specification) worked the cases below by hand and ran no test. The
+fixes of W1 to W4 were reviewed in the same way before they were built (next
+section).
 
 .. list-table::
    :header-rows: 1
@@ -762,11 +763,15 @@ to W3 are open.
        die below 4. A cut leader is then never replaced, and a cut follower
        is never dropped, so every later commit waits for its ACK.
      - serious
-     - Open. A frame sent at the end of a cut wait should carry a flag (a
-       spare SHARE payload bit) and clear no missed-heartbeat count.
-       Otherwise BUS must refuse a SHARE_INTERVAL above 16 x BIT_CYCLES,
-       where the wait falls below four intervals.
-     - No test.
+     - A die whose receiver is cut off sends none of its ports' frames until
+       its receiver synchronizes on a start fall. After each wait it sends a
+       probe (FAULT with code 15), which no die delivers, so it counts as no
+       heartbeat and the cut die is dropped after four missed ticks as any
+       silent member (link specification, Own frames read back).
+     - ``stack_cut_follower_d3``, ``stack_cut_follower_si1024_d3`` and
+       ``stack_cut_leader_si1024_d3`` (drop or re-election within four
+       ticks and a commit, a later commit completes), ``tb_link_cut_d3_odd``
+       and ``tb_link_probe_wait_d2``, all in both simulators.
    * - W2
      - Every die's DATA input reads high for half an interval around the
        heartbeats, which leave together, so each die sends its SHARE into
@@ -778,10 +783,14 @@ to W3 are open.
        ends. Without the wait the dies read back at the return and none was
        deaf.
      - serious
-     - Open. A die in the wait should send one flagged frame (as in W1) once
-       an interval, so a common cut ends within an interval of the line's
-       return while the flag keeps the counts of W1 rising.
-     - No test.
+     - In RUN the wait for the next probe is a quarter interval, never less
+       than 256 bit times nor more than 16,384, so the first probe after the
+       line returns ends every die's wait. Before RUN it is 16,384 bit times
+       (row R1).
+     - ``stack_cut_common_d3`` (3 dies, half an interval at the reset
+       values): no die tri-states, and every die reads back 0.10 to 0.17
+       interval after the line returns. Both simulators. Row R2 gives the
+       limit at small intervals.
    * - W3
      - Three dies, die 1's DATA input sticks high and die 2 is reset later.
        Die 1 is dropped but hears nothing, so it stays in RUN and sends its
@@ -790,10 +799,13 @@ to W3 are open.
        and leaves RUN by the own-index rule at die 1's next SHARE, which
        repeats every 12 intervals at the reset values.
      - serious
-     - Open. The own-index rule should pass over a frame with the flag of
-       W1, or the leader should grant no index that it has heard within the
-       last cut wait.
-     - No test.
+     - As W1. The dropped die sends only probes while its input is stuck,
+       so no frame of its old index reaches the die granted that index. When
+       the input returns, its held frame goes out once under the old index,
+       and the own-index rule sends both dies to JOIN once.
+     - ``stack_cut_rejoin_d3`` (the reset die rejoins at index 1 and stays
+       in RUN for 14 intervals), both simulators. The return of the stuck
+       input has no test.
    * - W4
      - Two dies at the full count. The leader's shed CONFIG reaches the
        follower just after the follower's first frame start after an
@@ -858,3 +870,88 @@ to W3 are open.
      - ``tb_lock_align``, ``tb_lock_mark_narrow``, ``stack_plain_short_w4``,
        ``stack_plain_short_w6`` and ``stack_start_align_d2``, not run for
        this review.
+
+Review of the probe and the due-mark fixes
+------------------------------------------
+
+The fixes of W1 to W4 were reviewed by hand before they were built, as
+proposed then: probes every quarter interval in every state, and a leader
+that makes no shed request while its own due mark is set. The rows give the
+faults found and what was built instead.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - Three dies on a ring, die 2's DATA input stuck high from power-up.
+       Its probes every quarter interval restart the other dies' start-up
+       timers (listen window, follow timeout, ring timeout) before any of
+       them expires, so no die reaches RUN.
+     - serious
+     - The quarter-interval wait applies in RUN only. Before RUN the wait
+       is 16,384 bit times, between which the timers expire as before.
+     - ``stack_cut_power_up_d3`` (the other two dies reach RUN) and
+       ``tb_link_probe_wait_d2`` (the wait at SHARE_INTERVAL 128 outside
+       RUN), both simulators.
+   * - R2
+     - The 256-bit-time floor brings W2 back at small intervals. Two dies at
+       SHARE_INTERVAL 32 and BIT_CYCLES 24, a common cut of a quarter
+       interval over the follower's SHARE: the follower probes at T + 7,296
+       and reads back at T + 9,600, after it went deaf at T + 9,320.
+     - minor
+     - None. It holds at SHARE_INTERVAL 33 or less at BIT_CYCLES 24 (22 or
+       less at 16), below the enumeration specification's heartbeat bound
+       from three dies on. The floor keeps a die that cannot hear, and so
+       starts its probes over other dies' frames, off the line most of the
+       time. The limit is stated in the link specification.
+     - No test.
+   * - R3
+     - A die whose input is stuck high latches OV. The wait holds every
+       port, and the probe's code reaches no unit, so its FAULT frame is
+       never sent.
+     - minor
+     - A pending protection frame is sent in place of the probe, as a
+       normal frame.
+     - ``tb_link_cut_d3_odd``, both simulators.
+   * - R4
+     - Two dies at BIT_CYCLES 16. A drop request passes the gate just
+       before an all-on, and its CONFIG reaches the follower after the
+       follower's first frame start after the all-on. The follower clears
+       its mark there, while the leader keeps its own for its pending
+       commit, marks after its GO has gone out and full-switches. The
+       follower switches to N = L - 1 at F.
+     - serious
+     - A commit counts as held only from the delivery of its CONFIG, on
+       the leader from its own read-back, and the mark is set at the end of
+       the all-on only while A in force is not 0 or a shed commit is held
+       (row W4). In this case neither die is due, the drop switches on
+       both, and the full set follows by commit.
+     - ``tb_share_shed_w4`` (round 0), both simulators, and
+       ``stack_shed_mark_sweep_d2p2`` (event simulator).
+   * - R5
+     - The clear of the mark needed the die's own table complete. A
+       follower that missed a new member's first SHARE keeps its mark,
+       takes the leader's shed CONFIG and cancels it alone at its D + 5,
+       while the leader switches to L - 1 at F.
+     - serious
+     - The mark is cleared at a frame start where A in force is 0 and no
+       shed commit is held, whatever the table holds.
+     - ``tb_share_shed_w4`` (round 3), both simulators.
+   * - R6
+     - A shed CONFIG delivered within a few cycles of the end of the
+       all-on can be held at the end of the all-on on one die and not on
+       another, because the all-on ends a few cycles apart on the dies.
+       The die that held it is due and cancels the drop at its full switch,
+       while the other switches to the drop at F.
+     - serious
+     - Open. The window is the skew of the all-on ends (the ALERT line and
+       the synchronizers, a few cycles), and both events are asynchronous
+       between the dies.
+     - Not covered. Run 2 of ``stack_shed_mark_sweep_d2p2`` lands 3 counts
+       from it once, and both dies agree there.

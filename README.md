@@ -256,20 +256,14 @@ known, and names the listed tests that passed.
 
 Targets and checks that are missed:
 
-- The review of this landing's rule changes (design review, W1 to W3),
-  worked by hand, found three serious faults that are open and have no test.
-  W1: the wait of a die whose receiver is cut off is a fixed 16,384 bit
-  times, so at a SHARE_INTERVAL of about 1,024 or more, or with short bit
-  times, a die with a stuck-high DATA input still sends a frame often
-  enough to stay below the missed-heartbeat limit. It is then never
-  dropped, and every later commit waits for its ACK. W2: a cut of the DATA
-  input at every die at once for about half an interval sends every die
-  into that wait, so no die sends for 16,384 bit times after the line
-  returns, and every die goes deaf and tri-states. Before the cut rule no
-  die went deaf in this case. W3: a die with a stuck-high input that was
-  dropped keeps sending its held SHARE under its old index once every
-  wait, and the own-index rule then sends a die that rejoined at that index
-  back to JOIN.
+- A shed CONFIG delivered within a few cycles of the end of an all-on can
+  be held at the end of the all-on on one die and not on another, because
+  the all-on ends a few cycles apart on the dies. The die that held it
+  cancels the drop at its full switch while the other switches to it at F,
+  so the dies disagree on N until a later commit (design review, R6). This
+  was found by reasoning and has no test that hits the window.
+- `stack_load_step` fails its one-instant ALERT sample after the step
+  (listed as a known failure with the traced cause).
 - Identical twins (`stack_twins`), equal in clocks, reset timing, sense
   timing and ADCs, send identical frames, which are one frame on the line,
   so no rule that watches the bus can part them. Twins whose SHARE payloads
@@ -311,10 +305,16 @@ Targets and checks that are missed:
 
 Weaknesses found and left open:
 
-- A die whose DATA input sticks high still sends one frame every 16,384
-  bit times, which it cannot see. That frame can destroy one frame of
-  another die, which is then retried, and it reaches the other dies with
-  stale contents (see also W1 to W3 above).
+- A die whose DATA input sticks high cannot hear, so it starts its probes
+  (one every quarter interval in RUN, one every 16,384 bit times before)
+  over other dies' frames, and each probe can destroy one frame, which is
+  then retried. When the input returns after the die was dropped, its held
+  frame goes out once under its old index, and the own-index rule sends it
+  and the die now at that index to JOIN once (design review, W3). A common
+  cut of every die's input can still leave a follower deaf at
+  SHARE_INTERVAL 33 or less at the reset bit time (R2), below the heartbeat
+  bound. A cut receiver that returns in the middle of another die's frame
+  was not tested.
 - A die sent from RUN to JOIN has one cycle with acquire and SYNC enable
   both low as it enters JOIN, so the lock unit clears its lock and trim
   there, and the die acquires again. This was found by reading the path,
