@@ -56,7 +56,7 @@ type
     candidate: boolean;          -- own LEADER_CLAIM delivered, window open
     quiet: 0..3;                 -- intervals without an own frame read back
     top: epoch_t;                -- newest epoch used or heard
-    ret: 0..2;                   -- back from deafness: 2 waiting, 1 commit owed
+    back: boolean;               -- leader back from deafness, joins at its first read-back
     frame_ok: boolean;           -- frame number equals the leader's
     fault: boolean;              -- own phase latched OC
     pend: array[frame_t] of boolean;
@@ -135,7 +135,7 @@ end;
 
 procedure clear_leader_fields(e: die_t);
 begin
-  die[e].ret := 0;
+  die[e].back := false;
   die[e].pend[F_ACTIVE] := false;
   die[e].pend[F_CONFIG] := false;
   die[e].pend[F_GO] := false;
@@ -329,7 +329,7 @@ begin
       die[e].tabled := false;
       -- A commit in progress that still counts the joiner's index is replaced.
       if committing(e) then
-        if die[e].next.members[pick] & !die[e].go & die[e].top < EPOCH_MAX & die[e].ret = 0 & die[e].quiet < 2 then
+        if die[e].next.members[pick] & !die[e].go & die[e].top < EPOCH_MAX & die[e].quiet < 2 then
           start_commit(e, die[e].next.members, die[e].next.count);
         endif;
       endif;
@@ -363,7 +363,7 @@ begin
   si := die[s].idx;
   if die[e].st = GRANTED & si != die[e].leader then
     -- only the granting leader
-  elsif die[e].st = RUN & (leads(e) | die[e].candidate) & si > die[e].idx & die[e].ret = 0 then
+  elsif die[e].st = RUN & (leads(e) | die[e].candidate) & si > die[e].idx & die[e].quiet < 2 then
     die[e].pend[F_LEADER_CLAIM] := true;
   elsif (isundefined(die[e].active.epoch) | die[s].next.epoch > die[e].active.epoch)
         & !die[e].go then
@@ -402,7 +402,6 @@ procedure receive(e: die_t; f: frame_t; s: die_t);
 var
   si: die_t;
 begin
-  die[e].quiet := 0;
   if die[s].st != JOIN then si := die[s].idx; endif;
   if die[e].st = RUN & die[s].st = RUN then
     if si = die[e].leader then die[e].miss_leader := 0; endif;
@@ -477,7 +476,7 @@ begin
           die[e].candidate := false;
           die[e].pend[F_LEADER_CLAIM] := false;
           die[e].miss_leader := 0;
-        elsif die[e].candidate | leads(e) then
+        elsif (die[e].candidate | leads(e)) & die[e].quiet < 2 then
           die[e].pend[F_LEADER_CLAIM] := true;
         endif;
       endif;
@@ -512,6 +511,7 @@ end;
 procedure own(e: die_t; f: frame_t);
 begin
   die[e].pend[f] := false;
+  die[e].quiet := 0;
   switch f
   case F_ACTIVE:
     die[e].pend[F_CONFIG] := true;
@@ -530,6 +530,7 @@ begin
     if !isundefined(die[e].table.version) then die[e].table.cut := true; endif;
   else
   endswitch;
+  if die[e].back then enter_join(e, true); endif;
 end;
 
 -- STARTSTATES
@@ -555,7 +556,7 @@ begin
   die[e].candidate := false;
   die[e].quiet := 0;
   die[e].top := 0;
-  die[e].ret := 0;
+  die[e].back := false;
   die[e].frame_ok := true;
   die[e].fault := false;
   for f: frame_t do die[e].pend[f] := false; endfor;
@@ -625,33 +626,15 @@ ruleset e: die_t do
     faults := 0;
   endrule;
 
-  -- A leader deaf for its whole limit hears the line again. It drops its
-  -- commit unless its GO is out and waits before it commits again.
+  -- A leader that was deaf takes no part in the stack again. It leaves RUN
+  -- at its first own frame read back, and that frame still reaches the
+  -- others.
   rule "leader's DATA pin closes"
     closes > 0 & deaf = e & leads(e)
   ==>
     closes := 0;
     deaf := DIES;
-    -- Frames of a commit that passed its F while the pin was open are stale.
-    if !committing(e) then
-      die[e].pend[F_ACTIVE] := false;
-      die[e].pend[F_CONFIG] := false;
-      die[e].pend[F_GO] := false;
-    endif;
-    if die[e].quiet >= 3 then
-      die[e].ret := 2;
-      -- A GO asked for while deaf has not gone out and is dropped too.
-      if committing(e) & (!die[e].go | die[e].pend[F_GO]) then
-        die[e].go := false;
-        undefine die[e].next;
-        die[e].pend[F_ACTIVE] := false;
-        die[e].pend[F_CONFIG] := false;
-        die[e].pend[F_GO] := false;
-        if !isundefined(die[e].held.epoch) then
-          if die[e].held.leader = die[e].idx then undefine die[e].held; endif;
-        endif;
-      endif;
-    endif;
+    die[e].back := die[e].quiet >= deaf_limit(e);
   endrule;
 
   rule "die reset"
@@ -708,18 +691,6 @@ rule "share interval"
     if hears(r) & die[r].st = RUN then die[r].quiet := 0; endif;
     if !hears(r) & die[r].quiet < 3 then die[r].quiet := die[r].quiet + 1; endif;
     if die[r].quiet >= deaf_limit(r) then tri_state(r); endif;
-    -- The return wait lasts until no other die leads or claims and no die
-    -- holds a CONFIG of another leader, whose F has then passed and whose
-    -- epoch came with this interval's SHARE. In the RTL a leader or
-    -- candidate that remains is heard within the wait and one of the two
-    -- yields.
-    if die[r].ret = 2 & hears(r)
-       & !exists d: die_t do
-            !isundefined(die[d].held.epoch) & die[d].held.leader != die[r].idx
-            | d != r & (leads(d) | die[d].candidate)
-          endexists then
-      die[r].ret := 1;
-    endif;
     if die[r].st = RUN & !leads(r) then
       if !has_index(die[r].leader, r) | !hears(r) then
         if die[r].miss_leader < 3 then die[r].miss_leader := die[r].miss_leader + 1; endif;
@@ -744,6 +715,7 @@ rule "share interval"
     if die[r].st = RUN & die[r].fault & !die[r].active.table.cut then
       die[r].pend[F_FAULT] := true;
     endif;
+    if die[r].back & hears(r) & die[r].st = RUN then enter_join(r, true); endif;
   endfor;
 endrule;
 
@@ -772,7 +744,7 @@ ruleset e: die_t do
     & exists i: die_t do i != die[e].idx & die[e].active.members[i] & die[e].miss[i] = 3 endexists
     & (!committing(e) | exists i: die_t do i != die[e].idx & die[e].next.members[i] & die[e].miss[i] = 3 endexists)
     & (committing(e) -> !die[e].go)
-    & die[e].top < EPOCH_MAX & die[e].ret = 0 & die[e].quiet < 2
+    & die[e].top < EPOCH_MAX & die[e].quiet < 2
   ==>
     var members: map_t;
   begin
@@ -804,7 +776,7 @@ ruleset e: die_t do
     leads(e) & (isundefined(die[e].held.epoch) | committing(e))
     & die[e].table.cut & !die[e].active.table.cut
     & (committing(e) -> !die[e].go & !die[e].next.base.cut)
-    & die[e].top < EPOCH_MAX & die[e].ret = 0 & die[e].quiet < 2
+    & die[e].top < EPOCH_MAX & die[e].quiet < 2
   ==>
     start_commit(e, die[e].active.members, 0);
   endrule;
@@ -812,7 +784,7 @@ ruleset e: die_t do
   rule "add joiner"
     leads(e) & isundefined(die[e].held.epoch) & !committing(e)
     & !isundefined(die[e].joiner) & die[e].report
-    & die[e].top < EPOCH_MAX & die[e].ret = 0 & die[e].quiet < 2
+    & die[e].top < EPOCH_MAX & die[e].quiet < 2
   ==>
     var members: map_t;
   begin
@@ -826,19 +798,11 @@ ruleset e: die_t do
     rule "re-slot or shed"
       leads(e) & (count = die[e].active.count & reslots | count != die[e].active.count & sheds)
       & isundefined(die[e].held.epoch) & !committing(e)
-      & die[e].top < EPOCH_MAX & die[e].ret = 0 & die[e].quiet < 2
+      & die[e].top < EPOCH_MAX & die[e].quiet < 2
     ==>
       start_commit(e, die[e].active.members, count);
     endrule;
   endruleset;
-
-  rule "commit after the return wait"
-    leads(e) & die[e].ret = 1 & isundefined(die[e].held.epoch) & !committing(e)
-    & die[e].top < EPOCH_MAX & die[e].quiet < 2
-  ==>
-    die[e].ret := 0;
-    start_commit(e, die[e].active.members, die[e].active.count);
-  endrule;
 
   rule "all acknowledged"
     leads(e) & committing(e) & !die[e].pend[F_ACTIVE] & !die[e].pend[F_CONFIG]
