@@ -2,7 +2,10 @@ MODELS := kvr_bus kvr_run
 OUT ?= ../build/model
 THREADS ?= 2
 TIME_LIMIT ?= 300
-RUMUR_FLAGS := --deadlock-detection stuck --threads $(THREADS)
+# Unpacked states and a state set sized for the run model up front trade
+# memory (under 1 GiB) for time.
+RUMUR_FLAGS := --deadlock-detection stuck --threads $(THREADS) \
+	--pack-state off --set-capacity 536870912
 CFLAGS_MODEL := -O2 -mcx16
 
 .PHONY: all tool clean $(MODELS)

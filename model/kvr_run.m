@@ -155,7 +155,7 @@ end;
 procedure become_leader(e: die_t);
 begin
   die[e].leader := die[e].idx;
-  die[e].acked := die[e].active.members;
+  undefine die[e].acked;
   for i: die_t do die[e].miss[i] := 0; endfor;
   undefine die[e].next;
   undefine die[e].joiner;
@@ -910,6 +910,7 @@ ruleset l: die_t; ep: epoch_t do
             die[i].table.version := die[i].held.table.version;
             die[i].table.cut := die[i].held.table.cut | die[i].table.cut;
             die[i].st := RUN;
+            clear_join_fields(i);
             die[i].on := die[i].quiet < deaf_limit(i);
             hear_epoch(i, die[i].active.epoch);
             undefine die[i].held;
@@ -943,6 +944,7 @@ ruleset l: die_t; ep: epoch_t do
             endif;
           endif;
           undefine die[d].next;
+          undefine die[d].acked;
           -- A deaf leader's frames of that commit never went out.
           die[d].pend[F_ACTIVE] := false;
           die[d].pend[F_CONFIG] := false;
