@@ -734,9 +734,19 @@ the cases below. L3 and L6 are open.
        while the specification ends it by a timer, so L3 to L5 cannot be
        reached in the model.
      - minor
-     - Open. The wait should end on a nondeterministic timer and the model
-       be run again under ``make model``. Not done.
-     - ``make model`` was not run for this case.
+     - The run model follows Back on the rail in the enumeration
+       specification, which has no return wait. A leader whose pin closes
+       after it was deaf leaves RUN at its first own frame read back, which
+       still reaches the others, and joins with its old index. The model
+       still does not reach L3 to L5. L3 needs an OC latch during the
+       outage, which the model does not combine with a pin fault, and with
+       one fault per run only die 0 leads when a pin opens, so neither a
+       granted index (L4) nor a higher returning index (L5) arises.
+     - ``make -C model`` (the recipe of ``make model``, one model at a
+       time) found no error in 3,702,618 states in 151 s for ``kvr_run``.
+       Copies of the model with one added invariant each show the leader's
+       join and its return to RUN reached (verification models, Protocol
+       models).
 
 Review of the cut wait and the wait for the mark
 ------------------------------------------------

@@ -249,6 +249,27 @@ frame delivered:
   an election. An election lasts while a running die has missed the leader
   for three intervals, has LEADER_CLAIM pending or is a candidate.
 
+A die with an open DATA pin in the run model neither hears the line nor
+reaches it. Its requests stay pending, and no die receives its SHARE or any
+other frame of it. This is what the others see of a die whose receiver is
+cut off, because such a die sends only probes, which no die delivers (link
+specification, Own frames read back). The pin of a deaf leader can close
+once. The leader then leaves RUN at its first own frame read back and joins
+with its old index in the nonce (enumeration specification, Back on the
+rail). That frame still reaches the other dies, and it can be any frame the
+leader has pending, also one requested after the pin closed. A die that has
+read back no own frame for two intervals sends no LEADER_CLAIM, not even in
+answer to another die's.
+
+The run model checks ownership (only members switch, and no two switching
+dies share a slot), order (switching dies count frames with the leader and
+switch only to a newer epoch) and agreement (one configuration per epoch in
+RUN, and the first leader kept while it is healthy). Rumur's deadlock check
+always passes there, because the interval step is always enabled, so two
+liveness checks stand for it. One leader must be agreed, and every die with
+a working DATA pin must end in RUN. Both are waived once a leader has used
+epoch 2. The bus protocol specification lists every check (Checks).
+
 What the start-up model leaves out:
 
 * Join. A die that joins stops there.
@@ -264,22 +285,52 @@ What the run model leaves out:
   interval by every die with a working DATA pin.
 * More than one fault per run, and a fault combined with two joiners or
   with the OC phase.
-* Epochs above 2, so paths that need three commits.
-* An open DATA pin that closes again, the re-add ACK and the own-index rule,
-  which are tested in simulation only.
+* Epochs above 2, so paths that need three commits. When the leader had
+  started a commit before its pin opened, the new leader's drop commit uses
+  epoch 2, and the old leader's add commit is not reached.
+* A returning leader at a higher index than the new leader, and one whose
+  index was granted to a joiner while it was deaf (design review, rows L4
+  and L5). With one fault per run only die 0 leads when a pin opens, and
+  three dies leave no joiner to take its index.
+* A follower's DATA pin that closes again, the re-add ACK and the own-index
+  rule, which are tested in simulation only.
+* A receiver cut off while the die still drives the line. Such a die's
+  first frame after the cut reaches the others and goes out again once the
+  line returns, and a pending FAULT frame of its protection unit goes out
+  in place of a probe. The model's open pin cuts both directions, and the
+  model has no overvoltage FAULT frames.
 * Clock rates, the values of A and of the on-time, and the leader's wait
   until 544 frames before F to replace a commit.
 * A lasting split of the stack into two groups that cannot hear each other.
 
-We ran the run model with the election loss alone, outside ``make model``
-(its compiled verifier with no time limit), under a load of about 55 on 8
-cores. It found no error in 1,709,296 states in 792 s. The same model run
-by ``make model`` under a load of about 70 was cut at 300 s, which fails the
-target, and the five-minute limit is not shown met for it at any load. The
-model without the election loss needed 988,620 states. The start-up model
-was not changed and was not run again.
+Two copies of the run model, each with one invariant added, show that the
+leader's return is reached. The invariant that no returning leader joins
+fails after 2,041 states, and the one that the old leader never runs again
+fails after 515,441 states, through its drop, join and add commit. A third
+copy shows a GO of the returning leader going out as its first frame read
+back (62,109 states), after which the members switch with its slots empty.
+No other counterexample was found.
 
-The new loss found no counterexample in the run model. The formal harness
-found that a die that missed the winning CLAIM can stand as a second starter
-at index 0 (see the formal notes), which the start-up model allows, and
-``enum_claim_missed`` runs that case in simulation.
+The figures below are from ``make -C model``, which runs the recipe of
+``make model`` one model at a time, so that no more than two verifier
+threads run. The run took 3 min 5 s on the shared machine under a load of
+about 3 to 6 on 8 cores.
+
+=========  =========  =====  ========
+model      states     time   result
+=========  =========  =====  ========
+kvr_bus    162,830    8 s    no error
+kvr_run    3,702,618  151 s  no error
+=========  =========  =====  ========
+
+The run model's time depends on the load. Its compiled verifier with packed
+states, run by itself under a load of about 20, took 294 s for the same
+states, close to the limit. The Makefile therefore has rumur keep states
+unpacked and size the state set up front. Run by themselves under a load of
+about 5, the two builds of the run model took 175 s (packed) and 162 s
+(unpacked).
+
+The formal harness found that a die that missed the winning CLAIM can
+stand as a second starter at index 0 (see the formal notes), which the
+start-up model allows, and ``enum_claim_missed`` runs that case in
+simulation.
