@@ -626,9 +626,8 @@ ruleset e: die_t do
     faults := 0;
   endrule;
 
-  -- A leader that was deaf takes no part in the stack again. It leaves RUN
-  -- at its first own frame read back, and that frame still reaches the
-  -- others.
+  -- A leader that was deaf does not take the stack back. It leaves RUN at
+  -- its first own frame read back, and that frame still reaches the others.
   rule "leader's DATA pin closes"
     closes > 0 & deaf = e & leads(e)
   ==>
