@@ -937,6 +937,7 @@ ruleset l: die_t; ep: epoch_t do
               die[d].tabled := false;
               die[d].report := false;
               die[d].pend[F_TABLE] := false;
+              die[d].pend[F_GRANT] := false;
             elsif die[d].table != before then
               die[d].report := false;
               if die[d].tabled then die[d].pend[F_TABLE] := true; endif;
