@@ -743,7 +743,7 @@ the cases below. L3 and L6 are open.
        one fault per run only die 0 leads when a pin opens, so neither a
        granted index (L4) nor a higher returning index (L5) arises.
      - ``make -C model`` (the recipe of ``make model``, one model at a
-       time) found no error in 3,702,618 states in 151 s for ``kvr_run``.
+       time) found no error in 3,698,483 states in 147 s for ``kvr_run``.
        Copies of the model with one added invariant each show the leader's
        join and its return to RUN reached (verification models, Protocol
        models).

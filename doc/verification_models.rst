@@ -259,7 +259,10 @@ with its old index in the nonce (enumeration specification, Back on the
 rail). That frame still reaches the other dies, and it can be any frame the
 leader has pending, also one requested after the pin closed. A die that has
 read back no own frame for two intervals sends no LEADER_CLAIM, not even in
-answer to another die's.
+answer to another die's. The missed-heartbeat counts are cleared by SHARE
+and by every ACTIVE, CONFIG, ACK and LEADER_CLAIM of that index, but not by
+TABLE, GRANT or the OC report. The enumeration specification does not list
+ACTIVE as a heartbeat, but ACTIVE always goes out just ahead of a CONFIG.
 
 The run model checks ownership (only members switch, and no two switching
 dies share a slot), order (switching dies count frames with the leader and
@@ -303,32 +306,38 @@ What the run model leaves out:
   until 544 frames before F to replace a commit.
 * A lasting split of the stack into two groups that cannot hear each other.
 
-Two copies of the run model, each with one invariant added, show that the
-leader's return is reached. The invariant that no returning leader joins
-fails after 2,041 states, and the one that the old leader never runs again
-fails after 515,441 states, through its drop, join and add commit. A third
-copy shows a GO of the returning leader going out as its first frame read
-back (62,109 states), after which the members switch with its slots empty.
-No other counterexample was found.
+Copies of the run model, each with one invariant added and run with one
+verifier thread, show that the leader's return is reached. The invariant
+that no returning leader joins fails after 1,647 states. The one that the
+old leader never runs again fails after 2,986,049 states, through its drop,
+join and add commit. A third copy shows a GO of the returning leader going
+out as its first frame read back (47,515 states), after which the members
+switch with its slots empty. No other counterexample was found.
 
 The figures below are from ``make -C model``, which runs the recipe of
 ``make model`` one model at a time, so that no more than two verifier
-threads run. The run took 3 min 5 s on the shared machine under a load of
-about 3 to 6 on 8 cores.
+threads run. The run took 3 min 0 s on the shared machine under a load of
+about 3 to 10 on 8 cores.
 
 =========  =========  =====  ========
 model      states     time   result
 =========  =========  =====  ========
 kvr_bus    162,830    8 s    no error
-kvr_run    3,702,618  151 s  no error
+kvr_run    3,698,483  147 s  no error
 =========  =========  =====  ========
 
-The run model's time depends on the load. Its compiled verifier with packed
-states, run by itself under a load of about 20, took 294 s for the same
-states, close to the limit. The Makefile therefore has rumur keep states
-unpacked and size the state set up front. Run by themselves under a load of
-about 5, the two builds of the run model took 175 s (packed) and 162 s
+The run model's time depends on the load. A build of its verifier with
+packed states and about 3.7 million states, run by itself under a load of
+about 20, took 294 s, close to the limit. The Makefile therefore has rumur
+keep states unpacked and size the state set up front. Run by themselves
+under a load of about 5, the two builds took 175 s (packed) and 162 s
 (unpacked).
+
+A copy of the run model with a fourth start state, which combines an open
+pin or a die reset with an OC latch (the stimulus of design review row L3),
+reached 9.3 million states in 291 s and stopped at a fault of the model. A
+GRANT was still pending at the switch that ended its join, and the model
+drops it at that switch. That combination is left out of ``make model``.
 
 The formal harness found that a die that missed the winning CLAIM can
 stand as a second starter at index 0 (see the formal notes), which the

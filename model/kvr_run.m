@@ -251,6 +251,11 @@ begin
   endexists;
 end;
 
+function indexed(f: frame_t): boolean;
+begin
+  return f = F_ACTIVE | f = F_CONFIG | f = F_GO | f = F_ACK | f = F_LEADER_CLAIM;
+end;
+
 function election_frame(f: frame_t): boolean;
 begin
   return f = F_LEADER_CLAIM | f = F_ACTIVE | f = F_CONFIG;
@@ -403,12 +408,10 @@ var
   si: die_t;
 begin
   if die[s].st != JOIN then si := die[s].idx; endif;
-  if die[e].st = RUN & die[s].st = RUN then
+  -- Every indexed frame is a heartbeat of its sender.
+  if die[e].st = RUN & die[s].st = RUN & indexed(f) then
     if si = die[e].leader then die[e].miss_leader := 0; endif;
-    -- Every indexed frame is a heartbeat of its sender.
-    if leads(e) & (f = F_ACK | f = F_LEADER_CLAIM | f = F_CONFIG | f = F_ACTIVE) then
-      die[e].miss[si] := 0;
-    endif;
+    if leads(e) then die[e].miss[si] := 0; endif;
   endif;
 
   switch f
