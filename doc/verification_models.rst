@@ -335,9 +335,12 @@ under a load of about 5, the two builds took 175 s (packed) and 162 s
 
 A copy of the run model with a fourth start state, which combines an open
 pin or a die reset with an OC latch (the stimulus of design review row L3),
-reached 9.3 million states in 291 s and stopped at a fault of the model. A
-GRANT was still pending at the switch that ended its join, and the model
-drops it at that switch. That combination is left out of ``make model``.
+first stopped at a fault of the model after 9.3 million states. A GRANT was
+still pending at the switch that ended its join, and the model drops it at
+that switch. Run again by itself with two threads and cut at 1,400 s, the
+copy found no error in the 22,460,000 states it reached, with 466,000 still
+queued, so it is not a pass. That combination is left out of ``make
+model``.
 
 The formal harness found that a die that missed the winning CLAIM can
 stand as a second starter at index 0 (see the formal notes), which the
