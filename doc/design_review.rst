@@ -635,7 +635,8 @@ Review of the returning leader
 
 A review of the returning-leader rules (Back on the rail in the enumeration
 specification), worked by hand, and the top-level deaf-leader lines added
-the cases below. L6 is open.
+the cases below. The rule of L3, a returning leader that joins at its first
+read-back, replaced the return wait that L2, L4 and L5 were worked on.
 
 .. list-table::
    :header-rows: 1
@@ -728,13 +729,23 @@ the cases below. L6 is open.
      - As L4. The case with the returning leader at the higher index has no
        test of its own.
    * - L6
-     - The run model keeps a return wait and a commit of the returning
-       leader, which the design no longer has (L3), so it does not check
-       the join at the first read-back.
+     - The run model kept a return wait and a commit of the returning
+       leader, which the design no longer has (L3), so it did not check the
+       join at the first read-back.
      - minor
-     - Open. The model should send the returning leader to JOIN at its
-       first read-back and be run again under ``make model``. Not done.
-     - ``make model`` was not run for this case.
+     - The run model follows Back on the rail in the enumeration
+       specification, which has no return wait. A leader whose pin closes
+       after it was deaf leaves RUN at its first own frame read back, which
+       still reaches the others, and joins with its old index. The model
+       still does not reach L3 to L5. L3 needs an OC latch during the
+       outage, which the model does not combine with a pin fault, and with
+       one fault per run only die 0 leads when a pin opens, so neither a
+       granted index (L4) nor a higher returning index (L5) arises.
+     - ``make -C model`` (the recipe of ``make model``, one model at a
+       time) found no error in 3,698,483 states in 147 s for ``kvr_run``.
+       Copies of the model with one added invariant each show the leader's
+       join and its return to RUN reached (verification models, Protocol
+       models).
 
 Review of the cut wait and the wait for the mark
 ------------------------------------------------
