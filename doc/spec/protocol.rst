@@ -509,10 +509,16 @@ What the models leave out
   pin can close, once, and indices are unique by the join rules. These
   rules are tested in simulation only (the enumeration specification lists
   the tests).
-* The length of the return wait. The model ends it at the first interval
-  in which no die holds a CONFIG of another leader, which stands for the
-  680 frames and three ticks of the RTL. The leader's held heartbeat is not
-  modeled either, only its longer deaf limit of three intervals.
+* The time a leader back from deafness takes to join. The model sends it
+  to JOIN at its first own frame read back, as the RTL does, but its
+  rejoin needs a third epoch when it had a commit in flight as its pin
+  opened, and the model stops at epoch 2, so that rejoin is not checked. An
+  OC latch while the pin is open (design review, L3) is not combined with
+  the pin fault. The leader's held heartbeat is not modelled, only its
+  longer deaf limit of three intervals.
+* A receiver cut off while the die can still drive the line. Its first
+  frame after the cut reaches the others in the RTL, while the model's deaf
+  die reaches nobody.
 * Clock rates. Timer ratios are taken from the rules above, not measured.
 * The values of A and of the on-time. A is 0 or one shed count, and a shed
   commit may ask for either at any time.
@@ -558,71 +564,24 @@ joiners get in                      run        liveness, every die with a workin
 Results
 -------
 
-``make model`` runs both models side by side, each verifier with
-``THREADS=2`` and cut at 300 s. The figures below are from one run on the
-shared machine with the rules of the returning leader in the run model. The
-times are the verifiers' own, and the whole target, with the translation and
-the C compilation, took 2 min 7 s. Before those rules the run model had
-988,620 states and took 97 s under a load of about 17 on 8 cores.
+``make model`` runs both models. The figures below are from the recipe of
+``make model`` run one model at a time (``make -C model kvr_bus`` and
+``make -C model kvr_run``, ``THREADS=2``) on the shared machine under a
+load of about 3 to 10 on 8 cores, with the run model sending a returning
+leader to JOIN at its first read-back. The times are the verifiers' own.
 
 =========  =========  =====  ========
 model      states     time   result
 =========  =========  =====  ========
-kvr_bus    80,882     10 s   no error
-kvr_run    1,449,725  81 s   no error
+kvr_bus    162,830    8 s    no error
+kvr_run    3,698,483  147 s  no error
 =========  =========  =====  ========
 
-After the leader's pin was allowed to close, with the leader's deaf limit
-of three intervals, the return wait, epochs heard from every id and the
-invariant of one configuration per epoch, we ran the run model alone
-(``make -C model kvr_run THREADS=1``) under a load of about 16 on 8 cores.
-It found no error in 1,449,725 states in 211 s. On the way it found two
-counterexamples that are now rules. A GO that a deaf leader had queued went
-out after the pin closed, next to a new leader's commit (the GO rule of the
-return wait), and a returning leader kept its old slots when a newer
-leader's CONFIG left it out (the returning leader takes CONFIG as a member
-does). Two more traces came from the model's own abstraction and were fixed
-in the model. Its wait ended while a candidate's claim window was open,
-which the RTL's 680 frames outlast, and a new leader dropped the returning
-leader on a count that the RTL clears at every indexed frame, where the
-model used to clear it at SHARE only. The rule that no die commits after two
-intervals without a read-back came from simulation (``enum_leader_outage``),
-where a deaf leader dropped every member before its own limit of three
-intervals had passed. ``make model`` then passed with the figures above.
+Under a load of about 20 an earlier build of the run model took 294 s, so
+the margin to the five-minute cut depends on the machine.
 
-With twin starters in the start-up model, ``make model`` found no error in
-116,228 states in 9 s (``kvr_bus``) and 988,620 states in 56 s
-(``kvr_run``), 90 s for the whole target, on the shared machine with other
-runs going.
-
-After the silence rule was changed to count only the die's own frames read
-back, we ran the run model again alone (``make -C model kvr_run``, with
-``THREADS=2``) under a load of about 45 on 8 cores. It found no error in
-988,620 states in 217 s. The count is the same as before, because the model
-already let only a die with an open pin count silent intervals. The model
-therefore does not show the two-die case that the new rule fixes. The
-start-up model does not contain the rule and was not run again.
-
-With twin starters and the void ENUM added, we ran the start-up model alone
-(``make -C model kvr_bus``, ``THREADS=2``) under a load of about 5 on 8
-cores. It found no error in 116,228 states in 27 s. Without the void ENUM
-it finds two dies at index 0 in RUN from a twin start (15,679 states).
-Without the wait of a left-out die for a quiet bus it finds no error,
-because a die that joins ends there in this model. That wait matters for
-the dies to enumerate again as one ring, which the close-clock start-up
-sweep checks.
-
-After the twins' tokens were given the shared nonce and the follower's and
-the repeated-announcement voids were added, the start-up model found two
-dies at index 0 in RUN. Die 2's token came home to die 0 at once, die 0
-closed with D = 1, its ENUM was lost at die 2, and die 2 took die 0's START
-as a leader in READY. A leader in READY now voids on another die's START of
-its tag (``enum_twin_start_first``). With that rule, and ``merged_enum``
-cleared at every void, ``make -C model kvr_bus THREADS=2`` found no error
-in 162,830 states in 34 s under a load of about 30 on 8 cores. The run
-model was not run again, because nothing it contains changed.
-
-We also ran the run model with one rule removed, to show that the rule is
+On earlier versions of the run model, before the returning leader's join,
+we also ran it with one rule removed, to show that the rule is
 needed. Without the two-interval DATA silence rule, or without the table
 checksum check at members, it finds a slot collision from the running
 stack. Without the JOIN id rules (see Join) it finds counterexample 10,
@@ -747,8 +706,8 @@ P13    TABLE lost at a joiner that holds its grant,  the index is not granted
 P14    leader reset after a joiner's second GRANT,   the joiner takes no frame
        the new leader grants that index to another   of the new leader, runs
        joiner                                        out its grant and asks again
-P15    leader DATA pin open until the others have    the old leader sends no
-       elected a new leader, closed at its claim,    CONFIG in its return wait
-       at its GO or after its switch                 and never an epoch that
-                                                     the new leader used
+P15    leader DATA pin open until the others have    the old leader joins at its
+       elected a new leader, closed at its claim,    first read-back, sends no
+       at its GO or after its switch                 CONFIG and never an epoch
+                                                     that the new leader used
 =====  ============================================  ===========================

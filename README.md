@@ -237,7 +237,7 @@ figures come from the multi-die testbench (`tb_stack`).
 | layout of the full-size die, corners WC and BC, 20 fF on every output and a BUFx2 driving every input but the clock | every net routed, no router DRC violation, no negative setup or hold slack | 60,421 of 60,421 nets routed, 0 DRC violations, no slew, capacitance or fan-out violation after extraction, setup +132.3 ps (WC) and +550.1 ps (BC), hold +64.6 ps (WC) and +7.4 ps (BC), 60,062 cells | `make pnr` |
 | routed netlist against the RTL | equivalent | equivalent, with the checker's control rule off (see `tools/README.rst`) | `make equiv` |
 | synthesized and routed netlists in one die test (start-up, regulation, load step), and from X through reset | test passes, every control output known after reset | both pass `tb_die_flow` (6 cycles sample to edge, 2 cycles step to high side); no unknown on PWM, the line pulls, ROUT or APB outputs for 60,029 cycles after reset | `make gates` |
-| protocol models at three dies | no error in 5 minutes | start-up model no error in 162,830 states, 14 s; run model fails with a trace of two leaders committing one epoch, because it lacks the returning leader's join rule (see Known issues); neither model was run again on this landing, whose rules they do not model | `make model` |
+| protocol models at three dies | no error in 5 minutes | no error: start-up model 162,830 states in 8 s, run model 3,698,483 states in 147 s, one model at a time on the shared machine (the run model took 294 s in an earlier build under a load of about 20) | `make model` |
 | enumeration proofs at three dies | proved | no failure to depth 30 (start-up with skewed resets) and 32 (a stuck ring, a lost frame, a die reset) with scaled timers; every task ends before the first full start-up, so the RUN properties hold only vacuously | `make formal` |
 | finish and re-election bounds, unbounded uniqueness | proved | not run to their depth | `make formal-long` |
 | RTL line and branch coverage, the Verilator runs of `make test` | 90% each | 98.8% lines, 98.6% branches, 46 of 46 cover points | `make coverage` |
@@ -283,12 +283,6 @@ Targets and checks that are missed:
   deep tasks of `make formal-long` (finish bound, faults together,
   re-election and the unbounded attempt at index uniqueness) were not run
   to their depth, and none was run on the merged start-up rules.
-- `make model` fails on the merged run model. It finds a trace in which the
-  old leader, back after its return wait, and the new leader commit epoch 2
-  together and two phases share a slot. The design has no return wait, and
-  a returning leader joins at its first read-back (design review, L3), which
-  the model does not have yet (L6), so the trace is of the model's older
-  rule. The start-up model passes (162,830 states, 14 s).
 - The own-index rule is not applied to GRANT and REPORT (design review,
   L4).
 - The new mutant draw over every RTL file of each unit was not made. The
