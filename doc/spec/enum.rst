@@ -389,7 +389,7 @@ Every running die has its own interval timer, which ticks every
 ``SHARE_INTERVAL`` (``share_interval_i`` x 256 cycles, from
 ``BUS.SHARE_INTERVAL``). The leader keeps a missed-heartbeat count for each
 index, and every follower keeps one for the leader. A count rises at every
-tick and is cleared by every SHARE, CONFIG, ACK or LEADER_CLAIM from that
+tick and is cleared by every SHARE, ACTIVE, CONFIG, ACK or LEADER_CLAIM from that
 index. A count of 4 takes at least three whole intervals without a
 heartbeat and stands for three missed heartbeats. With ``share_interval_i``
 at 0 no timer ticks and every run-time rule that counts time stays off.
@@ -474,7 +474,7 @@ by at most (3(D - 1) + 2) x f = (3D - 1) x f cycles, 28,152 at eight dies.
   frames can reach. The leader's own TABLE, GRANT, ACTIVE and CONFIG frames
   are read back as well, so its own join and commit traffic never make it
   deaf.
-* The followers count the leader's SHARE, CONFIG, ACK and LEADER_CLAIM. The
+* The followers count the leader's SHARE, ACTIVE, CONFIG, ACK and LEADER_CLAIM. The
   same two intervals plus (3D - 1) x f hold fewer than four ticks, so no
   follower claims while the leader lives.
 
