@@ -499,11 +499,15 @@ module kvr_share #(
   reg signed [LIMIT_W-1:0] share_diff_s2;
   reg share_on_s1;
   reg share_on_s2;
+  reg share_keep_s1;  // off for all-on alone
+  reg share_keep_s2;
 
   wire share_others_active = share_total_count_q > {{(TOTAL_COUNT_W - COUNT_W) {1'b0}},
                                                     share_own_count_q};
   wire share_diff_high = !share_diff_s1[ERR_DIFF_W-1] && (|share_diff_s1[ERR_DIFF_W-2:LIMIT_W-1]);
   wire share_diff_low = share_diff_s1[ERR_DIFF_W-1] && !(&share_diff_s1[ERR_DIFF_W-2:LIMIT_W-1]);
+  wire share_ready = enum_run_i && (|active_mask_i) && share_stack_valid_q && share_others_active &&
+      (share_report_count != {COUNT_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -511,15 +515,16 @@ module kvr_share #(
       share_diff_s2 <= {LIMIT_W{1'b0}};
       share_on_s1   <= 1'b0;
       share_on_s2   <= 1'b0;
+      share_keep_s1 <= 1'b0;
+      share_keep_s2 <= 1'b0;
     end else begin
       share_diff_s1 <= $signed(
           {1'b0, share_stack_avg_q}
       ) - $signed(
           {{(ERR_DIFF_W - MEAN_FX_W) {1'b0}}, share_report_mean_fx}
       );
-      share_on_s1 <= enum_run_i && (|active_mask_i) && !vloop_all_on_i &&
-          share_stack_valid_q && share_others_active &&
-          (share_report_count != {COUNT_W{1'b0}});
+      share_on_s1 <= share_ready && !vloop_all_on_i;
+      share_keep_s1 <= share_ready && vloop_all_on_i;
 
       if (share_diff_high) begin
         share_diff_s2 <= {1'b0, {(LIMIT_W - 1) {1'b1}}};
@@ -529,6 +534,7 @@ module kvr_share #(
         share_diff_s2 <= share_diff_s1[LIMIT_W-1:0];
       end
       share_on_s2 <= share_on_s1 && enum_run_i;
+      share_keep_s2 <= share_keep_s1 && enum_run_i;
     end
   end
 
@@ -536,7 +542,9 @@ module kvr_share #(
   // The voltage loop only integrates the share error, so the proportional
   // term reaches the integrator as the change of the difference, once for
   // one error sample. A change that comes while a step is applied waits
-  // for the next window.
+  // for the next window. All-on keeps the applied difference, because the
+  // voltage loop's integrator holds through all-on with the steps already
+  // sent, and sending the whole difference again would count it twice.
   reg signed [LIMIT_W-1:0] share_applied_q;
   reg signed [STEP_DIFF_W-1:0] share_step_q;
   reg [WINDOW_W-1:0] share_window_q;
@@ -563,8 +571,10 @@ module kvr_share #(
       share_on_s3 <= share_on_s2 && enum_run_i;
 
       if (!share_on_s2) begin
-        share_applied_q <= {LIMIT_W{1'b0}};
-        share_window_q  <= {WINDOW_W{1'b0}};
+        if (!share_keep_s2) begin
+          share_applied_q <= {LIMIT_W{1'b0}};
+        end
+        share_window_q <= {WINDOW_W{1'b0}};
       end else if (share_step_due) begin
         share_step_q <= {share_diff_s2[LIMIT_W-1], share_diff_s2} -
             {share_applied_q[LIMIT_W-1], share_applied_q};

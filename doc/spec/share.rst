@@ -127,14 +127,19 @@ register):
   one error sample takes it. A change that arrives while a step is held
   waits for the next window.
 
-``share_err_o = sat16(integral + step)``. The error is 0, and the applied
-difference returns to 0, unless all of these hold:
+``share_err_o = sat16(integral + step)``. The error is 0 unless all of
+these hold:
 
 * ``enum_run_i`` is high, a local phase is active and ``vloop_all_on_i`` is
   low;
 * the die's latest report has an active phase;
 * the stack average exists, and the table holds active phases of another die
   (total count above the own count).
+
+While the error is 0 the applied difference returns to 0, except when all-on
+is the only condition that fails. The voltage loop's integrator holds
+through all-on and still carries the steps sent before it, so after all-on
+only the change of d since the last step is sent.
 
 The own count is the active count of the entry at ``enum_index_i``. It
 changes in the cycle in which a write of that entry reaches the totals, so
@@ -219,7 +224,9 @@ voltage loop takes it back out afterwards. In the share model with two dies
 of four phases and SHARE_INTERVAL 128, the output stays within 15 mV of a
 run without the share loop from 75 us after a step of 5 A a phase, at KI 2
 and at KI 64. The share error is held at 0 during all-on, so the first
-response to a step is not affected.
+response to a step is not affected. All-on keeps the applied difference, so
+the proportional step of the stale average is sent once, however many
+all-ons follow the change.
 
 Trims
 -----

@@ -41,6 +41,7 @@ module tb_die #(
   localparam int STARTUP_SLACK = 32;
   localparam int LATENCY_LIMIT = 6;
   localparam int STEP_LIMIT = 24;
+  localparam int STEP_LIMIT_RESET = 2048;  // STEP_CTRL.LIMIT, cycles
   localparam int SLOT_LIMIT = 3;
   localparam int MONITOR_MIN_PULSES = 50;
 
@@ -950,9 +951,81 @@ module tb_die #(
     measure("sample_to_pwm_edge_cycles", worst, LATENCY_LIMIT);
   endtask
 
+  // ALERT PULL RULE
+  // While enabled, every rise of the die's own pull must come two cycles
+  // after its second sample beyond the step window, with a sample inside
+  // the window since its last pull, and every pull must end two cycles after
+  // the first sample back inside or at STEP_CTRL.LIMIT.
+  bit pull_watch = 1'b0;
+  int pull_rises;
+  int pull_unfresh;
+  int pull_bad_ends;
+  int pull_beyond;
+  bit pull_armed;
+  bit pull_was;
+  bit pull_late;
+  longint pull_sample_at;
+  longint pull_rise_at;
+  longint pull_inside_at;
+
+  task automatic start_pull_watch();
+    pull_rises = 0;
+    pull_unfresh = 0;
+    pull_bad_ends = 0;
+    pull_beyond = 0;
+    pull_armed = 1'b1;
+    pull_was = (alert_pull === 1'b1);
+    pull_late = 1'b0;
+    pull_sample_at = -1;
+    pull_rise_at = -1;
+    pull_inside_at = -1;
+    pull_watch = 1'b1;
+  endtask
+
+  always @(negedge clk)
+    if (pull_watch) begin
+      if (verr_valid) begin
+        pull_sample_at = cycle;
+        if (verr > STEP_WINDOW) begin
+          pull_beyond++;
+        end else begin
+          pull_beyond = 0;
+          pull_armed  = 1'b1;
+          if (pull_was && pull_inside_at < 0) pull_inside_at = cycle;
+        end
+      end
+
+      if (alert_pull === 1'b1 && !pull_was) begin
+        pull_rises++;
+        if (!(pull_armed && pull_beyond >= 2 && cycle - pull_sample_at == 2)) begin
+          pull_unfresh++;
+          $display("tb_die: ALERT pull at cycle %0d without a fresh detection", cycle);
+        end
+        pull_armed = 1'b0;
+        pull_rise_at = cycle;
+        pull_inside_at = -1;
+        pull_late = 1'b0;
+      end else if (alert_pull !== 1'b1 && pull_was) begin
+        if (!(pull_inside_at >= 0 && cycle - pull_inside_at == 2) &&
+            !(pull_inside_at < 0 && cycle - pull_rise_at >= STEP_LIMIT_RESET - 1)) begin
+          pull_bad_ends++;
+          $display("tb_die: ALERT pull from cycle %0d ended at %0d, first sample inside at %0d",
+                   pull_rise_at, cycle, pull_inside_at);
+        end
+      end else if (alert_pull === 1'b1 && !pull_late &&
+                   ((pull_inside_at >= 0 && cycle - pull_inside_at > 2) ||
+                    cycle - pull_rise_at > STEP_LIMIT_RESET + 1)) begin
+        pull_late = 1'b1;
+        pull_bad_ends++;
+        $display("tb_die: ALERT pull from cycle %0d still on at %0d, first sample inside at %0d",
+                 pull_rise_at, cycle, pull_inside_at);
+      end
+      pull_was = (alert_pull === 1'b1);
+    end
+
   // LOAD STEP
   task automatic run_loadstep();
-    longint detect, high_at, alert_at, high_until;
+    longint detect, high_at, alert_at, high_until, released_at;
     int beyond, events_before;
     logic [31:0] events;
     real low, high;
@@ -965,6 +1038,7 @@ module tb_die #(
     end
     wait_cycles(16);
     vout_min = 10.0;
+    start_pull_watch();
     u_plant.set_load_current(STEP_AMPS);
     detect   = -1;
     high_at  = -1;
@@ -989,16 +1063,33 @@ module tb_die #(
     if (detect >= 0 && alert_at >= 0) report("loadstep_to_alert_cycles", alert_at - detect);
 
     // all-on lasts at least until the next sample back inside the window
-    high_until = high_at;
+    high_until  = high_at;
+    released_at = -1;
     while (high_at >= 0 && pwm[1:0] == KVR_PWM_HIGH && cycle < high_at + 4000) begin
       @(negedge clk);
       high_until = cycle;
+      if (released_at < 0 && alert_pull !== 1'b1 && alert_line === 1'b1) released_at = cycle;
     end
     report("loadstep_all_on_cycles", high_until - high_at);
     check(high_at >= 0 && high_until - high_at >= 16, "loadstep_all_on_held", $sformatf(
           "high side held %0d cycles", high_until - high_at));
+
+    // the step's pull ends within STEP_CTRL.LIMIT cycles, 8 more for the line
+    while (alert_at >= 0 && released_at < 0 && cycle < alert_at + STEP_LIMIT_RESET + 8) begin
+      @(negedge clk);
+      if (alert_pull !== 1'b1 && alert_line === 1'b1) released_at = cycle;
+    end
+    if (released_at >= 0) report("loadstep_alert_released_cycles", released_at - alert_at);
+    check(released_at >= 0, "loadstep_alert_ended", $sformatf(
+          "ALERT high within %0d cycles of the pull", STEP_LIMIT_RESET + 8));
+    // Later pulls are fresh detections that the rule above allows.
     wait_cycles(3000);
-    check(alert_line === 1'b1, "loadstep_alert_released", "ALERT high after all-on ends");
+    pull_watch = 1'b0;
+    report("loadstep_later_alert_pulls", pull_rises - 1);
+    check(released_at >= 0 && pull_unfresh == 0 && pull_bad_ends == 0, "loadstep_alert_released",
+          $sformatf("%0d pulls from the step to 3,000 cycles after its own ended, %0d %s, %0d %s",
+                    pull_rises, pull_unfresh, "without a fresh detection", pull_bad_ends,
+                    "not ended by the rule"));
     read_reg(KVR_REG_EVENTS, events);
     check(events[7:0] >= 8'(events_before + 1), "loadstep_event_count", $sformatf(
           "EVENTS load steps %0d, before %0d", events[7:0], events_before));

@@ -2106,8 +2106,8 @@ module tb_stack #(
   // the step window. Every live phase of every running die must have its
   // high side on within STEP_LIMIT cycles of the first detection.
   task automatic run_load_step();
-    real first_ns, tick, worst;
-    int first_die, late;
+    real first_ns, tick, worst, last_detect_ns, released_ns;
+    int first_die, late, step_pull, later;
     bit reached;
     u_plant.connect_load(VREF / (AMPS_PER_PHASE * PHASES));
     wait_regulating(400000, reached);
@@ -2116,6 +2116,7 @@ module tb_stack #(
     for (int d = 0; d < DIES; d++) detect_ns[d] = -1.0;
     for (int g = 0; g < PHASES; g++) first_high_ns[g] = -1.0;
     step_armed = 1'b1;
+    step_pull  = alert_starts.size();
     u_plant.set_load_current(STEP_AMPS_PER_PHASE * PHASES);
     step_first_ns = -1.0;
     repeat (3000) begin
@@ -2149,8 +2150,29 @@ module tb_stack #(
     measure("stack_loadstep_to_high_side_cycles", worst, STEP_LIMIT);
     check(late == 0, "loadstep_every_phase", $sformatf(
           "%0d phases later than %0d cycles", late, STEP_LIMIT));
+
+    // ALERT AFTER THE STEP
+    // The step's pulls end within STEP_CTRL.LIMIT cycles of the last die's
+    // detection, and no die pulls again for 20,000 cycles after that. The 8
+    // cycles on top of the limit cover the line and a die's clock offset.
+    last_detect_ns = first_ns;
+    for (int d = 0; d < DIES; d++)
+      if (detect_ns[d] > last_detect_ns) last_detect_ns = detect_ns[d];
+    while (alert_ends.size() <= step_pull &&
+           $realtime < last_detect_ns + (STEP_LIMIT_RESET + 8) * tick)
+      wait_cycles(1);
+    released_ns = (alert_ends.size() > step_pull) ? alert_ends[step_pull] : -1.0;
+    if (released_ns >= 0.0)
+      report("stack_loadstep_alert_released_cycles", (released_ns - first_ns) / tick);
+    check(released_ns >= 0.0 && released_ns <= last_detect_ns + (STEP_LIMIT_RESET + 8) * tick,
+          "loadstep_alert_ended", (released_ns < 0.0) ? "step pulls still on after the limit" :
+          $sformatf("step pulls ended %0.1f cycles after the first detection, limit %0d after the last",
+                    (released_ns - first_ns) / tick, STEP_LIMIT_RESET));
     wait_cycles(20000);
-    check(alert_line === 1'b1, "loadstep_alert_released", "ALERT high after all-on");
+    later = alert_starts.size() - step_pull - 1;
+    report("stack_loadstep_later_alert_pulls", later);
+    check(released_ns >= 0.0 && later == 0 && alert_line === 1'b1, "loadstep_alert_released",
+          $sformatf("%0d ALERT pulls in the 20,000 cycles after the step's own", later));
     for (int d = 0; d < DIES; d++) begin
       logic [31:0] fault, status;
       read_reg(d, KVR_REG_FAULT, fault);
