@@ -141,8 +141,10 @@ softstart            STATUS soft-start done, no overshoot above VREF + 30 mV, ev
 regulation           load connected, period averages within VREF +- 15 mV over 40
                      periods, turn-ons within 3 counts of a SYNC pull
 latency              8 injected samples of -48 LSB while the high side is on
-loadstep             20 A step; ALERT pulled, high side on and held, ALERT
-                     released, EVENTS step count advanced, regulation band at 30 A
+loadstep             20 A step; ALERT pulled, high side on and held, the pull
+                     ended within STEP_CTRL.LIMIT cycles, every pull up to 3,000
+                     cycles later a fresh detection ended by the voltage loop's
+                     rule, EVENTS step count advanced, regulation band at 30 A
 release              20 A released; no turn-on from detection plus 6 cycles until
                      the first sample back in the window, at least one frame
                      skipped, STATUS release skip seen, EVENTS release count
@@ -979,8 +981,8 @@ test                           build    slot error   time (s)    result
 ``stack_stuck_low_other``      4x1, 2   1.57, 1.68   6, 12       D = 2, two dies in JOIN;
                                                                  passes in both
 ``stack_slots_400ppm``         2x4, 4   1.82, 1.93   6, 10       passes in both
-``stack_load_step``            4x2, 4   1.55         14          fails ``loadstep_alert_released``
-                                                                 (known failures)
+``stack_load_step``            4x2, 4   1.55         4           one ALERT pull, none in the
+                                                                 20,000 cycles after it; passes
 ``stack_absent_phase``         3x3, 4   2.44, 2.18   7, 14       N = 8 of 9; passes in both
 ``stack_absent_single``        1x3, 0   0.63, 0.63   2, 2        N = 2 of 3; passes in both
 ``stack_leader_reset``         3x2, 4   2.25, 1.89   82, 296     new leader, drop commit and
@@ -1022,6 +1024,17 @@ detection, against the target of 24. A phase already high at the detection
 counts as 0. With the windows and share gain above, the ALERT pulls of the
 list fell to 0 to 5 a test, where the same list had tens to hundreds
 before, and the 20 A step latched no overcurrent.
+
+The step's pulls must end within STEP_CTRL.LIMIT cycles of the last die's
+detection, and no die may pull ALERT in the 20,000 cycles after that. The
+stack testbench's windows and share gain leave the stale stack average of
+the step (a droop of about 25 LSB for 20 A a phase, current share
+specification) inside the 40 LSB window, so a later pull points at a
+fault. In the event simulator the pulls ended 96 cycles after the first
+detection and none followed, in ``stack_load_step`` and
+``stack_load_step_ki64`` alike. When the share unit still sent its whole
+difference again after every all-on, the same line pulled ALERT 53 times
+in the 71 us after the step (seed 8), each pull a fresh detection.
 
 ``stack_follower_reset`` (3x2, share interval 32) and the stuck-ring join
 took 40 and 22 s in the event simulator and 106 and 85 s in Verilator on the
