@@ -1032,9 +1032,7 @@ the step (a droop of about 25 LSB for 20 A a phase, current share
 specification) inside the 40 LSB window, so a later pull points at a
 fault. In the event simulator the pulls ended 96 cycles after the first
 detection and none followed, in ``stack_load_step`` and
-``stack_load_step_ki64`` alike. When the share unit still sent its whole
-difference again after every all-on, the same line pulled ALERT 53 times
-in the 71 us after the step (seed 8), each pull a fresh detection.
+``stack_load_step_ki64`` alike.
 
 ``stack_follower_reset`` (3x2, share interval 32) and the stuck-ring join
 took 40 and 22 s in the event simulator and 106 and 85 s in Verilator on the

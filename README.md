@@ -203,7 +203,7 @@ figures come from the multi-die testbench (`tb_stack`).
 | the same at 8 dies of 4, leader reset inside the all-on, 30 of 32 active | as above | no frame without a turn-on, every stack monitor passes (event simulator) | `make test` (`stack_full_step_leader_reset_d8p4`) |
 | other dies' own read-back while one die's DATA input is stuck high, 3 dies, SHARE_INTERVAL 40 | within two SHARE intervals | longest gap 1.14 intervals, worst error 43 LSB, the faulty die off after 2.00 intervals (event simulator) | `make test` (`stack_data_deaf_d3`) |
 | phases of a follower back after a commit switch that came before the pending configuration was ready, 3 dies of 4 | first or second frame start after ready | first turn-on 2.88 periods after the last TABLE entry, 207 cycles before F (event simulator) | `make test` (`stack_join_late_table_d3`) |
-| turn-on within its slot, 2 dies at 400 ppm, 300 frames | 3 counts | 1.82 counts (event simulator), 1.93 (Verilator); with the timebase's hold on a positive adjustment every line of `stack.list` passes its 3-count check in the event simulator and its 12 Verilator lines pass, every line of `stack_fault.list` and `stack_shed.list` passes there, and `stack_load_step` passes with the applied share difference kept through all-on | `make test` (`stack_slots_400ppm`) |
+| turn-on within its slot, 2 dies at 400 ppm, 300 frames | 3 counts | 1.82 counts (event simulator), 1.93 (Verilator); with the timebase's hold on a positive adjustment every line of `stack.list` passes its 3-count check in the event simulator and its 12 Verilator lines pass, every line of `stack_fault.list` and `stack_shed.list` passes there, and `stack_load_step` passes in the event simulator | `make test` (`stack_slots_400ppm`) |
 | turn-on within its slot over 2,000 periods, 2 dies at 50, 200, 314 and 400 ppm, event simulator | 3 counts | 2.41, 2.38, 2.20 and 2.49 counts | `make sweep` (`sweep_slots_*ppm`) |
 | overcurrent sample to high side off, switching or all-on | stated 2 cycles | 2 cycles | `make test` (`tb_dpwm*`, `tb_die_overcurrent*`) |
 | turn-on within its slot, follower at 50, 200, 314 and 400 ppm, 2,000 periods, unit-level | 3 counts | 2.03, 1.87, 2.29 and 1.75 counts | `make test` (`tb_lock_follow_*`) |
