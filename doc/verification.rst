@@ -2567,3 +2567,57 @@ Not covered
 * A clear and a set of one FAULT bit in the same cycle at the die's pins,
   which ``tb_prot`` checks at unit level.
 * The event simulator's two-state random start.
+
+Cut receivers and the shed commit after an all-on
+-------------------------------------------------
+
+These stack lines check the probe rule of the link specification (Own
+frames read back) and the due mark of the share specification (All-on and
+load release). A decoder on each die's own pull shows what a cut die sends
+even where the line destroys it, and probes are kept out of the frame log
+that the monitors read as the dies' view, because no die delivers them.
+
+=================================  ==========================================  ==========
+line                               stimulus and expected result                build
+=================================  ==========================================  ==========
+``stack_cut_follower_d3``          a follower's DATA input sticks high at      3x2
+                                   SHARE_INTERVAL 128. It sends only probes
+                                   after its cut frame, the leader drops it
+                                   within four ticks and a commit, and a later
+                                   shed commit completes
+``stack_cut_follower_si1024_d3``   the same at SHARE_INTERVAL 1,024            3x2
+``stack_cut_leader_si1024_d3``     the leader's input sticks high. The         3x2
+                                   followers elect a new leader, which drops
+                                   the old one within four ticks and a commit
+``stack_cut_common_d3``            every die's input reads high for half an    3x2
+                                   interval. No die tri-states, and each reads
+                                   back within 0.47 interval of the return
+``stack_cut_rejoin_d3``            die 1's input sticks high and it is         3x2
+                                   dropped. Die 2 is reset, rejoins at index 1
+                                   and stays in RUN for 12 intervals or more
+``stack_cut_power_up_d3``          one die's input is stuck high from          3x2
+                                   power-up. The other two reach RUN
+``stack_shed_mark_sweep_d2p2``     BIT_CYCLES 16. A drop is asked just before  2x2
+                                   a load step, whose start moves over 16
+                                   runs so that the CONFIG reaches the
+                                   follower after its first frame start after
+                                   the all-on in some. The drop switches on
+                                   both dies or on neither, and N agrees
+``stack_shed_mark_after_d2p2``     BIT_CYCLES 16. Shedding is turned on in an  2x2
+                                   all-on that STEP_CTRL.LIMIT ends at −6 to
+                                   +2 counts from a leader SYNC pull, so the
+                                   leader sheds as soon as it may. Agreement
+                                   as above
+=================================  ==========================================  ==========
+
+Every line fails on the design before the probe rule or the due-mark rule
+and passes with it (runs on the fixes' branches, event simulator, and
+Verilator for the cut lines). The cut lines run in both simulators and the
+two mark lines in the event simulator only. They are part of ``make
+test``, whose run on the merged design gives the figures in the README.
+
+Not covered here: a frame sent into the cut that the other dies do
+receive (in every run it collided), the return of a stuck input after
+the die was dropped, a common cut at more than three dies or other
+intervals, and a CONFIG delivered within a few cycles of the end of the
+all-on (design review, R6), which run 2 of the sweep line approaches once.
