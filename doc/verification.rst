@@ -2610,9 +2610,12 @@ line                               stimulus and expected result                b
                                    as above
 =================================  ==========================================  ==========
 
-Every line fails on the design before the probe rule or the due-mark rule
-and passes with it (runs on the fixes' branches, event simulator, and
-Verilator for the cut lines). The cut lines run in both simulators and the
+Every line but ``stack_cut_power_up_d3`` fails on the design before the
+probe rule or the due-mark rule and passes with it (runs on the fixes'
+branches, event simulator, and Verilator for the cut lines).
+``stack_cut_power_up_d3`` passes on the old design too, and failed on a
+first version of the probe rule that sent probes every quarter interval in
+every state (design review, R1). The cut lines run in both simulators and the
 two mark lines in the event simulator only. They are part of ``make
 test``, whose run on the merged design gives the figures in the README.
 
