@@ -133,18 +133,17 @@ sequencer testbenches, whose largest file (one initial block with its tasks
 inlined) is compiled unoptimized by `dv/verilator.mk`. The runner prints
 the CPU seconds of every build and run and their total.
 
-A clean-clone run of `bash .ci/run` on the code of this landing before
-its last testbench fix and known-failure lines, with an empty HOME on a
-machine with 8 cores, passed in 18 minutes 55 seconds of wall time and 125
-CPU-minutes (user and system time), package installation included. The
-same run on the final code, with no other load on the machine, passed in
-14 minutes 25 seconds and 96 CPU-minutes with the same counts as below. `make test` took 13.8 minutes of wall time and
-109 CPU-minutes (builds 31, Verilator runs 31 and event runs 47
-CPU-minutes) and gave 381 runs passed, 3 known failures and none failed.
-`make coverage` gave 98.8% of lines, 98.6% of branches and 46 of 46 cover
-points, `make formal` passed its four tasks in 32 to 106 seconds each,
-run side by side, and `make mutants` killed 29 of 32 rows, with one
-proved equivalent and two waived. The budget is 30 minutes on 8 cores and
+A clean-clone run of `bash .ci/run` on the code of this landing, with an
+empty HOME on a machine with 8 cores, passed in 16 minutes 44 seconds of
+wall time and 105 CPU-minutes (user and system time), package installation
+included, while sweep runs used three of the cores for its first 8 minutes.
+`make test` took 13.6 minutes of wall time and 96 CPU-minutes (builds 27,
+Verilator runs 35 and event runs 34 CPU-minutes) and gave 406 runs passed,
+3 known failures and none failed. `make coverage` gave 98.8% of lines,
+98.7% of branches and 47 of 47 cover points, `make formal` passed its four
+tasks in 16 to 63 seconds each, run side by side, and `make mutants`
+killed 29 of 32 rows, with one proved equivalent and two waived. Later
+commits of this landing change documents only. The budget is 30 minutes on 8 cores and
 180 CPU-minutes, to fit CI's 120 minutes on 2 cores. A run on 2 cores was
 not measured.
 
