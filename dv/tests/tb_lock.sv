@@ -208,6 +208,7 @@ module tb_lock;
       .lock_timed_o         (lock_timed),
       .lock_mark_ready_o    (mark_ready),
       .lock_full_switch_o   (full_switch),
+      .lock_full_marked_o   (),
       .lock_hold_o          (lock_hold)
   );
 
@@ -553,7 +554,8 @@ module tb_lock;
           .lock_trim_o          (die_trim),
           .lock_timed_o         (),
           .lock_mark_ready_o    (),
-          .lock_full_switch_o   ()
+          .lock_full_switch_o   (),
+          .lock_full_marked_o   ()
       );
 
       kvr_dpwm #(

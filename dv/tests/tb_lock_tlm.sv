@@ -205,7 +205,8 @@ module tb_lock_tlm #(
       .lock_trim_o(lock_trim),
       .lock_timed_o(),
       .lock_mark_ready_o(),
-      .lock_full_switch_o()
+      .lock_full_switch_o(),
+      .lock_full_marked_o()
   );
 
   // RESULTS
