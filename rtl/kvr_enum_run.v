@@ -130,7 +130,9 @@ module kvr_enum_run #(
 
   // FULL SWITCH
   input wire lock_full_switch_i;
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire lock_full_marked_i;  // the full switch follows the leader's mark
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [KVR_NPHASE_W-1:0] seq_full_phases_i;
 
   // DIE STATE
@@ -362,15 +364,11 @@ module kvr_enum_run #(
   wire frame_f = cfg_live && run_held_q && run_f_match_q;
   // A full switch cancels a pending shed commit, one with the members in
   // force and A not 0. A commit of the full set, a table entry commit
-  // included, is kept. With the full set in force only a switch that follows
-  // the leader's mark cancels, because the wait's own switches change nothing
-  // and a die can reach them without the leader being due. A is read before
-  // any commit switch at this frame start.
+  // included, is kept.
   wire full_now = running && lock_full_switch_i;
   wire shed_held = run_held_q && (run_held_members_q == run_members_q) &&
       (run_held_active_q != {KVR_NPHASE_W{1'b0}});
-  wire shed_in_force = run_active_q != {KVR_NPHASE_W{1'b0}};
-  wire cancel_now = full_now && shed_held && (shed_in_force || lock_full_marked_i);
+  wire cancel_now = full_now && shed_held;
   wire switch_now = frame_step && frame_f && run_go_q && !cancel_now;
   wire fall_off = frame_step && frame_f && !run_go_q && !cancel_now;
 

@@ -39,7 +39,9 @@ module kvr_share_shed (
   input wire [THRESHOLD_W-1:0] shed_drop_i;  // per remaining phase
   input wire [THRESHOLD_W-1:0] shed_add_i;  // per active phase
   input wire [DWELL_W-1:0] shed_dwell_i;  // frames
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [KVR_BIT_CYCLES_W-1:0] bit_cycles_i;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // DIE STATE
   input wire dpwm_frame_start_i;
@@ -138,35 +140,18 @@ module kvr_share_shed (
   // from its CONFIG's delivery, as the followers do. A is read a cycle after
   // the frame start, once a switch there has taken effect, and never against
   // L, which a die that missed a SHARE frame has short.
-  // The CONFIG reaches a follower up to two line delays and a few cycles
-  // after its own end of the all-on when the leader has read it back before
-  // its end, so a follower also counts a commit held within a bit time after
-  // its end. The leader never does, as its read-back alone decides.
-  reg share_shed_config_seen_q;
-  reg share_shed_due_q;
-  reg share_shed_held_q;
-  reg share_shed_eval_s1;  // cycle after a frame start
-  reg [KVR_BIT_CYCLES_W-1:0] share_shed_late_q;  // cycles left to count a late CONFIG
+  reg  share_shed_config_seen_q;
+  reg  share_shed_due_q;
+  reg  share_shed_eval_s1;  // cycle after a frame start
 
   wire share_shed_held = enum_shed_held_i && share_shed_config_seen_q;
   wire share_shed_partial = enum_active_count_i != {KVR_NPHASE_W{1'b0}};  // A names a shed count
-  wire share_shed_late = !enum_leader_i && (share_shed_late_q != {KVR_BIT_CYCLES_W{1'b0}}) &&
-      share_shed_held && !share_shed_held_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       share_shed_config_seen_q <= 1'b0;
       share_shed_due_q <= 1'b0;
-      share_shed_held_q <= 1'b0;
-      share_shed_late_q <= {KVR_BIT_CYCLES_W{1'b0}};
     end else begin
-      share_shed_held_q <= share_shed_held;
-      if (share_shed_all_on_end) begin
-        share_shed_late_q <= bit_cycles_i;
-      end else if (share_shed_late_q != {KVR_BIT_CYCLES_W{1'b0}}) begin
-        share_shed_late_q <= share_shed_late_q - 1'b1;
-      end
-
       if (share_rx_config_i) begin
         share_shed_config_seen_q <= 1'b1;
       end else if (!enum_commit_busy_i) begin
@@ -175,8 +160,7 @@ module kvr_share_shed (
 
       if (!enum_run_i) begin
         share_shed_due_q <= 1'b0;
-      end else if ((share_shed_all_on_end && (share_shed_partial || share_shed_held)) ||
-                   share_shed_late) begin
+      end else if (share_shed_all_on_end && (share_shed_partial || share_shed_held)) begin
         share_shed_due_q <= 1'b1;
       end else if (lock_full_switch_i) begin
         share_shed_due_q <= 1'b0;

@@ -58,11 +58,7 @@ module kvr_enum_checker #(
     input logic [DIE_W-1:0] join_hold_leader,
     input logic [MAX_DIES-1:0] enum_members_o,
     input logic [15:0] share_interval_i,
-    input logic phases_off,
-    input logic lock_full_switch_i,
-    input logic lock_full_marked_i,
-    input logic enum_cfg_cancel_o,
-    input logic [5:0] enum_active_count_o
+    input logic phases_off
 );
   localparam [STATE_W-1:0] ST_LISTEN = 3'd0;
   localparam [STATE_W-1:0] ST_CONTEND = 3'd1;
@@ -448,19 +444,6 @@ module kvr_enum_checker #(
   cover property (@(posedge clk) disable iff (!checking)
       tx_load && tx_type_o == FT_ACK && tx_payload_o[READD_BIT]);
 
-  // CANCEL AT A FULL SWITCH
-  // With the full set in force only a switch that follows the leader's mark
-  // drops a pending shed commit. A is the value before this frame start.
-  a_cancel_at_full_switch :
-  assert property (@(posedge clk) disable iff (!checking)
-      enum_cfg_cancel_o |-> lock_full_switch_i && (enum_active_count_o != '0 || lock_full_marked_i))
-  else $error("kvr_enum_checker: shed commit cancelled with the full set in force and no mark");
-
-  cover property (@(posedge clk) disable iff (!checking)
-      enum_cfg_cancel_o && enum_active_count_o == '0);
-  cover property (@(posedge clk) disable iff (!checking)
-      enum_cfg_cancel_o && enum_active_count_o != '0);
-
   // KNOWN FRAMES
   a_tx_known :
   assert property (@(posedge clk) disable iff (!checking) tx_req_o |-> !$isunknown(
@@ -530,9 +513,5 @@ bind kvr_enum kvr_enum_checker #(
     .join_hold_leader  (join_hold_leader),
     .enum_members_o    (enum_members_o),
     .share_interval_i  (share_interval_i),
-    .phases_off        (~|enum_active_mask_o),
-    .lock_full_switch_i(lock_full_switch_i),
-    .lock_full_marked_i(lock_full_marked_i),
-    .enum_cfg_cancel_o (enum_cfg_cancel_o),
-    .enum_active_count_o(enum_active_count_o)
+    .phases_off        (~|enum_active_mask_o)
 );

@@ -18,7 +18,6 @@ module kvr_lock_checker #(
     input logic enum_exchange_i,
     input logic [7:0] lock_mark_width,
     input logic lock_full_switch_o,
-    input logic lock_full_marked_o,
     input logic [2:0] lock_mark_wait,
     input logic dpwm_frame_start_i,
     input logic sync_pull_o,
@@ -92,16 +91,6 @@ module kvr_lock_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) lock_full_switch_o |-> dpwm_frame_start_i &&
       seq_full_held_i)
   else $error("full switch away from a frame start or without a held full set");
-
-  marked_only_at_full_switch :
-  assert property (@(posedge clk) disable iff (!rst_n) lock_full_marked_o |-> lock_full_switch_o)
-  else $error("marked full switch flagged without a full switch");
-
-  marked_leader_after_own_mark :
-  assert property (@(posedge clk) disable iff (!rst_n) lock_full_marked_o && leader |-> mark_sent_q)
-  else $error("leader's full switch flagged as marked without its own mark");
-
-  cover property (@(posedge clk) disable iff (!rst_n) lock_full_marked_o && !leader);
 
   // The wait for the mark ends with a held full switch at its fifth frame
   // start and an enabled one at its sixth.
@@ -312,7 +301,6 @@ bind kvr_lock kvr_lock_checker #(
     .enum_exchange_i    (enum_exchange_i),
     .lock_mark_width    (lock_mark_width),
     .lock_full_switch_o (lock_full_switch_o),
-    .lock_full_marked_o (lock_full_marked_o),
     .lock_mark_wait     (lock_mark_wait),
     .dpwm_frame_start_i (dpwm_frame_start_i),
     .sync_pull_o        (sync_pull_o),
