@@ -81,7 +81,6 @@ module kvr_enum #(
     enum_leader_index_o,
     enum_commit_busy_o,
     lock_full_switch_i,
-    lock_full_marked_i,
     seq_full_phases_i,
     enum_cfg_cancel_o,
     enum_shed_held_o,
@@ -183,7 +182,6 @@ module kvr_enum #(
 
   // FULL SWITCH
   input wire lock_full_switch_i;
-  input wire lock_full_marked_i;  // the full switch follows the leader's mark
   input wire [KVR_NPHASE_W-1:0] seq_full_phases_i;
   output wire enum_cfg_cancel_o;
   output wire enum_shed_held_o;  // a shed commit with the members in force is held
@@ -381,7 +379,6 @@ module kvr_enum #(
       .share_shed_count_i (share_shed_count_i),
       .entry_written_i    (entry_written),
       .lock_full_switch_i (lock_full_switch_i),
-      .lock_full_marked_i (lock_full_marked_i),
       .seq_full_phases_i  (seq_full_phases_i),
       .run_join_o         (run_join),
       .run_leader_o       (run_leader),

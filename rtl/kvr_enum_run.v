@@ -42,7 +42,6 @@ module kvr_enum_run #(
     share_shed_count_i,
     entry_written_i,
     lock_full_switch_i,
-    lock_full_marked_i,
     seq_full_phases_i,
     run_join_o,
     run_leader_o,
@@ -130,9 +129,6 @@ module kvr_enum_run #(
 
   // FULL SWITCH
   input wire lock_full_switch_i;
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire lock_full_marked_i;  // the full switch follows the leader's mark
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire [KVR_NPHASE_W-1:0] seq_full_phases_i;
 
   // DIE STATE

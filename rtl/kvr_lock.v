@@ -56,7 +56,6 @@ module kvr_lock #(
     lock_timed_o,
     lock_mark_ready_o,
     lock_full_switch_o,
-    lock_full_marked_o,
     lock_hold_o
 );
   `include "kvr_widths.vh"
@@ -128,7 +127,6 @@ module kvr_lock #(
   output wire lock_timed_o;  // leader's timed SHARE point
   output wire lock_mark_ready_o;
   output wire lock_full_switch_o;  // frame start of a full switch
-  output wire lock_full_marked_o;  // full switch that follows the leader's mark
   output wire lock_hold_o;  // phases held off after a full switch this die could not see
 
   localparam SLOT_STEPS = KVR_PHASE_W;
@@ -194,7 +192,6 @@ module kvr_lock #(
   end
   wire [7:0] lock_mark_width;
   wire lock_mark_switch;
-  wire lock_mark_marked;
   wire [PHASES_PER_DIE*KVR_TIME_W-1:0] lock_full_offset;
   wire [PHASES_PER_DIE-1:0] lock_full_used;
   wire lock_full_ready;
@@ -355,7 +352,6 @@ module kvr_lock #(
       .mark_width_o         (lock_mark_width),
       .mark_ready_o         (lock_mark_ready_o),
       .mark_switch_o        (lock_mark_switch),
-      .mark_marked_o        (lock_mark_marked),
       .mark_offset_o        (lock_full_offset),
       .mark_used_o          (lock_full_used),
       .mark_offsets_ready_o (lock_full_ready),
@@ -677,7 +673,6 @@ module kvr_lock #(
   assign lock_fallback_o = lock_fallback_q;
   assign lock_trim_o = lock_trim_long;
   assign lock_full_switch_o = lock_mark_switch;
-  assign lock_full_marked_o = lock_mark_marked;
   assign lock_hold_o = lock_mark_blind;
 
 endmodule

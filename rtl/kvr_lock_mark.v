@@ -26,7 +26,6 @@ module kvr_lock_mark #(
     mark_width_o,
     mark_ready_o,
     mark_switch_o,
-    mark_marked_o,
     mark_offset_o,
     mark_used_o,
     mark_offsets_ready_o,
@@ -77,7 +76,6 @@ module kvr_lock_mark #(
   output wire [7:0] mark_width_o;  // width of a pulse that starts at this frame start
   output wire mark_ready_o;
   output wire mark_switch_o;  // frame start of a full switch
-  output wire mark_marked_o;  // full switch that follows the leader's mark
   output wire [PHASES_PER_DIE*KVR_TIME_W-1:0] mark_offset_o;
   output wire [PHASES_PER_DIE-1:0] mark_used_o;
   output wire mark_offsets_ready_o;
@@ -230,8 +228,8 @@ module kvr_lock_mark #(
   wire mark_wait_hold = dpwm_frame_start_i && mark_running_i && (mark_wait_q == WAIT_HOLD);
   wire mark_wait_end = dpwm_frame_start_i && mark_running_i && (mark_wait_q == WAIT_SWITCH);
 
-  wire mark_blind_unknown = !mark_leader_i && mark_due_q && !mark_known;
-  wire mark_blind_start = dpwm_frame_start_i && (mark_blind_unknown || mark_wait_hold);
+  wire mark_blind_start = dpwm_frame_start_i &&
+      ((!mark_leader_i && mark_due_q && !mark_known) || mark_wait_hold);
   wire mark_blind_end = !mark_running_i || mark_commit_i || mark_marked ||
       (mark_wait_end && seq_full_held_i);
   wire mark_blind = mark_blind_start || (dpwm_frame_start_i && mark_blind_q);
@@ -318,7 +316,6 @@ module kvr_lock_mark #(
   assign mark_width_o = mark_send ? {sync_width_i[6:0], 1'b0} : sync_width_i;
   assign mark_ready_o = mark_ready;
   assign mark_switch_o = mark_switch;
-  assign mark_marked_o = mark_switch && (mark_own || mark_taken || mark_blind_unknown);
   assign mark_offsets_ready_o = mark_offsets_ready;
   assign mark_hold_o = (mark_blind_start || mark_blind_q) && !mark_blind_end;
   assign mark_blind_o = mark_blind_q;

@@ -13,7 +13,6 @@ module kvr_share #(
     shed_drop_i,
     shed_add_i,
     shed_dwell_i,
-    bit_cycles_i,
     isense_i,
     isense_valid_i,
     dpwm_frame_start_i,
@@ -65,7 +64,6 @@ module kvr_share #(
   input wire [11:0] shed_drop_i;  // current code per remaining phase
   input wire [11:0] shed_add_i;  // current code per active phase
   input wire [15:0] shed_dwell_i;  // frames
-  input wire [KVR_BIT_CYCLES_W-1:0] bit_cycles_i;  // bus bit time
 
   // CURRENT SAMPLES
   input wire [PHASES_PER_DIE*KVR_ISENSE_W-1:0] isense_i;
@@ -428,7 +426,6 @@ module kvr_share #(
       .shed_drop_i        (shed_drop_i),
       .shed_add_i         (shed_add_i),
       .shed_dwell_i       (shed_dwell_i),
-      .bit_cycles_i       (bit_cycles_i),
       .dpwm_frame_start_i (dpwm_frame_start_i),
       .enum_run_i         (enum_run_i),
       .enum_leader_i      (enum_leader_i),

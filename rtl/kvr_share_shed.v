@@ -5,7 +5,6 @@ module kvr_share_shed (
     shed_drop_i,
     shed_add_i,
     shed_dwell_i,
-    bit_cycles_i,
     dpwm_frame_start_i,
     enum_run_i,
     enum_leader_i,
@@ -25,7 +24,6 @@ module kvr_share_shed (
     share_shed_full_o
 );
   `include "kvr_widths.vh"
-  `include "kvr_frames.vh"
 
   localparam SUM_W = KVR_CURRENT_SUM_W + KVR_DIE_W;
   localparam THRESHOLD_W = 12;
@@ -39,9 +37,6 @@ module kvr_share_shed (
   input wire [THRESHOLD_W-1:0] shed_drop_i;  // per remaining phase
   input wire [THRESHOLD_W-1:0] shed_add_i;  // per active phase
   input wire [DWELL_W-1:0] shed_dwell_i;  // frames
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [KVR_BIT_CYCLES_W-1:0] bit_cycles_i;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // DIE STATE
   input wire dpwm_frame_start_i;

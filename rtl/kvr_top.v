@@ -266,7 +266,6 @@ module kvr_top #(
 
   // FULL SWITCH
   wire lock_full_switch;
-  wire lock_full_marked;
   wire lock_hold;
   wire lock_mark_ready;
   wire share_shed_full;
@@ -598,7 +597,6 @@ module kvr_top #(
       .enum_commit_busy_o (enum_commit_busy),
       .enum_leader_index_o(enum_leader_index),
       .lock_full_switch_i (lock_full_switch),
-      .lock_full_marked_i (lock_full_marked),
       .seq_full_phases_i  (seq_full_phases),
       .enum_cfg_cancel_o  (enum_cfg_cancel),
       .enum_shed_held_o   (enum_shed_held),
@@ -674,7 +672,6 @@ module kvr_top #(
       .lock_timed_o         (lock_timed),
       .lock_mark_ready_o    (lock_mark_ready),
       .lock_full_switch_o   (lock_full_switch),
-      .lock_full_marked_o   (lock_full_marked),
       .lock_hold_o          (lock_hold)
   );
 
@@ -708,7 +705,6 @@ module kvr_top #(
       .shed_drop_i        (regs_shed[11:0]),
       .shed_add_i         (regs_shed[27:16]),
       .shed_dwell_i       (regs_shed_dwell[15:0]),
-      .bit_cycles_i       (regs_bus[7:0]),
       .isense_i           (isense_i),
       .isense_valid_i     (isense_valid_i),
       .dpwm_frame_start_i (dpwm_frame_start),

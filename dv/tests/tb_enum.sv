@@ -939,7 +939,6 @@ module tb_enum #(
         .enum_members_o     (members[d]),
         .enum_commit_busy_o (commit_busy[d]),
         .lock_full_switch_i (1'b0),
-        .lock_full_marked_i (1'b0),
         .seq_full_phases_i  ('0),
         .enum_cfg_cancel_o  (),
         .enum_exchange_o    (),

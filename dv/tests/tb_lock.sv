@@ -208,7 +208,6 @@ module tb_lock;
       .lock_timed_o         (lock_timed),
       .lock_mark_ready_o    (mark_ready),
       .lock_full_switch_o   (full_switch),
-      .lock_full_marked_o   (),
       .lock_hold_o          (lock_hold)
   );
 
@@ -554,8 +553,7 @@ module tb_lock;
           .lock_trim_o          (die_trim),
           .lock_timed_o         (),
           .lock_mark_ready_o    (),
-          .lock_full_switch_o   (),
-          .lock_full_marked_o   ()
+          .lock_full_switch_o   ()
       );
 
       kvr_dpwm #(

@@ -205,8 +205,7 @@ module tb_lock_tlm #(
       .lock_trim_o(lock_trim),
       .lock_timed_o(),
       .lock_mark_ready_o(),
-      .lock_full_switch_o(),
-      .lock_full_marked_o()
+      .lock_full_switch_o()
   );
 
   // RESULTS

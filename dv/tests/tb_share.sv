@@ -73,7 +73,6 @@ module tb_share;
       .shed_drop_i        (12'd0),
       .shed_add_i         (12'd0),
       .shed_dwell_i       (16'd256),
-      .bit_cycles_i       (8'd24),
       .isense_i           (isense),
       .isense_valid_i     (isense_valid),
       .dpwm_frame_start_i (frame_start),
