@@ -32,6 +32,7 @@ module kvr_lock #(
     seq_full_slot_valid_i,
     seq_full_held_i,
     share_full_i,
+    share_take_i,
     enum_exchange_i,
     dpwm_frame_start_i,
     dpwm_frame_count_i,
@@ -95,6 +96,7 @@ module kvr_lock #(
   input wire [PHASES_PER_DIE-1:0] seq_full_slot_valid_i;
   input wire seq_full_held_i;
   input wire share_full_i;  // the full set is due
+  input wire share_take_i;  // a mark is taken, not waited for
   input wire enum_exchange_i;  // a commit of ours waits for its GO
 
   // TIMEBASE
@@ -337,6 +339,7 @@ module kvr_lock #(
       .mark_running_i       (enum_sync_en_i),
       .mark_commit_i        (lock_switch),
       .share_full_i         (share_full_i),
+      .share_take_i         (share_take_i),
       .enum_exchange_i      (enum_exchange_i),
       .dpwm_frame_start_i   (dpwm_frame_start_i),
       .dpwm_frame_count_i   (dpwm_frame_count_i),

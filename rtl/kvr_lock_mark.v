@@ -11,6 +11,7 @@ module kvr_lock_mark #(
     mark_running_i,
     mark_commit_i,
     share_full_i,
+    share_take_i,
     enum_exchange_i,
     dpwm_frame_start_i,
     dpwm_frame_count_i,
@@ -55,6 +56,9 @@ module kvr_lock_mark #(
 
   // STACK
   input wire share_full_i;  // the full set is due on this die
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire share_take_i;  // a mark is taken, not waited for
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire enum_exchange_i;  // a commit of ours waits for its GO
 
   // TIMEBASE AND SYNC EDGES

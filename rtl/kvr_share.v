@@ -24,7 +24,6 @@ module kvr_share #(
     enum_leader_i,
     enum_members_i,
     enum_commit_busy_i,
-    enum_shed_held_i,
     enum_active_count_i,
     vloop_all_on_i,
     lock_timed_i,
@@ -47,7 +46,8 @@ module kvr_share #(
     share_shed_count_o,
     lock_mark_ready_i,
     lock_full_switch_i,
-    share_shed_full_o
+    share_shed_full_o,
+    share_take_o
 );
   `include "kvr_widths.vh"
   `include "kvr_frames.vh"
@@ -79,7 +79,6 @@ module kvr_share #(
   input wire enum_leader_i;
   input wire [MAX_DIES-1:0] enum_members_i;
   input wire enum_commit_busy_i;
-  input wire enum_shed_held_i;  // a shed commit with the members in force is held
   input wire [KVR_NPHASE_W-1:0] enum_active_count_i;
   input wire vloop_all_on_i;
   input wire lock_timed_i;  // leader's timed request point
@@ -110,6 +109,7 @@ module kvr_share #(
   input wire lock_mark_ready_i;
   input wire lock_full_switch_i;
   output wire share_shed_full_o;
+  output wire share_take_o;  // a follower takes the mark, phases shed after an all-on
 
   localparam COUNT_W = 3;  // active phases of one die
   localparam ENTRY_W = KVR_CURRENT_SUM_W + COUNT_W;
@@ -418,7 +418,6 @@ module kvr_share #(
   // SHEDDING
   wire share_table_ready = (share_members != {TABLE_DEPTH{1'b0}}) &&
       ((share_reported_q & share_members) == share_members);
-  wire share_rx_config = rx_valid_i && (rx_type_i == KVR_FT_CONFIG);
 
   kvr_share_shed u_shed (
       .clk                (clk),
@@ -430,19 +429,18 @@ module kvr_share #(
       .enum_run_i         (enum_run_i),
       .enum_leader_i      (enum_leader_i),
       .enum_commit_busy_i (enum_commit_busy_i),
-      .enum_shed_held_i   (enum_shed_held_i),
       .enum_active_count_i(enum_active_count_i),
       .vloop_all_on_i     (vloop_all_on_i),
       .share_stack_sum_i  (share_total_sum_q),
       .share_live_total_i (share_total_live_q),
       .share_live_dies_i  (share_total_dies_q),
       .share_table_ready_i(share_table_ready),
-      .share_rx_config_i  (share_rx_config),
       .lock_mark_ready_i  (lock_mark_ready_i),
       .lock_full_switch_i (lock_full_switch_i),
       .share_shed_req_o   (share_shed_req_o),
       .share_shed_count_o (share_shed_count_o),
-      .share_shed_full_o  (share_shed_full_o)
+      .share_shed_full_o  (share_shed_full_o),
+      .share_shed_take_o  (share_take_o)
   );
 
   // STACK AVERAGE

@@ -9,19 +9,18 @@ module kvr_share_shed (
     enum_run_i,
     enum_leader_i,
     enum_commit_busy_i,
-    enum_shed_held_i,
     enum_active_count_i,
     vloop_all_on_i,
     share_stack_sum_i,
     share_live_total_i,
     share_live_dies_i,
     share_table_ready_i,
-    share_rx_config_i,
     lock_mark_ready_i,
     lock_full_switch_i,
     share_shed_req_o,
     share_shed_count_o,
-    share_shed_full_o
+    share_shed_full_o,
+    share_shed_take_o
 );
   `include "kvr_widths.vh"
 
@@ -43,7 +42,6 @@ module kvr_share_shed (
   input wire enum_run_i;
   input wire enum_leader_i;
   input wire enum_commit_busy_i;
-  input wire enum_shed_held_i;  // a shed commit with the members in force is held
   input wire [KVR_NPHASE_W-1:0] enum_active_count_i;  // 0 for every live phase
   input wire vloop_all_on_i;
 
@@ -52,7 +50,6 @@ module kvr_share_shed (
   input wire [KVR_NPHASE_W-1:0] share_live_total_i;
   input wire [KVR_NDIE_W-1:0] share_live_dies_i;
   input wire share_table_ready_i;  // every member has reported
-  input wire share_rx_config_i;  // a CONFIG frame was delivered, our own included
 
   // FULL SWITCH
   input wire lock_mark_ready_i;  // the lock unit can send the mark
@@ -62,6 +59,7 @@ module kvr_share_shed (
   output wire share_shed_req_o;
   output wire [KVR_NPHASE_W-1:0] share_shed_count_o;  // 0 for the full set
   output wire share_shed_full_o;  // the full set is due, for the mark and the hold
+  output wire share_shed_take_o;  // a mark is taken, not waited for
 
   localparam [KVR_NPHASE_W-1:0] COUNT_ONE = {{(KVR_NPHASE_W - 1) {1'b0}}, 1'b1};
   localparam [KVR_NPHASE_W-1:0] COUNT_TWO = {{(KVR_NPHASE_W - 2) {1'b0}}, 2'b10};
@@ -129,37 +127,27 @@ module kvr_share_shed (
   end
 
   // FULL SET DUE
-  // Every die must agree on this flag, so it is taken from events that all
-  // dies see within a few cycles: the end of the all-on, the delivery of a
-  // CONFIG and A at a frame start. A leader counts its own shed commit only
-  // from its CONFIG's delivery, as the followers do. A is read a cycle after
+  // Only A in force decides, so a die with the full set in force is never
+  // due. A pending commit counts for nothing, because its CONFIG and the end
+  // of the all-on reach two dies in either order. A is read a cycle after
   // the frame start, once a switch there has taken effect, and never against
   // L, which a die that missed a SHARE frame has short.
-  reg  share_shed_config_seen_q;
   reg  share_shed_due_q;
   reg  share_shed_eval_s1;  // cycle after a frame start
 
-  wire share_shed_held = enum_shed_held_i && share_shed_config_seen_q;
   wire share_shed_partial = enum_active_count_i != {KVR_NPHASE_W{1'b0}};  // A names a shed count
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      share_shed_config_seen_q <= 1'b0;
       share_shed_due_q <= 1'b0;
     end else begin
-      if (share_rx_config_i) begin
-        share_shed_config_seen_q <= 1'b1;
-      end else if (!enum_commit_busy_i) begin
-        share_shed_config_seen_q <= 1'b0;
-      end
-
       if (!enum_run_i) begin
         share_shed_due_q <= 1'b0;
-      end else if (share_shed_all_on_end && (share_shed_partial || share_shed_held)) begin
+      end else if (share_shed_all_on_end && share_shed_partial) begin
         share_shed_due_q <= 1'b1;
       end else if (lock_full_switch_i) begin
         share_shed_due_q <= 1'b0;
-      end else if (share_shed_eval_s1 && !share_shed_partial && !share_shed_held) begin
+      end else if (share_shed_eval_s1 && !share_shed_partial) begin
         share_shed_due_q <= 1'b0;
       end
     end
@@ -310,7 +298,7 @@ module kvr_share_shed (
   // OUTPUTS
   assign share_shed_req_o = share_shed_req;
   assign share_shed_count_o = share_shed_count_q;
-  assign share_shed_full_o  = enum_run_i && !vloop_all_on_i && share_shed_due_q &&
-      (share_shed_partial || share_shed_held);
+  assign share_shed_full_o = enum_run_i && !vloop_all_on_i && share_shed_due_q && share_shed_partial;
+  assign share_shed_take_o = enum_run_i && !vloop_all_on_i && share_shed_partial && !share_shed_quiet;
 
 endmodule

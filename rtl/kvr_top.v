@@ -269,8 +269,8 @@ module kvr_top #(
   wire lock_hold;
   wire lock_mark_ready;
   wire share_shed_full;
+  wire share_take;
   wire enum_cfg_cancel;
-  wire enum_shed_held;
   wire enum_exchange;
   wire [KVR_NPHASE_W-1:0] seq_full_phases;
   wire [P*KVR_PHASE_W-1:0] seq_full_slot;
@@ -599,7 +599,6 @@ module kvr_top #(
       .lock_full_switch_i (lock_full_switch),
       .seq_full_phases_i  (seq_full_phases),
       .enum_cfg_cancel_o  (enum_cfg_cancel),
-      .enum_shed_held_o   (enum_shed_held),
       .enum_exchange_o    (enum_exchange),
       .enum_sync_off_o    (enum_sync_off),
       .enum_table_send_o  (enum_table_send),
@@ -648,6 +647,7 @@ module kvr_top #(
       .seq_full_slot_valid_i(seq_full_slot_valid),
       .seq_full_held_i      (seq_full_held),
       .share_full_i         (share_shed_full),
+      .share_take_i         (share_take),
       .enum_exchange_i      (enum_exchange),
       .dpwm_frame_start_i   (dpwm_frame_start),
       .dpwm_frame_count_i   (dpwm_frame_count),
@@ -716,7 +716,6 @@ module kvr_top #(
       .enum_leader_i      (enum_leader),
       .enum_members_i     (enum_members),
       .enum_commit_busy_i (enum_commit_busy),
-      .enum_shed_held_i   (enum_shed_held),
       .enum_active_count_i(enum_active_count),
       .vloop_all_on_i     (vloop_force_on),
       .lock_timed_i       (lock_timed),
@@ -739,7 +738,8 @@ module kvr_top #(
       .share_shed_count_o (share_shed_count),
       .lock_mark_ready_i  (lock_mark_ready),
       .lock_full_switch_i (lock_full_switch),
-      .share_shed_full_o  (share_shed_full)
+      .share_shed_full_o  (share_shed_full),
+      .share_take_o       (share_take)
   );
 
   kvr_seq #(

@@ -182,6 +182,7 @@ module tb_lock_tlm #(
       .seq_full_slot_valid_i('0),
       .seq_full_held_i(1'b0),
       .share_full_i(1'b0),
+      .share_take_i(1'b0),
       .enum_exchange_i(1'b0),
       .dpwm_frame_start_i(frame_start),
       .dpwm_frame_count_i(10'(frame_count)),

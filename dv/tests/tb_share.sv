@@ -84,7 +84,6 @@ module tb_share;
       .enum_leader_i      (1'b1),
       .enum_members_i     (members),
       .enum_commit_busy_i (1'b0),
-      .enum_shed_held_i   (1'b0),
       .enum_active_count_i(6'd0),
       .vloop_all_on_i     (1'b0),
       .lock_timed_i       (1'b1),
@@ -107,7 +106,8 @@ module tb_share;
       .share_shed_count_o (shed_count),
       .lock_mark_ready_i  (1'b0),
       .lock_full_switch_i (1'b0),
-      .share_shed_full_o  ()
+      .share_shed_full_o  (),
+      .share_take_o       ()
   );
 
   always begin

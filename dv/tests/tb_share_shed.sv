@@ -88,7 +88,6 @@ module tb_share_shed;
       .enum_leader_i      (leader),
       .enum_members_i     (members),
       .enum_commit_busy_i (busy),
-      .enum_shed_held_i   (shed_held),
       .enum_active_count_i(active_count),
       .vloop_all_on_i     (all_on),
       .lock_timed_i       (1'b1),
@@ -111,7 +110,8 @@ module tb_share_shed;
       .share_shed_count_o (shed_count),
       .lock_mark_ready_i  (mark_ready),
       .lock_full_switch_i (full_switch),
-      .share_shed_full_o  (share_full)
+      .share_shed_full_o  (share_full),
+      .share_take_o       ()
   );
 
   kvr_share #(
@@ -139,7 +139,6 @@ module tb_share_shed;
       .enum_leader_i      (1'b0),
       .enum_members_i     (members),
       .enum_commit_busy_i (busy_follower),
-      .enum_shed_held_i   (shed_held_follower),
       .enum_active_count_i(active_count),
       .vloop_all_on_i     (all_on_follower),
       .lock_timed_i       (1'b1),
@@ -162,7 +161,8 @@ module tb_share_shed;
       .share_shed_count_o (shed_count_follower),
       .lock_mark_ready_i  (mark_ready),
       .lock_full_switch_i (full_switch),
-      .share_shed_full_o  (share_full_follower)
+      .share_shed_full_o  (share_full_follower),
+      .share_take_o       ()
   );
 
   always begin
