@@ -56,9 +56,7 @@ module kvr_lock_mark #(
 
   // STACK
   input wire share_full_i;  // the full set is due on this die
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire share_take_i;  // a mark is taken, not waited for
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire enum_exchange_i;  // a commit of ours waits for its GO
 
   // TIMEBASE AND SYNC EDGES
@@ -181,6 +179,7 @@ module kvr_lock_mark #(
   reg mark_seen_q;
   reg mark_plain_q;  // the accepted pulse of this frame measured plain
   reg mark_due_q;  // the leader may have been due at this frame's start
+  reg mark_take_q;  // a mark read in this frame is taken, without a wait or hold
   reg mark_blind_q;
 
   // FOLLOWER MARK
@@ -215,7 +214,7 @@ module kvr_lock_mark #(
   localparam [KVR_COUNT_W-1:0] DUE_SKEW = 10'd16;
   wire [KVR_COUNT_W-1:0] mark_due_limit = {2'b00, capture_window_i} + DUE_SKEW;
   wire mark_window_end = !dpwm_frame_start_i && (dpwm_frame_count_i == mark_due_limit);
-  wire mark_taken = mark_tracking_i && mark_due_q && mark_seen_q && !mark_double_q;
+  wire mark_taken = mark_tracking_i && (mark_due_q || mark_take_q) && mark_seen_q && !mark_double_q;
   wire mark_known = mark_tracking_i && (mark_seen_q || mark_plain_q) && !mark_double_q;
 
   // WAIT FOR THE MARK
@@ -255,6 +254,7 @@ module kvr_lock_mark #(
       mark_plain_q <= 1'b0;
       mark_open_q <= 1'b0;
       mark_due_q <= 1'b0;
+      mark_take_q <= 1'b0;
       mark_blind_q <= 1'b0;
       mark_falls_q <= 2'd0;
       mark_double_q <= 1'b0;
@@ -287,9 +287,15 @@ module kvr_lock_mark #(
 
       if (dpwm_frame_start_i) begin
         mark_due_q <= share_full_i && !mark_switch;
+        mark_take_q <= share_take_i && !mark_switch;
         mark_switched_q <= mark_switch;
-      end else if (share_full_i && mark_due_open && (dpwm_frame_count_i <= mark_due_limit)) begin
-        mark_due_q <= 1'b1;
+      end else if (mark_due_open && (dpwm_frame_count_i <= mark_due_limit)) begin
+        if (share_full_i) begin
+          mark_due_q <= 1'b1;
+        end
+        if (share_take_i) begin
+          mark_take_q <= 1'b1;
+        end
       end
 
       if (!mark_tracking_i) begin

@@ -132,18 +132,34 @@ module kvr_share_shed (
   // of the all-on reach two dies in either order. A is read a cycle after
   // the frame start, once a switch there has taken effect, and never against
   // L, which a die that missed a SHARE frame has short.
-  reg  share_shed_due_q;
-  reg  share_shed_eval_s1;  // cycle after a frame start
+  // The leader also reads A at the first two frame starts after its end of
+  // the all-on, because a drop whose F falls within a few cycles of the end
+  // leaves some dies due and the others taking the mark, and only the leader
+  // can mark for both.
+  reg share_shed_due_q;
+  reg share_shed_eval_s1;  // cycle after a frame start
+  reg [1:0] share_shed_recheck_q;  // frame starts left to read A after an all-on
 
   wire share_shed_partial = enum_active_count_i != {KVR_NPHASE_W{1'b0}};  // A names a shed count
+  wire share_shed_late = enum_leader_i && share_shed_eval_s1 &&
+      (share_shed_recheck_q != 2'd0) && share_shed_partial;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       share_shed_due_q <= 1'b0;
+      share_shed_recheck_q <= 2'd0;
     end else begin
+      if (share_shed_all_on_end) begin
+        share_shed_recheck_q <= 2'd2;
+      end else if (vloop_all_on_i) begin
+        share_shed_recheck_q <= 2'd0;
+      end else if (share_shed_eval_s1 && (share_shed_recheck_q != 2'd0)) begin
+        share_shed_recheck_q <= share_shed_recheck_q - 1'b1;
+      end
+
       if (!enum_run_i) begin
         share_shed_due_q <= 1'b0;
-      end else if (share_shed_all_on_end && share_shed_partial) begin
+      end else if ((share_shed_all_on_end && share_shed_partial) || share_shed_late) begin
         share_shed_due_q <= 1'b1;
       end else if (lock_full_switch_i) begin
         share_shed_due_q <= 1'b0;

@@ -15,6 +15,9 @@ module kvr_lock_checker #(
     input logic seq_move_i,
     input logic seq_full_held_i,
     input logic share_full_i,
+    input logic share_take_i,
+    input logic mark_taken,
+    input logic mark_blind_start,
     input logic enum_exchange_i,
     input logic [7:0] lock_mark_width,
     input logic lock_full_switch_o,
@@ -91,6 +94,42 @@ module kvr_lock_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) lock_full_switch_o |-> dpwm_frame_start_i &&
       seq_full_held_i)
   else $error("full switch away from a frame start or without a held full set");
+
+  // TAKE FLAG
+  // A mark is taken only in a frame in which the full set was due or the
+  // take flag was up, and the take flag alone starts no hold and no wait.
+  logic flagged_q;  // due or take seen since the last frame start
+  logic due_seen_q;  // due seen since the last frame start
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flagged_q  <= 1'b0;
+      due_seen_q <= 1'b0;
+    end else if (dpwm_frame_start_i) begin
+      flagged_q  <= share_full_i || share_take_i;
+      due_seen_q <= share_full_i;
+    end else begin
+      if (share_full_i || share_take_i) flagged_q <= 1'b1;
+      if (share_full_i) due_seen_q <= 1'b1;
+    end
+  end
+
+  taken_in_flagged_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) dpwm_frame_start_i && mark_taken |-> flagged_q)
+  else $error("mark taken in a frame without the full set due or the take flag");
+
+  hold_only_when_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mark_blind_start && lock_mark_wait != 3'd5 |-> due_seen_q)
+  else $error("hold started in a frame without the full set due");
+
+  wait_only_when_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dpwm_frame_start_i && lock_mark_wait == 3'd0 && !due_seen_q |=> lock_mark_wait == 3'd0)
+  else $error("wait for the mark started in a frame without the full set due");
+
+  cover property (@(posedge clk) disable iff (!rst_n)
+      dpwm_frame_start_i && mark_taken && !due_seen_q);
 
   // The wait for the mark ends with a held full switch at its fifth frame
   // start and an enabled one at its sixth.
@@ -298,6 +337,9 @@ bind kvr_lock kvr_lock_checker #(
     .seq_move_i         (seq_move_i),
     .seq_full_held_i    (seq_full_held_i),
     .share_full_i       (share_full_i),
+    .share_take_i       (share_take_i),
+    .mark_taken         (u_mark.mark_taken),
+    .mark_blind_start   (u_mark.mark_blind_start),
     .enum_exchange_i    (enum_exchange_i),
     .lock_mark_width    (lock_mark_width),
     .lock_full_switch_o (lock_full_switch_o),

@@ -26,7 +26,10 @@ module kvr_share_checker #(
     input logic [5:0] share_shed_count_o,
     input logic [5:0] share_total_live_q,
     input logic [3:0] share_total_dies_q,
-    input logic share_clear
+    input logic share_clear,
+    input logic [5:0] enum_active_count_i,
+    input logic share_shed_full_o,
+    input logic share_take_o
 );
   localparam TRIM_W = 12;
 
@@ -107,6 +110,21 @@ module kvr_share_checker #(
   cover_member_cleared :
   cover property (@(posedge clk) share_clear);
 
+  // FULL SET DUE AND TAKE FLAG
+  // With the full set in force no die is due and none takes a mark.
+  full_due_only_with_phases_shed :
+  assert property (@(posedge clk) disable iff (!rst_n) share_shed_full_o |->
+      enum_run_i && !vloop_all_on_i && enum_active_count_i != '0)
+  else $error("full set due with A 0, in all-on or stopped");
+
+  take_only_with_phases_shed :
+  assert property (@(posedge clk) disable iff (!rst_n) share_take_o |->
+      enum_run_i && !vloop_all_on_i && enum_active_count_i != '0)
+  else $error("take flag with A 0, in all-on or stopped");
+
+  cover_take :
+  cover property (@(posedge clk) share_take_o && !enum_leader_i);
+
   // OUTPUT LIMITS
   err_zero_when_stopped :
   assert property (@(posedge clk) disable iff (!rst_n) !enum_run_i |=> (share_err_o == '0))
@@ -175,5 +193,8 @@ bind kvr_share kvr_share_checker #(
     .share_shed_count_o(share_shed_count_o),
     .share_total_live_q(share_total_live_q),
     .share_total_dies_q(share_total_dies_q),
-    .share_clear       (share_clear)
+    .share_clear       (share_clear),
+    .enum_active_count_i(enum_active_count_i),
+    .share_shed_full_o (share_shed_full_o),
+    .share_take_o      (share_take_o)
 );
