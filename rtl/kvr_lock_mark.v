@@ -244,8 +244,8 @@ module kvr_lock_mark #(
   // switch is not due, unless the die holds and waits for a mark.
   reg mark_switched_q;
   wire mark_due_open = !mark_switched_q || mark_blind_q;
-  wire mark_send = dpwm_frame_start_i && mark_ready && share_full_i && !enum_exchange_i &&
-      !mark_switch;
+  wire mark_send = dpwm_frame_start_i && mark_ready && (share_full_i || share_take_i) &&
+      !enum_exchange_i && !mark_switch;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -132,34 +132,18 @@ module kvr_share_shed (
   // of the all-on reach two dies in either order. A is read a cycle after
   // the frame start, once a switch there has taken effect, and never against
   // L, which a die that missed a SHARE frame has short.
-  // The leader also reads A at the first two frame starts after its end of
-  // the all-on, because a drop whose F falls within a few cycles of the end
-  // leaves some dies due and the others taking the mark, and only the leader
-  // can mark for both.
-  reg share_shed_due_q;
-  reg share_shed_eval_s1;  // cycle after a frame start
-  reg [1:0] share_shed_recheck_q;  // frame starts left to read A after an all-on
+  reg  share_shed_due_q;
+  reg  share_shed_eval_s1;  // cycle after a frame start
 
   wire share_shed_partial = enum_active_count_i != {KVR_NPHASE_W{1'b0}};  // A names a shed count
-  wire share_shed_late = enum_leader_i && share_shed_eval_s1 &&
-      (share_shed_recheck_q != 2'd0) && share_shed_partial;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       share_shed_due_q <= 1'b0;
-      share_shed_recheck_q <= 2'd0;
     end else begin
-      if (share_shed_all_on_end) begin
-        share_shed_recheck_q <= 2'd2;
-      end else if (vloop_all_on_i) begin
-        share_shed_recheck_q <= 2'd0;
-      end else if (share_shed_eval_s1 && (share_shed_recheck_q != 2'd0)) begin
-        share_shed_recheck_q <= share_shed_recheck_q - 1'b1;
-      end
-
       if (!enum_run_i) begin
         share_shed_due_q <= 1'b0;
-      end else if ((share_shed_all_on_end && share_shed_partial) || share_shed_late) begin
+      end else if (share_shed_all_on_end && share_shed_partial) begin
         share_shed_due_q <= 1'b1;
       end else if (lock_full_switch_i) begin
         share_shed_due_q <= 1'b0;
@@ -187,6 +171,59 @@ module kvr_share_shed (
     end
   end
 
+  // TAKE FLAG
+  // A drop from the full set whose F falls next to the end of the all-on
+  // leaves the dies whose all-on ended after F due and the others not, so
+  // the others take the leader's mark on this flag, and the leader marks on
+  // it. The windows cover the skew of F against the end between two dies
+  // with a line delay's margin.
+  localparam AFTER_W = 9;
+  localparam [AFTER_W-1:0] TAKE_CYCLES_LEADER = 9'd128;
+  localparam [AFTER_W-1:0] TAKE_CYCLES_FOLLOWER = 9'd256;
+  localparam [QUIET_W-1:0] TAKE_FRAMES_LEADER = 4'd6;
+
+  reg [AFTER_W-1:0] share_shed_after_q;  // cycles since the end of the all-on, less one
+  reg share_shed_from_full_s1;  // A was 0 at the frame start
+  reg share_shed_window_s1;  // the frame start was within the take window
+  reg share_shed_leader_q;
+  reg share_shed_take_q;
+
+  wire [AFTER_W-1:0] share_shed_take_cycles = enum_leader_i ? TAKE_CYCLES_LEADER :
+                                                              TAKE_CYCLES_FOLLOWER;
+  wire [QUIET_W-1:0] share_shed_take_frames = enum_leader_i ? TAKE_FRAMES_LEADER : QUIET_FRAMES;
+  wire share_shed_take_end = !enum_run_i || vloop_all_on_i || lock_full_switch_i ||
+      (enum_leader_i != share_shed_leader_q) || (share_shed_since_q >= share_shed_take_frames);
+  wire share_shed_take_set = share_shed_eval_s1 && share_shed_from_full_s1 && share_shed_window_s1 &&
+      share_shed_partial;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      share_shed_after_q <= TAKE_CYCLES_FOLLOWER;
+      share_shed_from_full_s1 <= 1'b0;
+      share_shed_window_s1 <= 1'b0;
+      share_shed_leader_q <= 1'b0;
+      share_shed_take_q <= 1'b0;
+    end else begin
+      if (vloop_all_on_i || share_shed_all_on_q) begin
+        share_shed_after_q <= {AFTER_W{1'b0}};
+      end else if (share_shed_after_q != TAKE_CYCLES_FOLLOWER) begin
+        share_shed_after_q <= share_shed_after_q + 1'b1;
+      end
+
+      if (dpwm_frame_start_i) begin
+        share_shed_from_full_s1 <= !share_shed_partial;
+        share_shed_window_s1 <= !vloop_all_on_i && (share_shed_after_q < share_shed_take_cycles);
+      end
+
+      share_shed_leader_q <= enum_leader_i;
+      if (share_shed_take_end) begin
+        share_shed_take_q <= 1'b0;
+      end else if (share_shed_take_set) begin
+        share_shed_take_q <= 1'b1;
+      end
+    end
+  end
+
   // FRAME SNAPSHOT
   // Every input of a decision is taken at one frame start, so a table write
   // during the two decision cycles cannot mix old and new values.
@@ -195,6 +232,7 @@ module kvr_share_shed (
   reg share_shed_enabled_s1;
   reg share_shed_add_due_s1;
   reg share_shed_due_s1;
+  reg share_shed_take_s1;
   reg share_shed_quiet_s1;
   reg share_shed_confirm_s1;
   reg share_shed_mark_ready_s1;
@@ -213,6 +251,7 @@ module kvr_share_shed (
       share_shed_enabled_s1 <= 1'b0;
       share_shed_add_due_s1 <= 1'b0;
       share_shed_due_s1 <= 1'b0;
+      share_shed_take_s1 <= 1'b0;
       share_shed_quiet_s1 <= 1'b0;
       share_shed_confirm_s1 <= 1'b0;
       share_shed_mark_ready_s1 <= 1'b0;
@@ -230,6 +269,7 @@ module kvr_share_shed (
         share_shed_enabled_s1 <= (shed_drop_i != {THRESHOLD_W{1'b0}}) && (shed_add_i > shed_drop_i);
         share_shed_add_due_s1 <= share_shed_add_due_q;
         share_shed_due_s1 <= share_shed_due_q;
+        share_shed_take_s1 <= share_shed_take_q;
         share_shed_quiet_s1 <= share_shed_quiet;
         share_shed_confirm_s1 <= share_shed_confirm_q;
         share_shed_mark_ready_s1 <= lock_mark_ready_i;
@@ -265,10 +305,12 @@ module kvr_share_shed (
   // DECISION
   wire [LIMIT_W-1:0] share_shed_sum_wide = {{(LIMIT_W - SUM_W) {1'b0}}, share_shed_sum_s1};
   wire share_shed_short = share_shed_count_s1 < share_shed_live_s1;
-  // A drop whose CONFIG was not out when an all-on ended at the full count
-  // switches, and the full set then follows by commit, as no mark is due.
+  // A drop pending when an all-on ended at the full count switches at its
+  // F, and the full set then follows by commit, as no mark is due. While
+  // the take flag is up the leader marks instead, so the commit waits.
+  wire share_shed_mark_due = share_shed_due_s1 || share_shed_take_s1;
   wire share_shed_want_full = share_shed_confirm_s1 || (share_shed_short &&
-      ((share_shed_add_due_s1 && (!share_shed_mark_ready_s1 || !share_shed_due_s1)) ||
+      ((share_shed_add_due_s1 && (!share_shed_mark_ready_s1 || !share_shed_mark_due)) ||
        !share_shed_enabled_s1));
   wire share_shed_step = share_shed_enabled_s1 && share_shed_quiet_s1;
   wire share_shed_want_min = share_shed_step && (share_shed_count_s1 < share_shed_min_s1);
@@ -315,6 +357,6 @@ module kvr_share_shed (
   assign share_shed_req_o = share_shed_req;
   assign share_shed_count_o = share_shed_count_q;
   assign share_shed_full_o = enum_run_i && !vloop_all_on_i && share_shed_due_q && share_shed_partial;
-  assign share_shed_take_o = enum_run_i && !vloop_all_on_i && share_shed_partial && !share_shed_quiet;
+  assign share_shed_take_o = enum_run_i && !vloop_all_on_i && share_shed_take_q && share_shed_partial;
 
 endmodule

@@ -86,9 +86,9 @@ module kvr_lock_checker #(
 
   mark_only_when_due :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dpwm_frame_start_i && marked |-> leader && share_full_i && !enum_exchange_i && seq_full_held_i &&
-      !lock_full_switch_o)
-  else $error("mark sent without the full set due, or with a GO outstanding");
+      dpwm_frame_start_i && marked |-> leader && (share_full_i || share_take_i) && !enum_exchange_i &&
+      seq_full_held_i && !lock_full_switch_o)
+  else $error("mark sent without the full set due or the take flag, or with a GO outstanding");
 
   full_switch_at_frame_start :
   assert property (@(posedge clk) disable iff (!rst_n) lock_full_switch_o |-> dpwm_frame_start_i &&
