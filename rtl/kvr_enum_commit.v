@@ -9,7 +9,6 @@ module kvr_enum_commit #(
     self_bit_i,
     leader_index_i,
     members_i,
-    active_count_i,
     frame_num_i,
     frame_step_i,
     held_i,
@@ -69,7 +68,6 @@ module kvr_enum_commit #(
   input wire [MAX_DIES-1:0] self_bit_i;
   input wire [KVR_DIE_W-1:0] leader_index_i;  // leader in force, marked missed at a win
   input wire [MAX_DIES-1:0] members_i;
-  input wire [KVR_NPHASE_W-1:0] active_count_i;  // A in force
   input wire [KVR_FRAME_NUM_W-1:0] frame_num_i;
   input wire frame_step_i;
 
@@ -179,11 +177,13 @@ module kvr_enum_commit #(
   wire commit_begin = free_to_commit && (drop_due || commit_late ||
       (commit_recommit_q && !commit_own_q) || join_due || join_stale || shed_due || entry_due);
 
-  // Membership and table changes switch every live phase on (A of 0). A
-  // replaced commit keeps its own A.
+  // Membership and table changes and recommits switch every live phase on
+  // (A of 0). A replaced commit keeps its own A. A recommit is never a shed
+  // commit, so no full switch cancels it on the dies that held the missed
+  // commit while the die that missed its GO switches it.
   wire membership_change = drop_due || join_due || join_stale || entry_due;
   wire [KVR_NPHASE_W-1:0] commit_active = membership_change ? {KVR_NPHASE_W{1'b0}} :
-      shed_due ? commit_shed_count_q : commit_own_q ? held_active_i : active_count_i;
+      shed_due ? commit_shed_count_q : commit_own_q ? held_active_i : {KVR_NPHASE_W{1'b0}};
   wire commit_busy = held_i || commit_own_q;
   wire all_acked = &commit_acked_q;
   wire go_ready = running_i && leading_i && commit_own_q && !go_i && !config_queued_i &&

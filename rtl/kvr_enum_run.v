@@ -396,7 +396,6 @@ module kvr_enum_run #(
       .self_bit_i        (self_bit),
       .leader_index_i    (run_leader_index_q),
       .members_i         (run_members_q),
-      .active_count_i    (run_active_q),
       .frame_num_i       (run_frame_num_q),
       .frame_step_i      (frame_step),
       .held_i            (run_held_q),
