@@ -96,7 +96,7 @@ module kvr_lock #(
   input wire [PHASES_PER_DIE-1:0] seq_full_slot_valid_i;
   input wire seq_full_held_i;
   input wire share_full_i;  // the full set is due
-  input wire share_take_i;  // a mark is taken, not waited for
+  input wire share_take_i;  // mark sent or taken with no wait or hold
   input wire enum_exchange_i;  // a commit of ours waits for its GO
 
   // TIMEBASE

@@ -56,7 +56,7 @@ module kvr_lock_mark #(
 
   // STACK
   input wire share_full_i;  // the full set is due on this die
-  input wire share_take_i;  // a mark is taken, not waited for
+  input wire share_take_i;  // mark sent or taken with no wait or hold
   input wire enum_exchange_i;  // a commit of ours waits for its GO
 
   // TIMEBASE AND SYNC EDGES

@@ -109,7 +109,7 @@ module kvr_share #(
   input wire lock_mark_ready_i;
   input wire lock_full_switch_i;
   output wire share_shed_full_o;
-  output wire share_take_o;  // a follower takes the mark, phases shed after an all-on
+  output wire share_take_o;  // mark sent or taken with no wait or hold
 
   localparam COUNT_W = 3;  // active phases of one die
   localparam ENTRY_W = KVR_CURRENT_SUM_W + COUNT_W;

@@ -59,7 +59,7 @@ module kvr_share_shed (
   output wire share_shed_req_o;
   output wire [KVR_NPHASE_W-1:0] share_shed_count_o;  // 0 for the full set
   output wire share_shed_full_o;  // the full set is due, for the mark and the hold
-  output wire share_shed_take_o;  // a mark is taken, not waited for
+  output wire share_shed_take_o;  // mark sent or taken with no wait or hold
 
   localparam [KVR_NPHASE_W-1:0] COUNT_ONE = {{(KVR_NPHASE_W - 1) {1'b0}}, 1'b1};
   localparam [KVR_NPHASE_W-1:0] COUNT_TWO = {{(KVR_NPHASE_W - 2) {1'b0}}, 2'b10};
