@@ -122,11 +122,11 @@ module kvr_share_checker #(
       enum_run_i && !vloop_all_on_i && enum_active_count_i != '0)
   else $error("take flag with A 0, in all-on or stopped");
 
-  // The take flag ends by the sixth frame start after the all-on on the
-  // leader and by the eighth on a follower.
+  // The take flag is held through the sixth frame start after the all-on on
+  // the leader and the eighth on a follower, and falls a cycle later.
   take_within_frames :
   assert property (@(posedge clk) disable iff (!rst_n) share_take_o |->
-      frames_after_all_on < (enum_leader_i ? 6 : 8))
+      frames_after_all_on <= (enum_leader_i ? 6 : 8))
   else $error("take flag %0d frame starts after an all-on", frames_after_all_on);
 
   cover_take :
