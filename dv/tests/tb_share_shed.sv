@@ -10,6 +10,7 @@ module tb_share_shed;
   localparam REQ_LAG = 3;  // frame start cycle to request cycle
   localparam QUIET_BEFORE = 14;  // cycles kept free of table changes before a frame start
   localparam QUIET_AFTER = 4;  // and after one
+  localparam END_AGE_CAP = 1000;
 
   logic clk;
   logic rst_n;
@@ -43,6 +44,10 @@ module tb_share_shed;
   logic full_switch;
   logic shed_held;  // the stand-in's pending commit sheds phases
   wire share_full;
+  logic [7:0] bit_cycles;  // BUS.BIT_CYCLES
+  logic rx_to_leader;  // the frame on the line reaches the leader
+  logic rx_to_follower;  // and the follower
+  wire rx_valid_leader = rx_valid && rx_to_leader;
 
   // second die, a follower, for the agreement of the full-set-due flag
   logic all_on_follower;
@@ -50,6 +55,8 @@ module tb_share_shed;
   logic shed_held_follower;
   logic follower_misses;  // frames of missed_die do not reach the follower
   logic [2:0] missed_die;
+  wire rx_valid_follower = rx_valid && rx_to_follower &&
+      !(follower_misses && rx_id[7:5] == missed_die);
   wire tx_req_follower;
   wire [3:0] tx_type_follower;
   wire [7:0] tx_id_follower;
@@ -77,7 +84,7 @@ module tb_share_shed;
       .shed_drop_i        (shed_drop),
       .shed_add_i         (shed_add),
       .shed_dwell_i       (shed_dwell),
-      .bit_cycles_i       (8'd24),
+      .bit_cycles_i       (bit_cycles),
       .isense_i           ('0),
       .isense_valid_i     ('0),
       .dpwm_frame_start_i (frame_start),
@@ -94,7 +101,7 @@ module tb_share_shed;
       .vloop_all_on_i     (all_on),
       .lock_timed_i       (1'b1),
       .link_bus_clear_i   (1'b1),
-      .rx_valid_i         (rx_valid),
+      .rx_valid_i         (rx_valid_leader),
       .rx_type_i          (rx_type),
       .rx_id_i            (rx_id),
       .rx_payload_i       (rx_payload),
@@ -129,7 +136,7 @@ module tb_share_shed;
       .shed_drop_i        (shed_drop),
       .shed_add_i         (shed_add),
       .shed_dwell_i       (shed_dwell),
-      .bit_cycles_i       (8'd24),
+      .bit_cycles_i       (bit_cycles),
       .isense_i           ('0),
       .isense_valid_i     ('0),
       .dpwm_frame_start_i (frame_start),
@@ -146,7 +153,7 @@ module tb_share_shed;
       .vloop_all_on_i     (all_on_follower),
       .lock_timed_i       (1'b1),
       .link_bus_clear_i   (1'b1),
-      .rx_valid_i         (rx_valid && !(follower_misses && rx_id[7:5] == missed_die)),
+      .rx_valid_i         (rx_valid_follower),
       .rx_type_i          (rx_type),
       .rx_id_i            (rx_id),
       .rx_payload_i       (rx_payload),
@@ -193,8 +200,11 @@ module tb_share_shed;
   // LOCK STAND-IN
   // It marks SYNC at a frame start while the unit reports the full set due
   // and mark_ready is high, and makes the next frame start a full switch.
-  // Enumeration's stand-in then takes A to 0 and cancels a pending commit.
+  // Enumeration's stand-in then takes A to 0 and cancels a pending shed
+  // commit. With A in force 0 only a switch that follows a mark cancels, and
+  // every switch of this stand-in does.
   bit mark_sent;
+  bit switch_marked;  // the full switch follows the leader's mark
   bit switch_last;
   bit commit_pending;  // the commit stand-in below holds a request
   bit commit_cancel;  // a full switch dropped the pending commit
@@ -214,11 +224,13 @@ module tb_share_shed;
         frame_age   = 0;
         frame_left  = $urandom_range(frame_min, frame_max) - 1;
         full_switch = mark_sent && run;
-        mark_sent   = share_full && mark_ready && leader && !full_switch;
+        switch_marked = full_switch;
+        mark_sent = share_full && mark_ready && leader && !full_switch;
         if (full_switch) begin
           full_switches++;
           switch_last = 1'b1;
-          if (commit_pending && busy && commit_pending_count != 0) begin
+          if (commit_pending && busy && commit_pending_count != 0 &&
+              (active_count != 0 || switch_marked)) begin
             commit_cancel = 1'b1;
             shed_held = 1'b0;
             follower_holds = 1'b0;
@@ -349,6 +361,7 @@ module tb_share_shed;
   bit commit_auto;
   bit commit_ignore;
   bit config_hold;  // the CONFIG waits until this falls
+  bit config_split;  // the scenario delivers each die's CONFIG itself
   bit config_delivered;
   int config_lag_max;
   int commit_frames_min;  // frame starts from the CONFIG to F
@@ -397,8 +410,10 @@ module tb_share_shed;
           if (lag > 0) lag--;
         end
         if (!commit_cancel) begin
-          send_config();
-          follower_holds = !commit_cancel;
+          if (!config_split) begin
+            send_config();
+            follower_holds = !commit_cancel;
+          end
           config_delivered = 1'b1;
         end
         wait_frames_or_cancel($urandom_range(commit_frames_min, 4));
@@ -416,12 +431,16 @@ module tb_share_shed;
   end
 
   // FOLLOWER ALL-ON
-  // The follower's all-on ends follow_lag cycles after the leader's.
+  // The follower's all-on ends follow_lag cycles after the leader's, or
+  // where the scenario ends it.
   int follow_lag;
   logic [7:0] all_on_history;
+  bit follower_own_all_on;
+  logic all_on_follower_own;
 
   always @(posedge clk) all_on_history <= {all_on_history[6:0], all_on};
-  assign all_on_follower = (follow_lag == 0) ? all_on : all_on_history[follow_lag-1];
+  assign all_on_follower = follower_own_all_on ? all_on_follower_own :
+      (follow_lag == 0) ? all_on : all_on_history[follow_lag-1];
 
   // REFERENCE MODEL
   int m_sum[8];
@@ -436,7 +455,14 @@ module tb_share_shed;
   bit m_due_follower;
   bit m_config_seen_follower;
   bit m_all_on_last_follower;
+  int m_end_age;  // cycles since the end of the die's last all-on
+  int m_end_age_follower;
+  bit m_held_last;
+  bit m_held_last_follower;
+  bit m_late_follower;  // the follower's mark came from a late CONFIG
+  int n_late_due;  // marks set by a CONFIG after the end of the all-on
   bit check_agree;  // the two dies must agree on share_full
+  bit check_whenever;  // share_full of the leader implies the follower's once it holds the drop
   bit m_confirm;
   bit m_all_on_last;
   bit m_pending;
@@ -479,6 +505,11 @@ module tb_share_shed;
     m_due_follower = 1'b0;
     m_config_seen_follower = 1'b0;
     m_all_on_last_follower = 1'b0;
+    m_end_age = END_AGE_CAP;
+    m_end_age_follower = END_AGE_CAP;
+    m_held_last = 1'b0;
+    m_held_last_follower = 1'b0;
+    m_late_follower = 1'b0;
     m_confirm = 1'b0;
     m_all_on_last = 1'b0;
     m_pending = 1'b0;
@@ -565,10 +596,17 @@ module tb_share_shed;
         if (shed_req_follower !== 1'b0) fail("shed request of the follower");
         if (full_due) n_full_due++;
         if (full_due && full_due_follower) n_due_both++;
+        // A follower whose CONFIG came after the end of its all-on can be
+        // due where the leader is not, never the other way round.
+        if (check_whenever && share_full && !share_full_follower && !all_on_follower &&
+            !m_all_on_last_follower && m_config_seen_follower) begin
+          checks++;
+          fail("full set due on the leader and not on the follower that holds the drop");
+        end
         if (check_agree && !all_on && !all_on_follower && !m_all_on_last &&
             !m_all_on_last_follower) begin
           checks++;
-          if (share_full_follower !== share_full)
+          if (share_full_follower !== share_full && !(m_late_follower && !share_full))
             fail($sformatf("full set due %b on the leader and %b on the follower", share_full,
                            share_full_follower));
         end
@@ -629,21 +667,53 @@ module tb_share_shed;
       else if (full_switch) m_add_due = 1'b0;
       else if (frame_start && m_table_ready && full && !busy) m_add_due = 1'b0;
 
-      // full set due, set only when the end of the all-on finds A not 0 or
-      // a shed commit held, and cleared a cycle after a frame start
-      if (!run) m_due = 1'b0;
-      else if (m_all_on_last && !all_on && (active_count != 0 || held)) m_due = 1'b1;
-      else if (full_switch) m_due = 1'b0;
-      else if (m_frame_last && active_count == 0 && !held) m_due = 1'b0;
-      if (!run) m_due_follower = 1'b0;
-      else if (m_all_on_last_follower && !all_on_follower && (active_count != 0 || held_follower))
-        m_due_follower = 1'b1;
-      else if (full_switch) m_due_follower = 1'b0;
-      else if (m_frame_last && active_count == 0 && !held_follower) m_due_follower = 1'b0;
-      if (rx_valid && rx_type == FT_CONFIG) m_config_seen = 1'b1;
+      // full set due, set when the end of the all-on finds A not 0 or a
+      // shed commit held, or on a die that is not the leader when a shed
+      // commit becomes held 1 to BIT_CYCLES cycles after that end, and
+      // cleared a cycle after a frame start
+      if (!run) begin
+        m_due = 1'b0;
+      end else if (m_all_on_last && !all_on && (active_count != 0 || held)) begin
+        m_due = 1'b1;
+      end else if (!leader && !all_on && held && !m_held_last && m_end_age >= 1 &&
+                   m_end_age <= int'(bit_cycles)) begin
+        m_due = 1'b1;
+        n_late_due++;
+      end else if (full_switch) begin
+        m_due = 1'b0;
+      end else if (m_frame_last && active_count == 0 && !held) begin
+        m_due = 1'b0;
+      end
+      if (!run) begin
+        m_due_follower  = 1'b0;
+        m_late_follower = 1'b0;
+      end else if (m_all_on_last_follower && !all_on_follower &&
+                   (active_count != 0 || held_follower)) begin
+        m_due_follower  = 1'b1;
+        m_late_follower = 1'b0;
+      end else if (!all_on_follower && held_follower && !m_held_last_follower &&
+                   m_end_age_follower >= 1 && m_end_age_follower <= int'(bit_cycles)) begin
+        m_due_follower  = 1'b1;
+        m_late_follower = 1'b1;
+        n_late_due++;
+      end else if (full_switch) begin
+        m_due_follower  = 1'b0;
+        m_late_follower = 1'b0;
+      end else if (m_frame_last && active_count == 0 && !held_follower) begin
+        m_due_follower  = 1'b0;
+        m_late_follower = 1'b0;
+      end
+      if (all_on) m_end_age = END_AGE_CAP;
+      else if (m_all_on_last) m_end_age = 1;
+      else if (m_end_age < END_AGE_CAP) m_end_age++;
+      if (all_on_follower) m_end_age_follower = END_AGE_CAP;
+      else if (m_all_on_last_follower) m_end_age_follower = 1;
+      else if (m_end_age_follower < END_AGE_CAP) m_end_age_follower++;
+      m_held_last = held;
+      m_held_last_follower = held_follower;
+      if (rx_valid_leader && rx_type == FT_CONFIG) m_config_seen = 1'b1;
       else if (!busy) m_config_seen = 1'b0;
-      if (rx_valid && !(follower_misses && rx_id[7:5] == missed_die) && rx_type == FT_CONFIG)
-        m_config_seen_follower = 1'b1;
+      if (rx_valid_follower && rx_type == FT_CONFIG) m_config_seen_follower = 1'b1;
       else if (!busy_follower) m_config_seen_follower = 1'b0;
       if (all_on || m_all_on_last) m_since = 0;
       else if (frame_start && m_since != QUIET_FRAMES) m_since++;
@@ -659,6 +729,39 @@ module tb_share_shed;
         m_live[rx_id[7:5]] = rx_payload[8:6];
         m_reported[rx_id[7:5]] = 1'b1;
       end
+    end
+  end
+
+  // MARK TAKEN BY THE FOLLOWER
+  // The follower's lock unit takes the leader's mark only in a frame whose
+  // due flag is set, that is with share_full high at the frame start or up
+  // to count CAPTURE + 16 of that frame (CAPTURE 32 at reset). A mark it
+  // does not take leaves it to switch a drop alone.
+  localparam DUE_COUNTS = 48;
+  bit mark_frame;  // the frame in progress carries the leader's mark
+  bit mark_frame_due;  // and its due flag is set on the follower
+  int marks_taken;
+  int marks_missed;
+  bit full_seen;  // share_full at a frame start since the scenario cleared it
+  bit full_seen_follower;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mark_frame = 1'b0;
+      mark_frame_due = 1'b0;
+    end else if (frame_start) begin
+      if (mark_frame && mark_frame_due) marks_taken++;
+      if (mark_frame && !mark_frame_due) begin
+        marks_missed++;
+        if (check_agree || check_whenever)
+          fail("the leader marked in a frame that is not due on the follower");
+      end
+      mark_frame = mark_sent;
+      mark_frame_due = share_full_follower;
+      if (share_full) full_seen = 1'b1;
+      if (share_full_follower) full_seen_follower = 1'b1;
+    end else if (mark_frame && frame_age <= DUE_COUNTS) begin
+      if (share_full_follower) mark_frame_due = 1'b1;
     end
   end
 
@@ -713,8 +816,14 @@ module tb_share_shed;
     all_on = 1'b0;
     all_on_history = '0;
     follow_lag = 0;
+    follower_own_all_on = 1'b0;
+    all_on_follower_own = 1'b0;
     check_agree = 1'b0;
+    check_whenever = 1'b0;
     config_hold = 1'b0;
+    config_split = 1'b0;
+    rx_to_leader = 1'b1;
+    rx_to_follower = 1'b1;
     config_lag_max = 60;
     commit_frames_min = 1;
     rx_taken = 1'b0;
@@ -1168,6 +1277,163 @@ module tb_share_shed;
     if (n_due_both == 0) fail("the full set was never due on both dies");
   endtask
 
+  // Two dies at the full count with a drop pending whose CONFIG reaches
+  // each die k cycles from the end of its own all-on, k from -3 to
+  // BIT_CYCLES + 3 across the rounds. The two ends lie up to four cycles
+  // apart, and so do the two deliveries, each in either order. The leader is
+  // due exactly when its read-back came before its own end, the follower when
+  // its CONFIG came before its end or at most BIT_CYCLES cycles after it. The
+  // follower must be due whenever the leader is and take its mark, and the
+  // round ends with the drop cancelled by the full switch or switched at F
+  // and followed by a commit of the full set.
+  task automatic scenario_w5();
+    int drop;
+    int band;
+    int live;
+    int late_rounds;
+    logic [MAX_DIES-1:0] map;
+    if (P < 2 || MAX_DIES < 2) begin
+      fail("w5 needs two phases a die and two dies, for a drop on two dies");
+      return;
+    end
+    map = '0;
+    index = 3'($urandom_range(0, MAX_DIES - 2));
+    map[index] = 1'b1;
+    map[3'(index+3'd1)] = 1'b1;
+    dies = 2;
+    for (int die = 0; die < MAX_DIES; die++) die_live[die] = map[die] ? P : 0;
+    set_members(map);
+    start_run();
+    drop = 200;
+    band = 100;
+    settings(drop, band, 1);
+    live = 2 * P;
+    @(negedge clk);
+    mark_ready = 1'b1;
+    check_whenever = 1'b1;
+    late_rounds = 0;
+    for (int k = -3; k <= int'(bit_cycles) + 3; k++) begin
+      int end_skew;  // follower's end less the leader's, cycles
+      int config_skew;  // follower's delivery less the leader's
+      int leader_k;
+      int end_follower;
+      int config_leader;
+      int config_follower;
+      int first;
+      int last;
+      int cancelled;
+      int missed;
+      bit leader_due;
+      bit follower_due;
+      bit follower_delivered;
+
+      // back at the full count, then a drop whose CONFIG waits
+      set_current((drop + band) * live + 10);
+      while (count_in_force() < live) settle(1);
+      set_current(drop * (live - 1) + 10);
+      settle(2);
+      wait_frames(QUIET_FRAMES + 1);
+      end_skew = $urandom_range(0, 8) - 4;
+      config_skew = $urandom_range(0, 8) - 4;
+      end_follower = end_skew;
+      config_follower = end_skew + k;
+      config_leader = config_follower - config_skew;
+      leader_k = config_leader;
+      leader_due = leader_k <= -1;
+      follower_due = k <= int'(bit_cycles) - 1;
+      first = 0;
+      if (end_follower < first) first = end_follower;
+      if (config_leader < first) first = config_leader;
+      if (config_follower < first) first = config_follower;
+      last = 0;
+      if (end_follower > last) last = end_follower;
+      if (config_leader > last) last = config_leader;
+      if (config_follower > last) last = config_follower;
+      $display("%0t: w5 k %0d, follower's end %0d and CONFIG %0d cycles from the leader's, leader at %0d",
+               $time, k, end_skew, config_skew, leader_k);
+      cancelled = cancels;
+      missed = marks_missed;
+      config_hold = 1'b1;
+      config_split = 1'b1;
+      set_current(drop * (live - 1) - 10);
+      while (!busy) @(negedge clk);
+      all_on = 1'b1;
+      all_on_follower_own = 1'b1;
+      follower_own_all_on = 1'b1;
+      repeat ($urandom_range(2, 40)) @(negedge clk);
+      while (cycle < table_changed + 24) @(negedge clk);
+      take_rx();
+      full_seen = 1'b0;
+      full_seen_follower = 1'b0;
+
+      // one negedge a cycle, from the first event to the cycle after the last
+      follower_delivered = 1'b0;
+      for (int t = first; t <= last + 1; t++) begin
+        rx_valid = 1'b0;
+        rx_to_leader = 1'b1;
+        rx_to_follower = 1'b1;
+        if (follower_delivered && commit_pending && !commit_cancel) follower_holds = 1'b1;
+        follower_delivered = 1'b0;
+        if (t == 0) all_on = 1'b0;
+        if (t == end_follower) all_on_follower_own = 1'b0;
+        if (t == config_leader || t == config_follower) begin
+          rx_valid = 1'b1;
+          rx_type = FT_CONFIG;
+          rx_id = {index, 5'd4};
+          rx_payload = 24'($urandom);
+          rx_to_leader = t == config_leader;
+          rx_to_follower = t == config_follower;
+          follower_delivered = t == config_follower;
+        end
+        @(negedge clk);
+      end
+      rx_valid = 1'b0;
+      rx_to_leader = 1'b1;
+      rx_to_follower = 1'b1;
+      rx_taken = 1'b0;
+      follower_own_all_on = 1'b0;
+      config_hold = 1'b0;
+
+      // the outcome
+      if (leader_due) begin
+        wait_frames(3);
+        if (cancels != cancelled + 1 || count_in_force() != live)
+          fail($sformatf("k %0d: %0d cancelled drops, count %0d, expected the drop cancelled", k,
+                         cancels - cancelled, count_in_force()));
+        set_current(drop * (live - 1) + 10);
+        settle(2);
+        while (busy || commit_pending) @(negedge clk);
+      end else begin
+        while (commit_pending) @(negedge clk);
+        if (cancels != cancelled || count_in_force() != live - 1)
+          fail($sformatf("k %0d: %0d cancelled drops, count %0d, expected the drop at F", k,
+                         cancels - cancelled, count_in_force()));
+        set_current(drop * (live - 1) + 10);
+        settle(2);
+        while (busy || commit_pending) @(negedge clk);
+      end
+      checks += 4;
+      if (count_in_force() != live)
+        fail($sformatf("k %0d: count %0d after the round, expected the full set by commit", k,
+                       count_in_force()));
+      if (full_seen != leader_due)
+        fail($sformatf("k %0d: leader's full set due %b at a frame start, expected %b", k,
+                       full_seen, leader_due));
+      if (full_seen_follower != follower_due)
+        fail($sformatf("k %0d: follower's full set due %b at a frame start, expected %b", k,
+                       full_seen_follower, follower_due));
+      if (marks_missed != missed) fail($sformatf("k %0d: the follower missed the mark", k));
+      if (full_seen_follower && k >= 0) late_rounds++;
+    end
+    check_whenever = 1'b0;
+    checks++;
+    if (late_rounds != int'(bit_cycles))
+      fail($sformatf("follower due from a late CONFIG in %0d rounds, expected BIT_CYCLES %0d",
+                     late_rounds, bit_cycles));
+    $display("w5: follower due from a late CONFIG in %0d rounds, %0d marks taken", late_rounds,
+             marks_taken);
+  endtask
+
   // MAIN
   int seed;
   string scenario;
@@ -1175,6 +1441,7 @@ module tb_share_shed;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "";
+    if (!$value$plusargs("bit_cycles=%d", bit_cycles)) bit_cycles = 8'd24;
     void'($urandom(seed));
     frame_min = 30;
     frame_max = 70;
@@ -1203,6 +1470,7 @@ module tb_share_shed;
       "members": scenario_members();
       "mark": scenario_mark();
       "w4": scenario_w4();
+      "w5": scenario_w5();
       "single":  scenario_single();
       "random": begin
         scenario_random();
