@@ -121,6 +121,7 @@ module tb_lock;
   logic exchange;
   wire mark_ready;
   wire full_switch;
+  wire full_marked;  // the full switch follows a mark or starts a hold after an unknown pulse
   wire lock_hold;
 
   wire frame_start;
@@ -208,7 +209,7 @@ module tb_lock;
       .lock_timed_o         (lock_timed),
       .lock_mark_ready_o    (mark_ready),
       .lock_full_switch_o   (full_switch),
-      .lock_full_marked_o   (),
+      .lock_full_marked_o   (full_marked),
       .lock_hold_o          (lock_hold)
   );
 
@@ -835,6 +836,11 @@ module tb_lock;
       if (full_switch !== switch_expected)
         fail($sformatf("full switch %b at a frame start, expected %b (wait %0d)", full_switch,
                        switch_expected, wait_count));
+      // only the switch after the leader's own mark follows a mark
+      checks++;
+      if (full_marked !== (switch_expected && own))
+        fail($sformatf("marked full switch %b, expected %b (wait %0d)", full_marked,
+                       switch_expected && own, wait_count));
       checks++;
       if ((hold_start || wait_hold) && !hold_end && lock_slot_valid !== '0)
         fail($sformatf("phases %b enabled at a frame start of the hold", lock_slot_valid));
@@ -879,6 +885,8 @@ module tb_lock;
     end
     if (rst_n && scenario == MARK && !frame_start && full_switch !== 1'b0)
       fail("full switch away from a frame start");
+    if (rst_n && full_marked !== 1'b0 && !(full_marked === 1'b1 && full_switch === 1'b1))
+      fail($sformatf("marked full switch %b with full switch %b", full_marked, full_switch));
   end
 
   // LEADER CYCLE CHECKS
@@ -1911,6 +1919,8 @@ module tb_lock;
   longint follow_switch_time[FOLLOW_ROUNDS];
   longint follow_switch_frame[FOLLOW_ROUNDS];
   logic [PHASES_PER_DIE*TIME_W-1:0] follow_switch_offset[FOLLOW_ROUNDS];
+  int follow_marked_count[FOLLOW_ROUNDS];  // full switches with lock_full_marked_o high
+  longint follow_marked_frame[FOLLOW_ROUNDS];
   longint die_frames;  // frame starts of the die since reset
 
   always @(posedge clk) begin
@@ -1929,6 +1939,10 @@ module tb_lock;
         follow_switch_frame[follow_round] = die_frames;
         follow_switch_offset[follow_round] = lock_offset;
         full_switches_follow++;
+      end
+      if (full_marked) begin
+        follow_marked_count[follow_round]++;
+        follow_marked_frame[follow_round] = die_frames;
       end
     end
     // the share unit clears its due flag at every full switch
@@ -1955,6 +1969,9 @@ module tb_lock;
                                   WAIT_SWITCH, -1};
     int wanted_held[FOLLOW_ROUNDS] = '{0, WAIT_SWITCH, 1, 0, 0, 0, 0, WAIT_SWITCH, WAIT_SWITCH, 0};
     bit wanted_hold[FOLLOW_ROUNDS] = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1};
+    // frame start, counted from D, of the one full switch that follows a taken
+    // mark or starts a hold after an unknown pulse of a due frame, -1 for none
+    int wanted_marked[FOLLOW_ROUNDS] = '{0, 0, -1, 3, 5, -1, -1, 0, 0, -1};
     start_follower(int'($urandom_range(0, 24)) - 12);
     wait_lead_periods(200);
     @(negedge clk);
@@ -2003,6 +2020,12 @@ module tb_lock;
         fail($sformatf("round %0d, width %0d: hold %b after %0d held switches, expected %b after %0d",
                        round, widths[round], lock_hold, follow_held_count[round], wanted_hold[round],
                        wanted_held[round]));
+      checks++;
+      if (follow_marked_count[round] != (wanted_marked[round] >= 0 ? 1 : 0) ||
+          (wanted_marked[round] >= 0 && follow_marked_frame[round] - d_frame != wanted_marked[round]))
+        fail($sformatf("round %0d, width %0d: %0d marked full switches, at D + %0d, expected D + %0d",
+                       round, widths[round], follow_marked_count[round],
+                       follow_marked_frame[round] - d_frame, wanted_marked[round]));
       if (follow_switch_count[round] == 1) begin
         if (wanted[round] < WAIT_SWITCH) begin
           error = real'(follow_switch_time[round] - lead_mark_at - 2 * lead_half * longint'(
@@ -2016,10 +2039,10 @@ module tb_lock;
           fail($sformatf("width %0d: offsets %h at the full switch, expected %h", widths[round],
                          follow_switch_offset[round], full_set));
       end
-      $display("mark_follow: round %0d, width %0d, due %b, second pulse %b, %0d full switches at D + %0d, %0d held, %.2f counts from the leader",
+      $display("mark_follow: round %0d, width %0d, due %b, second pulse %b, %0d full switches at D + %0d, %0d held, %0d marked, %.2f counts from the leader",
                round, widths[round], due[round], extra[round], follow_switch_count[round],
                follow_switch_count[round] != 0 ? follow_switch_frame[round] - d_frame : -1,
-               follow_held_count[round], error);
+               follow_held_count[round], follow_marked_count[round], error);
       follow_round = round + 1;
     end
     checks++;
@@ -2060,13 +2083,14 @@ module tb_lock;
       wait_frames(6);
       checks++;
       if (follow_switch_count[round] != 1 || follow_held_count[round] != (marked[round] ? 0 : 1) ||
-          lock_hold !== 1'b0)
+          follow_marked_count[round] != (marked[round] ? 1 : 0) || lock_hold !== 1'b0)
         fail($sformatf(
-             "width %0d, %s pulse: %0d full switches, %0d held, hold %b",
+             "width %0d, %s pulse: %0d full switches, %0d held, %0d marked, hold %b",
              widths[round],
              marked[round] ? "marked" : "plain",
              follow_switch_count[round],
              follow_held_count[round],
+             follow_marked_count[round],
              lock_hold
              ));
       $display("mark_narrow: width %0d, marked %b, %0d full switches, %0d held, locked %b",
