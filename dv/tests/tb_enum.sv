@@ -53,6 +53,7 @@ module tb_enum #(
   localparam TEST_LEADER_RETURN = 30;
   localparam TEST_TWINS = 31;
   localparam TEST_CLAIM_MISSED = 32;
+  localparam TEST_SHED_FULL = 33;
   localparam TEST_UNKNOWN = -1;
 
   string scenario;
@@ -95,6 +96,7 @@ module tb_enum #(
       "leader_return": return TEST_LEADER_RETURN;
       "twin_starters": return TEST_TWINS;
       "claim_missed": return TEST_CLAIM_MISSED;
+      "shed_full": return TEST_SHED_FULL;
       default: return TEST_UNKNOWN;
     endcase
   endfunction
@@ -154,6 +156,9 @@ module tb_enum #(
   int watch_die;
   logic [7:0] watch_id;  // id of the JOIN lost at the leader
   logic two_starters = 1'b0;  // two dies in RING with the leader flag at once
+  int full_requests;  // full switches asked of the lock stand-in
+  logic full_marked;  // the next full switch follows the leader's mark
+  logic [5:0] full_phases;  // N of the full set
 
   // DUT SIGNALS
   logic [DUTS-1:0] tx_req;
@@ -208,6 +213,15 @@ module tb_enum #(
   logic [DUTS-1:0][5:0] active_count;
   logic [DUTS-1:0][MAX_DIES-1:0] members;
   logic [DUTS-1:0] commit_busy;
+  logic [DUTS-1:0] cfg_cancel;
+  logic [DUTS-1:0] exchange;
+  logic [DUTS-1:0] full_switch;
+  int full_taken[DUTS];  // full switch requests served at the die
+  int cancel_count[DUTS];
+  int cancel_frame[DUTS];  // frame number begun by the frame start of the last cancel
+  int full_frame[DUTS];  // and of the last full switch
+  int cfg_starts[DUTS];  // pending configurations taken
+  int pending_f[DUTS];  // F of the last CONFIG a follower took
   logic [DUTS-1:0] sync_off;  // deaf leader, SYNC released
   longint join_time[DUTS];  // last cycle in JOIN
   logic [DUTS-1:0] table_send;
@@ -793,6 +807,39 @@ module tb_enum #(
           end
         end
         if (state[d] != KVR_ST_RUN && !joining[d]) nogo_held <= 1'b0;
+        if (cfg_cancel[d]) nogo_held <= 1'b0;
+      end
+    end
+
+    // LOCK STAND-IN OF THE FULL SWITCH
+    // A request made mid-frame is served at the die's next frame start in
+    // RUN, so every die switches at the same frame start.
+    assign full_switch[d] = frame_start[d] && run[d] && full_taken[d] != full_requests;
+
+    always @(posedge clk[d] or negedge rst_n[d]) begin
+      if (!rst_n[d]) begin
+        full_taken[d] <= full_requests;
+        cancel_count[d] <= 0;
+        cfg_starts[d] <= 0;
+      end else begin
+        if (full_switch[d]) begin
+          full_taken[d] <= full_requests;
+          full_frame[d] <= int'(frame_num[d]) + 1;
+        end
+        if (cfg_cancel[d]) begin
+          cancel_count[d] <= cancel_count[d] + 1;
+          cancel_frame[d] <= int'(frame_num[d]) + 1;
+          if (!full_switch[d])
+            fail($sformatf("die %0d cancels a commit away from a full switch", d));
+        end
+        if (cfg_start[d]) cfg_starts[d] <= cfg_starts[d] + 1;
+        if (cfg_start[d] && !leader[d] && rx_type[d] == KVR_FT_CONFIG) begin
+          logic [15:0] low;
+          logic [15:0] ahead;
+          low = {frame_num[d][15:10], rx_payload[d][KVR_PL_CONFIG_FRAME_LSB+:7], 3'b000};
+          ahead = low - frame_num[d];
+          pending_f[d] <= int'((ahead[15] || ahead == 16'd0) ? low + 16'd1024 : low);
+        end
       end
     end
 
@@ -938,11 +985,11 @@ module tb_enum #(
         .enum_active_count_o(active_count[d]),
         .enum_members_o     (members[d]),
         .enum_commit_busy_o (commit_busy[d]),
-        .lock_full_switch_i (1'b0),
-        .lock_full_marked_i (1'b0),
-        .seq_full_phases_i  ('0),
-        .enum_cfg_cancel_o  (),
-        .enum_exchange_o    (),
+        .lock_full_switch_i (full_switch[d]),
+        .lock_full_marked_i (full_switch[d] && full_marked),
+        .seq_full_phases_i  (full_phases),
+        .enum_cfg_cancel_o  (cfg_cancel[d]),
+        .enum_exchange_o    (exchange[d]),
         .enum_sync_off_o    (sync_off[d]),
         .enum_table_send_o  (table_send[d]),
         .enum_joining_o     (joining[d]),
@@ -1250,6 +1297,112 @@ module tb_enum #(
     shed_req[lead] <= 1'b0;
   endtask
 
+  // SHED COMMIT AT A FULL SWITCH
+  // One shed commit a round, and one full switch of the lock stand-in on
+  // every die, right after every die took the commit (place 0), once the
+  // leader's GO is out (1) or at the frame start of the commit's F (2). With
+  // A in force 0 the switch cancels the commit only when it follows the
+  // leader's mark, and with A in force not 0 it always does. A kept commit
+  // switches at its F on every die, also where the full switch falls there.
+  task automatic shed_full_round(input int head, input int round, input int place,
+                                 input bit marked);
+    int n;
+    int a_before;
+    int target;
+    int f;
+    int one;
+    bit cancel;
+    bit all_hold;
+    logic [4:0] epoch_before;
+    int switches_before[DUTS];
+    int cancels_before[DUTS];
+    int starts_before[DUTS];
+    longint t0;
+    n = members_phases(all_indices());
+    a_before = int'(active_count[head]);
+    target = (a_before == 0) ? n - 2 : n - 3;
+    cancel = a_before != 0 || marked;
+    epoch_before = epoch[head];
+    one = die_of_index(1);
+    for (int d = 0; d < DUTS; d++) begin
+      switches_before[d] = switch_count[d];
+      cancels_before[d]  = cancel_count[d];
+      starts_before[d]   = cfg_starts[d];
+    end
+    shed(head, target);
+
+    // every die takes the pending configuration
+    t0 = now;
+    all_hold = 1'b0;
+    while (!all_hold && now - t0 < commit_cycles) begin
+      @(posedge bus_clk);
+      all_hold = 1'b1;
+      for (int d = 0; d < DUTS; d++) if (cfg_starts[d] == starts_before[d]) all_hold = 1'b0;
+    end
+    if (!all_hold) begin
+      fail($sformatf("round %0d: scenario not reached, a die took no pending configuration", round));
+      return;
+    end
+    f = pending_f[one];
+
+    // place the full switch
+    case (place)
+      0: ;
+      1: begin
+        while (exchange[head] && int'(frame_num[head]) < f - 3) @(posedge bus_clk);
+        if (exchange[head] || int'(frame_num[head]) >= f - 3) begin
+          fail($sformatf("round %0d: scenario not reached, the GO was not out three frames before F",
+                         round));
+          return;
+        end
+      end
+      default: while (int'(frame_num[head]) != f - 1) @(posedge bus_clk);
+    endcase
+    while (frame_count != dpwm_period / 2) @(posedge bus_clk);
+    full_marked = marked;
+    full_requests++;
+    $display("%0t: round %0d, A in force %0d, shed commit of A %0d with F %0d, %s full switch in frame %0d",
+             $time, round, a_before, target, f, marked ? "marked" : "unmarked", frame_num[head] + 1);
+
+    // past F
+    while (int'(frame_num[head]) < f + 2) @(posedge bus_clk);
+    wait_cycles(2 * dpwm_period);
+    for (int d = 0; d < DUTS; d++) begin
+      $display("die %0d: %0d cancels, %0d switches, full switch at %0d, A %0d, epoch %0d, N %0d", d,
+               cancel_count[d] - cancels_before[d], switch_count[d] - switches_before[d],
+               full_frame[d], active_count[d], epoch[d], phases[d]);
+      if (full_taken[d] != full_requests || full_frame[d] != full_frame[head])
+        fail($sformatf("round %0d: die %0d took the full switch at frame %0d, the leader at %0d",
+                       round, d, full_frame[d], full_frame[head]));
+      if (place == 2 && full_frame[d] != f)
+        fail($sformatf("round %0d: die %0d full switch at frame %0d, not at F %0d", round, d,
+                       full_frame[d], f));
+      if (cancel_count[d] - cancels_before[d] != int'(cancel))
+        fail($sformatf("round %0d: die %0d cancelled %0d times, expected %0d", round, d,
+                       cancel_count[d] - cancels_before[d], int'(cancel)));
+      if (switch_count[d] - switches_before[d] != int'(!cancel))
+        fail($sformatf("round %0d: die %0d switched %0d times, expected %0d", round, d,
+                       switch_count[d] - switches_before[d], int'(!cancel)));
+      if (!cancel && switch_frame[d] != f)
+        fail($sformatf("round %0d: die %0d switched at frame %0d, not at F %0d", round, d,
+                       switch_frame[d], f));
+      if (int'(active_count[d]) != (cancel ? 0 : target))
+        fail($sformatf("round %0d: die %0d A %0d, expected %0d", round, d, active_count[d],
+                       cancel ? 0 : target));
+      if (cancel && epoch[d] != epoch_before)
+        fail($sformatf("round %0d: die %0d epoch %0d after the cancel, expected %0d", round, d,
+                       epoch[d], epoch_before));
+      if (!cancel && epoch[d] == epoch_before)
+        fail($sformatf("round %0d: die %0d kept epoch %0d", round, d, epoch[d]));
+      if (epoch[d] != epoch[head]) fail($sformatf("round %0d: die %0d epoch differs", round, d));
+      if (phases[d] != n) fail($sformatf("round %0d: die %0d N %0d, expected %0d", round, d,
+                                         phases[d], n));
+      if (commit_busy[d]) fail($sformatf("round %0d: die %0d still busy after F", round, d));
+      if (active_mask[d] != live_mask[d])
+        fail($sformatf("round %0d: die %0d is tri-stated", round, d));
+    end
+  endtask
+
   // SEQUENCE
   initial begin
     int ppm;
@@ -1301,6 +1454,9 @@ module tb_enum #(
     entry_write = '0;
     shed_req = '0;
     shed_count = '0;
+    full_requests = 0;
+    full_marked = 1'b0;
+    full_phases = '0;
     commit_cycles = longint'(COMMIT_LEAD + 8) * dpwm_period;
 
     rst_n = '0;
@@ -2172,6 +2328,29 @@ module tb_enum #(
         wait_cycles(2 * SHARE_INTERVAL);
         cut[victim] = 1'b0;
         wait_running(DUTS'(1) << victim, 60 * SHARE_INTERVAL);
+        check_stack(head);
+      end
+      TEST_SHED_FULL: begin
+        // place and mark of each round's full switch, in two sets
+        int places[$];
+        int marks[$];
+        int set;
+        if (!$value$plusargs("full_set=%d", set)) set = 1;
+        if (set == 1) begin
+          places = '{0, 0, 2, 2, 1, 2};
+          marks = '{0, 0, 0, 1, 1, 1};
+        end else begin
+          places = '{2, 1, 1, 2};
+          marks = '{0, 1, 0, 0};
+        end
+        start_stack();
+        head = die_of_index(0);
+        full_phases = 6'(members_phases(all_indices()));
+        foreach (places[round]) begin
+          shed_full_round(head, round, places[round], marks[round] != 0);
+          while (commit_busy != '0) @(posedge bus_clk);
+          wait_cycles(4 * dpwm_period);
+        end
         check_stack(head);
       end
       default:
