@@ -742,7 +742,7 @@ module tb_share_shed;
   bit mark_frame_due;  // and its due flag is set on the follower
   int marks_taken;
   int marks_missed;
-  bit full_seen;  // share_full at a frame start since the scenario cleared it
+  bit full_seen;  // share_full in any cycle since the scenario cleared it
   bit full_seen_follower;
 
   always @(posedge clk) begin
@@ -758,11 +758,11 @@ module tb_share_shed;
       end
       mark_frame = mark_sent;
       mark_frame_due = share_full_follower;
-      if (share_full) full_seen = 1'b1;
-      if (share_full_follower) full_seen_follower = 1'b1;
     end else if (mark_frame && frame_age <= DUE_COUNTS) begin
       if (share_full_follower) mark_frame_due = 1'b1;
     end
+    if (share_full) full_seen = 1'b1;
+    if (share_full_follower) full_seen_follower = 1'b1;
   end
 
   // STACK SET-UP
@@ -1279,8 +1279,10 @@ module tb_share_shed;
 
   // Two dies at the full count with a drop pending whose CONFIG reaches
   // each die k cycles from the end of its own all-on, k from -3 to
-  // BIT_CYCLES + 3 across the rounds. The two ends lie up to four cycles
-  // apart, and so do the two deliveries, each in either order. The leader is
+  // BIT_CYCLES + 3 across the rounds, twice. The two ends lie up to four
+  // cycles apart, and so do the two deliveries, each in either order, and on
+  // the second pass they are drawn so that the leader's read-back comes
+  // before its end wherever the four cycles allow it. The leader is
   // due exactly when its read-back came before its own end, the follower when
   // its CONFIG came before its end or at most BIT_CYCLES cycles after it. The
   // follower must be due whenever the leader is and take its mark, and the
@@ -1312,7 +1314,9 @@ module tb_share_shed;
     mark_ready = 1'b1;
     check_whenever = 1'b1;
     late_rounds = 0;
-    for (int k = -3; k <= int'(bit_cycles) + 3; k++) begin
+    commit_frames_min = 4;
+    for (int round = 0; round < 2 * (int'(bit_cycles) + 7); round++) begin
+      int k;
       int end_skew;  // follower's end less the leader's, cycles
       int config_skew;  // follower's delivery less the leader's
       int leader_k;
@@ -1333,8 +1337,13 @@ module tb_share_shed;
       set_current(drop * (live - 1) + 10);
       settle(2);
       wait_frames(QUIET_FRAMES + 1);
+      k = round % (int'(bit_cycles) + 7) - 3;
       end_skew = $urandom_range(0, 8) - 4;
       config_skew = $urandom_range(0, 8) - 4;
+      while (round >= int'(bit_cycles) + 7 && k <= 7 && k + end_skew - config_skew > -1) begin
+        end_skew = $urandom_range(0, 8) - 4;
+        config_skew = $urandom_range(0, 8) - 4;
+      end
       end_follower = end_skew;
       config_follower = end_skew + k;
       config_leader = config_follower - config_skew;
@@ -1417,18 +1426,19 @@ module tb_share_shed;
         fail($sformatf("k %0d: count %0d after the round, expected the full set by commit", k,
                        count_in_force()));
       if (full_seen != leader_due)
-        fail($sformatf("k %0d: leader's full set due %b at a frame start, expected %b", k,
+        fail($sformatf("k %0d: leader's full set due %b, expected %b", k,
                        full_seen, leader_due));
       if (full_seen_follower != follower_due)
-        fail($sformatf("k %0d: follower's full set due %b at a frame start, expected %b", k,
+        fail($sformatf("k %0d: follower's full set due %b, expected %b", k,
                        full_seen_follower, follower_due));
       if (marks_missed != missed) fail($sformatf("k %0d: the follower missed the mark", k));
       if (full_seen_follower && k >= 0) late_rounds++;
     end
     check_whenever = 1'b0;
+    commit_frames_min = 1;
     checks++;
-    if (late_rounds != int'(bit_cycles))
-      fail($sformatf("follower due from a late CONFIG in %0d rounds, expected BIT_CYCLES %0d",
+    if (late_rounds != 2 * int'(bit_cycles))
+      fail($sformatf("follower due from a late CONFIG in %0d rounds, expected twice BIT_CYCLES %0d",
                      late_rounds, bit_cycles));
     $display("w5: follower due from a late CONFIG in %0d rounds, %0d marks taken", late_rounds,
              marks_taken);
