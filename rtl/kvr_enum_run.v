@@ -42,7 +42,6 @@ module kvr_enum_run #(
     share_shed_count_i,
     entry_written_i,
     lock_full_switch_i,
-    lock_full_marked_i,
     seq_full_phases_i,
     run_join_o,
     run_leader_o,
@@ -69,7 +68,6 @@ module kvr_enum_run #(
     enum_commit_busy_o,
     enum_leader_index_o,
     enum_cfg_cancel_o,
-    enum_shed_held_o,
     enum_exchange_o,
     run_sync_off_o
 );
@@ -130,7 +128,6 @@ module kvr_enum_run #(
 
   // FULL SWITCH
   input wire lock_full_switch_i;
-  input wire lock_full_marked_i;  // the full switch follows the leader's mark
   input wire [KVR_NPHASE_W-1:0] seq_full_phases_i;
 
   // DIE STATE
@@ -161,7 +158,6 @@ module kvr_enum_run #(
   output wire [KVR_DIE_W-1:0] enum_leader_index_o;  // leader in force
   output wire enum_commit_busy_o;
   output wire enum_cfg_cancel_o;  // pending configuration dropped at a full switch
-  output wire enum_shed_held_o;  // a shed commit with the members in force is held
   output wire enum_exchange_o;  // a commit of ours waits for its GO to go out
   output wire run_sync_off_o;  // deaf leader, SYNC released
 
@@ -362,15 +358,11 @@ module kvr_enum_run #(
   wire frame_f = cfg_live && run_held_q && run_f_match_q;
   // A full switch cancels a pending shed commit, one with the members in
   // force and A not 0. A commit of the full set, a table entry commit
-  // included, is kept. With the full set in force only a switch that follows
-  // the leader's mark cancels, because the wait's own switches change nothing
-  // and a die can reach them without the leader being due. A is read before
-  // any commit switch at this frame start.
+  // included, is kept.
   wire full_now = running && lock_full_switch_i;
   wire shed_held = run_held_q && (run_held_members_q == run_members_q) &&
       (run_held_active_q != {KVR_NPHASE_W{1'b0}});
-  wire shed_in_force = run_active_q != {KVR_NPHASE_W{1'b0}};
-  wire cancel_now = full_now && shed_held && (shed_in_force || lock_full_marked_i);
+  wire cancel_now = full_now && shed_held;
   wire switch_now = frame_step && frame_f && run_go_q && !cancel_now;
   wire fall_off = frame_step && frame_f && !run_go_q && !cancel_now;
 
@@ -845,7 +837,6 @@ module kvr_enum_run #(
   assign run_retry_o = act_mismatch;
   assign run_no_go_o = fall_off && hold_i;
   assign enum_cfg_cancel_o = cancel_now;
-  assign enum_shed_held_o = shed_held;
   assign enum_exchange_o = run_leader_q && commit_own &&
       (!run_go_q || run_pend_go_q || config_queued);
   // A deaf leader releases SYNC, because a new leader may be elected while

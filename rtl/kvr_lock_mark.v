@@ -11,6 +11,7 @@ module kvr_lock_mark #(
     mark_running_i,
     mark_commit_i,
     share_full_i,
+    share_take_i,
     enum_exchange_i,
     dpwm_frame_start_i,
     dpwm_frame_count_i,
@@ -26,7 +27,6 @@ module kvr_lock_mark #(
     mark_width_o,
     mark_ready_o,
     mark_switch_o,
-    mark_marked_o,
     mark_offset_o,
     mark_used_o,
     mark_offsets_ready_o,
@@ -56,6 +56,7 @@ module kvr_lock_mark #(
 
   // STACK
   input wire share_full_i;  // the full set is due on this die
+  input wire share_take_i;  // a mark is taken, not waited for
   input wire enum_exchange_i;  // a commit of ours waits for its GO
 
   // TIMEBASE AND SYNC EDGES
@@ -77,7 +78,6 @@ module kvr_lock_mark #(
   output wire [7:0] mark_width_o;  // width of a pulse that starts at this frame start
   output wire mark_ready_o;
   output wire mark_switch_o;  // frame start of a full switch
-  output wire mark_marked_o;  // full switch that follows the leader's mark
   output wire [PHASES_PER_DIE*KVR_TIME_W-1:0] mark_offset_o;
   output wire [PHASES_PER_DIE-1:0] mark_used_o;
   output wire mark_offsets_ready_o;
@@ -179,6 +179,7 @@ module kvr_lock_mark #(
   reg mark_seen_q;
   reg mark_plain_q;  // the accepted pulse of this frame measured plain
   reg mark_due_q;  // the leader may have been due at this frame's start
+  reg mark_take_q;  // a mark read in this frame is taken, without a wait or hold
   reg mark_blind_q;
 
   // FOLLOWER MARK
@@ -213,7 +214,7 @@ module kvr_lock_mark #(
   localparam [KVR_COUNT_W-1:0] DUE_SKEW = 10'd16;
   wire [KVR_COUNT_W-1:0] mark_due_limit = {2'b00, capture_window_i} + DUE_SKEW;
   wire mark_window_end = !dpwm_frame_start_i && (dpwm_frame_count_i == mark_due_limit);
-  wire mark_taken = mark_tracking_i && mark_due_q && mark_seen_q && !mark_double_q;
+  wire mark_taken = mark_tracking_i && (mark_due_q || mark_take_q) && mark_seen_q && !mark_double_q;
   wire mark_known = mark_tracking_i && (mark_seen_q || mark_plain_q) && !mark_double_q;
 
   // WAIT FOR THE MARK
@@ -230,8 +231,8 @@ module kvr_lock_mark #(
   wire mark_wait_hold = dpwm_frame_start_i && mark_running_i && (mark_wait_q == WAIT_HOLD);
   wire mark_wait_end = dpwm_frame_start_i && mark_running_i && (mark_wait_q == WAIT_SWITCH);
 
-  wire mark_blind_unknown = !mark_leader_i && mark_due_q && !mark_known;
-  wire mark_blind_start = dpwm_frame_start_i && (mark_blind_unknown || mark_wait_hold);
+  wire mark_blind_start = dpwm_frame_start_i &&
+      ((!mark_leader_i && mark_due_q && !mark_known) || mark_wait_hold);
   wire mark_blind_end = !mark_running_i || mark_commit_i || mark_marked ||
       (mark_wait_end && seq_full_held_i);
   wire mark_blind = mark_blind_start || (dpwm_frame_start_i && mark_blind_q);
@@ -253,6 +254,7 @@ module kvr_lock_mark #(
       mark_plain_q <= 1'b0;
       mark_open_q <= 1'b0;
       mark_due_q <= 1'b0;
+      mark_take_q <= 1'b0;
       mark_blind_q <= 1'b0;
       mark_falls_q <= 2'd0;
       mark_double_q <= 1'b0;
@@ -285,9 +287,15 @@ module kvr_lock_mark #(
 
       if (dpwm_frame_start_i) begin
         mark_due_q <= share_full_i && !mark_switch;
+        mark_take_q <= share_take_i && !mark_switch;
         mark_switched_q <= mark_switch;
-      end else if (share_full_i && mark_due_open && (dpwm_frame_count_i <= mark_due_limit)) begin
-        mark_due_q <= 1'b1;
+      end else if (mark_due_open && (dpwm_frame_count_i <= mark_due_limit)) begin
+        if (share_full_i) begin
+          mark_due_q <= 1'b1;
+        end
+        if (share_take_i) begin
+          mark_take_q <= 1'b1;
+        end
       end
 
       if (!mark_tracking_i) begin
@@ -318,7 +326,6 @@ module kvr_lock_mark #(
   assign mark_width_o = mark_send ? {sync_width_i[6:0], 1'b0} : sync_width_i;
   assign mark_ready_o = mark_ready;
   assign mark_switch_o = mark_switch;
-  assign mark_marked_o = mark_switch && (mark_own || mark_taken || mark_blind_unknown);
   assign mark_offsets_ready_o = mark_offsets_ready;
   assign mark_hold_o = (mark_blind_start || mark_blind_q) && !mark_blind_end;
   assign mark_blind_o = mark_blind_q;

@@ -986,7 +986,6 @@ module tb_enum #(
         .enum_members_o     (members[d]),
         .enum_commit_busy_o (commit_busy[d]),
         .lock_full_switch_i (full_switch[d]),
-        .lock_full_marked_i (full_switch[d] && full_marked),
         .seq_full_phases_i  (full_phases),
         .enum_cfg_cancel_o  (cfg_cancel[d]),
         .enum_exchange_o    (exchange[d]),
