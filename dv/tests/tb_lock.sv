@@ -118,10 +118,10 @@ module tb_lock;
   logic [PHASES_PER_DIE-1:0] full_valid;
   logic full_held;
   logic share_full;
+  logic share_take;  // the share unit's take flag
   logic exchange;
   wire mark_ready;
   wire full_switch;
-  wire full_marked;  // the full switch follows a mark or starts a hold after an unknown pulse
   wire lock_hold;
 
   wire frame_start;
@@ -185,7 +185,7 @@ module tb_lock;
       .seq_full_slot_valid_i(full_valid),
       .seq_full_held_i      (full_held),
       .share_full_i         (share_full),
-      .share_take_i         (1'b0),
+      .share_take_i         (share_take),
       .enum_exchange_i      (exchange),
       .dpwm_frame_start_i   (frame_start),
       .dpwm_frame_count_i   (frame_count),
@@ -803,7 +803,8 @@ module tb_lock;
   endfunction
 
   function automatic bit mark_expected(input bit switching);
-    return scenario == MARK && leader && sync_en && share_full && full_held && !exchange &&
+    return scenario == MARK && leader && sync_en && (share_full || share_take) && full_held &&
+        !exchange &&
         sync_width >= 8'd4 && sync_width <= 8'd127 && !switching;
   endfunction
 
@@ -836,11 +837,6 @@ module tb_lock;
       if (full_switch !== switch_expected)
         fail($sformatf("full switch %b at a frame start, expected %b (wait %0d)", full_switch,
                        switch_expected, wait_count));
-      // only the switch after the leader's own mark follows a mark
-      checks++;
-      if (full_marked !== (switch_expected && own))
-        fail($sformatf("marked full switch %b, expected %b (wait %0d)", full_marked,
-                       switch_expected && own, wait_count));
       checks++;
       if ((hold_start || wait_hold) && !hold_end && lock_slot_valid !== '0)
         fail($sformatf("phases %b enabled at a frame start of the hold", lock_slot_valid));
@@ -885,8 +881,6 @@ module tb_lock;
     end
     if (rst_n && scenario == MARK && !frame_start && full_switch !== 1'b0)
       fail("full switch away from a frame start");
-    if (rst_n && full_marked !== 1'b0 && !(full_marked === 1'b1 && full_switch === 1'b1))
-      fail($sformatf("marked full switch %b with full switch %b", full_marked, full_switch));
   end
 
   // LEADER CYCLE CHECKS
@@ -1708,7 +1702,8 @@ module tb_lock;
   // A held full switch of the wait carries the full-set offsets with every
   // phase off, and no phase turns on in its frame. The round ends at a full
   // switch with phases enabled.
-  task automatic mark_round(input string what, input int due_frames, input bit switch_wanted);
+  task automatic mark_round(input string what, input int due_frames, input bit switch_wanted,
+                            input bit take = 1'b0);
     logic [PHASES_PER_DIE*TIME_W-1:0] full_set;
     logic [PHASES_PER_DIE-1:0] full_used;
     int switches_before;
@@ -1721,7 +1716,8 @@ module tb_lock;
     switches_before = full_switches;
     wait_frames(1);
     @(negedge clk);
-    share_full = 1'b1;
+    share_full = !take;
+    share_take = take;
     switched = 1'b0;
     held_last = 1'b0;
     held = 0;
@@ -1749,6 +1745,7 @@ module tb_lock;
           check_turn_ons({what, ", held full switch frame"}, fire_last, int'(full_phases),
                          full_slots, full_valid, 1'b1);
         share_full = 1'b0;
+        share_take = 1'b0;
         note_config(int'(full_phases), full_slots, full_valid);
         phases = full_phases;
         slots = full_slots;
@@ -1766,6 +1763,7 @@ module tb_lock;
     end
     @(negedge clk);
     share_full = 1'b0;
+    share_take = 1'b0;
     checks++;
     if (switched != switch_wanted)
       fail($sformatf("%s: full switch %b, expected %b", what, switched, switch_wanted));
@@ -1814,6 +1812,38 @@ module tb_lock;
     sync_width = 8'd127;
     mark_round("width 127", 2, 1'b1);
     sync_width = 8'd16;
+
+    // The take flag alone lets the leader mark, but counts no wait and
+    // starts no hold, so without a mark nothing switches.
+    configure(PERIOD_DEFAULT, 8, spread_slots(8, 1), 4'b0110);
+    check_applied();
+    mark_round("take flag", 2, 1'b1, 1'b1);
+    configure(PERIOD_DEFAULT, 8, spread_slots(8, 2), 4'b0101);
+    check_applied();
+    @(negedge clk);
+    exchange = 1'b1;
+    fork
+      mark_round("take flag, GO outstanding", 5, 1'b1, 1'b1);
+      begin
+        wait_frames(3);
+        @(negedge clk);
+        exchange = 1'b0;
+      end
+    join
+    configure(PERIOD_DEFAULT, 8, spread_slots(8, 1), 4'b0110);
+    check_applied();
+    sync_width = 8'd3;
+    mark_round("take flag, width 3", 8, 1'b0, 1'b1);
+    sync_width = 8'd16;
+    checks++;
+    if (lock_hold !== 1'b0) fail("take flag, width 3: hold after the round");
+    @(negedge clk);
+    exchange = 1'b1;
+    mark_round("take flag, GO outstanding through the round", 8, 1'b0, 1'b1);
+    @(negedge clk);
+    exchange = 1'b0;
+    checks++;
+    if (lock_hold !== 1'b0) fail("take flag, GO outstanding: hold after the round");
 
     // a GO outstanding through the whole wait
     configure(PERIOD_DEFAULT, 8, spread_slots(8, 2), 4'b0101);
@@ -1904,23 +1934,23 @@ module tb_lock;
     checks++;
     if (lock_hold !== 1'b0) fail("no full set: hold after the commit switch");
     wait_frames(3);
-    if (marks_seen < 7) fail($sformatf("only %0d marked pulses", marks_seen));
+    if (marks_seen < 9) fail($sformatf("only %0d marked pulses", marks_seen));
     if (fire_twice != 0)
       fail($sformatf("%0d second turn-ons in one frame, %s", fire_twice, fire_twice_first));
   endtask
 
-  localparam int FOLLOW_ROUNDS = 10;
+  localparam int FOLLOW_ROUNDS = 17;
+  localparam int STOP_ROUND = 15;  // the stand-in leader stops
   localparam int WAIT_SWITCH = 6;  // frame starts from D to the full switch of the wait
 
   int follow_round;
+  bit take_kept;  // the take input stays up through a full switch
   int full_switches_follow;
   int follow_switch_count[FOLLOW_ROUNDS];  // full switches with phases enabled
   int follow_held_count[FOLLOW_ROUNDS];  // full switches with every phase held off
   longint follow_switch_time[FOLLOW_ROUNDS];
   longint follow_switch_frame[FOLLOW_ROUNDS];
   logic [PHASES_PER_DIE*TIME_W-1:0] follow_switch_offset[FOLLOW_ROUNDS];
-  int follow_marked_count[FOLLOW_ROUNDS];  // full switches with lock_full_marked_o high
-  longint follow_marked_frame[FOLLOW_ROUNDS];
   longint die_frames;  // frame starts of the die since reset
 
   always @(posedge clk) begin
@@ -1940,13 +1970,12 @@ module tb_lock;
         follow_switch_offset[follow_round] = lock_offset;
         full_switches_follow++;
       end
-      if (full_marked) begin
-        follow_marked_count[follow_round]++;
-        follow_marked_frame[follow_round] = die_frames;
-      end
     end
-    // the share unit clears its due flag at every full switch
-    if (rst_n && scenario inside {MARK_FOLLOW, MARK_NARROW} && full_switch) share_full <= 1'b0;
+    // the share unit clears its due and take flags at every full switch
+    if (rst_n && scenario inside {MARK_FOLLOW, MARK_NARROW} && full_switch) begin
+      share_full <= 1'b0;
+      if (!take_kept) share_take <= 1'b0;
+    end
   end
 
   // MARK ON A FOLLOWER
@@ -1958,20 +1987,37 @@ module tb_lock;
   // mark is taken at the frame start after its pulse. A die that reads no
   // mark holds its phases off from D + 5, or from D when the pulse at D was
   // unknown, and takes the full set at D + 6.
+  // Rounds 8 to 14 raise the take flag alone, which lets the die take a mark
+  // but counts no wait and starts no hold. D is then the frame start that
+  // closes the frame with the flag, counted as before. Round 11 raises it 8
+  // counts before the end of the latch (count 48 at a capture window of 32)
+  // of the marked frame and round 12 8 counts after it. In round 13 the flag
+  // stays up through the full switch and the leader also marks the frame
+  // that the switch begins, which must not be taken.
   task automatic mark_follower();
-    int widths[FOLLOW_ROUNDS] = '{32, 22, 16, 32, 32, 27, 32, 32, 0, 16};
-    int pulse_frames[FOLLOW_ROUNDS] = '{0, 0, 0, 3, 5, 0, 0, 0, 0, 0};
-    bit due[FOLLOW_ROUNDS] = '{1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1};
-    bit extra[FOLLOW_ROUNDS] = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0};
-    bit held_set[FOLLOW_ROUNDS] = '{1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b0};
+    int widths[FOLLOW_ROUNDS] = '{32, 22, 16, 32, 32, 27, 32, 32,
+                                  32, 16, 22, 32, 32, 32, 32, 0, 16};
+    int pulse_frames[FOLLOW_ROUNDS] = '{0, 0, 0, 3, 5, 0, 0, 0, 0, 0, 0, 0, 0, 0, 3, 0, 0};
+    bit due[FOLLOW_ROUNDS] = '{1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b0, 1'b0, 1'b1,
+                               1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b1};
+    bit take[FOLLOW_ROUNDS] = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0,
+                                1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b0, 1'b0};
+    // count of the frame before D at which the take flag rises, -1 just after its start
+    int take_at[FOLLOW_ROUNDS] = '{-1, -1, -1, -1, -1, -1, -1, -1,
+                                   -1, -1, -1, 40, 56, -1, -1, -1, -1};
+    bit again[FOLLOW_ROUNDS] = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0,
+                                 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0};
+    bit extra[FOLLOW_ROUNDS] = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1,
+                                 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0};
+    bit held_set[FOLLOW_ROUNDS] = '{1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1,
+                                    1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b0};
     // frame start of the full switch with phases enabled, counted from D, -1 for none
     int wanted[FOLLOW_ROUNDS] = '{0, WAIT_SWITCH, WAIT_SWITCH, 3, 5, -1, -1, WAIT_SWITCH,
-                                  WAIT_SWITCH, -1};
-    int wanted_held[FOLLOW_ROUNDS] = '{0, WAIT_SWITCH, 1, 0, 0, 0, 0, WAIT_SWITCH, WAIT_SWITCH, 0};
-    bit wanted_hold[FOLLOW_ROUNDS] = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1};
-    // frame start, counted from D, of the one full switch that follows a taken
-    // mark or starts a hold after an unknown pulse of a due frame, -1 for none
-    int wanted_marked[FOLLOW_ROUNDS] = '{0, 0, -1, 3, 5, -1, -1, 0, 0, -1};
+                                  0, -1, -1, 0, -1, 0, 3, WAIT_SWITCH, -1};
+    int wanted_held[FOLLOW_ROUNDS] = '{0, WAIT_SWITCH, 1, 0, 0, 0, 0, WAIT_SWITCH,
+                                       0, 0, 0, 0, 0, 0, 0, WAIT_SWITCH, 0};
+    bit wanted_hold[FOLLOW_ROUNDS] = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0,
+                                       1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1};
     start_follower(int'($urandom_range(0, 24)) - 12);
     wait_lead_periods(200);
     @(negedge clk);
@@ -1985,9 +2031,9 @@ module tb_lock;
       longint d_frame;
       logic [PHASES_PER_DIE*TIME_W-1:0] full_set;
       full_set = expected_set(period, 16, full_slots, full_valid);
-      // Round 8 stops the stand-in leader, as a leader reset does. The die
-      // reads no pulse, enters fallback and stays there.
-      if (round == 8) begin
+      // The stop round stops the stand-in leader, as a leader reset does.
+      // The die reads no pulse, enters fallback and stays there.
+      if (round == STOP_ROUND) begin
         checks++;
         if (!lock_locked || lock_fallback) fail("follower not locked after the marks");
       end
@@ -1998,16 +2044,28 @@ module tb_lock;
           else lead_mark_width = widths[round];
           if (extra[round]) lead_extra_at = lead_length - 60;
         end
+        if (again[round] && frame == pulse_frames[round]) begin
+          @(posedge lead_clk iff lead_count == 10);
+          lead_mark_width = widths[round];
+        end
         wait_frames(1);
         if (frame == -1) begin
           d_frame = die_frames + 1;
           @(negedge clk);
           full_held  = held_set[round];
           share_full = due[round];
+          take_kept  = again[round];
+          if (take_at[round] >= 0) begin
+            @(posedge clk iff int'(frame_count) == take_at[round]);
+            @(negedge clk);
+          end
+          share_take = take[round];
         end
       end
       @(negedge clk);
       share_full = 1'b0;
+      share_take = 1'b0;
+      take_kept  = 1'b0;
       error = 0.0;
       checks++;
       if (follow_switch_count[round] != (wanted[round] >= 0 ? 1 : 0) ||
@@ -2020,14 +2078,9 @@ module tb_lock;
         fail($sformatf("round %0d, width %0d: hold %b after %0d held switches, expected %b after %0d",
                        round, widths[round], lock_hold, follow_held_count[round], wanted_hold[round],
                        wanted_held[round]));
-      checks++;
-      if (follow_marked_count[round] != (wanted_marked[round] >= 0 ? 1 : 0) ||
-          (wanted_marked[round] >= 0 && follow_marked_frame[round] - d_frame != wanted_marked[round]))
-        fail($sformatf("round %0d, width %0d: %0d marked full switches, at D + %0d, expected D + %0d",
-                       round, widths[round], follow_marked_count[round],
-                       follow_marked_frame[round] - d_frame, wanted_marked[round]));
       if (follow_switch_count[round] == 1) begin
-        if (wanted[round] < WAIT_SWITCH) begin
+        // the second mark of round 13 moves the stand-in's mark time
+        if (wanted[round] < WAIT_SWITCH && !again[round]) begin
           error = real'(follow_switch_time[round] - lead_mark_at - 2 * lead_half * longint'(
                         period[TIME_W-1:8])) / real'(2 * lead_half);
           if (error < 0) error = -error;
@@ -2039,10 +2092,10 @@ module tb_lock;
           fail($sformatf("width %0d: offsets %h at the full switch, expected %h", widths[round],
                          follow_switch_offset[round], full_set));
       end
-      $display("mark_follow: round %0d, width %0d, due %b, second pulse %b, %0d full switches at D + %0d, %0d held, %0d marked, %.2f counts from the leader",
-               round, widths[round], due[round], extra[round], follow_switch_count[round],
+      $display("mark_follow: round %0d, width %0d, due %b, take %b, second pulse %b, %0d full switches at D + %0d, %0d held, %.2f counts from the leader",
+               round, widths[round], due[round], take[round], extra[round], follow_switch_count[round],
                follow_switch_count[round] != 0 ? follow_switch_frame[round] - d_frame : -1,
-               follow_held_count[round], follow_marked_count[round], error);
+               follow_held_count[round], error);
       follow_round = round + 1;
     end
     checks++;
@@ -2083,14 +2136,13 @@ module tb_lock;
       wait_frames(6);
       checks++;
       if (follow_switch_count[round] != 1 || follow_held_count[round] != (marked[round] ? 0 : 1) ||
-          follow_marked_count[round] != (marked[round] ? 1 : 0) || lock_hold !== 1'b0)
+          lock_hold !== 1'b0)
         fail($sformatf(
-             "width %0d, %s pulse: %0d full switches, %0d held, %0d marked, hold %b",
+             "width %0d, %s pulse: %0d full switches, %0d held, hold %b",
              widths[round],
              marked[round] ? "marked" : "plain",
              follow_switch_count[round],
              follow_held_count[round],
-             follow_marked_count[round],
              lock_hold
              ));
       $display("mark_narrow: width %0d, marked %b, %0d full switches, %0d held, locked %b",
@@ -2341,10 +2393,12 @@ module tb_lock;
     full_valid = '0;
     full_held = 1'b0;
     share_full = 1'b0;
+    share_take = 1'b0;
     exchange = 1'b0;
     lead_mark_width = 0;
     lead_extra_at = 0;
     follow_round = 0;
+    take_kept = 1'b0;
     fire_frames = 0;
     fire_twice = 0;
     loads_seen = 0;
