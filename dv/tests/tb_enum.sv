@@ -54,6 +54,7 @@ module tb_enum #(
   localparam TEST_TWINS = 31;
   localparam TEST_CLAIM_MISSED = 32;
   localparam TEST_SHED_FULL = 33;
+  localparam TEST_RECOMMIT = 34;
   localparam TEST_UNKNOWN = -1;
 
   string scenario;
@@ -97,6 +98,7 @@ module tb_enum #(
       "twin_starters": return TEST_TWINS;
       "claim_missed": return TEST_CLAIM_MISSED;
       "shed_full": return TEST_SHED_FULL;
+      "recommit": return TEST_RECOMMIT;
       default: return TEST_UNKNOWN;
     endcase
   endfunction
@@ -157,7 +159,6 @@ module tb_enum #(
   logic [7:0] watch_id;  // id of the JOIN lost at the leader
   logic two_starters = 1'b0;  // two dies in RING with the leader flag at once
   int full_requests;  // full switches asked of the lock stand-in
-  logic full_marked;  // the next full switch follows the leader's mark
   logic [5:0] full_phases;  // N of the full set
 
   // DUT SIGNALS
@@ -232,6 +233,8 @@ module tb_enum #(
   logic [DUTS-1:0] table_sent;
   logic [DUTS-1:0][7:0] table_sum;
   int active_rx[DUTS];  // ACTIVE frames delivered to each die
+  int active_rx_count[DUTS];  // A of the last ACTIVE delivered
+  int active_rx_epoch[DUTS];  // and its epoch
   int join_adds[DUTS];
   int cfg_active_seen[DUTS];
   int cfg_leader_seen[DUTS];
@@ -678,8 +681,11 @@ module tb_enum #(
       if (!rst_n[d]) begin
         active_rx[d] <= 0;
       end else begin
-        if (rx_valid[d] && !rx_own[d] && rx_type[d] == KVR_FT_ACTIVE)
+        if (rx_valid[d] && !rx_own[d] && rx_type[d] == KVR_FT_ACTIVE) begin
           active_rx[d] <= active_rx[d] + 1;
+          active_rx_count[d] <= int'(rx_payload[d][KVR_PL_ACTIVE_COUNT_LSB+:6]);
+          active_rx_epoch[d] <= int'(rx_id[d][4:0]);
+        end
         if (cfg_start[d]) begin
           cfg_active_seen[d] <= int'(cfg_active[d]);
           cfg_leader_seen[d] <= int'(cfg_leader[d]);
@@ -1299,12 +1305,12 @@ module tb_enum #(
   // SHED COMMIT AT A FULL SWITCH
   // One shed commit a round, and one full switch of the lock stand-in on
   // every die, right after every die took the commit (place 0), once the
-  // leader's GO is out (1) or at the frame start of the commit's F (2). With
-  // A in force 0 the switch cancels the commit only when it follows the
-  // leader's mark, and with A in force not 0 it always does. A kept commit
-  // switches at its F on every die, also where the full switch falls there.
-  task automatic shed_full_round(input int head, input int round, input int place,
-                                 input bit marked);
+  // leader's GO is out (1) or at the frame start of the commit's F (2), or
+  // no full switch (3). Every full switch cancels the pending shed commit,
+  // at its F too, whatever A is in force. A commit that no switch meets
+  // switches at its F on every die and leaves phases shed for the next
+  // round.
+  task automatic shed_full_round(input int head, input int round, input int place);
     int n;
     int a_before;
     int target;
@@ -1320,7 +1326,7 @@ module tb_enum #(
     n = members_phases(all_indices());
     a_before = int'(active_count[head]);
     target = (a_before == 0) ? n - 2 : n - 3;
-    cancel = a_before != 0 || marked;
+    cancel = place != 3;
     epoch_before = epoch[head];
     one = die_of_index(1);
     for (int d = 0; d < DUTS; d++) begin
@@ -1355,13 +1361,17 @@ module tb_enum #(
           return;
         end
       end
-      default: while (int'(frame_num[head]) != f - 1) @(posedge bus_clk);
+      2: while (int'(frame_num[head]) != f - 1) @(posedge bus_clk);
+      default: ;
     endcase
-    while (frame_count != dpwm_period / 2) @(posedge bus_clk);
-    full_marked = marked;
-    full_requests++;
-    $display("%0t: round %0d, A in force %0d, shed commit of A %0d with F %0d, %s full switch in frame %0d",
-             $time, round, a_before, target, f, marked ? "marked" : "unmarked", frame_num[head] + 1);
+    if (place != 3) begin
+      while (frame_count != dpwm_period / 2) @(posedge bus_clk);
+      full_requests++;
+    end
+    $display("%0t: round %0d, A in force %0d, shed commit of A %0d with F %0d, %s",
+             $time, round, a_before, target, f,
+             place == 3 ? "no full switch" : $sformatf("full switch in frame %0d",
+                                                        frame_num[head] + 1));
 
     // past F
     while (int'(frame_num[head]) < f + 2) @(posedge bus_clk);
@@ -1399,6 +1409,43 @@ module tb_enum #(
       if (commit_busy[d]) fail($sformatf("round %0d: die %0d still busy after F", round, d));
       if (active_mask[d] != live_mask[d])
         fail($sformatf("round %0d: die %0d is tri-stated", round, d));
+    end
+  endtask
+
+  // RECOMMIT WITH PHASES SHED
+  // Waits until every die runs the leader's epoch with its phases on and
+  // the full set in force.
+  task automatic wait_full_set(input int head, input longint limit);
+    longint start = now;
+    bit done = 1'b0;
+    while (!done && now - start < limit) begin
+      @(posedge bus_clk);
+      done = !commit_busy[head];
+      for (int d = 0; d < DUTS; d++)
+      if (active_count[d] != 0 || active_mask[d] != live_mask[d] || epoch[d] != epoch[head] ||
+          commit_busy[d])
+        done = 1'b0;
+    end
+    if (!done) fail("the stack did not return to one epoch with the full set on every die");
+    wait_cycles(4 * dpwm_period);
+  endtask
+
+  // The recommit's ACTIVE, as every other die heard it, and its pending A
+  // on every die are 0, and every die runs the full set in its epoch.
+  task automatic check_recommit(input int head, input int recommit_epoch);
+    for (int d = 0; d < DUTS; d++) begin
+      $display("die %0d: last ACTIVE A %0d epoch %0d, pending A %0d, A %0d, epoch %0d", d,
+               active_rx_count[d], active_rx_epoch[d], cfg_active_seen[d], active_count[d],
+               epoch[d]);
+      if (d != head && (active_rx_epoch[d] != recommit_epoch || active_rx_count[d] != 0))
+        fail($sformatf("die %0d: ACTIVE of epoch %0d with A %0d, expected epoch %0d with A 0", d,
+                       active_rx_epoch[d], active_rx_count[d], recommit_epoch));
+      if (cfg_active_seen[d] != 0 || active_count[d] != 0)
+        fail($sformatf("die %0d: A pending %0d, in force %0d after the recommit, expected 0", d,
+                       cfg_active_seen[d], active_count[d]));
+      if (int'(epoch[d]) != recommit_epoch)
+        fail($sformatf("die %0d: epoch %0d, expected the recommit's %0d", d, epoch[d],
+                       recommit_epoch));
     end
   endtask
 
@@ -1454,7 +1501,6 @@ module tb_enum #(
     shed_req = '0;
     shed_count = '0;
     full_requests = 0;
-    full_marked = 1'b0;
     full_phases = '0;
     commit_cycles = longint'(COMMIT_LEAD + 8) * dpwm_period;
 
@@ -2330,26 +2376,79 @@ module tb_enum #(
         check_stack(head);
       end
       TEST_SHED_FULL: begin
-        // place and mark of each round's full switch, in two sets
+        // place of each round's full switch, in two sets
         int places[$];
-        int marks[$];
         int set;
         if (!$value$plusargs("full_set=%d", set)) set = 1;
-        if (set == 1) begin
-          places = '{0, 0, 2, 2, 1, 2};
-          marks = '{0, 0, 0, 1, 1, 1};
-        end else begin
-          places = '{2, 1, 1, 2};
-          marks = '{0, 1, 0, 0};
-        end
+        if (set == 1) places = '{0, 2, 3, 1, 3, 2};
+        else places = '{1, 3, 0, 3, 2};
         start_stack();
         head = die_of_index(0);
         full_phases = 6'(members_phases(all_indices()));
         foreach (places[round]) begin
-          shed_full_round(head, round, places[round], marks[round] != 0);
+          shed_full_round(head, round, places[round]);
           while (commit_busy != '0) @(posedge bus_clk);
           wait_cycles(4 * dpwm_period);
         end
+        check_stack(head);
+      end
+      TEST_RECOMMIT: begin
+        // With phases shed, index 1 misses the GO of the next shed commit
+        // (+recommit=old_epoch), or the last die goes deaf and asks to be
+        // re-added (+recommit=readd). The leader's recommit must carry A 0.
+        string kind;
+        int n;
+        int recommit_epoch;
+        if (!$value$plusargs("recommit=%s", kind)) kind = "old_epoch";
+        start_stack();
+        head = die_of_index(0);
+        one = die_of_index(1);
+        n = members_phases(all_indices());
+        full_phases = 6'(n);
+        shed(head, n - 2);
+        wait_switched(all_dies(), 1, commit_cycles);
+        for (int d = 0; d < DUTS; d++)
+        if (int'(active_count[d]) != n - 2)
+          fail($sformatf("scenario not reached: die %0d A %0d, expected %0d", d, active_count[d],
+                         n - 2));
+        if (kind == "old_epoch") begin
+          drop_type = KVR_FT_CONFIG;
+          drop_sender = head;
+          drop_receiver = one;
+          drop_mask = 24'h800000;
+          drop_value = 24'h800000;
+          drop_arm = 1'b1;
+          shed(head, n - 3);
+          wait_switched(DUTS'(1) << head, 2, commit_cycles + 6 * SHARE_INTERVAL);
+          if (!drop_done) fail("scenario not reached: no GO was lost");
+          if (active_mask[one] != '0 || switch_count[one] != 1)
+            fail("scenario not reached: the die without GO did not tri-state at F");
+          for (int d = 0; d < DUTS; d++)
+          if (d != one && int'(active_count[d]) != n - 3)
+            fail($sformatf("scenario not reached: die %0d A %0d after the second shed commit", d,
+                           active_count[d]));
+          recommit_epoch = int'(epoch[head]) + 1;
+        end else if (kind == "readd") begin
+          victim = die_of_index(DUTS - 1);
+          deaf_cycles = 2 * SHARE_INTERVAL;
+          sent_before = sent_by[victim][KVR_FT_SHARE];
+          while (sent_by[victim][KVR_FT_SHARE] == sent_before) @(posedge bus_clk);
+          t0 = now;
+          open_pin[victim] = 1'b1;
+          $display("%0t: DATA pin of die %0d opens", $time, victim);
+          while (active_mask[victim] != '0 && now - t0 < deaf_cycles + 64) @(posedge bus_clk);
+          if (active_mask[victim] != '0) fail("scenario not reached: the deaf die was not tri-stated");
+          wait_cycles(t0 + deaf_cycles + SHARE_INTERVAL / 4 - now);
+          open_pin[victim] = 1'b0;
+          $display("%0t: DATA pin of die %0d closes", $time, victim);
+          recommit_epoch = int'(epoch[head]) + 1;
+        end else begin
+          fail($sformatf("no recommit named %s", kind));
+          recommit_epoch = -1;
+        end
+        wait_full_set(head, 2 * commit_cycles + 8 * SHARE_INTERVAL);
+        check_recommit(head, recommit_epoch);
+        if (leaders_running() != 1 || !leader[head]) fail("the leader changed");
         check_stack(head);
       end
       default:
