@@ -10,7 +10,10 @@ module tb_share_shed;
   localparam REQ_LAG = 3;  // frame start cycle to request cycle
   localparam QUIET_BEFORE = 14;  // cycles kept free of table changes before a frame start
   localparam QUIET_AFTER = 4;  // and after one
-  localparam END_AGE_CAP = 1000;
+  localparam TAKE_CYCLES_LEADER = 128;  // take window from the end of the all-on
+  localparam TAKE_CYCLES_FOLLOWER = 256;
+  localparam TAKE_FRAMES_LEADER = 6;  // frame starts after that end that clear the take flag
+  localparam TAKE_FRAMES_FOLLOWER = 8;  // at the latest by the ninth
 
   logic clk;
   logic rst_n;
@@ -42,21 +45,14 @@ module tb_share_shed;
   wire [5:0] shed_count;
   logic mark_ready;
   logic full_switch;
-  logic shed_held;  // the stand-in's pending commit sheds phases
   wire share_full;
-  logic [7:0] bit_cycles;  // BUS.BIT_CYCLES
-  logic rx_to_leader;  // the frame on the line reaches the leader
-  logic rx_to_follower;  // and the follower
-  wire rx_valid_leader = rx_valid && rx_to_leader;
+  wire share_take;
 
   // second die, a follower, for the agreement of the full-set-due flag
   logic all_on_follower;
   logic busy_follower;
-  logic shed_held_follower;
   logic follower_misses;  // frames of missed_die do not reach the follower
   logic [2:0] missed_die;
-  wire rx_valid_follower = rx_valid && rx_to_follower &&
-      !(follower_misses && rx_id[7:5] == missed_die);
   wire tx_req_follower;
   wire [3:0] tx_type_follower;
   wire [7:0] tx_id_follower;
@@ -69,6 +65,7 @@ module tb_share_shed;
   wire shed_req_follower;
   wire [5:0] shed_count_follower;
   wire share_full_follower;
+  wire share_take_follower;
 
   kvr_share #(
       .PHASES_PER_DIE(P),
@@ -99,7 +96,7 @@ module tb_share_shed;
       .vloop_all_on_i     (all_on),
       .lock_timed_i       (1'b1),
       .link_bus_clear_i   (1'b1),
-      .rx_valid_i         (rx_valid_leader),
+      .rx_valid_i         (rx_valid),
       .rx_type_i          (rx_type),
       .rx_id_i            (rx_id),
       .rx_payload_i       (rx_payload),
@@ -118,7 +115,7 @@ module tb_share_shed;
       .lock_mark_ready_i  (mark_ready),
       .lock_full_switch_i (full_switch),
       .share_shed_full_o  (share_full),
-      .share_take_o       ()
+      .share_take_o       (share_take)
   );
 
   kvr_share #(
@@ -150,7 +147,7 @@ module tb_share_shed;
       .vloop_all_on_i     (all_on_follower),
       .lock_timed_i       (1'b1),
       .link_bus_clear_i   (1'b1),
-      .rx_valid_i         (rx_valid_follower),
+      .rx_valid_i         (rx_valid && !(follower_misses && rx_id[7:5] == missed_die)),
       .rx_type_i          (rx_type),
       .rx_id_i            (rx_id),
       .rx_payload_i       (rx_payload),
@@ -169,7 +166,7 @@ module tb_share_shed;
       .lock_mark_ready_i  (mark_ready),
       .lock_full_switch_i (full_switch),
       .share_shed_full_o  (share_full_follower),
-      .share_take_o       ()
+      .share_take_o       (share_take_follower)
   );
 
   always begin
@@ -197,18 +194,17 @@ module tb_share_shed;
 
   // LOCK STAND-IN
   // It marks SYNC at a frame start while the unit reports the full set due
-  // and mark_ready is high, and makes the next frame start a full switch.
-  // Enumeration's stand-in then takes A to 0 and cancels a pending shed
-  // commit. With A in force 0 only a switch that follows a mark cancels, and
-  // every switch of this stand-in does.
+  // or raises the take flag and mark_ready is high, and makes the next frame
+  // start a full switch. Enumeration's stand-in then takes A to 0 and
+  // cancels a pending shed commit.
   bit mark_sent;
-  bit switch_marked;  // the full switch follows the leader's mark
   bit switch_last;
   bit commit_pending;  // the commit stand-in below holds a request
   bit commit_cancel;  // a full switch dropped the pending commit
   bit follower_holds;  // the follower holds the stand-in's commit
   int full_switches;
   int cancels;
+  int marks_sent;
 
   always @(negedge clk) begin
     frame_start = 1'b0;
@@ -222,15 +218,13 @@ module tb_share_shed;
         frame_age   = 0;
         frame_left  = $urandom_range(frame_min, frame_max) - 1;
         full_switch = mark_sent && run;
-        switch_marked = full_switch;
-        mark_sent = share_full && mark_ready && leader && !full_switch;
+        mark_sent   = (share_full || share_take) && mark_ready && leader && !full_switch;
+        if (mark_sent) marks_sent++;
         if (full_switch) begin
           full_switches++;
           switch_last = 1'b1;
-          if (commit_pending && busy && commit_pending_count != 0 &&
-              (active_count != 0 || switch_marked)) begin
+          if (commit_pending && busy && commit_pending_count != 0) begin
             commit_cancel = 1'b1;
-            shed_held = 1'b0;
             follower_holds = 1'b0;
             cancels++;
           end
@@ -359,7 +353,8 @@ module tb_share_shed;
   bit commit_auto;
   bit commit_ignore;
   bit config_hold;  // the CONFIG waits until this falls
-  bit config_split;  // the scenario delivers each die's CONFIG itself
+  bit switch_hold;  // after the CONFIG, F is the first frame start after this falls
+  longint switch_cycle;  // cycle of the frame start of the last F
   bit config_delivered;
   int config_lag_max;
   int commit_frames_min;  // frame starts from the CONFIG to F
@@ -368,7 +363,6 @@ module tb_share_shed;
   int ignored;
 
   assign busy_follower = follower_holds;
-  assign shed_held_follower = follower_holds && (commit_pending_count != 0);
 
   always @(posedge clk) begin
     if (rst_n && shed_req && commit_auto && !commit_pending) begin
@@ -384,7 +378,10 @@ module tb_share_shed;
   task automatic wait_frames_or_cancel(input int count);
     while (count > 0 && !commit_cancel) begin
       @(posedge clk);
-      if (frame_start) count--;
+      if (frame_start) begin
+        count--;
+        if (count == 0) switch_cycle = cycle;
+      end
     end
     @(negedge clk);
   endtask
@@ -399,7 +396,6 @@ module tb_share_shed;
         int lag;
         repeat ($urandom_range(0, 3)) @(negedge clk);
         busy = 1'b1;
-        shed_held = commit_pending_count != 0;
         commit_cancel = 1'b0;
         config_delivered = 1'b0;
         lag = $urandom_range(0, config_lag_max);
@@ -408,15 +404,17 @@ module tb_share_shed;
           if (lag > 0) lag--;
         end
         if (!commit_cancel) begin
-          if (!config_split) begin
-            send_config();
-            follower_holds = !commit_cancel;
-          end
+          send_config();
+          follower_holds = !commit_cancel;
           config_delivered = 1'b1;
         end
-        wait_frames_or_cancel($urandom_range(commit_frames_min, 4));
+        if (switch_hold) begin
+          while (switch_hold && !commit_cancel) @(negedge clk);
+          wait_frames_or_cancel(1);
+        end else begin
+          wait_frames_or_cancel($urandom_range(commit_frames_min, 4));
+        end
         if (!commit_cancel) active_count = 6'(commit_pending_count);
-        shed_held = 1'b0;
         follower_holds = 1'b0;
         if (!commit_cancel) repeat ($urandom_range(1, 20)) @(negedge clk);
         busy = 1'b0;
@@ -447,26 +445,19 @@ module tb_share_shed;
   int m_frames;
   bit m_add_due;
   bit m_due;  // the full set is due
-  bit m_config_seen;
   int m_since;  // frame starts since the last all-on, up to QUIET_FRAMES
   bit m_frame_last;
   bit m_due_follower;
-  bit m_config_seen_follower;
   bit m_all_on_last_follower;
-  int m_end_age;  // cycles since the end of the die's last all-on
-  int m_end_age_follower;
-  bit m_held_last;
-  bit m_held_last_follower;
-  bit m_late_follower;  // the follower's mark came from a late CONFIG
-  int n_late_due;  // marks set by a CONFIG after the end of the all-on
   bit check_agree;  // the two dies must agree on share_full
-  bit check_whenever;  // share_full of the leader implies the follower's once it holds the drop
+  bit check_marks;  // every mark must find a flag latched on the follower
   bit m_confirm;
   bit m_all_on_last;
   bit m_pending;
   longint m_pending_cycle;
   bit m_want;
   bit m_want_full;
+  bit m_want_rule2;
   int m_target;
   bit m_open2;
   int m_stack_sum;
@@ -476,6 +467,30 @@ module tb_share_shed;
   int last_count;  // count in force at the last snapshot
   int last_min;
 
+  // The take flag of each die. The clear at the sixth (leader) or eighth
+  // to ninth (follower) frame start after the end of the all-on is not
+  // pinned to a cycle, so the flag is left unchecked from the cycle after
+  // that frame start until it must be low.
+  typedef enum int {
+    TAKE_LOW,
+    TAKE_HIGH,
+    TAKE_EITHER,  // from the first frame start that may clear it
+    TAKE_EITHER_LAST  // one cycle more, then low
+  } take_e;
+  take_e m_take;
+  take_e m_take_follower;
+  longint m_end_cycle;  // cycle of the last end of an all-on
+  longint m_end_cycle_follower;
+  int m_end_frames;  // frame starts since that end, up to 100
+  int m_end_frames_follower;
+  int m_a_frame;  // A in force at the last frame start
+  longint m_frame_cycle;  // and its cycle
+  bit m_leader_frame;  // enum_leader_i at that frame start
+  bit m_leader_last;
+  bit m_stopped;  // the die stopped since the end of its last all-on
+  bit m_take_seen;  // the take flag was up in the last cycle
+  bit m_take_seen_follower;
+
   // outcome counts
   int n_add;
   int n_drop;
@@ -483,10 +498,14 @@ module tb_share_shed;
   int n_min;
   int n_full_after_all_on;
   int n_confirm;
+  int n_rule2;
   int n_full_due;
   int n_due_both;
   int n_at_min;
   int n_band_hold;
+  int n_take;
+  int n_take_follower;
+  int n_take_clear_leader;  // take flags cleared by a change of enum_leader_i
 
   task automatic model_reset();
     for (int die = 0; die < 8; die++) begin
@@ -497,20 +516,24 @@ module tb_share_shed;
     m_frames = 0;
     m_add_due = 1'b0;
     m_due = 1'b0;
-    m_config_seen = 1'b0;
     m_since = QUIET_FRAMES;
     m_frame_last = 1'b0;
     m_due_follower = 1'b0;
-    m_config_seen_follower = 1'b0;
     m_all_on_last_follower = 1'b0;
-    m_end_age = END_AGE_CAP;
-    m_end_age_follower = END_AGE_CAP;
-    m_held_last = 1'b0;
-    m_held_last_follower = 1'b0;
-    m_late_follower = 1'b0;
     m_confirm = 1'b0;
     m_all_on_last = 1'b0;
     m_pending = 1'b0;
+    m_take = TAKE_LOW;
+    m_take_follower = TAKE_LOW;
+    m_end_cycle = -100000;
+    m_end_cycle_follower = -100000;
+    m_end_frames = 100;
+    m_end_frames_follower = 100;
+    m_a_frame = 0;
+    m_frame_cycle = 0;
+    m_leader_frame = 1'b0;
+    m_leader_last = 1'b0;
+    m_stopped = 1'b0;
   endtask
 
   task automatic model_totals();
@@ -532,6 +555,29 @@ module tb_share_shed;
     return run && leader && !busy && !all_on;
   endfunction
 
+  // Next state of a die's take flag at a clock edge. It rises in the cycle
+  // after a frame start at which A in force turns from 0 to not 0, when
+  // that frame start lies at most the die's window after the end of its
+  // all-on. Whether the window still counts from an end before the die
+  // stopped is not specified, so such a rise is left unchecked.
+  function automatic take_e take_next(input take_e now, input bit die_all_on,
+                                      input bit leader_now, input bit leader_before,
+                                      input bit leader_frame, input longint end_cycle,
+                                      input int end_frames, input int clear_frames,
+                                      input int last_frames);
+    int window;
+    window = leader_frame ? TAKE_CYCLES_LEADER : TAKE_CYCLES_FOLLOWER;
+    if (!run || full_switch || die_all_on || leader_now != leader_before) return TAKE_LOW;
+    if (m_frame_last && m_a_frame == 0 && active_count != 0 &&
+        m_frame_cycle - end_cycle >= 0 && m_frame_cycle - end_cycle <= window)
+      return (end_frames >= clear_frames || m_stopped) ? TAKE_EITHER : TAKE_HIGH;
+    if (now == TAKE_HIGH && frame_start && end_frames + 1 == clear_frames) now = TAKE_EITHER;
+    if (now == TAKE_EITHER && frame_start && end_frames + 1 >= last_frames)
+      return TAKE_EITHER_LAST;
+    if (now == TAKE_EITHER_LAST) return TAKE_LOW;
+    return now;
+  endfunction
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (!rst_n) begin
@@ -540,8 +586,10 @@ module tb_share_shed;
       bit expect_req;
       bit full;
       int count;
-      bit held;
-      bit held_follower;
+      bit full_due;
+      bit full_due_follower;
+      bit take_on;
+      bit take_on_follower;
 
       // request check
       expect_req = 1'b0;
@@ -560,6 +608,7 @@ module tb_share_shed;
         if (m_target == 0) n_full++;
         if (m_target == 0 && m_add_due) n_full_after_all_on++;
         if (m_target == 0 && m_confirm) n_confirm++;
+        else if (m_target == 0 && m_want_rule2) n_rule2++;
       end
 
       // members and table
@@ -574,37 +623,40 @@ module tb_share_shed;
       full  = (active_count == 0) || (active_count >= m_live_total);
       count = full ? m_live_total : int'(active_count);
 
-      // The full set is due for the mark. Checked at frame starts, where the
-      // table has been quiet for some cycles. A shed commit counts as held
-      // from the delivery of its CONFIG.
-      held = shed_held && m_config_seen;
-      held_follower = shed_held_follower && m_config_seen_follower;
+      // due and take flags, every cycle
+      full_due = run && !all_on && m_due && active_count != 0;
+      full_due_follower = run && !all_on_follower && m_due_follower && active_count != 0;
+      take_on = run && !all_on && m_take == TAKE_HIGH && active_count != 0;
+      take_on_follower = run && !all_on_follower && m_take_follower == TAKE_HIGH &&
+          active_count != 0;
+      checks += 4;
+      if (share_full !== full_due)
+        fail($sformatf("full set due %b, expected %b (A %0d)", share_full, full_due, active_count));
+      if (share_full_follower !== full_due_follower)
+        fail($sformatf("follower's full set due %b, expected %b (A %0d)", share_full_follower,
+                       full_due_follower, active_count));
+      if (m_take inside {TAKE_LOW, TAKE_HIGH} && share_take !== take_on)
+        fail($sformatf("take flag %b, expected %b (A %0d, %0d cycles and %0d frame starts from the end of the all-on)",
+                       share_take, take_on, active_count, cycle - m_end_cycle, m_end_frames));
+      if (m_take_follower inside {TAKE_LOW, TAKE_HIGH} && share_take_follower !== take_on_follower)
+        fail($sformatf("follower's take flag %b, expected %b (A %0d, %0d cycles and %0d frame starts from the end of the all-on)",
+                       share_take_follower, take_on_follower, active_count,
+                       cycle - m_end_cycle_follower, m_end_frames_follower));
+      if (active_count == 0 && (share_full || share_full_follower || share_take ||
+                                share_take_follower))
+        fail("full set due or take flag with A in force 0");
+      if (take_on && !m_take_seen) n_take++;
+      if (take_on_follower && !m_take_seen_follower) n_take_follower++;
+      m_take_seen = take_on;
+      m_take_seen_follower = take_on_follower;
       if (frame_start) begin
-        bit full_due;
-        bit full_due_follower;
-        full_due = run && !all_on && m_due && (active_count != 0 || held);
-        full_due_follower = run && !all_on_follower && m_due_follower &&
-            (active_count != 0 || held_follower);
-        checks += 2;
-        if (share_full !== full_due)
-          fail($sformatf("full set due %b, expected %b", share_full, full_due));
-        if (share_full_follower !== full_due_follower)
-          fail($sformatf("follower's full set due %b, expected %b", share_full_follower,
-                         full_due_follower));
         if (shed_req_follower !== 1'b0) fail("shed request of the follower");
         if (full_due) n_full_due++;
         if (full_due && full_due_follower) n_due_both++;
-        // A follower whose CONFIG came after the end of its all-on can be
-        // due where the leader is not, never the other way round.
-        if (check_whenever && share_full && !share_full_follower && !all_on_follower &&
-            !m_all_on_last_follower && m_config_seen_follower) begin
-          checks++;
-          fail("full set due on the leader and not on the follower that holds the drop");
-        end
         if (check_agree && !all_on && !all_on_follower && !m_all_on_last &&
             !m_all_on_last_follower) begin
           checks++;
-          if (share_full_follower !== share_full && !(m_late_follower && !share_full))
+          if (share_full_follower !== share_full)
             fail($sformatf("full set due %b on the leader and %b on the follower", share_full,
                            share_full_follower));
         end
@@ -620,6 +672,7 @@ module tb_share_shed;
         bit want_min;
         bit want_add;
         bit want_drop;
+        bit flag_held;
         int min_count;
         int target;
         frames_seen++;
@@ -628,7 +681,10 @@ module tb_share_shed;
         dwell_ok = settled && (m_frames >= shed_dwell);
         min_count = (m_live_dies >= 2) ? 2 : 1;
         short = count < m_live_total;
-        want_full = m_confirm || (short && ((m_add_due && (!mark_ready || !m_due)) || !enabled));
+        // rule 2 waits while the leader holds the due or the take flag
+        flag_held = m_due || m_take != TAKE_LOW;
+        m_want_rule2 = short && m_add_due && (!mark_ready || !flag_held);
+        want_full = m_confirm || m_want_rule2 || (short && !enabled);
         want_min = enabled && m_since == QUIET_FRAMES && (count < min_count);
         want_add = enabled && m_since == QUIET_FRAMES && dwell_ok && short &&
             (m_stack_sum > int'(shed_add) * count);
@@ -665,54 +721,41 @@ module tb_share_shed;
       else if (full_switch) m_add_due = 1'b0;
       else if (frame_start && m_table_ready && full && !busy) m_add_due = 1'b0;
 
-      // full set due, set when the end of the all-on finds A not 0 or a
-      // shed commit held, or on a die that is not the leader when a shed
-      // commit becomes held 1 to BIT_CYCLES cycles after that end, and
-      // cleared a cycle after a frame start
-      if (!run) begin
-        m_due = 1'b0;
-      end else if (m_all_on_last && !all_on && (active_count != 0 || held)) begin
-        m_due = 1'b1;
-      end else if (!leader && !all_on && held && !m_held_last && m_end_age >= 1 &&
-                   m_end_age <= int'(bit_cycles)) begin
-        m_due = 1'b1;
-        n_late_due++;
-      end else if (full_switch) begin
-        m_due = 1'b0;
-      end else if (m_frame_last && active_count == 0 && !held) begin
-        m_due = 1'b0;
+      // full set due, set only when the end of the all-on finds A not 0, and
+      // cleared a cycle after a frame start with A 0
+      if (!run) m_due = 1'b0;
+      else if (m_all_on_last && !all_on && active_count != 0) m_due = 1'b1;
+      else if (full_switch) m_due = 1'b0;
+      else if (m_frame_last && active_count == 0) m_due = 1'b0;
+      if (!run) m_due_follower = 1'b0;
+      else if (m_all_on_last_follower && !all_on_follower && active_count != 0)
+        m_due_follower = 1'b1;
+      else if (full_switch) m_due_follower = 1'b0;
+      else if (m_frame_last && active_count == 0) m_due_follower = 1'b0;
+
+      // take flags
+      if (m_take == TAKE_HIGH && leader != m_leader_last) n_take_clear_leader++;
+      m_take = take_next(m_take, all_on, leader, m_leader_last, m_leader_frame, m_end_cycle,
+                         m_end_frames, TAKE_FRAMES_LEADER, TAKE_FRAMES_LEADER);
+      m_take_follower = take_next(m_take_follower, all_on_follower, 1'b0, 1'b0, 1'b0,
+                                  m_end_cycle_follower, m_end_frames_follower,
+                                  TAKE_FRAMES_FOLLOWER, TAKE_FRAMES_FOLLOWER + 1);
+      if (!run) m_stopped = 1'b1;
+      else if ((m_all_on_last && !all_on) || (m_all_on_last_follower && !all_on_follower))
+        m_stopped = 1'b0;
+      if (m_all_on_last && !all_on) m_end_cycle = cycle;
+      if (m_all_on_last_follower && !all_on_follower) m_end_cycle_follower = cycle;
+      if (all_on || m_all_on_last) m_end_frames = 0;
+      else if (frame_start && m_end_frames < 100) m_end_frames++;
+      if (all_on_follower || m_all_on_last_follower) m_end_frames_follower = 0;
+      else if (frame_start && m_end_frames_follower < 100) m_end_frames_follower++;
+      if (frame_start) begin
+        m_a_frame = int'(active_count);
+        m_frame_cycle = cycle;
+        m_leader_frame = leader;
       end
-      if (!run) begin
-        m_due_follower  = 1'b0;
-        m_late_follower = 1'b0;
-      end else if (m_all_on_last_follower && !all_on_follower &&
-                   (active_count != 0 || held_follower)) begin
-        m_due_follower  = 1'b1;
-        m_late_follower = 1'b0;
-      end else if (!all_on_follower && held_follower && !m_held_last_follower &&
-                   m_end_age_follower >= 1 && m_end_age_follower <= int'(bit_cycles)) begin
-        m_due_follower  = 1'b1;
-        m_late_follower = 1'b1;
-        n_late_due++;
-      end else if (full_switch) begin
-        m_due_follower  = 1'b0;
-        m_late_follower = 1'b0;
-      end else if (m_frame_last && active_count == 0 && !held_follower) begin
-        m_due_follower  = 1'b0;
-        m_late_follower = 1'b0;
-      end
-      if (all_on) m_end_age = END_AGE_CAP;
-      else if (m_all_on_last) m_end_age = 1;
-      else if (m_end_age < END_AGE_CAP) m_end_age++;
-      if (all_on_follower) m_end_age_follower = END_AGE_CAP;
-      else if (m_all_on_last_follower) m_end_age_follower = 1;
-      else if (m_end_age_follower < END_AGE_CAP) m_end_age_follower++;
-      m_held_last = held;
-      m_held_last_follower = held_follower;
-      if (rx_valid_leader && rx_type == FT_CONFIG) m_config_seen = 1'b1;
-      else if (!busy) m_config_seen = 1'b0;
-      if (rx_valid_follower && rx_type == FT_CONFIG) m_config_seen_follower = 1'b1;
-      else if (!busy_follower) m_config_seen_follower = 1'b0;
+      m_leader_last = leader;
+
       if (all_on || m_all_on_last) m_since = 0;
       else if (frame_start && m_since != QUIET_FRAMES) m_since++;
       m_frame_last = frame_start;
@@ -732,35 +775,38 @@ module tb_share_shed;
 
   // MARK TAKEN BY THE FOLLOWER
   // The follower's lock unit takes the leader's mark only in a frame whose
-  // due flag is set, that is with share_full high at the frame start or up
-  // to count CAPTURE + 16 of that frame (CAPTURE 32 at reset). A mark it
-  // does not take leaves it to switch a drop alone.
-  localparam DUE_COUNTS = 48;
+  // due or take flag is set, that is with share_full or share_take high at
+  // the frame start or up to count CAPTURE + 16 of that frame (CAPTURE 32 at
+  // reset), so every mark the leader sends must find one of them.
+  localparam FLAG_COUNTS = 48;
   bit mark_frame;  // the frame in progress carries the leader's mark
-  bit mark_frame_due;  // and its due flag is set on the follower
+  bit mark_frame_flag;  // and the follower latched a flag in it
   int marks_taken;
   int marks_missed;
-  bit full_seen;  // share_full in any cycle since the scenario cleared it
-  bit full_seen_follower;
+  bit due_seen;  // share_full in any cycle since the scenario cleared it
+  bit due_seen_follower;
+  bit take_seen;
+  bit take_seen_follower;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       mark_frame = 1'b0;
-      mark_frame_due = 1'b0;
+      mark_frame_flag = 1'b0;
     end else if (frame_start) begin
-      if (mark_frame && mark_frame_due) marks_taken++;
-      if (mark_frame && !mark_frame_due) begin
+      if (mark_frame && mark_frame_flag) marks_taken++;
+      if (mark_frame && !mark_frame_flag) begin
         marks_missed++;
-        if (check_agree || check_whenever)
-          fail("the leader marked in a frame that is not due on the follower");
+        if (check_marks) fail("the leader marked in a frame with no flag latched on the follower");
       end
       mark_frame = mark_sent;
-      mark_frame_due = share_full_follower;
-    end else if (mark_frame && frame_age <= DUE_COUNTS) begin
-      if (share_full_follower) mark_frame_due = 1'b1;
+      mark_frame_flag = share_full_follower || share_take_follower;
+    end else if (mark_frame && frame_age <= FLAG_COUNTS) begin
+      if (share_full_follower || share_take_follower) mark_frame_flag = 1'b1;
     end
-    if (share_full) full_seen = 1'b1;
-    if (share_full_follower) full_seen_follower = 1'b1;
+    if (share_full) due_seen = 1'b1;
+    if (share_full_follower) due_seen_follower = 1'b1;
+    if (share_take) take_seen = 1'b1;
+    if (share_take_follower) take_seen_follower = 1'b1;
   end
 
   // STACK SET-UP
@@ -810,18 +856,15 @@ module tb_share_shed;
     run = 1'b0;
     leader = 1'b0;
     busy = 1'b0;
-    shed_held = 1'b0;
     all_on = 1'b0;
     all_on_history = '0;
     follow_lag = 0;
     follower_own_all_on = 1'b0;
     all_on_follower_own = 1'b0;
     check_agree = 1'b0;
-    check_whenever = 1'b0;
+    check_marks = 1'b0;
     config_hold = 1'b0;
-    config_split = 1'b0;
-    rx_to_leader = 1'b1;
-    rx_to_follower = 1'b1;
+    switch_hold = 1'b0;
     config_lag_max = 60;
     commit_frames_min = 1;
     rx_taken = 1'b0;
@@ -966,26 +1009,34 @@ module tb_share_shed;
     if (ignored < 2) fail($sformatf("%0d ignored requests, expected a repeat", ignored));
   endtask
 
-  // All-on with the lock able to mark: the full set comes by a full switch,
-  // which also cancels a pending drop, and the leader confirms it by commit.
+  // All-on with the lock able to mark: with phases shed the full set comes
+  // by a full switch, which also cancels a pending drop, and the leader
+  // confirms it by commit. On odd rounds a drop from the full count is
+  // pending when a short all-on ends, with its CONFIG delivered and its F
+  // four frames on. No die is due then, the drop switches at F, and the
+  // leader marks only if its take flag rose, else it asks for the full set.
+  // On rounds 2 and 6 a drop from one above the minimum is pending at the
+  // end, so the full switch cancels it.
   task automatic scenario_mark();
     int drop;
     int band;
     int switches;
+    int cancelled;
+    int min_count;
     build_stack($urandom_range(2, MAX_DIES), 1'b0);
     start_run();
     drop = $urandom_range(100, 300);
     band = $urandom_range(40, 150);
     settings(drop, band, $urandom_range(3, 10));
+    min_count = 2;
     @(negedge clk);
     mark_ready = 1'b1;
     for (int round = 0; round < 8; round++) begin
+      bit pending_shed;
       set_current(drop);
-      while (count_in_force() > ((dies >= 2) ? 2 : 1)) settle(1);
-      switches = full_switches;
+      while (count_in_force() > min_count) settle(1);
+      pending_shed = round % 4 == 2 && live_total() > min_count + 1;
 
-      // on odd rounds a drop from the full count is pending when a short
-      // all-on ends, with its CONFIG delivered and its F four frames on
       if (round % 2 == 1) begin
         settings(drop, band, 0);
         set_current((drop + band) * live_total() + 10);
@@ -995,20 +1046,48 @@ module tb_share_shed;
         commit_frames_min = 4;
         set_current(0);
         while (!config_delivered) @(negedge clk);
+      end else if (pending_shed) begin
+        // one phase back, then a drop to the minimum pending at the end
+        set_current((drop + band) * min_count + 10);
+        while (count_in_force() < min_count + 1) settle(1);
+        commit_frames_min = 4;
+        set_current(drop * min_count - 10);
+        while (!config_delivered) @(negedge clk);
       end else begin
         set_current((drop + band) * live_total() + 10);
       end
+      switches = full_switches;
+      cancelled = cancels;
+      take_seen = 1'b0;
       @(negedge clk);
       all_on = 1'b1;
-      wait_frames((round % 2 == 1) ? $urandom_range(0, 1) : $urandom_range(1, 6));
+      wait_frames((round % 2 == 1 || pending_shed) ? $urandom_range(0, 1) : $urandom_range(1, 6));
       repeat ($urandom_range(0, 30)) @(negedge clk);
       end_all_on();
-      wait_frames(3);
-      if (!mark_ready) settle(3);
-      checks++;
-      if (full_switches != switches + int'(mark_ready) || count_in_force() != live_total())
-        fail($sformatf("round %0d: %0d full switches, count %0d of %0d after the all-on", round,
-                       full_switches - switches, count_in_force(), live_total()));
+      if (round % 2 == 1) begin
+        while (commit_pending) @(negedge clk);
+        checks++;
+        if (count_in_force() != live_total() - 1 || cancels != cancelled)
+          fail($sformatf("round %0d: count %0d and %0d cancelled drops after F, expected %0d and none",
+                         round, count_in_force(), cancels - cancelled, live_total() - 1));
+        for (int frame = 0; frame < 12 && (busy || commit_pending ||
+                                          count_in_force() != live_total()); frame++)
+          wait_frames(1);
+        checks++;
+        if (full_switches != switches + int'(take_seen && mark_ready) ||
+            count_in_force() != live_total())
+          fail($sformatf("round %0d: %0d full switches with take flag %b, count %0d of %0d", round,
+                         full_switches - switches, take_seen, count_in_force(), live_total()));
+      end else begin
+        wait_frames(3);
+        if (!mark_ready) settle(3);
+        checks++;
+        if (full_switches != switches + int'(mark_ready) || count_in_force() != live_total() ||
+            cancels != cancelled + int'(pending_shed && mark_ready))
+          fail($sformatf("round %0d: %0d full switches, %0d cancelled drops, count %0d of %0d after the all-on",
+                         round, full_switches - switches, cancels - cancelled, count_in_force(),
+                         live_total()));
+      end
       commit_frames_min = 1;
 
       // the confirming commit, then shedding again after the dwell
@@ -1024,7 +1103,7 @@ module tb_share_shed;
       end
     end
     settle(4);
-    if (n_confirm < 6 || cancels == 0 || n_full_due == 0 || n_full_after_all_on == 0)
+    if (n_confirm < 3 || cancels == 0 || n_full_due == 0 || n_full_after_all_on == 0)
       fail($sformatf("%0d confirming commits, %0d cancelled drops, %0d frames with the full set due",
                      n_confirm, cancels, n_full_due));
   endtask
@@ -1150,8 +1229,10 @@ module tb_share_shed;
   // up to five cycles later. A drop is pending at the end of the all-on with
   // its CONFIG not yet delivered, or is asked for in the frame of the end,
   // or was delivered before the end, or is asked for after the end while the
-  // follower lacks the first SHARE of a third member. The dies must agree on
-  // the full set being due at every frame start outside the all-on.
+  // follower lacks the first SHARE of a third member. With the full set in
+  // force at the end no die is due, and the drop switches at its F. The
+  // dies must agree on the full set being due at every frame start outside
+  // the all-on, which an all-on with the drop in force tests.
   task automatic scenario_w4();
     int drop;
     int band;
@@ -1177,6 +1258,7 @@ module tb_share_shed;
     @(negedge clk);
     mark_ready  = 1'b1;
     check_agree = 1'b1;
+    check_marks = 1'b1;
     for (int round = 0; round < 16; round++) begin
       follow_lag = $urandom_range(0, 5);
       set_current((drop + band) * live + 10);
@@ -1253,44 +1335,75 @@ module tb_share_shed;
           wait_frames(2);
         end
         default: begin
-          // the CONFIG is on every die before the all-on: the full switch
-          // cancels the drop on both
+          // the CONFIG is on every die before the all-on, which ends with the
+          // full set in force: no die is due, and the drop switches at F
+          int switches;
           commit_frames_min = 4;
           set_current(drop * (live - 1) - 10);
           while (!config_delivered) @(negedge clk);
+          due_seen = 1'b0;
+          due_seen_follower = 1'b0;
+          all_on = 1'b1;
+          repeat ($urandom_range(2, 20)) @(negedge clk);
+          end_all_on();
+          while (commit_pending) @(negedge clk);
+          if (cancels != cancelled || count_in_force() != live - 1 || due_seen ||
+              due_seen_follower)
+            fail($sformatf("round %0d: %0d cancelled drops, count %0d, due %b and %b, expected the drop at F and no die due",
+                           round, cancels - cancelled, count_in_force(), due_seen,
+                           due_seen_follower));
+          commit_frames_min = 1;
+
+          // the full set by commit, after a mark on the take flag or by rule 2
+          for (int frame = 0; frame < 12 && (busy || commit_pending ||
+                                            count_in_force() != live); frame++)
+            wait_frames(1);
+          if (count_in_force() != live)
+            fail($sformatf("round %0d: count %0d, expected the full set by commit", round,
+                           count_in_force()));
+
+          // an all-on with the drop in force: both dies due, and a full switch
+          set_current(drop * (live - 1) - 10);
+          while (count_in_force() != live - 1) settle(1);
+          switches = full_switches;
           all_on = 1'b1;
           repeat ($urandom_range(2, 20)) @(negedge clk);
           end_all_on();
           wait_frames(3);
-          if (cancels != cancelled + 1 || count_in_force() != live)
-            fail($sformatf("round %0d: %0d cancelled drops, count %0d after the all-on", round,
-                           cancels - cancelled, count_in_force()));
-          commit_frames_min = 1;
+          if (full_switches != switches + 1 || count_in_force() != live)
+            fail($sformatf("round %0d: %0d full switches, count %0d after an all-on with phases shed",
+                           round, full_switches - switches, count_in_force()));
         end
       endcase
     end
     check_agree = 1'b0;
+    check_marks = 1'b0;
     set_current(drop * (live - 1) + 10);
     settle(4);
     if (n_due_both == 0) fail("the full set was never due on both dies");
   endtask
 
-  // Two dies at the full count with a drop pending whose CONFIG reaches
-  // each die k cycles from the end of its own all-on, k from -3 to
-  // BIT_CYCLES + 3 across the rounds, twice. The two ends lie up to four
-  // cycles apart, and so do the two deliveries, each in either order, and on
-  // the second pass they are drawn so that the leader's read-back comes
-  // before its end wherever the four cycles allow it. The leader is
-  // due exactly when its read-back came before its own end, the follower when
-  // its CONFIG came before its end or at most BIT_CYCLES cycles after it. The
-  // follower must be due whenever the leader is and take its mark, and the
-  // round ends with the drop cancelled by the full switch or switched at F
-  // and followed by a commit of the full set.
+  // Two dies at the full count with a drop pending across the end of an
+  // all-on. The drop's F lies x cycles after the leader's end of the
+  // all-on, x from -5 to 300 across the rounds, and the follower's end s
+  // cycles after the leader's, either side. The CONFIG reaches both dies c
+  // cycles after the leader's end, before F. Frames are T cycles long within
+  // a round. A die is due only when F came before its end, and its take flag
+  // rises only when F came at most 128 (leader) or 256 (follower) cycles
+  // after its end. The leader marks on either flag, both dies then take the
+  // full set at the next frame start and the leader confirms it by commit
+  // (rule 1). Otherwise the drop stays and the leader asks for the full set
+  // (rule 2). Some rounds change the leader input or start a second all-on
+  // while the leader's take flag is up.
   task automatic scenario_w5();
     int drop;
     int band;
     int live;
-    int late_rounds;
+    int n_by_due;
+    int n_by_take;
+    int n_by_rule2;
+    int n_leader_change;
+    int n_second;
     logic [MAX_DIES-1:0] map;
     if (P < 2 || MAX_DIES < 2) begin
       fail("w5 needs two phases a die and two dies, for a drop on two dies");
@@ -1310,136 +1423,185 @@ module tb_share_shed;
     live = 2 * P;
     @(negedge clk);
     mark_ready = 1'b1;
-    check_whenever = 1'b1;
-    late_rounds = 0;
-    commit_frames_min = 4;
-    for (int round = 0; round < 2 * (int'(bit_cycles) + 7); round++) begin
-      int k;
-      int end_skew;  // follower's end less the leader's, cycles
-      int config_skew;  // follower's delivery less the leader's
-      int leader_k;
-      int end_follower;
-      int config_leader;
-      int config_follower;
-      int first;
-      int last;
-      int cancelled;
-      int missed;
+    check_marks = 1'b1;
+    config_lag_max = 0;
+    n_by_due = 0;
+    n_by_take = 0;
+    n_by_rule2 = 0;
+    n_leader_change = 0;
+    n_second = 0;
+    for (int round = 0; round < 306; round++) begin
+      int x;
+      int skew;
+      int c;
+      int c_max;
+      int earliest;  // first event from the leader's end, cycles
+      int frame;
+      int variant;  // 1 leader input changes, 2 second all-on
+      longint fs_next;
+      longint f;
+      longint end_leader;
+      longint end_follower;
+      longint config_at;
+      longint release_at;
+      longint last;
       bit leader_due;
       bit follower_due;
-      bit follower_delivered;
+      bit leader_take;
+      bit follower_take;
+      bit marked;
+      int switches;
+      int cancelled;
+      int confirms;
+      int rule2s;
 
-      // back at the full count, then a drop whose CONFIG waits
+      x = round - 5;
+      skew = (round % 3 == 0) ? $urandom_range(0, 48) - 24 : $urandom_range(0, 16) - 8;
+      if (x >= 248 && x <= 264 && round % 2 == 0) skew = x - 255 - $urandom_range(0, 2);
+      frame = $urandom_range(40, 64);
+      variant = 0;
+      if (x >= 0 && x <= 100 && round % 9 == 4) variant = 1;
+      if (x >= 0 && x <= 100 && round % 9 == 7) variant = 2;
+
+      // back at the full count with frames of T cycles, then the drop
+      frame_min = frame;
+      frame_max = frame;
       set_current((drop + band) * live + 10);
-      while (count_in_force() < live) settle(1);
+      for (int tries = 0; tries < 10 && count_in_force() < live; tries++) settle(1);
       set_current(drop * (live - 1) + 10);
       settle(2);
       wait_frames(QUIET_FRAMES + 1);
-      k = round % (int'(bit_cycles) + 7) - 3;
-      end_skew = $urandom_range(0, 8) - 4;
-      config_skew = $urandom_range(0, 8) - 4;
-      while (round >= int'(bit_cycles) + 7 && k <= 7 && k + end_skew - config_skew > -1) begin
-        end_skew = $urandom_range(0, 8) - 4;
-        config_skew = $urandom_range(0, 8) - 4;
+      if (count_in_force() != live || busy || commit_pending) begin
+        fail($sformatf("round %0d: scenario not reached, count %0d before the drop", round,
+                       count_in_force()));
+        return;
       end
-      end_follower = end_skew;
-      config_follower = end_skew + k;
-      config_leader = config_follower - config_skew;
-      leader_k = config_leader;
-      leader_due = leader_k <= -1;
-      follower_due = k <= int'(bit_cycles) - 1;
-      first = 0;
-      if (end_follower < first) first = end_follower;
-      if (config_leader < first) first = config_leader;
-      if (config_follower < first) first = config_follower;
-      last = 0;
-      if (end_follower > last) last = end_follower;
-      if (config_leader > last) last = config_leader;
-      if (config_follower > last) last = config_follower;
-      $display("%0t: w5 k %0d, follower's end %0d and CONFIG %0d cycles from the leader's, leader at %0d",
-               $time, k, end_skew, config_skew, leader_k);
-      cancelled = cancels;
-      missed = marks_missed;
       config_hold = 1'b1;
-      config_split = 1'b1;
+      switch_hold = 1'b1;
       set_current(drop * (live - 1) - 10);
-      while (!busy) @(negedge clk);
+      for (int cycles = 0; cycles < 8 * frame && !busy; cycles++) @(negedge clk);
+      if (!busy) begin
+        config_hold = 1'b0;
+        switch_hold = 1'b0;
+        fail($sformatf("round %0d: scenario not reached, no drop was asked for", round));
+        return;
+      end
       all_on = 1'b1;
       all_on_follower_own = 1'b1;
       follower_own_all_on = 1'b1;
-      repeat ($urandom_range(2, 40)) @(negedge clk);
+      repeat (2) @(negedge clk);
       while (cycle < table_changed + 24) @(negedge clk);
-      take_rx();
-      full_seen = 1'b0;
-      full_seen_follower = 1'b0;
+      due_seen = 1'b0;
+      due_seen_follower = 1'b0;
+      take_seen = 1'b0;
+      take_seen_follower = 1'b0;
+      switches = full_switches;
+      cancelled = cancels;
+      confirms = n_confirm;
+      rule2s = n_rule2;
 
-      // one negedge a cycle, from the first event to the cycle after the last
-      follower_delivered = 1'b0;
-      for (int t = first; t <= last + 1; t++) begin
-        rx_valid = 1'b0;
-        rx_to_leader = 1'b1;
-        rx_to_follower = 1'b1;
-        if (follower_delivered && commit_pending && !commit_cancel) follower_holds = 1'b1;
-        follower_delivered = 1'b0;
-        if (t == 0) all_on = 1'b0;
-        if (t == end_follower) all_on_follower_own = 1'b0;
-        if (t == config_leader || t == config_follower) begin
-          rx_valid = 1'b1;
-          rx_type = FT_CONFIG;
-          rx_id = {index, 5'd4};
-          rx_payload = 24'($urandom);
-          rx_to_leader = t == config_leader;
-          rx_to_follower = t == config_follower;
-          follower_delivered = t == config_follower;
-        end
+      // Plan from the frame grid: with frame_left L at a rising edge the
+      // next frame start is sampled L + 1 edges later.
+      @(posedge clk);
+      fs_next = cycle + frame_left + 1;
+      c_max = x - frame / 2 - 4;
+      if (c_max > 60) c_max = 60;
+      if ($urandom_range(0, 1) == 0 && c_max >= -4)
+        c = $urandom_range(0, ((c_max < 4) ? c_max : 4) + 4) - 4;
+      else c = $urandom_range(0, c_max + 60) - 60;
+      earliest = 0;
+      if (c < earliest) earliest = c;
+      if (skew < earliest) earliest = skew;
+      f = fs_next;
+      while (f - x + earliest < cycle + 6) f += frame;
+      end_leader = f - x;
+      end_follower = end_leader + skew;
+      config_at = end_leader + c;
+      release_at = f - frame / 2;
+      last = end_leader;
+      if (end_follower > last) last = end_follower;
+      if (release_at > last) last = release_at;
+      $display("%0t: w5 round %0d, F %0d cycles after the leader's end, follower's end %0d from the leader's, CONFIG at %0d, frames of %0d, variant %0d",
+               $time, round, x, skew, c, frame, variant);
+
+      // a change at the falling edge before edge q is sampled at q
+      for (longint q = cycle + 1; q <= last; q++) begin
         @(negedge clk);
+        if (q == end_leader) all_on = 1'b0;
+        if (q == end_follower) all_on_follower_own = 1'b0;
+        if (q == config_at) config_hold = 1'b0;
+        if (q == release_at) switch_hold = 1'b0;
       end
-      rx_valid = 1'b0;
-      rx_to_leader = 1'b1;
-      rx_to_follower = 1'b1;
-      rx_taken = 1'b0;
-      follower_own_all_on = 1'b0;
       config_hold = 1'b0;
+      switch_hold = 1'b0;
 
-      // the outcome
-      if (leader_due) begin
-        wait_frames(3);
-        if (cancels != cancelled + 1 || count_in_force() != live)
-          fail($sformatf("k %0d: %0d cancelled drops, count %0d, expected the drop cancelled", k,
-                         cancels - cancelled, count_in_force()));
-        set_current(drop * (live - 1) + 10);
-        settle(2);
-        while (busy || commit_pending) @(negedge clk);
-      end else begin
-        while (commit_pending) @(negedge clk);
-        if (cancels != cancelled || count_in_force() != live - 1)
-          fail($sformatf("k %0d: %0d cancelled drops, count %0d, expected the drop at F", k,
-                         cancels - cancelled, count_in_force()));
-        set_current(drop * (live - 1) + 10);
-        settle(2);
-        while (busy || commit_pending) @(negedge clk);
+      // the drop switches at F, and a variant acts two cycles after the
+      // leader's take flag rose
+      while (cycle < f + 3) @(negedge clk);
+      checks++;
+      if (switch_cycle != f || count_in_force() != live - 1)
+        fail($sformatf("round %0d: scenario not reached, F at cycle %0d with count %0d, planned at %0d",
+                       round, switch_cycle, count_in_force(), f));
+      if (variant == 1) begin
+        leader = 1'b0;
+        repeat (2) @(negedge clk);
+        leader = 1'b1;
+        n_leader_change++;
+      end else if (variant == 2) begin
+        all_on = 1'b1;
+        all_on_follower_own = 1'b1;
+        repeat (10) @(negedge clk);
+        all_on = 1'b0;
+        repeat ($urandom_range(0, 4)) @(negedge clk);
+        all_on_follower_own = 1'b0;
+        n_second++;
       end
-      checks += 4;
-      if (count_in_force() != live)
-        fail($sformatf("k %0d: count %0d after the round, expected the full set by commit", k,
+
+      // the outcome, once the full set is back by commit
+      for (int frames = 0; frames < 20 && (busy || commit_pending ||
+                                          count_in_force() != live ||
+                                          n_confirm + n_rule2 == confirms + rule2s); frames++)
+        wait_frames(1);
+      leader_due = x <= -1;
+      follower_due = x - skew <= -1;
+      leader_take = x >= 0 && x <= TAKE_CYCLES_LEADER;
+      follower_take = x - skew >= 0 && x - skew <= TAKE_CYCLES_FOLLOWER;
+      marked = (variant == 2) || (variant == 0 && (leader_due || leader_take));
+      checks += 6;
+      if (due_seen != (leader_due || variant == 2) ||
+          due_seen_follower != (follower_due || variant == 2))
+        fail($sformatf("round %0d: due %b on the leader and %b on the follower, expected %b and %b",
+                       round, due_seen, due_seen_follower, leader_due || variant == 2,
+                       follower_due || variant == 2));
+      if (take_seen != leader_take || take_seen_follower != follower_take)
+        fail($sformatf("round %0d: take flag %b on the leader and %b on the follower, expected %b and %b",
+                       round, take_seen, take_seen_follower, leader_take, follower_take));
+      if (full_switches != switches + int'(marked))
+        fail($sformatf("round %0d: %0d full switches, expected %0d", round,
+                       full_switches - switches, int'(marked)));
+      if (cancels != cancelled) fail($sformatf("round %0d: the drop was cancelled", round));
+      if (n_confirm != confirms + int'(marked) || n_rule2 != rule2s + int'(!marked))
+        fail($sformatf("round %0d: %0d full-set commits by rule 1 and %0d by rule 2, expected %0d and %0d",
+                       round, n_confirm - confirms, n_rule2 - rule2s, int'(marked),
+                       int'(!marked)));
+      if (count_in_force() != live || busy || commit_pending)
+        fail($sformatf("round %0d: count %0d after the round, expected the full set", round,
                        count_in_force()));
-      if (full_seen != leader_due)
-        fail($sformatf("k %0d: leader's full set due %b, expected %b", k,
-                       full_seen, leader_due));
-      if (full_seen_follower != follower_due)
-        fail($sformatf("k %0d: follower's full set due %b, expected %b", k,
-                       full_seen_follower, follower_due));
-      if (marks_missed != missed) fail($sformatf("k %0d: the follower missed the mark", k));
-      if (full_seen_follower && k >= 0) late_rounds++;
+      if (marked && leader_due) n_by_due++;
+      else if (marked) n_by_take++;
+      else n_by_rule2++;
+      follower_own_all_on = 1'b0;
     end
-    check_whenever = 1'b0;
-    commit_frames_min = 1;
+    check_marks = 1'b0;
+    config_lag_max = 60;
+    frame_min = 30;
+    frame_max = 70;
     checks++;
-    if (late_rounds != 2 * int'(bit_cycles))
-      fail($sformatf("follower due from a late CONFIG in %0d rounds, expected twice BIT_CYCLES %0d",
-                     late_rounds, bit_cycles));
-    $display("w5: follower due from a late CONFIG in %0d rounds, %0d marks taken", late_rounds,
-             marks_taken);
+    if (n_by_due == 0 || n_by_take == 0 || n_by_rule2 == 0 || n_leader_change == 0 ||
+        n_second == 0 || n_take_clear_leader == 0)
+      fail("w5: an outcome or a variant was not reached");
+    $display("w5: %0d rounds marked on the due flag, %0d on the take flag, %0d by rule 2; %0d leader changes, %0d second all-ons, %0d marks taken",
+             n_by_due, n_by_take, n_by_rule2, n_leader_change, n_second, marks_taken);
   endtask
 
   // MAIN
@@ -1449,7 +1611,6 @@ module tb_share_shed;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "";
-    if (!$value$plusargs("bit_cycles=%d", bit_cycles)) bit_cycles = 8'd24;
     void'($urandom(seed));
     frame_min = 30;
     frame_max = 70;
