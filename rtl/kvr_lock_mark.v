@@ -56,7 +56,7 @@ module kvr_lock_mark #(
 
   // STACK
   input wire share_full_i;  // the full set is due on this die
-  input wire share_take_i;  // a mark is taken, not waited for
+  input wire share_take_i;  // mark sent or taken with no wait or hold
   input wire enum_exchange_i;  // a commit of ours waits for its GO
 
   // TIMEBASE AND SYNC EDGES
@@ -244,8 +244,8 @@ module kvr_lock_mark #(
   // switch is not due, unless the die holds and waits for a mark.
   reg mark_switched_q;
   wire mark_due_open = !mark_switched_q || mark_blind_q;
-  wire mark_send = dpwm_frame_start_i && mark_ready && share_full_i && !enum_exchange_i &&
-      !mark_switch;
+  wire mark_send = dpwm_frame_start_i && mark_ready && (share_full_i || share_take_i) &&
+      !enum_exchange_i && !mark_switch;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
