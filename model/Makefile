@@ -1,4 +1,4 @@
-MODELS := kvr_bus kvr_run
+MODELS := kvr_bus kvr_run kvr_allon
 OUT ?= ../build/model
 THREADS ?= 2
 TIME_LIMIT ?= 300
