@@ -346,3 +346,130 @@ The formal harness found that a die that missed the winning CLAIM can
 stand as a second starter at index 0 (see the formal notes), which the
 start-up model allows, and ``enum_claim_missed`` runs that case in
 simulation.
+
+Drop commit at the end of an all-on
+-----------------------------------
+
+The run model has no all-on, no SYNC mark and no wait for the mark, so a
+third Murphi model (``model/kvr_allon.m``) checks how a drop commit that is
+pending when an all-on ends is decided. It has a leader and two followers,
+one drop commit and one all-on, and starts with the full set in force or
+with phases shed. Either the CONFIG is delivered near the end of the all-on
+or later, and F then comes after every wait, or the CONFIG and the GO were
+delivered long before, and F can then fall at any frame start.
+
+Each die takes these events at its own time, in any order that the skews
+allow:
+
+* its end of the all-on and, on a follower, the close of the window of
+  BIT_CYCLES after it
+* the delivery of the CONFIG, the leader's read-back included
+* its frame starts, and the end of the capture margin (count
+  ``capture_window_i + 16``), which decides the frame of its due flag
+* the GO, at every die together and at least two frame starts after the
+  CONFIG, because two ACK frames go ahead of it
+* F, the same frame start on every die
+
+The ends of the all-on lie within a few cycles of each other, and so do the
+deliveries, so each group may straddle one frame start or one end of the
+margin but not two. The dies take their frame starts one at a time, so D of
+two dies can differ by one frame and a delivery can fall between their
+frame starts. At each frame start the model applies the wait (the hold at
+D + 5 and the switch at D + 6), the hold after an unknown pulse, the
+leader's mark and a follower's reading of it, the cancel of the drop at a
+full switch, and the switch at F or the tri-state of a die that holds the
+CONFIG without GO.
+
+The model takes three things as given rather than proving them:
+
+* When the leader's read-back comes before its own end of the all-on, no
+  follower's window closes before its delivery. BIT_CYCLES is at least
+  4 x LINE_DELAY + 8, and the delivery then lags the follower's end by about
+  2 x LINE_DELAY + 3.
+* A follower that becomes due in its window still has the due flag of the
+  frame in which the leader marks. Its delivery lags the leader's end by
+  about 3 x LINE_DELAY + 4 cycles, which is less than the margin of the flag.
+* The leader's cancel withdraws a CONFIG or GO that no die has received.
+
+It checks that the dies that switch their phases at a frame start use one
+configuration, and that once the stack has settled every die holds the same
+configuration with no drop pending and no die tri-stated. A liveness check
+asks that the stack can settle from every state, and eight covers (among
+them a follower due in its window, the mark, D a frame apart, the drop
+cancelled everywhere and the drop switched everywhere) fail the run if they
+are never reached.
+
+Constants select the rule and the stimulus:
+
+===============  =======  ====================================================
+constant         default  effect
+===============  =======  ====================================================
+``OLD_RULE``     false    due only at the die's end of the all-on, and every
+                          full switch cancels the drop
+``MARK_LAST``    4        last count of its wait (D + n) at which the leader
+                          marks
+``SHED_WAIT``    false    a wait whose switch found A in force not 0 cancels
+                          the drop at every later switch
+``UNREAD``       1        pulses a follower may read as unknown, 0 none,
+                          1 marked ones, 2 any pulse while the leader is due
+``LATE_CONFIG``  false    check runs in which the CONFIG is on the line at the
+                          leader's cancel
+``ACK_FRAMES``   2        least frame starts from the CONFIG to the GO
+===============  =======  ====================================================
+
+``make model`` runs the defaults with two verifier threads, and fails on
+this model while the defaults fail (below). The figures below are from copies of the model with the constants shown, run with the
+same options and one thread so that the counts repeat. A run that fails
+stops at its first error, so its count is the states explored up to it.
+Every run took under 2 s.
+
+====================================  ==============================  ======
+constants                             result                          states
+====================================  ==============================  ======
+``OLD_RULE`` true                     fails, followers switch the     12,351
+                                      drop alone
+defaults (the mended rule)            fails, see below                33,447
+``MARK_LAST`` 3, ``SHED_WAIT`` true   no error                        34,801
+the same and ``UNREAD`` 2             fails, see below                61,632
+====================================  ==============================  ======
+
+The old rule fails as the stack did at the pins. The leader reads its CONFIG
+back before its end of the all-on and the followers take theirs after
+theirs, so only the leader is due. It marks, cancels the drop and stays at
+the full set, and the followers ignore the mark and switch the drop at F.
+
+The mended rule as it stands fails in two ways:
+
+* With the full set in force the followers' ends fall before the end of the
+  margin and the leader's after it, so the leader's D is a frame later. Its
+  GO goes out late and it marks at its D + 4, which is the followers' D + 5.
+  The followers hold there without cancelling, their due flag is cleared,
+  and they ignore the mark at their D + 6. The leader cancels the drop and
+  the followers switch it at F.
+* With phases shed a follower takes the CONFIG after its own D + 5, at which
+  A in force became 0, and before the leader's D + 5. The follower's D + 6
+  then does not cancel and the leader's D + 5 does, so the follower holds
+  the drop without GO and tri-states at F.
+
+Both go away when the leader marks no later than its D + 3 and a wait that
+switched with phases shed cancels at its later switches. A follower that
+reads the plain pulse of a due frame as unknown while the leader still
+waits for its GO then cancels alone (``UNREAD`` 2), and that case stays
+open.
+
+What the model leaves out:
+
+* Frame loss. Every die takes the CONFIG, the ACKs and the GO once, and no
+  CONFIG is repeated, so a follower that takes the CONFIG only from a
+  repeat after its window is not modelled.
+* Unreadable pulses from noise or a merged fallback pulse where the leader
+  is not due, and at the default ``UNREAD`` plain pulses read as unknown
+  where it is due.
+* Leader loss, a leader that cannot mark, and a die with no full set held.
+* A CONFIG on the line at the leader's cancel, which the lock specification
+  lists (Wait for the mark). Such runs are explored but not checked unless
+  ``LATE_CONFIG`` is set, and then a follower holds the drop without GO
+  under either rule.
+* A new all-on during the wait, a second commit, the commits of rules 1
+  and 2 after the switch, heartbeats and the newer-epoch rule.
+* Clock rates and the values of A, N, BIT_CYCLES and LINE_DELAY.
