@@ -2,10 +2,11 @@
 
 const
   DIES: 3;
-  OLD_RULE: false;               -- due only at the end of the all-on, and every full switch cancels
-  MARK_LAST: 4;                  -- last count of its wait at which the leader marks
-  SHED_WAIT: false;              -- a wait that switched with A in force not 0 cancels at every switch
-  UNREAD: 1;                     -- pulses read as unknown: 0 none, 1 marked, 2 any while the leader is due
+  OLD_RULE: false;               -- due from the CONFIG, every full switch cancels, a commit switch keeps the wait
+  UNREAD: 2;                     -- pulses a follower may read as unknown: 0 none, 1 marked, 2 any
+  COMMIT_WINS: false;            -- a commit switch makes no full switch and keeps the due mark
+  SWITCH_DUE: false;             -- an all-on makes the full set due at the next commit switch that sheds
+  SHED_KEEPS_WAIT: false;        -- with the committed A not 0 a commit switch leaves the wait running
   LATE_CONFIG: false;            -- check a CONFIG still on the line at the leader's cancel
   ACK_FRAMES: 2;                 -- least frame starts from the CONFIG's delivery to the GO
 
@@ -14,43 +15,57 @@ type
   step_t: 0..6;                  -- frame starts since D
   ack_t: 0..ACK_FRAMES;
   config_t: enum { FULL0, SHED0, DROP1, FULL1 };  -- epoch and A in force
-  pulse_t: enum { P_QUIET, P_PLAIN, P_MARKED };  -- leader's pulse, P_PLAIN while it is due
+  pulse_t: enum { P_PLAIN, P_MARKED };
   span_t: enum { S_IDLE, S_OPEN, S_CROSSED, S_DONE, S_GONE };
-  go_t: enum { G_WAIT, G_DONE, G_GONE };
+  stage_t: enum { ST_HELD, ST_NO_GO, ST_NO_CONFIG };  -- what was delivered long before
 
   die_rec: record
     ended: boolean;              -- own end of the all-on seen
-    window_shut: boolean;        -- window after the end closed
     delivered: boolean;          -- CONFIG delivered, on the leader its read-back
+    go_seen: boolean;            -- GO delivered, on the leader its read-back
     pending: boolean;            -- drop commit held, on the leader from its start
     go: boolean;
     config: config_t;
+    committed_shed: boolean;     -- A set by the last commit switch is not 0
     due: boolean;                -- share unit's full-set-due mark
+    allon: boolean;              -- an all-on ended since the last shed commit switch or full switch
     flag: boolean;               -- lock unit's due flag of the running frame
     wait: step_t;
     hold: boolean;
-    shed_wait: boolean;          -- a switch of this wait found A in force not 0
+    fallback: boolean;           -- reads every pulse as unknown
     tristated: boolean;          -- at F without GO
-    wait_over: boolean;          -- wait ended with a full switch
+    wait_over: boolean;          -- a wait ended with a full switch
     started: boolean;            -- frame start of the running frame passed
   end;
 
 var
   die: array[die_t] of die_rec;
-  f_near: boolean;               -- CONFIG and GO delivered long before, F can fall anywhere
-  ends: span_t;                  -- ends of the all-on and the windows after them
+  stage: stage_t;
+  go_start: boolean;             -- the leader holds its GO from the GO's start
+  ends: span_t;                  -- ends of the all-on
   delivery: span_t;              -- the CONFIG on the line
-  go_line: go_t;
+  go_line: span_t;               -- the GO on the line
+  go_sent: boolean;              -- GO started at the leader
   acks: ack_t;                   -- frame starts since the CONFIG's delivery
   pulse_now: pulse_t;            -- leader's pulse of its running frame
   pulse_last: pulse_t;           -- and of the frame before
-  early: boolean;                -- leader's read-back came before its end
   pre: boolean;                  -- a frame start passed before any end
   f_now: boolean;                -- the running frame started at F
   f_done: boolean;
   late: boolean;                 -- a follower took the CONFIG after its wait ended
   waived: boolean;               -- and the leader cancelled, or cancelled as it was delivered
-  window_due: boolean;           -- a follower became due in its window
+  f_cancel: boolean;             -- with phases shed a full switch cancelled a drop held with its GO
+  f_commit: boolean;             -- and another die switched it
+
+  -- cover marks
+  seen_mark: boolean;
+  seen_go_split: boolean;        -- one die due from its GO and another not
+  seen_f_in_wait: boolean;       -- F inside the waits of two dies whose D are a frame apart
+  seen_wait_cut: boolean;        -- a commit switch ended a wait
+  seen_mid_config: boolean;      -- CONFIG between two dies' D + 5 with phases shed
+  seen_leader_wait: boolean;     -- the leader ended its wait without a mark
+  seen_fallback_hold: boolean;
+  seen_unread_hold: boolean;     -- a follower not in fallback held after an unknown pulse
 
 -- HELPERS
 
@@ -74,9 +89,13 @@ begin
   endswitch;
 end;
 
+-- A drop counts towards the due mark once its GO is held, under the old
+-- rule once its CONFIG is, and never when the due mark waits for the switch.
 function held(i: die_t): boolean;
 begin
-  return die[i].pending & die[i].delivered;
+  if OLD_RULE then return die[i].pending & die[i].delivered; endif;
+  if SWITCH_DUE then return false; endif;
+  return die[i].pending & die[i].go;
 end;
 
 function full_due(i: die_t): boolean;
@@ -94,6 +113,11 @@ begin
   return !isundefined(die[i].wait);
 end;
 
+function exchange(): boolean;
+begin
+  return die[0].pending & !die[0].go_seen;
+end;
+
 function any_started(): boolean;
 begin
   return exists i: die_t do die[i].started endexists;
@@ -109,11 +133,16 @@ begin
   return exists i: die_t do die[i].ended endexists;
 end;
 
+function span_over(s: span_t): boolean;
+begin
+  return s = S_DONE | s = S_GONE;
+end;
+
 -- Each group of events lies within a few cycles, so it can straddle one
 -- frame start or one end of the capture margin, never two.
 function may_cross(): boolean;
 begin
-  return ends != S_CROSSED & delivery != S_CROSSED;
+  return ends != S_CROSSED & delivery != S_CROSSED & go_line != S_CROSSED;
 end;
 
 function open_span(s: span_t): span_t;
@@ -133,7 +162,7 @@ end;
 
 function settled(): boolean;
 begin
-  return ends = S_DONE & (delivery = S_DONE | delivery = S_GONE) & go_line != G_WAIT
+  return ends = S_DONE & span_over(delivery) & span_over(go_line)
     & forall i: die_t do
         !waiting(i) & !die[i].hold & !full_due(i) & !die[i].flag
       endforall;
@@ -142,13 +171,6 @@ end;
 function quiet(): boolean;
 begin
   return settled() & f_done & !f_now;
-end;
-
-procedure check_ends();
-begin
-  if forall i: die_t do die[i].ended & die[i].window_shut endforall then
-    ends := S_DONE;
-  endif;
 end;
 
 -- A rise before the end of the margin sets the flag of the running frame,
@@ -169,22 +191,39 @@ end;
 
 function unreadable(p: pulse_t): boolean;
 begin
-  return UNREAD = 1 & p = P_MARKED | UNREAD = 2 & p != P_QUIET;
+  return UNREAD = 1 & p = P_MARKED | UNREAD = 2;
+end;
+
+-- The leader withdraws a CONFIG or GO that has not gone out. One already
+-- on the line reaches the followers anyway.
+procedure leader_cancel();
+begin
+  if delivery = S_IDLE then delivery := S_GONE; endif;
+  if (late | !span_over(delivery)) & !LATE_CONFIG then waived := true; endif;
+  if !go_sent then go_line := S_GONE; endif;
 end;
 
 -- FRAME START
 
-procedure frame_start(i: die_t; unread: boolean);
+procedure frame_start(i: die_t; unread_pick: boolean; mark: boolean);
   var pulse: pulse_t;
   var closing: boolean;
+  var unread: boolean;
   var from_mark: boolean;
   var hold_start: boolean;
   var full: boolean;
   var commit: boolean;
+  var cancel: boolean;
+  var share_full: boolean;
 begin
+  -- The leader's mark follows the share unit's output in the frame start
+  -- cycle, before this frame start acts on it.
+  share_full := full_due(i) & !exchange();
+
   -- reading of the closing frame
   pulse := closing_pulse();
   closing := die[i].flag;
+  unread := unread_pick | die[i].fallback;
   die[i].started := true;
   from_mark := false;
   hold_start := false;
@@ -193,9 +232,11 @@ begin
   elsif closing then
     from_mark := pulse = P_MARKED & !unread;
     hold_start := unread & !die[i].hold;
+    if hold_start & die[i].fallback then seen_fallback_hold := true; endif;
+    if hold_start & !die[i].fallback then seen_unread_hold := true; endif;
   endif;
 
-  -- wait and hold
+  -- wait and hold, before the commit switch
   if waiting(i) then
     die[i].wait := die[i].wait + 1;
   elsif closing then
@@ -210,7 +251,21 @@ begin
     full := true;
     die[i].hold := false;
     undefine die[i].wait;
-  elsif waiting(i) then
+  endif;
+
+  -- The commit switch is F with the GO held. A full switch of a mark or a
+  -- hold cancels the drop only while the committed A is not 0, and the
+  -- commit switch then ends the wait before the wait's own switches.
+  cancel := full & die[i].pending & (OLD_RULE | die[i].committed_shed);
+  commit := f_now & die[i].pending & die[i].go & !cancel;
+  if commit & !OLD_RULE & !SWITCH_DUE & !(SHED_KEEPS_WAIT & die[i].committed_shed) then
+    if waiting(i) then seen_wait_cut := true; endif;
+    undefine die[i].wait;
+    die[i].hold := false;
+    if COMMIT_WINS then full := false; endif;
+  endif;
+
+  if waiting(i) then
     if die[i].wait = 5 then
       full := true;
       die[i].hold := true;
@@ -218,36 +273,29 @@ begin
       full := true;
       die[i].hold := false;
       undefine die[i].wait;
+      if i = 0 then seen_leader_wait := true; endif;
     endif;
   endif;
 
-  -- cancel, A in force taken before the switch
-  if full & die[i].pending then
-    if OLD_RULE | shed(die[i].config) | from_mark | hold_start
-       | SHED_WAIT & die[i].shed_wait then
-      die[i].pending := false;
-      die[i].go := false;
-      if i = 0 then
-        if delivery = S_IDLE then delivery := S_GONE; endif;
-        if (late | delivery != S_DONE & delivery != S_GONE) & !LATE_CONFIG then
-          waived := true;
-        endif;
-        if go_line = G_WAIT then go_line := G_GONE; endif;
-      endif;
-    endif;
+  -- cancel of the drop
+  cancel := full & die[i].pending & (OLD_RULE | die[i].committed_shed);
+  if commit & cancel then commit := false; endif;
+  if cancel & die[i].go then f_cancel := true; endif;
+  if commit then f_commit := true; endif;
+  if cancel then
+    die[i].pending := false;
+    die[i].go := false;
+    if i = 0 then leader_cancel(); endif;
   endif;
 
   if full & !waiting(i) then die[i].wait_over := true; endif;
-  if SHED_WAIT & full & shed(die[i].config) then die[i].shed_wait := true; endif;
-  if !waiting(i) then die[i].shed_wait := false; endif;
 
   -- switch at F
-  commit := false;
   if f_now & die[i].pending then
-    if die[i].go then
+    if commit then
       die[i].config := DROP1;
+      die[i].committed_shed := true;
       die[i].hold := false;
-      commit := true;
     else
       die[i].tristated := true;
     endif;
@@ -257,19 +305,24 @@ begin
   if full & !commit then die[i].config := full_of(die[i].config); endif;
 
   -- share unit
-  if full then die[i].due := false; endif;
+  if full then
+    die[i].due := false;
+    die[i].allon := false;
+  endif;
+  if commit & die[i].allon then
+    die[i].due := true;
+    die[i].allon := false;
+  endif;
   if !shed(die[i].config) & !held(i) then die[i].due := false; endif;
 
   -- leader's pulse
   if i = 0 then
     pulse_last := pulse_now;
-    if full_due(0) & !full & !(die[0].pending & go_line = G_WAIT)
-       & (!waiting(0) | die[0].wait <= MARK_LAST) then
+    if mark & share_full & full_due(0) & !full & !(COMMIT_WINS & commit) then
       pulse_now := P_MARKED;
-    elsif full_due(0) then
-      pulse_now := P_PLAIN;
+      seen_mark := true;
     else
-      pulse_now := P_QUIET;
+      pulse_now := P_PLAIN;
     endif;
   endif;
 
@@ -277,44 +330,55 @@ begin
 end;
 
 -- STARTSTATES
--- F lies more than 500 frames after the CONFIG's delivery. When the CONFIG
--- and the GO came long before the all-on, F can fall anywhere. Otherwise
--- the delivery comes near the end of the all-on or later, and F after
--- every wait.
+-- F lies more than 500 frames after the CONFIG's start and at least 16
+-- frames after the GO. When the CONFIG and the GO came long before the
+-- all-on, F can fall anywhere. Otherwise F comes after every wait.
 
-ruleset a_shed: boolean; near: boolean do
+ruleset a_shed: boolean; st: stage_t; leader_go: boolean; fb: boolean do
   startstate "drop pending at an all-on"
   begin
     for i: die_t do
       undefine die[i];
       die[i].ended := false;
-      die[i].window_shut := i = 0 | OLD_RULE;
-      die[i].delivered := near;
-      die[i].pending := near | i = 0;
-      die[i].go := near;
+      die[i].delivered := st != ST_NO_CONFIG;
+      die[i].go_seen := st = ST_HELD;
+      die[i].pending := st != ST_NO_CONFIG | i = 0;
+      die[i].go := st = ST_HELD;
       if a_shed then die[i].config := SHED0; else die[i].config := FULL0; endif;
+      die[i].committed_shed := a_shed;
       die[i].due := false;
+      die[i].allon := false;
       die[i].flag := false;
       die[i].hold := false;
-      die[i].shed_wait := false;
+      die[i].fallback := fb & i = DIES - 1;
       die[i].tristated := false;
       die[i].wait_over := false;
       die[i].started := false;
     endfor;
-    f_near := near;
+    stage := st;
+    go_start := leader_go;
     ends := S_IDLE;
-    if near then delivery := S_DONE; else delivery := S_IDLE; endif;
-    if near then go_line := G_DONE; else go_line := G_WAIT; endif;
-    acks := 0;
-    pulse_now := P_QUIET;
-    pulse_last := P_QUIET;
-    undefine early;
+    if st = ST_NO_CONFIG then delivery := S_IDLE; else delivery := S_DONE; endif;
+    if st = ST_HELD then go_line := S_DONE; else go_line := S_IDLE; endif;
+    go_sent := st = ST_HELD;
+    if st = ST_NO_CONFIG then acks := 0; else acks := ACK_FRAMES; endif;
+    pulse_now := P_PLAIN;
+    pulse_last := P_PLAIN;
     pre := false;
     f_now := false;
     f_done := false;
     late := false;
     waived := false;
-    window_due := false;
+    f_cancel := false;
+    f_commit := false;
+    seen_mark := false;
+    seen_go_split := false;
+    seen_f_in_wait := false;
+    seen_wait_cut := false;
+    seen_mid_config := false;
+    seen_leader_wait := false;
+    seen_fallback_hold := false;
+    seen_unread_hold := false;
   endstartstate;
 endruleset;
 
@@ -326,48 +390,55 @@ ruleset i: die_t do
   ==>
     ends := open_span(ends);
     die[i].ended := true;
-    if i = 0 then early := held(0); endif;
+    if SWITCH_DUE then die[i].allon := true; endif;
     if shed(die[i].config) | held(i) then make_due(i); endif;
-    check_ends();
-  endrule;
-
-  -- The window spans BIT_CYCLES, at least 4 x LINE_DELAY + 8, and a
-  -- follower's delivery lags its end by at most about 2 x LINE_DELAY + 3
-  -- when the leader's read-back came before the leader's end. The model
-  -- takes that as given and closes no such window before the delivery.
-  rule "window after the end closes"
-    i != 0 & die[i].ended & !die[i].window_shut & die[0].ended & (!early | die[i].delivered)
-  ==>
-    die[i].window_shut := true;
-    check_ends();
+    if !OLD_RULE & !SWITCH_DUE & exists e: die_t do
+         die[e].ended & die[e].due & !shed(die[e].config)
+       endexists
+       & exists e: die_t do
+         die[e].ended & !die[e].due & die[e].go_seen = false & die[e].pending
+       endexists then
+      seen_go_split := true;
+    endif;
+    if forall e: die_t do die[e].ended endforall then ends := S_DONE; endif;
   endrule;
 
   rule "CONFIG delivered"
-    !die[i].delivered & delivery != S_DONE & delivery != S_GONE
+    !die[i].delivered & !span_over(delivery)
   ==>
     delivery := open_span(delivery);
     die[i].delivered := true;
     if i != 0 then
       die[i].pending := true;
       if die[i].wait_over then late := true; endif;
-      if !OLD_RULE & die[i].ended & !die[i].window_shut then
-        make_due(i);
-        window_due := true;
+      if die[i].committed_shed
+         & exists e: die_t do waiting(e) & die[e].wait >= 5 endexists
+         & exists e: die_t do waiting(e) & die[e].wait < 5 endexists then
+        seen_mid_config := true;
       endif;
     endif;
     if forall e: die_t do die[e].delivered endforall then delivery := S_DONE; endif;
   endrule;
+
+  -- Every receiver takes the GO within a few cycles. The leader's own
+  -- read-back is one of them.
+  rule "GO delivered"
+    go_sent & !die[i].go_seen & !span_over(go_line)
+  ==>
+    go_line := open_span(go_line);
+    die[i].go_seen := true;
+    if die[i].pending & die[i].delivered then die[i].go := true; endif;
+    if forall e: die_t do die[e].go_seen endforall then go_line := S_DONE; endif;
+  endrule;
 endruleset;
 
--- GO reaches every receiver together. Two ACK frames go ahead of it, which
--- take about eight frames at the reset bit time.
-rule "GO delivered"
-  go_line = G_WAIT & delivery = S_DONE & acks = ACK_FRAMES & die[0].pending
+-- Two ACK frames go ahead of the GO, which take about eight frames at the
+-- reset bit time.
+rule "GO sent"
+  !go_sent & go_line = S_IDLE & delivery = S_DONE & acks = ACK_FRAMES & die[0].pending
 ==>
-  for i: die_t do
-    if die[i].pending then die[i].go := true; endif;
-  endfor;
-  go_line := G_DONE;
+  go_sent := true;
+  if go_start then die[0].go := true; endif;
 endrule;
 
 -- FRAMES
@@ -375,22 +446,32 @@ endrule;
 -- time. F is chosen at the first of them. Before the first end of the
 -- all-on at most one frame start passes.
 
-ruleset i: die_t; unread: boolean; f: boolean do
+ruleset i: die_t; unread: boolean; mark: boolean; f: boolean do
   rule "frame start"
     !die[i].started
     & (any_started() | may_cross() & (any_ended() | !pre))
-    & (!unread | i != 0 & die[i].flag & unreadable(closing_pulse()))
-    & (!f | !any_started() & !f_done & any_ended() & (f_near | settled()))
+    & (!unread | i != 0 & !die[i].fallback & die[i].flag & unreadable(closing_pulse()))
+    & (!mark | i = 0)
+    & (!f | !any_started() & !f_done
+       & (stage = ST_HELD | settled()))
   ==>
     if !any_started() then
       ends := cross(ends);
       delivery := cross(delivery);
+      go_line := cross(go_line);
       if !any_ended() then pre := true; endif;
       f_now := f;
-      if f then f_done := true; endif;
+      if f then
+        f_done := true;
+        if exists a: die_t do exists b: die_t do
+             waiting(a) & waiting(b) & die[a].wait != die[b].wait
+           endexists endexists then
+          seen_f_in_wait := true;
+        endif;
+      endif;
       if delivery = S_DONE & acks < ACK_FRAMES then acks := acks + 1; endif;
     endif;
-    frame_start(i, unread);
+    frame_start(i, unread, mark);
   endrule;
 endruleset;
 
@@ -401,6 +482,7 @@ rule "margin ends"
   for i: die_t do die[i].started := false; endfor;
   ends := cross(ends);
   delivery := cross(delivery);
+  go_line := cross(go_line);
   f_now := false;
 endrule;
 
@@ -417,10 +499,17 @@ invariant "one configuration at every frame start"
     -> slots(die[a].config) = slots(die[b].config)
   endforall endforall;
 
+-- With phases shed, a drop whose F falls while some dies hold and others
+-- do not switches on the others only, and every die ends in the full set
+-- with two epochs. The lock specification lists that case, so the epoch
+-- is not checked once a die has cancelled a drop with its GO and another
+-- has switched it.
+
 invariant "one configuration at the end"
   waived | !quiet() |
   forall a: die_t do
-    die[a].config = die[0].config & !die[a].pending & !die[a].tristated
+    slots(die[a].config) = slots(die[0].config) & !die[a].pending & !die[a].tristated
+    & (die[a].config = die[0].config | f_cancel & f_commit)
   endforall;
 
 liveness "the stack settles"
@@ -429,19 +518,34 @@ liveness "the stack settles"
 -- COVER
 -- A cover that is never hit fails the run.
 
-cover "follower due in its window"
-  OLD_RULE | window_due;
-
 cover "leader marks"
-  pulse_now = P_MARKED;
+  seen_mark;
+
+cover "leader ends its wait unmarked"
+  seen_leader_wait;
 
 cover "D of two dies a frame apart"
   exists a: die_t do exists b: die_t do
     waiting(a) & waiting(b) & die[a].started = die[b].started & die[a].wait != die[b].wait
   endexists endexists;
 
+cover "F in two waits a frame apart"
+  seen_f_in_wait;
+
+cover "commit switch ends a wait"
+  OLD_RULE | SWITCH_DUE | seen_wait_cut;
+
+cover "dies differ in the due mark from the GO"
+  OLD_RULE | SWITCH_DUE | seen_go_split;
+
 cover "follower holds after an unknown pulse"
-  UNREAD = 0 | exists i: die_t do die[i].hold & die[i].wait < 5 endexists;
+  UNREAD = 0 | seen_unread_hold;
+
+cover "die in fallback holds"
+  seen_fallback_hold;
+
+cover "CONFIG between two dies' D + 5 with phases shed"
+  seen_mid_config;
 
 cover "CONFIG withdrawn"
   delivery = S_GONE;
@@ -451,7 +555,7 @@ cover "drop cancelled on every die after its delivery"
   & forall i: die_t do die[i].config = FULL0 endforall;
 
 cover "drop switched on every die"
-  quiet() & forall i: die_t do die[i].config = DROP1 endforall;
+  SWITCH_DUE | quiet() & forall i: die_t do die[i].config = DROP1 endforall;
 
 cover "drop switched, then the full set on every die"
   quiet() & forall i: die_t do die[i].config = FULL1 endforall;
