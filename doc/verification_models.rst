@@ -354,122 +354,200 @@ The run model has no all-on, no SYNC mark and no wait for the mark, so a
 third Murphi model (``model/kvr_allon.m``) checks how a drop commit that is
 pending when an all-on ends is decided. It has a leader and two followers,
 one drop commit and one all-on, and starts with the full set in force or
-with phases shed. Either the CONFIG is delivered near the end of the all-on
-or later, and F then comes after every wait, or the CONFIG and the GO were
-delivered long before, and F can then fall at any frame start.
+with phases shed. What was delivered long before the all-on is chosen at
+the start:
+
+* the CONFIG and the GO, and F can then fall at any frame start, before the
+  ends of the all-on, among them or inside the wait of either die;
+* the CONFIG alone, and the GO then comes at any time, near the ends of the
+  all-on included;
+* nothing, and the CONFIG and then the GO come at any time.
+
+Without the GO held long before, F comes after every wait, because the GO
+goes out at least 16 frames before F. The start also chooses whether the
+leader holds its GO from the GO's start or from its read-back, and whether
+the second follower is in fallback, where it reads every pulse as unknown.
+
+The rule the model checks by default is the mended one under review:
+
+* At the end of its all-on a die marks the full set as due if A in force is
+  not 0 or it holds a shed commit with its GO. The CONFIG alone makes no die
+  due.
+* A full switch cancels a pending shed commit only while A as set by the
+  last commit switch is not 0. A full switch leaves that committed A as it
+  is.
+* A commit switch ends the wait for the mark and the hold, and the wait makes
+  no switch at D + 5 or D + 6 in that frame start. A die that is still due
+  starts a new wait at the next frame start that closes a due frame.
 
 Each die takes these events at its own time, in any order that the skews
 allow:
 
-* its end of the all-on and, on a follower, the close of the window of
-  BIT_CYCLES after it
-* the delivery of the CONFIG, the leader's read-back included
+* its end of the all-on
+* the delivery of the CONFIG and of the GO, the leader's read-backs included
 * its frame starts, and the end of the capture margin (count
   ``capture_window_i + 16``), which decides the frame of its due flag
-* the GO, at every die together and at least two frame starts after the
-  CONFIG, because two ACK frames go ahead of it
 * F, the same frame start on every die
 
 The ends of the all-on lie within a few cycles of each other, and so do the
-deliveries, so each group may straddle one frame start or one end of the
-margin but not two. The dies take their frame starts one at a time, so D of
-two dies can differ by one frame and a delivery can fall between their
-frame starts. At each frame start the model applies the wait (the hold at
-D + 5 and the switch at D + 6), the hold after an unknown pulse, the
-leader's mark and a follower's reading of it, the cancel of the drop at a
-full switch, and the switch at F or the tri-state of a die that holds the
-CONFIG without GO.
+deliveries of each frame, so each group may straddle one frame start or one
+end of the margin but not two. The dies take their frame starts one at a
+time, so D of two dies can differ by one frame. At each frame start the
+model applies, in this order, the reading of the closing frame's pulse
+(marked, plain or unknown, which acts only in a due frame), the wait and the
+hold, the cancel at a full switch, the commit switch at F or the tri-state
+of a die that holds the CONFIG without GO, and the leader's mark. The leader
+marks at any frame start its rules allow (due, exchange low, not a full
+switch) or not at all, which stands for a leader that cannot mark. The
+share unit's output is taken in the frame start cycle for the mark, and a
+commit switch there is seen from the next cycle.
 
-The model takes three things as given rather than proving them:
+The model takes two things as given rather than proving them:
 
-* When the leader's read-back comes before its own end of the all-on, no
-  follower's window closes before its delivery. BIT_CYCLES is at least
-  4 x LINE_DELAY + 8, and the delivery then lags the follower's end by about
-  2 x LINE_DELAY + 3.
-* A follower that becomes due in its window still has the due flag of the
-  frame in which the leader marks. Its delivery lags the leader's end by
-  about 3 x LINE_DELAY + 4 cycles, which is less than the margin of the flag.
-* The leader's cancel withdraws a CONFIG or GO that no die has received.
+* The margin of the due flag covers the skew of the ends of the all-on, so
+  a due follower has the flag of the frame in which the leader marks.
+* The leader's cancel withdraws a CONFIG or GO that has not gone out. One
+  already on the line reaches every receiver.
 
 It checks that the dies that switch their phases at a frame start use one
-configuration, and that once the stack has settled every die holds the same
+set of slots, and that once the stack has settled every die holds the same
 configuration with no drop pending and no die tri-stated. A liveness check
-asks that the stack can settle from every state, and eight covers (among
-them a follower due in its window, the mark, D a frame apart, the drop
-cancelled everywhere and the drop switched everywhere) fail the run if they
-are never reached.
+asks that the stack can settle from every state. Thirteen covers fail the
+run if they are never reached. Among them are the mark, a leader that ends
+its wait unmarked, D a frame apart, F inside two waits a frame apart, a
+commit switch that ends a wait, dies that differ in the due mark because
+the GO straddles the ends, a hold after an unknown pulse and one in
+fallback, a CONFIG that reaches a follower between two dies' D + 5 with
+phases shed, and the drop cancelled, switched, or switched and followed by
+the full set on every die. A cover that the chosen rule cannot reach counts
+as hit.
+
+Two cases of the lock specification (Wait for the mark) are explored but
+not counted as failures. A CONFIG still on the line at the leader's cancel
+is checked only with ``LATE_CONFIG`` set. With phases shed, once one die has
+cancelled a drop that it held with its GO and another has switched it, the
+dies may end in the full set with two epochs, and only the slots are then
+compared at the end.
 
 Constants select the rule and the stimulus:
 
-===============  =======  ====================================================
-constant         default  effect
-===============  =======  ====================================================
-``OLD_RULE``     false    due only at the die's end of the all-on, and every
-                          full switch cancels the drop
-``MARK_LAST``    4        last count of its wait (D + n) at which the leader
-                          marks
-``SHED_WAIT``    false    a wait whose switch found A in force not 0 cancels
-                          the drop at every later switch
-``UNREAD``       1        pulses a follower may read as unknown, 0 none,
-                          1 marked ones, 2 any pulse while the leader is due
-``LATE_CONFIG``  false    check runs in which the CONFIG is on the line at the
-                          leader's cancel
-``ACK_FRAMES``   2        least frame starts from the CONFIG to the GO
-===============  =======  ====================================================
+===================  =======  ================================================
+constant             default  effect
+===================  =======  ================================================
+``OLD_RULE``         false    the rule before the mend: due from the CONFIG
+                              held, every full switch cancels, and a commit
+                              switch leaves the wait running
+``UNREAD``           2        pulses of a due frame that a follower may read
+                              as unknown, 0 none, 1 marked ones, 2 any
+``COMMIT_WINS``      false    a commit switch makes no full switch, keeps the
+                              due mark and takes no mark
+``SWITCH_DUE``       false    the change below that passes
+``SHED_KEEPS_WAIT``  false    with the committed A not 0 a commit switch
+                              leaves the wait running
+``LATE_CONFIG``      false    check runs in which the CONFIG is on the line at
+                              the leader's cancel
+``ACK_FRAMES``       2        least frame starts from the CONFIG to the GO
+===================  =======  ================================================
 
 ``make model`` runs the defaults with two verifier threads, and fails on
-this model while the defaults fail (below). The figures below are from copies of the model with the constants shown, run with the
-same options and one thread so that the counts repeat. A run that fails
-stops at its first error, so its count is the states explored up to it.
-Every run took under 2 s.
+this model while the mended rule fails. ``make -C model kvr_allon`` took 5 s
+and stopped at the first error after 43,422 states. The figures below are
+from copies of the model with the constants shown, run with the same options
+and one thread so that the counts repeat. Rows marked "shed only" are
+copies whose start states all have phases shed. A run that fails stops at its
+first error, so its count is the states explored up to it. Every run took
+under 20 s.
 
-====================================  ==============================  ======
-constants                             result                          states
-====================================  ==============================  ======
-``OLD_RULE`` true                     fails, followers switch the     12,351
-                                      drop alone
-defaults (the mended rule)            fails, see below                33,447
-``MARK_LAST`` 3, ``SHED_WAIT`` true   no error                        34,801
-the same and ``UNREAD`` 2             fails, see below                61,632
-====================================  ==============================  ======
+=========================================  =======================  =======
+constants                                  result                   states
+=========================================  =======================  =======
+``OLD_RULE`` true                          fails, followers switch  281,137
+                                           the drop alone
+defaults (the mended rule)                 fails, case 1            43,841
+defaults, ``UNREAD`` 0                     fails, case 1 with the   44,027
+                                           die in fallback
+defaults, shed only                        fails, case 2            245,262
+``COMMIT_WINS`` true                       fails, case 3            126,616
+the same and ``SHED_KEEPS_WAIT`` true      fails, case 3            127,908
+``SHED_KEEPS_WAIT`` true, shed only         no error, covers of the  291,954
+                                           full set not reached
+``SWITCH_DUE`` true                        no error                 322,100
+``SWITCH_DUE`` true, ``UNREAD`` 0          no error                 124,140
+``SWITCH_DUE`` true, ``UNREAD`` 1          no error                 142,432
+``SWITCH_DUE`` true, shed only             no error                 302,048
+``SWITCH_DUE`` and ``LATE_CONFIG`` true    fails, the listed case   318,367
+=========================================  =======================  =======
 
 The old rule fails as the stack did at the pins. The leader reads its CONFIG
 back before its end of the all-on and the followers take theirs after
 theirs, so only the leader is due. It marks, cancels the drop and stays at
 the full set, and the followers ignore the mark and switch the drop at F.
 
-The mended rule as it stands fails in two ways:
+The mended rule fails in these ways:
 
-* With the full set in force the followers' ends fall before the end of the
-  margin and the leader's after it, so the leader's D is a frame later. Its
-  GO goes out late and it marks at its D + 4, which is the followers' D + 5.
-  The followers hold there without cancelling, their due flag is cleared,
-  and they ignore the mark at their D + 6. The leader cancels the drop and
-  the followers switch it at F.
-* With phases shed a follower takes the CONFIG after its own D + 5, at which
-  A in force became 0, and before the leader's D + 5. The follower's D + 6
-  then does not cancel and the leader's D + 5 does, so the follower holds
-  the drop without GO and tri-states at F.
+#. The full set is in force, and every die held the drop with its GO before
+   the all-on, so every die is due. The ends fall in one frame and F is the
+   next frame start, which is D. The leader and the first follower make the
+   commit switch there, and the leader marks the pulse of F because it is
+   still due. The follower in fallback reads the closing pulse as unknown
+   and starts to hold at F. That is a full switch, which the commit switch
+   wins, and it clears the die's due mark. At F + 1 the leader and the first
+   follower switch the full set (epoch 1, N 12), and the die in fallback,
+   whose frame F is not due, stays at the drop (N 11).
+#. Phases are shed, every die holds the drop with its GO, the leader does
+   not mark and F is D + 5. Two dies make the commit switch, which ends
+   their wait before its hold. The third reads the closing pulse as unknown
+   and holds, and its full switch cancels the drop because the committed A
+   is not 0. Its wait goes on, and at F + 1 it switches the old set's full
+   slots while the others switch the drop.
+#. With ``COMMIT_WINS`` the first case goes, but both followers read the
+   pulse at D as unknown and hold there, which clears their due marks, and
+   F is D + 1. The commit switch ends their hold, and they stay at the drop
+   while the leader, still due after F, marks and switches the full set
+   alone.
 
-Both go away when the leader marks no later than its D + 3 and a wait that
-switched with phases shed cancels at its later switches. A follower that
-reads the plain pulse of a due frame as unknown while the leader still
-waits for its GO then cancels alone (``UNREAD`` 2), and that case stays
-open.
+Case 2 goes away when a commit switch leaves the wait running while the
+committed A is not 0 (``SHED_KEEPS_WAIT``), as the lock specification has
+it today. Cases 1 and 3 come from the due mark itself. Any full switch that
+clears the mark on some dies before F and not on others splits the stack
+after F. The dies' D can differ by a frame while F is common, so a hold or
+a switch at D + 5 or D + 6 can fall before F on one die and at F on
+another. A copy in which a full switch keeps a mark from the GO while the
+committed A is 0 fails the liveness check, because every die starts a new
+wait after each one and never settles before F. We expect it also to keep a
+die due alone when the GO straddles the ends of the all-on, which was not
+run.
+
+With ``SWITCH_DUE`` the model passes. Its rule is:
+
+* At the end of its all-on a die marks the full set as due only if A in
+  force is not 0, and it records that an all-on has ended.
+* At a commit switch that puts an A other than 0 in force, a die with that
+  record marks the full set as due, as if its all-on had ended there, and
+  clears the record. A full switch also clears it, and a commit switch of
+  A 0 keeps it.
+* A full switch cancels a pending shed commit only while the committed A is
+  not 0, as in the mended rule.
+* A commit switch leaves the wait running, as the lock specification has it.
+
+With the full set in force no die is then due before F and no die holds or
+switches for the all-on, so nothing differs between the dies at F. Every
+die is due after F, whether its all-on ended before F or after it with A
+not 0, and the stack returns to the full set through the mark or the wait.
+The cost is that the first shed commit after an all-on with the full set in
+force is followed by a full switch even when the load step is long past.
 
 What the model leaves out:
 
 * Frame loss. Every die takes the CONFIG, the ACKs and the GO once, and no
-  CONFIG is repeated, so a follower that takes the CONFIG only from a
-  repeat after its window is not modelled.
-* Unreadable pulses from noise or a merged fallback pulse where the leader
-  is not due, and at the default ``UNREAD`` plain pulses read as unknown
-  where it is due.
-* Leader loss, a leader that cannot mark, and a die with no full set held.
-* A CONFIG on the line at the leader's cancel, which the lock specification
-  lists (Wait for the mark). Such runs are explored but not checked unless
-  ``LATE_CONFIG`` is set, and then a follower holds the drop without GO
-  under either rule.
-* A new all-on during the wait, a second commit, the commits of rules 1
-  and 2 after the switch, heartbeats and the newer-epoch rule.
-* Clock rates and the values of A, N, BIT_CYCLES and LINE_DELAY.
+  CONFIG is repeated.
+* Unknown pulses in frames that are not due, which change nothing in the
+  model, and a marked pulse read as plain (a cut mark, lock specification,
+  Wait for the mark).
+* Leader loss and a die with no full set held.
+* A new all-on during the wait, a second commit, the commits of share rules
+  1 and 2 after the switch, heartbeats and the newer-epoch rule. The record
+  of ``SWITCH_DUE`` kept through a commit switch of A 0 whose F falls among
+  the ends of the all-on is argued above, not checked.
+* Clock rates, the frame count from the GO to F, and the values of A, N,
+  BIT_CYCLES and LINE_DELAY.
