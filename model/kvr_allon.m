@@ -2,17 +2,25 @@
 
 const
   DIES: 3;
-  OLD_RULE: false;               -- due from the CONFIG, every full switch cancels, a commit switch keeps the wait
-  UNREAD: 2;                     -- pulses a follower may read as unknown: 0 none, 1 marked, 2 any
-  COMMIT_WINS: false;            -- a commit switch makes no full switch and keeps the due mark
-  SWITCH_DUE: false;             -- an all-on makes the full set due at the next commit switch that sheds
-  SHED_KEEPS_WAIT: false;        -- with the committed A not 0 a commit switch leaves the wait running
+  OLD_RULE: false;               -- due also from the CONFIG, no take flag, rule 2 held back by the due flag only
+  UNREAD: 2;                     -- pulses of a due frame a follower may read as unknown: 0 none, 1 marked, 2 any
   LATE_CONFIG: false;            -- check a CONFIG still on the line at the leader's cancel
   ACK_FRAMES: 2;                 -- least frame starts from the CONFIG's delivery to the GO
+
+  -- cases the rule leaves open, off by default
+  NO_MARK: false;                -- the leader may leave out every mark it could send
+  MISREAD: false;                -- a follower may read the pulse of a take frame that is not due as unknown
+  SECOND_ALLON: false;           -- a second all-on after the first has ended on every die
+  FALSE_MARK: false;             -- a follower may read a plain pulse as marked in a take frame
+  RECOMMIT_SHED: false;          -- a recommit after a missed GO carries A in force, not 0
+
+  LEADER_FRAMES: 6;              -- frame starts after the end that clear the take flag
+  FOLLOWER_FRAMES: 9;
 
 type
   die_t: 0..DIES-1;              -- die 0 leads
   step_t: 0..6;                  -- frame starts since D
+  since_t: 0..FOLLOWER_FRAMES;   -- frame starts since the end of the last all-on
   ack_t: 0..ACK_FRAMES;
   config_t: enum { FULL0, SHED0, DROP1, FULL1 };  -- epoch and A in force
   pulse_t: enum { P_PLAIN, P_MARKED };
@@ -20,33 +28,45 @@ type
   stage_t: enum { ST_HELD, ST_NO_GO, ST_NO_CONFIG };  -- what was delivered long before
 
   die_rec: record
-    ended: boolean;              -- own end of the all-on seen
+    ended: boolean;              -- own end of the first all-on seen
     delivered: boolean;          -- CONFIG delivered, on the leader its read-back
     go_seen: boolean;            -- GO delivered, on the leader its read-back
-    pending: boolean;            -- drop commit held, on the leader from its start
+    pending: boolean;            -- commit held, on the leader from its start
     go: boolean;
     config: config_t;
-    committed_shed: boolean;     -- A set by the last commit switch is not 0
-    due: boolean;                -- share unit's full-set-due mark
-    allon: boolean;              -- an all-on ended since the last shed commit switch or full switch
+    due: boolean;                -- share unit's full-set-due flag
+    take: boolean;               -- share unit's take flag
+    since: since_t;              -- undefined before the end
     flag: boolean;               -- lock unit's due flag of the running frame
+    take_frame: boolean;         -- lock unit's take flag of the running frame
     wait: step_t;
     hold: boolean;
     fallback: boolean;           -- reads every pulse as unknown
-    tristated: boolean;          -- at F without GO
-    wait_over: boolean;          -- a wait ended with a full switch
+    tristated: boolean;          -- holds a commit it cannot switch
+    wait_over: boolean;          -- a wait ended with a full switch before the CONFIG
     started: boolean;            -- frame start of the running frame passed
+    past_f: boolean;             -- frame start F passed
+    in_allon: boolean;           -- inside the second all-on
+    ended_again: boolean;        -- end of the second all-on seen
+    full_seen: boolean;          -- a full switch since the start, on the leader
   end;
 
 var
   die: array[die_t] of die_rec;
   stage: stage_t;
   go_start: boolean;             -- the leader holds its GO from the GO's start
-  ends: span_t;                  -- ends of the all-on
+  target: config_t;              -- configuration the pending commit puts in force
+  missed: boolean;               -- die 1 missed the GO of the last shed commit
+  mute: boolean;                 -- the leader cannot mark
+  near: boolean;                 -- F within the leader's take window, or before an end
+  ends: span_t;                  -- ends of the first all-on
+  starts_again: span_t;          -- starts of the second all-on
+  ends_again: span_t;            -- and its ends
   delivery: span_t;              -- the CONFIG on the line
   go_line: span_t;               -- the GO on the line
   go_sent: boolean;              -- GO started at the leader
   acks: ack_t;                   -- frame starts since the CONFIG's delivery
+  confirm: boolean;              -- the leader asked for the full set by rule 1 or 2
   pulse_now: pulse_t;            -- leader's pulse of its running frame
   pulse_last: pulse_t;           -- and of the frame before
   pre: boolean;                  -- a frame start passed before any end
@@ -56,16 +76,6 @@ var
   waived: boolean;               -- and the leader cancelled, or cancelled as it was delivered
   f_cancel: boolean;             -- with phases shed a full switch cancelled a drop held with its GO
   f_commit: boolean;             -- and another die switched it
-
-  -- cover marks
-  seen_mark: boolean;
-  seen_go_split: boolean;        -- one die due from its GO and another not
-  seen_f_in_wait: boolean;       -- F inside the waits of two dies whose D are a frame apart
-  seen_wait_cut: boolean;        -- a commit switch ended a wait
-  seen_mid_config: boolean;      -- CONFIG between two dies' D + 5 with phases shed
-  seen_leader_wait: boolean;     -- the leader ended its wait without a mark
-  seen_fallback_hold: boolean;
-  seen_unread_hold: boolean;     -- a follower not in fallback held after an unknown pulse
 
 -- HELPERS
 
@@ -89,23 +99,36 @@ begin
   endswitch;
 end;
 
--- A drop counts towards the due mark once its GO is held, under the old
--- rule once its CONFIG is, and never when the due mark waits for the switch.
+function shed_commit(): boolean;
+begin
+  return shed(target);
+end;
+
+-- Under the old rule a drop counts towards the due flag once its CONFIG is
+-- held.
 function held(i: die_t): boolean;
 begin
-  if OLD_RULE then return die[i].pending & die[i].delivered; endif;
-  if SWITCH_DUE then return false; endif;
-  return die[i].pending & die[i].go;
+  return OLD_RULE & die[i].pending & die[i].delivered & shed_commit();
+end;
+
+function running_out(i: die_t): boolean;
+begin
+  return die[i].ended & !die[i].in_allon;
 end;
 
 function full_due(i: die_t): boolean;
 begin
-  return die[i].ended & die[i].due & (shed(die[i].config) | held(i));
+  return running_out(i) & die[i].due & (shed(die[i].config) | held(i));
+end;
+
+function take_out(i: die_t): boolean;
+begin
+  return running_out(i) & die[i].take & shed(die[i].config);
 end;
 
 function switching(i: die_t): boolean;
 begin
-  return die[i].ended & !die[i].hold & !die[i].tristated;
+  return die[i].ended & !die[i].hold & !die[i].tristated & !die[i].in_allon;
 end;
 
 function waiting(i: die_t): boolean;
@@ -115,7 +138,17 @@ end;
 
 function exchange(): boolean;
 begin
-  return die[0].pending & !die[0].go_seen;
+  return die[0].pending & !die[0].go_seen | confirm;
+end;
+
+function take_possible(): boolean;
+begin
+  return exists i: die_t do !shed(die[i].config) endexists & shed_commit();
+end;
+
+function may_mark(): boolean;
+begin
+  return !mute & (full_due(0) | take_out(0)) & !exchange();
 end;
 
 function any_started(): boolean;
@@ -142,7 +175,8 @@ end;
 -- frame start or one end of the capture margin, never two.
 function may_cross(): boolean;
 begin
-  return ends != S_CROSSED & delivery != S_CROSSED & go_line != S_CROSSED;
+  return ends != S_CROSSED & delivery != S_CROSSED & go_line != S_CROSSED
+    & starts_again != S_CROSSED & ends_again != S_CROSSED;
 end;
 
 function open_span(s: span_t): span_t;
@@ -163,6 +197,9 @@ end;
 function settled(): boolean;
 begin
   return ends = S_DONE & span_over(delivery) & span_over(go_line)
+    & pulse_now = P_PLAIN & pulse_last = P_PLAIN
+    & (starts_again = S_IDLE | ends_again = S_DONE)
+    & !die[0].take
     & forall i: die_t do
         !waiting(i) & !die[i].hold & !full_due(i) & !die[i].flag
       endforall;
@@ -173,11 +210,25 @@ begin
   return settled() & f_done & !f_now;
 end;
 
+-- The leader's last frame start for a mark: its sixth after the end with
+-- the take flag, or D + 4 in its wait.
+function last_chance(): boolean;
+begin
+  return pulse_now != P_MARKED
+    & (take_out(0) & die[0].since = LEADER_FRAMES - 1
+       | waiting(0) & die[0].wait = 3);
+end;
+
+function must_mark(): boolean;
+begin
+  return !NO_MARK & may_mark() & last_chance();
+end;
+
 -- A rise before the end of the margin sets the flag of the running frame,
 -- and a later one the flag of the next.
 procedure make_due(i: die_t);
 begin
-  die[i].due := true;
+  if shed(die[i].config) | held(i) then die[i].due := true; endif;
   if die[i].started & full_due(i) then die[i].flag := true; endif;
 end;
 
@@ -205,38 +256,47 @@ end;
 
 -- FRAME START
 
-procedure frame_start(i: die_t; unread_pick: boolean; mark: boolean);
+procedure frame_start(i: die_t; unread_pick: boolean; mark: boolean;
+                      window: boolean; fake: boolean);
   var pulse: pulse_t;
   var closing: boolean;
+  var closing_take: boolean;
   var unread: boolean;
   var from_mark: boolean;
   var hold_start: boolean;
   var full: boolean;
   var commit: boolean;
   var cancel: boolean;
-  var share_full: boolean;
+  var marking: boolean;
+  var last: boolean;
+  var was_shed: boolean;
+  var taking: boolean;
 begin
-  -- The leader's mark follows the share unit's output in the frame start
-  -- cycle, before this frame start acts on it.
-  share_full := full_due(i) & !exchange();
+  -- The leader's mark follows the share unit's outputs in the frame start
+  -- cycle, before this frame start acts on them.
+  marking := i = 0 & mark & may_mark();
+  last := i = 0 & last_chance();
+  cover "leader marks from its take flag" OLD_RULE | marking & !full_due(0);
 
   -- reading of the closing frame
   pulse := closing_pulse();
   closing := die[i].flag;
-  unread := unread_pick | die[i].fallback;
+  closing_take := die[i].take_frame;
+  unread := unread_pick | die[i].fallback & (closing | MISREAD);
   die[i].started := true;
   from_mark := false;
   hold_start := false;
   if i = 0 then
     from_mark := pulse_now = P_MARKED;
-  elsif closing then
-    from_mark := pulse = P_MARKED & !unread;
-    hold_start := unread & !die[i].hold;
-    if hold_start & die[i].fallback then seen_fallback_hold := true; endif;
-    if hold_start & !die[i].fallback then seen_unread_hold := true; endif;
+  elsif closing | closing_take then
+    from_mark := pulse = P_MARKED & !unread | fake;
+    hold_start := closing & unread & !die[i].hold;
+    cover "follower takes a mark in a frame that is not due" OLD_RULE | from_mark & !closing;
+    cover "die in fallback holds" hold_start & die[i].fallback;
+    cover "follower holds after an unknown pulse" UNREAD = 0 | hold_start & !die[i].fallback;
   endif;
 
-  -- wait and hold, before the commit switch
+  -- wait and hold
   if waiting(i) then
     die[i].wait := die[i].wait + 1;
   elsif closing then
@@ -252,19 +312,6 @@ begin
     die[i].hold := false;
     undefine die[i].wait;
   endif;
-
-  -- The commit switch is F with the GO held. A full switch of a mark or a
-  -- hold cancels the drop only while the committed A is not 0, and the
-  -- commit switch then ends the wait before the wait's own switches.
-  cancel := full & die[i].pending & (OLD_RULE | die[i].committed_shed);
-  commit := f_now & die[i].pending & die[i].go & !cancel;
-  if commit & !OLD_RULE & !SWITCH_DUE & !(SHED_KEEPS_WAIT & die[i].committed_shed) then
-    if waiting(i) then seen_wait_cut := true; endif;
-    undefine die[i].wait;
-    die[i].hold := false;
-    if COMMIT_WINS then full := false; endif;
-  endif;
-
   if waiting(i) then
     if die[i].wait = 5 then
       full := true;
@@ -273,13 +320,14 @@ begin
       full := true;
       die[i].hold := false;
       undefine die[i].wait;
-      if i = 0 then seen_leader_wait := true; endif;
+      cover "leader ends its wait unmarked" i = 0;
     endif;
   endif;
 
-  -- cancel of the drop
-  cancel := full & die[i].pending & (OLD_RULE | die[i].committed_shed);
-  if commit & cancel then commit := false; endif;
+  -- Every full switch cancels a pending shed commit. Otherwise the commit
+  -- switch at F wins, ends the hold and leaves the wait running.
+  cancel := full & die[i].pending & shed_commit();
+  commit := f_now & die[i].pending & die[i].go & !cancel;
   if cancel & die[i].go then f_cancel := true; endif;
   if commit then f_commit := true; endif;
   if cancel then
@@ -287,15 +335,17 @@ begin
     die[i].go := false;
     if i = 0 then leader_cancel(); endif;
   endif;
-
-  if full & !waiting(i) then die[i].wait_over := true; endif;
+  if full & !waiting(i) & !die[i].delivered then die[i].wait_over := true; endif;
+  if full & i = 0 then die[i].full_seen := true; endif;
 
   -- switch at F
+  was_shed := shed(die[i].config);
   if f_now & die[i].pending then
     if commit then
-      die[i].config := DROP1;
-      die[i].committed_shed := true;
+      cover "commit switch inside a wait" waiting(i);
+      die[i].config := target;
       die[i].hold := false;
+      die[i].tristated := false;
     else
       die[i].tristated := true;
     endif;
@@ -305,63 +355,112 @@ begin
   if full & !commit then die[i].config := full_of(die[i].config); endif;
 
   -- share unit
+  if running_out(i) & die[i].since < FOLLOWER_FRAMES then
+    die[i].since := die[i].since + 1;
+  endif;
   if full then
     die[i].due := false;
-    die[i].allon := false;
-  endif;
-  if commit & die[i].allon then
-    die[i].due := true;
-    die[i].allon := false;
+    die[i].take := false;
   endif;
   if !shed(die[i].config) & !held(i) then die[i].due := false; endif;
+  taking := !OLD_RULE & commit & !was_shed & shed(die[i].config)
+    & running_out(i) & (near | window);
+  cover "a follower's take flag without the leader's" OLD_RULE | taking & window;
+  if taking then die[i].take := true; endif;
+  if running_out(i)
+     & (i = 0 & die[i].since >= LEADER_FRAMES
+        | die[i].since >= FOLLOWER_FRAMES) then
+    die[i].take := false;
+  endif;
 
   -- leader's pulse
   if i = 0 then
     pulse_last := pulse_now;
-    if mark & share_full & full_due(0) & !full & !(COMMIT_WINS & commit) then
+    if marking & !full then
       pulse_now := P_MARKED;
-      seen_mark := true;
+      cover "leader marks" true;
+      cover "leader marks at its last frame start" NO_MARK | last;
     else
       pulse_now := P_PLAIN;
     endif;
   endif;
 
   die[i].flag := full_due(i);
+  die[i].take_frame := take_out(i);
+
+  -- The count matters only up to F and while the take flag is set. An end
+  -- two frame starts before F leaves F outside every window.
+  if running_out(i) & !die[i].take & (die[i].past_f | die[i].since >= 2) then
+    die[i].since := FOLLOWER_FRAMES;
+  endif;
 end;
 
 -- STARTSTATES
 -- F lies more than 500 frames after the CONFIG's start and at least 16
 -- frames after the GO. When the CONFIG and the GO came long before the
--- all-on, F can fall anywhere. Otherwise F comes after every wait.
+-- all-on, F can fall anywhere. Otherwise F comes after every wait. With
+-- a missed GO, die 1 kept the full set in force and tri-states, the other
+-- dies shed, and the pending commit is the leader's recommit.
 
-ruleset a_shed: boolean; st: stage_t; leader_go: boolean; fb: boolean do
+ruleset a_shed: boolean; st: stage_t; leader_go: boolean; fb: boolean;
+        silent: boolean; miss: boolean do
   startstate "drop pending at an all-on"
+  var stage_v: stage_t;
+  var fallback_v: boolean;
+  var go_v: boolean;
+  var mute_v: boolean;
   begin
+    -- The missed GO is checked with every frame held before the all-on,
+    -- and the leader's own GO matters only while the GO is out.
+    stage_v := st;
+    fallback_v := fb;
+    mute_v := silent;
+    if miss then
+      stage_v := ST_HELD;
+      fallback_v := false;
+    endif;
+    go_v := leader_go & stage_v != ST_HELD;
+
     for i: die_t do
       undefine die[i];
       die[i].ended := false;
-      die[i].delivered := st != ST_NO_CONFIG;
-      die[i].go_seen := st = ST_HELD;
-      die[i].pending := st != ST_NO_CONFIG | i = 0;
-      die[i].go := st = ST_HELD;
-      if a_shed then die[i].config := SHED0; else die[i].config := FULL0; endif;
-      die[i].committed_shed := a_shed;
+      die[i].delivered := stage_v != ST_NO_CONFIG;
+      die[i].go_seen := stage_v = ST_HELD;
+      die[i].pending := stage_v != ST_NO_CONFIG | i = 0;
+      die[i].go := stage_v = ST_HELD;
+      if miss & i = 1 | !miss & !a_shed then
+        die[i].config := FULL0;
+      else
+        die[i].config := SHED0;
+      endif;
       die[i].due := false;
-      die[i].allon := false;
+      die[i].take := false;
       die[i].flag := false;
+      die[i].take_frame := false;
       die[i].hold := false;
-      die[i].fallback := fb & i = DIES - 1;
-      die[i].tristated := false;
+      die[i].fallback := fallback_v & i = DIES - 1;
+      die[i].tristated := miss & i = 1;
       die[i].wait_over := false;
       die[i].started := false;
+      die[i].past_f := false;
+      die[i].in_allon := false;
+      die[i].ended_again := false;
+      die[i].full_seen := false;
     endfor;
-    stage := st;
-    go_start := leader_go;
+    stage := stage_v;
+    go_start := go_v;
+    missed := miss;
+    if miss & !RECOMMIT_SHED then target := FULL1; else target := DROP1; endif;
+    mute := mute_v;
+    near := false;
     ends := S_IDLE;
-    if st = ST_NO_CONFIG then delivery := S_IDLE; else delivery := S_DONE; endif;
-    if st = ST_HELD then go_line := S_DONE; else go_line := S_IDLE; endif;
-    go_sent := st = ST_HELD;
-    if st = ST_NO_CONFIG then acks := 0; else acks := ACK_FRAMES; endif;
+    starts_again := S_IDLE;
+    ends_again := S_IDLE;
+    if stage_v = ST_NO_CONFIG then delivery := S_IDLE; else delivery := S_DONE; endif;
+    if stage_v = ST_HELD then go_line := S_DONE; else go_line := S_IDLE; endif;
+    go_sent := stage_v = ST_HELD;
+    if stage_v = ST_NO_CONFIG then acks := 0; else acks := ACK_FRAMES; endif;
+    confirm := false;
     pulse_now := P_PLAIN;
     pulse_last := P_PLAIN;
     pre := false;
@@ -371,36 +470,45 @@ ruleset a_shed: boolean; st: stage_t; leader_go: boolean; fb: boolean do
     waived := false;
     f_cancel := false;
     f_commit := false;
-    seen_mark := false;
-    seen_go_split := false;
-    seen_f_in_wait := false;
-    seen_wait_cut := false;
-    seen_mid_config := false;
-    seen_leader_wait := false;
-    seen_fallback_hold := false;
-    seen_unread_hold := false;
   endstartstate;
 endruleset;
 
 -- EVENTS
 
+-- A die whose end comes after its F is late and due. The windows of
+-- 128 and 256 cycles exceed the skew of F - end between two dies, so any
+-- late die puts F inside every die's window.
 ruleset i: die_t do
   rule "end of the all-on"
-    !die[i].ended
+    !die[i].ended & (!die[i].past_f | near)
   ==>
     ends := open_span(ends);
     die[i].ended := true;
-    if SWITCH_DUE then die[i].allon := true; endif;
-    if shed(die[i].config) | held(i) then make_due(i); endif;
-    if !OLD_RULE & !SWITCH_DUE & exists e: die_t do
-         die[e].ended & die[e].due & !shed(die[e].config)
-       endexists
-       & exists e: die_t do
-         die[e].ended & !die[e].due & die[e].go_seen = false & die[e].pending
-       endexists then
-      seen_go_split := true;
-    endif;
+    die[i].since := 0;
+    make_due(i);
     if forall e: die_t do die[e].ended endforall then ends := S_DONE; endif;
+  endrule;
+
+  rule "second all-on starts"
+    SECOND_ALLON & ends = S_DONE & !die[i].in_allon & !die[i].ended_again
+  ==>
+    starts_again := open_span(starts_again);
+    die[i].in_allon := true;
+    die[i].take := false;
+    if forall e: die_t do die[e].in_allon | die[e].ended_again endforall then
+      starts_again := S_DONE;
+    endif;
+  endrule;
+
+  rule "second all-on ends"
+    die[i].in_allon & starts_again = S_DONE
+  ==>
+    ends_again := open_span(ends_again);
+    die[i].in_allon := false;
+    die[i].ended_again := true;
+    die[i].since := 0;
+    make_due(i);
+    if forall e: die_t do die[e].ended_again endforall then ends_again := S_DONE; endif;
   endrule;
 
   rule "CONFIG delivered"
@@ -411,11 +519,10 @@ ruleset i: die_t do
     if i != 0 then
       die[i].pending := true;
       if die[i].wait_over then late := true; endif;
-      if die[i].committed_shed
-         & exists e: die_t do waiting(e) & die[e].wait >= 5 endexists
-         & exists e: die_t do waiting(e) & die[e].wait < 5 endexists then
-        seen_mid_config := true;
-      endif;
+      cover "CONFIG between two dies' D + 5 with phases shed"
+        shed(die[i].config)
+        & exists e: die_t do waiting(e) & die[e].wait >= 5 endexists
+        & exists e: die_t do waiting(e) & die[e].wait < 5 endexists;
     endif;
     if forall e: die_t do die[e].delivered endforall then delivery := S_DONE; endif;
   endrule;
@@ -441,37 +548,63 @@ rule "GO sent"
   if go_start then die[0].go := true; endif;
 endrule;
 
+-- Rule 1 after a full switch, rule 2 with phases shed after the all-on.
+-- The commit's F lies beyond the model, so it only keeps the exchange busy.
+rule "leader asks for the full set"
+  !confirm & !die[0].pending & running_out(0)
+  & (die[0].full_seen
+     | shed(die[0].config)
+       & (mute | !full_due(0) & (OLD_RULE | !die[0].take)))
+==>
+  confirm := true;
+endrule;
+
 -- FRAMES
 -- Frame starts of the dies lie within 3 counts and are taken one die at a
--- time. F is chosen at the first of them. Before the first end of the
--- all-on at most one frame start passes.
+-- time. F is chosen at the first of them, and with it whether F lies in
+-- the leader's take window. Before the first end of the all-on at most one
+-- frame start passes.
 
-ruleset i: die_t; unread: boolean; mark: boolean; f: boolean do
+ruleset i: die_t; unread: boolean; mark: boolean; f: boolean; n: boolean;
+        w: boolean; fake: boolean do
   rule "frame start"
     !die[i].started
     & (any_started() | may_cross() & (any_ended() | !pre))
-    & (!unread | i != 0 & !die[i].fallback & die[i].flag & unreadable(closing_pulse()))
-    & (!mark | i = 0)
+    & (!unread | i != 0 & !die[i].fallback
+       & (die[i].flag & unreadable(closing_pulse())
+          | MISREAD & die[i].take_frame))
+    & (!mark | i = 0 & may_mark())
+    & (mark | i != 0 | !must_mark())
     & (!f | !any_started() & !f_done
        & (stage = ST_HELD | settled()))
+    & (!n | f & (!take_possible()
+                 | !(die[0].ended & die[0].since >= 1) & (NO_MARK | !mute)))
+    & (n | !f | ends = S_DONE & take_possible())
+    & (!w | !OLD_RULE & i != 0 & (f_now & !near | f & !n)
+       & die[i].ended & die[i].since = 0)
+    & (!fake | FALSE_MARK & i != 0 & !unread & die[i].take_frame
+       & closing_pulse() = P_PLAIN)
   ==>
     if !any_started() then
       ends := cross(ends);
+      starts_again := cross(starts_again);
+      ends_again := cross(ends_again);
       delivery := cross(delivery);
       go_line := cross(go_line);
       if !any_ended() then pre := true; endif;
       f_now := f;
       if f then
         f_done := true;
-        if exists a: die_t do exists b: die_t do
-             waiting(a) & waiting(b) & die[a].wait != die[b].wait
-           endexists endexists then
-          seen_f_in_wait := true;
-        endif;
+        near := n;
+        cover "F in two waits a frame apart"
+          exists a: die_t do exists b: die_t do
+            waiting(a) & waiting(b) & die[a].wait != die[b].wait
+          endexists endexists;
       endif;
       if delivery = S_DONE & acks < ACK_FRAMES then acks := acks + 1; endif;
     endif;
-    frame_start(i, unread, mark);
+    if f_now then die[i].past_f := true; endif;
+    frame_start(i, unread, mark, w, fake);
   endrule;
 endruleset;
 
@@ -481,9 +614,16 @@ rule "margin ends"
 ==>
   for i: die_t do die[i].started := false; endfor;
   ends := cross(ends);
+  starts_again := cross(starts_again);
+  ends_again := cross(ends_again);
   delivery := cross(delivery);
   go_line := cross(go_line);
   f_now := false;
+
+  -- Past the round of F and the ends these no longer act.
+  if ends = S_DONE then near := false; endif;
+  pulse_last := P_PLAIN;
+  if confirm then die[0].full_seen := false; endif;
 endrule;
 
 -- INVARIANTS
@@ -516,46 +656,49 @@ liveness "the stack settles"
   quiet();
 
 -- COVER
--- A cover that is never hit fails the run.
+-- A cover that is never hit fails the run. One that the chosen constants
+-- cannot reach counts as hit.
 
-cover "leader marks"
-  seen_mark;
 
-cover "leader ends its wait unmarked"
-  seen_leader_wait;
+
+
+
+cover "a late die and an early die with the take flag"
+  OLD_RULE
+  | exists a: die_t do exists b: die_t do
+      die[a].take & die[b].ended & die[b].due & !die[b].take
+    endexists endexists;
+
+
+cover "rule 2 held back by the leader's flags"
+  OLD_RULE
+  | !mute & !confirm & !die[0].pending & running_out(0) & !die[0].full_seen
+    & shed(die[0].config) & (die[0].due | die[0].take);
+
 
 cover "D of two dies a frame apart"
   exists a: die_t do exists b: die_t do
     waiting(a) & waiting(b) & die[a].started = die[b].started & die[a].wait != die[b].wait
   endexists endexists;
 
-cover "F in two waits a frame apart"
-  seen_f_in_wait;
 
-cover "commit switch ends a wait"
-  OLD_RULE | SWITCH_DUE | seen_wait_cut;
 
-cover "dies differ in the due mark from the GO"
-  OLD_RULE | SWITCH_DUE | seen_go_split;
 
-cover "follower holds after an unknown pulse"
-  UNREAD = 0 | seen_unread_hold;
 
-cover "die in fallback holds"
-  seen_fallback_hold;
-
-cover "CONFIG between two dies' D + 5 with phases shed"
-  seen_mid_config;
 
 cover "CONFIG withdrawn"
   delivery = S_GONE;
 
 cover "drop cancelled on every die after its delivery"
-  quiet() & !waived & delivery = S_DONE
+  quiet() & !waived & !missed & delivery = S_DONE
   & forall i: die_t do die[i].config = FULL0 endforall;
 
 cover "drop switched on every die"
-  SWITCH_DUE | quiet() & forall i: die_t do die[i].config = DROP1 endforall;
+  quiet() & !missed & forall i: die_t do die[i].config = DROP1 endforall;
 
 cover "drop switched, then the full set on every die"
-  quiet() & forall i: die_t do die[i].config = FULL1 endforall;
+  quiet() & !missed & forall i: die_t do die[i].config = FULL1 endforall;
+
+cover "recommit after a missed GO switched on every die"
+  RECOMMIT_SHED
+  | quiet() & missed & forall i: die_t do die[i].config = FULL1 endforall;
