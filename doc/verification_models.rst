@@ -351,34 +351,50 @@ Drop commit at the end of an all-on
 -----------------------------------
 
 The run model has no all-on, no SYNC mark and no wait for the mark, so a
-third Murphi model (``model/kvr_allon.m``) checks how a drop commit that is
+third Murphi model (``model/kvr_allon.m``) checks how a commit that is
 pending when an all-on ends is decided. It has a leader and two followers,
-one drop commit and one all-on, and starts with the full set in force or
-with phases shed. What was delivered long before the all-on is chosen at
-the start:
+one commit and one all-on. The start chooses:
 
-* the CONFIG and the GO, and F can then fall at any frame start, before the
-  ends of the all-on, among them or inside the wait of either die;
-* the CONFIG alone, and the GO then comes at any time, near the ends of the
-  all-on included;
-* nothing, and the CONFIG and then the GO come at any time.
+* the configuration in force: the full set, phases shed, or phases shed on
+  two dies while the first follower kept the full set because it missed the
+  GO of the last shed commit (that follower tri-states, and the pending
+  commit is the leader's recommit, which it holds with its GO);
+* what was delivered long before the all-on: the CONFIG and the GO, and F can
+  then fall at any frame start, before the ends of the all-on, among them or
+  inside the wait of any die; the CONFIG alone, and the GO then comes at any
+  time, near the ends included; or nothing, and the CONFIG and then the GO
+  come at any time;
+* whether the leader holds its GO from the GO's start or from its read-back;
+* whether the second follower is in fallback, where it reads every pulse as
+  unknown;
+* whether the leader can mark at all.
 
 Without the GO held long before, F comes after every wait, because the GO
-goes out at least 16 frames before F. The start also chooses whether the
-leader holds its GO from the GO's start or from its read-back, and whether
-the second follower is in fallback, where it reads every pulse as unknown.
+goes out at least 16 frames before F. In the model the pending commit is a
+drop (A not 0) except for the recommit after a missed GO.
 
-The rule the model checks by default is the mended one under review:
+The rule the model checks by default is the following:
 
-* At the end of its all-on a die marks the full set as due if A in force is
-  not 0 or it holds a shed commit with its GO. The CONFIG alone makes no die
-  due.
-* A full switch cancels a pending shed commit only while A as set by the
-  last commit switch is not 0. A full switch leaves that committed A as it
-  is.
-* A commit switch ends the wait for the mark and the hold, and the wait makes
-  no switch at D + 5 or D + 6 in that frame start. A die that is still due
-  starts a new wait at the next frame start that closes a due frame.
+* At the end of its all-on a die marks the full set as due only if A in
+  force is not 0. No pending commit counts. The due flag alone sets the due
+  frames, the hold after an unknown pulse and the wait for the mark. It is
+  cleared at a full switch and in the cycle after a frame start with A in
+  force 0.
+* A die sets its take flag in the cycle after a frame start at which A in
+  force turns from 0 to not 0, if that frame start lies within the die's
+  take window after the end of its own all-on (128 cycles on the leader,
+  256 on a follower). The flag is cleared at the leader's sixth or a
+  follower's ninth frame start after the end, at a full switch and at the
+  start of an all-on.
+* The leader marks at a frame start at which it is due or holds the take
+  flag, no commit of its own waits for its GO, and the frame start is not a
+  full switch. A follower takes a mark in a frame whose due flag or take
+  flag is set. The take flag starts no hold and no wait.
+* The leader asks for the full set by share rule 2 only while it holds
+  neither flag, and by rule 1 after a full switch.
+* Every full switch cancels a pending shed commit. A commit switch ends the
+  hold but leaves the wait running.
+* A recommit after a missed GO commits A of 0.
 
 Each die takes these events at its own time, in any order that the skews
 allow:
@@ -386,41 +402,69 @@ allow:
 * its end of the all-on
 * the delivery of the CONFIG and of the GO, the leader's read-backs included
 * its frame starts, and the end of the capture margin (count
-  ``capture_window_i + 16``), which decides the frame of its due flag
+  ``capture_window_i + 16``), which decides the frame of its due and take
+  flags
 * F, the same frame start on every die
+* with ``SECOND_ALLON``, the start and end of a second all-on
 
 The ends of the all-on lie within a few cycles of each other, and so do the
 deliveries of each frame, so each group may straddle one frame start or one
 end of the margin but not two. The dies take their frame starts one at a
 time, so D of two dies can differ by one frame. At each frame start the
 model applies, in this order, the reading of the closing frame's pulse
-(marked, plain or unknown, which acts only in a due frame), the wait and the
-hold, the cancel at a full switch, the commit switch at F or the tri-state
-of a die that holds the CONFIG without GO, and the leader's mark. The leader
-marks at any frame start its rules allow (due, exchange low, not a full
-switch) or not at all, which stands for a leader that cannot mark. The
-share unit's output is taken in the frame start cycle for the mark, and a
+(marked, plain or unknown), the wait and the hold, the cancel at a full
+switch, the commit switch at F or the tri-state of a die that holds the
+CONFIG without GO, the share unit's flags and the leader's mark. The share
+unit's outputs are taken in the frame start cycle for the mark, and a
 commit switch there is seen from the next cycle.
 
-The model takes two things as given rather than proving them:
+The leader may mark at any frame start its rules allow or leave the mark
+out, except at the last one, its sixth frame start after the end with the
+take flag or its D + 4 in the wait. There it marks if it can. A leader
+that cannot mark is explored only where no die can set the take flag
+(phases shed, the recommit, or F outside the leader's window), because
+elsewhere it is the first of the listed cases below.
 
-* The margin of the due flag covers the skew of the ends of the all-on, so
-  a due follower has the flag of the frame in which the leader marks.
+The model takes these things as given rather than proving them:
+
+* The take window is a choice per die made at F. We assume that the
+  leader's window lies inside every follower's. ALERT, SYNC and DATA have a
+  delay of at most ``LINE_DELAY`` (61 cycles at most) between two dies, so
+  F less the end of the all-on differs between two dies by at most
+  61 + 1 + 3 = 65 cycles, which is less than the 128 cycles between the two
+  windows. F inside the leader's window, or a die whose all-on ends after
+  F, therefore puts F inside every die's window. F outside the leader's
+  window puts every die's end before F, and a follower may then still find
+  F inside its own window. At the shortest period of 283 counts a window
+  can hold only the first frame start after the end.
+* The margin of the due and take flags covers the skew of the ends of the
+  all-on, so a due or taking follower has the flag of the frame in which
+  the leader marks.
 * The leader's cancel withdraws a CONFIG or GO that has not gone out. One
   already on the line reaches every receiver.
+* The commit of the full set by share rule 1 or 2 keeps the leader's
+  exchange busy from its request to the end of the run. Its own F lies
+  beyond the model.
 
 It checks that the dies that switch their phases at a frame start use one
 set of slots, and that once the stack has settled every die holds the same
-configuration with no drop pending and no die tri-stated. A liveness check
-asks that the stack can settle from every state. Thirteen covers fail the
-run if they are never reached. Among them are the mark, a leader that ends
+configuration with no commit pending and no die tri-stated. A liveness check
+asks that the stack can settle from every state. The stack has settled when
+the ends, the CONFIG and the GO are over, F has passed, no die waits, holds
+or is due, the leader holds no take flag and no marked pulse is on the line.
+A follower's take flag may still run out.
+
+Nineteen covers fail the run if they are never reached. They are the mark,
+a mark from the take flag, a mark at the leader's last frame start, a
+follower that takes a mark in a frame that is not due, a die due after F
+alongside one with the take flag, a follower's take flag without the
+leader's, share rule 2 held back by the leader's flags, a leader that ends
 its wait unmarked, D a frame apart, F inside two waits a frame apart, a
-commit switch that ends a wait, dies that differ in the due mark because
-the GO straddles the ends, a hold after an unknown pulse and one in
+commit switch inside a wait, a hold after an unknown pulse and one in
 fallback, a CONFIG that reaches a follower between two dies' D + 5 with
-phases shed, and the drop cancelled, switched, or switched and followed by
-the full set on every die. A cover that the chosen rule cannot reach counts
-as hit.
+phases shed, a withdrawn CONFIG, the drop cancelled, switched, or switched
+and followed by the full set on every die, and the recommit switched on
+every die. A cover that the chosen constants cannot reach counts as hit.
 
 Two cases of the lock specification (Wait for the mark) are explored but
 not counted as failures. A CONFIG still on the line at the leader's cancel
@@ -429,125 +473,121 @@ cancelled a drop that it held with its GO and another has switched it, the
 dies may end in the full set with two epochs, and only the slots are then
 compared at the end.
 
-Constants select the rule and the stimulus:
+Constants select the stimulus and turn on the cases that the rule leaves
+open. Each of the last five stands for one such case and is off by default.
 
 ===================  =======  ================================================
 constant             default  effect
 ===================  =======  ================================================
-``OLD_RULE``         false    the rule before the mend: due from the CONFIG
-                              held, every full switch cancels, and a commit
-                              switch leaves the wait running
+``OLD_RULE``         false    the rule before the take flag: due also from a
+                              held CONFIG, no take flag, and share rule 2 held
+                              back only by the due flag
 ``UNREAD``           2        pulses of a due frame that a follower may read
                               as unknown, 0 none, 1 marked ones, 2 any
-``COMMIT_WINS``      false    a commit switch makes no full switch, keeps the
-                              due mark and takes no mark
-``SWITCH_DUE``       false    the change below that passes
-``SHED_KEEPS_WAIT``  false    with the committed A not 0 a commit switch
-                              leaves the wait running
 ``LATE_CONFIG``      false    check runs in which the CONFIG is on the line at
                               the leader's cancel
 ``ACK_FRAMES``       2        least frame starts from the CONFIG to the GO
+``NO_MARK``          false    the leader may leave out every mark, also with a
+                              take flag in the stack (it cannot mark, is gone
+                              or its exchange is busy)
+``MISREAD``          false    a follower may read the pulse of a take frame
+                              that is not due as unknown, and the die in
+                              fallback does so (with it off, such a frame is
+                              read as sent)
+``SECOND_ALLON``     false    a second all-on at any time after the first
+``FALSE_MARK``       false    a follower may read a plain pulse as marked in
+                              a take frame (a merged fallback pulse)
+``RECOMMIT_SHED``    false    the recommit after a missed GO carries A in
+                              force instead of 0
 ===================  =======  ================================================
 
-``make model`` runs the defaults with two verifier threads, and fails on
-this model while the mended rule fails. ``make -C model kvr_allon`` took 5 s
-and stopped at the first error after 43,422 states. The figures below are
-from copies of the model with the constants shown, run with the same options
-and one thread so that the counts repeat. Rows marked "shed only" are
-copies whose start states all have phases shed. A run that fails stops at its
-first error, so its count is the states explored up to it. Every run took
-under 20 s.
+``make model`` runs the defaults with two verifier threads.
+``make -C model kvr_allon`` found no error in 707,411 states and took 94 s
+under a load of about 9 on 8 cores. The other rows are copies of the model
+with the constants shown, run with the same options and one thread so that
+the counts repeat. A run that fails stops at its first error, so its count
+is the states explored up to it, and the trace is the shortest one.
 
-=========================================  =======================  =======
-constants                                  result                   states
-=========================================  =======================  =======
-``OLD_RULE`` true                          fails, followers switch  281,137
-                                           the drop alone
-defaults (the mended rule)                 fails, case 1            43,841
-defaults, ``UNREAD`` 0                     fails, case 1 with the   44,027
-                                           die in fallback
-defaults, shed only                        fails, case 2            245,262
-``COMMIT_WINS`` true                       fails, case 3            126,616
-the same and ``SHED_KEEPS_WAIT`` true      fails, case 3            127,908
-``SHED_KEEPS_WAIT`` true, shed only         no error, covers of the  291,954
-                                           full set not reached
-``SWITCH_DUE`` true                        no error                 322,100
-``SWITCH_DUE`` true, ``UNREAD`` 0          no error                 124,140
-``SWITCH_DUE`` true, ``UNREAD`` 1          no error                 142,432
-``SWITCH_DUE`` true, shed only             no error                 302,048
-``SWITCH_DUE`` and ``LATE_CONFIG`` true    fails, the listed case   318,367
-=========================================  =======================  =======
+===========================  ==============================  =========  =====
+constants                    result                          states     time
+===========================  ==============================  =========  =====
+defaults                     no error                        707,411    94 s
+``OLD_RULE`` true            fails, followers switch the     731,568    54 s
+                             drop alone
+``NO_MARK`` true             fails, the late die switches    599,008    43 s
+                             the full set alone at D + 6
+``MISREAD`` true             fails, an early follower keeps  169,775    11 s
+                             the drop after the mark
+``FALSE_MARK`` true          fails, a follower switches the  64,312     3 s
+                             full set alone
+``RECOMMIT_SHED`` true       fails, the follower that        80,731     4 s
+                             missed the GO switches the
+                             recommit alone
+``SECOND_ALLON`` true        fails, followers miss the mark  1,695,365  92 s
+                             (see below)
+``LATE_CONFIG`` true         fails, the listed case          700,928    52 s
+===========================  ==============================  =========  =====
 
 The old rule fails as the stack did at the pins. The leader reads its CONFIG
 back before its end of the all-on and the followers take theirs after
 theirs, so only the leader is due. It marks, cancels the drop and stays at
 the full set, and the followers ignore the mark and switch the drop at F.
 
-The mended rule fails in these ways:
+``NO_MARK``, ``MISREAD`` and ``FALSE_MARK`` fail in the cases that the rule
+leaves open, each on a drop from the full set whose F falls next to the
+ends. ``RECOMMIT_SHED`` fails as the recommit did before it carried A of 0.
 
-#. The full set is in force, and every die held the drop with its GO before
-   the all-on, so every die is due. The ends fall in one frame and F is the
-   next frame start, which is D. The leader and the first follower make the
-   commit switch there, and the leader marks the pulse of F because it is
-   still due. The follower in fallback reads the closing pulse as unknown
-   and starts to hold at F. That is a full switch, which the commit switch
-   wins, and it clears the die's due mark. At F + 1 the leader and the first
-   follower switch the full set (epoch 1, N 12), and the die in fallback,
-   whose frame F is not due, stays at the drop (N 11).
-#. Phases are shed, every die holds the drop with its GO, the leader does
-   not mark and F is D + 5. Two dies make the commit switch, which ends
-   their wait before its hold. The third reads the closing pulse as unknown
-   and holds, and its full switch cancels the drop because the committed A
-   is not 0. Its wait goes on, and at F + 1 it switches the old set's full
-   slots while the others switch the drop.
-#. With ``COMMIT_WINS`` the first case goes, but both followers read the
-   pulse at D as unknown and hold there, which clears their due marks, and
-   F is D + 1. The commit switch ends their hold, and they stay at the drop
-   while the leader, still due after F, marks and switches the full set
-   alone.
+* ``NO_MARK``: the leader and the first follower end their all-on before F
+  and take the flag, and the second follower ends after F and is due. No mark
+  comes, so the second follower holds at D + 5 and switches the full set
+  alone at D + 6 while the others keep the drop.
+* ``MISREAD``: every die takes the flag at F and the leader marks at F + 1.
+  A follower reads that pulse as unknown, which in a frame that is not due
+  starts no hold, so it keeps the drop while the leader switches the full
+  set at F + 2.
+* ``FALSE_MARK``: F lies outside the leader's window but inside the second
+  follower's. That follower reads a plain pulse as marked and switches the
+  full set alone.
+* ``RECOMMIT_SHED``: the leader and the second follower shed (A 11) and the
+  first follower kept A 0 after missing a GO. The recommit carries A 11.
+  The two shedding dies are due, the leader marks, and their full switch
+  cancels the recommit. The first follower is not due, ignores the mark and
+  switches the recommit alone at its F.
 
-Case 2 goes away when a commit switch leaves the wait running while the
-committed A is not 0 (``SHED_KEEPS_WAIT``), as the lock specification has
-it today. Cases 1 and 3 come from the due mark itself. Any full switch that
-clears the mark on some dies before F and not on others splits the stack
-after F. The dies' D can differ by a frame while F is common, so a hold or
-a switch at D + 5 or D + 6 can fall before F on one die and at F on
-another. A copy in which a full switch keeps a mark from the GO while the
-committed A is 0 fails the liveness check, because every die starts a new
-wait after each one and never settles before F. We expect it also to keep a
-die due alone when the GO straddles the ends of the all-on, which was not
-run.
+``SECOND_ALLON`` fails outside the case that the rule leaves open for a
+second all-on, which needs a drop from the full set with F next to the
+ends and has the dies due after F switch alone. The first error came from
+the start with a missed GO. Copies whose starts all have phases shed
+(1,780,635 states, 95 s) or the full set in force (998,296 states, 66 s)
+fail in the same way:
 
-With ``SWITCH_DUE`` the model passes. Its rule is:
+#. Every die is due at the end of the first all-on (phases shed), or every
+   die took the flag at F (full set, F next to the ends).
+#. The second all-on starts on the followers just before their next frame
+   start and on the leader just after its own. It lasts past the capture
+   margin and ends within the frame.
+#. The leader marks at that frame start, because its share unit's output
+   was still high there. On the followers the output was low from the
+   frame start to the end of the margin, so their frame is neither due nor
+   a take frame, and they ignore the mark.
+#. The leader switches the full set at the next frame start. The followers
+   are due again after the second all-on and keep their set until they
+   hold at D + 5 and switch at D + 6, so the two sets can meet in a slot at
+   up to six frame starts.
 
-* At the end of its all-on a die marks the full set as due only if A in
-  force is not 0, and it records that an all-on has ended.
-* At a commit switch that puts an A other than 0 in force, a die with that
-  record marks the full set as due, as if its all-on had ended there, and
-  clears the record. A full switch also clears it, and a commit switch of
-  A 0 keeps it.
-* A full switch cancels a pending shed commit only while the committed A is
-  not 0, as in the mended rule.
-* A commit switch leaves the wait running, as the lock specification has it.
-
-With the full set in force no die is then due before F and no die holds or
-switches for the all-on, so nothing differs between the dies at F. Every
-die is due after F, whether its all-on ended before F or after it with A
-not 0, and the stack returns to the full set through the mark or the wait.
-The cost is that the first shed commit after an all-on with the full set in
-force is followed by a full switch even when the load step is long past.
+The lock unit's due flag acts in the same way without the take flag, so the
+case with phases shed does not come from it.
 
 What the model leaves out:
 
 * Frame loss. Every die takes the CONFIG, the ACKs and the GO once, and no
-  CONFIG is repeated.
-* Unknown pulses in frames that are not due, which change nothing in the
-  model, and a marked pulse read as plain (a cut mark, lock specification,
-  Wait for the mark).
-* Leader loss and a die with no full set held.
-* A new all-on during the wait, a second commit, the commits of share rules
-  1 and 2 after the switch, heartbeats and the newer-epoch rule. The record
-  of ``SWITCH_DUE`` kept through a commit switch of A 0 whose F falls among
-  the ends of the all-on is argued above, not checked.
+  CONFIG is repeated. The missed GO is a start state only.
+* Unknown pulses in frames that are neither due nor take frames, which
+  change nothing, and a marked pulse read as plain in a due frame (a cut
+  mark, lock specification, Wait for the mark).
+* Leader loss, a change of role (the take flag is cleared when
+  ``enum_leader_i`` changes) and a die with no full set held.
+* A second commit other than the leader's commit of the full set, which is
+  only started, and heartbeats and the newer-epoch rule.
 * Clock rates, the frame count from the GO to F, and the values of A, N,
-  BIT_CYCLES and LINE_DELAY.
+  BIT_CYCLES and LINE_DELAY beyond the window assumption above.
