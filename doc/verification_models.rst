@@ -578,6 +578,13 @@ fail in the same way:
 The lock unit's due flag acts in the same way without the take flag, so the
 case with phases shed does not come from it.
 
+Two more copies show that the result rests on parts of the rule. With share
+rule 2 held back by the due flag only, the leader asks for the full set at
+F, its exchange stays busy, and the die due after F switches the full set
+alone at D + 6 (609,927 states, 44 s). With a follower's window allowed to
+miss an F that lies inside the leader's, that follower ignores the leader's
+mark and keeps the drop (171,628 states, 10 s).
+
 What the model leaves out:
 
 * Frame loss. Every die takes the CONFIG, the ACKs and the GO once, and no
