@@ -358,7 +358,7 @@ one commit and one all-on. The start chooses:
 * the configuration in force: the full set, phases shed, or phases shed on
   two dies while the first follower kept the full set because it missed the
   GO of the last shed commit (that follower tri-states, and the pending
-  commit is the leader's recommit, which it holds with its GO);
+  commit is the leader's recommit, which every die holds with its GO);
 * what was delivered long before the all-on: the CONFIG and the GO, and F can
   then fall at any frame start, before the ends of the all-on, among them or
   inside the wait of any die; the CONFIG alone, and the GO then comes at any
@@ -423,16 +423,17 @@ out, except at the last one, its sixth frame start after the end with the
 take flag or its D + 4 in the wait. There it marks if it can. A leader
 that cannot mark is explored only where no die can set the take flag
 (phases shed, the recommit, or F outside the leader's window), because
-elsewhere it is the first of the listed cases below.
+elsewhere it is the case that ``NO_MARK`` turns on.
 
 The model takes these things as given rather than proving them:
 
 * The take window is a choice per die made at F. We assume that the
-  leader's window lies inside every follower's. ALERT, SYNC and DATA have a
-  delay of at most ``LINE_DELAY`` (61 cycles at most) between two dies, so
-  F less the end of the all-on differs between two dies by at most
-  61 + 1 + 3 = 65 cycles, which is less than the 128 cycles between the two
-  windows. F inside the leader's window, or a die whose all-on ends after
+  leader's window lies inside every follower's. ALERT, like SYNC and DATA,
+  has a delay of at most ``LINE_DELAY`` (61 cycles at most) between two
+  dies, so the time from the end of the all-on to F differs between two
+  dies by at most 61 + 1 + 3 = 65 cycles (a synchronizer cycle and the
+  3-count frame skew added), which is less than the 128 cycles between the
+  two windows. F inside the leader's window, or a die whose all-on ends after
   F, therefore puts F inside every die's window. F outside the leader's
   window puts every die's end before F, and a follower may then still find
   F inside its own window. At the shortest period of 283 counts a window
@@ -473,8 +474,9 @@ cancelled a drop that it held with its GO and another has switched it, the
 dies may end in the full set with two epochs, and only the slots are then
 compared at the end.
 
-Constants select the stimulus and turn on the cases that the rule leaves
-open. Each of the last five stands for one such case and is off by default.
+Constants select the stimulus. The last five are off by default. The first
+four of them each turn on a case that the rule leaves open, and
+``RECOMMIT_SHED`` brings back the recommit with A in force.
 
 ===================  =======  ================================================
 constant             default  effect
