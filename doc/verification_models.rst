@@ -346,3 +346,257 @@ The formal harness found that a die that missed the winning CLAIM can
 stand as a second starter at index 0 (see the formal notes), which the
 start-up model allows, and ``enum_claim_missed`` runs that case in
 simulation.
+
+Drop commit at the end of an all-on
+-----------------------------------
+
+The run model has no all-on, no SYNC mark and no wait for the mark, so a
+third Murphi model (``model/kvr_allon.m``) checks how a commit that is
+pending when an all-on ends is decided. It has a leader and two followers,
+one commit and one all-on. The start chooses:
+
+* the configuration in force: the full set, phases shed, or phases shed on
+  two dies while the first follower kept the full set because it missed the
+  GO of the last shed commit (that follower tri-states, and the pending
+  commit is the leader's recommit, which every die holds with its GO);
+* what was delivered long before the all-on: the CONFIG and the GO, and F can
+  then fall at any frame start, before the ends of the all-on, among them or
+  inside the wait of any die; the CONFIG alone, and the GO then comes at any
+  time, near the ends included; or nothing, and the CONFIG and then the GO
+  come at any time;
+* whether the leader holds its GO from the GO's start or from its read-back;
+* whether the second follower is in fallback, where it reads every pulse as
+  unknown;
+* whether the leader can mark at all.
+
+Without the GO held long before, F comes after every wait, because the GO
+goes out at least 16 frames before F. In the model the pending commit is a
+drop (A not 0) except for the recommit after a missed GO.
+
+The rule the model checks by default is the following:
+
+* At the end of its all-on a die marks the full set as due only if A in
+  force is not 0. No pending commit counts. The due flag alone sets the due
+  frames, the hold after an unknown pulse and the wait for the mark. It is
+  cleared at a full switch and in the cycle after a frame start with A in
+  force 0.
+* A die sets its take flag in the cycle after a frame start at which A in
+  force turns from 0 to not 0, if that frame start lies within the die's
+  take window after the end of its own all-on (128 cycles on the leader,
+  256 on a follower). The flag is cleared at the leader's sixth or a
+  follower's ninth frame start after the end, at a full switch and at the
+  start of an all-on.
+* The leader marks at a frame start at which it is due or holds the take
+  flag, no commit of its own waits for its GO, and the frame start is not a
+  full switch. A follower takes a mark in a frame whose due flag or take
+  flag is set. The take flag starts no hold and no wait.
+* The leader asks for the full set by share rule 2 only while it holds
+  neither flag, and by rule 1 after a full switch.
+* Every full switch cancels a pending shed commit. A commit switch ends the
+  hold but leaves the wait running.
+* A recommit after a missed GO commits A of 0.
+
+Each die takes these events at its own time, in any order that the skews
+allow:
+
+* its end of the all-on
+* the delivery of the CONFIG and of the GO, the leader's read-backs included
+* its frame starts, and the end of the capture margin (count
+  ``capture_window_i + 16``), which decides the frame of its due and take
+  flags
+* F, the same frame start on every die
+* with ``SECOND_ALLON``, the start and end of a second all-on
+
+The ends of the all-on lie within a few cycles of each other, and so do the
+deliveries of each frame, so each group may straddle one frame start or one
+end of the margin but not two. The dies take their frame starts one at a
+time, so D of two dies can differ by one frame. At each frame start the
+model applies, in this order, the reading of the closing frame's pulse
+(marked, plain or unknown), the wait and the hold, the cancel at a full
+switch, the commit switch at F or the tri-state of a die that holds the
+CONFIG without GO, the share unit's flags and the leader's mark. The share
+unit's outputs are taken in the frame start cycle for the mark, and a
+commit switch there is seen from the next cycle.
+
+The leader may mark at any frame start its rules allow or leave the mark
+out, except at the last one, its sixth frame start after the end with the
+take flag or its D + 4 in the wait. There it marks if it can. A leader
+that cannot mark is explored only where no die can set the take flag
+(phases shed, the recommit, or F outside the leader's window), because
+elsewhere it is the case that ``NO_MARK`` turns on.
+
+The model takes these things as given rather than proving them:
+
+* The take window is a choice per die made at F. We assume that the
+  leader's window lies inside every follower's. ALERT, like SYNC and DATA,
+  has a delay of at most ``LINE_DELAY`` (61 cycles at most) between two
+  dies, so the time from the end of the all-on to F differs between two
+  dies by at most 61 + 1 + 3 = 65 cycles (a synchronizer cycle and the
+  3-count frame skew added), which is less than the 128 cycles between the
+  two windows. F inside the leader's window, or a die whose all-on ends after
+  F, therefore puts F inside every die's window. F outside the leader's
+  window puts every die's end before F, and a follower may then still find
+  F inside its own window. At the shortest period of 283 counts a window
+  can hold only the first frame start after the end.
+* The margin of the due and take flags covers the skew of the ends of the
+  all-on, so a due or taking follower has the flag of the frame in which
+  the leader marks.
+* The leader's cancel withdraws a CONFIG or GO that has not gone out. One
+  already on the line reaches every receiver.
+* The commit of the full set by share rule 1 or 2 keeps the leader's
+  exchange busy from its request to the end of the run. Its own F lies
+  beyond the model.
+
+It checks that the dies that switch their phases at a frame start use one
+set of slots, and that once the stack has settled every die holds the same
+configuration with no commit pending and no die tri-stated. A liveness check
+asks that the stack can settle from every state. The stack has settled when
+the ends, the CONFIG and the GO are over, F has passed, no die waits, holds
+or is due, the leader holds no take flag and no marked pulse is on the line.
+A follower's take flag may still run out.
+
+Nineteen covers fail the run if they are never reached. They are the mark,
+a mark from the take flag, a mark at the leader's last frame start, a
+follower that takes a mark in a frame that is not due, a die due after F
+alongside one with the take flag, a follower's take flag without the
+leader's, share rule 2 held back by the leader's flags, a leader that ends
+its wait unmarked, D a frame apart, F inside two waits a frame apart, a
+commit switch inside a wait, a hold after an unknown pulse and one in
+fallback, a CONFIG that reaches a follower between two dies' D + 5 with
+phases shed, a withdrawn CONFIG, the drop cancelled, switched, or switched
+and followed by the full set on every die, and the recommit switched on
+every die. A cover that the chosen constants cannot reach counts as hit.
+
+Two cases of the lock specification (Wait for the mark) are explored but
+not counted as failures. A CONFIG still on the line at the leader's cancel
+is checked only with ``LATE_CONFIG`` set. With phases shed, once one die has
+cancelled a drop that it held with its GO and another has switched it, the
+dies may end in the full set with two epochs, and only the slots are then
+compared at the end.
+
+Constants select the stimulus. The last five are off by default. The first
+four of them each turn on a case that the rule leaves open, and
+``RECOMMIT_SHED`` brings back the recommit with A in force.
+
+===================  =======  ================================================
+constant             default  effect
+===================  =======  ================================================
+``OLD_RULE``         false    the rule before the take flag: due also from a
+                              held CONFIG, no take flag, and share rule 2 held
+                              back only by the due flag
+``UNREAD``           2        pulses of a due frame that a follower may read
+                              as unknown, 0 none, 1 marked ones, 2 any
+``LATE_CONFIG``      false    check runs in which the CONFIG is on the line at
+                              the leader's cancel
+``ACK_FRAMES``       2        least frame starts from the CONFIG to the GO
+``NO_MARK``          false    the leader may leave out every mark, also with a
+                              take flag in the stack (it cannot mark, is gone
+                              or its exchange is busy)
+``MISREAD``          false    a follower may read the pulse of a take frame
+                              that is not due as unknown, and the die in
+                              fallback does so (with it off, such a frame is
+                              read as sent)
+``SECOND_ALLON``     false    a second all-on at any time after the first
+``FALSE_MARK``       false    a follower may read a plain pulse as marked in
+                              a take frame (a merged fallback pulse)
+``RECOMMIT_SHED``    false    the recommit after a missed GO carries A in
+                              force instead of 0
+===================  =======  ================================================
+
+``make model`` runs the defaults with two verifier threads.
+``make -C model kvr_allon`` found no error in 707,411 states and took 94 s
+under a load of about 9 on 8 cores. The other rows are copies of the model
+with the constants shown, run with the same options and one thread so that
+the counts repeat. A run that fails stops at its first error, so its count
+is the states explored up to it, and the trace is the shortest one.
+
+===========================  ==============================  =========  =====
+constants                    result                          states     time
+===========================  ==============================  =========  =====
+defaults                     no error                        707,411    94 s
+``OLD_RULE`` true            fails, followers switch the     731,568    54 s
+                             drop alone
+``NO_MARK`` true             fails, the late die switches    599,008    43 s
+                             the full set alone at D + 6
+``MISREAD`` true             fails, an early follower keeps  169,775    11 s
+                             the drop after the mark
+``FALSE_MARK`` true          fails, a follower switches the  64,312     3 s
+                             full set alone
+``RECOMMIT_SHED`` true       fails, the follower that        80,731     4 s
+                             missed the GO switches the
+                             recommit alone
+``SECOND_ALLON`` true        fails, followers miss the mark  1,695,365  92 s
+                             (see below)
+``LATE_CONFIG`` true         fails, the listed case          700,928    52 s
+===========================  ==============================  =========  =====
+
+The old rule fails as the stack did at the pins. The leader reads its CONFIG
+back before its end of the all-on and the followers take theirs after
+theirs, so only the leader is due. It marks, cancels the drop and stays at
+the full set, and the followers ignore the mark and switch the drop at F.
+
+``NO_MARK``, ``MISREAD`` and ``FALSE_MARK`` fail in the cases that the rule
+leaves open, each on a drop from the full set whose F falls next to the
+ends. ``RECOMMIT_SHED`` fails as the recommit did before it carried A of 0.
+
+* ``NO_MARK``: the leader and the first follower end their all-on before F
+  and take the flag, and the second follower ends after F and is due. No mark
+  comes, so the second follower holds at D + 5 and switches the full set
+  alone at D + 6 while the others keep the drop.
+* ``MISREAD``: every die takes the flag at F and the leader marks at F + 1.
+  A follower reads that pulse as unknown, which in a frame that is not due
+  starts no hold, so it keeps the drop while the leader switches the full
+  set at F + 2.
+* ``FALSE_MARK``: F lies outside the leader's window but inside the second
+  follower's. That follower reads a plain pulse as marked and switches the
+  full set alone.
+* ``RECOMMIT_SHED``: the leader and the second follower shed (A 11) and the
+  first follower kept A 0 after missing a GO. The recommit carries A 11.
+  The two shedding dies are due, the leader marks, and their full switch
+  cancels the recommit. The first follower is not due, ignores the mark and
+  switches the recommit alone at its F.
+
+``SECOND_ALLON`` fails outside the case that the rule leaves open for a
+second all-on, which needs a drop from the full set with F next to the
+ends and has the dies due after F switch alone. The first error came from
+the start with a missed GO. Copies whose starts all have phases shed
+(1,780,635 states, 95 s) or the full set in force (998,296 states, 66 s)
+fail in the same way:
+
+#. Every die is due at the end of the first all-on (phases shed), or every
+   die took the flag at F (full set, F next to the ends).
+#. The second all-on starts on the followers just before their next frame
+   start and on the leader just after its own. It lasts past the capture
+   margin and ends within the frame.
+#. The leader marks at that frame start, because its share unit's output
+   was still high there. On the followers the output was low from the
+   frame start to the end of the margin, so their frame is neither due nor
+   a take frame, and they ignore the mark.
+#. The leader switches the full set at the next frame start. The followers
+   are due again after the second all-on and keep their set until they
+   hold at D + 5 and switch at D + 6, so the two sets can meet in a slot at
+   up to six frame starts.
+
+The lock unit's due flag acts in the same way without the take flag, so the
+case with phases shed does not come from it.
+
+Two more copies show that the result rests on parts of the rule. With share
+rule 2 held back by the due flag only, the leader asks for the full set at
+F, its exchange stays busy, and the die due after F switches the full set
+alone at D + 6 (609,927 states, 44 s). With a follower's window allowed to
+miss an F that lies inside the leader's, that follower ignores the leader's
+mark and keeps the drop (171,628 states, 10 s).
+
+What the model leaves out:
+
+* Frame loss. Every die takes the CONFIG, the ACKs and the GO once, and no
+  CONFIG is repeated. The missed GO is a start state only.
+* Unknown pulses in frames that are neither due nor take frames, which
+  change nothing, and a marked pulse read as plain in a due frame (a cut
+  mark, lock specification, Wait for the mark).
+* Leader loss, a change of role (the take flag is cleared when
+  ``enum_leader_i`` changes) and a die with no full set held.
+* A second commit other than the leader's commit of the full set, which is
+  only started, and heartbeats and the newer-epoch rule.
+* Clock rates, the frame count from the GO to F, and the values of A, N,
+  BIT_CYCLES and LINE_DELAY beyond the window assumption above.
