@@ -258,7 +258,7 @@ SHED              11:0     DROP          0       drop threshold, die current sum
 SHED              27:16    ADD           0       add threshold, die current sum LSB
 SHED_DWELL        15:0     DWELL         256     frames between shed decisions
 BUS               7:0      BIT_CYCLES    24      bus bit time, 4 x LINE_DELAY + 8 or more
-BUS               15:8     LINE_DELAY    4       SYNC and DATA line delay, cycles (10 ns)
+BUS               15:8     LINE_DELAY    4       SYNC, DATA and ALERT line delay, cycles (10 ns)
 BUS               31:16    SHARE_INT.    128     share interval in 256 cycles (32,768), not 0
 LOCK              3:0      LOG2_M        4       M = 16 reference periods, 2 or more
 LOCK              7:4      LOSS_COUNT    2       K, missed SYNC edges for loss
@@ -550,12 +550,16 @@ A CONFIG arrives without the ACTIVE of its        It is not taken as pending unt
 leader and epoch                                  is held. The leader repeats both.
 A shed request while a commit is busy             Enumeration ignores it, and the current share
                                                   unit asks again later.
-An all-on ends while a drop commit is pending     With phases shed or the drop's CONFIG
-                                                  delivered, the leader marks SYNC, and every
-                                                  die switches to the full set at its next frame
-                                                  start and cancels the drop. Otherwise the drop
-                                                  switches at its F on every die. In both cases
-                                                  the leader then commits the full set.
+An all-on ends while a drop commit is pending     With phases shed, the leader marks SYNC (or
+                                                  the wait for the mark ends), and every die
+                                                  switches to the full set and cancels the drop.
+                                                  With the full set in force the drop switches at
+                                                  its F on every die, wherever its CONFIG and GO
+                                                  were at the end of the all-on. Where that F
+                                                  falls within 128 cycles of the end, the leader
+                                                  marks and every die then switches to the full
+                                                  set. In every case the leader then commits the
+                                                  full set.
 A JOIN arrives during a commit that still         The leader replaces the commit with a new
 counts the joiner                                 epoch.
 A configuration switch while the die is in        The lock unit leaves fallback at the switch

@@ -496,8 +496,8 @@ own frame read back. A follower then asks to be switched on again.
   and leader in force. It requests it again at every tick while it is still
   off from deafness and holds no pending configuration.
 * A leader that hears a re-add ACK from any die, and has no commit of its
-  own in progress, commits again with the members in force and the A in
-  force, as for a member on an older epoch (not within 128 frames of its own
+  own in progress, commits again with the members in force and A of 0, as
+  for a member on an older epoch (not within 128 frames of its own
   switch). A re-add ACK never counts as an acknowledgement.
 * The die takes that CONFIG like any member, answers ACK and turns its phases
   on at the switch. A die that was dropped while deaf is left out of that
@@ -729,7 +729,7 @@ drop, join, joiner voided  0, every live phase of the members on
 table entry write          0, every live phase of the members on
 shed                       ``share_shed_count_i``
 replacing our own commit   A of the commit replaced
-recommit on an old epoch   A in force
+recommit on an old epoch   0, every live phase of the members on
 =========================  ====================================================
 
 Join

@@ -94,9 +94,9 @@ The leader can mark a pulse by doubling its width, to ``2 x sync_width_i``
 cycles. It marks the pulse of a frame start when all of these hold in that
 cycle:
 
-* the die is in the leader mode and ``share_full_i`` is high (the full set
-  is due after an all-on, see the share specification, which raises it on
-  every die);
+* the die is in the leader mode and ``share_full_i`` or ``share_take_i`` is
+  high (the full set is due after an all-on, or the take flag is set, see
+  the share specification, All-on and load release and Take flag);
 * the full-set offsets below are ready;
 * ``enum_exchange_i`` is low, so no commit of the leader waits for its GO
   to be delivered;
@@ -135,8 +135,11 @@ another die that did not merge with the leader's, and the follower cannot
 tell which of the two it measured.
 
 A follower takes a mark only in a frame whose due flag (Hold after an
-unseen switch) is set, because the leader marks only when the full set is
-due. A marked reading in any other frame makes no full switch.
+unseen switch) or take flag is set, because the leader marks only when the
+full set is due or its own take flag is set. The take flag is latched from
+``share_take_i`` in the same way as the due flag from ``share_full_i``. It
+starts no hold and counts no wait, on the leader as on a follower. A marked
+reading in any other frame makes no full switch.
 
 The rise of a marked pulse must come after the accept of an early-part
 fall, which holds while ``capture_window_i - E`` is below
@@ -165,12 +168,16 @@ Hold after an unseen switch
 
 A follower that cannot read the pulse of a frame in which the leader may
 have marked holds its phases off, as the share specification states for
-the stack. The leader can mark only at a frame start at which it is due, and
-every die's ``share_full_i`` rises within a few cycles of the leader's, so
-the die keeps a due flag that is set when ``share_full_i`` is high at its
-frame start or at any count up to ``capture_window_i + 16`` of its frame. The
+the stack. The leader can mark only at a frame start at which it is due or
+holds its take flag. When it is due, every die's ``share_full_i`` rises
+within a few cycles of the leader's, because the share unit takes the due
+flag only from the end of the all-on and from A in force. The die therefore
+keeps a due flag that is set when ``share_full_i`` is high at its frame
+start or at any count up to ``capture_window_i + 16`` of its frame. The
 margin covers the skew of the all-on ends and frames up to ``W`` counts
-from the leader's, which fallback keeps.
+from the leader's, which fallback keeps. A mark sent from the leader's take
+flag falls in a frame with every follower's due or take flag set, and only
+the due flag makes a follower hold.
 
 The flag is not set at a frame start that is a full switch, nor later in the
 frame that such a switch begins, because ``share_full_i`` falls only in the
@@ -188,7 +195,7 @@ otherwise holds until the wait below ends.
   phase.
 * The hold ends at a commit switch (``enum_cfg_switch_i`` high at a frame
   start), at a frame start after a mark the die takes (in a frame with the
-  due flag set), at the end of the wait with a full set held, and when
+  due or the take flag set), at the end of the wait with a full set held, and when
   ``enum_sync_en_i`` falls. In the frame start cycle in which it ends the
   phases are enabled as that switch gives.
 * ``lock_hold_o`` is high from the cycle after the hold starts up to the
@@ -205,7 +212,7 @@ Wait for the mark
 A hold that waits for a pulse it may never read would leave the die off for
 a commit lead or longer, for example after a leader reset inside the
 all-on, or on a die in fallback with a dead SYNC line. We therefore bound it
-with a wait that every die counts in the same way, the leader included and
+with a wait that every due die counts in the same way, the leader included and
 whether it holds or not.
 
 The wait starts at D, the first frame start that closes a frame with the due
@@ -251,6 +258,12 @@ No two phases share a slot during the wait, for these reasons:
 
 Cases that remain:
 
+* After a drop from the full set whose F falls within a few cycles of the
+  end of the all-on, only the dies whose all-on ended after F count the
+  wait, and the others hold the take flag. Without the leader's mark (it
+  cannot mark, is gone or is busy, or a second all-on covers its D to D + 4)
+  the first switch the full set alone at D + 6 (share specification, Take
+  flag).
 * A die that reads a cut mark as plain (share specification, Dies that
   cannot see the switch) switches its old set from the stack's full switch
   to its own D + 4, and its phases can meet phases of the full set there.
@@ -942,6 +955,8 @@ port                           dir   width  meaning
 ``seq_full_slot_valid_i``      in    1/ph   full-set slot valid
 ``seq_full_held_i``            in    1      a full set is held
 ``share_full_i``               in    1      the full set is due
+``share_take_i``               in    1      the die may mark or take a mark without
+                                                a due frame (share take flag)
 ``enum_exchange_i``            in    1      a commit of the leader waits for its GO
 ``sync_pull_o``                out   1      pull SYNC low
 ``link_rx_sync_i``             in    1      start fall stamp of the receiver

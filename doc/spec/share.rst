@@ -339,10 +339,12 @@ rule   condition                                    T
 =====  ===========================================  ===================
 1      a full switch has taken place since the      L (sent as 0)
        last request
-2      ``C < L``, and an all-on has ended since     L (sent as 0)
-       the count was last full while the lock
-       cannot mark or the full set is not due,
-       or shedding is disabled
+2      ``C < L``, and an all-on has ended with      L (sent as 0)
+       no full switch since and no frame start
+       at the full count with no commit busy,
+       while the lock cannot mark or the die
+       holds neither the mark nor the take
+       flag, or shedding is disabled
 3      ``C < M``                                    M
 4      dwell passed, ``C < L`` and ``S > ADD x C``  C + 1
 5      dwell passed, ``C > M`` and                  C - 1
@@ -373,74 +375,31 @@ All-on and load release
 
 A load step changes no configuration by itself. While ``vloop_all_on_i`` is
 high no request is made, and every live phase, shed or not, is forced on
-without a slot. When the all-on ends while the die runs, the die marks the
-full set as due if A in force (``enum_active_count_i``) is not 0 there or a
-shed commit is held (``enum_shed_held_i``, a commit with the members in
-force and A not 0). The mark is cleared at a full switch, in the cycle after
-a frame start at which A in force is 0 and no shed commit is held, and when
-the die stops. A is read a cycle after the frame start, so a commit switch
-at that frame start is seen. While the full set is due and A in force is
-not 0 or a shed commit is held, the die raises ``share_shed_full_o``
-(outside an all-on). A pending commit of A of 0 (a join, a drop of a die, a
-table entry or a re-add) does not raise it, because a full switch would
-bring nothing that commit does not. With shedding disabled the leader keeps
-A at 0, so ``share_shed_full_o`` stays low and no die in doubt holds its
-phases after a load step.
+without a slot. When the all-on ends while the die runs with phases shed
+(A in force, ``enum_active_count_i``, not 0), the die marks the full set as
+due. The mark is cleared at a full switch, in the cycle after a frame start
+at which A in force is 0, and when the die stops. A is read a cycle after
+the frame start, so a commit switch at that frame start is seen. While the
+full set is due and A in force is not 0, the die raises
+``share_shed_full_o`` (outside an all-on). With shedding disabled the leader
+keeps A at 0, so ``share_shed_full_o`` stays low and no die in doubt holds
+its phases after a load step.
 
-A shed commit counts as held only from the delivery of a CONFIG frame
-(``rx_valid_i``) in its busy period or in the cycle before
-``enum_commit_busy_i`` rises, the leader's own read-back included, although
-the leader's ``enum_shed_held_i`` rises at the start of its commit.
+The mark decides which dies hold, wait and switch to the full set on their
+own (lock specification, Wait for the mark), so it must be the same on
+every die. It is therefore taken only from the end of the all-on, which
+follows the ALERT line on every die, and from A in force, which changes at
+the same frame start on every die. A commit that is pending at the end of
+the all-on does not make a die due. Its CONFIG and its GO reach the dies on
+the DATA line, and the order of a delivery and the end of the all-on can
+differ between two dies by a line delay on each line, so a mark taken from
+them could differ.
 
-The mark decides whether a pending drop is cancelled by a full switch, and
-every die that holds the drop must cancel it with the leader, so the mark
-must be the same on every die. We therefore take it only from events that
-all dies see within a few cycles of each other:
-
-* the end of the all-on, which follows the ALERT line on every die;
-* the delivery of the CONFIG, which ends on every receiver of the line
-  together;
-* A in force, which changes at the same frame start on every die.
-
-The leader's busy flag, the dies' first frame starts after the all-on and
-each die's own table are not such events.
-
-If the leader kept its mark for a commit whose CONFIG was still queued, a
-follower that took the CONFIG after its first frame start would already
-have cleared its mark. It would take no mark, make no full switch and
-switch to N = L - 1 at F, while the leader cancelled the drop. This holds
-for a commit that the leader started before the all-on as well as in the
-frame of its end, and for a CONFIG queued behind other frames, so keeping
-every die's mark for a number of frame starts would not close it. A drop
-from the full count whose CONFIG is not out when the all-on ends therefore
-switches on every die, and the leader then asks for the full set by rule 2.
-A drop whose CONFIG was delivered before the end of the all-on is cancelled
-on every die by the full switch, and so is a shed commit pending while
-phases are shed.
-
-The mark tests A rather than the count in force C, which compares A with L.
-L and the table's completeness come from the SHARE frames that each die
-received, so a die that missed the first SHARE of a new member would keep
-its mark after the others cleared theirs, take the leader's next shed
-CONFIG as due and cancel that commit alone at its D + 5. A of 0 is the full
-set by definition, and the leader sends every count at or above L as 0, so
-the mark needs no table.
-
-The dies can still disagree where the all-on ends within a few cycles of a
-CONFIG's delivery, and where it ends within the frame skew of the F of a
-commit of the full set. In the first case each die holds the commit or not
-at its own end of the all-on, and this case is not covered. In the second
-case a die whose all-on ends before its F marks the full set as due until
-the cycle after F, while a die whose all-on ends after its F does not, and
-the first die can count a wait for the mark alone (lock specification, Wait
-for the mark). That wait holds the die's phases off for the frame at D + 5
-and switches the full set in force at D + 6, so it moves no slot, but a
-shed commit that the die held in the wait would be cancelled there and
-nowhere else. The leader therefore makes no request of rules 3 to 5 before
-the ninth frame start after the end of an all-on. A die's wait ends by the
-eighth frame start after its own end of the all-on, which can be the
-leader's ninth, and a CONFIG needs far more than the frame skew to reach
-the dies.
+With the full set in force at the end of the all-on, no die is due, and a
+pending drop is left alone. It switches at its F on every die, and the
+leader then asks for the full set by rule 2. This holds whether the drop's
+CONFIG and GO were delivered long before the all-on, close to its end or
+after it.
 
 On the leader the lock unit brings the full set in with a
 marked SYNC pulse (see the lock specification, full switch). Every die then
@@ -463,6 +422,86 @@ commit switches, and the commit then changes nothing.
 A load release while a commit is pending acts through pulse skipping only.
 The unit makes no request while ``enum_commit_busy_i`` is high, so a drop
 waits for the pending commit and then for the dwell.
+
+Take flag
+~~~~~~~~~
+
+One order of events still needs the full set without a commit. A drop from
+the full set whose F falls within a few cycles of the end of the all-on
+leaves A at 0 at the end on some dies and not 0 on others. The dies whose
+all-on ends after F are due and count the wait, the others are not. To keep
+them together the leader's mark must reach every die, so the share unit
+keeps a take flag:
+
+* It is set in the cycle after a frame start at which A in force turns from
+  0 to not 0, when that frame start comes at most 128 cycles after the end
+  of the die's all-on on the leader (``enum_leader_i``), or at most 256
+  cycles on a follower.
+* It is held until the sixth frame start after the end of the all-on on the
+  leader, or the ninth on a follower, and is cleared earlier at a full
+  switch, at the start of an all-on, when ``enum_leader_i`` changes and when
+  the die stops. A die that becomes leader therefore marks only from a flag
+  it set as leader.
+* ``share_shed_take_o`` is high while the flag is set, the die runs outside
+  an all-on and A in force is not 0.
+
+The leader may mark while its take flag is set, as while the full set is
+due, but the take flag counts no wait and holds no phase. A follower takes a
+mark in a frame with the take flag as in a due frame, and an unreadable
+pulse in such a frame starts no hold (lock specification, Marked pulse).
+
+The windows come from the skews. The ends of the all-on on two dies lie
+within the ALERT line's delay (at most LINE_DELAY, 61 cycles or less) and a
+synchronizer cycle, and their frame starts within 3 counts, so the time
+from the end of the all-on to F differs between two dies by at most 65
+cycles. When it is within 128 cycles on the leader, it is within 256 on
+every follower, and every die either is due or holds the take flag. When it
+is more than 128 cycles on the leader, no die's all-on ends after F, no die
+is due and no die acts. The
+leader marks by its D + 4, and its D is at most its second frame start
+after the end of the all-on, so its six frame starts cover every mark it can
+send from the take flag, and the followers' nine cover every frame in which
+they read it.
+
+Rule 2 waits while the leader holds the take flag, as it does while the full
+set is due and the lock unit can mark, so the leader's exchange is idle when
+it marks. The drop's GO went out long before F, because the leader replaces
+a commit that still lacks an ACK 544 frames before its F.
+
+The dies can still end apart in these cases, each of which needs a drop
+from the full set whose F falls within about 128 cycles of the end of the
+all-on. The split lasts until the leader's commit of the full set:
+
+* The leader cannot mark (a SYNC width below 4, or no full-set offsets
+  ready), is gone, or a commit of its own keeps its exchange busy through
+  every frame in which it could mark. The dies whose all-on ended after F
+  then take the full set at the end of their wait, and the others keep the
+  drop, in one epoch.
+* A follower whose all-on ended before F reads the leader's mark as plain
+  or unknown (a die in fallback, a cut, a missed capture window, a second
+  fall in the window). It keeps the drop while the others switch to the
+  full set.
+* A second all-on starts before the leader's mark and ends after the last
+  frame in which the mark could be read, so no mark is sent. The dies whose
+  first all-on ended after F take the full set at the end of their wait,
+  and the others become due only at the end of the second all-on, a wait
+  later.
+* A merged fallback pulse that reads as a mark in a frame with the take flag
+  (the limits of Dies that cannot see the switch) makes the followers switch
+  while the leader does not.
+
+The mark itself can differ where the all-on ends within the frame skew of
+the F of a commit of the full set made with phases shed. A die whose all-on ends
+before its F marks the full set as due until the cycle after F, while a die
+whose all-on ends after its F does not, and the first die can count a wait
+for the mark alone (lock specification, Wait for the mark). That wait holds
+the die's phases off for the frame at D + 5 and switches the full set in
+force at D + 6, so it moves no slot, but a shed commit that the die held in
+the wait would be cancelled there and nowhere else. The leader therefore
+makes no request of rules 3 to 5 before the ninth frame start after the end
+of an all-on. A die's wait ends by the eighth frame start after its own end
+of the all-on, which can be the leader's ninth, and a CONFIG needs far more
+than the frame skew to reach the dies.
 
 Ports
 ~~~~~
@@ -672,11 +711,11 @@ The leader sends the mark only while no commit of its own waits for its GO
 to be delivered, so every die that holds the commit at the switch holds the
 same commit. While the GO is outstanding the mark waits, for a few frames.
 
-From the end of the all-on the full set is in force at most two frame starts
-later: the mark goes out at the first frame start, and the switch is at the
-next. Where no mark comes or a die cannot read it, the wait for the mark
-(lock specification) brings every die to the full set by the eighth frame
-start after the end of the all-on.
+From the end of the all-on with phases shed the full set is in force at
+most two frame starts later: the mark goes out at the first frame start,
+and the switch is at the next. Where no mark comes or a die cannot read it,
+the wait for the mark (lock specification) brings every due die to the full
+set by the eighth frame start after the end of the all-on.
 
 Dies that cannot see the switch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -685,7 +724,8 @@ No two phases may share a slot, so a die that cannot tell whether the
 switch has taken place must not switch on either set. The rule is:
 
 * Every die, not only the leader, knows when the full set is due, because
-  the all-on ends on every die within a few cycles of the ALERT line rising.
+  the all-on ends on every die within a few cycles of the ALERT line rising
+  and A in force changes at the same frame start on every die.
   ``share_shed_full_o`` is therefore raised on every die.
 * At each frame start while the full set is due, a follower reads the
   leader's pulse of the closing frame as marked, as plain, or as unknown.
@@ -693,8 +733,8 @@ switch has taken place must not switch on either set. The rule is:
   capture window missed the pulse, when the low time it measured lies
   outside the plain and the marked band, or when a second fall lay in the
   window (lock specification, Marked pulse). A follower takes a mark only
-  while the full set is due on the die, so a merged or stray wide pulse at
-  any other time changes nothing.
+  while the full set is due on the die or it holds the take flag, so a
+  merged or stray wide pulse at any other time changes nothing.
 * A follower that reads unknown at a frame start where the leader may have
   marked (lock specification, Hold after an unseen switch) takes that frame start as a full
   switch with all its phases held off (tri-stated). It repeats the full
