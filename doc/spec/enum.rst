@@ -670,8 +670,6 @@ enum_leader_index_o   index of the leader in force, from START, a grant, a
 enum_commit_busy_o    from a commit's start (leader) or a pending
                       configuration (member) until its F has passed or it
                       was abandoned
-enum_shed_held_o      while a held configuration has the member map in
-                      force and A not 0, the commit a full switch cancels
 enum_acquire_o        from entering JOIN until ``enum_state_o`` shows RUN
                       after the switch into the first configuration
 enum_joining_o        from the second GRANT to the switch into the first

@@ -516,15 +516,16 @@ port                        bits   meaning
 ``enum_leader_i``           1      the die is leader
 ``enum_members_i``          D      member map in force
 ``enum_commit_busy_i``      1      a commit is in progress
-``enum_shed_held_i``        1      a shed commit with the members in
-                                   force is held
 ``enum_active_count_i``     6      A in force, 0 for every live phase
 ``vloop_all_on_i``          1      all-on in progress
 ``lock_mark_ready_i``       1      the lock unit can send the mark
 ``lock_full_switch_i``      1      frame start of a full switch
 ``share_shed_req_o``        1      one-cycle commit request
 ``share_shed_count_o``      6      requested A, 0 for every live phase
-``share_shed_full_o``       1      the full set is due, on every die
+``share_shed_full_o``       1      the full set is due (phases shed at
+                                   the end of the all-on)
+``share_shed_take_o``       1      take flag, a mark is sent or taken
+                                   with no wait or hold
 ==========================  =====  ========================================
 
 P is ``PHASES_PER_DIE`` and D is ``MAX_DIES``.
