@@ -437,9 +437,9 @@ keeps a take flag:
   0 to not 0, when that frame start comes at most 128 cycles after the end
   of the die's all-on on the leader (``enum_leader_i``), or at most 256
   cycles on a follower.
-* It is held until the sixth frame start after the end of the all-on on the
-  leader, or the ninth on a follower, and is cleared earlier at a full
-  switch, at the start of an all-on, when ``enum_leader_i`` changes and when
+* It is held through the sixth frame start after the end of the all-on on
+  the leader, or the eighth on a follower, and falls in the next cycle. It
+  is cleared earlier at a full switch, at the start of an all-on, when ``enum_leader_i`` changes and when
   the die stops. A die that becomes leader therefore marks only from a flag
   it set as leader.
 * ``share_shed_take_o`` is high while the flag is set, the die runs outside
@@ -457,11 +457,12 @@ from the end of the all-on to F differs between two dies by at most 65
 cycles. When it is within 128 cycles on the leader, it is within 256 on
 every follower, and every die either is due or holds the take flag. When it
 is more than 128 cycles on the leader, no die's all-on ends after F, no die
-is due and no die acts. The
-leader marks by its D + 4, and its D is at most its second frame start
-after the end of the all-on, so its six frame starts cover every mark it can
-send from the take flag, and the followers' nine cover every frame in which
-they read it.
+is due and no die acts. The leader marks from its due flag by its D + 4,
+and its D is at most its second frame start after the end of the all-on,
+so every mark it can send comes by its sixth frame start. Its take flag
+lasts through that frame start, and a follower's through its eighth, which
+covers every frame in which a follower reads the mark, with a frame of skew
+to spare.
 
 Rule 2 waits while the leader holds the take flag, as it does while the full
 set is due and the lock unit can mark, so the leader's exchange is idle when
