@@ -487,6 +487,13 @@ all-on. The split lasts until the leader's commit of the full set:
   first all-on ended after F take the full set at the end of their wait,
   and the others become due only at the end of the second all-on, a wait
   later.
+* A second all-on starts within a few cycles of a frame start at which the
+  leader marks, after that frame start on the leader and before it on the
+  followers. The leader's mark goes out, while the followers' frame is
+  neither due nor a take frame, because their share outputs fall with the
+  all-on, so they ignore the mark until their own wait ends. This also
+  happens with phases shed and did before the take flag (the all-on model,
+  SECOND_ALLON, see the verification models).
 * A merged fallback pulse that reads as a mark in a frame with the take flag
   (the limits of Dies that cannot see the switch) makes the followers switch
   while the leader does not.
