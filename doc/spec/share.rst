@@ -487,16 +487,17 @@ all-on. The split lasts until the leader's commit of the full set:
   first all-on ended after F take the full set at the end of their wait,
   and the others become due only at the end of the second all-on, a wait
   later.
-* A second all-on starts within a few cycles of a frame start at which the
-  leader marks, after that frame start on the leader and before it on the
-  followers. The leader's mark goes out, while the followers' frame is
-  neither due nor a take frame, because their share outputs fall with the
-  all-on, so they ignore the mark until their own wait ends. This also
-  happens with phases shed and did before the take flag (the all-on model,
-  SECOND_ALLON, see the verification models).
 * A merged fallback pulse that reads as a mark in a frame with the take flag
   (the limits of Dies that cannot see the switch) makes the followers switch
   while the leader does not.
+
+A second all-on can also part the dies with phases shed, and could before
+the take flag. When it starts within a few cycles of a frame start at which
+the leader marks, after that frame start on the leader and before it on the
+followers, the leader's mark goes out while the followers' frame is neither
+due nor a take frame, because their share outputs fall with the all-on. The
+followers ignore the mark until their own wait ends (the all-on model,
+SECOND_ALLON, in the verification models).
 
 The mark itself can differ where the all-on ends within the frame skew of
 the F of a commit of the full set made with phases shed. A die whose all-on ends
