@@ -987,33 +987,44 @@ gating     all-on with the add after it, a load release during the add
 members    members that leave (their frames then ignored) and join (no
            decision until they report), other frame types, thresholds at 0
            and ADD not above DROP
-mark       eight all-ons with a lock stand-in that marks SYNC and makes the
-           next frame start a full switch, at the minimum count and, on odd
-           rounds, at the full count with a drop pending whose CONFIG was
-           delivered before the all-on (which the switch cancels), and two
-           rounds in which the lock cannot mark and the full set comes by
-           commit
+mark       eight all-ons with a lock stand-in that marks SYNC on the due
+           or the take flag and makes the next frame start a full switch,
+           at the minimum count, on odd rounds at the full count with a
+           drop pending (which switches at F), in rounds 2 and 6 with a
+           drop pending while phases are shed (which the switch cancels),
+           and two rounds in which the lock cannot mark and the full set
+           comes by commit
 w4         two dies at the full count, the follower's all-on ending 0 to 5
            cycles after the leader's, sixteen rounds: a drop requested before
            the all-on whose CONFIG arrives after the first frame start that
            follows, a drop asked for in the frame of the end, a drop
            delivered before the all-on, and a drop after an all-on while the
            follower lacks the first SHARE of a third member
+w5         two dies at the full count, a drop from the full set whose F is
+           swept from 5 cycles before to 300 cycles after the leader's end
+           of the all-on (one round a cycle, twice, seeds 19 and 23), the
+           follower's end within 8 cycles of the leader's either way (24 on
+           every third round), the CONFIG around the end, and rounds with a
+           change of leader or a second all-on while the take flag is up
 single     one die, down to one phase and back
 random     600 random actions on a random stack, twice
 =========  ==============================================================
 
-The model also checks ``share_shed_full_o`` of both instances at every
-frame start, where the commit stand-in raises ``enum_shed_held_i`` only for
-a pending commit of a count other than 0, and the confirming commit after
-each full switch. The mark scenario fails unless it saw at least six
-confirming commits and one cancelled drop. In w4 the two instances must
-also agree on ``share_shed_full_o`` at every frame start that is more than
-a cycle after both all-ons ended, and each round checks the count that
-follows: the drop and then the full set by commit in the first case, the
+The model also checks ``share_shed_full_o`` and ``share_shed_take_o`` of
+both instances in every cycle: the due flag only with A not 0 at the end of
+the all-on, the take flag only in the windows of the take flag rule, and
+neither with A at 0. It checks that rule 2 makes no request while the
+leader holds either flag, and the confirming commit after each full switch.
+The mark scenario fails unless it saw at least three confirming commits and
+one cancelled drop. In w4 the two instances must agree on
+``share_shed_full_o`` at every frame start that is more than a cycle after
+both all-ons ended, and each round checks the count that follows: the drop
+and then the full set by commit in the first and the third case, and the
 drop with no request before the ninth frame start in the second and the
-fourth, and the drop cancelled by one full switch in the third. The
-scenario fails unless the full set was due on both dies at some frame start.
+fourth. In w5 each round checks the flags each die raised against the
+model, F at its planned cycle, and the outcome: one full switch after the
+leader's mark and one confirming commit when the leader holds a flag,
+otherwise no switch, the drop in force and one commit of rule 2.
 
 CI runs every scenario at 4 phases and 8 dies. ``make sweep`` adds steps
 and random at 2 phases with 4 dies, and gating and random at 1 phase.
