@@ -1122,7 +1122,10 @@ set held is a full switch, and that the wait never counts past 6.
   wait (no mark, so a held switch at D + 5 and the full set at D + 6), a
   period change of the full set, a commit switch at the frame start of a
   full switch, which applies the commit set, and no full set held, where
-  the die holds from D + 5 until a commit switch.
+  the die holds from D + 5 until a commit switch. Four more rounds drive
+  ``share_take_i`` alone: the leader marks, also once a GO is out, and
+  where it cannot mark (a width of 3, or a GO outstanding throughout) it
+  makes no switch and no hold, because the take flag counts no wait.
 * Switch before the pending configuration is ready
   (``tb_lock_commit_late``): six commits whose switch comes with
   ``seq_next_ready_i`` low, with ready 10 to 520 cycles ahead of the first
@@ -1167,6 +1170,13 @@ set held is a full switch, and that the wait never counts past 6.
                                           D + 6
   9      none, due, no full set held      no switch, hold high after D + 6
   =====  ===============================  ==================================
+
+  Seven more rounds drive ``share_take_i`` alone. A marked pulse is taken
+  with the take flag raised just after the frame start or at count 40 of
+  the frame (before the latch closes at count 48), and at D + 3. No switch
+  and no hold follow with the flag raised at count 56, with plain pulses,
+  with an unreadable 22-cycle pulse, or in a frame begun by a full switch.
+  ``tb_lock_mark_follow_400ppm`` runs the same rounds at 400 ppm.
 
   A full switch from a mark must lie within 4 counts of the leader's next
   frame start, and every enabled full switch must carry the full-set
