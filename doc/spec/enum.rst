@@ -1118,6 +1118,18 @@ enum_twin_start_first   three dies, 0 and 2 as the twins, the first ENUM lost
                         at the other starter, whose frames are held until the
                         first starter's START. The other starter must be in
                         CHARGE then, and voids on that START
+enum_shed_full1, _2     three dies, a shed commit each round and a full switch
+                        on every die before the GO, after it, at the commit's
+                        own F or not at all, with A in force 0 or not. Every
+                        full switch cancels the held shed commit, and each
+                        die's cancels, switch at F, A, epoch, N, busy flag and
+                        tri-state must match
+enum_recommit_old_epoch phases shed, then the GO of the next shed commit lost
+                        at one die. The recommit's ACTIVE and the pending A on
+                        every die must be 0, and every die ends with every
+                        phase on in the recommit's epoch
+enum_recommit_readd     as above, with the last die deaf until it asks to be
+                        re-added
 ======================  =========================================================
 
 In ``enum_twin_starters`` the bus model delivers equal frames requested
@@ -1173,17 +1185,6 @@ stack_fault_oc_pending      the leader's own phase latches while the commit
                             commit leaves N two lower
 stack_shed_oc,              a follower's phase latches OC in a stack that
 sweep_shed_oc_d4p2          sheds, and the commit that removes it has A = 0
-enum_shed_full1,            three dies, a shed commit each round and a full
-enum_shed_full2             switch on every die before the GO, after it, at
-                            the commit's own F or not at all, with A in
-                            force 0 or not: every full switch cancels the
-                            held shed commit, and each die's cancels, switch
-                            at F, A, epoch, N, busy flag and tri-state match
-enum_recommit_old_epoch,    phases shed, then the GO of the next shed commit
-enum_recommit_readd         lost at one die, or the last die deaf until it
-                            asks to be re-added: the recommit's ACTIVE and
-                            the pending A on every die are 0, and every die
-                            ends with every phase on in its epoch
 ==========================  =================================================
 
 In ``enum_pull_cut`` the bus model keeps every request of the die out of
