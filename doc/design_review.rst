@@ -961,8 +961,110 @@ faults found and what was built instead.
        The die that held it is due and cancels the drop at its full switch,
        while the other switches to the drop at F.
      - serious
-     - Open. The window is the skew of the all-on ends (the ALERT line and
-       the synchronizers, a few cycles), and both events are asynchronous
-       between the dies.
-     - Not covered. Run 2 of ``stack_shed_mark_sweep_d2p2`` lands 3 counts
-       from it once, and both dies agree there.
+     - Closed by P1 below. A pending commit no longer makes a die due.
+     - See P1.
+
+Review of the pending drop at the end of an all-on
+--------------------------------------------------
+
+Case R6 was found at the die's pins in a stack of three dies, and its fix
+was reviewed by hand before it was built. Three proposals were broken in
+review and not built, and the fourth was built with the changes of its own
+review. The all-on model (``make model``, kvr_allon) was written alongside
+and checks the rule that was built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - P1
+     - Three dies of four phases, the full set in force, a drop from the
+       leader pending. The CONFIG reaches die B 7 to 11 cycles after the
+       end of its all-on, while the leader, at the far end of both lines,
+       reads it back before the end of its own. The leader is due and B is
+       not. At BIT_CYCLES 24 the GO follows after the leader's D + 5, so
+       the leader cancels the drop alone by its wait, and B and the third
+       die switch to it at F. B's SHARE of the newer epoch then tri-states
+       the others. In the opposite order B cancels alone.
+     - serious
+     - A die is due only with phases shed at the end of its all-on. A
+       pending commit counts for nothing, so with the full set in force a
+       pending drop switches at its F on every die and the full set
+       follows by commit (share specification, All-on and load release).
+     - ``stack_allon_config_d3``, ``stack_allon_config_d3p1`` and
+       ``stack_allon_config_rev_d3``, which split on the old design and
+       pass, ``tb_share_shed_w4`` and ``tb_share_shed_w5``, and the all-on
+       model.
+   * - P2
+     - First proposal: a follower is also due when the CONFIG reaches it
+       within a bus bit time after its end, and at the full count only a
+       full switch after a mark cancels. A die in fallback reads every
+       pulse as unknown, and its hold cancelled the drop at D while the
+       others waited without cancelling and switched at F. With the leader
+       unable to mark and F inside the wait of two dies whose D is a frame
+       apart, one switched the drop at F and then the full set at its
+       D + 6, in one epoch with the drop.
+     - serious
+     - Not built.
+     - Worked by hand, and shown by the first run of the all-on model.
+   * - P3
+     - Second proposal: due from a shed commit held with its GO, no cancel
+       at the full count, and a commit switch ends the wait. A hold clears
+       the due flag at D, the wait at D + 5 and a mark one frame start
+       later, so with F between them the dies that kept the flag took the
+       full set after F and the others kept the drop, in one epoch.
+     - serious
+     - Not built.
+     - Worked by hand, and shown by the all-on model at that rule.
+   * - P4
+     - Third proposal: the leader also due at its first two frame starts
+       after the end where A turns not 0, and followers taking a mark for
+       nine frame starts. A leader that cannot mark counted the wait alone
+       and switched the full set alone. A merged fallback pulse read as a
+       mark in such a frame switched the followers with no wait to bring
+       the dies back together.
+     - serious
+     - The take flag: set only where A turns from 0 at a frame start at
+       most 128 cycles (leader) or 256 cycles (follower) after the end, and
+       held through the sixth or the eighth frame start. On the leader it
+       allows a mark, and on a follower it lets a mark be taken. It counts
+       no wait and starts no hold, and rule 2 waits while the leader holds
+       it. The cases that remain are listed in the share specification
+       (Take flag).
+     - ``tb_share_shed_w5`` (F swept from 5 cycles before to 300 after the
+       end), ``tb_lock_mark`` and ``tb_lock_mark_follow`` (take rounds),
+       and the all-on model with its residual constants.
+   * - P5
+     - A follower that missed a shed GO keeps A 0 in force while the others
+       hold A 11. The leader's recommit carried the A in force. After an
+       all-on the others were due, took the mark and cancelled the
+       recommit, while the die that missed the GO was not due, kept it and
+       switched to it alone at F in a newer epoch.
+     - serious
+     - A recommit, after a missed GO or a re-add ACK, commits A of 0, so it
+       is never a shed commit and switches at F on every die.
+     - ``enum_recommit_old_epoch`` and ``enum_recommit_readd``, and the
+       all-on model (RECOMMIT_SHED shows the old split).
+   * - P6
+     - Take windows of 64 and 128 cycles assumed a skew below 64 cycles. At
+       LINE_DELAY 61, with ALERT as slow as SYNC and DATA, the time from
+       the end of the all-on to F differs between two dies by up to 65
+       cycles, so a follower could miss a mark the leader sent.
+     - minor
+     - Windows of 128 and 256 cycles. The interface states that LINE_DELAY
+       covers ALERT too.
+     - ``tb_share_shed_w5`` checks both window edges.
+   * - P7
+     - The all-on model: a second all-on that starts within a few cycles of
+       a frame start at which the leader marks, after it on the leader and
+       before it on the followers, lets the mark out while the followers'
+       frame is not due. The followers ignore it until their own wait
+       ends. This holds with phases shed and before this change too.
+     - minor
+     - None. Listed in the share specification (Take flag).
+     - The all-on model, SECOND_ALLON (fails, as listed). No simulation.
