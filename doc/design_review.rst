@@ -837,7 +837,8 @@ section).
        frame start after an all-on (share specification, All-on and load
        release). Clearing the mark only at a full switch for six frame
        starts was not taken, because a CONFIG queued past them still reaches
-       a follower whose mark is clear.
+       a follower whose mark is clear. The held term was later taken out
+       (P1).
      - ``tb_share_shed_w4``, in both simulators, with a follower that lacks
        a member's first SHARE in one case. A CONFIG delivered within a few
        cycles of the end of the all-on is not covered.
@@ -942,7 +943,8 @@ faults found and what was built instead.
        the leader from its own read-back, and the mark is set at the end of
        the all-on only while A in force is not 0 or a shed commit is held
        (row W4). In this case neither die is due, the drop switches on
-       both, and the full set follows by commit.
+       both, and the full set follows by commit. The held term was later
+       taken out (P1).
      - ``tb_share_shed_w4`` (round 0), both simulators, and
        ``stack_shed_mark_sweep_d2p2`` (event simulator).
    * - R5
