@@ -255,12 +255,21 @@ known, and names the listed tests that passed.
 
 Targets and checks that are missed:
 
-- A shed CONFIG delivered within a few cycles of the end of an all-on can
-  be held at the end of the all-on on one die and not on another, because
-  the all-on ends a few cycles apart on the dies. The die that held it
-  cancels the drop at its full switch while the other switches to it at F,
-  so the dies disagree on N until a later commit (design review, R6). This
-  was found by reasoning and has no test that hits the window.
+- A drop from the full set whose F falls within about 128 cycles of the end
+  of an all-on leaves the dies whose all-on ended after F due and the others
+  holding only the take flag, so the full set comes back together only
+  through the leader's mark. Where the leader cannot mark, is gone or is
+  busy through its mark frames, where a follower misreads the mark, where a
+  second all-on covers the mark frames, or where a merged fallback pulse
+  reads as a mark in a take frame, the dies run two slot sets in one epoch
+  until the leader's commit of the full set (share specification, Take
+  flag; design review, P4). The all-on model shows each of these behind its
+  own constant, and no simulation drives them.
+- A second all-on that starts within a few cycles of a frame start at which
+  the leader marks, after it on the leader and before it on the followers,
+  lets the mark out while the followers' frame is not due, with or without
+  phases shed (design review, P7). The all-on model found it, and no
+  simulation drives it.
 - Identical twins (`stack_twins`), equal in clocks, reset timing, sense
   timing and ADCs, send identical frames, which are one frame on the line,
   so no rule that watches the bus can part them. Twins whose SHARE payloads
