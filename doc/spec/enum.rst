@@ -496,8 +496,8 @@ own frame read back. A follower then asks to be switched on again.
   and leader in force. It requests it again at every tick while it is still
   off from deafness and holds no pending configuration.
 * A leader that hears a re-add ACK from any die, and has no commit of its
-  own in progress, commits again with the members in force and the A in
-  force, as for a member on an older epoch (not within 128 frames of its own
+  own in progress, commits again with the members in force and A of 0, as
+  for a member on an older epoch (not within 128 frames of its own
   switch). A re-add ACK never counts as an acknowledgement.
 * The die takes that CONFIG like any member, answers ACK and turns its phases
   on at the switch. A die that was dropped while deaf is left out of that
@@ -670,8 +670,6 @@ enum_leader_index_o   index of the leader in force, from START, a grant, a
 enum_commit_busy_o    from a commit's start (leader) or a pending
                       configuration (member) until its F has passed or it
                       was abandoned
-enum_shed_held_o      while a held configuration has the member map in
-                      force and A not 0, the commit a full switch cancels
 enum_acquire_o        from entering JOIN until ``enum_state_o`` shows RUN
                       after the switch into the first configuration
 enum_joining_o        from the second GRANT to the switch into the first
@@ -729,7 +727,7 @@ drop, join, joiner voided  0, every live phase of the members on
 table entry write          0, every live phase of the members on
 shed                       ``share_shed_count_i``
 replacing our own commit   A of the commit replaced
-recommit on an old epoch   A in force
+recommit on an old epoch   0, every live phase of the members on
 =========================  ====================================================
 
 Join
@@ -1120,6 +1118,18 @@ enum_twin_start_first   three dies, 0 and 2 as the twins, the first ENUM lost
                         at the other starter, whose frames are held until the
                         first starter's START. The other starter must be in
                         CHARGE then, and voids on that START
+enum_shed_full1, _2     three dies, a shed commit each round and a full switch
+                        on every die before the GO, after it, at the commit's
+                        own F or not at all, with A in force 0 or not. Every
+                        full switch cancels the held shed commit, and each
+                        die's cancels, switch at F, A, epoch, N, busy flag and
+                        tri-state must match
+enum_recommit_old_epoch phases shed, then the GO of the next shed commit lost
+                        at one die. The recommit's ACTIVE and the pending A on
+                        every die must be 0, and every die ends with every
+                        phase on in the recommit's epoch
+enum_recommit_readd     as above, with the last die deaf until it asks to be
+                        re-added
 ======================  =========================================================
 
 In ``enum_twin_starters`` the bus model delivers equal frames requested

@@ -339,10 +339,12 @@ rule   condition                                    T
 =====  ===========================================  ===================
 1      a full switch has taken place since the      L (sent as 0)
        last request
-2      ``C < L``, and an all-on has ended since     L (sent as 0)
-       the count was last full while the lock
-       cannot mark or the full set is not due,
-       or shedding is disabled
+2      ``C < L``, and an all-on has ended with      L (sent as 0)
+       no full switch since and no frame start
+       at the full count with no commit busy,
+       while the lock cannot mark or the die
+       holds neither the mark nor the take
+       flag, or shedding is disabled
 3      ``C < M``                                    M
 4      dwell passed, ``C < L`` and ``S > ADD x C``  C + 1
 5      dwell passed, ``C > M`` and                  C - 1
@@ -373,74 +375,31 @@ All-on and load release
 
 A load step changes no configuration by itself. While ``vloop_all_on_i`` is
 high no request is made, and every live phase, shed or not, is forced on
-without a slot. When the all-on ends while the die runs, the die marks the
-full set as due if A in force (``enum_active_count_i``) is not 0 there or a
-shed commit is held (``enum_shed_held_i``, a commit with the members in
-force and A not 0). The mark is cleared at a full switch, in the cycle after
-a frame start at which A in force is 0 and no shed commit is held, and when
-the die stops. A is read a cycle after the frame start, so a commit switch
-at that frame start is seen. While the full set is due and A in force is
-not 0 or a shed commit is held, the die raises ``share_shed_full_o``
-(outside an all-on). A pending commit of A of 0 (a join, a drop of a die, a
-table entry or a re-add) does not raise it, because a full switch would
-bring nothing that commit does not. With shedding disabled the leader keeps
-A at 0, so ``share_shed_full_o`` stays low and no die in doubt holds its
-phases after a load step.
+without a slot. When the all-on ends while the die runs with phases shed
+(A in force, ``enum_active_count_i``, not 0), the die marks the full set as
+due. The mark is cleared at a full switch, in the cycle after a frame start
+at which A in force is 0, and when the die stops. A is read a cycle after
+the frame start, so a commit switch at that frame start is seen. While the
+full set is due and A in force is not 0, the die raises
+``share_shed_full_o`` (outside an all-on). With shedding disabled the leader
+keeps A at 0, so ``share_shed_full_o`` stays low and no die in doubt holds
+its phases after a load step.
 
-A shed commit counts as held only from the delivery of a CONFIG frame
-(``rx_valid_i``) in its busy period or in the cycle before
-``enum_commit_busy_i`` rises, the leader's own read-back included, although
-the leader's ``enum_shed_held_i`` rises at the start of its commit.
+The mark decides which dies hold, wait and switch to the full set on their
+own (lock specification, Wait for the mark), so it must be the same on
+every die. It is therefore taken only from the end of the all-on, which
+follows the ALERT line on every die, and from A in force, which changes at
+the same frame start on every die. A commit that is pending at the end of
+the all-on does not make a die due. Its CONFIG and its GO reach the dies on
+the DATA line, and the order of a delivery and the end of the all-on can
+differ between two dies by a line delay on each line, so a mark taken from
+them could differ.
 
-The mark decides whether a pending drop is cancelled by a full switch, and
-every die that holds the drop must cancel it with the leader, so the mark
-must be the same on every die. We therefore take it only from events that
-all dies see within a few cycles of each other:
-
-* the end of the all-on, which follows the ALERT line on every die;
-* the delivery of the CONFIG, which ends on every receiver of the line
-  together;
-* A in force, which changes at the same frame start on every die.
-
-The leader's busy flag, the dies' first frame starts after the all-on and
-each die's own table are not such events.
-
-If the leader kept its mark for a commit whose CONFIG was still queued, a
-follower that took the CONFIG after its first frame start would already
-have cleared its mark. It would take no mark, make no full switch and
-switch to N = L - 1 at F, while the leader cancelled the drop. This holds
-for a commit that the leader started before the all-on as well as in the
-frame of its end, and for a CONFIG queued behind other frames, so keeping
-every die's mark for a number of frame starts would not close it. A drop
-from the full count whose CONFIG is not out when the all-on ends therefore
-switches on every die, and the leader then asks for the full set by rule 2.
-A drop whose CONFIG was delivered before the end of the all-on is cancelled
-on every die by the full switch, and so is a shed commit pending while
-phases are shed.
-
-The mark tests A rather than the count in force C, which compares A with L.
-L and the table's completeness come from the SHARE frames that each die
-received, so a die that missed the first SHARE of a new member would keep
-its mark after the others cleared theirs, take the leader's next shed
-CONFIG as due and cancel that commit alone at its D + 5. A of 0 is the full
-set by definition, and the leader sends every count at or above L as 0, so
-the mark needs no table.
-
-The dies can still disagree where the all-on ends within a few cycles of a
-CONFIG's delivery, and where it ends within the frame skew of the F of a
-commit of the full set. In the first case each die holds the commit or not
-at its own end of the all-on, and this case is not covered. In the second
-case a die whose all-on ends before its F marks the full set as due until
-the cycle after F, while a die whose all-on ends after its F does not, and
-the first die can count a wait for the mark alone (lock specification, Wait
-for the mark). That wait holds the die's phases off for the frame at D + 5
-and switches the full set in force at D + 6, so it moves no slot, but a
-shed commit that the die held in the wait would be cancelled there and
-nowhere else. The leader therefore makes no request of rules 3 to 5 before
-the ninth frame start after the end of an all-on. A die's wait ends by the
-eighth frame start after its own end of the all-on, which can be the
-leader's ninth, and a CONFIG needs far more than the frame skew to reach
-the dies.
+With the full set in force at the end of the all-on, no die is due, and a
+pending drop is left alone. It switches at its F on every die, and the
+leader then asks for the full set by rule 2. This holds whether the drop's
+CONFIG and GO were delivered long before the all-on, close to its end or
+after it.
 
 On the leader the lock unit brings the full set in with a
 marked SYNC pulse (see the lock specification, full switch). Every die then
@@ -464,6 +423,95 @@ A load release while a commit is pending acts through pulse skipping only.
 The unit makes no request while ``enum_commit_busy_i`` is high, so a drop
 waits for the pending commit and then for the dwell.
 
+Take flag
+~~~~~~~~~
+
+One order of events still needs the full set without a commit. A drop from
+the full set whose F falls within a few cycles of the end of the all-on
+leaves A at 0 at the end on some dies and not 0 on others. The dies whose
+all-on ends after F are due and count the wait, the others are not. To keep
+them together the leader's mark must reach every die, so the share unit
+keeps a take flag:
+
+* It is set in the cycle after a frame start at which A in force turns from
+  0 to not 0, when that frame start comes at most 128 cycles after the end
+  of the die's all-on on the leader (``enum_leader_i``), or at most 256
+  cycles on a follower.
+* It is held through the sixth frame start after the end of the all-on on
+  the leader, or the eighth on a follower, and falls in the next cycle. It
+  is cleared earlier at a full switch, at the start of an all-on, when ``enum_leader_i`` changes and when
+  the die stops. A die that becomes leader therefore marks only from a flag
+  it set as leader.
+* ``share_shed_take_o`` is high while the flag is set, the die runs outside
+  an all-on and A in force is not 0.
+
+The leader may mark while its take flag is set, as while the full set is
+due, but the take flag counts no wait and holds no phase. A follower takes a
+mark in a frame with the take flag as in a due frame, and an unreadable
+pulse in such a frame starts no hold (lock specification, Marked pulse).
+
+The windows come from the skews. The ends of the all-on on two dies lie
+within the ALERT line's delay (at most LINE_DELAY, 61 cycles or less) and a
+synchronizer cycle, and their frame starts within 3 counts, so the time
+from the end of the all-on to F differs between two dies by at most 65
+cycles. When it is within 128 cycles on the leader, it is within 256 on
+every follower, and every die either is due or holds the take flag. When it
+is more than 128 cycles on the leader, no die's all-on ends after F, no die
+is due and no die acts. The leader marks from its due flag by its D + 4,
+and its D is at most its second frame start after the end of the all-on,
+so every mark it can send comes by its sixth frame start. Its take flag
+lasts through that frame start, and a follower's through its eighth, which
+covers every frame in which a follower reads the mark, with a frame of skew
+to spare.
+
+Rule 2 waits while the leader holds the take flag, as it does while the full
+set is due and the lock unit can mark, so the leader's exchange is idle when
+it marks. The drop's GO went out long before F, because the leader replaces
+a commit that still lacks an ACK 544 frames before its F.
+
+The dies can still end apart in these cases, each of which needs a drop
+from the full set whose F falls within about 128 cycles of the end of the
+all-on. The split lasts until the leader's commit of the full set:
+
+* The leader cannot mark (a SYNC width below 4, or no full-set offsets
+  ready), is gone, or a commit of its own keeps its exchange busy through
+  every frame in which it could mark. The dies whose all-on ended after F
+  then take the full set at the end of their wait, and the others keep the
+  drop, in one epoch.
+* A follower whose all-on ended before F reads the leader's mark as plain
+  or unknown (a die in fallback, a cut, a missed capture window, a second
+  fall in the window). It keeps the drop while the others switch to the
+  full set.
+* A second all-on starts before the leader's mark and ends after the last
+  frame in which the mark could be read, so no mark is sent. The dies whose
+  first all-on ended after F take the full set at the end of their wait,
+  and the others become due only at the end of the second all-on, a wait
+  later.
+* A merged fallback pulse that reads as a mark in a frame with the take flag
+  (the limits of Dies that cannot see the switch) makes the followers switch
+  while the leader does not.
+
+A second all-on can also part the dies with phases shed, and could before
+the take flag. When it starts within a few cycles of a frame start at which
+the leader marks, after that frame start on the leader and before it on the
+followers, the leader's mark goes out while the followers' frame is neither
+due nor a take frame, because their share outputs fall with the all-on. The
+followers ignore the mark until their own wait ends (the all-on model,
+SECOND_ALLON, in the verification models).
+
+The mark itself can differ where the all-on ends within the frame skew of
+the F of a commit of the full set made with phases shed. A die whose all-on ends
+before its F marks the full set as due until the cycle after F, while a die
+whose all-on ends after its F does not, and the first die can count a wait
+for the mark alone (lock specification, Wait for the mark). That wait holds
+the die's phases off for the frame at D + 5 and switches the full set in
+force at D + 6, so it moves no slot, but a shed commit that the die held in
+the wait would be cancelled there and nowhere else. The leader therefore
+makes no request of rules 3 to 5 before the ninth frame start after the end
+of an all-on. A die's wait ends by the eighth frame start after its own end
+of the all-on, which can be the leader's ninth, and a CONFIG needs far more
+than the frame skew to reach the dies.
+
 Ports
 ~~~~~
 
@@ -477,15 +525,16 @@ port                        bits   meaning
 ``enum_leader_i``           1      the die is leader
 ``enum_members_i``          D      member map in force
 ``enum_commit_busy_i``      1      a commit is in progress
-``enum_shed_held_i``        1      a shed commit with the members in
-                                   force is held
 ``enum_active_count_i``     6      A in force, 0 for every live phase
 ``vloop_all_on_i``          1      all-on in progress
 ``lock_mark_ready_i``       1      the lock unit can send the mark
 ``lock_full_switch_i``      1      frame start of a full switch
 ``share_shed_req_o``        1      one-cycle commit request
 ``share_shed_count_o``      6      requested A, 0 for every live phase
-``share_shed_full_o``       1      the full set is due, on every die
+``share_shed_full_o``       1      the full set is due (phases shed at
+                                   the end of the all-on)
+``share_shed_take_o``       1      take flag, a mark is sent or taken
+                                   with no wait or hold
 ==========================  =====  ========================================
 
 P is ``PHASES_PER_DIE`` and D is ``MAX_DIES``.
@@ -672,11 +721,11 @@ The leader sends the mark only while no commit of its own waits for its GO
 to be delivered, so every die that holds the commit at the switch holds the
 same commit. While the GO is outstanding the mark waits, for a few frames.
 
-From the end of the all-on the full set is in force at most two frame starts
-later: the mark goes out at the first frame start, and the switch is at the
-next. Where no mark comes or a die cannot read it, the wait for the mark
-(lock specification) brings every die to the full set by the eighth frame
-start after the end of the all-on.
+From the end of the all-on with phases shed the full set is in force at
+most two frame starts later: the mark goes out at the first frame start,
+and the switch is at the next. Where no mark comes or a die cannot read it,
+the wait for the mark (lock specification) brings every due die to the full
+set by the eighth frame start after the end of the all-on.
 
 Dies that cannot see the switch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -685,7 +734,8 @@ No two phases may share a slot, so a die that cannot tell whether the
 switch has taken place must not switch on either set. The rule is:
 
 * Every die, not only the leader, knows when the full set is due, because
-  the all-on ends on every die within a few cycles of the ALERT line rising.
+  the all-on ends on every die within a few cycles of the ALERT line rising
+  and A in force changes at the same frame start on every die.
   ``share_shed_full_o`` is therefore raised on every die.
 * At each frame start while the full set is due, a follower reads the
   leader's pulse of the closing frame as marked, as plain, or as unknown.
@@ -693,8 +743,8 @@ switch has taken place must not switch on either set. The rule is:
   capture window missed the pulse, when the low time it measured lies
   outside the plain and the marked band, or when a second fall lay in the
   window (lock specification, Marked pulse). A follower takes a mark only
-  while the full set is due on the die, so a merged or stray wide pulse at
-  any other time changes nothing.
+  while the full set is due on the die or it holds the take flag, so a
+  merged or stray wide pulse at any other time changes nothing.
 * A follower that reads unknown at a frame start where the leader may have
   marked (lock specification, Hold after an unseen switch) takes that frame start as a full
   switch with all its phases held off (tri-stated). It repeats the full
@@ -937,33 +987,44 @@ gating     all-on with the add after it, a load release during the add
 members    members that leave (their frames then ignored) and join (no
            decision until they report), other frame types, thresholds at 0
            and ADD not above DROP
-mark       eight all-ons with a lock stand-in that marks SYNC and makes the
-           next frame start a full switch, at the minimum count and, on odd
-           rounds, at the full count with a drop pending whose CONFIG was
-           delivered before the all-on (which the switch cancels), and two
-           rounds in which the lock cannot mark and the full set comes by
-           commit
+mark       eight all-ons with a lock stand-in that marks SYNC on the due
+           or the take flag and makes the next frame start a full switch,
+           at the minimum count, on odd rounds at the full count with a
+           drop pending (which switches at F), in rounds 2 and 6 with a
+           drop pending while phases are shed (which the switch cancels),
+           and two rounds in which the lock cannot mark and the full set
+           comes by commit
 w4         two dies at the full count, the follower's all-on ending 0 to 5
            cycles after the leader's, sixteen rounds: a drop requested before
            the all-on whose CONFIG arrives after the first frame start that
            follows, a drop asked for in the frame of the end, a drop
            delivered before the all-on, and a drop after an all-on while the
            follower lacks the first SHARE of a third member
+w5         two dies at the full count, a drop from the full set whose F is
+           swept from 5 cycles before to 300 cycles after the leader's end
+           of the all-on (one round a cycle, twice, seeds 19 and 23), the
+           follower's end within 8 cycles of the leader's either way (24 on
+           every third round), the CONFIG around the end, and rounds with a
+           change of leader or a second all-on while the take flag is up
 single     one die, down to one phase and back
 random     600 random actions on a random stack, twice
 =========  ==============================================================
 
-The model also checks ``share_shed_full_o`` of both instances at every
-frame start, where the commit stand-in raises ``enum_shed_held_i`` only for
-a pending commit of a count other than 0, and the confirming commit after
-each full switch. The mark scenario fails unless it saw at least six
-confirming commits and one cancelled drop. In w4 the two instances must
-also agree on ``share_shed_full_o`` at every frame start that is more than
-a cycle after both all-ons ended, and each round checks the count that
-follows: the drop and then the full set by commit in the first case, the
+The model also checks ``share_shed_full_o`` and ``share_shed_take_o`` of
+both instances in every cycle: the due flag only with A not 0 at the end of
+the all-on, the take flag only in the windows of the take flag rule, and
+neither with A at 0. It checks that rule 2 makes no request while the
+leader holds either flag, and the confirming commit after each full switch.
+The mark scenario fails unless it saw at least three confirming commits and
+one cancelled drop. In w4 the two instances must agree on
+``share_shed_full_o`` at every frame start that is more than a cycle after
+both all-ons ended, and each round checks the count that follows: the drop
+and then the full set by commit in the first and the third case, and the
 drop with no request before the ninth frame start in the second and the
-fourth, and the drop cancelled by one full switch in the third. The
-scenario fails unless the full set was due on both dies at some frame start.
+fourth. In w5 each round checks the flags each die raised against the
+model, F at its planned cycle, and the outcome: one full switch after the
+leader's mark and one confirming commit when the leader holds a flag,
+otherwise no switch, the drop in force and one commit of rule 2.
 
 CI runs every scenario at 4 phases and 8 dies. ``make sweep`` adds steps
 and random at 2 phases with 4 dies, and gating and random at 1 phase.
