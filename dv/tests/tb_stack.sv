@@ -2841,6 +2841,7 @@ module tb_stack #(
   `include "tb_stack_corner.svh"
   `include "tb_stack_cut.svh"
   `include "tb_stack_mark.svh"
+  `include "tb_stack_allon.svh"
 
   task automatic dispatch(output bit handled);
     handled = 1'b1;
@@ -2861,6 +2862,7 @@ module tb_stack #(
         if (!handled) run_corner_scenario(handled);
         if (!handled) run_cut_scenario(handled);
         if (!handled) run_mark_scenario(handled);
+        if (!handled) run_allon_scenario(handled);
       end
     endcase
   endtask
