@@ -511,6 +511,8 @@
     check(allon_pull_errors == 0 && allon_release_errors == 0, "allon_one_all_on", $sformatf(
           "%0d runs with more than one ALERT pull before F%s, %0d released last by another die than the third",
           allon_pull_errors, allon_pull_list, allon_release_errors));
+    check(allon_cancelled > 0 && allon_switched > 0, "allon_both_outcomes", $sformatf(
+          "%0d drops cancelled by a mark, %0d switched at F", allon_cancelled, allon_switched));
     check(allon_split == 0, "allon_drop_on_every_die_or_none", $sformatf(
           "%0d runs with the drop in force on some dies only%s", allon_split, allon_split_list));
     check(allon_mark_errors == 0, "allon_outcome_follows_mark", $sformatf(
