@@ -1515,18 +1515,13 @@ module tb_stack #(
   // The epoch in force is taken from the last read that matched the model,
   // because F of a commit is not followed here. A pending shed commit, one
   // with the members in force and A not 0, can only be the last CONFIG.
-  // With the full set in force (A of 0) only a switch after the leader's
-  // mark cancels it, because the wait's own switches change nothing there.
-  function automatic void model_full_switch(input bit marked);
-    bit full_in_force;
+  function automatic void model_full_switch();
     model_full_switches++;
     if (model_force < 0) return;
-    full_in_force = model_full[model_force] || model_active[model_force] == 0;
     model_full[model_force] = 1'b1;
     model_ready[model_force] = 1'b0;
-    if ((marked || !full_in_force) && model_latest >= 0 && model_latest != model_force &&
-        model_known[model_latest] && model_members[model_latest] == model_members[model_force] &&
-        model_active[model_latest] != 0) begin
+    if (model_latest >= 0 && model_latest != model_force && model_known[model_latest] &&
+        model_members[model_latest] == model_members[model_force] && model_active[model_latest] != 0) begin
       model_cancelled[model_latest] = 1'b1;
       model_cancels++;
     end
@@ -1664,10 +1659,10 @@ module tb_stack #(
     if (full_switch_frame >= 0 && leader_frames >= full_switch_frame) begin
       full_switch_frame = -1;
       mark_switch_ns = $realtime;
-      model_full_switch(1'b1);
+      model_full_switch();
     end
     if (wait_switch_ns >= 0.0 && $realtime >= wait_switch_ns) begin
-      if (mark_switch_ns < wait_from_ns) model_full_switch(1'b0);
+      if (mark_switch_ns < wait_from_ns) model_full_switch();
       wait_switch_ns = -1.0;
     end
 
