@@ -5,27 +5,24 @@ module kvr_share_shed (
     shed_drop_i,
     shed_add_i,
     shed_dwell_i,
-    bit_cycles_i,
     dpwm_frame_start_i,
     enum_run_i,
     enum_leader_i,
     enum_commit_busy_i,
-    enum_shed_held_i,
     enum_active_count_i,
     vloop_all_on_i,
     share_stack_sum_i,
     share_live_total_i,
     share_live_dies_i,
     share_table_ready_i,
-    share_rx_config_i,
     lock_mark_ready_i,
     lock_full_switch_i,
     share_shed_req_o,
     share_shed_count_o,
-    share_shed_full_o
+    share_shed_full_o,
+    share_shed_take_o
 );
   `include "kvr_widths.vh"
-  `include "kvr_frames.vh"
 
   localparam SUM_W = KVR_CURRENT_SUM_W + KVR_DIE_W;
   localparam THRESHOLD_W = 12;
@@ -39,14 +36,12 @@ module kvr_share_shed (
   input wire [THRESHOLD_W-1:0] shed_drop_i;  // per remaining phase
   input wire [THRESHOLD_W-1:0] shed_add_i;  // per active phase
   input wire [DWELL_W-1:0] shed_dwell_i;  // frames
-  input wire [KVR_BIT_CYCLES_W-1:0] bit_cycles_i;
 
   // DIE STATE
   input wire dpwm_frame_start_i;
   input wire enum_run_i;
   input wire enum_leader_i;
   input wire enum_commit_busy_i;
-  input wire enum_shed_held_i;  // a shed commit with the members in force is held
   input wire [KVR_NPHASE_W-1:0] enum_active_count_i;  // 0 for every live phase
   input wire vloop_all_on_i;
 
@@ -55,7 +50,6 @@ module kvr_share_shed (
   input wire [KVR_NPHASE_W-1:0] share_live_total_i;
   input wire [KVR_NDIE_W-1:0] share_live_dies_i;
   input wire share_table_ready_i;  // every member has reported
-  input wire share_rx_config_i;  // a CONFIG frame was delivered, our own included
 
   // FULL SWITCH
   input wire lock_mark_ready_i;  // the lock unit can send the mark
@@ -65,6 +59,7 @@ module kvr_share_shed (
   output wire share_shed_req_o;
   output wire [KVR_NPHASE_W-1:0] share_shed_count_o;  // 0 for the full set
   output wire share_shed_full_o;  // the full set is due, for the mark and the hold
+  output wire share_shed_take_o;  // mark sent or taken with no wait or hold
 
   localparam [KVR_NPHASE_W-1:0] COUNT_ONE = {{(KVR_NPHASE_W - 1) {1'b0}}, 1'b1};
   localparam [KVR_NPHASE_W-1:0] COUNT_TWO = {{(KVR_NPHASE_W - 2) {1'b0}}, 2'b10};
@@ -132,55 +127,27 @@ module kvr_share_shed (
   end
 
   // FULL SET DUE
-  // Every die must agree on this flag, so it is taken from events that all
-  // dies see within a few cycles: the end of the all-on, the delivery of a
-  // CONFIG and A at a frame start. A leader counts its own shed commit only
-  // from its CONFIG's delivery, as the followers do. A is read a cycle after
+  // Only A in force decides, so a die with the full set in force is never
+  // due. A pending commit counts for nothing, because its CONFIG and the end
+  // of the all-on reach two dies in either order. A is read a cycle after
   // the frame start, once a switch there has taken effect, and never against
   // L, which a die that missed a SHARE frame has short.
-  // The CONFIG reaches a follower up to two line delays and a few cycles
-  // after its own end of the all-on when the leader has read it back before
-  // its end, so a follower also counts a commit held within a bit time after
-  // its end. The leader never does, as its read-back alone decides.
-  reg share_shed_config_seen_q;
-  reg share_shed_due_q;
-  reg share_shed_held_q;
-  reg share_shed_eval_s1;  // cycle after a frame start
-  reg [KVR_BIT_CYCLES_W-1:0] share_shed_late_q;  // cycles left to count a late CONFIG
+  reg  share_shed_due_q;
+  reg  share_shed_eval_s1;  // cycle after a frame start
 
-  wire share_shed_held = enum_shed_held_i && share_shed_config_seen_q;
   wire share_shed_partial = enum_active_count_i != {KVR_NPHASE_W{1'b0}};  // A names a shed count
-  wire share_shed_late = !enum_leader_i && (share_shed_late_q != {KVR_BIT_CYCLES_W{1'b0}}) &&
-      share_shed_held && !share_shed_held_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      share_shed_config_seen_q <= 1'b0;
       share_shed_due_q <= 1'b0;
-      share_shed_held_q <= 1'b0;
-      share_shed_late_q <= {KVR_BIT_CYCLES_W{1'b0}};
     end else begin
-      share_shed_held_q <= share_shed_held;
-      if (share_shed_all_on_end) begin
-        share_shed_late_q <= bit_cycles_i;
-      end else if (share_shed_late_q != {KVR_BIT_CYCLES_W{1'b0}}) begin
-        share_shed_late_q <= share_shed_late_q - 1'b1;
-      end
-
-      if (share_rx_config_i) begin
-        share_shed_config_seen_q <= 1'b1;
-      end else if (!enum_commit_busy_i) begin
-        share_shed_config_seen_q <= 1'b0;
-      end
-
       if (!enum_run_i) begin
         share_shed_due_q <= 1'b0;
-      end else if ((share_shed_all_on_end && (share_shed_partial || share_shed_held)) ||
-                   share_shed_late) begin
+      end else if (share_shed_all_on_end && share_shed_partial) begin
         share_shed_due_q <= 1'b1;
       end else if (lock_full_switch_i) begin
         share_shed_due_q <= 1'b0;
-      end else if (share_shed_eval_s1 && !share_shed_partial && !share_shed_held) begin
+      end else if (share_shed_eval_s1 && !share_shed_partial) begin
         share_shed_due_q <= 1'b0;
       end
     end
@@ -204,6 +171,59 @@ module kvr_share_shed (
     end
   end
 
+  // TAKE FLAG
+  // A drop from the full set whose F falls next to the end of the all-on
+  // leaves the dies whose all-on ended after F due and the others not, so
+  // the others take the leader's mark on this flag, and the leader marks on
+  // it. The windows cover the skew of F against the end between two dies
+  // with a line delay's margin.
+  localparam AFTER_W = 9;
+  localparam [AFTER_W-1:0] TAKE_CYCLES_LEADER = 9'd128;
+  localparam [AFTER_W-1:0] TAKE_CYCLES_FOLLOWER = 9'd256;
+  localparam [QUIET_W-1:0] TAKE_FRAMES_LEADER = 4'd6;
+
+  reg [AFTER_W-1:0] share_shed_after_q;  // cycles since the end of the all-on, less one
+  reg share_shed_from_full_s1;  // A was 0 at the frame start
+  reg share_shed_window_s1;  // the frame start was within the take window
+  reg share_shed_leader_q;
+  reg share_shed_take_q;
+
+  wire [AFTER_W-1:0] share_shed_take_cycles = enum_leader_i ? TAKE_CYCLES_LEADER :
+                                                              TAKE_CYCLES_FOLLOWER;
+  wire [QUIET_W-1:0] share_shed_take_frames = enum_leader_i ? TAKE_FRAMES_LEADER : QUIET_FRAMES;
+  wire share_shed_take_end = !enum_run_i || vloop_all_on_i || lock_full_switch_i ||
+      (enum_leader_i != share_shed_leader_q) || (share_shed_since_q >= share_shed_take_frames);
+  wire share_shed_take_set = share_shed_eval_s1 && share_shed_from_full_s1 && share_shed_window_s1 &&
+      share_shed_partial;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      share_shed_after_q <= TAKE_CYCLES_FOLLOWER;
+      share_shed_from_full_s1 <= 1'b0;
+      share_shed_window_s1 <= 1'b0;
+      share_shed_leader_q <= 1'b0;
+      share_shed_take_q <= 1'b0;
+    end else begin
+      if (vloop_all_on_i || share_shed_all_on_q) begin
+        share_shed_after_q <= {AFTER_W{1'b0}};
+      end else if (share_shed_after_q != TAKE_CYCLES_FOLLOWER) begin
+        share_shed_after_q <= share_shed_after_q + 1'b1;
+      end
+
+      if (dpwm_frame_start_i) begin
+        share_shed_from_full_s1 <= !share_shed_partial;
+        share_shed_window_s1 <= !vloop_all_on_i && (share_shed_after_q < share_shed_take_cycles);
+      end
+
+      share_shed_leader_q <= enum_leader_i;
+      if (share_shed_take_end) begin
+        share_shed_take_q <= 1'b0;
+      end else if (share_shed_take_set) begin
+        share_shed_take_q <= 1'b1;
+      end
+    end
+  end
+
   // FRAME SNAPSHOT
   // Every input of a decision is taken at one frame start, so a table write
   // during the two decision cycles cannot mix old and new values.
@@ -212,6 +232,7 @@ module kvr_share_shed (
   reg share_shed_enabled_s1;
   reg share_shed_add_due_s1;
   reg share_shed_due_s1;
+  reg share_shed_take_s1;
   reg share_shed_quiet_s1;
   reg share_shed_confirm_s1;
   reg share_shed_mark_ready_s1;
@@ -230,6 +251,7 @@ module kvr_share_shed (
       share_shed_enabled_s1 <= 1'b0;
       share_shed_add_due_s1 <= 1'b0;
       share_shed_due_s1 <= 1'b0;
+      share_shed_take_s1 <= 1'b0;
       share_shed_quiet_s1 <= 1'b0;
       share_shed_confirm_s1 <= 1'b0;
       share_shed_mark_ready_s1 <= 1'b0;
@@ -247,6 +269,7 @@ module kvr_share_shed (
         share_shed_enabled_s1 <= (shed_drop_i != {THRESHOLD_W{1'b0}}) && (shed_add_i > shed_drop_i);
         share_shed_add_due_s1 <= share_shed_add_due_q;
         share_shed_due_s1 <= share_shed_due_q;
+        share_shed_take_s1 <= share_shed_take_q;
         share_shed_quiet_s1 <= share_shed_quiet;
         share_shed_confirm_s1 <= share_shed_confirm_q;
         share_shed_mark_ready_s1 <= lock_mark_ready_i;
@@ -282,10 +305,12 @@ module kvr_share_shed (
   // DECISION
   wire [LIMIT_W-1:0] share_shed_sum_wide = {{(LIMIT_W - SUM_W) {1'b0}}, share_shed_sum_s1};
   wire share_shed_short = share_shed_count_s1 < share_shed_live_s1;
-  // A drop whose CONFIG was not out when an all-on ended at the full count
-  // switches, and the full set then follows by commit, as no mark is due.
+  // A drop pending when an all-on ended at the full count switches at its
+  // F, and the full set then follows by commit, as no mark is due. While
+  // the take flag is up the leader marks instead, so the commit waits.
+  wire share_shed_mark_due = share_shed_due_s1 || share_shed_take_s1;
   wire share_shed_want_full = share_shed_confirm_s1 || (share_shed_short &&
-      ((share_shed_add_due_s1 && (!share_shed_mark_ready_s1 || !share_shed_due_s1)) ||
+      ((share_shed_add_due_s1 && (!share_shed_mark_ready_s1 || !share_shed_mark_due)) ||
        !share_shed_enabled_s1));
   wire share_shed_step = share_shed_enabled_s1 && share_shed_quiet_s1;
   wire share_shed_want_min = share_shed_step && (share_shed_count_s1 < share_shed_min_s1);
@@ -331,7 +356,7 @@ module kvr_share_shed (
   // OUTPUTS
   assign share_shed_req_o = share_shed_req;
   assign share_shed_count_o = share_shed_count_q;
-  assign share_shed_full_o  = enum_run_i && !vloop_all_on_i && share_shed_due_q &&
-      (share_shed_partial || share_shed_held);
+  assign share_shed_full_o = enum_run_i && !vloop_all_on_i && share_shed_due_q && share_shed_partial;
+  assign share_shed_take_o = enum_run_i && !vloop_all_on_i && share_shed_take_q && share_shed_partial;
 
 endmodule

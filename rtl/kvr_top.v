@@ -266,12 +266,11 @@ module kvr_top #(
 
   // FULL SWITCH
   wire lock_full_switch;
-  wire lock_full_marked;
   wire lock_hold;
   wire lock_mark_ready;
   wire share_shed_full;
+  wire share_take;
   wire enum_cfg_cancel;
-  wire enum_shed_held;
   wire enum_exchange;
   wire [KVR_NPHASE_W-1:0] seq_full_phases;
   wire [P*KVR_PHASE_W-1:0] seq_full_slot;
@@ -598,10 +597,8 @@ module kvr_top #(
       .enum_commit_busy_o (enum_commit_busy),
       .enum_leader_index_o(enum_leader_index),
       .lock_full_switch_i (lock_full_switch),
-      .lock_full_marked_i (lock_full_marked),
       .seq_full_phases_i  (seq_full_phases),
       .enum_cfg_cancel_o  (enum_cfg_cancel),
-      .enum_shed_held_o   (enum_shed_held),
       .enum_exchange_o    (enum_exchange),
       .enum_sync_off_o    (enum_sync_off),
       .enum_table_send_o  (enum_table_send),
@@ -650,6 +647,7 @@ module kvr_top #(
       .seq_full_slot_valid_i(seq_full_slot_valid),
       .seq_full_held_i      (seq_full_held),
       .share_full_i         (share_shed_full),
+      .share_take_i         (share_take),
       .enum_exchange_i      (enum_exchange),
       .dpwm_frame_start_i   (dpwm_frame_start),
       .dpwm_frame_count_i   (dpwm_frame_count),
@@ -674,7 +672,6 @@ module kvr_top #(
       .lock_timed_o         (lock_timed),
       .lock_mark_ready_o    (lock_mark_ready),
       .lock_full_switch_o   (lock_full_switch),
-      .lock_full_marked_o   (lock_full_marked),
       .lock_hold_o          (lock_hold)
   );
 
@@ -708,7 +705,6 @@ module kvr_top #(
       .shed_drop_i        (regs_shed[11:0]),
       .shed_add_i         (regs_shed[27:16]),
       .shed_dwell_i       (regs_shed_dwell[15:0]),
-      .bit_cycles_i       (regs_bus[7:0]),
       .isense_i           (isense_i),
       .isense_valid_i     (isense_valid_i),
       .dpwm_frame_start_i (dpwm_frame_start),
@@ -720,7 +716,6 @@ module kvr_top #(
       .enum_leader_i      (enum_leader),
       .enum_members_i     (enum_members),
       .enum_commit_busy_i (enum_commit_busy),
-      .enum_shed_held_i   (enum_shed_held),
       .enum_active_count_i(enum_active_count),
       .vloop_all_on_i     (vloop_force_on),
       .lock_timed_i       (lock_timed),
@@ -743,7 +738,8 @@ module kvr_top #(
       .share_shed_count_o (share_shed_count),
       .lock_mark_ready_i  (lock_mark_ready),
       .lock_full_switch_i (lock_full_switch),
-      .share_shed_full_o  (share_shed_full)
+      .share_shed_full_o  (share_shed_full),
+      .share_take_o       (share_take)
   );
 
   kvr_seq #(

@@ -15,10 +15,12 @@ module kvr_lock_checker #(
     input logic seq_move_i,
     input logic seq_full_held_i,
     input logic share_full_i,
+    input logic share_take_i,
+    input logic mark_taken,
+    input logic mark_blind_start,
     input logic enum_exchange_i,
     input logic [7:0] lock_mark_width,
     input logic lock_full_switch_o,
-    input logic lock_full_marked_o,
     input logic [2:0] lock_mark_wait,
     input logic dpwm_frame_start_i,
     input logic sync_pull_o,
@@ -84,24 +86,50 @@ module kvr_lock_checker #(
 
   mark_only_when_due :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dpwm_frame_start_i && marked |-> leader && share_full_i && !enum_exchange_i && seq_full_held_i &&
-      !lock_full_switch_o)
-  else $error("mark sent without the full set due, or with a GO outstanding");
+      dpwm_frame_start_i && marked |-> leader && (share_full_i || share_take_i) && !enum_exchange_i &&
+      seq_full_held_i && !lock_full_switch_o)
+  else $error("mark sent without the full set due or the take flag, or with a GO outstanding");
 
   full_switch_at_frame_start :
   assert property (@(posedge clk) disable iff (!rst_n) lock_full_switch_o |-> dpwm_frame_start_i &&
       seq_full_held_i)
   else $error("full switch away from a frame start or without a held full set");
 
-  marked_only_at_full_switch :
-  assert property (@(posedge clk) disable iff (!rst_n) lock_full_marked_o |-> lock_full_switch_o)
-  else $error("marked full switch flagged without a full switch");
+  // TAKE FLAG
+  // A mark is taken only in a frame in which the full set was due or the
+  // take flag was up, and the take flag alone starts no hold and no wait.
+  logic flagged_q;  // due or take seen since the last frame start
+  logic due_seen_q;  // due seen since the last frame start
 
-  marked_leader_after_own_mark :
-  assert property (@(posedge clk) disable iff (!rst_n) lock_full_marked_o && leader |-> mark_sent_q)
-  else $error("leader's full switch flagged as marked without its own mark");
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flagged_q  <= 1'b0;
+      due_seen_q <= 1'b0;
+    end else if (dpwm_frame_start_i) begin
+      flagged_q  <= share_full_i || share_take_i;
+      due_seen_q <= share_full_i;
+    end else begin
+      if (share_full_i || share_take_i) flagged_q <= 1'b1;
+      if (share_full_i) due_seen_q <= 1'b1;
+    end
+  end
 
-  cover property (@(posedge clk) disable iff (!rst_n) lock_full_marked_o && !leader);
+  taken_in_flagged_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) dpwm_frame_start_i && mark_taken |-> flagged_q)
+  else $error("mark taken in a frame without the full set due or the take flag");
+
+  hold_only_when_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mark_blind_start && lock_mark_wait != 3'd5 |-> due_seen_q)
+  else $error("hold started in a frame without the full set due");
+
+  wait_only_when_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dpwm_frame_start_i && lock_mark_wait == 3'd0 && !due_seen_q |=> lock_mark_wait == 3'd0)
+  else $error("wait for the mark started in a frame without the full set due");
+
+  cover property (@(posedge clk) disable iff (!rst_n)
+      dpwm_frame_start_i && mark_taken && !due_seen_q);
 
   // The wait for the mark ends with a held full switch at its fifth frame
   // start and an enabled one at its sixth.
@@ -309,10 +337,12 @@ bind kvr_lock kvr_lock_checker #(
     .seq_move_i         (seq_move_i),
     .seq_full_held_i    (seq_full_held_i),
     .share_full_i       (share_full_i),
+    .share_take_i       (share_take_i),
+    .mark_taken         (u_mark.mark_taken),
+    .mark_blind_start   (u_mark.mark_blind_start),
     .enum_exchange_i    (enum_exchange_i),
     .lock_mark_width    (lock_mark_width),
     .lock_full_switch_o (lock_full_switch_o),
-    .lock_full_marked_o (lock_full_marked_o),
     .lock_mark_wait     (lock_mark_wait),
     .dpwm_frame_start_i (dpwm_frame_start_i),
     .sync_pull_o        (sync_pull_o),

@@ -184,6 +184,7 @@ module tb_lock;
       .seq_full_slot_valid_i(full_valid),
       .seq_full_held_i      (full_held),
       .share_full_i         (share_full),
+      .share_take_i         (1'b0),
       .enum_exchange_i      (exchange),
       .dpwm_frame_start_i   (frame_start),
       .dpwm_frame_count_i   (frame_count),
@@ -208,7 +209,6 @@ module tb_lock;
       .lock_timed_o         (lock_timed),
       .lock_mark_ready_o    (mark_ready),
       .lock_full_switch_o   (full_switch),
-      .lock_full_marked_o   (),
       .lock_hold_o          (lock_hold)
   );
 
@@ -531,6 +531,7 @@ module tb_lock;
           .seq_full_slot_valid_i('0),
           .seq_full_held_i      (1'b0),
           .share_full_i         (1'b0),
+          .share_take_i         (1'b0),
           .enum_exchange_i      (1'b0),
           .dpwm_frame_start_i   (die_frame_start),
           .dpwm_frame_count_i   (die_frame_count),
@@ -554,8 +555,7 @@ module tb_lock;
           .lock_trim_o          (die_trim),
           .lock_timed_o         (),
           .lock_mark_ready_o    (),
-          .lock_full_switch_o   (),
-          .lock_full_marked_o   ()
+          .lock_full_switch_o   ()
       );
 
       kvr_dpwm #(

@@ -77,7 +77,6 @@ module tb_share_shed;
       .shed_drop_i        (shed_drop),
       .shed_add_i         (shed_add),
       .shed_dwell_i       (shed_dwell),
-      .bit_cycles_i       (8'd24),
       .isense_i           ('0),
       .isense_valid_i     ('0),
       .dpwm_frame_start_i (frame_start),
@@ -89,7 +88,6 @@ module tb_share_shed;
       .enum_leader_i      (leader),
       .enum_members_i     (members),
       .enum_commit_busy_i (busy),
-      .enum_shed_held_i   (shed_held),
       .enum_active_count_i(active_count),
       .vloop_all_on_i     (all_on),
       .lock_timed_i       (1'b1),
@@ -112,7 +110,8 @@ module tb_share_shed;
       .share_shed_count_o (shed_count),
       .lock_mark_ready_i  (mark_ready),
       .lock_full_switch_i (full_switch),
-      .share_shed_full_o  (share_full)
+      .share_shed_full_o  (share_full),
+      .share_take_o       ()
   );
 
   kvr_share #(
@@ -129,7 +128,6 @@ module tb_share_shed;
       .shed_drop_i        (shed_drop),
       .shed_add_i         (shed_add),
       .shed_dwell_i       (shed_dwell),
-      .bit_cycles_i       (8'd24),
       .isense_i           ('0),
       .isense_valid_i     ('0),
       .dpwm_frame_start_i (frame_start),
@@ -141,7 +139,6 @@ module tb_share_shed;
       .enum_leader_i      (1'b0),
       .enum_members_i     (members),
       .enum_commit_busy_i (busy_follower),
-      .enum_shed_held_i   (shed_held_follower),
       .enum_active_count_i(active_count),
       .vloop_all_on_i     (all_on_follower),
       .lock_timed_i       (1'b1),
@@ -164,7 +161,8 @@ module tb_share_shed;
       .share_shed_count_o (shed_count_follower),
       .lock_mark_ready_i  (mark_ready),
       .lock_full_switch_i (full_switch),
-      .share_shed_full_o  (share_full_follower)
+      .share_shed_full_o  (share_full_follower),
+      .share_take_o       ()
   );
 
   always begin
