@@ -1527,6 +1527,11 @@ module tb_stack #(
     end
   endfunction
 
+  function automatic bit model_shed_in_force();
+    if (model_force < 0 || !model_known[model_force]) return 1'b1;
+    return !model_full[model_force] && model_active[model_force] != 0;
+  endfunction
+
   // MARKED SYNC PULSES
   // Only a pulse that the leader pulls alone is measured, because merged
   // fallback pulses can hold the line low past the mark threshold.
@@ -1567,6 +1572,10 @@ module tb_stack #(
   // its frame (lock specification, Wait for the mark). The frame starts are
   // taken from the leader's pulls before the all-on, because the leader may
   // be lost in it. A later all-on before that switch does not move it.
+  // The wait is counted only with phases shed in force at the end of the
+  // all-on. That is read from the epoch of the last poll, so a switch at an
+  // F in the last half frame before the end is missed. The leader's mark
+  // then gives the full switch.
   real wait_ref_ns = -1.0;
   real wait_tick_ns = CLK_NS;
   real wait_from_ns = -1.0;
@@ -1577,7 +1586,7 @@ module tb_stack #(
     if (alert_any && leader_rises.size() > 0) begin
       wait_ref_ns  = leader_rises[$] - clock_ns[leader_die >= 0 ? leader_die : 0];
       wait_tick_ns = clock_ns[leader_die >= 0 ? leader_die : 0];
-    end else if (!alert_any && wait_ref_ns >= 0.0 && wait_switch_ns < 0.0) begin
+    end else if (!alert_any && wait_ref_ns >= 0.0 && wait_switch_ns < 0.0 && model_shed_in_force()) begin
       real frame_ns, start;
       frame_ns = PERIOD_COUNTS * wait_tick_ns;
       start = wait_ref_ns + $floor(($realtime - wait_ref_ns) / frame_ns) * frame_ns;
