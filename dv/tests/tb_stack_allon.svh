@@ -157,16 +157,18 @@
 
   // PLACEMENT
   // The inputs move over while DATA and ALERT are idle at every view, so
-  // no die sees an edge that its own end did not carry.
+  // no die sees an edge that its own end did not carry. A drop of the near
+  // line can move them again between drops.
   task automatic allon_place(input int leader, input int die_b, input int die_c, output bit placed);
     longint limit;
-    allon_data_far = '0;
-    allon_alert_far = '0;
-    allon_data_far[leader] = 1'b1;
-    allon_alert_far[leader] = 1'b1;
+    bit [DIES-1:0] data_far, alert_far;
+    data_far = '0;
+    alert_far = '0;
+    data_far[leader] = 1'b1;
+    alert_far[leader] = 1'b1;
     if (allon_rev) begin
-      allon_data_far[die_b] = 1'b1;
-      allon_alert_far[die_c] = 1'b1;
+      data_far[die_b]  = 1'b1;
+      alert_far[die_c] = 1'b1;
     end
     limit  = g_die[0].cycle + 20 * FRAME_CYCLES;
     placed = 1'b0;
@@ -174,6 +176,8 @@
       wait_cycles(1);
       if (die_data_pull == '0 && die_alert_pull == '0 && data_line === 1'b1 && alert_line === 1'b1 &&
           u_data_decoder.bit_index < 0 && $realtime - allon_data_rise_ns > 4.0 * bit_cycles * CLK_NS) begin
+        allon_data_far = data_far;
+        allon_alert_far = alert_far;
         allon_placed = 1'b1;
         placed = 1'b1;
       end
@@ -215,12 +219,6 @@
       wait_cycles(1);
   endtask
 
-  // Every die may count a wait for the mark after the all-on and hold its
-  // phases off for the frame at its D + 5.
-  task automatic allon_hold(input bit allowed);
-    for (int d = 0; d < DIES; d++) shed_hold_allowed[d] = allowed;
-  endtask
-
   // The first error sample of a die at least a margin from now.
   function automatic real allon_next_strobe(input int d, input real margin);
     real at, period;
@@ -232,45 +230,168 @@
 
   // RESULTS OF THE SWEEP
   int allon_runs = 0;
-  int allon_cancelled = 0;
-  int allon_switched = 0;
-  int allon_split = 0;
-  int allon_mark_errors = 0;
-  int allon_order_errors = 0;
-  int allon_before_runs = 0;  // leader's read-back before its end of the all-on
+  int allon_before_runs = 0;  // leader's order known to be before, from its pin
   int allon_after_runs = 0;
-  int allon_quiet_runs = 0;  // read back before, and no mark
+  int allon_mixed_runs[2];  // by the other die's nominal side of F, 1 after with the leader before
   int allon_release_errors = 0;
-  int allon_pull_errors = 0;  // runs with another all-on before F
+  int allon_pull_errors = 0;  // runs with more than one ALERT pull
   string allon_pull_list = "";
-  string allon_split_list = "";
-  string allon_mark_list = "";
-  string allon_order_list = "";
-  string allon_quiet_list = "";
   real allon_latency = -1.0;  // from the sample before the step to the third die's pull
 
-  // ONE DROP
+  // WATCH OF ONE DROP
+  // With the full set in force every live phase of a die in RUN is active,
+  // so a die that holds its phases off after a wait shows fewer.
+  bit allon_watch = 1'b0;
+  int allon_live_total = 0;
+  int allon_hold_polls = 0;
+  longint allon_mark_frames[$];  // leader frame of each marked pulse
+
+  always @(shed_polls)
+    if (allon_watch)
+      for (int d = 0; d < DIES; d++)
+      if (die_state[d] == KVR_ST_RUN && shed_count[d] == 0 && die_phases[d] == allon_live_total &&
+          die_active[d] != die_live[d]) begin
+        allon_hold_polls++;
+        if (allon_hold_polls <= REPORT_LIMIT)
+          $display("allon: die %0d active %b of live %b with the full set in force, leader frame %0d", d,
+                   die_active[d], die_live[d], leader_frames);
+        break;
+      end
+
+  always @(sync_marks) if (allon_watch) allon_mark_frames.push_back(sync_fall_frame);
+
+  // Every die in RUN on the epoch (any one epoch if negative), with the
+  // shed count and N given.
+  function automatic bit allon_every_die(input int epoch, input int count, input int n, output string detail);
+    bit ok;
+    int first_epoch;
+    ok = 1'b1;
+    first_epoch = epoch;
+    detail = "";
+    for (int d = 0; d < DIES; d++) begin
+      if (first_epoch < 0) first_epoch = shed_epoch[d];
+      if (die_state[d] != KVR_ST_RUN || shed_epoch[d] != first_epoch || shed_count[d] != count ||
+          die_phases[d] != n)
+        ok = 1'b0;
+      detail = {
+        detail, $sformatf(" die %0d epoch %0d count %0d N %0d;", d, shed_epoch[d], shed_count[d], die_phases[d])
+      };
+    end
+    return ok;
+  endfunction
+
+  // The drop's CONFIG as delivered, and its F as a leader frame count.
+  task automatic allon_wait_config(input int first, input int epoch, input int frames, output int config_at,
+                                   output longint switch_frame);
+    longint limit;
+    int distance;
+    config_at = -1;
+    switch_frame = -1;
+    limit = g_die[0].cycle + frames * FRAME_CYCLES;
+    while (config_at < 0 && g_die[0].cycle < limit) begin
+      wait_cycles(16);
+      for (int i = first; i < data_frames.size() && config_at < 0; i++)
+      if (data_frames[i].crc_ok && !data_frames[i].flagged && data_frames[i].ftype == KVR_FT_CONFIG &&
+          data_frames[i].id[4:0] == epoch && !data_frames[i].payload[KVR_PL_CONFIG_GO]) begin
+        config_at = i;
+        distance = (int'({data_frames[i].payload[KVR_PL_CONFIG_FRAME_LSB+:7], 3'b000}) - shed_ref_number) & 1023;
+        switch_frame = shed_ref_leader + distance;
+      end
+    end
+  endtask
+
+  // The drop's ACTIVE from the frame given, with its epoch and count.
+  function automatic bit allon_active_seen(input int first, output int epoch, output int count);
+    for (int i = first; i < data_frames.size(); i++)
+    if (data_frames[i].crc_ok && !data_frames[i].flagged && data_frames[i].ftype == KVR_FT_ACTIVE &&
+        data_frames[i].payload[KVR_PL_ACTIVE_COUNT_LSB+:6] != 0) begin
+      epoch = data_frames[i].id[4:0];
+      count = data_frames[i].payload[KVR_PL_ACTIVE_COUNT_LSB+:6];
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // The GO of the epoch after the frame given, or -1.
+  function automatic int allon_go_of(input int first, input int epoch);
+    for (int i = first; i < data_frames.size(); i++)
+    if (data_frames[i].crc_ok && !data_frames[i].flagged && data_frames[i].ftype == KVR_FT_CONFIG &&
+        data_frames[i].id[4:0] == epoch && data_frames[i].payload[KVR_PL_CONFIG_GO])
+      return i;
+    return -1;
+  endfunction
+
+  // Step and STEP_CTRL.LIMIT that put the third die's pull fall at the
+  // time given.
+  task automatic allon_step_to(input int run, input real fall_target, input int die_c, output int limit_c,
+                               output bit pulled);
+    real tick_c, strobe;
+    tick_c = clock_ns[die_c];
+    pulled = 1'b0;
+    strobe = allon_next_strobe(die_c, 40.0 * tick_c);
+    while (fall_target - (strobe + allon_latency) >= (allon_limit + ALLON_STROBE_CYCLES) * tick_c)
+      strobe += ALLON_STROBE_CYCLES * tick_c;
+    limit_c = $rtoi((fall_target - (strobe + allon_latency)) / tick_c + 0.5);
+    if (limit_c < allon_limit) begin
+      check(1'b0, $sformatf("allon_run%0d_target_reached", run), $sformatf(
+            "STEP_CTRL.LIMIT of %0d needed, below %0d", limit_c, allon_limit));
+      return;
+    end
+    allon_limits(die_c, limit_c);
+    allon_step(strobe + 0.5 * tick_c, die_c, pulled);
+    check(pulled, $sformatf("allon_run%0d_all_on", run), "ALERT pulled after the load step");
+    if (allon_pull_rise_ns[die_c] >= 0.0) allon_latency = allon_pull_rise_ns[die_c] - strobe;
+  endtask
+
+  // Monitor counts at the start of a drop.
+  int allon_differ_before, allon_config_before, allon_model_before, allon_pulls_before, allon_marks_before;
+  int allon_holds_before;
+
+  task automatic allon_counts_start();
+    allon_differ_before = run_differ;
+    allon_config_before = config_errors;
+    allon_model_before = model_errors;
+    allon_pulls_before = alert_pulls;
+    allon_marks_before = sync_marks;
+    allon_holds_before = allon_hold_polls;
+    allon_mark_frames.delete();
+    allon_watch = 1'b1;
+  endtask
+
+  task automatic allon_monitor_check(input int run);
+    check(run_differ == allon_differ_before && config_errors == allon_config_before &&
+          model_errors == allon_model_before, $sformatf("allon_run%0d_monitor", run), $sformatf(
+          "%0d polls with dies in RUN on different epochs or N, %0d with switching dies apart or sharing a slot, %0d off the stack model",
+          run_differ - allon_differ_before,
+          config_errors - allon_config_before,
+          model_errors - allon_model_before
+          ));
+    check(allon_hold_polls == allon_holds_before, $sformatf("allon_run%0d_no_hold", run), $sformatf(
+          "%0d polls with a die holding live phases off under the full set", allon_hold_polls - allon_holds_before
+          ));
+    if (alert_pulls - allon_pulls_before != 1) begin
+      allon_pull_errors++;
+      allon_pull_list = {allon_pull_list, $sformatf(" %0d", run)};
+    end
+  endtask
+
+  // ONE DROP WITH F FAR FROM THE ALL-ON
+  // The full set is in force at the end of the all-on and F is a commit lead
+  // later, so no die is due or takes a mark. The drop switches at F on
+  // every die, and the leader then commits the full set.
   task automatic allon_run(input int run, input real offset, input int leader, input int die_b, input int die_c,
                            output bit go_on);
-    int first, live, epoch, drop_count, switch_distance, marks_before, config_at, go_at, limit_c, settle_from;
-    int differ_before, config_before, model_before, pulls_before;
-    longint limit, switch_frame;
-    real tick, tick_c, start_at, wend_b, wend_l, target, fall_target, strobe, rise, release_b, release_l;
-    real offset_b, offset_l;
-    bit found, pulled, switched[DIES], cancelled[DIES], all_switched, all_cancelled, settled;
-    bit held_l, free_l;
-    string outcome, detail, leader_order;
+    int first, live, epoch, drop_count, config_at, go_at, limit_c, full_epoch, marks, active_epoch, active_count;
+    longint limit, switch_frame, switched_at;
+    real tick, start_at, wend_b, wend_l, target, release_b, release_l, offset_b, offset_l;
+    bit found, pulled, ok, settled, held_l, free_l;
+    string detail, leader_order;
     go_on = 1'b0;
     tick = clock_ns[leader];
-    tick_c = clock_ns[die_c];
-    live = 0;
-    for (int d = 0; d < DIES; d++) live += $countones(die_live[d]);
+    live = allon_live_total;
     first = data_frames.size();
-    marks_before = sync_marks;
-    differ_before = run_differ;
-    pulls_before = alert_pulls;
-    config_before = config_errors;
-    model_before = model_errors;
+    full_epoch = shed_epoch[leader];
+    allon_counts_start();
 
     // drop asked at the next leader frame start
     corner_wait_leader_pull();
@@ -279,18 +400,14 @@
 
     // the drop's ACTIVE, then its CONFIG under way on DATA
     epoch = -1;
-    drop_count = 0;
     found = 1'b0;
     limit = g_die[0].cycle + 24 * FRAME_CYCLES;
     while (!found && g_die[0].cycle < limit) begin
       wait_cycles(2);
-      if (epoch < 0)
-        for (int i = first; i < data_frames.size(); i++)
-        if (data_frames[i].crc_ok && !data_frames[i].flagged && data_frames[i].ftype == KVR_FT_ACTIVE &&
-            data_frames[i].payload[KVR_PL_ACTIVE_COUNT_LSB+:6] != 0 && epoch < 0) begin
-          epoch = data_frames[i].id[4:0];
-          drop_count = data_frames[i].payload[KVR_PL_ACTIVE_COUNT_LSB+:6];
-        end
+      if (epoch < 0 && allon_active_seen(first, active_epoch, active_count)) begin
+        epoch = active_epoch;
+        drop_count = active_count;
+      end
       found = epoch >= 0 && u_data_decoder.bit_index >= 6 && u_data_decoder.bit_index < 12 &&
           u_data_decoder.type_seen == KVR_FT_CONFIG;
     end
@@ -303,28 +420,8 @@
 
     // step and limit, so that the third die's pull falls at the target
     target = wend_b + offset * tick;
-    fall_target = target - allon_alert_delay(die_c, die_b);
-    strobe = allon_next_strobe(die_c, 40.0 * tick_c);
-    while (fall_target - (strobe + allon_latency) >= (allon_limit + ALLON_STROBE_CYCLES) * tick_c)
-      strobe += ALLON_STROBE_CYCLES * tick_c;
-    limit_c = $rtoi((fall_target - (strobe + allon_latency)) / tick_c + 0.5);
-    if (limit_c < allon_limit) begin
-      check(1'b0, $sformatf("allon_run%0d_target_reached", run), $sformatf(
-            "STEP_CTRL.LIMIT of %0d needed, below %0d", limit_c, allon_limit));
-      return;
-    end
-    allon_limits(die_c, limit_c);
-    allon_hold(1'b1);
-    allon_step(strobe + 0.5 * tick_c, die_c, pulled);
-    fork
-      begin
-        shed_wait_leader_frame(leader_frames + 10);
-        allon_hold(1'b0);
-      end
-    join_none
-    check(pulled, $sformatf("allon_run%0d_all_on", run), "ALERT pulled after the load step");
-    rise = allon_pull_rise_ns[die_c];
-    if (rise >= 0.0) allon_latency = rise - strobe;
+    allon_step_to(run, target - allon_alert_delay(die_c, die_b), die_c, limit_c, pulled);
+    if (!pulled) return;
     release_b = allon_release_at(die_b);
     release_l = allon_release_at(leader);
     offset_b = (release_b - wend_b) / tick;
@@ -336,18 +433,7 @@
     end
 
     // the CONFIG as delivered, and its F
-    config_at = -1;
-    limit = g_die[0].cycle + 8 * FRAME_CYCLES;
-    while (config_at < 0 && g_die[0].cycle < limit) begin
-      wait_cycles(16);
-      for (int i = first; i < data_frames.size() && config_at < 0; i++)
-      if (data_frames[i].crc_ok && !data_frames[i].flagged && data_frames[i].ftype == KVR_FT_CONFIG &&
-          data_frames[i].id[4:0] == epoch && !data_frames[i].payload[KVR_PL_CONFIG_GO]) begin
-        config_at = i;
-        switch_distance = (int'({data_frames[i].payload[KVR_PL_CONFIG_FRAME_LSB+:7], 3'b000}) - shed_ref_number) & 1023;
-        switch_frame = shed_ref_leader + switch_distance;
-      end
-    end
+    allon_wait_config(first, epoch, 8, config_at, switch_frame);
     check(config_at >= 0 && data_frames[config_at].id[7:5] == die_index[leader] &&
           mark_decoder_ns(data_frames[config_at].start_cycle) <= allon_frame_fall_ns + 2.0 * clock_ns[0],
           $sformatf("allon_run%0d_config", run), (config_at >= 0) ? $sformatf(
@@ -355,7 +441,7 @@
     if (config_at < 0) return;
     mark_program(1'b0);
 
-    // expected order at the leader and die B
+    // order at the leader, for the coverage of both sides
     held_l = offset_l >= ALLON_BEFORE;
     free_l = offset_l <= ALLON_AFTER;
     leader_order = held_l ? "read back before its end" : free_l ? "read back after its end" : "order not known at the pins";
@@ -363,111 +449,203 @@
     if (free_l) allon_after_runs++;
     $display(
         "allon run %0d: target %0.1f, ALERT high at die B's pin %0.1f cycles and at the leader's %0.1f cycles from the CONFIG's window end there; third die LIMIT %0d, pull %0.1f cycles after its sample; leader %s",
-        run, offset, offset_b, offset_l, limit_c, allon_latency / tick_c, leader_order);
+        run, offset, offset_b, offset_l, limit_c, allon_latency / clock_ns[die_c], leader_order);
 
-    // the drop at F, on every die or on none
-    shed_wait_leader_frame(switch_frame + 2);
+    // the full set up to F, then the drop on every die from F
+    shed_wait_leader_frame(switch_frame - 1);
     wait_cycles(FRAME_CYCLES / 2);
-    detail = "";
-    all_switched = 1'b1;
-    all_cancelled = 1'b1;
-    for (int d = 0; d < DIES; d++) begin
-      switched[d] = die_state[d] == KVR_ST_RUN && shed_epoch[d] == epoch && shed_count[d] == drop_count;
-      cancelled[d] = die_state[d] == KVR_ST_RUN && shed_epoch[d] != epoch && shed_count[d] == 0 &&
-          die_phases[d] == live;
-      all_switched &= switched[d];
-      all_cancelled &= cancelled[d];
-      detail = {
-        detail, $sformatf(" die %0d epoch %0d count %0d N %0d;", d, shed_epoch[d], shed_count[d], die_phases[d])
-      };
+    ok = allon_every_die(full_epoch, 0, live, detail);
+    check(ok, $sformatf("allon_run%0d_full_set_before_f", run), $sformatf(
+          "leader frame %0d, one before F:%s", switch_frame - 1, detail));
+    shed_wait_leader_frame(switch_frame);
+    wait_cycles(FRAME_CYCLES / 2);
+    ok = allon_every_die(epoch, drop_count, live - 1, detail);
+    switched_at = shed_switched_at(epoch);
+    check(ok && switched_at == switch_frame, $sformatf("allon_run%0d_drop_at_f", run), $sformatf(
+          "drop of epoch %0d to N %0d, F at leader frame %0d, in force from leader frame %0d:%s", epoch, live - 1,
+          switch_frame, switched_at, detail));
+    if (!ok) begin
+      allon_monitor_check(run);
+      return;
     end
-    if (all_switched) begin
-      outcome = "switched on every die";
-      allon_switched++;
-    end else if (all_cancelled) begin
-      outcome = "cancelled on every die";
-      allon_cancelled++;
-    end else begin
-      outcome = "split";
-      allon_split++;
-      allon_split_list = {allon_split_list, $sformatf(" %0d", run)};
-    end
-    $display("allon run %0d: drop of epoch %0d, F at leader frame %0d, %0d marked pulses, %0d ALERT pulls;%s %s", run,
-             epoch, switch_frame, sync_marks - marks_before, alert_pulls - pulls_before, detail, outcome);
-    if (alert_pulls - pulls_before != 1) begin
-      allon_pull_errors++;
-      allon_pull_list = {allon_pull_list, $sformatf(" %0d", run)};
-    end
-
-    // outcome against the mark, and the mark against the order
-    if ((sync_marks != marks_before && !all_cancelled) || (sync_marks == marks_before && !all_switched)) begin
-      allon_mark_errors++;
-      allon_mark_list = {allon_mark_list, $sformatf(" %0d", run)};
-    end
-    // A leader that is due cannot mark while its commit waits for GO.
-    if (free_l && sync_marks != marks_before) begin
-      allon_order_errors++;
-      allon_order_list = {allon_order_list, $sformatf(" %0d", run)};
-    end
-    if (held_l && sync_marks == marks_before) begin
-      allon_quiet_runs++;
-      allon_quiet_list = {allon_quiet_list, $sformatf(" %0d", run)};
-    end
-    check(run_differ == differ_before && config_errors == config_before && model_errors == model_before,
-          $sformatf("allon_run%0d_monitor", run), $sformatf(
-          "%0d polls with dies in RUN on different epochs or N, %0d with switching dies apart or sharing a slot, %0d off the stack model",
-          run_differ - differ_before,
-          config_errors - config_before,
-          model_errors - model_before
-          ));
-    if (outcome == "split") return;
 
     // the commit of the full set that follows
-    go_at = -1;
-    for (int i = config_at; i < data_frames.size(); i++)
-    if (data_frames[i].crc_ok && !data_frames[i].flagged && data_frames[i].ftype == KVR_FT_CONFIG &&
-        data_frames[i].id[4:0] == epoch && data_frames[i].payload[KVR_PL_CONFIG_GO])
-      go_at = i;
-    settle_from = (go_at >= 0) ? go_at + 1 : data_frames.size();
-    mark_wait_settled(settle_from, longint'(KVR_COMMIT_LEAD + 8 * SHED_INTERVAL_FRAMES) * FRAME_CYCLES, settled);
+    go_at = allon_go_of(config_at, epoch);
+    mark_wait_settled((go_at >= 0) ? go_at + 1 : data_frames.size(),
+                      longint'(KVR_COMMIT_LEAD + 8 * SHED_INTERVAL_FRAMES) * FRAME_CYCLES, settled);
     check(settled, $sformatf("allon_run%0d_full_set", run), $sformatf(
           "every die on the epoch of a later commit at the full count after the drop of epoch %0d", epoch));
+    marks = sync_marks - allon_marks_before;
+    check(marks == 0, $sformatf("allon_run%0d_no_mark", run), $sformatf("%0d marked SYNC pulses", marks));
+    allon_monitor_check(run);
+    allon_watch = 1'b0;
     go_on = settled;
     allon_runs++;
   endtask
 
-  task automatic run_allon_config();
-    int leader, die_b, die_c, run, planned;
+  // ONE DROP WITH F NEXT TO THE END OF THE ALL-ON
+  // The step is placed from the leader frame start before F, so that the
+  // release reaches the leader's pin at the offset from its SYNC pull at F.
+  // The dies whose all-on ends after F are due and the others take the
+  // flag, so the leader marks in the frame after F or soon after, every die
+  // switches the full set at the frame start after the mark, and the leader
+  // confirms it by a commit.
+  localparam real ALLON_F_AFTER = 2.0;  // release this late or later at the leader's pin: ends after F
+  localparam real ALLON_F_BEFORE = -7.0;  // this early or earlier: ends before F
+  localparam real ALLON_END_NOMINAL = 3.0;  // cycles from the release at a pin to the die's end, for the report
+  localparam int ALLON_MARK_FRAMES = 5;  // leader frames after F in which the mark may come
+
+  task automatic allon_near_run(input int run, input real offset, input bit reversed, input int leader,
+                                input int die_b, input int die_c, output bit go_on);
+    int first, live, epoch, drop_count, config_at, limit_c, marks, switch_first, active_epoch, active_count;
+    longint limit, switch_frame, mark_frame;
+    real tick, f_ns, target, release_ns[DIES], offset_at[DIES];
+    bit found, placed, pulled, ok, ok_before, settled, after_l, before_l, nominal_after[DIES];
+    string detail, detail_before, order;
+    go_on = 1'b0;
+    tick = clock_ns[leader];
+    live = allon_live_total;
+    if (reversed != allon_rev) begin
+      allon_rev = reversed;
+      allon_place(leader, die_b, die_c, placed);
+      check(placed, $sformatf("allon_run%0d_placed", run), "inputs moved while both lines were idle");
+      if (!placed) return;
+    end
+    first = data_frames.size();
+    allon_counts_start();
+    mark_rises.delete();
+    mark_rise_frames.delete();
+    mark_record = 1'b1;
+
+    // drop asked at the next leader frame start, and its CONFIG
+    corner_wait_leader_pull();
+    wait_cycles(40);
+    mark_program(1'b1);
+    epoch = -1;
+    limit = g_die[0].cycle + 24 * FRAME_CYCLES;
+    while (epoch < 0 && g_die[0].cycle < limit) begin
+      wait_cycles(16);
+      if (allon_active_seen(first, active_epoch, active_count)) begin
+        epoch = active_epoch;
+        drop_count = active_count;
+      end
+    end
+    config_at = -1;
+    if (epoch >= 0) allon_wait_config(first, epoch, 24, config_at, switch_frame);
+    check(config_at >= 0 && drop_count == live - 1, $sformatf("allon_run%0d_drop_commit", run), (config_at >= 0) ?
+          $sformatf("epoch %0d with count %0d, F at leader frame %0d", epoch, drop_count, switch_frame) :
+          "no CONFIG after an ACTIVE with a count");
+    if (config_at < 0) begin
+      mark_record = 1'b0;
+      return;
+    end
+    mark_program(1'b0);
+
+    // step timed from the leader frame start before F
+    shed_wait_leader_frame(switch_frame - 1);
+    check(leader_frames == switch_frame - 1, $sformatf("allon_run%0d_before_f", run), $sformatf(
+          "leader frame %0d reached for F at %0d", leader_frames, switch_frame));
+    if (leader_frames != switch_frame - 1) begin
+      mark_record = 1'b0;
+      return;
+    end
+    target = leader_rises[$] + PERIOD_COUNTS * tick + offset * tick;
+    allon_step_to(run, target - allon_alert_delay(die_c, leader), die_c, limit_c, pulled);
+    if (!pulled) begin
+      mark_record = 1'b0;
+      return;
+    end
+
+    // offsets from the leader's SYNC pull at F
+    shed_wait_leader_frame(switch_frame);
+    f_ns = mark_rise_of(switch_frame);
+    check(f_ns >= 0.0, $sformatf("allon_run%0d_f_seen", run), $sformatf("leader's SYNC pull at leader frame %0d",
+                                                                          switch_frame));
+    order = "";
+    for (int d = 0; d < DIES; d++) begin
+      release_ns[d] = allon_release_at(d);
+      offset_at[d] = (release_ns[d] - f_ns) / tick;
+      nominal_after[d] = offset_at[d] + ALLON_END_NOMINAL > 0.0;
+      order = {order, $sformatf(" die %0d %0.1f%s;", d, offset_at[d], (d == leader) ? " (leader)" : "")};
+    end
+    if (release_ns[die_c] != allon_pull_fall_ns[die_c] + allon_alert_delay(die_c, die_c)) begin
+      allon_release_errors++;
+      $display("allon run %0d: ALERT released last by another die than the third", run);
+    end
+    after_l = offset_at[leader] >= ALLON_F_AFTER;
+    before_l = offset_at[leader] <= ALLON_F_BEFORE;
+    if (after_l) allon_after_runs++;
+    if (before_l) allon_before_runs++;
+    for (int d = 0; d < DIES; d++)
+      if (d != leader && nominal_after[d] != nominal_after[leader]) begin
+        allon_mixed_runs[nominal_after[d]]++;
+        break;
+      end
+    $display(
+        "allon run %0d: target %0.1f, ALERT high at the pins, cycles from the leader's SYNC pull at F (leader frame %0d):%s third die LIMIT %0d; leader's end %s",
+        run, offset, switch_frame, order, limit_c, after_l ? "after F" : before_l ? "before F" : "not known at the pins");
+
+    // the drop on every die at F
+    wait_cycles(FRAME_CYCLES / 2);
+    ok_before = allon_every_die(epoch, drop_count, live - 1, detail_before);
+    check(ok_before, $sformatf("allon_run%0d_drop_at_f", run), $sformatf(
+          "drop of epoch %0d to N %0d at leader frame %0d:%s", epoch, live - 1, switch_frame, detail_before));
+
+    // one mark, then the full set at the next frame start
+    shed_wait_leader_frame(switch_frame + ALLON_MARK_FRAMES + 2);
+    marks = sync_marks - allon_marks_before;
+    mark_frame = (allon_mark_frames.size() > 0) ? allon_mark_frames[0] : -1;
+    check(marks == 1 && mark_frame > switch_frame && mark_frame <= switch_frame + ALLON_MARK_FRAMES, $sformatf(
+          "allon_run%0d_mark", run), $sformatf(
+          "%0d marked SYNC pulses, the first at leader frame %0d, F at %0d", marks, mark_frame, switch_frame));
+    switch_first = -1;
+    if (mark_frame >= 0) switch_first = int'(shed_switched_at(epoch));
+    ok = 1'b0;
+    detail = "";
+    if (mark_frame >= 0) begin
+      for (int i = shed_history.size() - 1; i >= 0; i--)
+      if (shed_history[i].epoch == epoch && shed_history[i].count == 0) begin
+        ok = shed_history[i].leader_frame == mark_frame + 1 && i > 0 && shed_history[i-1].epoch == epoch &&
+            shed_history[i-1].count == drop_count;
+        detail = $sformatf(", full set in the drop's epoch from leader frame %0d", shed_history[i].leader_frame);
+        break;
+      end
+    end
+    check(ok && switch_first == switch_frame, $sformatf("allon_run%0d_full_switch", run), $sformatf(
+          "mark at leader frame %0d, drop in force from %0d%s", mark_frame, switch_first, detail));
+
+    // the leader's commit of the full set
+    mark_wait_settled(data_frames.size(), longint'(KVR_COMMIT_LEAD + 8 * SHED_INTERVAL_FRAMES) * FRAME_CYCLES,
+                      settled);
+    check(settled, $sformatf("allon_run%0d_full_set", run), $sformatf(
+          "every die on the epoch of a commit after the mark at the full count, drop of epoch %0d", epoch));
+    allon_monitor_check(run);
+    allon_watch = 1'b0;
+    mark_record = 1'b0;
+    go_on = settled;
+    allon_runs++;
+  endtask
+
+  // SET-UP OF A SWEEP
+  // The dies by index, the two-end lines, and a first step that measures
+  // the third die's pull after its sample.
+  task automatic allon_prepare(output int leader, output int die_b, output int die_c, output bit ready);
+    bit placed, pulled;
     real strobe;
-    bit placed, pulled, go_on;
-    string list;
+    ready = 1'b0;
     void'($value$plusargs("allon_limit=%d", allon_limit));
     void'($value$plusargs("allon_amps=%f", allon_amps));
     void'($value$plusargs("allon_slew=%f", allon_slew));
-    allon_rev = $test$plusargs("allon_rev");
-    list = "";
-    void'($value$plusargs("allon_offsets=%s", list));
-    allon_offsets.delete();
-    for (int from = 0, to = 0; to <= list.len(); to++)
-      if (to == list.len() || list[to] == ",") begin
-        if (to > from) allon_offsets.push_back(list.substr(from, to - 1).atoreal());
-        from = to + 1;
-      end
-    planned = allon_offsets.size();
-    check(planned > 0, "allon_offsets_given", list);
-    if (!$test$plusargs("watchdog="))
-      watchdog_cycles = g_die[0].cycle + longint'(planned + 1) *
-          (2 * KVR_COMMIT_LEAD + 12 * SHED_INTERVAL_FRAMES) * FRAME_CYCLES;
     check(DIES == 3 && bit_cycles == KVR_BIT_CYCLES_DEFAULT && share_interval == SHARE_INTERVAL_RESET,
           "allon_settings", $sformatf("%0d dies, BIT_CYCLES %0d, SHARE_INTERVAL %0d", DIES, bit_cycles,
                                       share_interval));
-
-    // dies by index
     poll_all();
     leader = -1;
     die_b  = -1;
     die_c  = -1;
+    allon_live_total = 0;
     for (int d = 0; d < DIES; d++) begin
+      allon_live_total += $countones(die_live[d]);
       if (die_state[d] == KVR_ST_RUN && die_index[d] == 0 && die_leader[d]) leader = d;
       if (die_state[d] == KVR_ST_RUN && die_index[d] == 1 && !die_leader[d]) die_b = d;
       if (die_state[d] == KVR_ST_RUN && die_index[d] == 2 && !die_leader[d]) die_c = d;
@@ -482,8 +660,6 @@
     near_check = 1'b1;
     shed_start(1'b0);
     mark_setup(0);
-
-    // The first step calibrates the pull's delay after the sample.
     allon_limits(die_c, allon_limit);
     strobe = allon_next_strobe(die_c, 40.0 * clock_ns[die_c]);
     allon_step(strobe + 0.5 * clock_ns[die_c], die_c, pulled);
@@ -491,6 +667,51 @@
     allon_latency = allon_pull_rise_ns[die_c] - strobe;
     $display("allon: third die's pull %0.1f cycles after the sample before the step", allon_latency / clock_ns[die_c]);
     wait_cycles(20 * FRAME_CYCLES);
+    ready = pulled;
+  endtask
+
+  // Offsets of a list, with an r after those of the reversed placement.
+  function automatic void allon_parse(input string list, ref real offsets[$], ref bit reversed[$]);
+    string item;
+    offsets.delete();
+    reversed.delete();
+    for (int from = 0, to = 0; to <= list.len(); to++)
+      if (to == list.len() || list[to] == ",") begin
+        if (to > from) begin
+          item = list.substr(from, to - 1);
+          reversed.push_back(item[item.len()-1] == "r");
+          if (reversed[$]) item = item.substr(0, item.len() - 2);
+          offsets.push_back(item.atoreal());
+        end
+        from = to + 1;
+      end
+  endfunction
+
+  task automatic allon_sweep_report(input int planned);
+    report("allon_runs_planned", planned);
+    report("allon_runs_ended", allon_runs);
+    report("allon_runs_released_by_another_die", allon_release_errors);
+    check(allon_pull_errors == 0 && allon_release_errors == 0, "allon_one_all_on", $sformatf(
+          "%0d runs with more than one ALERT pull%s, %0d released last by another die than the third",
+          allon_pull_errors, allon_pull_list, allon_release_errors));
+  endtask
+
+  task automatic run_allon_config();
+    int leader, die_b, die_c, run, planned;
+    bit ready, go_on;
+    bit reversed[$];
+    string list;
+    allon_rev = $test$plusargs("allon_rev");
+    list = "";
+    void'($value$plusargs("allon_offsets=%s", list));
+    allon_parse(list, allon_offsets, reversed);
+    planned = allon_offsets.size();
+    check(planned > 0, "allon_offsets_given", list);
+    if (!$test$plusargs("watchdog="))
+      watchdog_cycles = g_die[0].cycle + longint'(planned + 1) *
+          (2 * KVR_COMMIT_LEAD + 12 * SHED_INTERVAL_FRAMES) * FRAME_CYCLES;
+    allon_prepare(leader, die_b, die_c, ready);
+    if (!ready) return;
 
     run   = 0;
     go_on = 1'b1;
@@ -498,33 +719,42 @@
       allon_run(run, allon_offsets[run], leader, die_b, die_c, go_on);
       run++;
     end
-    report("allon_runs_planned", planned);
-    report("allon_runs_ended", allon_runs);
-    report("allon_runs_cancelled", allon_cancelled);
-    report("allon_runs_switched", allon_switched);
-    report("allon_runs_released_by_another_die", allon_release_errors);
-    report("allon_runs_read_back_before_without_mark", allon_quiet_runs);
-    if (allon_quiet_runs > 0) $display("allon: read back before the end and no mark in runs%s", allon_quiet_list);
+    allon_sweep_report(planned);
     check(allon_before_runs > 0 && allon_after_runs > 0, "allon_order_crossed", $sformatf(
           "%0d runs with the leader's read-back before its end of the all-on, %0d after", allon_before_runs,
           allon_after_runs));
-    check(allon_pull_errors == 0 && allon_release_errors == 0, "allon_one_all_on", $sformatf(
-          "%0d runs with more than one ALERT pull before F%s, %0d released last by another die than the third",
-          allon_pull_errors, allon_pull_list, allon_release_errors));
-    check(allon_cancelled > 0 && allon_switched > 0, "allon_both_outcomes", $sformatf(
-          "%0d drops cancelled by a mark, %0d switched at F", allon_cancelled, allon_switched));
-    check(allon_split == 0, "allon_drop_on_every_die_or_none", $sformatf(
-          "%0d runs with the drop in force on some dies only%s", allon_split, allon_split_list));
-    check(allon_mark_errors == 0, "allon_outcome_follows_mark", $sformatf(
-          "%0d runs in which a marked pulse did not cancel the drop on every die, or none did and it was not switched on every die%s",
-          allon_mark_errors,
-          allon_mark_list
-          ));
-    check(allon_order_errors == 0, "allon_mark_follows_order", $sformatf(
-          "%0d runs with a mark where the leader read the CONFIG back after its end of the all-on%s",
-          allon_order_errors,
-          allon_order_list
-          ));
+    check(run == planned && go_on, "allon_sweep_complete", $sformatf("%0d of %0d runs", run, planned));
+    shed_finish();
+  endtask
+
+  task automatic run_allon_near_f();
+    int leader, die_b, die_c, run, planned;
+    bit ready, go_on;
+    bit reversed[$];
+    string list;
+    list = "";
+    void'($value$plusargs("allon_offsets=%s", list));
+    allon_parse(list, allon_offsets, reversed);
+    planned = allon_offsets.size();
+    check(planned > 0, "allon_offsets_given", list);
+    allon_rev = planned > 0 && reversed[0];
+    if (!$test$plusargs("watchdog="))
+      watchdog_cycles = g_die[0].cycle + longint'(planned + 1) *
+          (2 * KVR_COMMIT_LEAD + 12 * SHED_INTERVAL_FRAMES) * FRAME_CYCLES;
+    allon_prepare(leader, die_b, die_c, ready);
+    if (!ready) return;
+
+    run   = 0;
+    go_on = 1'b1;
+    while (run < planned && go_on) begin
+      allon_near_run(run, allon_offsets[run], reversed[run], leader, die_b, die_c, go_on);
+      run++;
+    end
+    allon_sweep_report(planned);
+    report("allon_runs_leader_before_other_after", allon_mixed_runs[1]);
+    report("allon_runs_leader_after_other_before", allon_mixed_runs[0]);
+    check(allon_before_runs > 0 && allon_after_runs > 0, "allon_order_crossed", $sformatf(
+          "%0d runs with the leader's end of the all-on before F, %0d after", allon_before_runs, allon_after_runs));
     check(run == planned && go_on, "allon_sweep_complete", $sformatf("%0d of %0d runs", run, planned));
     shed_finish();
   endtask
@@ -534,6 +764,7 @@
     handled = 1'b1;
     case (scenario)
       "allon_config": run_allon_config();
+      "allon_near_f": run_allon_near_f();
       default: handled = 1'b0;
     endcase
   endtask
