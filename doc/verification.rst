@@ -2583,18 +2583,20 @@ line                               stimulus and expected result                b
 ``stack_cut_follower_d3``          a follower's DATA input sticks high at      3x2
                                    SHARE_INTERVAL 128. It sends only probes
                                    after its cut frame, the leader drops it
-                                   within four ticks and a commit, and a later
-                                   shed commit completes
+                                   within four ticks and a commit, and a
+                                   later shed commit completes
 ``stack_cut_follower_si1024_d3``   the same at SHARE_INTERVAL 1,024            3x2
 ``stack_cut_leader_si1024_d3``     the leader's input sticks high. The         3x2
                                    followers elect a new leader, which drops
                                    the old one within four ticks and a commit
 ``stack_cut_common_d3``            every die's input reads high for half an    3x2
-                                   interval. No die tri-states, and each reads
-                                   back within 0.47 interval of the return
+                                   interval. No die tri-states, and each
+                                   reads back within 0.47 interval of the
+                                   return
 ``stack_cut_rejoin_d3``            die 1's input sticks high and it is         3x2
-                                   dropped. Die 2 is reset, rejoins at index 1
-                                   and stays in RUN for 12 intervals or more
+                                   dropped. Die 2 is reset, rejoins at index
+                                   1 and stays in RUN for 12 intervals or
+                                   more
 ``stack_cut_power_up_d3``          one die's input is stuck high from          3x2
                                    power-up. The other two reach RUN
 ``stack_shed_mark_sweep_d2p2``     BIT_CYCLES 16. A drop is asked just before  2x2
@@ -2608,6 +2610,28 @@ line                               stimulus and expected result                b
                                    +2 counts from a leader SYNC pull, so the
                                    leader sheds as soon as it may. Agreement
                                    as above
+``stack_allon_config_d3``          the leader asks for a drop from the full    3x4
+                                   set, and a load step on the third die
+                                   ends the all-on from −24 to +6 cycles of
+                                   the CONFIG's delivery at die B, and once
+                                   6,000 cycles after it. The leader is alone
+                                   at one end of DATA and ALERT. F is a
+                                   commit lead away, so no die is due. Every
+                                   drop switches at F on every die (N 11)
+                                   with no marked pulse and no hold, and a
+                                   later commit brings back the full set
+``stack_allon_config_d3p1``        the same at one phase a die (N 2)           3x1
+``stack_allon_config_rev_d3``      the leader shares DATA with die B and       3x4
+                                   ALERT with the third die, 12 offsets.
+                                   Expected as above
+``stack_allon_near_f_d3``          the same drop, with the release reaching    3x4
+                                   the leader's pin from −12 to +8 cycles
+                                   of its SYNC pull at F, the leader at
+                                   either end of ALERT. The drop switches at
+                                   F on every die, the leader marks once in
+                                   the frames after F, every die takes the
+                                   full set (N 12) at the frame start after
+                                   the mark, and a commit confirms it
 =================================  ==========================================  ==========
 
 Every line but ``stack_cut_power_up_d3`` fails on the design before the
@@ -2619,8 +2643,41 @@ every state (design review, R1). The cut lines run in both simulators and the
 two mark lines in the event simulator only. They are part of ``make
 test``, whose run on the merged design gives the figures in the README.
 
+The all-on lines place each die at one of two ends of DATA and ALERT
+(0.5 ns apart at one end, 10 ns to the other), and the third die's
+STEP_CTRL.LIMIT sets the end of its pull to within about half a cycle of
+the target. In every drop they also require one epoch and one N on every
+die at every poll, the stack model's slots, and a single ALERT pull. The
+first three lines check that the leader's read-back of the CONFIG falls
+both before and after its end of the all-on in some drops, judged at the
+pins outside a band of −4 to +6 cycles. The near-F line checks that the
+leader's end falls before F (release 7 cycles or more before its pull at
+F) and after F (2 cycles or more after) in some drops. The other dies'
+side of F is only estimated, from the release at each pin plus 3 cycles,
+and the line reports the drops in which the leader and another die lie on
+opposite sides (2 each way in our run) without checking them.
+
+The four lines run in the event simulator only, because every drop waits
+a commit lead for its F. In one run of ``stack_shed.list`` on the merged
+design with two jobs they took 94 (d3), 60 (d3p1), 87 (rev) and 114
+(near F) CPU seconds. The near-F line, run once in Verilator from the
+build of that run, passed in 705 CPU seconds. On the design whose due flag also counted a held
+shed commit, the first three split (in runs 7, 7 and 4, one die cancelling
+the drop alone). The near-F line fails there too, because in the drops
+whose all-on ends before F at the leader (runs 0, 6 and 7) the leader
+marks in the frame of F itself.
+
 Not covered here: a frame sent into the cut that the other dies do
 receive (in every run it collided), the return of a stuck input after
-the die was dropped, a common cut at more than three dies or other
-intervals, and a CONFIG delivered within a few cycles of the end of the
-all-on (design review, R6), which run 2 of the sweep line approaches once.
+the die was dropped, and a common cut at more than three dies or other
+intervals. The all-on lines drive a CONFIG delivered within a few cycles
+of the end of the all-on (design review, R6) only with the default line
+delays and three dies. No line drives the cases that the take flag
+leaves open: a leader that cannot mark or is busy in the frames where it
+could, an early follower that reads the mark as plain or unknown, a
+second all-on over the mark, and a merged fallback pulse read as a mark.
+The stack model reads the shed count in force at the end of an all-on
+from its last poll, so it takes a drop whose F falls in the last half
+frame before the end as not due. The leader's mark then gives the model
+its full switch, and a leader that cannot mark in that case is not
+modelled.
