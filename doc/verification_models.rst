@@ -384,7 +384,7 @@ The rule the model checks by default is the following:
   force turns from 0 to not 0, if that frame start lies within the die's
   take window after the end of its own all-on (128 cycles on the leader,
   256 on a follower). The flag is cleared at the leader's sixth or a
-  follower's ninth frame start after the end, at a full switch and at the
+  follower's eighth frame start after the end, at a full switch and at the
   start of an all-on.
 * The leader marks at a frame start at which it is due or holds the take
   flag, no commit of its own waits for its GO, and the frame start is not a
@@ -504,16 +504,18 @@ constant             default  effect
 ===================  =======  ================================================
 
 ``make model`` runs the defaults with two verifier threads.
-``make -C model kvr_allon`` found no error in 707,411 states and took 94 s
-under a load of about 9 on 8 cores. The other rows are copies of the model
+``make -C model kvr_allon`` found no error in 706,259 states and took 93 s
+on 8 cores with the other models done. The other rows are copies of the model
 with the constants shown, run with the same options and one thread so that
-the counts repeat. A run that fails stops at its first error, so its count
+the counts repeat. They were run with the follower's take window at nine
+frame starts, one more than the unit keeps, and were not run again at
+eight. A run that fails stops at its first error, so its count
 is the states explored up to it, and the trace is the shortest one.
 
 ===========================  ==============================  =========  =====
 constants                    result                          states     time
 ===========================  ==============================  =========  =====
-defaults                     no error                        707,411    94 s
+defaults                     no error                        706,259    93 s
 ``OLD_RULE`` true            fails, followers switch the     731,568    54 s
                              drop alone
 ``NO_MARK`` true             fails, the late die switches    599,008    43 s

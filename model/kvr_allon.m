@@ -15,7 +15,7 @@ const
   RECOMMIT_SHED: false;          -- a recommit after a missed GO carries A in force, not 0
 
   LEADER_FRAMES: 6;              -- frame starts after the end that clear the take flag
-  FOLLOWER_FRAMES: 9;
+  FOLLOWER_FRAMES: 8;
 
 type
   die_t: 0..DIES-1;              -- die 0 leads
