@@ -751,7 +751,7 @@ switch has taken place must not switch on either set. The rule is:
   switch at every frame start while it holds, so a shed commit it holds
   with the members in force is cancelled, as it is on the dies that took
   the mark.
-* Every die, the leader included, counts a wait from D, the first frame
+* Every due die, the leader included, counts a wait from D, the first frame
   start that closes a due frame. A die that has had no full switch from a
   mark by D + 5 holds its phases off there, and at D + 6 every die takes
   the full set with its phases enabled (lock specification, Wait for the
@@ -769,7 +769,7 @@ is:
   phases off. The real switch, a mark or the end of the wait, cancels on
   the other dies the same commits that the die cancelled, and the die holds
   until D + 6 or the mark.
-* If the leader cannot mark or is gone, every die counts the same wait and
+* If the leader cannot mark or is gone, every due die counts the same wait and
   takes the full set at D + 6, after the held frame at D + 5 that covers
   dies whose D is one frame apart.
 * Every commit that the die can switch to while it holds (a commit of A of
