@@ -1056,14 +1056,18 @@
           "last of %0d TABLE entries %0.1f cycles before the frame start of F, %0d SHARE frames in the pass",
           entries, ahead, shares));
 
-    // every live phase of the members switching again
+    // Every phase of the commit in force switching again. The scenario's
+    // all-on ends with the full set in force, so the shed commit switches at
+    // F and the full set comes back only by a later commit.
     while ($realtime < f_rise + (JOIN_LATENCY_MAX + 20 * FRAME_CYCLES) * CLK_NS) wait_cycles(FRAME_CYCLES);
     poll_die(leader);
     poll_die(follower);
-    corner_switching("join_late", die_mask(leader) | die_mask(follower), 1'b0, f_rise,
+    corner_switching("join_late", die_mask(leader) | die_mask(follower), 1'b1, f_rise,
                      table_end + (JOIN_LATENCY_MAX + 3 * PERIOD_COUNTS) * CLK_NS, $realtime);
-    check(die_active[follower] == die_live[follower] && die_active[leader] == die_live[leader], "join_late_members_active",
-          {die_line(leader), "; ", die_line(follower)});
+    check(die_phases[leader] == die_phases[follower] &&
+          $countones(die_active[leader]) + $countones(die_active[follower]) == die_phases[leader] &&
+          (die_active[leader] & ~die_live[leader]) == '0 && (die_active[follower] & ~die_live[follower]) == '0,
+          "join_late_members_active", {die_line(leader), "; ", die_line(follower)});
     corner_record = 1'b0;
   endtask
 
