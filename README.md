@@ -126,7 +126,7 @@ It runs, in order:
 | `make mutants` | the one-line faults of `dv/mutants/table.tsv`, each on a copy of the RTL against its named test, in one simulator |
 
 Verilator runs the lines of one to three parameter sets of each testbench
-(21 builds, 133 of the 221 lines in CI), and the other lines, which end in
+(24 builds, 164 Verilator runs beside 263 event runs in CI), and the other lines, which end in
 `@event`, run in the event simulator only. A Verilator build takes about
 1 CPU-minute for a unit testbench and 2 to 4 for the stack, die and
 sequencer testbenches, whose largest file (one initial block with its tasks
@@ -134,16 +134,15 @@ inlined) is compiled unoptimized by `dv/verilator.mk`. The runner prints
 the CPU seconds of every build and run and their total.
 
 A clean-clone run of `bash .ci/run` on the code of this landing, with an
-empty HOME on a machine with 8 cores, passed in 16 minutes 44 seconds of
-wall time and 105 CPU-minutes (user and system time), package installation
-included, while sweep runs used three of the cores for its first 8 minutes.
-`make test` took 13.6 minutes of wall time and 96 CPU-minutes (builds 27,
-Verilator runs 35 and event runs 34 CPU-minutes) and gave 406 runs passed,
-3 known failures and none failed. `make coverage` gave 98.8% of lines,
-98.7% of branches and 47 of 47 cover points, `make formal` passed its four
-tasks in 16 to 63 seconds each, run side by side, and `make mutants`
-killed 29 of 32 rows, with one proved equivalent and two waived. Later
-commits of this landing change documents only. The budget is 30 minutes on 8 cores and
+empty HOME on a machine with 8 cores, passed in 18 minutes 31 seconds of
+wall time and 130 CPU-minutes (user and system time), package installation
+included. `make test` took 15.4 minutes of wall time and 121 CPU-minutes
+(builds 33, Verilator runs 43 and event runs 44 CPU-minutes) and gave 424
+runs passed, 3 known failures and none failed. `make coverage` gave 98.8%
+of lines, 98.8% of branches and 50 of 50 cover points, `make formal` passed
+its four tasks in 24 to 55 seconds each, run side by side, and `make
+mutants` killed 29 of 32 rows, with one proved equivalent and two waived.
+Later commits of this landing change documents only. The budget is 30 minutes on 8 cores and
 180 CPU-minutes, to fit CI's 120 minutes on 2 cores. A run on 2 cores was
 not measured.
 
