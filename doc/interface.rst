@@ -550,16 +550,13 @@ A CONFIG arrives without the ACTIVE of its        It is not taken as pending unt
 leader and epoch                                  is held. The leader repeats both.
 A shed request while a commit is busy             Enumeration ignores it, and the current share
                                                   unit asks again later.
-An all-on ends while a drop commit is pending     With phases shed, the leader marks SYNC (or
-                                                  the wait for the mark ends), and every die
-                                                  switches to the full set and cancels the drop.
-                                                  With the full set in force the drop switches at
-                                                  its F on every die, wherever its CONFIG and GO
-                                                  were at the end of the all-on. Where that F
-                                                  falls within 128 cycles of the end, the leader
-                                                  marks and every die then switches to the full
-                                                  set. In every case the leader then commits the
-                                                  full set.
+An all-on ends while a drop commit is pending     Every die switches to the full set, at the
+                                                  frame start after the leader's mark or at the
+                                                  end of its wait for the mark, whichever order
+                                                  F, the frame starts and the end of the all-on
+                                                  take at each die. The drop is overridden: every
+                                                  die takes its epoch at F with the full set. The
+                                                  leader then commits the full set again.
 A JOIN arrives during a commit that still         The leader replaces the commit with a new
 counts the joiner                                 epoch.
 A configuration switch while the die is in        The lock unit leaves fallback at the switch

@@ -712,13 +712,28 @@ At a full switch of the lock unit (``lock_full_switch_i`` high at a frame
 start while the die runs, see the current share specification) A in force
 becomes 0 and N becomes ``seq_full_phases_i``, with no change of epoch, and
 a latched shed request is dropped. A pending commit whose member map is the
-one in force and whose A is not 0 is cancelled there, also at its own F: the held CONFIG, its GO and, on the
-leader, the commit itself are dropped, ``enum_cfg_switch_o`` stays low at
-its F, and ``enum_cfg_cancel_o`` pulses in that cycle. Any other
-pending commit is kept and, if its F is that same frame start, applied
-instead of the full switch. ``enum_exchange_o`` is high on the leader while
-its own commit waits for its GO to go out (before GO, or while the CONFIG
-with GO is queued or on the bus), and the lock unit sends no mark then.
+one in force and whose A is not 0 is overridden there, also at its own F:
+``enum_cfg_cancel_o`` pulses in that cycle, so the sequencer drops the
+pending permutation, but the die keeps the held CONFIG and takes or keeps
+its GO, and the leader goes on with the commit's exchange. At the F of an
+overridden commit ``enum_cfg_switch_o`` stays low and no slot moves. A die
+holding its GO takes the commit's epoch and member map there, with A in
+force 0 and N of the full set. A die without its GO drops the commit there
+and does not tri-state.
+
+The leader keeps its own pending shed commit overridden only if every ACK
+of it was in at its frame start before the full switch. Otherwise it drops
+the held CONFIG, the GO and the commit at the full switch, and the commit
+of the full set that the share unit asks for next replaces it on the
+followers. ``enum_shed_held_o`` is high while the die runs and holds a
+pending commit of the members in force with A not 0 that is not
+overridden.
+
+Any other pending commit is kept and, if its F is the frame start of a full
+switch, applied instead of the full switch. ``enum_exchange_o`` is high on
+the leader while its own commit waits for its GO to go out (before GO, or
+while the CONFIG with GO is queued or on the bus), and the lock unit sends
+no mark then.
 
 =========================  ====================================================
 commit                     A

@@ -94,9 +94,9 @@ The leader can mark a pulse by doubling its width, to ``2 x sync_width_i``
 cycles. It marks the pulse of a frame start when all of these hold in that
 cycle:
 
-* the die is in the leader mode and ``share_full_i`` or ``share_take_i`` is
-  high (the full set is due after an all-on, or the take flag is set, see
-  the share specification, All-on and load release and Take flag);
+* the die is in the leader mode, ``share_full_i`` is high (the full set is
+  due after an all-on, see the share specification, All-on and load
+  release) and the die needs the switch (below);
 * the full-set offsets below are ready;
 * ``enum_exchange_i`` is low, so no commit of the leader waits for its GO
   to be delivered;
@@ -104,8 +104,14 @@ cycle:
 * the frame start is not itself a full switch.
 
 ``lock_mark_ready_o`` is high while the first, second and fourth conditions
-would allow a mark apart from ``share_full_i``, that is, in the leader mode
-with the full-set offsets ready and a width of 4 to 127.
+would allow a mark apart from ``share_full_i`` and the need, that is, in the
+leader mode with the full-set offsets ready and a width of 4 to 127.
+
+The die *needs* the switch, read in the frame start cycle, while a full set
+is held and N in force (``enum_phases_i``) differs from N of the full set
+(``seq_full_phases_i``), or while ``enum_shed_held_i`` is high (a pending
+shed commit of the members in force that no full switch has overridden).
+Both change at the same frame start on every die.
 
 A follower measures every pulse whose fall it accepted in a capture window.
 The low time is the number of cycles from the accepted fall to the next rise
@@ -134,12 +140,10 @@ and the late part of its capture window. A second fall there is the pulse of
 another die that did not merge with the leader's, and the follower cannot
 tell which of the two it measured.
 
-A follower takes a mark only in a frame whose due flag (Hold after an
-unseen switch) or take flag is set, because the leader marks only when the
-full set is due or its own take flag is set. The take flag is latched from
-``share_take_i`` in the same way as the due flag from ``share_full_i``. It
-starts no hold and counts no wait, on the leader as on a follower. A marked
-reading in any other frame makes no full switch.
+A follower takes a mark only in a frame whose due flag is set (Hold after
+an unseen switch), because the leader marks only when its full set is due,
+and only while ``sync_width_i`` is 4 to 127, because no mark can be sent at
+another width. A marked reading in any other frame makes no full switch.
 
 The rise of a marked pulse must come after the accept of an early-part
 fall, which holds while ``capture_window_i - E`` is below
@@ -158,7 +162,8 @@ held a full set (``seq_full_held_i`` low) makes no full switch. When
 ``enum_cfg_switch_i`` is high in the same frame start, the commit set is
 applied instead, and enumeration and the sequencer apply the commit too.
 Enumeration holds ``enum_cfg_switch_i`` low at the F of a shed commit that
-the full switch cancels, so the full set wins there.
+a full switch has overridden, also when that F is the frame start of the
+full switch, so the full set wins there, and such an F ends no hold.
 The marked pulse itself is seen at the leader's frame start, so on a locked
 stack every die's full switch falls at the same frame start within the
 3-count limit.
@@ -168,126 +173,130 @@ Hold after an unseen switch
 
 A follower that cannot read the pulse of a frame in which the leader may
 have marked holds its phases off, as the share specification states for
-the stack. The leader can mark only at a frame start at which it is due or
-holds its take flag. When it is due, every die's ``share_full_i`` rises
-within a few cycles of the leader's, because the share unit takes the due
-flag only from the end of the all-on and from A in force. The die therefore
-keeps a due flag that is set when ``share_full_i`` is high at its frame
-start or at any count up to ``capture_window_i + 16`` of its frame. The
-margin covers the skew of the all-on ends and frames up to ``W`` counts
-from the leader's, which fallback keeps. A mark sent from the leader's take
-flag falls in a frame with every follower's due or take flag set, and only
-the due flag makes a follower hold.
+the stack. The leader can mark only at a frame start at which its full set
+is due. Every die marks the full set as due at the end of every all-on,
+which follows the ALERT line, so every die's ``share_full_i`` rises within
+a line delay and a synchronizer cycle of the leader's. The die therefore
+keeps a due flag of each frame, set when ``share_full_i`` is high at its
+frame start or at any count up to ``capture_window_i + line_delay_i + 16``
+of the frame. The margin covers the skew of the ends of the all-on at any
+line delay and frames up to ``W`` counts from the leader's, which fallback
+keeps. ``share_full_i`` stays high through a later all-on and through the
+die's held switches, and falls only at the end of its wait, so a frame in
+which the leader marks is flagged on every due follower.
 
-The flag is not set at a frame start that is a full switch, nor later in the
-frame that such a switch begins, because ``share_full_i`` falls only in the
-cycle after the switch. The repeated full switch of a die that holds is the
-exception, so the flag follows ``share_full_i`` there. Note that the
-die's own first full switch clears the share unit's due flag, so a held
-die takes a mark only after a new all-on makes the full set due again, and
-otherwise holds until the wait below ends.
+The flag is not set at a frame start that is a full switch with phases
+enabled, nor later in the frame that such a switch begins. The repeated
+full switch of a die that holds is the exception, so the flag follows
+``share_full_i`` there.
 
 * At a frame start of a follower at which that flag (of the closing frame)
-  is set and the closing frame's pulse is unknown, the die starts to hold.
+  is set, the closing frame's pulse is unknown and the die needs the
+  switch, the die starts to hold.
 * While it holds, and in the frame start cycle in which it starts, every
   frame start with a full set held is a full switch
   (``lock_full_switch_o`` high), and ``lock_slot_valid_o`` is low for every
   phase.
 * The hold ends at a commit switch (``enum_cfg_switch_i`` high at a frame
-  start), at a frame start after a mark the die takes (in a frame with the
-  due or the take flag set), at the end of the wait with a full set held, and when
+  start), at a frame start after a mark the die takes (in a flagged frame),
+  at the end of the wait with a full set held, and when
   ``enum_sync_en_i`` falls. In the frame start cycle in which it ends the
   phases are enabled as that switch gives.
 * ``lock_hold_o`` is high from the cycle after the hold starts up to the
   cycle in which it ends, so that in a commit switch cycle the die still
   counts its held phases as inactive.
 
-The leader holds only at the end of the wait. A full switch of the hold
-follows the full-switch rules above, so a commit switch in the same frame
-start wins.
+The leader holds only in the wait. A full switch of the hold follows the
+full-switch rules above, so a commit switch in the same frame start wins.
 
 Wait for the mark
 ~~~~~~~~~~~~~~~~~
 
 A hold that waits for a pulse it may never read would leave the die off for
 a commit lead or longer, for example after a leader reset inside the
-all-on, or on a die in fallback with a dead SYNC line. We therefore bound it
-with a wait that every due die counts in the same way, the leader included and
-whether it holds or not.
+all-on, or on a die in fallback with a dead SYNC line. The mark can also
+fail to come at all (a width below 4, no offsets ready, a GO outstanding or
+the leader gone). We therefore bound the hold with a wait that every due
+die counts in the same way, the leader included and whether it holds, takes
+a mark or neither.
 
-The wait starts at D, the first frame start that closes a frame with the due
-flag set while no wait is counted. The count is 1 at D and goes up at every
-frame start. It ends at a full switch from a mark (sent by the leader or
-taken by the die), at the end of the wait, and when ``enum_sync_en_i``
-falls. Neither a commit switch nor the fall of the due flag ends it.
+The wait starts at D, the first frame start that closes a flagged frame
+while no wait is counted. The count is 1 at D and goes up at every frame
+start. It ends at D + 6 and when ``enum_sync_en_i`` falls. Neither a mark,
+a commit switch nor the fall of the due flag ends it.
 
-* At D + 5 a die that has had no full switch from a mark starts to hold, so
-  that frame start is a full switch with every phase off.
-* At D + 6 the frame start is a full switch with the full-set offsets and
-  the phases enabled, which ends the hold and the wait. A mark taken at
-  D + 5 or D + 6 gives the same switch with the phases enabled.
+* At D + 5 a die that needs the switch starts to hold, so that frame start
+  is a full switch with every phase off.
+* At D + 6 a die that needs the switch, holds, or has made a full switch
+  from a mark (sent or taken) since D makes a full switch with the
+  full-set offsets and the phases enabled, which ends the hold. A die that
+  does none of these makes no switch. A mark taken at D + 5 or D + 6 gives
+  the same switch with the phases enabled.
+* ``lock_due_end_o`` pulses in the D + 6 frame start cycle, with or without
+  a switch, and the share unit clears the due mark there.
 * A die with no full set held makes no full switch. It holds from D + 5 on
-  and only a commit switch ends that hold.
+  if it needs the switch, and only a commit switch ends that hold.
 
-The all-on ends within a few cycles on every die, so D is the first frame
-start after the end of the all-on, or the second when the all-on ends after
-count ``capture_window_i + 16`` of the die's frame. Every live phase of a die
-with a full set held therefore switches in its full-set slot from the eighth
+The ends of the all-on of two dies lie within the margin of the flag, so D
+is the first frame start after the end of the all-on, or the second when
+the all-on ends after count ``capture_window_i + line_delay_i + 16`` of the
+die's frame, and the D of any two dies are the same frame start or
+neighbouring ones. Every live phase of a die with a full set held that
+needs the switch therefore switches in its full-set slot from the eighth
 frame start after the end of the all-on at the latest. A die that reads no
 pulse at D (its leader reset, the die in fallback, or SYNC dead at the die)
-is off from D to D + 6, six frames. Where the leader's mark is read, the
-full switch comes at the second frame start after the end of the all-on, as
-before.
+and needs the switch is off from D to D + 6, six frames. Where the
+leader's mark is read, the full switch comes at the second frame start
+after the end of the all-on.
+
+The last full switch of every due die is its own D + 6 when it needs the
+switch there or switched at a mark, so the last full switches of two dies
+lie at most a frame apart. A shed commit whose CONFIG a die takes after a
+mark is overridden there too (share specification, Full switch).
 
 No two phases share a slot during the wait, for these reasons:
 
-* The frames of the dies lie far less than a period apart, and the all-on
-  ends within a few cycles on every die, so the D of any two dies are the
-  same frame start or neighbouring ones.
+* Need changes at the same frame start on every die: A in force changes
+  only at commit switches, a pending drop is held by every die long before
+  its F and is in force from its F, and an override happens only at a full
+  switch, which leaves the die in the full set.
 * A die whose D is one frame early holds at its D + 5, the late die's
-  D + 4, and switches the full set at its D + 6, where the late die holds.
-  Until then the late die switches the set it had. From the late die's
-  D + 6 on both switch the full set, so at no frame start do phases of the
-  old set and of the full set switch together.
+  D + 4, if it needs the switch, and switches the full set at its D + 6,
+  where the late die holds if it needs the switch. Until then the late die
+  switches the set it had. From the late die's D + 6 on both switch the
+  full set, so at no frame start do phases of the old set and of the full
+  set switch together. A die that does not need the switch switches the
+  full set already.
 * The leader sends its mark before its D + 5. Every die that takes it
-  switches at the same frame start as the leader, and every other die has
-  either held since its D or holds at its D + 5.
-* The held switch at D + 5 and the switch at D + 6 both cancel a pending
-  shed commit, so a CONFIG delivered between the early and the late die's
-  D + 5 is cancelled on both by their D + 6.
+  switches at the same frame start as the leader, and every other die that
+  needs the switch has either held since its D or holds at its D + 5.
+* A drop whose F falls in the wait is held, then in force, on every die, so
+  every die needs the switch across its F. Where F lies between the full
+  switches of two dies, one overrides the drop and takes its epoch at F
+  with the full set, and the other switches the drop at F and holds or
+  switches the full set by its own D + 6 (share specification, Full
+  switch).
 
 Cases that remain:
 
-* After a drop from the full set whose F falls within a few cycles of the
-  end of the all-on, only the dies whose all-on ended after F count the
-  wait, and the others hold the take flag. Without the leader's mark (it
-  cannot mark, is gone or is busy, or a second all-on covers its D to D + 4)
-  the first switch the full set alone at D + 6 (share specification, Take
-  flag).
 * A die that reads a cut mark as plain (share specification, Dies that
   cannot see the switch) switches its old set from the stack's full switch
   to its own D + 4, and its phases can meet phases of the full set there.
-* When the leader cannot mark or is gone, a shed commit whose F falls in the
-  wait switches on the dies that did not hold and not on those that did.
-  Every die is in the full set from the end of the wait, but with two
-  epochs, and enumeration keeps the dies with the older epoch off until the
-  confirming commit.
-* The mark waits while a commit of the leader waits for its GO, and the
-  wait does not. A CONFIG that is still queued at the leader's own D + 5 is
-  cancelled there and can reach the followers after their switch, which
-  then hold it without a GO. No test covers this.
-* A commit switch of the full set, or a new all-on, during the wait does not
-  end the count, so every die still holds its phases off for the one frame
-  at D + 5.
-* A die with no full set held that takes a mark makes no switch, and the
-  mark ends its wait, so it keeps switching its old set while the stack
-  switches the full set. Enumeration commits A of 0 at every change of the
-  member map, so a die in RUN always holds a full set, and no test drives
-  this.
-* A leader that ends the wait itself makes two full switches, at D + 5 and
-  D + 6. The share unit can then confirm each with a commit of the full set
-  (rule 1), so the next shed decision can wait one commit lead longer. No
-  test measures this.
+* A merged pulse of a die in fallback that reads in the marked band, in a
+  flagged frame in which the leader could not mark while the dies need the
+  switch, switches that follower early (share specification, Dies that
+  cannot see the switch).
+* A CONFIG that is still queued at the leader's cancel of its own commit
+  can reach the followers after their switch, which then hold it without a
+  GO and drop it at its F. No test covers this.
+* A die with no full set held that takes a mark makes no switch, so it
+  keeps switching its old set while the stack switches the full set.
+  Enumeration commits A of 0 at every change of the member map, so a die
+  in RUN always holds a full set, and no test drives this.
+* A leader that holds at D + 5 and switches at D + 6 makes two full
+  switches, and one after a mark makes two as well. The share unit
+  confirms them with one commit of the full set (rule 1), asked again
+  while enumeration is busy.
 
 Edges and capture window
 ------------------------
@@ -955,8 +964,8 @@ port                           dir   width  meaning
 ``seq_full_slot_valid_i``      in    1/ph   full-set slot valid
 ``seq_full_held_i``            in    1      a full set is held
 ``share_full_i``               in    1      the full set is due
-``share_take_i``               in    1      the die may mark or take a mark without
-                                                a due frame (share take flag)
+``enum_shed_held_i``           in    1      a pending shed commit of the members in
+                                                force is held and not overridden
 ``enum_exchange_i``            in    1      a commit of the leader waits for its GO
 ``sync_pull_o``                out   1      pull SYNC low
 ``link_rx_sync_i``             in    1      start fall stamp of the receiver
@@ -979,6 +988,7 @@ port                           dir   width  meaning
 ``lock_mark_ready_o``          out   1      the die can send a mark
 ``lock_full_switch_o``         out   1      frame start of a full switch
 ``lock_hold_o``                out   1      phases held off after an unseen switch
+``lock_due_end_o``             out   1      frame start that ends the wait for the mark
 =============================  ====  =====  ==========================================
 
 Limits of this version

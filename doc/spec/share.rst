@@ -342,9 +342,8 @@ rule   condition                                    T
 2      ``C < L``, and an all-on has ended with      L (sent as 0)
        no full switch since and no frame start
        at the full count with no commit busy,
-       while the lock cannot mark or the die
-       holds neither the mark nor the take
-       flag, or shedding is disabled
+       while the lock cannot mark or the full
+       set is not due, or shedding is disabled
 3      ``C < M``                                    M
 4      dwell passed, ``C < L`` and ``S > ADD x C``  C + 1
 5      dwell passed, ``C > M`` and                  C - 1
@@ -375,142 +374,58 @@ All-on and load release
 
 A load step changes no configuration by itself. While ``vloop_all_on_i`` is
 high no request is made, and every live phase, shed or not, is forced on
-without a slot. When the all-on ends while the die runs with phases shed
-(A in force, ``enum_active_count_i``, not 0), the die marks the full set as
-due. The mark is cleared at a full switch, in the cycle after a frame start
-at which A in force is 0, and when the die stops. A is read a cycle after
-the frame start, so a commit switch at that frame start is seen. While the
-full set is due and A in force is not 0, the die raises
-``share_shed_full_o`` (outside an all-on). With shedding disabled the leader
-keeps A at 0, so ``share_shed_full_o`` stays low and no die in doubt holds
-its phases after a load step.
+without a slot. At the end of every all-on the die marks the full set as
+due, whatever A is in force and whatever commit is pending. The mark stays
+through a later all-on. It is cleared at the end of the lock unit's wait for
+the mark (``lock_due_end_i``, lock specification, Wait for the mark) and
+when the die stops. While it is set the die raises ``share_shed_full_o``.
 
-The mark decides which dies hold, wait and switch to the full set on their
-own (lock specification, Wait for the mark), so it must be the same on
-every die. It is therefore taken only from the end of the all-on, which
-follows the ALERT line on every die, and from A in force, which changes at
-the same frame start on every die. A commit that is pending at the end of
-the all-on does not make a die due. Its CONFIG and its GO reach the dies on
-the DATA line, and the order of a delivery and the end of the all-on can
-differ between two dies by a line delay on each line, so a mark taken from
-them could differ.
+The mark must be the same on every die, and every choice made from it must
+come out the same, whatever the order at each die of its frame starts, the
+F of a pending commit and the ends and starts of the all-on. The ALERT
+release reaches two dies up to a line delay and a synchronizer cycle apart,
+and their frame starts lie 3 counts apart, so any rule that reads A, F or a
+delivered frame at the die's own end of the all-on, or at the die's own
+D + k, has a boundary where two dies choose differently. The mark is
+therefore taken from the end of the all-on alone, and what happens after it
+depends only on facts that change at the same frame start on every die:
 
-With the full set in force at the end of the all-on, no die is due, and a
-pending drop is left alone. It switches at its F on every die, and the
-leader then asks for the full set by rule 2. This holds whether the drop's
-CONFIG and GO were delivered long before the all-on, close to its end or
-after it.
+* A die *needs* the full switch while a full set is held and the set in
+  force is not the full set (phases shed), or while it holds a pending shed
+  commit of the members in force that no full switch has overridden (below).
+  Need is read in the frame start cycle. A pending drop counts from its
+  CONFIG, which every die holds long before F because the leader replaces a
+  commit that still lacks an ACK 544 frames before F, and from F on the
+  drop is in force, so need does not change at the drop's F.
+* The leader marks its SYNC pulse only while the full set is due and the
+  die needs the switch (lock specification, Marked pulse).
+* Every due die, the leader included, counts the wait for the mark from D
+  to D + 6 and ends it at D + 6 with a full switch if it needs the switch,
+  holds its phases or has switched at a mark in the wait (lock
+  specification, Wait for the mark).
 
-On the leader the lock unit brings the full set in with a
-marked SYNC pulse (see the lock specification, full switch). Every die then
-switches to the full set at the next frame start without a commit, and
-``lock_full_switch_i`` pulses in that frame start cycle. The count in force
-becomes L there, because enumeration sets A to 0.
+A full switch overrides a pending shed commit of the members in force
+instead of cancelling it (Full switch, below), so every die that makes one
+takes the commit's epoch at its F with the full set. After every all-on
+while phases are shed or a shed commit is pending, every die is therefore
+in the full set by the end of its wait, in the same epoch, whether the
+leader marks, cannot mark, is gone or has its exchange busy. With the full
+set in force and nothing pending no die needs the switch, so nothing
+happens.
 
 A full switch makes the leader commit the full set once more (rule 1). The
-commit changes nothing on a die that took the mark, and it brings a die that
-missed the mark to the full set one commit lead later. The dwell restarts
-at the full switch and again when that commit ends, so later commits shed
-phases again after the dwell.
-
-When the lock unit cannot mark (``lock_mark_ready_i`` low), the leader's
-next request is the full set (rule 2), which waits only for the busy flag
-and one frame start. Every die with a full set held takes the full set at
-the end of the wait for the mark (lock specification), long before that
-commit switches, and the commit then changes nothing.
+commit changes nothing on a die that took the switch, and it brings a die
+that missed the all-on to the full set one commit lead later. The dwell
+restarts at a full switch and again when that commit ends, so later
+commits shed phases again after the dwell. While the leader is due and
+needs the switch, rule 2 waits for the mark, unless the lock unit cannot
+mark (``lock_mark_ready_i`` low).
 
 A load release while a commit is pending acts through pulse skipping only.
 The unit makes no request while ``enum_commit_busy_i`` is high, so a drop
-waits for the pending commit and then for the dwell.
-
-Take flag
-~~~~~~~~~
-
-One order of events still needs the full set without a commit. A drop from
-the full set whose F falls within a few cycles of the end of the all-on
-leaves A at 0 at the end on some dies and not 0 on others. The dies whose
-all-on ends after F are due and count the wait, the others are not. To keep
-them together the leader's mark must reach every die, so the share unit
-keeps a take flag:
-
-* It is set in the cycle after a frame start at which A in force turns from
-  0 to not 0, when that frame start comes at most 128 cycles after the end
-  of the die's all-on on the leader (``enum_leader_i``), or at most 256
-  cycles on a follower.
-* It is held through the sixth frame start after the end of the all-on on
-  the leader, or the eighth on a follower, and falls in the next cycle. It
-  is cleared earlier at a full switch, at the start of an all-on, when ``enum_leader_i`` changes and when
-  the die stops. A die that becomes leader therefore marks only from a flag
-  it set as leader.
-* ``share_shed_take_o`` is high while the flag is set, the die runs outside
-  an all-on and A in force is not 0.
-
-The leader may mark while its take flag is set, as while the full set is
-due, but the take flag counts no wait and holds no phase. A follower takes a
-mark in a frame with the take flag as in a due frame, and an unreadable
-pulse in such a frame starts no hold (lock specification, Marked pulse).
-
-The windows come from the skews. The ends of the all-on on two dies lie
-within the ALERT line's delay (at most LINE_DELAY, 61 cycles or less) and a
-synchronizer cycle, and their frame starts within 3 counts, so the time
-from the end of the all-on to F differs between two dies by at most 65
-cycles. When it is within 128 cycles on the leader, it is within 256 on
-every follower, and every die either is due or holds the take flag. When it
-is more than 128 cycles on the leader, no die's all-on ends after F, no die
-is due and no die acts. The leader marks from its due flag by its D + 4,
-and its D is at most its second frame start after the end of the all-on,
-so every mark it can send comes by its sixth frame start. Its take flag
-lasts through that frame start, and a follower's through its eighth, which
-covers every frame in which a follower reads the mark, with a frame of skew
-to spare.
-
-Rule 2 waits while the leader holds the take flag, as it does while the full
-set is due and the lock unit can mark, so the leader's exchange is idle when
-it marks. The drop's GO went out long before F, because the leader replaces
-a commit that still lacks an ACK 544 frames before its F.
-
-The dies can still end apart in these cases, each of which needs a drop
-from the full set whose F falls within about 128 cycles of the end of the
-all-on. The split lasts until the leader's commit of the full set:
-
-* The leader cannot mark (a SYNC width below 4, or no full-set offsets
-  ready), is gone, or a commit of its own keeps its exchange busy through
-  every frame in which it could mark. The dies whose all-on ended after F
-  then take the full set at the end of their wait, and the others keep the
-  drop, in one epoch.
-* A follower whose all-on ended before F reads the leader's mark as plain
-  or unknown (a die in fallback, a cut, a missed capture window, a second
-  fall in the window). It keeps the drop while the others switch to the
-  full set.
-* A second all-on starts before the leader's mark and ends after the last
-  frame in which the mark could be read, so no mark is sent. The dies whose
-  first all-on ended after F take the full set at the end of their wait,
-  and the others become due only at the end of the second all-on, a wait
-  later.
-* A merged fallback pulse that reads as a mark in a frame with the take flag
-  (the limits of Dies that cannot see the switch) makes the followers switch
-  while the leader does not.
-
-A second all-on can also part the dies with phases shed, and could before
-the take flag. When it starts within a few cycles of a frame start at which
-the leader marks, after that frame start on the leader and before it on the
-followers, the leader's mark goes out while the followers' frame is neither
-due nor a take frame, because their share outputs fall with the all-on. The
-followers ignore the mark until their own wait ends (the all-on model,
-SECOND_ALLON, in the verification models).
-
-The mark itself can differ where the all-on ends within the frame skew of
-the F of a commit of the full set made with phases shed. A die whose all-on ends
-before its F marks the full set as due until the cycle after F, while a die
-whose all-on ends after its F does not, and the first die can count a wait
-for the mark alone (lock specification, Wait for the mark). That wait holds
-the die's phases off for the frame at D + 5 and switches the full set in
-force at D + 6, so it moves no slot, but a shed commit that the die held in
-the wait would be cancelled there and nowhere else. The leader therefore
-makes no request of rules 3 to 5 before the ninth frame start after the end
-of an all-on. A die's wait ends by the eighth frame start after its own end
-of the all-on, which can be the leader's ninth, and a CONFIG needs far more
-than the frame skew to reach the dies.
+waits for the pending commit and then for the dwell. Rules 3 to 5 apply
+only from the ninth frame start after the end of the last all-on, after
+every die's wait has ended.
 
 Ports
 ~~~~~
@@ -531,10 +446,9 @@ port                        bits   meaning
 ``lock_full_switch_i``      1      frame start of a full switch
 ``share_shed_req_o``        1      one-cycle commit request
 ``share_shed_count_o``      6      requested A, 0 for every live phase
-``share_shed_full_o``       1      the full set is due (phases shed at
-                                   the end of the all-on)
-``share_shed_take_o``       1      take flag, a mark is sent or taken
-                                   with no wait or hold
+``lock_due_end_i``          1      the wait for the mark has ended
+``share_shed_full_o``       1      the full set is due (an all-on has
+                                   ended)
 ==========================  =====  ========================================
 
 P is ``PHASES_PER_DIE`` and D is ``MAX_DIES``.
@@ -666,8 +580,9 @@ Shedding rules of the stack
 * A load step acts first through the force-on, which every live phase
   takes, shed or not, and which needs no slot. The force-on path is the
   same whether phases are shed or not.
-* When the all-on ends with phases shed, the stack returns to the full set
-  at a frame start, without a commit, by the full switch below. The leader
+* When the all-on ends with phases shed or a shed commit pending, the stack
+  returns to the full set at a frame start, without a commit, by the full
+  switch below, and the pending shed commit is overridden. The leader
   then commits the full set once more, and later commits shed phases again
   after the dwell.
 * The integrator of a die with no active phase holds. ``integ_hold_i`` is
@@ -695,8 +610,9 @@ the slot length and the offsets of that set, computed again whenever the
 period in force or the held set changes, so no divide waits at the switch.
 
 The leader marks its SYNC pulse at the first frame start at which the full
-set is due and the lock unit can mark. Every die that sends or takes the
-mark switches at the next frame start:
+set is due, the die needs the switch and the lock unit can mark. Every die
+that sends or takes the mark switches at the next frame start, and so does
+a die at the end of its wait (lock specification, Wait for the mark):
 
 * N, the slot length and the offsets of the full set take effect together
   in that frame start cycle, and the sequencer's slots at its end;
@@ -707,25 +623,43 @@ mark switches at the next frame start:
 * the leader drops a shed request it has latched but not yet committed, and
   the dwell restarts.
 
-A shed commit that is pending at the full switch, one whose member map is
-the one in force and whose A is not 0, is cancelled on every die alike, also
-when its F is the frame start of the full switch. The die drops the held
-CONFIG, its GO, the pending permutation and, on the leader, the commit
-itself, so the full set wins over a pending drop and the drop's epoch is
-never in force. Every other pending commit (another member map, or A of 0
-such as a table entry commit) is kept and switches at its F. When that F is
-the frame start of the full switch, the commit is applied there instead of
-the full switch.
+A shed commit that is pending at a full switch, one whose member map is the
+one in force and whose A is not 0, is overridden there, also when its F is
+the frame start of the full switch. The die drops the pending permutation
+but keeps the held CONFIG and its GO, and the leader goes on with the
+commit's exchange. At the commit's F a die that holds the GO takes the
+commit's epoch with A of 0 and the full set, and moves no slot. A die that
+holds no GO drops the commit there and does not tri-state. The full switches
+of two dies can lie a frame apart, and the drop's F can fall between them,
+so the drop may switch on one die before its full switch and be overridden
+on another. Both then end in the drop's epoch with the full set, and the
+die that switched the drop first makes its full switch at most a frame
+later, with a held frame between (lock specification, Wait for the mark).
+
+The leader's own commit is the exception. At each of its full switches the
+leader keeps its own pending shed commit, overridden, only if every ACK of
+it was in at the leader's frame start before the switch. Otherwise it
+cancels it as a commit that never started: it drops the CONFIG, the GO and
+the commit. A die that takes a CONFIG after its own last full switch cannot
+override it, and ACKs that were in a frame before the leader's switch show
+that every die held the CONFIG before its own switch, because an ACK takes
+longer than the frame skew of the switches. A follower that still holds the
+cancelled commit drops it at F, and the leader's commit of the full set by
+rule 1, whose epoch is newer, replaces it before then.
+
+Every other pending commit (another member map, or A of 0 such as a table
+entry commit) is kept and switches at its F. When that F is the frame start
+of the full switch, the commit is applied there instead of the full switch.
 
 The leader sends the mark only while no commit of its own waits for its GO
 to be delivered, so every die that holds the commit at the switch holds the
 same commit. While the GO is outstanding the mark waits, for a few frames.
 
-From the end of the all-on with phases shed the full set is in force at
-most two frame starts later: the mark goes out at the first frame start,
-and the switch is at the next. Where no mark comes or a die cannot read it,
-the wait for the mark (lock specification) brings every due die to the full
-set by the eighth frame start after the end of the all-on.
+From the end of the all-on the full set is in force at most two frame
+starts later when the leader marks: the mark goes out at the first frame
+start, and the switch is at the next. Where no mark comes or a die cannot
+read it, the wait for the mark brings every due die that needs the switch
+to the full set by the eighth frame start after the end of the all-on.
 
 Dies that cannot see the switch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -733,30 +667,30 @@ Dies that cannot see the switch
 No two phases may share a slot, so a die that cannot tell whether the
 switch has taken place must not switch on either set. The rule is:
 
-* Every die, not only the leader, knows when the full set is due, because
-  the all-on ends on every die within a few cycles of the ALERT line rising
-  and A in force changes at the same frame start on every die.
-  ``share_shed_full_o`` is therefore raised on every die.
-* At each frame start while the full set is due, a follower reads the
-  leader's pulse of the closing frame as marked, as plain, or as unknown.
-  It is unknown when the die was in fallback or acquisition, when its
-  capture window missed the pulse, when the low time it measured lies
-  outside the plain and the marked band, or when a second fall lay in the
-  window (lock specification, Marked pulse). A follower takes a mark only
-  while the full set is due on the die or it holds the take flag, so a
+* Every die, not only the leader, marks the full set as due at the end of
+  every all-on, which follows the ALERT line, so ``share_shed_full_o`` rises
+  on every die within a line delay and a synchronizer cycle of the others.
+* At each frame start of a frame flagged due (lock specification, Hold
+  after an unseen switch), a follower reads the leader's pulse of the
+  closing frame as marked, as plain, or as unknown. It is unknown when the
+  die was in fallback or acquisition, when its capture window missed the
+  pulse, when the low time it measured lies outside the plain and the
+  marked band, or when a second fall lay in the window (lock specification,
+  Marked pulse). A follower takes a mark only in a flagged frame, so a
   merged or stray wide pulse at any other time changes nothing.
-* A follower that reads unknown at a frame start where the leader may have
-  marked (lock specification, Hold after an unseen switch) takes that frame start as a full
-  switch with all its phases held off (tri-stated). It repeats the full
-  switch at every frame start while it holds, so a shed commit it holds
-  with the members in force is cancelled, as it is on the dies that took
-  the mark.
+* A follower that reads unknown in a flagged frame while it needs the
+  switch takes that frame start as a full switch with all its phases held
+  off (tri-stated). It repeats the full switch at every frame start while
+  it holds, so a shed commit it holds with the members in force is
+  overridden, as it is on the dies that took the mark. A die that does not
+  need the switch switches the full set already and holds nothing.
 * Every due die, the leader included, counts a wait from D, the first frame
-  start that closes a due frame. A die that has had no full switch from a
-  mark by D + 5 holds its phases off there, and at D + 6 every die takes
-  the full set with its phases enabled (lock specification, Wait for the
-  mark). The hold ends there, at an earlier commit switch, or at a full
-  switch from a mark it takes in a due frame.
+  start that closes a flagged frame, to D + 6. A die that needs the switch
+  at D + 5 holds its phases off there, and at D + 6 a die that needs the
+  switch, holds, or has switched at a mark in the wait takes the full set
+  with its phases enabled (lock specification, Wait for the mark). The
+  hold ends there, at an earlier commit switch, or at a full switch from a
+  mark it takes in a flagged frame.
 
 The held phases keep their slots in the full set, and no other phase uses
 them, so the hold costs the rail those phases for at most six frames (D to
@@ -764,18 +698,20 @@ D + 6) but never puts two phases in one slot. The reasoning for each case
 is:
 
 * If the leader did mark, the die switches with the others and only its
-  pulses are missing until D + 6.
+  pulses are missing until the mark it takes or D + 6.
 * If the leader had not marked yet, the die has switched early with its
-  phases off. The real switch, a mark or the end of the wait, cancels on
-  the other dies the same commits that the die cancelled, and the die holds
+  phases off. The real switch, a mark or the end of the wait, overrides on
+  the other dies the same commits that the die overrode, and the die holds
   until D + 6 or the mark.
-* If the leader cannot mark or is gone, every due die counts the same wait and
-  takes the full set at D + 6, after the held frame at D + 5 that covers
-  dies whose D is one frame apart.
+* If the leader cannot mark or is gone, every due die that needs the switch
+  counts the same wait and takes the full set at D + 6, after the held
+  frame at D + 5 that covers dies whose D is one frame apart. Need is read
+  at each frame start and changes at the same frame start on every die, so
+  a drop whose F falls in the wait is held on one die and in force on the
+  other, and both need the switch.
 * Every commit that the die can switch to while it holds (a commit of A of
   0, or one with another member map) is kept by a real full switch too, so
   after that switch the die holds the configuration of every other die.
-  The leader always follows a full switch or an all-on with such a commit.
 
 While a die holds its phases off its die report has no active phase, so
 its share error is 0, its integrator holds and ``STATUS.ACTIVE`` reads 0
@@ -792,32 +728,43 @@ Limits:
 
 * A marked pulse that a fault at one die cuts to the plain band (the plain
   width within one cycle) reads as plain at that die. The die then keeps
-  its shed set, and its active phases can meet phases of the full set in a
-  slot until its own D + 4. A cut to any other width is read as unknown and
-  held.
-* A die in fallback on a working line pulls its own pulse. While the full
-  set is due, a pulse that merges with the leader's or a second fall in the
-  window makes every tracking follower read unknown and hold, although the
-  leader may not have marked. A merged plain pulse that lasts the marked
-  band (its two falls 15 to 17 cycles apart) still reads as a mark, and
-  the followers then switch while the leader does not.
-* A follower that misses one capture window while the full set is due holds
-  its phases off until D + 6, also when the leader never marks.
-* The wait has its own remaining cases (lock specification, Wait for the
-  mark): a shed commit whose F falls in the wait when the leader cannot mark
-  or is gone, a CONFIG still queued at the leader's D + 5, and one held
-  frame at D + 5 on every die when a commit of the full set switched during
-  the wait.
+  its shed set until its own D + 5, and its active phases can meet phases
+  of the full set in a slot until then. A cut to any other width is read as
+  unknown and held.
+* A die in fallback on a working line pulls its own pulse. A pulse that
+  merges with the leader's, or a second fall in the window, makes every
+  tracking follower read unknown in a flagged frame and hold. A merged
+  plain pulse that lasts the marked band (its two falls 15 to 17 cycles
+  apart) still reads as a mark. In a flagged frame in which the leader
+  could not mark (its GO outstanding, or no offsets ready) while the dies
+  need the switch, that follower switches the full set early, and the
+  others switch at the mark or at their D + 6, so the two sets can meet in
+  a slot for up to five frames. The follower's wait goes on, so a commit it
+  takes after its early switch is overridden at its D + 6.
+* A follower that misses one capture window in a flagged frame while it
+  needs the switch holds its phases off until the mark or D + 6, also when
+  the leader never marks.
+* A die that misses the all-on (its ALERT input open) is never due. It
+  keeps a pending drop that the others override, so from the drop's F it
+  switches the drop while the others switch the full set in the same epoch,
+  until the leader's commit of the full set by rule 1 switches a commit
+  lead later. Its phases are not forced on during the all-on either.
+* A die that misses the GO of an overridden commit drops the commit at F
+  and stays in the older epoch, so it is off under the newer-epoch rule
+  until the leader's recommit, as when it misses a GO without an all-on.
+* A CONFIG that is still queued at the leader's cancel of its own commit
+  can reach the followers after their switch. They hold it without a GO
+  and drop it at its F, or take the leader's commit of the full set first.
 * A die that has not held a full set since its last walk or join cannot
   switch. It holds its phases off in the same way, also past the end of the
-  wait until a commit switch, and it cannot cancel a pending shed commit.
+  wait until a commit switch, and it cannot override a pending shed commit.
 * When the lock unit cannot mark (no SYNC width for a mark, or no full set
   held on the leader), the full set comes at the end of the wait, and the
   leader's commit of rule 2 follows.
 * A commit start that the sequencer defers behind a table transfer is not
-  dropped by a cancel. It then computes a pending configuration that never
-  switches, and until the next commit the lock unit starts no set from a
-  period write. This needs a table transfer during a shed commit, and no
+  dropped by an override. It then computes a pending configuration that
+  never switches, and until the next commit the lock unit starts no set from
+  a period write. This needs a table transfer during a shed commit, and no
   test covers it.
 
 Results of the full switch
