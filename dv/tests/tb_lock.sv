@@ -118,11 +118,12 @@ module tb_lock;
   logic [PHASES_PER_DIE-1:0] full_valid;
   logic full_held;
   logic share_full;
-  logic share_take;  // the share unit's take flag
+  logic shed_held;  // a pending shed commit that no full switch overrode
   logic exchange;
   wire mark_ready;
   wire full_switch;
   wire lock_hold;
+  wire due_end;
 
   wire frame_start;
   wire [9:0] frame_count;
@@ -185,7 +186,7 @@ module tb_lock;
       .seq_full_slot_valid_i(full_valid),
       .seq_full_held_i      (full_held),
       .share_full_i         (share_full),
-      .share_take_i         (share_take),
+      .enum_shed_held_i     (shed_held),
       .enum_exchange_i      (exchange),
       .dpwm_frame_start_i   (frame_start),
       .dpwm_frame_count_i   (frame_count),
@@ -210,7 +211,8 @@ module tb_lock;
       .lock_timed_o         (lock_timed),
       .lock_mark_ready_o    (mark_ready),
       .lock_full_switch_o   (full_switch),
-      .lock_hold_o          (lock_hold)
+      .lock_hold_o          (lock_hold),
+      .lock_due_end_o       (due_end)
   );
 
   // The real timebase reads the period and the adjustments as it will on the die.
@@ -532,7 +534,7 @@ module tb_lock;
           .seq_full_slot_valid_i('0),
           .seq_full_held_i      (1'b0),
           .share_full_i         (1'b0),
-          .share_take_i         (1'b0),
+          .enum_shed_held_i     (1'b0),
           .enum_exchange_i      (1'b0),
           .dpwm_frame_start_i   (die_frame_start),
           .dpwm_frame_count_i   (die_frame_count),
@@ -556,7 +558,9 @@ module tb_lock;
           .lock_trim_o          (die_trim),
           .lock_timed_o         (),
           .lock_mark_ready_o    (),
-          .lock_full_switch_o   ()
+          .lock_full_switch_o   (),
+          .lock_hold_o          (),
+          .lock_due_end_o       ()
       );
 
       kvr_dpwm #(
@@ -786,26 +790,40 @@ module tb_lock;
   // MARK MODEL
   // The full-set inputs and the period change only just after a frame
   // start, so the full-set offsets are always ready at the next one. The
-  // wait counts frame starts from D, the first one that closes a due frame.
-  // Without a mark by D + 5 the leader holds its phases off there and takes
-  // the full set at D + 6.
+  // wait counts frame starts from D, the first one that closes a flagged
+  // frame, to D + 6, and a mark does not end it. The die needs the switch
+  // while N in force differs from the held full set's N or a shed commit
+  // is held.
+  localparam int FLAG_COUNTS_EXTRA = LINE_DELAY + 16;  // flag latch beyond the capture window
   bit mark_last;  // a mark went out at the last frame start
   int marks_seen;
   int full_switches;
-  int wait_count;  // frame starts since D, 0 while not waiting
+  int wait_count;  // count of the last frame start of the wait, 1 at D, 0 while not waiting
   bit wait_hold;
-  bit due_frame;  // the frame in progress is due
-  bit frame_switched;  // the frame in progress began with a full switch
+  bit mark_seen;  // a full switch from a mark since D
+  bit due_frame;  // the frame in progress is flagged
+  bit frame_enabled;  // the frame in progress began with a full switch with phases enabled
 
-  // a full switch at this frame start, from the model state before it
+  function automatic bit need_now();
+    return (full_held && phases != full_phases) || shed_held;
+  endfunction
+
+  // the choices at this frame start, from the model state before it
+  function automatic bit enabled_now();
+    return full_held && (mark_last || (wait_count == 6 && (need_now() || wait_hold || mark_seen)));
+  endfunction
+
+  function automatic bit hold_start_now();
+    return wait_count == 5 && need_now() && !enabled_now();
+  endfunction
+
   function automatic bit switch_now();
-    return full_held && (mark_last || wait_count == 5 || wait_hold || wait_count == 6);
+    return full_held && (enabled_now() || hold_start_now() || wait_hold);
   endfunction
 
   function automatic bit mark_expected(input bit switching);
-    return scenario == MARK && leader && sync_en && (share_full || share_take) && full_held &&
-        !exchange &&
-        sync_width >= 8'd4 && sync_width <= 8'd127 && !switching;
+    return scenario == MARK && leader && sync_en && share_full && need_now() && full_held &&
+        !exchange && sync_width >= 8'd4 && sync_width <= 8'd127 && !switching;
   endfunction
 
   function automatic logic [PHASES_PER_DIE-1:0] used_bits(
@@ -821,36 +839,51 @@ module tb_lock;
       mark_last <= 1'b0;
       wait_count <= 0;
       wait_hold <= 1'b0;
+      mark_seen <= 1'b0;
       due_frame <= 1'b0;
-      frame_switched <= 1'b0;
-    end else if (scenario == MARK && !(leader && sync_en)) begin
+      frame_enabled <= 1'b0;
+    end else if (scenario == MARK && !sync_en) begin
       wait_count <= 0;
       wait_hold  <= 1'b0;
+      mark_seen  <= 1'b0;
     end else if (scenario == MARK && frame_start) begin
-      bit own, hold_start, wait_end, switch_expected, hold_end;
-      own = mark_last;
-      hold_start = wait_count == 5;
+      bit enabled, hold_start, wait_end, switch_expected, hold_end, mark_switch;
+      enabled = enabled_now();
+      hold_start = hold_start_now();
       wait_end = wait_count == 6;
       switch_expected = switch_now();
-      hold_end = cfg_switch || own || (wait_end && full_held);
-      checks++;
+      mark_switch = full_held && mark_last;
+      hold_end = cfg_switch || enabled;
+      checks += 2;
       if (full_switch !== switch_expected)
-        fail($sformatf("full switch %b at a frame start, expected %b (wait %0d)", full_switch,
-                       switch_expected, wait_count));
+        fail($sformatf("full switch %b at a frame start, expected %b (wait %0d, need %b)",
+                       full_switch, switch_expected, wait_count, need_now()));
+      if (due_end !== wait_end)
+        fail($sformatf("end of the wait %b at a frame start, expected %b (wait %0d)", due_end,
+                       wait_end, wait_count));
       checks++;
       if ((hold_start || wait_hold) && !hold_end && lock_slot_valid !== '0)
         fail($sformatf("phases %b enabled at a frame start of the hold", lock_slot_valid));
       if (mark_expected(switch_expected)) marks_seen++;
       if (full_switch) full_switches++;
       mark_last <= mark_expected(switch_expected);
-      if (own || wait_end) wait_count <= 0;
-      else if (wait_count != 0 || due_frame) wait_count <= wait_count + 1;
+      if (wait_end) begin
+        wait_count <= 0;
+        mark_seen  <= 1'b0;
+      end else if (wait_count != 0) begin
+        wait_count <= wait_count + 1;
+        mark_seen  <= mark_seen || mark_switch;
+      end else if (due_frame) begin
+        wait_count <= 1;
+        mark_seen  <= mark_switch;
+      end
       if (hold_end) wait_hold <= 1'b0;
       else if (hold_start) wait_hold <= 1'b1;
-      due_frame <= share_full && !switch_expected;
-      frame_switched <= switch_expected;
+      due_frame <= share_full && !enabled;
+      frame_enabled <= enabled;
     end else if (scenario == MARK) begin
-      if (share_full && (!frame_switched || wait_hold) && int'(frame_count) <= int'(capture_window) + 16)
+      if (share_full && !frame_enabled &&
+          int'(frame_count) <= int'(capture_window) + FLAG_COUNTS_EXTRA)
         due_frame <= 1'b1;
     end
   end
@@ -858,6 +891,16 @@ module tb_lock;
   always @(negedge clk) begin
     if (rst_n && scenario == MARK && lock_hold !== wait_hold)
       fail($sformatf("hold %b, expected %b (wait %0d)", lock_hold, wait_hold, wait_count));
+  end
+
+  // The share unit's stand-in clears the due input at the end of the wait,
+  // and the commit stand-in overrides its shed commit at every full switch.
+  always @(posedge clk) begin
+    if (rst_n && scenario inside {MARK, MARK_FOLLOW, MARK_NARROW}) begin
+      if (due_end) share_full <= 1'b0;
+      if (full_switch) shed_held <= 1'b0;
+      if (due_end !== 1'b0 && !frame_start) fail("end of the wait away from a frame start");
+    end
   end
 
   longint full_changed;
@@ -1699,34 +1742,42 @@ module tb_lock;
     full_held   = 1'b1;
   endtask
 
-  // A held full switch of the wait carries the full-set offsets with every
-  // phase off, and no phase turns on in its frame. The round ends at a full
-  // switch with phases enabled.
-  task automatic mark_round(input string what, input int due_frames, input bit switch_wanted,
-                            input bit take = 1'b0);
+  // Raises the due input just after a frame start and follows the wait to
+  // its end. Every full switch must carry the full-set offsets, a held one
+  // with every phase off and no turn-on in its frame, and the first frame
+  // of an enabled one turns on at the full-set slots.
+  task automatic mark_round(input string what, input int enabled_wanted, input int held_wanted,
+                            input bit held_commit = 1'b0);
     logic [PHASES_PER_DIE*TIME_W-1:0] full_set;
     logic [PHASES_PER_DIE-1:0] full_used;
-    int switches_before;
     int turn_on[PHASES_PER_DIE];
-    bit switched;
+    bit ended;
+    bit switched_last;
     bit held_last;
+    bit enabled_last;
     int held;
+    int enabled;
     full_set = expected_set(period, full_phases, full_slots, full_valid);
     full_used = used_bits(full_phases, full_slots, full_valid);
-    switches_before = full_switches;
     wait_frames(1);
     @(negedge clk);
-    share_full = !take;
-    share_take = take;
-    switched = 1'b0;
+    share_full = 1'b1;
+    shed_held = held_commit;
+    ended = 1'b0;
     held_last = 1'b0;
+    enabled_last = 1'b0;
     held = 0;
-    for (int frame = 0; frame < due_frames + 1 && !switched; frame++) begin
+    enabled = 0;
+    for (int frame = 0; frame < 12 && !ended; frame++) begin
+      bit switched;
+      bit hold_frame;
       @(posedge clk);
       while (!frame_start) @(posedge clk);
-      if (full_switch) begin
-        bit hold_frame;
-        hold_frame = lock_slot_valid === '0;
+      ended = due_end === 1'b1;
+      switched = full_switch === 1'b1;
+      switched_last = switched;
+      hold_frame = lock_slot_valid === '0;
+      if (switched) begin
         checks++;
         if (lock_offset !== full_set || (!hold_frame && lock_slot_valid !== full_used))
           fail($sformatf(
@@ -1737,37 +1788,45 @@ module tb_lock;
                full_set,
                full_used
                ));
-        // the turn-ons of a frame are final once its closing frame start has
-        // passed the falling edge
-        @(negedge clk);
-        #1;
-        if (held_last)
-          check_turn_ons({what, ", held full switch frame"}, fire_last, int'(full_phases),
-                         full_slots, full_valid, 1'b1);
-        share_full = 1'b0;
-        share_take = 1'b0;
+      end
+      // the turn-ons of a frame are final once its closing frame start has
+      // passed the falling edge
+      @(negedge clk);
+      #1;
+      if (held_last)
+        check_turn_ons({what, ", held full switch frame"}, fire_last, int'(full_phases),
+                       full_slots, full_valid, 1'b1);
+      if (enabled_last)
+        check_turn_ons({what, ", full switch frame"}, fire_last, int'(full_phases), full_slots,
+                       full_valid, 1'b0);
+      held_last = 1'b0;
+      enabled_last = 1'b0;
+      if (switched) begin
         note_config(int'(full_phases), full_slots, full_valid);
         phases = full_phases;
         slots = full_slots;
         slot_valid = full_valid;
         held_last = hold_frame;
-        if (hold_frame) begin
-          held++;
-        end else begin
-          frame_turn_ons(turn_on);
-          check_turn_ons({what, ", full switch frame"}, turn_on, int'(full_phases), full_slots,
-                         full_valid, 1'b0);
-          switched = 1'b1;
-        end
+        enabled_last = !hold_frame;
+        if (hold_frame) held++;
+        else enabled++;
       end
     end
+    if (enabled_last) begin
+      frame_turn_ons(turn_on);
+      check_turn_ons({what, ", full switch frame"}, turn_on, int'(full_phases), full_slots,
+                     full_valid, 1'b0);
+    end
     @(negedge clk);
-    share_full = 1'b0;
-    share_take = 1'b0;
     checks++;
-    if (switched != switch_wanted)
-      fail($sformatf("%s: full switch %b, expected %b", what, switched, switch_wanted));
-    $display("mark: %s, %0d full switches so far, %0d held in the round", what, full_switches, held);
+    if (!ended || enabled != enabled_wanted || held != held_wanted)
+      fail($sformatf("%s: wait ended %b, %0d full switches and %0d held, expected %0d and %0d",
+                     what, ended, enabled, held, enabled_wanted, held_wanted));
+    $display("mark: %s, %0d full switches so far, %0d enabled and %0d held in the round", what,
+             full_switches, enabled, held);
+    // The due input is still high at a D + 6 that makes no switch, so that
+    // frame is flagged and a second wait follows. It ends before the next round.
+    if (ended && !switched_last) wait_frames(8);
   endtask
 
   task automatic mark_leader();
@@ -1778,7 +1837,7 @@ module tb_lock;
     check_applied();
     own_period_check = 1'b1;
     full_inputs(16, 1, '1);
-    mark_round("plain", 2, 1'b1);
+    mark_round("plain", 2, 0);
 
     // back to a shed set, then a GO outstanding for three frames
     configure(PERIOD_DEFAULT, 8, spread_slots(8, 2), 4'b0101);
@@ -1786,7 +1845,7 @@ module tb_lock;
     @(negedge clk);
     exchange = 1'b1;
     fork
-      mark_round("GO outstanding", 5, 1'b1);
+      mark_round("GO outstanding", 2, 0);
       begin
         wait_frames(3);
         @(negedge clk);
@@ -1794,63 +1853,74 @@ module tb_lock;
       end
     join
 
-    // widths outside 4 to 127 send no mark, so the wait brings the full set
+    // widths outside 4 to 127 send no mark, so the wait holds at D + 5 and
+    // brings the full set at D + 6
     configure(PERIOD_DEFAULT, 8, spread_slots(8, 1), 4'b0110);
     check_applied();
     sync_width = 8'd3;
-    mark_round("width 3", 8, 1'b1);
+    mark_round("width 3", 1, 1);
     configure(PERIOD_DEFAULT, 8, spread_slots(8, 1), 4'b0110);
     check_applied();
     sync_width = 8'd128;
-    mark_round("width 128", 8, 1'b1);
+    mark_round("width 128", 1, 1);
     configure(PERIOD_DEFAULT, 8, spread_slots(8, 1), 4'b0110);
     check_applied();
     sync_width = 8'd4;
-    mark_round("width 4", 2, 1'b1);
+    mark_round("width 4", 2, 0);
     configure(PERIOD_DEFAULT, 8, spread_slots(8, 1), 4'b0110);
     check_applied();
     sync_width = 8'd127;
-    mark_round("width 127", 2, 1'b1);
+    mark_round("width 127", 2, 0);
     sync_width = 8'd16;
 
-    // The take flag alone lets the leader mark, but counts no wait and
-    // starts no hold, so without a mark nothing switches.
-    configure(PERIOD_DEFAULT, 8, spread_slots(8, 1), 4'b0110);
+    // With the full set in force and nothing held the die needs no switch,
+    // so it sends no mark, holds nothing and makes no switch at D + 6.
+    configure(PERIOD_DEFAULT, 16, full_slots, full_valid);
     check_applied();
-    mark_round("take flag", 2, 1'b1, 1'b1);
-    configure(PERIOD_DEFAULT, 8, spread_slots(8, 2), 4'b0101);
-    check_applied();
-    @(negedge clk);
-    exchange = 1'b1;
-    fork
-      mark_round("take flag, GO outstanding", 5, 1'b1, 1'b1);
-      begin
-        wait_frames(3);
-        @(negedge clk);
-        exchange = 1'b0;
-      end
-    join
+    mark_round("no need", 0, 0);
+    sync_width = 8'd3;
+    mark_round("no need, width 3", 0, 0);
+    sync_width = 8'd16;
+
+    // a held shed commit alone makes the need, with the full N in force
+    mark_round("shed commit held", 2, 0, 1'b1);
+    sync_width = 8'd3;
+    mark_round("shed commit held, width 3", 1, 1, 1'b1);
+    sync_width = 8'd16;
+
+    // the need ends before D + 5, when a commit of the full set switches
     configure(PERIOD_DEFAULT, 8, spread_slots(8, 1), 4'b0110);
     check_applied();
     sync_width = 8'd3;
-    mark_round("take flag, width 3", 8, 1'b0, 1'b1);
+    next_phases = full_phases;
+    next_slots  = full_slots;
+    next_valid  = full_valid;
+    next_ready  = 1'b1;
+    fork
+      mark_round("need ended by a commit", 0, 0);
+      begin
+        wait_frames(3);
+        @(negedge clk);
+        switch_armed = 1'b1;
+        @(posedge clk);
+        while (!frame_start) @(posedge clk);
+        @(negedge clk);
+        switch_armed = 1'b0;
+        next_ready = 1'b0;
+        note_config(int'(full_phases), full_slots, full_valid);
+        phases = full_phases;
+        slots = full_slots;
+        slot_valid = full_valid;
+      end
+    join
     sync_width = 8'd16;
-    checks++;
-    if (lock_hold !== 1'b0) fail("take flag, width 3: hold after the round");
-    @(negedge clk);
-    exchange = 1'b1;
-    mark_round("take flag, GO outstanding through the round", 8, 1'b0, 1'b1);
-    @(negedge clk);
-    exchange = 1'b0;
-    checks++;
-    if (lock_hold !== 1'b0) fail("take flag, GO outstanding: hold after the round");
 
     // a GO outstanding through the whole wait
     configure(PERIOD_DEFAULT, 8, spread_slots(8, 2), 4'b0101);
     check_applied();
     @(negedge clk);
     exchange = 1'b1;
-    mark_round("GO outstanding through the wait", 8, 1'b1);
+    mark_round("GO outstanding through the wait", 1, 1);
     @(negedge clk);
     exchange = 1'b0;
     configure(PERIOD_DEFAULT, 8, spread_slots(8, 3), 4'b1001);
@@ -1863,13 +1933,15 @@ module tb_lock;
     period = PERIOD_MAX;
     configure(PERIOD_MAX, 8, spread_slots(8, 3), 4'b1001);
     check_applied();
-    mark_round("new period", 2, 1'b1);
+    mark_round("new period", 2, 0);
     configure(PERIOD_MIN, 4, spread_slots(4, 0), 4'b0001);
     check_applied();
     full_inputs(31, 2, '1);
-    mark_round("short period", 2, 1'b1);
+    mark_round("short period", 2, 0);
 
-    // a commit switch at the frame start of a full switch wins
+    // A commit switch at the frame start of a full switch wins. Its N
+    // differs from the full set's, so the wait goes on to a hold at D + 5
+    // and the full set at D + 6.
     configure(PERIOD_DEFAULT, 8, spread_slots(8, 0), 4'b0011);
     check_applied();
     full_inputs(16, 0, '1);
@@ -1885,7 +1957,6 @@ module tb_lock;
       share_full = 1'b1;
       wait_frames(1);
       @(negedge clk);
-      share_full   = 1'b0;
       switch_armed = 1'b1;
       @(posedge clk);
       while (!frame_start) @(posedge clk);
@@ -1902,13 +1973,15 @@ module tb_lock;
       slots = next_slots;
       slot_valid = next_valid;
     end
+    mark_round("after a commit at a full switch", 1, 1);
+
     // With no full set held the wait ends in a hold that only a commit
-    // switch ends.
+    // switch ends. The held shed commit makes the need.
     configure(PERIOD_DEFAULT, 8, spread_slots(8, 3), 4'b1001);
     check_applied();
     @(negedge clk);
     full_held = 1'b0;
-    mark_round("no full set", 8, 1'b0);
+    mark_round("no full set", 0, 0, 1'b1);
     checks++;
     if (lock_hold !== 1'b1) fail("no full set: no hold after the wait");
     next_phases = 6'd8;
@@ -1927,6 +2000,7 @@ module tb_lock;
     @(negedge clk);
     switch_armed = 1'b0;
     next_ready = 1'b0;
+    shed_held = 1'b0;
     note_config(8, next_slots, next_valid);
     phases = 6'd8;
     slots = next_slots;
@@ -1941,15 +2015,17 @@ module tb_lock;
 
   localparam int FOLLOW_ROUNDS = 17;
   localparam int STOP_ROUND = 15;  // the stand-in leader stops
-  localparam int WAIT_SWITCH = 6;  // frame starts from D to the full switch of the wait
+  localparam int WAIT_SWITCH = 6;  // frame starts from D to the end of the wait
+  localparam int FOLLOW_FRAMES = 17;  // frame starts of a round after D
 
   int follow_round;
-  bit take_kept;  // the take input stays up through a full switch
   int full_switches_follow;
   int follow_switch_count[FOLLOW_ROUNDS];  // full switches with phases enabled
   int follow_held_count[FOLLOW_ROUNDS];  // full switches with every phase held off
-  longint follow_switch_time[FOLLOW_ROUNDS];
+  int follow_end_count[FOLLOW_ROUNDS];  // ends of the wait
+  longint follow_switch_time[FOLLOW_ROUNDS];  // first full switch with phases enabled
   longint follow_switch_frame[FOLLOW_ROUNDS];
+  longint follow_end_frame[FOLLOW_ROUNDS];  // first end of the wait
   logic [PHASES_PER_DIE*TIME_W-1:0] follow_switch_offset[FOLLOW_ROUNDS];
   longint die_frames;  // frame starts of the die since reset
 
@@ -1959,63 +2035,68 @@ module tb_lock;
     end else if (frame_start) begin
       die_frames <= die_frames + 1;
     end
-    if (rst_n && scenario inside {MARK_FOLLOW, MARK_NARROW} && full_switch &&
-        follow_round < FOLLOW_ROUNDS) begin
-      if (lock_slot_valid == '0) begin
+    if (rst_n && scenario inside {MARK_FOLLOW, MARK_NARROW} && follow_round < FOLLOW_ROUNDS) begin
+      if (full_switch && lock_slot_valid == '0) begin
         follow_held_count[follow_round]++;
-      end else begin
+      end else if (full_switch) begin
+        if (follow_switch_count[follow_round] == 0) begin
+          follow_switch_time[follow_round] = $time - 2 * HALF;
+          follow_switch_frame[follow_round] = die_frames;
+          follow_switch_offset[follow_round] = lock_offset;
+        end
         follow_switch_count[follow_round]++;
-        follow_switch_time[follow_round] = $time - 2 * HALF;
-        follow_switch_frame[follow_round] = die_frames;
-        follow_switch_offset[follow_round] = lock_offset;
         full_switches_follow++;
       end
+      if (due_end) begin
+        if (follow_end_count[follow_round] == 0) follow_end_frame[follow_round] = die_frames;
+        follow_end_count[follow_round]++;
+      end
     end
-    // the share unit clears its due and take flags at every full switch
-    if (rst_n && scenario inside {MARK_FOLLOW, MARK_NARROW} && full_switch) begin
-      share_full <= 1'b0;
-      if (!take_kept) share_take <= 1'b0;
-    end
+    // the stand-in enumeration takes the full N at a full switch
+    if (rst_n && scenario inside {MARK_FOLLOW, MARK_NARROW} && full_switch) phases <= full_phases;
   end
 
   // MARK ON A FOLLOWER
   // Each round raises the due input just after a frame start R0 of the die,
-  // so D, the first frame start that closes a due frame, is R0 + 1. The
-  // stand-in leader sends one pulse of the round's width at the frame start
-  // near R0 + pulse frame, and plain pulses otherwise. At the reset width of
-  // 16 a plain pulse reads 15 to 17 cycles low and a marked one 31 to 33. A
-  // mark is taken at the frame start after its pulse. A die that reads no
-  // mark holds its phases off from D + 5, or from D when the pulse at D was
-  // unknown, and takes the full set at D + 6.
-  // Rounds 8 to 14 raise the take flag alone, which lets the die take a mark
-  // but counts no wait and starts no hold. D is then the frame start that
-  // closes the frame with the flag, counted as before. Round 11 raises it 8
-  // counts before the end of the latch (count 48 at a capture window of 32)
-  // of the marked frame and round 12 8 counts after it. In round 13 the flag
-  // stays up through the full switch and the leader also marks the frame
-  // that the switch begins, which must not be taken.
+  // or at a given count of the frame R0 begins, so D, the first frame start
+  // that closes a flagged frame, is R0 + 1 while the input rises by count
+  // W + line delay + 16. The stand-in leader sends one pulse of the round's
+  // width at the frame start near R0 + pulse frame, and plain pulses
+  // otherwise. At the reset width of 16 a plain pulse reads 15 to 17 cycles
+  // low and a marked one 31 to 33. A mark is taken at the frame start after
+  // its pulse, and the wait goes on to D + 6, where a die that took a mark,
+  // holds or needs the switch switches again. A die that needs the switch
+  // holds its phases off from D + 5, or from D when the pulse at D was
+  // unknown. The need comes from N 4 in force against the full set's 16, or
+  // from the held shed commit input with N 16 in force.
   task automatic mark_follower();
     int widths[FOLLOW_ROUNDS] = '{32, 22, 16, 32, 32, 27, 32, 32,
-                                  32, 16, 22, 32, 32, 32, 32, 0, 16};
-    int pulse_frames[FOLLOW_ROUNDS] = '{0, 0, 0, 3, 5, 0, 0, 0, 0, 0, 0, 0, 0, 0, 3, 0, 0};
+                                  16, 22, 22, 32, 32, 32, 32, 0, 16};
+    int pulse_frames[FOLLOW_ROUNDS] = '{0, 0, 0, 3, 5, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
     bit due[FOLLOW_ROUNDS] = '{1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b0, 1'b0, 1'b1,
-                               1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b1};
-    bit take[FOLLOW_ROUNDS] = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0,
-                                1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b0, 1'b0};
-    // count of the frame before D at which the take flag rises, -1 just after its start
-    int take_at[FOLLOW_ROUNDS] = '{-1, -1, -1, -1, -1, -1, -1, -1,
-                                   -1, -1, -1, 40, 56, -1, -1, -1, -1};
-    bit again[FOLLOW_ROUNDS] = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0,
-                                 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0};
+                               1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1};
+    // N in force at the start of the round, and the held shed commit input
+    int round_phases[FOLLOW_ROUNDS] = '{4, 4, 4, 4, 4, 4, 4, 4, 16, 16, 16, 16, 4, 4, 16, 4, 16};
+    bit held_commit[FOLLOW_ROUNDS] = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0,
+                                       1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1};
+    // count of frame R0 at which the due input rises, -1 just after its start
+    int due_at[FOLLOW_ROUNDS] = '{-1, -1, -1, -1, -1, -1, -1, -1,
+                                  -1, -1, -1, -1, 50, 56, -1, -1, -1};
     bit extra[FOLLOW_ROUNDS] = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1,
                                  1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0};
     bit held_set[FOLLOW_ROUNDS] = '{1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1,
                                     1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b0};
-    // frame start of the full switch with phases enabled, counted from D, -1 for none
+    // first full switch with phases enabled, counted from R0 + 1, -1 for none
     int wanted[FOLLOW_ROUNDS] = '{0, WAIT_SWITCH, WAIT_SWITCH, 3, 5, -1, -1, WAIT_SWITCH,
-                                  0, -1, -1, 0, -1, 0, 3, WAIT_SWITCH, -1};
+                                  -1, -1, WAIT_SWITCH, 0, 0, WAIT_SWITCH + 1, 0, WAIT_SWITCH, -1};
+    int wanted_count[FOLLOW_ROUNDS] = '{2, 1, 1, 2, 2, 0, 0, 1, 0, 0, 1, 2, 2, 1, 2, 1, 0};
     int wanted_held[FOLLOW_ROUNDS] = '{0, WAIT_SWITCH, 1, 0, 0, 0, 0, WAIT_SWITCH,
-                                       0, 0, 0, 0, 0, 0, 0, WAIT_SWITCH, 0};
+                                       0, 0, WAIT_SWITCH, 0, 0, 1, 0, WAIT_SWITCH, 0};
+    // end of the wait counted from R0 + 1, -1 for none
+    int wanted_end[FOLLOW_ROUNDS] = '{WAIT_SWITCH, WAIT_SWITCH, WAIT_SWITCH, WAIT_SWITCH,
+                                      WAIT_SWITCH, -1, -1, WAIT_SWITCH, WAIT_SWITCH, WAIT_SWITCH,
+                                      WAIT_SWITCH, WAIT_SWITCH, WAIT_SWITCH, WAIT_SWITCH + 1,
+                                      WAIT_SWITCH, WAIT_SWITCH, WAIT_SWITCH};
     bit wanted_hold[FOLLOW_ROUNDS] = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0,
                                        1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1};
     start_follower(int'($urandom_range(0, 24)) - 12);
@@ -2037,50 +2118,48 @@ module tb_lock;
         checks++;
         if (!lock_locked || lock_fallback) fail("follower not locked after the marks");
       end
-      for (int frame = -1; frame < 10; frame++) begin
+      @(negedge clk);
+      phases = NPHASE_W'(round_phases[round]);
+      for (int frame = -1; frame < FOLLOW_FRAMES; frame++) begin
         if (frame == pulse_frames[round] - 1) begin
           @(posedge lead_clk iff lead_count == 10);
           if (widths[round] == 0) lead_on = 1'b0;
           else lead_mark_width = widths[round];
           if (extra[round]) lead_extra_at = lead_length - 60;
         end
-        if (again[round] && frame == pulse_frames[round]) begin
-          @(posedge lead_clk iff lead_count == 10);
-          lead_mark_width = widths[round];
-        end
         wait_frames(1);
         if (frame == -1) begin
           d_frame = die_frames + 1;
           @(negedge clk);
-          full_held  = held_set[round];
-          share_full = due[round];
-          take_kept  = again[round];
-          if (take_at[round] >= 0) begin
-            @(posedge clk iff int'(frame_count) == take_at[round]);
+          full_held = held_set[round];
+          shed_held = held_commit[round];
+          if (due_at[round] >= 0) begin
+            @(posedge clk iff int'(frame_count) == due_at[round]);
             @(negedge clk);
           end
-          share_take = take[round];
+          share_full = due[round];
         end
       end
       @(negedge clk);
       share_full = 1'b0;
-      share_take = 1'b0;
-      take_kept  = 1'b0;
       error = 0.0;
-      checks++;
-      if (follow_switch_count[round] != (wanted[round] >= 0 ? 1 : 0) ||
+      checks += 3;
+      if (follow_switch_count[round] != wanted_count[round] ||
           (wanted[round] >= 0 && follow_switch_frame[round] - d_frame != wanted[round]))
-        fail($sformatf("round %0d, width %0d: %0d full switches, at D + %0d, expected D + %0d",
+        fail($sformatf("round %0d, width %0d: %0d full switches, the first at D + %0d, expected %0d from D + %0d",
                        round, widths[round], follow_switch_count[round],
-                       follow_switch_frame[round] - d_frame, wanted[round]));
-      checks++;
+                       follow_switch_frame[round] - d_frame, wanted_count[round], wanted[round]));
       if (lock_hold !== wanted_hold[round] || follow_held_count[round] != wanted_held[round])
         fail($sformatf("round %0d, width %0d: hold %b after %0d held switches, expected %b after %0d",
                        round, widths[round], lock_hold, follow_held_count[round], wanted_hold[round],
                        wanted_held[round]));
-      if (follow_switch_count[round] == 1) begin
-        // the second mark of round 13 moves the stand-in's mark time
-        if (wanted[round] < WAIT_SWITCH && !again[round]) begin
+      if ((wanted_end[round] < 0) ? follow_end_count[round] != 0 :
+          (follow_end_count[round] == 0 || follow_end_frame[round] - d_frame != wanted_end[round]))
+        fail($sformatf("round %0d, width %0d: %0d ends of the wait, the first at D + %0d, expected D + %0d",
+                       round, widths[round], follow_end_count[round],
+                       follow_end_frame[round] - d_frame, wanted_end[round]));
+      if (follow_switch_count[round] != 0) begin
+        if (wanted[round] < WAIT_SWITCH) begin
           error = real'(follow_switch_time[round] - lead_mark_at - 2 * lead_half * longint'(
                         period[TIME_W-1:8])) / real'(2 * lead_half);
           if (error < 0) error = -error;
@@ -2092,10 +2171,12 @@ module tb_lock;
           fail($sformatf("width %0d: offsets %h at the full switch, expected %h", widths[round],
                          follow_switch_offset[round], full_set));
       end
-      $display("mark_follow: round %0d, width %0d, due %b, take %b, second pulse %b, %0d full switches at D + %0d, %0d held, %.2f counts from the leader",
-               round, widths[round], due[round], take[round], extra[round], follow_switch_count[round],
+      $display("mark_follow: round %0d, width %0d, due %b at count %0d, N %0d, shed commit %b, second pulse %b, %0d full switches from D + %0d, %0d held, %0d ends of the wait from D + %0d, %.2f counts from the leader",
+               round, widths[round], due[round], due_at[round], round_phases[round],
+               held_commit[round], extra[round], follow_switch_count[round],
                follow_switch_count[round] != 0 ? follow_switch_frame[round] - d_frame : -1,
-               follow_held_count[round], error);
+               follow_held_count[round], follow_end_count[round],
+               follow_end_count[round] != 0 ? follow_end_frame[round] - d_frame : -1, error);
       follow_round = round + 1;
     end
     checks++;
@@ -2103,10 +2184,12 @@ module tb_lock;
   endtask
 
   // PLAIN AND MARKED PULSES BELOW THE BLACKOUT
-  // Widths of 4 to 7 with the blackout at 8 and the capture window at 2w + 3.
-  // A plain pulse must read plain, so the due frame starts no hold and the
-  // wait for the mark ends with one held full switch and one with phases
-  // enabled. A marked one must make one full switch with phases enabled.
+  // Widths of 4 to 7 with the blackout at 8 and the capture window at 2w + 3,
+  // with N 4 in force against the full set's 16. A plain pulse must read
+  // plain, so the flagged frame starts no hold and the wait ends with one
+  // held full switch at D + 5 and one with phases enabled at D + 6. A
+  // marked one must make a full switch with phases enabled at the mark and
+  // another at D + 6, and none held.
   task automatic mark_narrow();
     int widths[8] = '{4, 4, 5, 5, 6, 6, 7, 7};
     bit marked[8] = '{1'b0, 1'b1, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0, 1'b1};
@@ -2125,6 +2208,7 @@ module tb_lock;
       capture_window = 8'(2 * widths[round] + 3);
       wait_lead_periods(3);
       @(negedge clk);
+      phases = 6'd4;
       share_full = 1'b1;
       @(posedge lead_clk iff lead_count == 10);
       if (marked[round]) lead_mark_width = 2 * widths[round];
@@ -2135,14 +2219,16 @@ module tb_lock;
       // past D + 6, so a plain reading has ended its wait
       wait_frames(6);
       checks++;
-      if (follow_switch_count[round] != 1 || follow_held_count[round] != (marked[round] ? 0 : 1) ||
+      if (follow_switch_count[round] != (marked[round] ? 2 : 1) ||
+          follow_held_count[round] != (marked[round] ? 0 : 1) || follow_end_count[round] != 1 ||
           lock_hold !== 1'b0)
         fail($sformatf(
-             "width %0d, %s pulse: %0d full switches, %0d held, hold %b",
+             "width %0d, %s pulse: %0d full switches, %0d held, %0d ends of the wait, hold %b",
              widths[round],
              marked[round] ? "marked" : "plain",
              follow_switch_count[round],
              follow_held_count[round],
+             follow_end_count[round],
              lock_hold
              ));
       $display("mark_narrow: width %0d, marked %b, %0d full switches, %0d held, locked %b",
@@ -2393,12 +2479,11 @@ module tb_lock;
     full_valid = '0;
     full_held = 1'b0;
     share_full = 1'b0;
-    share_take = 1'b0;
+    shed_held = 1'b0;
     exchange = 1'b0;
     lead_mark_width = 0;
     lead_extra_at = 0;
     follow_round = 0;
-    take_kept = 1'b0;
     fire_frames = 0;
     fire_twice = 0;
     loads_seen = 0;

@@ -10,10 +10,14 @@ module tb_share_shed;
   localparam REQ_LAG = 3;  // frame start cycle to request cycle
   localparam QUIET_BEFORE = 14;  // cycles kept free of table changes before a frame start
   localparam QUIET_AFTER = 4;  // and after one
-  localparam TAKE_CYCLES_LEADER = 128;  // take window from the end of the all-on
-  localparam TAKE_CYCLES_FOLLOWER = 256;
-  localparam TAKE_FRAMES_LEADER = 6;  // frame starts after that end that clear the take flag
-  localparam TAKE_FRAMES_FOLLOWER = 8;  // at the latest by the ninth
+  // Frames here last 30 to 70 cycles, so the lock stand-ins keep the flag of
+  // a frame with a short capture window and a line delay that covers the
+  // skew of the follower's end of the all-on.
+  localparam CAPTURE_WINDOW = 8;
+  localparam LINE_DELAY = 24;
+  localparam FLAG_COUNTS = CAPTURE_WINDOW + LINE_DELAY + 16;
+  localparam WAIT_HOLD = 6;  // D + 5, with D counted as 1
+  localparam WAIT_END = 7;  // D + 6
 
   logic clk;
   logic rst_n;
@@ -45,8 +49,8 @@ module tb_share_shed;
   wire [5:0] shed_count;
   logic mark_ready;
   logic full_switch;
+  logic due_end;
   wire share_full;
-  wire share_take;
 
   // second die, a follower, for the agreement of the full-set-due flag
   logic all_on_follower;
@@ -64,8 +68,9 @@ module tb_share_shed;
   wire heartbeat_follower;
   wire shed_req_follower;
   wire [5:0] shed_count_follower;
+  logic full_switch_follower;
+  logic due_end_follower;
   wire share_full_follower;
-  wire share_take_follower;
 
   kvr_share #(
       .PHASES_PER_DIE(P),
@@ -114,8 +119,8 @@ module tb_share_shed;
       .share_shed_count_o (shed_count),
       .lock_mark_ready_i  (mark_ready),
       .lock_full_switch_i (full_switch),
-      .share_shed_full_o  (share_full),
-      .share_take_o       (share_take)
+      .lock_due_end_i     (due_end),
+      .share_shed_full_o  (share_full)
   );
 
   kvr_share #(
@@ -164,9 +169,9 @@ module tb_share_shed;
       .share_shed_req_o   (shed_req_follower),
       .share_shed_count_o (shed_count_follower),
       .lock_mark_ready_i  (mark_ready),
-      .lock_full_switch_i (full_switch),
-      .share_shed_full_o  (share_full_follower),
-      .share_take_o       (share_take_follower)
+      .lock_full_switch_i (full_switch_follower),
+      .lock_due_end_i     (due_end_follower),
+      .share_shed_full_o  (share_full_follower)
   );
 
   always begin
@@ -192,23 +197,150 @@ module tb_share_shed;
   int frame_max;
   longint frames_seen;
 
-  // LOCK STAND-IN
-  // It marks SYNC at a frame start while the unit reports the full set due
-  // or raises the take flag and mark_ready is high, and makes the next frame
-  // start a full switch. Enumeration's stand-in then takes A to 0 and
-  // cancels a pending shed commit.
-  bit mark_sent;
+  // LOCK STAND-INS
+  // One for each die, with the mark, the flag of each frame and the wait for
+  // the mark of the lock specification. The follower reads every pulse of
+  // the leader and so takes every mark in a flagged frame. A full switch
+  // takes A to 0 from the next cycle. At a full switch a die overrides a
+  // pending shed commit whose CONFIG it holds, and the leader cancels its
+  // own instead when the CONFIG was not in at its last frame start.
+  bit mark_sent;  // the leader's pulse of the frame in progress is marked
   bit switch_last;
   bit commit_pending;  // the commit stand-in below holds a request
-  bit commit_cancel;  // a full switch dropped the pending commit
+  bit commit_cancel;  // the leader cancelled the pending commit
   bit follower_holds;  // the follower holds the stand-in's commit
+  bit config_delivered;
+  bit f_next;  // the next frame start is the F of the pending commit
+  int commit_pending_count;
   int full_switches;
   int cancels;
+  int overrides;
   int marks_sent;
+  int marks_taken;
+  bit check_marks;  // every mark must find a flagged frame on the follower
+
+  bit lock_flag[2];  // the frame in progress is flagged
+  bit lock_enabled_frame[2];  // it began with a full switch with phases enabled
+  int lock_wait[2];  // frame starts of the wait, 1 at D, 0 with no wait
+  bit lock_hold[2];
+  bit lock_mark_seen[2];  // a full switch from a mark since D
+  bit lock_take;  // the leader makes the next frame start a full switch
+  bit lock_override[2];  // the die overrode the pending shed commit
+  bit lock_acks_in;  // the leader held its CONFIG at its last frame start
+  int lock_switches[2];  // full switches with phases enabled
+  int lock_held[2];  // full switches with phases off
+  int lock_need_holds[2];  // holds that started at D + 5
+  int lock_ends[2];  // frame starts that ended a wait
+  longint lock_first_switch[2];  // cycle of the first full switch since lock_clear
+  longint lock_end_cycle[2];  // cycle of the last end of a wait
+
+  task automatic lock_clear();
+    for (int die = 0; die < 2; die++) lock_first_switch[die] = -1;
+  endtask
+
+  function automatic bit shed_held(input int die);
+    return commit_pending && commit_pending_count != 0 && config_delivered &&
+        !lock_override[die] && (die == 0 || follower_holds);
+  endfunction
+
+  task automatic lock_frame_start();
+    bit marked_before;
+    marked_before = mark_sent;
+    mark_sent = 1'b0;
+    for (int die = 0; die < 2; die++) begin
+      bit due;
+      bit need;
+      bit mark_switch;
+      bit hold_start;
+      bit wait_end;
+      bit enabled;
+      bit switching;
+      bit cfg_switch;
+      int count;
+      due = (die == 0) ? share_full : share_full_follower;
+      need = run && (count_in_force() < live_total() || shed_held(die));
+      if (die == 0) begin
+        mark_switch = lock_take;
+      end else begin
+        mark_switch = marked_before && lock_flag[1];
+        if (marked_before && lock_flag[1]) marks_taken++;
+        if (marked_before && !lock_flag[1] && check_marks)
+          fail("the leader marked in a frame with no flag on the follower");
+      end
+      if (!run) begin
+        lock_wait[die] = 0;
+        lock_hold[die] = 1'b0;
+        lock_mark_seen[die] = 1'b0;
+        lock_flag[die] = 1'b0;
+        lock_enabled_frame[die] = 1'b0;
+        if (die == 0) lock_take = 1'b0;
+        continue;
+      end
+      count = (lock_wait[die] != 0) ? lock_wait[die] + 1 : (lock_flag[die] ? 1 : 0);
+      wait_end = count == WAIT_END;
+      enabled = mark_switch || (wait_end && (need || lock_hold[die] || lock_mark_seen[die]));
+      hold_start = count == WAIT_HOLD && need && !enabled;
+      switching = enabled || hold_start || lock_hold[die];
+
+      // override or cancel a pending shed commit
+      if (switching && commit_pending && commit_pending_count != 0 && !commit_cancel) begin
+        if (die == 0 && !lock_acks_in) begin
+          commit_cancel = 1'b1;
+          follower_holds = 1'b0;
+          cancels++;
+        end else if ((die == 0 || follower_holds) && config_delivered && !lock_override[die]) begin
+          lock_override[die] = 1'b1;
+          if (die == 0) overrides++;
+        end
+      end
+      cfg_switch = f_next && commit_pending && !commit_cancel && !lock_override[die] &&
+          (die == 0 || follower_holds);
+
+      if (die == 0) begin
+        full_switch = switching;
+        if (switching) begin
+          full_switches++;
+          switch_last = 1'b1;
+        end
+      end else begin
+        full_switch_follower = switching;
+      end
+      if (switching && lock_first_switch[die] < 0) lock_first_switch[die] = cycle;
+      if (enabled) lock_switches[die]++;
+      else if (switching) lock_held[die]++;
+      if (hold_start) lock_need_holds[die]++;
+      lock_hold[die] = (lock_hold[die] || hold_start) && !(enabled || cfg_switch);
+      lock_mark_seen[die] = (count == 1) ? mark_switch : (lock_mark_seen[die] || mark_switch);
+      if (wait_end) begin
+        if (die == 0) due_end = 1'b1;
+        else due_end_follower = 1'b1;
+        lock_ends[die]++;
+        lock_end_cycle[die] = cycle;
+        lock_mark_seen[die] = 1'b0;
+        count = 0;
+      end
+      lock_wait[die] = count;
+      lock_enabled_frame[die] = enabled;
+      lock_flag[die] = due && !enabled;
+
+      // the leader's mark, for the next frame start
+      if (die == 0) begin
+        bit exchange;
+        exchange = commit_pending && !commit_cancel && !config_delivered;
+        mark_sent = leader && due && need && mark_ready && !exchange && !switching;
+        lock_take = mark_sent;
+        if (mark_sent) marks_sent++;
+        lock_acks_in = commit_pending && config_delivered;
+      end
+    end
+  endtask
 
   always @(negedge clk) begin
     frame_start = 1'b0;
     full_switch = 1'b0;
+    full_switch_follower = 1'b0;
+    due_end = 1'b0;
+    due_end_follower = 1'b0;
     if (switch_last && run) active_count = '0;
     switch_last = 1'b0;
     if (rst_n) begin
@@ -217,23 +349,26 @@ module tb_share_shed;
         frame_start = 1'b1;
         frame_age   = 0;
         frame_left  = $urandom_range(frame_min, frame_max) - 1;
-        full_switch = mark_sent && run;
-        mark_sent   = (share_full || share_take) && mark_ready && leader && !full_switch;
-        if (mark_sent) marks_sent++;
-        if (full_switch) begin
-          full_switches++;
-          switch_last = 1'b1;
-          if (commit_pending && busy && commit_pending_count != 0) begin
-            commit_cancel = 1'b1;
-            follower_holds = 1'b0;
-            cancels++;
-          end
-        end
+        lock_frame_start();
       end else begin
         frame_left--;
+        if (frame_age <= FLAG_COUNTS) begin
+          if (share_full && !lock_enabled_frame[0]) lock_flag[0] = 1'b1;
+          if (share_full_follower && !lock_enabled_frame[1]) lock_flag[1] = 1'b1;
+        end
       end
     end else begin
       mark_sent = 1'b0;
+      lock_take = 1'b0;
+      lock_acks_in = 1'b0;
+      for (int die = 0; die < 2; die++) begin
+        lock_flag[die] = 1'b0;
+        lock_enabled_frame[die] = 1'b0;
+        lock_wait[die] = 0;
+        lock_hold[die] = 1'b0;
+        lock_mark_seen[die] = 1'b0;
+        lock_override[die] = 1'b0;
+      end
     end
   end
 
@@ -349,20 +484,22 @@ module tb_share_shed;
   // COMMIT STAND-IN
   // A request raises the busy flag a few cycles later, delivers the CONFIG
   // and switches the active count at a frame start. In ignore mode requests
-  // are dropped. The follower holds the commit from the CONFIG on.
+  // are dropped. The follower holds the commit from the CONFIG on. At the F
+  // of a commit that the leader's full switch overrode, A stays 0.
   bit commit_auto;
   bit commit_ignore;
   bit config_hold;  // the CONFIG waits until this falls
   bit switch_hold;  // after the CONFIG, F is the first frame start after this falls
   longint switch_cycle;  // cycle of the frame start of the last F
-  bit config_delivered;
   int config_lag_max;
   int commit_frames_min;  // frame starts from the CONFIG to F
-  int commit_pending_count;
   int commits;
   int ignored;
+  int drops_in_force;  // shed commits whose F switched the count
+  int f_left;  // frame starts to F while waiting for it, else 0
 
   assign busy_follower = follower_holds;
+  assign f_next = f_left == 1;
 
   always @(posedge clk) begin
     if (rst_n && shed_req && commit_auto && !commit_pending) begin
@@ -371,18 +508,21 @@ module tb_share_shed;
       end else begin
         commit_pending = 1'b1;
         commit_pending_count = shed_count;
+        commit_cancel = 1'b0;
       end
     end
   end
 
   task automatic wait_frames_or_cancel(input int count);
-    while (count > 0 && !commit_cancel) begin
+    f_left = count;
+    while (f_left > 0 && !commit_cancel) begin
       @(posedge clk);
       if (frame_start) begin
-        count--;
-        if (count == 0) switch_cycle = cycle;
+        f_left--;
+        if (f_left == 0) switch_cycle = cycle;
       end
     end
+    f_left = 0;
     @(negedge clk);
   endtask
 
@@ -390,13 +530,17 @@ module tb_share_shed;
     commit_pending = 1'b0;
     follower_holds = 1'b0;
     config_delivered = 1'b0;
+    f_left = 0;
     forever begin
       @(negedge clk);
       if (commit_pending) begin
         int lag;
-        repeat ($urandom_range(0, 3)) @(negedge clk);
-        busy = 1'b1;
-        commit_cancel = 1'b0;
+        lag = $urandom_range(0, 3);
+        while (lag > 0 && !commit_cancel) begin
+          @(negedge clk);
+          lag--;
+        end
+        if (!commit_cancel) busy = 1'b1;
         config_delivered = 1'b0;
         lag = $urandom_range(0, config_lag_max);
         while ((lag > 0 || config_hold) && !commit_cancel) begin
@@ -406,21 +550,26 @@ module tb_share_shed;
         if (!commit_cancel) begin
           send_config();
           follower_holds = !commit_cancel;
-          config_delivered = 1'b1;
+          config_delivered = !commit_cancel;
         end
         if (switch_hold) begin
           while (switch_hold && !commit_cancel) @(negedge clk);
           wait_frames_or_cancel(1);
-        end else begin
+        end else if (!commit_cancel) begin
           wait_frames_or_cancel($urandom_range(commit_frames_min, 4));
         end
-        if (!commit_cancel) active_count = 6'(commit_pending_count);
+        if (!commit_cancel) begin
+          active_count = lock_override[0] ? '0 : 6'(commit_pending_count);
+          if (!lock_override[0] && commit_pending_count != 0) drops_in_force++;
+        end
         follower_holds = 1'b0;
         if (!commit_cancel) repeat ($urandom_range(1, 20)) @(negedge clk);
         busy = 1'b0;
         if (!commit_cancel) commits++;
         commit_cancel = 1'b0;
         config_delivered = 1'b0;
+        lock_override[0] = 1'b0;
+        lock_override[1] = 1'b0;
         commit_pending = 1'b0;
       end
     end
@@ -450,7 +599,7 @@ module tb_share_shed;
   bit m_due_follower;
   bit m_all_on_last_follower;
   bit check_agree;  // the two dies must agree on share_full
-  bit check_marks;  // every mark must find a flag latched on the follower
+  bit end_seen;  // a wait ended since the later of the two ends of the all-on
   bit m_confirm;
   bit m_all_on_last;
   bit m_pending;
@@ -467,30 +616,6 @@ module tb_share_shed;
   int last_count;  // count in force at the last snapshot
   int last_min;
 
-  // The take flag of each die. The clear at the sixth (leader) or eighth
-  // to ninth (follower) frame start after the end of the all-on is not
-  // pinned to a cycle, so the flag is left unchecked from the cycle after
-  // that frame start until it must be low.
-  typedef enum int {
-    TAKE_LOW,
-    TAKE_HIGH,
-    TAKE_EITHER,  // from the first frame start that may clear it
-    TAKE_EITHER_LAST  // one cycle more, then low
-  } take_e;
-  take_e m_take;
-  take_e m_take_follower;
-  longint m_end_cycle;  // cycle of the last end of an all-on
-  longint m_end_cycle_follower;
-  int m_end_frames;  // frame starts since that end, up to 100
-  int m_end_frames_follower;
-  int m_a_frame;  // A in force at the last frame start
-  longint m_frame_cycle;  // and its cycle
-  bit m_leader_frame;  // enum_leader_i at that frame start
-  bit m_leader_last;
-  bit m_stopped;  // the die stopped since the end of its last all-on
-  bit m_take_seen;  // the take flag was up in the last cycle
-  bit m_take_seen_follower;
-
   // outcome counts
   int n_add;
   int n_drop;
@@ -503,9 +628,6 @@ module tb_share_shed;
   int n_due_both;
   int n_at_min;
   int n_band_hold;
-  int n_take;
-  int n_take_follower;
-  int n_take_clear_leader;  // take flags cleared by a change of enum_leader_i
 
   task automatic model_reset();
     for (int die = 0; die < 8; die++) begin
@@ -523,17 +645,6 @@ module tb_share_shed;
     m_confirm = 1'b0;
     m_all_on_last = 1'b0;
     m_pending = 1'b0;
-    m_take = TAKE_LOW;
-    m_take_follower = TAKE_LOW;
-    m_end_cycle = -100000;
-    m_end_cycle_follower = -100000;
-    m_end_frames = 100;
-    m_end_frames_follower = 100;
-    m_a_frame = 0;
-    m_frame_cycle = 0;
-    m_leader_frame = 1'b0;
-    m_leader_last = 1'b0;
-    m_stopped = 1'b0;
   endtask
 
   task automatic model_totals();
@@ -555,29 +666,6 @@ module tb_share_shed;
     return run && leader && !busy && !all_on;
   endfunction
 
-  // Next state of a die's take flag at a clock edge. It rises in the cycle
-  // after a frame start at which A in force turns from 0 to not 0, when
-  // that frame start lies at most the die's window after the end of its
-  // all-on. Whether the window still counts from an end before the die
-  // stopped is not specified, so such a rise is left unchecked.
-  function automatic take_e take_next(input take_e now, input bit die_all_on,
-                                      input bit leader_now, input bit leader_before,
-                                      input bit leader_frame, input longint end_cycle,
-                                      input int end_frames, input int clear_frames,
-                                      input int last_frames);
-    int window;
-    window = leader_frame ? TAKE_CYCLES_LEADER : TAKE_CYCLES_FOLLOWER;
-    if (!run || full_switch || die_all_on || leader_now != leader_before) return TAKE_LOW;
-    if (m_frame_last && m_a_frame == 0 && active_count != 0 &&
-        m_frame_cycle - end_cycle >= 0 && m_frame_cycle - end_cycle <= window)
-      return (end_frames >= clear_frames || m_stopped) ? TAKE_EITHER : TAKE_HIGH;
-    if (now == TAKE_HIGH && frame_start && end_frames + 1 == clear_frames) now = TAKE_EITHER;
-    if (now == TAKE_EITHER && frame_start && end_frames + 1 >= last_frames)
-      return TAKE_EITHER_LAST;
-    if (now == TAKE_EITHER_LAST) return TAKE_LOW;
-    return now;
-  endfunction
-
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (!rst_n) begin
@@ -588,8 +676,6 @@ module tb_share_shed;
       int count;
       bit full_due;
       bit full_due_follower;
-      bit take_on;
-      bit take_on_follower;
 
       // request check
       expect_req = 1'b0;
@@ -623,38 +709,21 @@ module tb_share_shed;
       full  = (active_count == 0) || (active_count >= m_live_total);
       count = full ? m_live_total : int'(active_count);
 
-      // due and take flags, every cycle
-      full_due = run && !all_on && m_due && active_count != 0;
-      full_due_follower = run && !all_on_follower && m_due_follower && active_count != 0;
-      take_on = run && !all_on && m_take == TAKE_HIGH && active_count != 0;
-      take_on_follower = run && !all_on_follower && m_take_follower == TAKE_HIGH &&
-          active_count != 0;
-      checks += 4;
+      // due flags, every cycle
+      full_due = run && m_due;
+      full_due_follower = run && m_due_follower;
+      checks += 2;
       if (share_full !== full_due)
         fail($sformatf("full set due %b, expected %b (A %0d)", share_full, full_due, active_count));
       if (share_full_follower !== full_due_follower)
         fail($sformatf("follower's full set due %b, expected %b (A %0d)", share_full_follower,
                        full_due_follower, active_count));
-      if (m_take inside {TAKE_LOW, TAKE_HIGH} && share_take !== take_on)
-        fail($sformatf("take flag %b, expected %b (A %0d, %0d cycles and %0d frame starts from the end of the all-on)",
-                       share_take, take_on, active_count, cycle - m_end_cycle, m_end_frames));
-      if (m_take_follower inside {TAKE_LOW, TAKE_HIGH} && share_take_follower !== take_on_follower)
-        fail($sformatf("follower's take flag %b, expected %b (A %0d, %0d cycles and %0d frame starts from the end of the all-on)",
-                       share_take_follower, take_on_follower, active_count,
-                       cycle - m_end_cycle_follower, m_end_frames_follower));
-      if (active_count == 0 && (share_full || share_full_follower || share_take ||
-                                share_take_follower))
-        fail("full set due or take flag with A in force 0");
-      if (take_on && !m_take_seen) n_take++;
-      if (take_on_follower && !m_take_seen_follower) n_take_follower++;
-      m_take_seen = take_on;
-      m_take_seen_follower = take_on_follower;
       if (frame_start) begin
         if (shed_req_follower !== 1'b0) fail("shed request of the follower");
         if (full_due) n_full_due++;
         if (full_due && full_due_follower) n_due_both++;
         if (check_agree && !all_on && !all_on_follower && !m_all_on_last &&
-            !m_all_on_last_follower) begin
+            !m_all_on_last_follower && !end_seen) begin
           checks++;
           if (share_full_follower !== share_full)
             fail($sformatf("full set due %b on the leader and %b on the follower", share_full,
@@ -681,8 +750,8 @@ module tb_share_shed;
         dwell_ok = settled && (m_frames >= shed_dwell);
         min_count = (m_live_dies >= 2) ? 2 : 1;
         short = count < m_live_total;
-        // rule 2 waits while the leader holds the due or the take flag
-        flag_held = m_due || m_take != TAKE_LOW;
+        // rule 2 waits while the leader is due
+        flag_held = m_due;
         m_want_rule2 = short && m_add_due && (!mark_ready || !flag_held);
         want_full = m_confirm || m_want_rule2 || (short && !enabled);
         want_min = enabled && m_since == QUIET_FRAMES && (count < min_count);
@@ -721,40 +790,15 @@ module tb_share_shed;
       else if (full_switch) m_add_due = 1'b0;
       else if (frame_start && m_table_ready && full && !busy) m_add_due = 1'b0;
 
-      // full set due, set only when the end of the all-on finds A not 0, and
-      // cleared a cycle after a frame start with A 0
+      // full set due from every end of an all-on to the end of the die's wait
       if (!run) m_due = 1'b0;
-      else if (m_all_on_last && !all_on && active_count != 0) m_due = 1'b1;
-      else if (full_switch) m_due = 1'b0;
-      else if (m_frame_last && active_count == 0) m_due = 1'b0;
+      else if (m_all_on_last && !all_on) m_due = 1'b1;
+      else if (due_end) m_due = 1'b0;
       if (!run) m_due_follower = 1'b0;
-      else if (m_all_on_last_follower && !all_on_follower && active_count != 0)
-        m_due_follower = 1'b1;
-      else if (full_switch) m_due_follower = 1'b0;
-      else if (m_frame_last && active_count == 0) m_due_follower = 1'b0;
-
-      // take flags
-      if (m_take == TAKE_HIGH && leader != m_leader_last) n_take_clear_leader++;
-      m_take = take_next(m_take, all_on, leader, m_leader_last, m_leader_frame, m_end_cycle,
-                         m_end_frames, TAKE_FRAMES_LEADER, TAKE_FRAMES_LEADER);
-      m_take_follower = take_next(m_take_follower, all_on_follower, 1'b0, 1'b0, 1'b0,
-                                  m_end_cycle_follower, m_end_frames_follower,
-                                  TAKE_FRAMES_FOLLOWER, TAKE_FRAMES_FOLLOWER + 1);
-      if (!run) m_stopped = 1'b1;
-      else if ((m_all_on_last && !all_on) || (m_all_on_last_follower && !all_on_follower))
-        m_stopped = 1'b0;
-      if (m_all_on_last && !all_on) m_end_cycle = cycle;
-      if (m_all_on_last_follower && !all_on_follower) m_end_cycle_follower = cycle;
-      if (all_on || m_all_on_last) m_end_frames = 0;
-      else if (frame_start && m_end_frames < 100) m_end_frames++;
-      if (all_on_follower || m_all_on_last_follower) m_end_frames_follower = 0;
-      else if (frame_start && m_end_frames_follower < 100) m_end_frames_follower++;
-      if (frame_start) begin
-        m_a_frame = int'(active_count);
-        m_frame_cycle = cycle;
-        m_leader_frame = leader;
-      end
-      m_leader_last = leader;
+      else if (m_all_on_last_follower && !all_on_follower) m_due_follower = 1'b1;
+      else if (due_end_follower) m_due_follower = 1'b0;
+      if (all_on || all_on_follower) end_seen = 1'b0;
+      else if (due_end || due_end_follower) end_seen = 1'b1;
 
       if (all_on || m_all_on_last) m_since = 0;
       else if (frame_start && m_since != QUIET_FRAMES) m_since++;
@@ -773,40 +817,13 @@ module tb_share_shed;
     end
   end
 
-  // MARK TAKEN BY THE FOLLOWER
-  // The follower's lock unit takes the leader's mark only in a frame whose
-  // due or take flag is set, that is with share_full or share_take high at
-  // the frame start or up to count CAPTURE + 16 of that frame (CAPTURE 32 at
-  // reset), so every mark the leader sends must find one of them.
-  localparam FLAG_COUNTS = 48;
-  bit mark_frame;  // the frame in progress carries the leader's mark
-  bit mark_frame_flag;  // and the follower latched a flag in it
-  int marks_taken;
-  int marks_missed;
+  // DUE FLAGS SEEN
   bit due_seen;  // share_full in any cycle since the scenario cleared it
   bit due_seen_follower;
-  bit take_seen;
-  bit take_seen_follower;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      mark_frame = 1'b0;
-      mark_frame_flag = 1'b0;
-    end else if (frame_start) begin
-      if (mark_frame && mark_frame_flag) marks_taken++;
-      if (mark_frame && !mark_frame_flag) begin
-        marks_missed++;
-        if (check_marks) fail("the leader marked in a frame with no flag latched on the follower");
-      end
-      mark_frame = mark_sent;
-      mark_frame_flag = share_full_follower || share_take_follower;
-    end else if (mark_frame && frame_age <= FLAG_COUNTS) begin
-      if (share_full_follower || share_take_follower) mark_frame_flag = 1'b1;
-    end
     if (share_full) due_seen = 1'b1;
     if (share_full_follower) due_seen_follower = 1'b1;
-    if (share_take) take_seen = 1'b1;
-    if (share_take_follower) take_seen_follower = 1'b1;
   end
 
   // STACK SET-UP
@@ -863,6 +880,7 @@ module tb_share_shed;
     all_on_follower_own = 1'b0;
     check_agree = 1'b0;
     check_marks = 1'b0;
+    end_seen = 1'b0;
     config_hold = 1'b0;
     switch_hold = 1'b0;
     config_lag_max = 60;
@@ -1009,19 +1027,26 @@ module tb_share_shed;
     if (ignored < 2) fail($sformatf("%0d ignored requests, expected a repeat", ignored));
   endtask
 
-  // All-on with the lock able to mark: with phases shed the full set comes
-  // by a full switch, which also cancels a pending drop, and the leader
-  // confirms it by commit. On odd rounds a drop from the full count is
-  // pending when a short all-on ends, with its CONFIG delivered and its F
-  // four frames on. No die is due then, the drop switches at F, and the
-  // leader marks only if its take flag rose, else it asks for the full set.
-  // On rounds 2 and 6 a drop from one above the minimum is pending at the
-  // end, so the full switch cancels it.
+  // Waits for the end of the leader's wait and then for the follower's.
+  task automatic wait_lock_ends(input int leader_ends, input int follower_ends);
+    for (int frame = 0; frame < 16 && (lock_ends[0] == leader_ends ||
+                                      lock_ends[1] == follower_ends); frame++)
+      wait_frames(1);
+  endtask
+
+  // All-on with the lock able to mark. Every all-on makes both dies due.
+  // With phases shed or a shed commit pending the leader marks, both dies
+  // switch the full set at the next frame start and again at D + 6, a
+  // pending drop is overridden, and the leader confirms the full set by
+  // commit (rule 1). On odd rounds a drop from the full count is pending
+  // when a short all-on ends, with its CONFIG delivered and its F four
+  // frames on. On rounds 2 and 6 a drop to the minimum is pending while
+  // phases are shed. In round 4 the lock cannot mark, so rule 2 asks for
+  // the full set and the wait holds at D + 5 only while phases are still
+  // shed there.
   task automatic scenario_mark();
     int drop;
     int band;
-    int switches;
-    int cancelled;
     int min_count;
     build_stack($urandom_range(2, MAX_DIES), 1'b0);
     start_run();
@@ -1033,9 +1058,18 @@ module tb_share_shed;
     mark_ready = 1'b1;
     for (int round = 0; round < 8; round++) begin
       bit pending_shed;
+      bit pending;
+      int marks;
+      int switches[2];
+      int held[2];
+      int ends[2];
+      int overridden;
+      int in_force;
+      int rule2s;
       set_current(drop);
       while (count_in_force() > min_count) settle(1);
       pending_shed = round % 4 == 2 && live_total() > min_count + 1;
+      pending = round % 2 == 1 || pending_shed;
 
       if (round % 2 == 1) begin
         settings(drop, band, 0);
@@ -1056,38 +1090,52 @@ module tb_share_shed;
       end else begin
         set_current((drop + band) * live_total() + 10);
       end
-      switches = full_switches;
-      cancelled = cancels;
-      take_seen = 1'b0;
+      marks = marks_sent;
+      overridden = overrides;
+      in_force = drops_in_force;
+      rule2s = n_rule2;
+      for (int die = 0; die < 2; die++) begin
+        switches[die] = lock_switches[die];
+        held[die] = lock_held[die];
+        ends[die] = lock_ends[die];
+      end
+      due_seen = 1'b0;
+      due_seen_follower = 1'b0;
       @(negedge clk);
       all_on = 1'b1;
-      wait_frames((round % 2 == 1 || pending_shed) ? $urandom_range(0, 1) : $urandom_range(1, 6));
+      wait_frames(pending ? $urandom_range(0, 1) : $urandom_range(1, 6));
       repeat ($urandom_range(0, 30)) @(negedge clk);
       end_all_on();
-      if (round % 2 == 1) begin
-        while (commit_pending) @(negedge clk);
-        checks++;
-        if (count_in_force() != live_total() - 1 || cancels != cancelled)
-          fail($sformatf("round %0d: count %0d and %0d cancelled drops after F, expected %0d and none",
-                         round, count_in_force(), cancels - cancelled, live_total() - 1));
-        for (int frame = 0; frame < 12 && (busy || commit_pending ||
-                                          count_in_force() != live_total()); frame++)
-          wait_frames(1);
-        checks++;
-        if (full_switches != switches + int'(take_seen && mark_ready) ||
-            count_in_force() != live_total())
-          fail($sformatf("round %0d: %0d full switches with take flag %b, count %0d of %0d", round,
-                         full_switches - switches, take_seen, count_in_force(), live_total()));
+      wait_lock_ends(ends[0], ends[1]);
+      settle(3);
+      checks += 4;
+      if (!due_seen || !due_seen_follower || lock_ends[0] == ends[0] || lock_ends[1] == ends[1])
+        fail($sformatf("round %0d: due %b and %b, %0d and %0d ends of the wait, expected both due and a wait on each",
+                       round, due_seen, due_seen_follower, lock_ends[0] - ends[0],
+                       lock_ends[1] - ends[1]));
+      if (mark_ready) begin
+        if (marks_sent == marks || lock_switches[0] - switches[0] < 1 ||
+            lock_switches[0] - switches[0] > 2 || lock_held[0] != held[0] ||
+            lock_switches[1] - switches[1] != lock_switches[0] - switches[0] ||
+            lock_held[1] != held[1])
+          fail($sformatf("round %0d: %0d marks, full switches %0d and %0d, held %0d and %0d, expected a mark and one or two full switches on each die, none held",
+                         round, marks_sent - marks, lock_switches[0] - switches[0],
+                         lock_switches[1] - switches[1], lock_held[0] - held[0],
+                         lock_held[1] - held[1]));
       end else begin
-        wait_frames(3);
-        if (!mark_ready) settle(3);
-        checks++;
-        if (full_switches != switches + int'(mark_ready) || count_in_force() != live_total() ||
-            cancels != cancelled + int'(pending_shed && mark_ready))
-          fail($sformatf("round %0d: %0d full switches, %0d cancelled drops, count %0d of %0d after the all-on",
-                         round, full_switches - switches, cancels - cancelled, count_in_force(),
-                         live_total()));
+        if (marks_sent != marks || n_rule2 == rule2s ||
+            lock_switches[0] - switches[0] != lock_held[0] - held[0] ||
+            lock_held[0] - held[0] > 1)
+          fail($sformatf("round %0d: %0d marks, %0d commits by rule 2, %0d full switches and %0d held, expected no mark, rule 2, and a hold at D + 5 only with a switch at D + 6",
+                         round, marks_sent - marks, n_rule2 - rule2s,
+                         lock_switches[0] - switches[0], lock_held[0] - held[0]));
       end
+      if (pending && (overrides != overridden + 1 || drops_in_force != in_force))
+        fail($sformatf("round %0d: %0d overridden and %0d switched drops, expected the pending drop overridden",
+                       round, overrides - overridden, drops_in_force - in_force));
+      if (count_in_force() != live_total())
+        fail($sformatf("round %0d: count %0d of %0d after the all-on", round, count_in_force(),
+                       live_total()));
       commit_frames_min = 1;
 
       // the confirming commit, then shedding again after the dwell
@@ -1103,9 +1151,9 @@ module tb_share_shed;
       end
     end
     settle(4);
-    if (n_confirm < 3 || cancels == 0 || n_full_due == 0 || n_full_after_all_on == 0)
-      fail($sformatf("%0d confirming commits, %0d cancelled drops, %0d frames with the full set due",
-                     n_confirm, cancels, n_full_due));
+    if (n_confirm < 3 || overrides < 4 || n_full_due == 0 || n_full_after_all_on == 0)
+      fail($sformatf("%0d confirming commits, %0d overridden drops, %0d frames with the full set due",
+                     n_confirm, overrides, n_full_due));
   endtask
 
   // Members leave and join, non-members' frames are dropped, thresholds at 0.
@@ -1226,18 +1274,26 @@ module tb_share_shed;
   endtask
 
   // Two dies at the full count, the leader and a follower whose all-on ends
-  // up to five cycles later. A drop is pending at the end of the all-on with
-  // its CONFIG not yet delivered, or is asked for in the frame of the end,
-  // or was delivered before the end, or is asked for after the end while the
-  // follower lacks the first SHARE of a third member. With the full set in
-  // force at the end no die is due, and the drop switches at its F. The
-  // dies must agree on the full set being due at every frame start outside
-  // the all-on, which an all-on with the drop in force tests.
+  // up to five cycles later. Both dies are due at every end of the all-on
+  // whatever A. A drop is pending at the end with its CONFIG not yet
+  // delivered, or is asked for in the frame of the end, or was delivered
+  // before the end, or is asked for after the end while the follower lacks
+  // the first SHARE of a third member. A pending drop makes both dies need
+  // the switch, so the leader marks once its CONFIG is in, both dies switch
+  // the full set, the drop is overridden and the leader confirms by commit.
+  // With nothing pending no die switches and the drop comes after the ninth
+  // frame start. The dies must agree on the full set being due at every
+  // frame start after both ends up to the end of the first wait.
   task automatic scenario_w4();
     int drop;
     int band;
     int live;
-    int cancelled;
+    int overridden;
+    int in_force;
+    int switches[2];
+    int held[2];
+    int ends[2];
+    int confirms;
     logic [MAX_DIES-1:0] map;
     if (P < 2 || MAX_DIES < 3) begin
       fail("w4 needs two phases a die and three dies, for a drop on two dies");
@@ -1266,12 +1322,24 @@ module tb_share_shed;
       set_current(drop * (live - 1) + 10);
       settle(2);
       wait_frames(QUIET_FRAMES + 1);
-      cancelled = cancels;
+      overridden = overrides;
+      in_force = drops_in_force;
+      confirms = n_confirm;
+      for (int die = 0; die < 2; die++) begin
+        switches[die] = lock_switches[die];
+        held[die] = lock_held[die];
+        ends[die] = lock_ends[die];
+      end
+      due_seen = 1'b0;
+      due_seen_follower = 1'b0;
       $display("%0t: w4 round %0d, follower %0d cycles late", $time, round, follow_lag);
       case (round % 4)
         0: begin
-          // the CONFIG reaches the dies after their first frame start
+          // The CONFIG reaches the dies after their first frame start. F
+          // comes two frame starts after it at the earliest, so the leader's
+          // mark at the first frame start after the CONFIG overrides it.
           config_hold = 1'b1;
+          commit_frames_min = 2;
           set_current(drop * (live - 1) - 10);
           while (!busy) @(negedge clk);
           all_on = 1'b1;
@@ -1281,17 +1349,17 @@ module tb_share_shed;
           wait_frames(1);
           repeat ($urandom_range(0, 20)) @(negedge clk);
           config_hold = 1'b0;
-          while (commit_pending) @(negedge clk);
-          if (count_in_force() != live - 1)
-            fail($sformatf("round %0d: count %0d after the drop, expected %0d", round,
-                           count_in_force(), live - 1));
-          // the full set follows by commit
+          wait_lock_ends(ends[0], ends[1]);
+          for (int frame = 0; frame < 30 && (busy || commit_pending || n_confirm == confirms); frame++)
+            wait_frames(1);
+          commit_frames_min = 1;
+          if (overrides != overridden + 1 || drops_in_force != in_force ||
+              count_in_force() != live || n_confirm == confirms)
+            fail($sformatf("round %0d: %0d overridden and %0d switched drops, count %0d, %0d confirming commits, expected the drop overridden and the full set confirmed",
+                           round, overrides - overridden, drops_in_force - in_force,
+                           count_in_force(), n_confirm - confirms));
           set_current(drop * (live - 1) + 10);
           settle(2);
-          while (busy || commit_pending) @(negedge clk);
-          if (count_in_force() != live)
-            fail($sformatf("round %0d: count %0d after the full-set commit", round,
-                           count_in_force()));
         end
         1: begin
           // the drop is asked for in the frame of the end of the all-on
@@ -1317,6 +1385,11 @@ module tb_share_shed;
           live = 3 * P;
           set_current(drop * (live - 1) + 10);
           wait_frames(QUIET_FRAMES + 1);
+          for (int die = 0; die < 2; die++) begin
+            switches[die] = lock_switches[die];
+            held[die] = lock_held[die];
+            ends[die] = lock_ends[die];
+          end
           all_on = 1'b1;
           repeat ($urandom_range(2, 40)) @(negedge clk);
           end_all_on();
@@ -1336,45 +1409,63 @@ module tb_share_shed;
         end
         default: begin
           // the CONFIG is on every die before the all-on, which ends with the
-          // full set in force: no die is due, and the drop switches at F
-          int switches;
+          // full set in force: the leader marks and the drop is overridden
           commit_frames_min = 4;
           set_current(drop * (live - 1) - 10);
           while (!config_delivered) @(negedge clk);
-          due_seen = 1'b0;
-          due_seen_follower = 1'b0;
           all_on = 1'b1;
           repeat ($urandom_range(2, 20)) @(negedge clk);
           end_all_on();
-          while (commit_pending) @(negedge clk);
-          if (cancels != cancelled || count_in_force() != live - 1 || due_seen ||
-              due_seen_follower)
-            fail($sformatf("round %0d: %0d cancelled drops, count %0d, due %b and %b, expected the drop at F and no die due",
-                           round, cancels - cancelled, count_in_force(), due_seen,
-                           due_seen_follower));
-          commit_frames_min = 1;
-
-          // the full set by commit, after a mark on the take flag or by rule 2
-          for (int frame = 0; frame < 12 && (busy || commit_pending ||
-                                            count_in_force() != live); frame++)
+          wait_lock_ends(ends[0], ends[1]);
+          for (int frame = 0; frame < 30 && (busy || commit_pending || n_confirm == confirms); frame++)
             wait_frames(1);
-          if (count_in_force() != live)
-            fail($sformatf("round %0d: count %0d, expected the full set by commit", round,
-                           count_in_force()));
-
-          // an all-on with the drop in force: both dies due, and a full switch
-          set_current(drop * (live - 1) - 10);
-          while (count_in_force() != live - 1) settle(1);
-          switches = full_switches;
-          all_on = 1'b1;
-          repeat ($urandom_range(2, 20)) @(negedge clk);
-          end_all_on();
-          wait_frames(3);
-          if (full_switches != switches + 1 || count_in_force() != live)
-            fail($sformatf("round %0d: %0d full switches, count %0d after an all-on with phases shed",
-                           round, full_switches - switches, count_in_force()));
+          commit_frames_min = 1;
+          if (overrides != overridden + 1 || drops_in_force != in_force ||
+              count_in_force() != live || n_confirm == confirms)
+            fail($sformatf("round %0d: %0d overridden and %0d switched drops, count %0d, %0d confirming commits, expected the drop overridden and the full set confirmed",
+                           round, overrides - overridden, drops_in_force - in_force,
+                           count_in_force(), n_confirm - confirms));
         end
       endcase
+      checks += 2;
+      if (!due_seen || !due_seen_follower)
+        fail($sformatf("round %0d: due %b on the leader and %b on the follower, expected both",
+                       round, due_seen, due_seen_follower));
+      if (round % 2 == 1) begin
+        // nothing pending at the end of the all-on, so no die switches
+        if (lock_switches[0] != switches[0] || lock_switches[1] != switches[1] ||
+            lock_held[0] != held[0] || lock_held[1] != held[1])
+          fail($sformatf("round %0d: full switches %0d and %0d, held %0d and %0d, expected none",
+                         round, lock_switches[0] - switches[0], lock_switches[1] - switches[1],
+                         lock_held[0] - held[0], lock_held[1] - held[1]));
+      end else begin
+        if (lock_switches[0] == switches[0] || lock_switches[1] == switches[1] ||
+            lock_held[0] != held[0] || lock_held[1] != held[1])
+          fail($sformatf("round %0d: full switches %0d and %0d, held %0d and %0d, expected a mark on both and none held",
+                         round, lock_switches[0] - switches[0], lock_switches[1] - switches[1],
+                         lock_held[0] - held[0], lock_held[1] - held[1]));
+      end
+
+      if (round % 4 == 2) begin
+        int switched;
+        // an all-on with the drop in force: both dies due, and the full set
+        set_current(drop * (live - 1) - 10);
+        while (count_in_force() != live - 1) settle(1);
+        switched = lock_switches[0];
+        ends[0] = lock_ends[0];
+        ends[1] = lock_ends[1];
+        all_on = 1'b1;
+        repeat ($urandom_range(2, 20)) @(negedge clk);
+        end_all_on();
+        wait_frames(3);
+        if (count_in_force() != live)
+          fail($sformatf("round %0d: count %0d three frame starts after an all-on with phases shed",
+                         round, count_in_force()));
+        wait_lock_ends(ends[0], ends[1]);
+        if (lock_switches[0] != switched + 2 || count_in_force() != live)
+          fail($sformatf("round %0d: %0d full switches, count %0d after an all-on with phases shed, expected the mark and D + 6",
+                         round, lock_switches[0] - switched, count_in_force()));
+      end
     end
     check_agree = 1'b0;
     check_marks = 1'b0;
@@ -1388,20 +1479,20 @@ module tb_share_shed;
   // all-on, x from -5 to 300 across the rounds, and the follower's end s
   // cycles after the leader's, either side. The CONFIG reaches both dies c
   // cycles after the leader's end, before F. Frames are T cycles long within
-  // a round. A die is due only when F came before its end, and its take flag
-  // rises only when F came at most 128 (leader) or 256 (follower) cycles
-  // after its end. The leader marks on either flag, both dies then take the
-  // full set at the next frame start and the leader confirms it by commit
-  // (rule 1). Otherwise the drop stays and the leader asks for the full set
-  // (rule 2). Some rounds change the leader input or start a second all-on
-  // while the leader's take flag is up.
+  // a round. Both dies are due at their ends whatever A. The drop, held or
+  // in force, makes both need the switch, so the leader marks once the
+  // CONFIG is in and both take the full set at the next frame start. The
+  // drop is overridden when that switch comes at or before F, and otherwise
+  // switches at F and leaves the set at the switch. Both dies switch again
+  // at their own D + 6, and the leader confirms the full set by commit
+  // (rule 1), never by rule 2. Some rounds change the leader input or start
+  // a second all-on just after F, which must change nothing.
   task automatic scenario_w5();
     int drop;
     int band;
     int live;
-    int n_by_due;
-    int n_by_take;
-    int n_by_rule2;
+    int n_overridden;
+    int n_switched_first;
     int n_leader_change;
     int n_second;
     logic [MAX_DIES-1:0] map;
@@ -1425,9 +1516,8 @@ module tb_share_shed;
     mark_ready = 1'b1;
     check_marks = 1'b1;
     config_lag_max = 0;
-    n_by_due = 0;
-    n_by_take = 0;
-    n_by_rule2 = 0;
+    n_overridden = 0;
+    n_switched_first = 0;
     n_leader_change = 0;
     n_second = 0;
     for (int round = 0; round < 306; round++) begin
@@ -1445,13 +1535,14 @@ module tb_share_shed;
       longint config_at;
       longint release_at;
       longint last;
-      bit leader_due;
-      bit follower_due;
-      bit leader_take;
-      bit follower_take;
-      bit marked;
-      int switches;
+      bit override_wanted;
+      int marks;
+      int switches[2];
+      int held[2];
+      int ends[2];
       int cancelled;
+      int overridden;
+      int in_force;
       int confirms;
       int rule2s;
 
@@ -1471,9 +1562,10 @@ module tb_share_shed;
       set_current(drop * (live - 1) + 10);
       settle(2);
       wait_frames(QUIET_FRAMES + 1);
-      if (count_in_force() != live || busy || commit_pending) begin
-        fail($sformatf("round %0d: scenario not reached, count %0d before the drop", round,
-                       count_in_force()));
+      if (count_in_force() != live || busy || commit_pending || share_full ||
+          share_full_follower) begin
+        fail($sformatf("round %0d: scenario not reached, count %0d and due %b %b before the drop",
+                       round, count_in_force(), share_full, share_full_follower));
         return;
       end
       config_hold = 1'b1;
@@ -1493,10 +1585,16 @@ module tb_share_shed;
       while (cycle < table_changed + 24) @(negedge clk);
       due_seen = 1'b0;
       due_seen_follower = 1'b0;
-      take_seen = 1'b0;
-      take_seen_follower = 1'b0;
-      switches = full_switches;
+      lock_clear();
+      marks = marks_sent;
+      for (int die = 0; die < 2; die++) begin
+        switches[die] = lock_switches[die];
+        held[die] = lock_held[die];
+        ends[die] = lock_ends[die];
+      end
       cancelled = cancels;
+      overridden = overrides;
+      in_force = drops_in_force;
       confirms = n_confirm;
       rule2s = n_rule2;
 
@@ -1535,13 +1633,15 @@ module tb_share_shed;
       config_hold = 1'b0;
       switch_hold = 1'b0;
 
-      // the drop switches at F, and a variant acts two cycles after the
-      // leader's take flag rose
+      // F, and a variant three cycles after it
       while (cycle < f + 3) @(negedge clk);
+      override_wanted = lock_first_switch[0] >= 0 && lock_first_switch[0] <= f;
       checks++;
-      if (switch_cycle != f || count_in_force() != live - 1)
-        fail($sformatf("round %0d: scenario not reached, F at cycle %0d with count %0d, planned at %0d",
-                       round, switch_cycle, count_in_force(), f));
+      if (switch_cycle != f ||
+          count_in_force() != (override_wanted ? live : live - 1))
+        fail($sformatf("round %0d: F at cycle %0d with count %0d, planned at %0d with count %0d (first full switch at %0d)",
+                       round, switch_cycle, count_in_force(), f,
+                       override_wanted ? live : live - 1, lock_first_switch[0]));
       if (variant == 1) begin
         leader = 1'b0;
         repeat (2) @(negedge clk);
@@ -1557,39 +1657,40 @@ module tb_share_shed;
         n_second++;
       end
 
-      // the outcome, once the full set is back by commit
-      for (int frames = 0; frames < 20 && (busy || commit_pending ||
+      // the outcome, once both waits have ended and the full set is confirmed
+      for (int frames = 0; frames < 24 && (busy || commit_pending ||
                                           count_in_force() != live ||
-                                          n_confirm + n_rule2 == confirms + rule2s); frames++)
+                                          n_confirm == confirms ||
+                                          lock_ends[0] == ends[0] ||
+                                          lock_ends[1] == ends[1]); frames++)
         wait_frames(1);
-      leader_due = x <= -1;
-      follower_due = x - skew <= -1;
-      leader_take = x >= 0 && x <= TAKE_CYCLES_LEADER;
-      follower_take = x - skew >= 0 && x - skew <= TAKE_CYCLES_FOLLOWER;
-      marked = (variant == 2) || (variant == 0 && (leader_due || leader_take));
       checks += 6;
-      if (due_seen != (leader_due || variant == 2) ||
-          due_seen_follower != (follower_due || variant == 2))
-        fail($sformatf("round %0d: due %b on the leader and %b on the follower, expected %b and %b",
-                       round, due_seen, due_seen_follower, leader_due || variant == 2,
-                       follower_due || variant == 2));
-      if (take_seen != leader_take || take_seen_follower != follower_take)
-        fail($sformatf("round %0d: take flag %b on the leader and %b on the follower, expected %b and %b",
-                       round, take_seen, take_seen_follower, leader_take, follower_take));
-      if (full_switches != switches + int'(marked))
-        fail($sformatf("round %0d: %0d full switches, expected %0d", round,
-                       full_switches - switches, int'(marked)));
-      if (cancels != cancelled) fail($sformatf("round %0d: the drop was cancelled", round));
-      if (n_confirm != confirms + int'(marked) || n_rule2 != rule2s + int'(!marked))
-        fail($sformatf("round %0d: %0d full-set commits by rule 1 and %0d by rule 2, expected %0d and %0d",
-                       round, n_confirm - confirms, n_rule2 - rule2s, int'(marked),
-                       int'(!marked)));
+      if (!due_seen || !due_seen_follower)
+        fail($sformatf("round %0d: due %b on the leader and %b on the follower, expected both",
+                       round, due_seen, due_seen_follower));
+      if (marks_sent != marks + 1 || lock_first_switch[1] != lock_first_switch[0])
+        fail($sformatf("round %0d: %0d marks, first full switches at cycles %0d and %0d, expected one mark taken by both",
+                       round, marks_sent - marks, lock_first_switch[0], lock_first_switch[1]));
+      for (int die = 0; die < 2; die++)
+        if (lock_ends[die] != ends[die] + 1 || lock_held[die] != held[die] ||
+            lock_switches[die] - switches[die] < 1 || lock_switches[die] - switches[die] > 2 ||
+            lock_end_cycle[die] < lock_first_switch[die])
+          fail($sformatf("round %0d: die %0d made %0d full switches and %0d held ones in %0d waits, expected the mark and D + 6 in one wait",
+                         round, die, lock_switches[die] - switches[die], lock_held[die] - held[die],
+                         lock_ends[die] - ends[die]));
+      if (cancels != cancelled || overrides != overridden + int'(override_wanted) ||
+          drops_in_force != in_force + int'(!override_wanted))
+        fail($sformatf("round %0d: %0d cancelled, %0d overridden and %0d switched drops, expected the drop %s",
+                       round, cancels - cancelled, overrides - overridden, drops_in_force - in_force,
+                       override_wanted ? "overridden" : "switched at F"));
+      if (n_confirm == confirms || n_rule2 != rule2s)
+        fail($sformatf("round %0d: %0d full-set commits by rule 1 and %0d by rule 2, expected at least one by rule 1 and none by rule 2",
+                       round, n_confirm - confirms, n_rule2 - rule2s));
       if (count_in_force() != live || busy || commit_pending)
         fail($sformatf("round %0d: count %0d after the round, expected the full set", round,
                        count_in_force()));
-      if (marked && leader_due) n_by_due++;
-      else if (marked) n_by_take++;
-      else n_by_rule2++;
+      if (override_wanted) n_overridden++;
+      else n_switched_first++;
       follower_own_all_on = 1'b0;
     end
     check_marks = 1'b0;
@@ -1597,11 +1698,10 @@ module tb_share_shed;
     frame_min = 30;
     frame_max = 70;
     checks++;
-    if (n_by_due == 0 || n_by_take == 0 || n_by_rule2 == 0 || n_leader_change == 0 ||
-        n_second == 0 || n_take_clear_leader == 0)
+    if (n_overridden == 0 || n_switched_first == 0 || n_leader_change == 0 || n_second == 0)
       fail("w5: an outcome or a variant was not reached");
-    $display("w5: %0d rounds marked on the due flag, %0d on the take flag, %0d by rule 2; %0d leader changes, %0d second all-ons, %0d marks taken",
-             n_by_due, n_by_take, n_by_rule2, n_leader_change, n_second, marks_taken);
+    $display("w5: %0d rounds with the drop overridden, %0d with the drop switched before the full set; %0d leader changes, %0d second all-ons, %0d marks taken",
+             n_overridden, n_switched_first, n_leader_change, n_second, marks_taken);
   endtask
 
   // MAIN
@@ -1651,8 +1751,8 @@ module tb_share_shed;
     repeat (10) @(negedge clk);
     $display("%0d checks, %0d frames, %0d commits; %0d add, %0d drop, %0d full, %0d minimum",
              checks, frames_seen, commits, n_add, n_drop, n_full, n_min);
-    $display("%0d full switches, %0d cancelled commits, %0d confirming commits", full_switches,
-             cancels, n_confirm);
+    $display("%0d full switches, %0d overridden and %0d cancelled commits, %0d confirming commits",
+             full_switches, overrides, cancels, n_confirm);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
