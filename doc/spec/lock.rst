@@ -1124,18 +1124,38 @@ set held is a full switch, and that the wait never counts past 6.
   within 3 counts of the new leader's over the next 100 periods. A second
   change while it follows must leave it locked.
 * Mark on the leader (``tb_lock_mark``): the pulse width every cycle
-  against a model of the mark rule and the wait, every frame start against
-  the model's full switches, ``lock_hold_o`` every cycle, the full-set
-  offsets and used bits at the switch and the turn-ons of the switch frame
-  (none in a held one). Rounds cover a GO outstanding for three frames,
-  widths 4 and 127, widths 3 and 128 and a GO outstanding through the whole
-  wait (no mark, so a held switch at D + 5 and the full set at D + 6), a
-  period change of the full set, a commit switch at the frame start of a
-  full switch, which applies the commit set, and no full set held, where
-  the die holds from D + 5 until a commit switch. Four more rounds drive
-  ``share_take_i`` alone: the leader marks, also once a GO is out, and
-  where it cannot mark (a width of 3, or a GO outstanding throughout) it
-  makes no switch and no hold, because the take flag counts no wait.
+  against a model of the mark rule, the need and the wait, every frame
+  start against the model's full switches and ends of the wait
+  (``lock_due_end_o``), ``lock_hold_o`` every cycle, the full-set offsets
+  and used bits at every full switch and the turn-ons of each switch frame
+  (none in a held one). Each round raises ``share_full_i`` just after a
+  frame start and runs to the end of the wait, and the stand-in share unit
+  clears it there. The die needs the switch from N in force against the
+  full set's N, or from ``enum_shed_held_i``, which the stand-in clears at
+  a full switch.
+
+  ==========================================  ==================================
+  round                                       expected
+  ==========================================  ==================================
+  N 6 or 8 against 16, width 16, 4 or 127,    mark, full switch at the next frame
+  a GO outstanding for three frames, a new    start and again at D + 6, no hold
+  period, a short period
+  widths 3 and 128, a GO outstanding          no mark, held switch at D + 5, full
+  through the wait                            switch at D + 6
+  full set in force, nothing held, width 16   no mark, no hold, no switch, the
+  and 3                                       wait ends at D + 6
+  full set in force, shed commit held         mark, full switch and again at D + 6
+  as above, width 3                           held switch at D + 5, full switch
+                                              at D + 6
+  N 8, width 3, a commit of the full set at   no hold at D + 5, no switch at
+  D + 2                                       D + 6
+  commit switch at the frame start of a       commit set applied, then a held
+  full switch (N 12 against 16)               switch at D + 5 and the full set at
+                                              D + 6
+  no full set held, shed commit held          no full switch, hold from D + 5
+                                              until a commit switch
+  ==========================================  ==================================
+
 * Switch before the pending configuration is ready
   (``tb_lock_commit_late``): six commits whose switch comes with
   ``seq_next_ready_i`` low, with ready 10 to 520 cycles ahead of the first
@@ -1143,54 +1163,80 @@ set held is a full switch, and that the wait never counts past 6.
   commit set must be in force at that frame start, or at the next one in
   the two cases above, and no phase may turn on from the switch up to it.
 * Pulses below the blackout (``tb_lock_mark_narrow``, 150 ppm): widths of
-  4 to 7 with ``blackout_i`` 8 and a capture window of ``2w + 3``. The
-  stand-in clears ``share_full_i`` at every full switch. In a due frame a
-  plain pulse must start no hold, so the wait ends with one held full
-  switch and one with phases enabled, and a marked one must make exactly
-  one full switch with phases enabled and none held.
+  4 to 7 with ``blackout_i`` 8, a capture window of ``2w + 3`` and N 4 in
+  force against the full set's 16. The stand-in clears ``share_full_i`` at
+  the end of the wait. A plain pulse in a flagged frame must start no
+  hold, so the wait ends with one held full switch and one with phases
+  enabled, and a marked one must make a full switch with phases enabled
+  at the mark and another at D + 6, with none held. Each round must end
+  one wait.
 * Align next to a frame start (``tb_lock_align``): a leader's frame cut
   by an align 0, 1, 2, 7, 14, 15 and 16 cycles after its frame start. The
   pulse is checked every cycle against the rule of the SYNC pulse section.
 * Mark on a follower (``tb_lock_mark_follow``, 200 ppm): stand-in leader
-  pulses at the width of 16, in ten rounds. Each round raises
-  ``share_full_i`` just after a frame start of the die, so D is the next
-  frame start, and the stand-in clears it at every full switch, as the share
-  unit does. The testbench counts every full switch, whether it enables
-  phases or holds them off, checks the frame start of the enabled one
-  against D, and checks ``lock_hold_o`` at the end of each round.
+  pulses at the width of 16, in 17 rounds with a line delay of 5 cycles,
+  so the flag is latched up to count 53 at the capture window of 32. Each
+  round raises ``share_full_i`` just after a frame start R0 of the die, so
+  D is R0 + 1, or at the count given, and the stand-in clears it at the end
+  of the wait, as the share unit does. The stand-in enumeration takes the
+  full N at every full switch, and the held shed commit input falls there.
+  The testbench counts every full switch, whether it enables phases or
+  holds them off, checks the frame start of the first enabled one and of
+  the first end of the wait against D, and checks ``lock_hold_o`` at the
+  end of each round. The need comes from N 4 against 16 unless the table
+  says otherwise.
 
-  =====  ===============================  ==================================
-  round  stand-in pulse                   expected
-  =====  ===============================  ==================================
-  0      32 cycles read at D, due         full switch at D
-  1      22 cycles read at D, due         unknown, held switches at D to
-                                          D + 5, full switch at D + 6
-  2      16 cycles, due                   plain, held switch at D + 5, full
-                                          switch at D + 6
-  3      32 cycles read at D + 3, due     full switch at D + 3
-  4      32 cycles read at D + 5, due     full switch at D + 5, no hold
-  5      27 cycles, not due               no switch, no hold
-  6      32 cycles, not due               no switch (no mark outside a due
-                                          frame)
-  7      32 cycles and a second plain     unknown, held switches at D to
-         pulse 60 counts before the       D + 5, full switch at D + 6
-         frame end, due
-  8      none (stand-in leader stopped),  unknown, fallback, held switches
-         due                              at D to D + 5, full switch at
-                                          D + 6
-  9      none, due, no full set held      no switch, hold high after D + 6
-  =====  ===============================  ==================================
+  =====  =================================  ====================================
+  round  stand-in pulse and inputs          expected
+  =====  =================================  ====================================
+  0      32 cycles read at D, due           full switches at D and D + 6
+  1      22 cycles read at D, due           unknown, held switches at D to
+                                            D + 5, full switch at D + 6
+  2      16 cycles, due                     plain, held switch at D + 5, full
+                                            switch at D + 6
+  3      32 cycles read at D + 3, due       full switches at D + 3 and D + 6
+  4      32 cycles read at D + 5, due       full switches at D + 5 and D + 6,
+                                            no hold
+  5      27 cycles, not due                 no switch, no hold, no end of a wait
+  6      32 cycles, not due                 no switch (no mark outside a
+                                            flagged frame)
+  7      32 cycles and a second plain       unknown, held switches at D to
+         pulse 60 counts before the frame   D + 5, full switch at D + 6
+         end, due
+  8      16 cycles, due, N 16, nothing      no hold, no switch, the wait ends
+         held                               at D + 6
+  9      22 cycles read at D, due, N 16,    unknown without need, no hold, no
+         nothing held                       switch, the wait ends at D + 6
+  10     22 cycles read at D, due, N 16,    held switches at D to D + 5, full
+         shed commit held                   switch at D + 6
+  11     32 cycles read at D, due, N 16,    full switches at D and D + 6
+         shed commit held
+  12     32 cycles read at D, due from      flagged, full switches at D and
+         count 50 of R0                     D + 6
+  13     32 cycles read at D, due from      not flagged, mark not taken, the
+         count 56 of R0                     wait runs from R0 + 2: held switch
+                                            at D + 6, full switch at D + 7
+  14     32 cycles read at D, due, N 16,    full switches at D and D + 6 (a
+         nothing held                       follower takes a mark without need)
+  15     none (stand-in leader stopped),    unknown, fallback, held switches
+         due                                at D to D + 5, full switch at
+                                            D + 6
+  16     none, due, no full set held,       no switch, hold high after D + 6
+         shed commit held
+  =====  =================================  ====================================
 
-  Seven more rounds drive ``share_take_i`` alone. A marked pulse is taken
-  with the take flag raised just after the frame start or at count 40 of
-  the frame (before the latch closes at count 48), and at D + 3. No switch
-  and no hold follow with the flag raised at count 56, with plain pulses,
-  with an unreadable 22-cycle pulse, or in a frame begun by a full switch.
-  ``tb_lock_mark_follow_400ppm`` runs the same rounds at 400 ppm.
+  ``tb_lock_mark_follow_400ppm`` runs the same rounds at 400 ppm. Every
+  round runs 17 frame starts past D, so a second wait that follows a D + 6
+  with no switch (below) ends inside the round.
 
-  A full switch from a mark must lie within 4 counts of the leader's next
-  frame start, and every enabled full switch must carry the full-set
-  offsets.
+  A first full switch from a mark must lie within 4 counts of the leader's
+  next frame start, and the first enabled full switch must carry the
+  full-set offsets.
+
+  At a D + 6 that makes no switch ``share_full_i`` is still high, so that
+  frame is flagged and the model counts a second wait from the next frame
+  start, with its own end six frames later. The rounds of ``tb_lock_mark``
+  that end this way wait eight frames before the next round.
 
 The hold that ends at a commit switch on a follower, and the due flag in
 the frame after a full switch, are not driven by ``tb_lock``. The stack

@@ -920,7 +920,20 @@ up to 60 cycles later and switches the active count at a frame start one
 to four frames after that. A second instance of the unit runs as a
 follower on the same frames and table. It holds the stand-in's commit from
 the cycle after the CONFIG, and its all-on can end a few cycles after the
-leader's. Scenarios, selected by ``+scenario=NAME``:
+leader's.
+
+Each die has a lock stand-in that follows the lock specification: the
+flag of each frame up to count 48 (a capture window of 8 and a line delay
+of 24, because frames are short here), the wait from D to D + 6 with
+``lock_due_end_i`` at D + 6, the hold at D + 5 and the switch at D + 6,
+and the leader's mark while it is due, needs the switch, can mark and has
+its CONFIG out. The follower reads every pulse, so it takes each mark in a
+flagged frame. The need is the count in force below L, or the stand-in's
+shed commit held after its CONFIG and not overridden. A full switch takes
+A to 0. It overrides a held shed commit, whose F then leaves A at 0, and
+the leader cancels its own instead when the CONFIG was not in at its last
+frame start. Both dies share one A, which is the leader's. Scenarios,
+selected by ``+scenario=NAME``:
 
 =========  ==============================================================
 scenario   what it drives
@@ -934,44 +947,58 @@ gating     all-on with the add after it, a load release during the add
 members    members that leave (their frames then ignored) and join (no
            decision until they report), other frame types, thresholds at 0
            and ADD not above DROP
-mark       eight all-ons with a lock stand-in that marks SYNC on the due
-           or the take flag and makes the next frame start a full switch,
-           at the minimum count, on odd rounds at the full count with a
-           drop pending (which switches at F), in rounds 2 and 6 with a
-           drop pending while phases are shed (which the switch cancels),
-           and two rounds in which the lock cannot mark and the full set
-           comes by commit
+mark       eight all-ons with the lock able to mark, at the minimum count,
+           on odd rounds at the full count with a drop pending, in rounds
+           2 and 6 with a drop pending while phases are shed, and round 4
+           with the lock unable to mark
 w4         two dies at the full count, the follower's all-on ending 0 to 5
            cycles after the leader's, sixteen rounds: a drop requested before
            the all-on whose CONFIG arrives after the first frame start that
-           follows, a drop asked for in the frame of the end, a drop
-           delivered before the all-on, and a drop after an all-on while the
-           follower lacks the first SHARE of a third member
+           follows (F two to four frame starts after it), a drop asked for
+           in the frame of the end, a drop delivered before the all-on
+           followed by an all-on with the drop in force, and a drop after
+           an all-on while the follower lacks the first SHARE of a third
+           member
 w5         two dies at the full count, a drop from the full set whose F is
            swept from 5 cycles before to 300 cycles after the leader's end
            of the all-on (one round a cycle, twice, seeds 19 and 23), the
            follower's end within 8 cycles of the leader's either way (24 on
            every third round), the CONFIG around the end, and rounds with a
-           change of leader or a second all-on while the take flag is up
+           change of the leader input or a second all-on just after F
 single     one die, down to one phase and back
 random     600 random actions on a random stack, twice
 =========  ==============================================================
 
-The model also checks ``share_shed_full_o`` and ``share_shed_take_o`` of
-both instances in every cycle: the due flag only with A not 0 at the end of
-the all-on, the take flag only in the windows of the take flag rule, and
-neither with A at 0. It checks that rule 2 makes no request while the
-leader holds either flag, and the confirming commit after each full switch.
-The mark scenario fails unless it saw at least three confirming commits and
-one cancelled drop. In w4 the two instances must agree on
-``share_shed_full_o`` at every frame start that is more than a cycle after
-both all-ons ended, and each round checks the count that follows: the drop
-and then the full set by commit in the first and the third case, and the
-drop with no request before the ninth frame start in the second and the
-fourth. In w5 each round checks the flags each die raised against the
-model, F at its planned cycle, and the outcome: one full switch after the
-leader's mark and one confirming commit when the leader holds a flag,
-otherwise no switch, the drop in force and one commit of rule 2.
+The model checks ``share_shed_full_o`` of both instances in every cycle:
+high from the end of every all-on, whatever A, through a later all-on, to
+the die's own ``lock_due_end_i``, and low while stopped. It checks that
+rule 2 makes no request while the leader is due and the lock can mark,
+and the confirming commit after each full switch. The rounds check:
+
+* mark: both dies due and one wait ended on each. With the lock able to
+  mark, a mark, one or two full switches on each die (the mark and D + 6)
+  and none held. In round 4, no mark, a commit by rule 2, and a held
+  switch at D + 5 with the full set at D + 6 only if phases were still
+  shed there. Every pending drop is overridden and never switches, and
+  the count is the full set after each all-on. The scenario fails unless
+  it saw at least three confirming commits and four overridden drops.
+* w4: both dies due in every round. The two instances must agree on
+  ``share_shed_full_o`` at every frame start from the later of the two
+  ends of the all-on up to the first end of a wait, and every mark must
+  find a flagged frame on the follower. With the drop pending at the end
+  (the first and the third case) both dies switch at the mark with none
+  held, the drop is overridden and the full set is confirmed by rule 1,
+  and an all-on with the drop in force makes the mark and the D + 6
+  switch and brings the full set. With nothing pending (the second and
+  the fourth) no die switches and the drop comes after the ninth frame
+  start.
+* w5: F at its planned cycle, both dies due, one mark that both take at
+  one frame start, and on each die one wait with one or two full switches
+  and none held. The count at F is the full set when the first full switch
+  came at or before F (the drop is overridden) and the drop otherwise,
+  which the switch then undoes. At least one confirming commit by rule 1
+  and none by rule 2 follow, with the full set at the end. The scenario
+  fails unless both outcomes and both variants were seen.
 
 CI runs every scenario at 4 phases and 8 dies. ``make sweep`` adds steps
 and random at 2 phases with 4 dies, and gating and random at 1 phase.
