@@ -994,10 +994,9 @@ and checks the rule that was built.
        die switch to it at F. B's SHARE of the newer epoch then tri-states
        the others. In the opposite order B cancels alone.
      - serious
-     - A die is due only with phases shed at the end of its all-on. A
-       pending commit counts for nothing, so with the full set in force a
-       pending drop switches at its F on every die and the full set
-       follows by commit (share specification, All-on and load release).
+     - Replaced by the rule of Q1 to Q5 below: every die is due at the
+       end of every all-on, and a full switch overrides a pending drop, so
+       the order of the CONFIG and the end no longer decides anything.
      - ``stack_allon_config_d3``, ``stack_allon_config_d3p1`` and
        ``stack_allon_config_rev_d3``, which split on the old design and
        pass, ``tb_share_shed_w4`` and ``tb_share_shed_w5``, and the all-on
@@ -1031,13 +1030,10 @@ and checks the rule that was built.
        mark in such a frame switched the followers with no wait to bring
        the dies back together.
      - serious
-     - The take flag: set only where A turns from 0 at a frame start at
-       most 128 cycles (leader) or 256 cycles (follower) after the end, and
-       held through the sixth or the eighth frame start. On the leader it
-       allows a mark, and on a follower it lets a mark be taken. It counts
-       no wait and starts no hold, and rule 2 waits while the leader holds
-       it. The cases that remain are listed in the share specification
-       (Take flag).
+     - Built first as a take flag with windows of 128 and 256 cycles
+       around F, which still split the dies where the leader could not
+       mark. Replaced by the rule of Q1 to Q5 below, which takes nothing
+       from the order of F and the end.
      - ``tb_share_shed_w5`` (F swept from 5 cycles before to 300 after the
        end), ``tb_lock_mark`` and ``tb_lock_mark_follow`` (take rounds),
        and the all-on model with its residual constants.
@@ -1068,5 +1064,91 @@ and checks the rule that was built.
        frame is not due. The followers ignore it until their own wait
        ends. This holds with phases shed and before this change too.
      - minor
-     - None. Listed in the share specification (Take flag).
-     - The all-on model, SECOND_ALLON (fails, as listed). No simulation.
+     - The due mark stays set through a later all-on and falls only at
+       the end of the wait, so the frame of the mark is flagged on every
+       due follower (Q1).
+     - ``stack_allon_second_d3`` and ``stack_allon_second_late_d3``, and
+       the all-on model with a second all-on.
+
+Review of the full set after an all-on, decided alike on every die
+-----------------------------------------------------------------
+
+Three cases found at the die's pins showed that the take flag of P4 and the
+due flag still left each die to decide from its own order of events: with
+the leader unable to mark, a drop whose F fell next to the end split the
+dies (``stack_allon_nomark_d3``), a merged fallback pulse read as a mark in
+a take frame switched one follower alone (``stack_allon_merge_d3``), and a
+second all-on at the leader's mark frame hid the mark from a follower with
+phases shed (P7). Any rule that reads A, F or a delivered frame at a die's
+own end of the all-on, or at its own D + k, has a boundary where two dies
+one frame or a line delay apart choose differently. The rule was therefore
+rebuilt so that its outcome depends on the end of the all-on alone, and two
+proposals were broken in review before it was built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - Q1
+     - The cases above: due only with A not 0 at the die's own end, a take
+       flag from the die's own F, and a due output cut by a later all-on.
+     - serious
+     - Every die is due at the end of every all-on, through a later
+       all-on, until the end of its wait. A die needs the switch while its
+       set in force is shed or it holds a pending shed commit not yet
+       overridden, which changes at the same frame start on every die. The
+       leader marks only with need, and every due die runs the wait to
+       D + 6 and switches there with need (share specification, All-on and
+       load release).
+     - ``stack_allon_nomark_d3``, ``_rev_d3``, ``_d3p1``,
+       ``stack_allon_merge_d3``, ``stack_allon_second_d3``, the unit tests
+       of the share and lock units, and the all-on model.
+   * - Q2
+     - First proposal: a full switch cancels a pending drop. Holds and
+       waits put two dies' first full switches a frame apart, so with the
+       drop's F between them (SYNC_WIDTH 3 and F at one die's D + 5, or a
+       follower holding after an unknown reading at F while the leader
+       switches the drop and marks), one die cancelled and stayed in the
+       old epoch while another took the new one, and the newer-epoch rule
+       kept the old one off for a commit lead.
+     - serious
+     - A full switch overrides the drop: the die keeps its CONFIG and GO
+       and takes its epoch at F with the full set and no slot moved
+       (share specification, Full switch). A held switch no longer ends
+       the due mark, so a holding follower still takes the mark.
+     - ``enum_shed_full1`` and ``enum_shed_full2``, and the all-on model.
+   * - Q3
+     - Second proposal, leader reset between a drop's CONFIG and its GO
+       inside an all-on: the followers override the drop, no GO comes, and
+       at F they tri-stated, which left no phase switching until the new
+       leader's first commit.
+     - serious
+     - At F an overridden commit without its GO is dropped with no
+       tri-state.
+     - ``enum_shed_full1`` and ``enum_shed_full2``, and the all-on model.
+   * - Q4
+     - Second proposal, a merged fallback pulse read as a mark in a frame
+       in which the leader could not mark ended a follower's wait. The
+       follower took the drop's CONFIG after that switch, could not
+       override it, and switched the drop alone at F.
+     - serious
+     - A mark no longer ends the wait. Every due die makes its last full
+       switch at its own D + 6, so the last switches of two dies lie a
+       frame apart, and the leader keeps its own drop overridden only if
+       every ACK was in a frame before its switch, and cancels it otherwise
+       (lock specification, Wait for the mark).
+     - The all-on model (FALSE_MARK) and the lock unit's test of the wait.
+   * - Q5
+     - A die whose ALERT input is open never sees the all-on, keeps a drop
+       that the others override, and switches N 11 against their N 12 in
+       one epoch until the leader's commit of the full set.
+     - minor
+     - None. Listed in the share specification (Dies that cannot see the
+       switch). The same die misses the force-on of every load step.
+     - The all-on model (DEAD_ALERT, fails as listed). No simulation.
+
