@@ -616,7 +616,9 @@ intervals without an own frame read back.
 #. At the frame start that begins F a die holding GO raises
    ``enum_cfg_switch_o`` and takes the epoch, the member map and N from
    ``seq_next_phases_i``. A die holding the CONFIG without GO tri-states
-   from that frame start cycle, so no phase of it turns on in F.
+   from that frame start cycle, so no phase of it turns on in F. A commit
+   that a full switch has overridden is taken or dropped at F instead (see
+   Outputs).
 
 An epoch is heard from the id of every SHARE, ACK, LEADER_CLAIM, ACTIVE and
 CONFIG of another die and from the payload of every ACK and LEADER_CLAIM.
@@ -721,8 +723,9 @@ holding its GO takes the commit's epoch and member map there, with A in
 force 0 and N of the full set. A die without its GO drops the commit there
 and does not tri-state.
 
-The leader keeps its own pending shed commit overridden only if every ACK
-of it was in at its frame start before the full switch. Otherwise it drops
+The leader keeps its own pending shed commit overridden if every ACK of it
+was in at its frame start before the full switch, or if its GO has already
+gone to the transmitter, which cannot take it back. Otherwise it drops
 the held CONFIG, the GO and the commit at the full switch, and the commit
 of the full set that the share unit asks for next replaces it on the
 followers. ``enum_shed_held_o`` is high while the die runs and holds a
