@@ -84,6 +84,7 @@ module kvr_enum #(
     seq_full_phases_i,
     enum_cfg_cancel_o,
     enum_exchange_o,
+    enum_shed_held_o,
     enum_sync_off_o,
     enum_table_send_o,
     enum_joining_o,
@@ -184,6 +185,7 @@ module kvr_enum #(
   input wire [KVR_NPHASE_W-1:0] seq_full_phases_i;
   output wire enum_cfg_cancel_o;
   output wire enum_exchange_o;
+  output wire enum_shed_held_o;  // a shed commit of the members in force is pending
   output wire enum_sync_off_o;  // deaf leader, SYNC released
 
   // JOIN
@@ -404,6 +406,7 @@ module kvr_enum #(
       .enum_leader_index_o(enum_leader_index_o),
       .enum_cfg_cancel_o  (enum_cfg_cancel_o),
       .enum_exchange_o    (enum_exchange_o),
+      .enum_shed_held_o   (enum_shed_held_o),
       .run_sync_off_o     (enum_sync_off_o)
   );
 

@@ -69,6 +69,7 @@ module kvr_enum_run #(
     enum_leader_index_o,
     enum_cfg_cancel_o,
     enum_exchange_o,
+    enum_shed_held_o,
     run_sync_off_o
 );
   `include "kvr_widths.vh"
@@ -159,6 +160,7 @@ module kvr_enum_run #(
   output wire enum_commit_busy_o;
   output wire enum_cfg_cancel_o;  // pending configuration dropped at a full switch
   output wire enum_exchange_o;  // a commit of ours waits for its GO to go out
+  output wire enum_shed_held_o;  // a shed commit of the members in force is pending
   output wire run_sync_off_o;  // deaf leader, SYNC released
 
   localparam P = PHASES_PER_DIE;
@@ -836,6 +838,7 @@ module kvr_enum_run #(
   assign run_retry_o = act_mismatch;
   assign run_no_go_o = fall_off && hold_i;
   assign enum_cfg_cancel_o = cancel_now;
+  assign enum_shed_held_o = running && shed_held;
   assign enum_exchange_o = run_leader_q && commit_own &&
       (!run_go_q || run_pend_go_q || config_queued);
   // A deaf leader releases SYNC, because a new leader may be elected while

@@ -32,8 +32,8 @@ module kvr_lock #(
     seq_full_slot_valid_i,
     seq_full_held_i,
     share_full_i,
-    share_take_i,
     enum_exchange_i,
+    enum_shed_held_i,
     dpwm_frame_start_i,
     dpwm_frame_count_i,
     sync_sync_i,
@@ -57,6 +57,7 @@ module kvr_lock #(
     lock_timed_o,
     lock_mark_ready_o,
     lock_full_switch_o,
+    lock_due_end_o,
     lock_hold_o
 );
   `include "kvr_widths.vh"
@@ -96,8 +97,8 @@ module kvr_lock #(
   input wire [PHASES_PER_DIE-1:0] seq_full_slot_valid_i;
   input wire seq_full_held_i;
   input wire share_full_i;  // the full set is due
-  input wire share_take_i;  // mark sent or taken with no wait or hold
   input wire enum_exchange_i;  // a commit of ours waits for its GO
+  input wire enum_shed_held_i;  // a shed commit of the members in force is pending
 
   // TIMEBASE
   input wire dpwm_frame_start_i;
@@ -129,6 +130,7 @@ module kvr_lock #(
   output wire lock_timed_o;  // leader's timed SHARE point
   output wire lock_mark_ready_o;
   output wire lock_full_switch_o;  // frame start of a full switch
+  output wire lock_due_end_o;  // full switch with phases enabled, or the end of the wait
   output wire lock_hold_o;  // phases held off after a full switch this die could not see
 
   localparam SLOT_STEPS = KVR_PHASE_W;
@@ -200,6 +202,7 @@ module kvr_lock #(
   wire lock_mark_hold;
   wire lock_mark_blind;
   wire [2:0] lock_mark_wait;  // frame starts since the full set became due
+  wire lock_mark_due_end;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -333,14 +336,16 @@ module kvr_lock #(
       .clk                  (clk),
       .rst_n                (rst_n),
       .sync_width_i         (sync_width_i),
+      .line_delay_i         (line_delay_i),
       .capture_window_i     (capture_window_i),
       .mark_leader_i        (lock_leader),
       .mark_tracking_i      (lock_tracking),
       .mark_running_i       (enum_sync_en_i),
       .mark_commit_i        (lock_switch),
       .share_full_i         (share_full_i),
-      .share_take_i         (share_take_i),
       .enum_exchange_i      (enum_exchange_i),
+      .enum_phases_i        (enum_phases_i),
+      .enum_shed_held_i     (enum_shed_held_i),
       .dpwm_frame_start_i   (dpwm_frame_start_i),
       .dpwm_frame_count_i   (dpwm_frame_count_i),
       .follow_fall_i        (lock_fall),
@@ -360,7 +365,8 @@ module kvr_lock #(
       .mark_offsets_ready_o (lock_full_ready),
       .mark_hold_o          (lock_mark_hold),
       .mark_blind_o         (lock_mark_blind),
-      .mark_wait_o          (lock_mark_wait)
+      .mark_wait_o          (lock_mark_wait),
+      .mark_due_end_o       (lock_mark_due_end)
   );
 
   // FALLBACK
@@ -676,6 +682,7 @@ module kvr_lock #(
   assign lock_fallback_o = lock_fallback_q;
   assign lock_trim_o = lock_trim_long;
   assign lock_full_switch_o = lock_mark_switch;
+  assign lock_due_end_o = lock_mark_due_end;
   assign lock_hold_o = lock_mark_blind;
 
 endmodule

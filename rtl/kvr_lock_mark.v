@@ -5,14 +5,16 @@ module kvr_lock_mark #(
     clk,
     rst_n,
     sync_width_i,
+    line_delay_i,
     capture_window_i,
     mark_leader_i,
     mark_tracking_i,
     mark_running_i,
     mark_commit_i,
     share_full_i,
-    share_take_i,
     enum_exchange_i,
+    enum_phases_i,
+    enum_shed_held_i,
     dpwm_frame_start_i,
     dpwm_frame_count_i,
     follow_fall_i,
@@ -32,7 +34,8 @@ module kvr_lock_mark #(
     mark_offsets_ready_o,
     mark_hold_o,
     mark_blind_o,
-    mark_wait_o
+    mark_wait_o,
+    mark_due_end_o
 );
   `include "kvr_widths.vh"
 
@@ -46,6 +49,7 @@ module kvr_lock_mark #(
 
   // SETTINGS
   input wire [7:0] sync_width_i;
+  input wire [7:0] line_delay_i;
   input wire [7:0] capture_window_i;
 
   // MODES
@@ -56,8 +60,9 @@ module kvr_lock_mark #(
 
   // STACK
   input wire share_full_i;  // the full set is due on this die
-  input wire share_take_i;  // mark sent or taken with no wait or hold
   input wire enum_exchange_i;  // a commit of ours waits for its GO
+  input wire [KVR_NPHASE_W-1:0] enum_phases_i;  // N in force
+  input wire enum_shed_held_i;  // a shed commit of the members in force is pending
 
   // TIMEBASE AND SYNC EDGES
   input wire dpwm_frame_start_i;
@@ -84,6 +89,7 @@ module kvr_lock_mark #(
   output wire mark_hold_o;  // phases held off, in force from this cycle
   output wire mark_blind_o;  // phases held off since an earlier frame start
   output wire [WAIT_W-1:0] mark_wait_o;  // frame starts since the full set became due
+  output wire mark_due_end_o;  // full switch with phases enabled, or the end of the wait
 
   // FULL-SET OFFSETS
   wire [SETTINGS_W-1:0] mark_settings = {
@@ -179,8 +185,13 @@ module kvr_lock_mark #(
   reg mark_seen_q;
   reg mark_plain_q;  // the accepted pulse of this frame measured plain
   reg mark_due_q;  // the leader may have been due at this frame's start
-  reg mark_take_q;  // a mark read in this frame is taken, without a wait or hold
   reg mark_blind_q;
+
+  // NEED FOR THE FULL SET
+  // Only the frame start cycle reads it. N and the held commit change at
+  // frame-numbered switches, so every die sees the same need at a given
+  // frame start, and across a drop's F it stays up.
+  wire mark_need = (seq_full_held_i && (enum_phases_i != seq_full_phases_i)) || enum_shed_held_i;
 
   // FOLLOWER MARK
   // The low time counts from the accepted fall, so a fall outside the
@@ -204,47 +215,52 @@ module kvr_lock_mark #(
   reg mark_double_q;  // two falls in the window of this frame's pulse
 
   // UNKNOWN SWITCH
-  // The all-on ends within a few cycles on every die, and a die's frames lie
-  // within the capture window of the leader's, so the leader cannot have been
-  // due at its frame start unless this die was due by count W + DUE_SKEW. A
-  // follower that then has no plain or marked reading of that frame's pulse
-  // takes the next frame start as a full switch with its phases held off,
-  // and repeats it at every frame start, which cancels any shed commit it
-  // holds, until the wait below, a commit switch or a mark ends it.
+  // The all-on ends on two dies up to a line delay and a synchronizer cycle
+  // apart, and a die's frames lie within the capture window of the leader's,
+  // so the leader cannot have been due at its frame start unless this die
+  // was due by count W + LINE_DELAY + DUE_SKEW. A follower that needs the
+  // full set and has no plain or marked reading of that frame's pulse takes
+  // the next frame start as a full switch with its phases held off, and
+  // repeats it at every frame start, which cancels any shed commit it holds,
+  // until the wait below, a commit switch or a mark ends it.
   localparam [KVR_COUNT_W-1:0] DUE_SKEW = 10'd16;
-  wire [KVR_COUNT_W-1:0] mark_due_limit = {2'b00, capture_window_i} + DUE_SKEW;
-  wire mark_window_end = !dpwm_frame_start_i && (dpwm_frame_count_i == mark_due_limit);
-  wire mark_taken = mark_tracking_i && (mark_due_q || mark_take_q) && mark_seen_q && !mark_double_q;
+  wire [KVR_COUNT_W-1:0] mark_window_limit = {2'b00, capture_window_i} + DUE_SKEW;
+  wire [KVR_COUNT_W-1:0] mark_due_limit = mark_window_limit + {2'b00, line_delay_i};
+  wire mark_window_end = !dpwm_frame_start_i && (dpwm_frame_count_i == mark_window_limit);
+  wire mark_taken = mark_tracking_i && mark_width_ok && mark_due_q && mark_seen_q && !mark_double_q;
   wire mark_known = mark_tracking_i && (mark_seen_q || mark_plain_q) && !mark_double_q;
 
   // WAIT FOR THE MARK
   // Every die, the leader too, counts frame starts from the first one that
   // closes a due frame. The due frames of two dies differ by at most one, so
-  // a die that has seen no mark by WAIT_HOLD holds its phases off for one
-  // frame and takes the full set at WAIT_SWITCH, and no die then meets a
-  // phase of another set in its slot.
+  // a die that needs the full set and has seen no mark by WAIT_HOLD holds
+  // its phases off for one frame and takes the full set at WAIT_SWITCH, and
+  // no die then meets a phase of another set in its slot. The wait ends at
+  // WAIT_SWITCH whether or not the die switches.
   localparam [WAIT_W-1:0] WAIT_HOLD = 3'd5;
   localparam [WAIT_W-1:0] WAIT_SWITCH = 3'd6;
   reg [WAIT_W-1:0] mark_wait_q;  // 0 while not waiting
   wire mark_own = mark_sent_q && mark_leader_i;
   wire mark_marked = dpwm_frame_start_i && (mark_own || mark_taken);
-  wire mark_wait_hold = dpwm_frame_start_i && mark_running_i && (mark_wait_q == WAIT_HOLD);
+  wire mark_wait_hold = dpwm_frame_start_i && mark_running_i && (mark_wait_q == WAIT_HOLD) &&
+      mark_need;
   wire mark_wait_end = dpwm_frame_start_i && mark_running_i && (mark_wait_q == WAIT_SWITCH);
 
   wire mark_blind_start = dpwm_frame_start_i &&
-      ((!mark_leader_i && mark_due_q && !mark_known) || mark_wait_hold);
+      ((!mark_leader_i && mark_due_q && !mark_known && mark_need) || mark_wait_hold);
   wire mark_blind_end = !mark_running_i || mark_commit_i || mark_marked ||
       (mark_wait_end && seq_full_held_i);
   wire mark_blind = mark_blind_start || (dpwm_frame_start_i && mark_blind_q);
 
   wire mark_switch = dpwm_frame_start_i && seq_full_held_i &&
-      (mark_own || mark_taken || mark_blind || mark_wait_end);
+      (mark_own || mark_taken || mark_blind || (mark_wait_end && mark_need));
 
-  // The full-set-due input lags a full switch by a cycle. A frame begun by a
-  // switch is not due, unless the die holds and waits for a mark.
-  reg mark_switched_q;
-  wire mark_due_open = !mark_switched_q || mark_blind_q;
-  wire mark_send = dpwm_frame_start_i && mark_ready && (share_full_i || share_take_i) &&
+  // A held switch leaves the share unit due, so only a mark or the end of
+  // the wait ends it, and the due input falls a cycle later. The frame that
+  // such a frame start begins is therefore not due.
+  reg mark_ended_q;
+  wire mark_due_end = mark_marked || mark_wait_end;
+  wire mark_send = dpwm_frame_start_i && mark_ready && share_full_i && mark_need &&
       !enum_exchange_i && !mark_switch;
 
   always @(posedge clk or negedge rst_n) begin
@@ -254,11 +270,10 @@ module kvr_lock_mark #(
       mark_plain_q <= 1'b0;
       mark_open_q <= 1'b0;
       mark_due_q <= 1'b0;
-      mark_take_q <= 1'b0;
       mark_blind_q <= 1'b0;
       mark_falls_q <= 2'd0;
       mark_double_q <= 1'b0;
-      mark_switched_q <= 1'b0;
+      mark_ended_q <= 1'b0;
       mark_wait_q <= {WAIT_W{1'b0}};
     end else begin
       if (dpwm_frame_start_i) begin
@@ -286,16 +301,10 @@ module kvr_lock_mark #(
       end
 
       if (dpwm_frame_start_i) begin
-        mark_due_q <= share_full_i && !mark_switch;
-        mark_take_q <= share_take_i && !mark_switch;
-        mark_switched_q <= mark_switch;
-      end else if (mark_due_open && (dpwm_frame_count_i <= mark_due_limit)) begin
-        if (share_full_i) begin
-          mark_due_q <= 1'b1;
-        end
-        if (share_take_i) begin
-          mark_take_q <= 1'b1;
-        end
+        mark_due_q   <= share_full_i && !mark_due_end;
+        mark_ended_q <= mark_due_end;
+      end else if (!mark_ended_q && share_full_i && (dpwm_frame_count_i <= mark_due_limit)) begin
+        mark_due_q <= 1'b1;
       end
 
       if (!mark_tracking_i) begin
@@ -330,5 +339,6 @@ module kvr_lock_mark #(
   assign mark_hold_o = (mark_blind_start || mark_blind_q) && !mark_blind_end;
   assign mark_blind_o = mark_blind_q;
   assign mark_wait_o = mark_wait_q;
+  assign mark_due_end_o = mark_due_end;
 
 endmodule

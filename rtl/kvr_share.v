@@ -46,8 +46,8 @@ module kvr_share #(
     share_shed_count_o,
     lock_mark_ready_i,
     lock_full_switch_i,
-    share_shed_full_o,
-    share_take_o
+    lock_due_end_i,
+    share_shed_full_o
 );
   `include "kvr_widths.vh"
   `include "kvr_frames.vh"
@@ -108,8 +108,8 @@ module kvr_share #(
   output wire [KVR_NPHASE_W-1:0] share_shed_count_o;
   input wire lock_mark_ready_i;
   input wire lock_full_switch_i;
+  input wire lock_due_end_i;  // full switch with phases enabled, or the end of the wait
   output wire share_shed_full_o;
-  output wire share_take_o;  // mark sent or taken with no wait or hold
 
   localparam COUNT_W = 3;  // active phases of one die
   localparam ENTRY_W = KVR_CURRENT_SUM_W + COUNT_W;
@@ -437,10 +437,10 @@ module kvr_share #(
       .share_table_ready_i(share_table_ready),
       .lock_mark_ready_i  (lock_mark_ready_i),
       .lock_full_switch_i (lock_full_switch_i),
+      .lock_due_end_i     (lock_due_end_i),
       .share_shed_req_o   (share_shed_req_o),
       .share_shed_count_o (share_shed_count_o),
-      .share_shed_full_o  (share_shed_full_o),
-      .share_shed_take_o  (share_take_o)
+      .share_shed_full_o  (share_shed_full_o)
   );
 
   // STACK AVERAGE

@@ -17,10 +17,10 @@ module kvr_share_shed (
     share_table_ready_i,
     lock_mark_ready_i,
     lock_full_switch_i,
+    lock_due_end_i,
     share_shed_req_o,
     share_shed_count_o,
-    share_shed_full_o,
-    share_shed_take_o
+    share_shed_full_o
 );
   `include "kvr_widths.vh"
 
@@ -54,12 +54,12 @@ module kvr_share_shed (
   // FULL SWITCH
   input wire lock_mark_ready_i;  // the lock unit can send the mark
   input wire lock_full_switch_i;
+  input wire lock_due_end_i;  // full switch with phases enabled, or the end of the wait
 
   // REQUEST
   output wire share_shed_req_o;
   output wire [KVR_NPHASE_W-1:0] share_shed_count_o;  // 0 for the full set
-  output wire share_shed_full_o;  // the full set is due, for the mark and the hold
-  output wire share_shed_take_o;  // mark sent or taken with no wait or hold
+  output wire share_shed_full_o;  // the full set is due, for the mark and the wait
 
   localparam [KVR_NPHASE_W-1:0] COUNT_ONE = {{(KVR_NPHASE_W - 1) {1'b0}}, 1'b1};
   localparam [KVR_NPHASE_W-1:0] COUNT_TWO = {{(KVR_NPHASE_W - 2) {1'b0}}, 2'b10};
@@ -127,29 +127,20 @@ module kvr_share_shed (
   end
 
   // FULL SET DUE
-  // Only A in force decides, so a die with the full set in force is never
-  // due. A pending commit counts for nothing, because its CONFIG and the end
-  // of the all-on reach two dies in either order. A is read a cycle after
-  // the frame start, once a switch there has taken effect, and never against
-  // L, which a die that missed a SHARE frame has short.
-  reg  share_shed_due_q;
-  reg  share_shed_eval_s1;  // cycle after a frame start
-
-  wire share_shed_partial = enum_active_count_i != {KVR_NPHASE_W{1'b0}};  // A names a shed count
+  // Every die is due at the end of every all-on, whatever A is in force, so
+  // the choice never depends on where the end fell against a drop's F. A
+  // held switch leaves the die due, so a holding die still takes the mark.
+  reg share_shed_due_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       share_shed_due_q <= 1'b0;
-    end else begin
-      if (!enum_run_i) begin
-        share_shed_due_q <= 1'b0;
-      end else if (share_shed_all_on_end && share_shed_partial) begin
-        share_shed_due_q <= 1'b1;
-      end else if (lock_full_switch_i) begin
-        share_shed_due_q <= 1'b0;
-      end else if (share_shed_eval_s1 && !share_shed_partial) begin
-        share_shed_due_q <= 1'b0;
-      end
+    end else if (!enum_run_i) begin
+      share_shed_due_q <= 1'b0;
+    end else if (share_shed_all_on_end) begin
+      share_shed_due_q <= 1'b1;
+    end else if (lock_due_end_i) begin
+      share_shed_due_q <= 1'b0;
     end
   end
 
@@ -171,68 +162,15 @@ module kvr_share_shed (
     end
   end
 
-  // TAKE FLAG
-  // A drop from the full set whose F falls next to the end of the all-on
-  // leaves the dies whose all-on ended after F due and the others not, so
-  // the others take the leader's mark on this flag, and the leader marks on
-  // it. The windows cover the skew of F against the end between two dies
-  // with a line delay's margin.
-  localparam AFTER_W = 9;
-  localparam [AFTER_W-1:0] TAKE_CYCLES_LEADER = 9'd128;
-  localparam [AFTER_W-1:0] TAKE_CYCLES_FOLLOWER = 9'd256;
-  localparam [QUIET_W-1:0] TAKE_FRAMES_LEADER = 4'd6;
-
-  reg [AFTER_W-1:0] share_shed_after_q;  // cycles since the end of the all-on, less one
-  reg share_shed_from_full_s1;  // A was 0 at the frame start
-  reg share_shed_window_s1;  // the frame start was within the take window
-  reg share_shed_leader_q;
-  reg share_shed_take_q;
-
-  wire [AFTER_W-1:0] share_shed_take_cycles = enum_leader_i ? TAKE_CYCLES_LEADER :
-                                                              TAKE_CYCLES_FOLLOWER;
-  wire [QUIET_W-1:0] share_shed_take_frames = enum_leader_i ? TAKE_FRAMES_LEADER : QUIET_FRAMES;
-  wire share_shed_take_end = !enum_run_i || vloop_all_on_i || lock_full_switch_i ||
-      (enum_leader_i != share_shed_leader_q) || (share_shed_since_q >= share_shed_take_frames);
-  wire share_shed_take_set = share_shed_eval_s1 && share_shed_from_full_s1 && share_shed_window_s1 &&
-      share_shed_partial;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      share_shed_after_q <= TAKE_CYCLES_FOLLOWER;
-      share_shed_from_full_s1 <= 1'b0;
-      share_shed_window_s1 <= 1'b0;
-      share_shed_leader_q <= 1'b0;
-      share_shed_take_q <= 1'b0;
-    end else begin
-      if (vloop_all_on_i || share_shed_all_on_q) begin
-        share_shed_after_q <= {AFTER_W{1'b0}};
-      end else if (share_shed_after_q != TAKE_CYCLES_FOLLOWER) begin
-        share_shed_after_q <= share_shed_after_q + 1'b1;
-      end
-
-      if (dpwm_frame_start_i) begin
-        share_shed_from_full_s1 <= !share_shed_partial;
-        share_shed_window_s1 <= !vloop_all_on_i && (share_shed_after_q < share_shed_take_cycles);
-      end
-
-      share_shed_leader_q <= enum_leader_i;
-      if (share_shed_take_end) begin
-        share_shed_take_q <= 1'b0;
-      end else if (share_shed_take_set) begin
-        share_shed_take_q <= 1'b1;
-      end
-    end
-  end
-
   // FRAME SNAPSHOT
   // Every input of a decision is taken at one frame start, so a table write
   // during the two decision cycles cannot mix old and new values.
+  reg share_shed_eval_s1;  // cycle after a frame start
   reg share_shed_eval_s2;
   reg share_shed_ready_s1;
   reg share_shed_enabled_s1;
   reg share_shed_add_due_s1;
   reg share_shed_due_s1;
-  reg share_shed_take_s1;
   reg share_shed_quiet_s1;
   reg share_shed_confirm_s1;
   reg share_shed_mark_ready_s1;
@@ -251,7 +189,6 @@ module kvr_share_shed (
       share_shed_enabled_s1 <= 1'b0;
       share_shed_add_due_s1 <= 1'b0;
       share_shed_due_s1 <= 1'b0;
-      share_shed_take_s1 <= 1'b0;
       share_shed_quiet_s1 <= 1'b0;
       share_shed_confirm_s1 <= 1'b0;
       share_shed_mark_ready_s1 <= 1'b0;
@@ -269,7 +206,6 @@ module kvr_share_shed (
         share_shed_enabled_s1 <= (shed_drop_i != {THRESHOLD_W{1'b0}}) && (shed_add_i > shed_drop_i);
         share_shed_add_due_s1 <= share_shed_add_due_q;
         share_shed_due_s1 <= share_shed_due_q;
-        share_shed_take_s1 <= share_shed_take_q;
         share_shed_quiet_s1 <= share_shed_quiet;
         share_shed_confirm_s1 <= share_shed_confirm_q;
         share_shed_mark_ready_s1 <= lock_mark_ready_i;
@@ -305,12 +241,10 @@ module kvr_share_shed (
   // DECISION
   wire [LIMIT_W-1:0] share_shed_sum_wide = {{(LIMIT_W - SUM_W) {1'b0}}, share_shed_sum_s1};
   wire share_shed_short = share_shed_count_s1 < share_shed_live_s1;
-  // A drop pending when an all-on ended at the full count switches at its
-  // F, and the full set then follows by commit, as no mark is due. While
-  // the take flag is up the leader marks instead, so the commit waits.
-  wire share_shed_mark_due = share_shed_due_s1 || share_shed_take_s1;
+  // While the leader is due and can mark, the mark brings the full set, so
+  // the commit waits and the exchange stays idle for the mark.
   wire share_shed_want_full = share_shed_confirm_s1 || (share_shed_short &&
-      ((share_shed_add_due_s1 && (!share_shed_mark_ready_s1 || !share_shed_mark_due)) ||
+      ((share_shed_add_due_s1 && (!share_shed_mark_ready_s1 || !share_shed_due_s1)) ||
        !share_shed_enabled_s1));
   wire share_shed_step = share_shed_enabled_s1 && share_shed_quiet_s1;
   wire share_shed_want_min = share_shed_step && (share_shed_count_s1 < share_shed_min_s1);
@@ -354,9 +288,8 @@ module kvr_share_shed (
   end
 
   // OUTPUTS
-  assign share_shed_req_o = share_shed_req;
+  assign share_shed_req_o   = share_shed_req;
   assign share_shed_count_o = share_shed_count_q;
-  assign share_shed_full_o = enum_run_i && !vloop_all_on_i && share_shed_due_q && share_shed_partial;
-  assign share_shed_take_o = enum_run_i && !vloop_all_on_i && share_shed_take_q && share_shed_partial;
+  assign share_shed_full_o  = enum_run_i && share_shed_due_q;
 
 endmodule

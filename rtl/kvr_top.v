@@ -269,9 +269,10 @@ module kvr_top #(
   wire lock_hold;
   wire lock_mark_ready;
   wire share_shed_full;
-  wire share_take;
+  wire lock_due_end;
   wire enum_cfg_cancel;
   wire enum_exchange;
+  wire enum_shed_held;
   wire [KVR_NPHASE_W-1:0] seq_full_phases;
   wire [P*KVR_PHASE_W-1:0] seq_full_slot;
   wire [P-1:0] seq_full_slot_valid;
@@ -600,6 +601,7 @@ module kvr_top #(
       .seq_full_phases_i  (seq_full_phases),
       .enum_cfg_cancel_o  (enum_cfg_cancel),
       .enum_exchange_o    (enum_exchange),
+      .enum_shed_held_o   (enum_shed_held),
       .enum_sync_off_o    (enum_sync_off),
       .enum_table_send_o  (enum_table_send),
       .enum_joining_o     (enum_joining),
@@ -647,8 +649,8 @@ module kvr_top #(
       .seq_full_slot_valid_i(seq_full_slot_valid),
       .seq_full_held_i      (seq_full_held),
       .share_full_i         (share_shed_full),
-      .share_take_i         (share_take),
       .enum_exchange_i      (enum_exchange),
+      .enum_shed_held_i     (enum_shed_held),
       .dpwm_frame_start_i   (dpwm_frame_start),
       .dpwm_frame_count_i   (dpwm_frame_count),
       .sync_sync_i          (sync_sync),
@@ -672,6 +674,7 @@ module kvr_top #(
       .lock_timed_o         (lock_timed),
       .lock_mark_ready_o    (lock_mark_ready),
       .lock_full_switch_o   (lock_full_switch),
+      .lock_due_end_o       (lock_due_end),
       .lock_hold_o          (lock_hold)
   );
 
@@ -738,8 +741,8 @@ module kvr_top #(
       .share_shed_count_o (share_shed_count),
       .lock_mark_ready_i  (lock_mark_ready),
       .lock_full_switch_i (lock_full_switch),
-      .share_shed_full_o  (share_shed_full),
-      .share_take_o       (share_take)
+      .lock_due_end_i     (lock_due_end),
+      .share_shed_full_o  (share_shed_full)
   );
 
   kvr_seq #(
