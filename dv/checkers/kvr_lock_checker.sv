@@ -8,19 +8,23 @@ module kvr_lock_checker #(
     input logic [7:0] max_slew_i,
     input logic enum_leader_i,
     input logic enum_sync_en_i,
+    input logic [5:0] enum_phases_i,
     input logic enum_cfg_switch_i,
     input logic enum_acquire_i,
     input logic [2:0] enum_leader_index_i,
     input logic [PHASES_PER_DIE-1:0] seq_slot_valid_i,
     input logic seq_move_i,
+    input logic [5:0] seq_full_phases_i,
     input logic seq_full_held_i,
     input logic share_full_i,
-    input logic share_take_i,
+    input logic enum_shed_held_i,
     input logic mark_taken,
     input logic mark_blind_start,
     input logic enum_exchange_i,
     input logic [7:0] lock_mark_width,
     input logic lock_full_switch_o,
+    input logic lock_due_end_o,
+    input logic lock_hold_o,
     input logic [2:0] lock_mark_wait,
     input logic dpwm_frame_start_i,
     input logic sync_pull_o,
@@ -86,53 +90,67 @@ module kvr_lock_checker #(
 
   mark_only_when_due :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dpwm_frame_start_i && marked |-> leader && (share_full_i || share_take_i) && !enum_exchange_i &&
+      dpwm_frame_start_i && marked |-> leader && share_full_i && !enum_exchange_i &&
       seq_full_held_i && !lock_full_switch_o)
-  else $error("mark sent without the full set due or the take flag, or with a GO outstanding");
+  else $error("mark sent without the full set due, or with a GO outstanding");
+
+  // The die needs the full switch while its set in force is not the full set
+  // or it holds a pending shed commit of the members in force.
+  wire need = (seq_full_held_i && enum_phases_i != seq_full_phases_i) || enum_shed_held_i;
+
+  mark_only_with_need :
+  assert property (@(posedge clk) disable iff (!rst_n) dpwm_frame_start_i && marked |-> need)
+  else $error("mark sent without need, N %0d against %0d of the full set", enum_phases_i,
+              seq_full_phases_i);
+
+  cover_mark_for_held_shed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      dpwm_frame_start_i && marked && enum_phases_i == seq_full_phases_i);
 
   full_switch_at_frame_start :
   assert property (@(posedge clk) disable iff (!rst_n) lock_full_switch_o |-> dpwm_frame_start_i &&
       seq_full_held_i)
   else $error("full switch away from a frame start or without a held full set");
 
-  // TAKE FLAG
-  // A mark is taken only in a frame in which the full set was due or the
-  // take flag was up, and the take flag alone starts no hold and no wait.
-  logic flagged_q;  // due or take seen since the last frame start
+  // DUE FRAMES
+  // A mark is taken, and a hold or a wait started, only in a frame in which
+  // the full set was due.
   logic due_seen_q;  // due seen since the last frame start
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flagged_q  <= 1'b0;
-      due_seen_q <= 1'b0;
-    end else if (dpwm_frame_start_i) begin
-      flagged_q  <= share_full_i || share_take_i;
-      due_seen_q <= share_full_i;
-    end else begin
-      if (share_full_i || share_take_i) flagged_q <= 1'b1;
-      if (share_full_i) due_seen_q <= 1'b1;
-    end
+    if (!rst_n) due_seen_q <= 1'b0;
+    else if (dpwm_frame_start_i) due_seen_q <= share_full_i;
+    else if (share_full_i) due_seen_q <= 1'b1;
   end
 
-  taken_in_flagged_frame :
-  assert property (@(posedge clk) disable iff (!rst_n) dpwm_frame_start_i && mark_taken |-> flagged_q)
-  else $error("mark taken in a frame without the full set due or the take flag");
+  taken_in_due_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) dpwm_frame_start_i && mark_taken |->
+      due_seen_q && sync_width_i >= 8'd4 && sync_width_i <= 8'd127)
+  else $error("mark taken in a frame without the full set due, or at a width of %0d", sync_width_i);
 
   hold_only_when_due :
   assert property (@(posedge clk) disable iff (!rst_n)
       mark_blind_start && lock_mark_wait != 3'd5 |-> due_seen_q)
   else $error("hold started in a frame without the full set due");
 
+  hold_only_with_need :
+  assert property (@(posedge clk) disable iff (!rst_n) mark_blind_start |-> need)
+  else $error("hold started without need, N %0d against %0d of the full set", enum_phases_i,
+              seq_full_phases_i);
+
   wait_only_when_due :
   assert property (@(posedge clk) disable iff (!rst_n)
       dpwm_frame_start_i && lock_mark_wait == 3'd0 && !due_seen_q |=> lock_mark_wait == 3'd0)
   else $error("wait for the mark started in a frame without the full set due");
 
-  cover property (@(posedge clk) disable iff (!rst_n)
-      dpwm_frame_start_i && mark_taken && !due_seen_q);
+  cover_hold_after_unknown :
+  cover property (@(posedge clk) disable iff (!rst_n) mark_blind_start && lock_mark_wait != 3'd5);
+  cover_taken_while_holding :
+  cover property (@(posedge clk) disable iff (!rst_n) dpwm_frame_start_i && mark_taken && lock_hold_o);
 
-  // The wait for the mark ends with a held full switch at its fifth frame
-  // start and an enabled one at its sixth.
+  // The wait for the mark ends at its sixth frame start. A die that needs
+  // the full set holds at the fifth and switches with its phases on at the
+  // sixth, and a die that neither needs it nor holds makes no switch.
   leader_switch_after_mark :
   assert property (@(posedge clk) disable iff (!rst_n) lock_full_switch_o && leader |->
       mark_sent_q || lock_mark_wait == 3'd5 || lock_mark_wait == 3'd6)
@@ -140,9 +158,29 @@ module kvr_lock_checker #(
 
   wait_switch_on_time :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dpwm_frame_start_i && enum_sync_en_i && seq_full_held_i && lock_mark_wait == 3'd6 |->
-      lock_full_switch_o)
+      dpwm_frame_start_i && enum_sync_en_i && seq_full_held_i && lock_mark_wait == 3'd6 &&
+      (need || lock_hold_o) |-> lock_full_switch_o)
   else $error("no full switch at the end of the wait for the mark");
+
+  wait_switch_only_with_need :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dpwm_frame_start_i && lock_mark_wait == 3'd6 && lock_full_switch_o &&
+      !(leader && mark_sent_q) && !mark_taken |-> need || lock_hold_o)
+  else $error("full switch at the end of the wait without need or a hold");
+
+  // The share unit's due flag ends only at a mark, sent or taken, or at the
+  // end of the wait, so a held switch at D + 5 leaves it up.
+  due_end_at_mark_or_wait_end :
+  assert property (@(posedge clk) disable iff (!rst_n) lock_due_end_o |->
+      dpwm_frame_start_i && ((leader && mark_sent_q) || mark_taken || lock_mark_wait == 3'd6))
+  else $error("due ended away from a mark or the end of the wait");
+
+  cover_wait_end_without_switch :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      dpwm_frame_start_i && enum_sync_en_i && lock_mark_wait == 3'd6 && !lock_full_switch_o);
+  cover_wait_switch_after_hold :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      dpwm_frame_start_i && lock_mark_wait == 3'd6 && lock_full_switch_o && lock_hold_o);
 
   wait_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) lock_mark_wait <= 3'd6)
@@ -330,19 +368,23 @@ bind kvr_lock kvr_lock_checker #(
     .max_slew_i         (max_slew_i),
     .enum_leader_i      (enum_leader_i),
     .enum_sync_en_i     (enum_sync_en_i),
+    .enum_phases_i      (enum_phases_i),
     .enum_cfg_switch_i  (enum_cfg_switch_i),
     .enum_acquire_i     (enum_acquire_i),
     .enum_leader_index_i(enum_leader_index_i),
     .seq_slot_valid_i   (seq_slot_valid_i),
     .seq_move_i         (seq_move_i),
+    .seq_full_phases_i  (seq_full_phases_i),
     .seq_full_held_i    (seq_full_held_i),
     .share_full_i       (share_full_i),
-    .share_take_i       (share_take_i),
+    .enum_shed_held_i   (enum_shed_held_i),
     .mark_taken         (u_mark.mark_taken),
     .mark_blind_start   (u_mark.mark_blind_start),
     .enum_exchange_i    (enum_exchange_i),
     .lock_mark_width    (lock_mark_width),
     .lock_full_switch_o (lock_full_switch_o),
+    .lock_due_end_o     (lock_due_end_o),
+    .lock_hold_o        (lock_hold_o),
     .lock_mark_wait     (lock_mark_wait),
     .dpwm_frame_start_i (dpwm_frame_start_i),
     .sync_pull_o        (sync_pull_o),

@@ -28,8 +28,8 @@ module kvr_share_checker #(
     input logic [3:0] share_total_dies_q,
     input logic share_clear,
     input logic [5:0] enum_active_count_i,
-    input logic share_shed_full_o,
-    input logic share_take_o
+    input logic lock_due_end_i,
+    input logic share_shed_full_o
 );
   localparam TRIM_W = 12;
 
@@ -110,29 +110,29 @@ module kvr_share_checker #(
   cover_member_cleared :
   cover property (@(posedge clk) share_clear);
 
-  // FULL SET DUE AND TAKE FLAG
-  // With the full set in force no die is due and none takes a mark.
-  full_due_only_with_phases_shed :
-  assert property (@(posedge clk) disable iff (!rst_n) share_shed_full_o |->
-      enum_run_i && !vloop_all_on_i && enum_active_count_i != '0)
-  else $error("full set due with A 0, in all-on or stopped");
+  // FULL SET DUE
+  // Every running die is due from the end of every all-on, whatever A is in
+  // force, until the lock unit ends the wait or switches with its phases on.
+  full_due_only_when_running :
+  assert property (@(posedge clk) disable iff (!rst_n) share_shed_full_o |-> enum_run_i)
+  else $error("full set due while stopped");
 
-  take_only_with_phases_shed :
-  assert property (@(posedge clk) disable iff (!rst_n) share_take_o |->
-      enum_run_i && !vloop_all_on_i && enum_active_count_i != '0)
-  else $error("take flag with A 0, in all-on or stopped");
+  full_due_from_all_on_end :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(share_shed_full_o) |->
+      $past(vloop_all_on_i, 2) && !$past(vloop_all_on_i))
+  else $error("full set due without the end of an all-on");
 
-  // The take flag is held through the sixth frame start after the all-on on
-  // the leader and the eighth on a follower, and falls a cycle later.
-  take_within_frames :
-  assert property (@(posedge clk) disable iff (!rst_n) share_take_o |->
-      frames_after_all_on <= (enum_leader_i ? 6 : 8))
-  else $error("take flag %0d frame starts after an all-on", frames_after_all_on);
+  full_due_until_due_end :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(share_shed_full_o) |->
+      !enum_run_i || $past(lock_due_end_i || !enum_run_i))
+  else $error("full set no longer due without a due end from the lock unit or a stop");
 
-  cover_take :
-  cover property (@(posedge clk) share_take_o && !enum_leader_i);
-  cover_take_leader :
-  cover property (@(posedge clk) share_take_o && enum_leader_i);
+  cover_due_full_in_force :
+  cover property (@(posedge clk) $rose(share_shed_full_o) && enum_active_count_i == '0);
+  cover_due_through_all_on :
+  cover property (@(posedge clk) share_shed_full_o && vloop_all_on_i);
+  cover_due_end :
+  cover property (@(posedge clk) $fell(share_shed_full_o) && enum_run_i);
 
   // OUTPUT LIMITS
   err_zero_when_stopped :
@@ -204,6 +204,6 @@ bind kvr_share kvr_share_checker #(
     .share_total_dies_q(share_total_dies_q),
     .share_clear       (share_clear),
     .enum_active_count_i(enum_active_count_i),
-    .share_shed_full_o (share_shed_full_o),
-    .share_take_o      (share_take_o)
+    .lock_due_end_i    (lock_due_end_i),
+    .share_shed_full_o (share_shed_full_o)
 );
