@@ -106,8 +106,8 @@ module tb_share;
       .share_shed_count_o (shed_count),
       .lock_mark_ready_i  (1'b0),
       .lock_full_switch_i (1'b0),
-      .share_shed_full_o  (),
-      .share_take_o       ()
+      .lock_due_end_i     (1'b0),
+      .share_shed_full_o  ()
   );
 
   always begin

@@ -114,8 +114,8 @@ module tb_share_shed;
       .share_shed_count_o (shed_count),
       .lock_mark_ready_i  (mark_ready),
       .lock_full_switch_i (full_switch),
-      .share_shed_full_o  (share_full),
-      .share_take_o       (share_take)
+      .lock_due_end_i     (full_switch),
+      .share_shed_full_o  (share_full)
   );
 
   kvr_share #(
@@ -165,8 +165,8 @@ module tb_share_shed;
       .share_shed_count_o (shed_count_follower),
       .lock_mark_ready_i  (mark_ready),
       .lock_full_switch_i (full_switch),
-      .share_shed_full_o  (share_full_follower),
-      .share_take_o       (share_take_follower)
+      .lock_due_end_i     (full_switch),
+      .share_shed_full_o  (share_full_follower)
   );
 
   always begin
