@@ -83,6 +83,7 @@ module kvr_enum #(
     lock_full_switch_i,
     seq_full_phases_i,
     enum_cfg_cancel_o,
+    enum_shed_held_o,
     enum_exchange_o,
     enum_sync_off_o,
     enum_table_send_o,
@@ -183,6 +184,7 @@ module kvr_enum #(
   input wire lock_full_switch_i;
   input wire [KVR_NPHASE_W-1:0] seq_full_phases_i;
   output wire enum_cfg_cancel_o;
+  output wire enum_shed_held_o;
   output wire enum_exchange_o;
   output wire enum_sync_off_o;  // deaf leader, SYNC released
 
@@ -403,6 +405,7 @@ module kvr_enum #(
       .enum_commit_busy_o (enum_commit_busy_o),
       .enum_leader_index_o(enum_leader_index_o),
       .enum_cfg_cancel_o  (enum_cfg_cancel_o),
+      .enum_shed_held_o   (enum_shed_held_o),
       .enum_exchange_o    (enum_exchange_o),
       .run_sync_off_o     (enum_sync_off_o)
   );

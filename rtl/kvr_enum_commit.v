@@ -54,7 +54,8 @@ module kvr_enum_commit #(
     commit_active_o,
     commit_go_ready_o,
     commit_repeat_o,
-    commit_missed_o
+    commit_missed_o,
+    commit_acked_o
 );
   `include "kvr_widths.vh"
   `include "kvr_frames.vh"
@@ -110,9 +111,9 @@ module kvr_enum_commit #(
   // EVENTS OF THE RUN UNIT
   input wire hold_load_i;
   input wire full_i;  // full switch of the lock unit
-  input wire cancel_i;  // pending configuration dropped at a full switch
-  input wire switch_i;
-  input wire fall_off_i;
+  input wire cancel_i;  // our shed commit dropped at a full switch
+  input wire switch_i;  // epoch taken at F
+  input wire fall_off_i;  // F passed without a switch
   input wire yield_i;
   input wire win_i;  // claim window ends, the die leads
   input wire leave_i;
@@ -125,6 +126,7 @@ module kvr_enum_commit #(
   output wire commit_go_ready_o;
   output wire commit_repeat_o;
   output wire commit_missed_o;  // a member went a whole interval without heartbeat
+  output wire commit_acked_o;  // every ACK of our commit in at the last frame start
 
   localparam MISS_W = 3;
   localparam [MISS_W-1:0] MISS_LIMIT = 3'd4;  // four ticks, three whole intervals silent
@@ -144,6 +146,7 @@ module kvr_enum_commit #(
   reg commit_entry_q;  // an entry write waits for its commit
   reg [ENTRY_WAIT_W-1:0] commit_entry_wait_q;
   reg [7:0] commit_settled_q;  // frames since our last switch, saturating
+  reg commit_acked_start_q;
 
   // LEADER DECISIONS
   // The frames ahead of F are measured from the current frame number. A
@@ -179,7 +182,7 @@ module kvr_enum_commit #(
 
   // Membership and table changes and recommits switch every live phase on
   // (A of 0). A replaced commit keeps its own A. A recommit is never a shed
-  // commit, so no full switch cancels it on the dies that held the missed
+  // commit, so no full switch overrides it on the dies that held the missed
   // commit while the die that missed its GO switches it.
   wire membership_change = drop_due || join_due || join_stale || entry_due;
   wire [KVR_NPHASE_W-1:0] commit_active = membership_change ? {KVR_NPHASE_W{1'b0}} :
@@ -206,6 +209,7 @@ module kvr_enum_commit #(
       commit_entry_q <= 1'b0;
       commit_entry_wait_q <= {ENTRY_WAIT_W{1'b0}};
       commit_settled_q <= 8'hff;
+      commit_acked_start_q <= 1'b0;
     end else begin
       // grant held by a joiner
       if (hold_load_i) begin
@@ -236,6 +240,13 @@ module kvr_enum_commit #(
             commit_miss_q[entry*MISS_W+:MISS_W] <= {MISS_W{1'b0}};
           end
         end
+      end
+
+      // ACKs at each frame start, for a full switch at the next
+      if (commit_begin) begin
+        commit_acked_start_q <= 1'b0;
+      end else if (frame_step_i) begin
+        commit_acked_start_q <= commit_own_q && all_acked;
       end
 
       // switches, and a full switch that cancels a shed commit
@@ -343,5 +354,6 @@ module kvr_enum_commit #(
   assign commit_go_ready_o = go_ready;
   assign commit_repeat_o = repeat_due;
   assign commit_missed_o = |(members_i & overdue & ~self_bit_i);
+  assign commit_acked_o = commit_acked_start_q;
 
 endmodule

@@ -68,6 +68,7 @@ module kvr_enum_run #(
     enum_commit_busy_o,
     enum_leader_index_o,
     enum_cfg_cancel_o,
+    enum_shed_held_o,
     enum_exchange_o,
     run_sync_off_o
 );
@@ -157,7 +158,8 @@ module kvr_enum_run #(
   output wire [MAX_DIES-1:0] enum_members_o;
   output wire [KVR_DIE_W-1:0] enum_leader_index_o;  // leader in force
   output wire enum_commit_busy_o;
-  output wire enum_cfg_cancel_o;  // pending configuration dropped at a full switch
+  output wire enum_cfg_cancel_o;  // pending permutation dropped at a full switch
+  output wire enum_shed_held_o;  // shed commit of the members in force held, not overridden
   output wire enum_exchange_o;  // a commit of ours waits for its GO to go out
   output wire run_sync_off_o;  // deaf leader, SYNC released
 
@@ -193,6 +195,7 @@ module kvr_enum_run #(
   reg run_cfg_start_q;
   reg [KVR_NPHASE_W-1:0] run_held_active_q;
   reg [KVR_TIME_W-1:0] run_held_ontime_q;
+  reg run_override_q;  // held shed commit met a full switch
 
   // ACTIVE FRAME HEARD
   reg run_act_valid_q;
@@ -342,6 +345,7 @@ module kvr_enum_run #(
   wire go_ready;
   wire repeat_due;
   wire commit_missed;
+  wire commit_acked;
   wire config_queued = run_pend_config_q || run_pend_active_q ||
       (run_tx_req_q && ((run_tx_type_q == KVR_FT_CONFIG) || (run_tx_type_q == KVR_FT_ACTIVE)));
   wire commit_busy = run_held_q || commit_own;
@@ -356,15 +360,30 @@ module kvr_enum_run #(
   // FRAME START
   wire frame_step = (st_run || hold_i) && dpwm_frame_start_i && !run_align_prev_q;
   wire frame_f = cfg_live && run_held_q && run_f_match_q;
-  // A full switch cancels a pending shed commit, one with the members in
-  // force and A not 0. A commit of the full set, a table entry commit
-  // included, is kept.
+  // A full switch overrides a pending shed commit, one with the members in
+  // force and A not 0: the die keeps its CONFIG and GO but switches no slot
+  // at its F. A commit of the full set, a table entry commit included, is
+  // kept as it is. The leader cancels its own shed commit instead while an
+  // ACK was still missing at its last frame start, because a die that
+  // switched before it held the CONFIG cannot have overridden it.
   wire full_now = running && lock_full_switch_i;
   wire shed_held = run_held_q && (run_held_members_q == run_members_q) &&
       (run_held_active_q != {KVR_NPHASE_W{1'b0}});
-  wire cancel_now = full_now && shed_held;
-  wire switch_now = frame_step && frame_f && run_go_q && !cancel_now;
-  wire fall_off = frame_step && frame_f && !run_go_q && !cancel_now;
+  wire shed_full = full_now && shed_held;
+  wire held_own = run_held_leader_q == start_index_i;
+  wire cancel_now = shed_full && held_own && commit_own && !commit_acked && !run_override_q;
+  wire override_now = shed_full && !cancel_now;
+  wire overridden = run_override_q || override_now;
+
+  // F OF THE PENDING CONFIGURATION
+  // At the F of an overridden commit the die takes its epoch with the full
+  // set in force, or drops it without GO, and stays on in both cases.
+  wire f_step = frame_step && frame_f && !cancel_now;
+  wire switch_now = f_step && run_go_q && !overridden;
+  wire fall_off = f_step && !run_go_q && !overridden;
+  wire over_take = f_step && run_go_q && overridden;
+  wire over_drop = f_step && !run_go_q && overridden;
+  wire epoch_take = switch_now || over_take;
 
   kvr_enum_hear u_hear (
       .clk             (clk),
@@ -377,7 +396,7 @@ module kvr_enum_run #(
       .rx_valid_i      (rx_valid_i),
       .rx_own_i        (rx_own_i),
       .own_fail_i      (own_fail_i),
-      .switch_i        (switch_now),
+      .switch_i        (epoch_take),
       .held_i          (run_held_q),
       .hear_deaf_o     (deaf),
       .hear_quiet_o    (quiet),
@@ -399,7 +418,7 @@ module kvr_enum_run #(
       .frame_num_i       (run_frame_num_q),
       .frame_step_i      (frame_step),
       .held_i            (run_held_q),
-      .held_own_i        (run_held_leader_q == start_index_i),
+      .held_own_i        (held_own),
       .held_members_i    (run_held_members_q),
       .held_frame_i      (run_held_frame_q),
       .held_active_i     (run_held_active_q),
@@ -429,8 +448,8 @@ module kvr_enum_run #(
       .hold_load_i       (hold_load_i),
       .full_i            (full_now),
       .cancel_i          (cancel_now),
-      .switch_i          (switch_now),
-      .fall_off_i        (fall_off),
+      .switch_i          (epoch_take),
+      .fall_off_i        (fall_off || over_drop),
       .yield_i           (act_yield),
       .win_i             (window_done),
       .leave_i           (leave),
@@ -441,7 +460,8 @@ module kvr_enum_run #(
       .commit_active_o   (commit_active),
       .commit_go_ready_o (go_ready),
       .commit_repeat_o   (repeat_due),
-      .commit_missed_o   (commit_missed)
+      .commit_missed_o   (commit_missed),
+      .commit_acked_o    (commit_acked)
   );
 
   // TRANSMIT
@@ -480,6 +500,7 @@ module kvr_enum_run #(
       run_cfg_start_q <= 1'b0;
       run_held_active_q <= {KVR_NPHASE_W{1'b0}};
       run_held_ontime_q <= {KVR_TIME_W{1'b0}};
+      run_override_q <= 1'b0;
       run_act_valid_q <= 1'b0;
       run_act_epoch_q <= {KVR_EPOCH_W{1'b0}};
       run_act_leader_q <= {KVR_DIE_W{1'b0}};
@@ -521,6 +542,7 @@ module kvr_enum_run #(
         run_off_q <= 1'b1;
         run_held_q <= 1'b0;
         run_go_q <= 1'b0;
+        run_override_q <= 1'b0;
         run_act_valid_q <= 1'b0;
         run_active_q <= {KVR_NPHASE_W{1'b0}};
         run_miss_leader_q <= {MISS_W{1'b0}};
@@ -567,6 +589,9 @@ module kvr_enum_run #(
         run_active_q <= {KVR_NPHASE_W{1'b0}};
         run_phases_q <= seq_full_phases_i;
       end
+      if (override_now) begin
+        run_override_q <= 1'b1;
+      end
       if (cancel_now) begin
         run_held_q <= 1'b0;
         run_go_q <= 1'b0;
@@ -575,24 +600,31 @@ module kvr_enum_run #(
         run_pend_go_q <= 1'b0;
       end
 
-      if (switch_now) begin
+      // switch, or the epoch of an overridden commit with the slots in force
+      if (epoch_take) begin
         run_pend_readd_q <= 1'b0;
         run_epoch_q <= run_held_epoch_q;
         run_members_q <= run_held_members_q;
-        run_phases_q <= seq_next_phases_i;
-        run_active_q <= run_held_active_q;
         run_off_q <= deaf;
         run_join_q <= 1'b0;
         if (!newer(run_seen_q, run_held_epoch_q)) begin
           run_seen_q <= run_held_epoch_q;
         end
       end
+      if (switch_now) begin
+        run_phases_q <= seq_next_phases_i;
+        run_active_q <= run_held_active_q;
+      end
+      if (over_take) begin
+        run_active_q <= {KVR_NPHASE_W{1'b0}};
+      end
       if (fall_off) begin
         run_off_q <= 1'b1;
       end
-      if (switch_now || fall_off) begin
+      if (f_step) begin
         run_held_q <= 1'b0;
-        run_go_q   <= 1'b0;
+        run_go_q <= 1'b0;
+        run_override_q <= 1'b0;
       end
 
       // epochs heard
@@ -660,8 +692,9 @@ module kvr_enum_run #(
         run_pend_config_q <= 1'b0;
         run_pend_active_q <= 1'b0;
         run_pend_go_q <= 1'b0;
-        if (run_held_leader_q == start_index_i && !run_go_q) begin
+        if (held_own && !run_go_q) begin
           run_held_q <= 1'b0;
+          run_override_q <= 1'b0;
         end
       end
       if (claim_due) begin
@@ -689,6 +722,7 @@ module kvr_enum_run #(
         if (!hold_same) begin
           run_held_q <= 1'b1;
           run_go_q <= 1'b0;
+          run_override_q <= 1'b0;
           run_held_epoch_q <= rx_epoch;
           run_held_leader_q <= rx_index;
           run_held_members_q <= rx_members;
@@ -710,6 +744,7 @@ module kvr_enum_run #(
         run_top_q <= commit_epoch;
         run_held_q <= 1'b1;
         run_go_q <= 1'b0;
+        run_override_q <= 1'b0;
         run_held_epoch_q <= commit_epoch;
         run_held_leader_q <= start_index_i;
         run_held_members_q <= keep_members;
@@ -737,6 +772,7 @@ module kvr_enum_run #(
         run_candidate_q <= 1'b0;
         run_held_q <= 1'b0;
         run_go_q <= 1'b0;
+        run_override_q <= 1'b0;
         run_pend_config_q <= 1'b0;
         run_pend_active_q <= 1'b0;
         run_pend_go_q <= 1'b0;
@@ -802,9 +838,9 @@ module kvr_enum_run #(
 
   // OUTPUTS
   // Phases are tri-stated once deaf, from the frame start of an activation
-  // frame without GO, and while a newer epoch than ours has been heard. The
-  // frame start cycle itself is cut here, because a phase at offset 0 turns
-  // on in it.
+  // frame without GO unless a full switch overrode its commit, and while a
+  // newer epoch than ours has been heard. The frame start cycle itself is
+  // cut here, because a phase at offset 0 turns on in it.
   wire phases_on = running && !run_off_q && !fall_off && !deaf && !newer(run_seen_q, run_epoch_q);
 
   assign tx_req_o = run_tx_req_q;
@@ -821,7 +857,7 @@ module kvr_enum_run #(
   assign enum_run_o = st_run && !run_join_q;
   assign enum_cfg_start_o = run_cfg_start_q;
   assign enum_cfg_members_o = run_held_members_q;
-  assign enum_cfg_switch_o = frame_f && run_go_q && !cancel_now;
+  assign enum_cfg_switch_o = frame_f && run_go_q && !cancel_now && !overridden;
   assign enum_cfg_active_o = run_held_active_q;
   assign enum_cfg_leader_o = run_held_leader_q;
   assign enum_cfg_ontime_o = run_held_ontime_q;
@@ -835,7 +871,8 @@ module kvr_enum_run #(
   assign run_switch_o = switch_now;
   assign run_retry_o = act_mismatch;
   assign run_no_go_o = fall_off && hold_i;
-  assign enum_cfg_cancel_o = cancel_now;
+  assign enum_cfg_cancel_o = shed_full;
+  assign enum_shed_held_o = running && shed_held && !run_override_q;
   assign enum_exchange_o = run_leader_q && commit_own &&
       (!run_go_q || run_pend_go_q || config_queued);
   // A deaf leader releases SYNC, because a new leader may be elected while
