@@ -58,7 +58,18 @@ module kvr_enum_checker #(
     input logic [DIE_W-1:0] join_hold_leader,
     input logic [MAX_DIES-1:0] enum_members_o,
     input logic [15:0] share_interval_i,
-    input logic phases_off
+    input logic phases_off,
+    input logic [5:0] enum_active_count_o,
+    input logic enum_shed_held_o,
+    input logic run_override_q,
+    input logic overridden,
+    input logic at_f,  // frame start that begins F of the held commit
+    input logic run_go_q,
+    input logic run_off_q,
+    input logic deaf,
+    input logic fall_off,
+    input logic over_take,
+    input logic own_cancel
 );
   localparam [STATE_W-1:0] ST_LISTEN = 3'd0;
   localparam [STATE_W-1:0] ST_CONTEND = 3'd1;
@@ -258,7 +269,7 @@ module kvr_enum_checker #(
       go_seen  <= 1'b1;
       go_epoch <= rx_id_i[4:0];
       go_frame <= rx_payload_i[6:0];
-    end else if (dpwm_frame_start_i && enum_cfg_switch_o) begin
+    end else if ((dpwm_frame_start_i && enum_cfg_switch_o) || over_take) begin
       go_seen <= 1'b0;
     end
   end
@@ -279,17 +290,58 @@ module kvr_enum_checker #(
   assert property (p_switch_frame)
   else $error("kvr_enum_checker: switch into another epoch or frame than the GO named");
 
+  a_take_go :
+  assert property (@(posedge clk) disable iff (!checking) over_take |-> go_seen)
+  else $error("kvr_enum_checker: overridden commit taken without a GO on the bus");
+
+  a_take_frame :
+  assert property (@(posedge clk) disable iff (!checking) over_take |=>
+      enum_epoch_o == $past(go_epoch) && enum_frame_num_o[9:0] == {$past(go_frame), 3'b000})
+  else $error("kvr_enum_checker: overridden commit taken into another epoch or frame than its GO");
+
   // The first cycle after the reset release is left out. Verilator flagged a
   // change there from random initial state that no other sampling showed.
   property p_epoch_only_at_switch;
     @(posedge clk) disable iff (!checking) $past(checking) && !$stable(
         enum_epoch_o
     ) |-> $past(
-        switching || hold_load
+        switching || hold_load || over_take
     );
   endproperty
   assert property (p_epoch_only_at_switch)
   else $error("kvr_enum_checker: epoch changed outside a switch or a grant");
+
+  // OVERRIDDEN SHED COMMIT
+  // A full switch overrides a held shed commit. At its F the die moves no
+  // slot, takes the epoch with A of 0 when it holds GO, and stays on either
+  // way.
+  a_override_no_switch :
+  assert property (@(posedge clk) disable iff (!checking) at_f && overridden |-> !enum_cfg_switch_o)
+  else $error("kvr_enum_checker: configuration switch signalled at F of an overridden commit");
+
+  a_override_no_own_a :
+  assert property (@(posedge clk) disable iff (!checking) over_take |=> enum_active_count_o == '0)
+  else $error("kvr_enum_checker: overridden commit switched with its own A");
+
+  a_override_on :
+  assert property (@(posedge clk) disable iff (!checking) at_f && overridden |-> !fall_off)
+  else $error("kvr_enum_checker: die tri-stated at F of an overridden commit");
+
+  a_override_stays_on :
+  assert property (@(posedge clk) disable iff (!checking)
+      at_f && overridden && !run_off_q && !deaf |=> !run_off_q)
+  else $error("kvr_enum_checker: die turned off at F of an overridden commit");
+
+  a_override_not_shed_held :
+  assert property (@(posedge clk) disable iff (!checking) run_override_q |-> !enum_shed_held_o)
+  else $error("kvr_enum_checker: enum_shed_held_o high with the held commit overridden");
+
+  cover_override_go :
+  cover property (@(posedge clk) disable iff (!checking) at_f && overridden && run_go_q);
+  cover_override_no_go :
+  cover property (@(posedge clk) disable iff (!checking) at_f && overridden && !run_go_q);
+  cover_own_cancel :
+  cover property (@(posedge clk) disable iff (!checking) own_cancel);
 
   // ACTIVE AND JOIN FRAMES
   logic tx_req_prev;
@@ -513,5 +565,16 @@ bind kvr_enum kvr_enum_checker #(
     .join_hold_leader  (join_hold_leader),
     .enum_members_o    (enum_members_o),
     .share_interval_i  (share_interval_i),
-    .phases_off        (~|enum_active_mask_o)
+    .phases_off        (~|enum_active_mask_o),
+    .enum_active_count_o(enum_active_count_o),
+    .enum_shed_held_o  (enum_shed_held_o),
+    .run_override_q    (u_run.run_override_q),
+    .overridden        (u_run.overridden),
+    .at_f              (u_run.frame_step && u_run.frame_f),
+    .run_go_q          (u_run.run_go_q),
+    .run_off_q         (u_run.run_off_q),
+    .deaf              (u_run.deaf),
+    .fall_off          (u_run.fall_off),
+    .over_take         (u_run.over_take),
+    .own_cancel        (u_run.cancel_now)
 );
