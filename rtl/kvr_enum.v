@@ -85,7 +85,6 @@ module kvr_enum #(
     enum_cfg_cancel_o,
     enum_shed_held_o,
     enum_exchange_o,
-    enum_shed_held_o,
     enum_sync_off_o,
     enum_table_send_o,
     enum_joining_o,
@@ -187,7 +186,6 @@ module kvr_enum #(
   output wire enum_cfg_cancel_o;
   output wire enum_shed_held_o;
   output wire enum_exchange_o;
-  output wire enum_shed_held_o;  // a shed commit of the members in force is pending
   output wire enum_sync_off_o;  // deaf leader, SYNC released
 
   // JOIN
@@ -409,7 +407,6 @@ module kvr_enum #(
       .enum_cfg_cancel_o  (enum_cfg_cancel_o),
       .enum_shed_held_o   (enum_shed_held_o),
       .enum_exchange_o    (enum_exchange_o),
-      .enum_shed_held_o   (enum_shed_held_o),
       .run_sync_off_o     (enum_sync_off_o)
   );
 

@@ -70,7 +70,6 @@ module kvr_enum_run #(
     enum_cfg_cancel_o,
     enum_shed_held_o,
     enum_exchange_o,
-    enum_shed_held_o,
     run_sync_off_o
 );
   `include "kvr_widths.vh"
@@ -162,7 +161,6 @@ module kvr_enum_run #(
   output wire enum_cfg_cancel_o;  // pending permutation dropped at a full switch
   output wire enum_shed_held_o;  // shed commit of the members in force held, not overridden
   output wire enum_exchange_o;  // a commit of ours waits for its GO to go out
-  output wire enum_shed_held_o;  // a shed commit of the members in force is pending
   output wire run_sync_off_o;  // deaf leader, SYNC released
 
   localparam P = PHASES_PER_DIE;

@@ -191,7 +191,7 @@ module kvr_lock_mark #(
   // Only the frame start cycle reads it. N and the held commit change at
   // frame-numbered switches, so every die sees the same need at a given
   // frame start, and across a drop's F it stays up.
-  wire mark_need = (seq_full_held_i && (enum_phases_i != seq_full_phases_i)) || enum_shed_held_i;
+  wire mark_need = !seq_full_held_i || (enum_phases_i != seq_full_phases_i) || enum_shed_held_i;
 
   // FOLLOWER MARK
   // The low time counts from the accepted fall, so a fall outside the
@@ -221,8 +221,8 @@ module kvr_lock_mark #(
   // was due by count W + LINE_DELAY + DUE_SKEW. A follower that needs the
   // full set and has no plain or marked reading of that frame's pulse takes
   // the next frame start as a full switch with its phases held off, and
-  // repeats it at every frame start, which cancels any shed commit it holds,
-  // until the wait below, a commit switch or a mark ends it.
+  // repeats it at every frame start, which overrides any shed commit it
+  // holds, until the wait below, a commit switch or a mark ends it.
   localparam [KVR_COUNT_W-1:0] DUE_SKEW = 10'd16;
   wire [KVR_COUNT_W-1:0] mark_window_limit = {2'b00, capture_window_i} + DUE_SKEW;
   wire [KVR_COUNT_W-1:0] mark_due_limit = mark_window_limit + {2'b00, line_delay_i};
@@ -233,13 +233,16 @@ module kvr_lock_mark #(
   // WAIT FOR THE MARK
   // Every die, the leader too, counts frame starts from the first one that
   // closes a due frame. The due frames of two dies differ by at most one, so
-  // a die that needs the full set and has seen no mark by WAIT_HOLD holds
-  // its phases off for one frame and takes the full set at WAIT_SWITCH, and
-  // no die then meets a phase of another set in its slot. The wait ends at
-  // WAIT_SWITCH whether or not the die switches.
+  // a die that needs the full set by WAIT_HOLD holds its phases off for one
+  // frame and takes the full set at WAIT_SWITCH, and no die then meets a
+  // phase of another set in its slot. A mark does not end the wait: a die
+  // that switched at one switches again at WAIT_SWITCH, so the last switch
+  // of every die lies within a frame of the others' and overrides a shed
+  // commit taken after the mark.
   localparam [WAIT_W-1:0] WAIT_HOLD = 3'd5;
   localparam [WAIT_W-1:0] WAIT_SWITCH = 3'd6;
   reg [WAIT_W-1:0] mark_wait_q;  // 0 while not waiting
+  reg mark_marked_q;  // a full switch from a mark in this wait
   wire mark_own = mark_sent_q && mark_leader_i;
   wire mark_marked = dpwm_frame_start_i && (mark_own || mark_taken);
   wire mark_wait_hold = dpwm_frame_start_i && mark_running_i && (mark_wait_q == WAIT_HOLD) &&
@@ -252,14 +255,13 @@ module kvr_lock_mark #(
       (mark_wait_end && seq_full_held_i);
   wire mark_blind = mark_blind_start || (dpwm_frame_start_i && mark_blind_q);
 
-  wire mark_switch = dpwm_frame_start_i && seq_full_held_i &&
-      (mark_own || mark_taken || mark_blind || (mark_wait_end && mark_need));
+  wire mark_switch = dpwm_frame_start_i && seq_full_held_i && (mark_own || mark_taken ||
+      mark_blind || (mark_wait_end && (mark_need || mark_marked_q)));
 
-  // A held switch leaves the share unit due, so only a mark or the end of
-  // the wait ends it, and the due input falls a cycle later. The frame that
-  // such a frame start begins is therefore not due.
+  // Only the end of the wait ends the share unit's due flag, and the due
+  // input falls a cycle later, so the frame that it begins is not due.
   reg mark_ended_q;
-  wire mark_due_end = mark_marked || mark_wait_end;
+  wire mark_due_end = mark_wait_end;
   wire mark_send = dpwm_frame_start_i && mark_ready && share_full_i && mark_need &&
       !enum_exchange_i && !mark_switch;
 
@@ -275,6 +277,7 @@ module kvr_lock_mark #(
       mark_double_q <= 1'b0;
       mark_ended_q <= 1'b0;
       mark_wait_q <= {WAIT_W{1'b0}};
+      mark_marked_q <= 1'b0;
     end else begin
       if (dpwm_frame_start_i) begin
         mark_sent_q <= mark_send;
@@ -317,10 +320,16 @@ module kvr_lock_mark #(
         mark_falls_q <= mark_falls_q + 1'b1;
       end
 
-      if (!mark_running_i || mark_marked || mark_wait_end) begin
+      if (!mark_running_i || mark_wait_end) begin
         mark_wait_q <= {WAIT_W{1'b0}};
       end else if (dpwm_frame_start_i && (mark_wait_q != {WAIT_W{1'b0}} || mark_due_q)) begin
         mark_wait_q <= mark_wait_q + 1'b1;
+      end
+
+      if (!mark_running_i || mark_wait_end) begin
+        mark_marked_q <= 1'b0;
+      end else if (mark_marked && seq_full_held_i) begin
+        mark_marked_q <= 1'b1;
       end
 
       if (mark_blind_end) begin

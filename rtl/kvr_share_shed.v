@@ -54,7 +54,7 @@ module kvr_share_shed (
   // FULL SWITCH
   input wire lock_mark_ready_i;  // the lock unit can send the mark
   input wire lock_full_switch_i;
-  input wire lock_due_end_i;  // full switch with phases enabled, or the end of the wait
+  input wire lock_due_end_i;  // the wait for the mark has ended
 
   // REQUEST
   output wire share_shed_req_o;

@@ -94,9 +94,20 @@ module kvr_lock_checker #(
       seq_full_held_i && !lock_full_switch_o)
   else $error("mark sent without the full set due, or with a GO outstanding");
 
-  // The die needs the full switch while its set in force is not the full set
-  // or it holds a pending shed commit of the members in force.
-  wire need = (seq_full_held_i && enum_phases_i != seq_full_phases_i) || enum_shed_held_i;
+  // The die needs the full switch while its set in force is not the full
+  // set, it holds no full set, or it holds a pending shed commit of the
+  // members in force that no full switch has overridden.
+  wire need = !seq_full_held_i || enum_phases_i != seq_full_phases_i || enum_shed_held_i;
+
+  // A full switch from a mark, sent or taken, since the wait started.
+  logic marked_in_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) marked_in_wait_q <= 1'b0;
+    else if (!enum_sync_en_i || (dpwm_frame_start_i && lock_mark_wait == 3'd6)) marked_in_wait_q <= 1'b0;
+    else if (dpwm_frame_start_i && lock_full_switch_o && ((leader && mark_sent_q) || mark_taken))
+      marked_in_wait_q <= 1'b1;
+  end
 
   mark_only_with_need :
   assert property (@(posedge clk) disable iff (!rst_n) dpwm_frame_start_i && marked |-> need)
@@ -148,9 +159,10 @@ module kvr_lock_checker #(
   cover_taken_while_holding :
   cover property (@(posedge clk) disable iff (!rst_n) dpwm_frame_start_i && mark_taken && lock_hold_o);
 
-  // The wait for the mark ends at its sixth frame start. A die that needs
-  // the full set holds at the fifth and switches with its phases on at the
-  // sixth, and a die that neither needs it nor holds makes no switch.
+  // The wait for the mark ends at its sixth frame start, also after a mark.
+  // A die that needs the full set holds at the fifth and switches with its
+  // phases on at the sixth, as does a die that switched at a mark in the
+  // wait, and a die that did neither and holds nothing makes no switch.
   leader_switch_after_mark :
   assert property (@(posedge clk) disable iff (!rst_n) lock_full_switch_o && leader |->
       mark_sent_q || lock_mark_wait == 3'd5 || lock_mark_wait == 3'd6)
@@ -159,21 +171,25 @@ module kvr_lock_checker #(
   wait_switch_on_time :
   assert property (@(posedge clk) disable iff (!rst_n)
       dpwm_frame_start_i && enum_sync_en_i && seq_full_held_i && lock_mark_wait == 3'd6 &&
-      (need || lock_hold_o) |-> lock_full_switch_o)
+      (need || lock_hold_o || marked_in_wait_q) |-> lock_full_switch_o)
   else $error("no full switch at the end of the wait for the mark");
 
   wait_switch_only_with_need :
   assert property (@(posedge clk) disable iff (!rst_n)
       dpwm_frame_start_i && lock_mark_wait == 3'd6 && lock_full_switch_o &&
-      !(leader && mark_sent_q) && !mark_taken |-> need || lock_hold_o)
-  else $error("full switch at the end of the wait without need or a hold");
+      !(leader && mark_sent_q) && !mark_taken |-> need || lock_hold_o || marked_in_wait_q)
+  else $error("full switch at the end of the wait without need, a hold or a mark");
 
-  // The share unit's due flag ends only at a mark, sent or taken, or at the
-  // end of the wait, so a held switch at D + 5 leaves it up.
-  due_end_at_mark_or_wait_end :
+  // The share unit's due flag ends only at the end of the wait, so a held
+  // switch or a mark leaves it up.
+  due_end_at_wait_end :
   assert property (@(posedge clk) disable iff (!rst_n) lock_due_end_o |->
-      dpwm_frame_start_i && ((leader && mark_sent_q) || mark_taken || lock_mark_wait == 3'd6))
-  else $error("due ended away from a mark or the end of the wait");
+      dpwm_frame_start_i && lock_mark_wait == 3'd6)
+  else $error("due ended away from the end of the wait");
+
+  cover_wait_switch_after_mark :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      dpwm_frame_start_i && lock_mark_wait == 3'd6 && lock_full_switch_o && marked_in_wait_q && !need);
 
   cover_wait_end_without_switch :
   cover property (@(posedge clk) disable iff (!rst_n)
