@@ -879,7 +879,8 @@ module tb_lock;
       end
       if (hold_end) wait_hold <= 1'b0;
       else if (hold_start) wait_hold <= 1'b1;
-      due_frame <= share_full && !enabled;
+      // the due input is still high at the frame start that ends the wait
+      due_frame <= share_full && !enabled && !wait_end;
       frame_enabled <= enabled;
     end else if (scenario == MARK) begin
       if (share_full && !frame_enabled &&
@@ -1752,7 +1753,6 @@ module tb_lock;
     logic [PHASES_PER_DIE-1:0] full_used;
     int turn_on[PHASES_PER_DIE];
     bit ended;
-    bit switched_last;
     bit held_last;
     bit enabled_last;
     int held;
@@ -1775,7 +1775,6 @@ module tb_lock;
       while (!frame_start) @(posedge clk);
       ended = due_end === 1'b1;
       switched = full_switch === 1'b1;
-      switched_last = switched;
       hold_frame = lock_slot_valid === '0;
       if (switched) begin
         checks++;
@@ -1824,9 +1823,6 @@ module tb_lock;
                      what, ended, enabled, held, enabled_wanted, held_wanted));
     $display("mark: %s, %0d full switches so far, %0d enabled and %0d held in the round", what,
              full_switches, enabled, held);
-    // The due input is still high at a D + 6 that makes no switch, so that
-    // frame is flagged and a second wait follows. It ends before the next round.
-    if (ended && !switched_last) wait_frames(8);
   endtask
 
   task automatic mark_leader();
@@ -1940,8 +1936,8 @@ module tb_lock;
     mark_round("short period", 2, 0);
 
     // A commit switch at the frame start of a full switch wins. Its N
-    // differs from the full set's, so the wait goes on to a hold at D + 5
-    // and the full set at D + 6.
+    // differs from the full set's, so the leader marks again and switches
+    // at the next frame start and at D + 6.
     configure(PERIOD_DEFAULT, 8, spread_slots(8, 0), 4'b0011);
     check_applied();
     full_inputs(16, 0, '1);
@@ -1973,7 +1969,7 @@ module tb_lock;
       slots = next_slots;
       slot_valid = next_valid;
     end
-    mark_round("after a commit at a full switch", 1, 1);
+    mark_round("after a commit at a full switch", 2, 0);
 
     // With no full set held the wait ends in a hold that only a commit
     // switch ends. The held shed commit makes the need.
@@ -2016,7 +2012,7 @@ module tb_lock;
   localparam int FOLLOW_ROUNDS = 17;
   localparam int STOP_ROUND = 15;  // the stand-in leader stops
   localparam int WAIT_SWITCH = 6;  // frame starts from D to the end of the wait
-  localparam int FOLLOW_FRAMES = 17;  // frame starts of a round after D
+  localparam int FOLLOW_FRAMES = 10;  // frame starts of a round from D
 
   int follow_round;
   int full_switches_follow;

@@ -320,8 +320,9 @@ module tb_share_shed;
         count = 0;
       end
       lock_wait[die] = count;
+      // the due output is still high at the frame start that ends the wait
       lock_enabled_frame[die] = enabled;
-      lock_flag[die] = due && !enabled;
+      lock_flag[die] = due && !enabled && !wait_end;
 
       // the leader's mark, for the next frame start
       if (die == 0) begin
