@@ -1149,9 +1149,9 @@ set held is a full switch, and that the wait never counts past 6.
                                               at D + 6
   N 8, width 3, a commit of the full set at   no hold at D + 5, no switch at
   D + 2                                       D + 6
-  commit switch at the frame start of a       commit set applied, then a held
-  full switch (N 12 against 16)               switch at D + 5 and the full set at
-                                              D + 6
+  commit switch at the frame start of a       commit set applied, then a second
+  full switch (N 12 against 16)               mark, full switch at the next frame
+                                              start and again at D + 6
   no full set held, shed commit held          no full switch, hold from D + 5
                                               until a commit switch
   ==========================================  ==================================
@@ -1225,18 +1225,16 @@ set held is a full switch, and that the wait never counts past 6.
          shed commit held
   =====  =================================  ====================================
 
-  ``tb_lock_mark_follow_400ppm`` runs the same rounds at 400 ppm. Every
-  round runs 17 frame starts past D, so a second wait that follows a D + 6
-  with no switch (below) ends inside the round.
+  ``tb_lock_mark_follow_400ppm`` runs the same rounds at 400 ppm.
 
   A first full switch from a mark must lie within 4 counts of the leader's
   next frame start, and the first enabled full switch must carry the
   full-set offsets.
 
-  At a D + 6 that makes no switch ``share_full_i`` is still high, so that
-  frame is flagged and the model counts a second wait from the next frame
-  start, with its own end six frames later. The rounds of ``tb_lock_mark``
-  that end this way wait eight frames before the next round.
+  The due input is still high in the frame start cycle of D + 6, because
+  the share unit clears it there. The model does not flag that frame from
+  it, so a D + 6 that makes no switch starts no second wait. This page
+  does not state that rule.
 
 The hold that ends at a commit switch on a follower, and the due flag in
 the frame after a full switch, are not driven by ``tb_lock``. The stack

@@ -863,8 +863,10 @@ each frame from F - 4 to F + 4 around a 4 to 3 drop, ``make sweep``) passed
 on the design before the hold and were not run again, and
 ``sweep_reslot_full_step_d8p4`` was not run again after the pulse bands,
 the second-fall rule and the held shed commit input came in. The unit
-tests ``tb_lock_mark``, ``tb_lock_mark_follow`` and ``tb_share_shed_*`` pass
-in both simulators on this design. The stack tests above were not run in
+tests ``tb_lock_mark``, ``tb_lock_mark_follow``,
+``tb_lock_mark_follow_400ppm``, ``tb_lock_mark_narrow`` and
+``tb_share_shed_*`` pass in both simulators on the design in which every
+die is due after every all-on (``make test``). The stack tests above were not run in
 Verilator.
 
 Verification
