@@ -47,6 +47,7 @@ module kvr_share #(
     lock_mark_ready_i,
     lock_full_switch_i,
     lock_due_end_i,
+    enum_shed_held_i,
     share_shed_full_o
 );
   `include "kvr_widths.vh"
@@ -108,7 +109,8 @@ module kvr_share #(
   output wire [KVR_NPHASE_W-1:0] share_shed_count_o;
   input wire lock_mark_ready_i;
   input wire lock_full_switch_i;
-  input wire lock_due_end_i;  // full switch with phases enabled, or the end of the wait
+  input wire lock_due_end_i;  // the wait for the mark has ended
+  input wire enum_shed_held_i;  // a drop of the members in force is pending, not overridden
   output wire share_shed_full_o;
 
   localparam COUNT_W = 3;  // active phases of one die
@@ -438,6 +440,7 @@ module kvr_share #(
       .lock_mark_ready_i  (lock_mark_ready_i),
       .lock_full_switch_i (lock_full_switch_i),
       .lock_due_end_i     (lock_due_end_i),
+      .enum_shed_held_i   (enum_shed_held_i),
       .share_shed_req_o   (share_shed_req_o),
       .share_shed_count_o (share_shed_count_o),
       .share_shed_full_o  (share_shed_full_o)

@@ -18,6 +18,7 @@ module kvr_share_shed (
     lock_mark_ready_i,
     lock_full_switch_i,
     lock_due_end_i,
+    enum_shed_held_i,
     share_shed_req_o,
     share_shed_count_o,
     share_shed_full_o
@@ -55,6 +56,7 @@ module kvr_share_shed (
   input wire lock_mark_ready_i;  // the lock unit can send the mark
   input wire lock_full_switch_i;
   input wire lock_due_end_i;  // the wait for the mark has ended
+  input wire enum_shed_held_i;  // a drop of the members in force is pending, not overridden
 
   // REQUEST
   output wire share_shed_req_o;
@@ -73,24 +75,29 @@ module kvr_share_shed (
   wire share_shed_open = enum_run_i && enum_leader_i && !enum_commit_busy_i && !vloop_all_on_i;
   wire share_shed_req = share_shed_req_q && share_shed_open;
 
+  // COUNT IN FORCE
+  wire share_shed_full = (enum_active_count_i == {KVR_NPHASE_W{1'b0}}) ||
+      (enum_active_count_i >= share_live_total_i);
+  wire [KVR_NPHASE_W-1:0] share_shed_count = share_shed_full ? share_live_total_i :
+                                                               enum_active_count_i;
+
+  // A full switch that found A of 0 in force and no drop pending changed
+  // nothing, so it neither restarts the dwell nor asks for a commit.
+  wire share_shed_changed = lock_full_switch_i &&
+      ((enum_active_count_i != {KVR_NPHASE_W{1'b0}}) || enum_shed_held_i);
+
   // FRAMES SINCE THE LAST COMMIT
   reg [DWELL_W-1:0] share_shed_frames_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       share_shed_frames_q <= {DWELL_W{1'b0}};
-    end else if (!enum_run_i || enum_commit_busy_i || share_shed_req || lock_full_switch_i) begin
+    end else if (!enum_run_i || enum_commit_busy_i || share_shed_req || share_shed_changed) begin
       share_shed_frames_q <= {DWELL_W{1'b0}};
     end else if (dpwm_frame_start_i && !(&share_shed_frames_q)) begin
       share_shed_frames_q <= share_shed_frames_q + 1'b1;
     end
   end
-
-  // COUNT IN FORCE
-  wire share_shed_full = (enum_active_count_i == {KVR_NPHASE_W{1'b0}}) ||
-      (enum_active_count_i >= share_live_total_i);
-  wire [KVR_NPHASE_W-1:0] share_shed_count = share_shed_full ? share_live_total_i :
-                                                               enum_active_count_i;
 
   // ADD AFTER ALL-ON
   // A full switch is confirmed by a commit of the full set, which brings a
@@ -110,7 +117,7 @@ module kvr_share_shed (
       share_shed_all_on_q <= vloop_all_on_i;
       if (!enum_run_i || share_shed_req) begin
         share_shed_confirm_q <= 1'b0;
-      end else if (lock_full_switch_i) begin
+      end else if (share_shed_changed) begin
         share_shed_confirm_q <= 1'b1;
       end
 

@@ -742,6 +742,7 @@ module kvr_top #(
       .lock_mark_ready_i  (lock_mark_ready),
       .lock_full_switch_i (lock_full_switch),
       .lock_due_end_i     (lock_due_end),
+      .enum_shed_held_i   (enum_shed_held),
       .share_shed_full_o  (share_shed_full)
   );
 

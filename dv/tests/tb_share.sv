@@ -107,6 +107,7 @@ module tb_share;
       .lock_mark_ready_i  (1'b0),
       .lock_full_switch_i (1'b0),
       .lock_due_end_i     (1'b0),
+      .enum_shed_held_i   (1'b0),
       .share_shed_full_o  ()
   );
 

@@ -69,6 +69,8 @@ module tb_share_shed;
   wire shed_req_follower;
   wire [5:0] shed_count_follower;
   logic full_switch_follower;
+  logic shed_held_leader;  // enumeration's pending shed commit, not overridden
+  logic shed_held_follower;
   logic due_end_follower;
   wire share_full_follower;
 
@@ -120,6 +122,7 @@ module tb_share_shed;
       .lock_mark_ready_i  (mark_ready),
       .lock_full_switch_i (full_switch),
       .lock_due_end_i     (due_end),
+      .enum_shed_held_i   (shed_held_leader),
       .share_shed_full_o  (share_full)
   );
 
@@ -171,6 +174,7 @@ module tb_share_shed;
       .lock_mark_ready_i  (mark_ready),
       .lock_full_switch_i (full_switch_follower),
       .lock_due_end_i     (due_end_follower),
+      .enum_shed_held_i   (shed_held_follower),
       .share_shed_full_o  (share_full_follower)
   );
 
@@ -336,7 +340,11 @@ module tb_share_shed;
     end
   endtask
 
+  // Enumeration drops its held flag in the cycle after the override, so the
+  // flag is taken before the stand-in switches.
   always @(negedge clk) begin
+    shed_held_leader = rst_n && shed_held(0);
+    shed_held_follower = rst_n && shed_held(1);
     frame_start = 1'b0;
     full_switch = 1'b0;
     full_switch_follower = 1'b0;
@@ -677,6 +685,9 @@ module tb_share_shed;
       int count;
       bit full_due;
       bit full_due_follower;
+      bit full_changed;  // a full switch that found phases shed or a drop held
+
+      full_changed = full_switch && (active_count != 0 || shed_held_leader);
 
       // request check
       expect_req = 1'b0;
@@ -784,7 +795,7 @@ module tb_share_shed;
       end
 
       // dwell counter and add after all-on
-      if (!run || busy || expect_req || full_switch) m_frames = 0;
+      if (!run || busy || expect_req || full_changed) m_frames = 0;
       else if (frame_start && m_frames != 65535) m_frames++;
       if (!run) m_add_due = 1'b0;
       else if (m_all_on_last && !all_on) m_add_due = 1'b1;
@@ -807,7 +818,7 @@ module tb_share_shed;
       m_all_on_last_follower = all_on_follower;
       m_all_on_last = all_on;
       if (!run || expect_req) m_confirm = 1'b0;
-      else if (full_switch) m_confirm = 1'b1;
+      else if (full_changed) m_confirm = 1'b1;
 
       // SHARE frames of members
       if (rx_valid && rx_type == FT_SHARE && rx_id[7:5] < MAX_DIES && members[rx_id[7:5]]) begin
@@ -1124,10 +1135,12 @@ module tb_share_shed;
                          lock_switches[1] - switches[1], lock_held[0] - held[0],
                          lock_held[1] - held[1]));
       end else begin
+        // The commit of rule 2 may switch at D + 5 and end the hold there,
+        // and then no switch follows at D + 6.
         if (marks_sent != marks || n_rule2 == rule2s ||
-            lock_switches[0] - switches[0] != lock_held[0] - held[0] ||
+            lock_switches[0] - switches[0] > lock_held[0] - held[0] ||
             lock_held[0] - held[0] > 1)
-          fail($sformatf("round %0d: %0d marks, %0d commits by rule 2, %0d full switches and %0d held, expected no mark, rule 2, and a hold at D + 5 only with a switch at D + 6",
+          fail($sformatf("round %0d: %0d marks, %0d commits by rule 2, %0d full switches and %0d held, expected no mark, rule 2, at most a hold at D + 5, and a switch at D + 6 only after it",
                          round, marks_sent - marks, n_rule2 - rule2s,
                          lock_switches[0] - switches[0], lock_held[0] - held[0]));
       end
