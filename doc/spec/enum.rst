@@ -1135,10 +1135,22 @@ enum_twin_start_first   three dies, 0 and 2 as the twins, the first ENUM lost
                         CHARGE then, and voids on that START
 enum_shed_full1, _2     three dies, a shed commit each round and a full switch
                         on every die before the GO, after it, at the commit's
-                        own F or not at all, with A in force 0 or not. Every
-                        full switch cancels the held shed commit, and each
-                        die's cancels, switch at F, A, epoch, N, busy flag and
-                        tri-state must match
+                        own F or not at all, with A in force 0 or not. A full
+                        switch overrides the held shed commit: a die with the
+                        GO takes the epoch at F with A 0 and N of the full set
+                        and no ``enum_cfg_switch_o``, a die without it drops
+                        the commit, and no die tri-states. The leader cancels
+                        its own commit when an ACK was missing at its frame
+                        start before the switch. Added rounds put the
+                        followers' switch at F and the leader's a frame later,
+                        and the reverse, lose the GO at index 1 (dropped at F
+                        with no tri-state, then the newer-epoch tri-state and
+                        the recommit), and lose the ACK of index 2 at the
+                        leader (cancel, then a commit of the full set with a
+                        newer epoch that the followers take in place of the
+                        held CONFIG). Each die's cancels, switches, A, epoch
+                        and the frame it changes, N, busy flag, tri-state and
+                        ``enum_shed_held_o`` in every cycle must match
 enum_recommit_old_epoch phases shed, then the GO of the next shed commit lost
                         at one die. The recommit's ACTIVE and the pending A on
                         every die must be 0, and every die ends with every
@@ -1167,8 +1179,13 @@ or JOIN. The run-time tests use 284-cycle frames and check that every
 switching die switches at F, 672 to 680 frames after the commit start, into
 the expected epoch, members and N, that no die switches before its
 sequencer stand-in is ready, and that two dies with phases on always hold
-the same epoch and N. ``kvr_enum_checker`` asserts that a die switches only
-with a GO for that epoch and frame seen on the bus, that the epoch changes
+the same epoch and N, unless both are on the full set of a full switch with
+no commit switched since. In ``enum_shed_full1`` and ``_2``
+``enum_shed_held_o`` is compared in every cycle with the rule, except the
+two cycles after a frame start, a commit start or a change of
+``enum_run_o``, where either cycle of an edge is taken.
+``kvr_enum_checker`` asserts that a die switches only with a GO for that
+epoch and frame seen on the bus, that the epoch changes
 only at a switch or when a joiner takes its grant, that a leader's commit
 takes the epoch one above the newest it knows, and that a die leads only at
 the end of a claim window with no lower LEADER_CLAIM heard. It also asserts

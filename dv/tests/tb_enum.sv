@@ -158,7 +158,7 @@ module tb_enum #(
   int watch_die;
   logic [7:0] watch_id;  // id of the JOIN lost at the leader
   logic two_starters = 1'b0;  // two dies in RING with the leader flag at once
-  int full_requests;  // full switches asked of the lock stand-in
+  int full_at[DUTS];  // frame begun by the die's next full switch, -1 for none
   logic [5:0] full_phases;  // N of the full set
 
   // DUT SIGNALS
@@ -216,13 +216,25 @@ module tb_enum #(
   logic [DUTS-1:0] commit_busy;
   logic [DUTS-1:0] cfg_cancel;
   logic [DUTS-1:0] exchange;
+  logic [DUTS-1:0] shed_held;
   logic [DUTS-1:0] full_switch;
-  int full_taken[DUTS];  // full switch requests served at the die
+  logic [DUTS-1:0] on_full;  // full-set slots since the last full switch, no commit switch since
+  int full_count[DUTS];  // full switches served at the die
   int cancel_count[DUTS];
   int cancel_frame[DUTS];  // frame number begun by the frame start of the last cancel
   int full_frame[DUTS];  // and of the last full switch
   int cfg_starts[DUTS];  // pending configurations taken
   int pending_f[DUTS];  // F of the last CONFIG a follower took
+  logic [7:0] lead_config_id[DUTS];  // id of the leader's own last CONFIG
+  logic [7:0] lead_acked[DUTS];  // indices whose ACK of that CONFIG the leader has
+  logic [DUTS-1:0] lead_acks_full;  // every ACK in at the last frame start
+  logic [DUTS-1:0] full_keep;  // every ACK in at the frame start before the last full switch
+  logic [DUTS-1:0] full_ack_near;  // an ACK within a cycle of that frame start
+  int go_count[DUTS];  // CONFIG frames with GO delivered, own included
+  logic [7:0] go_id[DUTS];  // and the id of the last
+  int off_count[DUTS];  // falls of the active mask to 0 in RUN
+  int epoch_frame[DUTS];  // frame in which the epoch last changed
+  int held_errors[DUTS];  // cycles in which enum_shed_held_o differed from the rule
   logic [DUTS-1:0] sync_off;  // deaf leader, SYNC released
   longint join_time[DUTS];  // last cycle in JOIN
   logic [DUTS-1:0] table_send;
@@ -709,13 +721,19 @@ module tb_enum #(
 
     // switches, commits and tri-states seen at this die
     logic [P-1:0] active_prev;
+    logic [4:0] epoch_prev;
     always @(posedge clk[d] or negedge rst_n[d]) begin
       if (!rst_n[d]) begin
         switch_count[d] <= 0;
         commit_count[d] <= 0;
         active_prev <= '0;
+        off_count[d] <= 0;
+        epoch_prev <= '0;
+        epoch_frame[d] <= -1;
       end else begin
         active_prev <= active_mask[d];
+        epoch_prev  <= epoch[d];
+        if (epoch[d] != epoch_prev) epoch_frame[d] <= int'(frame_num[d]);
         if (frame_start[d] && cfg_switch[d]) begin
           switch_count[d] <= switch_count[d] + 1;
           switch_frame[d] <= int'(frame_num[d]) + 1;
@@ -732,7 +750,8 @@ module tb_enum #(
           end
         end
         if (run[d] && active_mask[d] == '0 && active_prev != '0) begin
-          off_time[d] <= now;
+          off_time[d]  <= now;
+          off_count[d] <= off_count[d] + 1;
           $display("%0t die %0d: phases tri-stated", $time, d);
         end
       end
@@ -818,19 +837,23 @@ module tb_enum #(
     end
 
     // LOCK STAND-IN OF THE FULL SWITCH
-    // A request made mid-frame is served at the die's next frame start in
-    // RUN, so every die switches at the same frame start.
-    assign full_switch[d] = frame_start[d] && run[d] && full_taken[d] != full_requests;
+    // The test names the frame that each die's full switch begins, so the
+    // dies can switch at one frame start or a frame apart.
+    assign full_switch[d] = frame_start[d] && run[d] && full_at[d] == int'(frame_num[d]) + 1;
 
     always @(posedge clk[d] or negedge rst_n[d]) begin
       if (!rst_n[d]) begin
-        full_taken[d] <= full_requests;
+        full_count[d] <= 0;
         cancel_count[d] <= 0;
         cfg_starts[d] <= 0;
+        on_full[d] <= 1'b0;
       end else begin
         if (full_switch[d]) begin
-          full_taken[d] <= full_requests;
+          full_count[d] <= full_count[d] + 1;
           full_frame[d] <= int'(frame_num[d]) + 1;
+          on_full[d] <= 1'b1;
+        end else if (frame_start[d] && cfg_switch[d]) begin
+          on_full[d] <= 1'b0;
         end
         if (cfg_cancel[d]) begin
           cancel_count[d] <= cancel_count[d] + 1;
@@ -839,12 +862,102 @@ module tb_enum #(
             fail($sformatf("die %0d cancels a commit away from a full switch", d));
         end
         if (cfg_start[d]) cfg_starts[d] <= cfg_starts[d] + 1;
-        if (cfg_start[d] && !leader[d] && rx_type[d] == KVR_FT_CONFIG) begin
-          logic [15:0] low;
-          logic [15:0] ahead;
-          low = {frame_num[d][15:10], rx_payload[d][KVR_PL_CONFIG_FRAME_LSB+:7], 3'b000};
-          ahead = low - frame_num[d];
-          pending_f[d] <= int'((ahead[15] || ahead == 16'd0) ? low + 16'd1024 : low);
+        if (cfg_start[d] && !leader[d] && rx_type[d] == KVR_FT_CONFIG)
+          pending_f[d] <= config_f(frame_num[d], rx_payload[d]);
+      end
+    end
+
+    // LEADER'S ACKS AND THE GO
+    // The leader keeps its own shed commit at a full switch only if every
+    // ACK was in at its frame start before the switch. An ACK delivered
+    // within a cycle of that frame start leaves the rule undecided, and the
+    // test reports it as a scenario not reached.
+    logic ack_prev;
+    logic start_prev;
+    logic ack_near;
+    always @(posedge clk[d] or negedge rst_n[d]) begin
+      if (!rst_n[d]) begin
+        lead_config_id[d] <= '0;
+        lead_acked[d] <= '0;
+        lead_acks_full[d] <= 1'b0;
+        full_keep[d] <= 1'b0;
+        full_ack_near[d] <= 1'b0;
+        go_count[d] <= 0;
+        go_id[d] <= '0;
+        ack_prev <= 1'b0;
+        start_prev <= 1'b0;
+        ack_near <= 1'b0;
+      end else begin
+        logic ack_now;
+        ack_now = leader[d] && rx_valid[d] && !rx_own[d] && rx_type[d] == KVR_FT_ACK &&
+            !rx_payload[d][KVR_PL_ACK_READD] &&
+            rx_payload[d][KVR_PL_EPOCH_LSB+:5] == lead_config_id[d][4:0] &&
+            rx_payload[d][KVR_PL_ACK_LEADER_LSB+:3] == index[d];
+        if (cfg_start[d] && leader[d]) lead_acked[d] <= '0;
+        if (rx_valid[d] && rx_own[d] && rx_type[d] == KVR_FT_CONFIG && leader[d] &&
+            !rx_payload[d][KVR_PL_CONFIG_GO] && rx_id[d] != lead_config_id[d]) begin
+          lead_config_id[d] <= rx_id[d];
+          lead_acked[d] <= '0;
+        end
+        if (ack_now) lead_acked[d][rx_id[d][7:5]] <= 1'b1;
+        if (rx_valid[d] && rx_type[d] == KVR_FT_CONFIG && rx_payload[d][KVR_PL_CONFIG_GO]) begin
+          go_count[d] <= go_count[d] + 1;
+          go_id[d] <= rx_id[d];
+        end
+        ack_prev   <= ack_now;
+        start_prev <= frame_start[d];
+        if (frame_start[d]) begin
+          lead_acks_full[d] <= ((lead_acked[d] | 8'(index_bit(d))) & 8'(cfg_members[d])) ==
+              8'(cfg_members[d]);
+          ack_near <= ack_now || ack_prev;
+        end else if (start_prev && ack_now) begin
+          ack_near <= 1'b1;
+        end
+        if (full_switch[d]) begin
+          full_keep[d] <= lead_acks_full[d];
+          full_ack_near[d] <= ack_near || ack_now;
+        end
+      end
+    end
+
+    // PENDING SHED COMMIT
+    // enum_shed_held_o follows a pending commit of the members in force with
+    // A not 0, from its start to a full switch, its switch or its F. Each
+    // edge may come a cycle either way, so the check skips the two cycles
+    // after a frame start, a commit start or a change of enum_run_o.
+    logic held_expected;
+    int held_f;
+    logic [1:0] held_event;
+    logic run_prev;
+    always @(posedge clk[d] or negedge rst_n[d]) begin
+      if (!rst_n[d]) begin
+        held_expected <= 1'b0;
+        held_f <= -1;
+        held_event <= '1;
+        run_prev <= 1'b0;
+        held_errors[d] <= 0;
+      end else begin
+        logic event_now;
+        event_now = frame_start[d] || cfg_start[d] || run[d] != run_prev;
+        run_prev <= run[d];
+        held_event <= {held_event[0], event_now};
+        if (!run[d]) begin
+          held_expected <= 1'b0;
+        end else if (cfg_start[d]) begin
+          held_expected <= cfg_members[d] == members[d] && cfg_active[d] != '0;
+          held_f <= (!leader[d] && rx_type[d] == KVR_FT_CONFIG) ?
+              config_f(frame_num[d], rx_payload[d]) : -1;
+        end else if (full_switch[d] ||
+                     (frame_start[d] && (cfg_switch[d] || int'(frame_num[d]) + 1 == held_f))) begin
+          held_expected <= 1'b0;
+        end
+        if (rx_valid[d] && rx_own[d] && rx_type[d] == KVR_FT_CONFIG && leader[d] && !cfg_start[d])
+          held_f <= config_f(frame_num[d], rx_payload[d]);
+        if (!event_now && held_event == '0 && shed_held[d] !== (run[d] && held_expected)) begin
+          held_errors[d] <= held_errors[d] + 1;
+          if (held_errors[d] < 4)
+            fail($sformatf("die %0d enum_shed_held_o %b in frame %0d, expected %b", d,
+                           shed_held[d], frame_num[d], run[d] && held_expected));
         end
       end
     end
@@ -995,6 +1108,7 @@ module tb_enum #(
         .seq_full_phases_i  (full_phases),
         .enum_cfg_cancel_o  (cfg_cancel[d]),
         .enum_exchange_o    (exchange[d]),
+        .enum_shed_held_o   (shed_held[d]),
         .enum_sync_off_o    (sync_off[d]),
         .enum_table_send_o  (table_send[d]),
         .enum_joining_o     (joining[d]),
@@ -1048,6 +1162,16 @@ module tb_enum #(
     for (int d = 0; d < DUTS; d++)
     if ((index_valid[d] || joining[d]) && map[index[d]]) n += live_count(d);
     return n;
+  endfunction
+
+  // F of a CONFIG delivered in frame `frame`, the next frame number with
+  // F[9:3] from the payload
+  function automatic int config_f(input logic [15:0] frame, input logic [23:0] payload);
+    logic [15:0] low;
+    logic [15:0] ahead;
+    low   = {frame[15:10], payload[KVR_PL_CONFIG_FRAME_LSB+:7], 3'b000};
+    ahead = low - frame;
+    return int'((ahead[15] || ahead == 16'd0) ? low + 16'd1024 : low);
   endfunction
 
   function automatic int die_of_index(int i);
@@ -1212,12 +1336,15 @@ module tb_enum #(
   endfunction
 
   // Two dies with phases on must hold the same configuration, or two phases
-  // share a slot.
+  // share a slot. Two dies on the full-set slots of a full switch hold the
+  // same slots whatever their epochs, as after an overridden commit whose
+  // GO one of them missed.
   always @(posedge bus_clk) begin
     for (int a = 0; a < DUTS; a++) begin
       for (int b = 0; b < a; b++) begin
         if (rst_n[a] && rst_n[b] && active_mask[a] != '0 && active_mask[b] != '0 &&
-            (epoch[a] != epoch[b] || phases[a] != phases[b]))
+            (epoch[a] != epoch[b] || phases[a] != phases[b]) &&
+            !(on_full[a] && on_full[b] && phases[a] == phases[b]))
           fail($sformatf("dies %0d and %0d switch on different configurations", a, b));
       end
     end
@@ -1303,36 +1430,100 @@ module tb_enum #(
   endtask
 
   // SHED COMMIT AT A FULL SWITCH
-  // One shed commit a round, and one full switch of the lock stand-in on
-  // every die, right after every die took the commit (place 0), once the
-  // leader's GO is out (1) or at the frame start of the commit's F (2), or
-  // no full switch (3). Every full switch cancels the pending shed commit,
-  // at its F too, whatever A is in force. A commit that no switch meets
-  // switches at its F on every die and leaves phases shed for the next
-  // round.
+  // One shed commit a round and a full switch of the lock stand-in placed
+  // against it. A full switch overrides a pending shed commit of the
+  // members in force: the sequencer's permutation is dropped there
+  // (enum_cfg_cancel_o), and at F a die with the GO takes the epoch with A
+  // 0 and the full set, without enum_cfg_switch_o, while a die without it
+  // drops the commit. No die tri-states. The leader cancels its own commit
+  // instead when an ACK was missing at its frame start before the switch.
+  // A commit that no switch meets switches at F and leaves phases shed for
+  // the next round.
+  localparam FULL_BEFORE_GO = 0;  // every die, right after every die took the CONFIG
+  localparam FULL_AFTER_GO = 1;  // every die, once the leader's GO is out
+  localparam FULL_AT_F = 2;  // every die, at the frame start of F
+  localparam FULL_NONE = 3;
+  localparam FULL_FOLLOWERS_FIRST = 4;  // followers at F, the leader a frame later
+  localparam FULL_GO_LOST = 5;  // as FULL_AFTER_GO, with the GO lost at index 1
+  localparam FULL_ACK_MISSING = 6;  // every die, with the ACK of index 2 lost at the leader
+  localparam FULL_LEADER_FIRST = 7;  // the leader at F, the followers a frame later
+
+  localparam OUT_SWITCH = 0;  // the drop switches at F
+  localparam OUT_SWITCH_FULL = 1;  // the drop switches at F, the full switch comes after
+  localparam OUT_TAKE = 2;  // overridden, GO held, the epoch taken at F
+  localparam OUT_DROP = 3;  // overridden without GO, dropped at F
+  localparam OUT_CANCEL = 4;  // the leader's own commit cancelled
+
+  task automatic wait_frame(input int head, input int frame);
+    while (int'(frame_num[head]) < frame) @(posedge bus_clk);
+  endtask
+
+  task automatic mid_frame();
+    while (frame_count != dpwm_period / 2) @(posedge bus_clk);
+  endtask
+
+  function automatic string outcome_name(int outcome);
+    case (outcome)
+      OUT_SWITCH: return "switch at F";
+      OUT_SWITCH_FULL: return "switch at F, full switch after";
+      OUT_TAKE: return "override, epoch taken at F";
+      OUT_DROP: return "override, dropped at F";
+      default: return "cancel";
+    endcase
+  endfunction
+
   task automatic shed_full_round(input int head, input int round, input int place);
     int n;
     int a_before;
     int target;
     int f;
+    int f_new;
     int one;
-    bit cancel;
+    int two;
+    int first_full;
+    int sample;
+    int outcome[DUTS];
+    int full_round[DUTS];  // frame of the die's full switch, -1 for none
     bit all_hold;
-    logic [4:0] epoch_before;
+    bit keep;
+    bit leader_kept;
+    logic [7:0] commit_id;
+    logic [7:0] full_id;
+    logic [4:0] epoch_before[DUTS];
     int switches_before[DUTS];
     int cancels_before[DUTS];
     int starts_before[DUTS];
+    int fulls_before[DUTS];
+    int offs_before[DUTS];
+    int gos_before[DUTS];
+    int offs_at_f[DUTS];
     longint t0;
+    string tag;
     n = members_phases(all_indices());
     a_before = int'(active_count[head]);
     target = (a_before == 0) ? n - 2 : n - 3;
-    cancel = place != 3;
-    epoch_before = epoch[head];
     one = die_of_index(1);
+    two = die_of_index(2);
+    tag = $sformatf("round %0d", round);
     for (int d = 0; d < DUTS; d++) begin
+      epoch_before[d] = epoch[d];
       switches_before[d] = switch_count[d];
-      cancels_before[d]  = cancel_count[d];
-      starts_before[d]   = cfg_starts[d];
+      cancels_before[d] = cancel_count[d];
+      starts_before[d] = cfg_starts[d];
+      fulls_before[d] = full_count[d];
+      offs_before[d] = off_count[d];
+      gos_before[d] = go_count[d];
+      full_round[d] = -1;
+    end
+
+    // a GO lost at index 1, or an ACK of index 2 lost at the leader
+    if (place == FULL_GO_LOST || place == FULL_ACK_MISSING) begin
+      drop_type = place == FULL_GO_LOST ? KVR_FT_CONFIG : KVR_FT_ACK;
+      drop_sender = place == FULL_GO_LOST ? head : two;
+      drop_receiver = place == FULL_GO_LOST ? one : head;
+      drop_mask = place == FULL_GO_LOST ? 24'h800000 : 24'h000000;
+      drop_value = drop_mask;
+      drop_arm = 1'b1;
     end
     shed(head, target);
 
@@ -1345,70 +1536,221 @@ module tb_enum #(
       for (int d = 0; d < DUTS; d++) if (cfg_starts[d] == starts_before[d]) all_hold = 1'b0;
     end
     if (!all_hold) begin
-      fail($sformatf("round %0d: scenario not reached, a die took no pending configuration", round));
+      fail($sformatf("%s: scenario not reached, a die took no pending configuration", tag));
+      drop_arm = 1'b0;
       return;
     end
     f = pending_f[one];
+    commit_id = lead_config_id[head];
 
-    // place the full switch
+    // place the full switches
+    first_full = -1;
     case (place)
-      0: ;
-      1: begin
+      FULL_AFTER_GO, FULL_GO_LOST: begin
         while (exchange[head] && int'(frame_num[head]) < f - 3) @(posedge bus_clk);
         if (exchange[head] || int'(frame_num[head]) >= f - 3) begin
-          fail($sformatf("round %0d: scenario not reached, the GO was not out three frames before F",
-                         round));
+          fail($sformatf("%s: scenario not reached, the GO was not out three frames before F", tag));
+          drop_arm = 1'b0;
           return;
         end
       end
-      2: while (int'(frame_num[head]) != f - 1) @(posedge bus_clk);
+      FULL_ACK_MISSING: begin
+        while (!(lead_acked[head][1] && drop_done) && int'(frame_num[head]) < f - 8)
+          @(posedge bus_clk);
+        if (!(lead_acked[head][1] && drop_done)) begin
+          fail($sformatf("%s: scenario not reached, no ACK of index 1 in and none of index 2 lost",
+                         tag));
+          drop_arm = 1'b0;
+          return;
+        end
+      end
       default: ;
     endcase
-    if (place != 3) begin
-      while (frame_count != dpwm_period / 2) @(posedge bus_clk);
-      full_requests++;
-    end
-    $display("%0t: round %0d, A in force %0d, shed commit of A %0d with F %0d, %s",
-             $time, round, a_before, target, f,
-             place == 3 ? "no full switch" : $sformatf("full switch in frame %0d",
-                                                        frame_num[head] + 1));
-
-    // past F
-    while (int'(frame_num[head]) < f + 2) @(posedge bus_clk);
-    wait_cycles(2 * dpwm_period);
+    mid_frame();
+    case (place)
+      FULL_BEFORE_GO, FULL_AFTER_GO, FULL_GO_LOST: first_full = int'(frame_num[head]) + 1;
+      FULL_ACK_MISSING: first_full = int'(frame_num[head]) + 2;
+      FULL_NONE: ;
+      default: first_full = f;
+    endcase
     for (int d = 0; d < DUTS; d++) begin
-      $display("die %0d: %0d cancels, %0d switches, full switch at %0d, A %0d, epoch %0d, N %0d", d,
-               cancel_count[d] - cancels_before[d], switch_count[d] - switches_before[d],
-               full_frame[d], active_count[d], epoch[d], phases[d]);
-      if (full_taken[d] != full_requests || full_frame[d] != full_frame[head])
-        fail($sformatf("round %0d: die %0d took the full switch at frame %0d, the leader at %0d",
-                       round, d, full_frame[d], full_frame[head]));
-      if (place == 2 && full_frame[d] != f)
-        fail($sformatf("round %0d: die %0d full switch at frame %0d, not at F %0d", round, d,
-                       full_frame[d], f));
-      if (cancel_count[d] - cancels_before[d] != int'(cancel))
-        fail($sformatf("round %0d: die %0d cancelled %0d times, expected %0d", round, d,
-                       cancel_count[d] - cancels_before[d], int'(cancel)));
-      if (switch_count[d] - switches_before[d] != int'(!cancel))
-        fail($sformatf("round %0d: die %0d switched %0d times, expected %0d", round, d,
-                       switch_count[d] - switches_before[d], int'(!cancel)));
-      if (!cancel && switch_frame[d] != f)
-        fail($sformatf("round %0d: die %0d switched at frame %0d, not at F %0d", round, d,
-                       switch_frame[d], f));
-      if (int'(active_count[d]) != (cancel ? 0 : target))
-        fail($sformatf("round %0d: die %0d A %0d, expected %0d", round, d, active_count[d],
-                       cancel ? 0 : target));
-      if (cancel && epoch[d] != epoch_before)
-        fail($sformatf("round %0d: die %0d epoch %0d after the cancel, expected %0d", round, d,
-                       epoch[d], epoch_before));
-      if (!cancel && epoch[d] == epoch_before)
-        fail($sformatf("round %0d: die %0d kept epoch %0d", round, d, epoch[d]));
-      if (epoch[d] != epoch[head]) fail($sformatf("round %0d: die %0d epoch differs", round, d));
-      if (phases[d] != n) fail($sformatf("round %0d: die %0d N %0d, expected %0d", round, d,
-                                         phases[d], n));
-      if (commit_busy[d]) fail($sformatf("round %0d: die %0d still busy after F", round, d));
-      if (active_mask[d] != live_mask[d])
-        fail($sformatf("round %0d: die %0d is tri-stated", round, d));
+      if (place == FULL_NONE) continue;
+      full_round[d] = first_full;
+      if (place == FULL_FOLLOWERS_FIRST && d == head) full_round[d] = f + 1;
+      if (place == FULL_LEADER_FIRST && d != head) full_round[d] = f + 1;
+      full_at[d] = full_round[d];
+    end
+    $display("%0t: %s, A in force %0d, shed commit %02h of A %0d with F %0d, full switch at %0d",
+             $time, tag, a_before, commit_id, target, f, first_full);
+
+    // the busy flag between the full switch and F
+    sample = -1;
+    if (first_full >= 0 && f - first_full >= 2) begin
+      sample = first_full + 1;
+      wait_frame(head, sample);
+      mid_frame();
+      for (int d = 0; d < DUTS; d++) begin
+        bit hold_expected;
+        hold_expected = d != head || full_keep[head];
+        if (commit_busy[d] != hold_expected)
+          fail($sformatf("%s: die %0d busy %b in frame %0d after the full switch, expected %b", tag,
+                         d, commit_busy[d], frame_num[d], hold_expected));
+      end
+    end
+    if (place == FULL_GO_LOST || place == FULL_ACK_MISSING) begin
+      if (!drop_done) fail($sformatf("%s: scenario not reached, no frame was lost", tag));
+      drop_arm = 1'b0;
+    end
+
+    // the commit of the full set asked for after the leader's cancel, which
+    // the followers take in place of the held copy before its F
+    full_id = '0;
+    if (place == FULL_ACK_MISSING) begin
+      for (int d = 0; d < DUTS; d++) starts_before[d] = cfg_starts[d];
+      shed(head, 0);
+      t0 = now;
+      all_hold = 1'b0;
+      while (!all_hold && int'(frame_num[head]) < f) begin
+        @(posedge bus_clk);
+        all_hold = 1'b1;
+        for (int d = 0; d < DUTS; d++) if (cfg_starts[d] == starts_before[d]) all_hold = 1'b0;
+      end
+      full_id = lead_config_id[head];
+      if (!all_hold)
+        fail($sformatf("%s: a die did not take the commit of the full set before F %0d", tag, f));
+      for (int d = 0; d < DUTS; d++)
+      if (cfg_active_seen[d] != 0)
+        fail($sformatf("%s: die %0d pending A %0d of the full-set commit", tag, d,
+                       cfg_active_seen[d]));
+    end
+
+    // no die tri-states up to the frame after F
+    wait_frame(head, f + 1);
+    for (int d = 0; d < DUTS; d++) offs_at_f[d] = off_count[d];
+    wait_frame(head, f + 2);
+    wait_cycles(2 * dpwm_period);
+
+    // expected outcome on each die
+    keep = full_round[head] >= 0 && full_round[head] <= f && full_keep[head];
+    leader_kept = full_round[head] < 0 || full_round[head] > f || keep;
+    if (full_round[head] >= 0 && full_round[head] <= f) begin
+      if (full_ack_near[head])
+        fail($sformatf("%s: scenario not reached, an ACK came at the leader's frame start", tag));
+      if (keep != (place != FULL_BEFORE_GO && place != FULL_ACK_MISSING))
+        fail($sformatf("%s: scenario not reached, every ACK in %b at the leader's switch", tag,
+                       keep));
+    end
+    for (int d = 0; d < DUTS; d++) begin
+      bit go;
+      go = go_count[d] > gos_before[d] && go_id[d] == commit_id;
+      if (full_round[d] < 0) outcome[d] = OUT_SWITCH;
+      else if (full_round[d] > f) outcome[d] = OUT_SWITCH_FULL;
+      else if (d == head) outcome[d] = keep ? OUT_TAKE : OUT_CANCEL;
+      else outcome[d] = (go && leader_kept) ? OUT_TAKE : OUT_DROP;
+      if (go && !leader_kept)
+        fail($sformatf("%s: die %0d got the GO of a commit the leader cancelled", tag, d));
+    end
+    if (place == FULL_GO_LOST && outcome[one] != OUT_DROP)
+      fail($sformatf("%s: scenario not reached, index 1 holds the GO", tag));
+
+    // each die against its expected outcome
+    for (int d = 0; d < DUTS; d++) begin
+      int cancels;
+      int switches;
+      int a_expected;
+      logic [4:0] epoch_expected;
+      cancels  = cancel_count[d] - cancels_before[d];
+      switches = switch_count[d] - switches_before[d];
+      $display(
+          "die %0d: %s, %0d cancels at %0d, %0d switches at %0d, %0d full at %0d, A %0d, epoch %0d from %0d, N %0d, busy %b",
+          d, outcome_name(outcome[d]), cancels, cancel_frame[d], switches, switch_frame[d],
+          full_count[d] - fulls_before[d], full_frame[d], active_count[d], epoch[d], epoch_frame[d],
+          phases[d], commit_busy[d]);
+      if (full_count[d] - fulls_before[d] != int'(full_round[d] >= 0) ||
+          (full_round[d] >= 0 && full_frame[d] != full_round[d]))
+        fail($sformatf("%s: scenario not reached, die %0d full switch at %0d, not %0d", tag, d,
+                       full_frame[d], full_round[d]));
+      case (outcome[d])
+        OUT_SWITCH, OUT_SWITCH_FULL: begin
+          a_expected = outcome[d] == OUT_SWITCH ? target : 0;
+          epoch_expected = commit_id[4:0];
+          if (cancels != 0)
+            fail($sformatf("%s: die %0d cancelled %0d times, expected none", tag, d, cancels));
+          if (switches != 1 || switch_frame[d] != f)
+            fail($sformatf("%s: die %0d switched %0d times, last at %0d, expected once at F %0d",
+                           tag, d, switches, switch_frame[d], f));
+        end
+        default: begin
+          a_expected = 0;
+          epoch_expected = outcome[d] == OUT_TAKE ? commit_id[4:0] : epoch_before[d];
+          if (cancels != 1 || cancel_frame[d] != full_round[d])
+            fail($sformatf("%s: die %0d cancelled %0d times, last at %0d, expected once at %0d",
+                           tag, d, cancels, cancel_frame[d], full_round[d]));
+          if (switches != 0)
+            fail($sformatf("%s: die %0d raised enum_cfg_switch_o %0d times, last at %0d", tag, d,
+                           switches, switch_frame[d]));
+          if (outcome[d] == OUT_TAKE && epoch_frame[d] != f)
+            fail($sformatf("%s: die %0d took the epoch in frame %0d, not at F %0d", tag, d,
+                           epoch_frame[d], f));
+        end
+      endcase
+      if (int'(active_count[d]) != a_expected)
+        fail($sformatf("%s: die %0d A %0d, expected %0d", tag, d, active_count[d], a_expected));
+      if (epoch[d] != epoch_expected)
+        fail($sformatf("%s: die %0d epoch %0d, expected %0d", tag, d, epoch[d], epoch_expected));
+      if (phases[d] != n)
+        fail($sformatf("%s: die %0d N %0d, expected %0d", tag, d, phases[d], n));
+      if (members[d] != all_indices())
+        fail($sformatf("%s: die %0d members %b", tag, d, members[d]));
+      if (commit_busy[d] != (place == FULL_ACK_MISSING))
+        fail($sformatf("%s: die %0d busy %b after F", tag, d, commit_busy[d]));
+      if (offs_at_f[d] != offs_before[d] ||
+          (place != FULL_GO_LOST && off_count[d] != offs_before[d]))
+        fail($sformatf("%s: die %0d tri-stated", tag, d));
+      if (place != FULL_GO_LOST && active_mask[d] != live_mask[d])
+        fail($sformatf("%s: die %0d is tri-stated", tag, d));
+    end
+
+    // The die without the GO is off from the first SHARE of the newer
+    // epoch it hears until the leader's recommit.
+    if (place == FULL_GO_LOST) begin
+      for (int d = 0; d < DUTS; d++) switches_before[d] = switch_count[d];
+      wait_full_set(head, 2 * commit_cycles + 8 * SHARE_INTERVAL);
+      for (int d = 0; d < DUTS; d++) begin
+        if (epoch[d] != commit_id[4:0] + 5'd1 || active_count[d] != 0 ||
+            switch_count[d] != switches_before[d] + 1)
+          fail($sformatf("%s: die %0d epoch %0d, A %0d, %0d switches after the recommit", tag, d,
+                         epoch[d], active_count[d], switch_count[d] - switches_before[d]));
+        if (d != one && off_count[d] != offs_before[d])
+          fail($sformatf("%s: die %0d tri-stated", tag, d));
+      end
+    end
+
+    // every die switches into the commit of the full set at its F
+    if (place == FULL_ACK_MISSING) begin
+      f_new = pending_f[one];
+      for (int d = 0; d < DUTS; d++) switches_before[d] = switch_count[d];
+      t0 = now;
+      all_hold = 1'b0;
+      while (!all_hold && now - t0 < commit_cycles) begin
+        @(posedge bus_clk);
+        all_hold = 1'b1;
+        for (int d = 0; d < DUTS; d++) if (switch_count[d] == switches_before[d]) all_hold = 1'b0;
+      end
+      wait_frame(head, f_new + 2);
+      for (int d = 0; d < DUTS; d++) begin
+        $display("die %0d: full-set commit %02h switched %0d times at %0d, A %0d, epoch %0d", d,
+                 full_id, switch_count[d] - switches_before[d], switch_frame[d], active_count[d],
+                 epoch[d]);
+        if (switch_count[d] != switches_before[d] + 1 || switch_frame[d] != f_new)
+          fail($sformatf("%s: die %0d did not switch once at the full-set commit's F %0d", tag, d,
+                         f_new));
+        if (epoch[d] != full_id[4:0] || active_count[d] != 0 || phases[d] != n)
+          fail($sformatf("%s: die %0d epoch %0d, A %0d, N %0d after the full-set commit", tag, d,
+                         epoch[d], active_count[d], phases[d]));
+        if (off_count[d] != offs_before[d] || active_mask[d] != live_mask[d])
+          fail($sformatf("%s: die %0d tri-stated", tag, d));
+      end
     end
   endtask
 
@@ -1500,7 +1842,7 @@ module tb_enum #(
     entry_write = '0;
     shed_req = '0;
     shed_count = '0;
-    full_requests = 0;
+    for (int d = 0; d < DUTS; d++) full_at[d] = -1;
     full_phases = '0;
     commit_cycles = longint'(COMMIT_LEAD + 8) * dpwm_period;
 
@@ -2376,12 +2718,39 @@ module tb_enum #(
         check_stack(head);
       end
       TEST_SHED_FULL: begin
-        // place of each round's full switch, in two sets
+        // place of each round's full switch, in two sets, so that each new
+        // place meets A in force of 0 and not 0
         int places[$];
         int set;
         if (!$value$plusargs("full_set=%d", set)) set = 1;
-        if (set == 1) places = '{0, 2, 3, 1, 3, 2};
-        else places = '{1, 3, 0, 3, 2};
+        if (set == 1)
+          places = '{
+              FULL_BEFORE_GO,
+              FULL_AT_F,
+              FULL_NONE,
+              FULL_AFTER_GO,
+              FULL_NONE,
+              FULL_AT_F,
+              FULL_NONE,
+              FULL_FOLLOWERS_FIRST,
+              FULL_GO_LOST,
+              FULL_NONE,
+              FULL_ACK_MISSING
+          };
+        else
+          places = '{
+              FULL_AFTER_GO,
+              FULL_NONE,
+              FULL_BEFORE_GO,
+              FULL_NONE,
+              FULL_AT_F,
+              FULL_NONE,
+              FULL_LEADER_FIRST,
+              FULL_ACK_MISSING,
+              FULL_FOLLOWERS_FIRST,
+              FULL_NONE,
+              FULL_GO_LOST
+          };
         start_stack();
         head = die_of_index(0);
         full_phases = 6'(members_phases(all_indices()));
