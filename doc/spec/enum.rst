@@ -1151,6 +1151,11 @@ enum_shed_full1, _2     three dies, a shed commit each round and a full switch
                         held CONFIG). Each die's cancels, switches, A, epoch
                         and the frame it changes, N, busy flag, tri-state and
                         ``enum_shed_held_o`` in every cycle must match
+enum_shed_full_late_ack as enum_shed_full1, with the full switch on every die
+                        at the leader's first frame start after the last ACK
+                        of its shed commit came in, with A in force 0 and not
+                        0. The leader must cancel its commit, and no die may
+                        take its GO or epoch
 enum_recommit_old_epoch phases shed, then the GO of the next shed commit lost
                         at one die. The recommit's ACTIVE and the pending A on
                         every die must be 0, and every die ends with every

@@ -1447,6 +1447,7 @@ module tb_enum #(
   localparam FULL_GO_LOST = 5;  // as FULL_AFTER_GO, with the GO lost at index 1
   localparam FULL_ACK_MISSING = 6;  // every die, with the ACK of index 2 lost at the leader
   localparam FULL_LEADER_FIRST = 7;  // the leader at F, the followers a frame later
+  localparam FULL_LATE_ACK = 8;  // every die, at the frame start after the last ACK came in
 
   localparam OUT_SWITCH = 0;  // the drop switches at F
   localparam OUT_SWITCH_FULL = 1;  // the drop switches at F, the full switch comes after
@@ -1501,7 +1502,7 @@ module tb_enum #(
     string tag;
     n = members_phases(all_indices());
     a_before = int'(active_count[head]);
-    target = (a_before == 0) ? n - 2 : n - 3;
+    target = (a_before == n - 2) ? n - 3 : n - 2;
     one = die_of_index(1);
     two = die_of_index(2);
     tag = $sformatf("round %0d", round);
@@ -1554,6 +1555,16 @@ module tb_enum #(
           return;
         end
       end
+      FULL_LATE_ACK: begin
+        while (((lead_acked[head] | index_bit(head)) & all_indices()) != all_indices() &&
+               int'(frame_num[head]) < f - 8)
+          @(posedge bus_clk);
+        if (((lead_acked[head] | index_bit(head)) & all_indices()) != all_indices() ||
+            frame_count > dpwm_period - 8) begin
+          fail($sformatf("%s: scenario not reached, the last ACK not in by mid-frame", tag));
+          return;
+        end
+      end
       FULL_ACK_MISSING: begin
         while (!(lead_acked[head][1] && drop_done) && int'(frame_num[head]) < f - 8)
           @(posedge bus_clk);
@@ -1566,9 +1577,10 @@ module tb_enum #(
       end
       default: ;
     endcase
-    mid_frame();
+    if (place != FULL_LATE_ACK) mid_frame();
     case (place)
-      FULL_BEFORE_GO, FULL_AFTER_GO, FULL_GO_LOST: first_full = int'(frame_num[head]) + 1;
+      FULL_BEFORE_GO, FULL_AFTER_GO, FULL_GO_LOST, FULL_LATE_ACK:
+      first_full = int'(frame_num[head]) + 1;
       FULL_ACK_MISSING: first_full = int'(frame_num[head]) + 2;
       FULL_NONE: ;
       default: first_full = f;
@@ -1636,7 +1648,7 @@ module tb_enum #(
     if (full_round[head] >= 0 && full_round[head] <= f) begin
       if (full_ack_near[head])
         fail($sformatf("%s: scenario not reached, an ACK came at the leader's frame start", tag));
-      if (keep != (place != FULL_BEFORE_GO && place != FULL_ACK_MISSING))
+      if (keep != (place != FULL_BEFORE_GO && place != FULL_ACK_MISSING && place != FULL_LATE_ACK))
         fail($sformatf("%s: scenario not reached, every ACK in %b at the leader's switch", tag,
                        keep));
     end
@@ -2723,7 +2735,9 @@ module tb_enum #(
         int places[$];
         int set;
         if (!$value$plusargs("full_set=%d", set)) set = 1;
-        if (set == 1)
+        if (set == 3)
+          places = '{FULL_LATE_ACK, FULL_NONE, FULL_NONE, FULL_LATE_ACK};
+        else if (set == 1)
           places = '{
               FULL_BEFORE_GO,
               FULL_AT_F,
