@@ -1071,7 +1071,7 @@ and checks the rule that was built.
        the all-on model with a second all-on.
 
 Review of the full set after an all-on, decided alike on every die
------------------------------------------------------------------
+------------------------------------------------------------------
 
 Three cases found at the die's pins showed that the take flag of P4 and the
 due flag still left each die to decide from its own order of events: with

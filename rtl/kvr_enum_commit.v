@@ -189,8 +189,11 @@ module kvr_enum_commit #(
       shed_due ? commit_shed_count_q : commit_own_q ? held_active_i : {KVR_NPHASE_W{1'b0}};
   wire commit_busy = held_i || commit_own_q;
   wire all_acked = &commit_acked_q;
+  // The GO waits for a frame start with every ACK in, so a full switch that
+  // finds an ACK missing at the frame start before it always finds the GO
+  // still unsent and can cancel the commit on every die.
   wire go_ready = running_i && leading_i && commit_own_q && !go_i && !config_queued_i &&
-      all_acked && !commit_late && !rx_valid_i && !commit_begin;
+      all_acked && commit_acked_start_q && !commit_late && !rx_valid_i && !commit_begin;
   wire repeat_due = running_i && commit_own_q && !go_i && !config_queued_i && !all_acked &&
       (commit_repeat_q == {REPEAT_W{1'b1}});
   wire act_ack = rx_ack_i && leading_i && commit_own_q && !go_i &&

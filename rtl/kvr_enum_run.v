@@ -365,17 +365,14 @@ module kvr_enum_run #(
   // at its F. A commit of the full set, a table entry commit included, is
   // kept as it is. The leader cancels its own shed commit instead while an
   // ACK was still missing at its last frame start, because a die that
-  // switched before it held the CONFIG cannot have overridden it, unless
-  // its GO has already gone to the transmitter and can no longer be held
-  // back.
+  // switched before it held the CONFIG cannot have overridden it. The GO
+  // waits for such a frame start, so it has not gone out then.
   wire full_now = running && lock_full_switch_i;
   wire shed_held = run_held_q && (run_held_members_q == run_members_q) &&
       (run_held_active_q != {KVR_NPHASE_W{1'b0}});
   wire shed_full = full_now && shed_held;
   wire held_own = run_held_leader_q == start_index_i;
-  wire go_sent = run_go_q && !run_pend_go_q;
-  wire cancel_now = shed_full && held_own && commit_own && !commit_acked && !go_sent &&
-      !run_override_q;
+  wire cancel_now = shed_full && held_own && commit_own && !commit_acked && !run_override_q;
   wire override_now = shed_full && !cancel_now;
   wire overridden = run_override_q || override_now;
 

@@ -611,7 +611,8 @@ intervals without an own frame read back.
    of the same CONFIG is answered again without a new pulse.
 #. The leader sends CONFIG again after 2,048 quiet bus cycles while an ACK
    is missing, and sends CONFIG with GO once every member has answered with
-   an ACK naming the epoch and the leader.
+   an ACK naming the epoch and the leader and a frame start has passed
+   since the last of them.
 #. A die holding the CONFIG of the GO's epoch and leader takes the GO.
 #. At the frame start that begins F a die holding GO raises
    ``enum_cfg_switch_o`` and takes the epoch, the member map and N from
@@ -723,9 +724,10 @@ holding its GO takes the commit's epoch and member map there, with A in
 force 0 and N of the full set. A die without its GO drops the commit there
 and does not tri-state.
 
-The leader keeps its own pending shed commit overridden if every ACK of it
-was in at its frame start before the full switch, or if its GO has already
-gone to the transmitter, which cannot take it back. Otherwise it drops
+The leader sends the GO of its own commit only after a frame start at which
+every ACK of it was in. It keeps its own pending shed commit overridden if
+every ACK of it was in at its frame start before the full switch, and
+otherwise, with the GO not yet sent, it drops
 the held CONFIG, the GO and the commit at the full switch, and the commit
 of the full set that the share unit asks for next replaces it on the
 followers. ``enum_shed_held_o`` is high while the die runs and holds a
@@ -1013,159 +1015,159 @@ entry write itself, as ``kvr_enum_fault`` would. Faulted phases are tested
 at the top level (``tb_stack``), where ``kvr_enum_checker`` is bound to the
 unit of every die as well.
 
-======================  =========================================================
-test                    stimulus and expected result
-======================  =========================================================
-enum_single             one die, D = 1, N = 4, index 0, leader, RUN
-enum_single_p1          one die with one phase and ``MAX_DIES`` = 1
-enum_single_stuck       one die with a stuck RIN, the ring timeout gives D = 1
-enum_common2 to 4       2, 3 and 4 dies from one reset with random live masks,
-                        indices in ring order, agreement on D, N and frame
-                        numbers
-enum_stuck_starter      RIN of the starter stuck high, D = 3 by ring timeout
-enum_stuck_other        RIN of the third die in ring order stuck low, D = 2,
-                        the dies behind it join
-enum_reset_mid          a follower reset after taking the token, it joins
-enum_p1                 protocol case P1 with ``MAX_DIES`` = 3
-enum_p2                 protocol case P2
-enum_claim_missed       CLAIM and ANNOUNCE lost at the last die until it claims
-                        as a second starter at index 0, three dies in RUN with
-                        distinct indices
-enum_absent             two dies, one phase reported absent at charge, every die
-                        runs with N = M
-enum_drop3, 8           3 and 8 dies, the heartbeats of the last die stop, the
-                        leader's commit starts 2 to 4 intervals later, drops it,
-                        and every other die switches at the same F
-enum_p3                 protocol case P3, index 1 leads after the claim window
-enum_p5                 protocol case P5, the queued ACTIVE and CONFIG are never
-                        sent
-enum_p9                 protocol case P9
-enum_p4                 protocol case P4 at four dies, the commit that drops
-                        index 3 is replaced when index 2 goes silent, and only
-                        the last epoch is switched to
-enum_go_lost            the GO of a drop commit is lost at index 1, which
-                        tri-states at F, the leader commits again on its
-                        older-epoch SHARE, and both switch at the new F
-enum_join_follower      index 2 is reset, is dropped, and joins again at
-                        index 2 with its old first phase and no entries
-                        appended, and no other die tri-states meanwhile
-enum_survivor2          as enum_join_follower with two dies, so the leader hears
-                        only its own frames and keeps its phases on throughout
-enum_outage             the DATA pin of index 2 opens just after its SHARE and
-                        closes 2.25 intervals later. It tri-states within two
-                        intervals, sends a re-add ACK, and the leader's one
-                        commit (epoch 1, every member) turns it on again
-enum_leader_outage      as enum_outage with the leader's pin, open for 3.25
-                        intervals, and _d2 with two dies. The leader
-                        tri-states and releases SYNC after three intervals,
-                        and leaves RUN for JOIN at its first read-back after
-                        the close, with acquire high. The others elect index
-                        1, whose first commit drops index 0 under epoch 1,
-                        and the old leader joins again at index 0. No other
-                        die tri-states or leaves RUN, and the old leader
-                        starts no commit and sends no CONFIG
-enum_leader_entry       as enum_leader_outage, and index 2 writes its first
-                        entry absent with a TABLE frame once the leader is
-                        deaf, which dies 1 and 2 take. The end state holds one
-                        table checksum
-enum_leader_return      lines _claim, _go, _switched and _d8. The leader's pin
-                        opens after its SHARE, the leader is off within three
-                        intervals and no die claims before, the others elect
-                        index 1, and the pin closes once index 1's LEADER_CLAIM
-                        is delivered, once its GO is, or after its switch (_d8
-                        has eight dies and closes at the GO). The old leader
-                        leaves RUN for JOIN at its first read-back and sends
-                        no CONFIG from then on, no other die leaves RUN, and
-                        every die ends in RUN with index 1 leading
-enum_own_index          the SHARE stand-in of index 2 sends once with index 1.
-                        The die at index 1 leaves RUN, is dropped, and joins
-                        again at index 1
-enum_pull_cut           nothing index 2 sends reaches the bus while it still
-                        receives, and its frames fail to read back. It
-                        tri-states within two intervals, joins, and gets back
-                        in once its frames reach the bus again
-enum_join_leader        the leader is reset, index 1 leads and drops it, and
-                        the old leader joins again at index 0
-enum_join_collide       indices 2 and 3 of four dies are reset together, the
-                        bus is held until both have JOIN requested, and both
-                        join one after the other
-enum_checksum           the table of index 1 is changed, it answers the shed
-                        commit with JOIN and no ACK, is dropped and joins again
-                        at index 1 with the leader's table
-enum_join_go_lost       protocol case P8, the GO of the add commit is lost at
-                        the joiner, which stays off at F, waits for its drop and
-                        joins again at the same index with a second TABLE
-enum_p11                protocol case P11, the last two dies are reset together
-                        with equal nonce bits [7:3] and lock held until the
-                        drop commit is in force. The bus is held until both
-                        have JOIN requested with one id, and the leader's
-                        requests are held back until both are delivered. Both
-                        join with distinct indices and the leader's frame
-                        number
-enum_p12                protocol case P12, as enum_p11 with the second JOIN
-                        lost at the leader. A second JOIN of that die with the
-                        lost JOIN's nonce and attempt fails the test
-enum_p13                protocol case P13, the last TABLE entry is lost at the
-                        first die to take a grant while the second waits. The
-                        first holds its grant for at least 2^21 cycles less two
-                        intervals, gets the same index again, and both join
-enum_p14                protocol case P14 at four dies, indices 2 and 3 are
-                        reset, and the leader is reset once one of them holds a
-                        grant. Index 1 leads and grants that index to another
-                        die, the holder takes no CONFIG of it, runs out its
-                        grant, and all four end in RUN with distinct indices
-enum_shed               a shed commit with A = L - 3, a second request during
-                        it is ignored
-enum_active_lost        as enum_shed with the first ACTIVE lost at index 1,
-                        which sends no ACK until the repeat
-enum_twin_starters      dies 2 and 3 of four share clock, reset and a forced
-                        pool, and their equal CLAIMs are one frame. A void ENUM
-                        is delivered, whichever die sends it, and the end
-                        holds one leader, unique indices and agreement, with
-                        all four in ring order from the last starter when every
-                        die runs
-enum_twin_enum_lost     as enum_twin_starters with dies 0 and 2 as the twins.
-                        Each starter hears one index-1 ANNOUNCE, the followers
-                        do not hear each other, the first ENUM is lost at the
-                        other starter, and that starter's ENUM is held 3,000
-                        cycles. A walk must be stopped by the void
-enum_twin_reset         dies 0 and 2 as the twins, die 2 reset for 1,000 cycles
-                        once its token is out. A follower voids on the index
-                        clash
-enum_twin_start_first   three dies, 0 and 2 as the twins, the first ENUM lost
-                        at the other starter, whose frames are held until the
-                        first starter's START. The other starter must be in
-                        CHARGE then, and voids on that START
-enum_shed_full1, _2     three dies, a shed commit each round and a full switch
-                        on every die before the GO, after it, at the commit's
-                        own F or not at all, with A in force 0 or not. A full
-                        switch overrides the held shed commit: a die with the
-                        GO takes the epoch at F with A 0 and N of the full set
-                        and no ``enum_cfg_switch_o``, a die without it drops
-                        the commit, and no die tri-states. The leader cancels
-                        its own commit when an ACK was missing at its frame
-                        start before the switch. Added rounds put the
-                        followers' switch at F and the leader's a frame later,
-                        and the reverse, lose the GO at index 1 (dropped at F
-                        with no tri-state, then the newer-epoch tri-state and
-                        the recommit), and lose the ACK of index 2 at the
-                        leader (cancel, then a commit of the full set with a
-                        newer epoch that the followers take in place of the
-                        held CONFIG). Each die's cancels, switches, A, epoch
-                        and the frame it changes, N, busy flag, tri-state and
-                        ``enum_shed_held_o`` in every cycle must match
-enum_shed_full_late_ack as enum_shed_full1, with the full switch on every die
-                        at the leader's first frame start after the last ACK
-                        of its shed commit came in, with A in force 0 and not
-                        0. The leader must cancel its commit, and no die may
-                        take its GO or epoch
-enum_recommit_old_epoch phases shed, then the GO of the next shed commit lost
-                        at one die. The recommit's ACTIVE and the pending A on
-                        every die must be 0, and every die ends with every
-                        phase on in the recommit's epoch
-enum_recommit_readd     as above, with the last die deaf until it asks to be
-                        re-added
-======================  =========================================================
+========================  =========================================================
+test                      stimulus and expected result
+========================  =========================================================
+enum_single               one die, D = 1, N = 4, index 0, leader, RUN
+enum_single_p1            one die with one phase and ``MAX_DIES`` = 1
+enum_single_stuck         one die with a stuck RIN, the ring timeout gives D = 1
+enum_common2 to 4         2, 3 and 4 dies from one reset with random live masks,
+                          indices in ring order, agreement on D, N and frame
+                          numbers
+enum_stuck_starter        RIN of the starter stuck high, D = 3 by ring timeout
+enum_stuck_other          RIN of the third die in ring order stuck low, D = 2,
+                          the dies behind it join
+enum_reset_mid            a follower reset after taking the token, it joins
+enum_p1                   protocol case P1 with ``MAX_DIES`` = 3
+enum_p2                   protocol case P2
+enum_claim_missed         CLAIM and ANNOUNCE lost at the last die until it claims
+                          as a second starter at index 0, three dies in RUN with
+                          distinct indices
+enum_absent               two dies, one phase reported absent at charge, every die
+                          runs with N = M
+enum_drop3, 8             3 and 8 dies, the heartbeats of the last die stop, the
+                          leader's commit starts 2 to 4 intervals later, drops it,
+                          and every other die switches at the same F
+enum_p3                   protocol case P3, index 1 leads after the claim window
+enum_p5                   protocol case P5, the queued ACTIVE and CONFIG are never
+                          sent
+enum_p9                   protocol case P9
+enum_p4                   protocol case P4 at four dies, the commit that drops
+                          index 3 is replaced when index 2 goes silent, and only
+                          the last epoch is switched to
+enum_go_lost              the GO of a drop commit is lost at index 1, which
+                          tri-states at F, the leader commits again on its
+                          older-epoch SHARE, and both switch at the new F
+enum_join_follower        index 2 is reset, is dropped, and joins again at
+                          index 2 with its old first phase and no entries
+                          appended, and no other die tri-states meanwhile
+enum_survivor2            as enum_join_follower with two dies, so the leader hears
+                          only its own frames and keeps its phases on throughout
+enum_outage               the DATA pin of index 2 opens just after its SHARE and
+                          closes 2.25 intervals later. It tri-states within two
+                          intervals, sends a re-add ACK, and the leader's one
+                          commit (epoch 1, every member) turns it on again
+enum_leader_outage        as enum_outage with the leader's pin, open for 3.25
+                          intervals, and _d2 with two dies. The leader
+                          tri-states and releases SYNC after three intervals,
+                          and leaves RUN for JOIN at its first read-back after
+                          the close, with acquire high. The others elect index
+                          1, whose first commit drops index 0 under epoch 1,
+                          and the old leader joins again at index 0. No other
+                          die tri-states or leaves RUN, and the old leader
+                          starts no commit and sends no CONFIG
+enum_leader_entry         as enum_leader_outage, and index 2 writes its first
+                          entry absent with a TABLE frame once the leader is
+                          deaf, which dies 1 and 2 take. The end state holds one
+                          table checksum
+enum_leader_return        lines _claim, _go, _switched and _d8. The leader's pin
+                          opens after its SHARE, the leader is off within three
+                          intervals and no die claims before, the others elect
+                          index 1, and the pin closes once index 1's LEADER_CLAIM
+                          is delivered, once its GO is, or after its switch (_d8
+                          has eight dies and closes at the GO). The old leader
+                          leaves RUN for JOIN at its first read-back and sends
+                          no CONFIG from then on, no other die leaves RUN, and
+                          every die ends in RUN with index 1 leading
+enum_own_index            the SHARE stand-in of index 2 sends once with index 1.
+                          The die at index 1 leaves RUN, is dropped, and joins
+                          again at index 1
+enum_pull_cut             nothing index 2 sends reaches the bus while it still
+                          receives, and its frames fail to read back. It
+                          tri-states within two intervals, joins, and gets back
+                          in once its frames reach the bus again
+enum_join_leader          the leader is reset, index 1 leads and drops it, and
+                          the old leader joins again at index 0
+enum_join_collide         indices 2 and 3 of four dies are reset together, the
+                          bus is held until both have JOIN requested, and both
+                          join one after the other
+enum_checksum             the table of index 1 is changed, it answers the shed
+                          commit with JOIN and no ACK, is dropped and joins again
+                          at index 1 with the leader's table
+enum_join_go_lost         protocol case P8, the GO of the add commit is lost at
+                          the joiner, which stays off at F, waits for its drop and
+                          joins again at the same index with a second TABLE
+enum_p11                  protocol case P11, the last two dies are reset together
+                          with equal nonce bits [7:3] and lock held until the
+                          drop commit is in force. The bus is held until both
+                          have JOIN requested with one id, and the leader's
+                          requests are held back until both are delivered. Both
+                          join with distinct indices and the leader's frame
+                          number
+enum_p12                  protocol case P12, as enum_p11 with the second JOIN
+                          lost at the leader. A second JOIN of that die with the
+                          lost JOIN's nonce and attempt fails the test
+enum_p13                  protocol case P13, the last TABLE entry is lost at the
+                          first die to take a grant while the second waits. The
+                          first holds its grant for at least 2^21 cycles less two
+                          intervals, gets the same index again, and both join
+enum_p14                  protocol case P14 at four dies, indices 2 and 3 are
+                          reset, and the leader is reset once one of them holds a
+                          grant. Index 1 leads and grants that index to another
+                          die, the holder takes no CONFIG of it, runs out its
+                          grant, and all four end in RUN with distinct indices
+enum_shed                 a shed commit with A = L - 3, a second request during
+                          it is ignored
+enum_active_lost          as enum_shed with the first ACTIVE lost at index 1,
+                          which sends no ACK until the repeat
+enum_twin_starters        dies 2 and 3 of four share clock, reset and a forced
+                          pool, and their equal CLAIMs are one frame. A void ENUM
+                          is delivered, whichever die sends it, and the end
+                          holds one leader, unique indices and agreement, with
+                          all four in ring order from the last starter when every
+                          die runs
+enum_twin_enum_lost       as enum_twin_starters with dies 0 and 2 as the twins.
+                          Each starter hears one index-1 ANNOUNCE, the followers
+                          do not hear each other, the first ENUM is lost at the
+                          other starter, and that starter's ENUM is held 3,000
+                          cycles. A walk must be stopped by the void
+enum_twin_reset           dies 0 and 2 as the twins, die 2 reset for 1,000 cycles
+                          once its token is out. A follower voids on the index
+                          clash
+enum_twin_start_first     three dies, 0 and 2 as the twins, the first ENUM lost
+                          at the other starter, whose frames are held until the
+                          first starter's START. The other starter must be in
+                          CHARGE then, and voids on that START
+enum_shed_full1, _2       three dies, a shed commit each round and a full switch
+                          on every die before the GO, after it, at the commit's
+                          own F or not at all, with A in force 0 or not. A full
+                          switch overrides the held shed commit: a die with the
+                          GO takes the epoch at F with A 0 and N of the full set
+                          and no ``enum_cfg_switch_o``, a die without it drops
+                          the commit, and no die tri-states. The leader cancels
+                          its own commit when an ACK was missing at its frame
+                          start before the switch. Added rounds put the
+                          followers' switch at F and the leader's a frame later,
+                          and the reverse, lose the GO at index 1 (dropped at F
+                          with no tri-state, then the newer-epoch tri-state and
+                          the recommit), and lose the ACK of index 2 at the
+                          leader (cancel, then a commit of the full set with a
+                          newer epoch that the followers take in place of the
+                          held CONFIG). Each die's cancels, switches, A, epoch
+                          and the frame it changes, N, busy flag, tri-state and
+                          ``enum_shed_held_o`` in every cycle must match
+enum_shed_full_late_ack   as enum_shed_full1, with the full switch on every die
+                          at the leader's first frame start after the last ACK
+                          of its shed commit came in, with A in force 0 and not
+                          0. The leader must cancel its commit, and no die may
+                          take its GO or epoch
+enum_recommit_old_epoch   phases shed, then the GO of the next shed commit lost
+                          at one die. The recommit's ACTIVE and the pending A on
+                          every die must be 0, and every die ends with every
+                          phase on in the recommit's epoch
+enum_recommit_readd       as above, with the last die deaf until it asks to be
+                          re-added
+========================  =========================================================
 
 In ``enum_twin_starters`` the bus model delivers equal frames requested
 in the same cycle as one frame, own at every sender, and the index

@@ -638,13 +638,14 @@ later, with a held frame between (lock specification, Wait for the mark).
 
 The leader's own commit is the exception. At each of its full switches the
 leader keeps its own pending shed commit, overridden, if every ACK of it
-was in at the leader's frame start before the switch, or if its GO has
-already gone to the transmitter. Otherwise it cancels it as a commit that
-never started: it drops the CONFIG, the GO and
+was in at the leader's frame start before the switch. Otherwise it cancels
+it as a commit that never started: it drops the CONFIG, the GO and
 the commit. A die that takes a CONFIG after its own last full switch cannot
 override it, and ACKs that were in a frame before the leader's switch show
 that every die held the CONFIG before its own switch, because an ACK takes
-longer than the frame skew of the switches. A follower that still holds the
+longer than the frame skew of the switches. The GO waits for a frame start
+with every ACK in, so it has not gone out when the leader cancels. A
+follower that still holds the
 cancelled commit drops it at F, and the leader's commit of the full set by
 rule 1, whose epoch is newer, replaces it before then.
 
@@ -756,12 +757,6 @@ Limits:
 * A CONFIG that is still queued at the leader's cancel of its own commit
   can reach the followers after their switch. They hold it without a GO
   and drop it at its F, or take the leader's commit of the full set first.
-* Where the last ACK reaches the leader less than a frame before its full
-  switch and the GO has gone out by then, the leader keeps the drop. A
-  follower whose own last switch came more than a bus frame earlier and
-  that took the CONFIG after it cannot have overridden it, and switches the
-  drop alone at F. This needs the ACK, the GO and the two switches within
-  one frame, and no test drives it.
 * A die that has not held a full set since its last walk or join cannot
   switch. It holds its phases off in the same way, also past the end of the
   wait until a commit switch, and it cannot override a pending shed commit.
