@@ -265,12 +265,14 @@ module tb_stack #(
     wire                   rin;
     wire                   data_in;
     wire                   sync_in;
+    wire                   alert_in;  // a net of its own, so that a die's view can be forced
     logic                  sync_cut = 1'b0;  // driven by the mark-loss model
 
     assign rin = rin_stuck_high[d] ? 1'b1 : rin_stuck_low[d] ? 1'b0 : die_rout[(d+DIES-1)%DIES];
     assign data_in = (data_open[d] || data_deaf[d]) ? 1'b1 : data_line;
     assign die_data_pull[d] = data_pull && !data_open[d] && !data_pull_cut[d];
     assign sync_in = (sync_pin_open[d] || sync_cut) ? 1'b1 : sync_line;
+    assign alert_in = alert_line;
     assign die_sync_pull[d] = sync_pull && !sync_open && !sync_pin_open[d];
     assign die_alert_pull[d] = alert_pull;
     assign die_rout[d] = rout;
@@ -325,7 +327,7 @@ module tb_stack #(
         .data_pull_o(data_pull),
         .sync_i(sync_in),
         .sync_pull_o(sync_pull),
-        .alert_i(alert_line),
+        .alert_i(alert_in),
         .alert_pull_o(alert_pull),
         .rin_i(rin),
         .rout_o(rout)

@@ -121,7 +121,7 @@
     initial begin
       wait (allon_placed);
       force g_die[ad].data_in = data_at;
-      force g_die[ad].u_dut.alert_i = alert_at;
+      force g_die[ad].alert_in = alert_at;
     end
 
     always @(posedge g_die[ad].verr_valid) allon_strobe_ns[ad] = $realtime;
@@ -160,7 +160,6 @@
   // no die sees an edge that its own end did not carry. A drop of the near
   // line can move them again between drops.
   task automatic allon_place(input int leader, input int die_b, input int die_c, output bit placed);
-    longint limit;
     bit [DIES-1:0] data_far, alert_far;
     data_far = '0;
     alert_far = '0;
@@ -170,6 +169,13 @@
       data_far[die_b]  = 1'b1;
       alert_far[die_c] = 1'b1;
     end
+    allon_place_ends(data_far, alert_far, placed);
+    $display("allon: DATA ends %b, ALERT ends %b (leader's end 1), leader die %0d, die B %0d, third die %0d",
+             allon_data_far, allon_alert_far, leader, die_b, die_c);
+  endtask
+
+  task automatic allon_place_ends(input bit [DIES-1:0] data_far, input bit [DIES-1:0] alert_far, output bit placed);
+    longint limit;
     limit  = g_die[0].cycle + 20 * FRAME_CYCLES;
     placed = 1'b0;
     while (!placed && g_die[0].cycle < limit) begin
@@ -182,8 +188,6 @@
         placed = 1'b1;
       end
     end
-    $display("allon: DATA ends %b, ALERT ends %b (leader's end 1), leader die %0d, die B %0d, third die %0d",
-             allon_data_far, allon_alert_far, leader, die_b, die_c);
   endtask
 
   task automatic allon_limits(input int die_c, input int limit);
