@@ -2848,6 +2848,7 @@ module tb_stack #(
   `include "tb_stack_cut.svh"
   `include "tb_stack_mark.svh"
   `include "tb_stack_allon.svh"
+  `include "tb_stack_split.svh"
 
   task automatic dispatch(output bit handled);
     handled = 1'b1;
@@ -2869,6 +2870,7 @@ module tb_stack #(
         if (!handled) run_cut_scenario(handled);
         if (!handled) run_mark_scenario(handled);
         if (!handled) run_allon_scenario(handled);
+        if (!handled) run_split_scenario(handled);
       end
     endcase
   endtask
