@@ -254,21 +254,22 @@ known, and names the listed tests that passed.
 
 Targets and checks that are missed:
 
-- A drop from the full set whose F falls within about 128 cycles of the end
-  of an all-on leaves the dies whose all-on ended after F due and the others
-  holding only the take flag, so the full set comes back together only
-  through the leader's mark. Where the leader cannot mark, is gone or is
-  busy through its mark frames, where a follower misreads the mark, where a
-  second all-on covers the mark frames, or where a merged fallback pulse
-  reads as a mark in a take frame, the dies run two slot sets in one epoch
-  until the leader's commit of the full set (share specification, Take
-  flag; design review, P4). The all-on model shows each of these behind its
-  own constant, and no simulation drives them.
-- A second all-on that starts within a few cycles of a frame start at which
-  the leader marks, after it on the leader and before it on the followers,
-  lets the mark out while the followers' frame is not due, with or without
-  phases shed (design review, P7). The all-on model found it, and no
-  simulation drives it.
+- After an all-on the full set is decided alike on every die, but these
+  cases still let two dies switch different sets for a while (share
+  specification, Dies that cannot see the switch). A marked pulse that a
+  fault cuts to the plain band at one die leaves that die on its shed set
+  until its own D + 5. A merged pulse of a die in fallback that reads in the
+  marked band, in a frame in which the leader could not mark, switches that
+  follower to the full set up to five frames early. A die whose ALERT input
+  is open never sees the all-on and switches a drop that the others
+  override, in one epoch, until the leader's commit of the full set. The
+  all-on model shows the first two and the third behind their own
+  constants, and no simulation drives them.
+- When the leader is reset under load with phases shed or a drop pending,
+  every follower holds its phases off from D to D + 6 of its wait, so the
+  rail has no switching phase for six frames and the load step detector
+  fires again (`stack_allon_leader_gone_d3`, 13 ALERT pulls;
+  `stack_full_step_leader_reset_d8p4`).
 - Identical twins (`stack_twins`), equal in clocks, reset timing, sense
   timing and ADCs, send identical frames, which are one frame on the line,
   so no rule that watches the bus can part them. Twins whose SHARE payloads
