@@ -351,9 +351,9 @@ Drop commit at the end of an all-on
 -----------------------------------
 
 The run model has no all-on, no SYNC mark and no wait for the mark, so a
-third Murphi model (``model/kvr_allon.m``) checks how a commit that is
-pending when an all-on ends is decided. It has a leader and two followers,
-one commit and one all-on. The start chooses:
+third Murphi model (``model/kvr_allon.m``) checks how the stack returns to
+the full set when an all-on ends with a commit pending. It has a leader and
+two followers, one commit and one all-on. The start chooses:
 
 * the configuration in force: the full set, phases shed, or phases shed on
   two dies while the first follower kept the full set because it missed the
@@ -375,25 +375,37 @@ drop (A not 0) except for the recommit after a missed GO.
 
 The rule the model checks by default is the following:
 
-* At the end of its all-on a die marks the full set as due only if A in
-  force is not 0. No pending commit counts. The due flag alone sets the due
-  frames, the hold after an unknown pulse and the wait for the mark. It is
-  cleared at a full switch and in the cycle after a frame start with A in
-  force 0.
-* A die sets its take flag in the cycle after a frame start at which A in
-  force turns from 0 to not 0, if that frame start lies within the die's
-  take window after the end of its own all-on (128 cycles on the leader,
-  256 on a follower). The flag is cleared at the leader's sixth or a
-  follower's eighth frame start after the end, at a full switch and at the
-  start of an all-on.
-* The leader marks at a frame start at which it is due or holds the take
-  flag, no commit of its own waits for its GO, and the frame start is not a
-  full switch. A follower takes a mark in a frame whose due flag or take
-  flag is set. The take flag starts no hold and no wait.
-* The leader asks for the full set by share rule 2 only while it holds
-  neither flag, and by rule 1 after a full switch.
-* Every full switch cancels a pending shed commit. A commit switch ends the
-  hold but leaves the wait running.
+* Every die becomes due at its own end of every all-on, whatever A is in
+  force and whatever commit is pending. It stays due through a later
+  all-on, and due ends only at the end of its wait. The share unit's
+  full-set output follows the due flag, inside an all-on too.
+* A die needs the full switch while A in force is not 0, or while it holds
+  a pending shed commit that no full switch has overridden. The leader holds
+  its own commit from its start, a follower from the CONFIG.
+* The leader marks at a frame start at which it is due and needs the switch,
+  its exchange is idle and the frame start is not a full switch. A follower
+  takes a marked pulse in a flagged frame, which is a frame in which its
+  full-set input was high at the frame start or before the end of the
+  margin. An unknown pulse in a flagged frame starts a hold only on a die
+  that needs the switch.
+* Every due die counts its wait from D, the first frame start that closes a
+  flagged frame, the leader included. A mark gives a full switch with the
+  phases enabled at the next frame start, and the wait goes on. At D + 5 a
+  die that needs the switch holds. At D + 6 a die that needs the switch,
+  holds, or has switched from a mark in this wait makes a full switch with
+  the phases enabled. The wait and due end there in every case.
+* A full switch overrides a pending shed commit and keeps its CONFIG and
+  GO. The leader cancels its own commit instead when not every ACK was in
+  at its frame start before the switch.
+* At F an overridden commit with its GO gives its epoch with the full set
+  and moves no slot, and one without its GO is dropped without a
+  tri-state. A commit that was not overridden switches, or tri-states the
+  die without its GO, as before.
+* A follower that holds a commit the leader cancelled takes the leader's
+  commit of the full set in its place, because the cancelled F lies more
+  than 544 frames ahead.
+* Share rule 2 waits while the leader is due, needs the switch and can mark.
+  Rule 1 follows a full switch of the leader.
 * A recommit after a missed GO commits A of 0.
 
 Each die takes these events at its own time, in any order that the skews
@@ -402,9 +414,11 @@ allow:
 * its end of the all-on
 * the delivery of the CONFIG and of the GO, the leader's read-backs included
 * its frame starts, and the end of the capture margin (count
-  ``capture_window_i + 16``), which decides the frame of its due and take
-  flags
+  ``capture_window_i`` + ``LINE_DELAY`` + 16), which decides the frame of
+  its due flag
 * F, the same frame start on every die
+* the leader's request for the full set by rule 1 or 2, and on a follower
+  the CONFIG of that commit in place of a cancelled one
 * with ``SECOND_ALLON``, the start and end of a second all-on
 
 The ends of the all-on lie within a few cycles of each other, and so do the
@@ -412,193 +426,163 @@ deliveries of each frame, so each group may straddle one frame start or one
 end of the margin but not two. The dies take their frame starts one at a
 time, so D of two dies can differ by one frame. At each frame start the
 model applies, in this order, the reading of the closing frame's pulse
-(marked, plain or unknown), the wait and the hold, the cancel at a full
-switch, the commit switch at F or the tri-state of a die that holds the
-CONFIG without GO, the share unit's flags and the leader's mark. The share
-unit's outputs are taken in the frame start cycle for the mark, and a
-commit switch there is seen from the next cycle.
+(marked, plain or unknown), the wait and the hold, the override or the
+leader's cancel at a full switch, the commit at F and the leader's mark.
+The need, the mark and the leader's ACK state are taken as they were in
+the frame start cycle, before the frame start acts on them.
 
-The leader may mark at any frame start its rules allow or leave the mark
-out, except at the last one, its sixth frame start after the end with the
-take flag or its D + 4 in the wait. There it marks if it can. A leader
-that cannot mark is explored only where no die can set the take flag
-(phases shed, the recommit, or F outside the leader's window), because
-elsewhere it is the case that ``NO_MARK`` turns on.
+By default the leader may mark at any frame start its rules allow or leave
+the mark out, which covers a leader whose exchange is busy or that is
+gone before its D + 5. With ``NO_MARK`` off it marks by its D + 4 if it
+can.
 
 The model takes these things as given rather than proving them:
 
-* The take window is a choice per die made at F. We assume that the
-  leader's window lies inside every follower's. ALERT, like SYNC and DATA,
-  has a delay of at most ``LINE_DELAY`` (61 cycles at most) between two
-  dies, so the time from the end of the all-on to F differs between two
-  dies by at most 61 + 1 + 3 = 65 cycles (a synchronizer cycle and the
-  3-count frame skew added), which is less than the 128 cycles between the
-  two windows. F inside the leader's window, or a die whose all-on ends after
-  F, therefore puts F inside every die's window. F outside the leader's
-  window puts every die's end before F, and a follower may then still find
-  F inside its own window. At the shortest period of 283 counts a window
-  can hold only the first frame start after the end.
-* The margin of the due and take flags covers the skew of the ends of the
-  all-on, so a due or taking follower has the flag of the frame in which
-  the leader marks.
+* The margin of the due flag covers the skew of the ends of the all-on at
+  any legal ``LINE_DELAY``, so a due follower has the flag of the frame in
+  which the leader marks.
+* Every ACK is in once ``ACK_FRAMES`` frame starts have passed after the
+  CONFIG reached every die, and the leader sends its GO only after it has
+  seen that at a frame start.
 * The leader's cancel withdraws a CONFIG or GO that has not gone out. One
   already on the line reaches every receiver.
 * The commit of the full set by share rule 1 or 2 keeps the leader's
-  exchange busy from its request to the end of the run. Its own F lies
+  exchange busy from its request to the end of the run. Its CONFIG reaches
+  every follower before the F of a commit it replaces, and its own F lies
   beyond the model.
+* A second all-on is explored only from the starts with the CONFIG and the
+  GO held long before, where F can fall anywhere. With every start the copy
+  reached about 14,020,000 states in 408 s on two threads without an
+  invariant error, and its liveness proof was stopped unfinished, so that
+  run is no pass.
 
 It checks that the dies that switch their phases at a frame start use one
 set of slots, and that once the stack has settled every die holds the same
-configuration with no commit pending and no die tri-stated. A liveness check
-asks that the stack can settle from every state. The stack has settled when
-the ends, the CONFIG and the GO are over, F has passed, no die waits, holds
-or is due, the leader holds no take flag and no marked pulse is on the line.
-A follower's take flag may still run out.
+configuration and epoch with no commit pending and no die tri-stated. A
+liveness check asks that the stack can settle from every state. The stack
+has settled when the ends, the CONFIG and the GO are over, F has passed, no
+die waits, holds or is due, no marked pulse is on the line and no follower
+holds a commit that the leader cancelled.
 
-Nineteen covers fail the run if they are never reached. They are the mark,
-a mark from the take flag, a mark at the leader's last frame start, a
-follower that takes a mark in a frame that is not due, a die due after F
-alongside one with the take flag, a follower's take flag without the
-leader's, share rule 2 held back by the leader's flags, a leader that ends
-its wait unmarked, D a frame apart, F inside two waits a frame apart, a
-commit switch inside a wait, a hold after an unknown pulse and one in
-fallback, a CONFIG that reaches a follower between two dies' D + 5 with
-phases shed, a withdrawn CONFIG, the drop cancelled, switched, or switched
-and followed by the full set on every die, and the recommit switched on
-every die. A cover that the chosen constants cannot reach counts as hit.
+Twenty-seven covers fail the run if they are never reached. They are the
+mark, a mark before the leader's D, a mark inside the wait, a follower that
+takes a mark while it holds, the switch at D + 6 after a mark, a D + 6 with
+nothing to switch, a leader that ends its wait unmarked, D a frame apart, F
+inside two waits a frame apart, F at one die's D + 6 after another's, a
+commit switch inside a wait, an overridden commit taken at F inside a hold,
+a hold after an unknown pulse, one in fallback, an unknown pulse that starts
+no hold, share rule 2 held back by the leader's due flag, the leader keeping
+its commit before its GO and cancelling it after the CONFIG went out, a
+withdrawn CONFIG, a CONFIG that reaches a follower between two dies' D + 5
+with phases shed and one that reaches it after its own wait, a second
+all-on inside a wait and a die due again after its wait, and at the end the
+drop cancelled, overridden and taken, or switched and followed by the full
+set on every die, and the recommit switched on every die. A cover that the
+chosen constants cannot reach counts as hit.
 
-Two cases of the lock specification (Wait for the mark) are explored but
-not counted as failures. A CONFIG still on the line at the leader's cancel
-is checked only with ``LATE_CONFIG`` set. With phases shed, once one die has
-cancelled a drop that it held with its GO and another has switched it, the
-dies may end in the full set with two epochs, and only the slots are then
-compared at the end.
+Constants select the stimulus. The last six are off by default. The first
+five of them each turn on a case that the rule leaves open, and
+``RECOMMIT_SHED`` brings back the recommit with A in force. The take-flag
+rule that this one replaced is no longer modelled.
 
-Constants select the stimulus. The last five are off by default. The first
-four of them each turn on a case that the rule leaves open, and
-``RECOMMIT_SHED`` brings back the recommit with A in force.
-
-===================  =======  ================================================
-constant             default  effect
-===================  =======  ================================================
-``OLD_RULE``         false    the rule before the take flag: due also from a
-                              held CONFIG, no take flag, and share rule 2 held
-                              back only by the due flag
-``UNREAD``           2        pulses of a due frame that a follower may read
-                              as unknown, 0 none, 1 marked ones, 2 any
-``LATE_CONFIG``      false    check runs in which the CONFIG is on the line at
-                              the leader's cancel
-``ACK_FRAMES``       2        least frame starts from the CONFIG to the GO
-``NO_MARK``          false    the leader may leave out every mark, also with a
-                              take flag in the stack (it cannot mark, is gone
-                              or its exchange is busy)
-``MISREAD``          false    a follower may read the pulse of a take frame
-                              that is not due as unknown, and the die in
-                              fallback does so (with it off, such a frame is
-                              read as sent)
-``SECOND_ALLON``     false    a second all-on at any time after the first
-``FALSE_MARK``       false    a follower may read a plain pulse as marked in
-                              a take frame (a merged fallback pulse)
-``RECOMMIT_SHED``    false    the recommit after a missed GO carries A in
-                              force instead of 0
-===================  =======  ================================================
+==================  =======  ================================================
+constant            default  effect
+==================  =======  ================================================
+``UNREAD``          2        pulses of a flagged frame that a follower may
+                             read as unknown, 0 none, 1 marked ones, 2 any
+``ACK_FRAMES``      2        least frame starts from the CONFIG to the GO
+``NO_MARK``         true     the leader may leave out every mark it could
+                             send
+``SECOND_ALLON``    false    a second all-on at any time after the first
+``MISREAD``         false    a follower may read a marked pulse as plain in a
+                             flagged frame (a mark cut at its SYNC pin)
+``FALSE_MARK``      false    a follower may read a plain pulse as marked in a
+                             flagged frame (a merged fallback pulse)
+``DEAD_ALERT``      false    the second follower never sees an all-on
+``LOST_GO``         false    the first follower may miss the GO of a commit
+                             it has overridden
+``LATE_CONFIG``     false    the F of a cancelled commit may come before the
+                             commit of the full set replaces it
+``RECOMMIT_SHED``   false    the recommit after a missed GO carries A in
+                             force instead of 0
+==================  =======  ================================================
 
 ``make model`` runs the defaults with two verifier threads.
-``make -C model kvr_allon`` found no error in 706,259 states and took 93 s
-on 8 cores with the other models done. The other rows are copies of the model
-with the constants shown, run with the same options and one thread so that
-the counts repeat. They were run with the follower's take window at nine
-frame starts, one more than the unit keeps, and were not run again at
-eight. A run that fails stops at its first error, so its count
-is the states explored up to it, and the trace is the shortest one.
+``make -C model kvr_allon`` found no error in 731,566 states and took 65 s
+with no other model running. The other rows are copies of the model with the
+constants shown, run one at a time with the same options and one thread so
+that the counts repeat. A run that fails stops at its first error, so its
+count is the states explored up to it, and the trace is the shortest one.
 
-===========================  ==============================  =========  =====
-constants                    result                          states     time
-===========================  ==============================  =========  =====
-defaults                     no error                        706,259    93 s
-``OLD_RULE`` true            fails, followers switch the     731,568    54 s
-                             drop alone
-``NO_MARK`` true             fails, the late die switches    599,008    43 s
-                             the full set alone at D + 6
-``MISREAD`` true             fails, an early follower keeps  169,775    11 s
-                             the drop after the mark
-``FALSE_MARK`` true          fails, a follower switches the  64,312     3 s
-                             full set alone
-``RECOMMIT_SHED`` true       fails, the follower that        80,731     4 s
-                             missed the GO switches the
-                             recommit alone
-``SECOND_ALLON`` true        fails, followers miss the mark  1,695,365  92 s
-                             (see below)
-``LATE_CONFIG`` true         fails, the listed case          700,928    52 s
-===========================  ==============================  =========  =====
+=========================  ==============================  =========  =====
+constants                  result                          states     time
+=========================  ==============================  =========  =====
+defaults                   no error                        731,566    65 s
+``NO_MARK`` false          no error                        727,930    90 s
+``SECOND_ALLON`` true      no error                        2,133,159  276 s
+``RECOMMIT_SHED`` true     no error                        749,560    89 s
+``MISREAD`` true           fails, a follower switches the  48,988     2 s
+                           drop alone at F
+``FALSE_MARK`` true        fails, a follower switches the  49,369     2 s
+                           full set alone at F
+``DEAD_ALERT`` true        fails, the dead die switches    10,686     1 s
+                           the drop alone at F
+``LOST_GO`` true           fails, the follower that        827,348    40 s
+                           missed the GO keeps the older
+                           epoch
+``LATE_CONFIG`` true       fails, a follower tri-states    731,755    36 s
+                           at F (the listed case)
+=========================  ==============================  =========  =====
 
-The old rule fails as the stack did at the pins. The leader reads its CONFIG
-back before its end of the all-on and the followers take theirs after
-theirs, so only the leader is due. It marks, cancels the drop and stays at
-the full set, and the followers ignore the mark and switch the drop at F.
+``RECOMMIT_SHED`` no longer fails. Every die is due whatever A is in force,
+and the follower that missed the GO needs the switch because it holds the
+recommit with A 11, so every die overrides the recommit and takes its epoch
+with the full set at F.
 
-``NO_MARK``, ``MISREAD`` and ``FALSE_MARK`` fail in the cases that the rule
-leaves open, each on a drop from the full set whose F falls next to the
-ends. ``RECOMMIT_SHED`` fails as the recommit did before it carried A of 0.
+The failing rows are the cases that the rule leaves open. Each trace starts
+from the full set in force with the drop held by every die, except
+``LATE_CONFIG``, which starts with nothing delivered.
 
-* ``NO_MARK``: the leader and the first follower end their all-on before F
-  and take the flag, and the second follower ends after F and is due. No mark
-  comes, so the second follower holds at D + 5 and switches the full set
-  alone at D + 6 while the others keep the drop.
-* ``MISREAD``: every die takes the flag at F and the leader marks at F + 1.
-  A follower reads that pulse as unknown, which in a frame that is not due
-  starts no hold, so it keeps the drop while the leader switches the full
-  set at F + 2.
-* ``FALSE_MARK``: F lies outside the leader's window but inside the second
-  follower's. That follower reads a plain pulse as marked and switches the
-  full set alone.
-* ``RECOMMIT_SHED``: the leader and the second follower shed (A 11) and the
-  first follower kept A 0 after missing a GO. The recommit carries A 11.
-  The two shedding dies are due, the leader marks, and their full switch
-  cancels the recommit. The first follower is not due, ignores the mark and
-  switches the recommit alone at its F.
-
-``SECOND_ALLON`` fails outside the case that the rule leaves open for a
-second all-on, which needs a drop from the full set with F next to the
-ends and has the dies due after F switch alone. The first error came from
-the start with a missed GO. Copies whose starts all have phases shed
-(1,780,635 states, 95 s) or the full set in force (998,296 states, 66 s)
-fail in the same way:
-
-#. Every die is due at the end of the first all-on (phases shed), or every
-   die took the flag at F (full set, F next to the ends).
-#. The second all-on starts on the followers just before their next frame
-   start and on the leader just after its own. It lasts past the capture
-   margin and ends within the frame.
-#. The leader marks at that frame start, because its share unit's output
-   was still high there. On the followers the output was low from the
-   frame start to the end of the margin, so their frame is neither due nor
-   a take frame, and they ignore the mark.
-#. The leader switches the full set at the next frame start. The followers
-   are due again after the second all-on and keep their set until they
-   hold at D + 5 and switch at D + 6, so the two sets can meet in a slot at
-   up to six frame starts.
-
-The lock unit's due flag acts in the same way without the take flag, so the
-case with phases shed does not come from it.
-
-Two more copies show that the result rests on parts of the rule. With share
-rule 2 held back by the due flag only, the leader asks for the full set at
-F, its exchange stays busy, and the die due after F switches the full set
-alone at D + 6 (609,927 states, 44 s). With a follower's window allowed to
-miss an F that lies inside the leader's, that follower ignores the leader's
-mark and keeps the drop (171,628 states, 10 s).
+* ``MISREAD``: every die ends its all-on before its next frame start, and
+  the leader marks there. F is the frame start after. The leader switches
+  the full set, which overrides the drop, and takes its epoch with the full
+  set at F. The first follower reads the mark as plain, makes no switch and
+  switches the drop at F, so its phases use the slots of A 11 while the
+  leader's use the full set's, until the follower holds at its D + 5.
+* ``FALSE_MARK``: every die ends its all-on before its next frame start,
+  and the leader does not mark there. At the next frame start, which is F,
+  the first follower reads the plain pulse as marked, switches the full set
+  and takes the epoch with it, while the leader switches the drop.
+* ``DEAD_ALERT``: the leader and the first follower end their all-on, the
+  leader marks, and F is the next frame start. The leader switches the full
+  set there, which overrides the drop, and takes the drop's epoch with the
+  full set. The second follower, which was never due, switches the drop. The
+  rule expects this split to last until the leader's commit of the full
+  set.
+* ``LOST_GO``: the CONFIG was held long before and the GO goes out after
+  the end of the all-on. The first follower holds after an unknown pulse,
+  which overrides the drop, and then misses the GO. No mark comes, the other
+  dies hold at D + 5 and every die switches the full set at D + 6. At F the
+  leader and the second follower take epoch e+1 with the full set, and the
+  first follower drops the commit and stays at epoch e.
+* ``LATE_CONFIG``: the followers' D is one frame before the leader's. The
+  CONFIG reaches the leader and the first follower just before the leader's
+  D + 5, where the leader holds and cancels its commit because no ACK was
+  in. The first follower overrides it at its D + 6, and the second follower
+  receives it just after its D + 6 and holds it, not overridden and without
+  GO. F comes before the commit of the full set reaches it, and that
+  follower tri-states.
 
 What the model leaves out:
 
 * Frame loss. Every die takes the CONFIG, the ACKs and the GO once, and no
-  CONFIG is repeated. The missed GO is a start state only.
-* Unknown pulses in frames that are neither due nor take frames, which
-  change nothing, and a marked pulse read as plain in a due frame (a cut
-  mark, lock specification, Wait for the mark).
-* Leader loss, a change of role (the take flag is cleared when
-  ``enum_leader_i`` changes) and a die with no full set held.
+  CONFIG is repeated. The missed GO is a start state, or ``LOST_GO``.
+* Unknown pulses in frames that are not flagged, which change nothing.
+* Leader loss or reset, a change of role, a join and a die with no full set
+  held. A leader that stops marking is covered by the mark being optional,
+  and a GO that never comes only by ``LOST_GO`` at one follower.
 * A second commit other than the leader's commit of the full set, which is
   only started, and heartbeats and the newer-epoch rule.
 * Clock rates, the frame count from the GO to F, and the values of A, N,
-  BIT_CYCLES and LINE_DELAY beyond the window assumption above.
+  ``BIT_CYCLES``, ``LINE_DELAY`` and ``SYNC_WIDTH`` beyond the margin
+  assumption above.

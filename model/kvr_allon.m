@@ -2,25 +2,22 @@
 
 const
   DIES: 3;
-  OLD_RULE: false;               -- due also from the CONFIG, no take flag, rule 2 held back by the due flag only
-  UNREAD: 2;                     -- pulses of a due frame a follower may read as unknown: 0 none, 1 marked, 2 any
-  LATE_CONFIG: false;            -- check a CONFIG still on the line at the leader's cancel
+  UNREAD: 2;                     -- pulses of a flagged frame a follower may read as unknown: 0 none, 1 marked, 2 any
   ACK_FRAMES: 2;                 -- least frame starts from the CONFIG's delivery to the GO
+  NO_MARK: true;                 -- the leader may leave out every mark it could send
+  SECOND_ALLON: false;           -- a second all-on after the first has ended on every die
 
   -- cases the rule leaves open, off by default
-  NO_MARK: false;                -- the leader may leave out every mark it could send
-  MISREAD: false;                -- a follower may read the pulse of a take frame that is not due as unknown
-  SECOND_ALLON: false;           -- a second all-on after the first has ended on every die
-  FALSE_MARK: false;             -- a follower may read a plain pulse as marked in a take frame
+  MISREAD: false;                -- a follower may read a marked pulse as plain in a flagged frame
+  FALSE_MARK: false;             -- a follower may read a plain pulse as marked in a flagged frame
+  DEAD_ALERT: false;             -- the last follower never sees an all-on
+  LOST_GO: false;                -- the first follower may miss the GO of a commit it has overridden
+  LATE_CONFIG: false;            -- F of a cancelled commit may come before the commit of the full set replaces it
   RECOMMIT_SHED: false;          -- a recommit after a missed GO carries A in force, not 0
-
-  LEADER_FRAMES: 6;              -- frame starts after the end that clear the take flag
-  FOLLOWER_FRAMES: 8;
 
 type
   die_t: 0..DIES-1;              -- die 0 leads
   step_t: 0..6;                  -- frame starts since D
-  since_t: 0..FOLLOWER_FRAMES;   -- frame starts since the end of the last all-on
   ack_t: 0..ACK_FRAMES;
   config_t: enum { FULL0, SHED0, DROP1, FULL1 };  -- epoch and A in force
   pulse_t: enum { P_PLAIN, P_MARKED };
@@ -33,19 +30,17 @@ type
     go_seen: boolean;            -- GO delivered, on the leader its read-back
     pending: boolean;            -- commit held, on the leader from its start
     go: boolean;
+    overridden: boolean;         -- a full switch overrode the pending commit
     config: config_t;
     due: boolean;                -- share unit's full-set-due flag
-    take: boolean;               -- share unit's take flag
-    since: since_t;              -- undefined before the end
     flag: boolean;               -- lock unit's due flag of the running frame
-    take_frame: boolean;         -- lock unit's take flag of the running frame
-    wait: step_t;
+    wait: step_t;                -- undefined outside the wait
     hold: boolean;
+    marked: boolean;             -- a full switch from a mark in this wait
     fallback: boolean;           -- reads every pulse as unknown
+    dead: boolean;               -- sees no all-on
     tristated: boolean;          -- holds a commit it cannot switch
-    wait_over: boolean;          -- a wait ended with a full switch before the CONFIG
     started: boolean;            -- frame start of the running frame passed
-    past_f: boolean;             -- frame start F passed
     in_allon: boolean;           -- inside the second all-on
     ended_again: boolean;        -- end of the second all-on seen
     full_seen: boolean;          -- a full switch since the start, on the leader
@@ -58,7 +53,6 @@ var
   target: config_t;              -- configuration the pending commit puts in force
   missed: boolean;               -- die 1 missed the GO of the last shed commit
   mute: boolean;                 -- the leader cannot mark
-  near: boolean;                 -- F within the leader's take window, or before an end
   ends: span_t;                  -- ends of the first all-on
   starts_again: span_t;          -- starts of the second all-on
   ends_again: span_t;            -- and its ends
@@ -66,16 +60,15 @@ var
   go_line: span_t;               -- the GO on the line
   go_sent: boolean;              -- GO started at the leader
   acks: ack_t;                   -- frame starts since the CONFIG's delivery
+  acks_in: boolean;              -- every ACK in at the leader's last frame start
   confirm: boolean;              -- the leader asked for the full set by rule 1 or 2
   pulse_now: pulse_t;            -- leader's pulse of its running frame
   pulse_last: pulse_t;           -- and of the frame before
   pre: boolean;                  -- a frame start passed before any end
   f_now: boolean;                -- the running frame started at F
   f_done: boolean;
-  late: boolean;                 -- a follower took the CONFIG after its wait ended
-  waived: boolean;               -- and the leader cancelled, or cancelled as it was delivered
-  f_cancel: boolean;             -- with phases shed a full switch cancelled a drop held with its GO
-  f_commit: boolean;             -- and another die switched it
+  cancelled: boolean;            -- the leader cancelled its own commit at a switch
+  taken: boolean;                -- a die took an overridden commit with its GO at F
 
 -- HELPERS
 
@@ -104,26 +97,16 @@ begin
   return shed(target);
 end;
 
--- Under the old rule a drop counts towards the due flag once its CONFIG is
--- held.
-function held(i: die_t): boolean;
+-- A follower holds the commit from its CONFIG, the leader from its start.
+function need(i: die_t): boolean;
 begin
-  return OLD_RULE & die[i].pending & die[i].delivered & shed_commit();
+  return shed(die[i].config)
+    | die[i].pending & shed_commit() & !die[i].overridden;
 end;
 
 function running_out(i: die_t): boolean;
 begin
   return die[i].ended & !die[i].in_allon;
-end;
-
-function full_due(i: die_t): boolean;
-begin
-  return running_out(i) & die[i].due & (shed(die[i].config) | held(i));
-end;
-
-function take_out(i: die_t): boolean;
-begin
-  return running_out(i) & die[i].take & shed(die[i].config);
 end;
 
 function switching(i: die_t): boolean;
@@ -141,14 +124,9 @@ begin
   return die[0].pending & !die[0].go_seen | confirm;
 end;
 
-function take_possible(): boolean;
-begin
-  return exists i: die_t do !shed(die[i].config) endexists & shed_commit();
-end;
-
 function may_mark(): boolean;
 begin
-  return !mute & (full_due(0) | take_out(0)) & !exchange();
+  return !mute & die[0].due & need(0) & !exchange();
 end;
 
 function any_started(): boolean;
@@ -163,7 +141,7 @@ end;
 
 function any_ended(): boolean;
 begin
-  return exists i: die_t do die[i].ended endexists;
+  return exists i: die_t do die[i].ended & !die[i].dead endexists;
 end;
 
 function span_over(s: span_t): boolean;
@@ -194,14 +172,22 @@ begin
   return s;
 end;
 
+-- A follower that holds a commit the leader cancelled takes the leader's
+-- commit of the full set in its place long before the cancelled F.
+function replaced(): boolean;
+begin
+  return LATE_CONFIG | die[0].pending
+    | forall i: die_t do !die[i].pending endforall;
+end;
+
 function settled(): boolean;
 begin
   return ends = S_DONE & span_over(delivery) & span_over(go_line)
     & pulse_now = P_PLAIN & pulse_last = P_PLAIN
     & (starts_again = S_IDLE | ends_again = S_DONE)
-    & !die[0].take
+    & replaced()
     & forall i: die_t do
-        !waiting(i) & !die[i].hold & !full_due(i) & !die[i].flag
+        !waiting(i) & !die[i].hold & !die[i].due & !die[i].flag
       endforall;
 end;
 
@@ -210,26 +196,19 @@ begin
   return settled() & f_done & !f_now;
 end;
 
--- The leader's last frame start for a mark: its sixth after the end with
--- the take flag, or D + 4 in its wait.
-function last_chance(): boolean;
-begin
-  return pulse_now != P_MARKED
-    & (take_out(0) & die[0].since = LEADER_FRAMES - 1
-       | waiting(0) & die[0].wait = 3);
-end;
-
+-- Without NO_MARK the leader marks by its D + 4 if it can.
 function must_mark(): boolean;
 begin
-  return !NO_MARK & may_mark() & last_chance();
+  return !NO_MARK & may_mark() & pulse_now != P_MARKED
+    & waiting(0) & die[0].wait = 3;
 end;
 
 -- A rise before the end of the margin sets the flag of the running frame,
 -- and a later one the flag of the next.
 procedure make_due(i: die_t);
 begin
-  if shed(die[i].config) | held(i) then die[i].due := true; endif;
-  if die[i].started & full_due(i) then die[i].flag := true; endif;
+  die[i].due := true;
+  if die[i].started then die[i].flag := true; endif;
 end;
 
 -- The pulse a follower reads at its frame start, sent at the leader's
@@ -250,50 +229,47 @@ end;
 procedure leader_cancel();
 begin
   if delivery = S_IDLE then delivery := S_GONE; endif;
-  if (late | !span_over(delivery)) & !LATE_CONFIG then waived := true; endif;
   if !go_sent then go_line := S_GONE; endif;
+  cancelled := true;
 end;
 
 -- FRAME START
 
 procedure frame_start(i: die_t; unread_pick: boolean; mark: boolean;
-                      window: boolean; fake: boolean);
+                      cut: boolean; fake: boolean);
   var pulse: pulse_t;
   var closing: boolean;
-  var closing_take: boolean;
   var unread: boolean;
+  var needed: boolean;
+  var keep: boolean;
   var from_mark: boolean;
   var hold_start: boolean;
   var full: boolean;
   var commit: boolean;
-  var cancel: boolean;
   var marking: boolean;
-  var last: boolean;
-  var was_shed: boolean;
-  var taking: boolean;
 begin
-  -- The leader's mark follows the share unit's outputs in the frame start
+  -- The leader's mark and the need follow the outputs of the frame start
   -- cycle, before this frame start acts on them.
   marking := i = 0 & mark & may_mark();
-  last := i = 0 & last_chance();
-  cover "leader marks from its take flag" OLD_RULE | marking & !full_due(0);
+  needed := need(i);
+  keep := i = 0 & acks_in;
 
   -- reading of the closing frame
   pulse := closing_pulse();
   closing := die[i].flag;
-  closing_take := die[i].take_frame;
-  unread := unread_pick | die[i].fallback & (closing | MISREAD);
+  unread := unread_pick | die[i].fallback & closing;
   die[i].started := true;
   from_mark := false;
   hold_start := false;
   if i = 0 then
     from_mark := pulse_now = P_MARKED;
-  elsif closing | closing_take then
-    from_mark := pulse = P_MARKED & !unread | fake;
-    hold_start := closing & unread & !die[i].hold;
-    cover "follower takes a mark in a frame that is not due" OLD_RULE | from_mark & !closing;
+  elsif closing then
+    from_mark := pulse = P_MARKED & !unread & !cut | fake;
+    hold_start := unread & !die[i].hold & needed;
     cover "die in fallback holds" hold_start & die[i].fallback;
     cover "follower holds after an unknown pulse" UNREAD = 0 | hold_start & !die[i].fallback;
+    cover "unknown pulse without need starts no hold" UNREAD = 0 | unread & !needed;
+    cover "holding follower takes a mark" from_mark & die[i].hold;
   endif;
 
   -- wait and hold
@@ -310,39 +286,53 @@ begin
   if from_mark then
     full := true;
     die[i].hold := false;
-    undefine die[i].wait;
+    die[i].marked := true;
+    cover "mark inside the wait" waiting(i);
   endif;
   if waiting(i) then
-    if die[i].wait = 5 then
+    if die[i].wait = 5 & !from_mark & needed then
       full := true;
       die[i].hold := true;
     elsif die[i].wait = 6 then
-      full := true;
+      cover "switch at D + 6 after a mark" die[i].marked & !from_mark;
+      cover "leader ends its wait unmarked" i = 0 & !die[i].marked & die[i].hold;
+      cover "D + 6 without need or hold" !needed & !die[i].hold & !die[i].marked;
+      if needed | die[i].hold | die[i].marked then full := true; endif;
       die[i].hold := false;
+      die[i].marked := false;
+      die[i].due := false;
       undefine die[i].wait;
-      cover "leader ends its wait unmarked" i = 0;
     endif;
   endif;
 
-  -- Every full switch cancels a pending shed commit. Otherwise the commit
-  -- switch at F wins, ends the hold and leaves the wait running.
-  cancel := full & die[i].pending & shed_commit();
-  commit := f_now & die[i].pending & die[i].go & !cancel;
-  if cancel & die[i].go then f_cancel := true; endif;
-  if commit then f_commit := true; endif;
-  if cancel then
-    die[i].pending := false;
-    die[i].go := false;
-    if i = 0 then leader_cancel(); endif;
+  -- A full switch overrides a pending shed commit. The leader cancels its
+  -- own unless every ACK was in at its frame start before.
+  if full & die[i].pending & shed_commit() & !die[i].overridden then
+    if i = 0 & !keep then
+      cover "leader cancels its commit after the CONFIG went out"
+        delivery != S_IDLE;
+      die[i].pending := false;
+      die[i].go := false;
+      leader_cancel();
+    else
+      die[i].overridden := true;
+      cover "leader keeps its commit without its GO" i = 0 & !go_sent;
+    endif;
   endif;
-  if full & !waiting(i) & !die[i].delivered then die[i].wait_over := true; endif;
-  if full & i = 0 then die[i].full_seen := true; endif;
 
   -- switch at F
-  was_shed := shed(die[i].config);
+  commit := false;
   if f_now & die[i].pending then
-    if commit then
+    if die[i].overridden then
+      if die[i].go then
+        die[i].config := full_of(target);
+        die[i].tristated := false;
+        taken := true;
+        cover "overridden commit taken inside a hold" die[i].hold;
+      endif;
+    elsif die[i].go then
       cover "commit switch inside a wait" waiting(i);
+      commit := true;
       die[i].config := target;
       die[i].hold := false;
       die[i].tristated := false;
@@ -351,27 +341,9 @@ begin
     endif;
     die[i].pending := false;
     die[i].go := false;
+    die[i].overridden := false;
   endif;
   if full & !commit then die[i].config := full_of(die[i].config); endif;
-
-  -- share unit
-  if running_out(i) & die[i].since < FOLLOWER_FRAMES then
-    die[i].since := die[i].since + 1;
-  endif;
-  if full then
-    die[i].due := false;
-    die[i].take := false;
-  endif;
-  if !shed(die[i].config) & !held(i) then die[i].due := false; endif;
-  taking := !OLD_RULE & commit & !was_shed & shed(die[i].config)
-    & running_out(i) & (near | window);
-  cover "a follower's take flag without the leader's" OLD_RULE | taking & window;
-  if taking then die[i].take := true; endif;
-  if running_out(i)
-     & (i = 0 & die[i].since >= LEADER_FRAMES
-        | die[i].since >= FOLLOWER_FRAMES) then
-    die[i].take := false;
-  endif;
 
   -- leader's pulse
   if i = 0 then
@@ -379,20 +351,15 @@ begin
     if marking & !full then
       pulse_now := P_MARKED;
       cover "leader marks" true;
-      cover "leader marks at its last frame start" NO_MARK | last;
+      cover "leader marks outside its wait" !waiting(i);
     else
       pulse_now := P_PLAIN;
     endif;
+    acks_in := acks = ACK_FRAMES;
+    if full then die[i].full_seen := true; endif;
   endif;
 
-  die[i].flag := full_due(i);
-  die[i].take_frame := take_out(i);
-
-  -- The count matters only up to F and while the take flag is set. An end
-  -- two frame starts before F leaves F outside every window.
-  if running_out(i) & !die[i].take & (die[i].past_f | die[i].since >= 2) then
-    die[i].since := FOLLOWER_FRAMES;
-  endif;
+  die[i].flag := die[i].due;
 end;
 
 -- STARTSTATES
@@ -408,13 +375,11 @@ ruleset a_shed: boolean; st: stage_t; leader_go: boolean; fb: boolean;
   var stage_v: stage_t;
   var fallback_v: boolean;
   var go_v: boolean;
-  var mute_v: boolean;
   begin
     -- The missed GO is checked with every frame held before the all-on,
     -- and the leader's own GO matters only while the GO is out.
     stage_v := st;
     fallback_v := fb;
-    mute_v := silent;
     if miss then
       stage_v := ST_HELD;
       fallback_v := false;
@@ -423,26 +388,25 @@ ruleset a_shed: boolean; st: stage_t; leader_go: boolean; fb: boolean;
 
     for i: die_t do
       undefine die[i];
-      die[i].ended := false;
+      die[i].dead := DEAD_ALERT & i = DIES - 1;
+      die[i].ended := die[i].dead;
       die[i].delivered := stage_v != ST_NO_CONFIG;
       die[i].go_seen := stage_v = ST_HELD;
       die[i].pending := stage_v != ST_NO_CONFIG | i = 0;
       die[i].go := stage_v = ST_HELD;
+      die[i].overridden := false;
       if miss & i = 1 | !miss & !a_shed then
         die[i].config := FULL0;
       else
         die[i].config := SHED0;
       endif;
       die[i].due := false;
-      die[i].take := false;
       die[i].flag := false;
-      die[i].take_frame := false;
       die[i].hold := false;
-      die[i].fallback := fallback_v & i = DIES - 1;
+      die[i].marked := false;
+      die[i].fallback := fallback_v & i = DIES - 1 & !die[i].dead;
       die[i].tristated := miss & i = 1;
-      die[i].wait_over := false;
       die[i].started := false;
-      die[i].past_f := false;
       die[i].in_allon := false;
       die[i].ended_again := false;
       die[i].full_seen := false;
@@ -451,8 +415,7 @@ ruleset a_shed: boolean; st: stage_t; leader_go: boolean; fb: boolean;
     go_start := go_v;
     missed := miss;
     if miss & !RECOMMIT_SHED then target := FULL1; else target := DROP1; endif;
-    mute := mute_v;
-    near := false;
+    mute := silent;
     ends := S_IDLE;
     starts_again := S_IDLE;
     ends_again := S_IDLE;
@@ -460,42 +423,41 @@ ruleset a_shed: boolean; st: stage_t; leader_go: boolean; fb: boolean;
     if stage_v = ST_HELD then go_line := S_DONE; else go_line := S_IDLE; endif;
     go_sent := stage_v = ST_HELD;
     if stage_v = ST_NO_CONFIG then acks := 0; else acks := ACK_FRAMES; endif;
+    acks_in := stage_v != ST_NO_CONFIG;
     confirm := false;
     pulse_now := P_PLAIN;
     pulse_last := P_PLAIN;
     pre := false;
     f_now := false;
     f_done := false;
-    late := false;
-    waived := false;
-    f_cancel := false;
-    f_commit := false;
+    cancelled := false;
+    taken := false;
   endstartstate;
 endruleset;
 
 -- EVENTS
 
--- A die whose end comes after its F is late and due. The windows of
--- 128 and 256 cycles exceed the skew of F - end between two dies, so any
--- late die puts F inside every die's window.
 ruleset i: die_t do
   rule "end of the all-on"
-    !die[i].ended & (!die[i].past_f | near)
+    !die[i].ended
   ==>
     ends := open_span(ends);
     die[i].ended := true;
-    die[i].since := 0;
     make_due(i);
     if forall e: die_t do die[e].ended endforall then ends := S_DONE; endif;
   endrule;
 
+  -- Only with the CONFIG and the GO held long before, where F can fall
+  -- anywhere. With the other starts too the liveness proof does not end.
   rule "second all-on starts"
-    SECOND_ALLON & ends = S_DONE & !die[i].in_allon & !die[i].ended_again
+    SECOND_ALLON & stage = ST_HELD & ends = S_DONE & !die[i].dead
+    & !die[i].in_allon & !die[i].ended_again
   ==>
     starts_again := open_span(starts_again);
     die[i].in_allon := true;
-    die[i].take := false;
-    if forall e: die_t do die[e].in_allon | die[e].ended_again endforall then
+    if forall e: die_t do
+         die[e].in_allon | die[e].ended_again | die[e].dead
+       endforall then
       starts_again := S_DONE;
     endif;
   endrule;
@@ -506,9 +468,10 @@ ruleset i: die_t do
     ends_again := open_span(ends_again);
     die[i].in_allon := false;
     die[i].ended_again := true;
-    die[i].since := 0;
     make_due(i);
-    if forall e: die_t do die[e].ended_again endforall then ends_again := S_DONE; endif;
+    if forall e: die_t do die[e].ended_again | die[e].dead endforall then
+      ends_again := S_DONE;
+    endif;
   endrule;
 
   rule "CONFIG delivered"
@@ -518,31 +481,44 @@ ruleset i: die_t do
     die[i].delivered := true;
     if i != 0 then
       die[i].pending := true;
-      if die[i].wait_over then late := true; endif;
       cover "CONFIG between two dies' D + 5 with phases shed"
         shed(die[i].config)
         & exists e: die_t do waiting(e) & die[e].wait >= 5 endexists
         & exists e: die_t do waiting(e) & die[e].wait < 5 endexists;
+      cover "CONFIG after the die's own wait" !waiting(i) & die[i].ended & !die[i].due;
     endif;
     if forall e: die_t do die[e].delivered endforall then delivery := S_DONE; endif;
   endrule;
 
   -- Every receiver takes the GO within a few cycles. The leader's own
   -- read-back is one of them.
-  rule "GO delivered"
-    go_sent & !die[i].go_seen & !span_over(go_line)
+  ruleset lose: boolean do
+    rule "GO delivered"
+      go_sent & !die[i].go_seen & !span_over(go_line)
+      & (!lose | LOST_GO & i = 1 & die[i].overridden)
+    ==>
+      go_line := open_span(go_line);
+      die[i].go_seen := true;
+      if die[i].pending & die[i].delivered & !lose then die[i].go := true; endif;
+      if forall e: die_t do die[e].go_seen endforall then go_line := S_DONE; endif;
+    endrule;
+  endruleset;
+
+  -- The leader's commit of the full set reaches a follower that holds the
+  -- cancelled commit without GO, and takes its place.
+  rule "commit of the full set replaces a cancelled one"
+    i != 0 & confirm & !die[0].pending & die[i].pending & !die[i].go
+    & span_over(delivery)
   ==>
-    go_line := open_span(go_line);
-    die[i].go_seen := true;
-    if die[i].pending & die[i].delivered then die[i].go := true; endif;
-    if forall e: die_t do die[e].go_seen endforall then go_line := S_DONE; endif;
+    die[i].pending := false;
+    die[i].overridden := false;
   endrule;
 endruleset;
 
 -- Two ACK frames go ahead of the GO, which take about eight frames at the
 -- reset bit time.
 rule "GO sent"
-  !go_sent & go_line = S_IDLE & delivery = S_DONE & acks = ACK_FRAMES & die[0].pending
+  !go_sent & go_line = S_IDLE & delivery = S_DONE & acks_in & die[0].pending
 ==>
   go_sent := true;
   if go_start then die[0].go := true; endif;
@@ -553,36 +529,29 @@ endrule;
 rule "leader asks for the full set"
   !confirm & !die[0].pending & running_out(0)
   & (die[0].full_seen
-     | shed(die[0].config)
-       & (mute | !full_due(0) & (OLD_RULE | !die[0].take)))
+     | shed(die[0].config) & (mute | !die[0].due))
 ==>
   confirm := true;
 endrule;
 
 -- FRAMES
 -- Frame starts of the dies lie within 3 counts and are taken one die at a
--- time. F is chosen at the first of them, and with it whether F lies in
--- the leader's take window. Before the first end of the all-on at most one
--- frame start passes.
+-- time. F is chosen at the first of them. Before the first end of the
+-- all-on at most one frame start passes.
 
-ruleset i: die_t; unread: boolean; mark: boolean; f: boolean; n: boolean;
-        w: boolean; fake: boolean do
+ruleset i: die_t; unread: boolean; mark: boolean; f: boolean; cut: boolean;
+        fake: boolean do
   rule "frame start"
     !die[i].started
     & (any_started() | may_cross() & (any_ended() | !pre))
     & (!unread | i != 0 & !die[i].fallback
-       & (die[i].flag & unreadable(closing_pulse())
-          | MISREAD & die[i].take_frame))
+       & die[i].flag & unreadable(closing_pulse()))
     & (!mark | i = 0 & may_mark())
     & (mark | i != 0 | !must_mark())
-    & (!f | !any_started() & !f_done
-       & (stage = ST_HELD | settled()))
-    & (!n | f & (!take_possible()
-                 | !(die[0].ended & die[0].since >= 1) & (NO_MARK | !mute)))
-    & (n | !f | ends = S_DONE & take_possible())
-    & (!w | !OLD_RULE & i != 0 & (f_now & !near | f & !n)
-       & die[i].ended & die[i].since = 0)
-    & (!fake | FALSE_MARK & i != 0 & !unread & die[i].take_frame
+    & (!f | !any_started() & !f_done & (stage = ST_HELD | settled()))
+    & (!cut | MISREAD & i != 0 & !unread & !die[i].fallback & die[i].flag
+       & closing_pulse() = P_MARKED)
+    & (!fake | FALSE_MARK & i != 0 & !unread & !die[i].fallback & die[i].flag
        & closing_pulse() = P_PLAIN)
   ==>
     if !any_started() then
@@ -595,20 +564,22 @@ ruleset i: die_t; unread: boolean; mark: boolean; f: boolean; n: boolean;
       f_now := f;
       if f then
         f_done := true;
-        near := n;
         cover "F in two waits a frame apart"
           exists a: die_t do exists b: die_t do
             waiting(a) & waiting(b) & die[a].wait != die[b].wait
           endexists endexists;
+        cover "F between two dies' D + 6"
+          exists a: die_t do exists b: die_t do
+            waiting(a) & die[a].wait = 5 & !waiting(b) & die[b].ended
+          endexists endexists;
       endif;
       if delivery = S_DONE & acks < ACK_FRAMES then acks := acks + 1; endif;
     endif;
-    if f_now then die[i].past_f := true; endif;
-    frame_start(i, unread, mark, w, fake);
+    frame_start(i, unread, mark, cut, fake);
   endrule;
 endruleset;
 
--- End of the capture margin, count capture_window_i + 16.
+-- End of the capture margin, count capture_window_i + LINE_DELAY + 16.
 rule "margin ends"
   all_started() & may_cross() & any_ended()
 ==>
@@ -619,37 +590,22 @@ rule "margin ends"
   delivery := cross(delivery);
   go_line := cross(go_line);
   f_now := false;
-
-  -- Past the round of F and the ends these no longer act.
-  if ends = S_DONE then near := false; endif;
   pulse_last := P_PLAIN;
   if confirm then die[0].full_seen := false; endif;
 endrule;
 
 -- INVARIANTS
--- A CONFIG already on the line at the leader's cancel reaches followers
--- after their switch, which then hold it without a GO. The lock
--- specification lists that case, so such runs are explored but not
--- checked unless LATE_CONFIG is set.
 
 invariant "one configuration at every frame start"
-  waived |
   forall a: die_t do forall b: die_t do
     die[a].started = die[b].started & switching(a) & switching(b)
     -> slots(die[a].config) = slots(die[b].config)
   endforall endforall;
 
--- With phases shed, a drop whose F falls while some dies hold and others
--- do not switches on the others only, and every die ends in the full set
--- with two epochs. The lock specification lists that case, so the epoch
--- is not checked once a die has cancelled a drop with its GO and another
--- has switched it.
-
-invariant "one configuration at the end"
-  waived | !quiet() |
+invariant "one configuration and epoch at the end"
+  !quiet() |
   forall a: die_t do
-    slots(die[a].config) = slots(die[0].config) & !die[a].pending & !die[a].tristated
-    & (die[a].config = die[0].config | f_cancel & f_commit)
+    die[a].config = die[0].config & !die[a].pending & !die[a].tristated
   endforall;
 
 liveness "the stack settles"
@@ -659,45 +615,35 @@ liveness "the stack settles"
 -- A cover that is never hit fails the run. One that the chosen constants
 -- cannot reach counts as hit.
 
-
-
-
-
-cover "a late die and an early die with the take flag"
-  OLD_RULE
-  | exists a: die_t do exists b: die_t do
-      die[a].take & die[b].ended & die[b].due & !die[b].take
-    endexists endexists;
-
-
-cover "rule 2 held back by the leader's flags"
-  OLD_RULE
-  | !mute & !confirm & !die[0].pending & running_out(0) & !die[0].full_seen
-    & shed(die[0].config) & (die[0].due | die[0].take);
-
+cover "rule 2 held back by the leader's due flag"
+  !mute & !confirm & !die[0].pending & running_out(0) & !die[0].full_seen
+  & shed(die[0].config) & die[0].due;
 
 cover "D of two dies a frame apart"
   exists a: die_t do exists b: die_t do
     waiting(a) & waiting(b) & die[a].started = die[b].started & die[a].wait != die[b].wait
   endexists endexists;
 
+cover "second all-on inside a wait"
+  !SECOND_ALLON
+  | exists i: die_t do die[i].in_allon & waiting(i) endexists;
 
-
-
-
+cover "due again after a finished wait"
+  !SECOND_ALLON
+  | exists i: die_t do die[i].ended_again & die[i].due & !waiting(i) endexists;
 
 cover "CONFIG withdrawn"
   delivery = S_GONE;
 
 cover "drop cancelled on every die after its delivery"
-  quiet() & !waived & !missed & delivery = S_DONE
+  quiet() & !missed & delivery = S_DONE
   & forall i: die_t do die[i].config = FULL0 endforall;
 
-cover "drop switched on every die"
-  quiet() & !missed & forall i: die_t do die[i].config = DROP1 endforall;
+cover "overridden drop taken with the full set on every die"
+  quiet() & !missed & taken & forall i: die_t do die[i].config = FULL1 endforall;
 
 cover "drop switched, then the full set on every die"
-  quiet() & !missed & forall i: die_t do die[i].config = FULL1 endforall;
+  quiet() & !missed & !taken & forall i: die_t do die[i].config = FULL1 endforall;
 
 cover "recommit after a missed GO switched on every die"
   RECOMMIT_SHED

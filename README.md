@@ -235,7 +235,7 @@ figures come from the multi-die testbench (`tb_stack`).
 | layout of the full-size die, corners WC and BC, 20 fF on every output and a BUFx2 driving every input but the clock | every net routed, no router DRC violation, no negative setup or hold slack | 60,600 of 60,600 nets routed, 0 DRC violations, no slew, capacitance or fan-out violation after extraction, setup +162.6 ps (WC) and +555.1 ps (BC), hold +71.3 ps (WC) and +8.7 ps (BC), 60,369 cells | `make pnr` |
 | routed netlist against the RTL | equivalent | equivalent, with the checker's control rule off (see `tools/README.rst`) | `make equiv` |
 | synthesized and routed netlists in one die test (start-up, regulation, load step), and from X through reset | test passes, every control output known after reset | both pass `tb_die_flow` (6 cycles sample to edge, 2 cycles step to high side); no unknown on PWM, the line pulls, ROUT or APB outputs for 60,029 cycles after reset | `make gates` |
-| protocol models at three dies | no error in 5 minutes | no error: start-up model 162,830 states in 9 s, run model 3,698,483 states in 159 s, all-on model 706,259 states in 93 s (run alone after the take flag's follower window was set to eight frame starts), two models at a time on two threads each (the run model took 294 s in an earlier build under a load of about 20) | `make model` |
+| protocol models at three dies | no error in 5 minutes | no error: start-up model 162,830 states in 9 s, run model 3,698,483 states in 159 s, all-on model 731,566 states in 65 s (run alone, with every die due at the end of every all-on), two models at a time on two threads each (the run model took 294 s in an earlier build under a load of about 20) | `make model` |
 | enumeration proofs at three dies | proved | no failure to depth 30 (start-up with skewed resets) and 32 (a stuck ring, a lost frame, a die reset) with scaled timers; every task ends before the first full start-up, so the RUN properties hold only vacuously | `make formal` |
 | finish and re-election bounds, unbounded uniqueness | proved | not run to their depth | `make formal-long` |
 | RTL line and branch coverage, the Verilator runs of `make test` | 90% each | 98.8% lines, 98.6% branches, 46 of 46 cover points | `make coverage` |
