@@ -2615,12 +2615,16 @@ line                               stimulus and expected result                b
                                    ends the all-on from −24 to +6 cycles of
                                    the CONFIG's delivery at die B, and once
                                    6,000 cycles after it. The leader is alone
-                                   at one end of DATA and ALERT. F is a
-                                   commit lead away, so no die is due. Every
-                                   drop switches at F on every die (N 11)
-                                   with no marked pulse and no hold, and a
-                                   later commit brings back the full set
-``stack_allon_config_d3p1``        the same at one phase a die (N 2)           3x1
+                                   at one end of DATA and ALERT. Every die is
+                                   due and needs the switch from the CONFIG.
+                                   The leader marks at its first frame start
+                                   after its end of the all-on with the GO
+                                   out, if that is before D + 5, and
+                                   otherwise every die holds at D + 5 only.
+                                   At F every die takes the drop's epoch at
+                                   A 0 and N 12, and a later commit keeps
+                                   the full set
+``stack_allon_config_d3p1``        the same at one phase a die (N 3)           3x1
 ``stack_allon_config_rev_d3``      the leader shares DATA with die B and       3x4
                                    ALERT with the third die, 12 offsets.
                                    Expected as above
@@ -2628,10 +2632,12 @@ line                               stimulus and expected result                b
                                    the leader's pin from −12 to +8 cycles
                                    of its SYNC pull at F, the leader at
                                    either end of ALERT. The drop switches at
-                                   F on every die, the leader marks once in
-                                   the frames after F, every die takes the
+                                   F on every die, the leader marks once, at
+                                   F when its end lies before F and at F + 1
+                                   when it lies after, every die takes the
                                    full set (N 12) at the frame start after
-                                   the mark, and a commit confirms it
+                                   the mark, no die holds, and a commit
+                                   confirms it
 =================================  ==========================================  ==========
 
 Every line but ``stack_cut_power_up_d3`` fails on the design before the
@@ -2658,14 +2664,43 @@ and the line reports the drops in which the leader and another die lie on
 opposite sides (2 each way in our run) without checking them.
 
 The four lines run in the event simulator only, because every drop waits
-a commit lead for its F. In one run of ``stack_shed.list`` on the merged
-design with two jobs they took 94 (d3), 60 (d3p1), 87 (rev) and 114
-(near F) CPU seconds. The near-F line, run once in Verilator from the
-build of that run, passed in 705 CPU seconds. On the design whose due flag also counted a held
-shed commit, the first three split (in runs 7, 7 and 4, one die cancelling
-the drop alone). The near-F line fails there too, because in the drops
-whose all-on ends before F at the leader (runs 0, 6 and 7) the leader
-marks in the frame of F itself.
+a commit lead for its F. We ran them in ``stack_shed.list`` with three
+jobs on the design in which a full switch overrides a pending drop, and
+all four passed (84, 76, 71 and 86 CPU seconds, the reversed line in a
+rerun after the last change to its checks). In the config lines the
+drop's GO went out at or after the leader's D + 5 in every run but the
+one at 6,000 cycles, so 14 of 15 runs (11 of 12 in the reversed line) had
+no mark and a single held frame at D + 5, and the 6,000-cycle run marked
+at the expected frame. A run with the hold is not required to keep to one
+ALERT pull, because the held frame can start a load step of its own. This
+happened in 1 of the 11 held runs of the reversed line. The near-F line
+marked once in each of its 12 runs at the frame the rule gives.
+
+The split lines of ``stack_shed.list`` (``stack_allon_nomark_*``,
+``stack_allon_merge_d3``, ``stack_allon_second*`` and
+``stack_allon_leader_gone_d3``) end an all-on next to a frame start at
+which the dies' views of the shed configuration could part. From the
+frame of the all-on to the 24th frame start after its end, the dies that
+switch must read one A and one N. From the eighth frame start every die
+in RUN must hold A 0 and the full N, in the drop's epoch where a drop with
+its GO out was pending, and from the ninth every live phase must turn on
+in every frame. The second-all-on lines require the leader's mark at its
+first frame start after its own first end of an all-on from the step (the
+frame before the labelled D in both runs). The leader-gone line checks
+only that the first ALERT pull came from the step and reports the count
+(13 pulls), because the followers hold from D to D + 6 without a leader.
+In the merge line the third die, in fallback, may hold its phases off. All
+seven passed, four of them in a rerun after the last change to their
+checks.
+
+The frame monitor's stack model takes the wait for the mark after every
+all-on. It makes the full switch at the poll after the seventh frame start
+that follows the frame of the end, which lies between the latest die's
+D + 5 and the earliest die's D + 6, when the model needs the switch there
+or a mark came in the wait. A full switch gives the epoch in force and a
+pending shed commit the full set. The register monitors leave out a die
+whose phases are all off from the fifth to the eighth frame after the end
+of an all-on, where any die may hold.
 
 Not covered here: a frame sent into the cut that the other dies do
 receive (in every run it collided), the return of a stuck input after
@@ -2673,11 +2708,9 @@ the die was dropped, and a common cut at more than three dies or other
 intervals. The all-on lines drive a CONFIG delivered within a few cycles
 of the end of the all-on (design review, R6) only with the default line
 delays and three dies. No line drives the cases that the take flag
-leaves open: a leader that cannot mark or is busy in the frames where it
-could, an early follower that reads the mark as plain or unknown, a
-second all-on over the mark, and a merged fallback pulse read as a mark.
-The stack model reads the shed count in force at the end of an all-on
-from its last poll, so it takes a drop whose F falls in the last half
-frame before the end as not due. The leader's mark then gives the model
-its full switch, and a leader that cannot mark in that case is not
-modelled.
+leaves open: an early follower that reads the mark as plain, and the
+leader's cancel of its own drop when an ACK is missing at its frame start
+before the full switch.
+The stack model places every die's D within a frame of the end seen on
+the testbench's ALERT line, so it does not model a die that misses the
+all-on.

@@ -810,18 +810,22 @@ test (make target)                     stimulus                          result
 (``make test``)                                                          switch to D + 6 of its wait (6
                                                                          frames), then all 32 phases
                                                                          switch in their slots
-``stack_full_step_leader_reset_d8p4``  as the first line, the leader     known failure: the other dies
-(``make test``)                        held in reset from the middle     hold until D + 6 of their wait
-                                       of the all-on                     and then switch the full set
-                                                                         (0 of 294 frames without a
-                                                                         turn-on, 19 ALERT pulls), but
-                                                                         the stack model takes a full
-                                                                         switch only from a marked
-                                                                         pulse, and the agreement and
-                                                                         permutation monitors count
-                                                                         the leaderless frames and the
-                                                                         reset die's empty slots
+``stack_full_step_leader_reset_d8p4``  as the first line, the leader     pass: the other dies hold until
+(``make test``)                        held in reset from the middle     D + 6 of their wait and then
+                                       of the all-on                     switch the full set (19 ALERT
+                                                                         pulls, one full switch of the
+                                                                         stack model, from the wait)
 =====================================  ================================  ===============================
+
+The stack model of these lines takes the wait for the mark after every
+all-on and gives a pending shed commit the full set at a full switch.
+``stack_shed_mark_sweep_d2p2`` passes with it (16 marks, 16 drops
+overridden, 0 of 21,864 frames off the model), as do the all-on lines
+``stack_allon_*`` of ``stack_shed.list``, which check the override of a
+drop pending at the end of an all-on on every die (see the verification
+plan). Every line of ``stack_shed.list`` passed in the event simulator on
+this design. Five all-on lines were run again after their last testbench
+change and passed then, while the others come from the run before it.
 
 An earlier design ran repeated all-ons at seed 40 with the die cut (the
 output at the frame starts swung between 0.53 and 0.96 V for about 65

@@ -913,7 +913,10 @@ module tb_stack #(
     foreach (used[s]) used[s] = 0;
     for (int d = 0; d < DIES; d++) begin
       if (die_isolated[d]) continue;
-      if (die_state[d] == KVR_ST_RUN && shed_hold_allowed[d] && die_active[d] == 0) continue;
+      if (die_state[d] == KVR_ST_RUN && hold_allowed(d) && die_active[d] == 0) begin
+        if (die_leader[d]) leaders++;
+        continue;
+      end
       if (die_state[d] == KVR_ST_RUN) begin
         if (die_leader[d]) leaders++;
         if (first < 0) begin
@@ -937,7 +940,7 @@ module tb_stack #(
     // A die that holds its phases off after a full switch it could not see
     // keeps their slots once it holds the same N.
     for (int d = 0; d < DIES; d++)
-      if (!die_isolated[d] && die_state[d] == KVR_ST_RUN && shed_hold_allowed[d] && die_active[d] == 0)
+      if (!die_isolated[d] && die_state[d] == KVR_ST_RUN && hold_allowed(d) && die_active[d] == 0)
         if (die_phases[d] == n) begin
           for (int p = 0; p < P; p++)
           if (die_live[d][p] && die_slot[d][p] < n) begin
@@ -1432,11 +1435,10 @@ module tb_stack #(
   int model_count[32];
   int model_frames_read = 0;
   bit model_full[32];  // full set since a full switch
-  bit model_cancelled[32];  // shed commit that a full switch cancelled
   int model_latest = -1;  // epoch of the last START or CONFIG
   int model_force = -1;  // epoch of the last read that matched the model
   int model_full_switches = 0;
-  int model_cancels = 0;
+  int model_overrides = 0;
 
   initial begin
     for (int g = 0; g < TLM_PHASES; g++) begin
@@ -1449,7 +1451,6 @@ module tb_stack #(
       model_ready[e] = 1'b0;
       model_active[e] = 0;
       model_full[e] = 1'b0;
-      model_cancelled[e] = 1'b0;
     end
   end
 
@@ -1472,16 +1473,15 @@ module tb_stack #(
         model_active[0] = 0;
         model_ready[0] = 1'b0;
         model_full[0] = 1'b0;
-        model_cancelled[0] = 1'b0;
         model_latest = 0;
       end
-      KVR_FT_CONFIG: begin
+      // A repeat of the last CONFIG, or its GO, keeps what the model knows of it.
+      KVR_FT_CONFIG: if (!(model_known[e] && model_latest == e)) begin
         model_known[e] = 1'b1;
         model_members[e] = frame.payload[22:15];
         model_leader[e] = frame.id[7:5];
         model_ready[e] = 1'b0;
         model_full[e] = 1'b0;
-        model_cancelled[e] = 1'b0;
         model_latest = e;
       end
       KVR_FT_ACTIVE: begin
@@ -1516,22 +1516,37 @@ module tb_stack #(
   // FULL SWITCH
   // The epoch in force is taken from the last read that matched the model,
   // because F of a commit is not followed here. A pending shed commit, one
-  // with the members in force and A not 0, can only be the last CONFIG.
+  // with the members in force and A not 0, can only be the last CONFIG. The
+  // switch overrides it, so every die that takes its epoch at F takes it
+  // with the full set, and a die that switched it before its own full
+  // switch is brought to the full set there.
+  function automatic bit model_pending_shed();
+    return model_latest >= 0 && model_force >= 0 && model_latest != model_force && model_known[model_latest] &&
+        model_known[model_force] && model_members[model_latest] == model_members[model_force] &&
+        model_active[model_latest] != 0 && !model_full[model_latest];
+  endfunction
+
   function automatic void model_full_switch();
     model_full_switches++;
     if (model_force < 0) return;
+    if (model_pending_shed()) begin
+      model_full[model_latest] = 1'b1;
+      model_ready[model_latest] = 1'b0;
+      model_overrides++;
+    end
     model_full[model_force] = 1'b1;
     model_ready[model_force] = 1'b0;
-    if (model_latest >= 0 && model_latest != model_force && model_known[model_latest] &&
-        model_members[model_latest] == model_members[model_force] && model_active[model_latest] != 0) begin
-      model_cancelled[model_latest] = 1'b1;
-      model_cancels++;
-    end
   endfunction
 
   function automatic bit model_shed_in_force();
     if (model_force < 0 || !model_known[model_force]) return 1'b1;
     return !model_full[model_force] && model_active[model_force] != 0;
+  endfunction
+
+  // The die needs the full switch while phases are shed in force or a shed
+  // commit is pending.
+  function automatic bit model_need();
+    return model_shed_in_force() || model_pending_shed();
   endfunction
 
   // MARKED SYNC PULSES
@@ -1568,33 +1583,58 @@ module tb_stack #(
   end
 
   // FULL SWITCH OF THE WAIT FOR THE MARK
-  // A die that has taken no full switch from a mark by D + 5 takes the full
-  // set at D + 6, where D is the first frame start after the end of an
-  // all-on, or the second when the all-on ends after count SYNC_WIDTH + 16 of
-  // its frame (lock specification, Wait for the mark). The frame starts are
-  // taken from the leader's pulls before the all-on, because the leader may
-  // be lost in it. A later all-on before that switch does not move it.
-  // The wait is counted only with phases shed in force at the end of the
-  // all-on. That is read from the epoch of the last poll, so a switch at an
-  // F in the last half frame before the end is missed. The leader's mark
-  // then gives the full switch.
+  // Every die is due at the end of every all-on and counts a wait from D to
+  // D + 6, where D is the first frame start after its end of the all-on, or
+  // the second when it ends late in its frame (lock specification, Wait for
+  // the mark). A die that needs the switch holds at D + 5 and takes the full
+  // set at D + 6, as does one that switched at a mark in the wait. A
+  // switching die therefore shows its old set up to its D + 4 at the latest
+  // and the full set from its D + 6 on, and the D of two dies are at most a
+  // frame apart. The model takes the switch at the poll after the latest
+  // D + 5, taken as the seventh frame start after the one before the end of
+  // the all-on on the testbench's line. Need is read there from the model.
+  // The frame starts are taken from the leader's pulls before the all-on,
+  // because the leader may be lost in it. A later all-on before that switch
+  // does not move it.
   real wait_ref_ns = -1.0;
   real wait_tick_ns = CLK_NS;
   real wait_from_ns = -1.0;
   real wait_switch_ns = -1.0;
   real mark_switch_ns = -1.0;
+  int wait_switches = 0;  // ends of the wait that switched the model
 
   always @(alert_any)
     if (alert_any && leader_rises.size() > 0) begin
       wait_ref_ns  = leader_rises[$] - clock_ns[leader_die >= 0 ? leader_die : 0];
       wait_tick_ns = clock_ns[leader_die >= 0 ? leader_die : 0];
-    end else if (!alert_any && wait_ref_ns >= 0.0 && wait_switch_ns < 0.0 && model_shed_in_force()) begin
+    end else if (!alert_any && wait_ref_ns >= 0.0 && wait_switch_ns < 0.0) begin
       real frame_ns, start;
       frame_ns = PERIOD_COUNTS * wait_tick_ns;
       start = wait_ref_ns + $floor(($realtime - wait_ref_ns) / frame_ns) * frame_ns;
       wait_from_ns = $realtime;
-      wait_switch_ns = start + (($realtime - start) / wait_tick_ns > sync_width_in_use + 16 ? 8 : 7) * frame_ns;
+      wait_switch_ns = start + 7.0 * frame_ns;
     end
+
+  // HOLD AT THE END OF THE WAIT
+  // Any die may hold its phases off from its D + 5 to its D + 6, that is
+  // between the sixth and the eighth frame start after the end of an
+  // all-on. The register monitors leave such a die out as they do a die
+  // that a scenario lets hold.
+  real hold_window_from = -1.0;
+  real hold_window_to = -1.0;
+
+  // A later all-on that ends before the window closes widens it.
+  always @(alert_any)
+    if (!alert_any) begin
+      real frame_ns;
+      frame_ns = PERIOD_COUNTS * clock_ns[leader_die >= 0 ? leader_die : 0];
+      if ($realtime > hold_window_to) hold_window_from = $realtime + 5.0 * frame_ns;
+      hold_window_to = $realtime + 8.0 * frame_ns + LINE_NS + 64.0 * CLK_NS;
+    end
+
+  function automatic bit hold_allowed(input int d);
+    return shed_hold_allowed[d] || ($realtime >= hold_window_from && $realtime <= hold_window_to);
+  endfunction
 
   // FRAME MONITOR
   // Every die is read half a frame after the leader's SYNC pull, where no
@@ -1673,7 +1713,10 @@ module tb_stack #(
       model_full_switch();
     end
     if (wait_switch_ns >= 0.0 && $realtime >= wait_switch_ns) begin
-      if (mark_switch_ns < wait_from_ns) model_full_switch();
+      if (model_need() || mark_switch_ns >= wait_from_ns) begin
+        model_full_switch();
+        wait_switches++;
+      end
       wait_switch_ns = -1.0;
     end
 
@@ -1718,11 +1761,6 @@ module tb_stack #(
     detail = "";
     for (int d = 0; d < DIES; d++) begin
       if (!switching[d]) continue;
-      if (model_cancelled[mon_epoch[d]]) begin
-        off_model = 1'b1;
-        detail = {detail, $sformatf(" die %0d on cancelled epoch %0d", d, mon_epoch[d])};
-        continue;
-      end
       if (!model_config(mon_epoch[d]) || mon_index[d] < 0 || model_first[mon_index[d]] < 0) begin
         unknown = 1'b1;
         continue;
@@ -1804,7 +1842,8 @@ module tb_stack #(
     report("switching_die_frames", switching_total);
     report("sync_marks_seen", sync_marks);
     report("model_full_switches", model_full_switches);
-    report("model_cancelled_commits", model_cancels);
+    report("model_overridden_commits", model_overrides);
+    report("model_wait_switches", wait_switches);
     check(config_errors == 0, "monitor_switching_configuration", $sformatf(
           "%0d of %0d frames with switching dies on different epochs or N, or sharing a slot",
           config_errors, frame_polls));

@@ -239,6 +239,9 @@
   int allon_mixed_runs[2];  // by the other die's nominal side of F, 1 after with the leader before
   int allon_release_errors = 0;
   int allon_pull_errors = 0;  // runs with more than one ALERT pull
+  bit allon_held_run = 1'b0;  // no mark, so every die holds a frame at D + 5
+  int allon_held_runs = 0;
+  int allon_held_pulls = 0;  // of those, runs with more than one ALERT pull
   string allon_pull_list = "";
   real allon_latency = -1.0;  // from the sample before the step to the third die's pull
 
@@ -248,6 +251,7 @@
   bit allon_watch = 1'b0;
   int allon_live_total = 0;
   int allon_hold_polls = 0;
+  longint allon_hold_frames[$];  // leader frame of each poll with a die held
   longint allon_mark_frames[$];  // leader frame of each marked pulse
 
   always @(shed_polls)
@@ -256,6 +260,7 @@
       if (die_state[d] == KVR_ST_RUN && shed_count[d] == 0 && die_phases[d] == allon_live_total &&
           die_active[d] != die_live[d]) begin
         allon_hold_polls++;
+        allon_hold_frames.push_back(leader_frames);
         if (allon_hold_polls <= REPORT_LIMIT)
           $display("allon: die %0d active %b of live %b with the full set in force, leader frame %0d", d,
                    die_active[d], die_live[d], leader_frames);
@@ -358,7 +363,9 @@
     allon_pulls_before = alert_pulls;
     allon_marks_before = sync_marks;
     allon_holds_before = allon_hold_polls;
+    allon_hold_frames.delete();
     allon_mark_frames.delete();
+    allon_held_run = 1'b0;
     allon_watch = 1'b1;
   endtask
 
@@ -370,24 +377,80 @@
           config_errors - allon_config_before,
           model_errors - allon_model_before
           ));
-    check(allon_hold_polls == allon_holds_before, $sformatf("allon_run%0d_no_hold", run), $sformatf(
-          "%0d polls with a die holding live phases off under the full set", allon_hold_polls - allon_holds_before
-          ));
-    if (alert_pulls - allon_pulls_before != 1) begin
+    if (alert_pulls - allon_pulls_before != 1 && !allon_held_run) begin
       allon_pull_errors++;
       allon_pull_list = {allon_pull_list, $sformatf(" %0d", run)};
     end
+    if (allon_held_run) begin
+      allon_held_runs++;
+      if (alert_pulls - allon_pulls_before != 1) allon_held_pulls++;
+    end
   endtask
+
+  // Polls with a die holding live phases off under the full set are
+  // allowed only in the leader frames given (none if from is above to).
+  task automatic allon_hold_check(input int run, input longint from, input longint to);
+    int outside;
+    string frames;
+    outside = 0;
+    frames  = "";
+    foreach (allon_hold_frames[i]) begin
+      frames = {frames, $sformatf(" %0d", allon_hold_frames[i])};
+      if (allon_hold_frames[i] < from || allon_hold_frames[i] > to) outside++;
+    end
+    report($sformatf("allon_run%0d_hold_polls", run), allon_hold_polls - allon_holds_before);
+    check(outside == 0, $sformatf("allon_run%0d_hold", run), (from <= to) ? $sformatf(
+          "%0d of %0d polls with a die holding live phases off outside leader frames %0d to %0d, at leader frames%s",
+          outside, allon_hold_polls - allon_holds_before, from, to, frames) : $sformatf(
+          "%0d polls with a die holding live phases off after a mark, at leader frames%s", outside, frames));
+  endtask
+
+  // D of the leader for an end of the all-on at the time given: the first
+  // frame start after it, or the second when it lies after count
+  // capture_window + line_delay + 16 of the leader's frame.
+  function automatic longint allon_d_of(input real at, input int window);
+    real tick;
+    longint d;
+    tick = clock_ns[leader_die >= 0 ? leader_die : 0];
+    d = -1;
+    for (int i = mark_rises.size() - 1; i >= 0 && d < 0; i--)
+      if (mark_rises[i] - tick <= at)
+        d = mark_rise_frames[i] + (((at - (mark_rises[i] - tick)) / tick > window) ? 2 : 1);
+    return d;
+  endfunction
+
+  // First and last leader frame whose start may follow the time given,
+  // with a band of uncertainty either side of it.
+  function automatic void allon_frame_after(input real at, input real early, input real late, output longint first,
+                                            output longint last);
+    real tick;
+    tick  = clock_ns[leader_die >= 0 ? leader_die : 0];
+    first = -1;
+    last  = -1;
+    foreach (mark_rises[i]) begin
+      if (first < 0 && mark_rises[i] - tick > at - early) first = mark_rise_frames[i];
+      if (last < 0 && mark_rises[i] - tick > at + late) last = mark_rise_frames[i];
+    end
+  endfunction
 
   // ONE DROP WITH F FAR FROM THE ALL-ON
   // The full set is in force at the end of the all-on and F is a commit lead
-  // later, so no die is due or takes a mark. The drop switches at F on
-  // every die, and the leader then commits the full set.
+  // later. Every die is due and needs the switch from the drop's CONFIG, so
+  // the leader marks at its first frame start after its end of the all-on
+  // at which the drop's GO has gone out, if that is before its D + 5.
+  // Otherwise no mark comes, and the dies hold at D + 5 and switch at D + 6.
+  // Either way the drop is overridden, so at F every die takes its epoch at
+  // A 0 with the full set, and the leader then commits the full set.
+  localparam real ALLON_DUE_AFTER = 8.0;  // cycles from the release at the leader's pin to its due flag
+  localparam real ALLON_GO_BAND = 4.0;  // bits either side of the GO's end at the decoder
   task automatic allon_run(input int run, input real offset, input int leader, input int die_b, input int die_c,
                            output bit go_on);
     int first, live, epoch, drop_count, config_at, go_at, limit_c, full_epoch, marks, active_epoch, active_count;
-    longint limit, switch_frame, switched_at;
-    real tick, start_at, wend_b, wend_l, target, release_b, release_l, offset_b, offset_l;
+    longint limit, switch_frame, switched_at, due_first, due_last, go_first, go_last, mark_first, mark_last;
+    longint mark_frame, d_first, d_last;
+    int window;
+    logic [31:0] lock;
+    real tick, start_at, wend_b, wend_l, target, release_b, release_l, offset_b, offset_l, go_ns;
     bit found, pulled, ok, settled, held_l, free_l;
     string detail, leader_order;
     go_on = 1'b0;
@@ -396,6 +459,9 @@
     first = data_frames.size();
     full_epoch = shed_epoch[leader];
     allon_counts_start();
+    mark_rises.delete();
+    mark_rise_frames.delete();
+    mark_record = 1'b1;
 
     // drop asked at the next leader frame start
     corner_wait_leader_pull();
@@ -455,7 +521,36 @@
         "allon run %0d: target %0.1f, ALERT high at die B's pin %0.1f cycles and at the leader's %0.1f cycles from the CONFIG's window end there; third die LIMIT %0d, pull %0.1f cycles after its sample; leader %s",
         run, offset, offset_b, offset_l, limit_c, allon_latency / clock_ns[die_c], leader_order);
 
-    // the full set up to F, then the drop on every die from F
+    // the mark, or the hold at D + 5 without one
+    go_at = -1;
+    limit = g_die[0].cycle + 16 * FRAME_CYCLES;
+    while (go_at < 0 && g_die[0].cycle < limit) begin
+      wait_cycles(FRAME_CYCLES / 4);
+      go_at = allon_go_of(config_at, epoch);
+    end
+    go_ns = (go_at >= 0) ? data_frame_ns[go_at] : $realtime;
+    wait_cycles(10 * FRAME_CYCLES);
+    allon_frame_after(release_l, 0.0, ALLON_DUE_AFTER * tick, due_first, due_last);
+    read_reg(leader, KVR_REG_LOCK, lock);
+    window = lock[KVR_LOCK_CAPTURE_LSB+:KVR_LOCK_CAPTURE_W] + ((line_delay >= 0) ? line_delay : LINE_DELAY_RESET) + 16;
+    d_first = allon_d_of(release_l, window);
+    d_last = allon_d_of(release_l + ALLON_DUE_AFTER * tick, window);
+    allon_frame_after(go_ns, ALLON_GO_BAND * bit_cycles * tick + DATA_LINE_NS,
+                      ALLON_GO_BAND * bit_cycles * tick + DATA_LINE_NS, go_first, go_last);
+    mark_first = (go_first > due_first) ? go_first : due_first;
+    mark_last = (go_last > due_last) ? go_last : due_last;
+    marks = sync_marks - allon_marks_before;
+    mark_frame = (allon_mark_frames.size() > 0) ? allon_mark_frames[0] : -1;
+    if (marks > 0)
+      ok = marks == 1 && mark_frame >= mark_first && mark_frame <= mark_last && mark_frame <= d_last + 4;
+    else ok = go_at >= 0 && mark_first > d_first + 4;
+    allon_held_run = marks == 0;
+    check(ok, $sformatf("allon_run%0d_mark", run), $sformatf(
+          "%0d marked SYNC pulses, the first at leader frame %0d; first frame start after the end of the all-on at the leader %0d to %0d, D %0d to %0d, after the GO (frame %0d) %0d to %0d, so a mark at %0d to %0d if not after D + 4",
+          marks, mark_frame, due_first, due_last, d_first, d_last, go_at, go_first, go_last, mark_first, mark_last));
+
+    // the full set up to F, then the drop's epoch at A 0 and the full set
+    // on every die from F
     shed_wait_leader_frame(switch_frame - 1);
     wait_cycles(FRAME_CYCLES / 2);
     ok = allon_every_die(full_epoch, 0, live, detail);
@@ -463,26 +558,27 @@
           "leader frame %0d, one before F:%s", switch_frame - 1, detail));
     shed_wait_leader_frame(switch_frame);
     wait_cycles(FRAME_CYCLES / 2);
-    ok = allon_every_die(epoch, drop_count, live - 1, detail);
+    ok = allon_every_die(epoch, 0, live, detail);
     switched_at = shed_switched_at(epoch);
-    check(ok && switched_at == switch_frame, $sformatf("allon_run%0d_drop_at_f", run), $sformatf(
-          "drop of epoch %0d to N %0d, F at leader frame %0d, in force from leader frame %0d:%s", epoch, live - 1,
-          switch_frame, switched_at, detail));
+    check(ok && switched_at == switch_frame, $sformatf("allon_run%0d_drop_overridden", run), $sformatf(
+          "drop of epoch %0d to N %0d, expected at A 0 and N %0d on every die from F at leader frame %0d, epoch in force from leader frame %0d:%s",
+          epoch, live - 1, live, switch_frame, switched_at, detail));
     if (!ok) begin
       allon_monitor_check(run);
+      mark_record = 1'b0;
       return;
     end
 
     // the commit of the full set that follows
-    go_at = allon_go_of(config_at, epoch);
-    mark_wait_settled((go_at >= 0) ? go_at + 1 : data_frames.size(),
-                      longint'(KVR_COMMIT_LEAD + 8 * SHED_INTERVAL_FRAMES) * FRAME_CYCLES, settled);
+    mark_wait_settled(data_frames.size(), longint'(KVR_COMMIT_LEAD + 8 * SHED_INTERVAL_FRAMES) * FRAME_CYCLES,
+                      settled);
     check(settled, $sformatf("allon_run%0d_full_set", run), $sformatf(
           "every die on the epoch of a later commit at the full count after the drop of epoch %0d", epoch));
-    marks = sync_marks - allon_marks_before;
-    check(marks == 0, $sformatf("allon_run%0d_no_mark", run), $sformatf("%0d marked SYNC pulses", marks));
     allon_monitor_check(run);
+    if (marks > 0) allon_hold_check(run, 1, 0);
+    else allon_hold_check(run, d_first + 5, d_last + 6);
     allon_watch = 1'b0;
+    mark_record = 1'b0;
     go_on = settled;
     allon_runs++;
   endtask
@@ -490,10 +586,12 @@
   // ONE DROP WITH F NEXT TO THE END OF THE ALL-ON
   // The step is placed from the leader frame start before F, so that the
   // release reaches the leader's pin at the offset from its SYNC pull at F.
-  // The dies whose all-on ends after F are due and the others take the
-  // flag, so the leader marks in the frame after F or soon after, every die
-  // switches the full set at the frame start after the mark, and the leader
-  // confirms it by a commit.
+  // The drop's GO is long out, and a pending drop needs the switch as much
+  // as one in force, so the leader marks at its first frame start after its
+  // end of the all-on, F or the one after. The drop therefore switches at F
+  // on every die, every die switches the full set in the drop's epoch at
+  // the frame start after the mark, no die holds, and the leader confirms
+  // the full set by a commit.
   localparam real ALLON_F_AFTER = 2.0;  // release this late or later at the leader's pin: ends after F
   localparam real ALLON_F_BEFORE = -7.0;  // this early or earlier: ends before F
   localparam real ALLON_END_NOMINAL = 3.0;  // cycles from the release at a pin to the die's end, for the report
@@ -599,9 +697,10 @@
     shed_wait_leader_frame(switch_frame + ALLON_MARK_FRAMES + 2);
     marks = sync_marks - allon_marks_before;
     mark_frame = (allon_mark_frames.size() > 0) ? allon_mark_frames[0] : -1;
-    check(marks == 1 && mark_frame > switch_frame && mark_frame <= switch_frame + ALLON_MARK_FRAMES, $sformatf(
-          "allon_run%0d_mark", run), $sformatf(
-          "%0d marked SYNC pulses, the first at leader frame %0d, F at %0d", marks, mark_frame, switch_frame));
+    check(marks == 1 && mark_frame >= (after_l ? switch_frame + 1 : switch_frame) &&
+          mark_frame <= (before_l ? switch_frame : switch_frame + 1), $sformatf("allon_run%0d_mark", run), $sformatf(
+          "%0d marked SYNC pulses, the first at leader frame %0d, F at %0d, expected at %s", marks, mark_frame,
+          switch_frame, before_l ? "F" : after_l ? "F + 1" : "F or F + 1"));
     switch_first = -1;
     if (mark_frame >= 0) switch_first = int'(shed_switched_at(epoch));
     ok = 1'b0;
@@ -624,6 +723,7 @@
     check(settled, $sformatf("allon_run%0d_full_set", run), $sformatf(
           "every die on the epoch of a commit after the mark at the full count, drop of epoch %0d", epoch));
     allon_monitor_check(run);
+    allon_hold_check(run, 1, 0);
     allon_watch = 1'b0;
     mark_record = 1'b0;
     go_on = settled;
@@ -695,8 +795,10 @@
     report("allon_runs_planned", planned);
     report("allon_runs_ended", allon_runs);
     report("allon_runs_released_by_another_die", allon_release_errors);
+    report("allon_runs_held_without_mark", allon_held_runs);
+    report("allon_runs_held_with_another_pull", allon_held_pulls);
     check(allon_pull_errors == 0 && allon_release_errors == 0, "allon_one_all_on", $sformatf(
-          "%0d runs with more than one ALERT pull%s, %0d released last by another die than the third",
+          "%0d runs with a mark and more than one ALERT pull%s, %0d released last by another die than the third",
           allon_pull_errors, allon_pull_list, allon_release_errors));
   endtask
 

@@ -364,7 +364,7 @@
     for (int d = 0; d < DIES; d++)
       if (die_state[d] == KVR_ST_RUN &&
         (shed_epoch[d] != shed_epoch[leader] ||
-         (shed_count[d] != shed_count[leader] && !(shed_hold_allowed[d] && shed_count[d] == 0)) ||
+         (shed_count[d] != shed_count[leader] && !(hold_allowed(d) && shed_count[d] == 0)) ||
          !shed_leader_ok(d, leader)))
         same = 1'b0;
     if (!same)
@@ -406,7 +406,7 @@
       shed_expected(count, leader, expect_mask);
       for (int d = 0; d < DIES; d++)
         if (die_state[d] == KVR_ST_RUN) begin
-          if (shed_hold_allowed[d] && die_active[d] == 0) begin
+          if (hold_allowed(d) && die_active[d] == 0) begin
             active_total += $countones(expect_mask[d]);
             if (expect_mask[d] != 0) active_dies++;
           end else begin
@@ -425,7 +425,7 @@
       same = 1'b1;
       for (int d = 0; d < DIES; d++)
       if (die_state[d] == KVR_ST_RUN && die_active[d] != expect_mask[d] &&
-          !(shed_hold_allowed[d] && die_active[d] == 0))
+          !(hold_allowed(d) && die_active[d] == 0))
         same = 1'b0;
       if (!same) begin
         string detail;

@@ -6,9 +6,11 @@
   // all-on to the 24th leader frame start after its end, every die in RUN
   // that turns a phase on outside its all-on must read the same A and N as
   // every other such die. From the eighth frame start after the end every
-  // die in RUN must hold the full set (A 0, N of every live phase), a drop
-  // that was pending at the all-on must never come into force on any die,
-  // and from the ninth every live phase must turn on in every frame.
+  // die in RUN must hold the full set (A 0, N of every live phase). A drop
+  // that was pending at the all-on with its GO out is overridden or
+  // switched before the full switch, so from there every die in RUN must
+  // also be in the drop's epoch. From the ninth frame start every live
+  // phase must turn on in every frame.
   localparam int SPLIT_FULL_FRAME = 8;  // frame starts after the end of the all-on
   localparam int SPLIT_SWITCH_FRAME = 9;
   localparam int SPLIT_LAST_FRAME = 24;
@@ -552,8 +554,9 @@
   task automatic split_evaluate(input string name, input real from_ns, input real end_ns, input longint reference,
                                 input string reference_name, input int drop_epoch);
     int first, after, last, split_frames, full_frames, drop_frames, quiet, skipped, switching_rows, a, n;
+    int epoch_frames;
     bit switching[DIES], differ, on_drop, ok;
-    string row, split_list, full_list, drop_list, quiet_list;
+    string row, split_list, full_list, drop_list, quiet_list, epoch_list;
     first = 0;
     after = -1;
     for (int i = 0; i < split_polled; i++) begin
@@ -571,6 +574,8 @@
     split_frames = 0;
     full_frames = 0;
     drop_frames = 0;
+    epoch_frames = 0;
+    epoch_list = "";
     quiet = 0;
     skipped = 0;
     switching_rows = 0;
@@ -619,7 +624,8 @@
         drop_list = {drop_list, " ", split_label(split_numbers[i], reference, reference_name)};
       end
 
-      // the full set from the eighth frame start, and every live phase on from the ninth
+      // the full set from the eighth frame start, in the drop's epoch if one
+      // was pending, and every live phase on from the ninth
       if (i >= after + SPLIT_FULL_FRAME - 1) begin
         ok = 1'b1;
         for (int d = 0; d < DIES; d++)
@@ -629,6 +635,13 @@
         if (!ok) begin
           full_frames++;
           full_list = {full_list, " ", split_label(split_numbers[i], reference, reference_name)};
+        end
+        ok = 1'b1;
+        for (int d = 0; d < DIES; d++)
+          if (drop_epoch >= 0 && split_state[d][i] == KVR_ST_RUN && split_epoch[d][i] != drop_epoch) ok = 1'b0;
+        if (!ok) begin
+          epoch_frames++;
+          epoch_list = {epoch_list, " ", split_label(split_numbers[i], reference, reference_name)};
         end
       end
       if (i >= after + SPLIT_SWITCH_FRAME - 1)
@@ -656,9 +669,12 @@
     check(full_frames == 0, {name, "_full_set"}, $sformatf(
           "%0d frames from frame start %0d to %0d after the all-on with a die not in RUN at A 0 and N %0d:%s",
           full_frames, SPLIT_FULL_FRAME, SPLIT_LAST_FRAME, allon_live_total, full_list));
-    if (drop_epoch >= 0)
-      check(drop_frames == 0, {name, "_drop_cancelled"}, $sformatf(
-            "%0d frames with a die in RUN on the drop's epoch %0d:%s", drop_frames, drop_epoch, drop_list));
+    if (drop_epoch >= 0) begin
+      report({name, "_frames_on_drop_epoch"}, drop_frames);
+      check(epoch_frames == 0, {name, "_drop_overridden"}, $sformatf(
+            "%0d frames from frame start %0d to %0d after the all-on with a die in RUN off the drop's epoch %0d:%s",
+            epoch_frames, SPLIT_FULL_FRAME, SPLIT_LAST_FRAME, drop_epoch, epoch_list));
+    end
     check(quiet == 0, {name, "_phases_switch"}, $sformatf(
           "%0d frames of a live phase with no turn-on, from frame start %0d to %0d after the all-on (frame:die.phase):%s",
           quiet, SPLIT_SWITCH_FRAME, SPLIT_LAST_FRAME, quiet_list));
@@ -675,8 +691,10 @@
     split_watch  = 1'b0;
     split_record = 1'b0;
     split_evaluate(name, from_ns, end_ns, reference, reference_name, drop_epoch);
-    check(alert_pulls - pulls_before == all_ons, {name, "_all_ons"}, $sformatf(
-          "%0d ALERT pulls from the first step, %0d expected", alert_pulls - pulls_before, all_ons));
+    if (all_ons >= 0)
+      check(alert_pulls - pulls_before == all_ons, {name, "_all_ons"}, $sformatf(
+            "%0d ALERT pulls from the first step, %0d expected", alert_pulls - pulls_before, all_ons));
+    else report({name, "_alert_pulls"}, alert_pulls - pulls_before);
     split_monitors_check(name);
     mark_record = 1'b0;
   endtask
@@ -688,10 +706,10 @@
   // the others a line delay later.
   task automatic run_allon_nomark();
     string name;
-    bit gone, ready, ok, pulled;
+    bit gone, ready, ok, pulled, first_ok;
     int epoch, limit_c, pulls;
     longint switch_frame;
-    real tick, rise_f, frame_f, target, reset_ns, reset_at, from_ns;
+    real tick, rise_f, frame_f, target, reset_ns, reset_at, from_ns, first_pull, step_ns;
     gone = scenario == "allon_leader_gone";
     name = gone ? "split_leader_gone" : "split_nomark";
     split_settings();
@@ -724,6 +742,7 @@
     reset_ns = frame_f + split_reset * tick;
     reset_at = -1.0;
     pulls = alert_pulls;
+    step_ns = $realtime;
     fork
       allon_step_to(0, target - ALLON_NEAR_NS, split_long, limit_c, pulled);
       if (gone) begin
@@ -733,6 +752,11 @@
         reset_at = $realtime;
       end
     join
+    first_pull = -1.0;
+    for (int d = 0; d < DIES; d++)
+      if (allon_pull_rise_ns[d] >= 0.0 && (first_pull < 0.0 || allon_pull_rise_ns[d] < first_pull))
+        first_pull = allon_pull_rise_ns[d];
+    first_ok = pulled && first_pull >= 0.0 && first_pull <= allon_pull_fall_ns[split_long];
     split_releases(name, frame_f, split_release, from_ns);
     if (gone)
       check(reset_at >= 0.0 && (reset_at - reset_ns) / tick <= 1.0, {name, "_leader_reset_placed"}, $sformatf(
@@ -741,7 +765,14 @@
     $display("split: drop of epoch %0d, F at leader frame %0d, long die %0d LIMIT %0d, leader %s", epoch,
              switch_frame, split_long, limit_c, gone ? "held in reset" : $sformatf(
              "at SYNC_WIDTH %0d", sync_width_in_use));
-    split_close(name, from_ns, switch_frame, "F", epoch, pulls, 1);
+    // Without a leader the followers hold from D to D + 6 while the drop
+    // is pending or in force, and the load steps that the hold makes can
+    // pull ALERT again, so only the first pull is checked.
+    if (gone)
+      check(first_ok, {name, "_first_pull"}, $sformatf(
+            "the first ALERT pull of the run %0.1f cycles after the step was armed, before die %0d's release",
+            (first_pull - step_ns) / tick, split_long));
+    split_close(name, from_ns, switch_frame, "F", epoch, pulls, gone ? -1 : 1);
     shed_finish();
   endtask
 
@@ -782,6 +813,9 @@
     end
     check(status[KVR_STATUS_FALLBACK], {name, "_fallback"}, $sformatf(
           "die %0d with its SYNC input cut, STATUS 0x%08h", split_c, status));
+    // A die in fallback reads no pulse in a flagged frame, so it holds its
+    // phases off from D to D + 6 while it needs the switch.
+    shed_hold_allowed[split_c] = 1'b1;
     wait_cycles(16 * FRAME_CYCLES);
 
     split_drop(epoch, switch_frame, ok);
@@ -839,13 +873,14 @@
     $display("split: drop of epoch %0d, F at leader frame %0d, long die %0d LIMIT %0d, merged pulse at leader frame %0d",
              epoch, switch_frame, split_long, limit_c, split_merge_frame);
     split_close(name, from_ns, switch_frame, "F", epoch, pulls, 1);
+    shed_hold_allowed[split_c] = 1'b0;
     shed_finish();
   endtask
 
   // SECOND ALL-ON AT THE LEADER'S MARK FRAME
   // With A 10 in force die B holds the first all-on, which ends at count
   // +split_first_end of frame D - 1 at its pin, so every die is due and the
-  // leader marks at D. Die B then starts a second all-on of its own from
+  // leader marks at its first frame start after its own end of the all-on. Die B then starts a second all-on of its own from
   // injected error samples, one inside the window that arms its detector
   // and the next ones beyond it, +split_second_fall cycles from its frame
   // start D, and holds ALERT for +split_second_cycles. The other dies sense
@@ -861,7 +896,8 @@
     string name;
     bit ready, reached, pulled;
     int limit_c, pulls, best_k, shed_target;
-    longint frame_d, limit;
+    longint frame_d, limit, mark_first, mark_last;
+    real release_l;
     real tick, tick_b, latency_b, at, best_error, error, sample, frame_start, target, from_ns, pull_at;
     real strobe_period, second_start;
     bit counts_ok;
@@ -932,6 +968,9 @@
     pulls = alert_pulls;
     allon_step_to(0, frame_start + split_first_end * tick - ALLON_NEAR_NS, split_b, limit_c, pulled);
     split_releases({name, "_first"}, frame_start, split_first_end, from_ns);
+    release_l = -1.0;
+    foreach (split_span_to[split_leader][k])
+      if (release_l < 0.0 && split_span_to[split_leader][k] > from_ns) release_l = split_span_to[split_leader][k];
     write_reg(split_b, KVR_REG_STEP_CTRL, (32'h400 << 16) | split_second_cycles);
 
     // second all-on
@@ -968,9 +1007,13 @@
           "die B pulled ALERT %0.1f cycles from the leader's frame start D for %0.1f cycles, target %0.1f; others see it %0.1f cycles later",
           pull_at, (allon_pull_fall_ns[split_b] - allon_pull_rise_ns[split_b]) / tick_b, split_second_fall,
           LINE_NS / tick));
-    check(split_marks.size() > 0 && split_marks[0] == frame_d, {name, "_mark_at_d"}, $sformatf(
-          "%0d marked SYNC pulses of the leader alone, the first at leader frame %0d, D at %0d", split_marks.size(),
-          (split_marks.size() > 0) ? split_marks[0] : -1, frame_d));
+    allon_frame_after(release_l, 0.0, ALLON_DUE_AFTER * tick, mark_first, mark_last);
+    check(split_marks.size() > 0 && split_marks[0] >= mark_first && split_marks[0] <= mark_last,
+          {name, "_mark_when_due"}, $sformatf(
+          "%0d marked SYNC pulses of the leader alone, the first at leader frame %0d (%s), expected at the first frame start after the leader's first end of an all-on from the step, %0d to %0d (%s to %s)",
+          split_marks.size(), (split_marks.size() > 0) ? split_marks[0] : -1,
+          split_label((split_marks.size() > 0) ? split_marks[0] : -1, frame_d, "D"), mark_first, mark_last,
+          split_label(mark_first, frame_d, "D"), split_label(mark_last, frame_d, "D")));
     $display("split: A %0d in force, D at leader frame %0d, first all-on LIMIT %0d, second all-on %0d cycles",
              shed_target, frame_d, limit_c, split_second_cycles);
     split_close(name, from_ns, frame_d, "D", -1, pulls, 2);
