@@ -81,12 +81,15 @@ from an error sample to the updated PWM edge at 425 MHz.
   per-phase thresholds with hysteresis and a dwell, keeps active phases on
   two dies, and commits each count. Every die derives the same active set
   from a fixed shed order. Shed phases are tri-stated but take the load-step
-  force-on, and after the all-on the leader marks its SYNC pulse and every
-  die switches to the full set at the next frame start, with no commit. A
-  die that cannot read the mark holds its phases off, and every die counts
-  a wait from the all-on that brings it to the full set by the eighth frame
-  start after the all-on, so no die holds for more than six frames. A die
-  whose first phase returns starts from the leader's on-time.
+  force-on. After every all-on while phases are shed or a drop is pending,
+  the leader marks its SYNC pulse and every die switches to the full set at
+  the next frame start, with no commit, and the pending drop is overridden
+  on every die. A die that cannot read the mark holds its phases off, and
+  every die counts a wait from the end of the all-on that brings it to the
+  full set by the eighth frame start after it, so no die holds for more
+  than six frames and the outcome does not depend on where the end of the
+  all-on fell at each die. A die whose first phase returns starts from the
+  leader's on-time.
 - APB3 registers with status, lock status and event counters,
   cycle-by-cycle overcurrent, overvoltage with a stack-wide FAULT frame, and
   undervoltage. A phase whose overcurrent fault latches leaves the stack by
@@ -348,6 +351,12 @@ Weaknesses found and left open:
   phases of the full set. A plain pulse merged with the pulse of a die in
   fallback whose falls lie 15 to 17 cycles apart still reads as a mark
   while the full set is due.
+- Where the leader cannot mark by D + 4 of its wait (its GO still out, as
+  when a drop's CONFIG crosses the end of the all-on), every die holds its
+  phases off for the one frame at D + 5 and switches the full set at D + 6.
+  In the all-on lines this happened in 14 of 15 and 11 of 12 drops, and
+  once the held frame started another load step (`stack_allon_config_d3`,
+  `stack_allon_config_rev_d3`).
 - A mark sent while the confirming commit of an earlier full switch is
   pending (after a later all-on) makes the leader commit the full set once
   more, which delays the next shed decision by a commit lead.
