@@ -2707,10 +2707,11 @@ receive (in every run it collided), the return of a stuck input after
 the die was dropped, and a common cut at more than three dies or other
 intervals. The all-on lines drive a CONFIG delivered within a few cycles
 of the end of the all-on (design review, R6) only with the default line
-delays and three dies. No line drives the cases that the take flag
-leaves open: an early follower that reads the mark as plain, and the
-leader's cancel of its own drop when an ACK is missing at its frame start
-before the full switch.
+delays and three dies. No stack line drives a follower that reads the
+mark as plain, or the leader's cancel of its own drop when an ACK is
+missing at its frame start before the full switch (``enum_shed_full1``,
+``enum_shed_full2`` and ``enum_shed_full_late_ack`` drive it at unit
+level).
 The stack model places every die's D within a frame of the end seen on
 the testbench's ALERT line, so it does not model a die that misses the
 all-on.
