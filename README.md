@@ -233,9 +233,9 @@ figures come from the multi-die testbench (`tb_stack`).
 | ordering model against the exhaustive best, 200 random groups of 50 draws at 8 phases | 1.1 at most and never worse than natural, every draw | worst 1.0585, none worse than natural in 10,000 draws | `make test` (`test_ordering_target_on_random_draws`) |
 | RTL order against the exhaustive best, 50 draws at 8 phases, three seeds | 1.1 at most, never worse than natural | 1.023, 1.018 and 1.026; equal to the Python model on all 150 | `make test` (`seq_order_vectors`) |
 | ordering search, worst case at N = 32 | stated | 149,416 cycles from the zigzag start (149,449 from the paired start, by the stated formula) | `make test` (`seq_order_vectors`) |
-| worst setup slack at 425 MHz, ASAP7 slow corner, before layout | 0 ps or more | +52.6 ps (netlist), +173.0 ps (estimate), worst path in the current share unit's trim gain multiply | `make synth` |
-| cells, full-size die | none | 44,948 (9,515 registers) | `make synth` |
-| layout of the full-size die, corners WC and BC, 20 fF on every output and a BUFx2 driving every input but the clock | every net routed, no router DRC violation, no negative setup or hold slack | 60,600 of 60,600 nets routed, 0 DRC violations, no slew, capacitance or fan-out violation after extraction, setup +162.6 ps (WC) and +555.1 ps (BC), hold +71.3 ps (WC) and +8.7 ps (BC), 60,369 cells | `make pnr` |
+| worst setup slack at 425 MHz, ASAP7 slow corner, before layout | 0 ps or more | +100.5 ps (netlist), +169.0 ps (estimate), worst path in the sequencer's ripple cost | `make synth` |
+| cells, full-size die | none | 45,174 (9,503 registers) | `make synth` |
+| layout of the full-size die, corners WC and BC, 20 fF on every output and a BUFx2 driving every input but the clock | every net routed, no router DRC violation, no negative setup or hold slack | 60,526 of 60,526 nets routed, 0 DRC violations, no slew, capacitance or fan-out violation after extraction, setup +157.3 ps (WC) and +546.5 ps (BC), hold +71.2 ps (WC) and +8.3 ps (BC), 60,165 cells | `make pnr` |
 | routed netlist against the RTL | equivalent | equivalent, with the checker's control rule off (see `tools/README.rst`) | `make equiv` |
 | synthesized and routed netlists in one die test (start-up, regulation, load step), and from X through reset | test passes, every control output known after reset | both pass `tb_die_flow` (6 cycles sample to edge, 2 cycles step to high side); no unknown on PWM, the line pulls, ROUT or APB outputs for 60,029 cycles after reset | `make gates` |
 | protocol models at three dies | no error in 5 minutes | no error: start-up model 162,830 states in 9 s, run model 3,698,483 states in 159 s, all-on model 731,566 states in 65 s (run alone, with every die due at the end of every all-on), two models at a time on two threads each (the run model took 294 s in an earlier build under a load of about 20) | `make model` |
