@@ -185,10 +185,10 @@ keeps. ``share_full_i`` stays high through a later all-on and through the
 die's held switches, and falls only at the end of its wait, so a frame in
 which the leader marks is flagged on every due follower.
 
-The flag is not set at a frame start that is a full switch with phases
-enabled, nor later in the frame that such a switch begins. The repeated
-full switch of a die that holds is the exception, so the flag follows
-``share_full_i`` there.
+The flag is not set at the frame start that ends the wait (D + 6), nor
+later in the frame that it begins, because ``share_full_i`` falls only in
+the cycle after. Every other frame, one begun by a held or a marked full
+switch included, follows ``share_full_i``.
 
 * At a frame start of a follower at which that flag (of the closing frame)
   is set, the closing frame's pulse is unknown and the die needs the
