@@ -1174,7 +1174,7 @@ set held is a full switch, and that the wait never counts past 6.
   by an align 0, 1, 2, 7, 14, 15 and 16 cycles after its frame start. The
   pulse is checked every cycle against the rule of the SYNC pulse section.
 * Mark on a follower (``tb_lock_mark_follow``, 200 ppm): stand-in leader
-  pulses at the width of 16, in 17 rounds with a line delay of 5 cycles,
+  pulses at the width of 16, in 18 rounds with a line delay of 5 cycles,
   so the flag is latched up to count 53 at the capture window of 32. Each
   round raises ``share_full_i`` just after a frame start R0 of the die, so
   D is R0 + 1, or at the count given, and the stand-in clears it at the end
@@ -1218,10 +1218,13 @@ set held is a full switch, and that the wait never counts past 6.
                                             at D + 6, full switch at D + 7
   14     32 cycles read at D, due, N 16,    full switches at D and D + 6 (a
          nothing held                       follower takes a mark without need)
-  15     none (stand-in leader stopped),    unknown, fallback, held switches
+  15     22 cycles read at D, then 32       unknown, held switches at D and
+         cycles read at D + 2, due          D + 1, full switches at D + 2 (the
+                                            mark ends the hold) and D + 6
+  16     none (stand-in leader stopped),    unknown, fallback, held switches
          due                                at D to D + 5, full switch at
                                             D + 6
-  16     none, due, no full set held,       no switch, hold high after D + 6
+  17     none, due, no full set held,       no switch, hold high after D + 6
          shed commit held
   =====  =================================  ====================================
 
@@ -1233,8 +1236,8 @@ set held is a full switch, and that the wait never counts past 6.
 
   The due input is still high in the frame start cycle of D + 6, because
   the share unit clears it there. The model does not flag that frame from
-  it, so a D + 6 that makes no switch starts no second wait. This page
-  does not state that rule.
+  it, so a D + 6 that makes no switch starts no second wait, as Hold after
+  an unseen switch states.
 
 The hold that ends at a commit switch on a follower, and the due flag in
 the frame after a full switch, are not driven by ``tb_lock``. The stack

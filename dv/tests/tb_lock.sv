@@ -2009,8 +2009,8 @@ module tb_lock;
       fail($sformatf("%0d second turn-ons in one frame, %s", fire_twice, fire_twice_first));
   endtask
 
-  localparam int FOLLOW_ROUNDS = 17;
-  localparam int STOP_ROUND = 15;  // the stand-in leader stops
+  localparam int FOLLOW_ROUNDS = 18;
+  localparam int STOP_ROUND = 16;  // the stand-in leader stops
   localparam int WAIT_SWITCH = 6;  // frame starts from D to the end of the wait
   localparam int FOLLOW_FRAMES = 10;  // frame starts of a round from D
 
@@ -2064,37 +2064,29 @@ module tb_lock;
   // holds or needs the switch switches again. A die that needs the switch
   // holds its phases off from D + 5, or from D when the pulse at D was
   // unknown. The need comes from N 4 in force against the full set's 16, or
-  // from the held shed commit input with N 16 in force.
+  // from the held shed commit input with N 16 in force. One round reads an
+  // unknown pulse at D and a marked one two frames later, which the holding
+  // die must take.
   task automatic mark_follower();
-    int widths[FOLLOW_ROUNDS] = '{32, 22, 16, 32, 32, 27, 32, 32,
-                                  16, 22, 22, 32, 32, 32, 32, 0, 16};
-    int pulse_frames[FOLLOW_ROUNDS] = '{0, 0, 0, 3, 5, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
-    bit due[FOLLOW_ROUNDS] = '{1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b0, 1'b0, 1'b1,
-                               1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1};
+    int widths[FOLLOW_ROUNDS] = '{32, 22, 16, 32, 32, 27, 32, 32, 16, 22, 22, 32, 32, 32, 32, 22, 0, 16};
+    int pulse_frames[FOLLOW_ROUNDS] = '{0, 0, 0, 3, 5, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
+    bit due[FOLLOW_ROUNDS] = '{1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1};
     // N in force at the start of the round, and the held shed commit input
-    int round_phases[FOLLOW_ROUNDS] = '{4, 4, 4, 4, 4, 4, 4, 4, 16, 16, 16, 16, 4, 4, 16, 4, 16};
-    bit held_commit[FOLLOW_ROUNDS] = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0,
-                                       1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1};
+    int round_phases[FOLLOW_ROUNDS] = '{4, 4, 4, 4, 4, 4, 4, 4, 16, 16, 16, 16, 4, 4, 16, 4, 4, 16};
+    bit held_commit[FOLLOW_ROUNDS] = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1};
     // count of frame R0 at which the due input rises, -1 just after its start
-    int due_at[FOLLOW_ROUNDS] = '{-1, -1, -1, -1, -1, -1, -1, -1,
-                                  -1, -1, -1, -1, 50, 56, -1, -1, -1};
-    bit extra[FOLLOW_ROUNDS] = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1,
-                                 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0};
-    bit held_set[FOLLOW_ROUNDS] = '{1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1,
-                                    1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b0};
+    int due_at[FOLLOW_ROUNDS] = '{-1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, 50, 56, -1, -1, -1, -1};
+    bit extra[FOLLOW_ROUNDS] = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0};
+    bit held_set[FOLLOW_ROUNDS] = '{1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b0};
     // first full switch with phases enabled, counted from R0 + 1, -1 for none
-    int wanted[FOLLOW_ROUNDS] = '{0, WAIT_SWITCH, WAIT_SWITCH, 3, 5, -1, -1, WAIT_SWITCH,
-                                  -1, -1, WAIT_SWITCH, 0, 0, WAIT_SWITCH + 1, 0, WAIT_SWITCH, -1};
-    int wanted_count[FOLLOW_ROUNDS] = '{2, 1, 1, 2, 2, 0, 0, 1, 0, 0, 1, 2, 2, 1, 2, 1, 0};
-    int wanted_held[FOLLOW_ROUNDS] = '{0, WAIT_SWITCH, 1, 0, 0, 0, 0, WAIT_SWITCH,
-                                       0, 0, WAIT_SWITCH, 0, 0, 1, 0, WAIT_SWITCH, 0};
+    int wanted[FOLLOW_ROUNDS] = '{0, WAIT_SWITCH, WAIT_SWITCH, 3, 5, -1, -1, WAIT_SWITCH, -1, -1, WAIT_SWITCH, 0, 0, WAIT_SWITCH + 1, 0, 2, WAIT_SWITCH, -1};
+    int wanted_count[FOLLOW_ROUNDS] = '{2, 1, 1, 2, 2, 0, 0, 1, 0, 0, 1, 2, 2, 1, 2, 2, 1, 0};
+    int wanted_held[FOLLOW_ROUNDS] = '{0, WAIT_SWITCH, 1, 0, 0, 0, 0, WAIT_SWITCH, 0, 0, WAIT_SWITCH, 0, 0, 1, 0, 2, WAIT_SWITCH, 0};
     // end of the wait counted from R0 + 1, -1 for none
-    int wanted_end[FOLLOW_ROUNDS] = '{WAIT_SWITCH, WAIT_SWITCH, WAIT_SWITCH, WAIT_SWITCH,
-                                      WAIT_SWITCH, -1, -1, WAIT_SWITCH, WAIT_SWITCH, WAIT_SWITCH,
-                                      WAIT_SWITCH, WAIT_SWITCH, WAIT_SWITCH, WAIT_SWITCH + 1,
-                                      WAIT_SWITCH, WAIT_SWITCH, WAIT_SWITCH};
-    bit wanted_hold[FOLLOW_ROUNDS] = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0,
-                                       1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1};
+    int wanted_end[FOLLOW_ROUNDS] = '{WAIT_SWITCH, WAIT_SWITCH, WAIT_SWITCH, WAIT_SWITCH, WAIT_SWITCH, -1, -1, WAIT_SWITCH, WAIT_SWITCH, WAIT_SWITCH, WAIT_SWITCH, WAIT_SWITCH, WAIT_SWITCH, WAIT_SWITCH + 1, WAIT_SWITCH, WAIT_SWITCH, WAIT_SWITCH, WAIT_SWITCH};
+    // a marked pulse sent later in the round, at this frame, -1 for none
+    int later_marks[FOLLOW_ROUNDS] = '{-1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, 2, -1, -1};
+    bit wanted_hold[FOLLOW_ROUNDS] = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1};
     start_follower(int'($urandom_range(0, 24)) - 12);
     wait_lead_periods(200);
     @(negedge clk);
@@ -2122,6 +2114,10 @@ module tb_lock;
           if (widths[round] == 0) lead_on = 1'b0;
           else lead_mark_width = widths[round];
           if (extra[round]) lead_extra_at = lead_length - 60;
+        end
+        if (frame == later_marks[round] - 1) begin
+          @(posedge lead_clk iff lead_count == 10);
+          lead_mark_width = 32;
         end
         wait_frames(1);
         if (frame == -1) begin
