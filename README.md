@@ -129,22 +129,23 @@ It runs, in order:
 | `make mutants` | the one-line faults of `dv/mutants/table.tsv`, each on a copy of the RTL against its named test, in one simulator |
 
 Verilator runs the lines of one to three parameter sets of each testbench
-(24 builds, 164 Verilator runs beside 263 event runs in CI), and the other lines, which end in
+(24 builds, 165 Verilator runs beside 271 event runs in CI), and the other lines, which end in
 `@event`, run in the event simulator only. A Verilator build takes about
 1 CPU-minute for a unit testbench and 2 to 4 for the stack, die and
 sequencer testbenches, whose largest file (one initial block with its tasks
 inlined) is compiled unoptimized by `dv/verilator.mk`. The runner prints
 the CPU seconds of every build and run and their total.
 
-A clean-clone run of `bash .ci/run` on the code of this landing, with an
-empty HOME on a machine with 8 cores, passed in 18 minutes 31 seconds of
-wall time and 130 CPU-minutes (user and system time), package installation
-included. `make test` took 15.4 minutes of wall time and 121 CPU-minutes
-(builds 33, Verilator runs 43 and event runs 44 CPU-minutes) and gave 424
-runs passed, 3 known failures and none failed. `make coverage` gave 98.8%
-of lines, 98.8% of branches and 50 of 50 cover points, `make formal` passed
-its four tasks in 24 to 55 seconds each, run side by side, and `make
-mutants` killed 29 of 32 rows, with one proved equivalent and two waived.
+A clean-clone run of `bash .ci/run` on the code of this landing (commit
+bc4ebad), with an empty HOME on a machine with 8 cores, passed in 19
+minutes 18 seconds of wall time and 137 CPU-minutes (user and system time),
+package installation included. `make test` took 16.2 minutes of wall time
+and 127 CPU-minutes (builds 35, Verilator runs 49 and event runs 44
+CPU-minutes) and gave 433 runs passed, 3 known failures and none failed.
+`make coverage` gave 98.8% of lines, 98.7% of branches and 59 of 59 cover
+points, `make formal` passed its four tasks in 18 to 49 seconds each, run
+side by side, and `make mutants` killed 29 of 32 rows, with one proved
+equivalent and two waived.
 Later commits of this landing change documents only. The budget is 30 minutes on 8 cores and
 180 CPU-minutes, to fit CI's 120 minutes on 2 cores. A run on 2 cores was
 not measured.
@@ -241,7 +242,7 @@ figures come from the multi-die testbench (`tb_stack`).
 | protocol models at three dies | no error in 5 minutes | no error: start-up model 162,830 states in 9 s, run model 3,698,483 states in 159 s, all-on model 731,566 states in 65 s (run alone, with every die due at the end of every all-on), two models at a time on two threads each (the run model took 294 s in an earlier build under a load of about 20) | `make model` |
 | enumeration proofs at three dies | proved | no failure to depth 30 (start-up with skewed resets) and 32 (a stuck ring, a lost frame, a die reset) with scaled timers; every task ends before the first full start-up, so the RUN properties hold only vacuously | `make formal` |
 | finish and re-election bounds, unbounded uniqueness | proved | not run to their depth | `make formal-long` |
-| RTL line and branch coverage, the Verilator runs of `make test` | 90% each | 98.8% lines, 98.6% branches, 46 of 46 cover points | `make coverage` |
+| RTL line and branch coverage, the Verilator runs of `make test` | 90% each | 98.8% lines, 98.7% branches, 59 of 59 cover points | `make coverage` |
 | one-line mutants killed | 30, at most two waived | 29 killed of 32 (30 of the first draw, 2 of a later draw for the registers), 1 proved equivalent (M18), 2 waived as equivalent (M20, M27); the draw over every unit was not made | `make mutants` |
 
 The lock rows other than the compensator model give the figures the tests
